@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Run one cocotb test module on the simulator or on Verilator.
+# Usage: cocotb_sim.sh SIM TOP FILELIST TESTMODULE BUILDDIR [extra compile args...]
+#   SIM        poppy or verilator
+#   TOP        toplevel module
+#   FILELIST   .f file, paths relative to the repository root
+#   TESTMODULE python module (its folder is put on PYTHONPATH via TEST_DIR)
+# Environment: TEST_DIR (folder of the test module), SEED (default 1),
+#   RANDOM_INIT_MODULE (module started from a random state), COCOTB_TESTCASE.
+set -euo pipefail
+
+sim=$1; top=$2; flist=$3; testmod=$4; build=$5; shift 5
+root=$(cd "$(dirname "$0")/.." && pwd)
+seed=${SEED:-1}
+test_dir=${TEST_DIR:?TEST_DIR must name the folder of the test module}
+
+py=$(python3 -c 'import sys; print(sys.executable)')
+export PYGPI_PYTHON_BIN=$py
+export COCOTB_TEST_MODULES=$testmod
+export COCOTB_TOPLEVEL=$top
+export COCOTB_RANDOM_SEED=$seed
+export PYTHONPATH="$root/$test_dir:$root/dv:${PYTHONPATH:-}"
+export GPI_USERS="$(cocotb-config --libpython);$("$py" -m cocotb_tools.config --pygpi-entry-point)"
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+export COCOTB_RESULTS_FILE=$build/results.xml
+rm -f "$COCOTB_RESULTS_FILE"
+
+cd "$root"
+case $sim in
+  poppy)
+    init_args=()
+    if [ -n "${RANDOM_INIT_MODULE:-}" ]; then
+      init_args=(--two-state="random:$seed" --two-state-module "$RANDOM_INIT_MODULE")
+    fi
+    echo "simulator: $top, $testmod, seed $seed"
+    poppy sim -f "$flist" --top "$top" --timescale 1ns/1ps --seed "$seed" \
+      "${init_args[@]}" "$@" \
+      -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || true
+    ;;
+  verilator)
+    libdir=$("$py" -m cocotb_tools.config --lib-dir)
+    vcpp="$("$py" -m cocotb_tools.config --share)/lib/verilator/verilator.cpp"
+    echo "verilator: $top, $testmod, seed $seed"
+    verilator -cc --exe -Mdir "$build/obj" --top-module "$top" -f "$flist" "$@" \
+      --timescale 1ns/1ps --vpi --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique ${VERILATOR_EXTRA:-} \
+      --prefix Vtop -o Vtop -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
+      "$vcpp" > "$build/build.log" 2>&1
+    make -s -C "$build/obj" -j "$(nproc)" -f Vtop.mk >> "$build/build.log" 2>&1
+    "$build/obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1 || true
+    ;;
+  *)
+    echo "unknown simulator $sim" >&2
+    exit 2
+    ;;
+esac
+
+# Judge the run from its results file only
+python3 "$root/tools/check_results.py" "$COCOTB_RESULTS_FILE" "$build/sim.log"
