@@ -57,4 +57,4 @@ case $sim in
 esac
 
 # Judge the run from its results file only
-python3 "$root/tools/check_results.py" "$COCOTB_RESULTS_FILE" "$build/sim.log"
+python3 "$root/dv/check_results.py" "$COCOTB_RESULTS_FILE" "$build/sim.log"
