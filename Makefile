@@ -1,0 +1,62 @@
+# Insular-PCIeSW build targets
+SHELL       := /bin/bash
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+RTL_F       := rtl/ins_switch.f
+BUILD       := build
+SEED        ?= 1
+SMALL_PARAMS := -GNUM_PORTS=4 -GNUM_PLANES=2
+UNIT_MKS    := $(sort $(wildcard dv/units/*/unit.mk))
+UNITS       := $(patsubst dv/units/%/unit.mk,%,$(UNIT_MKS))
+SIMS        := poppy verilator
+
+.PHONY: help lint lint-verilator lint-slang test test-units test-top elab synth model formal mutants pnr clean
+
+help:
+	@echo "targets: lint test elab synth model formal mutants pnr clean"
+
+# Lint every shipped build with Verilator and slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator, full size"
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ins_switch
+	@echo "lint: Verilator, 4 ports and 2 planes"
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ins_switch $(SMALL_PARAMS)
+
+lint-slang:
+	@echo "lint: slang, full size"
+	slang -f $(RTL_F) --top ins_switch -Weverything -Wno-unused-but-set -q
+	@echo "lint: slang, 4 ports and 2 planes"
+	slang -f $(RTL_F) --top ins_switch -Weverything -Wno-unused-but-set -q $(SMALL_PARAMS)
+
+# Unit and top-level tests on the simulator and on Verilator
+define unit_rule
+include dv/units/$(1)/unit.mk
+$(1)_TOP := $$(UNIT_TOP)
+$(1)_TESTS := $$(UNIT_TESTS)
+$(1)_ARGS := $$(UNIT_ARGS)
+$(foreach sim,$(SIMS),$(foreach t,$$($(1)_TESTS),$(BUILD)/test/$(1)/$(sim)/$(t).ok)): $(BUILD)/test/$(1)/%.ok:
+	@mkdir -p $$(dir $$@)
+	@sim=$$$$(echo $$* | cut -d/ -f1); mod=$$$$(basename $$*); \
+	if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $$$$sim $$($(1)_TOP) dv/units/$(1)/files.f $$$$mod $(BUILD)/test/$(1)/$$$$sim/$$$$mod $$($(1)_ARGS) > $(BUILD)/test/$(1)/$$*.log 2>&1; \
+	then echo "PASS $(1) $$*"; touch $$@; else echo "FAIL $(1) $$*"; tail -n 20 $(BUILD)/test/$(1)/$$*.log; fi
+UNIT_OKS += $(foreach sim,$(SIMS),$(foreach t,$$($(1)_TESTS),$(BUILD)/test/$(1)/$(sim)/$(t).ok))
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_OKS) || true
+	@python3 dv/summary.py $(UNIT_OKS)
+
+elab:
+	@echo "elab: whole design, full size"
+	$(ELAB_CMD) --top ins_switch -f $(RTL_F)
+	@echo "elab: whole design, 4 ports and 2 planes"
+	$(ELAB_CMD) --top ins_switch -f $(RTL_F) $(SMALL_PARAMS)
+
+clean:
+	rm -rf $(BUILD)

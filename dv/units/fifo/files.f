@@ -1,0 +1,1 @@
+rtl/common/ins_fifo.sv

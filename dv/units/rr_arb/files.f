@@ -1,0 +1,1 @@
+rtl/common/ins_rr_arb.sv
