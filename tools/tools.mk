@@ -11,3 +11,9 @@ SYNTH_CMD       = gatesyn tools/synth.tcl
 EQUIV_CMD       = eqcheck --config
 # Place and route runs the stock flow on the router
 PNR_EXE         = /usr/local/bin/laypnr
+
+# Synthesis of the full-size design
+synth:
+	@mkdir -p $(BUILD)/synth
+	cd $(CURDIR) && $(SYNTH_CMD) $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
+	@grep -E "^(cells|registers|area|worst slack|total negative slack)" $(BUILD)/synth/synth.log
