@@ -12,7 +12,7 @@ UNIT_MKS    := $(sort $(wildcard dv/units/*/unit.mk))
 UNITS       := $(patsubst dv/units/%/unit.mk,%,$(UNIT_MKS))
 SIMS        := poppy verilator
 
-.PHONY: help lint lint-verilator lint-slang test test-units test-top elab synth model formal mutants pnr clean
+.PHONY: help lint lint-verilator lint-slang test elab synth model mutants clean
 
 help:
 	@echo "targets: lint test elab synth model formal mutants pnr clean"
@@ -60,3 +60,12 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Model checking of the ordering protocol, outside CI
+model:
+	bash dv/murphi/run.sh
+
+# Mutants of the units whose tests pass
+MUTANT_UNITS ?=
+mutants:
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $$(nproc)

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails, the testbench's cycle watchdog
+included. A mutant whose copy does not build, or whose line no longer
+holds the old text, is reported as such and is neither killed nor a
+survivor. Usage: run.py [--units a,b] [--jobs N]
+"""
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("table.csv")
+WORK = ROOT / "build" / "mutants"
+
+
+def unit_tests(unit):
+    tests = []
+    for line in (ROOT / "dv" / "units" / unit / "unit.mk").read_text().splitlines():
+        if line.startswith("UNIT_TESTS"):
+            tests = line.split(":=", 1)[1].split()
+    return tests
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv", "tools", "Makefile"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, copy / part)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    unit = row["unit"]
+    markers = [f"build/test/{unit}/poppy/{test}.ok" for test in unit_tests(unit)]
+    result = subprocess.run(["make", "--no-print-directory", "-C", str(copy)] + markers,
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (copy / "mutant.log").write_text(log)
+    if "FAIL" in log:
+        sim_logs = list((copy / "build" / "test" / unit).rglob("sim.log"))
+        started = any("cocotb" in path.read_text(errors="replace") for path in sim_logs)
+        return row, ("killed" if started else "does not build")
+    if all((copy / marker).exists() for marker in markers):
+        return row, "survived"
+    return row, "does not build"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in wanted]
+    print(f"running {len(rows)} mutants")
+    outcome = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            outcome[row["id"]] = verdict
+            print(f"  {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}", flush=True)
+    killed = sum(1 for v in outcome.values() if v == "killed")
+    survived = [k for k, v in outcome.items() if v == "survived"]
+    other = [k for k, v in outcome.items() if v not in ("killed", "survived")]
+    print(f"killed {killed}, survived {len(survived)}, not run {len(other)}")
+    for key in survived:
+        print(f"survivor: {key}")
+    sys.exit(1 if survived or other else 0)
+
+
+if __name__ == "__main__":
+    main()
