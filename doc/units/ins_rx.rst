@@ -1,0 +1,265 @@
+Receive unit (ins_rx)
+=====================
+
+Each port has one receive unit. It takes the controller's 1024-bit beats, checks every TLP, decodes its route, writes its cells into the port's ingress buffer as they arrive and hands over a descriptor once the whole TLP is in (store and forward). It also keeps the port's receive flow-control credits and counts traffic for the profiler and the statistics.
+
+Pipeline
+--------
+
+A beat passes through four stages. You can rely on the cycle counts below, counted from the cycle in which the beat is on ``i_rx_*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - t
+     - Beat presented. It is registered only while ``i_link_up`` is high.
+   * - t+1
+     - Framing of both segments, one header lane per segment, credit check and charge, first routing stage (window and bus-range compares).
+   * - t+2
+     - Second routing stage (egress choice, action, error, bucket).
+   * - t+3
+     - Type 1 to Type 0 rewrite, cell packing, descriptors queued.
+   * - t+4
+     - Cells on ``o_cell``. Descriptors appear one cycle later at the earliest.
+
+Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
+
+Cells
+-----
+
+A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can have five cells to write. The fifth waits one cycle in a carry register, and the unit never needs more than one carry cell.
+
+A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through an eight-entry queue.
+
+Checks
+------
+
+The header lane decodes dword 0 to 3 of the TLP's first segment. The checks below are applied, and the first that fails decides the error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Failing TLP
+   * - Fmt and Type form a request, completion or message of the base specification
+     - Malformed. A TLP prefix (Fmt 100b) and the reserved Fmt values also fail here.
+   * - Configuration and I/O requests have Length 1
+     - Malformed.
+   * - Payload of a TLP with data is at most Max_Payload_Size
+     - Malformed. Length 0 means 1024 dwords and always fails.
+   * - INTx messages arrive on a downstream port
+     - Malformed.
+   * - The TLP fits the credits still available to the link partner
+     - Receiver overflow.
+   * - Dwords received equal header, payload and digest (TD) dwords
+     - Malformed.
+   * - The TLP ends within its cell allowance
+     - Malformed (overlong, cut).
+   * - The TLP ends before the next start of TLP or before the link goes down
+     - Malformed (missing end, cut).
+
+Max_Payload_Size comes from ``i_bridge[i_port_id].mps``. Code 000b means 128 bytes, and every other code is taken as 256 bytes, the largest payload the switch supports. The digest is counted but its ECRC is not checked.
+
+Every TLP has a cell allowance. It is one cell for a TLP that fails a header check (the first four rows) or overflows its credits. Otherwise it is the cells that its data credits can fill with a 4-dword header and a digest, ``(d + 1) / 2 + 1`` for d data credits (integer division), and never more than 9. A TLP that reaches its allowance without ending is cut there. Its cell at the allowance carries ``last``, the descriptor is issued, and the rest of the TLP is discarded up to its end or the next start. A TLP that loses its end is cut at the cell written last. A well-formed TLP never reaches its cut, so a cut is always an error.
+
+A TLP that fails a check gets ``ACT_DROP`` and one entry on ``o_err``. The unit returns its credits itself in the cycle its descriptor is presented.
+
+Routing
+-------
+
+The first routing stage compares the TLP's address against every bridge's memory window (address bits 31:20, only for addresses below 4 GB) and prefetchable window (bits 63:20), and its target bus against every bridge's secondary and subordinate bus numbers. The second stage applies the rules below. The upstream port is ``i_cfg.upstream_port``, and the own port is ``i_port_id``. An inter-switch port routes as a downstream port. Where several downstream bridges match, the lowest port number wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - TLP
+     - Route
+   * - Memory request (read, write, locked read, AtomicOp) on the upstream port
+     - Outside the upstream bridge's windows: no route. Inside a downstream bridge's window: that port. Else no route.
+   * - Memory request on a downstream port
+     - Inside the own bridge's windows: no route. Inside another downstream bridge's window: that port. Inside the upstream bridge's windows: no route. Else the upstream port.
+   * - Completion, ID-routed message
+     - Target on the upstream bridge (bus ``pri_bus``, device 0) or on a downstream bridge (bus ``sec_bus`` of the upstream bridge, device d of a downstream port d): ``ACT_LOCAL``. Other targets on that secondary bus: no route. Target bus in a downstream bridge's range: that port, or no route if it is the own port. From a downstream port, a target bus outside the upstream bridge's range goes to the upstream port. Anything else has no route.
+   * - Type 0 configuration request on the upstream port
+     - ``ACT_LOCAL``.
+   * - Type 1 configuration request on the upstream port
+     - Bus equal to the upstream bridge's secondary bus: ``ACT_LOCAL`` for device d of a downstream port d, otherwise ``ACT_UR``. Bus outside the upstream bridge's range: ``ACT_UR``. Bus equal to a downstream bridge's secondary bus: rewritten to Type 0 and forwarded to that port. Bus inside a downstream bridge's range: forwarded unchanged. Otherwise ``ACT_UR``.
+   * - Configuration request on a downstream port, I/O request
+     - ``ACT_UR``.
+   * - Message routed to the root complex
+     - The upstream port. No route on the upstream port.
+   * - Address-routed message
+     - As a memory request, without the enable checks.
+   * - Broadcast from the root complex
+     - On the upstream port, ``ACT_BCAST`` to every other port whose link is up, or a silent ``ACT_DROP`` when no such port exists. No route on a downstream port.
+   * - INTx message from a downstream port
+     - ``ACT_FWD`` to the upstream port, class posted, unchanged.
+   * - Type 1 vendor-defined message with local routing
+     - ``ACT_LOCAL`` on an inter-switch port, else a silent ``ACT_DROP``.
+   * - Other local, gathered (PME_TO_Ack) and reserved-routing messages
+     - ``ACT_LOCAL``.
+
+A forward to the own port or to a port whose link is down (``i_ports_up``) counts as no route. A memory request is forwarded only when the bridge on each side allows it. On the ingress side that is the upstream bridge's Memory Space Enable for a request from the upstream port and the own bridge's Bus Master Enable otherwise. On the egress side it is the upstream bridge's Bus Master Enable toward the upstream port and the target bridge's Memory Space Enable otherwise. A disabled forward counts as no route.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - No route for
+     - Action
+     - Error
+   * - Non-posted request
+     - ``ACT_UR``
+     - ``ERR_UR``
+   * - Posted request
+     - ``ACT_DROP``
+     - ``ERR_UR``
+   * - Completion
+     - ``ACT_DROP``
+     - ``ERR_UNEXP_CPL``
+
+A poisoned TLP (EP set) that is forwarded, broadcast or consumed keeps its action and is reported with ``ERR_POISONED``. A TLP has at most one error. The order is malformed, overflow, then the routing error, then poisoned.
+
+Descriptor fields
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``egress``
+     - The target port for ``ACT_FWD``, the own port otherwise.
+   * - ``dest_mask``
+     - The broadcast targets for ``ACT_BCAST``, zero otherwise.
+   * - ``vc``
+     - ``i_cfg.tc_vc[TC]``.
+   * - ``cls``
+     - Completion types are CPL. Memory writes and messages are P. Everything else is NP, also a malformed TLP whose type is unknown.
+   * - ``rid``
+     - Header bits 63:48 (requester ID, or the completer ID of a completion).
+   * - ``bucket``
+     - ``i_port_id * G + h`` as below, computed with ``egress``.
+   * - ``ncells``, ``dwords``
+     - Cells written, dwords received. For a cut TLP ``dwords`` is eight times ``ncells``.
+   * - ``data_credits``
+     - Data credits charged, ``(Length + 3) / 4`` for a TLP with data. Only dropped TLPs can exceed 31, and those show the value modulo 32.
+
+With G = 256 / NUM_PORTS and base = (egress - i_port_id - 1) mod NUM_PORTS, h is base when IDO is clear and (base + rid_hash(rid)) mod G when it is set. Broadcast, local, UR and dropped TLPs use egress equal to the own port, so their bucket is one that no forwarded stream uses. NUM_PORTS must be a power of two.
+
+``o_err`` carries the error kind and header bits 127:0 (dword 0 in bits 31:0, in cell layout) with the descriptor. ``o_prof`` carries the bucket and the TLP's bytes (4 times ``dwords``) for every ``ACT_FWD`` descriptor. ``o_stat`` counts per cycle the descriptors presented (``tlps``), their ``dwords`` and the ones with ``ACT_DROP`` (``drops``).
+
+Flow-control credits
+--------------------
+
+Credit budgets
+~~~~~~~~~~~~~~
+
+The ingress buffer's 1024 cells are split into fixed budgets per VC and class. 40 cells are held back: 16 for the bank-placement margin and 24 for the header cells of TLPs that overflow their credits, which are written before their drop frees them. Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the condition is ``H + min(D, floor((D + H) / 2)) <= cells``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 20 25 25
+
+   * - VC
+     - Class
+     - Cells
+     - Header credits
+     - Data credits
+   * - 0
+     - P
+     - 320
+     - 107
+     - 320
+   * - 0
+     - NP
+     - 96
+     - 64
+     - 32
+   * - 0
+     - CPL
+     - 192
+     - 43
+     - 256
+   * - 1
+     - P
+     - 192
+     - 64
+     - 192
+   * - 1
+     - NP
+     - 64
+     - 48
+     - 16
+   * - 1
+     - CPL
+     - 120
+     - 37
+     - 128
+
+A posted TLP never waits for NP or CPL space and one VC never waits for the other, because the budgets do not overlap.
+
+Counting
+~~~~~~~~
+
+For every VC and credit type the unit keeps two counters, the credits allocated A (the value on ``o_rx_fc_*``, 8 bits for headers and 12 bits for data) and the credits received R. Both wrap. The credits free are A - R, taken as a signed number of the counter's width.
+
+* After core reset A equals the budget's credits and R is 0. These values are on the outputs from the first cycle after reset.
+* Every TLP is charged when its header is decoded, one header credit and its data credits, to the type of its class. R grows by the charge.
+* A TLP overflows when its charge is more than the credits free in the cycle it is decoded, counting the charge of a TLP that started earlier in the same beat. An overflowing TLP is still charged.
+* A returns every charge exactly once. ``i_credit_ret`` returns forwarded, broadcast, local and UR TLPs when ``ins_ibuf`` frees them. The unit returns dropped TLPs itself when it presents their descriptors. A return reaches A one cycle after it is presented.
+
+Link down and up
+~~~~~~~~~~~~~~~~
+
+The credit state restarts when ``i_link_up`` falls, not when it rises. In the first cycle with ``i_link_up`` low, A is set to the credits free (A - R, including that cycle's charges and returns) and R to 0. TLPs that were received before the fall stay in the buffer, and their returns keep adding to A.
+
+``o_fc_hold`` rises in the cycle after the fall. It stays high until every credit type has at least its minimum free: 1 header credit, and for data credits the port's Max_Payload_Size divided by 16 for P and CPL (8 or 16) and 1 for NP. When ``o_fc_hold`` falls, the values on ``o_rx_fc_*`` are frozen and do not change until ``i_link_up`` is high again. The controller can take them for InitFC at any point in that time, and none of them is 0. From the cycle after ``i_link_up`` rises the outputs follow A again, which by then may have grown by the returns that arrived meanwhile. While ``o_fc_hold`` is high the outputs follow A, but the controller must not use them, and it must not raise the link.
+
+Beats presented while ``i_link_up`` is low are ignored. A TLP that is open when the link falls is cut as a missing end.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_rx_valid``, ``i_rx_data``, ``i_rx_sop``, ``i_rx_eop``, ``i_rx_eop_dw``
+     - in
+     - Receive beat from the controller.
+   * - ``i_link_up``
+     - in
+     - DL_Up of the port's link.
+   * - ``o_rx_fc_ph`` to ``o_rx_fc_cpld``
+     - out
+     - Credits allocated per VC, registered.
+   * - ``o_fc_hold``
+     - out
+     - Credit restart in progress, flow-control initialization must wait.
+   * - ``i_bridge``, ``i_cfg``, ``i_ports_up``
+     - in
+     - Bridge windows, bus numbers and enables, roles and TC-to-VC map, link state of every port.
+   * - ``o_cell``, ``o_desc``
+     - out
+     - Cells and descriptors to the ingress buffer, registered.
+   * - ``i_credit_ret``
+     - in
+     - Credits freed by the ingress buffer.
+   * - ``o_prof``, ``o_err``, ``o_stat``
+     - out
+     - Profiler samples, errors and statistics, registered with the descriptors.
+
+Reset
+-----
+
+``i_rst_n`` clears the framing state, the pipeline valid bits, the carry cell, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
