@@ -2,36 +2,538 @@
 module ins_mgmt
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS  = MAX_PORTS,
-  parameter int NUM_PLANES = MAX_PLANES
+    parameter int NUM_PORTS  = MAX_PORTS,
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_mgmt_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_mgmt_rst_n,
 
-  // APB4 slave
-  input  logic                    i_psel,
-  input  logic                    i_penable,
-  input  logic                    i_pwrite,
-  input  logic [APB_ADDR_W-1:0]   i_paddr,
-  input  logic [APB_DATA_W-1:0]   i_pwdata,
-  input  logic [3:0]              i_pstrb,
-  output logic [APB_DATA_W-1:0]   o_prdata,
-  output logic                    o_pready,
-  output logic                    o_pslverr,
-  output logic                    o_irq,
+    // APB4 slave
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+    output logic                  o_irq,
 
-  // Settings to the core
-  output mgmt_cfg_t               o_cfg,
+    // Settings to the core
+    output mgmt_cfg_t o_cfg,
 
-  // Status and events from the core
-  input  plane_state_e            i_plane_state [NUM_PLANES],
-  input  logic [NUM_PLANES-1:0]   i_plane_disabled_event,
-  input  logic                    i_disable_refused_event,
-  input  logic [NUM_PORTS-1:0]    i_notice_event,
-  input  err_log_t                i_err_log,
-  input  stat_t                   i_rx_stat     [NUM_PORTS],
-  input  stat_t                   i_tx_stat     [NUM_PORTS]
+    // Status and events from the core
+    input plane_state_e                  i_plane_state          [NUM_PLANES],
+    input logic         [NUM_PLANES-1:0] i_plane_disabled_event,
+    input logic                          i_disable_refused_event,
+    input logic         [ NUM_PORTS-1:0] i_notice_event,
+    input err_log_t                      i_err_log,
+    input stat_t                         i_rx_stat              [ NUM_PORTS],
+    input stat_t                         i_tx_stat              [ NUM_PORTS]
 );
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ROLE = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ROLE_ACTIVE = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UPSTREAM = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TC_VC = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TC_VC_ACTIVE = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PLANE_ENABLE = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PLANE_STATE = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VC_POLICY = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PROF_WINDOW = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOLERANCE = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PAIR_LIMIT = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONG_THRESHOLD = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONG_HYSTERESIS = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLAG_THRESHOLD = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLAG_HYSTERESIS = 16'h005C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_NOTICE_INTERVAL = 16'h0060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_NOTICE_GLOBAL = 16'h0064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_NOTICE_VENDOR = 16'h0068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VC_WEIGHT = 16'h006C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_STATUS = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_ENABLE = 16'h0084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EVENT_PENDING = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_COUNT = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_OVERFLOW = 16'h00A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_CTRL = 16'h00A8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_INFO = 16'h00B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR0 = 16'h00B4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR1 = 16'h00B8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR2 = 16'h00BC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR3 = 16'h00C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATS_CTRL = 16'h00E0;
+  localparam logic [3:0] STATS_PAGE = 4'h1;
+
+  localparam logic [31:0] ID_VALUE = 32'h494E_5357;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  localparam int ROLE_W = 2 * NUM_PORTS;
+  localparam logic [PORT_W:0] PORT_COUNT = (PORT_W + 1)'(NUM_PORTS);
+  localparam int LOG_DEPTH = 16;
+  localparam int LOG_COUNT_W = 5;
+  localparam int LOG_ENTRY_W = PORT_W + 3 + HDR_W;
+  localparam int OVERFLOW_W = 16;
+  localparam int STAT_W = 32;
+  localparam int EVENT_PEER_LSB = 16;
+
+  // Event bit positions
+  localparam int EV_REFUSED = 4;
+  localparam int EV_LOGGED = 5;
+  localparam int EV_OVERFLOW = 6;
+
+  // Reset values
+  localparam logic [15:0] PROF_WINDOW_RESET = 16'd2048;
+  localparam logic [7:0] TOLERANCE_RESET = 8'd32;
+  localparam logic [7:0] PAIR_LIMIT_RESET = 8'd64;
+  localparam logic [DEPTH_W-1:0] CONG_THRESHOLD_RESET = DEPTH_W'(256);
+  localparam logic [DEPTH_W-1:0] CONG_HYSTERESIS_RESET = DEPTH_W'(64);
+  localparam logic [WAIT_W-1:0] FLAG_THRESHOLD_RESET = WAIT_W'(4);
+  localparam logic [WAIT_W-1:0] FLAG_HYSTERESIS_RESET = WAIT_W'(2);
+  localparam logic [15:0] NOTICE_INTERVAL_RESET = 16'd1024;
+  localparam logic [15:0] NOTICE_GLOBAL_RESET = 16'd64;
+  localparam logic [7:0] VC_WEIGHT_RESET = 8'h11;
+
+  // Event mask of implemented bits
+  function automatic logic [31:0] event_mask();
+    logic [31:0] mask;
+    mask = '0;
+    mask[NUM_PLANES-1:0] = '1;
+    mask[EV_REFUSED] = 1'b1;
+    mask[EV_LOGGED] = 1'b1;
+    mask[EV_OVERFLOW] = 1'b1;
+    mask[EVENT_PEER_LSB+:NUM_PORTS] = '1;
+    return mask;
+  endfunction
+
+  localparam logic [31:0] EVENT_MASK = event_mask();
+
+  // APB transfer state
+  logic                   ready_r;
+  logic                   slverr_r;
+  logic [ APB_DATA_W-1:0] rdata_r;
+  logic                   access;
+  logic                   complete;
+  logic                   write_en;
+  logic                   read_done;
+  logic [ APB_DATA_W-1:0] byte_mask;
+  logic [ APB_DATA_W-1:0] read_data;
+  logic                   read_hit;
+  logic [ APB_DATA_W-1:0] role_wide;
+  // Roles fill only part of the word below 16 ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ APB_DATA_W-1:0] role_written;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Programmed settings
+  logic [     ROLE_W-1:0] role_r;
+  logic [    NUM_TCS-1:0] tc_vc_r;
+  logic [ NUM_PLANES-1:0] plane_enable_r;
+  logic [    NUM_VCS-1:0] vc_policy_r;
+  logic [           15:0] prof_window_r;
+  logic [            7:0] tolerance_r;
+  logic [            7:0] pair_limit_r;
+  logic [    DEPTH_W-1:0] cong_threshold_r;
+  logic [    DEPTH_W-1:0] cong_hysteresis_r;
+  logic [     WAIT_W-1:0] flag_threshold_r;
+  logic [     WAIT_W-1:0] flag_hysteresis_r;
+  logic [           15:0] notice_interval_r;
+  logic [           15:0] notice_global_r;
+  logic [           15:0] notice_vendor_r;
+  logic [            7:0] vc_weight_r;
+
+  // Active settings, core reset domain
+  logic [     ROLE_W-1:0] role_active_r;
+  logic [     PORT_W-1:0] upstream_r;
+  logic                   up_error_r;
+  logic [    NUM_TCS-1:0] tc_vc_active_r;
+  logic [     ROLE_W-1:0] role_select;
+  logic [     PORT_W-1:0] upstream_select;
+  logic                   up_error_select;
+
+  // Events
+  logic [           31:0] event_status_r;
+  logic [           31:0] event_enable_r;
+  logic [           31:0] event_set;
+  logic [           31:0] event_clear;
+  logic                   irq_r;
+
+  // Error log
+  logic                   log_push;
+  logic                   log_pop;
+  logic                   log_empty;
+  logic                   log_full;
+  logic [LOG_COUNT_W-1:0] log_count;
+  logic [LOG_ENTRY_W-1:0] log_entry_in;
+  logic [LOG_ENTRY_W-1:0] log_head;
+  logic [     PORT_W-1:0] head_port;
+  logic [            2:0] head_kind;
+  logic [      HDR_W-1:0] head_hdr;
+  logic                   log_lost;
+  logic [ OVERFLOW_W-1:0] overflow_r;
+
+  // Statistics
+  logic [     STAT_W-1:0] rx_tlps_r         [NUM_PORTS];
+  logic [     STAT_W-1:0] rx_dwords_r       [NUM_PORTS];
+  logic [     STAT_W-1:0] rx_drops_r        [NUM_PORTS];
+  logic [     STAT_W-1:0] tx_tlps_r         [NUM_PORTS];
+  logic [     STAT_W-1:0] tx_dwords_r       [NUM_PORTS];
+  logic [     STAT_W-1:0] tx_drops_r        [NUM_PORTS];
+  logic                   stats_clear;
+  logic [     PORT_W-1:0] stat_port;
+  logic [            2:0] stat_word;
+
+  function automatic logic [STAT_W-1:0] saturate(input logic [STAT_W-1:0] count,
+                                                 input logic [1:0] increment);
+    logic [STAT_W:0] sum;
+    sum = {1'b0, count} + (STAT_W + 1)'(increment);
+    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
+                                                  input logic [APB_DATA_W-1:0] new_value,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // Complete every transfer after one wait state
+  assign access    = i_psel && i_penable;
+  assign complete  = access && ready_r;
+  assign write_en  = complete && i_pwrite && !slverr_r;
+  assign read_done = complete && !i_pwrite && !slverr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      ready_r  <= 1'b0;
+      slverr_r <= 1'b0;
+      rdata_r  <= '0;
+    end else begin
+      ready_r <= access && !ready_r;
+      if (access && !ready_r) begin
+        slverr_r <= !read_hit;
+        rdata_r  <= (i_pwrite || !read_hit) ? '0 : read_data;
+      end
+    end
+  end
+
+  // Keep the bus stalled through a management reset
+  assign o_pready  = ready_r && i_mgmt_rst_n;
+  assign o_pslverr = ready_r && slverr_r;
+  assign o_prdata  = ready_r ? rdata_r : '0;
+
+  // Expand byte strobes
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+    end
+  end
+
+  // Locate a statistics word
+  assign stat_port = i_paddr[8:5];
+  assign stat_word = i_paddr[4:2];
+
+  // Decode reads
+  always_comb begin
+    read_data = '0;
+    read_hit  = 1'b1;
+    if (i_paddr[1:0] != 2'b00) begin
+      read_hit = 1'b0;
+    end else if (i_paddr[15:12] == STATS_PAGE) begin
+      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
+                 (stat_word != 3'd3) && (stat_word != 3'd7);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (stat_port == PORT_W'($unsigned(p))) begin
+          case (stat_word)
+            3'd0: read_data = rx_tlps_r[p];
+            3'd1: read_data = rx_dwords_r[p];
+            3'd2: read_data = rx_drops_r[p];
+            3'd4: read_data = tx_tlps_r[p];
+            3'd5: read_data = tx_dwords_r[p];
+            3'd6: read_data = tx_drops_r[p];
+            default: read_data = '0;
+          endcase
+        end
+      end
+    end else begin
+      case (i_paddr)
+        ADDR_ID:              read_data = ID_VALUE;
+        ADDR_VERSION:         read_data = VERSION_VALUE;
+        ADDR_CONFIG: begin
+          read_data[4:0]   = 5'(NUM_PORTS);
+          read_data[10:8]  = 3'(NUM_PLANES);
+          read_data[17:16] = 2'(NUM_VCS);
+        end
+        ADDR_ROLE:            read_data[ROLE_W-1:0] = role_r;
+        ADDR_ROLE_ACTIVE:     read_data[ROLE_W-1:0] = role_active_r;
+        ADDR_UPSTREAM: begin
+          read_data[PORT_W-1:0] = upstream_r;
+          read_data[8]          = up_error_r;
+        end
+        ADDR_TC_VC:           read_data[NUM_TCS-1:0] = tc_vc_r;
+        ADDR_TC_VC_ACTIVE:    read_data[NUM_TCS-1:0] = tc_vc_active_r;
+        ADDR_PLANE_ENABLE:    read_data[NUM_PLANES-1:0] = plane_enable_r;
+        ADDR_PLANE_STATE: begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            read_data[2*k+:2] = i_plane_state[k];
+          end
+        end
+        ADDR_VC_POLICY:       read_data[NUM_VCS-1:0] = vc_policy_r;
+        ADDR_PROF_WINDOW:     read_data[15:0] = prof_window_r;
+        ADDR_TOLERANCE:       read_data[7:0] = tolerance_r;
+        ADDR_PAIR_LIMIT:      read_data[7:0] = pair_limit_r;
+        ADDR_CONG_THRESHOLD:  read_data[DEPTH_W-1:0] = cong_threshold_r;
+        ADDR_CONG_HYSTERESIS: read_data[DEPTH_W-1:0] = cong_hysteresis_r;
+        ADDR_FLAG_THRESHOLD:  read_data[WAIT_W-1:0] = flag_threshold_r;
+        ADDR_FLAG_HYSTERESIS: read_data[WAIT_W-1:0] = flag_hysteresis_r;
+        ADDR_NOTICE_INTERVAL: read_data[15:0] = notice_interval_r;
+        ADDR_NOTICE_GLOBAL:   read_data[15:0] = notice_global_r;
+        ADDR_NOTICE_VENDOR:   read_data[15:0] = notice_vendor_r;
+        ADDR_VC_WEIGHT:       read_data[7:0] = vc_weight_r;
+        ADDR_EVENT_STATUS:    read_data = event_status_r;
+        ADDR_EVENT_ENABLE:    read_data = event_enable_r;
+        ADDR_EVENT_PENDING:   read_data = event_status_r & event_enable_r;
+        ADDR_ERRLOG_COUNT:    read_data[LOG_COUNT_W-1:0] = log_count;
+        ADDR_ERRLOG_OVERFLOW: read_data[OVERFLOW_W-1:0] = overflow_r;
+        ADDR_ERRLOG_CTRL:     read_data = '0;
+        ADDR_ERRLOG_INFO: begin
+          read_data[0]         = !log_empty;
+          read_data[8+:PORT_W] = log_empty ? '0 : head_port;
+          read_data[18:16]     = log_empty ? '0 : head_kind;
+        end
+        ADDR_ERRLOG_HDR0:     read_data = log_empty ? '0 : head_hdr[31:0];
+        ADDR_ERRLOG_HDR1:     read_data = log_empty ? '0 : head_hdr[63:32];
+        ADDR_ERRLOG_HDR2:     read_data = log_empty ? '0 : head_hdr[95:64];
+        ADDR_ERRLOG_HDR3:     read_data = log_empty ? '0 : head_hdr[127:96];
+        ADDR_STATS_CTRL:      read_data = '0;
+        default:              read_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // Merge a role write at any port count
+  always_comb begin
+    role_wide             = '0;
+    role_wide[ROLE_W-1:0] = role_r;
+    role_written          = merge(role_wide, i_pwdata, byte_mask);
+  end
+
+  // Write programmed settings
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      role_r            <= ROLE_W'(ROLE_UP);
+      tc_vc_r           <= '0;
+      plane_enable_r    <= '1;
+      vc_policy_r       <= '0;
+      prof_window_r     <= PROF_WINDOW_RESET;
+      tolerance_r       <= TOLERANCE_RESET;
+      pair_limit_r      <= PAIR_LIMIT_RESET;
+      cong_threshold_r  <= CONG_THRESHOLD_RESET;
+      cong_hysteresis_r <= CONG_HYSTERESIS_RESET;
+      flag_threshold_r  <= FLAG_THRESHOLD_RESET;
+      flag_hysteresis_r <= FLAG_HYSTERESIS_RESET;
+      notice_interval_r <= NOTICE_INTERVAL_RESET;
+      notice_global_r   <= NOTICE_GLOBAL_RESET;
+      notice_vendor_r   <= '0;
+      vc_weight_r       <= VC_WEIGHT_RESET;
+      event_enable_r    <= '0;
+    end else if (write_en) begin
+      case (i_paddr)
+        ADDR_ROLE: role_r <= role_written[ROLE_W-1:0];
+        ADDR_TC_VC: tc_vc_r <= NUM_TCS'(merge(32'(tc_vc_r), i_pwdata, byte_mask));
+        ADDR_PLANE_ENABLE:
+        plane_enable_r <= NUM_PLANES'(merge(32'(plane_enable_r), i_pwdata, byte_mask));
+        ADDR_VC_POLICY: vc_policy_r <= NUM_VCS'(merge(32'(vc_policy_r), i_pwdata, byte_mask));
+        ADDR_PROF_WINDOW: prof_window_r <= 16'(merge(32'(prof_window_r), i_pwdata, byte_mask));
+        ADDR_TOLERANCE: tolerance_r <= 8'(merge(32'(tolerance_r), i_pwdata, byte_mask));
+        ADDR_PAIR_LIMIT: pair_limit_r <= 8'(merge(32'(pair_limit_r), i_pwdata, byte_mask));
+        ADDR_CONG_THRESHOLD:
+        cong_threshold_r <= DEPTH_W'(merge(32'(cong_threshold_r), i_pwdata, byte_mask));
+        ADDR_CONG_HYSTERESIS:
+        cong_hysteresis_r <= DEPTH_W'(merge(32'(cong_hysteresis_r), i_pwdata, byte_mask));
+        ADDR_FLAG_THRESHOLD:
+        flag_threshold_r <= WAIT_W'(merge(32'(flag_threshold_r), i_pwdata, byte_mask));
+        ADDR_FLAG_HYSTERESIS:
+        flag_hysteresis_r <= WAIT_W'(merge(32'(flag_hysteresis_r), i_pwdata, byte_mask));
+        ADDR_NOTICE_INTERVAL:
+        notice_interval_r <= 16'(merge(32'(notice_interval_r), i_pwdata, byte_mask));
+        ADDR_NOTICE_GLOBAL:
+        notice_global_r <= 16'(merge(32'(notice_global_r), i_pwdata, byte_mask));
+        ADDR_NOTICE_VENDOR:
+        notice_vendor_r <= 16'(merge(32'(notice_vendor_r), i_pwdata, byte_mask));
+        ADDR_VC_WEIGHT: vc_weight_r <= 8'(merge(32'(vc_weight_r), i_pwdata, byte_mask));
+        ADDR_EVENT_ENABLE:
+        event_enable_r <= merge(event_enable_r, i_pwdata, byte_mask) & EVENT_MASK;
+        default: ;
+      endcase
+    end
+  end
+
+  // Choose the upstream port from the programmed roles
+  always_comb begin
+    logic found;
+    logic extra;
+    found           = 1'b0;
+    extra           = 1'b0;
+    upstream_select = '0;
+    role_select     = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (role_r[2*p+:2] == ROLE_ISW) begin
+        role_select[2*p+:2] = ROLE_ISW;
+      end
+      if (role_r[2*p+:2] == ROLE_UP) begin
+        extra = extra || found;
+        if (!found) begin
+          upstream_select = PORT_W'($unsigned(p));
+        end
+        found = 1'b1;
+      end
+    end
+    role_select[2*upstream_select+:2] = ROLE_UP;
+    up_error_select = !found || extra;
+  end
+
+  // Follow the programmed roles and map until the core leaves reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      role_active_r  <= role_select;
+      upstream_r     <= upstream_select;
+      up_error_r     <= up_error_select;
+      tc_vc_active_r <= tc_vc_r;
+    end
+  end
+
+  // Collect events
+  always_comb begin
+    event_set                            = '0;
+    event_set[NUM_PLANES-1:0]            = i_plane_disabled_event;
+    event_set[EV_REFUSED]                = i_disable_refused_event;
+    event_set[EV_LOGGED]                 = log_push;
+    event_set[EV_OVERFLOW]               = log_lost;
+    event_set[EVENT_PEER_LSB+:NUM_PORTS] = i_notice_event;
+    event_clear                          = '0;
+    if (write_en && i_paddr == ADDR_EVENT_STATUS) begin
+      event_clear = i_pwdata & byte_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      event_status_r <= '0;
+      irq_r          <= 1'b0;
+    end else begin
+      event_status_r <= ((event_status_r & ~event_clear) | event_set) & EVENT_MASK;
+      irq_r          <= |(event_status_r & event_enable_r);
+    end
+  end
+
+  assign o_irq = irq_r && i_mgmt_rst_n;
+
+  // Queue error log entries
+  assign log_pop = !log_empty &&
+                   ((read_done && i_paddr == ADDR_ERRLOG_HDR3) ||
+                    (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[0]));
+  assign log_push = i_err_log.valid && (!log_full || log_pop);
+  assign log_lost = i_err_log.valid && log_full && !log_pop;
+  assign log_entry_in = {i_err_log.port, i_err_log.kind, i_err_log.hdr};
+  assign {head_port, head_kind, head_hdr} = log_head;
+
+  ins_fifo #(
+      .WIDTH(LOG_ENTRY_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_mgmt_rst_n),
+      .i_push (log_push),
+      .i_data (log_entry_in),
+      .i_pop  (log_pop),
+      .o_data (log_head),
+      .o_empty(log_empty),
+      .o_full (log_full),
+      .o_count(log_count)
+  );
+
+  // Count lost entries
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      overflow_r <= '0;
+    end else if (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1]) begin
+      overflow_r <= '0;
+    end else if (log_lost && overflow_r != '1) begin
+      overflow_r <= overflow_r + 1'b1;
+    end
+  end
+
+  // Count traffic per port
+  assign stats_clear = write_en && i_paddr == ADDR_STATS_CTRL && i_pstrb[0] && i_pwdata[0];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
+    always_ff @(posedge i_clk) begin
+      if (!i_mgmt_rst_n || stats_clear) begin
+        rx_tlps_r[p]   <= '0;
+        rx_dwords_r[p] <= '0;
+        rx_drops_r[p]  <= '0;
+        tx_tlps_r[p]   <= '0;
+        tx_dwords_r[p] <= '0;
+        tx_drops_r[p]  <= '0;
+      end else begin
+        rx_tlps_r[p]   <= rx_tlps_r[p] + STAT_W'(i_rx_stat[p].tlps);
+        rx_dwords_r[p] <= rx_dwords_r[p] + STAT_W'(i_rx_stat[p].dwords);
+        rx_drops_r[p]  <= saturate(rx_drops_r[p], i_rx_stat[p].drops);
+        tx_tlps_r[p]   <= tx_tlps_r[p] + STAT_W'(i_tx_stat[p].tlps);
+        tx_dwords_r[p] <= tx_dwords_r[p] + STAT_W'(i_tx_stat[p].dwords);
+        tx_drops_r[p]  <= saturate(tx_drops_r[p], i_tx_stat[p].drops);
+      end
+    end
+  end
+
+  // Drive settings
+  always_comb begin
+    o_cfg                              = '0;
+    o_cfg.plane_enable[NUM_PLANES-1:0] = plane_enable_r;
+    o_cfg.vc_adaptive                  = vc_policy_r;
+    o_cfg.prof_window                  = prof_window_r;
+    o_cfg.tolerance                    = tolerance_r;
+    o_cfg.pair_limit                   = pair_limit_r;
+    o_cfg.cong_threshold               = cong_threshold_r;
+    o_cfg.cong_hysteresis              = cong_hysteresis_r;
+    o_cfg.flag_threshold               = flag_threshold_r;
+    o_cfg.flag_hysteresis              = flag_hysteresis_r;
+    o_cfg.notice_interval              = notice_interval_r;
+    o_cfg.notice_global_interval       = notice_global_r;
+    o_cfg.notice_vendor_id             = notice_vendor_r;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      o_cfg.vc_weight[v] = vc_weight_r[4*v+:4];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_cfg.role[p] = port_role_e'(role_active_r[2*p+:2]);
+    end
+    o_cfg.upstream_port = upstream_r;
+    o_cfg.tc_vc         = tc_vc_active_r;
+  end
+
+`ifndef SYNTHESIS
+  a_pready_low_in_reset :
+  assert property (@(posedge i_clk) !i_mgmt_rst_n |-> !o_pready);
+  a_one_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n) o_pready |-> $past(
+      i_psel && i_penable && !o_pready
+  ));
+  a_slverr_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n) o_pslverr |-> o_pready);
+  a_setup_before_access :
+  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n)
+    (i_psel && !i_penable) |-> !o_pready);
+  a_upstream_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    role_active_r[2*upstream_r+:2] == ROLE_UP);
+  a_log_no_loss_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n)
+    (i_err_log.valid && !log_full) |-> log_push);
+`endif
 
 endmodule

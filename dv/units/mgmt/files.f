@@ -1,0 +1,4 @@
+rtl/ins_pkg.sv
+rtl/common/ins_fifo.sv
+rtl/mgmt/ins_mgmt.sv
+dv/units/mgmt/tb_mgmt.sv

@@ -1,0 +1,2 @@
+UNIT_TOP := tb_mgmt
+UNIT_TESTS := test_mgmt
