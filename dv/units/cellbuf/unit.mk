@@ -1,0 +1,2 @@
+UNIT_TOP := tb_cellbuf
+UNIT_TESTS := test_cellbuf
