@@ -1,6 +1,7 @@
 // Port transmit
 module ins_tx
   import ins_pkg::*;
+  import ins_tx_pkg::*;
 #(
   parameter int NUM_PORTS = MAX_PORTS
 ) (
@@ -50,5 +51,708 @@ module ins_tx
   output logic [DEPTH_W-1:0]                 o_depth      [NUM_VCS],
   output stat_t                              o_stat
 );
+
+  localparam int LANES = CELLS_PER_BEAT;
+
+  // Space per class: a floor held for the queue, a cap, and a shared pool
+  localparam int PLACE_MARGIN = (LANES - 1) * TXQ_BANK_DEPTH + TXQ_BANKS - LANES + 2;
+  localparam int USABLE = TXQ_CELLS - PLACE_MARGIN;
+  localparam int FLOOR_P = 48;
+  localparam int FLOOR_NP = 16;
+  localparam int FLOOR_CPL = 16;
+  localparam int CAP_P = 128;
+  localparam int CAP_NP = 64;
+  localparam int CAP_CPL = 128;
+  localparam int SHARED = USABLE - NUM_VCS * (FLOOR_P + FLOOR_NP + FLOOR_CPL);
+  localparam int DESC_DEPTH = 32;
+  localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int RING_CNT_W = $clog2(CAP_P + 1);
+
+  // Two cycles of releases can meet on the shared pool before room shows them
+  localparam int SHARED_SLACK = 2 * LANES;
+
+  localparam int INTX_PINS = 4;
+
+  function automatic int floor_of(input int cls);
+    return (cls == CLS_P) ? FLOOR_P : (cls == CLS_NP) ? FLOOR_NP : FLOOR_CPL;
+  endfunction
+
+  function automatic int cap_of(input int cls);
+    return (cls == CLS_P) ? CAP_P : (cls == CLS_NP) ? CAP_NP : CAP_CPL;
+  endfunction
+
+  // Link state
+  logic                          link_up_r;
+  logic                          link_fall;
+  logic                          link_rise;
+
+  // Arriving cells
+  logic [LANES-1:0]              wr_valid;
+  logic [CELL_W-1:0]             wr_data        [LANES];
+  logic [TXQ_ADDR_W-1:0]         wr_addr        [LANES];
+  logic [QUEUE_W-1:0]            lane_queue     [LANES];
+  tx_hdr_info_t                  lane_info      [LANES];
+  tx_hdr_info_t                  carry_info_r;
+  tx_desc_t                      lane_desc      [LANES];
+  logic [LANES-1:0]              lane_posted_end;
+
+  // Posted TLPs queued and left, per VC
+  logic [POST_TAG_W-1:0]         posted_queued_r [NUM_VCS];
+  logic [POST_TAG_W-1:0]         posted_queued_nxt [NUM_VCS];
+  logic [POST_TAG_W-1:0]         posted_left_r   [NUM_VCS];
+  logic [POST_TAG_W-1:0]         posted_left_nxt [NUM_VCS];
+
+  // Queues, indexed vc * NUM_CLASSES + class
+  logic [LANES-1:0]              q_addr_push    [NUM_QUEUES];
+  logic [LANES-1:0]              q_desc_push    [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]         q_head_valid;
+  tx_desc_t                      q_head         [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]         q_head_met;
+  logic [NUM_QUEUES-1:0]         q_head_stale;
+  logic [NUM_QUEUES-1:0]         q_desc_pop;
+  logic [TXQ_ADDR_W-1:0]         q_head_addr    [NUM_QUEUES][LANES];
+  logic [2:0]                    q_addr_pop     [NUM_QUEUES];
+  logic [DESC_CNT_W-1:0]         q_desc_count   [NUM_QUEUES];
+
+  // Cells held per queue
+  logic [TXQ_COUNT_W-1:0]        used_r         [NUM_QUEUES];
+  logic [TXQ_COUNT_W-1:0]        used_nxt       [NUM_QUEUES];
+  logic [TXQ_COUNT_W-1:0]        shared_used;
+
+  // Credits consumed, per VC
+  logic [HDR_CRED_W-1:0]         cc_ph_r        [NUM_VCS];
+  logic [DATA_CRED_W-1:0]        cc_pd_r        [NUM_VCS];
+  logic [HDR_CRED_W-1:0]         cc_nph_r       [NUM_VCS];
+  logic [DATA_CRED_W-1:0]        cc_npd_r       [NUM_VCS];
+  logic [HDR_CRED_W-1:0]         cc_cplh_r      [NUM_VCS];
+  logic [DATA_CRED_W-1:0]        cc_cpld_r      [NUM_VCS];
+
+  // Scheduling
+  logic [NUM_QUEUES-1:0]         q_credit_ok;
+  logic [NUM_QUEUES-1:0]         q_ready;
+  logic [NUM_QUEUES-1:0]         q_stale_ready;
+  logic [NUM_QUEUES-1:0]         q_intx_drop;
+  logic [NUM_QUEUES-1:0]         q_intx_change;
+  logic [NUM_CLASSES-1:0]        vc_class_ready [NUM_VCS];
+  logic [NUM_CLASSES-1:0]        vc_class_grant [NUM_VCS];
+  logic [$clog2(NUM_CLASSES)-1:0] vc_class_idx  [NUM_VCS];
+  logic [NUM_VCS-1:0]            vc_ready;
+  logic [NUM_VCS-1:0]            vc_advance;
+  logic [VC_W-1:0]               vc_cur_r;
+  logic [3:0]                    vc_served_r;
+  logic [VC_W-1:0]               pick_vc;
+  logic                          pick_valid;
+  logic                          pick_local;
+  logic                          pick_local_cong;
+  logic [QUEUE_W-1:0]            pick_queue;
+  logic [VC_W-1:0]               pick_queue_vc;
+  tlp_class_e                    pick_queue_cls;
+  logic                          pick_discard;
+  logic                          pick_charge;
+  logic                          local_turn_r;
+  logic                          local_vc;
+  logic                          cfg_fits;
+  logic                          cong_fits;
+  tx_hdr_info_t                  cfg_info;
+  tx_hdr_info_t                  cong_info;
+
+  // Output stage
+  logic                          job_ready;
+  tx_job_t                       job;
+  logic [CELL_W-1:0]             job_data;
+  logic [QUEUE_W-1:0]            fetch_queue;
+  logic [2:0]                    fetch_count;
+  logic [TXQ_ADDR_W-1:0]         fetch_addr     [LANES];
+  logic [LANES-1:0]              rd_valid;
+  logic [TXQ_ADDR_W-1:0]         rd_addr        [LANES];
+  logic [LANES-1:0]              rd_grant;
+  logic [LANES-1:0]              rd_data_valid;
+  logic [CELL_W-1:0]             rd_data        [LANES];
+  logic [LANES-1:0]              free_valid;
+  logic [TXQ_ADDR_W-1:0]         free_addr      [LANES];
+  logic [QUEUE_W-1:0]            free_queue     [LANES];
+  logic [TXQ_COUNT_W-1:0]        free_cells;
+  logic [1:0]                    sent_tlps;
+  logic [7:0]                    sent_dwords;
+  logic [2:0]                    out_dropped;
+  logic [2:0]                    local_dropped;
+  logic [3:0]                    drops_owed_r;
+
+  // INTx virtual wires per source port and pin
+  logic [INTX_PINS-1:0]          wire_r         [NUM_PORTS];
+  logic [INTX_PINS-1:0]          wire_collapsed;
+  logic [1:0]                    intx_out_pin   [NUM_VCS];
+  logic                          upstream;
+
+  // Follow the link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= 1'b0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
+  assign link_fall = link_up_r && !i_link_up;
+  assign link_rise = !link_up_r && i_link_up;
+  assign upstream  = (i_cfg.upstream_port == i_port_id);
+
+  // Store every arriving cell
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign wr_valid[l]   = i_cell[l].valid;
+    assign wr_data[l]    = i_cell[l].data;
+    assign lane_queue[l] = QUEUE_W'(i_cell[l].meta.vc * NUM_CLASSES + i_cell[l].meta.cls);
+  end
+
+  ins_cellbuf #(
+    .BANKS     (TXQ_BANKS),
+    .BANK_DEPTH(TXQ_BANK_DEPTH),
+    .WRITES    (LANES),
+    .READS     (LANES),
+    .FREES     (LANES),
+    .DATA_W    (CELL_W)
+  ) u_cellbuf (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_wr_valid     (wr_valid),
+    .i_wr_data      (wr_data),
+    .o_wr_addr      (wr_addr),
+    .i_rd_valid     (rd_valid),
+    .i_rd_addr      (rd_addr),
+    .o_rd_grant     (rd_grant),
+    .o_rd_data_valid(rd_data_valid),
+    .o_rd_data      (rd_data),
+    .i_free_valid   (free_valid),
+    .i_free_addr    (free_addr),
+    .o_free_cells   (free_cells)
+  );
+
+  // Carry header facts from each first cell to the TLP's last cell
+  always_comb begin
+    tx_hdr_info_t info;
+    info = carry_info_r;
+    for (int l = 0; l < LANES; l++) begin
+      if (i_cell[l].valid && i_cell[l].first) begin
+        info = decode_header(i_cell[l].data);
+      end
+      lane_info[l] = info;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_info_r <= '0;
+    end else begin
+      carry_info_r <= lane_info[LANES-1];
+    end
+  end
+
+  // Describe each TLP at its last cell
+  always_comb begin
+    logic [POST_TAG_W-1:0] queued [NUM_VCS];
+    for (int v = 0; v < NUM_VCS; v++) begin
+      queued[v] = posted_queued_r[v];
+    end
+    for (int l = 0; l < LANES; l++) begin
+      cell_meta_t meta;
+      meta = i_cell[l].meta;
+      lane_desc[l] = '{
+        src: meta.src,
+        ro: meta.ro,
+        ncells: meta.ncells,
+        dwords: meta.dwords,
+        data_credits: lane_info[l].data_credits,
+        posted_tag: queued[meta.vc],
+        intx: upstream && (meta.cls == CLS_P) && lane_info[l].intx,
+        intx_pin: lane_info[l].intx_pin,
+        intx_assert: lane_info[l].intx_assert
+      };
+      lane_posted_end[l] = i_cell[l].valid && i_cell[l].last && (meta.cls == CLS_P);
+      if (lane_posted_end[l]) begin
+        queued[meta.vc] = queued[meta.vc] + 1'b1;
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      posted_queued_nxt[v] = queued[v];
+    end
+  end
+
+  // Sort lanes into queues
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int l = 0; l < LANES; l++) begin
+        q_addr_push[q][l] = i_cell[l].valid && (lane_queue[l] == QUEUE_W'(q));
+        q_desc_push[q][l] = q_addr_push[q][l] && i_cell[l].last;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    localparam int CLS = q % NUM_CLASSES;
+    localparam int VC = q / NUM_CLASSES;
+    logic [$clog2(cap_of(CLS)+1)-1:0] cell_count;
+
+    ins_tx_queue #(
+      .RING_DEPTH(cap_of(CLS)),
+      .DESC_DEPTH(DESC_DEPTH),
+      .ORDERED   (CLS != CLS_P),
+      .RO_EXEMPT (CLS == CLS_CPL)
+    ) u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr_push  (q_addr_push[q]),
+      .i_addr       (wr_addr),
+      .i_desc_push  (q_desc_push[q]),
+      .i_desc       (lane_desc),
+      .o_head_valid (q_head_valid[q]),
+      .o_head       (q_head[q]),
+      .o_head_met   (q_head_met[q]),
+      .o_head_stale (q_head_stale[q]),
+      .i_desc_pop   (q_desc_pop[q]),
+      .o_head_addr  (q_head_addr[q]),
+      .i_addr_pop   (q_addr_pop[q]),
+      .i_posted_left(posted_left_r[VC]),
+      .i_link_fall  (link_fall),
+      .i_link_down  (!i_link_up),
+      .o_desc_count (q_desc_count[q]),
+      .o_cell_count (cell_count)
+    );
+  end
+
+  // Count posted TLPs queued and left, per VC
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      posted_left_nxt[v] = posted_left_r[v] +
+                           POST_TAG_W'(q_desc_pop[v*NUM_CLASSES+CLS_P]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        posted_queued_r[v] <= '0;
+        posted_left_r[v]   <= '0;
+      end
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        posted_left_r[v]   <= posted_left_nxt[v];
+        posted_queued_r[v] <= posted_queued_nxt[v];
+      end
+    end
+  end
+
+  // Track cells held per queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      used_nxt[q] = used_r[q];
+      for (int l = 0; l < LANES; l++) begin
+        used_nxt[q] = used_nxt[q] + TXQ_COUNT_W'(q_addr_push[q][l]) -
+                      TXQ_COUNT_W'(free_valid[l] && (free_queue[l] == QUEUE_W'(q)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        used_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        used_r[q] <= used_nxt[q];
+      end
+    end
+  end
+
+  // Report room per queue from its floor, its cap and the shared pool
+  always_comb begin
+    shared_used = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (32'(used_r[q]) > floor_of(q % NUM_CLASSES)) begin
+        shared_used = shared_used + TXQ_COUNT_W'(32'(used_r[q]) - floor_of(q % NUM_CLASSES));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int floor_left;
+      int shared_left;
+      int cap_left;
+      int desc_left;
+      int room;
+      floor_left  = floor_of(q % NUM_CLASSES) - 32'(used_r[q]);
+      shared_left = SHARED - SHARED_SLACK - 32'(shared_used);
+      cap_left    = cap_of(q % NUM_CLASSES) - 32'(used_r[q]);
+      desc_left   = DESC_DEPTH - 1 - 32'(q_desc_count[q]);
+      room = ((floor_left > 0) ? floor_left : 0) + ((shared_left > 0) ? shared_left : 0);
+      if (room > cap_left) begin
+        room = cap_left;
+      end
+      if (room > desc_left) begin
+        room = desc_left;
+      end
+      if (room < 0) begin
+        room = 0;
+      end
+      o_room[q/NUM_CLASSES][q%NUM_CLASSES] = DEPTH_W'(room);
+    end
+  end
+
+  // Check link credits for each queue head
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [DATA_CRED_W-1:0] need;
+        int q;
+        q = v * NUM_CLASSES + c;
+        need = DATA_CRED_W'(q_head[q].data_credits);
+        unique case (c)
+          CLS_P: q_credit_ok[q] =
+            (i_fc_ph_inf[v] || credit_fits_hdr(i_fc_ph_limit[v], cc_ph_r[v], 8'd1)) &&
+            (i_fc_pd_inf[v] || credit_fits_data(i_fc_pd_limit[v], cc_pd_r[v], need));
+          CLS_NP: q_credit_ok[q] =
+            (i_fc_nph_inf[v] || credit_fits_hdr(i_fc_nph_limit[v], cc_nph_r[v], 8'd1)) &&
+            (i_fc_npd_inf[v] || credit_fits_data(i_fc_npd_limit[v], cc_npd_r[v], need));
+          default: q_credit_ok[q] =
+            (i_fc_cplh_inf[v] || credit_fits_hdr(i_fc_cplh_limit[v], cc_cplh_r[v], 8'd1)) &&
+            (i_fc_cpld_inf[v] || credit_fits_data(i_fc_cpld_limit[v], cc_cpld_r[v], need));
+        endcase
+      end
+    end
+  end
+
+  // Collapse INTx wires after the swizzle by the source device number
+  function automatic logic [INTX_PINS-1:0] collapse(input logic [INTX_PINS-1:0] wires[NUM_PORTS]);
+    logic [INTX_PINS-1:0] pins;
+    pins = '0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int n = 0; n < INTX_PINS; n++) begin
+        pins[2'(n+s)] = pins[2'(n+s)] | wires[s][n];
+      end
+    end
+    return pins;
+  endfunction
+
+  always_comb begin
+    wire_collapsed = collapse(wire_r);
+    q_intx_drop    = '0;
+    q_intx_change  = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [INTX_PINS-1:0] wires[NUM_PORTS];
+      logic [INTX_PINS-1:0] collapsed_nxt;
+      tx_desc_t head;
+      head = q_head[v*NUM_CLASSES+CLS_P];
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        wires[s] = wire_r[s];
+      end
+      if (32'(head.src) < NUM_PORTS) begin
+        wires[head.src][head.intx_pin] = head.intx_assert;
+      end
+      collapsed_nxt   = collapse(wires);
+      intx_out_pin[v] = head.intx_pin + head.src[1:0];
+      q_intx_change[v*NUM_CLASSES+CLS_P] =
+        head.intx && (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
+      q_intx_drop[v*NUM_CLASSES+CLS_P] = head.intx && !q_intx_change[v*NUM_CLASSES+CLS_P];
+    end
+  end
+
+  // Decide which heads may leave now
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_stale_ready[q] = q_head_valid[q] && q_head_stale[q];
+      q_ready[q] = q_head_valid[q] && !q_head_stale[q] && link_up_r && q_head_met[q] &&
+                   (q_credit_ok[q] || q_intx_drop[q]);
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_class_ready[v] = q_ready[v*NUM_CLASSES+:NUM_CLASSES];
+      vc_ready[v]       = |vc_class_ready[v];
+    end
+  end
+
+  // Credit checks of the local TLPs
+  assign local_vc  = i_cfg.tc_vc[0];
+  assign cfg_info  = decode_header(i_local_cfg.data);
+  assign cong_info = decode_header(i_local_cong.data);
+
+  function automatic logic local_fits(input tlp_class_e cls, input tx_hdr_info_t info,
+                                      input logic vc);
+    logic [DATA_CRED_W-1:0] need;
+    need = DATA_CRED_W'(info.data_credits);
+    if (cls == CLS_P) begin
+      return (i_fc_ph_inf[vc] || credit_fits_hdr(i_fc_ph_limit[vc], cc_ph_r[vc], 8'd1)) &&
+             (i_fc_pd_inf[vc] || credit_fits_data(i_fc_pd_limit[vc], cc_pd_r[vc], need));
+    end
+    return (i_fc_cplh_inf[vc] || credit_fits_hdr(i_fc_cplh_limit[vc], cc_cplh_r[vc], 8'd1)) &&
+           (i_fc_cpld_inf[vc] || credit_fits_data(i_fc_cpld_limit[vc], cc_cpld_r[vc], need));
+  endfunction
+
+  assign cfg_fits  = i_local_cfg.valid && local_fits(i_local_cfg.cls, cfg_info, local_vc);
+  assign cong_fits = i_local_cong.valid && local_fits(i_local_cong.cls, cong_info, local_vc);
+
+  // Choose the VC by weighted round robin
+  always_comb begin
+    if (vc_ready[vc_cur_r]) begin
+      pick_vc = vc_cur_r;
+    end else begin
+      pick_vc = ~vc_cur_r;
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_class_arb
+    ins_rr_arb #(
+      .N(NUM_CLASSES)
+    ) u_class_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (vc_class_ready[v]),
+      .i_advance  (vc_advance[v]),
+      .o_grant    (vc_class_grant[v]),
+      .o_grant_idx(vc_class_idx[v]),
+      .o_valid    ()
+    );
+  end
+
+  // Pick one TLP a cycle: discards first, then local TLPs, then the queues
+  always_comb begin
+    pick_valid      = 1'b0;
+    pick_local      = 1'b0;
+    pick_local_cong = 1'b0;
+    pick_queue      = '0;
+    pick_queue_vc   = '0;
+    pick_queue_cls  = CLS_P;
+    pick_discard    = 1'b0;
+    vc_advance      = '0;
+    if (q_stale_ready != '0) begin
+      pick_valid   = 1'b1;
+      pick_discard = 1'b1;
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+        if (q_stale_ready[q]) begin
+          pick_queue     = QUEUE_W'(q);
+          pick_queue_vc  = VC_W'(q / NUM_CLASSES);
+          pick_queue_cls = tlp_class_e'(q % NUM_CLASSES);
+        end
+      end
+    end else if (link_up_r && (cfg_fits || cong_fits)) begin
+      pick_valid      = 1'b1;
+      pick_local      = 1'b1;
+      pick_local_cong = cong_fits && (!cfg_fits || local_turn_r);
+    end else if (vc_ready != '0) begin
+      pick_valid = 1'b1;
+      pick_queue_vc  = pick_vc;
+      pick_queue_cls = tlp_class_e'(vc_class_idx[pick_vc]);
+      pick_queue     = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
+      vc_advance[pick_vc] = job_ready;
+    end
+  end
+
+  assign pick_charge = job_ready && pick_valid && !pick_discard &&
+                       !(!pick_local && q_intx_drop[pick_queue]);
+
+  // Hand the pick to the output stage
+  always_comb begin
+    tx_desc_t head;
+    head = q_head[pick_queue];
+    job = '{
+      local_tlp: pick_local,
+      queue: pick_queue,
+      src: head.src,
+      cls: pick_queue_cls,
+      ncells: head.ncells,
+      dwords: head.dwords,
+      discard: pick_discard || link_fall,
+      silent: q_intx_drop[pick_queue] && !pick_discard,
+      edit: q_intx_change[pick_queue] && !pick_discard,
+      code: (head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
+            8'(intx_out_pin[pick_queue_vc])
+    };
+    job_data = '0;
+    if (pick_local) begin
+      job.src    = i_port_id;
+      job.ncells = NCELLS_W'(1);
+      job.edit   = 1'b0;
+      job.silent = 1'b0;
+      if (pick_local_cong) begin
+        job.cls    = i_local_cong.cls;
+        job.dwords = TLP_DW_W'(i_local_cong.dwords);
+        job_data   = i_local_cong.data;
+      end else begin
+        job.cls    = i_local_cfg.cls;
+        job.dwords = TLP_DW_W'(i_local_cfg.dwords);
+        job_data   = i_local_cfg.data;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_desc_pop[q] = job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(q));
+      q_addr_pop[q] = (fetch_queue == QUEUE_W'(q)) ? fetch_count : 3'd0;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      fetch_addr[l] = q_head_addr[fetch_queue][l];
+    end
+  end
+
+  // Local TLPs are taken at once while the link is down
+  assign o_local_cfg_ready  = link_up_r ? (job_ready && pick_local && !pick_local_cong) : 1'b1;
+  assign o_local_cong_ready = link_up_r ? (job_ready && pick_local && pick_local_cong) : 1'b1;
+  assign local_dropped      = link_up_r ? 3'd0 :
+                              3'(i_local_cfg.valid) + 3'(i_local_cong.valid);
+
+  // Update scheduling state on a pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vc_cur_r     <= '0;
+      vc_served_r  <= '0;
+      local_turn_r <= 1'b0;
+    end else if (job_ready && pick_valid) begin
+      if (pick_local) begin
+        local_turn_r <= !pick_local_cong;
+      end else if (!pick_discard) begin
+        logic [3:0] weight;
+        logic [3:0] served;
+        weight = (i_cfg.vc_weight[pick_vc] == '0) ? 4'd1 : i_cfg.vc_weight[pick_vc];
+        served = (pick_vc == vc_cur_r) ? vc_served_r + 1'b1 : 4'd1;
+        if (served >= weight) begin
+          vc_cur_r    <= ~pick_vc;
+          vc_served_r <= '0;
+        end else begin
+          vc_cur_r    <= pick_vc;
+          vc_served_r <= served;
+        end
+      end
+    end
+  end
+
+  // Charge link credits, and start them again at every rising link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_rise) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        cc_ph_r[v]   <= '0;
+        cc_pd_r[v]   <= '0;
+        cc_nph_r[v]  <= '0;
+        cc_npd_r[v]  <= '0;
+        cc_cplh_r[v] <= '0;
+        cc_cpld_r[v] <= '0;
+      end
+    end else if (pick_charge) begin
+      logic [VC_W-1:0]        vc;
+      tlp_class_e             cls;
+      logic [DATA_CRED_W-1:0] need;
+      if (pick_local) begin
+        vc   = local_vc;
+        cls  = pick_local_cong ? i_local_cong.cls : i_local_cfg.cls;
+        need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
+      end else begin
+        vc   = pick_queue_vc;
+        cls  = pick_queue_cls;
+        need = DATA_CRED_W'(q_head[pick_queue].data_credits);
+      end
+      unique case (cls)
+        CLS_P: begin
+          cc_ph_r[vc] <= cc_ph_r[vc] + 1'b1;
+          cc_pd_r[vc] <= cc_pd_r[vc] + need;
+        end
+        CLS_NP: begin
+          cc_nph_r[vc] <= cc_nph_r[vc] + 1'b1;
+          cc_npd_r[vc] <= cc_npd_r[vc] + need;
+        end
+        default: begin
+          cc_cplh_r[vc] <= cc_cplh_r[vc] + 1'b1;
+          cc_cpld_r[vc] <= cc_cpld_r[vc] + need;
+        end
+      endcase
+    end
+  end
+
+  // Record the wire an INTx message leaves with
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        wire_r[s] <= '0;
+      end
+    end else if (job_ready && pick_valid && !pick_local && !pick_discard &&
+                 (pick_queue_cls == CLS_P) && q_head[pick_queue].intx &&
+                 (32'(q_head[pick_queue].src) < NUM_PORTS)) begin
+      wire_r[q_head[pick_queue].src][q_head[pick_queue].intx_pin] <=
+        q_head[pick_queue].intx_assert;
+    end
+  end
+
+  ins_tx_out u_out (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_job_valid    (pick_valid),
+    .i_job          (job),
+    .i_job_data     (job_data),
+    .o_job_ready    (job_ready),
+    .o_fetch_queue  (fetch_queue),
+    .o_fetch_count  (fetch_count),
+    .i_fetch_addr   (fetch_addr),
+    .o_rd_valid     (rd_valid),
+    .o_rd_addr      (rd_addr),
+    .i_rd_grant     (rd_grant),
+    .i_rd_data_valid(rd_data_valid),
+    .i_rd_data      (rd_data),
+    .o_free_valid   (free_valid),
+    .o_free_addr    (free_addr),
+    .o_free_queue   (free_queue),
+    .i_link_up      (link_up_r),
+    .i_link_fall    (link_fall),
+    .o_tx_valid     (o_tx_valid),
+    .o_tx_data      (o_tx_data),
+    .o_tx_sop       (o_tx_sop),
+    .o_tx_eop       (o_tx_eop),
+    .o_tx_eop_dw    (o_tx_eop_dw),
+    .i_tx_ready     (i_tx_ready),
+    .o_ur           (o_ur),
+    .i_ur_ready     (i_ur_ready),
+    .o_sent_tlps    (sent_tlps),
+    .o_sent_dwords  (sent_dwords),
+    .o_dropped      (out_dropped)
+  );
+
+  // Report depth per VC and counts per cycle
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [TXQ_COUNT_W-1:0] total;
+      total = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        total = total + used_r[v*NUM_CLASSES+c];
+      end
+      o_depth[v] = DEPTH_W'(total);
+    end
+  end
+
+  // Spread bursts of drops over later cycles, three a cycle at most
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_owed_r <= '0;
+      o_stat       <= '0;
+    end else begin
+      logic [3:0] owed;
+      owed = drops_owed_r + 4'(out_dropped) + 4'(local_dropped);
+      o_stat.tlps   <= sent_tlps;
+      o_stat.dwords <= sent_dwords;
+      o_stat.drops  <= (owed > 4'd3) ? 2'd3 : owed[1:0];
+      drops_owed_r  <= (owed > 4'd3) ? owed - 4'd3 : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_space_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(used_r[0]) + 32'(used_r[1]) + 32'(used_r[2]) + 32'(used_r[3]) + 32'(used_r[4]) +
+    32'(used_r[5]) <= USABLE);
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_desc_pop));
+  a_ur_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ur.valid && !i_ur_ready |=> o_ur.valid && $stable(o_ur.data));
+  a_local_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_local_cfg.valid && !o_local_cfg_ready |=> i_local_cfg.valid);
+`endif
 
 endmodule

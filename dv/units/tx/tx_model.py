@@ -1,0 +1,440 @@
+"""TLP builder, reorder-buffer driver and checker for the transmit unit."""
+import random
+from collections import deque
+
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+P, NP, CPL = 0, 1, 2
+CLASS_NAME = {P: "P", NP: "NP", CPL: "CPL"}
+LANES = 4
+NUM_VCS = 2
+CELL_DW = 8
+SEG_DW = 16
+HDR_MOD = 1 << 8
+DATA_MOD = 1 << 12
+MASK32 = (1 << 32) - 1
+INTX_ASSERT = 0x20
+INTX_DEASSERT = 0x24
+
+
+def data_credits(dw0):
+    """Data credits of a TLP from its first header dword."""
+    fmt = (dw0 >> 29) & 7
+    length = dw0 & 0x3FF
+    if not fmt & 2:
+        return 0
+    if length == 0:
+        length = 1024
+    return (length + 3) // 4
+
+
+class Tlp:
+    """One TLP with its dwords and switch metadata."""
+
+    def __init__(self, uid, vc, cls, src, dwords, ro=False, intx=None):
+        self.uid = uid
+        self.vc = vc
+        self.cls = cls
+        self.src = src
+        self.ro = ro
+        self.dwords = dwords
+        self.intx = intx
+        self.ncells = (len(dwords) + CELL_DW - 1) // CELL_DW
+        self.dcred = data_credits(dwords[0])
+        self.local = False
+
+    @property
+    def queue(self):
+        return self.vc * 3 + self.cls
+
+    def cells(self):
+        out = []
+        for c in range(self.ncells):
+            value = 0
+            for j, dw in enumerate(self.dwords[c * CELL_DW:(c + 1) * CELL_DW]):
+                value |= dw << (32 * j)
+            out.append(value)
+        return out
+
+    def __repr__(self):
+        return f"TLP {self.uid} vc{self.vc} {CLASS_NAME[self.cls]} src{self.src} {len(self.dwords)}DW"
+
+
+def build(uid, vc, cls, src, payload_dw=0, ro=False, rng=None):
+    """A memory write, memory read or completion with data, tagged by uid in dword 2."""
+    rng = rng or random
+    attr = (1 << 13) if ro else 0
+    if cls == P:
+        hdr = [(0b011 << 29) | attr | (payload_dw & 0x3FF), (src << 24) | 0xFF, 0x5A000000 | uid, 0]
+    elif cls == NP:
+        hdr = [(0b001 << 29) | attr | 16, (src << 24) | 0xFF, 0x5A000000 | uid, 0]
+        payload_dw = 0
+    else:
+        hdr = [(0b010 << 29) | (0b01010 << 24) | attr | (payload_dw & 0x3FF), src << 16,
+               0x5A000000 | uid]
+    payload = [rng.getrandbits(32) for _ in range(payload_dw)]
+    return Tlp(uid, vc, cls, src, hdr + payload, ro=ro)
+
+
+def build_intx(uid, vc, src, pin, assert_wire):
+    """An Assert_INTx or Deassert_INTx message from a downstream port."""
+    code = (INTX_ASSERT if assert_wire else INTX_DEASSERT) + pin
+    hdr = [(0b001 << 29) | (0b10100 << 24), (src << 24) | code, 0x5A000000 | uid, 0]
+    return Tlp(uid, vc, P, src, hdr, intx=(pin, assert_wire))
+
+
+def build_local(uid, cls, src):
+    """A one-cell TLP that the switch generates."""
+    if cls == P:
+        dws = [(0b011 << 29) | (0b10000 << 24) | 1, (src << 24) | 0x7F, 0x5A000000 | uid, 0,
+               0x12345678]
+    else:
+        dws = [(0b010 << 29) | (0b01010 << 24) | 1, src << 16, 0x5A000000 | uid, 0xCAFEF00D]
+    tlp = Tlp(uid, 0, cls, src, dws)
+    tlp.local = True
+    return tlp
+
+
+def uid_of(dwords):
+    return dwords[2] & 0xFFFFFF
+
+
+class Harness:
+    """Drives the harness pins once a cycle and checks every TLP that leaves."""
+
+    def __init__(self, dut, port_id=3, upstream=0, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.port_id = port_id
+        self.upstream = upstream
+        self.log = dut._log
+        self.cycle = 0
+        self.tx_ready_prob = 1.0
+        self.ur_ready_prob = 1.0
+        self.link_up = True
+        self.hooks = []
+        self.weights = [1, 1]
+        self.inf = [[False] * 6 for _ in range(NUM_VCS)]
+        self.reset_model()
+
+    def reset_model(self):
+        self.pending = [deque() for _ in range(6)]
+        self.inflight = None
+        self.rr = 0
+        self.local_q = {"cfg": deque(), "cong": deque()}
+        self.local_cur = {"cfg": None, "cong": None}
+        self.limit = [[0] * 6 for _ in range(NUM_VCS)]
+        self.consumed = [[0] * 6 for _ in range(NUM_VCS)]
+        self.expected = {}
+        self.enq_order = []
+        self.posted_enqueued = [0] * NUM_VCS
+        self.posted_done = [0] * NUM_VCS
+        self.barrier = {}
+        self.queue_seq = [deque() for _ in range(6)]
+        self.sent = []
+        self.sent_uids = set()
+        self.partial = None
+        self.beats = 0
+        self.two_start_beats = 0
+        self.ur = []
+        self.drops = 0
+        self.stat_tlps = 0
+        self.discardable = set()
+        self.wires = {}
+        self.intx_expect = [deque() for _ in range(NUM_VCS)]
+        self.local_sent_at = {}
+
+    # Settings and credits
+    def set_limit(self, vc, kind, value):
+        self.limit[vc][kind] = value
+
+    def grant(self, vc, kind, amount):
+        """Return credits, never advertising more than the field can express."""
+        window = 100 if kind % 2 == 0 else 1800
+        self.limit[vc][kind] = min(self.limit[vc][kind] + amount,
+                                   max(self.limit[vc][kind], self.consumed[vc][kind] + window))
+
+    def open_credits(self):
+        """Keep every credit type topped up from now on."""
+        def top_up(hh):
+            for vc in range(NUM_VCS):
+                for kind in range(6):
+                    hh.grant(vc, kind, 4000)
+        top_up(self)
+        self.hooks.append(top_up)
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 0
+        self.drive_idle()
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.reset_model()
+        self.log.info("reset released")
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.i_port_id.value = self.port_id
+        dut.i_upstream_port.value = self.upstream
+        dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
+        dut.i_tc0_vc.value = 0
+        for name in ("i_cell_valid", "i_cell_first", "i_cell_last", "i_cell_src", "i_cell_vc",
+                     "i_cell_cls", "i_cell_ro", "i_cell_ncells", "i_cell_dwords", "i_cell_data"):
+            getattr(dut, name).value = 0
+        for name in ("i_cfg_valid", "i_cfg_cls", "i_cfg_dwords", "i_cfg_data", "i_cong_valid",
+                     "i_cong_cls", "i_cong_dwords", "i_cong_data"):
+            getattr(dut, name).value = 0
+        dut.i_tx_ready.value = 0
+        dut.i_ur_ready.value = 0
+        dut.i_link_up.value = 1 if self.link_up else 0
+        self.drive_limits()
+
+    def drive_limits(self):
+        dut = self.dut
+        names = ["i_ph_limit", "i_pd_limit", "i_nph_limit", "i_npd_limit", "i_cplh_limit",
+                 "i_cpld_limit"]
+        for kind, name in enumerate(names):
+            width = 8 if kind % 2 == 0 else 12
+            mod = 1 << width
+            value = 0
+            for vc in range(NUM_VCS):
+                value |= (self.limit[vc][kind] % mod) << (width * vc)
+            getattr(dut, name).value = value
+        inf = 0
+        for kind in range(6):
+            for vc in range(NUM_VCS):
+                if self.inf[vc][kind]:
+                    inf |= 1 << (kind * NUM_VCS + vc)
+        dut.i_inf.value = inf
+
+    # Traffic
+    def push(self, tlp):
+        """Queue a TLP in the reorder-buffer model."""
+        self.expected[tlp.uid] = tlp
+        self.pending[tlp.queue].append(tlp)
+
+    def push_local(self, which, tlp):
+        self.expected[tlp.uid] = tlp
+        self.local_q[which].append(tlp)
+
+    def note_enqueued(self, tlp):
+        """The TLP's last cell went to the DUT: record its order facts."""
+        self.enq_order.append(tlp.uid)
+        self.queue_seq[tlp.queue].append(tlp.uid)
+        if tlp.cls == P:
+            self.posted_enqueued[tlp.vc] += 1
+            if tlp.intx is not None and self.port_id == self.upstream:
+                self.intx_expect[tlp.vc].append(tlp)
+        else:
+            self.barrier[tlp.uid] = self.posted_enqueued[tlp.vc]
+
+    def room(self):
+        raw = int(self.dut.o_room.value)
+        return [(raw >> (10 * q)) & 0x3FF for q in range(6)]
+
+    def plan_cells(self):
+        """Choose up to four cells for this cycle, never past the room."""
+        budget = self.room()
+        lanes = []
+        starts = 0
+        if self.inflight is not None:
+            tlp, cells, idx = self.inflight
+            budget[tlp.queue] -= len(cells) - idx
+        while len(lanes) < LANES:
+            if self.inflight is None:
+                if starts == 2:
+                    break
+                chosen = None
+                for k in range(6):
+                    q = (self.rr + k) % 6
+                    if self.pending[q] and budget[q] >= self.pending[q][0].ncells:
+                        chosen = q
+                        break
+                if chosen is None:
+                    break
+                self.rr = (chosen + 1) % 6
+                tlp = self.pending[chosen].popleft()
+                budget[chosen] -= tlp.ncells
+                self.inflight = (tlp, tlp.cells(), 0)
+                starts += 1
+            tlp, cells, idx = self.inflight
+            lanes.append((tlp, idx, cells[idx]))
+            idx += 1
+            if idx == len(cells):
+                self.inflight = None
+            else:
+                self.inflight = (tlp, cells, idx)
+        return lanes
+
+    def drive_cells(self, lanes):
+        dut = self.dut
+        fields = {k: 0 for k in ("valid", "first", "last", "src", "vc", "cls", "ro", "ncells",
+                                 "dwords", "data")}
+        for lane, (tlp, idx, data) in enumerate(lanes):
+            fields["valid"] |= 1 << lane
+            fields["first"] |= (idx == 0) << lane
+            fields["last"] |= (idx == tlp.ncells - 1) << lane
+            fields["src"] |= tlp.src << (4 * lane)
+            fields["vc"] |= tlp.vc << lane
+            fields["cls"] |= tlp.cls << (2 * lane)
+            fields["ro"] |= int(tlp.ro) << lane
+            fields["ncells"] |= tlp.ncells << (4 * lane)
+            fields["dwords"] |= len(tlp.dwords) << (7 * lane)
+            fields["data"] |= data << (256 * lane)
+            if idx == tlp.ncells - 1:
+                self.note_enqueued(tlp)
+        for key, value in fields.items():
+            getattr(dut, "i_cell_" + key).value = value
+
+    def drive_local(self):
+        dut = self.dut
+        for which in ("cfg", "cong"):
+            if self.local_cur[which] is None and self.local_q[which]:
+                self.local_cur[which] = self.local_q[which].popleft()
+            tlp = self.local_cur[which]
+            getattr(dut, f"i_{which}_valid").value = int(tlp is not None)
+            if tlp is not None:
+                getattr(dut, f"i_{which}_cls").value = tlp.cls
+                getattr(dut, f"i_{which}_dwords").value = len(tlp.dwords)
+                getattr(dut, f"i_{which}_data").value = tlp.cells()[0]
+
+    # Checks
+    def kind_of(self, tlp):
+        return 2 * tlp.cls
+
+    def check_tlp(self, dwords):
+        uid = uid_of(dwords)
+        assert uid in self.expected, f"unknown TLP {uid:#x} left the port"
+        assert uid not in self.sent_uids, f"TLP {uid} left twice"
+        tlp = self.expected[uid]
+        want = list(tlp.dwords)
+        if tlp.intx is not None and self.port_id == self.upstream:
+            assert self.intx_expect[tlp.vc], f"{tlp} left but the collapsed wire did not change"
+            want_tlp, code = self.next_intx(tlp.vc)
+            assert want_tlp is tlp, f"INTx {tlp} left, expected {want_tlp}"
+            want[1] = (want[1] & ~0xFF) | code
+        assert dwords == want, f"{tlp} altered"
+        self.sent_uids.add(uid)
+        self.sent.append(tlp)
+        if tlp.local:
+            self.local_sent_at[uid] = len(self.sent)
+            vc = 0
+        else:
+            vc = tlp.vc
+            seq = self.queue_seq[tlp.queue]
+            while seq and seq[0] in self.discardable and seq[0] != uid:
+                seq.popleft()
+            assert seq and seq[0] == uid, f"{tlp} left out of order in its queue"
+            seq.popleft()
+            if tlp.cls == P:
+                self.posted_done[vc] += 1
+            elif not (tlp.cls == CPL and tlp.ro) and not self.discardable:
+                assert self.posted_done[vc] >= self.barrier[uid], \
+                    f"{tlp} passed earlier posted TLPs ({self.posted_done[vc]} of {self.barrier[uid]} left)"
+        kind = 2 * tlp.cls
+        for part, need in ((kind, 1), (kind + 1, tlp.dcred)):
+            self.consumed[vc][part] += need
+            if not self.inf[vc][part]:
+                assert self.consumed[vc][part] <= self.limit[vc][part], \
+                    f"{tlp} overran credit type {part} of VC{vc}"
+
+    def next_intx(self, vc):
+        """Run the collapse over queued INTx messages until one must leave."""
+        while self.intx_expect[vc]:
+            tlp = self.intx_expect[vc].popleft()
+            pin, level = tlp.intx
+            wire = (pin + tlp.src) % 4
+            before = self.collapsed(wire)
+            self.wires[(tlp.src, pin)] = level
+            after = self.collapsed(wire)
+            if before != after:
+                code = (INTX_ASSERT if level else INTX_DEASSERT) + wire
+                return tlp, code
+            self.sent_uids.add(tlp.uid)
+            self.posted_done[vc] += 1
+            seq = self.queue_seq[tlp.queue]
+            assert seq and seq[0] == tlp.uid
+            seq.popleft()
+        return None, None
+
+    def collapsed(self, wire):
+        return any(level for (src, pin), level in self.wires.items() if (pin + src) % 4 == wire)
+
+    def take_beat(self, data, sop, eop, eop_dw):
+        self.beats += 1
+        if sop == 3:
+            self.two_start_beats += 1
+        for seg in range(2):
+            is_sop = (sop >> seg) & 1
+            is_eop = (eop >> seg) & 1
+            if self.partial is None:
+                if not is_sop:
+                    assert seg == 1 and not is_eop, "segment without a TLP start"
+                    continue
+                self.partial = []
+            else:
+                assert not is_sop, "TLP started before the previous one ended"
+            seg_data = (data >> (512 * seg)) & ((1 << 512) - 1)
+            count = ((eop_dw >> (4 * seg)) & 0xF) + 1 if is_eop else SEG_DW
+            self.partial.extend((seg_data >> (32 * j)) & MASK32 for j in range(count))
+            if is_eop:
+                self.check_tlp(self.partial)
+                self.partial = None
+
+    async def step(self, drive=True):
+        """Run one cycle: drive at the falling edge, then sample what transfers."""
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        for hook in list(self.hooks):
+            hook(self)
+        dut.i_link_up.value = 1 if self.link_up else 0
+        dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
+        self.drive_limits()
+        self.drive_cells(self.plan_cells() if drive else [])
+        self.drive_local()
+        tx_ready = self.rng.random() < self.tx_ready_prob
+        ur_ready = self.rng.random() < self.ur_ready_prob
+        dut.i_tx_ready.value = int(tx_ready)
+        dut.i_ur_ready.value = int(ur_ready)
+        await ReadOnly()
+        if int(dut.o_tx_valid.value) and tx_ready:
+            self.take_beat(int(dut.o_tx_data.value), int(dut.o_tx_sop.value),
+                           int(dut.o_tx_eop.value), int(dut.o_tx_eop_dw.value))
+        if int(dut.o_ur_valid.value) and ur_ready:
+            self.ur.append((int(dut.o_ur_src.value), int(dut.o_ur_data.value)))
+        for which in ("cfg", "cong"):
+            if self.local_cur[which] is not None and int(getattr(dut, f"o_{which}_ready").value):
+                tlp = self.local_cur[which]
+                if not self.link_up:
+                    self.discardable.add(tlp.uid)
+                self.local_cur[which] = None
+        self.drops += int(dut.o_stat_drops.value)
+        self.stat_tlps += int(dut.o_stat_tlps.value)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000, what="traffic"):
+        """Run until every expected TLP has left, or fail at the cycle watchdog."""
+        for _ in range(limit):
+            if self.idle():
+                return
+            await self.step()
+        missing = [self.expected[u] for u in self.expected
+                   if u not in self.sent_uids and u not in self.discardable][:8]
+        raise AssertionError(f"watchdog: {what} still waiting after {limit} cycles: {missing}")
+
+    def idle(self):
+        if any(self.pending) or self.inflight is not None:
+            return False
+        if any(self.local_q.values()) or any(v is not None for v in self.local_cur.values()):
+            return False
+        done = self.sent_uids | self.discardable
+        return all(u in done for u in self.expected)
+
+    def queued_uids(self):
+        return [u for u in self.enq_order if u not in self.sent_uids]

@@ -1,0 +1,2 @@
+UNIT_TOP := tb_tx
+UNIT_TESTS := test_tx

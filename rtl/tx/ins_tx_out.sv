@@ -1,0 +1,472 @@
+// Transmit output stage
+module ins_tx_out
+  import ins_pkg::*;
+  import ins_tx_pkg::*;
+#(
+  parameter int  WINDOW    = 16,
+  parameter int  UR_DEPTH  = 4,
+  localparam int WIN_PTR_W = $clog2(WINDOW),
+  localparam int WIN_CNT_W = $clog2(WINDOW + 1)
+) (
+  input  logic                               i_clk,
+  input  logic                               i_rst_n,
+
+  // Picked TLPs
+  input  logic                               i_job_valid,
+  input  tx_job_t                            i_job,
+  input  logic [CELL_W-1:0]                  i_job_data,
+  output logic                               o_job_ready,
+
+  // Cell addresses of the queue being fetched
+  output logic [QUEUE_W-1:0]                 o_fetch_queue,
+  output logic [2:0]                         o_fetch_count,
+  input  logic [TXQ_ADDR_W-1:0]              i_fetch_addr   [CELLS_PER_BEAT],
+
+  // Cell buffer reads and frees
+  output logic [CELLS_PER_BEAT-1:0]          o_rd_valid,
+  output logic [TXQ_ADDR_W-1:0]              o_rd_addr      [CELLS_PER_BEAT],
+  input  logic [CELLS_PER_BEAT-1:0]          i_rd_grant,
+  input  logic [CELLS_PER_BEAT-1:0]          i_rd_data_valid,
+  input  logic [CELL_W-1:0]                  i_rd_data      [CELLS_PER_BEAT],
+  output logic [CELLS_PER_BEAT-1:0]          o_free_valid,
+  output logic [TXQ_ADDR_W-1:0]              o_free_addr    [CELLS_PER_BEAT],
+  output logic [QUEUE_W-1:0]                 o_free_queue   [CELLS_PER_BEAT],
+
+  // Link state
+  input  logic                               i_link_up,
+  input  logic                               i_link_fall,
+
+  // Link transmit beat
+  output logic                               o_tx_valid,
+  output logic [BEAT_W-1:0]                  o_tx_data,
+  output logic [NUM_SEGS-1:0]                o_tx_sop,
+  output logic [NUM_SEGS-1:0]                o_tx_eop,
+  output logic [NUM_SEGS-1:0][DW_IDX_W-1:0]  o_tx_eop_dw,
+  input  logic                               i_tx_ready,
+
+  // Discarded requests for UR completion
+  output tx_ur_t                             o_ur,
+  input  logic                               i_ur_ready,
+
+  // Counts for this cycle
+  output logic [1:0]                         o_sent_tlps,
+  output logic [7:0]                         o_sent_dwords,
+  output logic [2:0]                         o_dropped
+);
+
+  localparam int LANES = CELLS_PER_BEAT;
+  localparam int UR_W = PORT_W + CELL_W;
+
+  // Job being fetched
+  logic                     job_valid_r;
+  tx_job_t                  job_r;
+  logic [CELL_W-1:0]        job_data_r;
+  logic [NCELLS_W-1:0]      job_next_r;
+  logic [NCELLS_W-1:0]      job_left;
+  logic [2:0]               fetch_count;
+  logic                     job_done;
+
+  // Window of cells in leaving order
+  tx_slot_t                 slot_r         [WINDOW];
+  logic [CELL_W-1:0]        slot_data_r    [WINDOW];
+  logic [WINDOW-1:0]        slot_fetched_r;
+  logic [WINDOW-1:0]        slot_pending_r;
+  logic [WIN_PTR_W-1:0]     win_head_r;
+  logic [WIN_PTR_W-1:0]     win_tail_r;
+  logic [WIN_CNT_W-1:0]     win_count_r;
+  logic [WIN_CNT_W-1:0]     win_free;
+
+  // Reads in flight
+  logic [WIN_PTR_W-1:0]     rd_slot        [LANES];
+  logic [WIN_PTR_W-1:0]     rd_slot_r      [LANES];
+
+  // Head of the window
+  tx_slot_t                 head_slot      [LANES];
+  logic [CELL_W-1:0]        head_data      [LANES];
+  logic [LANES-1:0]         head_avail;
+
+  // Segment choice
+  logic [1:0]               a_cells;
+  logic                     a_ok;
+  logic                     a_ends;
+  logic                     a_discard;
+  logic                     a_ur;
+  logic [1:0]               b_base;
+  logic [1:0]               b_cells;
+  logic                     b_ok;
+  logic                     b_ends;
+  logic                     b_discard;
+  logic                     b_ur;
+  logic                     take_a;
+  logic                     take_b;
+  logic                     send;
+  logic [2:0]               pop_count;
+  logic                     sink_ur;
+  logic [2:0]               sink_drops;
+
+  // Output register
+  logic                     out_valid_r;
+  logic                     out_stale_r;
+  logic [BEAT_W-1:0]        out_data_r;
+  logic [NUM_SEGS-1:0]      out_sop_r;
+  logic [NUM_SEGS-1:0]      out_eop_r;
+  logic [NUM_SEGS-1:0][DW_IDX_W-1:0] out_eop_dw_r;
+  logic [NUM_SEGS-1:0]      out_np_r;
+  logic                     out_second_r;
+  logic [PORT_W-1:0]        out_src_r      [NUM_SEGS];
+  logic                     out_ready;
+  logic                     flush;
+  logic                     flush_ur;
+  logic                     flush_seg;
+  logic [2:0]               flush_drops;
+
+  // UR queue
+  logic                     ur_push;
+  logic [UR_W-1:0]          ur_push_data;
+  logic                     ur_empty;
+  logic                     ur_full;
+  logic [UR_W-1:0]          ur_head;
+
+  // Fetch up to four cells of the job a cycle
+  assign win_free  = WIN_CNT_W'(WINDOW) - win_count_r;
+  assign job_left  = job_r.ncells - job_next_r;
+
+  always_comb begin
+    fetch_count = '0;
+    if (job_valid_r) begin
+      fetch_count = (job_left > NCELLS_W'(LANES)) ? 3'(LANES) : 3'(job_left);
+      if (32'(fetch_count) > 32'(win_free)) begin
+        fetch_count = 3'(win_free);
+      end
+    end
+  end
+
+  assign job_done      = job_valid_r && (NCELLS_W'(fetch_count) == job_left);
+  assign o_job_ready   = !job_valid_r || job_done;
+  assign o_fetch_queue = job_r.queue;
+  assign o_fetch_count = job_r.local_tlp ? 3'd0 : fetch_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+      job_next_r  <= '0;
+    end else if (o_job_ready) begin
+      job_valid_r <= i_job_valid;
+      job_next_r  <= '0;
+    end else begin
+      job_next_r  <= job_next_r + NCELLS_W'(fetch_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_job_ready && i_job_valid) begin
+      job_r      <= i_job;
+      job_data_r <= i_job_data;
+      if (i_link_fall) begin
+        job_r.discard <= 1'b1;
+      end
+    end else if (i_link_fall) begin
+      job_r.discard <= 1'b1;
+    end
+  end
+
+  // Pick the oldest cells still to be read
+  always_comb begin
+    logic [2:0] found;
+    found = '0;
+    o_rd_valid = '0;
+    for (int l = 0; l < LANES; l++) begin
+      rd_slot[l]   = '0;
+      o_rd_addr[l] = '0;
+    end
+    for (int j = 0; j < WINDOW; j++) begin
+      logic [WIN_PTR_W-1:0] idx;
+      idx = win_head_r + WIN_PTR_W'(j);
+      if ((32'(j) < 32'(win_count_r)) && !slot_fetched_r[idx] && !slot_pending_r[idx] &&
+          (found < 3'(LANES))) begin
+        o_rd_valid[found[1:0]] = 1'b1;
+        o_rd_addr[found[1:0]]  = slot_r[idx].addr;
+        rd_slot[found[1:0]]    = idx;
+        found = found + 1'b1;
+      end
+    end
+  end
+
+  // Return read cells to their bank
+  for (genvar l = 0; l < LANES; l++) begin : g_free
+    assign o_free_valid[l] = i_rd_data_valid[l];
+    assign o_free_addr[l]  = slot_r[rd_slot_r[l]].addr;
+    assign o_free_queue[l] = slot_r[rd_slot_r[l]].queue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (i_rd_grant[l]) begin
+        rd_slot_r[l] <= rd_slot[l];
+      end
+    end
+  end
+
+  // Look at the four oldest cells
+  for (genvar j = 0; j < LANES; j++) begin : g_head
+    assign head_slot[j]  = slot_r[win_head_r+WIN_PTR_W'(j)];
+    assign head_data[j]  = slot_data_r[win_head_r+WIN_PTR_W'(j)];
+    assign head_avail[j] = (32'(j) < 32'(win_count_r)) && slot_fetched_r[win_head_r+WIN_PTR_W'(j)];
+  end
+
+  // Form the first segment, and a second one when it fits
+  always_comb begin
+    a_cells   = head_slot[0].last ? 2'd1 : 2'd2;
+    a_ok      = head_avail[0] && (head_slot[0].last || head_avail[1]);
+    a_ends    = head_slot[0].last || head_slot[1].last;
+    a_discard = head_slot[0].discard || !i_link_up;
+    a_ur      = head_slot[0].first && (head_slot[0].cls == CLS_NP) && !head_slot[0].local_tlp;
+    b_base    = a_cells;
+    b_cells   = head_slot[b_base].last ? 2'd1 : 2'd2;
+    b_ok      = head_avail[b_base] && (head_slot[b_base].last || head_avail[b_base+1'b1]);
+    b_ends    = head_slot[b_base].last || head_slot[b_base+1'b1].last;
+    b_discard = head_slot[b_base].discard || !i_link_up;
+    b_ur      = head_slot[b_base].first && (head_slot[b_base].cls == CLS_NP) &&
+                !head_slot[b_base].local_tlp;
+
+    take_a = 1'b0;
+    take_b = 1'b0;
+    send   = 1'b0;
+    if (a_ok && !a_discard) begin
+      // A continuing TLP needs its next segment in the same beat
+      if (out_ready && !flush && (a_ends || (b_ok && !b_discard))) begin
+        take_a = 1'b1;
+        send   = 1'b1;
+        take_b = b_ok && !b_discard;
+      end
+    end else if (a_ok && !flush && !(a_ur && ur_full)) begin
+      take_a = 1'b1;
+      take_b = b_ok && b_discard && !(a_ur && b_ur);
+    end
+
+    pop_count = '0;
+    if (take_a) begin
+      pop_count = 3'(a_cells);
+    end
+    if (take_b) begin
+      pop_count = pop_count + 3'(b_cells);
+    end
+
+    sink_ur    = take_a && !send && (a_ur || (take_b && b_ur));
+    sink_drops = '0;
+    if (take_a && !send) begin
+      sink_drops = 3'(a_ends && !head_slot[0].silent) +
+                   3'(take_b && b_ends && !head_slot[b_base].silent);
+    end
+  end
+
+  // Keep the window in leaving order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_head_r     <= '0;
+      win_tail_r     <= '0;
+      win_count_r    <= '0;
+      slot_fetched_r <= '0;
+      slot_pending_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (i_rd_grant[l] && o_rd_valid[l]) begin
+          slot_pending_r[rd_slot[l]] <= 1'b1;
+        end
+        if (i_rd_data_valid[l]) begin
+          slot_pending_r[rd_slot_r[l]] <= 1'b0;
+          slot_fetched_r[rd_slot_r[l]] <= 1'b1;
+        end
+      end
+      for (int j = 0; j < LANES; j++) begin
+        if (32'(j) < 32'(pop_count)) begin
+          slot_fetched_r[win_head_r+WIN_PTR_W'(j)] <= 1'b0;
+        end
+      end
+      for (int c = 0; c < LANES; c++) begin
+        if (32'(c) < 32'(fetch_count)) begin
+          slot_fetched_r[win_tail_r+WIN_PTR_W'(c)] <= job_r.local_tlp;
+        end
+      end
+      win_head_r  <= win_head_r + WIN_PTR_W'(pop_count);
+      win_tail_r  <= win_tail_r + WIN_PTR_W'(fetch_count);
+      win_count_r <= win_count_r + WIN_CNT_W'(fetch_count) - WIN_CNT_W'(pop_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < LANES; c++) begin
+      if (32'(c) < 32'(fetch_count)) begin
+        slot_r[win_tail_r+WIN_PTR_W'(c)] <= '{
+          addr: i_fetch_addr[c],
+          queue: job_r.queue,
+          local_tlp: job_r.local_tlp,
+          first: (job_next_r == '0) && (c == 0),
+          last: (job_next_r + NCELLS_W'(c) + 1'b1) == job_r.ncells,
+          src: job_r.src,
+          cls: job_r.cls,
+          dwords: job_r.dwords,
+          discard: job_r.discard || i_link_fall,
+          silent: job_r.silent,
+          edit: job_r.edit,
+          code: job_r.code
+        };
+        if (job_r.local_tlp) begin
+          slot_data_r[win_tail_r+WIN_PTR_W'(c)] <= job_data_r;
+        end
+      end
+    end
+
+    // Mark every cell in the window for discard at a link fall
+    if (i_link_fall) begin
+      for (int j = 0; j < WINDOW; j++) begin
+        slot_r[j].discard <= 1'b1;
+      end
+    end
+
+    // Rewrite the message code of a collapsed INTx message
+    for (int l = 0; l < LANES; l++) begin
+      if (i_rd_data_valid[l]) begin
+        slot_data_r[rd_slot_r[l]] <= i_rd_data[l];
+        if (slot_r[rd_slot_r[l]].edit && slot_r[rd_slot_r[l]].first) begin
+          slot_data_r[rd_slot_r[l]][39:32] <= slot_r[rd_slot_r[l]].code;
+        end
+      end
+    end
+  end
+
+  // Load the output register
+  assign out_ready = !out_valid_r || (i_tx_ready && i_link_up && !out_stale_r);
+  assign flush     = out_valid_r && (out_stale_r || !i_link_up);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_stale_r <= 1'b0;
+      out_np_r    <= '0;
+    end else begin
+      if (send) begin
+        out_valid_r <= 1'b1;
+        out_stale_r <= i_link_fall;
+        out_np_r    <= {take_b && b_ur, a_ur};
+      end else if (out_valid_r && out_ready) begin
+        out_valid_r <= 1'b0;
+      end else if (flush) begin
+        out_stale_r <= 1'b1;
+        if (flush_ur && !ur_full) begin
+          out_np_r[flush_seg] <= 1'b0;
+        end
+        if (!flush_ur) begin
+          out_valid_r <= 1'b0;
+        end
+      end
+      if (i_link_fall && !send) begin
+        out_stale_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      out_data_r           <= '0;
+      out_data_r[0+:CELL_W] <= head_data[0];
+      if (a_cells == 2'd2) begin
+        out_data_r[CELL_W+:CELL_W] <= head_data[1];
+      end
+      out_sop_r[0]    <= head_slot[0].first;
+      out_eop_r[0]    <= a_ends;
+      out_eop_dw_r[0] <= DW_IDX_W'(head_slot[0].dwords - 1'b1);
+      out_src_r[0]    <= head_slot[0].src;
+      out_second_r    <= take_b;
+      out_sop_r[1]    <= take_b && head_slot[b_base].first;
+      out_eop_r[1]    <= take_b && b_ends;
+      out_eop_dw_r[1] <= take_b ? DW_IDX_W'(head_slot[b_base].dwords - 1'b1) : '0;
+      out_src_r[1]    <= head_slot[b_base].src;
+      if (take_b) begin
+        out_data_r[SEG_W+:CELL_W] <= head_data[b_base];
+        if (b_cells == 2'd2) begin
+          out_data_r[SEG_W+CELL_W+:CELL_W] <= head_data[b_base+1'b1];
+        end
+      end
+    end
+  end
+
+  assign o_tx_valid  = out_valid_r && i_link_up && !out_stale_r;
+  assign o_tx_data   = out_data_r;
+  assign o_tx_sop    = out_sop_r;
+  assign o_tx_eop    = out_eop_r;
+  assign o_tx_eop_dw = out_eop_dw_r;
+
+  // Drain a beat caught by a link fall, completing its requests with UR
+  assign flush_ur    = out_np_r != '0;
+  assign flush_seg   = !out_np_r[0];
+  assign flush_drops = (flush && !flush_ur) ? 3'(out_eop_r[0]) + 3'(out_eop_r[1]) : '0;
+
+  always_comb begin
+    ur_push      = 1'b0;
+    ur_push_data = '0;
+    if (flush && flush_ur) begin
+      ur_push      = !ur_full;
+      ur_push_data = {out_src_r[flush_seg], out_data_r[flush_seg*SEG_W+:CELL_W]};
+    end else if (sink_ur) begin
+      ur_push = 1'b1;
+      if (a_ur) begin
+        ur_push_data = {head_slot[0].src, head_data[0]};
+      end else begin
+        ur_push_data = {head_slot[b_base].src, head_data[b_base]};
+      end
+    end
+  end
+
+  ins_fifo #(
+    .WIDTH(UR_W),
+    .DEPTH(UR_DEPTH)
+  ) u_ur_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (ur_push),
+    .i_data (ur_push_data),
+    .i_pop  (!ur_empty && i_ur_ready),
+    .o_data (ur_head),
+    .o_empty(ur_empty),
+    .o_full (ur_full),
+    .o_count()
+  );
+
+  assign o_ur.valid = !ur_empty;
+  assign o_ur.src   = ur_head[CELL_W+:PORT_W];
+  assign o_ur.data  = ur_head[0+:CELL_W];
+
+  // Count what left and what was dropped
+  always_comb begin
+    o_sent_tlps   = '0;
+    o_sent_dwords = '0;
+    if (o_tx_valid && i_tx_ready) begin
+      o_sent_tlps   = 2'(out_sop_r[0]) + 2'(out_sop_r[1]);
+      o_sent_dwords = out_eop_r[0] ? 8'(out_eop_dw_r[0]) + 8'd1 : 8'(SEG_DW);
+      if (out_second_r) begin
+        o_sent_dwords = o_sent_dwords + (out_eop_r[1] ? 8'(out_eop_dw_r[1]) + 8'd1 : 8'(SEG_DW));
+      end
+    end
+    o_dropped = sink_drops + flush_drops;
+  end
+
+`ifndef SYNTHESIS
+  a_window_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(win_count_r) + 32'(fetch_count)) <= WINDOW);
+  a_pop_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pop_count) <= 32'(win_count_r));
+  a_ur_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ur_push |-> !ur_full);
+  a_tx_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_valid && !i_tx_ready |=> !o_tx_valid || $stable(o_tx_data));
+  for (genvar l = 0; l < LANES; l++) begin : g_read_check
+    a_data_after_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_data_valid[l] |-> $past(o_rd_valid[l] && i_rd_grant[l]));
+  end
+`endif
+
+endmodule

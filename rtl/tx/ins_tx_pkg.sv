@@ -1,0 +1,112 @@
+// Port transmit types
+package ins_tx_pkg;
+  import ins_pkg::*;
+
+  // Output queue storage
+  localparam int TXQ_BANKS = 8;
+  localparam int TXQ_BANK_DEPTH = TXQ_CELLS / TXQ_BANKS;
+  localparam int TXQ_ADDR_W = $clog2(TXQ_CELLS);
+  localparam int TXQ_COUNT_W = $clog2(TXQ_CELLS + 1);
+  localparam int NUM_QUEUES = NUM_VCS * NUM_CLASSES;
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+
+  // Posted count carried by NP and CPL TLPs
+  localparam int POST_TAG_W = 10;
+
+  // INTx message codes
+  localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
+  localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
+
+  // One queued TLP
+  typedef struct packed {
+    logic [PORT_W-1:0]      src;
+    logic                   ro;
+    logic [NCELLS_W-1:0]    ncells;
+    logic [TLP_DW_W-1:0]    dwords;
+    logic [TLP_DCRED_W-1:0] data_credits;
+    logic [POST_TAG_W-1:0]  posted_tag;
+    logic                   intx;
+    logic [1:0]             intx_pin;
+    logic                   intx_assert;
+  } tx_desc_t;
+
+  // Header facts taken from a TLP's first cell
+  typedef struct packed {
+    logic [TLP_DCRED_W-1:0] data_credits;
+    logic                   intx;
+    logic [1:0]             intx_pin;
+    logic                   intx_assert;
+  } tx_hdr_info_t;
+
+  // Decode the first header dword and the message code
+  function automatic tx_hdr_info_t decode_header(input logic [CELL_W-1:0] first_cell);
+    tx_hdr_info_t info;
+    logic [2:0]   fmt;
+    logic [4:0]   tlp_type;
+    logic [9:0]   length;
+    logic [7:0]   code;
+    logic [10:0]  length_dw;
+    fmt      = first_cell[31:29];
+    tlp_type = first_cell[28:24];
+    length   = first_cell[9:0];
+    code     = first_cell[39:32];
+
+    // A length of zero means 1024 dwords
+    length_dw = (length == '0) ? 11'd1024 : {1'b0, length};
+    info.data_credits = fmt[1] ? TLP_DCRED_W'((length_dw + 11'd3) >> 2) : '0;
+
+    // Assert_INTx and Deassert_INTx are local-routed messages without data
+    info.intx        = !fmt[1] && (tlp_type == 5'b10100) && (code[7:3] == 5'b00100);
+    info.intx_pin    = code[1:0];
+    info.intx_assert = !code[2];
+    return info;
+  endfunction
+
+  // Credit-limit test of the base specification, modulo the field size
+  function automatic logic credit_fits_hdr(input logic [HDR_CRED_W-1:0] limit,
+                                           input logic [HDR_CRED_W-1:0] consumed,
+                                           input logic [HDR_CRED_W-1:0] need);
+    logic [HDR_CRED_W-1:0] diff;
+    diff = limit - (consumed + need);
+    return diff <= HDR_CRED_W'(1 << (HDR_CRED_W - 1));
+  endfunction
+
+  function automatic logic credit_fits_data(input logic [DATA_CRED_W-1:0] limit,
+                                            input logic [DATA_CRED_W-1:0] consumed,
+                                            input logic [DATA_CRED_W-1:0] need);
+    logic [DATA_CRED_W-1:0] diff;
+    diff = limit - (consumed + need);
+    return diff <= DATA_CRED_W'(1 << (DATA_CRED_W - 1));
+  endfunction
+
+  // One picked TLP on its way to the output stage
+  typedef struct packed {
+    logic                local_tlp;
+    logic [QUEUE_W-1:0]  queue;
+    logic [PORT_W-1:0]   src;
+    tlp_class_e          cls;
+    logic [NCELLS_W-1:0] ncells;
+    logic [TLP_DW_W-1:0] dwords;
+    logic                discard;
+    logic                silent;
+    logic                edit;
+    logic [7:0]          code;
+  } tx_job_t;
+
+  // One cell place in the output window
+  typedef struct packed {
+    logic [TXQ_ADDR_W-1:0] addr;
+    logic [QUEUE_W-1:0]    queue;
+    logic                  local_tlp;
+    logic                  first;
+    logic                  last;
+    logic [PORT_W-1:0]     src;
+    tlp_class_e            cls;
+    logic [TLP_DW_W-1:0]   dwords;
+    logic                  discard;
+    logic                  silent;
+    logic                  edit;
+    logic [7:0]            code;
+  } tx_slot_t;
+
+endpackage
