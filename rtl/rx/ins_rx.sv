@@ -2,43 +2,708 @@
 module ins_rx
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS = MAX_PORTS
+    parameter int NUM_PORTS = MAX_PORTS
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic [PORT_W-1:0]                  i_port_id,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [PORT_W-1:0] i_port_id,
 
-  // Link receive beat
-  input  logic                               i_rx_valid,
-  input  logic [BEAT_W-1:0]                  i_rx_data,
-  input  logic [NUM_SEGS-1:0]                i_rx_sop,
-  input  logic [NUM_SEGS-1:0]                i_rx_eop,
-  input  logic [NUM_SEGS-1:0][DW_IDX_W-1:0]  i_rx_eop_dw,
-  input  logic                               i_link_up,
+    // Link receive beat
+    input logic                              i_rx_valid,
+    input logic [  BEAT_W-1:0]               i_rx_data,
+    input logic [NUM_SEGS-1:0]               i_rx_sop,
+    input logic [NUM_SEGS-1:0]               i_rx_eop,
+    input logic [NUM_SEGS-1:0][DW_IDX_W-1:0] i_rx_eop_dw,
+    input logic                              i_link_up,
 
-  // Credits advertised to the link partner
-  output logic [HDR_CRED_W-1:0]              o_rx_fc_ph   [NUM_VCS],
-  output logic [DATA_CRED_W-1:0]             o_rx_fc_pd   [NUM_VCS],
-  output logic [HDR_CRED_W-1:0]              o_rx_fc_nph  [NUM_VCS],
-  output logic [DATA_CRED_W-1:0]             o_rx_fc_npd  [NUM_VCS],
-  output logic [HDR_CRED_W-1:0]              o_rx_fc_cplh [NUM_VCS],
-  output logic [DATA_CRED_W-1:0]             o_rx_fc_cpld [NUM_VCS],
-  output logic                               o_fc_hold,
+    // Credits advertised to the link partner
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_ph  [NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_pd  [NUM_VCS],
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_nph [NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_npd [NUM_VCS],
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_cplh[NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_cpld[NUM_VCS],
+    output logic                   o_fc_hold,
 
-  // Routing state from ins_cfg and ins_mgmt
-  input  bridge_cfg_t                        i_bridge     [NUM_PORTS],
-  input  mgmt_cfg_t                          i_cfg,
-  input  logic [NUM_PORTS-1:0]               i_ports_up,
+    // Routing state from ins_cfg and ins_mgmt
+    input bridge_cfg_t                 i_bridge  [NUM_PORTS],
+    input mgmt_cfg_t                   i_cfg,
+    input logic        [NUM_PORTS-1:0] i_ports_up,
 
-  // Cells and descriptors to ins_ibuf
-  output rx_cell_t                           o_cell       [CELLS_PER_BEAT],
-  output rx_desc_t                           o_desc       [NUM_SEGS],
-  input  credit_ret_t                        i_credit_ret [NUM_VCS][NUM_CLASSES],
+    // Cells and descriptors to ins_ibuf
+    output rx_cell_t    o_cell      [CELLS_PER_BEAT],
+    output rx_desc_t    o_desc      [      NUM_SEGS],
+    input  credit_ret_t i_credit_ret[       NUM_VCS][NUM_CLASSES],
 
-  // Profiler, errors and statistics
-  output prof_t                              o_prof       [NUM_SEGS],
-  output rx_err_t                            o_err        [NUM_SEGS],
-  output stat_t                              o_stat
+    // Profiler, errors and statistics
+    output prof_t   o_prof[NUM_SEGS],
+    output rx_err_t o_err [NUM_SEGS],
+    output stat_t   o_stat
 );
+
+  localparam int NUM_ENDS = NUM_SEGS + 1;
+  localparam int NUM_SLOTS = CELLS_PER_BEAT + 1;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
+  localparam int IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam logic [PORT_W-1:0] PORT_MASK = PORT_W'(NUM_PORTS - 1);
+  localparam logic [BUCKET_W-1:0] GROUP_MASK = BUCKET_W'(GROUP - 1);
+
+  // Where the route of an ending TLP comes from
+  typedef enum logic [1:0] {
+    SRC_OPEN  = 2'd0,
+    SRC_LANE0 = 2'd1,
+    SRC_LANE1 = 2'd2
+  } info_src_e;
+
+  // Framing result of one beat, carried beside its data
+  typedef struct packed {
+    logic                              beat;
+    logic                              close;
+    logic                              hold;
+    logic [NUM_SEGS-1:0]               start;
+    logic [NUM_SEGS-1:0]               overflow;
+    logic [CELLS_PER_BEAT-1:0]         cell_wr;
+    logic [CELLS_PER_BEAT-1:0]         cell_first;
+    logic [CELLS_PER_BEAT-1:0]         cell_last;
+    logic [NUM_ENDS-1:0]               end_valid;
+    logic [NUM_ENDS-1:0]               end_bad;
+    logic [NUM_ENDS-1:0][1:0]          end_src;
+    logic [NUM_ENDS-1:0][NCELLS_W-1:0] end_cells;
+    logic [NUM_ENDS-1:0][TLP_DW_W-1:0] end_dwords;
+    logic [1:0]                        open_src;
+  } beat_ctl_t;
+
+  // Route and header of one TLP
+  typedef struct packed {
+    route_action_e        action;
+    err_kind_e            route_err;
+    logic [PORT_W-1:0]    egress;
+    logic [MAX_PORTS-1:0] dest_mask;
+    logic [VC_W-1:0]      vc;
+    tlp_class_e           cls;
+    logic                 ro;
+    logic                 ido;
+    logic [RID_W-1:0]     rid;
+    logic [8:0]           data_credits;
+    logic                 hdr_bad;
+    logic                 overflow;
+    logic [HDR_W-1:0]     hdr;
+  } tlp_info_t;
+
+  // Descriptor queue entry
+  typedef struct packed {
+    rx_desc_t         desc;
+    err_kind_e        err;
+    logic [HDR_W-1:0] hdr;
+    logic [8:0]       data_credits;
+  } queue_entry_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     held;
+    rx_cell_t payload;
+  } carry_t;
+
+  // Input register
+  logic                              s0_valid_r;
+  logic                              s0_link_r;
+  logic [  BEAT_W-1:0]               s0_data_r;
+  logic [NUM_SEGS-1:0]               s0_sop_r;
+  logic [NUM_SEGS-1:0]               s0_eop_r;
+  logic [NUM_SEGS-1:0][DW_IDX_W-1:0] s0_eop_dw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+      s0_link_r  <= 1'b0;
+    end else begin
+      s0_valid_r <= i_rx_valid && i_link_up;
+      s0_link_r  <= i_link_up;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s0_data_r   <= i_rx_data;
+    s0_sop_r    <= i_rx_sop;
+    s0_eop_r    <= i_rx_eop;
+    s0_eop_dw_r <= i_rx_eop_dw;
+  end
+
+  // Header lanes
+  tlp_class_e                lane_cls         [NUM_SEGS];
+  logic       [    VC_W-1:0] lane_vc          [NUM_SEGS];
+  logic       [         8:0] lane_data_credits[NUM_SEGS];
+  logic       [        10:0] lane_exp_dwords  [NUM_SEGS];
+  logic       [NCELLS_W-1:0] lane_allowance   [NUM_SEGS];
+  tlp_info_t                 lane_info        [NUM_SEGS];
+  logic       [NUM_SEGS-1:0] lane_rewrite;
+
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_lane
+    ins_rx_lane #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_lane (
+        .i_clk           (i_clk),
+        .i_port_id       (i_port_id),
+        .i_hdr           (s0_data_r[SEG_W*s+:HDR_W]),
+        .i_bridge        (i_bridge),
+        .i_cfg           (i_cfg),
+        .i_ports_up      (i_ports_up),
+        .o_cls           (lane_cls[s]),
+        .o_vc            (lane_vc[s]),
+        .o_data_credits  (lane_data_credits[s]),
+        .o_exp_dwords    (lane_exp_dwords[s]),
+        .o_allowance     (lane_allowance[s]),
+        .o_action        (lane_info[s].action),
+        .o_route_err     (lane_info[s].route_err),
+        .o_egress        (lane_info[s].egress),
+        .o_dest_mask     (lane_info[s].dest_mask),
+        .o_rewrite       (lane_rewrite[s]),
+        .o_vc_q          (lane_info[s].vc),
+        .o_cls_q         (lane_info[s].cls),
+        .o_ro_q          (lane_info[s].ro),
+        .o_ido_q         (lane_info[s].ido),
+        .o_rid_q         (lane_info[s].rid),
+        .o_data_credits_q(lane_info[s].data_credits),
+        .o_hdr_bad_q     (lane_info[s].hdr_bad),
+        .o_hdr_q         (lane_info[s].hdr)
+    );
+  end
+
+  // Credits
+  logic       [ HDR_CRED_W-1:0] free_hdr     [ NUM_VCS] [NUM_CLASSES];
+  logic       [DATA_CRED_W-1:0] free_data    [ NUM_VCS] [NUM_CLASSES];
+  logic       [   NUM_SEGS-1:0] charge_valid;
+  logic       [   NUM_SEGS-1:0] overflow;
+  logic       [   NUM_SEGS-1:0] drop_valid_r;
+  logic       [       VC_W-1:0] drop_vc_r    [NUM_SEGS];
+  tlp_class_e                   drop_cls_r   [NUM_SEGS];
+  logic       [            8:0] drop_data_r  [NUM_SEGS];
+
+  ins_rx_credit u_credit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_up     (i_link_up),
+      .i_mps         (i_bridge[i_port_id[IDX_W-1:0]].mps),
+      .i_charge_valid(charge_valid),
+      .i_charge_vc   (lane_vc),
+      .i_charge_cls  (lane_cls),
+      .i_charge_data (lane_data_credits),
+      .i_drop_valid  (drop_valid_r),
+      .i_drop_vc     (drop_vc_r),
+      .i_drop_cls    (drop_cls_r),
+      .i_drop_data   (drop_data_r),
+      .i_credit_ret  (i_credit_ret),
+      .o_free_hdr    (free_hdr),
+      .o_free_data   (free_data),
+      .o_rx_fc_ph    (o_rx_fc_ph),
+      .o_rx_fc_pd    (o_rx_fc_pd),
+      .o_rx_fc_nph   (o_rx_fc_nph),
+      .o_rx_fc_npd   (o_rx_fc_npd),
+      .o_rx_fc_cplh  (o_rx_fc_cplh),
+      .o_rx_fc_cpld  (o_rx_fc_cpld),
+      .o_fc_hold     (o_fc_hold)
+  );
+
+  function automatic logic [1:0] class_index(input tlp_class_e cls);
+    return (cls == CLS_CPL) ? 2'd2 : ((cls == CLS_NP) ? 2'd1 : 2'd0);
+  endfunction
+
+  // Check both starts against the credits free, the second after the first
+  assign charge_valid = s0_valid_r ? s0_sop_r : '0;
+
+  always_comb begin
+    logic signed [ HDR_CRED_W:0] left_hdr;
+    logic signed [DATA_CRED_W:0] left_data;
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      left_hdr  = (HDR_CRED_W + 1)'($signed(free_hdr[lane_vc[s]][class_index(lane_cls[s])]));
+      left_data = (DATA_CRED_W + 1)'($signed(free_data[lane_vc[s]][class_index(lane_cls[s])]));
+      for (int e = 0; e < s; e++) begin
+        if (charge_valid[e] && lane_vc[e] == lane_vc[s] && lane_cls[e] == lane_cls[s]) begin
+          left_hdr  = left_hdr - 1'sd1;
+          left_data = left_data - $signed({4'b0, lane_data_credits[e]});
+        end
+      end
+      overflow[s] = (left_hdr < 1) || (left_data < $signed({4'b0, lane_data_credits[s]}));
+    end
+  end
+
+  // Framing state
+  logic                     open_r;
+  logic                     discard_r;
+  logic      [NCELLS_W-1:0] cells_r;
+  logic      [TLP_DW_W-1:0] dwords_r;
+  logic      [NCELLS_W-1:0] allow_r;
+  logic      [        10:0] exp_r;
+  logic                     open_nxt;
+  logic                     discard_nxt;
+  logic      [NCELLS_W-1:0] cells_nxt;
+  logic      [TLP_DW_W-1:0] dwords_nxt;
+  logic      [NCELLS_W-1:0] allow_nxt;
+  logic      [        10:0] exp_nxt;
+  beat_ctl_t                ctl_nxt;
+
+  // Frame both segments in order
+  always_comb begin
+    info_src_e                src;
+    logic      [         1:0] seg_cells;
+    logic      [         4:0] seg_dwords;
+    logic      [NCELLS_W-1:0] room;
+
+    seg_cells   = '0;
+    seg_dwords  = '0;
+    room        = '0;
+    open_nxt    = open_r;
+    discard_nxt = discard_r;
+    cells_nxt   = cells_r;
+    dwords_nxt  = dwords_r;
+    allow_nxt   = allow_r;
+    exp_nxt     = exp_r;
+    ctl_nxt     = '0;
+    src         = SRC_OPEN;
+
+    if (!s0_link_r) begin
+      // Close a TLP cut off by the link going down
+      if (open_r && !discard_r) begin
+        ctl_nxt.close         = 1'b1;
+        ctl_nxt.end_valid[0]  = 1'b1;
+        ctl_nxt.end_bad[0]    = 1'b1;
+        ctl_nxt.end_src[0]    = SRC_OPEN;
+        ctl_nxt.end_cells[0]  = cells_r;
+        ctl_nxt.end_dwords[0] = {cells_r, 3'b000};
+      end
+      open_nxt    = 1'b0;
+      discard_nxt = 1'b0;
+    end else if (s0_valid_r) begin
+      ctl_nxt.beat     = 1'b1;
+      ctl_nxt.overflow = overflow;
+      for (int s = 0; s < NUM_SEGS; s++) begin
+        seg_cells  = (!s0_eop_r[s] || s0_eop_dw_r[s][3]) ? 2'd2 : 2'd1;
+        seg_dwords = s0_eop_r[s] ? 5'(s0_eop_dw_r[s]) + 5'd1 : 5'd16;
+
+        // Start a TLP, closing one that lost its end
+        if (s0_sop_r[s]) begin
+          if (open_nxt && !discard_nxt) begin
+            if (s == 0) begin
+              ctl_nxt.close = 1'b1;
+            end else begin
+              ctl_nxt.cell_last[1] = 1'b1;
+            end
+            ctl_nxt.end_valid[s]  = 1'b1;
+            ctl_nxt.end_bad[s]    = 1'b1;
+            ctl_nxt.end_src[s]    = src;
+            ctl_nxt.end_cells[s]  = cells_nxt;
+            ctl_nxt.end_dwords[s] = {cells_nxt, 3'b000};
+          end
+          src              = (s == 0) ? SRC_LANE0 : SRC_LANE1;
+          ctl_nxt.start[s] = 1'b1;
+          open_nxt         = 1'b1;
+          discard_nxt      = 1'b0;
+          cells_nxt        = '0;
+          dwords_nxt       = '0;
+          allow_nxt        = overflow[s] ? NCELLS_W'(1) : lane_allowance[s];
+          exp_nxt          = lane_exp_dwords[s];
+        end
+
+        // Write or discard the segment's cells
+        if (open_nxt) begin
+          room = allow_nxt - cells_nxt;
+          if (discard_nxt) begin
+            if (s0_eop_r[s]) begin
+              open_nxt    = 1'b0;
+              discard_nxt = 1'b0;
+            end
+          end else if (NCELLS_W'(seg_cells) > room) begin
+            ctl_nxt.cell_wr[2*s]    = 1'b1;
+            ctl_nxt.cell_first[2*s] = (cells_nxt == '0);
+            ctl_nxt.cell_last[2*s]  = 1'b1;
+            cells_nxt               = cells_nxt + 1'b1;
+            ctl_nxt.end_valid[s+1]  = 1'b1;
+            ctl_nxt.end_bad[s+1]    = 1'b1;
+            ctl_nxt.end_src[s+1]    = src;
+            ctl_nxt.end_cells[s+1]  = cells_nxt;
+            ctl_nxt.end_dwords[s+1] = {cells_nxt, 3'b000};
+            open_nxt                = !s0_eop_r[s];
+            discard_nxt             = !s0_eop_r[s];
+          end else begin
+            ctl_nxt.cell_wr[2*s]    = 1'b1;
+            ctl_nxt.cell_wr[2*s+1]  = (seg_cells == 2'd2);
+            ctl_nxt.cell_first[2*s] = (cells_nxt == '0);
+            cells_nxt               = cells_nxt + NCELLS_W'(seg_cells);
+            dwords_nxt              = dwords_nxt + TLP_DW_W'(seg_dwords);
+            if (s0_eop_r[s]) begin
+              ctl_nxt.cell_last[2*s+int'(seg_cells)-1] = 1'b1;
+              ctl_nxt.end_valid[s+1]                   = 1'b1;
+              ctl_nxt.end_bad[s+1]                     = ({4'b0, dwords_nxt} != exp_nxt);
+              ctl_nxt.end_src[s+1]                     = src;
+              ctl_nxt.end_cells[s+1]                   = cells_nxt;
+              ctl_nxt.end_dwords[s+1]                  = dwords_nxt;
+              open_nxt                                 = 1'b0;
+            end else if (cells_nxt == allow_nxt) begin
+              // Cut at the allowance, since a legal TLP would have ended here
+              ctl_nxt.cell_last[2*s+1] = 1'b1;
+              ctl_nxt.end_valid[s+1]   = 1'b1;
+              ctl_nxt.end_bad[s+1]     = 1'b1;
+              ctl_nxt.end_src[s+1]     = src;
+              ctl_nxt.end_cells[s+1]   = cells_nxt;
+              ctl_nxt.end_dwords[s+1]  = {cells_nxt, 3'b000};
+              discard_nxt              = 1'b1;
+            end
+          end
+        end
+      end
+      ctl_nxt.hold     = open_nxt && !discard_nxt;
+      ctl_nxt.open_src = ctl_nxt.start[1] ? SRC_LANE1 : (ctl_nxt.start[0] ? SRC_LANE0 : SRC_OPEN);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r    <= 1'b0;
+      discard_r <= 1'b0;
+      cells_r   <= '0;
+      dwords_r  <= '0;
+      allow_r   <= '0;
+      exp_r     <= '0;
+    end else begin
+      open_r    <= open_nxt;
+      discard_r <= discard_nxt;
+      cells_r   <= cells_nxt;
+      dwords_r  <= dwords_nxt;
+      allow_r   <= allow_nxt;
+      exp_r     <= exp_nxt;
+    end
+  end
+
+  // Beat pipeline alongside the routing stages
+  beat_ctl_t              s1_ctl_r;
+  beat_ctl_t              s2_ctl_r;
+  logic      [BEAT_W-1:0] s1_data_r;
+  logic      [BEAT_W-1:0] s2_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_ctl_r <= '0;
+      s2_ctl_r <= '0;
+    end else begin
+      s1_ctl_r <= ctl_nxt;
+      s2_ctl_r <= s1_ctl_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_data_r <= s0_data_r;
+    s2_data_r <= s1_data_r;
+  end
+
+  // Bucket of a TLP
+  function automatic logic [BUCKET_W-1:0] bucket_of(input logic [PORT_W-1:0] egress,
+                                                    input logic [PORT_W-1:0] ingress,
+                                                    input logic ido, input logic [RID_W-1:0] rid);
+    logic [  PORT_W-1:0] distance;
+    logic [BUCKET_W-1:0] base;
+    logic [BUCKET_W-1:0] offset;
+    distance = egress - ingress - 1'b1;
+    base     = BUCKET_W'(distance & PORT_MASK);
+    offset   = ido ? ((base + BUCKET_W'(rid_hash(rid))) & GROUP_MASK) : base;
+    return (BUCKET_W'(ingress) << $clog2(GROUP)) + offset;
+  endfunction
+
+  // Final stage: resolve each ending TLP
+  tlp_info_t    open_info_r;
+  tlp_info_t    end_info    [NUM_ENDS];
+  queue_entry_t end_entry   [NUM_ENDS];
+
+  assign lane_info[0].overflow = s2_ctl_r.overflow[0];
+  assign lane_info[1].overflow = s2_ctl_r.overflow[1];
+
+  always_comb begin
+    for (int k = 0; k < NUM_ENDS; k++) begin
+      route_action_e action;
+      err_kind_e     err;
+      case (info_src_e'(s2_ctl_r.end_src[k]))
+        SRC_OPEN:  end_info[k] = open_info_r;
+        SRC_LANE0: end_info[k] = lane_info[0];
+        SRC_LANE1: end_info[k] = lane_info[1];
+        default:   end_info[k] = open_info_r;
+      endcase
+
+      if (end_info[k].hdr_bad) begin
+        action = ACT_DROP;
+        err    = ERR_MALFORMED;
+      end else if (end_info[k].overflow) begin
+        action = ACT_DROP;
+        err    = ERR_OVERFLOW;
+      end else if (s2_ctl_r.end_bad[k]) begin
+        action = ACT_DROP;
+        err    = ERR_MALFORMED;
+      end else begin
+        action = end_info[k].action;
+        err    = end_info[k].route_err;
+      end
+
+      end_entry[k].desc.valid = s2_ctl_r.end_valid[k];
+      end_entry[k].desc.action = action;
+      end_entry[k].desc.egress = (action == ACT_FWD) ? end_info[k].egress : i_port_id;
+      end_entry[k].desc.dest_mask = (action == ACT_BCAST) ? end_info[k].dest_mask : '0;
+      end_entry[k].desc.vc = end_info[k].vc;
+      end_entry[k].desc.cls = end_info[k].cls;
+      end_entry[k].desc.ro = end_info[k].ro;
+      end_entry[k].desc.ido = end_info[k].ido;
+      end_entry[k].desc.rid = end_info[k].rid;
+      end_entry[k].desc.bucket =
+          bucket_of(end_entry[k].desc.egress, i_port_id, end_info[k].ido, end_info[k].rid);
+      end_entry[k].desc.ncells = s2_ctl_r.end_cells[k];
+      end_entry[k].desc.dwords = s2_ctl_r.end_dwords[k];
+      end_entry[k].desc.data_credits = TLP_DCRED_W'(end_info[k].data_credits);
+      end_entry[k].err = err;
+      end_entry[k].hdr = end_info[k].hdr;
+      end_entry[k].data_credits = end_info[k].data_credits;
+    end
+  end
+
+  // Keep the route of a TLP that is still open
+  always_ff @(posedge i_clk) begin
+    if (s2_ctl_r.beat) begin
+      case (info_src_e'(s2_ctl_r.open_src))
+        SRC_OPEN:  open_info_r <= open_info_r;
+        SRC_LANE0: open_info_r <= lane_info[0];
+        SRC_LANE1: open_info_r <= lane_info[1];
+        default:   open_info_r <= open_info_r;
+      endcase
+    end
+  end
+
+  // Pack cells, a held or fifth cell waits in the carry register
+  carry_t                   carry_r;
+  carry_t                   carry_nxt;
+  rx_cell_t                 slot          [     NUM_SLOTS];
+  logic     [NUM_SLOTS-1:0] slot_ready;
+  logic     [          2:0] slot_pos      [     NUM_SLOTS];
+  rx_cell_t                 cell_nxt      [CELLS_PER_BEAT];
+  logic                     release_carry;
+  logic     [          2:0] ready_count;
+
+  assign release_carry = s2_ctl_r.beat || s2_ctl_r.close;
+
+  always_comb begin
+    slot[0]       = carry_r.payload;
+    slot[0].last  = carry_r.payload.last || s2_ctl_r.close;
+    slot_ready[0] = carry_r.valid && (!carry_r.held || release_carry);
+    for (int c = 0; c < CELLS_PER_BEAT; c++) begin
+      slot[c+1].valid = 1'b1;
+      slot[c+1].first = s2_ctl_r.cell_first[c];
+      slot[c+1].last  = s2_ctl_r.cell_last[c];
+      slot[c+1].data  = s2_data_r[CELL_W*c+:CELL_W];
+      slot_ready[c+1] = s2_ctl_r.cell_wr[c] && !(c == CELLS_PER_BEAT - 1 && s2_ctl_r.hold);
+    end
+
+    // Apply the Type 1 to Type 0 rewrite to header cells
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      if (s2_ctl_r.start[s] && lane_rewrite[s]) begin
+        slot[2*s+1].data[24] = 1'b0;
+      end
+    end
+
+    ready_count = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      slot_pos[i] = ready_count;
+      ready_count = ready_count + 3'(slot_ready[i]);
+    end
+
+    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+      cell_nxt[l] = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (slot_ready[i] && slot_pos[i] == 3'(unsigned'(l))) begin
+          cell_nxt[l] = slot[i];
+        end
+      end
+    end
+
+    if (s2_ctl_r.hold) begin
+      carry_nxt.valid = 1'b1;
+      carry_nxt.held = 1'b1;
+      carry_nxt.payload = slot[NUM_SLOTS-1];
+    end else if (ready_count == 3'd5) begin
+      carry_nxt.valid = 1'b1;
+      carry_nxt.held = 1'b0;
+      carry_nxt.payload = slot[NUM_SLOTS-1];
+    end else if (carry_r.valid && carry_r.held && !release_carry) begin
+      carry_nxt = carry_r;
+    end else begin
+      carry_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_r.valid <= 1'b0;
+      carry_r.held  <= 1'b0;
+      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+        o_cell[l].valid <= 1'b0;
+        o_cell[l].first <= 1'b0;
+        o_cell[l].last  <= 1'b0;
+      end
+    end else begin
+      carry_r.valid <= carry_nxt.valid;
+      carry_r.held  <= carry_nxt.held;
+      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+        o_cell[l].valid <= cell_nxt[l].valid;
+        o_cell[l].first <= cell_nxt[l].first;
+        o_cell[l].last  <= cell_nxt[l].last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    carry_r.payload <= carry_nxt.payload;
+    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+      o_cell[l].data <= cell_nxt[l].data;
+    end
+  end
+
+  // Descriptor queue, up to three in and two out a cycle
+  queue_entry_t                   queue_r   [QUEUE_DEPTH];
+  queue_entry_t                   queue_nxt [QUEUE_DEPTH];
+  logic         [QUEUE_CNT_W-1:0] count_r;
+  logic         [QUEUE_CNT_W-1:0] count_nxt;
+  logic         [            1:0] pop_count;
+  logic         [QUEUE_CNT_W-1:0] kept;
+
+  always_comb begin
+    logic [QUEUE_CNT_W-1:0] fill;
+    pop_count = (count_r >= 4'd2) ? 2'd2 : count_r[1:0];
+    kept      = count_r - QUEUE_CNT_W'(pop_count);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      case (pop_count)
+        2'd1:    queue_nxt[i] = queue_r[(i+1 < QUEUE_DEPTH) ? i + 1 : i];
+        2'd2:    queue_nxt[i] = queue_r[(i+2 < QUEUE_DEPTH) ? i + 2 : i];
+        default: queue_nxt[i] = queue_r[i];
+      endcase
+    end
+    fill = kept;
+    for (int k = 0; k < NUM_ENDS; k++) begin
+      if (s2_ctl_r.end_valid[k]) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (QUEUE_CNT_W'(unsigned'(i)) == fill) begin
+            queue_nxt[i] = end_entry[k];
+          end
+        end
+        fill = fill + 1'b1;
+      end
+    end
+    count_nxt = fill;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_r[i] <= queue_nxt[i];
+    end
+  end
+
+  // Present descriptors, errors, samples and drop returns
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat <= '0;
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        o_desc[l].valid <= 1'b0;
+        o_err[l].valid  <= 1'b0;
+        o_prof[l].valid <= 1'b0;
+        drop_valid_r[l] <= 1'b0;
+      end
+    end else begin
+      stat_t stat;
+      stat = '0;
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        logic pop;
+        pop = (l < int'(pop_count));
+        o_desc[l].valid <= pop;
+        o_err[l].valid  <= pop && (queue_r[l].err != ERR_NONE);
+        o_prof[l].valid <= pop && (queue_r[l].desc.action == ACT_FWD);
+        drop_valid_r[l] <= pop && (queue_r[l].desc.action == ACT_DROP);
+        if (pop) begin
+          stat.tlps   = stat.tlps + 1'b1;
+          stat.dwords = stat.dwords + 8'(queue_r[l].desc.dwords);
+          stat.drops  = stat.drops + 2'(queue_r[l].desc.action == ACT_DROP);
+        end
+      end
+      o_stat <= stat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      o_desc[l].action       <= queue_r[l].desc.action;
+      o_desc[l].egress       <= queue_r[l].desc.egress;
+      o_desc[l].dest_mask    <= queue_r[l].desc.dest_mask;
+      o_desc[l].vc           <= queue_r[l].desc.vc;
+      o_desc[l].cls          <= queue_r[l].desc.cls;
+      o_desc[l].ro           <= queue_r[l].desc.ro;
+      o_desc[l].ido          <= queue_r[l].desc.ido;
+      o_desc[l].rid          <= queue_r[l].desc.rid;
+      o_desc[l].bucket       <= queue_r[l].desc.bucket;
+      o_desc[l].ncells       <= queue_r[l].desc.ncells;
+      o_desc[l].dwords       <= queue_r[l].desc.dwords;
+      o_desc[l].data_credits <= queue_r[l].desc.data_credits;
+      o_err[l].kind          <= queue_r[l].err;
+      o_err[l].hdr           <= queue_r[l].hdr;
+      o_prof[l].bucket       <= queue_r[l].desc.bucket;
+      o_prof[l].bytes        <= {queue_r[l].desc.dwords, 2'b00};
+      drop_vc_r[l]           <= queue_r[l].desc.vc;
+      drop_cls_r[l]          <= queue_r[l].desc.cls;
+      drop_data_r[l]         <= queue_r[l].data_credits;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [2:0] first_count;
+  always_comb begin
+    first_count = '0;
+    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+      first_count = first_count + 3'(o_cell[l].valid && o_cell[l].first);
+    end
+  end
+
+  // Cell lanes are packed and carry at most two starts
+  for (genvar l = 1; l < CELLS_PER_BEAT; l++) begin : g_chk_pack
+    a_cells_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell[l].valid |-> o_cell[l-1].valid);
+  end
+
+  a_two_firsts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_count <= 3'd2);
+
+  // A held cell never meets a fifth cell or a second held cell
+  a_carry_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_ctl_r.hold |-> (ready_count <= 3'd4
+                       && !(carry_r.valid && carry_r.held && !release_carry)));
+
+  // A cut-off TLP always has its cell held back
+  a_close_has_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_ctl_r.close |-> (carry_r.valid && carry_r.held));
+
+  // The descriptor queue never overflows
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_nxt <= 4'd8);
+
+  // No TLP is written past the largest TLP
+  a_cells_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cells_r <= 4'd9);
+
+  // Descriptors are packed from lane 0
+  a_desc_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc[1].valid |-> o_desc[0].valid);
+`endif
 
 endmodule

@@ -1,0 +1,213 @@
+// Receive flow-control credits
+module ins_rx_credit
+  import ins_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_link_up,
+    input logic [2:0] i_mps,
+
+    // Charges of TLPs decoded this cycle
+    input logic       [NUM_SEGS-1:0] i_charge_valid,
+    input logic       [    VC_W-1:0] i_charge_vc   [NUM_SEGS],
+    input tlp_class_e                i_charge_cls  [NUM_SEGS],
+    input logic       [         8:0] i_charge_data [NUM_SEGS],
+
+    // Returns of dropped TLPs and of TLPs freed by the ingress buffer
+    input logic        [NUM_SEGS-1:0] i_drop_valid,
+    input logic        [    VC_W-1:0] i_drop_vc   [NUM_SEGS],
+    input tlp_class_e                 i_drop_cls  [NUM_SEGS],
+    input logic        [         8:0] i_drop_data [NUM_SEGS],
+    input credit_ret_t                i_credit_ret[ NUM_VCS][NUM_CLASSES],
+
+    // Credits free, signed
+    output logic [ HDR_CRED_W-1:0] o_free_hdr [NUM_VCS][NUM_CLASSES],
+    output logic [DATA_CRED_W-1:0] o_free_data[NUM_VCS][NUM_CLASSES],
+
+    // Advertisement
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_ph  [NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_pd  [NUM_VCS],
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_nph [NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_npd [NUM_VCS],
+    output logic [ HDR_CRED_W-1:0] o_rx_fc_cplh[NUM_VCS],
+    output logic [DATA_CRED_W-1:0] o_rx_fc_cpld[NUM_VCS],
+    output logic                   o_fc_hold
+);
+
+  // Credit budgets per VC and class
+  function automatic logic [HDR_CRED_W-1:0] hdr_limit(input logic vc, input logic [1:0] cls);
+    case ({
+      vc, cls
+    })
+      3'b0_00: return 8'd107;
+      3'b0_01: return 8'd64;
+      3'b0_10: return 8'd43;
+      3'b1_00: return 8'd64;
+      3'b1_01: return 8'd48;
+      default: return 8'd37;
+    endcase
+  endfunction
+
+  function automatic logic [DATA_CRED_W-1:0] data_limit(input logic vc, input logic [1:0] cls);
+    case ({
+      vc, cls
+    })
+      3'b0_00: return 12'd320;
+      3'b0_01: return 12'd32;
+      3'b0_10: return 12'd256;
+      3'b1_00: return 12'd192;
+      3'b1_01: return 12'd16;
+      default: return 12'd128;
+    endcase
+  endfunction
+
+  logic [ HDR_CRED_W-1:0] alloc_hdr_r   [NUM_VCS][NUM_CLASSES];
+  logic [ HDR_CRED_W-1:0] recv_hdr_r    [NUM_VCS][NUM_CLASSES];
+  logic [DATA_CRED_W-1:0] alloc_data_r  [NUM_VCS][NUM_CLASSES];
+  logic [DATA_CRED_W-1:0] recv_data_r   [NUM_VCS][NUM_CLASSES];
+  logic [ HDR_CRED_W-1:0] adv_hdr_r     [NUM_VCS][NUM_CLASSES];
+  logic [DATA_CRED_W-1:0] adv_data_r    [NUM_VCS][NUM_CLASSES];
+  logic [ HDR_CRED_W-1:0] alloc_hdr_nxt [NUM_VCS][NUM_CLASSES];
+  logic [ HDR_CRED_W-1:0] recv_hdr_nxt  [NUM_VCS][NUM_CLASSES];
+  logic [DATA_CRED_W-1:0] alloc_data_nxt[NUM_VCS][NUM_CLASSES];
+  logic [DATA_CRED_W-1:0] recv_data_nxt [NUM_VCS][NUM_CLASSES];
+  logic                   link_prev_r;
+  logic                   hold_r;
+  logic                   hold_nxt;
+  logic                   link_fall;
+  logic                   min_met;
+  logic [DATA_CRED_W-1:0] min_data_pc;
+
+  assign link_fall   = link_prev_r && !i_link_up;
+  assign min_data_pc = (i_mps == 3'd0) ? 12'd8 : 12'd16;
+
+  // Count charges and returns per type
+  always_comb begin
+    min_met = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ HDR_CRED_W-1:0] ret_hdr;
+        logic [DATA_CRED_W-1:0] ret_data;
+        logic [ HDR_CRED_W-1:0] chg_hdr;
+        logic [DATA_CRED_W-1:0] chg_data;
+        logic [DATA_CRED_W-1:0] min_data;
+
+        ret_hdr  = HDR_CRED_W'(i_credit_ret[v][c].hdr);
+        ret_data = DATA_CRED_W'(i_credit_ret[v][c].data);
+        chg_hdr  = '0;
+        chg_data = '0;
+        for (int l = 0; l < NUM_SEGS; l++) begin
+          if (i_drop_valid[l] && i_drop_vc[l] == VC_W'(unsigned'(v)) && i_drop_cls[l] == tlp_class_e'(c)) begin
+            ret_hdr  = ret_hdr + 1'b1;
+            ret_data = ret_data + DATA_CRED_W'(i_drop_data[l]);
+          end
+          if (i_charge_valid[l] && i_charge_vc[l] == VC_W'(unsigned'(v))
+              && i_charge_cls[l] == tlp_class_e'(c)) begin
+            chg_hdr  = chg_hdr + 1'b1;
+            chg_data = chg_data + DATA_CRED_W'(i_charge_data[l]);
+          end
+        end
+
+        // Rebase on a link fall
+        if (link_fall) begin
+          alloc_hdr_nxt[v][c]  = alloc_hdr_r[v][c] + ret_hdr - recv_hdr_r[v][c] - chg_hdr;
+          alloc_data_nxt[v][c] = alloc_data_r[v][c] + ret_data - recv_data_r[v][c] - chg_data;
+          recv_hdr_nxt[v][c]   = '0;
+          recv_data_nxt[v][c]  = '0;
+        end else begin
+          alloc_hdr_nxt[v][c]  = alloc_hdr_r[v][c] + ret_hdr;
+          alloc_data_nxt[v][c] = alloc_data_r[v][c] + ret_data;
+          recv_hdr_nxt[v][c]   = recv_hdr_r[v][c] + chg_hdr;
+          recv_data_nxt[v][c]  = recv_data_r[v][c] + chg_data;
+        end
+
+        // Check the minimum free
+        o_free_hdr[v][c] = alloc_hdr_r[v][c] - recv_hdr_r[v][c];
+        o_free_data[v][c] = alloc_data_r[v][c] - recv_data_r[v][c];
+        min_data = (c == int'(CLS_NP)) ? 12'd1 : min_data_pc;
+        if ($signed(
+                o_free_hdr[v][c]
+            ) < $signed(
+                8'd1
+            ) || $signed(
+                o_free_data[v][c]
+            ) < $signed(
+                min_data
+            )) begin
+          min_met = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign hold_nxt = link_fall || (hold_r && !min_met);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_prev_r <= 1'b0;
+      hold_r      <= 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          alloc_hdr_r[v][c]  <= hdr_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+          alloc_data_r[v][c] <= data_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+          recv_hdr_r[v][c]   <= '0;
+          recv_data_r[v][c]  <= '0;
+          adv_hdr_r[v][c]    <= hdr_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+          adv_data_r[v][c]   <= data_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+        end
+      end
+    end else begin
+      link_prev_r <= i_link_up;
+      hold_r      <= hold_nxt;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          alloc_hdr_r[v][c]  <= alloc_hdr_nxt[v][c];
+          alloc_data_r[v][c] <= alloc_data_nxt[v][c];
+          recv_hdr_r[v][c]   <= recv_hdr_nxt[v][c];
+          recv_data_r[v][c]  <= recv_data_nxt[v][c];
+
+          // Freeze the advertisement once the hold ends, until the link is up
+          if (hold_r || i_link_up) begin
+            adv_hdr_r[v][c]  <= alloc_hdr_nxt[v][c];
+            adv_data_r[v][c] <= alloc_data_nxt[v][c];
+          end
+        end
+      end
+    end
+  end
+
+  // Map to the ports
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    assign o_rx_fc_ph[v]   = adv_hdr_r[v][CLS_P];
+    assign o_rx_fc_pd[v]   = adv_data_r[v][CLS_P];
+    assign o_rx_fc_nph[v]  = adv_hdr_r[v][CLS_NP];
+    assign o_rx_fc_npd[v]  = adv_data_r[v][CLS_NP];
+    assign o_rx_fc_cplh[v] = adv_hdr_r[v][CLS_CPL];
+    assign o_rx_fc_cpld[v] = adv_data_r[v][CLS_CPL];
+  end
+
+  assign o_fc_hold = hold_r;
+
+`ifndef SYNTHESIS
+  // The frozen advertisement is never zero
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
+      logic [ HDR_CRED_W-1:0] adv_hdr;
+      logic [DATA_CRED_W-1:0] adv_data;
+      assign adv_hdr  = adv_hdr_r[v][c];
+      assign adv_data = adv_data_r[v][c];
+
+      a_frozen_nonzero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!hold_r && !i_link_up && !link_prev_r) |-> (adv_hdr != '0 && adv_data != '0));
+      a_frozen_stable :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (!hold_r && !i_link_up) |=> ($stable(
+          adv_hdr
+      ) && $stable(
+          adv_data
+      )));
+    end
+  end
+`endif
+
+endmodule
