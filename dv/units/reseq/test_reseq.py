@@ -1,0 +1,276 @@
+"""Unit tests of the egress reorder buffer."""
+
+import os
+
+import cocotb
+
+from reseq_env import CPL, FLOOR, NP, P, WINDOW, Env
+
+def make_env(dut, seed_offset=0):
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed_offset
+    env = Env(dut, seed)
+    dut._log.info("seed %d, shared pool %d cells, class cap %d cells", seed, env.shared, env.cap)
+    return env
+
+
+def all_rooms(env, cap, drain):
+    for vc in range(2):
+        for cls in range(3):
+            env.tx_cap[vc][cls] = cap
+            env.tx_drain[vc][cls] = drain
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random streams from every source over four planes, out of order, with backpressure."""
+    env = make_env(dut, 1)
+    await env.start()
+    env.add_random(1500, ro_rate=0.2, ido_rate=0.2)
+    for phase in range(4):
+        all_rooms(env, 24 + 16 * phase, 1 + phase)
+        await env.run(400)
+        dut._log.info("phase %d: %d granted, %d released", phase, env.granted_count, env.released)
+    all_rooms(env, 128, 8)
+    await env.drain(6000, "random traffic")
+    env.finish("random traffic")
+
+
+@cocotb.test()
+async def test_out_of_order_planes(dut):
+    """A few streams spread over four planes with long and uneven plane delays."""
+    env = make_env(dut, 2)
+    await env.start()
+    env.plane_delay = (0, 40)
+    env.gap_rate = 0.3
+    all_rooms(env, 96, 8)
+    env.add_random(800, sources=[0, 7, 15], vcs=(0,), ro_rate=0.0, ido_rate=0.0)
+    await env.drain(8000, "out-of-order planes")
+    env.finish("out-of-order planes")
+
+
+@cocotb.test()
+async def test_ro_passes_stuck_write(dut):
+    """A write stuck on a busy plane while relaxed-ordering writes pass it on other planes."""
+    env = make_env(dut, 3)
+    await env.start()
+    all_rooms(env, 128, 8)
+    stuck = env.add_tlp(2, 0, P, 2, plane=0)
+    for _ in range(200):
+        env.add_tlp(2, 0, P, 1, ro=1, plane=env.rng.randrange(1, 4))
+    env.plane_stall[0] = 150
+    await env.run(140)
+    early = env.released
+    ahead = max(t.index for t in env.streams[(2, 0, P)].tlps[:env.streams[(2, 0, P)].granted])
+    dut._log.info("while the write waits: %d RO writes released, highest granted %d",
+                  early, ahead)
+    assert stuck.released_at is None, "the stuck write left before its plane delivered it"
+    assert early >= 32, "relaxed-ordering writes did not pass the stuck write"
+    assert ahead < WINDOW, f"granted {ahead} while the write at 0 was not released"
+    await env.drain(3000, "RO passing")
+    env.finish("RO passing")
+
+
+@cocotb.test()
+async def test_ido_passes_stuck_write(dut):
+    """IDO writes of other requesters pass a stuck write while their ID barrier is behind F."""
+    env = make_env(dut, 4)
+    await env.start()
+    all_rooms(env, 128, 8)
+    env.add_tlp(3, 1, P, 2, ido=1, rid=0x0100, plane=0)
+    others = []
+    for index in range(120):
+        rid = 0x0100 + (index % 8)
+        others.append(env.add_tlp(3, 1, P, 1, ido=1, rid=rid, plane=env.rng.randrange(1, 4)))
+    env.plane_stall[0] = 150
+    await env.run(140)
+    may_pass = {t.key for t in others if t.id_barrier == 0}
+    passed = {t.key for t in others if t.released_at is not None}
+    dut._log.info("while the write waits: %d IDO writes released, %d had no earlier write of "
+                  "their ID class", len(passed), len(may_pass))
+    assert passed == may_pass, "IDO writes released early do not match their ID barriers"
+    assert len(may_pass) == 7, "test set-up should give seven other ID classes"
+    await env.drain(3000, "IDO passing")
+    env.finish("IDO passing")
+
+
+@cocotb.test()
+async def test_barrier_latched_far_behind(dut):
+    """Reads held by a full NP queue while posted writes run 3,000 past their barrier."""
+    env = make_env(dut, 5)
+    await env.start()
+    all_rooms(env, 128, 8)
+    env.tx_cap[0][NP] = 0
+    for _ in range(10):
+        env.add_tlp(1, 0, P, 1, plane=env.rng.randrange(4))
+    reads = [env.add_tlp(1, 0, NP, 1, plane=0) for _ in range(3)]
+    for _ in range(3100):
+        env.add_tlp(1, 0, P, 1, plane=env.rng.randrange(4))
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 2)
+    while env.frontier[(1, 0)] < 3100:
+        await env.step()
+        if env.cycle > 20000:
+            env.error("posted writes did not pass the held reads")
+            break
+    dut._log.info("frontier %d, read barriers %s, none released: %s", env.frontier[(1, 0)],
+                  [r.barrier for r in reads], all(r.released_at is None for r in reads))
+    env.tx_cap[0][NP] = 64
+    await env.drain(400, "reads after 3,000 writes")
+    env.finish("barrier latch")
+
+
+@cocotb.test()
+async def test_sequence_wrap(dut):
+    """Posted and completion streams of one domain run past 4,096 on every plane."""
+    env = make_env(dut, 6)
+    await env.start()
+    all_rooms(env, 256, 16)
+    env.gap_rate = 0.05
+    for index in range(4400):
+        env.add_tlp(9, 1, P, 1, ro=int(index % 7 == 0))
+        if index % 2 == 0:
+            env.add_tlp(9, 1, CPL, 1)
+    await env.drain(20000, "sequence wrap")
+    env.finish("sequence wrap")
+
+
+@cocotb.test()
+async def test_near_full_banks(dut):
+    """Fill every floor and the shared pool, then deliver and release on all planes at once."""
+    env = make_env(dut, 7)
+    await env.start()
+    all_rooms(env, 0, 0)
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    for src in range(env.num_ports):
+        for _ in range(30):
+            env.add_tlp(src, env.rng.randrange(2), env.rng.choice((P, CPL)),
+                        env.rng.choice((1, 2, 3, 9)))
+    await env.run(600)
+    held = sum(env.floor_used) + env.shared_used
+    dut._log.info("reserved cells with no room downstream: %d floor, %d shared", sum(env.floor_used),
+                  env.shared_used)
+    assert held >= env.num_ports * FLOOR - 8 * env.num_ports, "buffer did not fill"
+    all_rooms(env, 16, 0)
+    for round_number in range(6):
+        for vc in range(2):
+            for cls in range(3):
+                env.tx_drain[vc][cls] = 2
+        await env.run(150)
+        for vc in range(2):
+            for cls in range(3):
+                env.tx_drain[vc][cls] = 0
+        await env.run(150)
+        dut._log.info("round %d: %d released, %d cells reserved", round_number, env.released,
+                      sum(env.floor_used) + env.shared_used)
+    all_rooms(env, 128, 8)
+    await env.drain(8000, "near-full banks")
+    env.finish("near-full banks")
+
+
+@cocotb.test()
+async def test_reservation_rules(dut):
+    """Floor, shared pool, class cap, claimant, window and deny-retry answers, one at a time."""
+    env = make_env(dut, 8)
+    await env.start()
+    all_rooms(env, 0, 0)
+    env.max_outstanding = 1
+    env.backoff = (4, 4)
+
+    # Fill source 0's floor, then the posted cap of VC 0 from the shared pool
+    for index in range(FLOOR):
+        tlp = env.add_tlp(0, 0, P, 1)
+        env.expect_rsp[(0, P, 0, tlp.index)] = (1, 0)
+    for index in range(env.cap):
+        tlp = env.add_tlp(0, 0, P, 1)
+        env.expect_rsp[(0, P, 0, tlp.index)] = (1, 1)
+    claimant = env.add_tlp(0, 0, P, 1)
+    env.expect_rsp[(0, P, 0, claimant.index)] = (0, 0)
+    await env.run(8 * (FLOOR + env.cap) + 40)
+    assert env.floor_used[0] == FLOOR and env.class_used[0][P] == env.cap, "floor or cap not reached"
+    dut._log.info("floor %d and posted cap %d taken, next write denied", FLOOR, env.cap)
+
+    # Another class still takes shared space but leaves the claimant's cell
+    big = [env.add_tlp(1, 0, NP, 9) for _ in range(2)]
+    env.expect_rsp[(1, NP, 0, big[0].index)] = (1, 0)
+    env.expect_rsp[(1, NP, 0, big[1].index)] = (1, 1)
+    await env.run(40)
+    assert all(t.granted_at is not None for t in big), "non-posted reads not granted"
+
+    # Fill the rest of the shared pool with completions until they are refused
+    for src in range(2, env.num_ports):
+        for _ in range(FLOOR // 8 + 1):
+            env.add_tlp(src, 1, CPL, 8)
+    await env.run(200)
+    free_shared = env.shared - env.shared_used
+    dut._log.info("shared pool holds %d cells, %d free", env.shared_used, free_shared)
+    assert free_shared >= 1, "the claimant's cell was taken"
+    refused = any(s.retry_pos is not None for s in env.streams.values())
+    assert refused, "no request was refused with the pool full"
+
+    # Open the output queues and let everything leave, the claimant included
+    all_rooms(env, 64, 8)
+    await env.drain(4000, "reservation rules")
+    assert claimant.granted_at is not None, "the claimant was never granted"
+    env.finish("reservation rules")
+
+
+@cocotb.test()
+async def test_large_tlp_not_starved(dut):
+    """A 9-cell write competes with 1-cell writes for a nearly full output queue."""
+    env = make_env(dut, 9)
+    await env.start()
+    all_rooms(env, 128, 8)
+    env.tx_cap[0][P] = 12
+    env.tx_drain[0][P] = 1
+    large = []
+    for round_number in range(40):
+        for src in range(3, env.num_ports):
+            env.add_tlp(src, 0, P, 1)
+        large.append(env.add_tlp(2, 0, P, 9))
+    await env.drain(20000, "large TLP")
+    worst = max(t.released_at - t.granted_at for t in large)
+    dut._log.info("9-cell writes: worst grant-to-release %d cycles", worst)
+    assert worst < 600, f"a 9-cell write waited {worst} cycles"
+    env.finish("large TLP")
+
+
+@cocotb.test()
+async def test_claimant_keeps_large_write_moving(dut):
+    """Source 0's floor is full of held reads while 1-cell writes flood the shared pool."""
+    env = make_env(dut, 10)
+    await env.start()
+    all_rooms(env, 128, 8)
+    env.tx_cap[0][NP] = 0
+    for _ in range(FLOOR):
+        env.add_tlp(0, 0, NP, 1)
+    await env.run(100)
+    writes = [env.add_tlp(0, 0, P, 9) for _ in range(20)]
+    for _ in range(200):
+        for src in range(1, env.num_ports):
+            env.add_tlp(src, 0, P, 1)
+    env.tx_drain[0][P] = 2
+    await env.run(3000)
+    moved = [t for t in writes if t.released_at is not None]
+    dut._log.info("source 0: %d of %d 9-cell writes released under the flood", len(moved),
+                  len(writes))
+    assert len(moved) >= 5, "source 0's large writes were starved"
+    env.tx_cap[0][NP] = 64
+    await env.drain(20000, "claimant")
+    env.finish("claimant")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with TLPs in every stage, then traffic from the first cycle after reset."""
+    env = make_env(dut, 11)
+    await env.start()
+    all_rooms(env, 48, 4)
+    env.add_random(600, ro_rate=0.1, ido_rate=0.1)
+    await env.run(300)
+    dut._log.info("before reset: %d granted, %d released", env.granted_count, env.released)
+    await env.reset(6)
+    all_rooms(env, 64, 8)
+    env.add_random(400, ro_rate=0.1, ido_rate=0.1)
+    await env.drain(8000, "after reset")
+    env.finish("reset")

@@ -1,0 +1,2 @@
+UNIT_TOP := tb_reseq
+UNIT_TESTS := test_reseq

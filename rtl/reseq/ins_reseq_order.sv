@@ -1,0 +1,609 @@
+// Release order and arbitration
+module ins_reseq_order
+  import ins_pkg::*;
+#(
+  parameter int NUM_PORTS   = MAX_PORTS,
+  parameter int NUM_PLANES  = MAX_PLANES,
+  parameter int RELEASES    = 2,
+  parameter int COPY_DEPTH  = 8,
+  localparam int SLOT_W     = $clog2(RESEQ_CELLS),
+  localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
+  localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+
+  // Complete TLPs, at most one per plane
+  input  logic [NUM_PLANES-1:0] i_comp_valid,
+  input  logic [SLOT_W-1:0]     i_comp_slot [NUM_PLANES],
+  input  cell_meta_t            i_comp_meta [NUM_PLANES],
+
+  // Output queue room and cells handed over
+  input  logic [DEPTH_W-1:0]    i_tx_room   [NUM_VCS][NUM_CLASSES],
+  input  logic [SENT_W-1:0]     i_tx_sent   [NUM_VCS][NUM_CLASSES],
+
+  // Free entries of the copy queue
+  input  logic [COPY_CNT_W-1:0] i_copy_free,
+
+  // Released TLPs
+  output logic [RELEASES-1:0]   o_rel_valid,
+  output logic [SLOT_W-1:0]     o_rel_slot  [RELEASES],
+  output cell_meta_t            o_rel_meta  [RELEASES],
+
+  // Next sequence number to release per stream, the frontier for posted
+  output logic [SEQ_W-1:0]      o_next_seq  [NUM_PORTS][NUM_VCS][NUM_CLASSES]
+);
+
+  localparam int SLOTS      = RESEQ_CELLS;
+  localparam int KINDS      = 4;
+  localparam int KIND_W     = 2;
+  localparam int KIND_EARLY = 3;
+  localparam int IDX_W      = $clog2(NUM_PORTS);
+  localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int WIN_W      = $clog2(RESV_WINDOW);
+  localparam int ROOM_W     = DEPTH_W + 2;
+  localparam int QUEUES     = NUM_VCS * NUM_CLASSES;
+  localparam int Q_W        = $clog2(QUEUES);
+  localparam int SKIP       = 4;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    logic [SEQ_W-1:0]    barrier;
+    logic                ro;
+    logic                met;
+    logic [NCELLS_W-1:0] ncells;
+  } head_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [IDX_W-1:0]       src;
+    logic [KIND_W-1:0]      kind;
+    logic [PLANE_IDX_W-1:0] plane;
+  } pick_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [IDX_W-1:0]       src;
+    logic [VC_W-1:0]        vc;
+    logic [KIND_W-1:0]      kind;
+    logic [PLANE_IDX_W-1:0] plane;
+    logic [SLOT_W-1:0]      slot;
+    logic [SEQ_W-1:0]       seq;
+  } pop_t;
+
+  // Lists of complete TLPs per source, VC, kind and plane
+  logic [NUM_PLANES-1:0] list_valid_r [NUM_PORTS][NUM_VCS][KINDS];
+  logic [NUM_PLANES-1:0] list_valid_nxt [NUM_PORTS][NUM_VCS][KINDS];
+  logic [SLOT_W-1:0]     list_head_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic [SLOT_W-1:0]     list_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic [SLOT_W-1:0]     list_tail_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic [SLOT_W-1:0]     list_tail_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  head_t                 head_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  head_t                 head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+
+  // TLP table indexed by the first cell
+  logic [SLOTS-1:0]      slot_valid_r;
+  logic [SLOTS-1:0]      slot_met_r;
+  cell_meta_t            slot_meta_r [SLOTS];
+  logic [SLOT_W-1:0]     slot_next_r [SLOTS];
+
+  // Posted frontier, early-release window and class order
+  logic [SEQ_W-1:0]       frontier_r [NUM_PORTS][NUM_VCS];
+  logic [SEQ_W-1:0]       frontier_nxt [NUM_PORTS][NUM_VCS];
+  logic [RESV_WINDOW-1:0] window_r [NUM_PORTS][NUM_VCS];
+  logic [RESV_WINDOW-1:0] window_nxt [NUM_PORTS][NUM_VCS];
+  logic [SEQ_W-1:0]       class_seq_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [SEQ_W-1:0]       class_seq_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+
+  // Arbitration state
+  pick_t                  commit_r [NUM_VCS][NUM_CLASSES];
+  pick_t                  commit_nxt [NUM_VCS][NUM_CLASSES];
+  logic [ROOM_W-1:0]      inflight_r [NUM_VCS][NUM_CLASSES];
+  logic [ROOM_W-1:0]      inflight_nxt [NUM_VCS][NUM_CLASSES];
+  logic [Q_W-1:0]         rel_ptr_r;
+  logic [Q_W-1:0]         rel_ptr_nxt;
+  pop_t                   pop_r [RELEASES];
+  pop_t                   pop_nxt [RELEASES];
+  logic [SLOT_W-1:0]      sweep_r;
+  logic                   sweep_hit;
+
+  // Arrivals
+  logic [KIND_W-1:0]     comp_kind [NUM_PLANES];
+  logic [NUM_PLANES-1:0] comp_met;
+  logic [NUM_PLANES-1:0] link_valid;
+  logic [SLOT_W-1:0]     link_addr [NUM_PLANES];
+
+  // Pops
+  logic [SLOT_W-1:0]     pop_next [RELEASES];
+  head_t                 pop_head [RELEASES];
+
+  // Eligibility and candidates
+  logic [NUM_PLANES-1:0]  eligible [NUM_PORTS][NUM_VCS][KINDS];
+  logic                   early_any [NUM_PORTS][NUM_VCS];
+  logic [PLANE_IDX_W-1:0] early_plane [NUM_PORTS][NUM_VCS];
+  logic                   early_advance [NUM_PORTS][NUM_VCS];
+  pick_t                  cand [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [NUM_PORTS-1:0]   queue_req [NUM_VCS][NUM_CLASSES];
+  logic [IDX_W-1:0]       queue_src [NUM_VCS][NUM_CLASSES];
+  logic                   queue_any [NUM_VCS][NUM_CLASSES];
+  logic                   queue_advance [NUM_VCS][NUM_CLASSES];
+  pick_t                  winner [NUM_VCS][NUM_CLASSES];
+  head_t                  winner_head [NUM_VCS][NUM_CLASSES];
+  logic [SLOT_W-1:0]      winner_slot [NUM_VCS][NUM_CLASSES];
+  logic [QUEUES-1:0]      want;
+  logic [QUEUES-1:0]      release_q;
+
+  // Barrier met when the frontier is not behind it
+  function automatic logic reached(input logic [SEQ_W-1:0] frontier,
+                                   input logic [SEQ_W-1:0] barrier);
+    logic [SEQ_W-1:0] diff;
+    diff = frontier - barrier;
+    return !diff[SEQ_W-1];
+  endfunction
+
+  function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
+    logic [PLANE_IDX_W-1:0] idx;
+    idx = '0;
+    for (int k = NUM_PLANES - 1; k >= 0; k--) begin
+      if (vec[k]) begin
+        idx = PLANE_IDX_W'(k);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Sort arrivals into early and in-order lists
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      cell_meta_t       meta;
+      logic [SEQ_W-1:0] front;
+      logic             early;
+      meta  = i_comp_meta[k];
+      front = frontier_r[meta.src[IDX_W-1:0]][meta.vc];
+      early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && reached(front, meta.barrier)));
+      comp_kind[k] = early ? KIND_W'(KIND_EARLY) : KIND_W'(meta.cls);
+      comp_met[k]  = reached(front, meta.barrier);
+    end
+  end
+
+  // Look up the successors of the TLPs being popped
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      cell_meta_t meta;
+      pop_next[j]         = slot_next_r[pop_r[j].slot];
+      meta                = slot_meta_r[pop_next[j]];
+      pop_head[j].seq     = meta.seq;
+      pop_head[j].barrier = meta.barrier;
+      pop_head[j].ro      = meta.ro;
+      pop_head[j].ncells  = meta.ncells;
+      pop_head[j].met     = slot_met_r[pop_next[j]];
+      o_rel_valid[j]      = pop_r[j].valid;
+      o_rel_slot[j]       = pop_r[j].slot;
+      o_rel_meta[j]       = slot_meta_r[pop_r[j].slot];
+    end
+  end
+
+  // Pop and append list entries
+  always_comb begin
+    list_valid_nxt = list_valid_r;
+    list_head_nxt  = list_head_r;
+    list_tail_nxt  = list_tail_r;
+    head_nxt       = head_r;
+    link_valid     = '0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      link_addr[k] = '0;
+    end
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < KINDS; kd++) begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            logic  pop;
+            logic  append;
+            logic  single;
+            int    port;
+            head_t arriving;
+            pop  = 1'b0;
+            port = 0;
+            for (int j = 0; j < RELEASES; j++) begin
+              if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
+                  (pop_r[j].kind == KIND_W'(kd)) && (pop_r[j].plane == PLANE_IDX_W'(k))) begin
+                pop  = 1'b1;
+                port = j;
+              end
+            end
+            append = i_comp_valid[k] && (i_comp_meta[k].src[IDX_W-1:0] == IDX_W'(s)) &&
+                     (i_comp_meta[k].vc == VC_W'(v)) && (comp_kind[k] == KIND_W'(kd));
+            single = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
+            arriving.seq     = i_comp_meta[k].seq;
+            arriving.barrier = i_comp_meta[k].barrier;
+            arriving.ro      = i_comp_meta[k].ro;
+            arriving.ncells  = i_comp_meta[k].ncells;
+            arriving.met     = comp_met[k];
+
+            // Latch barriers met at the head
+            if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
+              if (reached(frontier_r[s][v], head_r[s][v][kd][k].barrier)) begin
+                head_nxt[s][v][kd][k].met = 1'b1;
+              end
+            end
+
+            if (pop) begin
+              if (single) begin
+                list_valid_nxt[s][v][kd][k] = 1'b0;
+              end else begin
+                list_head_nxt[s][v][kd][k] = pop_next[port];
+                head_nxt[s][v][kd][k]      = pop_head[port];
+              end
+            end
+
+            if (append) begin
+              list_tail_nxt[s][v][kd][k] = i_comp_slot[k];
+              if (!list_valid_r[s][v][kd][k] || (pop && single)) begin
+                list_valid_nxt[s][v][kd][k] = 1'b1;
+                list_head_nxt[s][v][kd][k]  = i_comp_slot[k];
+                head_nxt[s][v][kd][k]       = arriving;
+              end else begin
+                link_valid[k] = 1'b1;
+                link_addr[k]  = list_tail_r[s][v][kd][k];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Sweep the table for barriers met behind a list head
+  always_comb begin
+    cell_meta_t meta;
+    meta       = slot_meta_r[sweep_r];
+    sweep_hit = slot_valid_r[sweep_r] && (meta.cls != CLS_P) &&
+                 reached(frontier_r[meta.src[IDX_W-1:0]][meta.vc], meta.barrier);
+  end
+
+  // Keep the TLP table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      slot_met_r   <= '0;
+      sweep_r      <= '0;
+    end else begin
+      sweep_r <= sweep_r + 1'b1;
+      if (sweep_hit) begin
+        slot_met_r[sweep_r] <= 1'b1;
+      end
+
+      for (int j = 0; j < RELEASES; j++) begin
+        if (pop_r[j].valid) begin
+          slot_valid_r[pop_r[j].slot] <= 1'b0;
+        end
+      end
+
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (i_comp_valid[k]) begin
+          slot_valid_r[i_comp_slot[k]] <= 1'b1;
+          slot_met_r[i_comp_slot[k]]   <= comp_met[k];
+        end
+      end
+    end
+  end
+
+  // Store TLP metadata and links
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      if (i_comp_valid[k]) begin
+        slot_meta_r[i_comp_slot[k]] <= i_comp_meta[k];
+      end
+      if (link_valid[k]) begin
+        slot_next_r[link_addr[k]] <= i_comp_slot[k];
+      end
+    end
+  end
+
+  // Find eligible list heads
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < KINDS; kd++) begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            head_t head;
+            logic  popping;
+            logic  ok;
+            head    = head_r[s][v][kd][k];
+            popping = 1'b0;
+            for (int j = 0; j < RELEASES; j++) begin
+              if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
+                  (pop_r[j].kind == KIND_W'(kd)) && (pop_r[j].plane == PLANE_IDX_W'(k))) begin
+                popping = 1'b1;
+              end
+            end
+            case (kd)
+              int'(CLS_P): ok = (head.seq == frontier_r[s][v]);
+              int'(CLS_NP): ok = (head.seq == class_seq_r[s][v][CLS_NP]) && head.met;
+              int'(CLS_CPL): ok = (head.seq == class_seq_r[s][v][CLS_CPL]) && (head.met || head.ro);
+              default: ok = 1'b1;
+            endcase
+            eligible[s][v][kd][k] = list_valid_r[s][v][kd][k] && !popping && ok;
+          end
+        end
+      end
+    end
+  end
+
+  // Rotate among the early lists of each source
+  for (genvar s = 0; s < NUM_PORTS; s++) begin : g_early_src
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_early_vc
+      ins_rr_arb #(
+        .N(NUM_PLANES)
+      ) u_early_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (eligible[s][v][KIND_EARLY]),
+        .i_advance  (early_advance[s][v]),
+        .o_grant    (),
+        .o_grant_idx(early_plane[s][v]),
+        .o_valid    (early_any[s][v])
+      );
+    end
+  end
+
+  // Offer one candidate per stream
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          cand[s][v][c].valid = |eligible[s][v][c];
+          cand[s][v][c].src   = IDX_W'(s);
+          cand[s][v][c].kind  = KIND_W'(c);
+          cand[s][v][c].plane = lowest_plane(eligible[s][v][c]);
+          if (c == int'(CLS_P) && !cand[s][v][c].valid && early_any[s][v]) begin
+            cand[s][v][c].valid = 1'b1;
+            cand[s][v][c].kind  = KIND_W'(KIND_EARLY);
+            cand[s][v][c].plane = early_plane[s][v];
+          end
+          queue_req[v][c][s] = cand[s][v][c].valid;
+        end
+      end
+    end
+  end
+
+  // Choose a source per output queue
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_queue_vc
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue_cls
+      ins_rr_arb #(
+        .N(NUM_PORTS)
+      ) u_queue_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (queue_req[v][c]),
+        .i_advance  (queue_advance[v][c]),
+        .o_grant    (),
+        .o_grant_idx(queue_src[v][c]),
+        .o_valid    (queue_any[v][c])
+      );
+    end
+  end
+
+  // Hold each queue's choice until it has room
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ROOM_W-1:0] avail;
+        pick_t             pick;
+        if (commit_r[v][c].valid) begin
+          pick = commit_r[v][c];
+        end else begin
+          pick = cand[queue_src[v][c]][v][c];
+          pick.valid = queue_any[v][c];
+        end
+        winner[v][c]      = pick;
+        winner_head[v][c] = head_r[pick.src][v][pick.kind][pick.plane];
+        winner_slot[v][c] = list_head_r[pick.src][v][pick.kind][pick.plane];
+        avail = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
+        want[v*NUM_CLASSES+c] = pick.valid && !avail[ROOM_W-1] &&
+                                (avail >= ROOM_W'(winner_head[v][c].ncells));
+      end
+    end
+  end
+
+  // Release up to two TLPs a cycle
+  always_comb begin
+    int budget;
+    int taken;
+    budget      = int'(i_copy_free);
+    rel_ptr_nxt = rel_ptr_r;
+    for (int j = 0; j < RELEASES; j++) begin
+      if (pop_r[j].valid) begin
+        budget = budget - 1;
+      end
+    end
+    if (budget > RELEASES) begin
+      budget = RELEASES;
+    end
+    taken     = 0;
+    release_q = '0;
+    for (int j = 0; j < RELEASES; j++) begin
+      pop_nxt[j] = '0;
+    end
+    for (int o = 0; o < QUEUES; o++) begin
+      int q;
+      int v;
+      int c;
+      q = int'(rel_ptr_r) + o;
+      if (q >= QUEUES) begin
+        q = q - QUEUES;
+      end
+      v = q / NUM_CLASSES;
+      c = q - v * NUM_CLASSES;
+      if (want[q] && taken < budget) begin
+        release_q[q] = 1'b1;
+        for (int j = 0; j < RELEASES; j++) begin
+          if (j == taken) begin
+            pop_nxt[j].valid = 1'b1;
+            pop_nxt[j].src   = winner[v][c].src;
+            pop_nxt[j].vc    = VC_W'(v);
+            pop_nxt[j].kind  = winner[v][c].kind;
+            pop_nxt[j].plane = winner[v][c].plane;
+            pop_nxt[j].slot  = winner_slot[v][c];
+            pop_nxt[j].seq   = winner_head[v][c].seq;
+          end
+        end
+        if (taken == 0) begin
+          rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
+        end
+        taken = taken + 1;
+      end
+    end
+  end
+
+  // Update choices, room and the early rotation
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        early_advance[s][v] = release_q[v*NUM_CLASSES+int'(CLS_P)] &&
+                              (winner[v][CLS_P].src == IDX_W'(s)) &&
+                              (winner[v][CLS_P].kind == KIND_W'(KIND_EARLY));
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic released;
+        released = release_q[v*NUM_CLASSES+c];
+        queue_advance[v][c] = !commit_r[v][c].valid && queue_any[v][c];
+        commit_nxt[v][c]    = commit_r[v][c];
+        if (released) begin
+          commit_nxt[v][c].valid = 1'b0;
+        end else if (!commit_r[v][c].valid && queue_any[v][c]) begin
+          commit_nxt[v][c] = winner[v][c];
+        end
+        inflight_nxt[v][c] = inflight_r[v][c] - ROOM_W'(i_tx_sent[v][c]);
+        if (released) begin
+          inflight_nxt[v][c] = inflight_nxt[v][c] + ROOM_W'(winner_head[v][c].ncells);
+        end
+      end
+    end
+  end
+
+  // Advance the frontier over released posted TLPs
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic [SKIP-1:0]  done;
+        logic [WIN_W-1:0] base;
+        int               steps;
+        base = frontier_r[s][v][WIN_W-1:0];
+        for (int j = 0; j < SKIP; j++) begin
+          done[j] = window_r[s][v][base+WIN_W'(j)];
+        end
+        if (release_q[v*NUM_CLASSES+int'(CLS_P)] && (winner[v][CLS_P].src == IDX_W'(s)) &&
+            (winner[v][CLS_P].kind == KIND_W'(CLS_P))) begin
+          done[0] = 1'b1;
+        end
+        steps = 0;
+        for (int j = 0; j < SKIP; j++) begin
+          if (done[j] && steps == j) begin
+            steps = j + 1;
+          end
+        end
+        window_nxt[s][v] = window_r[s][v];
+        for (int j = 0; j < SKIP; j++) begin
+          if (j < steps) begin
+            window_nxt[s][v][base+WIN_W'(j)] = 1'b0;
+          end
+        end
+        for (int j = 0; j < RELEASES; j++) begin
+          if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
+              (pop_r[j].kind == KIND_W'(KIND_EARLY))) begin
+            window_nxt[s][v][pop_r[j].seq[WIN_W-1:0]] = 1'b1;
+          end
+        end
+        frontier_nxt[s][v] = frontier_r[s][v] + SEQ_W'(steps);
+
+        // Step non-posted and completion order
+        class_seq_nxt[s][v] = class_seq_r[s][v];
+        for (int c = 1; c < NUM_CLASSES; c++) begin
+          if (release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s))) begin
+            class_seq_nxt[s][v][c] = class_seq_r[s][v][c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Report the next sequence number per stream
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        o_next_seq[s][v][CLS_P]   = frontier_r[s][v];
+        o_next_seq[s][v][CLS_NP]  = class_seq_r[s][v][CLS_NP];
+        o_next_seq[s][v][CLS_CPL] = class_seq_r[s][v][CLS_CPL];
+      end
+    end
+  end
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_ptr_r <= '0;
+      for (int j = 0; j < RELEASES; j++) begin
+        pop_r[j] <= '0;
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          commit_r[v][c]   <= '0;
+          inflight_r[v][c] <= '0;
+        end
+      end
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          frontier_r[s][v] <= '0;
+          window_r[s][v]   <= '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            class_seq_r[s][v][c] <= '0;
+          end
+          for (int kd = 0; kd < KINDS; kd++) begin
+            list_valid_r[s][v][kd] <= '0;
+          end
+        end
+      end
+    end else begin
+      rel_ptr_r     <= rel_ptr_nxt;
+      pop_r         <= pop_nxt;
+      commit_r      <= commit_nxt;
+      inflight_r    <= inflight_nxt;
+      frontier_r    <= frontier_nxt;
+      window_r      <= window_nxt;
+      class_seq_r   <= class_seq_nxt;
+      list_valid_r  <= list_valid_nxt;
+    end
+  end
+
+  // List pointers and cached heads are qualified by the valid bits
+  always_ff @(posedge i_clk) begin
+    list_head_r <= list_head_nxt;
+    list_tail_r <= list_tail_nxt;
+    head_r      <= head_nxt;
+  end
+
+`ifndef SYNTHESIS
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
+      a_room_kept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        inflight_r[v][c] <= ROOM_W'(TXQ_CELLS + MAX_TLP_CELLS));
+      a_commit_stays_eligible :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        commit_r[v][c].valid |->
+        eligible[commit_r[v][c].src][v][commit_r[v][c].kind][commit_r[v][c].plane]);
+    end
+  end
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_plane
+    a_slot_free_on_arrival :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comp_valid[k] |-> !slot_valid_r[i_comp_slot[k]]);
+  end
+  a_two_releases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(release_q) <= RELEASES);
+`endif
+
+endmodule

@@ -1,0 +1,391 @@
+// Reorder-buffer reservations
+module ins_reseq_resv
+  import ins_pkg::*;
+#(
+  parameter int NUM_PORTS    = MAX_PORTS,
+  parameter int SHARED_CELLS = 67,
+  parameter int CLASS_CAP    = 33,
+  parameter int RETURNS      = 2,
+  localparam int FLOOR_W     = $clog2(RESEQ_FLOOR + 1),
+  localparam int POOL_W      = $clog2(RESEQ_CELLS + 1),
+  localparam int OUT_W       = $clog2(RESV_WINDOW + 1),
+  localparam int CLAIM_W     = $clog2(NUM_VCS * NUM_CLASSES * MAX_TLP_CELLS + 1)
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+
+  // Requests and answers
+  input  resv_req_t            i_resv_req  [NUM_PORTS],
+  output resv_rsp_t            o_resv_rsp  [NUM_PORTS],
+
+  // Next sequence number to release per stream, the frontier for posted
+  input  logic [SEQ_W-1:0]     i_next_seq  [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+
+  // Space returned once a TLP has left the buffer
+  input  logic [RETURNS-1:0]   i_ret_valid,
+  input  cell_meta_t           i_ret_meta  [RETURNS],
+
+  // TLPs released this cycle
+  input  logic [RETURNS-1:0]   i_rel_valid,
+  input  cell_meta_t           i_rel_meta  [RETURNS]
+);
+
+  localparam int IDX_W = $clog2(NUM_PORTS);
+
+  typedef struct packed {
+    logic               valid;
+    logic [IDX_W-1:0]   src;
+    logic [SEQ_W-1:0]   seq;
+    logic [NCELLS_W-1:0] ncells;
+  } claim_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [SEQ_W-1:0] seq;
+  } deny_t;
+
+  // Registered requests
+  resv_req_t req_r [NUM_PORTS];
+
+  // Accounting state
+  logic [FLOOR_W-1:0] floor_used_r [NUM_PORTS];
+  logic [FLOOR_W-1:0] floor_used_nxt [NUM_PORTS];
+  logic [POOL_W-1:0]  shared_used_r;
+  logic [POOL_W-1:0]  shared_used_nxt;
+  logic [POOL_W-1:0]  class_used_r [NUM_VCS][NUM_CLASSES];
+  logic [POOL_W-1:0]  class_used_nxt [NUM_VCS][NUM_CLASSES];
+  logic [OUT_W-1:0]   outstanding_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [OUT_W-1:0]   outstanding_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  deny_t              deny_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  deny_t              deny_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  claim_t             claim_r [NUM_VCS][NUM_CLASSES];
+  claim_t             claim_nxt [NUM_VCS][NUM_CLASSES];
+  logic [IDX_W-1:0]   rr_ptr_r;
+  logic [IDX_W-1:0]   rr_ptr_nxt;
+
+  // Decision signals
+  logic [NUM_PORTS-1:0] held;
+  logic [NUM_PORTS-1:0] outside;
+  logic [NUM_PORTS-1:0] floor_fit;
+  logic [NUM_PORTS-1:0] wants_shared;
+  logic [NUM_PORTS-1:0] is_claimant;
+  logic [NUM_PORTS-1:0] granted;
+  logic [NUM_PORTS-1:0] granted_shared;
+  logic [NUM_PORTS-1:0] short_of_space;
+  logic [CLAIM_W-1:0]   claim_total;
+  logic                 pick1_found;
+  logic [IDX_W-1:0]     pick1;
+  logic                 pick2_found;
+  logic [IDX_W-1:0]     pick2;
+  logic                 fit1;
+  logic                 fit2;
+
+  // Answers on their way out
+  resv_rsp_t rsp_now [NUM_PORTS];
+  resv_rsp_t rsp_d_r [NUM_PORTS];
+
+  // Find the first set bit at or after a start index
+  function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
+                                                input logic [IDX_W-1:0] start);
+    logic             found;
+    logic [IDX_W-1:0] idx;
+    found = 1'b0;
+    idx   = '0;
+    for (int o = NUM_PORTS - 1; o >= 0; o--) begin
+      int j;
+      j = int'(start) + o;
+      if (j >= NUM_PORTS) begin
+        j = j - NUM_PORTS;
+      end
+      if (mask[j]) begin
+        found = 1'b1;
+        idx   = IDX_W'(j);
+      end
+    end
+    return {found, idx};
+  endfunction
+
+  // Check one shared-pool candidate against the pool, its cap and the claimants
+  function automatic logic shared_fits(input resv_req_t req, input logic claimant,
+                                       input logic [POOL_W-1:0] extra_total,
+                                       input logic [POOL_W-1:0] extra_class,
+                                       input logic [POOL_W-1:0] used_total,
+                                       input logic [POOL_W-1:0] used_class,
+                                       input claim_t own_claim,
+                                       input logic [CLAIM_W-1:0] all_claims);
+    logic [POOL_W+1:0] need_total;
+    logic [POOL_W+1:0] need_class;
+    need_total = (POOL_W + 2)'(used_total) + (POOL_W + 2)'(extra_total) +
+                 (POOL_W + 2)'(req.ncells) + (POOL_W + 2)'(all_claims);
+    need_class = (POOL_W + 2)'(used_class) + (POOL_W + 2)'(extra_class) +
+                 (POOL_W + 2)'(req.ncells);
+    if (own_claim.valid) begin
+      if (claimant) begin
+        need_total = need_total - (POOL_W + 2)'(own_claim.ncells);
+      end else begin
+        need_class = need_class + (POOL_W + 2)'(own_claim.ncells);
+      end
+    end
+    return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(CLASS_CAP));
+  endfunction
+
+  // Register the requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        req_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        req_r[i] <= i_resv_req[i];
+      end
+    end
+  end
+
+  // Sum the cells held back for claimants
+  always_comb begin
+    claim_total = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (claim_r[v][c].valid) begin
+          claim_total = claim_total + CLAIM_W'(claim_r[v][c].ncells);
+        end
+      end
+    end
+  end
+
+  // Check every request on its own
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      resv_req_t        req;
+      deny_t            deny;
+      claim_t           claim;
+      logic [SEQ_W-1:0] ahead;
+      req   = req_r[i];
+      deny  = deny_r[i][req.vc][req.cls];
+      claim = claim_r[req.vc][req.cls];
+      ahead = req.seq - i_next_seq[i][req.vc][req.cls];
+      held[i] = req.valid && deny.valid && !(req.retry && (req.seq == deny.seq));
+      outside[i] = req.valid && !held[i] && (ahead >= SEQ_W'(RESV_WINDOW));
+      floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req.ncells)) <=
+                     (FLOOR_W + 1)'(RESEQ_FLOOR);
+      wants_shared[i] = req.valid && !held[i] && !outside[i] && !floor_fit[i];
+      is_claimant[i] = claim.valid && (claim.src == IDX_W'(i)) && (claim.seq == req.seq);
+    end
+  end
+
+  // Pick up to two shared-pool candidates, claimants first
+  always_comb begin
+    logic [IDX_W:0]       first;
+    logic [IDX_W:0]       second;
+    logic [NUM_PORTS-1:0] claimants;
+    logic [NUM_PORTS-1:0] rest;
+    claimants = wants_shared & is_claimant;
+    if (claimants != '0) begin
+      first = first_from(claimants, rr_ptr_r);
+    end else begin
+      first = first_from(wants_shared, rr_ptr_r);
+    end
+    pick1_found = first[IDX_W];
+    pick1       = first[IDX_W-1:0];
+    rest        = wants_shared;
+    if (pick1_found) begin
+      rest[pick1] = 1'b0;
+    end
+    claimants = rest & is_claimant;
+    if (claimants != '0) begin
+      second = first_from(claimants, rr_ptr_r);
+    end else begin
+      second = first_from(rest, rr_ptr_r);
+    end
+    pick2_found = second[IDX_W];
+    pick2       = second[IDX_W-1:0];
+  end
+
+  // Fit the two picks in turn
+  always_comb begin
+    resv_req_t         req1;
+    resv_req_t         req2;
+    logic [POOL_W-1:0] extra_total;
+    logic [POOL_W-1:0] extra_class;
+    req1 = req_r[pick1];
+    req2 = req_r[pick2];
+    fit1 = pick1_found && shared_fits(req1, is_claimant[pick1], '0, '0, shared_used_r,
+                                      class_used_r[req1.vc][req1.cls], claim_r[req1.vc][req1.cls],
+                                      claim_total);
+    extra_total = fit1 ? POOL_W'(req1.ncells) : '0;
+    extra_class = (fit1 && (req1.vc == req2.vc) && (req1.cls == req2.cls)) ?
+                  POOL_W'(req1.ncells) : '0;
+    fit2 = pick2_found && shared_fits(req2, is_claimant[pick2], extra_total, extra_class,
+                                      shared_used_r, class_used_r[req2.vc][req2.cls],
+                                      claim_r[req2.vc][req2.cls], claim_total);
+  end
+
+  // Decide every request
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic floor_grant;
+      floor_grant = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
+      granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
+      granted[i] = floor_grant || granted_shared[i];
+      short_of_space[i] = (pick1_found && !fit1 && (pick1 == IDX_W'(i))) ||
+                          (pick2_found && !fit2 && (pick2 == IDX_W'(i)));
+    end
+  end
+
+  // Update the accounting
+  always_comb begin
+    shared_used_nxt = shared_used_r;
+    class_used_nxt  = class_used_r;
+    floor_used_nxt  = floor_used_r;
+    outstanding_nxt = outstanding_r;
+    deny_nxt        = deny_r;
+    claim_nxt       = claim_r;
+    rr_ptr_nxt      = rr_ptr_r;
+
+    // Take granted space
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      resv_req_t req;
+      req = req_r[i];
+      if (granted[i]) begin
+        outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
+        deny_nxt[i][req.vc][req.cls].valid = 1'b0;
+        if (granted_shared[i]) begin
+          shared_used_nxt = shared_used_nxt + POOL_W'(req.ncells);
+          class_used_nxt[req.vc][req.cls] = class_used_nxt[req.vc][req.cls] + POOL_W'(req.ncells);
+        end else begin
+          floor_used_nxt[i] = floor_used_nxt[i] + FLOOR_W'(req.ncells);
+        end
+      end else if (req.valid && !held[i]) begin
+        deny_nxt[i][req.vc][req.cls].valid = 1'b1;
+        deny_nxt[i][req.vc][req.cls].seq   = req.seq;
+      end
+    end
+
+    // Retire or appoint claimants
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      resv_req_t req;
+      req = req_r[i];
+      if (granted[i] && is_claimant[i]) begin
+        claim_nxt[req.vc][req.cls].valid = 1'b0;
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      resv_req_t req;
+      req = req_r[i];
+      if (short_of_space[i] && !claim_r[req.vc][req.cls].valid &&
+          !claim_nxt[req.vc][req.cls].valid) begin
+        claim_nxt[req.vc][req.cls].valid  = 1'b1;
+        claim_nxt[req.vc][req.cls].src    = IDX_W'(i);
+        claim_nxt[req.vc][req.cls].seq    = req.seq;
+        claim_nxt[req.vc][req.cls].ncells = req.ncells;
+      end
+    end
+
+    // Return space of TLPs that left
+    for (int r = 0; r < RETURNS; r++) begin
+      cell_meta_t meta;
+      meta = i_ret_meta[r];
+      if (i_ret_valid[r]) begin
+        if (meta.pool) begin
+          shared_used_nxt = shared_used_nxt - POOL_W'(meta.ncells);
+          class_used_nxt[meta.vc][meta.cls] = class_used_nxt[meta.vc][meta.cls] -
+                                              POOL_W'(meta.ncells);
+        end else begin
+          floor_used_nxt[meta.src[IDX_W-1:0]] = floor_used_nxt[meta.src[IDX_W-1:0]] -
+                                                FLOOR_W'(meta.ncells);
+        end
+      end
+    end
+
+    // Count releases against the stream
+    for (int r = 0; r < RETURNS; r++) begin
+      cell_meta_t meta;
+      meta = i_rel_meta[r];
+      if (i_rel_valid[r]) begin
+        outstanding_nxt[meta.src[IDX_W-1:0]][meta.vc][meta.cls] =
+            outstanding_nxt[meta.src[IDX_W-1:0]][meta.vc][meta.cls] - 1'b1;
+      end
+    end
+
+    // Rotate the shared-pool priority past the first pick
+    if (pick1_found) begin
+      rr_ptr_nxt = (pick1 == IDX_W'(NUM_PORTS - 1)) ? '0 : pick1 + 1'b1;
+    end
+  end
+
+  // Build the answers
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      rsp_now[i].valid = req_r[i].valid;
+      rsp_now[i].grant = granted[i];
+      rsp_now[i].pool  = granted_shared[i];
+      rsp_now[i].vc    = req_r[i].vc;
+      rsp_now[i].cls   = req_r[i].cls;
+      rsp_now[i].seq   = req_r[i].seq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shared_used_r <= '0;
+      rr_ptr_r      <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        floor_used_r[i] <= '0;
+        rsp_d_r[i]      <= '0;
+        o_resv_rsp[i]   <= '0;
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            outstanding_r[i][v][c] <= '0;
+            deny_r[i][v][c]        <= '0;
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          class_used_r[v][c] <= '0;
+          claim_r[v][c]      <= '0;
+        end
+      end
+    end else begin
+      shared_used_r   <= shared_used_nxt;
+      rr_ptr_r        <= rr_ptr_nxt;
+      floor_used_r    <= floor_used_nxt;
+      outstanding_r   <= outstanding_nxt;
+      deny_r          <= deny_nxt;
+      class_used_r    <= class_used_nxt;
+      claim_r         <= claim_nxt;
+      rsp_d_r         <= rsp_now;
+      o_resv_rsp      <= rsp_d_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_chk
+    a_floor_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+        a_window_limit :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          outstanding_r[i][v][c] <= OUT_W'(RESV_WINDOW));
+      end
+    end
+  end
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_cap
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
+      a_class_cap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        class_used_r[v][c] <= POOL_W'(CLASS_CAP));
+    end
+  end
+  a_shared_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shared_used_r <= POOL_W'(SHARED_CELLS));
+  a_two_shared_grants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(granted_shared) <= 2);
+`endif
+
+endmodule
