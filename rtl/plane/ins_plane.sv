@@ -2,26 +2,275 @@
 module ins_plane
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS = MAX_PORTS
+    parameter int NUM_PORTS = MAX_PORTS
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_enable,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
 
-  // Requests and grants per ingress
-  input  logic [NUM_PORTS-1:0]  i_req       [NUM_PORTS],
-  input  logic [NCELLS_W-1:0]   i_req_cells [NUM_PORTS][NUM_PORTS],
-  output logic [NUM_PORTS-1:0]  o_grant,
-  output logic [PORT_W-1:0]     o_grant_dst [NUM_PORTS],
+    // Requests and grants per ingress
+    input  logic [NUM_PORTS-1:0] i_req      [NUM_PORTS],
+    input  logic [ NCELLS_W-1:0] i_req_cells[NUM_PORTS][NUM_PORTS],
+    output logic [NUM_PORTS-1:0] o_grant,
+    output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
 
-  // Cells in per ingress, out per egress
-  input  cell_t                 i_cell      [NUM_PORTS],
-  output logic [NUM_PORTS-1:0]  o_cell_ready,
-  output cell_t                 o_cell      [NUM_PORTS],
+    // Cells in per ingress, out per egress
+    input  cell_t                 i_cell      [NUM_PORTS],
+    output logic  [NUM_PORTS-1:0] o_cell_ready,
+    output cell_t                 o_cell      [NUM_PORTS],
 
-  // Status
-  output logic [WAIT_W-1:0]     o_waiting   [NUM_PORTS],
-  output logic                  o_idle
+    // Status
+    output logic [WAIT_W-1:0] o_waiting[NUM_PORTS],
+    output logic              o_idle
 );
+
+  // An input or output takes its next TLP once its current one has this many cells left
+  localparam int LOOKAHEAD = 4;
+  localparam int AGE_LIMIT = 63;
+  localparam int SLOTS = PLANE_GRANTS;
+  localparam int COUNT_W = $clog2(SLOTS + 1);
+  localparam int IDX_W = $clog2(NUM_PORTS);
+
+  typedef struct packed {
+    logic [IDX_W-1:0]    port;
+    logic [NCELLS_W-1:0] ncells;
+  } slot_t;
+
+  // Granted TLPs per input (by output) and per output (by input), oldest in slot 0
+  slot_t                 in_slot_r     [NUM_PORTS] [SLOTS];
+  slot_t                 in_slot_nxt   [NUM_PORTS] [SLOTS];
+  logic  [  COUNT_W-1:0] in_count_r    [NUM_PORTS];
+  logic  [  COUNT_W-1:0] in_count_nxt  [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] in_left_r     [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] in_left_nxt   [NUM_PORTS];
+  slot_t                 out_slot_r    [NUM_PORTS] [SLOTS];
+  slot_t                 out_slot_nxt  [NUM_PORTS] [SLOTS];
+  logic  [  COUNT_W-1:0] out_count_r   [NUM_PORTS];
+  logic  [  COUNT_W-1:0] out_count_nxt [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_left_r    [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_left_nxt  [NUM_PORTS];
+
+  logic  [NUM_PORTS-1:0] connected;
+  logic  [NUM_PORTS-1:0] out_connected;
+  logic  [NUM_PORTS-1:0] take;
+  logic  [NUM_PORTS-1:0] finish;
+  logic  [NUM_PORTS-1:0] out_take;
+  logic  [NUM_PORTS-1:0] out_finish;
+  logic  [NUM_PORTS-1:0] in_eligible;
+  logic  [NUM_PORTS-1:0] out_eligible;
+  logic  [NUM_PORTS-1:0] claim_mask    [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] cand          [NUM_PORTS];
+  logic  [    IDX_W-1:0] in_dst        [NUM_PORTS];
+  logic  [    IDX_W-1:0] grant_idx     [NUM_PORTS];
+  logic                  match_pending;
+  logic                  xbar_busy;
+
+  logic  [NUM_PORTS-1:0] wait_vec_r    [NUM_PORTS];
+  logic  [   WAIT_W-1:0] waiting_r     [NUM_PORTS];
+
+  // Find connected inputs
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_dst[i] = in_slot_r[i][0].port;
+      connected[i] = (in_count_r[i] != '0) && (out_count_r[in_dst[i]] != '0) &&
+                     (out_slot_r[in_dst[i]][0].port == IDX_W'(i));
+      take[i] = connected[i] && i_cell[i].valid;
+      finish[i] = take[i] && i_cell[i].last;
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_connected[e] = connected[out_slot_r[e][0].port] &&
+                         (in_dst[out_slot_r[e][0].port] == IDX_W'(e)) &&
+                         (out_count_r[e] != '0);
+      out_take[e] = out_connected[e] && take[out_slot_r[e][0].port];
+      out_finish[e] = out_connected[e] && finish[out_slot_r[e][0].port];
+    end
+  end
+
+  // Accept no cell while in reset
+  assign o_cell_ready = i_rst_n ? connected : '0;
+
+  // Decide which ports can take another TLP
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_eligible[i] = (in_count_r[i] == '0) ||
+                       ((in_count_r[i] == COUNT_W'(1)) && (in_left_r[i] <= NCELLS_W'(LOOKAHEAD)));
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_eligible[e] = (out_count_r[e] == '0) ||
+                        ((out_count_r[e] == COUNT_W'(1)) && (out_left_r[e] <= NCELLS_W'(LOOKAHEAD)));
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      cand[i] = in_eligible[i] ? (i_req[i] & out_eligible & claim_mask[i]) : '0;
+    end
+  end
+
+  ins_plane_claim #(
+      .NUM_PORTS(NUM_PORTS),
+      .AGE_LIMIT(AGE_LIMIT)
+  ) u_claim (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_req),
+      .i_grant    (o_grant),
+      .i_grant_dst(grant_idx),
+      .o_mask     (claim_mask)
+  );
+
+  ins_plane_match #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_match (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (i_enable),
+      .i_cand     (cand),
+      .o_grant    (o_grant),
+      .o_grant_dst(o_grant_dst),
+      .o_pending  (match_pending)
+  );
+
+  // Retire finished TLPs, then append grants
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      grant_idx[i] = o_grant_dst[i][IDX_W-1:0];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_slot_nxt[i]  = in_slot_r[i];
+      in_count_nxt[i] = in_count_r[i];
+      in_left_nxt[i]  = take[i] ? in_left_r[i] - 1'b1 : in_left_r[i];
+      if (finish[i]) begin
+        in_slot_nxt[i][0] = in_slot_r[i][1];
+        in_count_nxt[i]   = in_count_r[i] - 1'b1;
+        in_left_nxt[i]    = in_slot_r[i][1].ncells;
+      end
+      if (o_grant[i]) begin
+        in_slot_nxt[i][in_count_nxt[i][0]] = '{
+            port: grant_idx[i],
+            ncells: i_req_cells[i][grant_idx[i]]
+        };
+        if (in_count_nxt[i] == '0) begin
+          in_left_nxt[i] = i_req_cells[i][grant_idx[i]];
+        end
+        in_count_nxt[i] = in_count_nxt[i] + 1'b1;
+      end
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_slot_nxt[e]  = out_slot_r[e];
+      out_count_nxt[e] = out_count_r[e];
+      out_left_nxt[e]  = out_take[e] ? out_left_r[e] - 1'b1 : out_left_r[e];
+      if (out_finish[e]) begin
+        out_slot_nxt[e][0] = out_slot_r[e][1];
+        out_count_nxt[e]   = out_count_r[e] - 1'b1;
+        out_left_nxt[e]    = out_slot_r[e][1].ncells;
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (o_grant[i]) begin
+        out_slot_nxt[grant_idx[i]][out_count_nxt[grant_idx[i]][0]] = '{
+            port: IDX_W'(i),
+            ncells: i_req_cells[i][grant_idx[i]]
+        };
+        if (out_count_nxt[grant_idx[i]] == '0) begin
+          out_left_nxt[grant_idx[i]] = i_req_cells[i][grant_idx[i]];
+        end
+        out_count_nxt[grant_idx[i]] = out_count_nxt[grant_idx[i]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        in_count_r[p]  <= '0;
+        out_count_r[p] <= '0;
+        in_left_r[p]   <= '0;
+        out_left_r[p]  <= '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          in_slot_r[p][s]  <= '0;
+          out_slot_r[p][s] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        in_count_r[p]  <= in_count_nxt[p];
+        out_count_r[p] <= out_count_nxt[p];
+        in_left_r[p]   <= in_left_nxt[p];
+        out_left_r[p]  <= out_left_nxt[p];
+        in_slot_r[p]   <= in_slot_nxt[p];
+        out_slot_r[p]  <= out_slot_nxt[p];
+      end
+    end
+  end
+
+  ins_plane_xbar #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_xbar (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cell (i_cell),
+      .i_take (take),
+      .i_dst  (in_dst),
+      .o_cell (o_cell),
+      .o_busy (xbar_busy)
+  );
+
+  // Count inputs waiting for each output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        wait_vec_r[e] <= '0;
+        waiting_r[e]  <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          wait_vec_r[e][i] <= (i_req[i][e] ||
+                               (in_count_r[i] != '0 && in_slot_r[i][0].port == IDX_W'(e)) ||
+                               (in_count_r[i] == COUNT_W'(2) && in_slot_r[i][1].port == IDX_W'(e)))
+                              && !(connected[i] && in_dst[i] == IDX_W'(e));
+        end
+        waiting_r[e] <= WAIT_W'($countones(wait_vec_r[e]));
+      end
+    end
+  end
+
+  assign o_waiting = waiting_r;
+
+  // Report idle
+  always_comb begin
+    o_idle = !match_pending && !xbar_busy && (o_grant == '0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_idle = o_idle && (in_count_r[p] == '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    a_grant_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[p] |-> i_req[p][grant_idx[p]]);
+    a_grant_in_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant[p] |-> (in_count_r[p] < COUNT_W'(SLOTS)) &&
+                     (out_count_r[grant_idx[p]] < COUNT_W'(SLOTS)));
+    a_grant_cells :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant[p] |-> (i_req_cells[p][grant_idx[p]] != '0) &&
+                     (i_req_cells[p][grant_idx[p]] <= NCELLS_W'(MAX_TLP_CELLS)));
+    a_no_grant_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_grant[p]);
+    a_cell_for_connection :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[p] |-> i_cell[p].meta.dst == PORT_W'(in_dst[p]));
+    a_first_cell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[p] |-> i_cell[p].first == (in_left_r[p] == in_slot_r[p][0].ncells));
+    a_last_cell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[p] |-> i_cell[p].last == (in_left_r[p] == NCELLS_W'(1)));
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_count_r[p] <= COUNT_W'(SLOTS) && out_count_r[p] <= COUNT_W'(SLOTS));
+  end
+
+`endif
 
 endmodule

@@ -1,0 +1,282 @@
+"""Crossbar plane tests against the ingress-buffer model and scoreboard."""
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from plane_model import MAX_TLP_CELLS, PlaneBench
+
+# Age after which a waiting request claims its input and output
+AGE_LIMIT = 63
+# Worst wait from head of queue to grant in the review case: age limit plus two TLPs at each end
+REVIEW_CASE_BOUND = AGE_LIMIT + 2 * MAX_TLP_CELLS + 8
+
+
+async def start(dut, seed):
+    ports = len(dut.o_grant)
+    bench = PlaneBench(dut, ports, seed)
+    dut.i_rst_n.value = 0
+    dut.i_enable.value = 1
+    bench.drive_reset()
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+    await bench.reset(4)
+    dut._log.info("plane with %d ports out of reset", ports)
+    return bench
+
+
+def keep_queued(depth, pick_dst, pick_cells, inputs=None):
+    """Keep every listed input's queues topped up to depth TLPs."""
+
+    def traffic(bench):
+        for src in inputs if inputs is not None else range(bench.ports):
+            while bench.queued(src) < depth:
+                bench.push(src, pick_dst(bench, src), pick_cells(bench))
+
+    return traffic
+
+
+def random_load(prob, depth):
+    """Offer a TLP per input with the given probability, uniform over outputs and sizes."""
+
+    def traffic(bench):
+        for src in range(bench.ports):
+            if bench.queued(src) < depth and bench.rng.random() < prob:
+                bench.push(src, bench.rng.randrange(bench.ports), bench.rng.randint(1, MAX_TLP_CELLS))
+
+    return traffic
+
+
+def report(bench, label):
+    rates = bench.rates()
+    bench.log.info("%s: cells per cycle per output %s", label, " ".join(f"{r:.2f}" for r in rates))
+    bench.log.info("%s: longest wait %d cycles, per input %s", label, bench.max_wait, bench.wait_by_input)
+    return rates
+
+
+@cocotb.test()
+async def uniform_random(dut):
+    """Uniform traffic at moderate load with short ready gaps."""
+    bench = await start(dut, 1)
+    bench.gap_prob = 0.1
+    bench.start_window()
+    await bench.run(3000, random_load(0.09, 8), "uniform")
+    report(bench, "uniform")
+    await bench.drain()
+    assert bench.max_wait < 1000, f"a TLP waited {bench.max_wait} cycles"
+
+
+@cocotb.test()
+async def uniform_saturated(dut):
+    """Every input saturated with 9-cell TLPs to uniform outputs."""
+    bench = await start(dut, 2)
+    traffic = keep_queued(12, lambda b, s: b.rng.randrange(b.ports), lambda b: MAX_TLP_CELLS)
+    await bench.run(500, traffic)
+    bench.start_window()
+    await bench.run(2500, traffic, "saturated")
+    rates = report(bench, "uniform saturated")
+    mean = sum(rates) / len(rates)
+    dut._log.info("uniform saturated: mean %.3f cells per cycle per output", mean)
+    assert mean > 0.6, f"mean output rate {mean:.2f}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def adversarial(dut):
+    """Hot spot, two hot outputs and rotating permutations, all checked for starvation."""
+    bench = await start(dut, 3)
+
+    def hotspot(b):
+        for src in range(b.ports):
+            while b.queued(src) < 6:
+                hot = b.rng.random() < 0.5
+                dst = 0 if hot else b.rng.randrange(b.ports)
+                b.push(src, dst, b.rng.randint(1, MAX_TLP_CELLS))
+
+    dut._log.info("adversarial: hot spot on output 0")
+    await bench.run(2000, hotspot)
+
+    def two_hot(b):
+        for src in range(b.ports):
+            while b.queued(src) < 6:
+                b.push(src, b.rng.choice((2, 3)), b.rng.choice((1, MAX_TLP_CELLS)))
+
+    dut._log.info("adversarial: every input to outputs 2 and 3, mixed 1- and 9-cell TLPs")
+    await bench.run(2000, two_hot)
+
+    shift = [1]
+
+    def rotating(b):
+        if b.cycle % 97 == 0:
+            shift[0] = (shift[0] + 5) % b.ports
+        for src in range(b.ports):
+            while b.queued(src) < 4:
+                b.push(src, (src + shift[0]) % b.ports, b.rng.randint(1, MAX_TLP_CELLS))
+
+    dut._log.info("adversarial: rotating permutations")
+    await bench.run(2000, rotating)
+    await bench.drain()
+    report(bench, "adversarial")
+    assert min(bench.grants_by_input) > 0, "an input was never granted"
+    assert bench.max_wait < 1500, f"a TLP waited {bench.max_wait} cycles"
+
+
+@cocotb.test()
+async def review_starvation_case(dut):
+    """Streams 0 to 1 and 4 to 5 saturate with 9-cell TLPs while input 4 holds a TLP for output 1."""
+    bench = await start(dut, 4)
+    worst = 0
+    for offset in range(MAX_TLP_CELLS):
+        dut._log.info("review case: input 4 stream starts %d cycles after input 0", offset)
+        bench.max_wait = 0
+        started = bench.cycle
+
+        def streams(b):
+            while b.queued(0) < 4:
+                b.push(0, 1, MAX_TLP_CELLS)
+            if b.cycle - started >= offset:
+                while len(b.fifos[4][5]) < 4:
+                    b.push(4, 5, MAX_TLP_CELLS)
+                if not b.fifos[4][1] and b.cycle - started > 40:
+                    b.push(4, 1, MAX_TLP_CELLS)
+
+        await bench.run(400, streams)
+        dut._log.info("review case offset %d: longest wait %d cycles, 4->1 TLPs %d",
+                      offset, bench.max_wait, bench.seq[4][1])
+        worst = max(worst, bench.max_wait)
+        await bench.drain()
+    dut._log.info("review case: worst wait %d cycles against a bound of %d", worst, REVIEW_CASE_BOUND)
+    assert worst <= REVIEW_CASE_BOUND, f"a TLP waited {worst} cycles"
+
+
+@cocotb.test()
+async def fairness(dut):
+    """Every input saturates one output, each input must get an even share."""
+    bench = await start(dut, 5)
+    traffic = keep_queued(4, lambda b, s: 3, lambda b: b.rng.randint(1, MAX_TLP_CELLS))
+    await bench.run(200, traffic)
+    before = list(bench.grants_by_input)
+    await bench.run(3000, traffic, "fairness")
+    share = [a - b for a, b in zip(bench.grants_by_input, before)]
+    dut._log.info("fairness: TLPs granted per input %s", share)
+    mean = sum(share) / len(share)
+    assert min(share) >= 0.8 * mean, f"unfair shares {share}"
+    limit = (bench.ports - 1) * 2 * MAX_TLP_CELLS + AGE_LIMIT
+    dut._log.info("fairness: longest wait %d cycles against %d", bench.max_wait, limit)
+    assert bench.max_wait <= limit, f"a TLP waited {bench.max_wait} cycles"
+    await bench.drain()
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """A permutation of 9-cell streams must keep every output busy."""
+    bench = await start(dut, 6)
+    traffic = keep_queued(4, lambda b, s: (s + 3) % b.ports, lambda b: MAX_TLP_CELLS)
+    await bench.run(300, traffic)
+    bench.start_window()
+    await bench.run(2000, traffic, "back to back")
+    rates = report(bench, "back to back 9-cell")
+    assert min(rates) >= 0.95, f"output rate {min(rates):.3f} below 0.95"
+
+    dut._log.info("back to back: two inputs alternate over two outputs")
+    bench.start_window()
+    turn = {}
+
+    def crossing(b):
+        for src in (0, 1):
+            while b.queued(src) < 4:
+                turn[src] = turn.get(src, src) ^ 1
+                b.push(src, 8 + turn[src], MAX_TLP_CELLS)
+
+    await bench.run(300, crossing)
+    bench.start_window()
+    await bench.run(1500, crossing)
+    rates = report(bench, "crossing 9-cell")
+    dut._log.info("crossing: outputs 8 and 9 carry %.3f and %.3f cells per cycle", rates[8], rates[9])
+    await bench.drain()
+
+
+@cocotb.test()
+async def one_cell_tlps(dut):
+    """One-cell TLPs: every input starts a new TLP every cycle."""
+    bench = await start(dut, 7)
+    bench.read_delay = 1
+    traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
+    await bench.run(100, traffic)
+    counts = list(bench.grants_by_input)
+    bench.start_window()
+    await bench.run(1000, traffic, "one-cell")
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
+    rates = report(bench, "one-cell, first cell one cycle after the grant")
+    dut._log.info("one-cell: grants per input over 1000 cycles %s", grants)
+    assert min(grants) >= 990, f"an input missed grants: {grants}"
+    assert min(rates) >= 0.99
+
+    dut._log.info("one-cell: each input changes output every TLP")
+    counts = list(bench.grants_by_input)
+
+    def spread(b):
+        for src in range(b.ports):
+            while b.queued(src) < 6:
+                b.push(src, (src + 1 + (b.next_id % 2)) % b.ports, 1)
+
+    await bench.run(1000, spread)
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
+    dut._log.info("one-cell spread: grants per input %s", grants)
+    assert min(grants) >= 600, f"an input was starved: {grants}"
+    await bench.drain()
+
+    # Two granted TLPs per input cover a read delay of one cycle, so a delay of two caps the rate
+    bench.read_delay = 2
+    bench.start_window()
+    counts = list(bench.grants_by_input)
+    await bench.run(1000, traffic)
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
+    rates = report(bench, "one-cell, first cell two cycles after the grant")
+    assert min(grants) >= 660, f"an input missed grants: {grants}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def ready_gaps(dut):
+    """Heavy random gaps on the cell inputs under uniform load."""
+    bench = await start(dut, 8)
+    bench.gap_prob = 0.5
+    await bench.run(2000, random_load(0.08, 8), "gaps")
+    report(bench, "gaps")
+    await bench.drain(6000)
+
+
+@cocotb.test()
+async def enable_low(dut):
+    """The enable drops mid-traffic: granted TLPs finish, nothing new is granted, the plane goes idle."""
+    bench = await start(dut, 9)
+    traffic = keep_queued(6, lambda b, s: b.rng.randrange(b.ports), lambda b: b.rng.randint(1, MAX_TLP_CELLS))
+    await bench.run(800, traffic)
+    bench.enable = 0
+    dut._log.info("enable low at cycle %d with %d TLPs in flight", bench.cycle, bench.pending())
+    idle_at = None
+    for step in range(300):
+        await bench.step(traffic)
+        if idle_at is None and int(dut.o_idle.value):
+            idle_at = step
+    assert idle_at is not None, "plane never went idle with the enable low"
+    dut._log.info("idle %d cycles after the enable dropped", idle_at)
+    assert idle_at <= 2 * 2 * MAX_TLP_CELLS + 8
+    bench.enable = 1
+    await bench.run(800, traffic)
+    await bench.drain()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset under load, with requests in the first cycle after reset."""
+    bench = await start(dut, 10)
+    bench.gap_prob = 0.2
+    traffic = keep_queued(6, lambda b, s: b.rng.randrange(b.ports), lambda b: b.rng.randint(1, MAX_TLP_CELLS))
+    for round_ in range(3):
+        await bench.run(500 + 37 * round_, traffic)
+        dut._log.info("reset round %d at cycle %d with %d TLPs in flight", round_, bench.cycle, bench.pending())
+        await bench.reset(2 + round_, traffic)
+        assert bench.pending(), "no traffic queued in the first cycle after reset"
+    await bench.run(500, traffic)
+    await bench.drain()
+    await RisingEdge(dut.i_clk)

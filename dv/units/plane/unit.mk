@@ -1,0 +1,2 @@
+UNIT_TOP := tb_plane
+UNIT_TESTS := test_plane

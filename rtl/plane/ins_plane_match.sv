@@ -1,0 +1,190 @@
+// Plane matcher
+module ins_plane_match
+  import ins_pkg::*;
+#(
+    parameter int NUM_PORTS = MAX_PORTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // Candidate pairs, rows per input, already masked by eligibility and claims
+    input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
+
+    output logic [NUM_PORTS-1:0] o_grant,
+    output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
+    output logic                 o_pending
+);
+
+  localparam int IDX_W = $clog2(NUM_PORTS);
+
+  // Grant pointer per output, accept pointer per input
+  logic [    IDX_W-1:0] grant_ptr_r   [NUM_PORTS];
+  logic [    IDX_W-1:0] grant_ptr_nxt [NUM_PORTS];
+  logic [    IDX_W-1:0] accept_ptr_r  [NUM_PORTS];
+  logic [    IDX_W-1:0] accept_ptr_nxt[NUM_PORTS];
+
+  // First iteration
+  logic [NUM_PORTS-1:0] first_grant   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] first_offer   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] first_accept  [NUM_PORTS];
+  logic [NUM_PORTS-1:0] first_match_r [NUM_PORTS];
+
+  // Second iteration
+  logic [NUM_PORTS-1:0] kept          [NUM_PORTS];
+  logic [NUM_PORTS-1:0] in_matched;
+  logic [NUM_PORTS-1:0] out_matched;
+  logic [NUM_PORTS-1:0] second_cand   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] second_grant  [NUM_PORTS];
+  logic [NUM_PORTS-1:0] second_offer  [NUM_PORTS];
+  logic [NUM_PORTS-1:0] second_accept [NUM_PORTS];
+  logic [NUM_PORTS-1:0] final_match   [NUM_PORTS];
+
+  function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  // Round-robin pick starting at the pointer
+  function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] vec,
+                                                   input logic [IDX_W-1:0] ptr);
+    logic [NUM_PORTS-1:0] upper;
+    upper = vec & ~((NUM_PORTS'(1) << ptr) - 1'b1);
+    return (upper != '0) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  function automatic logic [IDX_W-1:0] index_of(input logic [NUM_PORTS-1:0] onehot);
+    logic [IDX_W-1:0] index;
+    index = '0;
+    for (int b = 0; b < NUM_PORTS; b++) begin
+      if (onehot[b]) begin
+        index = index | IDX_W'(b);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] next_index(input logic [IDX_W-1:0] index);
+    return (index == IDX_W'(NUM_PORTS - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Grant and accept of the first iteration
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[i] = i_cand[i][e];
+      end
+      first_grant[e] = rr_pick(column, grant_ptr_r[e]);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        first_offer[i][e] = first_grant[e][i];
+      end
+      first_accept[i] = rr_pick(first_offer[i], accept_ptr_r[i]);
+    end
+  end
+
+  // Move pointers one past first-iteration accepts
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      grant_ptr_nxt[e] = grant_ptr_r[e];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      accept_ptr_nxt[i] = accept_ptr_r[i];
+      if (first_accept[i] != '0) begin
+        accept_ptr_nxt[i] = next_index(index_of(first_accept[i]));
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        if (first_accept[i][e]) begin
+          grant_ptr_nxt[e] = next_index(IDX_W'(i));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        grant_ptr_r[p]   <= '0;
+        accept_ptr_r[p]  <= '0;
+        first_match_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_enable) begin
+          grant_ptr_r[p]  <= grant_ptr_nxt[p];
+          accept_ptr_r[p] <= accept_ptr_nxt[p];
+        end
+        first_match_r[p] <= i_enable ? first_accept[p] : '0;
+      end
+    end
+  end
+
+  // Keep first-iteration pairs that are still candidates
+  always_comb begin
+    out_matched = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      kept[i]       = first_match_r[i] & i_cand[i];
+      in_matched[i] = (kept[i] != '0);
+      out_matched   = out_matched | kept[i];
+    end
+  end
+
+  // Grant and accept of the second iteration over unmatched ports
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      second_cand[i] = in_matched[i] ? '0 : (i_cand[i] & ~out_matched);
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[i] = second_cand[i][e];
+      end
+      second_grant[e] = rr_pick(column, grant_ptr_r[e]);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        second_offer[i][e] = second_grant[e][i];
+      end
+      second_accept[i] = rr_pick(second_offer[i], accept_ptr_r[i]);
+    end
+  end
+
+  // Issue the decision
+  always_comb begin
+    o_pending = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      final_match[i] = kept[i] | second_accept[i];
+      o_grant[i]     = i_rst_n && i_enable && (final_match[i] != '0);
+      o_grant_dst[i] = PORT_W'(index_of(final_match[i]));
+      o_pending      = o_pending | (first_match_r[i] != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
+    a_one_output_per_input :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match[i]));
+    a_grant_is_candidate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant[i] |-> (final_match[i] & i_cand[i]) != '0);
+  end
+
+  logic output_shared;
+  always_comb begin
+    logic [NUM_PORTS-1:0] used;
+    used          = '0;
+    output_shared = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      output_shared = output_shared | ((used & final_match[i]) != '0);
+      used          = used | final_match[i];
+    end
+  end
+
+  a_one_input_per_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !output_shared);
+`endif
+
+endmodule
