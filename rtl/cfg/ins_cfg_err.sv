@@ -1,0 +1,257 @@
+// Bridge error status and reporting
+module ins_cfg_err
+  import ins_pkg::*;
+#(
+    parameter int NUM_PORTS = MAX_PORTS,
+    localparam int IDX_W = $clog2(NUM_PORTS)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [PORT_W-1:0] i_upstream_port,
+
+    // Errors found by every ins_rx
+    input rx_err_t i_err[NUM_PORTS][NUM_SEGS],
+
+    // Enables of every bridge
+    input logic [          3:0] i_report_en     [NUM_PORTS],
+    input logic [NUM_PORTS-1:0] i_serr_en,
+    input logic [NUM_PORTS-1:0] i_bridge_serr_en,
+
+    // Status bits to set in every bridge
+    output logic [          3:0] o_set_dev_status   [NUM_PORTS],
+    output logic [NUM_PORTS-1:0] o_set_signaled_serr,
+    output logic [NUM_PORTS-1:0] o_set_parity,
+    output logic [NUM_PORTS-1:0] o_set_sec_parity,
+    output logic [NUM_PORTS-1:0] o_set_sec_serr,
+
+    // Error message requests
+    output logic             o_msg_valid,
+    output logic [IDX_W-1:0] o_msg_port,
+    output logic [      1:0] o_msg_severity,
+    input  logic             i_msg_take,
+
+    // Log entries
+    output err_log_t o_err_log
+);
+
+  localparam int NUM_MSG = 3 * NUM_PORTS;
+  localparam int NUM_HOLD = NUM_SEGS * NUM_PORTS;
+  localparam int SEV_COR = 0;
+  localparam int SEV_NONFATAL = 1;
+  localparam int SEV_FATAL = 2;
+
+  // Device Status bits
+  localparam int DS_COR = 0;
+  localparam int DS_NONFATAL = 1;
+  localparam int DS_FATAL = 2;
+  localparam int DS_UR = 3;
+
+  // Device Control enable bits
+  localparam int EN_COR = 0;
+  localparam int EN_NONFATAL = 1;
+  localparam int EN_FATAL = 2;
+  localparam int EN_UR = 3;
+
+  logic      [                   NUM_PORTS-1:0] upstream;
+  logic      [                   NUM_PORTS-1:0] own_cor;
+  logic      [                   NUM_PORTS-1:0] own_nonfatal;
+  logic      [                   NUM_PORTS-1:0] own_fatal;
+  logic      [                   NUM_PORTS-1:0] below_uncorrectable;
+  logic                                         pass_cor;
+  logic                                         pass_uncorrectable;
+  logic      [                     NUM_MSG-1:0] pending_r;
+  logic      [                     NUM_MSG-1:0] pending_set;
+  logic      [                     NUM_MSG-1:0] msg_grant;
+  // The one-hot grants are used, the indices are not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [             $clog2(NUM_MSG)-1:0] msg_idx;
+  logic      [$clog2(NUM_SEGS * NUM_PORTS)-1:0] hold_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         msg_any;
+
+  logic      [                    NUM_HOLD-1:0] hold_valid_r;
+  logic      [                      PORT_W-1:0] hold_port_r         [NUM_HOLD];
+  err_kind_e                                    hold_kind_r         [NUM_HOLD];
+  logic      [                       HDR_W-1:0] hold_hdr_r          [NUM_HOLD];
+  logic      [                    NUM_HOLD-1:0] hold_grant;
+  logic                                         hold_any;
+  err_log_t                                     log_nxt;
+  err_log_t                                     log_r;
+
+  // Posted requests are memory writes and messages
+  function automatic logic is_posted(input logic with_data, input logic [4:0] tlp_type);
+    return (tlp_type[4:3] == 2'b10) || (tlp_type == 5'b00000 && with_data);
+  endfunction
+
+  // Classify every error against its own bridge
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic fatal;
+      logic nonfatal;
+      logic advisory;
+      logic poisoned;
+      logic unsupported;
+      upstream[p] = (i_upstream_port == PORT_W'($unsigned(p)));
+      fatal       = 1'b0;
+      nonfatal    = 1'b0;
+      advisory    = 1'b0;
+      poisoned    = 1'b0;
+      unsupported = 1'b0;
+      for (int s = 0; s < NUM_SEGS; s++) begin
+        if (i_err[p][s].valid) begin
+          case (i_err[p][s].kind)
+            ERR_MALFORMED, ERR_OVERFLOW: fatal = 1'b1;
+            ERR_UR: begin
+              unsupported = 1'b1;
+              if (is_posted(i_err[p][s].hdr[30], i_err[p][s].hdr[28:24])) begin
+                nonfatal = 1'b1;
+              end else begin
+                advisory = 1'b1;
+              end
+            end
+            ERR_UNEXP_CPL: advisory = 1'b1;
+            ERR_POISONED: begin
+              advisory = 1'b1;
+              poisoned = 1'b1;
+            end
+            ERR_NONE: ;
+            default: ;
+          endcase
+        end
+      end
+
+      o_set_dev_status[p][DS_COR] = advisory;
+      o_set_dev_status[p][DS_NONFATAL] = advisory || nonfatal;
+      o_set_dev_status[p][DS_FATAL] = fatal;
+      o_set_dev_status[p][DS_UR] = unsupported;
+      o_set_parity[p] = poisoned && upstream[p];
+      o_set_sec_parity[p] = poisoned && !upstream[p];
+
+      own_cor[p] = advisory && i_report_en[p][EN_COR];
+      own_nonfatal[p] = nonfatal && i_report_en[p][EN_UR] &&
+                        (i_report_en[p][EN_NONFATAL] || i_serr_en[p]);
+      own_fatal[p] = fatal && (i_report_en[p][EN_FATAL] || i_serr_en[p]);
+      o_set_signaled_serr[p] = (own_nonfatal[p] || own_fatal[p]) && i_serr_en[p];
+      below_uncorrectable[p] = (own_nonfatal[p] || own_fatal[p]) && !upstream[p];
+    end
+  end
+
+  // Forward messages of downstream bridges through the upstream bridge
+  assign pass_cor           = |(i_bridge_serr_en & upstream);
+  assign pass_uncorrectable = pass_cor && |(i_serr_en & upstream);
+
+  always_comb begin
+    o_set_sec_serr = upstream & {NUM_PORTS{|below_uncorrectable}};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pending_set[SEV_COR*NUM_PORTS+p] = own_cor[p] && (upstream[p] || pass_cor);
+      pending_set[SEV_NONFATAL*NUM_PORTS+p] = own_nonfatal[p] &&
+                                              (upstream[p] || pass_uncorrectable);
+      pending_set[SEV_FATAL*NUM_PORTS+p] = own_fatal[p] && (upstream[p] || pass_uncorrectable);
+    end
+  end
+
+  // Hold one message per bridge and severity until it is sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= (pending_r & ~(i_msg_take ? msg_grant : '0)) | pending_set;
+    end
+  end
+
+  ins_rr_arb #(
+      .N(NUM_MSG)
+  ) u_msg_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pending_r),
+      .i_advance  (i_msg_take),
+      .o_grant    (msg_grant),
+      .o_grant_idx(msg_idx),
+      .o_valid    (msg_any)
+  );
+
+  always_comb begin
+    o_msg_port     = '0;
+    o_msg_severity = '0;
+    for (int s = 0; s < 3; s++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (msg_grant[s*NUM_PORTS+p]) begin
+          o_msg_port     = IDX_W'($unsigned(p));
+          o_msg_severity = 2'($unsigned(s));
+        end
+      end
+    end
+  end
+
+  assign o_msg_valid = msg_any;
+
+  // Hold one log entry per port and segment, newer errors are not logged
+  for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
+    localparam int P = h / NUM_SEGS;
+    localparam int S = h % NUM_SEGS;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hold_valid_r[h] <= 1'b0;
+      end else if (i_err[P][S].valid && (!hold_valid_r[h] || hold_grant[h])) begin
+        hold_valid_r[h] <= 1'b1;
+      end else if (hold_grant[h]) begin
+        hold_valid_r[h] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_err[P][S].valid && (!hold_valid_r[h] || hold_grant[h])) begin
+        hold_port_r[h] <= PORT_W'(P);
+        hold_kind_r[h] <= i_err[P][S].kind;
+        hold_hdr_r[h]  <= i_err[P][S].hdr;
+      end
+    end
+  end
+
+  ins_rr_arb #(
+      .N(NUM_HOLD)
+  ) u_log_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (hold_valid_r),
+      .i_advance  (1'b1),
+      .o_grant    (hold_grant),
+      .o_grant_idx(hold_idx),
+      .o_valid    (hold_any)
+  );
+
+  // Send one entry a cycle
+  always_comb begin
+    log_nxt       = '0;
+    log_nxt.valid = hold_any;
+    for (int h = 0; h < NUM_HOLD; h++) begin
+      if (hold_grant[h]) begin
+        log_nxt.port = hold_port_r[h];
+        log_nxt.kind = hold_kind_r[h];
+        log_nxt.hdr  = hold_hdr_r[h];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_r <= '0;
+    end else begin
+      log_r <= log_nxt;
+    end
+  end
+
+  assign o_err_log = log_r;
+
+`ifndef SYNTHESIS
+  a_msg_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(msg_grant));
+  a_take_only_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_take |-> o_msg_valid);
+  a_log_grant_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_grant & ~hold_valid_r) == '0);
+`endif
+
+endmodule
