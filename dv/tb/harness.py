@@ -1,0 +1,382 @@
+# Top-level testbench harness
+
+import logging
+import os
+import random
+import struct
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, ReadOnly, Event
+from cocotbext.apb import ApbBus, ApbMaster
+
+from model import tlp as T
+from model.routing import SwitchModel
+from model.scoreboard import Scoreboard
+from tb.controller import PortController, value_of
+
+CLOCK_NS = 2.5
+WATCHDOG_CYCLES = 6000
+HOST_RID = 0x0000
+UPSTREAM_BUS = 1
+INTERNAL_BUS = 2
+MEM_WINDOW_BASE = 0x4000_0000
+MEM_WINDOW_SIZE = 0x0100_0000
+HOST_MEMORY = 0x8000_0000
+
+# Register offsets
+REG_ID = 0x0000
+REG_CONFIG = 0x0008
+REG_ROLE = 0x0010
+REG_UPSTREAM = 0x0018
+REG_TC_VC = 0x0020
+REG_TC_VC_ACTIVE = 0x0024
+REG_PLANE_ENABLE = 0x0030
+REG_PLANE_STATE = 0x0034
+REG_VC_POLICY = 0x0038
+REG_EVENT_STATUS = 0x0080
+REG_EVENT_ENABLE = 0x0084
+REG_ERRLOG_COUNT = 0x00A0
+REG_ERRLOG_CTRL = 0x00A8
+REG_ERRLOG_INFO = 0x00B0
+REG_ERRLOG_HDR3 = 0x00C0
+REG_STATS = 0x1000
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+class Harness:
+    """Clock, resets, port controllers, reference model and checkers around the switch."""
+
+    def __init__(self, dut, num_ports=None, tc_vc=0):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
+        self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        self.rng = random.Random(self.seed)
+        self.num_ports = num_ports or len(dut.i_rx_valid)
+        self.model = SwitchModel(self.num_ports, tc_vc=tc_vc)
+        self.errors = []
+        self.controllers = [PortController(self, p) for p in range(self.num_ports)]
+        self.scoreboard = Scoreboard(self.model, self.log, withheld=lambda p: self.controllers[p].withheld)
+        self.scoreboard.errors = self.errors
+        self.cycle = 0
+        self.reset_release_cycle = 0
+        self.watchdog_limit = WATCHDOG_CYCLES
+        self.watchdog_paused = False
+        self.tags = [0] * self.num_ports
+        self.waiting = {}
+        self.responders = set()
+        self.port_ids = {}
+        self.cycle_hooks = []
+        self.apb = None
+        self._loop = None
+        self.pending_release = False
+        self.watchdog_tripped = False
+
+    # Failures
+    def fail(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= 20:
+            self.log.error("%s", text)
+
+    def check(self, condition, text):
+        if not condition:
+            self.fail(text)
+
+    # Start-up
+    async def start(self, links=True):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_mgmt_rst_n.value = 0
+        for controller in self.controllers:
+            controller.drive_idle()
+        bus = ApbBus(dut, None,
+                     signals={"psel": "i_psel", "pwrite": "i_pwrite", "paddr": "i_paddr",
+                              "pwdata": "i_pwdata", "pready": "o_pready", "prdata": "o_prdata"},
+                     optional_signals={"penable": "i_penable", "pstrb": "i_pstrb", "pslverr": "o_pslverr"})
+        self.apb = ApbMaster(bus, dut.i_clk)
+        self.apb.return_int = True
+        logging.getLogger("cocotb.apb").setLevel(logging.WARNING)
+        for _ in range(8):
+            await RisingEdge(dut.i_clk)
+        dut.i_mgmt_rst_n.value = 1
+        dut.i_rst_n.value = 1
+        self._loop = cocotb.start_soon(self._run())
+        await RisingEdge(dut.i_clk)
+        self.reset_release_cycle = self.cycle
+        if links:
+            await self.start_links()
+
+    async def start_links(self, ports=None):
+        ports = range(self.num_ports) if ports is None else ports
+        for port in ports:
+            cocotb.start_soon(self.controllers[port].start_link())
+        for _ in range(200):
+            await RisingEdge(self.dut.i_clk)
+            if all(self.controllers[p].link_up for p in ports):
+                break
+        missing = [p for p in ports if not self.controllers[p].link_up]
+        if missing:
+            raise TestFailure(f"links did not come up on ports {missing} (o_fc_hold or reset stuck)")
+        self.log.info("links up on %d ports", len(list(ports)))
+
+    # Main loop, one pass per cycle
+    async def _run(self):
+        clk = self.dut.i_clk
+        last_outstanding_cycle = 0
+        while True:
+            await RisingEdge(clk)
+            self.cycle += 1
+            cycle = self.cycle
+            if self.pending_release:
+                self._release_core(cycle)
+            for controller in self.controllers:
+                controller.drive(cycle)
+            for hook in list(self.cycle_hooks):
+                hook(cycle)
+            await ReadOnly()
+            for controller in self.controllers:
+                controller.sample(cycle)
+
+            # Watchdog over outstanding work
+            if self.scoreboard.outstanding() == 0 or self.watchdog_paused:
+                last_outstanding_cycle = cycle
+            elif cycle - max(self.scoreboard.last_progress, last_outstanding_cycle) > self.watchdog_limit:
+                self.fail(f"watchdog: no TLP left the switch for {self.watchdog_limit} cycles "
+                          f"with {self.scoreboard.outstanding()} outstanding")
+                for text in self.scoreboard.missing()[:10]:
+                    self.log.error("  waiting: %s", text)
+                last_outstanding_cycle = cycle
+                self.scoreboard.last_progress = cycle
+                self.watchdog_tripped = True
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+
+    async def wait_idle(self, limit=50000, quiet=16):
+        """Wait until every queue is empty and every expected TLP has left."""
+        calm = 0
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            busy = any(not c.idle for c in self.controllers) or self.scoreboard.outstanding()
+            calm = 0 if busy else calm + 1
+            if calm >= quiet:
+                return True
+            if getattr(self, "watchdog_tripped", False):
+                return False
+        self.fail(f"traffic did not drain within {limit} cycles")
+        return False
+
+    def finish(self):
+        self.scoreboard.check_end()
+        for controller in self.controllers:
+            self.errors.extend(controller.reassembler.errors)
+        self.log.info("routes %s, generated by the switch %d, lost in reset %d",
+                      dict(self.scoreboard.routes), len(self.scoreboard.generated),
+                      self.scoreboard.lost_in_reset)
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+    # Resets
+    async def core_reset(self, cycles=8, first_tlp=None):
+        """Reset the core alone, and optionally send a TLP upstream in the first cycle after."""
+        self.log.info("core reset for %d cycles", cycles)
+        self.dut.i_rst_n.value = 0
+        up = self.model.upstream
+        for controller in self.controllers:
+            controller.queue.clear()
+            controller.current = None
+            controller.link_up = False
+            controller.blocked = None
+            controller.reassembler.reset()
+            for releases in controller.releases:
+                releases.clear()
+            if controller.port != up:
+                controller.link_up_in.value = 0
+                self.model.link_up[controller.port] = False
+        self.scoreboard.core_reset()
+        self.waiting.clear()
+        await self.cycles(cycles)
+
+        # The upstream link stays up and restarts its credit state with the core
+        controller = self.controllers[up]
+        for t in controller.limits:
+            controller.limits[t] = [0, 0]
+            controller.consumed[t] = [0, 0]
+        if first_tlp is not None:
+            controller.send(first_tlp, ignore_credits=True)
+        self.pending_release = True
+        while self.pending_release:
+            await RisingEdge(self.dut.i_clk)
+
+    def _release_core(self, cycle):
+        self.pending_release = False
+        self.dut.i_rst_n.value = 1
+        self.reset_release_cycle = cycle
+        controller = self.controllers[self.model.upstream]
+        controller.link_up = True
+        controller.resample = 3
+        controller.write_partner_limits(reset=True)
+        self.model.link_up[self.model.upstream] = True
+
+    async def mgmt_reset(self, cycles=8):
+        self.log.info("management reset for %d cycles", cycles)
+        self.dut.i_mgmt_rst_n.value = 0
+        await self.cycles(cycles)
+        self.dut.i_mgmt_rst_n.value = 1
+
+    # Register access
+    async def reg_read(self, offset):
+        return await self.apb.read(offset)
+
+    async def reg_write(self, offset, value, strb=-1):
+        await self.apb.write(offset, value, strb=strb)
+
+    # Identities of the devices behind each port
+    def secondary_bus(self, port):
+        return 0x10 + port
+
+    def port_id(self, port):
+        if port == self.model.upstream:
+            return HOST_RID
+        return self.secondary_bus(port) << 8
+
+    def window(self, port):
+        return MEM_WINDOW_BASE + port * MEM_WINDOW_SIZE
+
+    def pref_window(self, port):
+        return (port + 1) << 36
+
+    def address_of(self, port, offset=0):
+        """An address that routes to the given port."""
+        if port == self.model.upstream:
+            return HOST_MEMORY + offset
+        return self.window(port) + offset
+
+    # Requests from the harness's own agents
+    def next_tag(self, port):
+        tag = self.tags[port]
+        self.tags[port] = (tag + 1) % 256
+        return tag
+
+    async def nonposted(self, port, raw, timeout=4000):
+        """Send a request and wait for its completion, returned as bytes."""
+        h = T.parse(raw)
+        done = Event()
+        key = (port, h.rid, h.tag)
+        self.waiting[key] = [done, None]
+        self.controllers[port].send(raw)
+        for _ in range(timeout):
+            await RisingEdge(self.dut.i_clk)
+            if done.is_set():
+                break
+        result = self.waiting.pop(key, [None, None])[1]
+        if result is None:
+            self.fail(f"port {port}: no completion for {T.describe(raw)} in {timeout} cycles")
+        return result
+
+    def _completion_seen(self, port, raw, cycle):
+        h = T.parse(raw)
+        if h.kind == "cpl":
+            key = (port, h.target_id, h.tag)
+            if key in self.waiting:
+                self.waiting[key][1] = raw
+                self.waiting[key][0].set()
+        elif h.kind == "mem" and h.cls == T.CLS_NP and port in self.responders:
+            self._respond(port, h)
+
+    def _respond(self, port, h):
+        length = max(h.length, 1) * 4
+        data = bytes((h.address + i) & 0xFF for i in range(length))
+        raw = T.completion(h.rid, self.port_id(port), h.tag, data, tc=h.tc, ro=h.ro, ido=h.ido)
+        self.controllers[port].send(raw)
+
+    def attach_agents(self, responders=True):
+        for controller in self.controllers:
+            controller.on_receive = (lambda raw, cycle, p=controller.port: self._completion_seen(p, raw, cycle))
+            if responders:
+                self.responders.add(controller.port)
+
+    # Configuration through the upstream port
+    async def cfg_read(self, target, register):
+        up = self.model.upstream
+        type1 = (target >> 8) != UPSTREAM_BUS
+        raw = T.cfg_request(False, type1, target, register, HOST_RID, tag=self.next_tag(up))
+        cpl = await self.nonposted(up, raw)
+        if cpl is None or len(cpl) < 16:
+            return None
+        return struct.unpack_from("<L", cpl, 12)[0]
+
+    async def cfg_write(self, target, register, value, first_be=0xF):
+        up = self.model.upstream
+        type1 = (target >> 8) != UPSTREAM_BUS
+        raw = T.cfg_request(True, type1, target, register, HOST_RID, tag=self.next_tag(up),
+                            data=value, first_be=first_be)
+        return await self.nonposted(up, raw)
+
+    async def find_pcie_cap(self, target):
+        pointer = (await self.cfg_read(target, 0x34) or 0) & 0xFC
+        for _ in range(16):
+            if not pointer:
+                return None
+            header = await self.cfg_read(target, pointer) or 0
+            if header & 0xFF == 0x10:
+                return pointer
+            pointer = (header >> 8) & 0xFC
+        return None
+
+    async def configure(self, mps=256):
+        """Give every bridge its buses, windows, enables and payload size."""
+        up = self.model.upstream
+        upstream_id = UPSTREAM_BUS << 8
+        last_bus = self.secondary_bus(self.num_ports - 1)
+        await self.cfg_write(upstream_id, 0x18, last_bus << 16 | INTERNAL_BUS << 8 | UPSTREAM_BUS)
+        top = self.window(self.num_ports) - 1
+        await self.cfg_write(upstream_id, 0x20, ((top >> 16) & 0xFFF0) << 16 | (MEM_WINDOW_BASE >> 16) & 0xFFF0)
+        await self.cfg_write(upstream_id, 0x24, 0xFFF1 << 16 | 0x0001)
+        await self.cfg_write(upstream_id, 0x28, self.pref_window(0) >> 32)
+        await self.cfg_write(upstream_id, 0x2C, (self.pref_window(self.num_ports) >> 32) - 1)
+        await self.cfg_write(upstream_id, 0x04, 0x0006)
+        mps_code = {128: 0, 256: 1}[mps]
+        cap = await self.find_pcie_cap(upstream_id)
+        self.model.bridges[up].pcie_cap = cap
+        if cap is not None:
+            control = await self.cfg_read(upstream_id, cap + 8) or 0
+            await self.cfg_write(upstream_id, cap + 8, (control & ~0xE0) | mps_code << 5)
+        else:
+            self.fail("upstream bridge has no PCI Express capability")
+        for port in self.model.downstream_ports():
+            bridge_id = INTERNAL_BUS << 8 | port << 3
+            bus = self.secondary_bus(port)
+            base = self.window(port)
+            limit = base + MEM_WINDOW_SIZE - 1
+            pref = self.pref_window(port)
+            await self.cfg_write(bridge_id, 0x18, bus << 16 | bus << 8 | INTERNAL_BUS)
+            await self.cfg_write(bridge_id, 0x20, ((limit >> 16) & 0xFFF0) << 16 | (base >> 16) & 0xFFF0)
+            await self.cfg_write(bridge_id, 0x24, 0xFFF1 << 16 | 0x0001)
+            await self.cfg_write(bridge_id, 0x28, pref >> 32)
+            await self.cfg_write(bridge_id, 0x2C, pref >> 32)
+            await self.cfg_write(bridge_id, 0x04, 0x0006)
+            self.model.bridges[port].pcie_cap = cap
+            if cap is not None:
+                control = await self.cfg_read(bridge_id, cap + 8) or 0
+                await self.cfg_write(bridge_id, cap + 8, (control & ~0xE0) | mps_code << 5)
+        self.log.info("bridges configured: buses, windows, enables, MPS %d", mps)
+
+    # Traffic helpers
+    def write(self, src, dst, offset, length, tag=0, tc=0, ro=False, ido=False, rid=None):
+        rid = self.port_id(src) if rid is None else rid
+        address = self.address_of(dst, offset)
+        data = bytes((offset + tag + i) & 0xFF for i in range(length))
+        raw = T.mem_write(address, data, rid, tag=tag, tc=tc, ro=ro, ido=ido)
+        return self.controllers[src].send(raw)
+
+    def read(self, src, dst, offset, length, tag=0, tc=0, ro=False, ido=False, rid=None):
+        rid = self.port_id(src) if rid is None else rid
+        raw = T.mem_read(self.address_of(dst, offset), length, rid, tag=tag, tc=tc, ro=ro, ido=ido)
+        return self.controllers[src].send(raw)

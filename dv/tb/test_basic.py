@@ -1,0 +1,208 @@
+# Enumeration, forwarding and registers
+
+import cocotb
+from cocotb.triggers import RisingEdge, with_timeout
+from cocotbext.pcie.core import RootComplex, Device, MemoryEndpoint
+
+from model import tlp as T
+from tb import harness as H
+from tb.harness import Harness
+from tb.pcie_link import attach
+
+ENDPOINT_PORTS = (1, 6, 11, 15)
+
+
+@cocotb.test()
+async def test_enumeration(dut):
+    """The root complex model enumerates the switch and reaches endpoint models behind it."""
+    h = Harness(dut)
+    await h.start()
+
+    # Attach the root complex and endpoints
+    rc = RootComplex()
+    attach(h.controllers[0], rc.make_port())
+    endpoints = {}
+    for port in ENDPOINT_PORTS:
+        function = MemoryEndpoint()
+        function.vendor_id = 0x1234
+        function.device_id = 0x1000 + port
+        function.add_mem_region(1024 * 1024)
+        device = Device(function)
+        attach(h.controllers[port], device.upstream_port)
+        endpoints[port] = function
+    h.watchdog_limit = 20000
+
+    # Enumerate through the upstream port
+    h.log.info("enumerating through port 0")
+    await with_timeout(rc.enumerate(), 2, "ms")
+    h.log.info("enumeration done at cycle %d", h.cycle)
+
+    # Check what the root complex found
+    found = 0
+    for port, function in endpoints.items():
+        device = rc.find_device(function.pcie_id)
+        h.check(device is not None, f"endpoint on port {port} not found")
+        if device is None:
+            continue
+        found += 1
+        h.check(device.vendor_id == 0x1234 and device.device_id == 0x1000 + port,
+                f"port {port}: wrong IDs {device.vendor_id:#x}:{device.device_id:#x}")
+    h.log.info("%d of %d endpoints found", found, len(endpoints))
+
+    # Write and read every endpoint's BAR
+    for port, function in endpoints.items():
+        device = rc.find_device(function.pcie_id)
+        if device is None:
+            continue
+        await device.enable_device()
+        await device.set_master()
+        bar = device.bar_window[0]
+        data = bytes((port * 7 + i) & 0xFF for i in range(64))
+        await bar.write(0x100, data)
+        await h.cycles(64)
+        readback = await with_timeout(bar.read(0x100, len(data)), 100, "us")
+        h.check(readback == data, f"port {port}: BAR read returned other data")
+        h.log.info("port %d: BAR at %#x written and read back", port, bar.get_absolute_address(0))
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_host_to_endpoint(dut):
+    """Writes, reads and completions between the host and every downstream port."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    tag = 0
+    for port in h.model.downstream_ports():
+        for length in (4, 64, 128, 256):
+            h.write(0, port, 0x1000 + length, length, tag=tag % 256)
+            tag += 1
+        for length in (4, 64, 256):
+            raw = T.mem_read(h.address_of(port, 0x2000), length, H.HOST_RID, tag=tag % 256)
+            cpl = await h.nonposted(0, raw)
+            h.check(cpl is not None and len(cpl) == 12 + length, f"port {port}: read of {length} bytes")
+            tag += 1
+        h.log.info("port %d: host writes and reads done", port)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_peer_to_peer(dut):
+    """Every downstream port writes and reads every other port and the host."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    for src in h.model.downstream_ports():
+        for dst in range(h.num_ports):
+            if dst == src:
+                continue
+            h.write(src, dst, 0x40 * dst, 64, tag=dst)
+            h.read(src, dst, 0x800 + 0x40 * dst, 32, tag=0x80 + dst)
+        h.log.info("port %d: queued writes and reads to %d ports", src, h.num_ports - 1)
+    await h.wait_idle()
+    h.log.info("delivered %d TLPs", sum(h.scoreboard.delivered.values()))
+    h.finish()
+
+
+@cocotb.test()
+async def test_completion_latency(dut):
+    """A 64-byte completion through the idle switch, first beat in to first beat out."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents(responders=False)
+    await h.configure()
+    await h.wait_idle()
+    worst = 0
+    for port in (1, 8, 15):
+        for segment_one in (False, True):
+            # Start in segment 1 by sending a 4-byte write first in the same beat
+            if segment_one:
+                h.write(port, 0, 0x3000, 4, tag=1)
+            raw = T.completion(H.HOST_RID, h.port_id(port), 7 + port, bytes(range(64)))
+            item = h.controllers[port].send(raw)
+            seen = []
+            h.controllers[0].on_receive = lambda r, c, raw=raw: seen.append(c) if r == raw else None
+            await h.wait_idle()
+            if seen:
+                latency = seen[0] - item.first_cycle
+                worst = max(worst, latency)
+                h.log.info("port %d to 0, segment %d: 64-byte completion latency %d cycles",
+                           port, int(segment_one), latency)
+    h.log.info("idle 64-byte completion latency: worst %d cycles, target 48", worst)
+    h.check(0 < worst <= 48, f"completion latency {worst} cycles exceeds 48")
+    h.finish()
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Register reset values, access rules, errors and strobes."""
+    h = Harness(dut)
+    await h.start(links=False)
+    expected = {H.REG_ID: 0x494E5357, 0x0004: 0x00010000, H.REG_CONFIG: 0x00020410,
+                H.REG_ROLE: 0x00000001, 0x0014: 0x00000001, H.REG_UPSTREAM: 0,
+                H.REG_TC_VC: 0, H.REG_PLANE_ENABLE: 0xF, H.REG_PLANE_STATE: 0,
+                H.REG_VC_POLICY: 0, 0x0040: 0x800, 0x0044: 0x20, 0x0048: 0x40,
+                0x0050: 0x100, 0x0054: 0x40, 0x0058: 4, 0x005C: 2, 0x0060: 0x400,
+                0x0064: 0x40, 0x0068: 0, 0x006C: 0x11, H.REG_EVENT_STATUS: 0,
+                H.REG_ERRLOG_COUNT: 0}
+    for offset, value in expected.items():
+        seen = await h.reg_read(offset)
+        h.check(seen == value, f"register {offset:#06x} reads {seen:#x} after reset, expected {value:#x}")
+    h.log.info("%d reset values checked", len(expected))
+
+    # Read-write fields and strobes
+    await h.reg_write(0x0068, 0x12345678)
+    seen = await h.reg_read(0x0068)
+    h.check(seen == 0x5678, f"NOTICE_VENDOR_ID reads {seen:#x}, expected 0x5678")
+    await h.reg_write(0x0068, 0x0000AB00, strb=0x2)
+    seen = await h.reg_read(0x0068)
+    h.check(seen == 0xAB78, f"strobed write gave {seen:#x}, expected 0xab78")
+    await h.reg_write(H.REG_ID, 0)
+    h.check(await h.reg_read(H.REG_ID) == 0x494E5357, "ID changed by a write")
+
+    # Unmapped and misaligned offsets answer with an error
+    for offset in (0x000C, 0x0002, 0x100C, 0x1000 + 0x20 * h.num_ports):
+        await h.apb.read(offset, error_expected=True)
+    h.log.info("error responses checked")
+
+    # Statistics are counted per port
+    await h.start_links()
+    h.attach_agents()
+    await h.configure()
+    before = await h.reg_read(H.REG_STATS + 0x20 * 3)
+    for i in range(10):
+        h.write(3, 0, 0x100 * i, 64, tag=i)
+    await h.wait_idle()
+    after = await h.reg_read(H.REG_STATS + 0x20 * 3)
+    h.check((after - before) % (1 << 32) == 10, f"RX_TLPS of port 3 grew by {after - before}, expected 10")
+    h.finish()
+
+
+@cocotb.test()
+async def test_mgmt_reset_mid_traffic(dut):
+    """A management reset under traffic loses nothing, and an access right after it completes."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.reg_write(0x0068, 0x1AB4)
+    for i in range(200):
+        src = h.rng.choice(h.model.downstream_ports())
+        h.write(src, 0, 0x40 * i, 128, tag=i % 256)
+        h.write(0, src, 0x40 * i, 64, tag=i % 256)
+    await h.cycles(40)
+
+    # Pulse the management reset and access in the first cycle after it
+    h.dut.i_mgmt_rst_n.value = 0
+    await h.cycles(6)
+    h.dut.i_mgmt_rst_n.value = 1
+    value = await h.reg_read(0x0068)
+    h.check(value == 0, f"NOTICE_VENDOR_ID reads {value:#x} after the management reset")
+    h.check(await h.reg_read(H.REG_ID) == 0x494E5357, "ID wrong after the management reset")
+    await h.wait_idle()
+    h.log.info("management reset under traffic: %d TLPs delivered", sum(h.scoreboard.delivered.values()))
+    h.finish()

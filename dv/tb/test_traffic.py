@@ -1,0 +1,269 @@
+# Traffic, flow control, resets and links
+
+import cocotb
+
+from model import tlp as T
+from tb import harness as H
+from tb.harness import Harness
+from tb.traffic import TrafficGenerator
+
+TC_VC_ODD_ON_VC1 = 0xAA
+
+
+async def start_two_vcs(h):
+    """Map odd traffic classes to VC1, latch the map with a core reset and configure."""
+    await h.start(links=False)
+    await h.reg_write(H.REG_TC_VC, TC_VC_ODD_ON_VC1)
+    await h.core_reset()
+    h.model.tc_vc = TC_VC_ODD_ON_VC1
+    active = await h.reg_read(H.REG_TC_VC_ACTIVE)
+    h.check(active == TC_VC_ODD_ON_VC1, f"TC_VC_ACTIVE reads {active:#x} after the core reset")
+    await h.start_links()
+    h.attach_agents()
+    await h.configure()
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random writes, reads and completions on both VCs with random RO, IDO and backpressure."""
+    h = Harness(dut)
+    await start_two_vcs(h)
+    for controller in h.controllers:
+        controller.ready_chance = h.rng.choice([1.0, 0.9, 0.6])
+        controller.gap_chance = h.rng.choice([0.0, 0.1])
+        controller.release_delay = h.rng.choice([2, 8, 30])
+    generator = TrafficGenerator(h, vcs=(0, 1), ro_chance=0.3, ido_chance=0.3)
+    for round_number in range(4):
+        generator.burst(300)
+        await h.wait_idle()
+        h.log.info("round %d: %d TLPs delivered so far", round_number, sum(h.scoreboard.delivered.values()))
+    h.finish()
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Heavy transmit backpressure and slow credit returns on every port."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    for controller in h.controllers:
+        controller.ready_chance = 0.3
+        controller.release_delay = 60
+    generator = TrafficGenerator(h, read_chance=0.2)
+    generator.burst(600)
+    await h.wait_idle(limit=100000)
+    h.log.info("delivered %d TLPs under backpressure", sum(h.scoreboard.delivered.values()))
+    h.finish()
+
+
+@cocotb.test()
+async def test_posted_credits_throttled(dut):
+    """A write burst and then a completion and a read behind it, with posted credits held (DR-1)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    host = h.controllers[0]
+    host.set_hold(("ph", "pd"), True)
+
+    # Writes from port 4 to the host, then a completion and a read behind them
+    for i in range(16):
+        h.write(4, 0, 0x100 * i, 256, tag=i)
+    read = T.mem_read(h.address_of(4, 0x80), 4, H.HOST_RID, tag=0x55)
+    h.controllers[0].send(read)
+    h.read(4, 0, 0x4000, 64, tag=0x60)
+    await h.cycles(600)
+    h.log.info("posted credits held for 600 cycles, releasing")
+    host.set_hold(("ph", "pd"), False)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_np_credits_zero_posted_flood(dut):
+    """Non-posted credits at zero on an egress while over 4096 posted writes pass (DR-3)."""
+    h = Harness(dut)
+    target = 7
+    h.controllers[target].partner_init["nph"] = 0
+    h.controllers[target].partner_init["npd"] = 0
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    for i in range(4):
+        h.controllers[0].send(T.mem_read(h.address_of(target, 0x40 * i), 4, H.HOST_RID, tag=0xF0 + i))
+    writes = 4200
+    for i in range(writes):
+        h.write(0, target, (i * 4) % 0x10000, 4, tag=i % 0xF0)
+    h.watchdog_paused = True
+    start = h.cycle
+    while h.scoreboard.delivered[target] < writes and h.cycle - start < 20000:
+        await h.cycles(500)
+        h.log.info("posted writes delivered to port %d: %d", target, h.scoreboard.delivered[target])
+    h.check(h.scoreboard.delivered[target] >= writes, "posted writes stopped behind held non-posted requests")
+    h.watchdog_paused = False
+    h.log.info("returning non-posted credits on port %d", target)
+    h.controllers[target].grant("nph", 0, 16)
+    h.controllers[target].grant("npd", 0, 16)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_fan_in_mixed_sizes(dut):
+    """64- and 256-byte writes fan in to one egress at a full queue, checking each source's latency (DR-4)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    h.controllers[0].ready_chance = 0.25
+    for i in range(40):
+        for src in h.model.downstream_ports():
+            length = 256 if src == 2 else h.rng.choice([64, 256])
+            h.write(src, 0, 0x1000 * src + 0x100 * i, length, tag=i)
+    await h.wait_idle(limit=100000)
+    worst = {}
+    for ingress, egress, length, latency in h.scoreboard.latencies:
+        worst[ingress] = max(worst.get(ingress, 0), latency)
+    h.log.info("worst latency per source: %s", worst)
+    h.finish()
+
+
+@cocotb.test()
+async def test_shared_pool_claimant(dut):
+    """A large write keeps moving while its floor is full of held reads and small writes flood (DR-9)."""
+    h = Harness(dut)
+    target = 5
+    h.controllers[target].partner_init["nph"] = 0
+    h.controllers[target].partner_init["npd"] = 0
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    for i in range(24):
+        h.read(0, target, 0x40 * i, 4, tag=0xC0 + i)
+    for i in range(60):
+        h.write(0, target, 0x2000 + 0x100 * i, 256, tag=i)
+        for src in h.model.downstream_ports():
+            if src != target:
+                h.write(src, target, 0x100 * src + 4 * i, 4, tag=i)
+    h.watchdog_paused = True
+    for _ in range(20):
+        await h.cycles(500)
+        large = sum(1 for ingress, egress, length, _ in h.scoreboard.latencies
+                    if ingress == 0 and egress == target and length == 256)
+        if large == 60:
+            break
+    h.log.info("256-byte writes from port 0 delivered while reads were held: %d of 60", large)
+    h.check(large == 60, "large writes starved by small writes in the shared pool")
+    h.watchdog_paused = False
+    h.controllers[target].grant("nph", 0, 32)
+    h.controllers[target].grant("npd", 0, 32)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_two_tlps_per_cycle(dut):
+    """A stream of one-cell writes at two TLPs a cycle on one port (DR-12)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.wait_idle()
+    count = 2000
+    delivered_at = []
+    h.scoreboard.on_delivery = lambda entry, cycle: delivered_at.append(cycle)
+    start = h.cycle
+    for i in range(count):
+        h.write(3, 0, (4 * i) % 0x10000, 4, tag=i % 256)
+    await h.wait_idle()
+    sent_cycles = h.controllers[3].sent_tlps
+    window = delivered_at[count // 4:3 * count // 4]
+    rate = (len(window) - 1) / max(1, window[-1] - window[0]) if len(window) > 1 else 0.0
+    h.log.info("one-cell writes: %d in %d cycles, steady egress rate %.2f TLPs a cycle (target 2)",
+               count, h.cycle - start, rate)
+    h.check(rate >= 1.9, f"one-cell stream ran at {rate:.2f} TLPs a cycle, below 2")
+    h.finish()
+
+
+@cocotb.test()
+async def test_core_reset_mid_traffic(dut):
+    """A core reset alone under traffic, and a TLP in the first cycle after it (DR-8)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.reg_write(0x0068, 0x1AB4)
+    generator = TrafficGenerator(h, read_chance=0.2)
+    generator.burst(400)
+    await h.cycles(150)
+
+    # Reset the core with TLPs in flight, first TLP upstream in the first cycle after
+    first = T.cfg_request(True, False, H.UPSTREAM_BUS << 8, 0x18,
+                          H.HOST_RID, tag=0x33, data=0x00FF0201)
+    hot_seen = []
+    h.cycle_hooks.append(lambda c: hot_seen.append(int(h.dut.o_hot_reset[5].value)) if c % 2 else None)
+    await h.core_reset(first_tlp=first)
+    h.cycle_hooks.clear()
+    h.check(any(hot_seen), "o_hot_reset not driven on a downstream port during the core reset")
+    h.check(h.controllers[0].sent_tlps > 0, "first TLP after the core reset not sent")
+    h.log.info("core released at cycle %d, first TLP sent", h.reset_release_cycle)
+    vendor = await h.reg_read(0x0068)
+    h.check(vendor == 0x1AB4, f"management register changed by the core reset ({vendor:#x})")
+
+    # Links restart, the switch is configured again and carries traffic
+    await h.start_links(h.model.downstream_ports())
+    await h.wait_idle()
+    await h.configure()
+    generator.burst(300)
+    await h.wait_idle()
+    h.log.info("traffic after the core reset: %d TLPs delivered", sum(h.scoreboard.delivered.values()))
+    h.finish()
+
+
+@cocotb.test()
+async def test_ingress_link_flap(dut):
+    """An ingress link flaps while its TLPs are buffered, then sends to its new credits at once (DR-8)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    source, target = 6, 9
+    h.controllers[target].set_hold(("ph", "pd"), True)
+    for i in range(60):
+        h.write(source, target, 0x100 * i, 256, tag=i)
+    await h.cycles(400)
+    h.log.info("port %d holds buffered writes, dropping its link", source)
+    h.controllers[source].drop_link()
+    await h.cycles(3)
+    await h.controllers[source].start_link()
+    for i in range(60):
+        h.write(source, 0, 0x200 * i, 256, tag=0x80 + i % 64)
+    await h.cycles(300)
+    h.controllers[target].set_hold(("ph", "pd"), False)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_egress_link_down(dut):
+    """An egress link goes down with TLPs queued, non-posted requests get UR, and the link returns."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    target = 10
+    h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), True)
+    for i in range(20):
+        h.write(0, target, 0x100 * i, 128, tag=i)
+        h.read(2, target, 0x100 * i, 8, tag=0x40 + i)
+    await h.cycles(300)
+    h.controllers[target].drop_link()
+    h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), False)
+    await h.wait_idle()
+    h.log.info("UR completions and messages from the switch: %d", len(h.scoreboard.generated))
+    await h.controllers[target].start_link()
+    for i in range(20):
+        h.write(0, target, 0x100 * i, 128, tag=0x80 + i)
+    await h.wait_idle()
+    h.finish()

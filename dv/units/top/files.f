@@ -1,0 +1,2 @@
+-f rtl/ins_switch.f
+dv/tb/tb_switch.sv
