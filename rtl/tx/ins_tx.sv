@@ -179,7 +179,7 @@ module ins_tx
   logic [3:0]                    drops_owed_r;
 
   // INTx virtual wires per source port and pin
-  logic [INTX_PINS-1:0]          wire_r         [NUM_PORTS];
+  logic [NUM_PORTS*INTX_PINS-1:0] wire_r;
   logic [INTX_PINS-1:0]          wire_collapsed;
   logic [1:0]                    intx_out_pin   [NUM_VCS];
   logic                          upstream;
@@ -423,12 +423,12 @@ module ins_tx
   end
 
   // Collapse INTx wires after the swizzle by the source device number
-  function automatic logic [INTX_PINS-1:0] collapse(input logic [INTX_PINS-1:0] wires[NUM_PORTS]);
+  function automatic logic [INTX_PINS-1:0] collapse(input logic [NUM_PORTS*INTX_PINS-1:0] wires);
     logic [INTX_PINS-1:0] pins;
     pins = '0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int n = 0; n < INTX_PINS; n++) begin
-        pins[2'(n+s)] = pins[2'(n+s)] | wires[s][n];
+        pins[(n+s)%INTX_PINS] = pins[(n+s)%INTX_PINS] | wires[s*INTX_PINS+n];
       end
     end
     return pins;
@@ -439,21 +439,20 @@ module ins_tx
     q_intx_drop    = '0;
     q_intx_change  = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      logic [INTX_PINS-1:0] wires[NUM_PORTS];
+      logic [NUM_PORTS*INTX_PINS-1:0] wires;
       logic [INTX_PINS-1:0] collapsed_nxt;
       tx_desc_t head;
-      head = q_head[v*NUM_CLASSES+CLS_P];
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        wires[s] = wire_r[s];
-      end
+      head  = q_head[v*NUM_CLASSES+CLS_P];
+      wires = wire_r;
       if (32'(head.src) < NUM_PORTS) begin
-        wires[head.src][head.intx_pin] = head.intx_assert;
+        wires[{head.src, head.intx_pin}] = head.intx_assert;
       end
       collapsed_nxt   = collapse(wires);
       intx_out_pin[v] = head.intx_pin + head.src[1:0];
-      q_intx_change[v*NUM_CLASSES+CLS_P] =
-        head.intx && (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
-      q_intx_drop[v*NUM_CLASSES+CLS_P] = head.intx && !q_intx_change[v*NUM_CLASSES+CLS_P];
+      q_intx_change[v*NUM_CLASSES+CLS_P] = q_head_valid[v*NUM_CLASSES+CLS_P] && head.intx &&
+        (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
+      q_intx_drop[v*NUM_CLASSES+CLS_P] = q_head_valid[v*NUM_CLASSES+CLS_P] && head.intx &&
+        !q_intx_change[v*NUM_CLASSES+CLS_P];
     end
   end
 
@@ -560,7 +559,7 @@ module ins_tx
       cls: pick_queue_cls,
       ncells: head.ncells,
       dwords: head.dwords,
-      discard: pick_discard || link_fall,
+      discard: pick_discard || link_fall || q_intx_drop[pick_queue],
       silent: q_intx_drop[pick_queue] && !pick_discard,
       edit: q_intx_change[pick_queue] && !pick_discard,
       code: (head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
@@ -669,13 +668,11 @@ module ins_tx
   // Record the wire an INTx message leaves with
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        wire_r[s] <= '0;
-      end
+      wire_r <= '0;
     end else if (job_ready && pick_valid && !pick_local && !pick_discard &&
                  (pick_queue_cls == CLS_P) && q_head[pick_queue].intx &&
                  (32'(q_head[pick_queue].src) < NUM_PORTS)) begin
-      wire_r[q_head[pick_queue].src][q_head[pick_queue].intx_pin] <=
+      wire_r[{q_head[pick_queue].src, q_head[pick_queue].intx_pin}] <=
         q_head[pick_queue].intx_assert;
     end
   end

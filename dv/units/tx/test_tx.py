@@ -76,3 +76,315 @@ async def packing_two_per_beat(dut):
     dut._log.info("%d TLPs in %d beats, %d beats with two starts", len(h.sent), h.beats,
                   h.two_start_beats)
     assert h.two_start_beats > 50, "too few beats carry two TLPs"
+
+
+@cocotb.test()
+async def credit_throttle_per_type(dut):
+    """Zero NP header credits stop only reads; a data limit lets exactly the writes it covers pass."""
+    h = await start(dut)
+    h.open_credits()
+    h.hooks = []
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+        h.set_limit(vc, NPH, 0)
+    uid = 1
+    for i in range(60):
+        for cls in (NP, P, CPL):
+            h.push(build(uid, i % 2, cls, 5, 4 if cls != NP else 0, rng=h.rng))
+            uid += 1
+    await h.run(1500)
+    left = {cls: sum(1 for t in h.sent if t.cls == cls) for cls in (P, NP, CPL)}
+    dut._log.info("with no NP header credits: %s left", left)
+    assert left[NP] == 0 and left[P] == 60 and left[CPL] == 60
+    for vc in range(2):
+        h.set_limit(vc, NPH, 100)
+    await h.drain()
+    dut._log.info("NP credits returned: all %d TLPs out", len(h.sent))
+
+    # Posted data credits for exactly five 16-dword writes on VC1
+    h.set_limit(1, PD, h.consumed[1][PD] + 5 * 4)
+    for i in range(10):
+        h.push(build(uid, 1, P, 6, 16, rng=h.rng))
+        uid += 1
+    await h.run(600)
+    passed = sum(1 for t in h.sent[-10:] if t.vc == 1 and t.cls == P and len(t.dwords) == 20)
+    dut._log.info("five writes' worth of data credits let %d writes out", passed)
+    assert passed == 5
+    h.set_limit(1, PD, h.consumed[1][PD] + 1000)
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def infinite_credits(dut):
+    """Infinite credit types pass with zero limits, finite ones still gate."""
+    h = await start(dut)
+    h.inf = [[True] * 6 for _ in range(2)]
+    for i in range(1, 301):
+        h.push(random_tlp(h, i))
+    await h.drain()
+    dut._log.info("all credits infinite at limit zero: %d TLPs out", len(h.sent))
+    h.inf[0][CPLD] = False
+    h.set_limit(0, CPLD, h.consumed[0][CPLD])
+    for i in range(301, 311):
+        h.push(build(i, 0, CPL, 1, 8, rng=h.rng))
+    await h.run(300)
+    assert not any(t.uid > 300 for t in h.sent), "completion passed with no data credits"
+    h.set_limit(0, CPLD, h.consumed[0][CPLD] + 100)
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def write_burst_then_read(dut):
+    """Sixteen 256-byte writes then a read and a completion, with posted credits throttled."""
+    h = await start(dut)
+    h.open_credits()
+    h.hooks = []
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+    h.set_limit(0, PH, 1)
+
+    def trickle(hh):
+        if hh.cycle % 25 == 0:
+            hh.set_limit(0, PH, hh.limit[0][PH] + 1)
+
+    h.hooks = [trickle]
+    for i in range(16):
+        h.push(build(100 + i, 0, P, 4, 64, rng=h.rng))
+    h.push(build(200, 0, NP, 4, rng=h.rng))
+    h.push(build(201, 0, CPL, 4, 16, rng=h.rng))
+    await h.drain()
+    order = [t.uid for t in h.sent]
+    dut._log.info("leaving order: %s", order)
+    assert order.index(200) > order.index(115) and order.index(201) > order.index(115)
+    h.finish()
+
+
+@cocotb.test()
+async def np_starved_posted_flood(dut):
+    """NP credits held at zero while 4,200 posted TLPs pass, then every read completes."""
+    h = await start(dut)
+    h.open_credits()
+    h.hooks = []
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+        h.set_limit(vc, NPH, 0)
+
+    def top_up(hh):
+        for kind in (PH, PD, CPLH, CPLD):
+            hh.grant(0, kind, 4000)
+
+    h.hooks = [top_up]
+    uid = 1
+    reads = []
+    for i in range(4200):
+        if i % 150 == 0:
+            h.push(build(uid, 0, NP, 7, rng=h.rng))
+            reads.append(uid)
+            uid += 1
+        h.push(build(uid, 0, P, 7, 1, rng=h.rng))
+        uid += 1
+    while sum(1 for t in h.sent if t.cls == P) < 4200:
+        await h.step()
+        assert h.cycle < 20000, "watchdog: posted flood stalled"
+        if h.cycle % 1000 == 0:
+            dut._log.info("cycle %d: %d posted out", h.cycle, len(h.sent))
+    assert not any(t.cls == NP for t in h.sent)
+    dut._log.info("4200 posted out, %d reads waiting; returning NP credits", len(reads))
+    h.set_limit(0, NPH, 100)
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def ro_completion_passes(dut):
+    """A completion with RO passes writes stuck on posted credits; one without RO waits."""
+    h = await start(dut)
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+    h.set_limit(0, PH, 0)
+    for i in range(4):
+        h.push(build(10 + i, 0, P, 2, 8, rng=h.rng))
+    h.push(build(20, 0, CPL, 2, 4, ro=True, rng=h.rng))
+    h.push(build(21, 0, CPL, 2, 4, rng=h.rng))
+    h.push(build(22, 0, NP, 2, rng=h.rng))
+    await h.run(300)
+    out = [t.uid for t in h.sent]
+    dut._log.info("with posted credits at zero: %s left", out)
+    assert out == [20], "only the RO completion may pass the stuck writes"
+    h.set_limit(0, PH, 100)
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def intx_collapse_upstream(dut):
+    """INTx from several ports collapse on the upstream port in leaving order."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.open_credits()
+    rng = h.rng
+    uid = 1
+    # Ports 3 and 7 both land on INTD; port 3 is behind a write burst
+    h.push(build_intx(uid, 0, 3, 0, True))
+    uid += 1
+    for _ in range(12):
+        h.push(build(uid, 0, P, 3, 32, rng=rng))
+        uid += 1
+    h.push(build_intx(uid, 0, 7, 0, True))
+    uid += 1
+    h.push(build_intx(uid, 0, 3, 0, False))
+    uid += 1
+    h.push(build_intx(uid, 0, 7, 0, False))
+    uid += 1
+    for _ in range(300):
+        if rng.random() < 0.5:
+            h.push(build_intx(uid, 0, rng.choice([1, 3, 7, 12]), rng.randrange(4), rng.random() < 0.5))
+        else:
+            h.push(build(uid, 0, P, rng.randrange(16), rng.choice([1, 8]), rng=rng))
+        uid += 1
+    h.tx_ready_prob = 0.7
+    await h.drain()
+    messages = sum(1 for t in h.sent if t.intx is not None)
+    dut._log.info("%d INTx messages left of %d queued", messages,
+                  sum(1 for t in h.expected.values() if t.intx is not None))
+    assert h.drops == 0, "collapsed INTx messages must not count as drops"
+    h.finish()
+
+
+@cocotb.test()
+async def intx_passes_downstream(dut):
+    """On a port that is not upstream, INTx messages leave unchanged."""
+    h = await start(dut, port_id=5, upstream=0)
+    h.open_credits()
+    for i in range(1, 41):
+        h.push(build_intx(i, 0, i % 16, i % 4, i % 3 == 0))
+    await h.drain()
+    assert len(h.sent) == 40
+    h.finish()
+
+
+@cocotb.test()
+async def local_priority(dut):
+    """Local TLPs go at the next TLP boundary, ahead of a queued backlog, and wait for credits."""
+    h = await start(dut)
+    h.open_credits()
+    h.tx_ready_prob = 0.0
+    for i in range(1, 41):
+        h.push(build(i, i % 2, P, 1, 64, rng=h.rng))
+    await h.run(200)
+    h.push_local("cfg", build_local(1000, P, 3))
+    h.push_local("cong", build_local(1001, P, 3))
+    await h.run(5)
+    h.tx_ready_prob = 1.0
+    await h.drain()
+    positions = {u: h.local_sent_at[u] for u in (1000, 1001)}
+    dut._log.info("local TLPs left as TLP number %s of %d", positions, len(h.sent))
+    assert max(positions.values()) <= 6, "local TLPs waited behind the backlog"
+
+    # A local completion without credits waits while queued writes go on
+    h.inf[0][CPLH] = False
+    h.hooks = []
+    h.set_limit(0, CPLH, h.consumed[0][CPLH])
+    h.push_local("cfg", build_local(1002, CPL, 3))
+    for i in range(41, 61):
+        h.push(build(i, 0, P, 1, 4, rng=h.rng))
+    await h.run(200)
+    assert 1002 not in h.sent_uids and sum(1 for t in h.sent if 41 <= t.uid <= 60) == 20
+    h.open_credits()
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def vc_weights(dut):
+    """Weighted round robin between VCs follows the weights when both are busy."""
+    h = await start(dut)
+    h.open_credits()
+    h.weights = [3, 1]
+    uid = 1
+    for _ in range(600):
+        for vc in (0, 1):
+            h.push(build(uid, vc, P, 1, 1, rng=h.rng))
+            uid += 1
+    h.tx_ready_prob = 0.5
+    await h.run(400)
+    window = h.sent[50:250]
+    share = sum(1 for t in window if t.vc == 0) / len(window)
+    dut._log.info("weights 3:1, VC0 share %.2f over %d TLPs", share, len(window))
+    assert 0.70 <= share <= 0.80
+    await h.drain()
+    h.finish()
+
+
+@cocotb.test()
+async def link_down_and_up(dut):
+    """A link fall discards the queues and later arrivals, returns NP requests for UR, and starts credits again."""
+    h = await start(dut)
+    rng = h.rng
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+        h.set_limit(vc, PH, 0)
+        h.set_limit(vc, NPH, 0)
+    h.ur_ready_prob = 0.3
+    uid = 1
+    for i in range(30):
+        h.push(random_tlp(h, uid))
+        uid += 1
+    await h.run(150)
+    dut._log.info("%d TLPs out before the fall, %d queued", len(h.sent), len(h.queued_uids()))
+
+    # Fall with the queues full, and keep sending while down
+    h.link_up = False
+    for uid_x in h.expected:
+        if uid_x not in h.sent_uids:
+            h.discardable.add(uid_x)
+    for i in range(12):
+        tlp = random_tlp(h, uid)
+        h.push(tlp)
+        h.discardable.add(uid)
+        uid += 1
+    h.push_local("cong", build_local(5000, P, 2))
+    h.discardable.add(5000)
+    await h.run(300)
+    depth = int(dut.o_depth.value)
+    assert depth == 0, f"cells still held while the link is down: {depth:#x}"
+
+    # Rise with new credit limits; the consumed counts start from zero
+    h.link_up = True
+    h.consumed = [[0] * 6 for _ in range(2)]
+    h.limit = [[0] * 6 for _ in range(2)]
+    await h.run(2)
+    h.open_credits()
+    h.posted_done = [0, 0]
+    for i in range(100):
+        h.push(random_tlp(h, uid))
+        uid += 1
+    await h.drain()
+    lost = h.check_discards()
+    dut._log.info("%d TLPs discarded, %d UR entries, %d TLPs out after the rise", lost, len(h.ur),
+                  sum(1 for t in h.sent if t.uid > 42))
+
+    # A one-cycle flap with traffic in flight
+    for i in range(40):
+        h.push(random_tlp(h, uid))
+        uid += 1
+    await h.run(20)
+    h.link_up = False
+    for uid_x in h.expected:
+        if uid_x not in h.sent_uids:
+            h.discardable.add(uid_x)
+    await h.step(drive=False)
+    h.link_up = True
+    h.consumed = [[0] * 6 for _ in range(2)]
+    h.limit = [[0] * 6 for _ in range(2)]
+    await h.run(400)
+    await h.drain()
+    lost = h.check_discards()
+    dut._log.info("after a one-cycle flap: %d TLPs discarded in all", lost)
+    h.finish()

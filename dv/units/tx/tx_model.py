@@ -1,4 +1,5 @@
 """TLP builder, reorder-buffer driver and checker for the transmit unit."""
+import os
 import random
 from collections import deque
 
@@ -42,6 +43,7 @@ class Tlp:
         self.ncells = (len(dwords) + CELL_DW - 1) // CELL_DW
         self.dcred = data_credits(dwords[0])
         self.local = False
+        self.release_after = 0
 
     @property
     def queue(self):
@@ -95,6 +97,18 @@ def build_local(uid, cls, src):
     return tlp
 
 
+def assertion_failures():
+    """Count design assertion failures in the simulator log written so far."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    if not results:
+        return 0
+    log = os.path.join(os.path.dirname(results), "sim.log")
+    if not os.path.exists(log):
+        return 0
+    with open(log, errors="replace") as handle:
+        return sum(1 for line in handle if "ProcAssertFail" in line or "Assertion failed" in line)
+
+
 def uid_of(dwords):
     return dwords[2] & 0xFFFFFF
 
@@ -119,6 +133,8 @@ class Harness:
 
     def reset_model(self):
         self.pending = [deque() for _ in range(6)]
+        self.posted_pushed = [0] * NUM_VCS
+        self.posted_started = [0] * NUM_VCS
         self.inflight = None
         self.rr = 0
         self.local_q = {"cfg": deque(), "cong": deque()}
@@ -141,7 +157,7 @@ class Harness:
         self.stat_tlps = 0
         self.discardable = set()
         self.wires = {}
-        self.intx_expect = [deque() for _ in range(NUM_VCS)]
+        self.prev_link_up = True
         self.local_sent_at = {}
 
     # Settings and credits
@@ -211,8 +227,12 @@ class Harness:
 
     # Traffic
     def push(self, tlp):
-        """Queue a TLP in the reorder-buffer model."""
+        """Queue a TLP in the reorder-buffer model, behind the posted TLPs of its VC."""
         self.expected[tlp.uid] = tlp
+        if tlp.cls == P:
+            self.posted_pushed[tlp.vc] += 1
+        elif not (tlp.cls == CPL and tlp.ro):
+            tlp.release_after = self.posted_pushed[tlp.vc]
         self.pending[tlp.queue].append(tlp)
 
     def push_local(self, which, tlp):
@@ -225,8 +245,6 @@ class Harness:
         self.queue_seq[tlp.queue].append(tlp.uid)
         if tlp.cls == P:
             self.posted_enqueued[tlp.vc] += 1
-            if tlp.intx is not None and self.port_id == self.upstream:
-                self.intx_expect[tlp.vc].append(tlp)
         else:
             self.barrier[tlp.uid] = self.posted_enqueued[tlp.vc]
 
@@ -250,13 +268,17 @@ class Harness:
                 for k in range(6):
                     q = (self.rr + k) % 6
                     if self.pending[q] and budget[q] >= self.pending[q][0].ncells:
-                        chosen = q
-                        break
+                        head = self.pending[q][0]
+                        if self.posted_started[head.vc] >= head.release_after:
+                            chosen = q
+                            break
                 if chosen is None:
                     break
                 self.rr = (chosen + 1) % 6
                 tlp = self.pending[chosen].popleft()
                 budget[chosen] -= tlp.ncells
+                if tlp.cls == P:
+                    self.posted_started[tlp.vc] += 1
                 self.inflight = (tlp, tlp.cells(), 0)
                 starts += 1
             tlp, cells, idx = self.inflight
@@ -310,29 +332,28 @@ class Harness:
         assert uid not in self.sent_uids, f"TLP {uid} left twice"
         tlp = self.expected[uid]
         want = list(tlp.dwords)
-        if tlp.intx is not None and self.port_id == self.upstream:
-            assert self.intx_expect[tlp.vc], f"{tlp} left but the collapsed wire did not change"
-            want_tlp, code = self.next_intx(tlp.vc)
-            assert want_tlp is tlp, f"INTx {tlp} left, expected {want_tlp}"
-            want[1] = (want[1] & ~0xFF) | code
-        assert dwords == want, f"{tlp} altered"
-        self.sent_uids.add(uid)
-        self.sent.append(tlp)
         if tlp.local:
-            self.local_sent_at[uid] = len(self.sent)
             vc = 0
         else:
             vc = tlp.vc
             seq = self.queue_seq[tlp.queue]
-            while seq and seq[0] in self.discardable and seq[0] != uid:
-                seq.popleft()
+            self.retire_intx(tlp.queue, stop=uid)
             assert seq and seq[0] == uid, f"{tlp} left out of order in its queue"
             seq.popleft()
+            if tlp.intx is not None and self.port_id == self.upstream:
+                code = self.apply_intx(tlp)
+                assert code is not None, f"{tlp} left but the collapsed wire did not change"
+                want[1] = (want[1] & ~0xFF) | code
             if tlp.cls == P:
                 self.posted_done[vc] += 1
             elif not (tlp.cls == CPL and tlp.ro) and not self.discardable:
                 assert self.posted_done[vc] >= self.barrier[uid], \
                     f"{tlp} passed earlier posted TLPs ({self.posted_done[vc]} of {self.barrier[uid]} left)"
+        assert dwords == want, f"{tlp} altered"
+        self.sent_uids.add(uid)
+        self.sent.append(tlp)
+        if tlp.local:
+            self.local_sent_at[uid] = len(self.sent)
         kind = 2 * tlp.cls
         for part, need in ((kind, 1), (kind + 1, tlp.dcred)):
             self.consumed[vc][part] += need
@@ -340,24 +361,33 @@ class Harness:
                 assert self.consumed[vc][part] <= self.limit[vc][part], \
                     f"{tlp} overran credit type {part} of VC{vc}"
 
-    def next_intx(self, vc):
-        """Run the collapse over queued INTx messages until one must leave."""
-        while self.intx_expect[vc]:
-            tlp = self.intx_expect[vc].popleft()
-            pin, level = tlp.intx
-            wire = (pin + tlp.src) % 4
-            before = self.collapsed(wire)
-            self.wires[(tlp.src, pin)] = level
-            after = self.collapsed(wire)
-            if before != after:
-                code = (INTX_ASSERT if level else INTX_DEASSERT) + wire
-                return tlp, code
-            self.sent_uids.add(tlp.uid)
-            self.posted_done[vc] += 1
-            seq = self.queue_seq[tlp.queue]
-            assert seq and seq[0] == tlp.uid
+    def retire_intx(self, queue, stop=None):
+        """Retire queued TLPs ahead of stop: discarded ones, and INTx messages the collapse drops."""
+        seq = self.queue_seq[queue]
+        while seq and seq[0] != stop:
+            head = self.expected[seq[0]]
+            if head.uid in self.discardable:
+                seq.popleft()
+                continue
+            if head.intx is None or self.port_id != self.upstream:
+                return
+            saved = dict(self.wires)
+            if self.apply_intx(head) is not None:
+                self.wires = saved
+                return
             seq.popleft()
-        return None, None
+            self.sent_uids.add(head.uid)
+            self.posted_done[head.vc] += 1
+
+    def apply_intx(self, tlp):
+        """Update the wire of an INTx message; return its code if the collapsed wire changes."""
+        pin, level = tlp.intx
+        wire = (pin + tlp.src) % 4
+        before = self.collapsed(wire)
+        self.wires[(tlp.src, pin)] = level
+        if self.collapsed(wire) != before:
+            return (INTX_ASSERT if level else INTX_DEASSERT) + wire
+        return None
 
     def collapsed(self, wire):
         return any(level for (src, pin), level in self.wires.items() if (pin + src) % 4 == wire)
@@ -388,6 +418,9 @@ class Harness:
         dut = self.dut
         await FallingEdge(dut.i_clk)
         self.cycle += 1
+        if not self.prev_link_up:
+            self.partial = None
+        self.prev_link_up = self.link_up
         for hook in list(self.hooks):
             hook(self)
         dut.i_link_up.value = 1 if self.link_up else 0
@@ -433,8 +466,24 @@ class Harness:
             return False
         if any(self.local_q.values()) or any(v is not None for v in self.local_cur.values()):
             return False
+        for queue in range(6):
+            self.retire_intx(queue)
         done = self.sent_uids | self.discardable
         return all(u in done for u in self.expected)
+
+    def check_discards(self):
+        """Every TLP not sent was discarded: NP ones were returned for UR, all were counted."""
+        lost = [self.expected[u] for u in self.expected if u not in self.sent_uids]
+        for tlp in lost:
+            assert tlp.uid in self.discardable, f"{tlp} vanished"
+        want_ur = sorted((t.src, t.cells()[0]) for t in lost if t.cls == NP and not t.local)
+        assert sorted(self.ur) == want_ur, \
+            f"UR entries {len(self.ur)} do not match the {len(want_ur)} discarded requests"
+        assert self.drops == len(lost), f"{self.drops} drops counted for {len(lost)} discarded TLPs"
+        return len(lost)
+
+    def finish(self):
+        assert assertion_failures() == 0, "a design assertion failed, see the simulator log"
 
     def queued_uids(self):
         return [u for u in self.enq_order if u not in self.sent_uids]
