@@ -289,6 +289,9 @@ class Harness:
                 self.waiting[key][0].set()
         elif h.kind == "mem" and h.cls == T.CLS_NP and port in self.responders:
             self._respond(port, h)
+        elif h.kind == "cfg0" and port in self.responders:
+            data = struct.pack("<L", 0xC0DE0000 | h.address) if not h.has_data else b""
+            self.controllers[port].send(T.completion(h.rid, h.target_id, h.tag, data, byte_count=4))
 
     def _respond(self, port, h):
         length = max(h.length, 1) * 4

@@ -206,3 +206,74 @@ async def test_mgmt_reset_mid_traffic(dut):
     await h.wait_idle()
     h.log.info("management reset under traffic: %d TLPs delivered", sum(h.scoreboard.delivered.values()))
     h.finish()
+
+
+@cocotb.test()
+async def test_config_forwarding(dut):
+    """Type 1 requests for a secondary bus leave as Type 0, deeper ones unchanged."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    for port in h.model.downstream_ports():
+        target = h.secondary_bus(port) << 8
+        value = await h.cfg_read(target, 0x08)
+        h.check(value == 0xC0DE0008, f"port {port}: configuration read returned {value}")
+        await h.cfg_write(target, 0x10, 0x12345678)
+    h.log.info("Type 1 to Type 0 rewrite checked on %d ports", h.num_ports - 1)
+
+    # A bus below the secondary bus keeps Type 1
+    bridge = H.INTERNAL_BUS << 8 | 4 << 3
+    bus = h.secondary_bus(4)
+    await h.cfg_write(bridge, 0x18, (bus + 0x20) << 16 | bus << 8 | H.INTERNAL_BUS)
+    await h.cfg_write(H.UPSTREAM_BUS << 8, 0x18, 0xFF << 16 | H.INTERNAL_BUS << 8 | H.UPSTREAM_BUS)
+    raw = T.cfg_request(False, True, (bus + 1) << 8, 0, H.HOST_RID, tag=0x77)
+    h.controllers[0].send(raw)
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_messages(dut):
+    """Broadcast, messages to the root and ID-routed vendor messages."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    h.controllers[0].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, H.HOST_RID, tag=1))
+    for port in (2, 9):
+        h.controllers[port].send(T.message(T.MSG_ERR_COR, T.ROUTE_TO_RC, h.port_id(port), tag=2))
+    h.controllers[5].send(T.message(T.MSG_VENDOR_1, T.ROUTE_ID, h.port_id(5), tag=3,
+                                    target_id=h.port_id(12), vendor_id=0x1AB4, data=bytes(8)))
+    await h.wait_idle()
+    h.log.info("messages delivered: %d", sum(h.scoreboard.delivered.values()))
+    h.finish()
+
+
+@cocotb.test()
+async def test_intx_collapse(dut):
+    """Two ports pulse the same collapsed pin, one behind a write burst (DR-7)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    host = h.controllers[0]
+
+    # Ports 3 and 7 both reach INTD upstream from INTA
+    h.controllers[7].send(T.intx(True, 0, h.port_id(7)))
+    await h.wait_idle()
+    host.set_hold(("ph", "pd"), True)
+    for i in range(12):
+        h.write(3, 0, 0x100 * i, 256, tag=i)
+    h.controllers[3].send(T.intx(True, 0, h.port_id(3)))
+    await h.cycles(20)
+    h.controllers[7].send(T.intx(False, 0, h.port_id(7)))
+    await h.cycles(200)
+    host.set_hold(("ph", "pd"), False)
+    await h.wait_idle()
+    h.log.info("INTD at the root: %s, sources: %s", h.scoreboard.intx_root.get(3), h.scoreboard.intx_sources)
+
+    # Release port 3 and the wire must fall
+    h.controllers[3].send(T.intx(False, 0, h.port_id(3)))
+    await h.wait_idle()
+    h.finish()
