@@ -35,8 +35,8 @@ module ins_reseq
   localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1);
   localparam int FREE_W     = $clog2(RESEQ_CELLS + 1);
 
-  // Hold back enough free cells that every plane finds a bank with room
-  localparam int PLACE_MARGIN = (NUM_PLANES - 1) * BANK_DEPTH + 1 - NUM_PLANES;
+  // Hold back the cell buffer's placement margin so that every plane finds a bank
+  localparam int PLACE_MARGIN = (NUM_PLANES - 1) * BANK_DEPTH + BANKS - NUM_PLANES + 2;
   localparam int SPARE_CELLS  = RESEQ_CELLS - PLACE_MARGIN - NUM_PORTS * RESEQ_FLOOR;
   localparam int SHARED_CELLS = (SPARE_CELLS < RESEQ_SHARED) ? SPARE_CELLS : RESEQ_SHARED;
   localparam int CLASS_CAP    = SHARED_CELLS / 2;
@@ -189,7 +189,8 @@ module ins_reseq
   ins_reseq_copy #(
     .NUM_PLANES(NUM_PLANES),
     .RELEASES  (RELEASES),
-    .DEPTH     (COPY_DEPTH)
+    .DEPTH     (COPY_DEPTH),
+    .BANKS     (BANKS)
   ) u_copy (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),

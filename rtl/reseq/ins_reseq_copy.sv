@@ -5,6 +5,7 @@ module ins_reseq_copy
   parameter int NUM_PLANES = MAX_PLANES,
   parameter int RELEASES   = 2,
   parameter int DEPTH      = 8,
+  parameter int BANKS      = 8,
   localparam int SLOT_W    = $clog2(RESEQ_CELLS),
   localparam int SENT_W    = $clog2(CELLS_PER_BEAT + 1),
   localparam int CNT_W     = $clog2(DEPTH + 1)
@@ -44,6 +45,7 @@ module ins_reseq_copy
 
   localparam int LANES = CELLS_PER_BEAT;
   localparam int PTR_W = $clog2(DEPTH);
+  localparam int BANK_W = $clog2(BANKS);
 
   typedef struct packed {
     logic                valid;
@@ -80,6 +82,7 @@ module ins_reseq_copy
   logic                pop_head;
   logic                pop_next;
   logic [LANES-1:0]    lane_keep;
+  logic                clash;
   cell_meta_t          meta0;
   cell_meta_t          meta1;
   int                  remain;
@@ -127,6 +130,19 @@ module ins_reseq_copy
         lane[j].last  = (j - remain == size1 - 1);
         lane[j].meta  = meta1;
         lane[j].addr  = next_addr[j-remain];
+      end
+    end
+
+    // Stop at the first lane that meets an earlier lane's bank
+    clash = 1'b0;
+    for (int j = 0; j < LANES; j++) begin
+      for (int i = 0; i < j; i++) begin
+        if (lane[i].addr[SLOT_W-1:SLOT_W-BANK_W] == lane[j].addr[SLOT_W-1:SLOT_W-BANK_W]) begin
+          clash = 1'b1;
+        end
+      end
+      if (clash) begin
+        lane[j].valid = 1'b0;
       end
       o_rd_valid[j] = lane[j].valid;
       o_rd_addr[j]  = lane[j].addr;

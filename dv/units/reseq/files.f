@@ -2,7 +2,7 @@ rtl/ins_pkg.sv
 rtl/common/ins_fifo.sv
 rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
-dv/units/reseq/tb_cellbuf.sv
+rtl/common/ins_cellbuf.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv

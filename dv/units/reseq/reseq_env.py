@@ -1,7 +1,9 @@
 """Traffic, reservation protocol and release-rule model for the reorder buffer."""
 
 import collections
+import os
 import random
+import re
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -11,6 +13,7 @@ WINDOW = 64
 FLOOR = 16
 CELLS = 512
 BANK_DEPTH = 64
+BANKS = 8
 SHARED = 256
 NUM_VCS = 2
 NUM_CLASSES = 3
@@ -28,7 +31,7 @@ SAMPLE_W = 22
 
 def sizes(num_ports, num_planes):
     """Shared pool and class cap as the unit derives them."""
-    margin = (num_planes - 1) * BANK_DEPTH + 1 - num_planes
+    margin = (num_planes - 1) * BANK_DEPTH + BANKS - num_planes + 2
     spare = CELLS - margin - num_ports * FLOOR
     shared = min(spare, SHARED)
     return shared, shared // 2
@@ -186,6 +189,7 @@ class Env:
         self.tx_drain = [[4] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.request_log = []
         self.expect_rsp = {}
+        self.assertions_at_start = self.design_assertions()
         self._clear_state()
 
     # State that a reset clears
@@ -620,7 +624,21 @@ class Env:
         if got != expect:
             self.error(f"sample {got}, expected {expect}")
 
+    def design_assertions(self):
+        """Count failed design assertions reported in the simulation log so far."""
+        results = os.environ.get("COCOTB_RESULTS_FILE")
+        if not results:
+            return 0
+        log = os.path.join(os.path.dirname(results), "sim.log")
+        if not os.path.exists(log):
+            return 0
+        pattern = re.compile(r"^\s*%?error\b.*assert", re.IGNORECASE)
+        with open(log, errors="replace") as handle:
+            return sum(1 for line in handle if pattern.search(line))
+
     def finish(self, label):
+        failed = self.design_assertions() - self.assertions_at_start
+        assert failed == 0, f"{label}: {failed} design assertion failures in the simulation log"
         if self.latency:
             self.latency.sort()
             worst = self.latency[-1]
