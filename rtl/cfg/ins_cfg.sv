@@ -193,6 +193,7 @@ module ins_cfg
   logic       [          NUM_PORTS-1:0] pme_ack_r;
   logic                                 pme_send;
   logic       [                   31:0] cpl_data;
+  logic       [                   15:0] completer_id;
   logic       [             SLOT_W-1:0] cpl_tlp;
   notice_t                              notice_r;
 
@@ -301,9 +302,9 @@ module ins_cfg
       slot_busy[p] = slot_valid_r[p] || slot_pending_r[p];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      source_req[p]             = i_local_np[p].valid && !slot_busy[p];
-      source_req[NUM_PORTS+p]   = i_local_p[p].valid;
-      source_req[2*NUM_PORTS+p] = i_ur[p].valid && !slot_busy[i_ur[p].src[IDX_W-1:0]];
+      source_req[p]             = i_rst_n && i_local_np[p].valid && !slot_busy[p];
+      source_req[NUM_PORTS+p]   = i_rst_n && i_local_p[p].valid;
+      source_req[2*NUM_PORTS+p] = i_rst_n && i_ur[p].valid && !slot_busy[i_ur[p].src[IDX_W-1:0]];
     end
   end
 
@@ -521,13 +522,16 @@ module ins_cfg
     end
   end
 
+  // Answer a capturing write with the number it carries
+  assign completer_id = s2_capture_r ? {s2_bus_r, s2_dev_r, 3'b000} : bridge_id[s2_target_r];
+
   // Build the completion
   always_comb begin
     cpl_data = s2_extended_r ? '0 : bridge_rd[s2_target_r];
     cpl_tlp = '0;
     cpl_tlp[31:0] = s2_cpl_dw0_r;
     cpl_tlp[63:32] = {
-      bridge_id[s2_target_r], (s2_work_r == WORK_UR) ? STATUS_UR : STATUS_SC, 1'b0, s2_byte_count_r
+      completer_id, (s2_work_r == WORK_UR) ? STATUS_UR : STATUS_SC, 1'b0, s2_byte_count_r
     };
     cpl_tlp[95:64] = {s2_rid_r, s2_tag_r, 1'b0, s2_lower_addr_r};
     cpl_tlp[127:96] = (s2_work_r == WORK_READ) ? swap_bytes(cpl_data) : '0;
@@ -625,13 +629,13 @@ module ins_cfg
     for (int p = 0; p < NUM_PORTS; p++) begin
       present_post[p] = upstream[p] && post_valid_r && !(hold_cpl_r && slot_valid_r[p]);
       o_local_tlp[p] = '0;
-      o_local_tlp[p].valid = present_post[p] || slot_valid_r[p];
+      o_local_tlp[p].valid = i_rst_n && (present_post[p] || slot_valid_r[p]);
       o_local_tlp[p].cls = present_post[p] ? CLS_P : CLS_CPL;
       o_local_tlp[p].dwords = present_post[p] ? 4'd4 : slot_dwords_r[p];
       o_local_tlp[p].data = {(CELL_W - SLOT_W)'(0), present_post[p] ? post_data_r : slot_data_r[p]};
-      slot_taken[p] = slot_valid_r[p] && !present_post[p] && i_local_tlp_ready[p];
+      slot_taken[p] = i_rst_n && slot_valid_r[p] && !present_post[p] && i_local_tlp_ready[p];
     end
-    post_taken = |(present_post & i_local_tlp_ready);
+    post_taken = i_rst_n && |(present_post & i_local_tlp_ready);
   end
 
   always_ff @(posedge i_clk) begin
@@ -656,13 +660,19 @@ module ins_cfg
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_held
     logic              held_valid;
     logic [CELL_W-1:0] held_data;
+    logic              waiting_r;
+    logic [CELL_W-1:0] waiting_data_r;
     assign held_valid = o_local_tlp[p].valid;
     assign held_data  = o_local_tlp[p].data;
+
+    always_ff @(posedge i_clk) begin
+      waiting_r      <= i_rst_n && held_valid && !i_local_tlp_ready[p];
+      waiting_data_r <= held_data;
+    end
+
     a_local_tlp_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (held_valid && !i_local_tlp_ready[p]) |=> held_valid && $stable(
-        held_data
-    ));
+      waiting_r |-> held_valid && held_data == waiting_data_r);
   end
   a_hot_reset_in_core_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> ((o_hot_reset & downstream_role) == downstream_role));

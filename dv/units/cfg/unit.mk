@@ -1,0 +1,2 @@
+UNIT_TOP := tb_cfg
+UNIT_TESTS := test_cfg
