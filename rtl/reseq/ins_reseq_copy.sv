@@ -2,45 +2,45 @@
 module ins_reseq_copy
   import ins_pkg::*;
 #(
-  parameter int NUM_PLANES = MAX_PLANES,
-  parameter int RELEASES   = 2,
-  parameter int DEPTH      = 8,
-  parameter int BANKS      = 8,
-  localparam int SLOT_W    = $clog2(RESEQ_CELLS),
-  localparam int SENT_W    = $clog2(CELLS_PER_BEAT + 1),
-  localparam int CNT_W     = $clog2(DEPTH + 1)
+    parameter  int NUM_PLANES = MAX_PLANES,
+    parameter  int RELEASES   = 2,
+    parameter  int DEPTH      = 8,
+    parameter  int BANKS      = 8,
+    localparam int SLOT_W     = $clog2(RESEQ_CELLS),
+    localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
+    localparam int CNT_W      = $clog2(DEPTH + 1)
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Cell links written as cells arrive
-  input  logic [NUM_PLANES-1:0]     i_link_valid,
-  input  logic [SLOT_W-1:0]         i_link_addr  [NUM_PLANES],
-  input  logic [SLOT_W-1:0]         i_link_next  [NUM_PLANES],
+    // Cell links written as cells arrive
+    input logic [NUM_PLANES-1:0] i_link_valid,
+    input logic [    SLOT_W-1:0] i_link_addr [NUM_PLANES],
+    input logic [    SLOT_W-1:0] i_link_next [NUM_PLANES],
 
-  // Released TLPs
-  input  logic [RELEASES-1:0]       i_rel_valid,
-  input  logic [SLOT_W-1:0]         i_rel_slot   [RELEASES],
-  input  cell_meta_t                i_rel_meta   [RELEASES],
-  output logic [CNT_W-1:0]          o_free_entries,
+    // Released TLPs
+    input  logic       [RELEASES-1:0] i_rel_valid,
+    input  logic       [  SLOT_W-1:0] i_rel_slot    [RELEASES],
+    input  cell_meta_t                i_rel_meta    [RELEASES],
+    output logic       [   CNT_W-1:0] o_free_entries,
 
-  // Buffer reads
-  output logic [CELLS_PER_BEAT-1:0] o_rd_valid,
-  output logic [SLOT_W-1:0]         o_rd_addr    [CELLS_PER_BEAT],
-  input  logic [CELLS_PER_BEAT-1:0] i_rd_grant,
-  input  logic [CELL_W-1:0]         i_rd_data    [CELLS_PER_BEAT],
+    // Buffer reads
+    output logic [CELLS_PER_BEAT-1:0] o_rd_valid,
+    output logic [        SLOT_W-1:0] o_rd_addr [CELLS_PER_BEAT],
+    input  logic [CELLS_PER_BEAT-1:0] i_rd_grant,
+    input  logic [        CELL_W-1:0] i_rd_data [CELLS_PER_BEAT],
 
-  // Cells read go back to the buffer
-  output logic [CELLS_PER_BEAT-1:0] o_free_valid,
-  output logic [SLOT_W-1:0]         o_free_addr  [CELLS_PER_BEAT],
+    // Cells read go back to the buffer
+    output logic [CELLS_PER_BEAT-1:0] o_free_valid,
+    output logic [        SLOT_W-1:0] o_free_addr [CELLS_PER_BEAT],
 
-  // TLPs whose last cell has left
-  output logic [RELEASES-1:0]       o_done_valid,
-  output cell_meta_t                o_done_meta  [RELEASES],
+    // TLPs whose last cell has left
+    output logic       [RELEASES-1:0] o_done_valid,
+    output cell_meta_t                o_done_meta [RELEASES],
 
-  // Cells to the output queue
-  output cell_t                     o_tx_cell    [CELLS_PER_BEAT],
-  output logic [SENT_W-1:0]         o_sent       [NUM_VCS][NUM_CLASSES]
+    // Cells to the output queue
+    output cell_t              o_tx_cell[CELLS_PER_BEAT],
+    output logic  [SENT_W-1:0] o_sent   [       NUM_VCS][NUM_CLASSES]
 );
 
   localparam int LANES = CELLS_PER_BEAT;
@@ -48,48 +48,48 @@ module ins_reseq_copy
   localparam int BANK_W = $clog2(BANKS);
 
   typedef struct packed {
-    logic                valid;
-    logic                first;
-    logic                last;
-    cell_meta_t          meta;
-    logic [SLOT_W-1:0]   addr;
+    logic              valid;
+    logic              first;
+    logic              last;
+    cell_meta_t        meta;
+    logic [SLOT_W-1:0] addr;
   } lane_t;
 
   // Cell links
-  logic [SLOT_W-1:0]   link_r [RESEQ_CELLS];
+  logic       [  SLOT_W-1:0] link_r       [RESEQ_CELLS];
 
   // Queue of released TLPs
-  logic [SLOT_W-1:0]   entry_slot_r [DEPTH];
-  cell_meta_t          entry_meta_r [DEPTH];
-  logic [PTR_W-1:0]    rd_ptr_r;
-  logic [PTR_W-1:0]    rd_ptr_nxt;
-  logic [PTR_W-1:0]    wr_ptr_r;
-  logic [PTR_W-1:0]    wr_ptr_nxt;
-  logic [CNT_W-1:0]    count_r;
-  logic [CNT_W-1:0]    count_nxt;
+  logic       [  SLOT_W-1:0] entry_slot_r [      DEPTH];
+  cell_meta_t                entry_meta_r [      DEPTH];
+  logic       [   PTR_W-1:0] rd_ptr_r;
+  logic       [   PTR_W-1:0] rd_ptr_nxt;
+  logic       [   PTR_W-1:0] wr_ptr_r;
+  logic       [   PTR_W-1:0] wr_ptr_nxt;
+  logic       [   CNT_W-1:0] count_r;
+  logic       [   CNT_W-1:0] count_nxt;
 
   // Progress through the head TLP
-  logic [NCELLS_W-1:0] index_r;
-  logic [NCELLS_W-1:0] index_nxt;
-  logic [SLOT_W-1:0]   cur_addr_r;
-  logic [SLOT_W-1:0]   cur_addr_nxt;
+  logic       [NCELLS_W-1:0] index_r;
+  logic       [NCELLS_W-1:0] index_nxt;
+  logic       [  SLOT_W-1:0] cur_addr_r;
+  logic       [  SLOT_W-1:0] cur_addr_nxt;
 
   // Lanes of this cycle and the next
-  lane_t               lane [LANES];
-  lane_t               lane_r [LANES];
-  logic [SLOT_W-1:0]   head_addr [LANES+1];
-  logic [SLOT_W-1:0]   next_addr [LANES+1];
-  logic                pop_head;
-  logic                pop_next;
-  logic [LANES-1:0]    lane_keep;
-  logic                clash;
-  cell_meta_t          meta0;
-  cell_meta_t          meta1;
-  int                  remain;
-  int                  size1;
-  int                  accepted;
-  logic [RELEASES-1:0] done_r;
-  cell_meta_t          done_meta_r [RELEASES];
+  lane_t                     lane         [      LANES];
+  lane_t                     lane_r       [      LANES];
+  logic       [  SLOT_W-1:0] head_addr    [    LANES+1];
+  logic       [  SLOT_W-1:0] next_addr    [    LANES+1];
+  logic                      pop_head;
+  logic                      pop_next;
+  logic       [   LANES-1:0] lane_keep;
+  logic                      clash;
+  cell_meta_t                meta0;
+  cell_meta_t                meta1;
+  int                        remain;
+  int                        size1;
+  int                        accepted;
+  logic       [RELEASES-1:0] done_r;
+  cell_meta_t                done_meta_r  [   RELEASES];
 
   // Record the link from each cell to the next
   always_ff @(posedge i_clk) begin
@@ -103,11 +103,11 @@ module ins_reseq_copy
   // Lay the next cells out over the lanes
   always_comb begin
     logic [PTR_W-1:0] second;
-    second  = rd_ptr_r + 1'b1;
-    meta0   = entry_meta_r[rd_ptr_r];
-    meta1   = entry_meta_r[second];
-    remain  = (count_r >= 1) ? int'(meta0.ncells) - int'(index_r) : 0;
-    size1   = (count_r >= 2) ? int'(meta1.ncells) : 0;
+    second = rd_ptr_r + 1'b1;
+    meta0 = entry_meta_r[rd_ptr_r];
+    meta1 = entry_meta_r[second];
+    remain = (count_r >= 1) ? int'(meta0.ncells) - int'(index_r) : 0;
+    size1 = (count_r >= 2) ? int'(meta1.ncells) : 0;
 
     head_addr[0] = (index_r == '0) ? entry_slot_r[rd_ptr_r] : cur_addr_r;
     next_addr[0] = entry_slot_r[second];
@@ -193,8 +193,8 @@ module ins_reseq_copy
     count_nxt  = count_r - CNT_W'(pop_head) - CNT_W'(pop_next);
     for (int j = 0; j < RELEASES; j++) begin
       if (i_rel_valid[j]) begin
-        wr         = wr + 1'b1;
-        count_nxt  = count_nxt + 1'b1;
+        wr        = wr + 1'b1;
+        count_nxt = count_nxt + 1'b1;
       end
     end
     wr_ptr_nxt = wr;
@@ -240,7 +240,7 @@ module ins_reseq_copy
   // Lane contents are qualified by their valid bits
   always_ff @(posedge i_clk) begin
     logic [PTR_W-1:0] second;
-    second         = rd_ptr_r + 1'b1;
+    second = rd_ptr_r + 1'b1;
     done_meta_r[0] <= entry_meta_r[rd_ptr_r];
     done_meta_r[1] <= entry_meta_r[second];
     for (int j = 0; j < LANES; j++) begin

@@ -2,49 +2,49 @@
 module ins_reseq_order
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS   = MAX_PORTS,
-  parameter int NUM_PLANES  = MAX_PLANES,
-  parameter int RELEASES    = 2,
-  parameter int COPY_DEPTH  = 8,
-  localparam int SLOT_W     = $clog2(RESEQ_CELLS),
-  localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
-  localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
+    parameter  int NUM_PORTS  = MAX_PORTS,
+    parameter  int NUM_PLANES = MAX_PLANES,
+    parameter  int RELEASES   = 2,
+    parameter  int COPY_DEPTH = 8,
+    localparam int SLOT_W     = $clog2(RESEQ_CELLS),
+    localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
+    localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Complete TLPs, at most one per plane
-  input  logic [NUM_PLANES-1:0] i_comp_valid,
-  input  logic [SLOT_W-1:0]     i_comp_slot [NUM_PLANES],
-  input  cell_meta_t            i_comp_meta [NUM_PLANES],
+    // Complete TLPs, at most one per plane
+    input logic       [NUM_PLANES-1:0] i_comp_valid,
+    input logic       [    SLOT_W-1:0] i_comp_slot [NUM_PLANES],
+    input cell_meta_t                  i_comp_meta [NUM_PLANES],
 
-  // Output queue room and cells handed over
-  input  logic [DEPTH_W-1:0]    i_tx_room   [NUM_VCS][NUM_CLASSES],
-  input  logic [SENT_W-1:0]     i_tx_sent   [NUM_VCS][NUM_CLASSES],
+    // Output queue room and cells handed over
+    input logic [DEPTH_W-1:0] i_tx_room[NUM_VCS][NUM_CLASSES],
+    input logic [ SENT_W-1:0] i_tx_sent[NUM_VCS][NUM_CLASSES],
 
-  // Free entries of the copy queue
-  input  logic [COPY_CNT_W-1:0] i_copy_free,
+    // Free entries of the copy queue
+    input logic [COPY_CNT_W-1:0] i_copy_free,
 
-  // Released TLPs
-  output logic [RELEASES-1:0]   o_rel_valid,
-  output logic [SLOT_W-1:0]     o_rel_slot  [RELEASES],
-  output cell_meta_t            o_rel_meta  [RELEASES],
+    // Released TLPs
+    output logic       [RELEASES-1:0] o_rel_valid,
+    output logic       [  SLOT_W-1:0] o_rel_slot [RELEASES],
+    output cell_meta_t                o_rel_meta [RELEASES],
 
-  // Next sequence number to release per stream, the frontier for posted
-  output logic [SEQ_W-1:0]      o_next_seq  [NUM_PORTS][NUM_VCS][NUM_CLASSES]
+    // Next sequence number to release per stream, the frontier for posted
+    output logic [SEQ_W-1:0] o_next_seq[NUM_PORTS][NUM_VCS][NUM_CLASSES]
 );
 
-  localparam int SLOTS      = RESEQ_CELLS;
-  localparam int KINDS      = 4;
-  localparam int KIND_W     = 2;
+  localparam int SLOTS = RESEQ_CELLS;
+  localparam int KINDS = 4;
+  localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
-  localparam int IDX_W      = $clog2(NUM_PORTS);
+  localparam int IDX_W = $clog2(NUM_PORTS);
   localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
-  localparam int WIN_W      = $clog2(RESV_WINDOW);
-  localparam int ROOM_W     = DEPTH_W + 2;
-  localparam int QUEUES     = NUM_VCS * NUM_CLASSES;
-  localparam int Q_W        = $clog2(QUEUES);
-  localparam int SKIP       = 4;
+  localparam int WIN_W = $clog2(RESV_WINDOW);
+  localparam int ROOM_W = DEPTH_W + 2;
+  localparam int QUEUES = NUM_VCS * NUM_CLASSES;
+  localparam int Q_W = $clog2(QUEUES);
+  localparam int SKIP = 4;
 
   typedef struct packed {
     logic [SEQ_W-1:0]    seq;
@@ -72,66 +72,66 @@ module ins_reseq_order
   } pop_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
-  logic [NUM_PLANES-1:0] list_valid_r [NUM_PORTS][NUM_VCS][KINDS];
-  logic [NUM_PLANES-1:0] list_valid_nxt [NUM_PORTS][NUM_VCS][KINDS];
-  logic [SLOT_W-1:0]     list_head_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic [SLOT_W-1:0]     list_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic [SLOT_W-1:0]     list_tail_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic [SLOT_W-1:0]     list_tail_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  head_t                 head_r [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  head_t                 head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic       [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic       [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic       [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic       [     SLOT_W-1:0] list_head_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic       [     SLOT_W-1:0] list_tail_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic       [     SLOT_W-1:0] list_tail_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                        head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                        head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
 
   // TLP table indexed by the first cell
-  logic [SLOTS-1:0]      slot_valid_r;
-  logic [SLOTS-1:0]      slot_met_r;
-  cell_meta_t            slot_meta_r [SLOTS];
-  logic [SLOT_W-1:0]     slot_next_r [SLOTS];
+  logic       [      SLOTS-1:0] slot_valid_r;
+  logic       [      SLOTS-1:0] slot_met_r;
+  cell_meta_t                   slot_meta_r   [     SLOTS];
+  logic       [     SLOT_W-1:0] slot_next_r   [     SLOTS];
 
   // Posted frontier, early-release window and class order
-  logic [SEQ_W-1:0]       frontier_r [NUM_PORTS][NUM_VCS];
-  logic [SEQ_W-1:0]       frontier_nxt [NUM_PORTS][NUM_VCS];
-  logic [RESV_WINDOW-1:0] window_r [NUM_PORTS][NUM_VCS];
-  logic [RESV_WINDOW-1:0] window_nxt [NUM_PORTS][NUM_VCS];
-  logic [SEQ_W-1:0]       class_seq_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [SEQ_W-1:0]       class_seq_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic       [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
+  logic       [      SEQ_W-1:0] frontier_nxt  [ NUM_PORTS] [    NUM_VCS];
+  logic       [RESV_WINDOW-1:0] window_r      [ NUM_PORTS] [    NUM_VCS];
+  logic       [RESV_WINDOW-1:0] window_nxt    [ NUM_PORTS] [    NUM_VCS];
+  logic       [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   // Arbitration state
-  pick_t                  commit_r [NUM_VCS][NUM_CLASSES];
-  pick_t                  commit_nxt [NUM_VCS][NUM_CLASSES];
-  logic [ROOM_W-1:0]      inflight_r [NUM_VCS][NUM_CLASSES];
-  logic [ROOM_W-1:0]      inflight_nxt [NUM_VCS][NUM_CLASSES];
-  logic [Q_W-1:0]         rel_ptr_r;
-  logic [Q_W-1:0]         rel_ptr_nxt;
-  pop_t                   pop_r [RELEASES];
-  pop_t                   pop_nxt [RELEASES];
-  logic [SLOT_W-1:0]      sweep_r;
-  logic                   sweep_hit;
+  pick_t                        commit_r      [   NUM_VCS] [NUM_CLASSES];
+  pick_t                        commit_nxt    [   NUM_VCS] [NUM_CLASSES];
+  logic       [     ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
+  logic       [     ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
+  logic       [        Q_W-1:0] rel_ptr_r;
+  logic       [        Q_W-1:0] rel_ptr_nxt;
+  pop_t                         pop_r         [  RELEASES];
+  pop_t                         pop_nxt       [  RELEASES];
+  logic       [     SLOT_W-1:0] sweep_r;
+  logic                         sweep_hit;
 
   // Arrivals
-  logic [KIND_W-1:0]     comp_kind [NUM_PLANES];
-  logic [NUM_PLANES-1:0] comp_met;
-  logic [NUM_PLANES-1:0] link_valid;
-  logic [SLOT_W-1:0]     link_addr [NUM_PLANES];
+  logic       [     KIND_W-1:0] comp_kind     [NUM_PLANES];
+  logic       [ NUM_PLANES-1:0] comp_met;
+  logic       [ NUM_PLANES-1:0] link_valid;
+  logic       [     SLOT_W-1:0] link_addr     [NUM_PLANES];
 
   // Pops
-  logic [SLOT_W-1:0]     pop_next [RELEASES];
-  head_t                 pop_head [RELEASES];
+  logic       [     SLOT_W-1:0] pop_next      [  RELEASES];
+  head_t                        pop_head      [  RELEASES];
 
   // Eligibility and candidates
-  logic [NUM_PLANES-1:0]  eligible [NUM_PORTS][NUM_VCS][KINDS];
-  logic                   early_any [NUM_PORTS][NUM_VCS];
-  logic [PLANE_IDX_W-1:0] early_plane [NUM_PORTS][NUM_VCS];
-  logic                   early_advance [NUM_PORTS][NUM_VCS];
-  pick_t                  cand [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [NUM_PORTS-1:0]   queue_req [NUM_VCS][NUM_CLASSES];
-  logic [IDX_W-1:0]       queue_src [NUM_VCS][NUM_CLASSES];
-  logic                   queue_any [NUM_VCS][NUM_CLASSES];
-  logic                   queue_advance [NUM_VCS][NUM_CLASSES];
-  pick_t                  winner [NUM_VCS][NUM_CLASSES];
-  head_t                  winner_head [NUM_VCS][NUM_CLASSES];
-  logic [SLOT_W-1:0]      winner_slot [NUM_VCS][NUM_CLASSES];
-  logic [QUEUES-1:0]      want;
-  logic [QUEUES-1:0]      release_q;
+  logic       [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic                         early_any     [ NUM_PORTS] [    NUM_VCS];
+  logic       [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
+  logic                         early_advance [ NUM_PORTS] [    NUM_VCS];
+  pick_t                        cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
+  logic       [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
+  logic                         queue_any     [   NUM_VCS] [NUM_CLASSES];
+  logic                         queue_advance [   NUM_VCS] [NUM_CLASSES];
+  pick_t                        winner        [   NUM_VCS] [NUM_CLASSES];
+  head_t                        winner_head   [   NUM_VCS] [NUM_CLASSES];
+  logic       [     SLOT_W-1:0] winner_slot   [   NUM_VCS] [NUM_CLASSES];
+  logic       [     QUEUES-1:0] want;
+  logic       [     QUEUES-1:0] release_q;
 
   // Barrier met when the frontier is not behind it
   function automatic logic reached(input logic [SEQ_W-1:0] frontier,
@@ -155,21 +155,27 @@ module ins_reseq_order
   // Sort arrivals into early and in-order lists
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      cell_meta_t       meta;
-      logic [SEQ_W-1:0] front;
-      logic             early;
-      meta  = i_comp_meta[k];
+      // Only some metadata fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      cell_meta_t             meta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic       [SEQ_W-1:0] front;
+      logic                   early;
+      meta = i_comp_meta[k];
       front = frontier_r[meta.src[IDX_W-1:0]][meta.vc];
       early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && reached(front, meta.barrier)));
       comp_kind[k] = early ? KIND_W'(KIND_EARLY) : KIND_W'(meta.cls);
-      comp_met[k]  = reached(front, meta.barrier);
+      comp_met[k] = reached(front, meta.barrier);
     end
   end
 
   // Look up the successors of the TLPs being popped
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
+      // Only some metadata fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
       pop_next[j]         = slot_next_r[pop_r[j].slot];
       meta                = slot_meta_r[pop_next[j]];
       pop_head[j].seq     = meta.seq;
@@ -200,25 +206,25 @@ module ins_reseq_order
             logic  pop;
             logic  append;
             logic  single;
-            int    port;
+            logic  port;
             head_t arriving;
             pop  = 1'b0;
-            port = 0;
+            port = 1'b0;
             for (int j = 0; j < RELEASES; j++) begin
               if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
                   (pop_r[j].kind == KIND_W'(kd)) && (pop_r[j].plane == PLANE_IDX_W'(k))) begin
                 pop  = 1'b1;
-                port = j;
+                port = 1'(j);
               end
             end
             append = i_comp_valid[k] && (i_comp_meta[k].src[IDX_W-1:0] == IDX_W'(s)) &&
                      (i_comp_meta[k].vc == VC_W'(v)) && (comp_kind[k] == KIND_W'(kd));
             single = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
-            arriving.seq     = i_comp_meta[k].seq;
+            arriving.seq = i_comp_meta[k].seq;
             arriving.barrier = i_comp_meta[k].barrier;
-            arriving.ro      = i_comp_meta[k].ro;
-            arriving.ncells  = i_comp_meta[k].ncells;
-            arriving.met     = comp_met[k];
+            arriving.ro = i_comp_meta[k].ro;
+            arriving.ncells = i_comp_meta[k].ncells;
+            arriving.met = comp_met[k];
 
             // Latch barriers met at the head
             if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
@@ -255,10 +261,13 @@ module ins_reseq_order
 
   // Sweep the table for barriers met behind a list head
   always_comb begin
+    // Only some metadata fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
     cell_meta_t meta;
-    meta       = slot_meta_r[sweep_r];
+    /* verilator lint_on UNUSEDSIGNAL */
+    meta = slot_meta_r[sweep_r];
     sweep_hit = slot_valid_r[sweep_r] && (meta.cls != CLS_P) &&
-                 reached(frontier_r[meta.src[IDX_W-1:0]][meta.vc], meta.barrier);
+        reached(frontier_r[meta.src[IDX_W-1:0]][meta.vc], meta.barrier);
   end
 
   // Keep the TLP table
@@ -306,10 +315,8 @@ module ins_reseq_order
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int kd = 0; kd < KINDS; kd++) begin
           for (int k = 0; k < NUM_PLANES; k++) begin
-            head_t head;
-            logic  popping;
-            logic  ok;
-            head    = head_r[s][v][kd][k];
+            logic popping;
+            logic ok;
             popping = 1'b0;
             for (int j = 0; j < RELEASES; j++) begin
               if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
@@ -318,9 +325,12 @@ module ins_reseq_order
               end
             end
             case (kd)
-              int'(CLS_P): ok = (head.seq == frontier_r[s][v]);
-              int'(CLS_NP): ok = (head.seq == class_seq_r[s][v][CLS_NP]) && head.met;
-              int'(CLS_CPL): ok = (head.seq == class_seq_r[s][v][CLS_CPL]) && (head.met || head.ro);
+              int'(CLS_P): ok = (head_r[s][v][kd][k].seq == frontier_r[s][v]);
+              int'(CLS_NP):
+              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_NP]) && head_r[s][v][kd][k].met;
+              int'(CLS_CPL):
+              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_CPL]) &&
+                   (head_r[s][v][kd][k].met || head_r[s][v][kd][k].ro);
               default: ok = 1'b1;
             endcase
             eligible[s][v][kd][k] = list_valid_r[s][v][kd][k] && !popping && ok;
@@ -333,17 +343,20 @@ module ins_reseq_order
   // Rotate among the early lists of each source
   for (genvar s = 0; s < NUM_PORTS; s++) begin : g_early_src
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_early_vc
+      // Only the grant index is used
+      /* verilator lint_off PINCONNECTEMPTY */
       ins_rr_arb #(
-        .N(NUM_PLANES)
+          .N(NUM_PLANES)
       ) u_early_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (eligible[s][v][KIND_EARLY]),
-        .i_advance  (early_advance[s][v]),
-        .o_grant    (),
-        .o_grant_idx(early_plane[s][v]),
-        .o_valid    (early_any[s][v])
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (eligible[s][v][KIND_EARLY]),
+          .i_advance  (early_advance[s][v]),
+          .o_grant    (),
+          .o_grant_idx(early_plane[s][v]),
+          .o_valid    (early_any[s][v])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
@@ -370,17 +383,20 @@ module ins_reseq_order
   // Choose a source per output queue
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_queue_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue_cls
+      // Only the grant index is used
+      /* verilator lint_off PINCONNECTEMPTY */
       ins_rr_arb #(
-        .N(NUM_PORTS)
+          .N(NUM_PORTS)
       ) u_queue_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (queue_req[v][c]),
-        .i_advance  (queue_advance[v][c]),
-        .o_grant    (),
-        .o_grant_idx(queue_src[v][c]),
-        .o_valid    (queue_any[v][c])
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (queue_req[v][c]),
+          .i_advance  (queue_advance[v][c]),
+          .o_grant    (),
+          .o_grant_idx(queue_src[v][c]),
+          .o_valid    (queue_any[v][c])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
@@ -388,15 +404,15 @@ module ins_reseq_order
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic [ROOM_W-1:0] avail;
-        pick_t             pick;
+        logic  [ROOM_W-1:0] avail;
+        pick_t              pick;
         if (commit_r[v][c].valid) begin
           pick = commit_r[v][c];
         end else begin
           pick = cand[queue_src[v][c]][v][c];
           pick.valid = queue_any[v][c];
         end
-        winner[v][c]      = pick;
+        winner[v][c] = pick;
         winner_head[v][c] = head_r[pick.src][v][pick.kind][pick.plane];
         winner_slot[v][c] = list_head_r[pick.src][v][pick.kind][pick.plane];
         avail = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
@@ -426,15 +442,23 @@ module ins_reseq_order
       pop_nxt[j] = '0;
     end
     for (int o = 0; o < QUEUES; o++) begin
-      int q;
-      int v;
-      int c;
+      int              q;
+      logic [VC_W-1:0] v;
+      logic [     1:0] c;
       q = int'(rel_ptr_r) + o;
       if (q >= QUEUES) begin
         q = q - QUEUES;
       end
-      v = q / NUM_CLASSES;
-      c = q - v * NUM_CLASSES;
+      v = '0;
+      c = '0;
+      for (int vv = 0; vv < NUM_VCS; vv++) begin
+        for (int cc = 0; cc < NUM_CLASSES; cc++) begin
+          if (vv * NUM_CLASSES + cc == q) begin
+            v = VC_W'(vv);
+            c = 2'(cc);
+          end
+        end
+      end
       if (want[q] && taken < budget) begin
         release_q[q] = 1'b1;
         for (int j = 0; j < RELEASES; j++) begin
@@ -488,7 +512,7 @@ module ins_reseq_order
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic [SKIP-1:0]  done;
+        logic [ SKIP-1:0] done;
         logic [WIN_W-1:0] base;
         int               steps;
         base = frontier_r[s][v][WIN_W-1:0];
@@ -517,7 +541,7 @@ module ins_reseq_order
             window_nxt[s][v][pop_r[j].seq[WIN_W-1:0]] = 1'b1;
           end
         end
-        frontier_nxt[s][v] = frontier_r[s][v] + SEQ_W'(steps);
+        frontier_nxt[s][v]  = frontier_r[s][v] + SEQ_W'(steps);
 
         // Step non-posted and completion order
         class_seq_nxt[s][v] = class_seq_r[s][v];
@@ -567,14 +591,14 @@ module ins_reseq_order
         end
       end
     end else begin
-      rel_ptr_r     <= rel_ptr_nxt;
-      pop_r         <= pop_nxt;
-      commit_r      <= commit_nxt;
-      inflight_r    <= inflight_nxt;
-      frontier_r    <= frontier_nxt;
-      window_r      <= window_nxt;
-      class_seq_r   <= class_seq_nxt;
-      list_valid_r  <= list_valid_nxt;
+      rel_ptr_r    <= rel_ptr_nxt;
+      pop_r        <= pop_nxt;
+      commit_r     <= commit_nxt;
+      inflight_r   <= inflight_nxt;
+      frontier_r   <= frontier_nxt;
+      window_r     <= window_nxt;
+      class_seq_r  <= class_seq_nxt;
+      list_valid_r <= list_valid_nxt;
     end
   end
 

@@ -2,40 +2,40 @@
 module ins_reseq_resv
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS    = MAX_PORTS,
-  parameter int SHARED_CELLS = 67,
-  parameter int CLASS_CAP    = 33,
-  parameter int RETURNS      = 2,
-  localparam int FLOOR_W     = $clog2(RESEQ_FLOOR + 1),
-  localparam int POOL_W      = $clog2(RESEQ_CELLS + 1),
-  localparam int OUT_W       = $clog2(RESV_WINDOW + 1),
-  localparam int CLAIM_W     = $clog2(NUM_VCS * NUM_CLASSES * MAX_TLP_CELLS + 1)
+    parameter  int NUM_PORTS    = MAX_PORTS,
+    parameter  int SHARED_CELLS = 67,
+    parameter  int CLASS_CAP    = 33,
+    parameter  int RETURNS      = 2,
+    localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
+    localparam int POOL_W       = $clog2(RESEQ_CELLS + 1),
+    localparam int OUT_W        = $clog2(RESV_WINDOW + 1),
+    localparam int CLAIM_W      = $clog2(NUM_VCS * NUM_CLASSES * MAX_TLP_CELLS + 1)
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Requests and answers
-  input  resv_req_t            i_resv_req  [NUM_PORTS],
-  output resv_rsp_t            o_resv_rsp  [NUM_PORTS],
+    // Requests and answers
+    input  resv_req_t i_resv_req[NUM_PORTS],
+    output resv_rsp_t o_resv_rsp[NUM_PORTS],
 
-  // Next sequence number to release per stream, the frontier for posted
-  input  logic [SEQ_W-1:0]     i_next_seq  [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+    // Next sequence number to release per stream, the frontier for posted
+    input logic [SEQ_W-1:0] i_next_seq[NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
-  // Space returned once a TLP has left the buffer
-  input  logic [RETURNS-1:0]   i_ret_valid,
-  input  cell_meta_t           i_ret_meta  [RETURNS],
+    // Space returned once a TLP has left the buffer
+    input logic       [RETURNS-1:0] i_ret_valid,
+    input cell_meta_t               i_ret_meta [RETURNS],
 
-  // TLPs released this cycle
-  input  logic [RETURNS-1:0]   i_rel_valid,
-  input  cell_meta_t           i_rel_meta  [RETURNS]
+    // TLPs released this cycle
+    input logic       [RETURNS-1:0] i_rel_valid,
+    input cell_meta_t               i_rel_meta [RETURNS]
 );
 
   localparam int IDX_W = $clog2(NUM_PORTS);
 
   typedef struct packed {
-    logic               valid;
-    logic [IDX_W-1:0]   src;
-    logic [SEQ_W-1:0]   seq;
+    logic                valid;
+    logic [IDX_W-1:0]    src;
+    logic [SEQ_W-1:0]    seq;
     logic [NCELLS_W-1:0] ncells;
   } claim_t;
 
@@ -45,44 +45,44 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t req_r [NUM_PORTS];
+  resv_req_t                 req_r           [NUM_PORTS];
 
   // Accounting state
-  logic [FLOOR_W-1:0] floor_used_r [NUM_PORTS];
-  logic [FLOOR_W-1:0] floor_used_nxt [NUM_PORTS];
-  logic [POOL_W-1:0]  shared_used_r;
-  logic [POOL_W-1:0]  shared_used_nxt;
-  logic [POOL_W-1:0]  class_used_r [NUM_VCS][NUM_CLASSES];
-  logic [POOL_W-1:0]  class_used_nxt [NUM_VCS][NUM_CLASSES];
-  logic [OUT_W-1:0]   outstanding_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [OUT_W-1:0]   outstanding_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  deny_t              deny_r [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  deny_t              deny_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  claim_t             claim_r [NUM_VCS][NUM_CLASSES];
-  claim_t             claim_nxt [NUM_VCS][NUM_CLASSES];
-  logic [IDX_W-1:0]   rr_ptr_r;
-  logic [IDX_W-1:0]   rr_ptr_nxt;
+  logic      [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
+  logic      [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
+  logic      [   POOL_W-1:0] shared_used_r;
+  logic      [   POOL_W-1:0] shared_used_nxt;
+  logic      [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
+  logic      [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
+  logic      [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic      [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                     deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                     deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  claim_t                    claim_r         [  NUM_VCS] [NUM_CLASSES];
+  claim_t                    claim_nxt       [  NUM_VCS] [NUM_CLASSES];
+  logic      [    IDX_W-1:0] rr_ptr_r;
+  logic      [    IDX_W-1:0] rr_ptr_nxt;
 
   // Decision signals
-  logic [NUM_PORTS-1:0] held;
-  logic [NUM_PORTS-1:0] outside;
-  logic [NUM_PORTS-1:0] floor_fit;
-  logic [NUM_PORTS-1:0] wants_shared;
-  logic [NUM_PORTS-1:0] is_claimant;
-  logic [NUM_PORTS-1:0] granted;
-  logic [NUM_PORTS-1:0] granted_shared;
-  logic [NUM_PORTS-1:0] short_of_space;
-  logic [CLAIM_W-1:0]   claim_total;
-  logic                 pick1_found;
-  logic [IDX_W-1:0]     pick1;
-  logic                 pick2_found;
-  logic [IDX_W-1:0]     pick2;
-  logic                 fit1;
-  logic                 fit2;
+  logic      [NUM_PORTS-1:0] held;
+  logic      [NUM_PORTS-1:0] outside;
+  logic      [NUM_PORTS-1:0] floor_fit;
+  logic      [NUM_PORTS-1:0] wants_shared;
+  logic      [NUM_PORTS-1:0] is_claimant;
+  logic      [NUM_PORTS-1:0] granted;
+  logic      [NUM_PORTS-1:0] granted_shared;
+  logic      [NUM_PORTS-1:0] short_of_space;
+  logic      [  CLAIM_W-1:0] claim_total;
+  logic                      pick1_found;
+  logic      [    IDX_W-1:0] pick1;
+  logic                      pick2_found;
+  logic      [    IDX_W-1:0] pick2;
+  logic                      fit1;
+  logic                      fit2;
 
   // Answers on their way out
-  resv_rsp_t rsp_now [NUM_PORTS];
-  resv_rsp_t rsp_d_r [NUM_PORTS];
+  resv_rsp_t                 rsp_now         [NUM_PORTS];
+  resv_rsp_t                 rsp_d_r         [NUM_PORTS];
 
   // Find the first set bit at or after a start index
   function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
@@ -106,24 +106,21 @@ module ins_reseq_resv
   endfunction
 
   // Check one shared-pool candidate against the pool, its cap and the claimants
-  function automatic logic shared_fits(input resv_req_t req, input logic claimant,
-                                       input logic [POOL_W-1:0] extra_total,
-                                       input logic [POOL_W-1:0] extra_class,
-                                       input logic [POOL_W-1:0] used_total,
-                                       input logic [POOL_W-1:0] used_class,
-                                       input claim_t own_claim,
-                                       input logic [CLAIM_W-1:0] all_claims);
+  function automatic logic shared_fits(
+      input logic [NCELLS_W-1:0] ncells, input logic claimant, input logic [POOL_W-1:0] extra_total,
+      input logic [POOL_W-1:0] extra_class, input logic [POOL_W-1:0] used_total,
+      input logic [POOL_W-1:0] used_class, input logic claim_valid,
+      input logic [NCELLS_W-1:0] claim_cells, input logic [CLAIM_W-1:0] all_claims);
     logic [POOL_W+1:0] need_total;
     logic [POOL_W+1:0] need_class;
     need_total = (POOL_W + 2)'(used_total) + (POOL_W + 2)'(extra_total) +
-                 (POOL_W + 2)'(req.ncells) + (POOL_W + 2)'(all_claims);
-    need_class = (POOL_W + 2)'(used_class) + (POOL_W + 2)'(extra_class) +
-                 (POOL_W + 2)'(req.ncells);
-    if (own_claim.valid) begin
+                 (POOL_W + 2)'(ncells) + (POOL_W + 2)'(all_claims);
+    need_class = (POOL_W + 2)'(used_class) + (POOL_W + 2)'(extra_class) + (POOL_W + 2)'(ncells);
+    if (claim_valid) begin
       if (claimant) begin
-        need_total = need_total - (POOL_W + 2)'(own_claim.ncells);
+        need_total = need_total - (POOL_W + 2)'(claim_cells);
       end else begin
-        need_class = need_class + (POOL_W + 2)'(own_claim.ncells);
+        need_class = need_class + (POOL_W + 2)'(claim_cells);
       end
     end
     return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(CLASS_CAP));
@@ -157,27 +154,27 @@ module ins_reseq_resv
   // Check every request on its own
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      resv_req_t        req;
-      deny_t            deny;
-      claim_t           claim;
-      logic [SEQ_W-1:0] ahead;
-      req   = req_r[i];
-      deny  = deny_r[i][req.vc][req.cls];
-      claim = claim_r[req.vc][req.cls];
-      ahead = req.seq - i_next_seq[i][req.vc][req.cls];
-      held[i] = req.valid && deny.valid && !(req.retry && (req.seq == deny.seq));
-      outside[i] = req.valid && !held[i] && (ahead >= SEQ_W'(RESV_WINDOW));
-      floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req.ncells)) <=
+      logic       [ VC_W-1:0] vc;
+      tlp_class_e             cls;
+      logic       [SEQ_W-1:0] ahead;
+      vc = req_r[i].vc;
+      cls = req_r[i].cls;
+      ahead = req_r[i].seq - i_next_seq[i][vc][cls];
+      held[i] = req_r[i].valid && deny_r[i][vc][cls].valid &&
+                !(req_r[i].retry && (req_r[i].seq == deny_r[i][vc][cls].seq));
+      outside[i] = req_r[i].valid && !held[i] && (ahead >= SEQ_W'(RESV_WINDOW));
+      floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req_r[i].ncells)) <=
                      (FLOOR_W + 1)'(RESEQ_FLOOR);
-      wants_shared[i] = req.valid && !held[i] && !outside[i] && !floor_fit[i];
-      is_claimant[i] = claim.valid && (claim.src == IDX_W'(i)) && (claim.seq == req.seq);
+      wants_shared[i] = req_r[i].valid && !held[i] && !outside[i] && !floor_fit[i];
+      is_claimant[i] = claim_r[vc][cls].valid && (claim_r[vc][cls].src == IDX_W'(i)) &&
+                       (claim_r[vc][cls].seq == req_r[i].seq);
     end
   end
 
   // Pick up to two shared-pool candidates, claimants first
   always_comb begin
-    logic [IDX_W:0]       first;
-    logic [IDX_W:0]       second;
+    logic [      IDX_W:0] first;
+    logic [      IDX_W:0] second;
     logic [NUM_PORTS-1:0] claimants;
     logic [NUM_PORTS-1:0] rest;
     claimants = wants_shared & is_claimant;
@@ -204,21 +201,40 @@ module ins_reseq_resv
 
   // Fit the two picks in turn
   always_comb begin
-    resv_req_t         req1;
-    resv_req_t         req2;
-    logic [POOL_W-1:0] extra_total;
-    logic [POOL_W-1:0] extra_class;
-    req1 = req_r[pick1];
-    req2 = req_r[pick2];
-    fit1 = pick1_found && shared_fits(req1, is_claimant[pick1], '0, '0, shared_used_r,
-                                      class_used_r[req1.vc][req1.cls], claim_r[req1.vc][req1.cls],
-                                      claim_total);
-    extra_total = fit1 ? POOL_W'(req1.ncells) : '0;
-    extra_class = (fit1 && (req1.vc == req2.vc) && (req1.cls == req2.cls)) ?
-                  POOL_W'(req1.ncells) : '0;
-    fit2 = pick2_found && shared_fits(req2, is_claimant[pick2], extra_total, extra_class,
-                                      shared_used_r, class_used_r[req2.vc][req2.cls],
-                                      claim_r[req2.vc][req2.cls], claim_total);
+    logic       [  VC_W-1:0] vc1;
+    logic       [  VC_W-1:0] vc2;
+    tlp_class_e              cls1;
+    tlp_class_e              cls2;
+    logic       [POOL_W-1:0] extra_total;
+    logic       [POOL_W-1:0] extra_class;
+    vc1 = req_r[pick1].vc;
+    cls1 = req_r[pick1].cls;
+    vc2 = req_r[pick2].vc;
+    cls2 = req_r[pick2].cls;
+    fit1 = pick1_found && shared_fits(
+      req_r[pick1].ncells,
+      is_claimant[pick1],
+      '0,
+      '0,
+      shared_used_r,
+      class_used_r[vc1][cls1],
+      claim_r[vc1][cls1].valid,
+      claim_r[vc1][cls1].ncells,
+      claim_total
+    );
+    extra_total = fit1 ? POOL_W'(req_r[pick1].ncells) : '0;
+    extra_class = (fit1 && (vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
+    fit2 = pick2_found && shared_fits(
+      req_r[pick2].ncells,
+      is_claimant[pick2],
+      extra_total,
+      extra_class,
+      shared_used_r,
+      class_used_r[vc2][cls2],
+      claim_r[vc2][cls2].valid,
+      claim_r[vc2][cls2].ncells,
+      claim_total
+    );
   end
 
   // Decide every request
@@ -245,11 +261,14 @@ module ins_reseq_resv
 
     // Take granted space
     for (int i = 0; i < NUM_PORTS; i++) begin
+      // Only some request fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
       resv_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
       req = req_r[i];
       if (granted[i]) begin
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
-        deny_nxt[i][req.vc][req.cls].valid = 1'b0;
+        deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
         if (granted_shared[i]) begin
           shared_used_nxt = shared_used_nxt + POOL_W'(req.ncells);
           class_used_nxt[req.vc][req.cls] = class_used_nxt[req.vc][req.cls] + POOL_W'(req.ncells);
@@ -264,14 +283,20 @@ module ins_reseq_resv
 
     // Retire or appoint claimants
     for (int i = 0; i < NUM_PORTS; i++) begin
+      // Only some request fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
       resv_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
       req = req_r[i];
       if (granted[i] && is_claimant[i]) begin
         claim_nxt[req.vc][req.cls].valid = 1'b0;
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
+      // Only some request fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
       resv_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
       req = req_r[i];
       if (short_of_space[i] && !claim_r[req.vc][req.cls].valid &&
           !claim_nxt[req.vc][req.cls].valid) begin
@@ -284,7 +309,10 @@ module ins_reseq_resv
 
     // Return space of TLPs that left
     for (int r = 0; r < RETURNS; r++) begin
+      // Only the accounting fields of the metadata are used
+      /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
       meta = i_ret_meta[r];
       if (i_ret_valid[r]) begin
         if (meta.pool) begin
@@ -300,7 +328,10 @@ module ins_reseq_resv
 
     // Count releases against the stream
     for (int r = 0; r < RETURNS; r++) begin
+      // Only the accounting fields of the metadata are used
+      /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
       meta = i_rel_meta[r];
       if (i_rel_valid[r]) begin
         outstanding_nxt[meta.src[IDX_W-1:0]][meta.vc][meta.cls] =
@@ -348,15 +379,15 @@ module ins_reseq_resv
         end
       end
     end else begin
-      shared_used_r   <= shared_used_nxt;
-      rr_ptr_r        <= rr_ptr_nxt;
-      floor_used_r    <= floor_used_nxt;
-      outstanding_r   <= outstanding_nxt;
-      deny_r          <= deny_nxt;
-      class_used_r    <= class_used_nxt;
-      claim_r         <= claim_nxt;
-      rsp_d_r         <= rsp_now;
-      o_resv_rsp      <= rsp_d_r;
+      shared_used_r <= shared_used_nxt;
+      rr_ptr_r      <= rr_ptr_nxt;
+      floor_used_r  <= floor_used_nxt;
+      outstanding_r <= outstanding_nxt;
+      deny_r        <= deny_nxt;
+      class_used_r  <= class_used_nxt;
+      claim_r       <= claim_nxt;
+      rsp_d_r       <= rsp_now;
+      o_resv_rsp    <= rsp_d_r;
     end
   end
 
@@ -381,11 +412,9 @@ module ins_reseq_resv
     end
   end
   a_shared_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    shared_used_r <= POOL_W'(SHARED_CELLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_used_r <= POOL_W'(SHARED_CELLS));
   a_two_shared_grants :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(granted_shared) <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(granted_shared) <= 2);
 `endif
 
 endmodule

@@ -2,37 +2,37 @@
 module tb_reseq
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS  = MAX_PORTS,
-  parameter int NUM_PLANES = MAX_PLANES,
-  parameter int PORT_ID    = 5
+    parameter int NUM_PORTS  = MAX_PORTS,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int PORT_ID    = 5
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  input  logic [NUM_PORTS*$bits(resv_req_t)-1:0]      resv_req,
-  output logic [NUM_PORTS*$bits(resv_rsp_t)-1:0]      resv_rsp,
-  input  logic [NUM_PLANES*$bits(cell_t)-1:0]         cells,
-  input  logic [NUM_VCS*NUM_CLASSES*DEPTH_W-1:0]      tx_room,
-  output logic [CELLS_PER_BEAT*$bits(cell_t)-1:0]     tx_cells,
-  output logic [NUM_VCS*DEPTH_W-1:0]                  depth,
-  output logic [$bits(cong_sample_t)-1:0]             sample
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic [ NUM_PORTS*$bits(resv_req_t)-1:0] resv_req,
+    output logic [ NUM_PORTS*$bits(resv_rsp_t)-1:0] resv_rsp,
+    input  logic [    NUM_PLANES*$bits(cell_t)-1:0] cells,
+    input  logic [ NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] tx_room,
+    output logic [CELLS_PER_BEAT*$bits(cell_t)-1:0] tx_cells,
+    output logic [             NUM_VCS*DEPTH_W-1:0] depth,
+    output logic [        $bits(cong_sample_t)-1:0] sample
 );
 
-  localparam int REQ_W  = $bits(resv_req_t);
-  localparam int RSP_W  = $bits(resv_rsp_t);
+  localparam int REQ_W = $bits(resv_req_t);
+  localparam int RSP_W = $bits(resv_rsp_t);
   localparam int CELL_T = $bits(cell_t);
 
-  resv_req_t          req_in   [NUM_PORTS];
-  resv_rsp_t          rsp_out  [NUM_PORTS];
-  cell_t              cell_in  [NUM_PLANES];
-  logic [DEPTH_W-1:0] room_in  [NUM_VCS][NUM_CLASSES];
-  cell_t              cell_out [CELLS_PER_BEAT];
-  logic [DEPTH_W-1:0] depth_out[NUM_VCS];
-  cong_sample_t       sample_out;
+  resv_req_t                  req_in     [     NUM_PORTS];
+  resv_rsp_t                  rsp_out    [     NUM_PORTS];
+  cell_t                      cell_in    [    NUM_PLANES];
+  logic         [DEPTH_W-1:0] room_in    [       NUM_VCS] [NUM_CLASSES];
+  cell_t                      cell_out   [CELLS_PER_BEAT];
+  logic         [DEPTH_W-1:0] depth_out  [       NUM_VCS];
+  cong_sample_t               sample_out;
 
   // Unpack and pack the flat ports
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
-    assign req_in[i]                   = resv_req[i*REQ_W+:REQ_W];
-    assign resv_rsp[i*RSP_W+:RSP_W]    = rsp_out[i];
+    assign req_in[i]                = resv_req[i*REQ_W+:REQ_W];
+    assign resv_rsp[i*RSP_W+:RSP_W] = rsp_out[i];
   end
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane
     assign cell_in[k] = cells[k*CELL_T+:CELL_T];
@@ -49,19 +49,19 @@ module tb_reseq
   assign sample = sample_out;
 
   ins_reseq #(
-    .NUM_PORTS (NUM_PORTS),
-    .NUM_PLANES(NUM_PLANES)
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES)
   ) u_dut (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .i_port_id (PORT_W'(PORT_ID)),
-    .i_resv_req(req_in),
-    .o_resv_rsp(rsp_out),
-    .i_cell    (cell_in),
-    .i_tx_room (room_in),
-    .o_tx_cell (cell_out),
-    .o_depth   (depth_out),
-    .o_sample  (sample_out)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_port_id (PORT_W'(PORT_ID)),
+      .i_resv_req(req_in),
+      .o_resv_rsp(rsp_out),
+      .i_cell    (cell_in),
+      .i_tx_room (room_in),
+      .o_tx_cell (cell_out),
+      .o_depth   (depth_out),
+      .o_sample  (sample_out)
   );
 
 endmodule
