@@ -1,0 +1,2 @@
+UNIT_TOP := tb_ibuf
+UNIT_TESTS := test_ibuf

@@ -1,0 +1,295 @@
+// Enqueue, broadcast fan-out and tags
+module ins_ibuf_enq
+  import ins_pkg::*;
+#(
+    parameter  int NUM_PORTS     = MAX_PORTS,
+    parameter  int NUM_PLANES    = MAX_PLANES,
+    parameter  int PENDING_DEPTH = 64,
+    localparam int ADDR_W        = IBUF_ADDR_W,
+    localparam int TAGS          = 1 << DESC_TAG_W,
+    localparam int COPIES_W      = $clog2(MAX_PORTS + 1)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [PORT_W-1:0] i_port_id,
+
+    // Paired forward and broadcast TLPs, lane 0 first
+    input logic     [NUM_SEGS-1:0] i_valid,
+    input rx_desc_t                i_desc [NUM_SEGS],
+    input logic     [  ADDR_W-1:0] i_id   [NUM_SEGS],
+
+    // Enqueue to ins_seq
+    output voq_desc_t o_enq[NUM_SEGS],
+
+    // Tag records: the TLP, its data credits and whether it is shared
+    output logic [   NUM_SEGS-1:0] o_tag_we,
+    output logic [ DESC_TAG_W-1:0] o_tag      [NUM_SEGS],
+    output logic [     ADDR_W-1:0] o_tag_id   [NUM_SEGS],
+    output logic [TLP_DCRED_W-1:0] o_tag_dcred[NUM_SEGS],
+    output logic [   NUM_SEGS-1:0] o_tag_bcast,
+
+    // Copy count of a broadcast TLP
+    output logic                o_copies_we,
+    output logic [  ADDR_W-1:0] o_copies_id,
+    output logic [COPIES_W-1:0] o_copies,
+
+    // Tags released after their last cell was read
+    input logic [NUM_PLANES-1:0] i_tag_free,
+    input logic [DESC_TAG_W-1:0] i_tag_free_tag[NUM_PLANES]
+);
+
+  localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
+  localparam int GROUP_W = $clog2(GROUP);
+  localparam int PORT_SEL_W = $clog2(NUM_PORTS);
+  localparam int PEND_CNT_W = $clog2(PENDING_DEPTH + 1);
+
+  typedef struct packed {
+    logic                   bcast;
+    logic [PORT_W-1:0]      egress;
+    logic [MAX_PORTS-1:0]   dest_mask;
+    logic [VC_W-1:0]        vc;
+    tlp_class_e             cls;
+    logic                   ro;
+    logic                   ido;
+    logic [RID_HASH_W-1:0]  rid_hash;
+    logic [BUCKET_W-1:0]    bucket;
+    logic [NCELLS_W-1:0]    ncells;
+    logic [TLP_DW_W-1:0]    dwords;
+    logic [TLP_DCRED_W-1:0] dcred;
+    logic [ADDR_W-1:0]      id;
+  } pending_t;
+
+  localparam int PEND_W = $bits(pending_t);
+
+  // Pending TLPs in arrival order
+  logic      [           1:0] pend_push;
+  logic      [    PEND_W-1:0] pend_in        [       2];
+  logic      [    PEND_W-1:0] pend_out       [       2];
+  logic      [           1:0] pend_pop_count;
+  logic      [PEND_CNT_W-1:0] pend_count;
+  pending_t                   head           [       2];
+
+  // Fan-out of the head broadcast
+  logic                       fan_active_r;
+  logic                       fan_active_nxt;
+  logic      [ MAX_PORTS-1:0] fan_mask_r;
+  logic      [ MAX_PORTS-1:0] fan_mask_nxt;
+  logic      [ MAX_PORTS-1:0] fan_mask;
+  logic      [ MAX_PORTS-1:0] fan_pick;
+  logic      [    PORT_W-1:0] fan_dest;
+
+  // Tag free list
+  logic      [      TAGS-1:0] tag_free_r;
+  logic      [      TAGS-1:0] tag_free_nxt;
+  logic      [DESC_TAG_W-1:0] tag_low;
+  logic      [DESC_TAG_W-1:0] tag_high;
+  logic                       tag_any;
+  logic                       tag_two;
+
+  // Enqueue decisions
+  logic      [  NUM_SEGS-1:0] take;
+  voq_desc_t                  enq_nxt        [NUM_SEGS];
+  voq_desc_t                  enq_r          [NUM_SEGS];
+
+  // Queue forwarded and broadcast TLPs
+  always_comb begin
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      pending_t entry;
+      entry.bcast     = (i_desc[p].action == ACT_BCAST);
+      entry.egress    = i_desc[p].egress;
+      entry.dest_mask = i_desc[p].dest_mask;
+      entry.vc        = i_desc[p].vc;
+      entry.cls       = i_desc[p].cls;
+      entry.ro        = i_desc[p].ro;
+      entry.ido       = i_desc[p].ido;
+      entry.rid_hash  = rid_hash(i_desc[p].rid);
+      entry.bucket    = i_desc[p].bucket;
+      entry.ncells    = i_desc[p].ncells;
+      entry.dwords    = i_desc[p].dwords;
+      entry.dcred     = i_desc[p].data_credits;
+      entry.id        = i_id[p];
+      pend_in[p]      = entry;
+    end
+  end
+
+  assign pend_push = i_valid;
+
+  ins_ibuf_fifo2 #(
+      .WIDTH(PEND_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_pending (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (pend_push),
+      .i_data     (pend_in),
+      .i_pop_count(pend_pop_count),
+      .o_data     (pend_out),
+      .o_count    (pend_count)
+  );
+
+  assign head[0] = pending_t'(pend_out[0]);
+  assign head[1] = pending_t'(pend_out[1]);
+
+  // Find a free tag from each end
+  always_comb begin
+    tag_low  = '0;
+    tag_high = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (tag_free_r[t]) begin
+        tag_low = DESC_TAG_W'(unsigned'(t));
+      end
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (tag_free_r[t]) begin
+        tag_high = DESC_TAG_W'(unsigned'(t));
+      end
+    end
+    tag_any = (tag_free_r != '0);
+    tag_two = tag_any && (tag_low != tag_high);
+  end
+
+  // Pick the next destination of a broadcast
+  always_comb begin
+    fan_mask = fan_active_r ? fan_mask_r : head[0].dest_mask;
+    fan_mask = fan_mask & MAX_PORTS'((64'(1) << NUM_PORTS) - 1);
+    fan_pick = fan_mask & (~fan_mask + 1'b1);
+    fan_dest = '0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      if (fan_pick[e]) begin
+        fan_dest = PORT_W'(unsigned'(e));
+      end
+    end
+  end
+
+  function automatic logic [BUCKET_W-1:0] copy_bucket(
+      input logic [PORT_W-1:0] port, input logic [PORT_W-1:0] egress, input logic ido,
+      input logic [RID_HASH_W-1:0] hash);
+    logic [PORT_SEL_W-1:0] base;
+    logic [GROUP_W-1:0]    h;
+    base = PORT_SEL_W'(egress - port - 1'b1);
+    h    = GROUP_W'(base);
+    if (ido) begin
+      h = h + GROUP_W'(hash);
+    end
+    return BUCKET_W'({port[PORT_SEL_W-1:0], h});
+  endfunction
+
+  // Enqueue up to two TLPs, one broadcast destination a cycle
+  always_comb begin
+    take           = '0;
+    pend_pop_count = '0;
+    fan_active_nxt = fan_active_r;
+    fan_mask_nxt   = fan_mask_r;
+    o_copies_we    = 1'b0;
+    o_copies_id    = head[0].id;
+    o_copies       = COPIES_W'($countones(fan_mask));
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      enq_nxt[p]          = '0;
+      enq_nxt[p].egress   = head[p].egress;
+      enq_nxt[p].vc       = head[p].vc;
+      enq_nxt[p].cls      = head[p].cls;
+      enq_nxt[p].ro       = head[p].ro;
+      enq_nxt[p].ido      = head[p].ido;
+      enq_nxt[p].rid_hash = head[p].rid_hash;
+      enq_nxt[p].bucket   = head[p].bucket;
+      enq_nxt[p].ncells   = head[p].ncells;
+      enq_nxt[p].dwords   = head[p].dwords;
+    end
+    enq_nxt[0].tag = tag_low;
+    enq_nxt[1].tag = tag_high;
+
+    if ((pend_count != '0) && tag_any) begin
+      take[0] = 1'b1;
+      if (!head[0].bcast) begin
+        pend_pop_count = 2'd1;
+      end else begin
+        enq_nxt[0].egress = fan_dest;
+        enq_nxt[0].bucket = copy_bucket(i_port_id, fan_dest, head[0].ido, head[0].rid_hash);
+        o_copies_we       = !fan_active_r;
+        if ((fan_mask & ~fan_pick) == '0) begin
+          pend_pop_count = 2'd1;
+          fan_active_nxt = 1'b0;
+        end else begin
+          fan_active_nxt = 1'b1;
+          fan_mask_nxt   = fan_mask & ~fan_pick;
+        end
+      end
+    end
+
+    // A second forwarded TLP follows only a finished head
+    if (take[0] && (pend_pop_count == 2'd1) && (int'(pend_count) >= 2) && !head[1].bcast && tag_two) begin
+      take[1]        = 1'b1;
+      pend_pop_count = 2'd2;
+    end
+
+    // Keep idle lanes at zero
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      if (!take[p]) begin
+        enq_nxt[p] = '0;
+      end
+    end
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      enq_nxt[p].valid = take[p];
+    end
+  end
+
+  // Update the tag free list
+  always_comb begin
+    tag_free_nxt = tag_free_r;
+    if (take[0]) begin
+      tag_free_nxt[tag_low] = 1'b0;
+    end
+    if (take[1]) begin
+      tag_free_nxt[tag_high] = 1'b0;
+    end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      if (i_tag_free[k]) begin
+        tag_free_nxt[i_tag_free_tag[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fan_active_r <= 1'b0;
+      fan_mask_r   <= '0;
+      tag_free_r   <= '1;
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        enq_r[p] <= '0;
+      end
+    end else begin
+      fan_active_r <= fan_active_nxt;
+      fan_mask_r   <= fan_mask_nxt;
+      tag_free_r   <= tag_free_nxt;
+      enq_r        <= enq_nxt;
+    end
+  end
+
+  assign o_enq = enq_r;
+
+  // Record every new tag
+  always_comb begin
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      o_tag_we[p]    = take[p];
+      o_tag[p]       = enq_nxt[p].tag;
+      o_tag_id[p]    = head[p].id;
+      o_tag_dcred[p] = head[p].dcred;
+      o_tag_bcast[p] = head[p].bcast;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(pend_count) + int'(i_valid[0]) + int'(i_valid[1]) <= PENDING_DEPTH);
+  a_bcast_has_destination :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take[0] && head[0].bcast) |-> (fan_mask != '0));
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_tag_checks
+    a_tag_free_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tag_free[k] |-> !tag_free_r[i_tag_free_tag[k]]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,96 @@
+// Linked-list head and tail
+module ins_ibuf_list #(
+    parameter int ID_W  = 10,
+    parameter int AUX_W = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Appends, lane 0 first
+    input logic [      1:0] i_push,
+    input logic [ ID_W-1:0] i_push_id [2],
+    input logic [AUX_W-1:0] i_push_aux[2],
+
+    // Removal of the head, with the link entry stored for it
+    input logic             i_pop,
+    input logic [ ID_W-1:0] i_head_next_id,
+    input logic [AUX_W-1:0] i_head_next_aux,
+
+    // Head
+    output logic             o_valid,
+    output logic [ ID_W-1:0] o_head_id,
+    output logic [AUX_W-1:0] o_head_aux,
+
+    // Link writes: link[o_link_addr[l]] = {i_push_id[l], i_push_aux[l]}
+    output logic [     1:0] o_link_we,
+    output logic [ID_W-1:0] o_link_addr[2]
+);
+
+  logic             valid_r;
+  logic             valid_nxt;
+  logic [ ID_W-1:0] head_r;
+  logic [ ID_W-1:0] head_nxt;
+  logic [AUX_W-1:0] head_aux_r;
+  logic [AUX_W-1:0] head_aux_nxt;
+  logic [ ID_W-1:0] tail_r;
+  logic [ ID_W-1:0] tail_nxt;
+  logic [ ID_W-1:0] first_id;
+  logic [AUX_W-1:0] first_aux;
+  logic             single;
+
+  // Chain appends behind the tail
+  assign o_link_we[0]   = i_push[0] && valid_r;
+  assign o_link_addr[0] = tail_r;
+  assign o_link_we[1]   = i_push[1] && (i_push[0] || valid_r);
+  assign o_link_addr[1] = i_push[0] ? i_push_id[0] : tail_r;
+
+  assign first_id  = i_push[0] ? i_push_id[0] : i_push_id[1];
+  assign first_aux = i_push[0] ? i_push_aux[0] : i_push_aux[1];
+  assign single    = (head_r == tail_r);
+
+  // Move the head
+  always_comb begin
+    valid_nxt    = valid_r;
+    head_nxt     = head_r;
+    head_aux_nxt = head_aux_r;
+    tail_nxt     = tail_r;
+    if (i_pop && !single) begin
+      head_nxt     = i_head_next_id;
+      head_aux_nxt = i_head_next_aux;
+    end else if ((i_pop && single) || !valid_r) begin
+      valid_nxt    = (i_push != '0);
+      head_nxt     = first_id;
+      head_aux_nxt = first_aux;
+    end
+    if (i_push != '0) begin
+      tail_nxt = i_push[1] ? i_push_id[1] : i_push_id[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= 1'b0;
+      head_r     <= '0;
+      head_aux_r <= '0;
+      tail_r     <= '0;
+    end else begin
+      valid_r    <= valid_nxt;
+      head_r     <= head_nxt;
+      head_aux_r <= head_aux_nxt;
+      tail_r     <= tail_nxt;
+    end
+  end
+
+  assign o_valid    = valid_r;
+  assign o_head_id  = head_r;
+  assign o_head_aux = head_aux_r;
+
+`ifndef SYNTHESIS
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> valid_r);
+  a_push_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push == 2'b11) |-> (i_push_id[0] != i_push_id[1]));
+`endif
+
+endmodule

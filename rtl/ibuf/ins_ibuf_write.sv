@@ -1,0 +1,199 @@
+// Ingress cell chaining and descriptor pairing
+module ins_ibuf_write
+  import ins_pkg::*;
+#(
+    parameter  int CHAIN_DEPTH = 32,
+    localparam int ADDR_W      = IBUF_ADDR_W,
+    localparam int PAIR_FREES  = NUM_SEGS * MAX_TLP_CELLS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Cells and descriptors from ins_rx
+    input rx_cell_t i_cell[CELLS_PER_BEAT],
+    input rx_desc_t i_desc[      NUM_SEGS],
+
+    // Addresses allocated by the cell buffer
+    input logic [ADDR_W-1:0] i_wr_addr[CELLS_PER_BEAT],
+
+    // Cell links: next[o_link_addr] = o_link_next
+    output logic [CELLS_PER_BEAT-1:0] o_link_we,
+    output logic [ADDR_W-1:0] o_link_addr[CELLS_PER_BEAT],
+    output logic [ADDR_W-1:0] o_link_next[CELLS_PER_BEAT],
+
+    // Paired TLPs, lane 0 first
+    output logic     [NUM_SEGS-1:0] o_pair_valid,
+    output rx_desc_t                o_pair_desc [NUM_SEGS],
+    output logic     [  ADDR_W-1:0] o_pair_id   [NUM_SEGS],
+
+    // Cells freed at pairing: all of a dropped TLP, all but the first of a local one
+    output logic [PAIR_FREES-1:0] o_free_valid,
+    output logic [ADDR_W-1:0] o_free_addr[PAIR_FREES]
+);
+
+  localparam int COUNT_W = NCELLS_W;
+  localparam int CHAIN_W = MAX_TLP_CELLS * ADDR_W + COUNT_W;
+  localparam int CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]                   count;
+    logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
+  } chain_t;
+
+  // TLP being written
+  logic                       open_r;
+  logic                       open_nxt;
+  logic     [     ADDR_W-1:0] tail_r;
+  logic     [     ADDR_W-1:0] tail_nxt;
+  chain_t                     build_r;
+  chain_t                     build_nxt;
+
+  // Finished chains waiting for their descriptors
+  logic     [            1:0] chain_push;
+  logic     [    CHAIN_W-1:0] chain_in        [       2];
+  logic     [    CHAIN_W-1:0] chain_out       [       2];
+  logic     [            1:0] chain_pop_count;
+  logic     [CHAIN_CNT_W-1:0] chain_count;
+  chain_t                     chain_head      [       2];
+
+  // Descriptors, one cycle late
+  rx_desc_t                   desc_r          [NUM_SEGS];
+  rx_desc_t                   desc_pack       [NUM_SEGS];
+  logic     [   NUM_SEGS-1:0] desc_valid;
+
+  // Link cells and close chains, lane by lane
+  always_comb begin
+    logic              have_prev;
+    logic [ADDR_W-1:0] prev;
+    int                pushes;
+    have_prev   = open_r;
+    prev        = tail_r;
+    build_nxt   = build_r;
+    pushes      = 0;
+    chain_push  = '0;
+    chain_in[0] = '0;
+    chain_in[1] = '0;
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      o_link_we[w]   = 1'b0;
+      o_link_addr[w] = prev;
+      o_link_next[w] = i_wr_addr[w];
+      if (i_cell[w].valid) begin
+        if (i_cell[w].first) begin
+          build_nxt = '0;
+        end else begin
+          o_link_we[w] = have_prev;
+        end
+        if (int'(build_nxt.count) < MAX_TLP_CELLS) begin
+          build_nxt.cells[build_nxt.count] = i_wr_addr[w];
+          build_nxt.count                  = build_nxt.count + 1'b1;
+        end
+        prev      = i_wr_addr[w];
+        have_prev = 1'b1;
+        if (i_cell[w].last) begin
+          if (pushes < 2) begin
+            chain_push[pushes] = 1'b1;
+            chain_in[pushes]   = build_nxt;
+          end
+          pushes    = pushes + 1;
+          build_nxt = '0;
+          have_prev = 1'b0;
+        end
+      end
+    end
+    open_nxt = have_prev;
+    tail_nxt = prev;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r  <= 1'b0;
+      tail_r  <= '0;
+      build_r <= '0;
+    end else begin
+      open_r  <= open_nxt;
+      tail_r  <= tail_nxt;
+      build_r <= build_nxt;
+    end
+  end
+
+  ins_ibuf_fifo2 #(
+      .WIDTH(CHAIN_W),
+      .DEPTH(CHAIN_DEPTH)
+  ) u_chains (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (chain_push),
+      .i_data     (chain_in),
+      .i_pop_count(chain_pop_count),
+      .o_data     (chain_out),
+      .o_count    (chain_count)
+  );
+
+  assign chain_head[0] = chain_t'(chain_out[0]);
+  assign chain_head[1] = chain_t'(chain_out[1]);
+
+  // Register descriptors so that their chains are always stored first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int d = 0; d < NUM_SEGS; d++) begin
+        desc_r[d] <= '0;
+      end
+    end else begin
+      desc_r <= i_desc;
+    end
+  end
+
+  // Pack descriptors from lane 0
+  always_comb begin
+    desc_pack[0] = desc_r[0].valid ? desc_r[0] : desc_r[1];
+    desc_pack[1] = desc_r[1];
+    desc_valid = {desc_r[0].valid && desc_r[1].valid, desc_r[0].valid || desc_r[1].valid};
+    chain_pop_count = 2'(desc_valid[0]) + 2'(desc_valid[1]);
+  end
+
+  // Pair descriptors with chains and free what is not kept
+  always_comb begin
+    o_free_valid = '0;
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      o_pair_valid[p] = desc_valid[p];
+      o_pair_desc[p]  = desc_pack[p];
+      o_pair_id[p]    = chain_head[p].cells[0];
+      for (int c = 0; c < MAX_TLP_CELLS; c++) begin
+        o_free_addr[p*MAX_TLP_CELLS+c] = chain_head[p].cells[c];
+        if (desc_valid[p] && (c < int'(chain_head[p].count))) begin
+          if (desc_pack[p].action == ACT_DROP) begin
+            o_free_valid[p*MAX_TLP_CELLS+c] = 1'b1;
+          end else if ((desc_pack[p].action == ACT_LOCAL || desc_pack[p].action == ACT_UR) && c > 0) begin
+            o_free_valid[p*MAX_TLP_CELLS+c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Cell stream
+  a_at_most_two_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      {i_cell[0].valid && i_cell[0].last, i_cell[1].valid && i_cell[1].last,
+                i_cell[2].valid && i_cell[2].last, i_cell[3].valid && i_cell[3].last}
+  ) <= 2);
+  for (genvar w = 0; w < CELLS_PER_BEAT; w++) begin : g_cell_checks
+    a_continuation_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cell[w].valid && !i_cell[w].first && (w == 0)) |-> open_r);
+  end
+
+  // Pairing
+  a_chain_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(chain_pop_count) <= int'(chain_count));
+  a_ncells_match0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    desc_valid[0] |-> (desc_pack[0].ncells == chain_head[0].count));
+  a_ncells_match1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    desc_valid[1] |-> (desc_pack[1].ncells == chain_head[1].count));
+`endif
+
+endmodule
