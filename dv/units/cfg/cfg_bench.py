@@ -270,6 +270,14 @@ class Bench:
             self.drive_queues()
             self.drive_errors()
             await ReadOnly()
+            if not int(dut.i_rst_n.value):
+                assert int(dut.o_tlp_valid.value) == 0, "TLP presented during reset"
+                assert int(dut.o_local_np_pop.value) == 0 and int(dut.o_local_p_pop.value) == 0
+                assert int(dut.o_ur_ready.value) == 0, "discard taken during reset"
+                self.held = [None] * NUM_PORTS
+                await RisingEdge(dut.i_clk)
+                self.cycle += 1
+                continue
             np_pop = int(dut.o_local_np_pop.value)
             p_pop = int(dut.o_local_p_pop.value)
             ur_ready = int(dut.o_ur_ready.value)

@@ -1,2 +1,2 @@
 UNIT_TOP := tb_cfg
-UNIT_TESTS := test_cfg
+UNIT_TESTS := test_cfg test_cfg_err
