@@ -25,4 +25,271 @@ module ins_cong
   output logic [NUM_PORTS-1:0]  o_notice_event
 );
 
+  localparam int SUM_W = DEPTH_W + 1;
+  localparam int TARGETS = 8;
+  localparam int TARGET_W = $clog2(TARGETS);
+  localparam int INTERVAL_W = 16;
+  localparam int SRC_IDX_W = $clog2(NUM_PORTS);
+
+  // Notice fields
+  localparam logic [7:0] VDM_TYPE1_CODE = 8'h7F;
+  localparam logic [7:0] NOTICE_FORMAT = 8'h01;
+  localparam logic [3:0] NOTICE_DWORDS = 4'd4;
+
+  typedef struct packed {
+    logic [RID_W-1:0]      target;
+    logic [PORT_W-1:0]     egress;
+    logic [VC_W-1:0]       vc;
+    logic [INTERVAL_W-1:0] hold;
+  } notice_fields_t;
+
+  logic [SUM_W-1:0]       depth_r       [NUM_PORTS][NUM_VCS];
+  logic [NUM_VCS-1:0]     queue_hot_r   [NUM_PORTS];
+  logic [NUM_PORTS-1:0]   flag_r        [NUM_PLANES];
+
+  // Sampling and rate limits
+  cong_sample_t           sample_r      [NUM_PORTS];
+  logic [NUM_PORTS-1:0]   candidate;
+  logic [NUM_PORTS-1:0]   candidate_grant;
+  logic [SRC_IDX_W-1:0]   candidate_idx;
+  logic                   candidate_valid;
+  cong_sample_t           chosen;
+  logic [TARGETS-1:0]     target_valid_r;
+  logic [RID_W-1:0]       target_rid_r  [TARGETS];
+  logic [INTERVAL_W-1:0]  target_age_r  [TARGETS];
+  logic [TARGET_W-1:0]    target_next_r;
+  logic [TARGETS-1:0]     target_hit;
+  logic                   target_recent;
+  logic [INTERVAL_W-1:0]  global_wait_r;
+  logic                   send;
+
+  // Notices waiting at each port
+  logic [NUM_PORTS-1:0]   out_valid_r;
+  notice_fields_t         out_r         [NUM_PORTS];
+
+  // Peer notices
+  logic [INTERVAL_W-1:0]  peer_hold_r   [NUM_PORTS];
+  logic [NUM_PORTS-1:0]   peer_event_r;
+  logic                   peer_ours;
+
+  // Add the reorder-buffer and output-queue depths
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          depth_r[e][v] <= '0;
+        end
+      end
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          depth_r[e][v] <= SUM_W'(i_reseq_depth[e][v]) + SUM_W'(i_tx_depth[e][v]);
+        end
+      end
+    end
+  end
+
+  // Mark a queue hot at its threshold and cool once below threshold less hysteresis
+  function automatic logic next_state(input logic state, input logic [SUM_W-1:0] level,
+                                      input logic [SUM_W-1:0] threshold,
+                                      input logic [SUM_W-1:0] hysteresis);
+    if (threshold == '0) begin
+      return 1'b0;
+    end
+    if (!state) begin
+      return level >= threshold;
+    end
+    return !((level == '0) || ((SUM_W + 1)'(level) + (SUM_W + 1)'(hysteresis) <
+                               (SUM_W + 1)'(threshold)));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        queue_hot_r[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          queue_hot_r[e][v] <= next_state(queue_hot_r[e][v], depth_r[e][v],
+                                          SUM_W'(i_cfg.cong_threshold),
+                                          SUM_W'(i_cfg.cong_hysteresis));
+        end
+      end
+    end
+  end
+
+  // Flag a plane toward an egress from the inputs waiting for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        flag_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        for (int e = 0; e < NUM_PORTS; e++) begin
+          flag_r[k][e] <= next_state(flag_r[k][e], SUM_W'(i_waiting[k][e]),
+                                     SUM_W'(i_cfg.flag_threshold),
+                                     SUM_W'(i_cfg.flag_hysteresis));
+        end
+      end
+    end
+  end
+
+  assign o_congested = flag_r;
+
+  // Register the requests arriving at each egress
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sample_r[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sample_r[e] <= i_sample[e];
+      end
+    end
+  end
+
+  // Take one sample a cycle from a hot queue or a port a peer reported
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      candidate[e] = sample_r[e].valid && (32'(sample_r[e].src) < NUM_PORTS) &&
+                     (queue_hot_r[e][sample_r[e].vc] || (peer_hold_r[e] != '0));
+    end
+  end
+
+  ins_rr_arb #(
+    .N(NUM_PORTS)
+  ) u_sample_arb (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_req      (candidate),
+    .i_advance  (1'b1),
+    .o_grant    (candidate_grant),
+    .o_grant_idx(candidate_idx),
+    .o_valid    (candidate_valid)
+  );
+
+  assign chosen = sample_r[candidate_idx];
+
+  // Skip a requester notified within the interval, and keep the global spacing
+  always_comb begin
+    for (int t = 0; t < TARGETS; t++) begin
+      target_hit[t] = target_valid_r[t] && (target_rid_r[t] == chosen.rid) &&
+                      (target_age_r[t] != '0);
+    end
+    target_recent = (target_hit != '0);
+    send = candidate_valid && !target_recent && (global_wait_r == '0) &&
+           !out_valid_r[chosen.src];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_valid_r <= '0;
+      target_next_r  <= '0;
+      global_wait_r  <= '0;
+      for (int t = 0; t < TARGETS; t++) begin
+        target_age_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TARGETS; t++) begin
+        if (target_age_r[t] != '0) begin
+          target_age_r[t] <= target_age_r[t] - 1'b1;
+        end
+      end
+      if (global_wait_r != '0) begin
+        global_wait_r <= global_wait_r - 1'b1;
+      end
+      if (send) begin
+        global_wait_r                 <= i_cfg.notice_global_interval;
+        target_valid_r[target_next_r] <= 1'b1;
+        target_age_r[target_next_r]   <= i_cfg.notice_interval;
+        target_next_r                 <= target_next_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      target_rid_r[target_next_r] <= chosen.rid;
+    end
+  end
+
+  // Hold each notice at the port the request came in on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (send && (chosen.src == PORT_W'(p))) begin
+          out_valid_r[p] <= 1'b1;
+        end else if (i_local_tlp_ready[p]) begin
+          out_valid_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      out_r[chosen.src] <= '{
+        target: chosen.rid,
+        egress: PORT_W'(candidate_idx),
+        vc: chosen.vc,
+        hold: i_cfg.notice_interval
+      };
+    end
+  end
+
+  // Build the vendor-defined message: routed by ID, no data, payload in dword 3
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_local
+    always_comb begin
+      o_local_tlp[p]             = '0;
+      o_local_tlp[p].valid       = out_valid_r[p];
+      o_local_tlp[p].cls         = CLS_P;
+      o_local_tlp[p].dwords      = NOTICE_DWORDS;
+      o_local_tlp[p].data[31:0]  = {3'b001, 5'b10010, 24'd0};
+      o_local_tlp[p].data[63:32] = {16'h0000, 8'h00, VDM_TYPE1_CODE};
+      o_local_tlp[p].data[95:64] = {out_r[p].target, i_cfg.notice_vendor_id};
+      o_local_tlp[p].data[127:96] = {NOTICE_FORMAT, out_r[p].egress, out_r[p].vc, 3'b000,
+                                     out_r[p].hold};
+    end
+  end
+
+  // Terminate peer notices: raise an event and treat the port as congested for the hold time
+  assign peer_ours = i_notice.valid && (32'(i_notice.port) < NUM_PORTS) &&
+                     (i_notice.data[79:64] == i_cfg.notice_vendor_id) &&
+                     (i_notice.data[127:120] == NOTICE_FORMAT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_event_r <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        peer_hold_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        peer_event_r[p] <= peer_ours && (i_notice.port == PORT_W'(p));
+        if (peer_ours && (i_notice.port == PORT_W'(p))) begin
+          peer_hold_r[p] <= i_notice.data[111:96];
+        end else if (peer_hold_r[p] != '0) begin
+          peer_hold_r[p] <= peer_hold_r[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_notice_event = peer_event_r;
+
+`ifndef SYNTHESIS
+  a_send_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> candidate[candidate_idx]);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_checks
+    a_notice_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_local_tlp[p].valid && !i_local_tlp_ready[p] |=> o_local_tlp[p].valid);
+  end
+`endif
+
 endmodule

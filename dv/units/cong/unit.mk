@@ -1,0 +1,2 @@
+UNIT_TOP := tb_cong
+UNIT_TESTS := test_cong
