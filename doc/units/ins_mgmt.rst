@@ -1,0 +1,105 @@
+ins_mgmt
+========
+
+``ins_mgmt`` is the APB4 register block of the switch. It holds the run-time settings that it drives to the core on ``o_cfg``, the per-port statistics, the error log and the event registers behind ``o_irq``. The register map, with every offset, field, access type and reset value, is in the register map document. This page covers what the map does not, which is timing, resets and the paths to and from the core.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``i_clk``, ``i_rst_n``, ``i_mgmt_rst_n``
+     - in
+     - Clock, core reset and management reset, both resets synchronous and active low.
+   * - ``i_psel`` .. ``o_pslverr``
+     - 
+     - APB4 slave with a 16-bit address and 32-bit data.
+   * - ``o_irq``
+     - out
+     - Level interrupt, high while an enabled event is pending.
+   * - ``o_cfg``
+     - out
+     - Settings to the core (``mgmt_cfg_t``).
+   * - ``i_plane_state``
+     - in
+     - State of each plane from ``ins_bal``, shown in ``PLANE_STATE``.
+   * - ``i_plane_disabled_event``, ``i_disable_refused_event``
+     - in
+     - One-cycle event pulses from ``ins_bal``.
+   * - ``i_notice_event``
+     - in
+     - One-cycle pulse per port when ``ins_cong`` terminates a peer notice.
+   * - ``i_err_log``
+     - in
+     - At most one error log entry a cycle from ``ins_cfg``.
+   * - ``i_rx_stat``, ``i_tx_stat``
+     - in
+     - Per port and cycle, the TLPs, dwords and drops counted by ``ins_rx`` and ``ins_tx``.
+
+Bus timing
+----------
+
+Every transfer completes in the second cycle of its access phase. The read data and ``o_pslverr`` are registered in the first access cycle, so a read returns the register as it was one cycle before ``o_pready``. A write, a write-1-to-clear and the pop of a read of ``ERRLOG_HDR3`` take effect at the clock edge that ends the transfer. A hardware set of an event bit in that same cycle wins over the clear.
+
+Settings
+--------
+
+Every field of ``o_cfg`` except ``role``, ``upstream_port`` and ``tc_vc`` is driven from its register with no delay, so a write is seen by the core in the cycle after the transfer ends. The three core-domain fields are flops that are loaded in every cycle in which ``i_rst_n`` is low and hold their value otherwise. When the core leaves reset they keep what was programmed in its last reset cycle.
+
+The upstream port is chosen while the core is in reset. It is the lowest-numbered port whose ``ROLE`` field is upstream, or port 0 when no port is. The active roles show that port as upstream, every other port programmed as upstream as downstream, the reserved encoding as downstream, and inter-switch ports unchanged. ``role`` entries for ports at or above ``NUM_PORTS`` read downstream.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Reset
+     - Effect
+   * - ``i_mgmt_rst_n`` alone
+     - Every management-domain register, the statistics, the error log and ``o_irq`` return to their reset values. ``o_pready`` is low for as long as the reset is asserted, and a transfer that started before it waits and completes after release. The live settings on ``o_cfg`` take their reset values at once and the core keeps running. The active roles and TC map are not changed.
+   * - ``i_rst_n`` alone
+     - The active roles, upstream port, ``UPSTREAM.ERROR`` and TC map follow the programmed values while the reset is asserted. The bus keeps working and every other register keeps its value.
+
+A transfer can start in the first cycle after either reset is released.
+
+Error log and statistics
+------------------------
+
+The error log is a 16-entry flop FIFO (``ins_fifo``) in the management domain. An entry that arrives when the log is full is counted and lost, unless the same cycle pops an entry, in which case the new entry is written.
+
+The statistics are 96 counters of 32 bits, six per port, updated every cycle from ``i_rx_stat`` and ``i_tx_stat``. The drop counters saturate and the others wrap. ``STATS_CTRL.CLEAR`` clears all of them at once.
+
+Verification
+------------
+
+The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, which flattens the unpacked ports. It drives the bus with cocotbext-apb's ``ApbMaster`` and checks against a register model typed from the register map. ``make test`` runs it on the simulator and on Verilator, and every test passed on both at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``reset_values``
+     - Reset value of every register and statistics word, and of every ``o_cfg`` field.
+   * - ``undefined_addresses``
+     - ``o_pslverr`` for 60 undefined, unaligned and out-of-range offsets, with no side effect, and exactly one wait state on reads, writes and errors.
+   * - ``access_types``
+     - 400 random writes with random strobes against the model, live settings on ``o_cfg``, latched fields unchanged, ``PLANE_STATE``.
+   * - ``events_and_interrupt``
+     - Event pulses, write-1-to-clear with strobes, ``EVENT_PENDING``, ``o_irq``, and a hardware set winning over a clear in the same cycle.
+   * - ``error_log``
+     - 300 random pushes, pops by ``ERRLOG_HDR3`` and by ``ERRLOG_CTRL``, overflow count and event, overflow clear, pop of an empty log.
+   * - ``statistics``
+     - 600 cycles of random counts on every port, clear, and wrapping and saturation from counters preloaded near their limits.
+   * - ``management_reset_alone``
+     - Reset in the middle of a transfer, ``o_pready`` and ``o_irq`` low during it, settings restored, latched fields kept, the held transfer completing, and an access in the first cycle after release.
+   * - ``core_reset_latches_roles``
+     - Fifteen role and map patterns (none, one, several upstream ports, reserved codes, random) latched only by a core reset, with a read in the first cycle after it.
