@@ -221,7 +221,7 @@ module ins_rx
       left_data = (DATA_CRED_W + 1)'($signed(free_data[lane_vc[s]][class_index(lane_cls[s])]));
       for (int e = 0; e < s; e++) begin
         if (charge_valid[e] && lane_vc[e] == lane_vc[s] && lane_cls[e] == lane_cls[s]) begin
-          left_hdr  = left_hdr - 1'sd1;
+          left_hdr  = left_hdr - 9'sd1;
           left_data = left_data - $signed({4'b0, lane_data_credits[e]});
         end
       end

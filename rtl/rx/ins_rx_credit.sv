@@ -189,23 +189,30 @@ module ins_rx_credit
   assign o_fc_hold = hold_r;
 
 `ifndef SYNTHESIS
-  // The frozen advertisement is never zero
+  // Compare registered copies, so the checks do not depend on how inputs are sampled
+  logic frozen_r;
+
+  always_ff @(posedge i_clk) begin
+    frozen_r <= !hold_r && !i_link_up;
+  end
+
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
-      logic [ HDR_CRED_W-1:0] adv_hdr;
-      logic [DATA_CRED_W-1:0] adv_data;
-      assign adv_hdr  = adv_hdr_r[v][c];
-      assign adv_data = adv_data_r[v][c];
+      logic [ HDR_CRED_W-1:0] adv_hdr_prev_r;
+      logic [DATA_CRED_W-1:0] adv_data_prev_r;
 
+      always_ff @(posedge i_clk) begin
+        adv_hdr_prev_r  <= adv_hdr_r[v][c];
+        adv_data_prev_r <= adv_data_r[v][c];
+      end
+
+      // The frozen advertisement is never zero and does not move
       a_frozen_nonzero :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!hold_r && !i_link_up && !link_prev_r) |-> (adv_hdr != '0 && adv_data != '0));
+        (!hold_r && !link_prev_r) |-> (adv_hdr_r[v][c] != '0 && adv_data_r[v][c] != '0));
       a_frozen_stable :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) (!hold_r && !i_link_up) |=> ($stable(
-          adv_hdr
-      ) && $stable(
-          adv_data
-      )));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        frozen_r |-> (adv_hdr_r[v][c] == adv_hdr_prev_r && adv_data_r[v][c] == adv_data_prev_r));
     end
   end
 `endif

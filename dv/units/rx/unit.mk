@@ -1,0 +1,2 @@
+UNIT_TOP := tb_rx
+UNIT_TESTS := test_rx
