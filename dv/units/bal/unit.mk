@@ -1,0 +1,2 @@
+UNIT_TOP := tb_bal
+UNIT_TESTS := test_bal

@@ -1,0 +1,215 @@
+// Bucket profiler and greedy planner
+module ins_bal_plan
+  import ins_pkg::*;
+#(
+    parameter  int NUM_PORTS  = MAX_PORTS,
+    parameter  int NUM_PLANES = MAX_PLANES,
+    localparam int GROUP      = NUM_BUCKETS / NUM_PORTS,
+    localparam int H_W        = $clog2(GROUP),
+    localparam int FILL_W     = $clog2(NUM_PLANES + 1)
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic  [          15:0] i_window,
+    input logic  [           7:0] i_tolerance,
+    input logic  [           7:0] i_pair_limit,
+    input logic  [NUM_PLANES-1:0] i_accept_nxt,
+    input prof_t                  i_prof      [NUM_PORTS][NUM_SEGS],
+
+    // Table writes and row read
+    output logic                o_clear,
+    output logic                o_wr_valid,
+    output logic [BUCKET_W-1:0] o_wr_bucket,
+    output logic [ PLANE_W-1:0] o_wr_plane,
+    output logic [BUCKET_W-1:0] o_rd_bucket,
+    input  logic [  FILL_W-1:0] i_rd_fill,
+    input  logic [ PLANE_W-1:0] i_rd_last
+);
+
+  localparam int COUNT_W = 24;
+  localparam int TREE_LAT = 4;
+  localparam int SETTLE_W = $clog2(TREE_LAT + 2);
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]  share;
+    logic [BUCKET_W-1:0] bucket;
+  } node_t;
+
+  logic  [        15:0] window_r;
+  logic                 window_end;
+  logic  [ COUNT_W-1:0] count_r     [NUM_BUCKETS];
+  logic  [ COUNT_W-1:0] share_r     [NUM_BUCKETS];
+  logic  [ COUNT_W-1:0] threshold_r;
+
+  node_t                stage1_r    [         64];
+  node_t                stage2_r    [         16];
+  node_t                stage3_r    [          4];
+  node_t                best_r;
+
+  logic                 running_r;
+  logic  [SETTLE_W-1:0] settle_r;
+  logic  [         7:0] pairs_r;
+  logic                 decide;
+  logic                 attach;
+  logic                 row_full;
+  logic  [         2:0] accepting;
+  logic  [ PLANE_W-1:0] next_plane;
+  logic  [ COUNT_W-1:0] reduced;
+
+  function automatic node_t larger(input node_t a, input node_t b);
+    return (b.share > a.share) ? b : a;
+  endfunction
+
+  function automatic node_t max4(input node_t a, input node_t b, input node_t c, input node_t d);
+    return larger(larger(a, b), larger(c, d));
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] sat_add(input logic [COUNT_W-1:0] a,
+                                                 input logic [TLP_BYTES_W:0] b);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, a} + (COUNT_W + 1)'(b);
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  // Count profiler windows; a window of zero stops planning
+  assign window_end = (i_window != '0) && (window_r >= i_window - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      threshold_r <= '0;
+    end else begin
+      window_r    <= (window_end || i_window == '0) ? '0 : window_r + 1'b1;
+      threshold_r <= COUNT_W'(i_tolerance * i_window);
+    end
+  end
+
+  // Count bytes per bucket, restarting at each window end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        count_r[b] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int h = 0; h < GROUP; h++) begin
+          logic [TLP_BYTES_W:0] add;
+          add = '0;
+          for (int l = 0; l < NUM_SEGS; l++) begin
+            if (i_prof[p][l].valid && i_prof[p][l].bucket[H_W-1:0] == H_W'(h)) begin
+              add = add + (TLP_BYTES_W + 1)'(i_prof[p][l].bytes);
+            end
+          end
+          count_r[p*GROUP+h] <= sat_add(window_end ? '0 : count_r[p*GROUP+h], add);
+        end
+      end
+    end
+  end
+
+  // Find the largest share, two tree levels per stage
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < 64; n++) begin
+      stage1_r[n] <= max4(
+          node_t
+'{share: share_r[4*n], bucket: BUCKET_W'(4 * n)},
+          node_t
+'{share: share_r[4*n+1], bucket: BUCKET_W'(4 * n + 1)},
+          node_t
+'{share: share_r[4*n+2], bucket: BUCKET_W'(4 * n + 2)},
+          node_t
+'{share: share_r[4*n+3], bucket: BUCKET_W'(4 * n + 3)}
+      );
+    end
+    for (int n = 0; n < 16; n++) begin
+      stage2_r[n] <= max4(stage1_r[4*n], stage1_r[4*n+1], stage1_r[4*n+2], stage1_r[4*n+3]);
+    end
+    for (int n = 0; n < 4; n++) begin
+      stage3_r[n] <= max4(stage2_r[4*n], stage2_r[4*n+1], stage2_r[4*n+2], stage2_r[4*n+3]);
+    end
+    best_r <= max4(stage3_r[0], stage3_r[1], stage3_r[2], stage3_r[3]);
+  end
+
+  // Next accepting plane after the row's last one
+  always_comb begin
+    accepting = '0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      accepting = accepting + 3'(i_accept_nxt[k]);
+    end
+    next_plane = i_rd_last;
+    for (int d = NUM_PLANES - 1; d > 0; d--) begin
+      logic [PLANE_W:0] k;
+      k = {1'b0, i_rd_last} + (PLANE_W + 1)'(d);
+      if (k >= (PLANE_W + 1)'(NUM_PLANES)) begin
+        k = k - (PLANE_W + 1)'(NUM_PLANES);
+      end
+      if (i_accept_nxt[k[PLANE_W-1:0]]) begin
+        next_plane = k[PLANE_W-1:0];
+      end
+    end
+  end
+
+  // Decide one step once the tree has seen the last update
+  assign o_rd_bucket = best_r.bucket;
+  assign decide = running_r && (settle_r == '0) && !window_end;
+  assign row_full = 3'(i_rd_fill) >= accepting;
+  assign attach = decide && (best_r.share > threshold_r) && (pairs_r != i_pair_limit) && !row_full;
+
+  // Share after one more plane joins the row: f/(f+1) of the old share
+  always_comb begin
+    unique case (i_rd_fill)
+      FILL_W'(1): reduced = best_r.share >> 1;
+      FILL_W'(2): reduced = COUNT_W'((32'(best_r.share) * 171) >> 8);
+      default:    reduced = best_r.share - (best_r.share >> 2);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      settle_r  <= '0;
+      pairs_r   <= '0;
+    end else if (window_end) begin
+      running_r <= 1'b1;
+      settle_r  <= SETTLE_W'(TREE_LAT + 1);
+      pairs_r   <= '0;
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end else if (decide) begin
+      if (best_r.share <= threshold_r || pairs_r == i_pair_limit) begin
+        running_r <= 1'b0;
+      end else begin
+        settle_r <= SETTLE_W'(TREE_LAT + 1);
+        if (attach) begin
+          pairs_r <= pairs_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Load shares at the window end, then shrink the attached or full row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        share_r[b] <= '0;
+      end
+    end else if (window_end) begin
+      share_r <= count_r;
+    end else if (decide && best_r.share > threshold_r && pairs_r != i_pair_limit) begin
+      share_r[best_r.bucket] <= row_full ? '0 : reduced;
+    end
+  end
+
+  assign o_clear     = window_end;
+  assign o_wr_valid  = attach;
+  assign o_wr_bucket = best_r.bucket;
+  assign o_wr_plane  = next_plane;
+
+`ifndef SYNTHESIS
+  a_one_write_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> !o_clear);
+  a_write_accepting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_valid |-> i_accept_nxt[o_wr_plane] && o_wr_plane != i_rd_last);
+`endif
+
+endmodule
