@@ -54,31 +54,32 @@ module ins_tx
 
   localparam int LANES = CELLS_PER_BEAT;
 
-  // Space per class: a floor held for the queue, a cap, and a shared pool
+  // Every class queue owns a fixed share of the cells the placement margin leaves. A
+  // shared pool is not used because the reorder buffer counts cells in flight per queue
+  // only, so two queues could both be promised the same shared cells.
   localparam int PLACE_MARGIN = (LANES - 1) * TXQ_BANK_DEPTH + TXQ_BANKS - LANES + 2;
   localparam int USABLE = TXQ_CELLS - PLACE_MARGIN;
-  localparam int FLOOR_P = 48;
-  localparam int FLOOR_NP = 16;
-  localparam int FLOOR_CPL = 16;
-  localparam int CAP_P = 128;
-  localparam int CAP_NP = 64;
-  localparam int CAP_CPL = 128;
-  localparam int SHARED = USABLE - NUM_VCS * (FLOOR_P + FLOOR_NP + FLOOR_CPL);
+  localparam int SHARE_P = 80;
+  localparam int SHARE_NP = 24;
+  localparam int SHARE_CPL = 52;
+  localparam int RING_P = 128;
+  localparam int RING_NP = 32;
+  localparam int RING_CPL = 64;
   localparam int DESC_DEPTH = 32;
   localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1);
-  localparam int RING_CNT_W = $clog2(CAP_P + 1);
 
-  // Two cycles of releases can meet on the shared pool before room shows them
-  localparam int SHARED_SLACK = 2 * LANES;
+  if (NUM_VCS * (SHARE_P + SHARE_NP + SHARE_CPL) > USABLE) begin : g_share_check
+    $error("output queue shares exceed the cells left by the placement margin");
+  end
 
   localparam int INTX_PINS = 4;
 
-  function automatic int floor_of(input int cls);
-    return (cls == CLS_P) ? FLOOR_P : (cls == CLS_NP) ? FLOOR_NP : FLOOR_CPL;
+  function automatic int share_of(input int cls);
+    return (cls == int'(CLS_P)) ? SHARE_P : (cls == int'(CLS_NP)) ? SHARE_NP : SHARE_CPL;
   endfunction
 
-  function automatic int cap_of(input int cls);
-    return (cls == CLS_P) ? CAP_P : (cls == CLS_NP) ? CAP_NP : CAP_CPL;
+  function automatic int ring_of(input int cls);
+    return (cls == int'(CLS_P)) ? RING_P : (cls == int'(CLS_NP)) ? RING_NP : RING_CPL;
   endfunction
 
   // Link state
@@ -117,7 +118,6 @@ module ins_tx
   // Cells held per queue
   logic [TXQ_COUNT_W-1:0]        used_r         [NUM_QUEUES];
   logic [TXQ_COUNT_W-1:0]        used_nxt       [NUM_QUEUES];
-  logic [TXQ_COUNT_W-1:0]        shared_used;
 
   // Credits consumed, per VC
   logic [HDR_CRED_W-1:0]         cc_ph_r        [NUM_VCS];
@@ -290,10 +290,10 @@ module ins_tx
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     localparam int CLS = q % NUM_CLASSES;
     localparam int VC = q / NUM_CLASSES;
-    logic [$clog2(cap_of(CLS)+1)-1:0] cell_count;
+    logic [$clog2(ring_of(CLS)+1)-1:0] cell_count;
 
     ins_tx_queue #(
-      .RING_DEPTH(cap_of(CLS)),
+      .RING_DEPTH(ring_of(CLS)),
       .DESC_DEPTH(DESC_DEPTH),
       .ORDERED   (CLS != CLS_P),
       .RO_EXEMPT (CLS == CLS_CPL)
@@ -364,38 +364,20 @@ module ins_tx
     end
   end
 
-  // Report room per queue from its floor, its cap and the shared pool
-  always_comb begin
-    shared_used = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (32'(used_r[q]) > floor_of(q % NUM_CLASSES)) begin
-        shared_used = shared_used + TXQ_COUNT_W'(32'(used_r[q]) - floor_of(q % NUM_CLASSES));
-      end
-    end
-  end
-
+  // Report the room left in each queue share, and in its descriptor list
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      int floor_left;
-      int shared_left;
-      int cap_left;
+      int share_left;
       int desc_left;
-      int room;
-      floor_left  = floor_of(q % NUM_CLASSES) - 32'(used_r[q]);
-      shared_left = SHARED - SHARED_SLACK - 32'(shared_used);
-      cap_left    = cap_of(q % NUM_CLASSES) - 32'(used_r[q]);
-      desc_left   = DESC_DEPTH - 1 - 32'(q_desc_count[q]);
-      room = ((floor_left > 0) ? floor_left : 0) + ((shared_left > 0) ? shared_left : 0);
-      if (room > cap_left) begin
-        room = cap_left;
+      share_left = share_of(q % NUM_CLASSES) - int'(used_r[q]);
+      desc_left  = DESC_DEPTH - 1 - int'(q_desc_count[q]);
+      if (share_left > desc_left) begin
+        share_left = desc_left;
       end
-      if (room > desc_left) begin
-        room = desc_left;
+      if (share_left < 0) begin
+        share_left = 0;
       end
-      if (room < 0) begin
-        room = 0;
-      end
-      o_room[q/NUM_CLASSES][q%NUM_CLASSES] = DEPTH_W'(room);
+      o_room[q/NUM_CLASSES][q%NUM_CLASSES] = DEPTH_W'(share_left);
     end
   end
 
@@ -742,6 +724,11 @@ module ins_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(used_r[0]) + 32'(used_r[1]) + 32'(used_r[2]) + 32'(used_r[3]) + 32'(used_r[4]) +
     32'(used_r[5]) <= USABLE);
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_share_checks
+    a_share_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(used_r[q]) <= share_of(q % NUM_CLASSES));
+  end
   a_one_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_desc_pop));
   a_ur_stable :
