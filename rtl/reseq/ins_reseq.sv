@@ -70,8 +70,8 @@ module ins_reseq
   logic         [      RELEASES-1:0] rel_valid;
   logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
   cell_meta_t                        rel_meta      [      RELEASES];
-  logic         [      RELEASES-1:0] done_valid;
-  cell_meta_t                        done_meta     [      RELEASES];
+  logic         [CELLS_PER_BEAT-1:0] done_valid;
+  cell_meta_t                        done_meta     [CELLS_PER_BEAT];
   logic         [    COPY_CNT_W-1:0] copy_free;
   logic         [        SENT_W-1:0] sent          [       NUM_VCS] [NUM_CLASSES];
   cell_t                             tx_cell       [CELLS_PER_BEAT];
@@ -153,7 +153,8 @@ module ins_reseq
       .NUM_PORTS   (NUM_PORTS),
       .SHARED_CELLS(SHARED_CELLS),
       .CLASS_CAP   (CLASS_CAP),
-      .RETURNS     (RELEASES)
+      .RETURNS     (CELLS_PER_BEAT),
+      .RELEASES    (RELEASES)
   ) u_resv (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -259,6 +260,18 @@ module ins_reseq
   assign o_sample = sample_r;
 
 `ifndef SYNTHESIS
+  logic [CELLS_PER_BEAT-1:0] rd_granted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_granted_r <= '0;
+    end else begin
+      rd_granted_r <= rd_valid & rd_grant;
+    end
+  end
+
+  a_read_data_follows_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_data_valid == rd_granted_r);
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_plane
     a_cell_for_this_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -268,10 +281,6 @@ module ins_reseq
       cell_r[k].valid |-> (free_cells >= FREE_W'($countones(
         wr_valid
     ))));
-  end
-  for (genvar j = 0; j < CELLS_PER_BEAT; j++) begin : g_chk_lane
-    a_read_data_on_time :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_cell[j].valid |-> rd_data_valid[j]);
   end
 `endif
 

@@ -6,6 +6,7 @@ module ins_reseq_copy
     parameter  int RELEASES   = 2,
     parameter  int DEPTH      = 8,
     parameter  int BANKS      = 8,
+    parameter  int WINDOW     = 32,
     localparam int SLOT_W     = $clog2(RESEQ_CELLS),
     localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
     localparam int CNT_W      = $clog2(DEPTH + 1)
@@ -30,13 +31,13 @@ module ins_reseq_copy
     input  logic [CELLS_PER_BEAT-1:0] i_rd_grant,
     input  logic [        CELL_W-1:0] i_rd_data [CELLS_PER_BEAT],
 
-    // Cells read go back to the buffer
+    // Cells sent go back to the buffer
     output logic [CELLS_PER_BEAT-1:0] o_free_valid,
     output logic [        SLOT_W-1:0] o_free_addr [CELLS_PER_BEAT],
 
     // TLPs whose last cell has left
-    output logic       [RELEASES-1:0] o_done_valid,
-    output cell_meta_t                o_done_meta [RELEASES],
+    output logic       [CELLS_PER_BEAT-1:0] o_done_valid,
+    output cell_meta_t                      o_done_meta [CELLS_PER_BEAT],
 
     // Cells to the output queue
     output cell_t              o_tx_cell[CELLS_PER_BEAT],
@@ -46,50 +47,68 @@ module ins_reseq_copy
   localparam int LANES = CELLS_PER_BEAT;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int BANK_W = $clog2(BANKS);
+  localparam int WIN_W = $clog2(WINDOW);
+  localparam int WIN_CNT_W = $clog2(WINDOW + 1);
 
   typedef struct packed {
-    logic              valid;
     logic              first;
     logic              last;
     cell_meta_t        meta;
     logic [SLOT_W-1:0] addr;
-  } lane_t;
+  } cell_info_t;
 
   // Cell links
-  logic       [  SLOT_W-1:0] link_r       [RESEQ_CELLS];
+  logic       [   SLOT_W-1:0] link_r        [RESEQ_CELLS];
 
   // Queue of released TLPs
-  logic       [  SLOT_W-1:0] entry_slot_r [      DEPTH];
-  cell_meta_t                entry_meta_r [      DEPTH];
-  logic       [   PTR_W-1:0] rd_ptr_r;
-  logic       [   PTR_W-1:0] rd_ptr_nxt;
-  logic       [   PTR_W-1:0] wr_ptr_r;
-  logic       [   PTR_W-1:0] wr_ptr_nxt;
-  logic       [   CNT_W-1:0] count_r;
-  logic       [   CNT_W-1:0] count_nxt;
+  logic       [   SLOT_W-1:0] entry_slot_r  [      DEPTH];
+  cell_meta_t                 entry_meta_r  [      DEPTH];
+  logic       [    PTR_W-1:0] rd_ptr_r;
+  logic       [    PTR_W-1:0] rd_ptr_nxt;
+  logic       [    PTR_W-1:0] wr_ptr_r;
+  logic       [    PTR_W-1:0] wr_ptr_nxt;
+  logic       [    CNT_W-1:0] count_r;
+  logic       [    CNT_W-1:0] count_nxt;
 
   // Progress through the head TLP
-  logic       [NCELLS_W-1:0] index_r;
-  logic       [NCELLS_W-1:0] index_nxt;
-  logic       [  SLOT_W-1:0] cur_addr_r;
-  logic       [  SLOT_W-1:0] cur_addr_nxt;
+  logic       [ NCELLS_W-1:0] index_r;
+  logic       [ NCELLS_W-1:0] index_nxt;
+  logic       [   SLOT_W-1:0] cur_addr_r;
+  logic       [   SLOT_W-1:0] cur_addr_nxt;
 
-  // Lanes of this cycle and the next
-  lane_t                     lane         [      LANES];
-  lane_t                     lane_r       [      LANES];
-  logic       [  SLOT_W-1:0] head_addr    [    LANES+1];
-  logic       [  SLOT_W-1:0] next_addr    [    LANES+1];
-  logic                      pop_head;
-  logic                      pop_next;
-  logic       [   LANES-1:0] lane_keep;
-  logic                      clash;
-  cell_meta_t                meta0;
-  cell_meta_t                meta1;
-  int                        remain;
-  int                        size1;
-  int                        accepted;
-  logic       [RELEASES-1:0] done_r;
-  cell_meta_t                done_meta_r  [   RELEASES];
+  // Cells laid out this cycle
+  logic       [    LANES-1:0] lane_valid;
+  cell_info_t                 lane_info     [      LANES];
+  logic       [   SLOT_W-1:0] head_addr     [    LANES+1];
+  logic       [   SLOT_W-1:0] next_addr     [    LANES+1];
+  cell_meta_t                 meta0;
+  cell_meta_t                 meta1;
+  int                         remain;
+  int                         size1;
+  int                         taken;
+  logic                       pop_head;
+  logic                       pop_next;
+
+  // Reorder window of cells in release order
+  cell_info_t                 win_info_r    [     WINDOW];
+  logic       [   CELL_W-1:0] win_data_r    [     WINDOW];
+  logic       [   WINDOW-1:0] win_have_r;
+  logic       [   WINDOW-1:0] win_have_nxt;
+  logic       [   WINDOW-1:0] win_busy_r;
+  logic       [   WINDOW-1:0] win_busy_nxt;
+  logic       [    WIN_W-1:0] win_head_r;
+  logic       [    WIN_W-1:0] win_head_nxt;
+  logic       [WIN_CNT_W-1:0] win_count_r;
+  logic       [WIN_CNT_W-1:0] win_count_nxt;
+
+  // Reads in flight, one cycle
+  logic       [    LANES-1:0] port_used;
+  logic       [    WIN_W-1:0] port_slot     [      LANES];
+  logic       [    LANES-1:0] grant_r;
+  logic       [    WIN_W-1:0] grant_slot_r  [      LANES];
+
+  // Cells leaving this cycle
+  int                         sending;
 
   // Record the link from each cell to the next
   always_ff @(posedge i_clk) begin
@@ -100,7 +119,7 @@ module ins_reseq_copy
     end
   end
 
-  // Lay the next cells out over the lanes
+  // Lay the next cells of the two oldest TLPs out over the lanes
   always_comb begin
     logic [PTR_W-1:0] second;
     second = rd_ptr_r + 1'b1;
@@ -117,80 +136,121 @@ module ins_reseq_copy
     end
 
     for (int j = 0; j < LANES; j++) begin
-      lane[j] = '0;
+      lane_valid[j] = 1'b0;
+      lane_info[j]  = '0;
       if (j < remain) begin
-        lane[j].valid = 1'b1;
-        lane[j].first = (int'(index_r) + j == 0);
-        lane[j].last  = (int'(index_r) + j == int'(meta0.ncells) - 1);
-        lane[j].meta  = meta0;
-        lane[j].addr  = head_addr[j];
+        lane_valid[j]      = 1'b1;
+        lane_info[j].first = (int'(index_r) + j == 0);
+        lane_info[j].last  = (int'(index_r) + j == int'(meta0.ncells) - 1);
+        lane_info[j].meta  = meta0;
+        lane_info[j].addr  = head_addr[j];
       end else if (j - remain < size1) begin
-        lane[j].valid = 1'b1;
-        lane[j].first = (j - remain == 0);
-        lane[j].last  = (j - remain == size1 - 1);
-        lane[j].meta  = meta1;
-        lane[j].addr  = next_addr[j-remain];
+        lane_valid[j]      = 1'b1;
+        lane_info[j].first = (j - remain == 0);
+        lane_info[j].last  = (j - remain == size1 - 1);
+        lane_info[j].meta  = meta1;
+        lane_info[j].addr  = next_addr[j-remain];
       end
     end
 
-    // Stop at the first lane that meets an earlier lane's bank
-    clash = 1'b0;
+    // Take as many as the window has room for
+    taken = 0;
     for (int j = 0; j < LANES; j++) begin
-      for (int i = 0; i < j; i++) begin
-        if (lane[i].addr[SLOT_W-1:SLOT_W-BANK_W] == lane[j].addr[SLOT_W-1:SLOT_W-BANK_W]) begin
-          clash = 1'b1;
-        end
+      if (lane_valid[j] && (int'(win_count_r) + j < WINDOW) && taken == j) begin
+        taken = j + 1;
       end
-      if (clash) begin
-        lane[j].valid = 1'b0;
-      end
-      o_rd_valid[j] = lane[j].valid;
-      o_rd_addr[j]  = lane[j].addr;
     end
   end
 
-  // Keep only the granted lanes ahead of the first refusal
-  always_comb begin
-    accepted = 0;
-    for (int j = 0; j < LANES; j++) begin
-      if (lane[j].valid && i_rd_grant[j] && accepted == j) begin
-        accepted = j + 1;
-      end
-    end
-    for (int j = 0; j < LANES; j++) begin
-      lane_keep[j] = (j < accepted);
-    end
-  end
-
-  // Step past the accepted cells
+  // Step past the cells taken
   always_comb begin
     pop_head     = 1'b0;
     pop_next     = 1'b0;
     index_nxt    = index_r;
     cur_addr_nxt = cur_addr_r;
     if (count_r >= 1) begin
-      if (accepted < remain) begin
-        index_nxt    = index_r + NCELLS_W'(accepted);
-        cur_addr_nxt = head_addr[accepted];
+      if (taken < remain) begin
+        index_nxt    = index_r + NCELLS_W'(taken);
+        cur_addr_nxt = head_addr[taken];
       end else begin
         pop_head  = 1'b1;
         index_nxt = '0;
-        if (size1 > 0 && accepted - remain == size1) begin
+        if (size1 > 0 && taken - remain == size1) begin
           pop_next = 1'b1;
-        end else if (accepted > remain) begin
-          index_nxt    = NCELLS_W'(accepted - remain);
-          cur_addr_nxt = next_addr[accepted-remain];
+        end else if (taken > remain) begin
+          index_nxt    = NCELLS_W'(taken - remain);
+          cur_addr_nxt = next_addr[taken-remain];
         end
       end
     end
   end
 
-  // Push released TLPs and pop copied ones
+  // Read the oldest waiting cells, one per bank
+  always_comb begin
+    logic [BANKS-1:0] bank_used;
+    int               port;
+    bank_used = '0;
+    port_used = '0;
+    port      = 0;
+    for (int j = 0; j < LANES; j++) begin
+      port_slot[j]  = '0;
+      o_rd_valid[j] = 1'b0;
+      o_rd_addr[j]  = '0;
+    end
+    for (int a = 0; a < WINDOW; a++) begin
+      logic [ WIN_W-1:0] slot;
+      logic [BANK_W-1:0] bank;
+      slot = win_head_r + WIN_W'(a);
+      bank = win_info_r[slot].addr[SLOT_W-1-:BANK_W];
+      if ((a < int'(win_count_r)) && !win_have_r[slot] && !win_busy_r[slot] && !bank_used[bank] &&
+          port < LANES) begin
+        bank_used[bank]  = 1'b1;
+        port_used[port]  = 1'b1;
+        port_slot[port]  = slot;
+        o_rd_valid[port] = 1'b1;
+        o_rd_addr[port]  = win_info_r[slot].addr;
+        port             = port + 1;
+      end
+    end
+  end
+
+  // Send the oldest cells whose data has arrived
+  always_comb begin
+    sending = 0;
+    for (int j = 0; j < LANES; j++) begin
+      if ((j < int'(win_count_r)) && win_have_r[win_head_r+WIN_W'(j)] && sending == j) begin
+        sending = j + 1;
+      end
+    end
+  end
+
+  // Update the window
+  always_comb begin
+    win_have_nxt = win_have_r;
+    win_busy_nxt = win_busy_r;
+    for (int j = 0; j < LANES; j++) begin
+      if (grant_r[j]) begin
+        win_have_nxt[grant_slot_r[j]] = 1'b1;
+        win_busy_nxt[grant_slot_r[j]] = 1'b0;
+      end
+      if (port_used[j] && i_rd_grant[j]) begin
+        win_busy_nxt[port_slot[j]] = 1'b1;
+      end
+    end
+    for (int j = 0; j < LANES; j++) begin
+      if (j < sending) begin
+        win_have_nxt[win_head_r+WIN_W'(j)] = 1'b0;
+      end
+    end
+    win_head_nxt  = win_head_r + WIN_W'(sending);
+    win_count_nxt = win_count_r + WIN_CNT_W'(taken) - WIN_CNT_W'(sending);
+  end
+
+  // Push released TLPs and pop laid-out ones
   always_comb begin
     logic [PTR_W-1:0] wr;
-    wr         = wr_ptr_r;
-    wr_ptr_nxt = wr_ptr_r;
-    count_nxt  = count_r - CNT_W'(pop_head) - CNT_W'(pop_next);
+    wr        = wr_ptr_r;
+    count_nxt = count_r - CNT_W'(pop_head) - CNT_W'(pop_next);
     for (int j = 0; j < RELEASES; j++) begin
       if (i_rel_valid[j]) begin
         wr        = wr + 1'b1;
@@ -213,45 +273,53 @@ module ins_reseq_copy
     end
   end
 
+  // Window contents are qualified by the count and the have bits
+  always_ff @(posedge i_clk) begin
+    logic [WIN_W-1:0] tail;
+    tail = win_head_r + WIN_W'(win_count_r);
+    for (int j = 0; j < LANES; j++) begin
+      if (j < taken) begin
+        win_info_r[tail+WIN_W'(j)] <= lane_info[j];
+      end
+      if (grant_r[j]) begin
+        win_data_r[grant_slot_r[j]] <= i_rd_data[j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      grant_slot_r[j] <= port_slot[j];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_ptr_r   <= '0;
-      wr_ptr_r   <= '0;
-      count_r    <= '0;
-      index_r    <= '0;
-      cur_addr_r <= '0;
-      done_r     <= '0;
-      for (int j = 0; j < LANES; j++) begin
-        lane_r[j].valid <= 1'b0;
-      end
+      rd_ptr_r    <= '0;
+      wr_ptr_r    <= '0;
+      count_r     <= '0;
+      index_r     <= '0;
+      cur_addr_r  <= '0;
+      win_have_r  <= '0;
+      win_busy_r  <= '0;
+      win_head_r  <= '0;
+      win_count_r <= '0;
+      grant_r     <= '0;
     end else begin
-      rd_ptr_r   <= rd_ptr_nxt;
-      wr_ptr_r   <= wr_ptr_nxt;
-      count_r    <= count_nxt;
-      index_r    <= index_nxt;
-      cur_addr_r <= cur_addr_nxt;
-      done_r     <= {pop_next, pop_head};
-      for (int j = 0; j < LANES; j++) begin
-        lane_r[j].valid <= lane_keep[j];
-      end
+      rd_ptr_r    <= rd_ptr_nxt;
+      wr_ptr_r    <= wr_ptr_nxt;
+      count_r     <= count_nxt;
+      index_r     <= index_nxt;
+      cur_addr_r  <= cur_addr_nxt;
+      win_have_r  <= win_have_nxt;
+      win_busy_r  <= win_busy_nxt;
+      win_head_r  <= win_head_nxt;
+      win_count_r <= win_count_nxt;
+      grant_r     <= port_used & i_rd_grant;
     end
   end
 
-  // Lane contents are qualified by their valid bits
-  always_ff @(posedge i_clk) begin
-    logic [PTR_W-1:0] second;
-    second = rd_ptr_r + 1'b1;
-    done_meta_r[0] <= entry_meta_r[rd_ptr_r];
-    done_meta_r[1] <= entry_meta_r[second];
-    for (int j = 0; j < LANES; j++) begin
-      lane_r[j].first <= lane[j].first;
-      lane_r[j].last  <= lane[j].last;
-      lane_r[j].meta  <= lane[j].meta;
-      lane_r[j].addr  <= lane[j].addr;
-    end
-  end
-
-  // Drive the output lanes with the read data
+  // Drive the output lanes from the window
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -259,21 +327,23 @@ module ins_reseq_copy
       end
     end
     for (int j = 0; j < LANES; j++) begin
-      o_tx_cell[j].valid = lane_r[j].valid;
-      o_tx_cell[j].first = lane_r[j].first;
-      o_tx_cell[j].last  = lane_r[j].last;
-      o_tx_cell[j].meta  = lane_r[j].meta;
-      o_tx_cell[j].data  = i_rd_data[j];
-      o_free_valid[j]    = lane_r[j].valid;
-      o_free_addr[j]     = lane_r[j].addr;
-      if (lane_r[j].valid) begin
-        o_sent[lane_r[j].meta.vc][lane_r[j].meta.cls] =
-            o_sent[lane_r[j].meta.vc][lane_r[j].meta.cls] + 1'b1;
+      logic [WIN_W-1:0] slot;
+      logic             send;
+      slot               = win_head_r + WIN_W'(j);
+      send               = (j < sending);
+      o_tx_cell[j].valid = send;
+      o_tx_cell[j].first = win_info_r[slot].first;
+      o_tx_cell[j].last  = win_info_r[slot].last;
+      o_tx_cell[j].meta  = win_info_r[slot].meta;
+      o_tx_cell[j].data  = win_data_r[slot];
+      o_free_valid[j]    = send;
+      o_free_addr[j]     = win_info_r[slot].addr;
+      o_done_valid[j]    = send && win_info_r[slot].last;
+      o_done_meta[j]     = win_info_r[slot].meta;
+      if (send) begin
+        o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] =
+            o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] + 1'b1;
       end
-    end
-    for (int j = 0; j < RELEASES; j++) begin
-      o_done_valid[j] = done_r[j];
-      o_done_meta[j]  = done_meta_r[j];
     end
   end
 
@@ -284,11 +354,14 @@ module ins_reseq_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_pop_only_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r);
-  a_lanes_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!lane_r[1].valid || lane_r[0].valid) && (!lane_r[2].valid || lane_r[1].valid) &&
-    (!lane_r[3].valid || lane_r[2].valid));
+      (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r);
+  a_window_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
+  for (genvar j = 0; j < LANES; j++) begin : g_chk_port
+    a_read_lands_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant_r[j] |-> (win_busy_r[grant_slot_r[j]] && !win_have_r[grant_slot_r[j]]));
+  end
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ module ins_reseq_resv
     parameter  int NUM_PORTS    = MAX_PORTS,
     parameter  int SHARED_CELLS = 67,
     parameter  int CLASS_CAP    = 33,
-    parameter  int RETURNS      = 2,
+    parameter  int RETURNS      = 4,
+    parameter  int RELEASES     = 2,
     localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
     localparam int POOL_W       = $clog2(RESEQ_CELLS + 1),
     localparam int OUT_W        = $clog2(RESV_WINDOW + 1),
@@ -26,8 +27,8 @@ module ins_reseq_resv
     input cell_meta_t               i_ret_meta [RETURNS],
 
     // TLPs released this cycle
-    input logic       [RETURNS-1:0] i_rel_valid,
-    input cell_meta_t               i_rel_meta [RETURNS]
+    input logic       [RELEASES-1:0] i_rel_valid,
+    input cell_meta_t                i_rel_meta [RELEASES]
 );
 
   localparam int IDX_W = $clog2(NUM_PORTS);
@@ -327,7 +328,7 @@ module ins_reseq_resv
     end
 
     // Count releases against the stream
-    for (int r = 0; r < RETURNS; r++) begin
+    for (int r = 0; r < RELEASES; r++) begin
       // Only the accounting fields of the metadata are used
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;

@@ -121,6 +121,8 @@ class Tlp:
         self.plane = None
         self.granted_at = None
         self.released_at = None
+        self.last_in = None
+        self.first_out = None
 
     @property
     def seq(self):
@@ -213,6 +215,8 @@ class Env:
         self.live = {}
         self.delivered = 0
         self.released = 0
+        self.cells_out = 0
+        self.cells_in = 0
         self.granted_count = 0
         self.in_cells = collections.deque()
         self.depth_in = [0, 0]
@@ -500,10 +504,12 @@ class Env:
                 tlp.cell_data(index)
             word |= cell << (plane * CELL_W)
             counts[tlp.vc] += 1
+            self.cells_in += 1
             if first and tlp.cls != CPL and sample is None:
                 sample = (tlp.src, tlp.vc, tlp.rid)
             cur[1] += 1
             if last:
+                tlp.last_in = self.cycle
                 self.plane_cur[plane] = None
                 self.delivered += 1
         self.cells_in_hist.append(counts)
@@ -547,6 +553,8 @@ class Env:
                 if self.rx_tlp is not None:
                     self.error("new TLP started before the last one ended")
                 self.rx_tlp = [self._find_live(meta), 0, meta]
+                if self.rx_tlp[0] is not None:
+                    self.rx_tlp[0].first_out = self.cycle
             if self.rx_tlp is None:
                 self.error("cell outside a TLP")
                 continue
@@ -603,6 +611,7 @@ class Env:
         tlp.released_at = self.cycle
         self.latency.append(self.cycle - tlp.granted_at)
         self.released += 1
+        self.cells_out += tlp.ncells
         self._return_space(tlp)
 
     # ------------------------------------------------------------------

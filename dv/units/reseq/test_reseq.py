@@ -21,6 +21,51 @@ def all_rooms(env, cap, drain):
 
 
 @cocotb.test()
+async def test_latency_and_rate(dut):
+    """Idle latency of one TLP, then release rate with ample room downstream."""
+    env = make_env(dut, 12)
+    await env.start()
+    all_rooms(env, 512, 64)
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    single = env.add_tlp(4, 0, P, 1)
+    await env.drain(200, "idle latency")
+    latency = single.first_out - single.last_in
+    dut._log.info("idle: last cell in to first cell out %d cycles", latency)
+    assert latency <= 8, f"idle latency {latency} cycles"
+
+    # Fill the buffer with no room downstream, then open every queue and time the drain
+    for ncells, label in ((1, "1-cell"), (9, "9-cell")):
+        all_rooms(env, 0, 0)
+        for index in range(400 // ncells):
+            env.add_tlp(index % env.num_ports, (index // env.num_ports) % 2, P, ncells)
+        await env.run(300)
+        held = env.granted_count - env.released
+        start_tlps, start_cells, start = env.released, env.cells_out, env.cycle
+        all_rooms(env, 512, 64)
+        while env.released - start_tlps < held:
+            await env.step(requests=False)
+        span = env.cycle - start
+        dut._log.info("%s writes: %d held TLPs left in %d cycles, %.2f TLPs and %.2f cells a "
+                      "cycle", label, held, span, held / span,
+                      (env.cells_out - start_cells) / span)
+        await env.drain(4000, label)
+
+    # Offer traffic on every plane and report what goes through
+    env.gap_rate = 0.0
+    for index in range(3000 // 9):
+        env.add_tlp(index % env.num_ports, index % 2, P, 9)
+    await env.run(200)
+    start_cells, start_in, start = env.cells_out, env.cells_in, env.cycle
+    await env.run(400)
+    span = env.cycle - start
+    dut._log.info("9-cell writes from every source: %.2f cells a cycle in, %.2f out",
+                  (env.cells_in - start_in) / span, (env.cells_out - start_cells) / span)
+    await env.drain(20000, "9-cell stream")
+    env.finish("latency and rate")
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random streams from every source over four planes, out of order, with backpressure."""
     env = make_env(dut, 1)
