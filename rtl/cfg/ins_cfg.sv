@@ -41,6 +41,9 @@ module ins_cfg
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [NUM_PORTS-1:0] o_ur_ready,
 
+    // Switch events from ins_mgmt, tied low when left unconnected
+    input logic i_event_msi = 1'b0,
+
     // Peer notices to ins_cong, log entries to ins_mgmt
     output notice_t  o_notice,
     output err_log_t o_err_log
@@ -49,6 +52,7 @@ module ins_cfg
   localparam int NUM_SOURCES = 3 * NUM_PORTS;
   localparam int IDX_W = $clog2(NUM_PORTS);
   localparam int SLOT_W = 128;
+  localparam int POST_W = 160;
   localparam logic [5:0] DEVICE_LIMIT = 6'(NUM_PORTS);
 
   // Sources of work
@@ -75,6 +79,8 @@ module ins_cfg
   localparam logic [2:0] FMT_4DW = 3'b001;
   localparam logic [2:0] STATUS_SC = 3'b000;
   localparam logic [2:0] STATUS_UR = 3'b001;
+  localparam logic [31:0] MSI_DW0_3DW = 32'h4000_0001;
+  localparam logic [31:0] MSI_DW0_4DW = 32'h6000_0001;
   localparam logic [7:0] CODE_PME_TO_ACK = 8'h1B;
   localparam logic [7:0] CODE_SET_POWER = 8'h50;
   localparam logic [7:0] CODE_VENDOR_1 = 8'h7F;
@@ -186,7 +192,20 @@ module ins_cfg
   logic       [          NUM_PORTS-1:0] slot_busy;
   logic       [          NUM_PORTS-1:0] slot_taken;
   logic                                 post_valid_r;
-  logic       [             SLOT_W-1:0] post_data_r;
+  logic       [             POST_W-1:0] post_data_r;
+  logic       [                    3:0] post_dwords_r;
+  logic       [          NUM_PORTS-1:0] msi_enable;
+  logic       [                   63:0] msi_addr           [NUM_PORTS];
+  logic       [                   15:0] msi_data           [NUM_PORTS];
+  logic       [          NUM_PORTS-1:0] link_up_r;
+  logic       [          NUM_PORTS-1:0] msi_allowed;
+  logic       [          NUM_PORTS-1:0] msi_pending_r;
+  logic       [          NUM_PORTS-1:0] msi_grant;
+  logic                                 msi_any;
+  logic                                 msi_take;
+  logic       [              IDX_W-1:0] msi_port;
+  logic       [                   63:0] msi_target;
+  logic       [                   31:0] msi_payload;
   logic                                 post_taken;
   logic                                 hold_cpl_r;
   logic       [          NUM_PORTS-1:0] present_post;
@@ -255,7 +274,10 @@ module ins_cfg
         .o_serr_en          (serr_en[p]),
         .o_bridge_serr_en   (bridge_serr_en[p]),
         .o_sec_reset        (sec_reset[p]),
-        .o_link_disable     (o_link_disable[p])
+        .o_link_disable     (o_link_disable[p]),
+        .o_msi_enable       (msi_enable[p]),
+        .o_msi_addr         (msi_addr[p]),
+        .o_msi_data         (msi_data[p])
     );
   end
 
@@ -592,13 +614,50 @@ module ins_cfg
     end
   end
 
-  // Fill the posted slot with PME_TO_Ack or an error message
+  // Raise MSI for switch events on the upstream bridge and link changes below it
+  always_ff @(posedge i_clk) begin
+    link_up_r <= i_link_up;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      msi_allowed[p] = msi_enable[p] && o_bridge[p].bus_master_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msi_pending_r <= '0;
+    end else begin
+      msi_pending_r <= ((msi_pending_r & ~(msi_take ? msi_grant : '0)) |
+                        (upstream & {NUM_PORTS{i_event_msi}}) |
+                        (~upstream & (i_link_up ^ link_up_r))) & msi_allowed;
+    end
+  end
+
+  ins_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_msi_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (msi_pending_r),
+      .i_advance  (msi_take),
+      .o_grant    (msi_grant),
+      .o_grant_idx(msi_port),
+      .o_valid    (msi_any)
+  );
+
+  assign msi_target = msi_addr[msi_port];
+  assign msi_payload = swap_bytes({16'h0000, msi_data[msi_port]});
+
+  // Fill the posted slot with PME_TO_Ack, an error message or an MSI, in that order
   assign msg_take = msg_valid && !post_valid_r && !pme_send;
+  assign msi_take = msi_any && !post_valid_r && !pme_send && !msg_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       post_valid_r <= 1'b0;
-    end else if (pme_send || msg_take) begin
+    end else if (pme_send || msg_take || msi_take) begin
       post_valid_r <= 1'b1;
     end else if (post_taken) begin
       post_valid_r <= 1'b0;
@@ -607,20 +666,40 @@ module ins_cfg
 
   always_ff @(posedge i_clk) begin
     if (pme_send) begin
+      post_dwords_r <= 4'd4;
       post_data_r <= {
-        64'h0, bridge_id[upstream_idx], 8'h00, CODE_PME_TO_ACK, FMT_4DW, TYPE_MSG_GATHER, 24'h0
+        96'h0, bridge_id[upstream_idx], 8'h00, CODE_PME_TO_ACK, FMT_4DW, TYPE_MSG_GATHER, 24'h0
       };
     end else if (msg_take) begin
+      post_dwords_r <= 4'd4;
       post_data_r <= {
-        64'h0,
+        96'h0,
         bridge_id[msg_port],
         8'h00,
-        (msg_severity == 2'd2) ? CODE_ERR_FATAL :
-                      (msg_severity == 2'd1) ? CODE_ERR_NONFATAL : CODE_ERR_COR,
+        (msg_severity == 2'd2) ? CODE_ERR_FATAL : (msg_severity == 2'd1) ? CODE_ERR_NONFATAL :
+            CODE_ERR_COR,
         FMT_4DW,
         TYPE_MSG_ROOT,
         24'h0
       };
+    end else if (msi_take) begin
+      // Use the 4-dword header only for an address above 4 GB
+      if (msi_target[63:32] == 32'h0) begin
+        post_dwords_r <= 4'd4;
+        post_data_r <= {
+          32'h0, msi_payload, msi_target[31:0], bridge_id[msi_port], 16'h000F, MSI_DW0_3DW
+        };
+      end else begin
+        post_dwords_r <= 4'd5;
+        post_data_r <= {
+          msi_payload,
+          msi_target[31:0],
+          msi_target[63:32],
+          bridge_id[msi_port],
+          16'h000F,
+          MSI_DW0_4DW
+        };
+      end
     end
   end
 
@@ -631,8 +710,9 @@ module ins_cfg
       o_local_tlp[p] = '0;
       o_local_tlp[p].valid = i_rst_n && (present_post[p] || slot_valid_r[p]);
       o_local_tlp[p].cls = present_post[p] ? CLS_P : CLS_CPL;
-      o_local_tlp[p].dwords = present_post[p] ? 4'd4 : slot_dwords_r[p];
-      o_local_tlp[p].data = {(CELL_W - SLOT_W)'(0), present_post[p] ? post_data_r : slot_data_r[p]};
+      o_local_tlp[p].dwords = present_post[p] ? post_dwords_r : slot_dwords_r[p];
+      o_local_tlp[p].data = present_post[p] ? {(CELL_W - POST_W)'(0), post_data_r} :
+          {(CELL_W - SLOT_W)'(0), slot_data_r[p]};
       slot_taken[p] = i_rst_n && slot_valid_r[p] && !present_post[p] && i_local_tlp_ready[p];
     end
     post_taken = i_rst_n && |(present_post & i_local_tlp_ready);
@@ -656,7 +736,7 @@ module ins_cfg
     (s2_valid_r && s2_slot_r && s2_work_r != WORK_DROP) |-> !slot_valid_r[s2_dest_r]);
   a_post_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pme_send || msg_take) |-> !post_valid_r);
+    (pme_send || msg_take || msi_take) |-> !post_valid_r);
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_held
     logic              held_valid;
     logic [CELL_W-1:0] held_data;

@@ -34,12 +34,15 @@ module ins_cfg_bridge
     input logic [9:0] i_power_limit,
 
     // Settings
-    output bridge_cfg_t       o_bridge,
-    output logic        [3:0] o_report_en,
-    output logic              o_serr_en,
-    output logic              o_bridge_serr_en,
-    output logic              o_sec_reset,
-    output logic              o_link_disable
+    output bridge_cfg_t        o_bridge,
+    output logic        [ 3:0] o_report_en,
+    output logic               o_serr_en,
+    output logic               o_bridge_serr_en,
+    output logic               o_sec_reset,
+    output logic               o_link_disable,
+    output logic               o_msi_enable,
+    output logic        [63:0] o_msi_addr,
+    output logic        [15:0] o_msi_data
 );
 
   // Dword indices
@@ -442,5 +445,8 @@ module ins_cfg_bridge
   assign o_bridge_serr_en = bridge_serr_r;
   assign o_sec_reset      = sec_reset_r;
   assign o_link_disable   = link_disable_r;
+  assign o_msi_enable     = msi_en_r;
+  assign o_msi_addr       = {msi_addr_hi_r, msi_addr_r, 2'b00};
+  assign o_msi_data       = msi_data_r;
 
 endmodule

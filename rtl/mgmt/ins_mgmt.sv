@@ -20,6 +20,7 @@ module ins_mgmt
     output logic                  o_pready,
     output logic                  o_pslverr,
     output logic                  o_irq,
+    output logic                  o_event_msi,
 
     // Settings to the core
     output mgmt_cfg_t o_cfg,
@@ -162,6 +163,7 @@ module ins_mgmt
   logic [           31:0] event_set;
   logic [           31:0] event_clear;
   logic                   irq_r;
+  logic                   msi_r;
 
   // Error log
   logic                   log_push;
@@ -425,13 +427,18 @@ module ins_mgmt
     if (!i_mgmt_rst_n) begin
       event_status_r <= '0;
       irq_r          <= 1'b0;
+      msi_r          <= 1'b0;
     end else begin
       event_status_r <= ((event_status_r & ~event_clear) | event_set) & EVENT_MASK;
       irq_r          <= |(event_status_r & event_enable_r);
+      msi_r          <= |(event_set & EVENT_MASK & event_enable_r & ~event_status_r);
     end
   end
 
   assign o_irq = irq_r && i_mgmt_rst_n;
+
+  // Ask for one MSI each time an enabled event becomes pending
+  assign o_event_msi = msi_r && i_mgmt_rst_n;
 
   // Queue error log entries
   assign log_pop = !log_empty &&

@@ -207,6 +207,7 @@ class Bench:
             roles |= role << (2 * port)
         dut.i_role_bits.value = roles
         dut.i_upstream_port.value = self.upstream
+        dut.i_event_msi.value = 0
         dut.i_link_up.value = sum(bit << p for p, bit in enumerate(self.link_up))
         dut.i_link_speed_bits.value = sum(s << (4 * p) for p, s in enumerate(self.link_speed))
         dut.i_link_width_bits.value = sum(w << (6 * p) for p, w in enumerate(self.link_width))

@@ -35,6 +35,7 @@ module tb_cfg
     input  logic [ PORT_W*NUM_PORTS-1:0] i_ur_src,
     input  logic [ CELL_W*NUM_PORTS-1:0] i_ur_data,
     output logic [        NUM_PORTS-1:0] o_ur_ready,
+    input  logic                         i_event_msi,
     output logic                         o_notice_valid,
     output logic [           PORT_W-1:0] o_notice_port,
     output logic [           CELL_W-1:0] o_notice_data,
@@ -123,6 +124,7 @@ module tb_cfg
       .i_err            (err),
       .i_ur             (ur),
       .o_ur_ready       (o_ur_ready),
+      .i_event_msi      (i_event_msi),
       .o_notice         (notice),
       .o_err_log        (err_log)
   );

@@ -5,7 +5,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cfg_bench import (CLS_CPL, CLS_NP, CLS_P, ERR_MALFORMED, ERR_OVERFLOW, ERR_POISONED, ERR_UNEXP_CPL,
                        ERR_UR, IDX_BRIDGE_CTL, IDX_BUS, IDX_COMMAND, IDX_DEV_CAP, IDX_DEV_CTL,
                        IDX_LINK_CTL, IDX_SEC_STATUS, NUM_PORTS, ROLE_DOWN, ROLE_ISW, ROLE_UP,
-                       cell_of, completion_for, dwords_of, message, start)
+                       cell_of, completion_for, dwords_of, message, start, swap32)
 from test_cfg import check_completion, enumerate_switch, read_check, write
 
 CODE = {"cor": 0x30, "nonfatal": 0x31, "fatal": 0x33}
@@ -375,3 +375,70 @@ async def resets_and_link_control(dut):
     assert [len(bench.out[p]) for p in range(NUM_PORTS)] == \
         [c + (1 if p == up else 0) for p, c in enumerate(counts)], "work from before the reset came out"
     dut._log.info("core reset in mid-traffic and an access in the first cycle after it")
+
+
+@cocotb.test()
+async def msi_generation(dut):
+    """Switch events raise MSI on the upstream bridge and link changes on the bridges below."""
+    bench = await start(dut, seed=23, upstream=4)
+    await enumerate_switch(bench)
+    up = bench.upstream
+
+    async def pulse_event():
+        await FallingEdge(dut.i_clk)
+        dut.i_event_msi.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_event_msi.value = 0
+
+    def msi(port, address, data):
+        rid = bench.bridge_id(port)
+        if address >> 32:
+            return [0x60000001, (rid << 16) | 0xF, address >> 32, address & 0xFFFFFFFF,
+                    swap32(data)]
+        return [0x40000001, (rid << 16) | 0xF, address, swap32(data)]
+
+    # A switch event with MSI off sends nothing
+    since = len(bench.out[up])
+    await pulse_event()
+    await bench.idle(10)
+    assert posted_out(bench, up, since) == [], "MSI sent while disabled"
+
+    # Enable MSI on the upstream bridge with a 32-bit and then a 64-bit address
+    await write(bench, up, 33, 0xFEE00010)
+    await write(bench, up, 35, 0x4321)
+    await write(bench, up, 32, 1 << 16)
+    await pulse_event()
+    await bench.idle(10)
+    assert posted_out(bench, up, since) == [msi(up, 0xFEE00010, 0x4321)], "32-bit MSI"
+    await write(bench, up, 34, 0x00000002)
+    since = len(bench.out[up])
+    await pulse_event()
+    await bench.idle(10)
+    assert posted_out(bench, up, since) == [msi(up, 0x2FEE00010, 0x4321)], "64-bit MSI"
+    dut._log.info("switch event MSI sent with 32-bit and 64-bit addresses")
+
+    # Link changes raise MSI on the downstream bridge that has it enabled
+    await write(bench, 9, 33, 0xFEE01000)
+    await write(bench, 9, 35, 0x0099)
+    await write(bench, 9, 32, 1 << 16)
+    since = len(bench.out[up])
+    for port in (9, 11):
+        bench.link_up[port] = 0
+    bench.drive_static()
+    await bench.idle(10)
+    bench.link_up[9] = 1
+    bench.drive_static()
+    await bench.idle(10)
+    expected = [msi(9, 0xFEE01000, 0x0099)] * 2
+    assert posted_out(bench, up, since) == expected, "link change MSI"
+    bench.link_up = [1] * NUM_PORTS
+    bench.drive_static()
+    await bench.idle(10)
+
+    # No MSI without Bus Master Enable
+    await write(bench, up, IDX_COMMAND, 0x2)
+    since = len(bench.out[up])
+    await pulse_event()
+    await bench.idle(10)
+    assert posted_out(bench, up, since) == [], "MSI sent without Bus Master Enable"
+    dut._log.info("link change MSI and enable rules checked")

@@ -602,3 +602,36 @@ async def core_reset_latches_roles(dut):
         await RisingEdge(dut.i_clk)
         dut._log.info("roles 0x%08x latched as 0x%08x, upstream %d, error %d",
                       roles, active, upstream, error)
+
+
+@cocotb.test()
+async def event_msi_requests(dut):
+    """One MSI request each time an enabled event becomes pending."""
+    bench = await start(dut)
+    pulses = []
+
+    async def count():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(dut.o_event_msi.value):
+                pulses.append(1)
+
+    counter = cocotb.start_soon(count())
+    await pulse(dut, dut.i_disable_refused_event, 1)
+    await bench.write(REG["EVENT_ENABLE"][0], 1 << 4)
+    await bench.write(REG["EVENT_STATUS"][0], 0xFFFFFFFF)
+    assert len(pulses) == 0, "MSI request for a disabled event"
+    await pulse(dut, dut.i_disable_refused_event, 1)
+    await bench.write(REG["TOLERANCE"][0], 1)
+    assert len(pulses) == 1, f"{len(pulses)} requests for one event"
+    await pulse(dut, dut.i_disable_refused_event, 1)
+    await bench.write(REG["TOLERANCE"][0], 1)
+    assert len(pulses) == 1, "request for an event already pending"
+    await bench.write(REG["EVENT_STATUS"][0], 1 << 4)
+    await pulse(dut, dut.i_disable_refused_event, 1)
+    await pulse(dut, dut.i_notice_event, 1 << 3)
+    await bench.write(REG["TOLERANCE"][0], 1)
+    assert len(pulses) == 2, "no request after the event was cleared"
+    counter.cancel()
+    dut._log.info("MSI requests follow newly pending enabled events")
