@@ -47,6 +47,7 @@ class Frame:
     sent: int = 0
     truncated: bool = False
     overflow: bool = False
+    extra: int = 0
     expect: object = None
 
     @property
@@ -66,9 +67,11 @@ class RxEnv:
         self.seg1_idle_prob = 0.0
         self.return_prob = 0.5
         self.hold_returns = False
+        self.return_in_order = False
         self.check_credits = True
         self.queue = deque()
-        self.stats = {"double_starts": 0, "tlps": 0, "cells": 0, "errors": 0, "overflows": 0}
+        self.stats = {"double_starts": 0, "tlps": 0, "cells": 0, "errors": 0, "overflows": 0,
+                      "lost_end_seg0": 0, "lost_end_seg1": 0}
         self.hold_seen = False
         self.cfg_pending = False
         self.reset_model()
@@ -76,6 +79,7 @@ class RxEnv:
     # Model state that a core reset clears
     def reset_model(self):
         self.cur = None
+        self.dangling = None
         self.frames = deque()
         self.cell_frames = deque()
         self.open_stream = None
@@ -173,13 +177,25 @@ class RxEnv:
         if not self.link or self.rng.random() < self.gap_prob:
             return None
         any_seg = False
+        idle_after_unended = 0
         for s in range(2):
             if self.cur is None:
-                if not self.queue or (s == 1 and self.rng.random() < self.seg1_idle_prob):
+                start = bool(self.queue) and not (s == 1 and self.rng.random() < self.seg1_idle_prob)
+                if start:
+                    dec = m.decode(self.queue[0].words, self.cfg)
+                    start = self.queue[0].ignore_credits or self.partner_allows(dec)
+                if not start:
+                    # An idle segment after a TLP without end is taken as more of it
+                    if self.dangling is not None:
+                        idle_after_unended += 1
                     continue
-                dec = m.decode(self.queue[0].words, self.cfg)
-                if not self.queue[0].ignore_credits and not self.partner_allows(dec):
-                    continue
+                if self.dangling is not None:
+                    self.dangling.extra += idle_after_unended
+                    idle_after_unended = 0
+                    self.dangling = None
+                if self.frames and not self.frames[-1].has_end and \
+                        self.frames[-1].sent == self.frames[-1].segments:
+                    self.stats[f"lost_end_seg{s}"] += 1
                 self.cur = self.queue.popleft()
                 self.partner_consume(dec)
                 self.frames.append(self.cur)
@@ -196,14 +212,19 @@ class RxEnv:
                 if f.has_end:
                     eop |= 1 << s
                     eop_dw |= (len(seg) - 1) << (4 * s)
+                else:
+                    self.dangling = f
                 self.cur = None
         if not any_seg:
             return None
+        if self.dangling is not None:
+            self.dangling.extra += idle_after_unended
         if len(starts) == 2:
             self.stats["double_starts"] += 1
         return data, sop, eop, eop_dw, starts
 
     def truncate_open(self):
+        self.dangling = None
         if self.cur is not None:
             self.cur.truncated = True
             self.log.info("cycle %d: %s cut by the link going down after %d segments",
@@ -214,6 +235,11 @@ class RxEnv:
     def build_returns(self):
         ret = [[[0, 0] for _ in range(3)] for _ in range(2)]
         if self.hold_returns or not self.pending_returns:
+            return ret
+        if self.return_in_order:
+            if self.rng.random() < self.return_prob:
+                v, c, dc = self.pending_returns.pop(0)
+                ret[v][c] = [1, dc]
             return ret
         keep = []
         for (v, c, dc) in self.pending_returns:
@@ -257,7 +283,10 @@ class RxEnv:
     # Checkers
     def expect_of(self, f):
         if f.expect is None:
-            f.expect = m.expect_tlp(f.name, f.words, self.cfg, f.overflow,
+            words = f.words
+            if f.extra:
+                words = words + [0] * (16 * f.segments - len(words) + 16 * f.extra)
+            f.expect = m.expect_tlp(f.name, words, self.cfg, f.overflow,
                                     f.has_end and not f.truncated,
                                     f.sent if f.truncated else None)
         return f.expect

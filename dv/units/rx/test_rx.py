@@ -38,7 +38,7 @@ async def run_table(env, table):
 
 
 async def new_env(dut, cfg, seed=1):
-    env = RxEnv(dut, cfg, seed)
+    env = RxEnv(dut, cfg, seed * 1000 + cocotb.RANDOM_SEED)
     await env.start()
     return env
 
@@ -74,14 +74,18 @@ async def routing_upstream(dut):
         ("cpl to bus 0x35", m.cpl(0x3508, 4), F, N),
         ("cpl to downstream bridge 4", m.cpl(0x0220, 1), L, N),
         ("cpl to upstream bridge", m.cpl(0x0100, 1), L, N),
+        ("cpl to bus 1 device 3", m.cpl(0x0118, 1), D, E_CPL),
         ("cpl to bus 2 device 20", m.cpl(0x02A0, 1), D, E_CPL),
         ("cpl to bus 0", m.cpl(0x0008, 1), D, E_CPL),
+        ("cpl to bus 2 device 16", m.cpl(0x0280, 1), D, E_CPL),
         ("cpl to port 9, link down", m.cpl(0x9000, 0), D, E_CPL),
         ("cfg0 read", m.cfg(False, 1, 0), L, N),
         ("cfg0 write", m.cfg(False, 1, 0, write=True), L, N),
         ("cfg1 to bridge 3", m.cfg(True, 2, 3), L, N),
         ("cfg1 to bus 2 device 0", m.cfg(True, 2, 0), U, E_UR),
         ("cfg1 to bus 2 device 20", m.cfg(True, 2, 20, write=True), U, E_UR),
+        ("cfg1 to bus 2 device 16", m.cfg(True, 2, 16), U, E_UR),
+        ("cfg1 to bus 2 device 15", m.cfg(True, 2, 15), L, N),
         ("cfg1 to port 3 secondary, rewritten", m.cfg(True, 0x30, 0, write=True), F, N),
         ("cfg1 to port 3 subordinate", m.cfg(True, 0x31, 0), F, N),
         ("cfg1 outside the bus range", m.cfg(True, 0, 0), U, E_UR),
@@ -98,6 +102,9 @@ async def routing_upstream(dut):
         ("address message to port 6", m.msg(m.MR_ADDR, 0x40, addr=window(6)), F, N),
         ("intx from the upstream port", m.msg(m.MR_LOCAL, m.CODE_ASSERT_INTA), D, E_MAL),
     ]
+    decoy = m.mem_wr(window(1), 40)
+    decoy[16:19] = [m.dw0(0, 0b00101, 1), 0x0100_000F, 0x30 << 24]
+    table.append(("write whose second segment looks like a Type 1 header", decoy, F, N))
     await run_table(env, table)
 
     # Upstream bridge memory space disabled
@@ -164,6 +171,35 @@ async def routing_downstream(dut):
 
 
 @cocotb.test()
+async def routing_upstream_port5(dut):
+    """Routing with the upstream role on port 5, seen from both sides."""
+    cfg = m.standard_cfg(5, 5)
+    cfg.bridges[0].sec, cfg.bridges[0].sub = 3, 15
+    env = await new_env(dut, cfg, seed=9)
+    F, L, U, D = m.ACT_FWD, m.ACT_LOCAL, m.ACT_UR, m.ACT_DROP
+    N, E_UR, E_CPL = m.ERR_NONE, m.ERR_UR, m.ERR_UNEXP_CPL
+    await run_table(env, [
+        ("cfg1 to bridge 0", m.cfg(True, 2, 0), L, N),
+        ("cfg1 to bus 2 device 5", m.cfg(True, 2, 5), U, E_UR),
+        ("cfg1 to bus 2 device 16", m.cfg(True, 2, 16), U, E_UR),
+        ("cfg1 to port 0 secondary, rewritten", m.cfg(True, 3, 0, write=True), F, N),
+        ("mwr to port 0", m.mem_wr(window(0), 4), F, N),
+        ("cpl to port 0", m.cpl(0x0700, 1), F, N),
+        ("broadcast skips the upstream port", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF), m.ACT_BCAST, N),
+    ])
+    cfg2 = m.standard_cfg(0, 5)
+    cfg2.bridges[0].sec, cfg2.bridges[0].sub = 3, 15
+    await change_cfg(env, cfg2)
+    await run_table(env, [
+        ("mwr from port 0 to the host", m.mem_wr(0x4000_0000, 4), F, N),
+        ("cpl from port 0 to its own range", m.cpl(0x0700, 1), D, E_CPL),
+        ("assert intB from port 0", m.msg(m.MR_LOCAL, m.CODE_ASSERT_INTA + 1), F, N),
+        ("mrd from port 0 to port 1", m.mem_rd(window(1), 4, ido=True, rid=0x0700), F, N),
+    ])
+    env.log.info("upstream port 5: %d TLPs checked", env.stats["tlps"])
+
+
+@cocotb.test()
 async def malformed(dut):
     """Format, type, length, payload size, digest and prefix checks."""
     cfg = m.standard_cfg(UP, UP)
@@ -220,18 +256,24 @@ async def cut_and_missing_end(dut):
     env.send("good write after the cuts", m.mem_wr(w1, 16))
     await env.drain()
 
-    # Lost end found in segment 0 (cell held back) and in segment 1
-    env.send("no end, two segments", m.mem_wr(w1, 20), has_end=False)
+    # Lost end found in segment 0 (cell held back) and in segment 1. Length 64 keeps the
+    # allowance at 9 cells, so these TLPs are closed by the next start, not cut.
+    def unended(ndw):
+        return m.tlp(2, 0, 64, [0, w1], payload=ndw)
+
+    env.send("no end, two segments", unended(20), has_end=False)
     env.send("next start in segment 0", m.mem_wr(w1, 2))
-    env.send("one segment", m.mem_rd(w1, 1))
-    env.send("no end, three segments from segment 1", m.mem_wr(w1, 40), has_end=False)
+    env.send("no end, two segments from segment 1", unended(20), has_end=False)
     env.send("next start in segment 1", m.mem_rd(w1, 1))
-    env.send("no end, one segment", m.mem_rd(w1, 1), has_end=False)
+    env.send("no end, one segment in segment 0", unended(4), has_end=False)
     env.send("start right after it", m.cpl(0x1100, 1))
+    env.send("no end, three segments from segment 0", unended(40), has_end=False)
+    env.send("next start in segment 1 again", m.mem_rd(w1, 1))
     await env.drain()
+    assert env.stats["lost_end_seg0"] >= 1 and env.stats["lost_end_seg1"] >= 3, env.stats
 
     # Three ends and five cells in one beat
-    env.send("no end before two short TLPs", m.mem_wr(w1, 24), has_end=False)
+    env.send("no end before two short TLPs", unended(24), has_end=False)
     env.send("two cells", m.mem_wr(w1, 12))
     env.send("two more cells", m.mem_wr(w1, 13))
     env.send("trailing read", m.mem_rd(w1, 1))
@@ -289,7 +331,15 @@ def random_tlp(rng, cfg, bad_prob=0.0):
 async def random_run(env, rng, count, bad_prob):
     for i in range(count):
         name, words = random_tlp(rng, env.cfg, bad_prob)
-        env.send(f"#{i} {name}", words)
+        pick = rng.random()
+        if pick < bad_prob / 2:
+            env.send(f"#{i} unended", m.tlp(2, 0, 64, [0, window(1)], payload=rng.randrange(1, 60)),
+                     has_end=False)
+        elif pick < bad_prob:
+            env.send(f"#{i} overlong", m.tlp(2, 0, rng.randrange(1, 16), [0, window(1)],
+                                             payload=rng.randrange(20, 120)))
+        else:
+            env.send(f"#{i} {name}", words)
         if i % 50 == 49:
             await env.run(rng.randrange(20, 60))
             env.log.info("cycle %d: %d TLPs sent, %d delivered, %d double starts",
@@ -301,7 +351,7 @@ async def back_to_back_random(dut):
     """Random mix at two starts per beat, with gaps, lost credits returns and errors."""
     cfg = m.standard_cfg(UP, UP)
     env = await new_env(dut, cfg, seed=5)
-    rng = random.Random(11)
+    rng = random.Random(11 + cocotb.RANDOM_SEED)
 
     # Dense traffic, no gaps, fast returns
     env.gap_prob, env.seg1_idle_prob, env.return_prob = 0.0, 0.0, 0.8
@@ -384,8 +434,37 @@ async def link_fall_and_rise(dut):
     await env.run(1)
     await env.drain()
 
+    # Posted data returned one credit at a time, so the hold ends exactly at the minimum
+    env.hold_returns = True
+    for i in range(16):
+        env.send(f"4-byte write {i}", m.mem_wr(0x4000_0000, 1))
+    for i in range(19):
+        env.send(f"256-byte write {i}", m.mem_wr(0x4000_0000, 64))
+    await env.run(100)
+    env.log.info("cycle %d: %d queued, posted data free %d", env.cycle, len(env.queue),
+                 env.free(0, m.CLS_P, 1))
+    env.link = False
+    await env.run(10)
+    env.log.info("cycle %d: after the fall, posted data free %d, hold %d, pending %s", env.cycle,
+                 env.free(0, m.CLS_P, 1), env.hold, env.pending_returns[:3])
+    env.hold_returns = False
+    env.return_in_order = True
+    env.return_prob = 0.5
+    held_between = False
+    while env.hold:
+        held_between |= 8 <= env.free(0, m.CLS_P, 1) < 16
+        await env.step()
+    env.log.info("cycle %d: hold released with %d posted data credits free", env.cycle,
+                 env.free(0, m.CLS_P, 1))
+    assert held_between, "the hold must last while 8 to 15 posted data credits are free"
+    assert 16 <= env.free(0, m.CLS_P, 1) <= 32
+    await env.run(20)
+    env.return_in_order = False
+    env.link = True
+    await env.drain()
+
     # Flap again with TLPs in flight, then more traffic
-    rng = random.Random(17)
+    rng = random.Random(17 + cocotb.RANDOM_SEED)
     await random_run_down(env, rng, 100)
     await env.run(10)
     env.link = False
@@ -413,7 +492,7 @@ async def reset_mid_traffic(dut):
     """Core reset under traffic, then a TLP in the first cycle after it."""
     cfg = m.standard_cfg(UP, UP)
     env = await new_env(dut, cfg, seed=8)
-    rng = random.Random(23)
+    rng = random.Random(23 + cocotb.RANDOM_SEED)
     env.return_prob = 0.3
     for round_ in range(3):
         await random_run(env, rng, 120, 0.05)
