@@ -3,7 +3,8 @@ module ins_tx_out
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-  parameter int  WINDOW    = 16,
+  parameter int  WINDOW    = 32,
+  parameter int  LOOKAHEAD = 16,
   parameter int  UR_DEPTH  = 4,
   localparam int WIN_PTR_W = $clog2(WINDOW),
   localparam int WIN_CNT_W = $clog2(WINDOW + 1)
@@ -173,17 +174,22 @@ module ins_tx_out
   // Pick the oldest cells still to be read
   always_comb begin
     logic [2:0] found;
+    logic [TXQ_BANKS-1:0] banks;
     found = '0;
+    banks = '0;
     o_rd_valid = '0;
     for (int l = 0; l < LANES; l++) begin
       rd_slot[l]   = '0;
       o_rd_addr[l] = '0;
     end
-    for (int j = 0; j < WINDOW; j++) begin
+    for (int j = 0; j < LOOKAHEAD; j++) begin
       logic [WIN_PTR_W-1:0] idx;
-      idx = win_head_r + WIN_PTR_W'(j);
+      logic [TXQ_BANK_W-1:0] bank;
+      idx  = win_head_r + WIN_PTR_W'(j);
+      bank = slot_r[idx].addr[TXQ_ADDR_W-1-:TXQ_BANK_W];
       if ((32'(j) < 32'(win_count_r)) && !slot_fetched_r[idx] && !slot_pending_r[idx] &&
-          (found < 3'(LANES))) begin
+          !banks[bank] && (found < 3'(LANES))) begin
+        banks[bank] = 1'b1;
         o_rd_valid[found[1:0]] = 1'b1;
         o_rd_addr[found[1:0]]  = slot_r[idx].addr;
         rd_slot[found[1:0]]    = idx;

@@ -388,3 +388,32 @@ async def link_down_and_up(dut):
     lost = h.check_discards()
     dut._log.info("after a one-cycle flap: %d TLPs discarded in all", lost)
     h.finish()
+
+
+@cocotb.test()
+async def throughput(dut):
+    """Sustained rate of 256-byte writes and of one-cell TLPs with open credits and no backpressure."""
+    h = await start(dut)
+    h.inf = [[True] * 6 for _ in range(2)]
+    for uid in range(1, 401):
+        h.push(build(uid, 0, P, 1, 64, rng=h.rng))
+    await h.run(100)
+    first = len(h.sent)
+    await h.run(400)
+    rate = (len(h.sent) - first) / 400
+    dut._log.info("256-byte writes: %.3f TLPs a cycle, %.1f bytes a cycle (line rate needs 0.281)",
+                  rate, rate * 272)
+    await h.drain()
+    assert rate >= 0.29, "256-byte writes below line rate"
+
+    base = len(h.sent)
+    for uid in range(1001, 3001):
+        h.push(build(uid, uid % 2, NP, 1, rng=h.rng))
+    await h.run(100)
+    first = len(h.sent)
+    await h.run(400)
+    rate = (len(h.sent) - first) / 400
+    dut._log.info("one-cell reads: %.3f TLPs a cycle", rate)
+    await h.drain()
+    assert len(h.sent) - base == 2000
+    h.finish()
