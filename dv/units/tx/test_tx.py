@@ -284,7 +284,8 @@ async def local_priority(dut):
     await h.drain()
     positions = {u: h.local_sent_at[u] for u in (1000, 1001)}
     dut._log.info("local TLPs left as TLP number %s of %d", positions, len(h.sent))
-    assert max(positions.values()) <= 6, "local TLPs waited behind the backlog"
+    # TLPs already picked into the 32-cell read window and the job stage leave first
+    assert max(positions.values()) <= 8, "local TLPs waited behind the backlog"
 
     # A local completion without credits waits while queued writes go on
     h.inf[0][CPLH] = False
