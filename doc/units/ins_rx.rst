@@ -30,7 +30,7 @@ Two TLPs can start and two can end in one beat. Both header lanes are complete, 
 Cells
 -----
 
-A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can have five cells to write. The fifth waits one cycle in a carry register, and the unit never needs more than one carry cell.
+Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can have five cells to write. The fifth waits one cycle in a carry register, and the unit never needs more than one carry cell.
 
 A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through an eight-entry queue.
 
@@ -64,7 +64,7 @@ The header lane decodes dword 0 to 3 of the TLP's first segment. The checks belo
 
 Max_Payload_Size comes from ``i_bridge[i_port_id].mps``. Code 000b means 128 bytes, and every other code is taken as 256 bytes, the largest payload the switch supports. The digest is counted but its ECRC is not checked.
 
-Every TLP has a cell allowance. It is one cell for a TLP that fails a header check (the first four rows) or overflows its credits. Otherwise it is the cells that its data credits can fill with a 4-dword header and a digest, ``(d + 1) / 2 + 1`` for d data credits (integer division), and never more than 9. A TLP that reaches its allowance without ending is cut there. Its cell at the allowance carries ``last``, the descriptor is issued, and the rest of the TLP is discarded up to its end or the next start. A TLP that loses its end is cut at the cell written last. A well-formed TLP never reaches its cut, so a cut is always an error.
+Every TLP has a cell allowance. It is one cell for a TLP that fails a header check (the first four rows) or overflows its credits. Otherwise it is the cells that its data credits can fill with a 4-dword header and a digest, ``(d + 1) / 2 + 1`` for d data credits (integer division), and never more than 9. A TLP that reaches its allowance without ending is cut there. Its cell at the allowance carries ``last``, the descriptor is issued, and the rest of the TLP is discarded up to its end or the next start. A TLP that loses its end is cut at the cell written last, which is found when the next TLP starts or the link goes down. A well-formed TLP never reaches its cut, so a cut is always an error.
 
 A TLP that fails a check gets ``ACT_DROP`` and one entry on ``o_err``. The unit returns its credits itself in the cycle its descriptor is presented.
 
@@ -161,7 +161,9 @@ Flow-control credits
 Credit budgets
 ~~~~~~~~~~~~~~
 
-The ingress buffer's 1024 cells are split into fixed budgets per VC and class. 40 cells are held back: 16 for the bank-placement margin and 24 for the header cells of TLPs that overflow their credits, which are written before their drop frees them. Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the condition is ``H + min(D, floor((D + H) / 2)) <= cells``.
+The ingress buffer lets the receive unit cover at most 598 of its 1024 cells with credits (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 598 cells, 24 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 8 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 22 of these cells exist at once. The other 574 cells are split into fixed budgets per VC and class.
+
+Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the exact condition is ``H + min(D, floor((D + H) / 2)) <= cells``. The budgets also meet the ingress buffer's rougher bound ``H + ceil((H + D) / 2)`` (``2H`` for NP when that is smaller).
 
 .. list-table::
    :header-rows: 1
@@ -174,34 +176,34 @@ The ingress buffer's 1024 cells are split into fixed budgets per VC and class. 4
      - Data credits
    * - 0
      - P
-     - 320
-     - 107
-     - 320
+     - 200
+     - 69
+     - 192
    * - 0
      - NP
-     - 96
-     - 64
+     - 56
      - 32
+     - 16
    * - 0
      - CPL
-     - 192
-     - 43
-     - 256
+     - 140
+     - 50
+     - 128
    * - 1
      - P
-     - 192
+     - 90
+     - 38
      - 64
-     - 192
    * - 1
      - NP
-     - 64
-     - 48
+     - 28
      - 16
+     - 8
    * - 1
      - CPL
-     - 120
-     - 37
-     - 128
+     - 60
+     - 29
+     - 32
 
 A posted TLP never waits for NP or CPL space and one VC never waits for the other, because the budgets do not overlap.
 
@@ -263,3 +265,42 @@ Reset
 -----
 
 ``i_rst_n`` clears the framing state, the pipeline valid bits, the carry cell, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
+
+Limitations
+-----------
+
+* The ECRC of a digest is forwarded but not checked, and the operand length of an AtomicOp is checked only against Max_Payload_Size.
+* A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
+* Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
+
+Verification
+------------
+
+The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, and a Python model written from this specification predicts every cell, descriptor, error, profiler sample, statistic and credit output. A link-partner model sends TLPs under the credits it sees on ``o_rx_fc_*``, two starts per beat where it can, with optional idle beats and idle segments. A buffer model returns credits in random order or in order. The credit outputs and ``o_fc_hold`` are compared with the model in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - ``routing_upstream``
+     - Every routing row for a TLP on the upstream port, disabled memory space, a target link down, the Type 1 to Type 0 rewrite, and a payload that looks like a Type 1 header at a segment start.
+   * - ``routing_downstream``
+     - Every routing row for a TLP on a downstream port, the inter-switch role, Bus Master Enable cleared and the upstream link down.
+   * - ``routing_upstream_port5``
+     - The upstream role on a port other than 0, seen from both sides.
+   * - ``malformed``
+     - Fmt and Type, prefixes, Length of configuration and I/O requests, Max_Payload_Size at 128 and 256 bytes, Length 0, short and long TLPs, TD with and without a digest.
+   * - ``cut_and_missing_end``
+     - Overlong TLPs cut at 1, 2 and 9 cells, lost ends found in either segment, three ends and five cells in one beat, and a TLP cut by the link going down.
+   * - ``back_to_back_random``
+     - 600 random TLPs, dense and with gaps, with malformed, unended and overlong ones mixed in, and slow credit returns.
+   * - ``receiver_overflow``
+     - 4 posted writes past the VC 0 posted data credits and 22 reads past the VC 1 non-posted header credits, then recovery.
+   * - ``link_fall_and_rise``
+     - The hold with no credit free, the hold lasting until exactly the minimum is free, the frozen advertisement, a TLP in the first cycle after the link rises, and flaps with TLPs in flight.
+   * - ``reset_mid_traffic``
+     - Three core resets under random traffic, each followed by a TLP in the first cycle after reset.
+
+All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12.

@@ -39,12 +39,12 @@ module ins_rx_credit
     case ({
       vc, cls
     })
-      3'b0_00: return 8'd107;
-      3'b0_01: return 8'd64;
-      3'b0_10: return 8'd43;
-      3'b1_00: return 8'd64;
-      3'b1_01: return 8'd48;
-      default: return 8'd37;
+      3'b0_00: return 8'd69;
+      3'b0_01: return 8'd32;
+      3'b0_10: return 8'd50;
+      3'b1_00: return 8'd38;
+      3'b1_01: return 8'd16;
+      default: return 8'd29;
     endcase
   endfunction
 
@@ -52,12 +52,12 @@ module ins_rx_credit
     case ({
       vc, cls
     })
-      3'b0_00: return 12'd320;
-      3'b0_01: return 12'd32;
-      3'b0_10: return 12'd256;
-      3'b1_00: return 12'd192;
-      3'b1_01: return 12'd16;
-      default: return 12'd128;
+      3'b0_00: return 12'd192;
+      3'b0_01: return 12'd16;
+      3'b0_10: return 12'd128;
+      3'b1_00: return 12'd64;
+      3'b1_01: return 12'd8;
+      default: return 12'd32;
     endcase
   endfunction
 

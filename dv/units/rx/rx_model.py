@@ -11,9 +11,11 @@ CLS_P, CLS_NP, CLS_CPL = range(3)
 ROLE_DOWN, ROLE_UP, ROLE_ISW = range(3)
 
 # Credit budgets per VC, class order P, NP, CPL
-HDR_LIMIT = ((107, 64, 43), (64, 48, 37))
-DATA_LIMIT = ((320, 32, 256), (192, 16, 128))
-CELL_BUDGET = ((320, 96, 192), (192, 64, 120))
+HDR_LIMIT = ((69, 32, 50), (38, 16, 29))
+DATA_LIMIT = ((192, 16, 128), (64, 8, 32))
+CELL_BUDGET = ((200, 56, 140), (90, 28, 60))
+RX_CELLS = 598
+OVERFLOW_RESERVE = 24
 HDR_MOD = 256
 DATA_MOD = 4096
 
@@ -448,5 +450,9 @@ def fill_cells(dcred):
 
 
 def budget_holds(vc, cls):
+    """Both the exact bound and the ingress buffer's rougher one fit the budget."""
     h, d, cells = HDR_LIMIT[vc][cls], DATA_LIMIT[vc][cls], CELL_BUDGET[vc][cls]
-    return h + min(d, (d + h) // 2) <= cells
+    rough = h + -(-(h + d) // 2)
+    if cls == CLS_NP:
+        rough = min(rough, 2 * h)
+    return h + min(d, (d + h) // 2) <= cells and rough <= cells

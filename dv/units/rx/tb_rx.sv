@@ -2,43 +2,43 @@
 module tb_rx
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS = MAX_PORTS
+    parameter int NUM_PORTS = MAX_PORTS
 ) (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
-  input  logic [PORT_W-1:0]                       i_port_id,
-  input  logic                                    i_rx_valid,
-  input  logic [BEAT_W-1:0]                       i_rx_data,
-  input  logic [NUM_SEGS-1:0]                     i_rx_sop,
-  input  logic [NUM_SEGS-1:0]                     i_rx_eop,
-  input  logic [NUM_SEGS*DW_IDX_W-1:0]            i_rx_eop_dw,
-  input  logic                                    i_link_up,
-  input  logic [NUM_PORTS*$bits(bridge_cfg_t)-1:0] i_bridge,
-  input  mgmt_cfg_t                               i_cfg,
-  input  logic [NUM_PORTS-1:0]                    i_ports_up,
-  input  logic [NUM_VCS*NUM_CLASSES*$bits(credit_ret_t)-1:0] i_credit_ret,
-  output logic [NUM_VCS*6*DATA_CRED_W-1:0]        o_fc,
-  output logic                                    o_fc_hold,
-  output logic [CELLS_PER_BEAT*$bits(rx_cell_t)-1:0] o_cell,
-  output logic [NUM_SEGS*$bits(rx_desc_t)-1:0]    o_desc,
-  output logic [NUM_SEGS*$bits(prof_t)-1:0]       o_prof,
-  output logic [NUM_SEGS*$bits(rx_err_t)-1:0]     o_err,
-  output stat_t                                   o_stat
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic      [                                 PORT_W-1:0] i_port_id,
+    input  logic                                                    i_rx_valid,
+    input  logic      [                                 BEAT_W-1:0] i_rx_data,
+    input  logic      [                               NUM_SEGS-1:0] i_rx_sop,
+    input  logic      [                               NUM_SEGS-1:0] i_rx_eop,
+    input  logic      [                      NUM_SEGS*DW_IDX_W-1:0] i_rx_eop_dw,
+    input  logic                                                    i_link_up,
+    input  logic      [          NUM_PORTS*$bits(bridge_cfg_t)-1:0] i_bridge,
+    input  mgmt_cfg_t                                               i_cfg,
+    input  logic      [                              NUM_PORTS-1:0] i_ports_up,
+    input  logic      [NUM_VCS*NUM_CLASSES*$bits(credit_ret_t)-1:0] i_credit_ret,
+    output logic      [                  NUM_VCS*6*DATA_CRED_W-1:0] o_fc,
+    output logic                                                    o_fc_hold,
+    output logic      [        CELLS_PER_BEAT*$bits(rx_cell_t)-1:0] o_cell,
+    output logic      [              NUM_SEGS*$bits(rx_desc_t)-1:0] o_desc,
+    output logic      [                 NUM_SEGS*$bits(prof_t)-1:0] o_prof,
+    output logic      [               NUM_SEGS*$bits(rx_err_t)-1:0] o_err,
+    output stat_t                                                   o_stat
 );
 
-  bridge_cfg_t                      bridge     [NUM_PORTS];
-  credit_ret_t                      credit_ret [NUM_VCS][NUM_CLASSES];
-  logic [NUM_SEGS-1:0][DW_IDX_W-1:0] eop_dw;
-  logic [HDR_CRED_W-1:0]            fc_ph      [NUM_VCS];
-  logic [DATA_CRED_W-1:0]           fc_pd      [NUM_VCS];
-  logic [HDR_CRED_W-1:0]            fc_nph     [NUM_VCS];
-  logic [DATA_CRED_W-1:0]           fc_npd     [NUM_VCS];
-  logic [HDR_CRED_W-1:0]            fc_cplh    [NUM_VCS];
-  logic [DATA_CRED_W-1:0]           fc_cpld    [NUM_VCS];
-  rx_cell_t                         cells      [CELLS_PER_BEAT];
-  rx_desc_t                         desc       [NUM_SEGS];
-  prof_t                            prof       [NUM_SEGS];
-  rx_err_t                          err        [NUM_SEGS];
+  bridge_cfg_t                                 bridge    [     NUM_PORTS];
+  credit_ret_t                                 credit_ret[       NUM_VCS] [NUM_CLASSES];
+  logic        [   NUM_SEGS-1:0][DW_IDX_W-1:0] eop_dw;
+  logic        [ HDR_CRED_W-1:0]               fc_ph     [       NUM_VCS];
+  logic        [DATA_CRED_W-1:0]               fc_pd     [       NUM_VCS];
+  logic        [ HDR_CRED_W-1:0]               fc_nph    [       NUM_VCS];
+  logic        [DATA_CRED_W-1:0]               fc_npd    [       NUM_VCS];
+  logic        [ HDR_CRED_W-1:0]               fc_cplh   [       NUM_VCS];
+  logic        [DATA_CRED_W-1:0]               fc_cpld   [       NUM_VCS];
+  rx_cell_t                                    cells     [CELLS_PER_BEAT];
+  rx_desc_t                                    desc      [      NUM_SEGS];
+  prof_t                                       prof      [      NUM_SEGS];
+  rx_err_t                                     err       [      NUM_SEGS];
 
   // Unpack inputs
   assign eop_dw = i_rx_eop_dw;
@@ -47,8 +47,11 @@ module tb_rx
   end
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_ret_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_ret_cls
-      assign credit_ret[v][c] =
-          i_credit_ret[(v*NUM_CLASSES+c)*$bits(credit_ret_t)+:$bits(credit_ret_t)];
+      assign credit_ret[v][c] = i_credit_ret[(v*NUM_CLASSES+c)*$bits(
+          credit_ret_t
+      )+:$bits(
+          credit_ret_t
+      )];
     end
   end
 
@@ -71,33 +74,33 @@ module tb_rx
   end
 
   ins_rx #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_dut (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_port_id   (i_port_id),
-    .i_rx_valid  (i_rx_valid),
-    .i_rx_data   (i_rx_data),
-    .i_rx_sop    (i_rx_sop),
-    .i_rx_eop    (i_rx_eop),
-    .i_rx_eop_dw (eop_dw),
-    .i_link_up   (i_link_up),
-    .o_rx_fc_ph  (fc_ph),
-    .o_rx_fc_pd  (fc_pd),
-    .o_rx_fc_nph (fc_nph),
-    .o_rx_fc_npd (fc_npd),
-    .o_rx_fc_cplh(fc_cplh),
-    .o_rx_fc_cpld(fc_cpld),
-    .o_fc_hold   (o_fc_hold),
-    .i_bridge    (bridge),
-    .i_cfg       (i_cfg),
-    .i_ports_up  (i_ports_up),
-    .o_cell      (cells),
-    .o_desc      (desc),
-    .i_credit_ret(credit_ret),
-    .o_prof      (prof),
-    .o_err       (err),
-    .o_stat      (o_stat)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_id   (i_port_id),
+      .i_rx_valid  (i_rx_valid),
+      .i_rx_data   (i_rx_data),
+      .i_rx_sop    (i_rx_sop),
+      .i_rx_eop    (i_rx_eop),
+      .i_rx_eop_dw (eop_dw),
+      .i_link_up   (i_link_up),
+      .o_rx_fc_ph  (fc_ph),
+      .o_rx_fc_pd  (fc_pd),
+      .o_rx_fc_nph (fc_nph),
+      .o_rx_fc_npd (fc_npd),
+      .o_rx_fc_cplh(fc_cplh),
+      .o_rx_fc_cpld(fc_cpld),
+      .o_fc_hold   (o_fc_hold),
+      .i_bridge    (bridge),
+      .i_cfg       (i_cfg),
+      .i_ports_up  (i_ports_up),
+      .o_cell      (cells),
+      .o_desc      (desc),
+      .i_credit_ret(credit_ret),
+      .o_prof      (prof),
+      .o_err       (err),
+      .o_stat      (o_stat)
   );
 
 endmodule

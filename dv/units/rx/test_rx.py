@@ -30,7 +30,10 @@ def expect_model(env, name, words, action, err):
 async def run_table(env, table):
     for name, words, action, err in table:
         expect_model(env, name, words, action, err)
-        env.send(name, words)
+        dec = m.decode(words, env.cfg)
+        vc = (env.cfg.tc_vc >> dec.tc) & 1
+        # A TLP larger than the whole advertisement can only come from a faulty partner
+        env.send(name, words, ignore_credits=dec.data_credits > m.DATA_LIMIT[vc][dec.cls])
     env.log_each = True
     await env.drain()
     env.log_each = False
@@ -374,22 +377,28 @@ async def receiver_overflow(dut):
     """TLPs beyond the advertised credits are dropped and their credits returned."""
     cfg = m.standard_cfg(UP, UP)
     env = await new_env(dut, cfg, seed=6)
+    for v in range(2):
+        for c in range(3):
+            assert m.budget_holds(v, c), f"credits of VC {v} class {c} overrun their cells"
+    assert sum(map(sum, m.CELL_BUDGET)) + m.OVERFLOW_RESERVE <= m.RX_CELLS
+
+    # Posted data of VC 0 and non-posted headers of VC 1 run out
+    writes = m.DATA_LIMIT[0][m.CLS_P] // 16
+    reads = m.HDR_LIMIT[1][m.CLS_NP]
     env.hold_returns = True
-    for i in range(24):
+    for i in range(writes + 4):
         env.send(f"256-byte write {i}", m.mem_wr(window(1), 64), ignore_credits=True)
-    for i in range(70):
+    for i in range(reads + 22):
         env.send(f"read {i}", m.mem_rd(window(2), 1, tc=6), ignore_credits=True)
     await env.run(200)
     env.log.info("cycle %d: %d TLPs overflowed their credits", env.cycle, env.stats["overflows"])
     env.hold_returns = False
     await env.drain()
     env.check_totals()
-
-    # 4 writes past 320 posted data credits, 22 reads past 48 non-posted headers
     assert env.stats["overflows"] == 26, f"saw {env.stats['overflows']} overflows, expected 26"
 
     # Credits are whole again, so a full set fits
-    for i in range(20):
+    for i in range(writes):
         env.send(f"write after recovery {i}", m.mem_wr(window(1), 64), ignore_credits=True)
     await env.drain()
     assert env.stats["overflows"] == 26, "overflow after the credits were returned"
@@ -404,9 +413,9 @@ async def link_fall_and_rise(dut):
 
     # Fill the posted and non-posted credits and keep them
     env.hold_returns = True
-    for i in range(20):
+    for i in range(m.DATA_LIMIT[0][m.CLS_P] // 16):
         env.send(f"256-byte write {i}", m.mem_wr(0x4000_0000, 64))
-    for i in range(64):
+    for i in range(m.HDR_LIMIT[0][m.CLS_NP]):
         env.send(f"read {i}", m.mem_rd(0x4000_0000, 1))
     await env.run(150)
     assert not env.queue, "credits should admit every TLP"
@@ -438,7 +447,7 @@ async def link_fall_and_rise(dut):
     env.hold_returns = True
     for i in range(16):
         env.send(f"4-byte write {i}", m.mem_wr(0x4000_0000, 1))
-    for i in range(19):
+    for i in range(m.DATA_LIMIT[0][m.CLS_P] // 16 - 1):
         env.send(f"256-byte write {i}", m.mem_wr(0x4000_0000, 64))
     await env.run(100)
     env.log.info("cycle %d: %d queued, posted data free %d", env.cycle, len(env.queue),
