@@ -7,7 +7,10 @@ module ins_bal
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
+    // The balancer reads only its own fields of the shared settings
+    /* verilator lint_off UNUSEDSIGNAL */
     input mgmt_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Lookups and byte counts from every ingress
     input  bal_req_t i_req [NUM_PORTS][NUM_SEGS],

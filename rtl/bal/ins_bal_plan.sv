@@ -27,6 +27,7 @@ module ins_bal_plan
 );
 
   localparam int COUNT_W = 24;
+  localparam int SEL_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int TREE_LAT = 4;
   localparam int SETTLE_W = $clog2(TREE_LAT + 2);
 
@@ -80,7 +81,7 @@ module ins_bal_plan
       threshold_r <= '0;
     end else begin
       window_r    <= (window_end || i_window == '0) ? '0 : window_r + 1'b1;
-      threshold_r <= COUNT_W'(i_tolerance * i_window);
+      threshold_r <= (COUNT_W'(i_tolerance) * COUNT_W'(i_window)) >> 1;
     end
   end
 
@@ -142,7 +143,7 @@ module ins_bal_plan
       if (k >= (PLANE_W + 1)'(NUM_PLANES)) begin
         k = k - (PLANE_W + 1)'(NUM_PLANES);
       end
-      if (i_accept_nxt[k[PLANE_W-1:0]]) begin
+      if (i_accept_nxt[k[SEL_W-1:0]]) begin
         next_plane = k[PLANE_W-1:0];
       end
     end
@@ -209,7 +210,7 @@ module ins_bal_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> !o_clear);
   a_write_accepting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_valid |-> i_accept_nxt[o_wr_plane] && o_wr_plane != i_rd_last);
+    o_wr_valid |-> i_accept_nxt[o_wr_plane[SEL_W-1:0]] && o_wr_plane != i_rd_last);
 `endif
 
 endmodule

@@ -31,73 +31,18 @@ module ins_bal_table
     output logic [ PLANE_W-1:0] o_rd_last
 );
 
+  localparam int SEL_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int PSEL_W = $clog2(NUM_PORTS);
+
   // Bucket index h modulo 3, the only plane count that is not a power of two
+  // verilog_format: off
   localparam logic [1:0] MOD3[64] = '{
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0
+    2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0,
+    2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1,
+    2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2,
+    2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0, 2'd1, 2'd2, 2'd0
   };
+  // verilog_format: on
 
   typedef logic [PLANE_W-1:0] plane_t;
 
@@ -180,8 +125,8 @@ module ins_bal_table
         row = BUCKET_W'(p * GROUP) | BUCKET_W'(h);
         for (int j = 0; j < NUM_PLANES; j++) begin
           cand[j]  = (j == 0) ? primary(h, i_accept_nxt) : entry_r[row][j];
-          valid[j] = (FILL_W'(j) < fill_r[row]) && i_accept_nxt[cand[j]];
-          calm[j]  = valid[j] && !i_congested[cand[j]][req_r[p][l].egress];
+          valid[j] = (FILL_W'(j) < fill_r[row]) && i_accept_nxt[cand[j][SEL_W-1:0]];
+          calm[j]  = valid[j] && !i_congested[cand[j][SEL_W-1:0]][req_r[p][l].egress[PSEL_W-1:0]];
         end
         usable = (calm != '0) ? calm : valid;
 
@@ -201,7 +146,7 @@ module ins_bal_table
           if (at >= (PLANE_W + 1)'(NUM_PLANES)) begin
             at = at - (PLANE_W + 1)'(NUM_PLANES);
           end
-          if (!found && usable[at[PLANE_W-1:0]]) begin
+          if (!found && usable[at[SEL_W-1:0]]) begin
             found = 1'b1;
             pos   = at[PLANE_W-1:0];
           end
@@ -211,7 +156,7 @@ module ins_bal_table
         ptr_write[p][l]     = 1'b0;
         ptr_nxt[p][l]       = '0;
         if (i_adaptive[req_r[p][l].vc]) begin
-          rsp_nxt[p][l].plane = cand[pos];
+          rsp_nxt[p][l].plane = cand[pos[SEL_W-1:0]];
           ptr_write[p][l]     = req_r[p][l].valid;
           ptr_nxt[p][l]       = (32'(pos) == NUM_PLANES - 1) ? '0 : pos + 1'b1;
           carry               = req_r[p][l].valid;
@@ -251,7 +196,7 @@ module ins_bal_table
   // Plane entries are data, written only below the fill count
   always_ff @(posedge i_clk) begin
     if (i_wr_valid && !i_clear && fill_r[i_wr_bucket] != FILL_W'(NUM_PLANES)) begin
-      entry_r[i_wr_bucket][fill_r[i_wr_bucket][PLANE_W-1:0]] <= i_wr_plane;
+      entry_r[i_wr_bucket][fill_r[i_wr_bucket][SEL_W-1:0]] <= i_wr_plane;
     end
   end
 
@@ -259,7 +204,7 @@ module ins_bal_table
   always_comb begin
     o_rd_fill = fill_r[i_rd_bucket];
     o_rd_last = (fill_r[i_rd_bucket] == FILL_W'(1)) ? primary(i_rd_bucket[H_W-1:0], i_accept_nxt) :
-        entry_r[i_rd_bucket][PLANE_W'(fill_r[i_rd_bucket]-1'b1)];
+        entry_r[i_rd_bucket][SEL_W'(fill_r[i_rd_bucket]-1'b1)];
   end
 
   // Report lookup answers still inside the balancer
@@ -268,7 +213,7 @@ module ins_bal_table
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int l = 0; l < NUM_SEGS; l++) begin
         if (rsp_r[p][l].valid) begin
-          o_inflight[rsp_r[p][l].plane] = 1'b1;
+          o_inflight[rsp_r[p][l].plane[SEL_W-1:0]] = 1'b1;
         end
       end
     end
@@ -284,7 +229,7 @@ module ins_bal_table
         i_req[p][l].valid |-> 32'(i_req[p][l].bucket[BUCKET_W-1:H_W]) == p);
       a_answer_accepts :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rsp_nxt[p][l].valid |-> i_accept_nxt[rsp_nxt[p][l].plane]);
+        rsp_nxt[p][l].valid |-> i_accept_nxt[rsp_nxt[p][l].plane[SEL_W-1:0]]);
     end
   end
 `endif

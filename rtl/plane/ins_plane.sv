@@ -25,7 +25,7 @@ module ins_plane
 );
 
   // An input or output takes its next TLP once its current one has this many cells left
-  localparam int LOOKAHEAD = 4;
+  localparam int LOOKAHEAD = 5;
   localparam int AGE_LIMIT = 63;
   localparam int SLOTS = PLANE_GRANTS;
   localparam int COUNT_W = $clog2(SLOTS + 1);
@@ -37,18 +37,18 @@ module ins_plane
   } slot_t;
 
   // Granted TLPs per input (by output) and per output (by input), oldest in slot 0
-  slot_t                 in_slot_r     [NUM_PORTS] [SLOTS];
-  slot_t                 in_slot_nxt   [NUM_PORTS] [SLOTS];
-  logic  [  COUNT_W-1:0] in_count_r    [NUM_PORTS];
-  logic  [  COUNT_W-1:0] in_count_nxt  [NUM_PORTS];
-  logic  [ NCELLS_W-1:0] in_left_r     [NUM_PORTS];
-  logic  [ NCELLS_W-1:0] in_left_nxt   [NUM_PORTS];
-  slot_t                 out_slot_r    [NUM_PORTS] [SLOTS];
-  slot_t                 out_slot_nxt  [NUM_PORTS] [SLOTS];
-  logic  [  COUNT_W-1:0] out_count_r   [NUM_PORTS];
-  logic  [  COUNT_W-1:0] out_count_nxt [NUM_PORTS];
-  logic  [ NCELLS_W-1:0] out_left_r    [NUM_PORTS];
-  logic  [ NCELLS_W-1:0] out_left_nxt  [NUM_PORTS];
+  slot_t                 in_slot_r        [NUM_PORTS] [SLOTS];
+  slot_t                 in_slot_nxt      [NUM_PORTS] [SLOTS];
+  logic  [  COUNT_W-1:0] in_count_r       [NUM_PORTS];
+  logic  [  COUNT_W-1:0] in_count_nxt     [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] in_left_r        [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] in_left_nxt      [NUM_PORTS];
+  slot_t                 out_slot_r       [NUM_PORTS] [SLOTS];
+  slot_t                 out_slot_nxt     [NUM_PORTS] [SLOTS];
+  logic  [  COUNT_W-1:0] out_count_r      [NUM_PORTS];
+  logic  [  COUNT_W-1:0] out_count_nxt    [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_left_r       [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_left_nxt     [NUM_PORTS];
 
   logic  [NUM_PORTS-1:0] connected;
   logic  [NUM_PORTS-1:0] out_connected;
@@ -57,16 +57,21 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_take;
   logic  [NUM_PORTS-1:0] out_finish;
   logic  [NUM_PORTS-1:0] in_eligible;
+  logic  [NUM_PORTS-1:0] out_granted;
+  logic  [  COUNT_W-1:0] in_after         [NUM_PORTS];
+  logic  [  COUNT_W-1:0] out_after        [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] granted_cells    [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_granted_cells[NUM_PORTS];
   logic  [NUM_PORTS-1:0] out_eligible;
-  logic  [NUM_PORTS-1:0] claim_mask    [NUM_PORTS];
-  logic  [NUM_PORTS-1:0] cand          [NUM_PORTS];
-  logic  [    IDX_W-1:0] in_dst        [NUM_PORTS];
-  logic  [    IDX_W-1:0] grant_idx     [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] claim_mask       [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
+  logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
+  logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
   logic                  match_pending;
   logic                  xbar_busy;
 
-  logic  [NUM_PORTS-1:0] wait_vec_r    [NUM_PORTS];
-  logic  [   WAIT_W-1:0] waiting_r     [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
+  logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
 
   // Find connected inputs
   always_comb begin
@@ -89,18 +94,53 @@ module ins_plane
   // Accept no cell while in reset
   assign o_cell_ready = i_rst_n ? connected : '0;
 
-  // Decide which ports can take another TLP
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_eligible[i] = (in_count_r[i] == '0) ||
-                       ((in_count_r[i] == COUNT_W'(1)) && (in_left_r[i] <= NCELLS_W'(LOOKAHEAD)));
+      grant_idx[i] = o_grant_dst[i][IDX_W-1:0];
     end
+  end
+
+  // Decide which ports can take another TLP, counting this cycle's grants and finished TLPs
+  always_comb begin
+    logic [NCELLS_W-1:0] left_after;
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_eligible[e] = (out_count_r[e] == '0) ||
-                        ((out_count_r[e] == COUNT_W'(1)) && (out_left_r[e] <= NCELLS_W'(LOOKAHEAD)));
+      out_granted[e]       = 1'b0;
+      out_granted_cells[e] = '0;
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
+      granted_cells[i] = i_req_cells[i][grant_idx[i]];
+      if (o_grant[i]) begin
+        out_granted[grant_idx[i]]       = 1'b1;
+        out_granted_cells[grant_idx[i]] = granted_cells[i];
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_after[i] = in_count_r[i] - COUNT_W'(finish[i]);
+      left_after  = finish[i] ? in_slot_r[i][1].ncells : in_left_r[i];
+      if (in_after[i] == '0) begin
+        in_eligible[i] = !o_grant[i] || (granted_cells[i] <= NCELLS_W'(LOOKAHEAD));
+      end else begin
+        in_eligible[i] = (in_after[i] == COUNT_W'(1)) && !o_grant[i] &&
+                         (left_after <= NCELLS_W'(LOOKAHEAD));
+      end
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_after[e] = out_count_r[e] - COUNT_W'(out_finish[e]);
+      left_after   = out_finish[e] ? out_slot_r[e][1].ncells : out_left_r[e];
+      if (out_after[e] == '0) begin
+        out_eligible[e] = !out_granted[e] || (out_granted_cells[e] <= NCELLS_W'(LOOKAHEAD));
+      end else begin
+        out_eligible[e] = (out_after[e] == COUNT_W'(1)) && !out_granted[e] &&
+                          (left_after <= NCELLS_W'(LOOKAHEAD));
+      end
+    end
+
+    // The request state shows this cycle's grant only from the next cycle
+    for (int i = 0; i < NUM_PORTS; i++) begin
       cand[i] = in_eligible[i] ? (i_req[i] & out_eligible & claim_mask[i]) : '0;
+      if (o_grant[i]) begin
+        cand[i][grant_idx[i]] = 1'b0;
+      end
     end
   end
 
@@ -130,9 +170,6 @@ module ins_plane
 
   // Retire finished TLPs, then append grants
   always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      grant_idx[i] = o_grant_dst[i][IDX_W-1:0];
-    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_slot_nxt[i]  = in_slot_r[i];
       in_count_nxt[i] = in_count_r[i];

@@ -39,6 +39,8 @@ module ins_plane_match
   logic [NUM_PORTS-1:0] second_offer  [NUM_PORTS];
   logic [NUM_PORTS-1:0] second_accept [NUM_PORTS];
   logic [NUM_PORTS-1:0] final_match   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant_r;
+  logic [    IDX_W-1:0] grant_dst_r   [NUM_PORTS];
 
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] vec);
     return vec & (~vec + 1'b1);
@@ -152,14 +154,33 @@ module ins_plane_match
     end
   end
 
-  // Issue the decision
+  // Register the decision and issue it next cycle
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      final_match[i] = kept[i] | second_accept[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        grant_r[i]     <= 1'b0;
+        grant_dst_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        grant_r[i]     <= i_enable && (final_match[i] != '0);
+        grant_dst_r[i] <= index_of(final_match[i]);
+      end
+    end
+  end
+
   always_comb begin
     o_pending = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      final_match[i] = kept[i] | second_accept[i];
-      o_grant[i]     = i_rst_n && i_enable && (final_match[i] != '0);
-      o_grant_dst[i] = PORT_W'(index_of(final_match[i]));
-      o_pending      = o_pending | (first_match_r[i] != '0);
+      o_grant[i]     = i_rst_n && i_enable && grant_r[i];
+      o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
+      o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
   end
 
@@ -167,9 +188,9 @@ module ins_plane_match
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     a_one_output_per_input :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match[i]));
-    a_grant_is_candidate :
+    a_decision_is_candidate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant[i] |-> (final_match[i] & i_cand[i]) != '0);
+      final_match[i] != '0 |-> (final_match[i] & i_cand[i]) != '0);
   end
 
   logic output_shared;

@@ -281,7 +281,7 @@ class BalBench:
 
     def plan(self, snapshot, accept):
         """Greedy plan of one window: the pairs in the order they are written."""
-        threshold = (self.tolerance * self.window) & COUNT_MAX
+        threshold = ((self.tolerance * self.window) >> 1) & COUNT_MAX
         shares = list(snapshot)
         fill = [1] * NUM_BUCKETS
         last = {}

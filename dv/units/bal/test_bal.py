@@ -136,14 +136,14 @@ async def adaptive_rows(dut):
 
 @cocotb.test()
 async def hot_row_timing(dut):
-    """The hot row gets every plane within about 40 cycles of the window end."""
+    """With the register reset values, a bucket at line rate gets every plane within about 40 cycles."""
     bench = await start(dut, 3)
     bench.window = 2048
-    bench.tolerance = 8
-    bench.pair_limit = 16
+    bench.tolerance = 32
+    bench.pair_limit = 64
     bench.adaptive = 3
     bench.loose = True
-    await bench.run(2040, hot_profile([(5, 4, 0.29)], 0.3))
+    await bench.run(2040, hot_profile([(5, 4, 0.29), (6, 1, 0.02)], 0.3))
     end_cycle = None
     seen = set()
     complete = None
@@ -163,6 +163,22 @@ async def hot_row_timing(dut):
     dut._log.info("hot row: plan %s", bench.planned)
     dut._log.info("hot row: every plane in use %s cycles after the window end", complete)
     assert complete is not None and complete <= 48, f"hot row complete after {complete} cycles"
+
+    # Background rows below the threshold keep their primary alone
+    await bench.run(3)
+    bench.loose = False
+    await bench.run(PLAN_SETTLE)
+
+    def background(b):
+        for port in range(b.ports):
+            if port != 5:
+                b.lookup(port, 0, b.rng.randrange(b.group), b.rng.randrange(b.ports), 0)
+                b.lookup(port, 1, 1, b.rng.randrange(b.ports), 1)
+
+    checked = bench.checked
+    await bench.run(60, background)
+    dut._log.info("hot row: %d background answers checked", bench.checked - checked)
+    assert bench.planned == [(84, 1), (84, 2), (84, 3)], f"plan {bench.planned}"
 
 
 @cocotb.test()

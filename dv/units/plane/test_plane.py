@@ -196,19 +196,37 @@ async def back_to_back(dut):
 
 @cocotb.test()
 async def one_cell_tlps(dut):
-    """One-cell TLPs: every input starts a new TLP every cycle."""
+    """One-cell TLPs: an input starts a new TLP every cycle when its TLPs alternate outputs."""
     bench = await start(dut, 7)
     bench.read_delay = 1
-    traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
-    await bench.run(100, traffic)
+    half = bench.ports // 2
+    turn = [0] * bench.ports
+
+    def alternate(b):
+        for src in range(half):
+            while b.queued(src) < 6:
+                turn[src] ^= 1
+                b.push(src, 2 * src + turn[src], 1)
+
+    await bench.run(100, alternate)
     counts = list(bench.grants_by_input)
     bench.start_window()
-    await bench.run(1000, traffic, "one-cell")
-    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
-    rates = report(bench, "one-cell, first cell one cycle after the grant")
+    await bench.run(1000, alternate, "one-cell")
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)][:half]
+    rates = report(bench, "one-cell, alternating outputs")
     dut._log.info("one-cell: grants per input over 1000 cycles %s", grants)
     assert min(grants) >= 990, f"an input missed grants: {grants}"
-    assert min(rates) >= 0.99
+    assert min(rates) >= 0.49
+    await bench.drain()
+
+    # One pair is granted at most every other cycle, because the request cannot show a second TLP
+    dut._log.info("one-cell: every input to one output")
+    traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
+    counts = list(bench.grants_by_input)
+    await bench.run(1000, traffic)
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
+    dut._log.info("one-cell, one output per input: grants per input %s", grants)
+    assert min(grants) >= 495, f"an input missed grants: {grants}"
 
     dut._log.info("one-cell: each input changes output every TLP")
     counts = list(bench.grants_by_input)
@@ -216,7 +234,8 @@ async def one_cell_tlps(dut):
     def spread(b):
         for src in range(b.ports):
             while b.queued(src) < 6:
-                b.push(src, (src + 1 + (b.next_id % 2)) % b.ports, 1)
+                turn[src] ^= 1
+                b.push(src, (src + 1 + turn[src]) % b.ports, 1)
 
     await bench.run(1000, spread)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
@@ -226,11 +245,10 @@ async def one_cell_tlps(dut):
 
     # Two granted TLPs per input cover a read delay of one cycle, so a delay of two caps the rate
     bench.read_delay = 2
-    bench.start_window()
     counts = list(bench.grants_by_input)
-    await bench.run(1000, traffic)
-    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
-    rates = report(bench, "one-cell, first cell two cycles after the grant")
+    await bench.run(1000, alternate)
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)][:half]
+    dut._log.info("one-cell, first cell two cycles after the grant: grants per input %s", grants)
     assert min(grants) >= 660, f"an input missed grants: {grants}"
     await bench.drain()
 
