@@ -25,6 +25,8 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+4
      - Cells on ``o_cell``. Descriptors appear one cycle later at the earliest.
 
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows and bus numbers, which are compared directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
+
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
 Cells

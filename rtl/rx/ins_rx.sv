@@ -27,7 +27,10 @@ module ins_rx
 
     // Routing state from ins_cfg and ins_mgmt
     input bridge_cfg_t                 i_bridge  [NUM_PORTS],
+    // Only the roles, the upstream port and the TC map are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input mgmt_cfg_t                   i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [NUM_PORTS-1:0] i_ports_up,
 
     // Cells and descriptors to ins_ibuf
@@ -106,6 +109,35 @@ module ins_rx
     rx_cell_t payload;
   } carry_t;
 
+  // Copy the settings every cycle. They change rarely, and the copy takes the routing
+  // inputs off the first pipeline stage. They are not reset, so a TLP in the first cycle
+  // after reset already sees the real settings.
+  logic [   PORT_W-1:0] own_port_r;
+  logic [   PORT_W-1:0] up_port_r;
+  logic                 is_up_port_r;
+  logic                 own_is_isw_r;
+  logic [          2:0] mps_r;
+  logic [  NUM_TCS-1:0] tc_vc_r;
+  logic [          7:0] up_pri_bus_r;
+  logic [NUM_PORTS-1:0] mem_en_r;
+  logic [NUM_PORTS-1:0] bus_master_en_r;
+  logic [NUM_PORTS-1:0] ports_up_r;
+
+  always_ff @(posedge i_clk) begin
+    own_port_r   <= i_port_id;
+    up_port_r    <= i_cfg.upstream_port;
+    is_up_port_r <= (i_port_id == i_cfg.upstream_port);
+    own_is_isw_r <= (i_cfg.role[i_port_id] == ROLE_ISW);
+    mps_r        <= i_bridge[i_port_id[IDX_W-1:0]].mps;
+    tc_vc_r      <= i_cfg.tc_vc;
+    up_pri_bus_r <= i_bridge[i_cfg.upstream_port[IDX_W-1:0]].pri_bus;
+    ports_up_r   <= i_ports_up;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mem_en_r[p]        <= i_bridge[p].mem_en;
+      bus_master_en_r[p] <= i_bridge[p].bus_master_en;
+    end
+  end
+
   // Input register
   logic                              s0_valid_r;
   logic                              s0_link_r;
@@ -145,11 +177,18 @@ module ins_rx
         .NUM_PORTS(NUM_PORTS)
     ) u_lane (
         .i_clk           (i_clk),
-        .i_port_id       (i_port_id),
+        .i_port_id       (own_port_r),
         .i_hdr           (s0_data_r[SEG_W*s+:HDR_W]),
         .i_bridge        (i_bridge),
-        .i_cfg           (i_cfg),
-        .i_ports_up      (i_ports_up),
+        .i_up_port       (up_port_r),
+        .i_is_up_port    (is_up_port_r),
+        .i_own_is_isw    (own_is_isw_r),
+        .i_mps           (mps_r),
+        .i_tc_vc         (tc_vc_r),
+        .i_up_pri_bus    (up_pri_bus_r),
+        .i_mem_en        (mem_en_r),
+        .i_bus_master_en (bus_master_en_r),
+        .i_ports_up      (ports_up_r),
         .o_cls           (lane_cls[s]),
         .o_vc            (lane_vc[s]),
         .o_data_credits  (lane_data_credits[s]),
@@ -177,23 +216,23 @@ module ins_rx
   logic       [   NUM_SEGS-1:0] charge_valid;
   logic       [   NUM_SEGS-1:0] overflow;
   logic       [   NUM_SEGS-1:0] drop_valid_r;
-  logic       [       VC_W-1:0] drop_vc_r    [NUM_SEGS];
-  tlp_class_e                   drop_cls_r   [NUM_SEGS];
-  logic       [            8:0] drop_data_r  [NUM_SEGS];
+  logic       [       VC_W-1:0] drop_vc      [NUM_SEGS];
+  tlp_class_e                   drop_cls     [NUM_SEGS];
+  logic       [            8:0] drop_data    [NUM_SEGS];
 
   ins_rx_credit u_credit (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_link_up     (i_link_up),
-      .i_mps         (i_bridge[i_port_id[IDX_W-1:0]].mps),
+      .i_mps         (mps_r),
       .i_charge_valid(charge_valid),
       .i_charge_vc   (lane_vc),
       .i_charge_cls  (lane_cls),
       .i_charge_data (lane_data_credits),
       .i_drop_valid  (drop_valid_r),
-      .i_drop_vc     (drop_vc_r),
-      .i_drop_cls    (drop_cls_r),
-      .i_drop_data   (drop_data_r),
+      .i_drop_vc     (drop_vc),
+      .i_drop_cls    (drop_cls),
+      .i_drop_data   (drop_data),
       .i_credit_ret  (i_credit_ret),
       .o_free_hdr    (free_hdr),
       .o_free_data   (free_data),
@@ -445,7 +484,7 @@ module ins_rx
 
       end_entry[k].desc.valid = s2_ctl_r.end_valid[k];
       end_entry[k].desc.action = action;
-      end_entry[k].desc.egress = (action == ACT_FWD) ? end_info[k].egress : i_port_id;
+      end_entry[k].desc.egress = (action == ACT_FWD) ? end_info[k].egress : own_port_r;
       end_entry[k].desc.dest_mask = (action == ACT_BCAST) ? end_info[k].dest_mask : '0;
       end_entry[k].desc.vc = end_info[k].vc;
       end_entry[k].desc.cls = end_info[k].cls;
@@ -453,7 +492,7 @@ module ins_rx
       end_entry[k].desc.ido = end_info[k].ido;
       end_entry[k].desc.rid = end_info[k].rid;
       end_entry[k].desc.bucket =
-          bucket_of(end_entry[k].desc.egress, i_port_id, end_info[k].ido, end_info[k].rid);
+          bucket_of(end_entry[k].desc.egress, own_port_r, end_info[k].ido, end_info[k].rid);
       end_entry[k].desc.ncells = s2_ctl_r.end_cells[k];
       end_entry[k].desc.dwords = s2_ctl_r.end_dwords[k];
       end_entry[k].desc.data_credits = TLP_DCRED_W'(end_info[k].data_credits);
@@ -476,7 +515,25 @@ module ins_rx
   end
 
   // Pack cells, a held or fifth cell waits in the carry register
-  carry_t                   carry_r;
+  carry_t                        carry_r;
+  logic                          carry_valid_r;
+  logic                          carry_held_r;
+  rx_cell_t                      carry_cell_r;
+  logic     [CELLS_PER_BEAT-1:0] cell_valid_r;
+  logic     [CELLS_PER_BEAT-1:0] cell_first_r;
+  logic     [CELLS_PER_BEAT-1:0] cell_last_r;
+  logic     [        CELL_W-1:0] cell_data_r   [CELLS_PER_BEAT];
+
+  assign carry_r.valid   = carry_valid_r;
+  assign carry_r.held    = carry_held_r;
+  assign carry_r.payload = carry_cell_r;
+
+  for (genvar l = 0; l < CELLS_PER_BEAT; l++) begin : g_cell_out
+    assign o_cell[l].valid = cell_valid_r[l];
+    assign o_cell[l].first = cell_first_r[l];
+    assign o_cell[l].last  = cell_last_r[l];
+    assign o_cell[l].data  = cell_data_r[l];
+  end
   carry_t                   carry_nxt;
   rx_cell_t                 slot          [     NUM_SLOTS];
   logic     [NUM_SLOTS-1:0] slot_ready;
@@ -538,28 +595,26 @@ module ins_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carry_r.valid <= 1'b0;
-      carry_r.held  <= 1'b0;
-      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-        o_cell[l].valid <= 1'b0;
-        o_cell[l].first <= 1'b0;
-        o_cell[l].last  <= 1'b0;
-      end
+      carry_valid_r <= 1'b0;
+      carry_held_r  <= 1'b0;
+      cell_valid_r  <= '0;
+      cell_first_r  <= '0;
+      cell_last_r   <= '0;
     end else begin
-      carry_r.valid <= carry_nxt.valid;
-      carry_r.held  <= carry_nxt.held;
+      carry_valid_r <= carry_nxt.valid;
+      carry_held_r  <= carry_nxt.held;
       for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-        o_cell[l].valid <= cell_nxt[l].valid;
-        o_cell[l].first <= cell_nxt[l].first;
-        o_cell[l].last  <= cell_nxt[l].last;
+        cell_valid_r[l] <= cell_nxt[l].valid;
+        cell_first_r[l] <= cell_nxt[l].first;
+        cell_last_r[l]  <= cell_nxt[l].last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    carry_r.payload <= carry_nxt.payload;
+    carry_cell_r <= carry_nxt.payload;
     for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      o_cell[l].data <= cell_nxt[l].data;
+      cell_data_r[l] <= cell_nxt[l].data;
     end
   end
 
@@ -611,24 +666,27 @@ module ins_rx
   end
 
   // Present descriptors, errors, samples and drop returns
+  logic         [NUM_SEGS-1:0] desc_valid_r;
+  logic         [NUM_SEGS-1:0] err_valid_r;
+  logic         [NUM_SEGS-1:0] prof_valid_r;
+  queue_entry_t                head_r       [NUM_SEGS];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_stat <= '0;
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        o_desc[l].valid <= 1'b0;
-        o_err[l].valid  <= 1'b0;
-        o_prof[l].valid <= 1'b0;
-        drop_valid_r[l] <= 1'b0;
-      end
+      o_stat       <= '0;
+      desc_valid_r <= '0;
+      err_valid_r  <= '0;
+      prof_valid_r <= '0;
+      drop_valid_r <= '0;
     end else begin
       stat_t stat;
       stat = '0;
       for (int l = 0; l < NUM_SEGS; l++) begin
         logic pop;
         pop = (l < int'(pop_count));
-        o_desc[l].valid <= pop;
-        o_err[l].valid  <= pop && (queue_r[l].err != ERR_NONE);
-        o_prof[l].valid <= pop && (queue_r[l].desc.action == ACT_FWD);
+        desc_valid_r[l] <= pop;
+        err_valid_r[l]  <= pop && (queue_r[l].err != ERR_NONE);
+        prof_valid_r[l] <= pop && (queue_r[l].desc.action == ACT_FWD);
         drop_valid_r[l] <= pop && (queue_r[l].desc.action == ACT_DROP);
         if (pop) begin
           stat.tlps   = stat.tlps + 1'b1;
@@ -642,26 +700,25 @@ module ins_rx
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      o_desc[l].action       <= queue_r[l].desc.action;
-      o_desc[l].egress       <= queue_r[l].desc.egress;
-      o_desc[l].dest_mask    <= queue_r[l].desc.dest_mask;
-      o_desc[l].vc           <= queue_r[l].desc.vc;
-      o_desc[l].cls          <= queue_r[l].desc.cls;
-      o_desc[l].ro           <= queue_r[l].desc.ro;
-      o_desc[l].ido          <= queue_r[l].desc.ido;
-      o_desc[l].rid          <= queue_r[l].desc.rid;
-      o_desc[l].bucket       <= queue_r[l].desc.bucket;
-      o_desc[l].ncells       <= queue_r[l].desc.ncells;
-      o_desc[l].dwords       <= queue_r[l].desc.dwords;
-      o_desc[l].data_credits <= queue_r[l].desc.data_credits;
-      o_err[l].kind          <= queue_r[l].err;
-      o_err[l].hdr           <= queue_r[l].hdr;
-      o_prof[l].bucket       <= queue_r[l].desc.bucket;
-      o_prof[l].bytes        <= {queue_r[l].desc.dwords, 2'b00};
-      drop_vc_r[l]           <= queue_r[l].desc.vc;
-      drop_cls_r[l]          <= queue_r[l].desc.cls;
-      drop_data_r[l]         <= queue_r[l].data_credits;
+      head_r[l] <= queue_r[l];
     end
+  end
+
+  for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
+    always_comb begin
+      o_desc[l]        = head_r[l].desc;
+      o_desc[l].valid  = desc_valid_r[l];
+      o_err[l].valid   = err_valid_r[l];
+      o_err[l].kind    = head_r[l].err;
+      o_err[l].hdr     = head_r[l].hdr;
+      o_prof[l].valid  = prof_valid_r[l];
+      o_prof[l].bucket = head_r[l].desc.bucket;
+      o_prof[l].bytes  = {head_r[l].desc.dwords, 2'b00};
+    end
+
+    assign drop_vc[l]   = head_r[l].desc.vc;
+    assign drop_cls[l]  = head_r[l].desc.cls;
+    assign drop_data[l] = head_r[l].data_credits;
   end
 
 `ifndef SYNTHESIS

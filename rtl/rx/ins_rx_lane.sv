@@ -10,13 +10,22 @@ module ins_rx_lane
     // Header dwords 0 to 3 of a TLP starting in this segment
     input logic [HDR_W-1:0] i_hdr,
 
-    // Routing state
-    input bridge_cfg_t                 i_bridge  [NUM_PORTS],
-    // The lane reads the roles, upstream port and TC map, not the other settings
+    // Windows and bus ranges, only compared in the first stage
+    // The lane reads windows and bus numbers here, the enables and MPS come registered
     /* verilator lint_off UNUSEDSIGNAL */
-    input mgmt_cfg_t                   i_cfg,
+    input bridge_cfg_t i_bridge[NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [NUM_PORTS-1:0] i_ports_up,
+
+    // Registered settings
+    input logic [   PORT_W-1:0] i_up_port,
+    input logic                 i_is_up_port,
+    input logic                 i_own_is_isw,
+    input logic [          2:0] i_mps,
+    input logic [  NUM_TCS-1:0] i_tc_vc,
+    input logic [          7:0] i_up_pri_bus,
+    input logic [NUM_PORTS-1:0] i_mem_en,
+    input logic [NUM_PORTS-1:0] i_bus_master_en,
+    input logic [NUM_PORTS-1:0] i_ports_up,
 
     // Header decode, same cycle
     output tlp_class_e                o_cls,
@@ -97,7 +106,7 @@ module ins_rx_lane
   logic [IDX_W-1:0] up_idx;
 
   assign own_idx    = i_port_id[IDX_W-1:0];
-  assign up_idx     = i_cfg.upstream_port[IDX_W-1:0];
+  assign up_idx     = i_up_port[IDX_W-1:0];
   assign fmt        = i_hdr[31:29];
   assign tlp_type   = i_hdr[28:24];
   assign tc         = i_hdr[22:20];
@@ -110,7 +119,7 @@ module ins_rx_lane
   assign has_data   = fmt[1];
   assign length_dw  = (length == '0) ? 11'd1024 : {1'b0, length};
   assign address_mb = fmt[0] ? {dw2, i_hdr[127:116]} : {32'h0, dw2[31:20]};
-  assign is_up_port = (i_port_id == i_cfg.upstream_port);
+  assign is_up_port = i_is_up_port;
   assign is_msg     = (tlp_type[4:3] == 2'b10);
   assign is_intx    = is_msg && (tlp_type[2:0] == MSG_LOCAL) && (msg_code[7:3] == 5'b00100);
 
@@ -130,7 +139,7 @@ module ins_rx_lane
   end
 
   // Check Length and payload size
-  assign mps_dwords = (i_bridge[own_idx].mps == 3'd0) ? 7'd32 : 7'd64;
+  assign mps_dwords = (i_mps == 3'd0) ? 7'd32 : 7'd64;
   assign length_bad = ((tlp_type == TYPE_IO) || (tlp_type == TYPE_CFG0) || (tlp_type == TYPE_CFG1))
                       && (length != 10'd1);
   assign too_big = has_data && (length_dw > {4'b0, mps_dwords});
@@ -148,7 +157,7 @@ module ins_rx_lane
     end
   end
 
-  assign o_vc = i_cfg.tc_vc[tc];
+  assign o_vc = i_tc_vc[tc];
   assign o_data_credits = has_data ? 9'((length_dw + 11'd3) >> 2) : 9'd0;
   assign o_exp_dwords = (fmt[0] ? 11'd4 : 11'd3) + (has_data ? length_dw : 11'd0) + 11'(i_hdr[15]);
 
@@ -182,7 +191,7 @@ module ins_rx_lane
       bus_in_nxt[p] = (bus >= i_bridge[p].sec_bus) && (bus <= i_bridge[p].sub_bus);
       bus_sec_nxt[p] = (bus == i_bridge[p].sec_bus);
     end
-    up_id_nxt = (bus == i_bridge[up_idx].pri_bus) && (dev == 5'd0);
+    up_id_nxt = (bus == i_up_pri_bus) && (dev == 5'd0);
   end
 
   always_comb begin
@@ -252,11 +261,11 @@ module ins_rx_lane
   logic                 own_is_isw;
   logic                 dev_is_bridge;
 
-  assign up_port       = i_cfg.upstream_port;
+  assign up_port       = i_up_port;
   assign up_bit        = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << up_idx;
   assign own_bit       = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << own_idx;
   assign down_ports    = ~up_bit;
-  assign own_is_isw    = (i_cfg.role[i_port_id] == ROLE_ISW);
+  assign own_is_isw    = i_own_is_isw;
   assign dev_is_bridge = (dev_r < 5'(unsigned'(NUM_PORTS))) && (dev_r[PORT_W-1:0] != up_port);
 
   function automatic logic [PORT_W-1:0] lowest(input logic [NUM_PORTS-1:0] hits);
@@ -418,9 +427,8 @@ module ins_rx_lane
     endcase
 
     // Apply link state and enables
-    ingress_en = is_up_port ? i_bridge[up_idx].mem_en : i_bridge[own_idx].bus_master_en;
-    egress_en  = (dest == up_port) ? i_bridge[up_idx].bus_master_en
-                                   : i_bridge[dest[IDX_W-1:0]].mem_en;
+    ingress_en = is_up_port ? i_mem_en[up_idx] : i_bus_master_en[own_idx];
+    egress_en  = (dest == up_port) ? i_bus_master_en[up_idx] : i_mem_en[dest[IDX_W-1:0]];
     if (fwd) begin
       if ((dest == i_port_id) || !i_ports_up[dest[IDX_W-1:0]] || (check_enables && !(ingress_en && egress_en))) begin
         no_route    = 1'b1;
