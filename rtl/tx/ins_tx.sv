@@ -110,7 +110,10 @@ module ins_tx
   tx_desc_t                      q_head         [NUM_QUEUES];
   logic [NUM_QUEUES-1:0]         q_head_met;
   logic [NUM_QUEUES-1:0]         q_head_stale;
-  logic [NUM_QUEUES-1:0]         q_desc_pop;
+  logic [NUM_QUEUES-1:0]         q_second_valid;
+  tx_desc_t                      q_second       [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0]         q_second_met;
+  logic [1:0]                    q_desc_pops    [NUM_QUEUES];
   logic [TXQ_ADDR_W-1:0]         q_head_addr    [NUM_QUEUES][LANES];
   logic [2:0]                    q_addr_pop     [NUM_QUEUES];
   logic [DESC_CNT_W-1:0]         q_desc_count   [NUM_QUEUES];
@@ -129,6 +132,8 @@ module ins_tx
 
   // Scheduling
   logic [NUM_QUEUES-1:0]         q_credit_ok;
+  logic [NUM_QUEUES-1:0]         q_pair_ok;
+  logic                          pick_pair;
   logic [NUM_QUEUES-1:0]         q_ready;
   logic [NUM_QUEUES-1:0]         q_stale_ready;
   logic [NUM_QUEUES-1:0]         q_intx_drop;
@@ -139,8 +144,10 @@ module ins_tx
   logic [NUM_VCS-1:0]            vc_ready;
   logic [NUM_VCS-1:0]            vc_advance;
   logic [VC_W-1:0]               vc_cur_r;
-  logic [3:0]                    vc_served_r;
+  logic [4:0]                    vc_served_r;
   logic [VC_W-1:0]               pick_vc;
+  logic [4:0]                    vc_turn;
+  logic [4:0]                    vc_left;
   logic                          pick_valid;
   logic                          pick_local;
   logic                          pick_local_cong;
@@ -308,7 +315,10 @@ module ins_tx
       .o_head       (q_head[q]),
       .o_head_met   (q_head_met[q]),
       .o_head_stale (q_head_stale[q]),
-      .i_desc_pop   (q_desc_pop[q]),
+      .o_second_valid(q_second_valid[q]),
+      .o_second     (q_second[q]),
+      .o_second_met (q_second_met[q]),
+      .i_desc_pops  (q_desc_pops[q]),
       .o_head_addr  (q_head_addr[q]),
       .i_addr_pop   (q_addr_pop[q]),
       .i_posted_left(posted_left_r[VC]),
@@ -323,7 +333,7 @@ module ins_tx
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       posted_left_nxt[v] = posted_left_r[v] +
-                           POST_TAG_W'(q_desc_pop[v*NUM_CLASSES+CLS_P]);
+                           POST_TAG_W'(q_desc_pops[v*NUM_CLASSES+CLS_P]);
     end
   end
 
@@ -381,25 +391,52 @@ module ins_tx
     end
   end
 
-  // Check link credits for each queue head
+  // Check link credits for each queue head, and for the head with the TLP behind it
+  function automatic logic type_fits(input logic inf_hdr, input logic inf_data,
+                                     input logic [HDR_CRED_W-1:0] limit_hdr,
+                                     input logic [HDR_CRED_W-1:0] used_hdr,
+                                     input logic [DATA_CRED_W-1:0] limit_data,
+                                     input logic [DATA_CRED_W-1:0] used_data,
+                                     input logic [HDR_CRED_W-1:0] need_hdr,
+                                     input logic [DATA_CRED_W-1:0] need_data);
+    return (inf_hdr || credit_fits_hdr(limit_hdr, used_hdr, need_hdr)) &&
+           (inf_data || credit_fits_data(limit_data, used_data, need_data));
+  endfunction
+
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [DATA_CRED_W-1:0] need;
+        logic [DATA_CRED_W-1:0] need_pair;
         int q;
         q = v * NUM_CLASSES + c;
-        need = DATA_CRED_W'(q_head[q].data_credits);
+        need      = DATA_CRED_W'(q_head[q].data_credits);
+        need_pair = need + DATA_CRED_W'(q_second[q].data_credits);
         unique case (c)
-          CLS_P: q_credit_ok[q] =
-            (i_fc_ph_inf[v] || credit_fits_hdr(i_fc_ph_limit[v], cc_ph_r[v], 8'd1)) &&
-            (i_fc_pd_inf[v] || credit_fits_data(i_fc_pd_limit[v], cc_pd_r[v], need));
-          CLS_NP: q_credit_ok[q] =
-            (i_fc_nph_inf[v] || credit_fits_hdr(i_fc_nph_limit[v], cc_nph_r[v], 8'd1)) &&
-            (i_fc_npd_inf[v] || credit_fits_data(i_fc_npd_limit[v], cc_npd_r[v], need));
-          default: q_credit_ok[q] =
-            (i_fc_cplh_inf[v] || credit_fits_hdr(i_fc_cplh_limit[v], cc_cplh_r[v], 8'd1)) &&
-            (i_fc_cpld_inf[v] || credit_fits_data(i_fc_cpld_limit[v], cc_cpld_r[v], need));
+          int'(CLS_P): begin
+            q_credit_ok[q] = type_fits(i_fc_ph_inf[v], i_fc_pd_inf[v], i_fc_ph_limit[v],
+                                       cc_ph_r[v], i_fc_pd_limit[v], cc_pd_r[v], 8'd1, need);
+            q_pair_ok[q] = type_fits(i_fc_ph_inf[v], i_fc_pd_inf[v], i_fc_ph_limit[v],
+                                     cc_ph_r[v], i_fc_pd_limit[v], cc_pd_r[v], 8'd2, need_pair);
+          end
+          int'(CLS_NP): begin
+            q_credit_ok[q] = type_fits(i_fc_nph_inf[v], i_fc_npd_inf[v], i_fc_nph_limit[v],
+                                       cc_nph_r[v], i_fc_npd_limit[v], cc_npd_r[v], 8'd1, need);
+            q_pair_ok[q] = type_fits(i_fc_nph_inf[v], i_fc_npd_inf[v], i_fc_nph_limit[v],
+                                     cc_nph_r[v], i_fc_npd_limit[v], cc_npd_r[v], 8'd2, need_pair);
+          end
+          default: begin
+            q_credit_ok[q] = type_fits(i_fc_cplh_inf[v], i_fc_cpld_inf[v], i_fc_cplh_limit[v],
+                                       cc_cplh_r[v], i_fc_cpld_limit[v], cc_cpld_r[v], 8'd1, need);
+            q_pair_ok[q] = type_fits(i_fc_cplh_inf[v], i_fc_cpld_inf[v], i_fc_cplh_limit[v],
+                                     cc_cplh_r[v], i_fc_cpld_limit[v], cc_cpld_r[v], 8'd2,
+                                     need_pair);
+          end
         endcase
+
+        // Send the next TLP of the queue along when it is ready too
+        q_pair_ok[q] = q_pair_ok[q] && q_second_valid[q] && q_second_met[q] &&
+                       !q_head[q].intx && !q_second[q].intx;
       end
     end
   end
@@ -471,13 +508,16 @@ module ins_tx
   assign cfg_fits  = i_local_cfg.valid && local_fits(i_local_cfg.cls, cfg_info, local_vc);
   assign cong_fits = i_local_cong.valid && local_fits(i_local_cong.cls, cong_info, local_vc);
 
-  // Choose the VC by weighted round robin
+  // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
+  // that a weight of one still lets a pair of TLPs go together.
   always_comb begin
     if (vc_ready[vc_cur_r]) begin
       pick_vc = vc_cur_r;
     end else begin
       pick_vc = ~vc_cur_r;
     end
+    vc_turn = (i_cfg.vc_weight[pick_vc] == '0) ? 5'd2 : {i_cfg.vc_weight[pick_vc], 1'b0};
+    vc_left = (pick_vc == vc_cur_r) ? vc_turn - vc_served_r : vc_turn;
   end
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_class_arb
@@ -503,6 +543,7 @@ module ins_tx
     pick_queue_vc   = '0;
     pick_queue_cls  = CLS_P;
     pick_discard    = 1'b0;
+    pick_pair       = 1'b0;
     vc_advance      = '0;
     if (q_stale_ready != '0) begin
       pick_valid   = 1'b1;
@@ -523,6 +564,7 @@ module ins_tx
       pick_queue_vc  = pick_vc;
       pick_queue_cls = tlp_class_e'(vc_class_idx[pick_vc]);
       pick_queue     = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
+      pick_pair      = q_pair_ok[pick_queue] && (vc_left >= 5'd2);
       vc_advance[pick_vc] = job_ready;
     end
   end
@@ -541,6 +583,10 @@ module ins_tx
       cls: pick_queue_cls,
       ncells: head.ncells,
       dwords: head.dwords,
+      pair: pick_pair,
+      src_b: q_second[pick_queue].src,
+      ncells_b: q_second[pick_queue].ncells,
+      dwords_b: q_second[pick_queue].dwords,
       discard: pick_discard || link_fall || q_intx_drop[pick_queue],
       silent: q_intx_drop[pick_queue] && !pick_discard,
       edit: q_intx_change[pick_queue] && !pick_discard,
@@ -551,6 +597,7 @@ module ins_tx
     if (pick_local) begin
       job.src    = i_port_id;
       job.ncells = NCELLS_W'(1);
+      job.pair   = 1'b0;
       job.edit   = 1'b0;
       job.silent = 1'b0;
       if (pick_local_cong) begin
@@ -567,7 +614,10 @@ module ins_tx
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      q_desc_pop[q] = job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(q));
+      q_desc_pops[q] = '0;
+      if (job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(q))) begin
+        q_desc_pops[q] = pick_pair ? 2'd2 : 2'd1;
+      end
       q_addr_pop[q] = (fetch_queue == QUEUE_W'(q)) ? fetch_count : 3'd0;
     end
     for (int l = 0; l < LANES; l++) begin
@@ -591,11 +641,9 @@ module ins_tx
       if (pick_local) begin
         local_turn_r <= !pick_local_cong;
       end else if (!pick_discard) begin
-        logic [3:0] weight;
-        logic [3:0] served;
-        weight = (i_cfg.vc_weight[pick_vc] == '0) ? 4'd1 : i_cfg.vc_weight[pick_vc];
-        served = (pick_vc == vc_cur_r) ? vc_served_r + 1'b1 : 4'd1;
-        if (served >= weight) begin
+        logic [4:0] served;
+        served = ((pick_vc == vc_cur_r) ? vc_served_r : 5'd0) + (pick_pair ? 5'd2 : 5'd1);
+        if (served >= vc_turn) begin
           vc_cur_r    <= ~pick_vc;
           vc_served_r <= '0;
         end else begin
@@ -621,6 +669,8 @@ module ins_tx
       logic [VC_W-1:0]        vc;
       tlp_class_e             cls;
       logic [DATA_CRED_W-1:0] need;
+      logic [1:0]             headers;
+      headers = (pick_pair && !pick_local) ? 2'd2 : 2'd1;
       if (pick_local) begin
         vc   = local_vc;
         cls  = pick_local_cong ? i_local_cong.cls : i_local_cfg.cls;
@@ -629,18 +679,21 @@ module ins_tx
         vc   = pick_queue_vc;
         cls  = pick_queue_cls;
         need = DATA_CRED_W'(q_head[pick_queue].data_credits);
+        if (pick_pair) begin
+          need = need + DATA_CRED_W'(q_second[pick_queue].data_credits);
+        end
       end
       unique case (cls)
         CLS_P: begin
-          cc_ph_r[vc] <= cc_ph_r[vc] + 1'b1;
+          cc_ph_r[vc] <= cc_ph_r[vc] + HDR_CRED_W'(headers);
           cc_pd_r[vc] <= cc_pd_r[vc] + need;
         end
         CLS_NP: begin
-          cc_nph_r[vc] <= cc_nph_r[vc] + 1'b1;
+          cc_nph_r[vc] <= cc_nph_r[vc] + HDR_CRED_W'(headers);
           cc_npd_r[vc] <= cc_npd_r[vc] + need;
         end
         default: begin
-          cc_cplh_r[vc] <= cc_cplh_r[vc] + 1'b1;
+          cc_cplh_r[vc] <= cc_cplh_r[vc] + HDR_CRED_W'(headers);
           cc_cpld_r[vc] <= cc_cpld_r[vc] + need;
         end
       endcase
@@ -729,8 +782,9 @@ module ins_tx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(used_r[q]) <= share_of(q % NUM_CLASSES));
   end
-  a_one_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_desc_pop));
+  a_pair_from_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_pair |-> pick_valid && !pick_local && !pick_discard && q_pair_ok[pick_queue]);
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ur.valid && !i_ur_ready |=> o_ur.valid && $stable(o_ur.data));

@@ -62,8 +62,9 @@ module ins_tx_out
   logic                     job_valid_r;
   tx_job_t                  job_r;
   logic [CELL_W-1:0]        job_data_r;
-  logic [NCELLS_W-1:0]      job_next_r;
-  logic [NCELLS_W-1:0]      job_left;
+  logic [JOB_CELLS_W-1:0]   job_next_r;
+  logic [JOB_CELLS_W-1:0]   job_total;
+  logic [JOB_CELLS_W-1:0]   job_left;
   logic [2:0]               fetch_count;
   logic                     job_done;
 
@@ -130,19 +131,20 @@ module ins_tx_out
 
   // Fetch up to four cells of the job a cycle
   assign win_free  = WIN_CNT_W'(WINDOW) - win_count_r;
-  assign job_left  = job_r.ncells - job_next_r;
+  assign job_total = JOB_CELLS_W'(job_r.ncells) + (job_r.pair ? JOB_CELLS_W'(job_r.ncells_b) : '0);
+  assign job_left  = job_total - job_next_r;
 
   always_comb begin
     fetch_count = '0;
     if (job_valid_r) begin
-      fetch_count = (job_left > NCELLS_W'(LANES)) ? 3'(LANES) : 3'(job_left);
+      fetch_count = (job_left > JOB_CELLS_W'(LANES)) ? 3'(LANES) : 3'(job_left);
       if (32'(fetch_count) > 32'(win_free)) begin
         fetch_count = 3'(win_free);
       end
     end
   end
 
-  assign job_done      = job_valid_r && (NCELLS_W'(fetch_count) == job_left);
+  assign job_done      = job_valid_r && (JOB_CELLS_W'(fetch_count) == job_left);
   assign o_job_ready   = !job_valid_r || job_done;
   assign o_fetch_queue = job_r.queue;
   assign o_fetch_count = job_r.local_tlp ? 3'd0 : fetch_count;
@@ -155,7 +157,7 @@ module ins_tx_out
       job_valid_r <= i_job_valid;
       job_next_r  <= '0;
     end else begin
-      job_next_r  <= job_next_r + NCELLS_W'(fetch_count);
+      job_next_r  <= job_next_r + JOB_CELLS_W'(fetch_count);
     end
   end
 
@@ -302,16 +304,20 @@ module ins_tx_out
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < LANES; c++) begin
+      logic [JOB_CELLS_W-1:0] index;
+      logic                   second;
+      index  = job_next_r + JOB_CELLS_W'(c);
+      second = job_r.pair && (index >= JOB_CELLS_W'(job_r.ncells));
       if (32'(c) < 32'(fetch_count)) begin
         slot_r[win_tail_r+WIN_PTR_W'(c)] <= '{
           addr: i_fetch_addr[c],
           queue: job_r.queue,
           local_tlp: job_r.local_tlp,
-          first: (job_next_r == '0) && (c == 0),
-          last: (job_next_r + NCELLS_W'(c) + 1'b1) == job_r.ncells,
-          src: job_r.src,
+          first: (index == '0) || (job_r.pair && (index == JOB_CELLS_W'(job_r.ncells))),
+          last: (index + 1'b1 == JOB_CELLS_W'(job_r.ncells)) || (index + 1'b1 == job_total),
+          src: second ? job_r.src_b : job_r.src,
           cls: job_r.cls,
-          dwords: job_r.dwords,
+          dwords: second ? job_r.dwords_b : job_r.dwords,
           discard: job_r.discard || i_link_fall,
           silent: job_r.silent,
           edit: job_r.edit,

@@ -80,7 +80,9 @@ package ins_tx_pkg;
     return diff <= DATA_CRED_W'(1 << (DATA_CRED_W - 1));
   endfunction
 
-  // One picked TLP on its way to the output stage
+  // One picked TLP, or two of one queue, on their way to the output stage
+  localparam int JOB_CELLS_W = NCELLS_W + 1;
+
   typedef struct packed {
     logic                local_tlp;
     logic [QUEUE_W-1:0]  queue;
@@ -88,6 +90,10 @@ package ins_tx_pkg;
     tlp_class_e          cls;
     logic [NCELLS_W-1:0] ncells;
     logic [TLP_DW_W-1:0] dwords;
+    logic                pair;
+    logic [PORT_W-1:0]   src_b;
+    logic [NCELLS_W-1:0] ncells_b;
+    logic [TLP_DW_W-1:0] dwords_b;
     logic                discard;
     logic                silent;
     logic                edit;

@@ -26,7 +26,10 @@ module ins_tx_queue
   output tx_desc_t                  o_head,
   output logic                      o_head_met,
   output logic                      o_head_stale,
-  input  logic                      i_desc_pop,
+  output logic                      o_second_valid,
+  output tx_desc_t                  o_second,
+  output logic                      o_second_met,
+  input  logic [1:0]                i_desc_pops,
   output logic [TXQ_ADDR_W-1:0]     o_head_addr     [CELLS_PER_BEAT],
   input  logic [2:0]                i_addr_pop,
 
@@ -99,8 +102,10 @@ module ins_tx_queue
     assign o_head_addr[c] = ring_r[ring_rd_r+RING_PTR_W'(c)];
   end
 
-  assign o_head_valid = (desc_count_r != '0);
-  assign o_head       = desc_r[desc_rd_r];
+  assign o_head_valid   = (desc_count_r != '0);
+  assign o_head         = desc_r[desc_rd_r];
+  assign o_second_valid = (desc_count_r > DESC_CNT_W'(1));
+  assign o_second       = desc_r[desc_rd_r+1'b1];
   assign o_head_stale = (stale_r != '0);
   assign o_desc_count = desc_count_r;
   assign o_cell_count = ring_count_r;
@@ -115,22 +120,25 @@ module ins_tx_queue
   always_comb begin
     if (!ORDERED) begin
       met_count_nxt = '0;
-    end else if (i_desc_pop) begin
-      met_count_nxt = (met_count_r == '0) ? '0 : met_count_r - 1'b1 + DESC_CNT_W'(walk_met);
+    end else if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
+      met_count_nxt = '0;
     end else begin
-      met_count_nxt = met_count_r + DESC_CNT_W'(walk_met);
+      met_count_nxt = met_count_r - DESC_CNT_W'(i_desc_pops) + DESC_CNT_W'(walk_met);
     end
   end
 
-  assign o_head_met = !ORDERED || (met_count_r != '0);
+  assign o_head_met   = !ORDERED || (met_count_r != '0);
+  assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1));
 
   // Mark everything queued at a link fall, and every arrival while down, for discard
-  assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(i_desc_pop);
+  assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(i_desc_pops);
 
   always_comb begin
     stale_nxt = stale_r;
-    if (i_desc_pop && (stale_r != '0)) begin
-      stale_nxt = stale_nxt - 1'b1;
+    if (DESC_CNT_W'(i_desc_pops) > stale_r) begin
+      stale_nxt = '0;
+    end else begin
+      stale_nxt = stale_r - DESC_CNT_W'(i_desc_pops);
     end
     if (i_link_down) begin
       stale_nxt = stale_nxt + DESC_CNT_W'(desc_pushes);
@@ -155,7 +163,7 @@ module ins_tx_queue
       ring_rd_r    <= ring_rd_r + RING_PTR_W'(i_addr_pop);
       ring_count_r <= ring_count_r + RING_CNT_W'(ring_pushes) - RING_CNT_W'(i_addr_pop);
       desc_wr_r    <= desc_wr_r + DESC_PTR_W'(desc_pushes);
-      desc_rd_r    <= desc_rd_r + DESC_PTR_W'(i_desc_pop);
+      desc_rd_r    <= desc_rd_r + DESC_PTR_W'(i_desc_pops);
       desc_count_r <= desc_count_nxt;
       met_count_r  <= met_count_nxt;
       stale_r      <= stale_nxt;
@@ -172,7 +180,8 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(desc_count_r) + 32'(desc_pushes)) <= DESC_DEPTH);
   a_desc_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(i_desc_pops) <= 32'(desc_count_r));
   a_met_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) met_count_r <= desc_count_r);
   a_stale_in_queue :

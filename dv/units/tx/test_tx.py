@@ -415,6 +415,7 @@ async def throughput(dut):
     await h.run(400)
     rate = (len(h.sent) - first) / 400
     dut._log.info("one-cell reads: %.3f TLPs a cycle", rate)
+    assert rate >= 1.9, "one-cell TLPs below two a cycle"
     await h.drain()
     assert len(h.sent) - base == 2000
     h.finish()
