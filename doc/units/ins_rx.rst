@@ -287,7 +287,7 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
    * - Test
      - What it covers
    * - ``routing_upstream``
-     - Every routing row for a TLP on the upstream port, disabled memory space, a target link down, the Type 1 to Type 0 rewrite, and a payload that looks like a Type 1 header at a segment start.
+     - Every routing row for a TLP on the upstream port, disabled memory space, a target link down, a broadcast with no downstream link up, the Type 1 to Type 0 rewrite, and a payload that looks like a Type 1 header at a segment start.
    * - ``routing_downstream``
      - Every routing row for a TLP on a downstream port, the inter-switch role, Bus Master Enable cleared and the upstream link down.
    * - ``routing_upstream_port5``
@@ -305,4 +305,4 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
    * - ``reset_mid_traffic``
      - Three core resets under random traffic, each followed by a TLP in the first cycle after reset.
 
-All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12.
+All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12. The tests run at 16 ports only. At 4 ports the unit has been linted but not simulated.

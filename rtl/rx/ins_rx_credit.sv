@@ -34,32 +34,13 @@ module ins_rx_credit
     output logic                   o_fc_hold
 );
 
-  // Credit budgets per VC and class
-  function automatic logic [HDR_CRED_W-1:0] hdr_limit(input logic vc, input logic [1:0] cls);
-    case ({
-      vc, cls
-    })
-      3'b0_00: return 8'd69;
-      3'b0_01: return 8'd32;
-      3'b0_10: return 8'd50;
-      3'b1_00: return 8'd38;
-      3'b1_01: return 8'd16;
-      default: return 8'd29;
-    endcase
-  endfunction
-
-  function automatic logic [DATA_CRED_W-1:0] data_limit(input logic vc, input logic [1:0] cls);
-    case ({
-      vc, cls
-    })
-      3'b0_00: return 12'd192;
-      3'b0_01: return 12'd16;
-      3'b0_10: return 12'd128;
-      3'b1_00: return 12'd64;
-      3'b1_01: return 12'd8;
-      default: return 12'd32;
-    endcase
-  endfunction
+  // Credit budgets, index VC * 3 + class, classes in the order P, NP, CPL
+  localparam logic [NUM_VCS*NUM_CLASSES-1:0][HDR_CRED_W-1:0] HDR_LIMIT = {
+    8'd29, 8'd16, 8'd38, 8'd50, 8'd32, 8'd69
+  };
+  localparam logic [NUM_VCS*NUM_CLASSES-1:0][DATA_CRED_W-1:0] DATA_LIMIT = {
+    12'd32, 12'd8, 12'd64, 12'd128, 12'd16, 12'd192
+  };
 
   logic [ HDR_CRED_W-1:0] alloc_hdr_r   [NUM_VCS][NUM_CLASSES];
   logic [ HDR_CRED_W-1:0] recv_hdr_r    [NUM_VCS][NUM_CLASSES];
@@ -148,12 +129,12 @@ module ins_rx_credit
       hold_r      <= 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          alloc_hdr_r[v][c]  <= hdr_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
-          alloc_data_r[v][c] <= data_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+          alloc_hdr_r[v][c]  <= HDR_LIMIT[v*NUM_CLASSES+c];
+          alloc_data_r[v][c] <= DATA_LIMIT[v*NUM_CLASSES+c];
           recv_hdr_r[v][c]   <= '0;
           recv_data_r[v][c]  <= '0;
-          adv_hdr_r[v][c]    <= hdr_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
-          adv_data_r[v][c]   <= data_limit(1'(unsigned'(v)), 2'(unsigned'(c)));
+          adv_hdr_r[v][c]    <= HDR_LIMIT[v*NUM_CLASSES+c];
+          adv_data_r[v][c]   <= DATA_LIMIT[v*NUM_CLASSES+c];
         end
       end
     end else begin

@@ -41,7 +41,9 @@ module tb_rx
   rx_err_t                                     err       [      NUM_SEGS];
 
   // Unpack inputs
-  assign eop_dw = i_rx_eop_dw;
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_eop
+    assign eop_dw[s] = i_rx_eop_dw[s*DW_IDX_W+:DW_IDX_W];
+  end
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bridge
     assign bridge[p] = i_bridge[p*$bits(bridge_cfg_t)+:$bits(bridge_cfg_t)];
   end

@@ -92,6 +92,7 @@ async def routing_upstream(dut):
         ("cfg1 to port 3 secondary, rewritten", m.cfg(True, 0x30, 0, write=True), F, N),
         ("cfg1 to port 3 subordinate", m.cfg(True, 0x31, 0), F, N),
         ("cfg1 outside the bus range", m.cfg(True, 0, 0), U, E_UR),
+        ("cfg1 to a bus below no port", m.cfg(True, 5, 0), U, E_UR),
         ("io read", m.io_rd(0x1000), U, E_UR),
         ("message to root", m.msg(m.MR_TO_ROOT, m.CODE_ERR_COR), D, E_UR),
         ("pme turn-off broadcast", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF), B, N),
@@ -118,6 +119,15 @@ async def routing_upstream(dut):
         ("mwr with upstream memory disabled", m.mem_wr(window(1), 4), D, E_UR),
         ("cfg1 still forwarded", m.cfg(True, 0x20, 0), F, N),
         ("cpl still forwarded", m.cpl(0x2000, 2), F, N),
+    ])
+
+    # Every downstream link down
+    cfg3 = m.standard_cfg(UP, UP)
+    cfg3.ports_up = 1 << UP
+    await change_cfg(env, cfg3)
+    await run_table(env, [
+        ("broadcast with no downstream link up", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF), D, N),
+        ("mwr to a port whose link is down", m.mem_wr(window(1), 4), D, E_UR),
     ])
     env.log.info("routing on the upstream port: %d TLPs checked", env.stats["tlps"])
 
