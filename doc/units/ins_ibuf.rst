@@ -226,7 +226,7 @@ Label                       Property
 a_at_most_two_ends          At most two cells a cycle end a TLP
 a_continuation_open         A cell that does not start a TLP continues one
 a_chain_ready               Every descriptor finds its chain
-a_ncells_match0/1           A descriptor's ``ncells`` equals its chain length
+a_ncells_match0/1           A kept TLP's ``ncells`` equals its chain length
 a_pending_room              The pending FIFO never overflows
 a_bcast_has_destination     A broadcast TLP has at least one destination
 a_tag_free_live             Only an allocated tag is freed

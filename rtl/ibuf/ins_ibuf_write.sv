@@ -184,16 +184,18 @@ module ins_ibuf_write
       (i_cell[w].valid && !i_cell[w].first && (w == 0)) |-> open_r);
   end
 
-  // Pairing
+  // Pairing. A dropped TLP may have been cut short, and its chain decides what is freed.
   a_chain_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(chain_pop_count) <= int'(chain_count));
   a_ncells_match0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    desc_valid[0] |-> (desc_pack[0].ncells == chain_head[0].count));
+    (desc_valid[0] && desc_pack[0].action != ACT_DROP) |->
+        (desc_pack[0].ncells == chain_head[0].count));
   a_ncells_match1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    desc_valid[1] |-> (desc_pack[1].ncells == chain_head[1].count));
+    (desc_valid[1] && desc_pack[1].action != ACT_DROP) |->
+        (desc_pack[1].ncells == chain_head[1].count));
 `endif
 
 endmodule

@@ -7,9 +7,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-NUM_PORTS = 16
-NUM_PLANES = 4
-PORT_ID = 5
+NUM_PORTS = int(os.environ.get("IBUF_PORTS", "16"))
+NUM_PLANES = int(os.environ.get("IBUF_PLANES", "4"))
+PORT_ID = 5 % NUM_PORTS
 CELLS_PER_BEAT = 4
 NUM_SEGS = 2
 MAX_TLP_CELLS = 9
