@@ -2,27 +2,30 @@
 module ins_cong
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS  = MAX_PORTS,
-  parameter int NUM_PLANES = MAX_PLANES
+    parameter int NUM_PORTS  = MAX_PORTS,
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  mgmt_cfg_t             i_cfg,
+    input logic      i_clk,
+    input logic      i_rst_n,
+    // Only the congestion, flag and notice settings are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mgmt_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Queue depths and samples per egress
-  input  logic [DEPTH_W-1:0]    i_reseq_depth [NUM_PORTS][NUM_VCS],
-  input  logic [DEPTH_W-1:0]    i_tx_depth    [NUM_PORTS][NUM_VCS],
-  input  cong_sample_t          i_sample      [NUM_PORTS],
+    // Queue depths and samples per egress
+    input logic         [DEPTH_W-1:0] i_reseq_depth[NUM_PORTS][NUM_VCS],
+    input logic         [DEPTH_W-1:0] i_tx_depth   [NUM_PORTS][NUM_VCS],
+    input cong_sample_t               i_sample     [NUM_PORTS],
 
-  // Plane backlog and flags
-  input  logic [WAIT_W-1:0]     i_waiting     [NUM_PLANES][NUM_PORTS],
-  output logic [NUM_PORTS-1:0]  o_congested   [NUM_PLANES],
+    // Plane backlog and flags
+    input  logic [   WAIT_W-1:0] i_waiting  [NUM_PLANES][NUM_PORTS],
+    output logic [NUM_PORTS-1:0] o_congested[NUM_PLANES],
 
-  // Notices out and in
-  output local_tlp_t            o_local_tlp   [NUM_PORTS],
-  input  logic [NUM_PORTS-1:0]  i_local_tlp_ready,
-  input  notice_t               i_notice,
-  output logic [NUM_PORTS-1:0]  o_notice_event
+    // Notices out and in
+    output local_tlp_t                 o_local_tlp      [NUM_PORTS],
+    input  logic       [NUM_PORTS-1:0] i_local_tlp_ready,
+    input  notice_t                    i_notice,
+    output logic       [NUM_PORTS-1:0] o_notice_event
 );
 
   localparam int SUM_W = DEPTH_W + 1;
@@ -43,34 +46,36 @@ module ins_cong
     logic [INTERVAL_W-1:0] hold;
   } notice_fields_t;
 
-  logic [SUM_W-1:0]       depth_r       [NUM_PORTS][NUM_VCS];
-  logic [NUM_VCS-1:0]     queue_hot_r   [NUM_PORTS];
-  logic [NUM_PORTS-1:0]   flag_r        [NUM_PLANES];
+  logic           [     SUM_W-1:0] depth_r         [ NUM_PORTS] [NUM_VCS];
+  logic           [   NUM_VCS-1:0] queue_hot_r     [ NUM_PORTS];
+  logic           [ NUM_PORTS-1:0] flag_r          [NUM_PLANES];
 
   // Sampling and rate limits
-  cong_sample_t           sample_r      [NUM_PORTS];
-  logic [NUM_PORTS-1:0]   candidate;
-  logic [NUM_PORTS-1:0]   candidate_grant;
-  logic [SRC_IDX_W-1:0]   candidate_idx;
-  logic                   candidate_valid;
-  cong_sample_t           chosen;
-  logic [TARGETS-1:0]     target_valid_r;
-  logic [RID_W-1:0]       target_rid_r  [TARGETS];
-  logic [INTERVAL_W-1:0]  target_age_r  [TARGETS];
-  logic [TARGET_W-1:0]    target_next_r;
-  logic [TARGETS-1:0]     target_hit;
-  logic                   target_recent;
-  logic [INTERVAL_W-1:0]  global_wait_r;
-  logic                   send;
+  cong_sample_t                    sample_r        [ NUM_PORTS];
+  logic           [ NUM_PORTS-1:0] candidate;
+  logic           [ SRC_IDX_W-1:0] candidate_idx;
+  logic                            candidate_valid;
+  // The valid bit of the chosen sample is implied by the arbiter
+  /* verilator lint_off UNUSEDSIGNAL */
+  cong_sample_t                    chosen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [   TARGETS-1:0] target_valid_r;
+  logic           [     RID_W-1:0] target_rid_r    [   TARGETS];
+  logic           [INTERVAL_W-1:0] target_age_r    [   TARGETS];
+  logic           [  TARGET_W-1:0] target_next_r;
+  logic           [   TARGETS-1:0] target_hit;
+  logic                            target_recent;
+  logic           [INTERVAL_W-1:0] global_wait_r;
+  logic                            send;
 
   // Notices waiting at each port
-  logic [NUM_PORTS-1:0]   out_valid_r;
-  notice_fields_t         out_r         [NUM_PORTS];
+  logic           [ NUM_PORTS-1:0] out_valid_r;
+  notice_fields_t                  out_r           [ NUM_PORTS];
 
   // Peer notices
-  logic [INTERVAL_W-1:0]  peer_hold_r   [NUM_PORTS];
-  logic [NUM_PORTS-1:0]   peer_event_r;
-  logic                   peer_ours;
+  logic           [INTERVAL_W-1:0] peer_hold_r     [ NUM_PORTS];
+  logic           [ NUM_PORTS-1:0] peer_event_r;
+  logic                            peer_ours;
 
   // Add the reorder-buffer and output-queue depths
   always_ff @(posedge i_clk) begin
@@ -111,9 +116,12 @@ module ins_cong
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          queue_hot_r[e][v] <= next_state(queue_hot_r[e][v], depth_r[e][v],
-                                          SUM_W'(i_cfg.cong_threshold),
-                                          SUM_W'(i_cfg.cong_hysteresis));
+          queue_hot_r[e][v] <= next_state(
+              queue_hot_r[e][v],
+              depth_r[e][v],
+              SUM_W'(i_cfg.cong_threshold),
+              SUM_W'(i_cfg.cong_hysteresis)
+          );
         end
       end
     end
@@ -128,9 +136,12 @@ module ins_cong
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         for (int e = 0; e < NUM_PORTS; e++) begin
-          flag_r[k][e] <= next_state(flag_r[k][e], SUM_W'(i_waiting[k][e]),
-                                     SUM_W'(i_cfg.flag_threshold),
-                                     SUM_W'(i_cfg.flag_hysteresis));
+          flag_r[k][e] <= next_state(
+              flag_r[k][e],
+              SUM_W'(i_waiting[k][e]),
+              SUM_W'(i_cfg.flag_threshold),
+              SUM_W'(i_cfg.flag_hysteresis)
+          );
         end
       end
     end
@@ -159,17 +170,20 @@ module ins_cong
     end
   end
 
+  // The index of the grant is used, the one-hot grant is not
+  /* verilator lint_off PINCONNECTEMPTY */
   ins_rr_arb #(
-    .N(NUM_PORTS)
+      .N(NUM_PORTS)
   ) u_sample_arb (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (candidate),
-    .i_advance  (1'b1),
-    .o_grant    (candidate_grant),
-    .o_grant_idx(candidate_idx),
-    .o_valid    (candidate_valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (candidate),
+      .i_advance  (1'b1),
+      .o_grant    (),
+      .o_grant_idx(candidate_idx),
+      .o_valid    (candidate_valid)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign chosen = sample_r[candidate_idx];
 
@@ -181,7 +195,7 @@ module ins_cong
     end
     target_recent = (target_hit != '0);
     send = candidate_valid && !target_recent && (global_wait_r == '0) &&
-           !out_valid_r[chosen.src];
+           !out_valid_r[chosen.src[SRC_IDX_W-1:0]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -233,11 +247,11 @@ module ins_cong
 
   always_ff @(posedge i_clk) begin
     if (send) begin
-      out_r[chosen.src] <= '{
-        target: chosen.rid,
-        egress: PORT_W'(candidate_idx),
-        vc: chosen.vc,
-        hold: i_cfg.notice_interval
+      out_r[chosen.src[SRC_IDX_W-1:0]] <= '{
+          target: chosen.rid,
+          egress: PORT_W'(candidate_idx),
+          vc: chosen.vc,
+          hold: i_cfg.notice_interval
       };
     end
   end
@@ -245,15 +259,16 @@ module ins_cong
   // Build the vendor-defined message: routed by ID, no data, payload in dword 3
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_local
     always_comb begin
-      o_local_tlp[p]             = '0;
-      o_local_tlp[p].valid       = out_valid_r[p];
-      o_local_tlp[p].cls         = CLS_P;
-      o_local_tlp[p].dwords      = NOTICE_DWORDS;
-      o_local_tlp[p].data[31:0]  = {3'b001, 5'b10010, 24'd0};
+      o_local_tlp[p] = '0;
+      o_local_tlp[p].valid = out_valid_r[p];
+      o_local_tlp[p].cls = CLS_P;
+      o_local_tlp[p].dwords = NOTICE_DWORDS;
+      o_local_tlp[p].data[31:0] = {3'b001, 5'b10010, 24'd0};
       o_local_tlp[p].data[63:32] = {16'h0000, 8'h00, VDM_TYPE1_CODE};
       o_local_tlp[p].data[95:64] = {out_r[p].target, i_cfg.notice_vendor_id};
-      o_local_tlp[p].data[127:96] = {NOTICE_FORMAT, out_r[p].egress, out_r[p].vc, 3'b000,
-                                     out_r[p].hold};
+      o_local_tlp[p].data[127:96] = {
+        NOTICE_FORMAT, out_r[p].egress, out_r[p].vc, 3'b000, out_r[p].hold
+      };
     end
   end
 

@@ -3,53 +3,56 @@ module ins_tx
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-  parameter int NUM_PORTS = MAX_PORTS
+    parameter int NUM_PORTS = MAX_PORTS
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic [PORT_W-1:0]                  i_port_id,
-  input  mgmt_cfg_t                          i_cfg,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic      [PORT_W-1:0] i_port_id,
+    // Only the upstream port, the TC0 mapping and the VC weights are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mgmt_cfg_t              i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cells from ins_reseq
-  input  cell_t                              i_cell       [CELLS_PER_BEAT],
-  output logic [DEPTH_W-1:0]                 o_room       [NUM_VCS][NUM_CLASSES],
+    // Cells from ins_reseq
+    input  cell_t               i_cell[CELLS_PER_BEAT],
+    output logic  [DEPTH_W-1:0] o_room[       NUM_VCS][NUM_CLASSES],
 
-  // Switch-generated TLPs
-  input  local_tlp_t                         i_local_cfg,
-  output logic                               o_local_cfg_ready,
-  input  local_tlp_t                         i_local_cong,
-  output logic                               o_local_cong_ready,
+    // Switch-generated TLPs
+    input  local_tlp_t i_local_cfg,
+    output logic       o_local_cfg_ready,
+    input  local_tlp_t i_local_cong,
+    output logic       o_local_cong_ready,
 
-  // Link transmit beat
-  output logic                               o_tx_valid,
-  output logic [BEAT_W-1:0]                  o_tx_data,
-  output logic [NUM_SEGS-1:0]                o_tx_sop,
-  output logic [NUM_SEGS-1:0]                o_tx_eop,
-  output logic [NUM_SEGS-1:0][DW_IDX_W-1:0]  o_tx_eop_dw,
-  input  logic                               i_tx_ready,
-  input  logic                               i_link_up,
+    // Link transmit beat
+    output logic                              o_tx_valid,
+    output logic [  BEAT_W-1:0]               o_tx_data,
+    output logic [NUM_SEGS-1:0]               o_tx_sop,
+    output logic [NUM_SEGS-1:0]               o_tx_eop,
+    output logic [NUM_SEGS-1:0][DW_IDX_W-1:0] o_tx_eop_dw,
+    input  logic                              i_tx_ready,
+    input  logic                              i_link_up,
 
-  // Link partner credit limits
-  input  logic [HDR_CRED_W-1:0]              i_fc_ph_limit   [NUM_VCS],
-  input  logic [DATA_CRED_W-1:0]             i_fc_pd_limit   [NUM_VCS],
-  input  logic [HDR_CRED_W-1:0]              i_fc_nph_limit  [NUM_VCS],
-  input  logic [DATA_CRED_W-1:0]             i_fc_npd_limit  [NUM_VCS],
-  input  logic [HDR_CRED_W-1:0]              i_fc_cplh_limit [NUM_VCS],
-  input  logic [DATA_CRED_W-1:0]             i_fc_cpld_limit [NUM_VCS],
-  input  logic [NUM_VCS-1:0]                 i_fc_ph_inf,
-  input  logic [NUM_VCS-1:0]                 i_fc_pd_inf,
-  input  logic [NUM_VCS-1:0]                 i_fc_nph_inf,
-  input  logic [NUM_VCS-1:0]                 i_fc_npd_inf,
-  input  logic [NUM_VCS-1:0]                 i_fc_cplh_inf,
-  input  logic [NUM_VCS-1:0]                 i_fc_cpld_inf,
+    // Link partner credit limits
+    input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
+    input logic [ HDR_CRED_W-1:0] i_fc_nph_limit [NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_npd_limit [NUM_VCS],
+    input logic [ HDR_CRED_W-1:0] i_fc_cplh_limit[NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_cpld_limit[NUM_VCS],
+    input logic [    NUM_VCS-1:0] i_fc_ph_inf,
+    input logic [    NUM_VCS-1:0] i_fc_pd_inf,
+    input logic [    NUM_VCS-1:0] i_fc_nph_inf,
+    input logic [    NUM_VCS-1:0] i_fc_npd_inf,
+    input logic [    NUM_VCS-1:0] i_fc_cplh_inf,
+    input logic [    NUM_VCS-1:0] i_fc_cpld_inf,
 
-  // Discarded requests for UR completion
-  output tx_ur_t                             o_ur,
-  input  logic                               i_ur_ready,
+    // Discarded requests for UR completion
+    output tx_ur_t o_ur,
+    input  logic   i_ur_ready,
 
-  // Congestion and statistics
-  output logic [DEPTH_W-1:0]                 o_depth      [NUM_VCS],
-  output stat_t                              o_stat
+    // Congestion and statistics
+    output logic  [DEPTH_W-1:0] o_depth[NUM_VCS],
+    output stat_t               o_stat
 );
 
   localparam int LANES = CELLS_PER_BEAT;
@@ -73,123 +76,122 @@ module ins_tx
   end
 
   localparam int INTX_PINS = 4;
+  localparam int SOURCE_W = $clog2(NUM_PORTS);
 
   function automatic int share_of(input int cls);
-    return (cls == int'(CLS_P)) ? SHARE_P : (cls == int'(CLS_NP)) ? SHARE_NP : SHARE_CPL;
+    return (cls == POSTED) ? SHARE_P : (cls == NON_POSTED) ? SHARE_NP : SHARE_CPL;
   endfunction
 
   function automatic int ring_of(input int cls);
-    return (cls == int'(CLS_P)) ? RING_P : (cls == int'(CLS_NP)) ? RING_NP : RING_CPL;
+    return (cls == POSTED) ? RING_P : (cls == NON_POSTED) ? RING_NP : RING_CPL;
   endfunction
 
   // Link state
-  logic                          link_up_r;
-  logic                          link_fall;
-  logic                          link_rise;
+  logic                                   link_up_r;
+  logic                                   link_fall;
+  logic                                   link_rise;
 
   // Arriving cells
-  logic [LANES-1:0]              wr_valid;
-  logic [CELL_W-1:0]             wr_data        [LANES];
-  logic [TXQ_ADDR_W-1:0]         wr_addr        [LANES];
-  logic [QUEUE_W-1:0]            lane_queue     [LANES];
-  tx_hdr_info_t                  lane_info      [LANES];
-  tx_hdr_info_t                  carry_info_r;
-  tx_desc_t                      lane_desc      [LANES];
-  logic [LANES-1:0]              lane_posted_end;
+  logic         [              LANES-1:0] wr_valid;
+  logic         [             CELL_W-1:0] wr_data          [     LANES];
+  logic         [         TXQ_ADDR_W-1:0] wr_addr          [     LANES];
+  logic         [            QUEUE_W-1:0] lane_queue       [     LANES];
+  tx_hdr_info_t                           lane_info        [     LANES];
+  tx_hdr_info_t                           carry_info_r;
+  tx_desc_t                               lane_desc        [     LANES];
+  logic         [              LANES-1:0] lane_posted_end;
 
   // Posted TLPs queued and left, per VC
-  logic [POST_TAG_W-1:0]         posted_queued_r [NUM_VCS];
-  logic [POST_TAG_W-1:0]         posted_queued_nxt [NUM_VCS];
-  logic [POST_TAG_W-1:0]         posted_left_r   [NUM_VCS];
-  logic [POST_TAG_W-1:0]         posted_left_nxt [NUM_VCS];
+  logic         [         POST_TAG_W-1:0] posted_queued_r  [   NUM_VCS];
+  logic         [         POST_TAG_W-1:0] posted_queued_nxt[   NUM_VCS];
+  logic         [         POST_TAG_W-1:0] posted_left_r    [   NUM_VCS];
+  logic         [         POST_TAG_W-1:0] posted_left_nxt  [   NUM_VCS];
 
   // Queues, indexed vc * NUM_CLASSES + class
-  logic [LANES-1:0]              q_addr_push    [NUM_QUEUES];
-  logic [LANES-1:0]              q_desc_push    [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0]         q_head_valid;
-  tx_desc_t                      q_head         [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0]         q_head_met;
-  logic [NUM_QUEUES-1:0]         q_head_stale;
-  logic [NUM_QUEUES-1:0]         q_second_valid;
-  tx_desc_t                      q_second       [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0]         q_second_met;
-  logic [1:0]                    q_desc_pops    [NUM_QUEUES];
-  logic [TXQ_ADDR_W-1:0]         q_head_addr    [NUM_QUEUES][LANES];
-  logic [2:0]                    q_addr_pop     [NUM_QUEUES];
-  logic [DESC_CNT_W-1:0]         q_desc_count   [NUM_QUEUES];
+  logic         [              LANES-1:0] q_addr_push      [NUM_QUEUES];
+  logic         [              LANES-1:0] q_desc_push      [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0] q_head_valid;
+  tx_desc_t                               q_head           [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0] q_head_met;
+  logic         [         NUM_QUEUES-1:0] q_head_stale;
+  logic         [         NUM_QUEUES-1:0] q_second_valid;
+  tx_desc_t                               q_second         [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0] q_second_met;
+  logic         [                    1:0] q_desc_pops      [NUM_QUEUES];
+  logic         [         TXQ_ADDR_W-1:0] q_head_addr      [NUM_QUEUES] [LANES];
+  logic         [                    2:0] q_addr_pop       [NUM_QUEUES];
+  logic         [         DESC_CNT_W-1:0] q_desc_count     [NUM_QUEUES];
 
   // Cells held per queue
-  logic [TXQ_COUNT_W-1:0]        used_r         [NUM_QUEUES];
-  logic [TXQ_COUNT_W-1:0]        used_nxt       [NUM_QUEUES];
+  logic         [        TXQ_COUNT_W-1:0] used_r           [NUM_QUEUES];
+  logic         [        TXQ_COUNT_W-1:0] used_nxt         [NUM_QUEUES];
 
   // Credits consumed, per VC
-  logic [HDR_CRED_W-1:0]         cc_ph_r        [NUM_VCS];
-  logic [DATA_CRED_W-1:0]        cc_pd_r        [NUM_VCS];
-  logic [HDR_CRED_W-1:0]         cc_nph_r       [NUM_VCS];
-  logic [DATA_CRED_W-1:0]        cc_npd_r       [NUM_VCS];
-  logic [HDR_CRED_W-1:0]         cc_cplh_r      [NUM_VCS];
-  logic [DATA_CRED_W-1:0]        cc_cpld_r      [NUM_VCS];
+  logic         [         HDR_CRED_W-1:0] cc_ph_r          [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0] cc_pd_r          [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0] cc_nph_r         [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0] cc_npd_r         [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0] cc_cplh_r        [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0] cc_cpld_r        [   NUM_VCS];
 
   // Scheduling
-  logic [NUM_QUEUES-1:0]         q_credit_ok;
-  logic [NUM_QUEUES-1:0]         q_pair_ok;
-  logic                          pick_pair;
-  logic [NUM_QUEUES-1:0]         q_ready;
-  logic [NUM_QUEUES-1:0]         q_stale_ready;
-  logic [NUM_QUEUES-1:0]         q_intx_drop;
-  logic [NUM_QUEUES-1:0]         q_intx_change;
-  logic [NUM_CLASSES-1:0]        vc_class_ready [NUM_VCS];
-  logic [NUM_CLASSES-1:0]        vc_class_grant [NUM_VCS];
-  logic [$clog2(NUM_CLASSES)-1:0] vc_class_idx  [NUM_VCS];
-  logic [NUM_VCS-1:0]            vc_ready;
-  logic [NUM_VCS-1:0]            vc_advance;
-  logic [VC_W-1:0]               vc_cur_r;
-  logic [4:0]                    vc_served_r;
-  logic [VC_W-1:0]               pick_vc;
-  logic [4:0]                    vc_turn;
-  logic [4:0]                    vc_left;
-  logic                          pick_valid;
-  logic                          pick_local;
-  logic                          pick_local_cong;
-  logic [QUEUE_W-1:0]            pick_queue;
-  logic [VC_W-1:0]               pick_queue_vc;
-  tlp_class_e                    pick_queue_cls;
-  logic                          pick_discard;
-  logic                          pick_charge;
-  logic                          local_turn_r;
-  logic                          local_vc;
-  logic                          cfg_fits;
-  logic                          cong_fits;
-  tx_hdr_info_t                  cfg_info;
-  tx_hdr_info_t                  cong_info;
+  logic         [         NUM_QUEUES-1:0] q_credit_ok;
+  logic         [         NUM_QUEUES-1:0] q_pair_ok;
+  logic                                   pick_pair;
+  logic         [         NUM_QUEUES-1:0] q_ready;
+  logic         [         NUM_QUEUES-1:0] q_stale_ready;
+  logic         [         NUM_QUEUES-1:0] q_intx_drop;
+  logic         [         NUM_QUEUES-1:0] q_intx_change;
+  logic         [        NUM_CLASSES-1:0] vc_class_ready   [   NUM_VCS];
+  logic         [$clog2(NUM_CLASSES)-1:0] vc_class_idx     [   NUM_VCS];
+  logic         [            NUM_VCS-1:0] vc_ready;
+  logic         [            NUM_VCS-1:0] vc_advance;
+  logic         [               VC_W-1:0] vc_cur_r;
+  logic         [                    4:0] vc_served_r;
+  logic         [               VC_W-1:0] pick_vc;
+  logic         [                    4:0] vc_turn;
+  logic         [                    4:0] vc_left;
+  logic                                   pick_valid;
+  logic                                   pick_local;
+  logic                                   pick_local_cong;
+  logic         [            QUEUE_W-1:0] pick_queue;
+  logic         [               VC_W-1:0] pick_queue_vc;
+  tlp_class_e                             pick_queue_cls;
+  logic                                   pick_discard;
+  logic                                   pick_charge;
+  logic                                   local_turn_r;
+  logic                                   local_vc;
+  logic                                   cfg_fits;
+  logic                                   cong_fits;
+  tx_hdr_info_t                           cfg_info;
+  tx_hdr_info_t                           cong_info;
 
   // Output stage
-  logic                          job_ready;
-  tx_job_t                       job;
-  logic [CELL_W-1:0]             job_data;
-  logic [QUEUE_W-1:0]            fetch_queue;
-  logic [2:0]                    fetch_count;
-  logic [TXQ_ADDR_W-1:0]         fetch_addr     [LANES];
-  logic [LANES-1:0]              rd_valid;
-  logic [TXQ_ADDR_W-1:0]         rd_addr        [LANES];
-  logic [LANES-1:0]              rd_grant;
-  logic [LANES-1:0]              rd_data_valid;
-  logic [CELL_W-1:0]             rd_data        [LANES];
-  logic [LANES-1:0]              free_valid;
-  logic [TXQ_ADDR_W-1:0]         free_addr      [LANES];
-  logic [QUEUE_W-1:0]            free_queue     [LANES];
-  logic [TXQ_COUNT_W-1:0]        free_cells;
-  logic [1:0]                    sent_tlps;
-  logic [7:0]                    sent_dwords;
-  logic [2:0]                    out_dropped;
-  logic [2:0]                    local_dropped;
-  logic [3:0]                    drops_owed_r;
+  logic                                   job_ready;
+  tx_job_t                                job;
+  logic         [             CELL_W-1:0] job_data;
+  logic         [            QUEUE_W-1:0] fetch_queue;
+  logic         [                    2:0] fetch_count;
+  logic         [         TXQ_ADDR_W-1:0] fetch_addr       [     LANES];
+  logic         [              LANES-1:0] rd_valid;
+  logic         [         TXQ_ADDR_W-1:0] rd_addr          [     LANES];
+  logic         [              LANES-1:0] rd_grant;
+  logic         [              LANES-1:0] rd_data_valid;
+  logic         [             CELL_W-1:0] rd_data          [     LANES];
+  logic         [              LANES-1:0] free_valid;
+  logic         [         TXQ_ADDR_W-1:0] free_addr        [     LANES];
+  logic         [            QUEUE_W-1:0] free_queue       [     LANES];
+  logic         [                    1:0] sent_tlps;
+  logic         [                    7:0] sent_dwords;
+  logic         [                    2:0] out_dropped;
+  logic         [                    2:0] local_dropped;
+  logic         [                    3:0] drops_owed_r;
 
   // INTx virtual wires per source port and pin
-  logic [NUM_PORTS*INTX_PINS-1:0] wire_r;
-  logic [INTX_PINS-1:0]          wire_collapsed;
-  logic [1:0]                    intx_out_pin   [NUM_VCS];
-  logic                          upstream;
+  logic         [NUM_PORTS*INTX_PINS-1:0] wire_r;
+  logic         [          INTX_PINS-1:0] wire_collapsed;
+  logic         [                    1:0] intx_out_pin     [   NUM_VCS];
+  logic                                   upstream;
 
   // Follow the link
   always_ff @(posedge i_clk) begin
@@ -211,28 +213,31 @@ module ins_tx
     assign lane_queue[l] = QUEUE_W'(i_cell[l].meta.vc * NUM_CLASSES + i_cell[l].meta.cls);
   end
 
+  // The free count is checked against the margin inside the cell buffer
+  /* verilator lint_off PINCONNECTEMPTY */
   ins_cellbuf #(
-    .BANKS     (TXQ_BANKS),
-    .BANK_DEPTH(TXQ_BANK_DEPTH),
-    .WRITES    (LANES),
-    .READS     (LANES),
-    .FREES     (LANES),
-    .DATA_W    (CELL_W)
+      .BANKS     (TXQ_BANKS),
+      .BANK_DEPTH(TXQ_BANK_DEPTH),
+      .WRITES    (LANES),
+      .READS     (LANES),
+      .FREES     (LANES),
+      .DATA_W    (CELL_W)
   ) u_cellbuf (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_wr_valid     (wr_valid),
-    .i_wr_data      (wr_data),
-    .o_wr_addr      (wr_addr),
-    .i_rd_valid     (rd_valid),
-    .i_rd_addr      (rd_addr),
-    .o_rd_grant     (rd_grant),
-    .o_rd_data_valid(rd_data_valid),
-    .o_rd_data      (rd_data),
-    .i_free_valid   (free_valid),
-    .i_free_addr    (free_addr),
-    .o_free_cells   (free_cells)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_valid),
+      .i_wr_data      (wr_data),
+      .o_wr_addr      (wr_addr),
+      .i_rd_valid     (rd_valid),
+      .i_rd_addr      (rd_addr),
+      .o_rd_grant     (rd_grant),
+      .o_rd_data_valid(rd_data_valid),
+      .o_rd_data      (rd_data),
+      .i_free_valid   (free_valid),
+      .i_free_addr    (free_addr),
+      .o_free_cells   ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Carry header facts from each first cell to the TLP's last cell
   always_comb begin
@@ -256,23 +261,26 @@ module ins_tx
 
   // Describe each TLP at its last cell
   always_comb begin
-    logic [POST_TAG_W-1:0] queued [NUM_VCS];
+    logic [POST_TAG_W-1:0] queued[NUM_VCS];
     for (int v = 0; v < NUM_VCS; v++) begin
       queued[v] = posted_queued_r[v];
     end
     for (int l = 0; l < LANES; l++) begin
+      // The destination, sequence, barrier and pool fields are not needed here
+      /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
       meta = i_cell[l].meta;
       lane_desc[l] = '{
-        src: meta.src,
-        ro: meta.ro,
-        ncells: meta.ncells,
-        dwords: meta.dwords,
-        data_credits: lane_info[l].data_credits,
-        posted_tag: queued[meta.vc],
-        intx: upstream && (meta.cls == CLS_P) && lane_info[l].intx,
-        intx_pin: lane_info[l].intx_pin,
-        intx_assert: lane_info[l].intx_assert
+          src: meta.src,
+          ro: meta.ro,
+          ncells: meta.ncells,
+          dwords: meta.dwords,
+          data_credits: lane_info[l].data_credits,
+          posted_tag: queued[meta.vc],
+          intx: upstream && (meta.cls == CLS_P) && lane_info[l].intx,
+          intx_pin: lane_info[l].intx_pin,
+          intx_assert: lane_info[l].intx_assert
       };
       lane_posted_end[l] = i_cell[l].valid && i_cell[l].last && (meta.cls == CLS_P);
       if (lane_posted_end[l]) begin
@@ -297,43 +305,39 @@ module ins_tx
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     localparam int CLS = q % NUM_CLASSES;
     localparam int VC = q / NUM_CLASSES;
-    logic [$clog2(ring_of(CLS)+1)-1:0] cell_count;
-
     ins_tx_queue #(
-      .RING_DEPTH(ring_of(CLS)),
-      .DESC_DEPTH(DESC_DEPTH),
-      .ORDERED   (CLS != CLS_P),
-      .RO_EXEMPT (CLS == CLS_CPL)
+        .RING_DEPTH(ring_of(CLS)),
+        .DESC_DEPTH(DESC_DEPTH),
+        .ORDERED   (CLS != POSTED),
+        .RO_EXEMPT (CLS == COMPLETION)
     ) u_queue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_addr_push  (q_addr_push[q]),
-      .i_addr       (wr_addr),
-      .i_desc_push  (q_desc_push[q]),
-      .i_desc       (lane_desc),
-      .o_head_valid (q_head_valid[q]),
-      .o_head       (q_head[q]),
-      .o_head_met   (q_head_met[q]),
-      .o_head_stale (q_head_stale[q]),
-      .o_second_valid(q_second_valid[q]),
-      .o_second     (q_second[q]),
-      .o_second_met (q_second_met[q]),
-      .i_desc_pops  (q_desc_pops[q]),
-      .o_head_addr  (q_head_addr[q]),
-      .i_addr_pop   (q_addr_pop[q]),
-      .i_posted_left(posted_left_r[VC]),
-      .i_link_fall  (link_fall),
-      .i_link_down  (!i_link_up),
-      .o_desc_count (q_desc_count[q]),
-      .o_cell_count (cell_count)
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_addr_push   (q_addr_push[q]),
+        .i_addr        (wr_addr),
+        .i_desc_push   (q_desc_push[q]),
+        .i_desc        (lane_desc),
+        .o_head_valid  (q_head_valid[q]),
+        .o_head        (q_head[q]),
+        .o_head_met    (q_head_met[q]),
+        .o_head_stale  (q_head_stale[q]),
+        .o_second_valid(q_second_valid[q]),
+        .o_second      (q_second[q]),
+        .o_second_met  (q_second_met[q]),
+        .i_desc_pops   (q_desc_pops[q]),
+        .o_head_addr   (q_head_addr[q]),
+        .i_addr_pop    (q_addr_pop[q]),
+        .i_posted_left (posted_left_r[VC]),
+        .i_link_fall   (link_fall),
+        .i_link_down   (!i_link_up),
+        .o_desc_count  (q_desc_count[q])
     );
   end
 
   // Count posted TLPs queued and left, per VC
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      posted_left_nxt[v] = posted_left_r[v] +
-                           POST_TAG_W'(q_desc_pops[v*NUM_CLASSES+CLS_P]);
+      posted_left_nxt[v] = posted_left_r[v] + POST_TAG_W'(q_desc_pops[v*NUM_CLASSES+POSTED]);
     end
   end
 
@@ -392,15 +396,13 @@ module ins_tx
   end
 
   // Check link credits for each queue head, and for the head with the TLP behind it
-  function automatic logic type_fits(input logic inf_hdr, input logic inf_data,
-                                     input logic [HDR_CRED_W-1:0] limit_hdr,
-                                     input logic [HDR_CRED_W-1:0] used_hdr,
-                                     input logic [DATA_CRED_W-1:0] limit_data,
-                                     input logic [DATA_CRED_W-1:0] used_data,
-                                     input logic [HDR_CRED_W-1:0] need_hdr,
-                                     input logic [DATA_CRED_W-1:0] need_data);
+  function automatic logic type_fits(
+      input logic inf_hdr, input logic inf_data, input logic [HDR_CRED_W-1:0] limit_hdr,
+      input logic [HDR_CRED_W-1:0] used_hdr, input logic [DATA_CRED_W-1:0] limit_data,
+      input logic [DATA_CRED_W-1:0] used_data, input logic [HDR_CRED_W-1:0] need_hdr,
+      input logic [DATA_CRED_W-1:0] need_data);
     return (inf_hdr || credit_fits_hdr(limit_hdr, used_hdr, need_hdr)) &&
-           (inf_data || credit_fits_data(limit_data, used_data, need_data));
+        (inf_data || credit_fits_data(limit_data, used_data, need_data));
   endfunction
 
   always_comb begin
@@ -408,29 +410,76 @@ module ins_tx
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [DATA_CRED_W-1:0] need;
         logic [DATA_CRED_W-1:0] need_pair;
-        int q;
-        q = v * NUM_CLASSES + c;
+        logic [QUEUE_W-1:0] q;
+        q         = QUEUE_W'(v * NUM_CLASSES + c);
         need      = DATA_CRED_W'(q_head[q].data_credits);
         need_pair = need + DATA_CRED_W'(q_second[q].data_credits);
-        unique case (c)
-          int'(CLS_P): begin
-            q_credit_ok[q] = type_fits(i_fc_ph_inf[v], i_fc_pd_inf[v], i_fc_ph_limit[v],
-                                       cc_ph_r[v], i_fc_pd_limit[v], cc_pd_r[v], 8'd1, need);
-            q_pair_ok[q] = type_fits(i_fc_ph_inf[v], i_fc_pd_inf[v], i_fc_ph_limit[v],
-                                     cc_ph_r[v], i_fc_pd_limit[v], cc_pd_r[v], 8'd2, need_pair);
+        case (c)
+          POSTED: begin
+            q_credit_ok[q] = type_fits(
+              i_fc_ph_inf[v],
+              i_fc_pd_inf[v],
+              i_fc_ph_limit[v],
+              cc_ph_r[v],
+              i_fc_pd_limit[v],
+              cc_pd_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_ph_inf[v],
+              i_fc_pd_inf[v],
+              i_fc_ph_limit[v],
+              cc_ph_r[v],
+              i_fc_pd_limit[v],
+              cc_pd_r[v],
+              8'd2,
+              need_pair
+            );
           end
-          int'(CLS_NP): begin
-            q_credit_ok[q] = type_fits(i_fc_nph_inf[v], i_fc_npd_inf[v], i_fc_nph_limit[v],
-                                       cc_nph_r[v], i_fc_npd_limit[v], cc_npd_r[v], 8'd1, need);
-            q_pair_ok[q] = type_fits(i_fc_nph_inf[v], i_fc_npd_inf[v], i_fc_nph_limit[v],
-                                     cc_nph_r[v], i_fc_npd_limit[v], cc_npd_r[v], 8'd2, need_pair);
+          NON_POSTED: begin
+            q_credit_ok[q] = type_fits(
+              i_fc_nph_inf[v],
+              i_fc_npd_inf[v],
+              i_fc_nph_limit[v],
+              cc_nph_r[v],
+              i_fc_npd_limit[v],
+              cc_npd_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_nph_inf[v],
+              i_fc_npd_inf[v],
+              i_fc_nph_limit[v],
+              cc_nph_r[v],
+              i_fc_npd_limit[v],
+              cc_npd_r[v],
+              8'd2,
+              need_pair
+            );
           end
           default: begin
-            q_credit_ok[q] = type_fits(i_fc_cplh_inf[v], i_fc_cpld_inf[v], i_fc_cplh_limit[v],
-                                       cc_cplh_r[v], i_fc_cpld_limit[v], cc_cpld_r[v], 8'd1, need);
-            q_pair_ok[q] = type_fits(i_fc_cplh_inf[v], i_fc_cpld_inf[v], i_fc_cplh_limit[v],
-                                     cc_cplh_r[v], i_fc_cpld_limit[v], cc_cpld_r[v], 8'd2,
-                                     need_pair);
+            q_credit_ok[q] = type_fits(
+              i_fc_cplh_inf[v],
+              i_fc_cpld_inf[v],
+              i_fc_cplh_limit[v],
+              cc_cplh_r[v],
+              i_fc_cpld_limit[v],
+              cc_cpld_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_cplh_inf[v],
+              i_fc_cpld_inf[v],
+              i_fc_cplh_limit[v],
+              cc_cplh_r[v],
+              i_fc_cpld_limit[v],
+              cc_cpld_r[v],
+              8'd2,
+              need_pair
+            );
           end
         endcase
 
@@ -460,18 +509,20 @@ module ins_tx
     for (int v = 0; v < NUM_VCS; v++) begin
       logic [NUM_PORTS*INTX_PINS-1:0] wires;
       logic [INTX_PINS-1:0] collapsed_nxt;
+      /* verilator lint_off UNUSEDSIGNAL */
       tx_desc_t head;
-      head  = q_head[v*NUM_CLASSES+CLS_P];
+      /* verilator lint_on UNUSEDSIGNAL */
+      head  = q_head[v*NUM_CLASSES+POSTED];
       wires = wire_r;
       if (32'(head.src) < NUM_PORTS) begin
-        wires[{head.src, head.intx_pin}] = head.intx_assert;
+        wires[{head.src[SOURCE_W-1:0], head.intx_pin}] = head.intx_assert;
       end
-      collapsed_nxt   = collapse(wires);
+      collapsed_nxt = collapse(wires);
       intx_out_pin[v] = head.intx_pin + head.src[1:0];
-      q_intx_change[v*NUM_CLASSES+CLS_P] = q_head_valid[v*NUM_CLASSES+CLS_P] && head.intx &&
+      q_intx_change[v*NUM_CLASSES+POSTED] = q_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
         (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
-      q_intx_drop[v*NUM_CLASSES+CLS_P] = q_head_valid[v*NUM_CLASSES+CLS_P] && head.intx &&
-        !q_intx_change[v*NUM_CLASSES+CLS_P];
+      q_intx_drop[v*NUM_CLASSES+POSTED] = q_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
+        !q_intx_change[v*NUM_CLASSES+POSTED];
     end
   end
 
@@ -493,17 +544,23 @@ module ins_tx
   assign cfg_info  = decode_header(i_local_cfg.data);
   assign cong_info = decode_header(i_local_cong.data);
 
+  // The INTx fields of a local TLP are not used
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic local_fits(input tlp_class_e cls, input tx_hdr_info_t info,
                                       input logic vc);
     logic [DATA_CRED_W-1:0] need;
     need = DATA_CRED_W'(info.data_credits);
     if (cls == CLS_P) begin
       return (i_fc_ph_inf[vc] || credit_fits_hdr(i_fc_ph_limit[vc], cc_ph_r[vc], 8'd1)) &&
-             (i_fc_pd_inf[vc] || credit_fits_data(i_fc_pd_limit[vc], cc_pd_r[vc], need));
+          (i_fc_pd_inf[vc] || credit_fits_data(i_fc_pd_limit[vc], cc_pd_r[vc], need));
     end
-    return (i_fc_cplh_inf[vc] || credit_fits_hdr(i_fc_cplh_limit[vc], cc_cplh_r[vc], 8'd1)) &&
-           (i_fc_cpld_inf[vc] || credit_fits_data(i_fc_cpld_limit[vc], cc_cpld_r[vc], need));
+    return (i_fc_cplh_inf[vc] || credit_fits_hdr(
+        i_fc_cplh_limit[vc], cc_cplh_r[vc], 8'd1
+    )) && (i_fc_cpld_inf[vc] || credit_fits_data(
+        i_fc_cpld_limit[vc], cc_cpld_r[vc], need
+    ));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_fits  = i_local_cfg.valid && local_fits(i_local_cfg.cls, cfg_info, local_vc);
   assign cong_fits = i_local_cong.valid && local_fits(i_local_cong.cls, cong_info, local_vc);
@@ -520,18 +577,21 @@ module ins_tx
     vc_left = (pick_vc == vc_cur_r) ? vc_turn - vc_served_r : vc_turn;
   end
 
+  // The grant index is used, the one-hot grant and valid are not
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_class_arb
+    /* verilator lint_off PINCONNECTEMPTY */
     ins_rr_arb #(
-      .N(NUM_CLASSES)
+        .N(NUM_CLASSES)
     ) u_class_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (vc_class_ready[v]),
-      .i_advance  (vc_advance[v]),
-      .o_grant    (vc_class_grant[v]),
-      .o_grant_idx(vc_class_idx[v]),
-      .o_valid    ()
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (vc_class_ready[v]),
+        .i_advance  (vc_advance[v]),
+        .o_grant    (),
+        .o_grant_idx(vc_class_idx[v]),
+        .o_valid    ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // Pick one TLP a cycle: discards first, then local TLPs, then the queues
@@ -560,11 +620,11 @@ module ins_tx
       pick_local      = 1'b1;
       pick_local_cong = cong_fits && (!cfg_fits || local_turn_r);
     end else if (vc_ready != '0) begin
-      pick_valid = 1'b1;
-      pick_queue_vc  = pick_vc;
-      pick_queue_cls = tlp_class_e'(vc_class_idx[pick_vc]);
-      pick_queue     = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
-      pick_pair      = q_pair_ok[pick_queue] && (vc_left >= 5'd2);
+      pick_valid          = 1'b1;
+      pick_queue_vc       = pick_vc;
+      pick_queue_cls      = tlp_class_e'(vc_class_idx[pick_vc]);
+      pick_queue          = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
+      pick_pair           = q_pair_ok[pick_queue] && (vc_left >= 5'd2);
       vc_advance[pick_vc] = job_ready;
     end
   end
@@ -574,24 +634,30 @@ module ins_tx
 
   // Hand the pick to the output stage
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
     tx_desc_t head;
+    /* verilator lint_on UNUSEDSIGNAL */
     head = q_head[pick_queue];
     job = '{
-      local_tlp: pick_local,
-      queue: pick_queue,
-      src: head.src,
-      cls: pick_queue_cls,
-      ncells: head.ncells,
-      dwords: head.dwords,
-      pair: pick_pair,
-      src_b: q_second[pick_queue].src,
-      ncells_b: q_second[pick_queue].ncells,
-      dwords_b: q_second[pick_queue].dwords,
-      discard: pick_discard || link_fall || q_intx_drop[pick_queue],
-      silent: q_intx_drop[pick_queue] && !pick_discard,
-      edit: q_intx_change[pick_queue] && !pick_discard,
-      code: (head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
-            8'(intx_out_pin[pick_queue_vc])
+        local_tlp: pick_local,
+        queue_id: pick_queue,
+        src: head.src,
+        cls: pick_queue_cls,
+        ncells: head.ncells,
+        dwords: head.dwords,
+        pair: pick_pair,
+        src_b: q_second[pick_queue].src,
+        ncells_b: q_second[pick_queue].ncells,
+        dwords_b: q_second[pick_queue].dwords,
+        discard: pick_discard || link_fall || q_intx_drop[pick_queue],
+        silent: q_intx_drop[pick_queue] && !pick_discard,
+        edit: q_intx_change[pick_queue] && !pick_discard,
+        code:
+        (
+        head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA
+        ) + 8'(
+        intx_out_pin[pick_queue_vc]
+        )
     };
     job_data = '0;
     if (pick_local) begin
@@ -628,8 +694,7 @@ module ins_tx
   // Local TLPs are taken at once while the link is down
   assign o_local_cfg_ready  = link_up_r ? (job_ready && pick_local && !pick_local_cong) : 1'b1;
   assign o_local_cong_ready = link_up_r ? (job_ready && pick_local && pick_local_cong) : 1'b1;
-  assign local_dropped      = link_up_r ? 3'd0 :
-                              3'(i_local_cfg.valid) + 3'(i_local_cong.valid);
+  assign local_dropped      = link_up_r ? 3'd0 : 3'(i_local_cfg.valid) + 3'(i_local_cong.valid);
 
   // Update scheduling state on a pick
   always_ff @(posedge i_clk) begin
@@ -666,10 +731,10 @@ module ins_tx
         cc_cpld_r[v] <= '0;
       end
     end else if (pick_charge) begin
-      logic [VC_W-1:0]        vc;
-      tlp_class_e             cls;
-      logic [DATA_CRED_W-1:0] need;
-      logic [1:0]             headers;
+      logic       [       VC_W-1:0] vc;
+      tlp_class_e                   cls;
+      logic       [DATA_CRED_W-1:0] need;
+      logic       [            1:0] headers;
       headers = (pick_pair && !pick_local) ? 2'd2 : 2'd1;
       if (pick_local) begin
         vc   = local_vc;
@@ -683,7 +748,7 @@ module ins_tx
           need = need + DATA_CRED_W'(q_second[pick_queue].data_credits);
         end
       end
-      unique case (cls)
+      case (cls)
         CLS_P: begin
           cc_ph_r[vc] <= cc_ph_r[vc] + HDR_CRED_W'(headers);
           cc_pd_r[vc] <= cc_pd_r[vc] + need;
@@ -707,42 +772,43 @@ module ins_tx
     end else if (job_ready && pick_valid && !pick_local && !pick_discard &&
                  (pick_queue_cls == CLS_P) && q_head[pick_queue].intx &&
                  (32'(q_head[pick_queue].src) < NUM_PORTS)) begin
-      wire_r[{q_head[pick_queue].src, q_head[pick_queue].intx_pin}] <=
-        q_head[pick_queue].intx_assert;
+      wire_r[{
+        q_head[pick_queue].src[SOURCE_W-1:0], q_head[pick_queue].intx_pin
+      }] <= q_head[pick_queue].intx_assert;
     end
   end
 
   ins_tx_out u_out (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_job_valid    (pick_valid),
-    .i_job          (job),
-    .i_job_data     (job_data),
-    .o_job_ready    (job_ready),
-    .o_fetch_queue  (fetch_queue),
-    .o_fetch_count  (fetch_count),
-    .i_fetch_addr   (fetch_addr),
-    .o_rd_valid     (rd_valid),
-    .o_rd_addr      (rd_addr),
-    .i_rd_grant     (rd_grant),
-    .i_rd_data_valid(rd_data_valid),
-    .i_rd_data      (rd_data),
-    .o_free_valid   (free_valid),
-    .o_free_addr    (free_addr),
-    .o_free_queue   (free_queue),
-    .i_link_up      (link_up_r),
-    .i_link_fall    (link_fall),
-    .o_tx_valid     (o_tx_valid),
-    .o_tx_data      (o_tx_data),
-    .o_tx_sop       (o_tx_sop),
-    .o_tx_eop       (o_tx_eop),
-    .o_tx_eop_dw    (o_tx_eop_dw),
-    .i_tx_ready     (i_tx_ready),
-    .o_ur           (o_ur),
-    .i_ur_ready     (i_ur_ready),
-    .o_sent_tlps    (sent_tlps),
-    .o_sent_dwords  (sent_dwords),
-    .o_dropped      (out_dropped)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_valid    (pick_valid),
+      .i_job          (job),
+      .i_job_data     (job_data),
+      .o_job_ready    (job_ready),
+      .o_fetch_queue  (fetch_queue),
+      .o_fetch_count  (fetch_count),
+      .i_fetch_addr   (fetch_addr),
+      .o_rd_valid     (rd_valid),
+      .o_rd_addr      (rd_addr),
+      .i_rd_grant     (rd_grant),
+      .i_rd_data_valid(rd_data_valid),
+      .i_rd_data      (rd_data),
+      .o_free_valid   (free_valid),
+      .o_free_addr    (free_addr),
+      .o_free_queue   (free_queue),
+      .i_link_up      (link_up_r),
+      .i_link_fall    (link_fall),
+      .o_tx_valid     (o_tx_valid),
+      .o_tx_data      (o_tx_data),
+      .o_tx_sop       (o_tx_sop),
+      .o_tx_eop       (o_tx_eop),
+      .o_tx_eop_dw    (o_tx_eop_dw),
+      .i_tx_ready     (i_tx_ready),
+      .o_ur           (o_ur),
+      .i_ur_ready     (i_ur_ready),
+      .o_sent_tlps    (sent_tlps),
+      .o_sent_dwords  (sent_dwords),
+      .o_dropped      (out_dropped)
   );
 
   // Report depth per VC and counts per cycle
@@ -779,15 +845,18 @@ module ins_tx
     32'(used_r[5]) <= USABLE);
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_share_checks
     a_share_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(used_r[q]) <= share_of(q % NUM_CLASSES));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(used_r[q]) <= share_of(
+        q % NUM_CLASSES
+    ));
   end
   a_pair_from_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_pair |-> pick_valid && !pick_local && !pick_discard && q_pair_ok[pick_queue]);
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ur.valid && !i_ur_ready |=> o_ur.valid && $stable(o_ur.data));
+    o_ur.valid && !i_ur_ready |=> o_ur.valid && $stable(
+      o_ur.data
+  ));
   a_local_cfg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_local_cfg.valid && !o_local_cfg_ready |=> i_local_cfg.valid);

@@ -3,131 +3,131 @@ module ins_tx_out
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-  parameter int  WINDOW    = 32,
-  parameter int  LOOKAHEAD = 16,
-  parameter int  UR_DEPTH  = 4,
-  localparam int WIN_PTR_W = $clog2(WINDOW),
-  localparam int WIN_CNT_W = $clog2(WINDOW + 1)
+    parameter int  WINDOW    = 32,
+    parameter int  LOOKAHEAD = 16,
+    parameter int  UR_DEPTH  = 4,
+    localparam int WIN_PTR_W = $clog2(WINDOW),
+    localparam int WIN_CNT_W = $clog2(WINDOW + 1)
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Picked TLPs
-  input  logic                               i_job_valid,
-  input  tx_job_t                            i_job,
-  input  logic [CELL_W-1:0]                  i_job_data,
-  output logic                               o_job_ready,
+    // Picked TLPs
+    input  logic                 i_job_valid,
+    input  tx_job_t              i_job,
+    input  logic    [CELL_W-1:0] i_job_data,
+    output logic                 o_job_ready,
 
-  // Cell addresses of the queue being fetched
-  output logic [QUEUE_W-1:0]                 o_fetch_queue,
-  output logic [2:0]                         o_fetch_count,
-  input  logic [TXQ_ADDR_W-1:0]              i_fetch_addr   [CELLS_PER_BEAT],
+    // Cell addresses of the queue being fetched
+    output logic [   QUEUE_W-1:0] o_fetch_queue,
+    output logic [           2:0] o_fetch_count,
+    input  logic [TXQ_ADDR_W-1:0] i_fetch_addr [CELLS_PER_BEAT],
 
-  // Cell buffer reads and frees
-  output logic [CELLS_PER_BEAT-1:0]          o_rd_valid,
-  output logic [TXQ_ADDR_W-1:0]              o_rd_addr      [CELLS_PER_BEAT],
-  input  logic [CELLS_PER_BEAT-1:0]          i_rd_grant,
-  input  logic [CELLS_PER_BEAT-1:0]          i_rd_data_valid,
-  input  logic [CELL_W-1:0]                  i_rd_data      [CELLS_PER_BEAT],
-  output logic [CELLS_PER_BEAT-1:0]          o_free_valid,
-  output logic [TXQ_ADDR_W-1:0]              o_free_addr    [CELLS_PER_BEAT],
-  output logic [QUEUE_W-1:0]                 o_free_queue   [CELLS_PER_BEAT],
+    // Cell buffer reads and frees
+    output logic [CELLS_PER_BEAT-1:0] o_rd_valid,
+    output logic [    TXQ_ADDR_W-1:0] o_rd_addr      [CELLS_PER_BEAT],
+    input  logic [CELLS_PER_BEAT-1:0] i_rd_grant,
+    input  logic [CELLS_PER_BEAT-1:0] i_rd_data_valid,
+    input  logic [        CELL_W-1:0] i_rd_data      [CELLS_PER_BEAT],
+    output logic [CELLS_PER_BEAT-1:0] o_free_valid,
+    output logic [    TXQ_ADDR_W-1:0] o_free_addr    [CELLS_PER_BEAT],
+    output logic [       QUEUE_W-1:0] o_free_queue   [CELLS_PER_BEAT],
 
-  // Link state
-  input  logic                               i_link_up,
-  input  logic                               i_link_fall,
+    // Link state
+    input logic i_link_up,
+    input logic i_link_fall,
 
-  // Link transmit beat
-  output logic                               o_tx_valid,
-  output logic [BEAT_W-1:0]                  o_tx_data,
-  output logic [NUM_SEGS-1:0]                o_tx_sop,
-  output logic [NUM_SEGS-1:0]                o_tx_eop,
-  output logic [NUM_SEGS-1:0][DW_IDX_W-1:0]  o_tx_eop_dw,
-  input  logic                               i_tx_ready,
+    // Link transmit beat
+    output logic                              o_tx_valid,
+    output logic [  BEAT_W-1:0]               o_tx_data,
+    output logic [NUM_SEGS-1:0]               o_tx_sop,
+    output logic [NUM_SEGS-1:0]               o_tx_eop,
+    output logic [NUM_SEGS-1:0][DW_IDX_W-1:0] o_tx_eop_dw,
+    input  logic                              i_tx_ready,
 
-  // Discarded requests for UR completion
-  output tx_ur_t                             o_ur,
-  input  logic                               i_ur_ready,
+    // Discarded requests for UR completion
+    output tx_ur_t o_ur,
+    input  logic   i_ur_ready,
 
-  // Counts for this cycle
-  output logic [1:0]                         o_sent_tlps,
-  output logic [7:0]                         o_sent_dwords,
-  output logic [2:0]                         o_dropped
+    // Counts for this cycle
+    output logic [1:0] o_sent_tlps,
+    output logic [7:0] o_sent_dwords,
+    output logic [2:0] o_dropped
 );
 
   localparam int LANES = CELLS_PER_BEAT;
   localparam int UR_W = PORT_W + CELL_W;
 
   // Job being fetched
-  logic                     job_valid_r;
-  tx_job_t                  job_r;
-  logic [CELL_W-1:0]        job_data_r;
-  logic [JOB_CELLS_W-1:0]   job_next_r;
-  logic [JOB_CELLS_W-1:0]   job_total;
-  logic [JOB_CELLS_W-1:0]   job_left;
-  logic [2:0]               fetch_count;
-  logic                     job_done;
+  logic                                     job_valid_r;
+  tx_job_t                                  job_r;
+  logic     [     CELL_W-1:0]               job_data_r;
+  logic     [JOB_CELLS_W-1:0]               job_next_r;
+  logic     [JOB_CELLS_W-1:0]               job_total;
+  logic     [JOB_CELLS_W-1:0]               job_left;
+  logic     [            2:0]               fetch_count;
+  logic                                     job_done;
 
   // Window of cells in leaving order
-  tx_slot_t                 slot_r         [WINDOW];
-  logic [CELL_W-1:0]        slot_data_r    [WINDOW];
-  logic [WINDOW-1:0]        slot_fetched_r;
-  logic [WINDOW-1:0]        slot_pending_r;
-  logic [WIN_PTR_W-1:0]     win_head_r;
-  logic [WIN_PTR_W-1:0]     win_tail_r;
-  logic [WIN_CNT_W-1:0]     win_count_r;
-  logic [WIN_CNT_W-1:0]     win_free;
+  tx_slot_t                                 slot_r         [  WINDOW];
+  logic     [     CELL_W-1:0]               slot_data_r    [  WINDOW];
+  logic     [     WINDOW-1:0]               slot_fetched_r;
+  logic     [     WINDOW-1:0]               slot_pending_r;
+  logic     [  WIN_PTR_W-1:0]               win_head_r;
+  logic     [  WIN_PTR_W-1:0]               win_tail_r;
+  logic     [  WIN_CNT_W-1:0]               win_count_r;
+  logic     [  WIN_CNT_W-1:0]               win_free;
 
   // Reads in flight
-  logic [WIN_PTR_W-1:0]     rd_slot        [LANES];
-  logic [WIN_PTR_W-1:0]     rd_slot_r      [LANES];
+  logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
+  logic     [  WIN_PTR_W-1:0]               rd_slot_r      [   LANES];
 
   // Head of the window
-  tx_slot_t                 head_slot      [LANES];
-  logic [CELL_W-1:0]        head_data      [LANES];
-  logic [LANES-1:0]         head_avail;
+  tx_slot_t                                 head_slot      [   LANES];
+  logic     [     CELL_W-1:0]               head_data      [   LANES];
+  logic     [      LANES-1:0]               head_avail;
 
   // Segment choice
-  logic [1:0]               a_cells;
-  logic                     a_ok;
-  logic                     a_ends;
-  logic                     a_discard;
-  logic                     a_ur;
-  logic [1:0]               b_base;
-  logic [1:0]               b_cells;
-  logic                     b_ok;
-  logic                     b_ends;
-  logic                     b_discard;
-  logic                     b_ur;
-  logic                     take_a;
-  logic                     take_b;
-  logic                     send;
-  logic [2:0]               pop_count;
-  logic                     sink_ur;
-  logic [2:0]               sink_drops;
+  logic     [            1:0]               a_cells;
+  logic                                     a_ok;
+  logic                                     a_ends;
+  logic                                     a_discard;
+  logic                                     a_ur;
+  logic     [            1:0]               b_base;
+  logic     [            1:0]               b_cells;
+  logic                                     b_ok;
+  logic                                     b_ends;
+  logic                                     b_discard;
+  logic                                     b_ur;
+  logic                                     take_a;
+  logic                                     take_b;
+  logic                                     send;
+  logic     [            2:0]               pop_count;
+  logic                                     sink_ur;
+  logic     [            2:0]               sink_drops;
 
   // Output register
-  logic                     out_valid_r;
-  logic                     out_stale_r;
-  logic [BEAT_W-1:0]        out_data_r;
-  logic [NUM_SEGS-1:0]      out_sop_r;
-  logic [NUM_SEGS-1:0]      out_eop_r;
-  logic [NUM_SEGS-1:0][DW_IDX_W-1:0] out_eop_dw_r;
-  logic [NUM_SEGS-1:0]      out_np_r;
-  logic                     out_second_r;
-  logic [PORT_W-1:0]        out_src_r      [NUM_SEGS];
-  logic                     out_ready;
-  logic                     flush;
-  logic                     flush_ur;
-  logic                     flush_seg;
-  logic [2:0]               flush_drops;
+  logic                                     out_valid_r;
+  logic                                     out_stale_r;
+  logic     [     BEAT_W-1:0]               out_data_r;
+  logic     [   NUM_SEGS-1:0]               out_sop_r;
+  logic     [   NUM_SEGS-1:0]               out_eop_r;
+  logic     [   NUM_SEGS-1:0][DW_IDX_W-1:0] out_eop_dw_r;
+  logic     [   NUM_SEGS-1:0]               out_np_r;
+  logic                                     out_second_r;
+  logic     [     PORT_W-1:0]               out_src_r      [NUM_SEGS];
+  logic                                     out_ready;
+  logic                                     flush;
+  logic                                     flush_ur;
+  logic                                     flush_seg;
+  logic     [            2:0]               flush_drops;
 
   // UR queue
-  logic                     ur_push;
-  logic [UR_W-1:0]          ur_push_data;
-  logic                     ur_empty;
-  logic                     ur_full;
-  logic [UR_W-1:0]          ur_head;
+  logic                                     ur_push;
+  logic     [       UR_W-1:0]               ur_push_data;
+  logic                                     ur_empty;
+  logic                                     ur_full;
+  logic     [       UR_W-1:0]               ur_head;
 
   // Fetch up to four cells of the job a cycle
   assign win_free  = WIN_CNT_W'(WINDOW) - win_count_r;
@@ -146,7 +146,7 @@ module ins_tx_out
 
   assign job_done      = job_valid_r && (JOB_CELLS_W'(fetch_count) == job_left);
   assign o_job_ready   = !job_valid_r || job_done;
-  assign o_fetch_queue = job_r.queue;
+  assign o_fetch_queue = job_r.queue_id;
   assign o_fetch_count = job_r.local_tlp ? 3'd0 : fetch_count;
 
   always_ff @(posedge i_clk) begin
@@ -157,7 +157,7 @@ module ins_tx_out
       job_valid_r <= i_job_valid;
       job_next_r  <= '0;
     end else begin
-      job_next_r  <= job_next_r + JOB_CELLS_W'(fetch_count);
+      job_next_r <= job_next_r + JOB_CELLS_W'(fetch_count);
     end
   end
 
@@ -185,7 +185,7 @@ module ins_tx_out
       o_rd_addr[l] = '0;
     end
     for (int j = 0; j < LOOKAHEAD; j++) begin
-      logic [WIN_PTR_W-1:0] idx;
+      logic [ WIN_PTR_W-1:0] idx;
       logic [TXQ_BANK_W-1:0] bank;
       idx  = win_head_r + WIN_PTR_W'(j);
       bank = slot_r[idx].addr[TXQ_ADDR_W-1-:TXQ_BANK_W];
@@ -204,7 +204,7 @@ module ins_tx_out
   for (genvar l = 0; l < LANES; l++) begin : g_free
     assign o_free_valid[l] = i_rd_data_valid[l];
     assign o_free_addr[l]  = slot_r[rd_slot_r[l]].addr;
-    assign o_free_queue[l] = slot_r[rd_slot_r[l]].queue;
+    assign o_free_queue[l] = slot_r[rd_slot_r[l]].queue_id;
   end
 
   always_ff @(posedge i_clk) begin
@@ -224,22 +224,22 @@ module ins_tx_out
 
   // Form the first segment, and a second one when it fits
   always_comb begin
-    a_cells   = head_slot[0].last ? 2'd1 : 2'd2;
-    a_ok      = head_avail[0] && (head_slot[0].last || head_avail[1]);
-    a_ends    = head_slot[0].last || head_slot[1].last;
+    a_cells = head_slot[0].last ? 2'd1 : 2'd2;
+    a_ok = head_avail[0] && (head_slot[0].last || head_avail[1]);
+    a_ends = head_slot[0].last || head_slot[1].last;
     a_discard = head_slot[0].discard || !i_link_up;
-    a_ur      = head_slot[0].first && (head_slot[0].cls == CLS_NP) && !head_slot[0].local_tlp;
-    b_base    = a_cells;
-    b_cells   = head_slot[b_base].last ? 2'd1 : 2'd2;
-    b_ok      = head_avail[b_base] && (head_slot[b_base].last || head_avail[b_base+1'b1]);
-    b_ends    = head_slot[b_base].last || head_slot[b_base+1'b1].last;
+    a_ur = head_slot[0].first && (head_slot[0].cls == CLS_NP) && !head_slot[0].local_tlp;
+    b_base = a_cells;
+    b_cells = head_slot[b_base].last ? 2'd1 : 2'd2;
+    b_ok = head_avail[b_base] && (head_slot[b_base].last || head_avail[b_base+1'b1]);
+    b_ends = head_slot[b_base].last || head_slot[b_base+1'b1].last;
     b_discard = head_slot[b_base].discard || !i_link_up;
     b_ur      = head_slot[b_base].first && (head_slot[b_base].cls == CLS_NP) &&
                 !head_slot[b_base].local_tlp;
 
     take_a = 1'b0;
     take_b = 1'b0;
-    send   = 1'b0;
+    send = 1'b0;
     if (a_ok && !a_discard) begin
       // A continuing TLP needs its next segment in the same beat
       if (out_ready && !flush && (a_ends || (b_ok && !b_discard))) begin
@@ -310,18 +310,18 @@ module ins_tx_out
       second = job_r.pair && (index >= JOB_CELLS_W'(job_r.ncells));
       if (32'(c) < 32'(fetch_count)) begin
         slot_r[win_tail_r+WIN_PTR_W'(c)] <= '{
-          addr: i_fetch_addr[c],
-          queue: job_r.queue,
-          local_tlp: job_r.local_tlp,
-          first: (index == '0) || (job_r.pair && (index == JOB_CELLS_W'(job_r.ncells))),
-          last: (index + 1'b1 == JOB_CELLS_W'(job_r.ncells)) || (index + 1'b1 == job_total),
-          src: second ? job_r.src_b : job_r.src,
-          cls: job_r.cls,
-          dwords: second ? job_r.dwords_b : job_r.dwords,
-          discard: job_r.discard || i_link_fall,
-          silent: job_r.silent,
-          edit: job_r.edit,
-          code: job_r.code
+            addr: i_fetch_addr[c],
+            queue_id: job_r.queue_id,
+            local_tlp: job_r.local_tlp,
+            first: (index == '0) || (job_r.pair && (index == JOB_CELLS_W'(job_r.ncells))),
+            last: (index + 1'b1 == JOB_CELLS_W'(job_r.ncells)) || (index + 1'b1 == job_total),
+            src: second ? job_r.src_b : job_r.src,
+            cls: job_r.cls,
+            dwords: second ? job_r.dwords_b : job_r.dwords,
+            discard: job_r.discard || i_link_fall,
+            silent: job_r.silent,
+            edit: job_r.edit,
+            code: job_r.code
         };
         if (job_r.local_tlp) begin
           slot_data_r[win_tail_r+WIN_PTR_W'(c)] <= job_data_r;
@@ -380,7 +380,7 @@ module ins_tx_out
 
   always_ff @(posedge i_clk) begin
     if (send) begin
-      out_data_r           <= '0;
+      out_data_r            <= '0;
       out_data_r[0+:CELL_W] <= head_data[0];
       if (a_cells == 2'd2) begin
         out_data_r[CELL_W+:CELL_W] <= head_data[1];
@@ -430,20 +430,23 @@ module ins_tx_out
     end
   end
 
+  // The FIFO count is not needed beside empty and full
+  /* verilator lint_off PINCONNECTEMPTY */
   ins_fifo #(
-    .WIDTH(UR_W),
-    .DEPTH(UR_DEPTH)
+      .WIDTH(UR_W),
+      .DEPTH(UR_DEPTH)
   ) u_ur_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (ur_push),
-    .i_data (ur_push_data),
-    .i_pop  (!ur_empty && i_ur_ready),
-    .o_data (ur_head),
-    .o_empty(ur_empty),
-    .o_full (ur_full),
-    .o_count()
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ur_push),
+      .i_data (ur_push_data),
+      .i_pop  (!ur_empty && i_ur_ready),
+      .o_data (ur_head),
+      .o_empty(ur_empty),
+      .o_full (ur_full),
+      .o_count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_ur.valid = !ur_empty;
   assign o_ur.src   = ur_head[CELL_W+:PORT_W];
@@ -473,11 +476,14 @@ module ins_tx_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ur_push |-> !ur_full);
   a_tx_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_valid && !i_tx_ready |=> !o_tx_valid || $stable(o_tx_data));
+    o_tx_valid && !i_tx_ready |=> !o_tx_valid || $stable(
+      o_tx_data
+  ));
   for (genvar l = 0; l < LANES; l++) begin : g_read_check
     a_data_after_grant :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_data_valid[l] |-> $past(o_rd_valid[l] && i_rd_grant[l]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid[l] |-> $past(
+        o_rd_valid[l] && i_rd_grant[l]
+    ));
   end
 `endif
 

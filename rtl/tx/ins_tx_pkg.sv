@@ -9,6 +9,9 @@ package ins_tx_pkg;
   localparam int TXQ_BANK_W = $clog2(TXQ_BANKS);
   localparam int TXQ_COUNT_W = $clog2(TXQ_CELLS + 1);
   localparam int NUM_QUEUES = NUM_VCS * NUM_CLASSES;
+  localparam int POSTED = int'(CLS_P);
+  localparam int NON_POSTED = int'(CLS_NP);
+  localparam int COMPLETION = int'(CLS_CPL);
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
 
   // Posted count carried by NP and CPL TLPs
@@ -40,28 +43,31 @@ package ins_tx_pkg;
   } tx_hdr_info_t;
 
   // Decode the first header dword and the message code
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the format, type, length and message code fields are read
   function automatic tx_hdr_info_t decode_header(input logic [CELL_W-1:0] first_cell);
     tx_hdr_info_t info;
-    logic [2:0]   fmt;
-    logic [4:0]   tlp_type;
-    logic [9:0]   length;
-    logic [7:0]   code;
-    logic [10:0]  length_dw;
-    fmt      = first_cell[31:29];
-    tlp_type = first_cell[28:24];
-    length   = first_cell[9:0];
-    code     = first_cell[39:32];
+    logic [2:0] fmt;
+    logic [4:0] tlp_type;
+    logic [9:0] length;
+    logic [7:0] code;
+    logic [10:0] length_dw;
+    fmt               = first_cell[31:29];
+    tlp_type          = first_cell[28:24];
+    length            = first_cell[9:0];
+    code              = first_cell[39:32];
 
     // A length of zero means 1024 dwords
-    length_dw = (length == '0) ? 11'd1024 : {1'b0, length};
+    length_dw         = (length == '0) ? 11'd1024 : {1'b0, length};
     info.data_credits = fmt[1] ? TLP_DCRED_W'((length_dw + 11'd3) >> 2) : '0;
 
     // Assert_INTx and Deassert_INTx are local-routed messages without data
-    info.intx        = !fmt[1] && (tlp_type == 5'b10100) && (code[7:3] == 5'b00100);
-    info.intx_pin    = code[1:0];
-    info.intx_assert = !code[2];
+    info.intx         = !fmt[1] && (tlp_type == 5'b10100) && (code[7:3] == 5'b00100);
+    info.intx_pin     = code[1:0];
+    info.intx_assert  = !code[2];
     return info;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Credit-limit test of the base specification, modulo the field size
   function automatic logic credit_fits_hdr(input logic [HDR_CRED_W-1:0] limit,
@@ -85,7 +91,7 @@ package ins_tx_pkg;
 
   typedef struct packed {
     logic                local_tlp;
-    logic [QUEUE_W-1:0]  queue;
+    logic [QUEUE_W-1:0]  queue_id;
     logic [PORT_W-1:0]   src;
     tlp_class_e          cls;
     logic [NCELLS_W-1:0] ncells;
@@ -103,7 +109,7 @@ package ins_tx_pkg;
   // One cell place in the output window
   typedef struct packed {
     logic [TXQ_ADDR_W-1:0] addr;
-    logic [QUEUE_W-1:0]    queue;
+    logic [QUEUE_W-1:0]    queue_id;
     logic                  local_tlp;
     logic                  first;
     logic                  last;

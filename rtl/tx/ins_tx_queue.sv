@@ -3,68 +3,70 @@ module ins_tx_queue
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-  parameter int  RING_DEPTH = 128,
-  parameter int  DESC_DEPTH = 32,
-  parameter bit  ORDERED    = 1'b0,
-  parameter bit  RO_EXEMPT  = 1'b0,
-  localparam int RING_PTR_W = $clog2(RING_DEPTH),
-  localparam int RING_CNT_W = $clog2(RING_DEPTH + 1),
-  localparam int DESC_PTR_W = $clog2(DESC_DEPTH),
-  localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1)
+    parameter int  RING_DEPTH = 128,
+    parameter int  DESC_DEPTH = 32,
+    parameter bit  ORDERED    = 1'b0,
+    parameter bit  RO_EXEMPT  = 1'b0,
+    localparam int RING_PTR_W = $clog2(RING_DEPTH),
+    localparam int RING_CNT_W = $clog2(RING_DEPTH + 1),
+    localparam int DESC_PTR_W = $clog2(DESC_DEPTH),
+    localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1)
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Cell addresses and descriptors, by lane
-  input  logic [CELLS_PER_BEAT-1:0] i_addr_push,
-  input  logic [TXQ_ADDR_W-1:0]     i_addr          [CELLS_PER_BEAT],
-  input  logic [CELLS_PER_BEAT-1:0] i_desc_push,
-  input  tx_desc_t                  i_desc          [CELLS_PER_BEAT],
+    // Cell addresses and descriptors, by lane
+    input logic     [CELLS_PER_BEAT-1:0] i_addr_push,
+    input logic     [    TXQ_ADDR_W-1:0] i_addr     [CELLS_PER_BEAT],
+    input logic     [CELLS_PER_BEAT-1:0] i_desc_push,
+    input tx_desc_t                      i_desc     [CELLS_PER_BEAT],
 
-  // Head TLP and its next cells
-  output logic                      o_head_valid,
-  output tx_desc_t                  o_head,
-  output logic                      o_head_met,
-  output logic                      o_head_stale,
-  output logic                      o_second_valid,
-  output tx_desc_t                  o_second,
-  output logic                      o_second_met,
-  input  logic [1:0]                i_desc_pops,
-  output logic [TXQ_ADDR_W-1:0]     o_head_addr     [CELLS_PER_BEAT],
-  input  logic [2:0]                i_addr_pop,
+    // Head TLP and its next cells
+    output logic                      o_head_valid,
+    output tx_desc_t                  o_head,
+    output logic                      o_head_met,
+    output logic                      o_head_stale,
+    output logic                      o_second_valid,
+    output tx_desc_t                  o_second,
+    output logic                      o_second_met,
+    input  logic     [           1:0] i_desc_pops,
+    output logic     [TXQ_ADDR_W-1:0] o_head_addr   [CELLS_PER_BEAT],
+    input  logic     [           2:0] i_addr_pop,
 
-  // Posted TLPs of the VC that have left
-  input  logic [POST_TAG_W-1:0]     i_posted_left,
+    // Posted TLPs of the VC that have left
+    input logic [POST_TAG_W-1:0] i_posted_left,
 
-  // Link state
-  input  logic                      i_link_fall,
-  input  logic                      i_link_down,
+    // Link state
+    input logic i_link_fall,
+    input logic i_link_down,
 
-  output logic [DESC_CNT_W-1:0]     o_desc_count,
-  output logic [RING_CNT_W-1:0]     o_cell_count
+    output logic [DESC_CNT_W-1:0] o_desc_count
 );
 
-  logic [TXQ_ADDR_W-1:0] ring_r       [RING_DEPTH];
-  logic [RING_PTR_W-1:0] ring_wr_r;
-  logic [RING_PTR_W-1:0] ring_rd_r;
-  logic [RING_CNT_W-1:0] ring_count_r;
-  logic [2:0]            ring_pushes;
+  logic     [TXQ_ADDR_W-1:0] ring_r         [RING_DEPTH];
+  logic     [RING_PTR_W-1:0] ring_wr_r;
+  logic     [RING_PTR_W-1:0] ring_rd_r;
+  logic     [RING_CNT_W-1:0] ring_count_r;
+  logic     [           2:0] ring_pushes;
 
-  tx_desc_t              desc_r       [DESC_DEPTH];
-  logic [DESC_PTR_W-1:0] desc_wr_r;
-  logic [DESC_PTR_W-1:0] desc_rd_r;
-  logic [DESC_CNT_W-1:0] desc_count_r;
-  logic [DESC_CNT_W-1:0] desc_count_nxt;
-  logic [2:0]            desc_pushes;
+  tx_desc_t                  desc_r         [DESC_DEPTH];
+  logic     [DESC_PTR_W-1:0] desc_wr_r;
+  logic     [DESC_PTR_W-1:0] desc_rd_r;
+  logic     [DESC_CNT_W-1:0] desc_count_r;
+  logic     [DESC_CNT_W-1:0] desc_count_nxt;
+  logic     [           2:0] desc_pushes;
 
-  logic [DESC_CNT_W-1:0] met_count_r;
-  logic [DESC_CNT_W-1:0] met_count_nxt;
-  logic [DESC_CNT_W-1:0] stale_r;
-  logic [DESC_CNT_W-1:0] stale_nxt;
-  logic [DESC_PTR_W-1:0] walk_ptr;
-  tx_desc_t              walk_desc;
-  logic [POST_TAG_W-1:0] walk_gap;
-  logic                  walk_met;
+  logic     [DESC_CNT_W-1:0] met_count_r;
+  logic     [DESC_CNT_W-1:0] met_count_nxt;
+  logic     [DESC_CNT_W-1:0] stale_r;
+  logic     [DESC_CNT_W-1:0] stale_nxt;
+  logic     [DESC_PTR_W-1:0] walk_ptr;
+  // Only the tag and the RO bit of the walked entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_desc_t                  walk_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [POST_TAG_W-1:0] walk_gap;
+  logic                      walk_met;
 
   // Count pushes ahead of each lane
   function automatic logic [2:0] ones_below(input logic [CELLS_PER_BEAT-1:0] vec, input int lane);
@@ -102,18 +104,17 @@ module ins_tx_queue
     assign o_head_addr[c] = ring_r[ring_rd_r+RING_PTR_W'(c)];
   end
 
-  assign o_head_valid   = (desc_count_r != '0);
-  assign o_head         = desc_r[desc_rd_r];
+  assign o_head_valid = (desc_count_r != '0);
+  assign o_head = desc_r[desc_rd_r];
   assign o_second_valid = (desc_count_r > DESC_CNT_W'(1));
-  assign o_second       = desc_r[desc_rd_r+1'b1];
+  assign o_second = desc_r[desc_rd_r+1'b1];
   assign o_head_stale = (stale_r != '0);
   assign o_desc_count = desc_count_r;
-  assign o_cell_count = ring_count_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
-  assign walk_ptr  = desc_rd_r + DESC_PTR_W'(met_count_r);
+  assign walk_ptr = desc_rd_r + DESC_PTR_W'(met_count_r);
   assign walk_desc = desc_r[walk_ptr];
-  assign walk_gap  = i_posted_left - walk_desc.posted_tag;
+  assign walk_gap = i_posted_left - walk_desc.posted_tag;
   assign walk_met  = (met_count_r < desc_count_r) &&
                      ((RO_EXEMPT && walk_desc.ro) || !walk_gap[POST_TAG_W-1]);
 
@@ -127,7 +128,7 @@ module ins_tx_queue
     end
   end
 
-  assign o_head_met   = !ORDERED || (met_count_r != '0);
+  assign o_head_met = !ORDERED || (met_count_r != '0);
   assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1));
 
   // Mark everything queued at a link fall, and every arrival while down, for discard
@@ -180,8 +181,7 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(desc_count_r) + 32'(desc_pushes)) <= DESC_DEPTH);
   a_desc_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(i_desc_pops) <= 32'(desc_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_desc_pops) <= 32'(desc_count_r));
   a_met_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) met_count_r <= desc_count_r);
   a_stale_in_queue :
