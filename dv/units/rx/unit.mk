@@ -1,2 +1,3 @@
 UNIT_TOP := tb_rx
 UNIT_TESTS := test_rx
+UNIT_ARGS :=
