@@ -6,7 +6,8 @@
 #   FILELIST   .f file, paths relative to the repository root
 #   TESTMODULE python module (its folder is put on PYTHONPATH via TEST_DIR)
 # Environment: TEST_DIR (folder of the test module), SEED (default 1),
-#   RANDOM_INIT_MODULE (module started from a random state), COCOTB_TESTCASE.
+#   RANDOM_INIT_MODULE (module started from a random state), BUILD_JOBS (C++ compile
+#   jobs for Verilator, default 2).
 set -euo pipefail
 
 sim=$1; top=$2; flist=$3; testmod=$4; build=$5; shift 5
@@ -47,7 +48,7 @@ case $sim in
       --x-assign unique --x-initial unique ${VERILATOR_EXTRA:-} \
       --prefix Vtop -o Vtop -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
       "$vcpp" > "$build/build.log" 2>&1
-    make -s -C "$build/obj" -j "$(nproc)" -f Vtop.mk >> "$build/build.log" 2>&1
+    make -s -C "$build/obj" -j "${BUILD_JOBS:-2}" -f Vtop.mk >> "$build/build.log" 2>&1
     "$build/obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1 || true
     ;;
   *)
