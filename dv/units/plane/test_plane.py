@@ -121,11 +121,12 @@ async def adversarial(dut):
 
 @cocotb.test()
 async def review_starvation_case(dut):
-    """Streams 0 to 1 and 4 to 5 saturate with 9-cell TLPs while input 4 holds a TLP for output 1."""
+    """Streams 0 to 1 and 4 to 5 (2 to 3 at four ports) saturate with 9-cell TLPs while input 4 (2) holds a TLP for output 1."""
     bench = await start(dut, 4)
+    second = max(2, bench.ports // 4)
     worst = 0
     for offset in range(MAX_TLP_CELLS):
-        dut._log.info("review case: input 4 stream starts %d cycles after input 0", offset)
+        dut._log.info("review case: input %d stream starts %d cycles after input 0", second, offset)
         bench.max_wait = 0
         started = bench.cycle
 
@@ -133,14 +134,14 @@ async def review_starvation_case(dut):
             while b.queued(0) < 4:
                 b.push(0, 1, MAX_TLP_CELLS)
             if b.cycle - started >= offset:
-                while len(b.fifos[4][5]) < 4:
-                    b.push(4, 5, MAX_TLP_CELLS)
-                if not b.fifos[4][1] and b.cycle - started > 40:
-                    b.push(4, 1, MAX_TLP_CELLS)
+                while len(b.fifos[second][second + 1]) < 4:
+                    b.push(second, second + 1, MAX_TLP_CELLS)
+                if not b.fifos[second][1] and b.cycle - started > 40:
+                    b.push(second, 1, MAX_TLP_CELLS)
 
         await bench.run(400, streams)
-        dut._log.info("review case offset %d: longest wait %d cycles, 4->1 TLPs %d",
-                      offset, bench.max_wait, bench.seq[4][1])
+        dut._log.info("review case offset %d: longest wait %d cycles, %d->1 TLPs %d",
+                      offset, bench.max_wait, second, bench.seq[second][1])
         worst = max(worst, bench.max_wait)
         await bench.drain()
     dut._log.info("review case: worst wait %d cycles against a bound of %d", worst, REVIEW_CASE_BOUND)
@@ -184,13 +185,15 @@ async def back_to_back(dut):
         for src in (0, 1):
             while b.queued(src) < 4:
                 turn[src] = turn.get(src, src) ^ 1
-                b.push(src, 8 + turn[src], MAX_TLP_CELLS)
+                b.push(src, b.ports // 2 + turn[src], MAX_TLP_CELLS)
 
     await bench.run(300, crossing)
     bench.start_window()
     await bench.run(1500, crossing)
     rates = report(bench, "crossing 9-cell")
-    dut._log.info("crossing: outputs 8 and 9 carry %.3f and %.3f cells per cycle", rates[8], rates[9])
+    half = bench.ports // 2
+    dut._log.info("crossing: outputs %d and %d carry %.3f and %.3f cells per cycle",
+                  half, half + 1, rates[half], rates[half + 1])
     await bench.drain()
 
 

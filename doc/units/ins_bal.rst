@@ -1,0 +1,172 @@
+Plane balancer (ins_bal)
+========================
+
+The balancer binds every reserved TLP to a crossbar plane. It keeps a mapping
+table with one row per bucket, answers two lookups a cycle for every ingress,
+profiles the bytes of every bucket over a window and spreads the hottest
+buckets over more planes. It also owns the plane states, so that a plane is
+removed from service only when nothing bound to it is left in the switch.
+
+The row and profiler design follows the mapper and runtime profiler of
+*Skew-Oblivious Data Routing for Data Intensive Applications on FPGAs with
+HLS*, section Skew-oblivious Data Routing Architecture, Design Details. Planes
+take the place of the secondary processing elements there.
+
+Ports
+-----
+
+=============================== ===== ===================================================
+Port                            Dir   Meaning
+=============================== ===== ===================================================
+``i_cfg``                       in    ``plane_enable``, ``vc_adaptive``, ``prof_window``,
+                                      ``tolerance`` and ``pair_limit`` are used
+``i_req[p][l]``                 in    Lookup of lane ``l`` of ingress ``p``: bucket, egress, VC
+``o_rsp[p][l]``                 out   Plane of the lookup made two cycles earlier
+``i_prof[p][l]``                in    Bucket and byte count of a TLP accepted by ``ins_rx``
+``i_bind_pending[p][k]``        in    ``ins_seq`` of port ``p`` holds an answer naming plane ``k``
+``i_ready_empty[p][k]``         in    The ingress buffer of port ``p`` holds nothing for plane ``k``
+``i_plane_idle[k]``             in    Plane ``k`` is idle
+``i_congested[k][e]``           in    Plane ``k`` is flagged congested toward egress ``e``
+``o_plane_enable[k]``           out   Low only while plane ``k`` is DISABLED
+``o_plane_state[k]``            out   ACTIVE, DRAINING or DISABLED
+``o_plane_disabled_event[k]``   out   One-cycle pulse when plane ``k`` becomes DISABLED
+``o_disable_refused_event``     out   One-cycle pulse when a disable is refused
+=============================== ===== ===================================================
+
+Mapping table
+-------------
+
+The table has 256 rows, a group of ``G = 256 / NUM_PORTS`` rows per ingress.
+Ingress ``p`` looks up only the rows ``p * G`` to ``p * G + G - 1``, by the low
+bits ``h`` of the bucket. A row holds a fill count (1 to ``NUM_PLANES``), up to
+``NUM_PLANES - 1`` plane numbers that the planner attached, and a round-robin
+pointer.
+
+Entry 0 of every row is its primary plane. It is not stored but computed as
+``enabled[h mod n]``, where ``enabled`` lists the accepting planes in ascending
+order and ``n`` is their number. The modulo by 3 is a constant table in the RTL,
+and the other plane counts use bit slices. With ``h = (egress - ingress - 1) mod
+NUM_PORTS`` every ingress therefore splits its ``NUM_PORTS - 1`` destinations
+over the accepting planes within one of each other (5, 5 and 5 on three
+planes). Primaries follow the enables in the same cycle as the lookups stop
+choosing a plane.
+
+A plane *accepts* when it will be ACTIVE in the next cycle. A lookup chooses its
+plane in the cycle before its answer and only among accepting planes, so an
+answer never names a plane that is not ACTIVE in the cycle it is given.
+
+Lookups
+-------
+
+A lookup presented in cycle t is answered in cycle t+2 (``BAL_LATENCY``). The
+request is registered in cycle t, the plane is chosen in cycle t+1 and the
+answer is registered.
+
+For a VC whose bit in ``vc_adaptive`` is clear (pinned), the answer is the
+primary plane.
+
+For an adaptive VC the answer is chosen round-robin over the entries of the
+row below its fill count:
+
+#. An entry is usable when its plane accepts and is not flagged congested
+   toward the lookup's egress. If every accepting entry is flagged, every
+   accepting entry is usable.
+#. The search starts at the row's pointer, or at entry 0 if the pointer is at
+   or past the fill count, and takes the first usable entry.
+#. The pointer moves to one past the chosen entry.
+
+When both lanes of one ingress look up the same row in a cycle, lane 1 starts
+where lane 0 left the pointer, so the two answers rotate as two lookups in a
+row would. Each row belongs to one ingress, so its pointer is that ingress's
+own.
+
+Profiler and planner
+--------------------
+
+The profiler adds the byte count of every ``i_prof`` entry to its bucket's
+24-bit counter, which saturates. A window is ``prof_window`` cycles. At its last
+cycle the counts are loaded as the shares of the planner, the counters start
+the next window, and every row's fill count returns to one in that cycle. A
+window of zero stops the profiler, and every row keeps its primary alone.
+
+The planner then works greedily on the shares, one step at a time:
+
+#. A pipelined maximum tree over the 256 shares, two levels a stage and four
+   stages, gives the largest share and its bucket. Ties go to the lower bucket.
+#. Planning stops when that share is no more than the threshold
+   ``tolerance * prof_window / 2`` bytes, or when ``pair_limit`` pairs have been
+   written in this window. ``tolerance`` is thus in half-bytes a cycle, and its
+   reset value of 32 is 16 bytes a cycle, half of a plane port.
+#. If the bucket's row already holds as many planes as accept, its share is set
+   to zero and no pair is written.
+#. Otherwise the next accepting plane after the row's last entry, in plane
+   order and wrapping, is written into the row at its fill count, and the fill
+   count is incremented. The bucket's share is multiplied by ``f / (f + 1)``,
+   where ``f`` is the old fill count: by 1/2, by 171/256 and by 3/4.
+#. The next step waits until the tree has seen the new share, so a step takes
+   six cycles and at most one pair is written a cycle.
+
+A plan change needs no drain, because TLPs already bound to a plane that left
+their row still cross it and the reorder buffer restores their order.
+
+Plane states
+------------
+
+Every plane is ACTIVE after reset. Clearing its bit of ``plane_enable`` moves an
+ACTIVE plane to DRAINING in the next cycle, and lookups stop choosing it in the
+cycle the bit is seen low. A DRAINING plane becomes DISABLED once, for
+``DRAIN_HOLD`` (4) consecutive cycles in DRAINING, all of these hold:
+
+- no lookup answer for the plane is on ``o_rsp``,
+- no ``i_bind_pending`` bit for the plane is set,
+- every ``i_ready_empty`` bit for the plane is set,
+- ``i_plane_idle`` for the plane is set.
+
+``o_plane_disabled_event`` pulses in the first DISABLED cycle. Setting the
+enable bit returns a DRAINING or DISABLED plane to ACTIVE in the next cycle.
+
+A request that would leave no plane ACTIVE is refused. If every ACTIVE plane
+has its enable bit clear, the lowest-numbered of them stays ACTIVE, and
+``o_disable_refused_event`` pulses once, in the cycle after. The refusal is
+remembered while that plane's enable stays clear, so it is not reported again.
+The plane drains as soon as another plane is ACTIVE.
+
+Verification
+------------
+
+The testbench in ``dv/units/bal`` checks every answer, plane state and event in
+every cycle against a model of the rules above, with 16 ports and four planes.
+The model also stands in for ``ins_seq``, the ingress buffers and the planes:
+every answer becomes a bound TLP that raises ``i_bind_pending`` for 1 to 9
+cycles, then keeps ``i_ready_empty`` low and the plane busy for random times.
+The model computes the greedy plan from the bytes it offered, and checks rows
+exactly once the plan has been written (150 cycles after the window end).
+
+================================== ====================================================================
+Test                               What it checks
+================================== ====================================================================
+``primaries_every_enable_pattern`` Pinned answers for all 256 buckets under all 16 enable patterns,
+                                   and the even split of every ingress's destinations
+``adaptive_rows``                  A plan of four hot buckets under a pair limit of 7, adaptive
+                                   rotation and congestion skipping, then rows back to primaries
+``hot_row_timing``                 Register reset values: a bucket at line rate gets every plane,
+                                   background rows keep their primary
+``drain_every_offset``             A disable at every cycle offset from -2 to 6 across a lookup
+                                   that binds to the plane, with binds held 1 and 6 cycles
+``drain_random``                   Random enables under spread adaptive traffic and busy planes
+``refusal``                        Disabling the last accepting plane is refused once
+``reset_mid_traffic``              Resets with lookups, drains and a plan in progress
+================================== ====================================================================
+
+Figures measured by ``make test`` (seed 1): with the register reset values, a
+bucket at line rate has every plane in its row 22 cycles after the window end.
+A plane disabled under a bind leaves DRAINING 4 to 23 cycles after its enable
+clears, depending on how long the bind takes to reach the plane.
+
+The bounded proof in ``dv/formal/bal`` (``sby -f bal.sby``) runs at 4 ports and
+2 planes, over the plane states and the table with any sequence of planner
+writes and any downstream behaviour that shows a bound TLP in a pending bind,
+a ready FIFO or a busy plane. It proves to the depth given in ``bal.sby`` that
+an answer never names a plane that is not ACTIVE, and that a DISABLED plane
+holds no bound TLP and has its enable low. The profiler and planner are not
+part of the proof, and the proof is bounded, not complete.
