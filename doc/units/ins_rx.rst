@@ -19,9 +19,9 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+1
      - Framing of both segments, one header lane per segment, credit check and charge, first routing stage (window and bus-range compares).
    * - t+2
-     - Second routing stage (egress choice, action, error, bucket).
+     - Second routing stage (egress choice, action, error).
    * - t+3
-     - Type 1 to Type 0 rewrite, cell packing, descriptors queued.
+     - Type 1 to Type 0 rewrite, cell packing, final action and bucket, descriptors queued.
    * - t+4
      - Cells on ``o_cell``. Descriptors appear one cycle later at the earliest.
 
@@ -66,7 +66,7 @@ The header lane decodes dword 0 to 3 of the TLP's first segment. The checks belo
 
 Max_Payload_Size comes from ``i_bridge[i_port_id].mps``. Code 000b means 128 bytes, and every other code is taken as 256 bytes, the largest payload the switch supports. The digest is counted but its ECRC is not checked.
 
-Every TLP has a cell allowance. It is one cell for a TLP that fails a header check (the first four rows) or overflows its credits. Otherwise it is the cells that its data credits can fill with a 4-dword header and a digest, ``(d + 1) / 2 + 1`` for d data credits (integer division), and never more than 9. A TLP that reaches its allowance without ending is cut there. Its cell at the allowance carries ``last``, the descriptor is issued, and the rest of the TLP is discarded up to its end or the next start. A TLP that loses its end is cut at the cell written last, which is found when the next TLP starts or the link goes down. A well-formed TLP never reaches its cut, so a cut is always an error.
+Every TLP has a cell allowance. It is one cell for a TLP that fails a header check (the first four rows) or overflows its credits. Otherwise it is the cells that its data credits can fill with a 4-dword header and a digest, ``(d + 1) / 2 + 1`` for d data credits (integer division), and never more than 9. A TLP that reaches its allowance without ending is cut there. Its cell at the allowance carries ``last``, the descriptor is issued, and the rest of the TLP is discarded up to its end or the next start. A TLP that loses its end is cut at the cell written last, which is found when the next TLP starts or the link goes down. A well-formed TLP ends at or before its allowance, so a cut is always an error.
 
 A TLP that fails a check gets ``ACT_DROP`` and one entry on ``o_err``. The unit returns its credits itself in the cycle its descriptor is presented.
 
