@@ -305,4 +305,6 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
    * - ``reset_mid_traffic``
      - Three core resets under random traffic, each followed by a TLP in the first cycle after reset.
 
+``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 4 cycles after its beat and its descriptor 5 cycles after it.
+
 All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12. The tests run at 16 ports only. At 4 ports the unit has been linted but not simulated.

@@ -10,8 +10,8 @@ module ins_rx_lane
     // Header dwords 0 to 3 of a TLP starting in this segment
     input logic [HDR_W-1:0] i_hdr,
 
-    // Windows and bus ranges, only compared in the first stage
-    // The lane reads windows and bus numbers here, the enables and MPS come registered
+    // Windows and bus ranges. The enables and MPS arrive registered below, so those
+    // fields are left unused here.
     /* verilator lint_off UNUSEDSIGNAL */
     input bridge_cfg_t i_bridge[NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */

@@ -49,6 +49,9 @@ class Frame:
     overflow: bool = False
     extra: int = 0
     expect: object = None
+    start_cycle: int = -1
+    first_cell_cycle: int = -1
+    desc_cycle: int = -1
 
     @property
     def segments(self):
@@ -197,6 +200,7 @@ class RxEnv:
                         self.frames[-1].sent == self.frames[-1].segments:
                     self.stats[f"lost_end_seg{s}"] += 1
                 self.cur = self.queue.popleft()
+                self.cur.start_cycle = self.cycle
                 self.partner_consume(dec)
                 self.frames.append(self.cur)
                 self.cell_frames.append(self.cur)
@@ -308,6 +312,7 @@ class RxEnv:
                 assert self.open_stream is None, f"cycle {cyc}: first cell inside an open TLP"
                 assert self.cell_frames, f"cycle {cyc}: cells of an unexpected TLP"
                 self.open_stream = (self.cell_frames.popleft(), [])
+                self.open_stream[0].first_cell_cycle = cyc
             assert self.open_stream is not None, f"cycle {cyc}: cell outside a TLP"
             self.open_stream[1].append(data)
             if last:
@@ -335,6 +340,8 @@ class RxEnv:
                 continue
             assert self.frames, f"cycle {cyc}: descriptor of an unexpected TLP"
             f = self.frames.popleft()
+            f.desc_cycle = cyc
+            self.last_desc = f
             exp = self.expect_of(f)
             last = self.last_cell_cycle.pop(id(f), None)
             assert last is not None, f"cycle {cyc}: {f.name} descriptor before its last cell"

@@ -61,6 +61,14 @@ async def routing_upstream(dut):
     cfg.bridges[7].mem_en = False
     cfg.ports_up &= ~(1 << 9)
     env = await new_env(dut, cfg)
+
+    # Latency of a 64-byte completion through an idle unit
+    env.send("64-byte completion", m.cpl(0x1100, 16))
+    await env.drain()
+    f = env.last_desc
+    env.log.info("64-byte completion: first cell %d cycles and descriptor %d cycles after its beat",
+                 f.first_cell_cycle - f.start_cycle, f.desc_cycle - f.start_cycle)
+    assert (f.first_cell_cycle - f.start_cycle, f.desc_cycle - f.start_cycle) == (4, 5)
     F, B, L, U, D = m.ACT_FWD, m.ACT_BCAST, m.ACT_LOCAL, m.ACT_UR, m.ACT_DROP
     N, E_UR, E_CPL, E_POI, E_MAL = m.ERR_NONE, m.ERR_UR, m.ERR_UNEXP_CPL, m.ERR_POISONED, m.ERR_MALFORMED
     table = [
