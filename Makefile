@@ -11,6 +11,8 @@ SMALL_PARAMS := -GNUM_PORTS=4 -GNUM_PLANES=2
 UNIT_MKS    := $(sort $(wildcard dv/units/*/unit.mk))
 UNITS       := $(patsubst dv/units/%/unit.mk,%,$(UNIT_MKS))
 SIMS        := poppy verilator
+comma       := ,
+space       := $(subst ,, )
 
 .PHONY: help lint lint-verilator lint-slang test elab synth model mutants clean
 
@@ -36,14 +38,13 @@ lint-slang:
 define unit_rule
 include dv/units/$(1)/unit.mk
 $(1)_TOP := $$(UNIT_TOP)
-$(1)_TESTS := $$(UNIT_TESTS)
+$(1)_TESTS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
 $(1)_ARGS := $$(UNIT_ARGS)
-$(foreach sim,$(SIMS),$(foreach t,$$($(1)_TESTS),$(BUILD)/test/$(1)/$(sim)/$(t).ok)): $(BUILD)/test/$(1)/%.ok:
+$(foreach sim,$(SIMS),$(BUILD)/test/$(1)/$(sim).ok): $(BUILD)/test/$(1)/%.ok:
 	@mkdir -p $$(dir $$@)
-	@sim=$$$$(echo $$* | cut -d/ -f1); mod=$$$$(basename $$*); \
-	if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $$$$sim $$($(1)_TOP) dv/units/$(1)/files.f $$$$mod $(BUILD)/test/$(1)/$$$$sim/$$$$mod $$($(1)_ARGS) > $(BUILD)/test/$(1)/$$*.log 2>&1; \
-	then echo "PASS $(1) $$*"; touch $$@; else echo "FAIL $(1) $$*"; tail -n 20 $(BUILD)/test/$(1)/$$*.log; fi
-UNIT_OKS += $(foreach sim,$(SIMS),$(foreach t,$$($(1)_TESTS),$(BUILD)/test/$(1)/$(sim)/$(t).ok))
+	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $$* $$($(1)_TOP) dv/units/$(1)/files.f $$($(1)_TESTS) $(BUILD)/test/$(1)/$$* $$($(1)_ARGS) > $(BUILD)/test/$(1)/$$*.log 2>&1; \
+	then echo "PASS $(1) on $$*"; touch $$@; else echo "FAIL $(1) on $$*"; tail -n 20 $(BUILD)/test/$(1)/$$*.log; fi
+UNIT_OKS += $(foreach sim,$(SIMS),$(BUILD)/test/$(1)/$(sim).ok)
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 

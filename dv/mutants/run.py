@@ -19,14 +19,6 @@ TABLE = Path(__file__).with_name("table.csv")
 WORK = ROOT / "build" / "mutants"
 
 
-def unit_tests(unit):
-    tests = []
-    for line in (ROOT / "dv" / "units" / unit / "unit.mk").read_text().splitlines():
-        if line.startswith("UNIT_TESTS"):
-            tests = line.split(":=", 1)[1].split()
-    return tests
-
-
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -47,7 +39,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     unit = row["unit"]
-    markers = [f"build/test/{unit}/poppy/{test}.ok" for test in unit_tests(unit)]
+    markers = [f"build/test/{unit}/poppy.ok"]
     result = subprocess.run(["make", "--no-print-directory", "-C", str(copy)] + markers,
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
