@@ -89,132 +89,144 @@ module ins_cfg
   localparam logic [7:0] CODE_ERR_FATAL = 8'h33;
 
   // Port roles
-  logic       [              IDX_W-1:0] upstream_idx;
-  logic       [          NUM_PORTS-1:0] upstream;
-  logic       [          NUM_PORTS-1:0] downstream_role;
-  logic       [          NUM_PORTS-1:0] sec_reset;
-  logic                                 upstream_sec_reset;
-  logic       [          NUM_PORTS-1:0] bridge_rst_n;
+  logic       [      IDX_W-1:0] upstream_idx;
+  logic                         in_reset_r;
+  logic       [  NUM_PORTS-1:0] upstream;
+  logic       [  NUM_PORTS-1:0] downstream_role;
+  logic       [  NUM_PORTS-1:0] sec_reset;
+  logic                         upstream_sec_reset;
+  logic       [  NUM_PORTS-1:0] bridge_rst_n;
 
   // Bridges
-  logic       [          NUM_PORTS-1:0] bridge_wr;
-  logic       [                    5:0] bridge_index;
-  logic       [                   31:0] bridge_rd          [NUM_PORTS];
-  logic       [                    3:0] report_en          [NUM_PORTS];
-  logic       [          NUM_PORTS-1:0] serr_en;
-  logic       [          NUM_PORTS-1:0] bridge_serr_en;
-  logic       [                   15:0] bridge_id          [NUM_PORTS];
-  logic       [                    7:0] upstream_sec_bus;
-  logic       [                    7:0] capture_bus_r;
-  logic       [                    4:0] capture_dev_r;
-  logic                                 power_valid;
-  logic       [                    9:0] power_limit;
+  logic       [  NUM_PORTS-1:0] bridge_wr;
+  logic       [            5:0] bridge_index;
+  logic       [           31:0] bridge_rd          [NUM_PORTS];
+  logic       [            3:0] report_en          [NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] serr_en;
+  logic       [  NUM_PORTS-1:0] bridge_serr_en;
+  logic       [           15:0] bridge_id          [NUM_PORTS];
+  logic       [            7:0] upstream_sec_bus;
+  logic       [            7:0] capture_bus_r;
+  logic       [            4:0] capture_dev_r;
+  logic                         power_valid;
+  logic       [            9:0] power_limit;
 
   // Error unit
-  logic       [                    3:0] set_dev_status     [NUM_PORTS];
-  logic       [          NUM_PORTS-1:0] set_signaled_serr;
-  logic       [          NUM_PORTS-1:0] set_parity;
-  logic       [          NUM_PORTS-1:0] set_sec_parity;
-  logic       [          NUM_PORTS-1:0] set_sec_serr;
-  logic                                 msg_valid;
-  logic       [              IDX_W-1:0] msg_port;
-  logic       [                    1:0] msg_severity;
-  logic                                 msg_take;
+  logic       [            3:0] set_dev_status     [NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] set_signaled_serr;
+  logic       [  NUM_PORTS-1:0] set_parity;
+  logic       [  NUM_PORTS-1:0] set_sec_parity;
+  logic       [  NUM_PORTS-1:0] set_sec_serr;
+  logic                         msg_valid;
+  logic       [      IDX_W-1:0] msg_port;
+  logic       [            1:0] msg_severity;
+  logic                         msg_take;
 
   // Arbitration stage
-  logic       [        NUM_SOURCES-1:0] source_req;
-  logic       [        NUM_SOURCES-1:0] source_grant;
-  // The one-hot grant is used, the index is not
+  logic       [NUM_SOURCES-1:0] offer;
+  logic       [NUM_SOURCES-1:0] offer_valid;
+  logic       [NUM_SOURCES-1:0] offer_r;
+  logic       [NUM_SOURCES-1:0] source_grant;
+  logic       [  NUM_PORTS-1:0] port_req;
+  logic       [  NUM_PORTS-1:0] port_grant;
+  logic       [      IDX_W-1:0] ur_dest            [NUM_PORTS];
+  logic                         reserve_any;
+  logic       [      IDX_W-1:0] reserve_dest;
+  logic       [NUM_SOURCES-1:0] take_r;
+  logic       [NUM_SOURCES-1:0] take_grant;
+  logic                         take_any;
+  // The one-hot grants are used, the indices are not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [$clog2(NUM_SOURCES)-1:0] source_idx;
+  logic       [2*NUM_PORTS-1:0] source_idx;
+  logic       [      IDX_W-1:0] port_idx;
+  logic                         port_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 source_any;
-  logic       [                    1:0] grant_src;
-  logic       [              IDX_W-1:0] grant_port;
-  logic       [              IDX_W-1:0] grant_dest;
-  logic                                 grant_ur;
-  tlp_class_e                           grant_cls;
-  logic       [             CELL_W-1:0] grant_cell;
+  logic       [            1:0] grant_src;
+  logic       [      IDX_W-1:0] grant_port;
+  logic       [      IDX_W-1:0] grant_dest;
+  logic                         grant_ur;
+  tlp_class_e                   grant_cls;
+  logic       [     CELL_W-1:0] grant_cell;
 
   // Decode stage
-  logic                                 s1_valid_r;
-  logic       [                    1:0] s1_src_r;
-  logic       [              IDX_W-1:0] s1_port_r;
-  logic       [              IDX_W-1:0] s1_dest_r;
-  logic                                 s1_ur_r;
-  tlp_class_e                           s1_cls_r;
-  logic       [             CELL_W-1:0] s1_cell_r;
+  logic                         s1_valid_r;
+  logic       [            1:0] s1_src_r;
+  logic       [      IDX_W-1:0] s1_port_r;
+  logic       [      IDX_W-1:0] s1_dest_r;
+  logic                         s1_ur_r;
+  tlp_class_e                   s1_cls_r;
+  logic       [     CELL_W-1:0] s1_cell_r;
 
   // Access stage
-  logic                                 s2_valid_r;
-  logic                                 s2_slot_r;
-  logic       [                    1:0] s2_work_r;
-  logic       [              IDX_W-1:0] s2_target_r;
-  logic       [              IDX_W-1:0] s2_dest_r;
-  logic       [                    5:0] s2_index_r;
-  logic                                 s2_extended_r;
-  logic       [                    3:0] s2_be_r;
-  logic       [                   31:0] s2_wdata_r;
-  logic                                 s2_capture_r;
-  logic       [                    7:0] s2_bus_r;
-  logic       [                    4:0] s2_dev_r;
-  logic       [                   31:0] s2_cpl_dw0_r;
-  logic       [                   15:0] s2_rid_r;
-  logic       [                    7:0] s2_tag_r;
-  logic       [                   11:0] s2_byte_count_r;
-  logic       [                    6:0] s2_lower_addr_r;
+  logic                         s2_valid_r;
+  logic                         s2_slot_r;
+  logic       [            1:0] s2_work_r;
+  logic       [      IDX_W-1:0] s2_target_r;
+  logic       [      IDX_W-1:0] s2_dest_r;
+  logic       [            5:0] s2_index_r;
+  logic                         s2_extended_r;
+  logic       [            3:0] s2_be_r;
+  logic       [           31:0] s2_wdata_r;
+  logic                         s2_capture_r;
+  logic       [            7:0] s2_bus_r;
+  logic       [            4:0] s2_dev_r;
+  logic       [           31:0] s2_cpl_dw0_r;
+  logic       [           15:0] s2_rid_r;
+  logic       [            7:0] s2_tag_r;
+  logic       [           11:0] s2_byte_count_r;
+  logic       [            6:0] s2_lower_addr_r;
 
   // Decode results, some header fields are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [                   31:0] dw0;
-  logic       [                   31:0] dw1;
-  logic       [                   31:0] dw2;
-  logic       [                   31:0] dw3;
-  logic       [                   31:0] dw4;
+  logic       [           31:0] dw0;
+  logic       [           31:0] dw1;
+  logic       [           31:0] dw2;
+  logic       [           31:0] dw3;
+  logic       [           31:0] dw4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [                    2:0] req_fmt;
-  logic       [                    4:0] req_type;
-  logic                                 is_cfg0;
-  logic                                 is_cfg1;
-  logic                                 cfg_target_ok;
-  logic       [              IDX_W-1:0] cfg_target;
-  logic       [                    1:0] work;
-  logic       [                   11:0] byte_count;
-  logic       [                    6:0] lower_addr;
-  logic       [          NUM_PORTS-1:0] pme_ack_set;
-  logic                                 notice_valid;
+  logic       [            2:0] req_fmt;
+  logic       [            4:0] req_type;
+  logic                         is_cfg0;
+  logic                         is_cfg1;
+  logic                         cfg_target_ok;
+  logic       [      IDX_W-1:0] cfg_target;
+  logic       [            1:0] work;
+  logic       [           11:0] byte_count;
+  logic       [            6:0] lower_addr;
+  logic       [  NUM_PORTS-1:0] pme_ack_set;
+  logic                         notice_valid;
 
   // Output slots
-  logic       [          NUM_PORTS-1:0] slot_valid_r;
-  logic       [          NUM_PORTS-1:0] slot_pending_r;
-  logic       [             SLOT_W-1:0] slot_data_r        [NUM_PORTS];
-  logic       [                    3:0] slot_dwords_r      [NUM_PORTS];
-  logic       [          NUM_PORTS-1:0] slot_busy;
-  logic       [          NUM_PORTS-1:0] slot_taken;
-  logic                                 post_valid_r;
-  logic       [             POST_W-1:0] post_data_r;
-  logic       [                    3:0] post_dwords_r;
-  logic       [          NUM_PORTS-1:0] msi_enable;
-  logic       [                   63:0] msi_addr           [NUM_PORTS];
-  logic       [                   15:0] msi_data           [NUM_PORTS];
-  logic       [          NUM_PORTS-1:0] link_up_r;
-  logic       [          NUM_PORTS-1:0] msi_allowed;
-  logic       [          NUM_PORTS-1:0] msi_pending_r;
-  logic       [          NUM_PORTS-1:0] msi_grant;
-  logic                                 msi_any;
-  logic                                 msi_take;
-  logic       [              IDX_W-1:0] msi_port;
-  logic       [                   63:0] msi_target;
-  logic       [                   31:0] msi_payload;
-  logic                                 post_taken;
-  logic                                 hold_cpl_r;
-  logic       [          NUM_PORTS-1:0] present_post;
-  logic       [          NUM_PORTS-1:0] pme_ack_r;
-  logic                                 pme_send;
-  logic       [                   31:0] cpl_data;
-  logic       [                   15:0] completer_id;
-  logic       [             SLOT_W-1:0] cpl_tlp;
-  notice_t                              notice_r;
+  logic       [  NUM_PORTS-1:0] slot_valid_r;
+  logic       [  NUM_PORTS-1:0] slot_pending_r;
+  logic       [     SLOT_W-1:0] slot_data_r        [NUM_PORTS];
+  logic       [            3:0] slot_dwords_r      [NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] slot_busy;
+  logic       [  NUM_PORTS-1:0] slot_taken;
+  logic                         post_valid_r;
+  logic       [     POST_W-1:0] post_data_r;
+  logic       [            3:0] post_dwords_r;
+  logic       [  NUM_PORTS-1:0] msi_enable;
+  logic       [           63:0] msi_addr           [NUM_PORTS];
+  logic       [           15:0] msi_data           [NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] link_up_r;
+  logic       [  NUM_PORTS-1:0] msi_allowed;
+  logic       [  NUM_PORTS-1:0] msi_pending_r;
+  logic       [  NUM_PORTS-1:0] msi_grant;
+  logic                         msi_any;
+  logic                         msi_take;
+  logic       [      IDX_W-1:0] msi_port;
+  logic       [           63:0] msi_target;
+  logic       [           31:0] msi_payload;
+  logic                         post_taken;
+  logic                         hold_cpl_r;
+  logic       [  NUM_PORTS-1:0] present_post;
+  logic       [  NUM_PORTS-1:0] pme_ack_r;
+  logic                         pme_send;
+  logic       [           31:0] cpl_data;
+  logic       [           15:0] completer_id;
+  logic       [     SLOT_W-1:0] cpl_tlp;
+  notice_t                      notice_r;
 
   function automatic logic [PORT_W-1:0] port_of(input logic [IDX_W-1:0] index);
     logic [PORT_W-1:0] port;
@@ -227,8 +239,14 @@ module ins_cfg
     return {value[7:0], value[15:8], value[23:16], value[31:24]};
   endfunction
 
-  // Find the upstream port
-  assign upstream_idx = i_cfg.upstream_port[IDX_W-1:0];
+  // Copy the upstream port while the core is in reset and in the cycle after, so that
+  // it is a local flop that still catches the last value latched at reset
+  always_ff @(posedge i_clk) begin
+    in_reset_r <= !i_rst_n;
+    if (!i_rst_n || in_reset_r) begin
+      upstream_idx <= i_cfg.upstream_port[IDX_W-1:0];
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -318,31 +336,105 @@ module ins_cfg
       .o_err_log          (o_err_log)
   );
 
-  // Offer every queue head whose completion slot is free
+  // Find the completion slot each source needs
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       slot_busy[p] = slot_valid_r[p] || slot_pending_r[p];
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      source_req[p]             = i_rst_n && i_local_np[p].valid && !slot_busy[p];
-      source_req[NUM_PORTS+p]   = i_rst_n && i_local_p[p].valid;
-      source_req[2*NUM_PORTS+p] = i_rst_n && i_ur[p].valid && !slot_busy[i_ur[p].src[IDX_W-1:0]];
+      ur_dest[p]   = i_ur[p].src[IDX_W-1:0];
     end
   end
 
+  // Register the offers, leaving out the winner, and every source that needs a slot
+  // in the cycle after a slot is reserved, because the reservation is not yet visible
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_valid[p] = i_local_np[p].valid;
+      offer_valid[NUM_PORTS+p] = i_local_p[p].valid;
+      offer_valid[2*NUM_PORTS+p] = i_ur[p].valid;
+      offer[p] = i_local_np[p].valid && !slot_busy[p] && !reserve_any;
+      offer[NUM_PORTS+p] = i_local_p[p].valid;
+      offer[2*NUM_PORTS+p] = i_ur[p].valid && !slot_busy[ur_dest[p]] && !reserve_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= '0;
+    end else begin
+      offer_r <= offer & ~source_grant & ~take_r;
+    end
+  end
+
+  // Choose a source within each port, then a port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_arb
+    logic [2:0] local_req;
+    logic [2:0] local_grant;
+    logic [1:0] local_idx;
+    logic       local_any;
+    assign local_req = {offer_r[2*NUM_PORTS+p], offer_r[NUM_PORTS+p], offer_r[p]};
+
+    ins_rr_arb #(
+        .N(3)
+    ) u_source_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (local_req),
+        .i_advance  (port_grant[p]),
+        .o_grant    (local_grant),
+        .o_grant_idx(local_idx),
+        .o_valid    (local_any)
+    );
+
+    assign port_req[p]                 = local_any;
+    assign source_grant[p]             = i_rst_n && port_grant[p] && local_grant[0];
+    assign source_grant[NUM_PORTS+p]   = i_rst_n && port_grant[p] && local_grant[1];
+    assign source_grant[2*NUM_PORTS+p] = i_rst_n && port_grant[p] && local_grant[2];
+    assign source_idx[2*p+:2]          = local_idx;
+  end
+
   ins_rr_arb #(
-      .N(NUM_SOURCES)
-  ) u_arb (
+      .N(NUM_PORTS)
+  ) u_port_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (source_req),
+      .i_req      (port_req),
       .i_advance  (1'b1),
-      .o_grant    (source_grant),
-      .o_grant_idx(source_idx),
-      .o_valid    (source_any)
+      .o_grant    (port_grant),
+      .o_grant_idx(port_idx),
+      .o_valid    (port_any)
   );
 
-  // Pop the winner
+  // Reserve the completion slot of the winner
+  always_comb begin
+    reserve_any  = 1'b0;
+    reserve_dest = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (source_grant[p]) begin
+        reserve_any  = 1'b1;
+        reserve_dest = IDX_W'($unsigned(p));
+      end
+      if (source_grant[2*NUM_PORTS+p]) begin
+        reserve_any  = 1'b1;
+        reserve_dest = ur_dest[p];
+      end
+    end
+  end
+
+  // Pop the winner in the next cycle, its head is still in place
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= source_grant;
+    end
+  end
+
+  assign take_any   = i_rst_n && (take_r != '0);
+
+
+  // Pop the taken source and capture its head
+  assign take_grant = take_r & {NUM_SOURCES{i_rst_n}};
+
   always_comb begin
     grant_src  = SRC_NP;
     grant_port = '0;
@@ -351,10 +443,10 @@ module ins_cfg
     grant_cls  = CLS_NP;
     grant_cell = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_local_np_pop[p] = source_grant[p];
-      o_local_p_pop[p]  = source_grant[NUM_PORTS+p];
-      o_ur_ready[p]     = source_grant[2*NUM_PORTS+p];
-      if (source_grant[p]) begin
+      o_local_np_pop[p] = take_grant[p];
+      o_local_p_pop[p]  = take_grant[NUM_PORTS+p];
+      o_ur_ready[p]     = take_grant[2*NUM_PORTS+p];
+      if (take_grant[p]) begin
         grant_src  = SRC_NP;
         grant_port = IDX_W'($unsigned(p));
         grant_dest = IDX_W'($unsigned(p));
@@ -362,13 +454,13 @@ module ins_cfg
         grant_cls  = i_local_np[p].cls;
         grant_cell = i_local_np[p].data;
       end
-      if (source_grant[NUM_PORTS+p]) begin
+      if (take_grant[NUM_PORTS+p]) begin
         grant_src  = SRC_P;
         grant_port = IDX_W'($unsigned(p));
         grant_cls  = i_local_p[p].cls;
         grant_cell = i_local_p[p].data;
       end
-      if (source_grant[2*NUM_PORTS+p]) begin
+      if (take_grant[2*NUM_PORTS+p]) begin
         grant_src  = SRC_UR;
         grant_port = IDX_W'($unsigned(p));
         grant_dest = i_ur[p].src[IDX_W-1:0];
@@ -383,12 +475,12 @@ module ins_cfg
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= source_any;
+      s1_valid_r <= take_any;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (source_any) begin
+    if (take_r != '0) begin
       s1_src_r  <= grant_src;
       s1_port_r <= grant_port;
       s1_dest_r <= grant_dest;
@@ -566,7 +658,7 @@ module ins_cfg
     assign fill = s2_valid_r && s2_slot_r && s2_dest_r == IDX_W'($unsigned(
         p
     )) && s2_work_r != WORK_DROP;
-    assign reserve = source_any && grant_src != SRC_P && grant_dest == IDX_W'($unsigned(p));
+    assign reserve = reserve_any && reserve_dest == IDX_W'($unsigned(p));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -713,6 +805,12 @@ module ins_cfg
       o_local_tlp[p].dwords = present_post[p] ? post_dwords_r : slot_dwords_r[p];
       o_local_tlp[p].data = present_post[p] ? {(CELL_W - POST_W)'(0), post_data_r} :
           {(CELL_W - SLOT_W)'(0), slot_data_r[p]};
+    end
+  end
+
+  // Take what was presented, in a block of its own so that ready never feeds valid
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
       slot_taken[p] = i_rst_n && slot_valid_r[p] && !present_post[p] && i_local_tlp_ready[p];
     end
     post_taken = i_rst_n && |(present_post & i_local_tlp_ready);
@@ -729,8 +827,10 @@ module ins_cfg
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source_grant));
-  a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (source_grant & ~source_req) == '0);
+  a_grant_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (source_grant & ~offer_r) == '0);
+  a_taken_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_r & ~offer_valid) == '0);
   a_slot_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s2_valid_r && s2_slot_r && s2_work_r != WORK_DROP) |-> !slot_valid_r[s2_dest_r]);

@@ -52,31 +52,34 @@ module ins_cfg_err
   localparam int EN_FATAL = 2;
   localparam int EN_UR = 3;
 
-  logic      [                   NUM_PORTS-1:0] upstream;
-  logic      [                   NUM_PORTS-1:0] own_cor;
-  logic      [                   NUM_PORTS-1:0] own_nonfatal;
-  logic      [                   NUM_PORTS-1:0] own_fatal;
-  logic      [                   NUM_PORTS-1:0] below_uncorrectable;
-  logic                                         pass_cor;
-  logic                                         pass_uncorrectable;
-  logic      [                     NUM_MSG-1:0] pending_r;
-  logic      [                     NUM_MSG-1:0] pending_set;
-  logic      [                     NUM_MSG-1:0] msg_grant;
-  // The one-hot grants are used, the indices are not
+  logic      [NUM_PORTS-1:0] upstream;
+  logic      [NUM_PORTS-1:0] own_cor;
+  logic      [NUM_PORTS-1:0] own_nonfatal;
+  logic      [NUM_PORTS-1:0] own_fatal;
+  logic      [NUM_PORTS-1:0] below_uncorrectable;
+  logic                      pass_cor;
+  logic                      pass_uncorrectable;
+  logic      [  NUM_MSG-1:0] pending_r;
+  logic      [  NUM_MSG-1:0] pending_set;
+  logic      [  NUM_MSG-1:0] msg_grant;
+  logic      [NUM_PORTS-1:0] bridge_pending;
+  logic      [NUM_PORTS-1:0] bridge_grant;
+  logic      [NUM_PORTS-1:0] port_held;
+  logic      [NUM_PORTS-1:0] port_log_grant;
+  // The one-hot grant is used, the index is not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [             $clog2(NUM_MSG)-1:0] msg_idx;
-  logic      [$clog2(NUM_SEGS * NUM_PORTS)-1:0] hold_idx;
+  logic      [    IDX_W-1:0] hold_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         msg_any;
+  logic                      msg_any;
 
-  logic      [                    NUM_HOLD-1:0] hold_valid_r;
-  logic      [                      PORT_W-1:0] hold_port_r         [NUM_HOLD];
-  err_kind_e                                    hold_kind_r         [NUM_HOLD];
-  logic      [                       HDR_W-1:0] hold_hdr_r          [NUM_HOLD];
-  logic      [                    NUM_HOLD-1:0] hold_grant;
-  logic                                         hold_any;
-  err_log_t                                     log_nxt;
-  err_log_t                                     log_r;
+  logic      [ NUM_HOLD-1:0] hold_valid_r;
+  logic      [   PORT_W-1:0] hold_port_r         [NUM_HOLD];
+  err_kind_e                 hold_kind_r         [NUM_HOLD];
+  logic      [    HDR_W-1:0] hold_hdr_r          [NUM_HOLD];
+  logic      [ NUM_HOLD-1:0] hold_grant;
+  logic                      hold_any;
+  err_log_t                  log_nxt;
+  err_log_t                  log_r;
 
   // Posted requests are memory writes and messages
   function automatic logic is_posted(input logic with_data, input logic [4:0] tlp_type);
@@ -159,26 +162,39 @@ module ins_cfg_err
     end
   end
 
+  // Pick a bridge round-robin, then its most severe pending message
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bridge_pending[p] = pending_r[SEV_COR*NUM_PORTS+p] ||
+          pending_r[SEV_NONFATAL*NUM_PORTS+p] || pending_r[SEV_FATAL*NUM_PORTS+p];
+    end
+  end
+
   ins_rr_arb #(
-      .N(NUM_MSG)
+      .N(NUM_PORTS)
   ) u_msg_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (pending_r),
+      .i_req      (bridge_pending),
       .i_advance  (i_msg_take),
-      .o_grant    (msg_grant),
-      .o_grant_idx(msg_idx),
+      .o_grant    (bridge_grant),
+      .o_grant_idx(o_msg_port),
       .o_valid    (msg_any)
   );
 
   always_comb begin
-    o_msg_port     = '0;
-    o_msg_severity = '0;
-    for (int s = 0; s < 3; s++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (msg_grant[s*NUM_PORTS+p]) begin
-          o_msg_port     = IDX_W'($unsigned(p));
-          o_msg_severity = 2'($unsigned(s));
+    msg_grant      = '0;
+    o_msg_severity = 2'(SEV_COR);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (bridge_grant[p]) begin
+        if (pending_r[SEV_FATAL*NUM_PORTS+p]) begin
+          msg_grant[SEV_FATAL*NUM_PORTS+p] = 1'b1;
+          o_msg_severity                   = 2'(SEV_FATAL);
+        end else if (pending_r[SEV_NONFATAL*NUM_PORTS+p]) begin
+          msg_grant[SEV_NONFATAL*NUM_PORTS+p] = 1'b1;
+          o_msg_severity                      = 2'(SEV_NONFATAL);
+        end else begin
+          msg_grant[SEV_COR*NUM_PORTS+p] = 1'b1;
         end
       end
     end
@@ -210,17 +226,37 @@ module ins_cfg_err
     end
   end
 
+  // Pick a port round-robin, then its lower segment first
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_held[p] = |hold_valid_r[NUM_SEGS*p+:NUM_SEGS];
+    end
+  end
+
   ins_rr_arb #(
-      .N(NUM_HOLD)
+      .N(NUM_PORTS)
   ) u_log_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (hold_valid_r),
+      .i_req      (port_held),
       .i_advance  (1'b1),
-      .o_grant    (hold_grant),
+      .o_grant    (port_log_grant),
       .o_grant_idx(hold_idx),
       .o_valid    (hold_any)
   );
+
+  always_comb begin
+    hold_grant = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_log_grant[p]) begin
+        if (hold_valid_r[NUM_SEGS*p]) begin
+          hold_grant[NUM_SEGS*p] = 1'b1;
+        end else begin
+          hold_grant[NUM_SEGS*p+1] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Send one entry a cycle
   always_comb begin

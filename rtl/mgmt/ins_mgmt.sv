@@ -81,6 +81,8 @@ module ins_mgmt
   localparam int LOG_ENTRY_W = PORT_W + 3 + HDR_W;
   localparam int OVERFLOW_W = 16;
   localparam int STAT_W = 32;
+  localparam int STAT_COUNTERS = 6;
+  localparam logic [2:0] STAT_WORD[STAT_COUNTERS] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6};
   localparam int EVENT_PEER_LSB = 16;
 
   // Event bit positions
@@ -180,22 +182,24 @@ module ins_mgmt
   logic [ OVERFLOW_W-1:0] overflow_r;
 
   // Statistics
-  logic [     STAT_W-1:0] rx_tlps_r         [NUM_PORTS];
-  logic [     STAT_W-1:0] rx_dwords_r       [NUM_PORTS];
-  logic [     STAT_W-1:0] rx_drops_r        [NUM_PORTS];
-  logic [     STAT_W-1:0] tx_tlps_r         [NUM_PORTS];
-  logic [     STAT_W-1:0] tx_dwords_r       [NUM_PORTS];
-  logic [     STAT_W-1:0] tx_drops_r        [NUM_PORTS];
+  logic [           15:0] count_low         [NUM_PORTS][STAT_COUNTERS];
+  logic [           15:0] count_high        [NUM_PORTS][STAT_COUNTERS];
+  logic                   count_carry       [NUM_PORTS][STAT_COUNTERS];
+  logic                   count_full        [NUM_PORTS][STAT_COUNTERS];
   logic                   stats_clear;
+  logic                   stat_hit;
+  logic [           15:0] stat_low;
+  logic [           15:0] stat_high;
+  logic                   stat_carry;
+  logic                   stat_full;
+  logic                   stat_read_r;
+  logic [           15:0] stat_low_r;
+  logic [           15:0] stat_high_r;
+  logic                   stat_carry_r;
+  logic                   stat_full_r;
+  logic [     STAT_W-1:0] stat_value;
   logic [     PORT_W-1:0] stat_port;
   logic [            2:0] stat_word;
-
-  function automatic logic [STAT_W-1:0] saturate(input logic [STAT_W-1:0] count,
-                                                 input logic [1:0] increment);
-    logic [STAT_W:0] sum;
-    sum = {1'b0, count} + (STAT_W + 1)'(increment);
-    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
-  endfunction
 
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] new_value,
@@ -211,14 +215,24 @@ module ins_mgmt
 
   always_ff @(posedge i_clk) begin
     if (!i_mgmt_rst_n) begin
-      ready_r  <= 1'b0;
-      slverr_r <= 1'b0;
-      rdata_r  <= '0;
+      ready_r      <= 1'b0;
+      slverr_r     <= 1'b0;
+      rdata_r      <= '0;
+      stat_read_r  <= 1'b0;
+      stat_low_r   <= '0;
+      stat_high_r  <= '0;
+      stat_carry_r <= 1'b0;
+      stat_full_r  <= 1'b0;
     end else begin
       ready_r <= access && !ready_r;
       if (access && !ready_r) begin
-        slverr_r <= !read_hit;
-        rdata_r  <= (i_pwrite || !read_hit) ? '0 : read_data;
+        slverr_r     <= !read_hit;
+        rdata_r      <= (i_pwrite || !read_hit) ? '0 : read_data;
+        stat_read_r  <= stat_hit && !i_pwrite;
+        stat_low_r   <= stat_low;
+        stat_high_r  <= stat_high;
+        stat_carry_r <= stat_carry;
+        stat_full_r  <= stat_full;
       end
     end
   end
@@ -226,7 +240,7 @@ module ins_mgmt
   // Keep the bus stalled through a management reset
   assign o_pready  = ready_r && i_mgmt_rst_n;
   assign o_pslverr = ready_r && slverr_r;
-  assign o_prdata  = ready_r ? rdata_r : '0;
+  assign o_prdata  = !ready_r ? '0 : stat_read_r ? stat_value : rdata_r;
 
   // Expand byte strobes
   always_comb begin
@@ -243,24 +257,13 @@ module ins_mgmt
   always_comb begin
     read_data = '0;
     read_hit  = 1'b1;
+    stat_hit  = 1'b0;
     if (i_paddr[1:0] != 2'b00) begin
       read_hit = 1'b0;
     end else if (i_paddr[15:12] == STATS_PAGE) begin
       read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
                  (stat_word != 3'd3) && (stat_word != 3'd7);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (stat_port == PORT_W'($unsigned(p))) begin
-          case (stat_word)
-            3'd0: read_data = rx_tlps_r[p];
-            3'd1: read_data = rx_dwords_r[p];
-            3'd2: read_data = rx_drops_r[p];
-            3'd4: read_data = tx_tlps_r[p];
-            3'd5: read_data = tx_dwords_r[p];
-            3'd6: read_data = tx_drops_r[p];
-            default: read_data = '0;
-          endcase
-        end
-      end
+      stat_hit = read_hit;
     end else begin
       case (i_paddr)
         ADDR_ID:              read_data = ID_VALUE;
@@ -316,6 +319,27 @@ module ins_mgmt
       endcase
     end
   end
+
+  // Select a statistics counter
+  always_comb begin
+    stat_low   = '0;
+    stat_high  = '0;
+    stat_carry = 1'b0;
+    stat_full  = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < STAT_COUNTERS; c++) begin
+        if (stat_port == PORT_W'($unsigned(p)) && stat_word == STAT_WORD[c]) begin
+          stat_low   = count_low[p][c];
+          stat_high  = count_high[p][c];
+          stat_carry = count_carry[p][c];
+          stat_full  = count_full[p][c];
+        end
+      end
+    end
+  end
+
+  // Add the pending carry of the counter that was read
+  assign stat_value = stat_full_r ? '1 : {stat_high_r + 16'(stat_carry_r), stat_low_r};
 
   // Merge a role write at any port count
   always_comb begin
@@ -479,22 +503,43 @@ module ins_mgmt
   assign stats_clear = write_en && i_paddr == ADDR_STATS_CTRL && i_pstrb[0] && i_pwdata[0];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
+    stat_t rx_in_r;
+    stat_t tx_in_r;
+
+    // Register the counts, which arrive from far across the chip
     always_ff @(posedge i_clk) begin
-      if (!i_mgmt_rst_n || stats_clear) begin
-        rx_tlps_r[p]   <= '0;
-        rx_dwords_r[p] <= '0;
-        rx_drops_r[p]  <= '0;
-        tx_tlps_r[p]   <= '0;
-        tx_dwords_r[p] <= '0;
-        tx_drops_r[p]  <= '0;
+      if (!i_mgmt_rst_n) begin
+        rx_in_r <= '0;
+        tx_in_r <= '0;
       end else begin
-        rx_tlps_r[p]   <= rx_tlps_r[p] + STAT_W'(i_rx_stat[p].tlps);
-        rx_dwords_r[p] <= rx_dwords_r[p] + STAT_W'(i_rx_stat[p].dwords);
-        rx_drops_r[p]  <= saturate(rx_drops_r[p], i_rx_stat[p].drops);
-        tx_tlps_r[p]   <= tx_tlps_r[p] + STAT_W'(i_tx_stat[p].tlps);
-        tx_dwords_r[p] <= tx_dwords_r[p] + STAT_W'(i_tx_stat[p].dwords);
-        tx_drops_r[p]  <= saturate(tx_drops_r[p], i_tx_stat[p].drops);
+        rx_in_r <= i_rx_stat[p];
+        tx_in_r <= i_tx_stat[p];
       end
+    end
+
+    logic [7:0] increment[STAT_COUNTERS];
+    assign increment[0] = 8'(rx_in_r.tlps);
+    assign increment[1] = rx_in_r.dwords;
+    assign increment[2] = 8'(rx_in_r.drops);
+    assign increment[3] = 8'(tx_in_r.tlps);
+    assign increment[4] = tx_in_r.dwords;
+    assign increment[5] = 8'(tx_in_r.drops);
+
+    // Saturate the drop counters and let the others wrap
+    for (genvar c = 0; c < STAT_COUNTERS; c++) begin : g_counter
+      ins_mgmt_counter #(
+          .SATURATE(c == 2 || c == 5),
+          .INC_W   (8)
+      ) u_counter (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_mgmt_rst_n),
+          .i_clear    (stats_clear),
+          .i_increment(increment[c]),
+          .o_low      (count_low[p][c]),
+          .o_high     (count_high[p][c]),
+          .o_carry    (count_carry[p][c]),
+          .o_full     (count_full[p][c])
+      );
     end
   end
 

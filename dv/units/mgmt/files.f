@@ -1,4 +1,5 @@
 rtl/ins_pkg.sv
 rtl/common/ins_fifo.sv
+rtl/mgmt/ins_mgmt_counter.sv
 rtl/mgmt/ins_mgmt.sv
 dv/units/mgmt/tb_mgmt.sv

@@ -478,10 +478,11 @@ async def statistics(dut):
     await FallingEdge(dut.i_clk)
     near = 0xFFFFFFFF - 40
     for port in (0, NUM_PORTS - 1):
-        dut.u_mgmt.rx_tlps_r[port].value = near
-        dut.u_mgmt.rx_drops_r[port].value = near
-        dut.u_mgmt.tx_dwords_r[port].value = near
-        dut.u_mgmt.tx_drops_r[port].value = near
+        for counter in (0, 2, 4, 5):
+            cell = dut.u_mgmt.g_stats[port].g_counter[counter].u_counter
+            cell.high_r.value = near >> 16
+            cell.low_r.value = near & 0xFFFF
+            cell.carry_r.value = 0
         model[port]["rx_tlps"] = near
         model[port]["rx_drops"] = near
         model[port]["tx_dwords"] = near
