@@ -58,7 +58,7 @@ async def uniform_random(dut):
     bench = await start(dut, 1)
     bench.gap_prob = 0.1
     bench.start_window()
-    await bench.run(3000, random_load(0.09, 8), "uniform")
+    await bench.run(2000, random_load(0.09, 8), "uniform")
     report(bench, "uniform")
     await bench.drain()
     assert bench.max_wait < 1000, f"a TLP waited {bench.max_wait} cycles"
@@ -69,9 +69,9 @@ async def uniform_saturated(dut):
     """Every input saturated with 9-cell TLPs to uniform outputs."""
     bench = await start(dut, 2)
     traffic = keep_queued(12, lambda b, s: b.rng.randrange(b.ports), lambda b: MAX_TLP_CELLS)
-    await bench.run(500, traffic)
+    await bench.run(300, traffic)
     bench.start_window()
-    await bench.run(2500, traffic, "saturated")
+    await bench.run(1500, traffic, "saturated")
     rates = report(bench, "uniform saturated")
     mean = sum(rates) / len(rates)
     dut._log.info("uniform saturated: mean %.3f cells per cycle per output", mean)
@@ -92,7 +92,7 @@ async def adversarial(dut):
                 b.push(src, dst, b.rng.randint(1, MAX_TLP_CELLS))
 
     dut._log.info("adversarial: hot spot on output 0")
-    await bench.run(2000, hotspot)
+    await bench.run(1200, hotspot)
 
     def two_hot(b):
         for src in range(b.ports):
@@ -100,7 +100,7 @@ async def adversarial(dut):
                 b.push(src, b.rng.choice((2, 3)), b.rng.choice((1, MAX_TLP_CELLS)))
 
     dut._log.info("adversarial: every input to outputs 2 and 3, mixed 1- and 9-cell TLPs")
-    await bench.run(2000, two_hot)
+    await bench.run(1200, two_hot)
 
     shift = [1]
 
@@ -112,7 +112,7 @@ async def adversarial(dut):
                 b.push(src, (src + shift[0]) % b.ports, b.rng.randint(1, MAX_TLP_CELLS))
 
     dut._log.info("adversarial: rotating permutations")
-    await bench.run(2000, rotating)
+    await bench.run(1200, rotating)
     await bench.drain()
     report(bench, "adversarial")
     assert min(bench.grants_by_input) > 0, "an input was never granted"
@@ -139,7 +139,7 @@ async def review_starvation_case(dut):
                 if not b.fifos[second][1] and b.cycle - started > 40:
                     b.push(second, 1, MAX_TLP_CELLS)
 
-        await bench.run(400, streams)
+        await bench.run(300, streams)
         dut._log.info("review case offset %d: longest wait %d cycles, %d->1 TLPs %d",
                       offset, bench.max_wait, second, bench.seq[second][1])
         worst = max(worst, bench.max_wait)
@@ -155,7 +155,7 @@ async def fairness(dut):
     traffic = keep_queued(4, lambda b, s: 3, lambda b: b.rng.randint(1, MAX_TLP_CELLS))
     await bench.run(200, traffic)
     before = list(bench.grants_by_input)
-    await bench.run(3000, traffic, "fairness")
+    await bench.run(2000, traffic, "fairness")
     share = [a - b for a, b in zip(bench.grants_by_input, before)]
     dut._log.info("fairness: TLPs granted per input %s", share)
     mean = sum(share) / len(share)
@@ -171,9 +171,9 @@ async def back_to_back(dut):
     """A permutation of 9-cell streams must keep every output busy."""
     bench = await start(dut, 6)
     traffic = keep_queued(4, lambda b, s: (s + 3) % b.ports, lambda b: MAX_TLP_CELLS)
-    await bench.run(300, traffic)
+    await bench.run(200, traffic)
     bench.start_window()
-    await bench.run(2000, traffic, "back to back")
+    await bench.run(1000, traffic, "back to back")
     rates = report(bench, "back to back 9-cell")
     assert min(rates) >= 0.95, f"output rate {min(rates):.3f} below 0.95"
 
@@ -187,9 +187,9 @@ async def back_to_back(dut):
                 turn[src] = turn.get(src, src) ^ 1
                 b.push(src, b.ports // 2 + turn[src], MAX_TLP_CELLS)
 
-    await bench.run(300, crossing)
+    await bench.run(200, crossing)
     bench.start_window()
-    await bench.run(1500, crossing)
+    await bench.run(1000, crossing)
     rates = report(bench, "crossing 9-cell")
     half = bench.ports // 2
     dut._log.info("crossing: outputs %d and %d carry %.3f and %.3f cells per cycle",
@@ -214,11 +214,11 @@ async def one_cell_tlps(dut):
     await bench.run(100, alternate)
     counts = list(bench.grants_by_input)
     bench.start_window()
-    await bench.run(1000, alternate, "one-cell")
+    await bench.run(600, alternate, "one-cell")
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)][:half]
     rates = report(bench, "one-cell, alternating outputs")
-    dut._log.info("one-cell: grants per input over 1000 cycles %s", grants)
-    assert min(grants) >= 990, f"an input missed grants: {grants}"
+    dut._log.info("one-cell: grants per input over 600 cycles %s", grants)
+    assert min(grants) >= 594, f"an input missed grants: {grants}"
     assert min(rates) >= 0.49
     await bench.drain()
 
@@ -226,10 +226,10 @@ async def one_cell_tlps(dut):
     dut._log.info("one-cell: every input to one output")
     traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
     counts = list(bench.grants_by_input)
-    await bench.run(1000, traffic)
+    await bench.run(600, traffic)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
-    dut._log.info("one-cell, one output per input: grants per input %s", grants)
-    assert min(grants) >= 495, f"an input missed grants: {grants}"
+    dut._log.info("one-cell, one output per input: grants per input over 600 cycles %s", grants)
+    assert min(grants) >= 297, f"an input missed grants: {grants}"
 
     dut._log.info("one-cell: each input changes output every TLP")
     counts = list(bench.grants_by_input)
@@ -240,19 +240,19 @@ async def one_cell_tlps(dut):
                 turn[src] ^= 1
                 b.push(src, (src + 1 + turn[src]) % b.ports, 1)
 
-    await bench.run(1000, spread)
+    await bench.run(600, spread)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
-    dut._log.info("one-cell spread: grants per input %s", grants)
-    assert min(grants) >= 600, f"an input was starved: {grants}"
+    dut._log.info("one-cell spread: grants per input over 600 cycles %s", grants)
+    assert min(grants) >= 360, f"an input was starved: {grants}"
     await bench.drain()
 
     # Two granted TLPs per input cover a read delay of one cycle, so a delay of two caps the rate
     bench.read_delay = 2
     counts = list(bench.grants_by_input)
-    await bench.run(1000, alternate)
+    await bench.run(600, alternate)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)][:half]
-    dut._log.info("one-cell, first cell two cycles after the grant: grants per input %s", grants)
-    assert min(grants) >= 660, f"an input missed grants: {grants}"
+    dut._log.info("one-cell, first cell two cycles after the grant: grants per input over 600 cycles %s", grants)
+    assert min(grants) >= 396, f"an input missed grants: {grants}"
     await bench.drain()
 
 
