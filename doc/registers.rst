@@ -148,6 +148,8 @@ Events and interrupt
 
 ``EVENT_STATUS``, ``EVENT_ENABLE`` and ``EVENT_PENDING`` share one layout. ``EVENT_PENDING`` is ``EVENT_STATUS`` AND ``EVENT_ENABLE``. ``o_irq`` is registered and goes high in the cycle after a bit of ``EVENT_PENDING`` becomes set. It stays high until every pending bit is cleared or disabled, and it is low while ``i_mgmt_rst_n`` is low.
 
+The switch also sends an MSI through the upstream bridge when that bridge has MSI and Bus Master Enable set. One MSI is sent each time an event bit that is enabled in ``EVENT_ENABLE`` goes from clear to set, so an event that is already pending sends no second MSI until you clear it.
+
 ====== ===================== ================================================================
 Bits   Field                 Set when
 ====== ===================== ================================================================
@@ -183,7 +185,7 @@ The kinds are 1 malformed TLP, 2 receiver overflow, 3 unsupported request, 4 une
 Statistics
 ----------
 
-Each port has a block of eight words at 0x1000 + 0x20 × p. The TLP and dword counters are 32 bits and wrap, so you compute rates from the difference of two reads. The drop counters are 32 bits and saturate. Writing 1 to ``STATS_CTRL.CLEAR`` (bit 0) clears every counter of every port, and counts that arrive in the cycle of the clear are lost. Nothing is counted while the core is in reset.
+Each port has a block of eight words at 0x1000 + 0x20 × p. The TLP and dword counters are 32 bits and wrap, so you compute rates from the difference of two reads. The drop counters are 32 bits and saturate. A count reaches its counter two cycles after the core presents it. Writing 1 to ``STATS_CTRL.CLEAR`` (bit 0) clears every counter of every port, and counts presented in the cycle before the clear takes effect are lost. Nothing is counted while the core is in reset.
 
 ====== ============== ==============================================================
 Offset Name           Counts

@@ -22,6 +22,9 @@ Ports
    * - ``o_irq``
      - out
      - Level interrupt, high while an enabled event is pending.
+   * - ``o_event_msi``
+     - out
+     - One-cycle pulse to ``ins_cfg`` in the cycle after an enabled event bit goes from clear to set, for the upstream bridge's MSI.
    * - ``o_cfg``
      - out
      - Settings to the core (``mgmt_cfg_t``).
@@ -74,7 +77,7 @@ Error log and statistics
 
 The error log is a 16-entry flop FIFO (``ins_fifo``) in the management domain. An entry that arrives when the log is full is counted and lost, unless the same cycle pops an entry, in which case the new entry is written.
 
-The statistics are 96 counters of 32 bits, six per port, updated every cycle from ``i_rx_stat`` and ``i_tx_stat``. The drop counters saturate and the others wrap. ``STATS_CTRL.CLEAR`` clears all of them at once.
+The statistics are 96 counters of 32 bits, six per port (``ins_mgmt_counter``). ``i_rx_stat`` and ``i_tx_stat`` are registered first, and each counter adds into its low 16 bits and carries into its high 16 bits one cycle later, so that no 32-bit carry chain sits in one cycle. A read adds the pending carry after the counter is selected, so it always returns the exact count. A drop counter is marked full when its high half would wrap, and then reads 0xFFFFFFFF until it is cleared. ``STATS_CTRL.CLEAR`` clears all of them at once.
 
 Verification
 ------------
@@ -99,6 +102,8 @@ The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, w
      - 300 random pushes, pops by ``ERRLOG_HDR3`` and by ``ERRLOG_CTRL``, overflow count and event, overflow clear, pop of an empty log.
    * - ``statistics``
      - 600 cycles of random counts on every port, clear, and wrapping and saturation from counters preloaded near their limits.
+   * - ``event_msi_requests``
+     - One ``o_event_msi`` pulse per newly pending enabled event, none for a disabled or already pending event.
    * - ``management_reset_alone``
      - Reset in the middle of a transfer, ``o_pready`` and ``o_irq`` low during it, settings restored, latched fields kept, the held transfer completing, and an access in the first cycle after release.
    * - ``core_reset_latches_roles``

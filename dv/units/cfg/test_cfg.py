@@ -184,3 +184,25 @@ async def back_to_back_requests(dut):
 
     # The inter-switch port is a downstream port type
     await read_check(bench, 12, 16, "inter-switch port type")
+
+
+@cocotb.test()
+async def request_latency(dut):
+    """Cycles from a request at the head of an idle queue to its completion on the output."""
+    bench = await start(dut, seed=9, upstream=0)
+    from cfg_bench import cfg_request
+    request = cfg_request(False, False, 0x0001, 0x11, 0, 0, 0, 0)
+    bench.np_queue[0].append((1, 0, request))
+    head = None
+    for cycle in range(40):
+        await ReadOnly()
+        if head is None and int(dut.i_np_valid.value) & 1:
+            head = cycle
+        if int(dut.o_tlp_valid.value) & 1:
+            latency = cycle - head
+            break
+        await RisingEdge(dut.i_clk)
+    else:
+        raise AssertionError("no completion within 40 cycles")
+    dut._log.info("completion presented %d cycles after the request reached the head", latency)
+    assert latency == 5, f"latency {latency}, the unit specification gives 5"
