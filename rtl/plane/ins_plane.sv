@@ -94,6 +94,7 @@ module ins_plane
   // Accept no cell while in reset
   assign o_cell_ready = i_rst_n ? connected : '0;
 
+  // Narrow the grant output to a port index
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       grant_idx[i] = o_grant_dst[i][IDX_W-1:0];
