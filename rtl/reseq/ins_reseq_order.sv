@@ -6,7 +6,8 @@ module ins_reseq_order
     parameter  int NUM_PLANES = MAX_PLANES,
     parameter  int RELEASES   = 2,
     parameter  int COPY_DEPTH = 8,
-    localparam int SLOT_W     = $clog2(RESEQ_CELLS),
+    parameter  int SLOTS      = RESEQ_CELLS,
+    localparam int SLOT_W     = $clog2(SLOTS),
     localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
     localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
 ) (
@@ -34,7 +35,6 @@ module ins_reseq_order
     output logic [SEQ_W-1:0] o_next_seq[NUM_PORTS][NUM_VCS][NUM_CLASSES]
 );
 
-  localparam int SLOTS = RESEQ_CELLS;
   localparam int KINDS = 4;
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;

@@ -1,0 +1,5 @@
+rtl/ins_pkg.sv
+rtl/common/ins_rr_arb.sv
+rtl/reseq/ins_reseq_order.sv
+dv/formal/reseq/fv_reseq_order.sv
+dv/formal/reseq/sim_reseq_order.sv
