@@ -27,6 +27,11 @@ With ``H`` header and ``D`` data credits of one type, those TLPs occupy at most
 ``H + ceil((H + D) / 2)`` cells, and at most ``2H`` for NP. The sum over the
 six types and two VCs must not exceed 598.
 
+``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
+credits of all six types and both VCs and any TLP it writes beyond its
+credits. The pending FIFO (see Enqueue and tags) holds 256 TLPs and has no
+backpressure, so this bound is what keeps it from overflowing.
+
 Design
 ------
 
@@ -103,7 +108,7 @@ Only the first cell of a local TLP is ever read, so the rest is freed at once.
 Enqueue and tags
 ----------------
 
-Forwarded and broadcast TLPs wait in a pending FIFO of 64 entries, in
+Forwarded and broadcast TLPs wait in a pending FIFO of 256 entries, in
 descriptor order. Each cycle, lane 0 takes the head. A forwarded TLP is
 enqueued whole. A broadcast TLP is enqueued once per destination in its
 ``dest_mask``, in ascending port order, one destination a cycle, and leaves
@@ -212,7 +217,7 @@ Ready list links             1,024        14
 Broadcast copy counts        1,024        5
 Local queue links and info   1,024        26
 Chain FIFO                   32           94
-Pending FIFO                 64           63
+Pending FIFO                 256          63
 ============================ ============ ==================================
 
 Apart from the cell RAM, these stores are flops.
@@ -271,22 +276,28 @@ Test                    What it drives
                         than 40% of its reads (831 to 965 of about 1,960), and
                         no cell is lost or duplicated
 ``broadcast_and_local`` 30% broadcast TLPs, local and UR TLPs with slow pops
+``broadcast_flood``     Half broadcasts among one- and two-cell TLPs at full
+                        rate with 256 TLPs admitted. The pending FIFO reaches
+                        254 entries and never overflows
 ======================= =======================================================
 
-All five pass on the simulator and on Verilator at seed 1, in about 21 seconds
-on the simulator. Each test also fails if the simulator log reports a failed
+All six pass on the simulator and on Verilator at seed 1, taking 42 and 22
+seconds of run time. With ``IBUF_PORTS=4 IBUF_PLANES=2`` in the environment and
+``-GNUM_PORTS=4 -GNUM_PLANES=2`` passed to ``tools/cocotb_sim.sh``, the same
+tests run at the layout size. That run was made by hand and passed, and
+``make test`` does not repeat it. Each test also fails if the simulator log reports a failed
 design assertion.
 
 Known limitations
 -----------------
 
-* The pending FIFO has no backpressure toward ``ins_rx``. Each broadcast holds
-  the TLPs behind it for one cycle per destination, so a sustained stream of
-  broadcasts mixed with TLPs arriving at close to two a cycle can overflow the
-  64 entries. ``a_pending_room`` reports it. No test drives that case.
+* Each broadcast holds the TLPs behind it for one cycle per destination.
+  Under a stream of broadcasts the pending FIFO fills to its bound of 256
+  TLPs, and ``ins_rx`` then runs out of credits.
 * The margin of 390 cells for bank placement is large. It follows from the
   bank depth, as the cell buffer's specification shows.
-* The per-tag and per-TLP stores are flops, about 120,000 per port.
+* The per-tag and per-TLP stores and the FIFOs are flops, about 145,000 per
+  port.
 * The read path adds a cycle against the architecture's budget of two cycles
   for the ingress read.
 * The test runs at one port number and at 16 ports and 4 planes only.

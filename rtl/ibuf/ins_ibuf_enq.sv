@@ -4,7 +4,7 @@ module ins_ibuf_enq
 #(
     parameter  int NUM_PORTS     = MAX_PORTS,
     parameter  int NUM_PLANES    = MAX_PLANES,
-    parameter  int PENDING_DEPTH = 64,
+    parameter  int PENDING_DEPTH = 256,
     localparam int ADDR_W        = IBUF_ADDR_W,
     localparam int TAGS          = 1 << DESC_TAG_W,
     localparam int COPIES_W      = $clog2(MAX_PORTS + 1)

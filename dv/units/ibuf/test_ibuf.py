@@ -15,6 +15,7 @@ NUM_SEGS = 2
 MAX_TLP_CELLS = 9
 CELL_W = 256
 BUDGET = 598
+TLP_BUDGET = 256
 DROP_HOLD = 3
 BCAST_HOLD = 12
 DESC_DELAY = 8
@@ -180,7 +181,8 @@ class Env:
                 if firsts == 2 or not self.profile.get("rx_on", True):
                     break
                 tlp = Tlp(self.rng, self.pick_action(), self.profile)
-                if self.cells_in_use() + tlp.ncells > BUDGET:
+                if (self.cells_in_use() + tlp.ncells > BUDGET
+                        or len(self.in_use) >= TLP_BUDGET):
                     break
                 self.current, self.current_pos = tlp, 0
                 self.in_use.append(tlp)
@@ -596,5 +598,22 @@ async def broadcast_and_local(dut):
         local_pop=0.1, grant=0.7, rate=[0, 1, 2]))
     await env.run(1500)
     env.log("broadcast and local")
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def broadcast_flood(dut):
+    """Broadcasts among one- and two-cell TLPs at full rate, with the TLP count at its limit."""
+    env = await start(dut, 606, profile(
+        actions={ACT_FWD: 50, ACT_BCAST: 50}, rate=[4], long=0.0, grant=1.0, cell_ready=1.0,
+        desc_rate=1.0))
+    highest = 0
+    for _ in range(1500):
+        await env.step()
+        highest = max(highest, int(dut.u_dut.u_enq.pend_count.value))
+    env.log("broadcast flood")
+    dut._log.info("highest pending count %d of 256", highest)
+    assert highest > 64, "the flood never built a backlog"
     await env.drain()
     check_assertions()
