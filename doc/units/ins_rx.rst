@@ -32,7 +32,7 @@ Two TLPs can start and two can end in one beat. Both header lanes are complete, 
 Cells
 -----
 
-Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can have five cells to write. The fifth waits one cycle in a carry register, and the unit never needs more than one carry cell.
+Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound in every test.
 
 A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through an eight-entry queue.
 
@@ -295,7 +295,7 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
    * - ``malformed``
      - Fmt and Type, prefixes, Length of configuration and I/O requests, Max_Payload_Size at 128 and 256 bytes, Length 0, short and long TLPs, TD with and without a digest.
    * - ``cut_and_missing_end``
-     - Overlong TLPs cut at 1, 2 and 9 cells, lost ends found in either segment, three ends and five cells in one beat, and a TLP cut by the link going down.
+     - Overlong TLPs cut at 1, 2 and 9 cells, lost ends found in either segment, three ends and five cells in one beat, three ends in three cells, and a TLP cut by the link going down. The monitor checks that no cycle carries more than two ``last`` cells.
    * - ``back_to_back_random``
      - 600 random TLPs, dense and with gaps, with malformed, unended and overlong ones mixed in, and slow credit returns.
    * - ``receiver_overflow``

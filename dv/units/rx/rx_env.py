@@ -299,6 +299,9 @@ class RxEnv:
         d = self.dut
         cyc = self.cycle
         cells = resolved(d.o_cell)
+        ends = sum(bits(cells, lane * CELL_W + 256, 1) & bits(cells, lane * CELL_W + 258, 1)
+                   for lane in range(4))
+        assert ends <= 2, f"cycle {cyc}: {ends} last cells in one cycle"
         for lane in range(4):
             c = bits(cells, lane * CELL_W, CELL_W)
             valid, first, last = c >> 258 & 1, c >> 257 & 1, c >> 256 & 1

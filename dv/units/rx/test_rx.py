@@ -293,11 +293,22 @@ async def cut_and_missing_end(dut):
     await env.drain()
     assert env.stats["lost_end_seg0"] >= 1 and env.stats["lost_end_seg1"] >= 3, env.stats
 
-    # Three ends and five cells in one beat
+    # Three ends and five cells in one beat, then three ends in three cells
     env.send("no end before two short TLPs", unended(24), has_end=False)
     env.send("two cells", m.mem_wr(w1, 12))
     env.send("two more cells", m.mem_wr(w1, 13))
+    env.send("no end before two reads", unended(24), has_end=False)
+    env.send("one-cell read", m.mem_rd(w1, 1))
+    env.send("second one-cell read", m.mem_rd(w1, 2))
     env.send("trailing read", m.mem_rd(w1, 1))
+    await env.drain()
+
+    # A fifth cell waits while the next beat brings two one-cell TLPs
+    env.send("three segments", m.mem_wr(w1, 40))
+    env.send("two cells after it", m.mem_wr(w1, 13))
+    env.send("one cell", m.mem_rd(w1, 1))
+    env.send("one more cell", m.mem_rd(w1, 1))
+    env.send("and another", m.mem_rd(w1, 1))
     await env.drain()
 
     # Lost end at the link going down
