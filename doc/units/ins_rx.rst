@@ -274,6 +274,7 @@ Limitations
 * The ECRC of a digest is forwarded but not checked, and the operand length of an AtomicOp is checked only against Max_Payload_Size.
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
+* The bound of two carry cells is checked by an assertion in every test and was searched with a random model of the packing, but it has not been proved.
 
 Verification
 ------------
