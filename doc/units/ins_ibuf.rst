@@ -282,11 +282,11 @@ Test                    What it drives
 ======================= =======================================================
 
 All six pass on the simulator and on Verilator at seed 1, taking 42 and 22
-seconds of run time. With ``IBUF_PORTS=4 IBUF_PLANES=2`` in the environment and
-``-GNUM_PORTS=4 -GNUM_PLANES=2`` passed to ``tools/cocotb_sim.sh``, the same
-tests run at the layout size. That run was made by hand and passed, and
-``make test`` does not repeat it. Each test also fails if the simulator log reports a failed
-design assertion.
+seconds of run time. Each test also fails if the simulator log reports a
+failed design assertion. With ``IBUF_PORTS=4 IBUF_PLANES=2`` in the
+environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` passed to
+``tools/cocotb_sim.sh``, the same tests run at the layout size. That run was
+made by hand on Verilator and passed, and ``make test`` does not repeat it.
 
 Known limitations
 -----------------
