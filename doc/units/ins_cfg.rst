@@ -47,7 +47,7 @@ Ports
      - out
      - Error log entries to ``ins_mgmt``, at most one a cycle.
 
-The parameters ``VENDOR_ID`` and ``DEVICE_ID`` set the identification of every bridge. They default to 0, and you must set them to the values assigned to the product.
+The parameters ``VENDOR_ID`` and ``DEVICE_ID`` set the identification of every bridge. They default to 0x0000 and 0x0001, and you must set them to the values assigned to the product. Note that enumeration software takes an ID dword of all zeros for an empty slot, which is why the Device ID default is not 0.
 
 Bridge identity
 ---------------

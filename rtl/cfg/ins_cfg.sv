@@ -3,8 +3,10 @@ module ins_cfg
   import ins_pkg::*;
 #(
     parameter int NUM_PORTS = MAX_PORTS,
+    // Set both to the product's assigned values. The Device ID is not 0 by default
+    // because enumeration takes an all-zero ID dword for an empty slot.
     parameter logic [15:0] VENDOR_ID = 16'h0000,
-    parameter logic [15:0] DEVICE_ID = 16'h0000
+    parameter logic [15:0] DEVICE_ID = 16'h0001
 ) (
     input logic      i_clk,
     input logic      i_rst_n,

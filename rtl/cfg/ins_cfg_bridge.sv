@@ -3,7 +3,7 @@ module ins_cfg_bridge
   import ins_pkg::*;
 #(
     parameter logic [15:0] VENDOR_ID = 16'h0000,
-    parameter logic [15:0] DEVICE_ID = 16'h0000,
+    parameter logic [15:0] DEVICE_ID = 16'h0001,
     parameter logic [ 7:0] REVISION  = 8'h00
 ) (
     input logic              i_clk,

@@ -89,7 +89,8 @@ async def enumeration(dut):
             request, tlp = await bench.config(False, True, dev, 0, fn=fn)
             present = dev < NUM_PORTS and dev != up and fn == 0
             if present:
-                check_completion(bench, request, tlp, bench.bridge_id(dev), 0, 0, f"scan {dev}.{fn}")
+                check_completion(bench, request, tlp, bench.bridge_id(dev), 0, bench.models[dev].read(0),
+                                 f"scan {dev}.{fn}")
             else:
                 check_completion(bench, request, tlp, bench.bridge_id(up), 1, None, f"scan {dev}.{fn}")
     dut._log.info("secondary bus scanned")
