@@ -310,5 +310,7 @@ The unit tests are ``dv/units/cfg/test_cfg.py`` and ``dv/units/cfg/test_cfg_err.
      - PME_TO_Ack gathering with links down and a second round, Set_Slot_Power_Limit capture, vendor-defined notices passed on and other messages dropped.
    * - ``resets_and_link_control``
      - Hot reset during core reset, Secondary Bus Reset of a downstream and of the upstream bridge, Link Disable, core reset with queues and slots busy, and a request in the first cycle after it.
+   * - ``library_encodings``
+     - Configuration reads and UR-marked memory reads built by cocotbext-pcie's TLP classes, and their completions parsed by them, byte count and lower address compared with the library's own.
    * - ``msi_generation``
      - Switch event MSI with 32-bit and 64-bit addresses, link change MSI, and no MSI while disabled or without Bus Master Enable.

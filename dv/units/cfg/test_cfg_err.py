@@ -442,3 +442,78 @@ async def msi_generation(dut):
     await bench.idle(10)
     assert posted_out(bench, up, since) == [], "MSI sent without Bus Master Enable"
     dut._log.info("link change MSI and enable rules checked")
+
+
+def cell_from_tlp(tlp):
+    """Cell of a cocotbext-pcie TLP: dword n of the wire bytes, first byte in bits 31:24."""
+    data = bytes(tlp.pack())
+    words = [int.from_bytes(data[4 * n:4 * n + 4], "big") for n in range(len(data) // 4)]
+    return cell_of(words)
+
+
+def tlp_from_output(output):
+    from cocotbext.pcie.core.tlp import Tlp
+    _, dwords, cell = output
+    data = b"".join(word.to_bytes(4, "big") for word in dwords_of(cell, dwords))
+    return Tlp.unpack(data)
+
+
+@cocotb.test()
+async def library_encodings(dut):
+    """Requests built and completions parsed by cocotbext-pcie's TLP classes."""
+    from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+    from cocotbext.pcie.core.utils import PcieId
+
+    bench = await start(dut, seed=29, upstream=0)
+    rng = bench.rng
+    await enumerate_switch(bench)
+    sec_bus = bench.models[0].field(IDX_BUS, 8, 8)
+
+    # Configuration reads of random registers of random bridges
+    for step in range(40):
+        port = rng.randrange(NUM_PORTS)
+        index = rng.choice([0, 1, 2, 3, 6, 8, 9, 16, 17, 19, 32])
+        request = Tlp()
+        request.fmt_type = TlpType.CFG_READ_1 if port else TlpType.CFG_READ_0
+        request.requester_id = PcieId(0, 0, 0)
+        request.completer_id = PcieId(sec_bus if port else 0, port, 0)
+        request.tag = rng.randrange(1024)
+        request.tc = rng.randrange(8)
+        request.length = 1
+        request.first_be = 0xF
+        request.address = 4 * index
+        start_count = len(bench.out[0])
+        bench.np_queue[0].append((CLS_NP, 0, cell_from_tlp(request)))
+        await bench.wait_out(0, start_count + 1)
+        completion = tlp_from_output(bench.out[0][start_count])
+        expected = Tlp.create_completion_data_for_tlp(request, PcieId.from_int(bench.bridge_id(port)))
+        assert completion.fmt_type == TlpType.CPL_DATA, f"step {step}: {completion!r}"
+        assert completion.status == CplStatus.SC and completion.byte_count == 4
+        assert completion.completer_id == expected.completer_id, f"step {step}: completer"
+        assert completion.requester_id == expected.requester_id and completion.tag == expected.tag
+        assert completion.tc == expected.tc and completion.lower_address == 0
+        assert int.from_bytes(completion.data, "little") == bench.models[port].read(index), \
+            f"step {step}: bridge {port} dword {index} data"
+    dut._log.info("40 configuration reads parsed by the TLP classes")
+
+    # UR completions of memory reads with every byte enable pattern the library makes
+    for step in range(60):
+        port = rng.randrange(NUM_PORTS)
+        request = Tlp()
+        request.fmt_type = rng.choice([TlpType.MEM_READ, TlpType.MEM_READ_64])
+        request.requester_id = PcieId(rng.randrange(256), rng.randrange(32), rng.randrange(8))
+        request.tag = rng.randrange(1024)
+        address = rng.getrandbits(32 if request.fmt_type == TlpType.MEM_READ else 40)
+        request.set_addr_be(address, rng.randrange(1, 600))
+        start_count = len(bench.out[port])
+        bench.np_queue[port].append((CLS_NP, 1, cell_from_tlp(request)))
+        await bench.wait_out(port, start_count + 1)
+        completion = tlp_from_output(bench.out[port][start_count])
+        assert completion.fmt_type == TlpType.CPL and completion.status == CplStatus.UR
+        assert completion.completer_id == PcieId.from_int(bench.bridge_id(port))
+        assert completion.requester_id == request.requester_id and completion.tag == request.tag
+        assert completion.byte_count == request.get_be_byte_count(), \
+            f"step {step}: byte count {completion.byte_count}, expected {request.get_be_byte_count()}"
+        lower = (request.address & 0x7C) + request.get_first_be_offset()
+        assert completion.lower_address == lower, f"step {step}: lower address"
+    dut._log.info("60 UR completions of memory reads parsed by the TLP classes")
