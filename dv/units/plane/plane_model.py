@@ -98,6 +98,11 @@ class PlaneBench:
     def pending(self):
         return len(self.live)
 
+    def oldest_wait(self):
+        """Longest wait so far, counting heads of queue that are still not granted."""
+        ages = [self.cycle - fifo[0].head_since for row in self.fifos for fifo in row if fifo]
+        return max([self.max_wait] + ages)
+
     # Signals
     def drive(self):
         n = self.ports

@@ -113,8 +113,10 @@ async def adversarial(dut):
 
     dut._log.info("adversarial: rotating permutations")
     await bench.run(1200, rotating)
+    longest = bench.oldest_wait()
     await bench.drain()
     report(bench, "adversarial")
+    assert longest < 1500, f"a TLP waited {longest} cycles"
     assert min(bench.grants_by_input) > 0, "an input was never granted"
     assert bench.max_wait < 1500, f"a TLP waited {bench.max_wait} cycles"
 
@@ -141,8 +143,8 @@ async def review_starvation_case(dut):
 
         await bench.run(300, streams)
         dut._log.info("review case offset %d: longest wait %d cycles, %d->1 TLPs %d",
-                      offset, bench.max_wait, second, bench.seq[second][1])
-        worst = max(worst, bench.max_wait)
+                      offset, bench.oldest_wait(), second, bench.seq[second][1])
+        worst = max(worst, bench.oldest_wait())
         await bench.drain()
     dut._log.info("review case: worst wait %d cycles against a bound of %d", worst, REVIEW_CASE_BOUND)
     assert worst <= REVIEW_CASE_BOUND, f"a TLP waited {worst} cycles"
@@ -161,8 +163,8 @@ async def fairness(dut):
     mean = sum(share) / len(share)
     assert min(share) >= 0.8 * mean, f"unfair shares {share}"
     limit = (bench.ports - 1) * 2 * MAX_TLP_CELLS + AGE_LIMIT
-    dut._log.info("fairness: longest wait %d cycles against %d", bench.max_wait, limit)
-    assert bench.max_wait <= limit, f"a TLP waited {bench.max_wait} cycles"
+    dut._log.info("fairness: longest wait %d cycles against %d", bench.oldest_wait(), limit)
+    assert bench.oldest_wait() <= limit, f"a TLP waited {bench.oldest_wait()} cycles"
     await bench.drain()
 
 
