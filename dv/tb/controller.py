@@ -170,6 +170,10 @@ class PortController:
         self.harness.model.link_up[self.port] = True
 
     def drop_link(self):
+        # The switch cuts a TLP that is open when the link falls, so expect none of it
+        if self.current is not None:
+            self.harness.scoreboard.withdraw(self.current.entries)
+            self.current = None
         self.link_up_in.value = 0
         self.link_up = False
         self.harness.model.link_up[self.port] = False
@@ -319,6 +323,11 @@ class PortController:
         self.harness.scoreboard.received(self.port, raw, first_cycle)
         if self.on_receive:
             self.on_receive(raw, first_cycle)
+
+    def throttle(self, headers=2, data=64):
+        """Start the link with small limits so that a hold stops the switch quickly."""
+        for t in self.partner_init:
+            self.partner_init[t] = headers if t.endswith("h") else data
 
     def set_hold(self, types, held):
         for t in types:

@@ -7,7 +7,7 @@ import struct
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, ReadOnly, Event
+from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly, Event
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model import tlp as T
@@ -142,8 +142,10 @@ class Harness:
             for controller in self.controllers:
                 controller.sample(cycle)
 
-            # Watchdog over outstanding work
-            if self.scoreboard.outstanding() == 0 or self.watchdog_paused:
+            # Watchdog over outstanding work, every 64 cycles to keep the loop fast
+            if cycle % 64:
+                continue
+            if self.watchdog_paused or self.scoreboard.outstanding() == 0:
                 last_outstanding_cycle = cycle
             elif cycle - max(self.scoreboard.last_progress, last_outstanding_cycle) > self.watchdog_limit:
                 self.fail(f"watchdog: no TLP left the switch for {self.watchdog_limit} cycles "
@@ -155,19 +157,20 @@ class Harness:
                 self.watchdog_tripped = True
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.i_clk)
+        if count > 0:
+            await ClockCycles(self.dut.i_clk, count)
 
     async def wait_idle(self, limit=50000, quiet=16):
         """Wait until every queue is empty and every expected TLP has left."""
         calm = 0
-        for _ in range(limit):
-            await RisingEdge(self.dut.i_clk)
+        for _ in range(0, limit, 4):
+            await self.cycles(4)
             busy = any(not c.idle for c in self.controllers) or self.scoreboard.outstanding()
-            calm = 0 if busy else calm + 1
+            calm = 0 if busy else calm + 4
             if calm >= quiet:
                 return True
-            if getattr(self, "watchdog_tripped", False):
+            if self.watchdog_tripped:
+                self.watchdog_tripped = False
                 return False
         self.fail(f"traffic did not drain within {limit} cycles")
         return False

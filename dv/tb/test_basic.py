@@ -196,11 +196,13 @@ async def test_mgmt_reset_mid_traffic(dut):
         h.write(0, src, 0x40 * i, 64, tag=i % 256)
     await h.cycles(40)
 
-    # Pulse the management reset and access in the first cycle after it
+    # Pulse the management reset, the requester starts its access in the cycle of the release
     h.dut.i_mgmt_rst_n.value = 0
-    await h.cycles(6)
+    await h.cycles(5)
+    read = cocotb.start_soon(h.reg_read(0x0068))
+    await h.cycles(1)
     h.dut.i_mgmt_rst_n.value = 1
-    value = await h.reg_read(0x0068)
+    value = await read
     h.check(value == 0, f"NOTICE_VENDOR_ID reads {value:#x} after the management reset")
     h.check(await h.reg_read(H.REG_ID) == 0x494E5357, "ID wrong after the management reset")
     await h.wait_idle()
@@ -254,6 +256,7 @@ async def test_messages(dut):
 async def test_intx_collapse(dut):
     """Two ports pulse the same collapsed pin, one behind a write burst (DR-7)."""
     h = Harness(dut)
+    h.controllers[0].throttle()
     await h.start()
     h.attach_agents()
     await h.configure()

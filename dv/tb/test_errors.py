@@ -84,8 +84,12 @@ async def test_malformed(dut):
 @cocotb.test()
 async def test_receiver_overflow(dut):
     """A TLP beyond the advertised credits is dropped and logged as overflow."""
-    h = await configured(dut)
+    h = Harness(dut)
     port, target = 4, 9
+    h.controllers[target].throttle()
+    await h.start()
+    h.attach_agents()
+    await h.configure()
     h.controllers[target].set_hold(("ph", "pd"), True)
     for i in range(400):
         h.write(port, target, 0x100 * i, 256, tag=i % 256)

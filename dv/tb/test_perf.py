@@ -89,3 +89,117 @@ async def test_all_to_all_plane2_disabled(dut):
 @cocotb.test()
 async def test_all_to_all_plane3_disabled(dut):
     await one_plane_disabled(dut, 3)
+
+
+PROFILER_WINDOW = 2048
+HOT_SOURCE, HOT_TARGET = 1, 2
+
+
+async def hot_domain(dut, adaptive):
+    """One domain at line rate to one egress over a 50% uniform background."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents(responders=False)
+    await h.configure()
+    await h.reg_write(0x0068, 0x1AB4)
+    await h.reg_write(H.REG_VC_POLICY, 1 if adaptive else 0)
+    h.watchdog_limit = 20000
+    windows = 6
+    cycles = windows * PROFILER_WINDOW
+    tlp_bytes = 16 + PAYLOAD + 8
+
+    # Background on every port but the hot ingress, to every port but the hot egress
+    for src in range(h.num_ports):
+        controller = h.controllers[src]
+        hot = src == HOT_SOURCE
+        controller.rate = LINE_RATE_BYTES if hot else LINE_RATE_BYTES / 2
+        destinations = [HOT_TARGET] if hot else [d for d in range(h.num_ports) if d not in (src, HOT_TARGET)]
+        count = int(cycles * controller.rate / tlp_bytes) + 16
+        for i in range(count):
+            dst = destinations[i % len(destinations)]
+            address = h.pref_window(dst) + (i * PAYLOAD) % 0x100000 if dst != 0 \
+                else h.address_of(0, (i * PAYLOAD) % 0x100000)
+            controller.send(T.mem_write(address, bytes([i & 0xFF]) * PAYLOAD, h.port_id(src), tag=i % 256))
+
+    # Hot-domain bytes per profiler window and the first cycle it runs above 90%
+    start = h.cycle
+    per_window = [0] * (windows + 4)
+    recent = []
+    first_fast = [None]
+
+    def count(entry, cycle):
+        if entry.ingress == HOT_SOURCE and entry.egress == HOT_TARGET:
+            per_window[(cycle - start) // PROFILER_WINDOW] += len(entry.raw) + 8
+            recent.append(cycle)
+            while recent and recent[0] < cycle - 256:
+                recent.pop(0)
+            if first_fast[0] is None and len(recent) * tlp_bytes >= 0.9 * LINE_RATE_BYTES * 256:
+                first_fast[0] = cycle - start
+    h.scoreboard.on_delivery = count
+    while h.cycle < start + cycles:
+        await h.cycles(PROFILER_WINDOW)
+    for controller in h.controllers:
+        controller.queue.clear()
+    await h.wait_idle(limit=60000)
+    shares = [bytes_ / (LINE_RATE_BYTES * PROFILER_WINDOW) for bytes_ in per_window[:windows]]
+    return h, shares, first_fast[0]
+
+
+@cocotb.test()
+async def test_hot_domain_adaptive(dut):
+    """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""
+    h, shares, first_fast = await hot_domain(dut, adaptive=True)
+    h.log.info("hot domain, adaptive: share of line rate per window %s",
+               " ".join(f"{100 * s:.1f}%" for s in shares))
+    h.log.info("hot domain first above 90%% over 256 cycles at cycle %s of the run", first_fast)
+    worst = min(shares[1:])
+    h.check(worst >= 0.90, f"hot domain ran at {100 * worst:.1f}% of line rate after the first window, target 90%")
+    h.finish()
+
+
+@cocotb.test()
+async def test_hot_domain_pinned(dut):
+    """The same run in pinned mode, printed for contrast."""
+    h, shares, _ = await hot_domain(dut, adaptive=False)
+    h.log.info("hot domain, pinned: share of line rate per window %s",
+               " ".join(f"{100 * s:.1f}%" for s in shares))
+    h.finish()
+
+
+@cocotb.test()
+async def test_read_latency_p99(dut):
+    """64-byte reads at 70% uniform load in adaptive mode, p99 latency against 160 cycles (DR-12)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.reg_write(0x0068, 0x1AB4)
+    await h.reg_write(H.REG_VC_POLICY, 1)
+    for controller in h.controllers:
+        controller.rate = LINE_RATE_BYTES
+    completion_bytes = 12 + 64 + 8
+    chance = 0.7 * LINE_RATE_BYTES / completion_bytes
+    tags = [0] * h.num_ports
+    warm_up, measured = 2000, 10000
+    start = h.cycle
+
+    def issue(cycle):
+        if cycle - start >= warm_up + measured:
+            return
+        for src in range(h.num_ports):
+            if h.rng.random() < chance:
+                dst = h.rng.choice([d for d in range(h.num_ports) if d != src])
+                tags[src] = (tags[src] + 1) % 256
+                h.read(src, dst, h.rng.randrange(0, 0x10000, 64), 64, tag=tags[src])
+    h.cycle_hooks.append(issue)
+    await h.cycles(warm_up)
+    h.scoreboard.latencies.clear()
+    await h.cycles(measured)
+    h.cycle_hooks.clear()
+    latencies = sorted(latency for _, _, _, latency in h.scoreboard.latencies)
+    await h.wait_idle(limit=60000)
+    p99 = latencies[int(0.99 * (len(latencies) - 1))] if latencies else None
+    h.log.info("64-byte reads at 70%% load: %d TLPs measured, p50 %s, p99 %s cycles (target 160)",
+               len(latencies), latencies[len(latencies) // 2] if latencies else None, p99)
+    h.check(p99 is not None and p99 <= 160, f"p99 latency {p99} cycles, target 160")
+    h.finish()

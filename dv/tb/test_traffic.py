@@ -61,6 +61,7 @@ async def test_backpressure(dut):
 async def test_posted_credits_throttled(dut):
     """A write burst and then a completion and a read behind it, with posted credits held (DR-1)."""
     h = Harness(dut)
+    h.controllers[0].throttle()
     await h.start()
     h.attach_agents()
     await h.configure()
@@ -225,10 +226,11 @@ async def test_core_reset_mid_traffic(dut):
 async def test_ingress_link_flap(dut):
     """An ingress link flaps while its TLPs are buffered, then sends to its new credits at once (DR-8)."""
     h = Harness(dut)
+    source, target = 6, 9
+    h.controllers[target].throttle()
     await h.start()
     h.attach_agents()
     await h.configure()
-    source, target = 6, 9
     h.controllers[target].set_hold(("ph", "pd"), True)
     for i in range(60):
         h.write(source, target, 0x100 * i, 256, tag=i)
@@ -249,10 +251,11 @@ async def test_ingress_link_flap(dut):
 async def test_egress_link_down(dut):
     """An egress link goes down with TLPs queued, non-posted requests get UR, and the link returns."""
     h = Harness(dut)
+    target = 10
+    h.controllers[target].throttle()
     await h.start()
     h.attach_agents()
     await h.configure()
-    target = 10
     h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), True)
     for i in range(20):
         h.write(0, target, 0x100 * i, 128, tag=i)
