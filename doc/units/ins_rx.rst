@@ -308,4 +308,4 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
 
 ``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 4 cycles after its beat and its descriptor 5 cycles after it.
 
-All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12. The tests run at 16 ports only. At 4 ports the unit has been linted but not simulated.
+All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12. The suite runs at 16 ports. At 4 ports the unit is linted, and six of the tests (all but the three routing tables, which name ports above 3) were run once by hand on the simulator with the model set to 4 ports and passed. That run is not part of ``make test``.
