@@ -32,7 +32,7 @@ Two TLPs can start and two can end in one beat. Both header lanes are complete, 
 Cells
 -----
 
-Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound in every test.
+Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound.
 
 A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through an eight-entry queue.
 
@@ -274,7 +274,7 @@ Limitations
 * The ECRC of a digest is forwarded but not checked, and the operand length of an AtomicOp is checked only against Max_Payload_Size.
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
-* The bound of two carry cells is checked by an assertion in every test and was searched with a random model of the packing, but it has not been proved.
+* The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL.
 
 Verification
 ------------
