@@ -217,12 +217,12 @@ For every VC and credit type the unit keeps two counters, the credits allocated 
 * After core reset A equals the budget's credits and R is 0. These values are on the outputs from the first cycle after reset.
 * Every TLP is charged when its header is decoded, one header credit and its data credits, to the type of its class. R grows by the charge.
 * A TLP overflows when its charge is more than the credits free in the cycle it is decoded, counting the charge of a TLP that started earlier in the same beat. An overflowing TLP is still charged.
-* A returns every charge exactly once. ``i_credit_ret`` returns forwarded, broadcast, local and UR TLPs when ``ins_ibuf`` frees them. The unit returns dropped TLPs itself when it presents their descriptors. A return reaches A one cycle after it is presented.
+* Every charge is returned to A exactly once. ``i_credit_ret`` returns forwarded, broadcast, local and UR TLPs when ``ins_ibuf`` frees them. The unit returns dropped TLPs itself when it presents their descriptors. A return reaches A one cycle after it is presented.
 
 Link down and up
 ~~~~~~~~~~~~~~~~
 
-The credit state restarts when ``i_link_up`` falls, not when it rises. In the first cycle with ``i_link_up`` low, A is set to the credits free (A - R, including that cycle's charges and returns) and R to 0. TLPs that were received before the fall stay in the buffer, and their returns keep adding to A.
+The credit state restarts when ``i_link_up`` falls, not when it rises. In the first cycle with ``i_link_up`` low after it was high, A is set to the credits free (A - R, including that cycle's charges and returns) and R to 0. TLPs that were received before the fall stay in the buffer, and their returns keep adding to A.
 
 ``o_fc_hold`` rises in the cycle after the fall. It stays high until every credit type has at least its minimum free: 1 header credit, and for data credits the port's Max_Payload_Size divided by 16 for P and CPL (8 or 16) and 1 for NP. When ``o_fc_hold`` falls, the values on ``o_rx_fc_*`` are frozen and do not change until ``i_link_up`` is high again. The controller can take them for InitFC at any point in that time, and none of them is 0. From the cycle after ``i_link_up`` rises the outputs follow A again, which by then may have grown by the returns that arrived meanwhile. While ``o_fc_hold`` is high the outputs follow A, but the controller must not use them, and it must not raise the link.
 
@@ -266,7 +266,7 @@ Ports
 Reset
 -----
 
-``i_rst_n`` clears the framing state, the pipeline valid bits, the carry cell, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
+``i_rst_n`` clears the framing state, the pipeline valid bits, the carry register, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
 
 Limitations
 -----------
