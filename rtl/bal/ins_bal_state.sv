@@ -87,7 +87,6 @@ module ins_bal_state
           end
         end
       endcase
-      o_accept_nxt[k] = (state_nxt[k] == PLANE_ACTIVE);
     end
   end
 
@@ -115,6 +114,13 @@ module ins_bal_state
     end
   end
 
+  // Derive next-cycle ACTIVE planes without the drain condition, which only moves DRAINING planes
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      o_accept_nxt[k] = active[k] ? !(stop_req[k] && !keep[k]) : i_enable[k];
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       o_plane_enable[k] = (state_r[k] != PLANE_DISABLED);
@@ -126,6 +132,11 @@ module ins_bal_state
   assign o_disable_refused_event = refused_event_r;
 
 `ifndef SYNTHESIS
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_accept
+    a_accept_is_next_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept_nxt[k] == (state_nxt[k] == PLANE_ACTIVE));
+  end
   a_one_plane_accepts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_nxt != '0);
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_check
