@@ -154,5 +154,18 @@ Test                 What it drives
 
 All four pass on the simulator and on Verilator at seed 1. Because the
 simulator does not end a cocotb test on a failed concurrent assertion, each
-test also fails if the simulator log reports one. No formal proof of the
-placement has been run yet.
+test also fails if the simulator log reports one.
+
+Bounded proof
+-------------
+
+``dv/units/cellbuf/fv_cellbuf.sv`` wraps the buffer at ``BANKS`` = 4,
+``BANK_DEPTH`` = 4 and ``WRITES`` = 2, where M is 8 of 16 cells. It tracks the
+used cells from the outside and assumes that the caller frees only used cells
+and keeps the free count at M or more. It asserts that every write gets a
+free cell, that the writes of one cycle use distinct banks, and that
+``o_free_cells`` is exact. Run it from the repository root with
+``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal``. It passes as
+a bounded proof of depth 16, which took about 13 minutes. An unbounded
+attempt with PDR did not converge within five minutes and is not part of the
+project.

@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS --top fv_cellbuf ins_pkg.sv ins_ram_sp.sv ins_cellbuf.sv fv_cellbuf.sv
+prep -top fv_cellbuf
+flatten
+memory_map
+
+[files]
+rtl/ins_pkg.sv
+rtl/common/ins_ram_sp.sv
+rtl/common/ins_cellbuf.sv
+dv/units/cellbuf/fv_cellbuf.sv
