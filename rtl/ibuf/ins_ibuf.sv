@@ -44,73 +44,73 @@ module ins_ibuf
   localparam int CREDIT_EVENTS = 2 * NUM_PLANES + 2;
 
   // Cell buffer ports
-  logic        [CELLS_PER_BEAT-1:0] wr_valid;
-  logic        [        CELL_W-1:0] wr_data         [CELLS_PER_BEAT];
-  logic        [        ADDR_W-1:0] wr_addr         [CELLS_PER_BEAT];
-  logic        [         READS-1:0] rd_valid;
-  logic        [        ADDR_W-1:0] rd_addr         [         READS];
-  logic        [         READS-1:0] rd_grant;
-  logic        [         READS-1:0] rd_data_valid;
-  logic        [        CELL_W-1:0] rd_data         [         READS];
-  logic        [         FREES-1:0] free_valid;
-  logic        [        ADDR_W-1:0] free_addr       [         FREES];
+  logic        [CELLS_PER_BEAT-1:0]               wr_valid;
+  logic        [        CELL_W-1:0]               wr_data         [CELLS_PER_BEAT];
+  logic        [        ADDR_W-1:0]               wr_addr         [CELLS_PER_BEAT];
+  logic        [         READS-1:0]               rd_valid;
+  logic        [        ADDR_W-1:0]               rd_addr         [         READS];
+  logic        [         READS-1:0]               rd_grant;
+  logic        [         READS-1:0]               rd_data_valid;
+  logic        [        CELL_W-1:0]               rd_data         [         READS];
+  logic        [         FREES-1:0]               free_valid;
+  logic        [        ADDR_W-1:0]               free_addr       [         FREES];
 
   // Cell links
-  logic        [        ADDR_W-1:0] cell_next_r     [         CELLS];
-  logic        [CELLS_PER_BEAT-1:0] link_we;
-  logic        [        ADDR_W-1:0] link_addr       [CELLS_PER_BEAT];
-  logic        [        ADDR_W-1:0] link_next       [CELLS_PER_BEAT];
+  logic        [         CELLS-1:0][  ADDR_W-1:0] cell_next_r;
+  logic        [CELLS_PER_BEAT-1:0]               link_we;
+  logic        [        ADDR_W-1:0]               link_addr       [CELLS_PER_BEAT];
+  logic        [        ADDR_W-1:0]               link_next       [CELLS_PER_BEAT];
 
   // Pairing
-  logic        [      NUM_SEGS-1:0] pair_valid;
-  rx_desc_t                         pair_desc       [      NUM_SEGS];
-  logic        [        ADDR_W-1:0] pair_id         [      NUM_SEGS];
-  logic        [    PAIR_FREES-1:0] pair_free_valid;
-  logic        [        ADDR_W-1:0] pair_free_addr  [    PAIR_FREES];
-  logic        [      NUM_SEGS-1:0] fwd_valid;
-  logic        [      NUM_SEGS-1:0] local_valid;
-  logic        [      NUM_SEGS-1:0] local_np;
+  logic        [      NUM_SEGS-1:0]               pair_valid;
+  rx_desc_t                                       pair_desc       [      NUM_SEGS];
+  logic        [        ADDR_W-1:0]               pair_id         [      NUM_SEGS];
+  logic        [    PAIR_FREES-1:0]               pair_free_valid;
+  logic        [        ADDR_W-1:0]               pair_free_addr  [    PAIR_FREES];
+  logic        [      NUM_SEGS-1:0]               fwd_valid;
+  logic        [      NUM_SEGS-1:0]               local_valid;
+  logic        [      NUM_SEGS-1:0]               local_np;
 
   // Tags and copies
-  logic        [      NUM_SEGS-1:0] tag_we;
-  logic        [    DESC_TAG_W-1:0] tag             [      NUM_SEGS];
-  logic        [        ADDR_W-1:0] tag_id          [      NUM_SEGS];
-  logic        [   TLP_DCRED_W-1:0] tag_dcred       [      NUM_SEGS];
-  logic        [      NUM_SEGS-1:0] tag_bcast;
-  logic                             copies_we;
-  logic        [        ADDR_W-1:0] copies_id;
-  logic        [      COPIES_W-1:0] copies;
-  logic        [      COPIES_W-1:0] copies_r        [         CELLS];
+  logic        [      NUM_SEGS-1:0]               tag_we;
+  logic        [    DESC_TAG_W-1:0]               tag             [      NUM_SEGS];
+  logic        [        ADDR_W-1:0]               tag_id          [      NUM_SEGS];
+  logic        [   TLP_DCRED_W-1:0]               tag_dcred       [      NUM_SEGS];
+  logic        [      NUM_SEGS-1:0]               tag_bcast;
+  logic                                           copies_we;
+  logic        [        ADDR_W-1:0]               copies_id;
+  logic        [      COPIES_W-1:0]               copies;
+  logic        [         CELLS-1:0][COPIES_W-1:0] copies_r;
 
   // Grants and readers
-  logic        [    DESC_TAG_W-1:0] grant_tag       [    NUM_PLANES];
-  cell_meta_t                       grant_meta      [    NUM_PLANES];
-  logic        [        ADDR_W-1:0] grant_id        [    NUM_PLANES];
-  logic        [   TLP_DCRED_W-1:0] grant_dcred     [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0] grant_bcast;
-  logic        [    NUM_PLANES-1:0] lists_empty;
-  logic        [    NUM_PLANES-1:0] reader_empty;
-  logic        [    NUM_PLANES-1:0] reader_free;
-  logic        [        ADDR_W-1:0] reader_free_addr[    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0] drain_free;
-  logic        [        ADDR_W-1:0] drain_free_addr [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0] tag_free;
-  logic        [    DESC_TAG_W-1:0] tag_free_tag    [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0] copy_done;
-  logic        [        ADDR_W-1:0] copy_id         [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0] copy_last;
-  logic        [      COPIES_W-1:0] copy_left       [    NUM_PLANES];
+  logic        [    DESC_TAG_W-1:0]               grant_tag       [    NUM_PLANES];
+  cell_meta_t                                     grant_meta      [    NUM_PLANES];
+  logic        [        ADDR_W-1:0]               grant_id        [    NUM_PLANES];
+  logic        [   TLP_DCRED_W-1:0]               grant_dcred     [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]               grant_bcast;
+  logic        [    NUM_PLANES-1:0]               lists_empty;
+  logic        [    NUM_PLANES-1:0]               reader_empty;
+  logic        [    NUM_PLANES-1:0]               reader_free;
+  logic        [        ADDR_W-1:0]               reader_free_addr[    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]               drain_free;
+  logic        [        ADDR_W-1:0]               drain_free_addr [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]               tag_free;
+  logic        [    DESC_TAG_W-1:0]               tag_free_tag    [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]               copy_done;
+  logic        [        ADDR_W-1:0]               copy_id         [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]               copy_last;
+  logic        [      COPIES_W-1:0]               copy_left       [    NUM_PLANES];
 
   // Credit events
-  logic        [ CREDIT_EVENTS-1:0] credit_valid;
-  logic        [          VC_W-1:0] credit_vc       [ CREDIT_EVENTS];
-  tlp_class_e                       credit_cls      [ CREDIT_EVENTS];
-  logic        [   TLP_DCRED_W-1:0] credit_data     [ CREDIT_EVENTS];
-  credit_ret_t                      credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
+  logic        [ CREDIT_EVENTS-1:0]               credit_valid;
+  logic        [          VC_W-1:0]               credit_vc       [ CREDIT_EVENTS];
+  tlp_class_e                                     credit_cls      [ CREDIT_EVENTS];
+  logic        [   TLP_DCRED_W-1:0]               credit_data     [ CREDIT_EVENTS];
+  credit_ret_t                                    credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
 
   // Local queues
-  logic        [               1:0] local_free;
-  logic        [        ADDR_W-1:0] local_free_addr [             2];
+  logic        [               1:0]               local_free;
+  logic        [        ADDR_W-1:0]               local_free_addr [             2];
 
   // Write cells as they arrive
   always_comb begin

@@ -14,11 +14,11 @@ module ins_ibuf_fifo2 #(
     output logic [CNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r      [DEPTH];
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [CNT_W-1:0] count_r;
-  logic [      1:0] push_count;
+  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
+  logic [PTR_W-1:0]            rd_ptr_r;
+  logic [PTR_W-1:0]            wr_ptr_r;
+  logic [CNT_W-1:0]            count_r;
+  logic [      1:0]            push_count;
 
   // Pack pushes from the write pointer
   assign push_count = 2'(i_push[0]) + 2'(i_push[1]);

@@ -47,32 +47,32 @@ module ins_ibuf_local
   localparam int QUEUES = 2;
 
   // Per-TLP records and links
-  local_info_t              info_r        [ CELLS];
-  logic        [ADDR_W-1:0] next_r        [ CELLS];
+  local_info_t [ CELLS-1:0]             info_r;
+  logic        [ CELLS-1:0][ADDR_W-1:0] next_r;
 
   // Lists
-  logic        [       1:0] push          [QUEUES];
-  logic        [ADDR_W-1:0] push_id       [     2];
-  logic                     push_aux      [     2];
-  logic        [QUEUES-1:0] list_valid;
-  logic        [ADDR_W-1:0] list_head     [QUEUES];
+  logic        [       1:0]             push          [QUEUES];
+  logic        [ADDR_W-1:0]             push_id       [     2];
+  logic                                 push_aux      [     2];
+  logic        [QUEUES-1:0]             list_valid;
+  logic        [ADDR_W-1:0]             list_head     [QUEUES];
   // Local lists carry no side field
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     list_aux      [QUEUES];
+  logic                                 list_aux      [QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       1:0] list_link_we  [QUEUES];
-  logic        [ADDR_W-1:0] list_link_addr[QUEUES] [2];
-  logic        [QUEUES-1:0] list_pop;
+  logic        [       1:0]             list_link_we  [QUEUES];
+  logic        [ADDR_W-1:0]             list_link_addr[QUEUES] [2];
+  logic        [QUEUES-1:0]             list_pop;
 
   // Output stage per queue
-  logic        [QUEUES-1:0] out_valid_r;
-  logic        [QUEUES-1:0] loading_r;
-  logic        [ADDR_W-1:0] out_id_r      [QUEUES];
-  local_info_t              out_info_r    [QUEUES];
-  logic        [CELL_W-1:0] out_data_r    [QUEUES];
-  logic        [QUEUES-1:0] want;
-  logic                     load_np;
-  logic        [QUEUES-1:0] pop;
+  logic        [QUEUES-1:0]             out_valid_r;
+  logic        [QUEUES-1:0]             loading_r;
+  logic        [ADDR_W-1:0]             out_id_r      [QUEUES];
+  local_info_t                          out_info_r    [QUEUES];
+  logic        [CELL_W-1:0]             out_data_r    [QUEUES];
+  logic        [QUEUES-1:0]             want;
+  logic                                 load_np;
+  logic        [QUEUES-1:0]             pop;
 
   // Store records and link appends
   always_ff @(posedge i_clk) begin

@@ -38,25 +38,25 @@ module ins_ibuf_ready
 );
 
 
-  // Tag store
-  logic       [     ADDR_W-1:0] tag_id_r      [      TAGS];
-  logic       [TLP_DCRED_W-1:0] tag_dcred_r   [      TAGS];
-  logic       [       TAGS-1:0] tag_bcast_r;
-  cell_meta_t                   tag_meta_r    [      TAGS];
-  logic       [ DESC_TAG_W-1:0] link_tag_r    [      TAGS];
-  logic       [   NCELLS_W-1:0] link_cells_r  [      TAGS];
+  // Tag store, in flops because every plane reads it and two pushes write it each cycle
+  logic       [      TAGS-1:0][     ADDR_W-1:0] tag_id_r;
+  logic       [      TAGS-1:0][TLP_DCRED_W-1:0] tag_dcred_r;
+  logic       [      TAGS-1:0]                  tag_bcast_r;
+  cell_meta_t [      TAGS-1:0]                  tag_meta_r;
+  logic       [      TAGS-1:0][ DESC_TAG_W-1:0] link_tag_r;
+  logic       [      TAGS-1:0][   NCELLS_W-1:0] link_cells_r;
 
   // List state
-  logic       [  NUM_PORTS-1:0] list_valid    [NUM_PLANES];
-  logic       [ DESC_TAG_W-1:0] list_head     [NUM_PLANES] [NUM_PORTS];
-  logic       [   NCELLS_W-1:0] list_cells    [NUM_PLANES] [NUM_PORTS];
-  logic       [            1:0] list_link_we  [NUM_PLANES] [NUM_PORTS];
-  logic       [ DESC_TAG_W-1:0] list_link_addr[NUM_PLANES] [NUM_PORTS] [2];
-  logic       [ DESC_TAG_W-1:0] push_tag      [         2];
-  logic       [   NCELLS_W-1:0] push_cells    [         2];
-  logic       [ DESC_TAG_W-1:0] grant_tag     [NUM_PLANES];
-  logic       [            1:0] link_we;
-  logic       [ DESC_TAG_W-1:0] link_addr     [         2];
+  logic       [ NUM_PORTS-1:0]                  list_valid    [NUM_PLANES];
+  logic       [DESC_TAG_W-1:0]                  list_head     [NUM_PLANES] [NUM_PORTS];
+  logic       [  NCELLS_W-1:0]                  list_cells    [NUM_PLANES] [NUM_PORTS];
+  logic       [           1:0]                  list_link_we  [NUM_PLANES] [NUM_PORTS];
+  logic       [DESC_TAG_W-1:0]                  list_link_addr[NUM_PLANES] [NUM_PORTS] [2];
+  logic       [DESC_TAG_W-1:0]                  push_tag      [         2];
+  logic       [  NCELLS_W-1:0]                  push_cells    [         2];
+  logic       [DESC_TAG_W-1:0]                  grant_tag     [NUM_PLANES];
+  logic       [           1:0]                  link_we;
+  logic       [DESC_TAG_W-1:0]                  link_addr     [         2];
 
   // Write tag records
   always_ff @(posedge i_clk) begin
