@@ -110,11 +110,13 @@ module ins_reseq_copy
   // Cells leaving this cycle
   int                         sending;
 
-  // Record the link from each cell to the next
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      if (i_link_valid[k]) begin
-        link_r[i_link_addr[k]] <= i_link_next[k];
+  // Record the link from each cell to the next, a register per cell
+  for (genvar i = 0; i < RESEQ_CELLS; i++) begin : g_link
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (i_link_valid[k] && (i_link_addr[k] == SLOT_W'(i))) begin
+          link_r[i] <= i_link_next[k];
+        end
       end
     end
   end
@@ -281,8 +283,16 @@ module ins_reseq_copy
       if (j < taken) begin
         win_info_r[tail+WIN_W'(j)] <= lane_info[j];
       end
-      if (grant_r[j]) begin
-        win_data_r[grant_slot_r[j]] <= i_rd_data[j];
+    end
+  end
+
+  // Capture read data into its window entry
+  for (genvar i = 0; i < WINDOW; i++) begin : g_window
+    always_ff @(posedge i_clk) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (grant_r[j] && (grant_slot_r[j] == WIN_W'(i))) begin
+          win_data_r[i] <= i_rd_data[j];
+        end
       end
     end
   end

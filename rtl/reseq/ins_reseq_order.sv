@@ -297,17 +297,20 @@ module ins_reseq_order
     end
   end
 
-  // Store TLP metadata and links
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      if (i_comp_valid[k]) begin
-        slot_meta_r[i_comp_slot[k]] <= i_comp_meta[k];
-      end
-      if (link_valid[k]) begin
-        slot_next_r[link_addr[k]] <= i_comp_slot[k];
+  // Store TLP metadata and links, a register per slot with decoded enables
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (i_comp_valid[k] && (i_comp_slot[k] == SLOT_W'(i))) begin
+          slot_meta_r[i] <= i_comp_meta[k];
+        end
+        if (link_valid[k] && (link_addr[k] == SLOT_W'(i))) begin
+          slot_next_r[i] <= i_comp_slot[k];
+        end
       end
     end
   end
+
 
   // Find eligible list heads
   always_comb begin

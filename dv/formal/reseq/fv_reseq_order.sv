@@ -40,14 +40,12 @@ module fv_reseq_order
     logic [ABS_W-1:0]    ready_age;
   } record_t;
 
-  // Reset for the first cycles
-  logic [1:0] reset_count_r = '0;
-  logic       rst_n;
-  assign rst_n = (reset_count_r == 2'd3);
+  // Reset in the first cycle
+  logic started_r = 1'b0;
+  logic rst_n;
+  assign rst_n = started_r;
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      reset_count_r <= reset_count_r + 1'b1;
-    end
+    started_r <= 1'b1;
   end
 
   // Unit under proof
