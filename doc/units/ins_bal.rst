@@ -158,10 +158,8 @@ Test                               What it checks
 ``reset_mid_traffic``              Resets with lookups, drains and a plan in progress
 ================================== ====================================================================
 
-Figures measured by ``make test`` (seed 1): with the register reset values, a
+Figure measured by ``make test`` (seed 1): with the register reset values, a
 bucket at line rate has every plane in its row 22 cycles after the window end.
-A plane disabled under a bind leaves DRAINING 4 to 23 cycles after its enable
-clears, depending on how long the bind takes to reach the plane.
 
 The bounded proof in ``dv/formal/bal`` (``sby -f bal.sby``) runs at 4 ports and
 2 planes, over the plane states and the table with any sequence of planner
