@@ -302,7 +302,7 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
    * - ``receiver_overflow``
      - 4 posted writes past the VC 0 posted data credits and 22 reads past the VC 1 non-posted header credits, then recovery.
    * - ``link_fall_and_rise``
-     - The hold with no credit free, the hold lasting until exactly the minimum is free, the frozen advertisement, a TLP in the first cycle after the link rises, and flaps with TLPs in flight.
+     - The hold with no credit free, the hold lasting until exactly the minimum is free at 128 and 256 bytes Max_Payload_Size, the frozen advertisement, a TLP in the first cycle after the link rises, and flaps with TLPs in flight.
    * - ``reset_mid_traffic``
      - Three core resets under random traffic, each followed by a TLP in the first cycle after reset.
 

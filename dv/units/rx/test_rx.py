@@ -473,33 +473,11 @@ async def link_fall_and_rise(dut):
     await env.drain()
 
     # Posted data returned one credit at a time, so the hold ends exactly at the minimum
-    env.hold_returns = True
-    for i in range(16):
-        env.send(f"4-byte write {i}", m.mem_wr(0x4000_0000, 1))
-    for i in range(m.DATA_LIMIT[0][m.CLS_P] // 16 - 1):
-        env.send(f"256-byte write {i}", m.mem_wr(0x4000_0000, 64))
-    await env.run(100)
-    env.log.info("cycle %d: %d queued, posted data free %d", env.cycle, len(env.queue),
-                 env.free(0, m.CLS_P, 1))
-    env.link = False
-    await env.run(10)
-    env.log.info("cycle %d: after the fall, posted data free %d, hold %d, pending %s", env.cycle,
-                 env.free(0, m.CLS_P, 1), env.hold, env.pending_returns[:3])
-    env.hold_returns = False
-    env.return_in_order = True
-    env.return_prob = 0.5
-    held_between = False
-    while env.hold:
-        held_between |= 8 <= env.free(0, m.CLS_P, 1) < 16
-        await env.step()
-    env.log.info("cycle %d: hold released with %d posted data credits free", env.cycle,
-                 env.free(0, m.CLS_P, 1))
-    assert held_between, "the hold must last while 8 to 15 posted data credits are free"
-    assert 16 <= env.free(0, m.CLS_P, 1) <= 32
-    await env.run(20)
-    env.return_in_order = False
-    env.link = True
-    await env.drain()
+    await hold_minimum(env, 256)
+    cfg128 = m.standard_cfg(DOWN, UP)
+    cfg128.bridges[DOWN].mps = 0
+    await change_cfg(env, cfg128)
+    await hold_minimum(env, 128)
 
     # Flap again with TLPs in flight, then more traffic
     rng = random.Random(17 + cocotb.RANDOM_SEED)
@@ -512,6 +490,35 @@ async def link_fall_and_rise(dut):
     await env.drain()
     env.check_totals()
     env.log.info("link fall and rise: %d TLPs", env.stats["tlps"])
+
+
+async def hold_minimum(env, mps_bytes):
+    """Fill the posted data credits, drop the link and return them one by one."""
+    minimum = mps_bytes // 16
+    env.hold_returns = True
+    for i in range(16):
+        env.send(f"4-byte write {i}", m.mem_wr(0x4000_0000, 1))
+    for i in range((m.DATA_LIMIT[0][m.CLS_P] - 16) // minimum):
+        env.send(f"{mps_bytes}-byte write {i}", m.mem_wr(0x4000_0000, mps_bytes // 4))
+    await env.run(100)
+    assert not env.queue and env.free(0, m.CLS_P, 1) == 0
+    env.link = False
+    await env.run(10)
+    env.hold_returns = False
+    env.return_in_order = True
+    env.return_prob = 0.5
+    held_below = False
+    while env.hold:
+        held_below |= minimum // 2 <= env.free(0, m.CLS_P, 1) < minimum
+        await env.step()
+    env.log.info("cycle %d: max payload %d bytes, hold released with %d posted data credits free",
+                 env.cycle, mps_bytes, env.free(0, m.CLS_P, 1))
+    assert held_below, f"the hold must last while fewer than {minimum} data credits are free"
+    assert minimum <= env.free(0, m.CLS_P, 1) <= minimum + 16
+    await env.run(20)
+    env.return_in_order = False
+    env.link = True
+    await env.drain()
 
 
 async def random_run_down(env, rng, count):
