@@ -146,6 +146,7 @@ class Env:
         self.clear()
 
     def clear(self):
+        self.force_start = True
         self.current = None
         self.current_pos = 0
         self.descs = deque()
@@ -176,6 +177,9 @@ class Env:
         lanes = [{} for _ in range(CELLS_PER_BEAT)]
         firsts = lasts = 0
         want = self.rng.choice(self.profile["rate"])
+        if self.force_start:
+            want = CELLS_PER_BEAT
+            self.force_start = False
         for lane in range(want):
             if self.current is None:
                 if firsts == 2 or not self.profile.get("rx_on", True):
@@ -400,9 +404,11 @@ class Env:
 
     # One clock cycle
 
-    async def step(self):
+    async def step(self, first=False):
+        """One cycle; with first set, the cycle right after reset, which starts a TLP."""
         dut = self.dut
-        await RisingEdge(dut.i_clk)
+        if not first:
+            await RisingEdge(dut.i_clk)
         await ReadOnly()
         enq_text = bits(dut.o_enq)
         req_text = bits(dut.o_plane_req)
@@ -515,7 +521,9 @@ async def start(dut, seed, prof):
     idle_inputs(dut)
     cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
     await reset(dut)
-    return Env(dut, random.Random(seed), prof)
+    env = Env(dut, random.Random(seed), prof)
+    await env.step(first=True)
+    return env
 
 
 def check_assertions():
@@ -544,6 +552,7 @@ async def reset_mid_traffic(dut):
     await Timer(1, unit="ps")
     await reset(dut)
     env.clear()
+    await env.step(first=True)
     await env.run(600)
     env.log("after reset")
     await env.drain()
