@@ -45,8 +45,6 @@ module ins_rx
 );
 
   localparam int NUM_ENDS = NUM_SEGS + 1;
-  localparam int CARRY_DEPTH = 2;
-  localparam int NUM_SLOTS = CARRY_DEPTH + CELLS_PER_BEAT;
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
@@ -510,129 +508,21 @@ module ins_rx
     end
   end
 
-  // Pack cells, at most four and two ends a cycle, the rest waits in the carry register
-  logic     [   CARRY_DEPTH-1:0] carry_valid_r;
-  logic     [   CARRY_DEPTH-1:0] carry_held_r;
-  rx_cell_t                      carry_cell_r  [   CARRY_DEPTH];
-  logic     [CELLS_PER_BEAT-1:0] cell_valid_r;
-  logic     [CELLS_PER_BEAT-1:0] cell_first_r;
-  logic     [CELLS_PER_BEAT-1:0] cell_last_r;
-  logic     [        CELL_W-1:0] cell_data_r   [CELLS_PER_BEAT];
-
-  for (genvar l = 0; l < CELLS_PER_BEAT; l++) begin : g_cell_out
-    assign o_cell[l].valid = cell_valid_r[l];
-    assign o_cell[l].first = cell_first_r[l];
-    assign o_cell[l].last  = cell_last_r[l];
-    assign o_cell[l].data  = cell_data_r[l];
-  end
-
-  rx_cell_t                   slot            [     NUM_SLOTS];
-  logic     [  NUM_SLOTS-1:0] slot_ready;
-  logic     [  NUM_SLOTS-1:0] slot_held;
-  logic     [  NUM_SLOTS-1:0] slot_emit;
-  logic     [  NUM_SLOTS-1:0] slot_keep;
-  logic     [            2:0] slot_pos        [     NUM_SLOTS];
-  logic     [            2:0] keep_pos        [     NUM_SLOTS];
-  rx_cell_t                   cell_nxt        [CELLS_PER_BEAT];
-  logic     [CARRY_DEPTH-1:0] carry_valid_nxt;
-  logic     [CARRY_DEPTH-1:0] carry_held_nxt;
-  rx_cell_t                   carry_cell_nxt  [   CARRY_DEPTH];
-  logic                       release_carry;
-  logic     [            2:0] keep_count;
-
-  assign release_carry = s2_ctl_r.beat || s2_ctl_r.close;
-
-  always_comb begin
-    logic [2:0] emitted;
-    logic [1:0] ends;
-
-    // Gather waiting cells, then the beat's cells
-    for (int k = 0; k < CARRY_DEPTH; k++) begin
-      slot[k]       = carry_cell_r[k];
-      slot[k].last  = carry_cell_r[k].last || (carry_held_r[k] && s2_ctl_r.close);
-      slot_held[k]  = carry_valid_r[k] && carry_held_r[k] && !release_carry;
-      slot_ready[k] = carry_valid_r[k] && !slot_held[k];
-    end
-    for (int c = 0; c < CELLS_PER_BEAT; c++) begin
-      slot[CARRY_DEPTH+c].valid = 1'b1;
-      slot[CARRY_DEPTH+c].first = s2_ctl_r.cell_first[c];
-      slot[CARRY_DEPTH+c].last  = s2_ctl_r.cell_last[c];
-      slot[CARRY_DEPTH+c].data  = s2_data_r[CELL_W*c+:CELL_W];
-      slot_held[CARRY_DEPTH+c]  = s2_ctl_r.cell_wr[c] && (c == CELLS_PER_BEAT - 1) && s2_ctl_r.hold;
-      slot_ready[CARRY_DEPTH+c] = s2_ctl_r.cell_wr[c] && !slot_held[CARRY_DEPTH+c];
-    end
-
-    // Apply the Type 1 to Type 0 rewrite to header cells
-    for (int s = 0; s < NUM_SEGS; s++) begin
-      if (s2_ctl_r.start[s] && lane_rewrite[s]) begin
-        slot[CARRY_DEPTH+2*s].data[24] = 1'b0;
-      end
-    end
-
-    // Emit the oldest ready cells
-    emitted    = '0;
-    ends       = '0;
-    keep_count = '0;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      slot_pos[i]  = emitted;
-      slot_emit[i] = slot_ready[i] && (emitted < 3'd4) && (ends < 2'd2);
-      slot_keep[i] = (slot_ready[i] && !slot_emit[i]) || slot_held[i];
-      keep_pos[i]  = keep_count;
-      emitted      = emitted + 3'(slot_emit[i]);
-      ends         = ends + 2'(slot_emit[i] && slot[i].last);
-      keep_count   = keep_count + 3'(slot_keep[i]);
-    end
-
-    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      cell_nxt[l] = '0;
-      for (int i = 0; i < NUM_SLOTS; i++) begin
-        if (slot_emit[i] && slot_pos[i] == 3'(unsigned'(l))) begin
-          cell_nxt[l] = slot[i];
-        end
-      end
-    end
-
-    // Keep the rest in order
-    for (int k = 0; k < CARRY_DEPTH; k++) begin
-      carry_valid_nxt[k] = 1'b0;
-      carry_held_nxt[k]  = 1'b0;
-      carry_cell_nxt[k]  = carry_cell_r[k];
-      for (int i = 0; i < NUM_SLOTS; i++) begin
-        if (slot_keep[i] && keep_pos[i] == 3'(unsigned'(k))) begin
-          carry_valid_nxt[k] = 1'b1;
-          carry_held_nxt[k]  = slot_held[i];
-          carry_cell_nxt[k]  = slot[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      carry_valid_r <= '0;
-      carry_held_r  <= '0;
-      cell_valid_r  <= '0;
-      cell_first_r  <= '0;
-      cell_last_r   <= '0;
-    end else begin
-      carry_valid_r <= carry_valid_nxt;
-      carry_held_r  <= carry_held_nxt;
-      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-        cell_valid_r[l] <= cell_nxt[l].valid;
-        cell_first_r[l] <= cell_nxt[l].first;
-        cell_last_r[l]  <= cell_nxt[l].last;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < CARRY_DEPTH; k++) begin
-      carry_cell_r[k] <= carry_cell_nxt[k];
-    end
-    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      cell_data_r[l] <= cell_nxt[l].data;
-    end
-  end
+  // Pack cells, at most four and two ends a cycle
+  ins_rx_pack u_pack (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat      (s2_ctl_r.beat),
+      .i_close     (s2_ctl_r.close),
+      .i_hold      (s2_ctl_r.hold),
+      .i_start     (s2_ctl_r.start),
+      .i_rewrite   (lane_rewrite),
+      .i_cell_wr   (s2_ctl_r.cell_wr),
+      .i_cell_first(s2_ctl_r.cell_first),
+      .i_cell_last (s2_ctl_r.cell_last),
+      .i_data      (s2_data_r),
+      .o_cell      (o_cell)
+  );
 
   // Descriptor queue, up to three in and two out a cycle
   queue_entry_t                   queue_r   [QUEUE_DEPTH];
@@ -738,38 +628,6 @@ module ins_rx
   end
 
 `ifndef SYNTHESIS
-  logic [2:0] first_count;
-  logic [2:0] last_count;
-  always_comb begin
-    first_count = '0;
-    last_count  = '0;
-    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      first_count = first_count + 3'(o_cell[l].valid && o_cell[l].first);
-      last_count  = last_count + 3'(o_cell[l].valid && o_cell[l].last);
-    end
-  end
-
-  // Cell lanes are packed and carry at most two starts
-  for (genvar l = 1; l < CELLS_PER_BEAT; l++) begin : g_chk_pack
-    a_cells_packed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell[l].valid |-> o_cell[l-1].valid);
-  end
-
-  a_two_firsts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_count <= 3'd2);
-
-  // Ends are limited to two a cycle, and the rest always fits the carry register
-  a_two_lasts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_count <= 3'd2);
-
-  a_carry_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_count <= 3'd2);
-
-  // A TLP cut off at the next start always has its cell held back
-  a_close_has_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_ctl_r.close |-> ((carry_valid_r & carry_held_r) != '0));
-
   // The descriptor queue never overflows
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_nxt <= 4'd8);
