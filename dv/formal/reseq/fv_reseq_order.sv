@@ -1,7 +1,9 @@
 // Release-order proof harness
 module fv_reseq_order
   import ins_pkg::*;
-(
+#(
+    parameter int ABS_W = 5
+) (
     input logic i_clk,
 
     // Free choices of the environment
@@ -23,7 +25,6 @@ module fv_reseq_order
   localparam int SOURCES = 2;
   localparam int SLOTS = 8;
   localparam int FIFO = 2;
-  localparam int ABS_W = 5;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int HOLD = 16;
 
@@ -40,12 +41,14 @@ module fv_reseq_order
     logic [ABS_W-1:0]    ready_age;
   } record_t;
 
-  // Reset in the first cycle
-  logic started_r = 1'b0;
-  logic rst_n;
-  assign rst_n = started_r;
+  // Reset in the first two cycles
+  logic [1:0] reset_count_r = '0;
+  logic       rst_n;
+  assign rst_n = reset_count_r[1];
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
+    if (!rst_n) begin
+      reset_count_r <= reset_count_r + 1'b1;
+    end
   end
 
   // Unit under proof
@@ -149,7 +152,7 @@ module fv_reseq_order
   always_comb begin
     new_index = created_r[i_create_src][i_create_cls];
     create_ok = i_create && rst_n && free_found && (i_create_cls != 2'd3) &&
-                (fifo_count_r[i_create_plane] < 2'(FIFO)) && (new_index < ABS_W'(28));
+                (fifo_count_r[i_create_plane] < 2'(FIFO)) && (new_index < ABS_W'((1 << ABS_W) - 4));
     if (i_create_cls == 2'(CLS_NP)) begin
       create_ok = create_ok && !i_create_ro;
     end

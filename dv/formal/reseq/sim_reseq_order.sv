@@ -14,7 +14,9 @@ module sim_reseq_order;
   logic       room_open;
   logic       copy_open;
 
-  fv_reseq_order u_harness (
+  fv_reseq_order #(
+      .ABS_W(12)
+  ) u_harness (
       .i_clk         (clk),
       .i_create      (create),
       .i_create_src  (create_src),
