@@ -36,6 +36,7 @@ lint-slang:
 
 # Unit and top-level tests on the simulator and on Verilator
 define unit_rule
+UNIT_ARGS :=
 include dv/units/$(1)/unit.mk
 $(1)_TOP := $$(UNIT_TOP)
 $(1)_TESTS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
