@@ -155,8 +155,9 @@ simply presented again in the next cycle, so a lost bank read costs that
 connection one cycle, never a cell. The next fetch can be of the next TLP, so
 a reader starts a new TLP every cycle when its TLPs have one cell. Read data
 goes into the prefetch FIFO, whose head is ``o_plane_cell``. A cell leaves in
-every cycle in which it is valid and ``i_plane_cell_ready`` is high. The first
-cell of a TLP granted in cycle t is on ``o_plane_cell`` in cycle t+3 at the
+every cycle in which it is valid and ``i_plane_cell_ready`` is high. A reader
+with no context fetches the first cell in the grant cycle itself, so the first
+cell of a TLP granted in cycle t is on ``o_plane_cell`` in cycle t+2 at the
 earliest.
 
 For a forwarded TLP, each cell is freed in the cycle its read is granted. When
@@ -281,12 +282,19 @@ Test                    What it drives
                         254 entries and never overflows
 ======================= =======================================================
 
-All six pass on the simulator and on Verilator at seed 1, taking 42 and 22
-seconds of run time. Each test also fails if the simulator log reports a
+All six pass on the simulator and on Verilator at seed 1, in under a minute
+each. Each test also fails if the simulator log reports a
 failed design assertion. With ``IBUF_PORTS=4 IBUF_PLANES=2`` in the
 environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` passed to
 ``tools/cocotb_sim.sh``, the same tests run at the layout size. That run was
 made by hand on Verilator and passed, and ``make test`` does not repeat it.
+
+============================================ ======= ===========================
+Latency (``random_traffic``, shortest seen)   Cycles  Design value
+============================================ ======= ===========================
+Descriptor to ``o_enq``                       3       3
+Grant to first cell on ``o_plane_cell``       2       2
+============================================ ======= ===========================
 
 Known limitations
 -----------------
@@ -298,6 +306,4 @@ Known limitations
   bank depth, as the cell buffer's specification shows.
 * The per-tag and per-TLP stores and the FIFOs are flops, about 145,000 per
   port.
-* The read path adds a cycle against the architecture's budget of two cycles
-  for the ingress read.
 * The test runs at one port number and at 16 ports and 4 planes only.

@@ -161,7 +161,8 @@ class Env:
         self.credit_due = {(v, c): [0, 0] for v in range(2) for c in range(3)}
         self.credit_back = {(v, c): [0, 0] for v in range(2) for c in range(3)}
         self.stats = {"tlps": 0, "cells": 0, "delivered": 0, "copies": 0, "local": 0,
-                      "drops": 0, "bcast": 0, "max_in_use": 0}
+                      "drops": 0, "bcast": 0, "max_in_use": 0, "read_latency": 99,
+                      "enq_latency": 99}
         self.delivered = {}
 
     # ins_rx side
@@ -227,6 +228,7 @@ class Env:
     def accept(self, tlp):
         """Book what the descriptor's action means for every later check."""
         self.stats["tlps"] += 1
+        tlp.desc_cycle = self.cycle
         if tlp.action == ACT_FWD:
             self.expect_enq.append((tlp, tlp.egress, tlp.bucket))
         elif tlp.action == ACT_BCAST:
@@ -255,6 +257,7 @@ class Env:
             enq = unpack(VOQ, word)
             assert self.expect_enq, "enqueue with no TLP waiting for it"
             tlp, egress, bucket = self.expect_enq.popleft()
+            self.stats["enq_latency"] = min(self.stats["enq_latency"], self.cycle - tlp.desc_cycle)
             expect = {"egress": egress, "vc": tlp.vc, "cls": tlp.cls, "ro": tlp.ro, "ido": tlp.ido,
                       "rid_hash": rid_hash(tlp.rid), "bucket": bucket, "ncells": tlp.ncells,
                       "dwords": tlp.dwords}
@@ -317,7 +320,8 @@ class Env:
                 for i, data in enumerate(tlp.cells):
                     self.plane_expect[k].append(
                         {"first": int(i == 0), "last": int(i == tlp.ncells - 1),
-                         "meta": pack(META, meta), "data": data, "tlp": tlp})
+                         "meta": pack(META, meta), "data": data, "tlp": tlp,
+                         "granted": self.cycle})
         self.dut.i_plane_grant.value = grants
         self.dut.i_plane_grant_dst.value = dsts
 
@@ -338,6 +342,9 @@ class Env:
                 assert cell[name] == expect[name], (
                     f"plane {k}, TLP {tlp.index}: {name} differs")
             self.stats["delivered"] += 1
+            if cell["first"]:
+                latency = self.cycle - expect["granted"]
+                self.stats["read_latency"] = min(self.stats["read_latency"], latency)
             if cell["last"]:
                 self.plane_open[k] -= 1
                 self.copy_done(tlp)
@@ -539,6 +546,8 @@ async def random_traffic(dut):
         env.log(f"random traffic, part {chunk + 1}")
     await env.drain()
     env.log("drained")
+    assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
+    assert env.stats["read_latency"] == 2, "the first cell should follow its grant by two cycles"
     check_assertions()
 
 
