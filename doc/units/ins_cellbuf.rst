@@ -28,19 +28,19 @@ Parameter      Default Meaning
 Ports
 -----
 
-===================== ====== ===============================================
-Port                  Dir    Meaning
-===================== ====== ===============================================
-``i_wr_valid[w]``     in     Write lane ``w`` carries a cell
-``i_wr_data[w]``      in     Cell to write
-``o_wr_addr[w]``      out    Address allocated to lane ``w``, same cycle
-``i_rd_valid[r]``     in     Reader ``r`` requests ``i_rd_addr[r]``
-``o_rd_grant[r]``     out    The read is performed this cycle
-``o_rd_data_valid[r]`` out   Data of a read granted in the previous cycle
-``o_rd_data[r]``      out    That data
-``i_free_valid[f]``   in     Free lane ``f`` returns ``i_free_addr[f]``
-``o_free_cells``      out    Free cells at the start of the cycle
-===================== ====== ===============================================
+====================== ====== ===============================================
+Port                   Dir    Meaning
+====================== ====== ===============================================
+``i_wr_valid[w]``      in     Write lane ``w`` carries a cell
+``i_wr_data[w]``       in     Cell to write
+``o_wr_addr[w]``       out    Address allocated to lane ``w``, same cycle
+``i_rd_valid[r]``      in     Reader ``r`` requests ``i_rd_addr[r]``
+``o_rd_grant[r]``      out    The read is performed this cycle
+``o_rd_data_valid[r]`` out    Data of a read granted in the previous cycle
+``o_rd_data[r]``       out    That data
+``i_free_valid[f]``    in     Free lane ``f`` returns ``i_free_addr[f]``
+``o_free_cells``       out    Free cells at the start of the cycle
+====================== ====== ===============================================
 
 Writes
 ------
@@ -166,6 +166,7 @@ and keeps the free count at M or more. It asserts that every write gets a
 free cell, that the writes of one cycle use distinct banks, and that
 ``o_free_cells`` is exact. Run it from the repository root with
 ``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal``. It passes as
-a bounded proof of depth 16, which took about 13 minutes. An unbounded
-attempt with PDR did not converge within five minutes and is not part of the
-project.
+a bounded proof of depth 16, which took about 13 minutes. With the assumed
+margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds
+a write without a free cell at step 8. An unbounded attempt with PDR did not
+converge within five minutes and is not part of the project.
