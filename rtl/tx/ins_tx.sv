@@ -87,111 +87,128 @@ module ins_tx
   endfunction
 
   // Link state
-  logic                                   link_up_r;
-  logic                                   link_fall;
-  logic                                   link_rise;
+  logic                                        link_up_r;
+  logic                                        link_fall;
+  logic                                        link_rise;
 
   // Arriving cells
-  logic         [              LANES-1:0] wr_valid;
-  logic         [             CELL_W-1:0] wr_data          [     LANES];
-  logic         [         TXQ_ADDR_W-1:0] wr_addr          [     LANES];
-  logic         [            QUEUE_W-1:0] lane_queue       [     LANES];
-  tx_hdr_info_t                           lane_info        [     LANES];
-  tx_hdr_info_t                           carry_info_r;
-  tx_desc_t                               lane_desc        [     LANES];
-  logic         [              LANES-1:0] lane_posted_end;
+  logic         [              LANES-1:0]      wr_valid;
+  logic         [             CELL_W-1:0]      wr_data          [     LANES];
+  logic         [         TXQ_ADDR_W-1:0]      wr_addr          [     LANES];
+  logic         [            QUEUE_W-1:0]      lane_queue       [     LANES];
+  logic         [            QUEUE_W-1:0]      in_queue         [     LANES];
+  cell_t                                       cell_r           [     LANES];
+  tx_hdr_info_t                                lane_info        [     LANES];
+  tx_hdr_info_t                                carry_info_r;
+  tx_desc_t                                    lane_desc        [     LANES];
+  logic         [              LANES-1:0]      lane_posted_end;
 
   // Posted TLPs queued and left, per VC
-  logic         [         POST_TAG_W-1:0] posted_queued_r  [   NUM_VCS];
-  logic         [         POST_TAG_W-1:0] posted_queued_nxt[   NUM_VCS];
-  logic         [         POST_TAG_W-1:0] posted_left_r    [   NUM_VCS];
-  logic         [         POST_TAG_W-1:0] posted_left_nxt  [   NUM_VCS];
+  logic         [         POST_TAG_W-1:0]      posted_queued_r  [   NUM_VCS];
+  logic         [         POST_TAG_W-1:0]      posted_queued_nxt[   NUM_VCS];
+  logic         [         POST_TAG_W-1:0]      posted_left_r    [   NUM_VCS];
+  logic         [         POST_TAG_W-1:0]      posted_left_nxt  [   NUM_VCS];
 
   // Queues, indexed vc * NUM_CLASSES + class
-  logic         [              LANES-1:0] q_addr_push      [NUM_QUEUES];
-  logic         [              LANES-1:0] q_desc_push      [NUM_QUEUES];
-  logic         [         NUM_QUEUES-1:0] q_head_valid;
-  tx_desc_t                               q_head           [NUM_QUEUES];
-  logic         [         NUM_QUEUES-1:0] q_head_met;
-  logic         [         NUM_QUEUES-1:0] q_head_stale;
-  logic         [         NUM_QUEUES-1:0] q_second_valid;
-  tx_desc_t                               q_second         [NUM_QUEUES];
-  logic         [         NUM_QUEUES-1:0] q_second_met;
-  logic         [                    1:0] q_desc_pops      [NUM_QUEUES];
-  logic         [         TXQ_ADDR_W-1:0] q_head_addr      [NUM_QUEUES] [LANES];
-  logic         [                    2:0] q_addr_pop       [NUM_QUEUES];
-  logic         [         DESC_CNT_W-1:0] q_desc_count     [NUM_QUEUES];
+  logic         [              LANES-1:0]      q_addr_push      [NUM_QUEUES];
+  logic         [              LANES-1:0]      q_desc_push      [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0]      q_head_valid;
+  tx_desc_t                                    q_head           [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0]      q_head_met;
+  logic         [         NUM_QUEUES-1:0]      q_head_stale;
+  logic         [         NUM_QUEUES-1:0]      q_second_valid;
+  tx_desc_t                                    q_second         [NUM_QUEUES];
+  logic         [         NUM_QUEUES-1:0]      q_second_met;
+  logic         [                    1:0]      q_desc_pops      [NUM_QUEUES];
+  logic         [         TXQ_ADDR_W-1:0]      q_head_addr      [NUM_QUEUES] [LANES];
+  logic         [                    2:0]      q_addr_pop       [NUM_QUEUES];
+  logic         [         DESC_CNT_W-1:0]      q_desc_count     [NUM_QUEUES];
 
   // Cells held per queue
-  logic         [        TXQ_COUNT_W-1:0] used_r           [NUM_QUEUES];
-  logic         [        TXQ_COUNT_W-1:0] used_nxt         [NUM_QUEUES];
+  logic         [        TXQ_COUNT_W-1:0]      used_r           [NUM_QUEUES];
+  logic         [        TXQ_COUNT_W-1:0]      used_nxt         [NUM_QUEUES];
 
   // Credits consumed, per VC
-  logic         [         HDR_CRED_W-1:0] cc_ph_r          [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0] cc_pd_r          [   NUM_VCS];
-  logic         [         HDR_CRED_W-1:0] cc_nph_r         [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0] cc_npd_r         [   NUM_VCS];
-  logic         [         HDR_CRED_W-1:0] cc_cplh_r        [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0] cc_cpld_r        [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0]      cc_ph_r          [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_pd_r          [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0]      cc_nph_r         [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_npd_r         [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0]      cc_cplh_r        [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_cpld_r        [   NUM_VCS];
 
   // Scheduling
-  logic         [         NUM_QUEUES-1:0] q_credit_ok;
-  logic         [         NUM_QUEUES-1:0] q_pair_ok;
-  logic                                   pick_pair;
-  logic         [         NUM_QUEUES-1:0] q_ready;
-  logic         [         NUM_QUEUES-1:0] q_stale_ready;
-  logic         [         NUM_QUEUES-1:0] q_intx_drop;
-  logic         [         NUM_QUEUES-1:0] q_intx_change;
-  logic         [        NUM_CLASSES-1:0] vc_class_ready   [   NUM_VCS];
-  logic         [$clog2(NUM_CLASSES)-1:0] vc_class_idx     [   NUM_VCS];
-  logic         [            NUM_VCS-1:0] vc_ready;
-  logic         [            NUM_VCS-1:0] vc_advance;
-  logic         [               VC_W-1:0] vc_cur_r;
-  logic         [                    4:0] vc_served_r;
-  logic         [               VC_W-1:0] pick_vc;
-  logic         [                    4:0] vc_turn;
-  logic         [                    4:0] vc_left;
-  logic                                   pick_valid;
-  logic                                   pick_local;
-  logic                                   pick_local_cong;
-  logic         [            QUEUE_W-1:0] pick_queue;
-  logic         [               VC_W-1:0] pick_queue_vc;
-  tlp_class_e                             pick_queue_cls;
-  logic                                   pick_discard;
-  logic                                   pick_charge;
-  logic                                   local_turn_r;
-  logic                                   local_vc;
-  logic                                   cfg_fits;
-  logic                                   cong_fits;
-  tx_hdr_info_t                           cfg_info;
-  tx_hdr_info_t                           cong_info;
+  logic         [         NUM_QUEUES-1:0]      q_credit_ok;
+  logic         [         NUM_QUEUES-1:0]      q_pair_ok;
+  logic                                        pick_pair;
+  // The tag and RO bit of a picked TLP are not needed past the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_desc_t                                    pick_head;
+  tx_desc_t                                    pick_second;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        pick_pair_ok;
+  logic                                        pick_intx_drop;
+  logic                                        pick_intx_change;
+  logic         [                    7:0]      intx_code;
+  logic         [         NUM_QUEUES-1:0]      q_ready;
+  logic         [         NUM_QUEUES-1:0]      q_stale_ready;
+  logic         [         NUM_QUEUES-1:0]      q_intx_drop;
+  logic         [         NUM_QUEUES-1:0]      q_intx_change;
+  logic         [        NUM_CLASSES-1:0]      vc_class_ready   [   NUM_VCS];
+  logic         [$clog2(NUM_CLASSES)-1:0]      vc_class_idx     [   NUM_VCS];
+  logic         [            NUM_VCS-1:0]      vc_ready;
+  logic         [            NUM_VCS-1:0]      vc_advance;
+  logic         [               VC_W-1:0]      vc_cur_r;
+  logic         [                    4:0]      vc_served_r;
+  logic         [               VC_W-1:0]      pick_vc;
+  logic         [                    4:0]      vc_turn;
+  logic         [                    4:0]      vc_left;
+  logic                                        pick_valid;
+  logic                                        pick_local;
+  logic                                        pick_local_cong;
+  logic         [            QUEUE_W-1:0]      pick_queue;
+  logic         [               VC_W-1:0]      pick_queue_vc;
+  tlp_class_e                                  pick_queue_cls;
+  logic                                        pick_discard;
+  logic                                        pick_charge;
+  logic                                        local_turn_r;
+  logic                                        local_vc;
+  logic                                        cfg_fits;
+  logic                                        cong_fits;
+  // The INTx fields of a local TLP are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_hdr_info_t                                cfg_info;
+  tx_hdr_info_t                                cong_info;
+  local_tlp_t                                  local_cfg_r;
+  local_tlp_t                                  local_cong_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output stage
-  logic                                   job_ready;
-  tx_job_t                                job;
-  logic         [             CELL_W-1:0] job_data;
-  logic         [            QUEUE_W-1:0] fetch_queue;
-  logic         [                    2:0] fetch_count;
-  logic         [         TXQ_ADDR_W-1:0] fetch_addr       [     LANES];
-  logic         [              LANES-1:0] rd_valid;
-  logic         [         TXQ_ADDR_W-1:0] rd_addr          [     LANES];
-  logic         [              LANES-1:0] rd_grant;
-  logic         [              LANES-1:0] rd_data_valid;
-  logic         [             CELL_W-1:0] rd_data          [     LANES];
-  logic         [              LANES-1:0] free_valid;
-  logic         [         TXQ_ADDR_W-1:0] free_addr        [     LANES];
-  logic         [            QUEUE_W-1:0] free_queue       [     LANES];
-  logic         [                    1:0] sent_tlps;
-  logic         [                    7:0] sent_dwords;
-  logic         [                    2:0] out_dropped;
-  logic         [                    2:0] local_dropped;
-  logic         [                    3:0] drops_owed_r;
+  logic                                        job_ready;
+  tx_job_t                                     job;
+  logic         [             CELL_W-1:0]      job_data;
+  logic         [            QUEUE_W-1:0]      fetch_queue;
+  logic         [                    2:0]      fetch_count;
+  logic         [         TXQ_ADDR_W-1:0]      fetch_addr       [     LANES];
+  logic         [              LANES-1:0]      rd_valid;
+  logic         [         TXQ_ADDR_W-1:0]      rd_addr          [     LANES];
+  logic         [              LANES-1:0]      rd_grant;
+  logic         [              LANES-1:0]      rd_data_valid;
+  logic         [             CELL_W-1:0]      rd_data          [     LANES];
+  logic         [              LANES-1:0]      free_valid;
+  logic         [         TXQ_ADDR_W-1:0]      free_addr        [     LANES];
+  logic         [            QUEUE_W-1:0]      free_queue       [     LANES];
+  logic         [                    1:0]      sent_tlps;
+  logic         [                    7:0]      sent_dwords;
+  logic         [                    2:0]      out_dropped;
+  logic         [                    2:0]      local_dropped;
+  logic         [                    3:0]      drops_owed_r;
 
   // INTx virtual wires per source port and pin
-  logic         [NUM_PORTS*INTX_PINS-1:0] wire_r;
-  logic         [          INTX_PINS-1:0] wire_collapsed;
-  logic         [                    1:0] intx_out_pin     [   NUM_VCS];
-  logic                                   upstream;
+  logic         [NUM_PORTS*INTX_PINS-1:0]      wire_r;
+  logic         [          INTX_PINS-1:0]      wire_collapsed;
+  logic         [                    1:0]      intx_out_pin     [   NUM_VCS];
+  logic                                        upstream;
+  logic         [            NUM_VCS-1:0][3:0] vc_weight_r;
 
   // Follow the link
   always_ff @(posedge i_clk) begin
@@ -204,13 +221,47 @@ module ins_tx
 
   assign link_fall = link_up_r && !i_link_up;
   assign link_rise = !link_up_r && i_link_up;
-  assign upstream  = (i_cfg.upstream_port == i_port_id);
+  // Register the settings used here; they may change under traffic
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upstream    <= 1'b0;
+      local_vc    <= '0;
+      vc_weight_r <= '0;
+    end else begin
+      upstream    <= (i_cfg.upstream_port == i_port_id);
+      local_vc    <= i_cfg.tc_vc[0];
+      vc_weight_r <= i_cfg.vc_weight;
+    end
+  end
+
+  // Register arriving cells; they are counted against room in the cycle they arrive
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        cell_r[l].valid <= 1'b0;
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        cell_r[l].valid <= i_cell[l].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      cell_r[l].first <= i_cell[l].first;
+      cell_r[l].last  <= i_cell[l].last;
+      cell_r[l].meta  <= i_cell[l].meta;
+      cell_r[l].data  <= i_cell[l].data;
+    end
+  end
 
   // Store every arriving cell
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign wr_valid[l]   = i_cell[l].valid;
-    assign wr_data[l]    = i_cell[l].data;
-    assign lane_queue[l] = QUEUE_W'(i_cell[l].meta.vc * NUM_CLASSES + i_cell[l].meta.cls);
+    assign wr_valid[l]   = cell_r[l].valid;
+    assign wr_data[l]    = cell_r[l].data;
+    assign lane_queue[l] = QUEUE_W'(cell_r[l].meta.vc * NUM_CLASSES + cell_r[l].meta.cls);
+    assign in_queue[l]   = QUEUE_W'(i_cell[l].meta.vc * NUM_CLASSES + i_cell[l].meta.cls);
   end
 
   // The free count is checked against the margin inside the cell buffer
@@ -244,8 +295,8 @@ module ins_tx
     tx_hdr_info_t info;
     info = carry_info_r;
     for (int l = 0; l < LANES; l++) begin
-      if (i_cell[l].valid && i_cell[l].first) begin
-        info = decode_header(i_cell[l].data);
+      if (cell_r[l].valid && cell_r[l].first) begin
+        info = decode_header(cell_r[l].data);
       end
       lane_info[l] = info;
     end
@@ -270,7 +321,7 @@ module ins_tx
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      meta = i_cell[l].meta;
+      meta = cell_r[l].meta;
       lane_desc[l] = '{
           src: meta.src,
           ro: meta.ro,
@@ -282,7 +333,7 @@ module ins_tx
           intx_pin: lane_info[l].intx_pin,
           intx_assert: lane_info[l].intx_assert
       };
-      lane_posted_end[l] = i_cell[l].valid && i_cell[l].last && (meta.cls == CLS_P);
+      lane_posted_end[l] = cell_r[l].valid && cell_r[l].last && (meta.cls == CLS_P);
       if (lane_posted_end[l]) begin
         queued[meta.vc] = queued[meta.vc] + 1'b1;
       end
@@ -296,8 +347,8 @@ module ins_tx
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int l = 0; l < LANES; l++) begin
-        q_addr_push[q][l] = i_cell[l].valid && (lane_queue[l] == QUEUE_W'(q));
-        q_desc_push[q][l] = q_addr_push[q][l] && i_cell[l].last;
+        q_addr_push[q][l] = cell_r[l].valid && (lane_queue[l] == QUEUE_W'(q));
+        q_desc_push[q][l] = q_addr_push[q][l] && cell_r[l].last;
       end
     end
   end
@@ -360,7 +411,8 @@ module ins_tx
     for (int q = 0; q < NUM_QUEUES; q++) begin
       used_nxt[q] = used_r[q];
       for (int l = 0; l < LANES; l++) begin
-        used_nxt[q] = used_nxt[q] + TXQ_COUNT_W'(q_addr_push[q][l]) -
+        used_nxt[q] = used_nxt[q] +
+                      TXQ_COUNT_W'(i_cell[l].valid && (in_queue[l] == QUEUE_W'(q))) -
                       TXQ_COUNT_W'(free_valid[l] && (free_queue[l] == QUEUE_W'(q)));
       end
     end
@@ -385,6 +437,9 @@ module ins_tx
       int desc_left;
       share_left = share_of(q % NUM_CLASSES) - int'(used_r[q]);
       desc_left  = DESC_DEPTH - 1 - int'(q_desc_count[q]);
+      for (int l = 0; l < LANES; l++) begin
+        desc_left = desc_left - int'(q_desc_push[q][l]);
+      end
       if (share_left > desc_left) begin
         share_left = desc_left;
       end
@@ -540,30 +595,97 @@ module ins_tx
   end
 
   // Credit checks of the local TLPs
-  assign local_vc  = i_cfg.tc_vc[0];
-  assign cfg_info  = decode_header(i_local_cfg.data);
-  assign cong_info = decode_header(i_local_cong.data);
-
-  // The INTx fields of a local TLP are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic local_fits(input tlp_class_e cls, input tx_hdr_info_t info,
-                                      input logic vc);
-    logic [DATA_CRED_W-1:0] need;
-    need = DATA_CRED_W'(info.data_credits);
-    if (cls == CLS_P) begin
-      return (i_fc_ph_inf[vc] || credit_fits_hdr(i_fc_ph_limit[vc], cc_ph_r[vc], 8'd1)) &&
-          (i_fc_pd_inf[vc] || credit_fits_data(i_fc_pd_limit[vc], cc_pd_r[vc], need));
+  // Hold each local TLP in a register, so that its credit check starts from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_cfg_r.valid  <= 1'b0;
+      local_cong_r.valid <= 1'b0;
+    end else begin
+      if (!local_cfg_r.valid) begin
+        local_cfg_r.valid <= i_local_cfg.valid;
+      end else if (!link_up_r || (job_ready && pick_local && !pick_local_cong)) begin
+        local_cfg_r.valid <= 1'b0;
+      end
+      if (!local_cong_r.valid) begin
+        local_cong_r.valid <= i_local_cong.valid;
+      end else if (!link_up_r || (job_ready && pick_local && pick_local_cong)) begin
+        local_cong_r.valid <= 1'b0;
+      end
     end
-    return (i_fc_cplh_inf[vc] || credit_fits_hdr(
-        i_fc_cplh_limit[vc], cc_cplh_r[vc], 8'd1
-    )) && (i_fc_cpld_inf[vc] || credit_fits_data(
-        i_fc_cpld_limit[vc], cc_cpld_r[vc], need
-    ));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  end
 
-  assign cfg_fits  = i_local_cfg.valid && local_fits(i_local_cfg.cls, cfg_info, local_vc);
-  assign cong_fits = i_local_cong.valid && local_fits(i_local_cong.cls, cong_info, local_vc);
+  always_ff @(posedge i_clk) begin
+    if (!local_cfg_r.valid) begin
+      local_cfg_r.cls    <= i_local_cfg.cls;
+      local_cfg_r.dwords <= i_local_cfg.dwords;
+      local_cfg_r.data   <= i_local_cfg.data;
+      cfg_info           <= decode_header(i_local_cfg.data);
+    end
+    if (!local_cong_r.valid) begin
+      local_cong_r.cls    <= i_local_cong.cls;
+      local_cong_r.dwords <= i_local_cong.dwords;
+      local_cong_r.data   <= i_local_cong.data;
+      cong_info           <= decode_header(i_local_cong.data);
+    end
+  end
+
+  assign o_local_cfg_ready  = !local_cfg_r.valid;
+  assign o_local_cong_ready = !local_cong_r.valid;
+
+  always_comb begin
+    logic [DATA_CRED_W-1:0] cfg_need;
+    logic [DATA_CRED_W-1:0] cong_need;
+    cfg_need  = DATA_CRED_W'(cfg_info.data_credits);
+    cong_need = DATA_CRED_W'(cong_info.data_credits);
+    if (local_cfg_r.cls == CLS_P) begin
+      cfg_fits = type_fits(
+        i_fc_ph_inf[local_vc],
+        i_fc_pd_inf[local_vc],
+        i_fc_ph_limit[local_vc],
+        cc_ph_r[local_vc],
+        i_fc_pd_limit[local_vc],
+        cc_pd_r[local_vc],
+        8'd1,
+        cfg_need
+      );
+    end else begin
+      cfg_fits = type_fits(
+        i_fc_cplh_inf[local_vc],
+        i_fc_cpld_inf[local_vc],
+        i_fc_cplh_limit[local_vc],
+        cc_cplh_r[local_vc],
+        i_fc_cpld_limit[local_vc],
+        cc_cpld_r[local_vc],
+        8'd1,
+        cfg_need
+      );
+    end
+    if (local_cong_r.cls == CLS_P) begin
+      cong_fits = type_fits(
+        i_fc_ph_inf[local_vc],
+        i_fc_pd_inf[local_vc],
+        i_fc_ph_limit[local_vc],
+        cc_ph_r[local_vc],
+        i_fc_pd_limit[local_vc],
+        cc_pd_r[local_vc],
+        8'd1,
+        cong_need
+      );
+    end else begin
+      cong_fits = type_fits(
+        i_fc_cplh_inf[local_vc],
+        i_fc_cpld_inf[local_vc],
+        i_fc_cplh_limit[local_vc],
+        cc_cplh_r[local_vc],
+        i_fc_cpld_limit[local_vc],
+        cc_cpld_r[local_vc],
+        8'd1,
+        cong_need
+      );
+    end
+    cfg_fits  = cfg_fits && local_cfg_r.valid;
+    cong_fits = cong_fits && local_cong_r.valid;
+  end
 
   // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
   // that a weight of one still lets a pair of TLPs go together.
@@ -573,7 +695,7 @@ module ins_tx
     end else begin
       pick_vc = ~vc_cur_r;
     end
-    vc_turn = (i_cfg.vc_weight[pick_vc] == '0) ? 5'd2 : {i_cfg.vc_weight[pick_vc], 1'b0};
+    vc_turn = (vc_weight_r[pick_vc] == '0) ? 5'd2 : {vc_weight_r[pick_vc], 1'b0};
     vc_left = (pick_vc == vc_cur_r) ? vc_turn - vc_served_r : vc_turn;
   end
 
@@ -603,7 +725,6 @@ module ins_tx
     pick_queue_vc   = '0;
     pick_queue_cls  = CLS_P;
     pick_discard    = 1'b0;
-    pick_pair       = 1'b0;
     vc_advance      = '0;
     if (q_stale_ready != '0) begin
       pick_valid   = 1'b1;
@@ -624,40 +745,52 @@ module ins_tx
       pick_queue_vc       = pick_vc;
       pick_queue_cls      = tlp_class_e'(vc_class_idx[pick_vc]);
       pick_queue          = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
-      pick_pair           = q_pair_ok[pick_queue] && (vc_left >= 5'd2);
       vc_advance[pick_vc] = job_ready;
     end
   end
 
-  assign pick_charge = job_ready && pick_valid && !pick_discard &&
-                       !(!pick_local && q_intx_drop[pick_queue]);
+  // Select the picked queue's head and the TLP behind it
+  always_comb begin
+    pick_head        = '0;
+    pick_second      = '0;
+    pick_pair_ok     = 1'b0;
+    pick_intx_drop   = 1'b0;
+    pick_intx_change = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (pick_queue == QUEUE_W'(q)) begin
+        pick_head        = q_head[q];
+        pick_second      = q_second[q];
+        pick_pair_ok     = q_pair_ok[q];
+        pick_intx_drop   = q_intx_drop[q];
+        pick_intx_change = q_intx_change[q];
+      end
+    end
+  end
+
+  assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
+                     (vc_left >= 5'd2);
+  assign pick_charge = job_ready && pick_valid && !pick_discard && !(!pick_local && pick_intx_drop);
 
   // Hand the pick to the output stage
+  assign intx_code = (pick_head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
+                     8'(intx_out_pin[pick_queue_vc]);
+
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    tx_desc_t head;
-    /* verilator lint_on UNUSEDSIGNAL */
-    head = q_head[pick_queue];
     job = '{
         local_tlp: pick_local,
         queue_id: pick_queue,
-        src: head.src,
+        src: pick_head.src,
         cls: pick_queue_cls,
-        ncells: head.ncells,
-        dwords: head.dwords,
+        ncells: pick_head.ncells,
+        dwords: pick_head.dwords,
         pair: pick_pair,
-        src_b: q_second[pick_queue].src,
-        ncells_b: q_second[pick_queue].ncells,
-        dwords_b: q_second[pick_queue].dwords,
-        discard: pick_discard || link_fall || q_intx_drop[pick_queue],
-        silent: q_intx_drop[pick_queue] && !pick_discard,
-        edit: q_intx_change[pick_queue] && !pick_discard,
-        code:
-        (
-        head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA
-        ) + 8'(
-        intx_out_pin[pick_queue_vc]
-        )
+        src_b: pick_second.src,
+        ncells_b: pick_second.ncells,
+        dwords_b: pick_second.dwords,
+        discard: pick_discard || link_fall || pick_intx_drop,
+        silent: pick_intx_drop && !pick_discard,
+        edit: pick_intx_change && !pick_discard,
+        code: intx_code
     };
     job_data = '0;
     if (pick_local) begin
@@ -667,13 +800,13 @@ module ins_tx
       job.edit   = 1'b0;
       job.silent = 1'b0;
       if (pick_local_cong) begin
-        job.cls    = i_local_cong.cls;
-        job.dwords = TLP_DW_W'(i_local_cong.dwords);
-        job_data   = i_local_cong.data;
+        job.cls    = local_cong_r.cls;
+        job.dwords = TLP_DW_W'(local_cong_r.dwords);
+        job_data   = local_cong_r.data;
       end else begin
-        job.cls    = i_local_cfg.cls;
-        job.dwords = TLP_DW_W'(i_local_cfg.dwords);
-        job_data   = i_local_cfg.data;
+        job.cls    = local_cfg_r.cls;
+        job.dwords = TLP_DW_W'(local_cfg_r.dwords);
+        job_data   = local_cfg_r.data;
       end
     end
   end
@@ -687,14 +820,17 @@ module ins_tx
       q_addr_pop[q] = (fetch_queue == QUEUE_W'(q)) ? fetch_count : 3'd0;
     end
     for (int l = 0; l < LANES; l++) begin
-      fetch_addr[l] = q_head_addr[fetch_queue][l];
+      fetch_addr[l] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (fetch_queue == QUEUE_W'(q)) begin
+          fetch_addr[l] = q_head_addr[q][l];
+        end
+      end
     end
   end
 
-  // Local TLPs are taken at once while the link is down
-  assign o_local_cfg_ready  = link_up_r ? (job_ready && pick_local && !pick_local_cong) : 1'b1;
-  assign o_local_cong_ready = link_up_r ? (job_ready && pick_local && pick_local_cong) : 1'b1;
-  assign local_dropped      = link_up_r ? 3'd0 : 3'(i_local_cfg.valid) + 3'(i_local_cong.valid);
+  // Local TLPs held while the link is down are dropped
+  assign local_dropped = link_up_r ? 3'd0 : 3'(local_cfg_r.valid) + 3'(local_cong_r.valid);
 
   // Update scheduling state on a pick
   always_ff @(posedge i_clk) begin
@@ -738,14 +874,14 @@ module ins_tx
       headers = (pick_pair && !pick_local) ? 2'd2 : 2'd1;
       if (pick_local) begin
         vc   = local_vc;
-        cls  = pick_local_cong ? i_local_cong.cls : i_local_cfg.cls;
+        cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
         need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
       end else begin
         vc   = pick_queue_vc;
         cls  = pick_queue_cls;
-        need = DATA_CRED_W'(q_head[pick_queue].data_credits);
+        need = DATA_CRED_W'(pick_head.data_credits);
         if (pick_pair) begin
-          need = need + DATA_CRED_W'(q_second[pick_queue].data_credits);
+          need = need + DATA_CRED_W'(pick_second.data_credits);
         end
       end
       case (cls)
@@ -770,11 +906,9 @@ module ins_tx
     if (!i_rst_n) begin
       wire_r <= '0;
     end else if (job_ready && pick_valid && !pick_local && !pick_discard &&
-                 (pick_queue_cls == CLS_P) && q_head[pick_queue].intx &&
-                 (32'(q_head[pick_queue].src) < NUM_PORTS)) begin
-      wire_r[{
-        q_head[pick_queue].src[SOURCE_W-1:0], q_head[pick_queue].intx_pin
-      }] <= q_head[pick_queue].intx_assert;
+                 (pick_queue_cls == CLS_P) && pick_head.intx &&
+                 (32'(pick_head.src) < NUM_PORTS)) begin
+      wire_r[{pick_head.src[SOURCE_W-1:0], pick_head.intx_pin}] <= pick_head.intx_assert;
     end
   end
 
@@ -851,7 +985,7 @@ module ins_tx
   end
   a_pair_from_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_pair |-> pick_valid && !pick_local && !pick_discard && q_pair_ok[pick_queue]);
+    pick_pair |-> pick_valid && !pick_local && !pick_discard && pick_pair_ok);
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ur.valid && !i_ur_ready |=> o_ur.valid && $stable(

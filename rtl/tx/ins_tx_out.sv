@@ -4,7 +4,6 @@ module ins_tx_out
   import ins_tx_pkg::*;
 #(
     parameter int  WINDOW    = 32,
-    parameter int  LOOKAHEAD = 16,
     parameter int  UR_DEPTH  = 4,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
@@ -56,6 +55,7 @@ module ins_tx_out
 );
 
   localparam int LANES = CELLS_PER_BEAT;
+  localparam int GROUP_W = $clog2(LANES);
   localparam int UR_W = PORT_W + CELL_W;
 
   // Job being fetched
@@ -70,7 +70,7 @@ module ins_tx_out
 
   // Window of cells in leaving order
   tx_slot_t                                 slot_r         [  WINDOW];
-  logic     [     CELL_W-1:0]               slot_data_r    [  WINDOW];
+  logic     [     WINDOW-1:0][  CELL_W-1:0] slot_data_r;
   logic     [     WINDOW-1:0]               slot_fetched_r;
   logic     [     WINDOW-1:0]               slot_pending_r;
   logic     [  WIN_PTR_W-1:0]               win_head_r;
@@ -80,6 +80,9 @@ module ins_tx_out
 
   // Reads in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
+  logic     [     WINDOW-1:0]               slot_need;
+  logic     [     WINDOW-1:0]               slot_late;
+  logic     [    GROUP_W-1:0]               slot_group     [  WINDOW];
   logic     [  WIN_PTR_W-1:0]               rd_slot_r      [   LANES];
 
   // Head of the window
@@ -173,30 +176,41 @@ module ins_tx_out
     end
   end
 
-  // Pick the oldest cells still to be read
+  // Find the places that still need a read
   always_comb begin
-    logic [2:0] found;
-    logic [TXQ_BANKS-1:0] banks;
-    found = '0;
-    banks = '0;
-    o_rd_valid = '0;
-    for (int l = 0; l < LANES; l++) begin
-      rd_slot[l]   = '0;
-      o_rd_addr[l] = '0;
+    for (int j = 0; j < WINDOW; j++) begin
+      logic [WIN_PTR_W-1:0] age;
+      age = WIN_PTR_W'(j) - win_head_r;
+      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j];
+      slot_late[j] = WIN_PTR_W'(j) >= win_head_r;
+      slot_group[j] = slot_r[j].addr[TXQ_ADDR_W-1-:GROUP_W];
     end
-    for (int j = 0; j < LOOKAHEAD; j++) begin
-      logic [ WIN_PTR_W-1:0] idx;
-      logic [TXQ_BANK_W-1:0] bank;
-      idx  = win_head_r + WIN_PTR_W'(j);
-      bank = slot_r[idx].addr[TXQ_ADDR_W-1-:TXQ_BANK_W];
-      if ((32'(j) < 32'(win_count_r)) && !slot_fetched_r[idx] && !slot_pending_r[idx] &&
-          !banks[bank] && (found < 3'(LANES))) begin
-        banks[bank] = 1'b1;
-        o_rd_valid[found[1:0]] = 1'b1;
-        o_rd_addr[found[1:0]]  = slot_r[idx].addr;
-        rd_slot[found[1:0]]    = idx;
-        found = found + 1'b1;
+  end
+
+  // Reader l serves one pair of banks, so readers never meet on a bank; each takes its oldest cell
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic found_late;
+      logic found_any;
+      logic [WIN_PTR_W-1:0] late_idx;
+      logic [WIN_PTR_W-1:0] any_idx;
+      found_late = 1'b0;
+      found_any  = 1'b0;
+      late_idx   = '0;
+      any_idx    = '0;
+      for (int j = WINDOW - 1; j >= 0; j--) begin
+        if (slot_need[j] && (slot_group[j] == GROUP_W'(l))) begin
+          found_any = 1'b1;
+          any_idx   = WIN_PTR_W'(j);
+          if (slot_late[j]) begin
+            found_late = 1'b1;
+            late_idx   = WIN_PTR_W'(j);
+          end
+        end
       end
+      o_rd_valid[l] = found_any;
+      rd_slot[l]    = found_late ? late_idx : any_idx;
+      o_rd_addr[l]  = slot_r[rd_slot[l]].addr;
     end
   end
 

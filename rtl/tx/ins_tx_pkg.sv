@@ -6,7 +6,6 @@ package ins_tx_pkg;
   localparam int TXQ_BANKS = 8;
   localparam int TXQ_BANK_DEPTH = TXQ_CELLS / TXQ_BANKS;
   localparam int TXQ_ADDR_W = $clog2(TXQ_CELLS);
-  localparam int TXQ_BANK_W = $clog2(TXQ_BANKS);
   localparam int TXQ_COUNT_W = $clog2(TXQ_CELLS + 1);
   localparam int NUM_QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int POSTED = int'(CLS_P);

@@ -405,7 +405,7 @@ async def throughput(dut):
     dut._log.info("256-byte writes: %.3f TLPs a cycle, %.1f bytes a cycle (line rate needs 0.281)",
                   rate, rate * 272)
     await h.drain()
-    assert rate >= 0.29, "256-byte writes below line rate"
+    assert rate >= 0.281, "256-byte writes below line rate"
 
     base = len(h.sent)
     for uid in range(1001, 3001):
