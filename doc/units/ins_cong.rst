@@ -124,18 +124,18 @@ described here predicts every flag, every notice and every event, and the test
 compares them in every cycle. ``make test`` runs it on the simulator and on
 Verilator at seed 1, and all five tests pass on both.
 
-============================ ======================================================
-Test                         What it covers
-============================ ======================================================
+============================= =====================================================
+Test                          What it covers
+============================= =====================================================
 ``thresholds_and_hysteresis`` Depths and backlogs wander across their thresholds,
-                             random samples and backpressure, a reset in
-                             mid-traffic, then zero hysteresis
-``threshold_zero_disables``  Zero thresholds with full queues and backlogs
-``rate_limits``              A 40-cycle requester interval and a 6-cycle global
-                             interval over twelve requesters
-``crossing_to_notice``       Cycles from a threshold crossing to a ready notice
-``peer_notice``              A peer notice, and one with a foreign vendor ID
-============================ ======================================================
+                              random samples and backpressure, a reset in
+                              mid-traffic, then zero hysteresis
+``threshold_zero_disables``   Zero thresholds with full queues and backlogs
+``rate_limits``               A 40-cycle requester interval and a 6-cycle global
+                              interval over twelve requesters
+``crossing_to_notice``        Cycles from a threshold crossing to a ready notice
+``peer_notice``               A peer notice, and one with a foreign vendor ID
+============================= =====================================================
 
 Limitations
 -----------

@@ -23,13 +23,13 @@ placement (its margin for 8 banks of 64 and four writes), which leaves 314.
 These are split into six queues, one per VC and class, and every queue owns a
 fixed share:
 
-========== ============ ====================== ========================
+========== ============= ====================== ===========
 Class      Share (cells) Address ring (entries) Descriptors
-========== ============ ====================== ========================
-Posted     80           128                    32
-Non-posted 24           32                     32
-Completion 52           64                     32
-========== ============ ====================== ========================
+========== ============= ====================== ===========
+Posted     80            128                    32
+Non-posted 24            32                     32
+Completion 52            64                     32
+========== ============= ====================== ===========
 
 The shares of both VCs add up to 312 cells. A queue never takes cells from
 another, so a class or a VC that has no link credits cannot block the others.
@@ -44,8 +44,9 @@ never send a queue more cells than the room it saw less the cells it has sent
 since. A cell is counted from the cycle it arrives until the cycle its data is
 read out of the buffer.
 
+Arriving cells are registered and written to the buffer in the next cycle.
 Each queue keeps the addresses of its cells in arrival order in a ring, and
-one descriptor per TLP, pushed in the cycle of the TLP's last cell. The
+one descriptor per TLP, pushed in the cycle the TLP's last cell is written. The
 descriptor holds the source port, the RO bit, the cell and dword counts, the
 data credits taken from the header, the posted count described under
 ordering, and the INTx fields.
@@ -58,7 +59,9 @@ queue, and hands them to the output stage. The choice is made in this order:
 
 1. A queue whose head must be discarded after a link fall (see below).
 2. A local TLP from ``ins_cfg`` or ``ins_cong`` whose credits are available.
-   The two inputs take turns when both are waiting.
+   Each input has a holding register. Its ready is high while the register is
+   empty, so an input takes one TLP every other cycle at most. The two
+   registers take turns when both hold a TLP.
 3. The head of a class queue, chosen as described next.
 
 A queue head is ready when its link credits are available, it has met its
@@ -131,11 +134,11 @@ Output stage
 ------------
 
 The output stage holds a window of 32 cell places in leaving order. Each
-cycle it takes up to four cells of the current pick. Up to four reads a cycle
-go to the cell buffer, for the oldest cells not yet read among the first 16
-places, at most one per bank. A read that loses its bank to a write is
-presented again in a later cycle. A cell is freed in the buffer when its data
-returns.
+cycle it takes up to four cells of the current pick. Reader l of the cell
+buffer serves banks 2l and 2l+1, and asks each cycle for the oldest cell in
+the window that still needs a read from those banks, so two readers never meet
+on a bank. A read that loses its bank to a write is presented again in a later
+cycle. A cell is freed in the buffer when its data returns.
 
 Beats are formed from the oldest cells. A segment carries up to two cells of
 one TLP, and a TLP starts only at a segment. A beat is sent when its first
@@ -197,10 +200,11 @@ Port                    Dir   Description
 Timing
 ------
 
-An idle unit puts the first beat of a TLP on ``o_tx_*`` six cycles after its
-first cell arrives, measured by the unit test on the simulator: arrival and
-pick take two cycles, the window and the read two more, and packing and the
-output register the last two.
+An idle unit puts the first beat of a TLP on ``o_tx_*`` seven cycles after its
+first cell arrives. The input register, the buffer write and the pick take
+three cycles, the window and the read two more, and packing and the output
+register the last two. The settings are registered, so a change of
+``i_cfg`` takes effect one cycle later.
 
 Assertions
 ----------
@@ -241,46 +245,50 @@ that the drop count matches.
 ``make test`` runs every test on the simulator and on Verilator at seed 1, and
 all pass on both.
 
-=========================== ==========================================================
-Test                        What it covers
-=========================== ==========================================================
-``mixed_traffic``           Random classes, VCs and sizes, slow credits, 40% backpressure,
-                            a reset in mid-traffic and traffic in the first cycle after it
-``packing_two_per_beat``    One-cell TLPs behind backpressure, 99 of 101 beats carry two
-``credit_throttle_per_type`` No NP header credits stop only reads; a posted data limit
-                            lets exactly five 16-dword writes through
-``infinite_credits``        Zero limits with infinite flags, then one finite type
-``write_burst_then_read``   Sixteen 256-byte writes, a read and a completion with posted
-                            credits returned one at a time
-``np_starved_posted_flood`` NP credits at zero while 4,200 posted TLPs pass, then every
-                            read leaves
-``ro_completion_passes``    A completion with RO passes writes stuck on credits, one
-                            without RO does not
-``intx_collapse_upstream``  Two ports on one upstream pin, one behind a write burst, and
-                            300 random messages and writes
-``intx_passes_downstream``  INTx messages leave unchanged on another port
-``local_priority``          Local TLPs pass a queued backlog, and wait for credits
-``vc_weights``              Weights 3 and 1 give VC0 75% of the TLPs
-``link_down_and_up``        A fall with full queues, arrivals and a local TLP while down,
-                            UR backpressure, a rise with new credits, and a one-cycle flap
-``throughput``              Rates below
-=========================== ==========================================================
+============================ ============================================================
+Test                         What it covers
+============================ ============================================================
+``mixed_traffic``            Random classes, VCs and sizes, slow credits, 40%
+                             backpressure, a reset in mid-traffic and traffic in the
+                             first cycle after it
+``packing_two_per_beat``     One-cell TLPs behind backpressure, 99 of 101 beats carry two
+``credit_throttle_per_type`` Without NP header credits only reads stop. A posted data
+                             limit lets exactly five 16-dword writes through
+``infinite_credits``         Zero limits with infinite flags, then one finite type
+``write_burst_then_read``    Sixteen 256-byte writes, a read and a completion, with
+                             posted credits returned one at a time
+``np_starved_posted_flood``  NP credits at zero while 4,200 posted TLPs pass, then every
+                             read leaves
+``ro_completion_passes``     A completion with RO passes writes stuck on credits, one
+                             without RO does not
+``intx_collapse_upstream``   Two ports on one upstream pin, one behind a write burst, and
+                             300 random messages and writes
+``intx_passes_downstream``   INTx messages leave unchanged on another port
+``local_priority``           Local TLPs pass a queued backlog, and wait for credits
+``vc_weights``               Weights 3 and 1 give VC0 75% of the TLPs
+``link_down_and_up``         A fall with full queues, arrivals and a local TLP while
+                             down, UR backpressure, a rise with new credits, and a one-
+                             cycle flap
+``throughput``               Rates below
+============================ ============================================================
 
 Rates measured by ``throughput`` with ``make test``, open credits and no
 backpressure:
 
-============================ ================= =========================
-Traffic                      Measured          Needed
-============================ ================= =========================
-256-byte writes              0.30 TLPs a cycle 0.281 (line rate)
-One-cell reads, both VCs     2.0 TLPs a cycle  2 TLPs a cycle
-============================ ================= =========================
+============================ ================== =========================
+Traffic                      Measured           Needed
+============================ ================== =========================
+256-byte writes              0.287 TLPs a cycle 0.281 (line rate)
+One-cell reads, both VCs     2.0 TLPs a cycle   2 TLPs a cycle
+============================ ================== =========================
 
 Limitations
 -----------
 
-* The first beat leaves six cycles after the first cell arrives, two more than
-  the four cycles the latency budget gives this unit.
+* The first beat leaves seven cycles after the first cell arrives, three more
+  than the four cycles the latency budget gives this unit.
+* 256-byte writes leave at 0.287 TLPs a cycle, 2% above line rate. Reads lose
+  their bank to writes often enough that this margin is thin.
 * Only two TLPs of the same queue go in one cycle. Two one-cell TLPs of
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
