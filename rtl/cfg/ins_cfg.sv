@@ -321,7 +321,7 @@ module ins_cfg
   ) u_err (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_upstream_port    (i_cfg.upstream_port),
+      .i_upstream_port    (port_of(upstream_idx)),
       .i_err              (i_err),
       .i_report_en        (report_en),
       .i_serr_en          (serr_en),
