@@ -166,5 +166,8 @@ The bounded proof in ``dv/formal/bal`` (``sby -f bal.sby``) runs at 4 ports and
 writes and any downstream behaviour that shows a bound TLP in a pending bind,
 a ready FIFO or a busy plane. It proves to the depth given in ``bal.sby`` that
 an answer never names a plane that is not ACTIVE, and that a DISABLED plane
-holds no bound TLP and has its enable low. The profiler and planner are not
-part of the proof, and the proof is bounded, not complete.
+holds no bound TLP and has its enable low. The depth is 12 cycles from reset,
+which covers a lookup, a disable, the drain and a return to service. The
+profiler and planner are not part of the proof, and the proof is bounded, not
+complete. A run takes about eight minutes on two cores, most of it in building
+the model of the 256-row table.
