@@ -336,42 +336,73 @@ class Harness:
             pointer = (header >> 8) & 0xFC
         return None
 
+    def cfg_write_nowait(self, target, register, value, first_be=0xF):
+        up = self.model.upstream
+        type1 = (target >> 8) != UPSTREAM_BUS
+        raw = T.cfg_request(True, type1, target, register, HOST_RID, tag=self.next_tag(up),
+                            data=value, first_be=first_be)
+        self.controllers[up].send(raw)
+
+    async def wait_local_completions(self, limit=20000):
+        """Wait until the switch has answered every configuration request sent to it."""
+        upstream = self.controllers[self.model.upstream]
+        for _ in range(0, limit, 8):
+            if upstream.idle and not any(kind == "cfg" for kind, _ in self.scoreboard.switch_cpl.values()):
+                return
+            await self.cycles(8)
+        self.fail("configuration requests not completed")
+
     async def configure(self, mps=256):
         """Give every bridge its buses, windows, enables and payload size."""
         up = self.model.upstream
         upstream_id = UPSTREAM_BUS << 8
         last_bus = self.secondary_bus(self.num_ports - 1)
-        await self.cfg_write(upstream_id, 0x18, last_bus << 16 | INTERNAL_BUS << 8 | UPSTREAM_BUS)
         top = self.window(self.num_ports) - 1
-        await self.cfg_write(upstream_id, 0x20, ((top >> 16) & 0xFFF0) << 16 | (MEM_WINDOW_BASE >> 16) & 0xFFF0)
-        await self.cfg_write(upstream_id, 0x24, 0xFFF1 << 16 | 0x0001)
-        await self.cfg_write(upstream_id, 0x28, self.pref_window(0) >> 32)
-        await self.cfg_write(upstream_id, 0x2C, (self.pref_window(self.num_ports) >> 32) - 1)
-        await self.cfg_write(upstream_id, 0x04, 0x0006)
         mps_code = {128: 0, 256: 1}[mps]
-        cap = await self.find_pcie_cap(upstream_id)
-        self.model.bridges[up].pcie_cap = cap
-        if cap is not None:
-            control = await self.cfg_read(upstream_id, cap + 8) or 0
-            await self.cfg_write(upstream_id, cap + 8, (control & ~0xE0) | mps_code << 5)
-        else:
-            self.fail("upstream bridge has no PCI Express capability")
-        for port in self.model.downstream_ports():
+
+        # Upstream bridge first, so that its secondary bus reaches the other bridges
+        self.cfg_write_nowait(upstream_id, 0x18, last_bus << 16 | INTERNAL_BUS << 8 | UPSTREAM_BUS)
+        self.cfg_write_nowait(upstream_id, 0x20, ((top >> 16) & 0xFFF0) << 16 | (MEM_WINDOW_BASE >> 16) & 0xFFF0)
+        self.cfg_write_nowait(upstream_id, 0x24, 0xFFF1 << 16 | 0x0001)
+        self.cfg_write_nowait(upstream_id, 0x28, self.pref_window(0) >> 32)
+        self.cfg_write_nowait(upstream_id, 0x2C, (self.pref_window(self.num_ports) >> 32) - 1)
+        self.cfg_write_nowait(upstream_id, 0x04, 0x0006)
+        await self.wait_local_completions()
+
+        # Every bridge is the same design, so one capability walk per kind serves all
+        downstream = self.model.downstream_ports()
+        first_id = INTERNAL_BUS << 8 | downstream[0] << 3
+        caps = {}
+        for name, target in (("up", upstream_id), ("down", first_id)):
+            cap = await self.find_pcie_cap(target)
+            if cap is None:
+                self.fail(f"{name}stream bridge has no PCI Express capability")
+                continue
+            control = await self.cfg_read(target, cap + 8) or 0
+            caps[name] = (cap, (control & ~0xE0 & 0xFFFF) | mps_code << 5)
+        if "up" in caps:
+            cap, control = caps["up"]
+            self.model.bridges[up].pcie_cap = cap
+            self.cfg_write_nowait(upstream_id, cap + 8, control)
+
+        # Downstream bridges, pipelined
+        for port in downstream:
             bridge_id = INTERNAL_BUS << 8 | port << 3
             bus = self.secondary_bus(port)
             base = self.window(port)
             limit = base + MEM_WINDOW_SIZE - 1
             pref = self.pref_window(port)
-            await self.cfg_write(bridge_id, 0x18, bus << 16 | bus << 8 | INTERNAL_BUS)
-            await self.cfg_write(bridge_id, 0x20, ((limit >> 16) & 0xFFF0) << 16 | (base >> 16) & 0xFFF0)
-            await self.cfg_write(bridge_id, 0x24, 0xFFF1 << 16 | 0x0001)
-            await self.cfg_write(bridge_id, 0x28, pref >> 32)
-            await self.cfg_write(bridge_id, 0x2C, pref >> 32)
-            await self.cfg_write(bridge_id, 0x04, 0x0006)
-            self.model.bridges[port].pcie_cap = cap
-            if cap is not None:
-                control = await self.cfg_read(bridge_id, cap + 8) or 0
-                await self.cfg_write(bridge_id, cap + 8, (control & ~0xE0) | mps_code << 5)
+            self.cfg_write_nowait(bridge_id, 0x18, bus << 16 | bus << 8 | INTERNAL_BUS)
+            self.cfg_write_nowait(bridge_id, 0x20, ((limit >> 16) & 0xFFF0) << 16 | (base >> 16) & 0xFFF0)
+            self.cfg_write_nowait(bridge_id, 0x24, 0xFFF1 << 16 | 0x0001)
+            self.cfg_write_nowait(bridge_id, 0x28, pref >> 32)
+            self.cfg_write_nowait(bridge_id, 0x2C, pref >> 32)
+            self.cfg_write_nowait(bridge_id, 0x04, 0x0006)
+            if "down" in caps:
+                cap, control = caps["down"]
+                self.model.bridges[port].pcie_cap = cap
+                self.cfg_write_nowait(bridge_id, cap + 8, control)
+        await self.wait_local_completions()
         self.log.info("bridges configured: buses, windows, enables, MPS %d", mps)
 
     # Traffic helpers
