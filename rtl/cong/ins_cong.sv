@@ -57,8 +57,10 @@ module ins_cong
   logic                            candidate_valid;
   // The valid bit of the chosen sample is implied by the arbiter
   /* verilator lint_off UNUSEDSIGNAL */
-  cong_sample_t                    chosen;
+  cong_sample_t                    chosen_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                            chosen_valid_r;
+  logic           [    PORT_W-1:0] chosen_egress_r;
   logic           [   TARGETS-1:0] target_valid_r;
   logic           [     RID_W-1:0] target_rid_r    [   TARGETS];
   logic           [INTERVAL_W-1:0] target_age_r    [   TARGETS];
@@ -75,6 +77,7 @@ module ins_cong
   // Peer notices
   logic           [INTERVAL_W-1:0] peer_hold_r     [ NUM_PORTS];
   logic           [ NUM_PORTS-1:0] peer_event_r;
+  logic           [ NUM_PORTS-1:0] peer_active_r;
   logic                            peer_ours;
 
   // Add the reorder-buffer and output-queue depths
@@ -166,7 +169,7 @@ module ins_cong
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
       candidate[e] = sample_r[e].valid && (32'(sample_r[e].src) < NUM_PORTS) &&
-                     (queue_hot_r[e][sample_r[e].vc] || (peer_hold_r[e] != '0));
+                     (queue_hot_r[e][sample_r[e].vc] || peer_active_r[e]);
     end
   end
 
@@ -185,17 +188,29 @@ module ins_cong
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign chosen = sample_r[candidate_idx];
+  // Register the chosen sample before the rate checks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chosen_valid_r <= 1'b0;
+    end else begin
+      chosen_valid_r <= candidate_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chosen_r <= sample_r[candidate_idx];
+    chosen_egress_r <= PORT_W'(candidate_idx);
+  end
 
   // Skip a requester notified within the interval, and keep the global spacing
   always_comb begin
     for (int t = 0; t < TARGETS; t++) begin
-      target_hit[t] = target_valid_r[t] && (target_rid_r[t] == chosen.rid) &&
+      target_hit[t] = target_valid_r[t] && (target_rid_r[t] == chosen_r.rid) &&
                       (target_age_r[t] != '0);
     end
     target_recent = (target_hit != '0);
-    send = candidate_valid && !target_recent && (global_wait_r == '0) &&
-           !out_valid_r[chosen.src[SRC_IDX_W-1:0]];
+    send = chosen_valid_r && !target_recent && (global_wait_r == '0) &&
+           !out_valid_r[chosen_r.src[SRC_IDX_W-1:0]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,7 +241,7 @@ module ins_cong
 
   always_ff @(posedge i_clk) begin
     if (send) begin
-      target_rid_r[target_next_r] <= chosen.rid;
+      target_rid_r[target_next_r] <= chosen_r.rid;
     end
   end
 
@@ -236,7 +251,7 @@ module ins_cong
       out_valid_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (send && (chosen.src == PORT_W'(p))) begin
+        if (send && (chosen_r.src == PORT_W'(p))) begin
           out_valid_r[p] <= 1'b1;
         end else if (i_local_tlp_ready[p]) begin
           out_valid_r[p] <= 1'b0;
@@ -247,10 +262,10 @@ module ins_cong
 
   always_ff @(posedge i_clk) begin
     if (send) begin
-      out_r[chosen.src[SRC_IDX_W-1:0]] <= '{
-          target: chosen.rid,
-          egress: PORT_W'(candidate_idx),
-          vc: chosen.vc,
+      out_r[chosen_r.src[SRC_IDX_W-1:0]] <= '{
+          target: chosen_r.rid,
+          egress: chosen_egress_r,
+          vc: chosen_r.vc,
           hold: i_cfg.notice_interval
       };
     end
@@ -279,7 +294,8 @@ module ins_cong
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      peer_event_r <= '0;
+      peer_event_r  <= '0;
+      peer_active_r <= '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         peer_hold_r[p] <= '0;
       end
@@ -287,9 +303,11 @@ module ins_cong
       for (int p = 0; p < NUM_PORTS; p++) begin
         peer_event_r[p] <= peer_ours && (i_notice.port == PORT_W'(p));
         if (peer_ours && (i_notice.port == PORT_W'(p))) begin
-          peer_hold_r[p] <= i_notice.data[111:96];
+          peer_hold_r[p]   <= i_notice.data[111:96];
+          peer_active_r[p] <= (i_notice.data[111:96] != '0);
         end else if (peer_hold_r[p] != '0) begin
-          peer_hold_r[p] <= peer_hold_r[p] - 1'b1;
+          peer_hold_r[p]   <= peer_hold_r[p] - 1'b1;
+          peer_active_r[p] <= (peer_hold_r[p] != INTERVAL_W'(1));
         end
       end
     end
@@ -298,8 +316,9 @@ module ins_cong
   assign o_notice_event = peer_event_r;
 
 `ifndef SYNTHESIS
-  a_send_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> candidate[candidate_idx]);
+  a_choice_is_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    candidate_valid |-> candidate[candidate_idx]);
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_checks
     a_notice_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

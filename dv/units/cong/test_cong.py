@@ -40,6 +40,7 @@ class CongModel:
         self.hot = [[False] * VCS for _ in range(PORTS)]
         self.flag = [[False] * PORTS for _ in range(PLANES)]
         self.sample = [None] * PORTS
+        self.chosen = None
         self.mask = (1 << PORTS) - 1
         self.targets = [None] * TARGETS
         self.ages = [0] * TARGETS
@@ -70,11 +71,12 @@ class CongModel:
                 candidates |= 1 << e
         idx = self.arbitrate(candidates)
         send = None
-        if idx is not None:
-            src, vc, rid = self.sample[idx]
+        if self.chosen is not None:
+            egress, (src, vc, rid) = self.chosen
             recent = any(self.targets[t] == rid and self.ages[t] for t in range(TARGETS))
             if not recent and self.global_wait == 0 and self.out[src] is None:
-                send = (src, notice_data(rid, idx, vc, cfg["interval"], cfg["vendor"]), rid)
+                send = (src, notice_data(rid, egress, vc, cfg["interval"], cfg["vendor"]), rid)
+        self.chosen = (idx, self.sample[idx]) if idx is not None else None
         # Clock edge
         for t in range(TARGETS):
             if self.ages[t]:
@@ -306,7 +308,7 @@ async def crossing_to_notice(dut):
             waited = cycle
             break
     dut._log.info("notice at port 9 ready %s cycles after the depth crossed", waited)
-    assert waited is not None and waited <= 4
+    assert waited is not None and waited <= 5
     check_assertions()
 
 
