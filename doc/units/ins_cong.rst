@@ -48,9 +48,11 @@ candidate is sent unless one of these holds:
 A zero interval switches that limit off. A notice that is sent waits at
 ``o_local_tlp[p]`` of the port p that the request came in on, until that
 port's ``ins_tx`` takes it, and ``ins_tx`` sends it at its next TLP boundary
-as a local posted TLP. The notice is ready two cycles after the sample reaches
-the unit when the queue is already hot, and three cycles after the depth
-inputs cross the threshold when requests keep arriving.
+as a local posted TLP. The sample is registered, the chosen candidate is registered before the
+rate checks, and the notice is registered at the port, so a notice is ready
+three cycles after its sample reaches the unit when the queue is already hot,
+and four cycles after the depth inputs cross the threshold when requests keep
+arriving.
 
 A notice is a 4-dword message without data (``dwords`` = 4):
 
@@ -109,12 +111,12 @@ Port                     Dir   Description
 Assertions
 ----------
 
-================ =======================================================
-Label            Property
-================ =======================================================
-a_send_hot       A notice is only sent for a candidate sample
-a_notice_held    A waiting notice stays valid until it is taken
-================ =======================================================
+===================== ==================================================
+Label                 Property
+===================== ==================================================
+a_choice_is_candidate The arbiter only chooses a candidate sample
+a_notice_held         A waiting notice stays valid until it is taken
+===================== ==================================================
 
 Verification
 ------------
