@@ -1,4 +1,5 @@
 """Testbench and reference model of the virtual bridges."""
+import os
 import random
 from collections import deque
 
@@ -6,7 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-NUM_PORTS = 16
+# Port count of the harness, 16 unless the run sets NUM_PORTS for a smaller build
+NUM_PORTS = int(os.environ.get("NUM_PORTS", "16"))
 CELL_W = 256
 BRIDGE_W = 141
 CLS_P, CLS_NP, CLS_CPL = 0, 1, 2

@@ -157,8 +157,9 @@ async def register_semantics(dut):
 @cocotb.test()
 async def back_to_back_requests(dut):
     """Queued requests under output backpressure complete in order with the right data."""
-    bench = await start(dut, seed=7, upstream=9,
-                        roles=[ROLE_ISW if p == 12 else (1 if p == 9 else 0)
+    upstream, inter_switch = NUM_PORTS * 9 // 16, NUM_PORTS * 3 // 4
+    bench = await start(dut, seed=7, upstream=upstream,
+                        roles=[ROLE_ISW if p == inter_switch else (1 if p == upstream else 0)
                                for p in range(NUM_PORTS)])
     rng = bench.rng
     await enumerate_switch(bench)
@@ -184,7 +185,7 @@ async def back_to_back_requests(dut):
     dut._log.info("60 queued reads completed in order under backpressure")
 
     # The inter-switch port is a downstream port type
-    await read_check(bench, 12, 16, "inter-switch port type")
+    await read_check(bench, inter_switch, 16, "inter-switch port type")
 
 
 @cocotb.test()

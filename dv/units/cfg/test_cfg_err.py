@@ -9,6 +9,7 @@ from cfg_bench import (CLS_CPL, CLS_NP, CLS_P, ERR_MALFORMED, ERR_OVERFLOW, ERR_
 from test_cfg import check_completion, enumerate_switch, read_check, write
 
 CODE = {"cor": 0x30, "nonfatal": 0x31, "fatal": 0x33}
+LAST = NUM_PORTS - 1
 
 
 def random_request(rng):
@@ -79,12 +80,12 @@ async def ur_completions(dut):
     # A single queue keeps its order
     for n in range(20):
         request = random_request(rng)
-        bench.np_queue[5].append((CLS_NP, 1, request))
-        expected[5].append(completion_for(request, bench.bridge_id(5), 1))
-    start_count = len(bench.out[5])
-    await bench.wait_out(5, start_count + 20, limit=2000)
-    got = [dwords_of(cell, dwords) for _, dwords, cell in list(bench.out[5])[start_count:]]
-    assert got == expected[5][-20:], "completions of one queue out of order"
+        bench.np_queue[LAST].append((CLS_NP, 1, request))
+        expected[LAST].append(completion_for(request, bench.bridge_id(LAST), 1))
+    start_count = len(bench.out[LAST])
+    await bench.wait_out(LAST, start_count + 20, limit=2000)
+    got = [dwords_of(cell, dwords) for _, dwords, cell in list(bench.out[LAST])[start_count:]]
+    assert got == expected[LAST][-20:], "completions of one queue out of order"
     dut._log.info("order of one queue kept")
 
 
@@ -200,7 +201,7 @@ async def error_reporting(dut):
 async def terminated_messages(dut):
     """PME_TO_Ack gathering, slot power capture, congestion notices and dropped messages."""
     bench = await start(dut, seed=17, upstream=0,
-                        roles=[ROLE_UP] + [ROLE_ISW if p == 7 else ROLE_DOWN for p in range(1, NUM_PORTS)])
+                        roles=[ROLE_UP] + [ROLE_ISW if p == LAST else ROLE_DOWN for p in range(1, NUM_PORTS)])
     rng = bench.rng
     await enumerate_switch(bench)
     up = bench.upstream
@@ -208,7 +209,7 @@ async def terminated_messages(dut):
     pme_ack = [0x35000000, (up_id << 16) | 0x1B, 0, 0]
 
     # Gather PME_TO_Ack from every downstream port whose link is up
-    for down_port in (4, 9):
+    for down_port in (1, LAST - 1):
         bench.link_up[down_port] = 0
     bench.drive_static()
     since = len(bench.out[up])
@@ -238,12 +239,12 @@ async def terminated_messages(dut):
     # Capture Set_Slot_Power_Limit on the upstream port only
     value, scale = 0xA5, 2
     payload = (value << 24) | (scale << 16)
-    bench.p_queue[3].append((CLS_P, message(0x50, data=(0x11 << 24) | (1 << 16))))
+    bench.p_queue[LAST].append((CLS_P, message(0x50, data=(0x11 << 24) | (1 << 16))))
     bench.p_queue[up].append((CLS_P, message(0x50, data=payload)))
     await bench.idle(10)
     bench.models[up].set_bits(IDX_DEV_CAP, (value << 18) | (scale << 26))
     await read_check(bench, up, IDX_DEV_CAP, "slot power")
-    await read_check(bench, 3, IDX_DEV_CAP, "slot power on a downstream port")
+    await read_check(bench, LAST, IDX_DEV_CAP, "slot power on a downstream port")
     dut._log.info("slot power limit captured")
 
     # Pass Type 1 vendor-defined messages to the congestion unit and drop the rest
@@ -273,9 +274,9 @@ async def terminated_messages(dut):
 async def resets_and_link_control(dut):
     """Hot reset during core reset and Secondary Bus Reset, Link Disable, reset in mid-traffic."""
     roles = [ROLE_DOWN] * NUM_PORTS
-    roles[6] = ROLE_UP
-    roles[10] = ROLE_ISW
-    bench = await start(dut, seed=19, upstream=6, roles=roles)
+    roles[LAST - 1] = ROLE_UP
+    roles[0] = ROLE_ISW
+    bench = await start(dut, seed=19, upstream=LAST - 1, roles=roles)
     up = bench.upstream
     await ReadOnly()
     assert int(dut.o_hot_reset.value) == 0 and int(dut.o_link_disable.value) == 0
@@ -300,22 +301,22 @@ async def resets_and_link_control(dut):
     await enumerate_switch(bench)
 
     # Secondary Bus Reset of a downstream bridge resets its own link
-    await write(bench, 3, IDX_BRIDGE_CTL, 1 << 22)
+    await write(bench, 1, IDX_BRIDGE_CTL, 1 << 22)
     await ReadOnly()
-    assert int(dut.o_hot_reset.value) == 1 << 3, "SBR of bridge 3"
+    assert int(dut.o_hot_reset.value) == 1 << 1, "SBR of bridge 1"
     await RisingEdge(dut.i_clk)
-    await write(bench, 3, IDX_BRIDGE_CTL, 0)
+    await write(bench, 1, IDX_BRIDGE_CTL, 0)
     await ReadOnly()
     assert int(dut.o_hot_reset.value) == 0
     await RisingEdge(dut.i_clk)
 
     # Link Disable drives the port and is read-only on the upstream bridge
-    await write(bench, 12, IDX_LINK_CTL, 1 << 4)
+    await write(bench, LAST, IDX_LINK_CTL, 1 << 4)
     await write(bench, up, IDX_LINK_CTL, 1 << 4)
-    await read_check(bench, 12, IDX_LINK_CTL, "link disable")
+    await read_check(bench, LAST, IDX_LINK_CTL, "link disable")
     await read_check(bench, up, IDX_LINK_CTL, "link disable upstream")
     await ReadOnly()
-    assert int(dut.o_link_disable.value) == 1 << 12
+    assert int(dut.o_link_disable.value) == 1 << LAST
     await RisingEdge(dut.i_clk)
     dut._log.info("secondary bus reset and link disable drive their ports")
 
@@ -329,7 +330,7 @@ async def resets_and_link_control(dut):
     for port in range(NUM_PORTS):
         if port != up:
             bench.models[port].reset()
-    for port in (0, 12, NUM_PORTS - 1):
+    for port in (0, 1, LAST):
         await read_check(bench, port, IDX_BUS, "bridge below after SBR")
     await read_check(bench, up, IDX_BUS, "upstream bridge after its own SBR")
     dut._log.info("upstream secondary bus reset clears the bridges below")
@@ -380,7 +381,7 @@ async def resets_and_link_control(dut):
 @cocotb.test()
 async def msi_generation(dut):
     """Switch events raise MSI on the upstream bridge and link changes on the bridges below."""
-    bench = await start(dut, seed=23, upstream=4)
+    bench = await start(dut, seed=23, upstream=1)
     await enumerate_switch(bench)
     up = bench.upstream
 
@@ -418,18 +419,18 @@ async def msi_generation(dut):
     dut._log.info("switch event MSI sent with 32-bit and 64-bit addresses")
 
     # Link changes raise MSI on the downstream bridge that has it enabled
-    await write(bench, 9, 33, 0xFEE01000)
-    await write(bench, 9, 35, 0x0099)
-    await write(bench, 9, 32, 1 << 16)
+    await write(bench, LAST, 33, 0xFEE01000)
+    await write(bench, LAST, 35, 0x0099)
+    await write(bench, LAST, 32, 1 << 16)
     since = len(bench.out[up])
-    for port in (9, 11):
+    for port in (LAST, 2):
         bench.link_up[port] = 0
     bench.drive_static()
     await bench.idle(10)
-    bench.link_up[9] = 1
+    bench.link_up[LAST] = 1
     bench.drive_static()
     await bench.idle(10)
-    expected = [msi(9, 0xFEE01000, 0x0099)] * 2
+    expected = [msi(LAST, 0xFEE01000, 0x0099)] * 2
     assert posted_out(bench, up, since) == expected, "link change MSI"
     bench.link_up = [1] * NUM_PORTS
     bench.drive_static()

@@ -1,4 +1,5 @@
 """Management register tests against the register map."""
+import os
 import random
 
 import cocotb
@@ -6,11 +7,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-NUM_PORTS = 16
-NUM_PLANES = 4
+# Sizes of the harness, the full size unless the run sets smaller ones
+NUM_PORTS = int(os.environ.get("NUM_PORTS", "16"))
+NUM_PLANES = int(os.environ.get("NUM_PLANES", "4"))
 NUM_VCS = 2
 
 ROLE_DOWN, ROLE_UP, ROLE_ISW = 0, 1, 2
+EVENT_MASK = ((1 << NUM_PLANES) - 1) | 0x70 | (((1 << NUM_PORTS) - 1) << 16)
+ROLE_MASK = (1 << (2 * NUM_PORTS)) - 1
 
 # Name, offset, access, reset, mask of defined bits
 REGISTERS = [
@@ -36,9 +40,9 @@ REGISTERS = [
     ("NOTICE_GLOBAL_INTERVAL", 0x0064, "RW", 64, 0xFFFF),
     ("NOTICE_VENDOR_ID", 0x0068, "RW", 0, 0xFFFF),
     ("VC_WEIGHT", 0x006C, "RW", 0x11, 0xFF),
-    ("EVENT_STATUS", 0x0080, "W1C", 0, 0xFFFF007F),
-    ("EVENT_ENABLE", 0x0084, "RW", 0, 0xFFFF007F),
-    ("EVENT_PENDING", 0x0088, "RO", 0, 0xFFFF007F),
+    ("EVENT_STATUS", 0x0080, "W1C", 0, EVENT_MASK),
+    ("EVENT_ENABLE", 0x0084, "RW", 0, EVENT_MASK),
+    ("EVENT_PENDING", 0x0088, "RO", 0, EVENT_MASK),
     ("ERRLOG_COUNT", 0x00A0, "RO", 0, 0x1F),
     ("ERRLOG_OVERFLOW", 0x00A4, "RO", 0, 0xFFFF),
     ("ERRLOG_CTRL", 0x00A8, "WO", 0, 0x3),
@@ -192,7 +196,7 @@ async def reset_values(dut):
             await bench.expect(0x1000 + 0x20 * port + word, 0, f"stats {port}+{word:#x}")
     await ReadOnly()
     cfg = decode_cfg(int(dut.o_cfg_bits.value))
-    expected = {"plane_enable": 0xF, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 32,
+    expected = {"plane_enable": (1 << NUM_PLANES) - 1, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 32,
                 "pair_limit": 64, "cong_threshold": 256, "cong_hysteresis": 64,
                 "flag_threshold": 4, "flag_hysteresis": 2, "notice_interval": 1024,
                 "notice_global_interval": 64, "notice_vendor_id": 0, "vc_weight": 0x11,
@@ -326,8 +330,9 @@ async def events_and_interrupt(dut):
             await bench.write(status_offset, value, strobe)
             model &= ~(value & strobe_mask(strobe))
         else:
-            enable = rng.getrandbits(32) & 0xFFFF007F
+            enable = rng.getrandbits(32) & EVENT_MASK
             await bench.write(enable_offset, enable)
+        model &= EVENT_MASK
         await bench.expect(status_offset, model, f"EVENT_STATUS step {step}")
         await bench.expect(pending_offset, model & enable, f"EVENT_PENDING step {step}")
         await ReadOnly()
@@ -575,6 +580,7 @@ async def core_reset_latches_roles(dut):
     latched = latch_roles(1)
     latched_map = 0
     for roles in cases:
+        roles &= ROLE_MASK
         tc_map = rng.getrandbits(8)
         await bench.write(REG["ROLE"][0], roles)
         await bench.write(REG["TC_VC"][0], tc_map)
@@ -596,7 +602,7 @@ async def core_reset_latches_roles(dut):
             f"ROLE_ACTIVE 0x{rdata:08x}, expected 0x{active:08x} for roles 0x{roles:08x}"
         await bench.expect(REG["UPSTREAM"][0], upstream | (error << 8), f"UPSTREAM for 0x{roles:08x}")
         await bench.expect(REG["TC_VC_ACTIVE"][0], tc_map, "TC_VC_ACTIVE after core reset")
-        await bench.expect(REG["ROLE"][0], roles, "ROLE kept through core reset")
+        await bench.expect(REG["ROLE"][0], roles & ROLE_MASK, "ROLE kept through core reset")
         await ReadOnly()
         cfg = decode_cfg(int(dut.o_cfg_bits.value))
         assert cfg["role"] == active and cfg["upstream_port"] == upstream and cfg["tc_vc"] == tc_map
