@@ -105,6 +105,6 @@ The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, w
    * - ``event_msi_requests``
      - One ``o_event_msi`` pulse per newly pending enabled event, none for a disabled or already pending event.
    * - ``management_reset_alone``
-     - Reset in the middle of a transfer, ``o_pready`` and ``o_irq`` low during it, settings restored, latched fields kept, the held transfer completing, and an access in the first cycle after release.
+     - Reset in the middle of a transfer and of traffic, ``o_pready`` and ``o_irq`` low during it, settings restored, latched fields kept, the held transfer completing, exactly the TLPs presented after release counted, errors presented during reset not logged, and an access in the first cycle after release.
    * - ``core_reset_latches_roles``
      - Fifteen role and map patterns (none, one, several upstream ports, reserved codes, random) latched only by a core reset, with a read in the first cycle after it.

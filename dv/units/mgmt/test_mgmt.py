@@ -517,6 +517,20 @@ async def management_reset_alone(dut):
     assert int(dut.o_irq.value) == 1, "no interrupt before the reset"
     await RisingEdge(dut.i_clk)
 
+    # Keep one TLP a cycle arriving on port 0 through the reset
+    traffic = {"on": True, "counted": 0}
+
+    async def count_traffic():
+        while traffic["on"]:
+            await FallingEdge(dut.i_clk)
+            dut.i_rx_stat_bits.value = 1 << 10
+            await RisingEdge(dut.i_clk)
+            traffic["counted"] = traffic["counted"] + 1 if int(dut.i_mgmt_rst_n.value) else 0
+        await FallingEdge(dut.i_clk)
+        dut.i_rx_stat_bits.value = 0
+
+    traffic_task = cocotb.start_soon(count_traffic())
+
     # Reset the management block in the middle of a transfer
     await FallingEdge(dut.i_clk)
     dut.i_psel.value = 1
@@ -525,7 +539,10 @@ async def management_reset_alone(dut):
     await FallingEdge(dut.i_clk)
     dut.i_penable.value = 1
     dut.i_mgmt_rst_n.value = 0
-    for _ in range(4):
+    dut.i_err_valid.value = 1
+    for cycle in range(4):
+        if cycle == 3:
+            dut.i_err_valid.value = 0
         await ReadOnly()
         assert int(dut.o_pready.value) == 0, "o_pready high during management reset"
         assert int(dut.o_irq.value) == 0, "o_irq high during management reset"
@@ -551,6 +568,17 @@ async def management_reset_alone(dut):
     dut.i_psel.value = 0
     dut.i_penable.value = 0
     dut._log.info("held transfer completed %d cycles after release", waits)
+
+    # Only the traffic after the release is counted, and errors during reset are not logged
+    for _ in range(20):
+        await RisingEdge(dut.i_clk)
+    traffic["on"] = False
+    await traffic_task
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    await bench.expect(0x1000, traffic["counted"], "RX_TLPS of port 0 after the reset")
+    await bench.expect(REG["ERRLOG_COUNT"][0], 0, "errors presented during reset")
+    dut._log.info("%d TLPs counted after release, none during the reset", traffic["counted"])
 
     # Access in the first cycle after a management reset
     await FallingEdge(dut.i_clk)
