@@ -37,7 +37,9 @@ Running the tests
    TEST_DIR=dv/units/top SEED=1 tools/cocotb_sim.sh verilator tb_switch \
        dv/units/top/files.f tb.test_traffic build/tb/verilator/test_traffic
 
-Set ``COCOTB_TEST_FILTER`` to a test name to run one test. The seed sets every random choice of the testbench.
+Set ``COCOTB_TEST_FILTER`` to a test name to run one test. The seed sets every random choice of the testbench. To start the design from a random state on the simulator, set ``RANDOM_INIT_MODULE=ins_switch``.
+
+Every test configures the bridges itself through the upstream port: bus numbers (upstream bus 1, internal bus 2, secondary bus 0x10 + p for downstream port p), a 16 MB memory window at 0x4000_0000 + p × 16 MB and a 4 GB prefetchable window at (p + 1) × 2\ :sup:`36` per downstream port, Memory Space and Bus Master enables, and a Max_Payload_Size of 256 bytes. Host memory lies at 0x8000_0000, outside the upstream bridge's windows. The configuration writes are pipelined, and the reference model learns the bridge registers by snooping them, so a test that programs the bridges differently needs no change to the model.
 
 Checkers
 --------
