@@ -102,6 +102,8 @@ The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, w
      - 300 random pushes, pops by ``ERRLOG_HDR3`` and by ``ERRLOG_CTRL``, overflow count and event, overflow clear, pop of an empty log.
    * - ``statistics``
      - 600 cycles of random counts on every port, clear, and wrapping and saturation from counters preloaded near their limits.
+   * - ``c_header_offsets``
+     - Offsets and field masks of ``sw/ins_regs.h`` against the register model.
    * - ``event_msi_requests``
      - One ``o_event_msi`` pulse per newly pending enabled event, none for a disabled or already pending event.
    * - ``management_reset_alone``

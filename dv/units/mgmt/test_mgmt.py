@@ -670,3 +670,29 @@ async def event_msi_requests(dut):
     assert len(pulses) == 2, "no request after the event was cleared"
     counter.cancel()
     dut._log.info("MSI requests follow newly pending enabled events")
+
+
+@cocotb.test()
+async def c_header_offsets(dut):
+    """The C register header gives the same offsets and field positions as the register map."""
+    import pathlib
+    import re
+
+    header = pathlib.Path(__file__).resolve().parents[3] / "sw" / "ins_regs.h"
+    defines = {}
+    for line in header.read_text().splitlines():
+        match = re.match(r"#define\s+INS_(\w+)\s+\(?0x([0-9A-Fa-f]+)u\)?\s*$", line)
+        if match:
+            defines[match.group(1)] = int(match.group(2), 16)
+    for name, offset, _access, _reset, _mask in REGISTERS:
+        if name.startswith("ERRLOG_HDR"):
+            continue
+        assert defines.get(name) == offset, f"{name}: header 0x{defines.get(name, -1):x}, map 0x{offset:x}"
+    assert defines["ID_VALUE"] == REG["ID"][2]
+    assert defines["UPSTREAM_ERROR_MASK"] == 1 << 8
+    assert defines["EVENT_DISABLE_REFUSED_MASK"] == 1 << 4
+    assert defines["EVENT_ERROR_LOGGED_MASK"] == 1 << 5
+    assert defines["EVENT_LOG_OVERFLOW_MASK"] == 1 << 6
+    assert defines["ERRLOG_INFO_PORT_MASK"] == 0xF00 and defines["ERRLOG_INFO_KIND_MASK"] == 0x70000
+    assert defines["STATS_TX_DROPS"] == 0x18
+    dut._log.info("%d header offsets agree with the register map", len(REGISTERS) - 4)
