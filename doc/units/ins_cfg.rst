@@ -286,7 +286,7 @@ Not implemented
 Verification
 ------------
 
-The unit tests are ``dv/units/cfg/test_cfg.py`` and ``dv/units/cfg/test_cfg_err.py`` on the harness ``tb_cfg.sv``. Expected completions, register values, status bits and messages come from a Python model in ``cfg_bench.py`` typed from this page. ``make test`` runs both on the simulator and on Verilator at 16 ports. Run with ``tools/cocotb_sim.sh``, the command ``make test`` uses, every test passed on both at seed 1. Both modules also passed on both simulators at 4 ports, run by hand with ``NUM_PORTS=4`` in the environment and ``-GNUM_PORTS=4`` as an extra argument of ``tools/cocotb_sim.sh``; ``make test`` does not run that size.
+The unit tests are ``dv/units/cfg/test_cfg.py`` and ``dv/units/cfg/test_cfg_err.py`` on the harness ``tb_cfg.sv``. Expected completions, register values, status bits and messages come from a Python model in ``cfg_bench.py`` typed from this page. ``make test`` runs both on the simulator and on Verilator at 16 ports. Run with ``tools/cocotb_sim.sh``, the command ``make test`` uses, every test passed on both at seed 1. Both modules also passed on both simulators at 4 ports, run by hand with ``NUM_PORTS=4`` in the environment and ``-GNUM_PORTS=4`` as an extra argument of ``tools/cocotb_sim.sh``; ``make test`` does not run that size. The two modules also passed on the simulator from a random initial state of ``ins_cfg`` (``RANDOM_INIT_MODULE=ins_cfg``, seeds 3 and 5), also run by hand.
 
 .. list-table::
    :header-rows: 1

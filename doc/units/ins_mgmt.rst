@@ -82,7 +82,7 @@ The statistics are 96 counters of 32 bits, six per port (``ins_mgmt_counter``). 
 Verification
 ------------
 
-The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, which flattens the unpacked ports. It drives the bus with cocotbext-apb's ``ApbMaster`` and checks against a register model typed from the register map. ``make test`` runs it on the simulator and on Verilator at 16 ports and 4 planes. Run with ``tools/cocotb_sim.sh``, the command ``make test`` uses, every test passed on both at seed 1. It also passed on both at 4 ports and 2 planes, run by hand with ``NUM_PORTS=4 NUM_PLANES=2`` in the environment and the matching ``-G`` arguments to ``tools/cocotb_sim.sh``; ``make test`` does not run that size.
+The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, which flattens the unpacked ports. It drives the bus with cocotbext-apb's ``ApbMaster`` and checks against a register model typed from the register map. ``make test`` runs it on the simulator and on Verilator at 16 ports and 4 planes. Run with ``tools/cocotb_sim.sh``, the command ``make test`` uses, every test passed on both at seed 1. It also passed on both at 4 ports and 2 planes, run by hand with ``NUM_PORTS=4 NUM_PLANES=2`` in the environment and the matching ``-G`` arguments to ``tools/cocotb_sim.sh``; ``make test`` does not run that size. It also passed on the simulator from a random initial state of ``ins_mgmt`` (``RANDOM_INIT_MODULE=ins_mgmt``, seed 3), also run by hand.
 
 .. list-table::
    :header-rows: 1
