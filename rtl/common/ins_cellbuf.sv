@@ -78,15 +78,32 @@ module ins_cellbuf
   logic [      DATA_W-1:0] ram_wdata      [ BANKS];
   logic [      DATA_W-1:0] ram_rdata      [ BANKS];
 
+  // Find the lowest set bit with a tree of muxes, one level per index bit
+  function automatic logic [INDEX_W-1:0] lowest_set(input logic [BANK_DEPTH-1:0] vec);
+    logic [BANK_DEPTH-1:0] any;
+    logic [   INDEX_W-1:0] index[BANK_DEPTH];
+    any = vec;
+    for (int i = 0; i < BANK_DEPTH; i++) begin
+      index[i] = '0;
+    end
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int n = 0; n < (BANK_DEPTH >> (level + 1)); n++) begin
+        if (any[2*n]) begin
+          index[n] = index[2*n];
+        end else begin
+          index[n]        = index[2*n+1];
+          index[n][level] = 1'b1;
+        end
+        any[n] = any[2*n] | any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // Find the lowest free cell of every bank
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      first_free[b] = '0;
-      for (int i = BANK_DEPTH - 1; i >= 0; i--) begin
-        if (free_map_r[b][i]) begin
-          first_free[b] = INDEX_W'(unsigned'(i));
-        end
-      end
+      first_free[b] = lowest_set(free_map_r[b]);
     end
   end
 
@@ -186,12 +203,11 @@ module ins_cellbuf
   // Count frees per bank
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_freed[b] = '0;
+      logic [FREES-1:0] hits;
       for (int f = 0; f < FREES; f++) begin
-        if (i_free_valid[f] && (i_free_addr[f][ADDR_W-1:INDEX_W] == BANK_W'(unsigned'(b)))) begin
-          bank_freed[b] = bank_freed[b] + 1'b1;
-        end
+        hits[f] = i_free_valid[f] && (i_free_addr[f][ADDR_W-1:INDEX_W] == BANK_W'(unsigned'(b)));
       end
+      bank_freed[b] = FREE_SUM_W'($countones(hits));
     end
   end
 
@@ -302,6 +318,8 @@ module ins_cellbuf
   end
 
   // Counts
+  a_depth_power_of_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (BANK_DEPTH & (BANK_DEPTH - 1)) == 0);
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_free_r) <= BANKS * BANK_DEPTH);
 `endif

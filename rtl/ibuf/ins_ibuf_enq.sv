@@ -63,11 +63,11 @@ module ins_ibuf_enq
 
   // Pending TLPs in arrival order
   logic      [           1:0] pend_push;
-  logic      [    PEND_W-1:0] pend_in        [       2];
-  logic      [    PEND_W-1:0] pend_out       [       2];
+  logic      [    PEND_W-1:0] pend_in             [       2];
+  logic      [    PEND_W-1:0] pend_out            [       2];
   logic      [           1:0] pend_pop_count;
   logic      [PEND_CNT_W-1:0] pend_count;
-  pending_t                   head           [       2];
+  pending_t                   head                [       2];
 
   // Fan-out of the head broadcast
   logic                       fan_active_r;
@@ -85,11 +85,19 @@ module ins_ibuf_enq
   logic      [DESC_TAG_W-1:0] tag_high;
   logic                       tag_any;
   logic                       tag_two;
+  logic      [DESC_TAG_W-1:0] cand_low_r;
+  logic      [DESC_TAG_W-1:0] cand_low_nxt;
+  logic      [DESC_TAG_W-1:0] cand_high_r;
+  logic      [DESC_TAG_W-1:0] cand_high_nxt;
+  logic                       cand_low_valid_r;
+  logic                       cand_low_valid_nxt;
+  logic                       cand_high_valid_r;
+  logic                       cand_high_valid_nxt;
 
   // Enqueue decisions
   logic      [  NUM_SEGS-1:0] take;
-  voq_desc_t                  enq_nxt        [NUM_SEGS];
-  voq_desc_t                  enq_r          [NUM_SEGS];
+  voq_desc_t                  enq_nxt             [NUM_SEGS];
+  voq_desc_t                  enq_r               [NUM_SEGS];
 
   // Queue forwarded and broadcast TLPs
   always_comb begin
@@ -130,23 +138,62 @@ module ins_ibuf_enq
   assign head[0] = pending_t'(pend_out[0]);
   assign head[1] = pending_t'(pend_out[1]);
 
-  // Find a free tag from each end
+  // Find the lowest or highest set bit with a tree of muxes
+  function automatic logic [DESC_TAG_W-1:0] find_set(input logic [TAGS-1:0] vec, input logic high);
+    logic [      TAGS-1:0] any;
+    logic [DESC_TAG_W-1:0] index[TAGS];
+    any = vec;
+    for (int i = 0; i < TAGS; i++) begin
+      index[i] = '0;
+    end
+    for (int level = 0; level < DESC_TAG_W; level++) begin
+      for (int n = 0; n < (TAGS >> (level + 1)); n++) begin
+        if ((high && any[2*n+1]) || (!high && !any[2*n])) begin
+          index[n]        = index[2*n+1];
+          index[n][level] = 1'b1;
+        end else begin
+          index[n] = index[2*n];
+        end
+        any[n] = any[2*n] | any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // Pick the next two candidate tags a cycle ahead, leaving out the current ones
   always_comb begin
-    tag_low  = '0;
-    tag_high = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
-      if (tag_free_r[t]) begin
-        tag_low = DESC_TAG_W'(unsigned'(t));
-      end
+    logic [TAGS-1:0] avail;
+    avail = tag_free_r;
+    if (cand_low_valid_r) begin
+      avail[cand_low_r] = 1'b0;
     end
-    for (int t = 0; t < TAGS; t++) begin
-      if (tag_free_r[t]) begin
-        tag_high = DESC_TAG_W'(unsigned'(t));
-      end
+    if (cand_high_valid_r) begin
+      avail[cand_high_r] = 1'b0;
     end
-    tag_any = (tag_free_r != '0);
-    tag_two = tag_any && (tag_low != tag_high);
+    cand_low_nxt        = find_set(avail, 1'b0);
+    cand_high_nxt       = find_set(avail, 1'b1);
+    cand_low_valid_nxt  = (avail != '0);
+    cand_high_valid_nxt = (avail != '0) && (cand_low_nxt != cand_high_nxt);
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_low_r        <= '0;
+      cand_high_r       <= '0;
+      cand_low_valid_r  <= 1'b0;
+      cand_high_valid_r <= 1'b0;
+    end else begin
+      cand_low_r        <= cand_low_nxt;
+      cand_high_r       <= cand_high_nxt;
+      cand_low_valid_r  <= cand_low_valid_nxt;
+      cand_high_valid_r <= cand_high_valid_nxt;
+    end
+  end
+
+  assign tag_low  = cand_low_r;
+  assign tag_high = cand_high_r;
+  assign tag_any  = cand_low_valid_r;
+  assign tag_two  = cand_low_valid_r && cand_high_valid_r;
 
   // Pick the next destination of a broadcast
   always_comb begin
@@ -282,6 +329,11 @@ module ins_ibuf_enq
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(pend_count) + int'(i_valid[0]) + int'(i_valid[1]) <= PENDING_DEPTH);
+  a_tag_low_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take[0] |-> tag_free_r[tag_low]);
+  a_tag_high_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take[1] |-> (tag_free_r[tag_high] && (tag_high != tag_low)));
   a_bcast_has_destination :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take[0] && head[0].bcast) |-> (fan_mask != '0));

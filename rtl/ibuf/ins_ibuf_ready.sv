@@ -109,7 +109,7 @@ module ins_ibuf_ready
     end
   end
 
-  // Gather the link writes, at most one per push lane
+  // Gather the link writes with an OR, since at most one list writes per push lane
   always_comb begin
     link_we = '0;
     link_addr[0] = '0;
@@ -117,10 +117,8 @@ module ins_ibuf_ready
     for (int k = 0; k < NUM_PLANES; k++) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         for (int p = 0; p < NUM_SEGS; p++) begin
-          if (list_link_we[k][e][p]) begin
-            link_we[p]   = 1'b1;
-            link_addr[p] = list_link_addr[k][e][p];
-          end
+          link_we[p] = link_we[p] | list_link_we[k][e][p];
+          link_addr[p] = link_addr[p] | ({DESC_TAG_W{list_link_we[k][e][p]}} & list_link_addr[k][e][p]);
         end
       end
     end
