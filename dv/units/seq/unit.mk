@@ -1,0 +1,2 @@
+UNIT_TOP := tb_seq
+UNIT_TESTS := test_seq
