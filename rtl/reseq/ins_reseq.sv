@@ -39,7 +39,13 @@ module ins_reseq
   localparam int PLACE_MARGIN = (NUM_PLANES - 1) * BANK_DEPTH + BANKS - NUM_PLANES + 2;
   localparam int SPARE_CELLS = RESEQ_CELLS - PLACE_MARGIN - NUM_PORTS * RESEQ_FLOOR;
   localparam int SHARED_CELLS = (SPARE_CELLS < RESEQ_SHARED) ? SPARE_CELLS : RESEQ_SHARED;
-  localparam int CLASS_CAP = SHARED_CELLS / 2;
+
+  // Cap each (VC, class) so that the other five caps leave room for its largest TLP
+  localparam int NP_CELLS = 2;
+  localparam int NP_CAP = NP_CELLS;
+  localparam int DATA_CAP_P = (SHARED_CELLS - 2 * NP_CAP - MAX_TLP_CELLS) / 3;
+  localparam int DATA_CAP_NP = (SHARED_CELLS - NP_CAP - NP_CELLS) / 4;
+  localparam int DATA_CAP = (DATA_CAP_P < DATA_CAP_NP) ? DATA_CAP_P : DATA_CAP_NP;
 
   // Registered plane cells
   cell_t                             cell_r        [    NUM_PLANES];
@@ -67,6 +73,7 @@ module ins_reseq
 
   // Between the parts
   logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic         [      RELEASES-1:0] rel_valid;
   logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
   cell_meta_t                        rel_meta      [      RELEASES];
@@ -152,19 +159,21 @@ module ins_reseq
   ins_reseq_resv #(
       .NUM_PORTS   (NUM_PORTS),
       .SHARED_CELLS(SHARED_CELLS),
-      .CLASS_CAP   (CLASS_CAP),
+      .DATA_CAP    (DATA_CAP),
+      .NP_CAP      (NP_CAP),
       .RETURNS     (CELLS_PER_BEAT),
       .RELEASES    (RELEASES)
   ) u_resv (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_resv_req (i_resv_req),
-      .o_resv_rsp (o_resv_rsp),
-      .i_next_seq (next_seq),
-      .i_ret_valid(done_valid),
-      .i_ret_meta (done_meta),
-      .i_rel_valid(rel_valid),
-      .i_rel_meta (rel_meta)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_resv_req  (i_resv_req),
+      .o_resv_rsp  (o_resv_rsp),
+      .i_next_seq  (next_seq),
+      .i_ret_valid (done_valid),
+      .i_ret_meta  (done_meta),
+      .o_next_grant(next_grant),
+      .i_rel_valid (rel_valid),
+      .i_rel_meta  (rel_meta)
   );
 
   ins_reseq_order #(
@@ -184,6 +193,7 @@ module ins_reseq
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
       .o_rel_meta  (rel_meta),
+      .i_next_grant(next_grant),
       .o_next_seq  (next_seq)
   );
 

@@ -31,6 +31,9 @@ module ins_reseq_order
     output logic       [  SLOT_W-1:0] o_rel_slot [RELEASES],
     output cell_meta_t                o_rel_meta [RELEASES],
 
+    // Next sequence number to grant per stream
+    input logic [SEQ_W-1:0] i_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
+
     // Next sequence number to release per stream, the frontier for posted
     output logic [SEQ_W-1:0] o_next_seq[NUM_PORTS][NUM_VCS][NUM_CLASSES]
 );
@@ -95,6 +98,14 @@ module ins_reseq_order
   logic       [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
+  // Barrier checkpoint per source and VC
+  logic       [      SEQ_W-1:0] cp_posted_r   [ NUM_PORTS] [    NUM_VCS];
+  logic       [      SEQ_W-1:0] cp_posted_nxt [ NUM_PORTS] [    NUM_VCS];
+  logic       [      SEQ_W-1:0] cp_seq_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [      SEQ_W-1:0] cp_seq_nxt    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [      SEQ_W-1:0] met_upto_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [      SEQ_W-1:0] met_upto_nxt  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+
   // Arbitration state
   pick_t                        commit_r      [   NUM_VCS] [NUM_CLASSES];
   pick_t                        commit_nxt    [   NUM_VCS] [NUM_CLASSES];
@@ -104,8 +115,6 @@ module ins_reseq_order
   logic       [        Q_W-1:0] rel_ptr_nxt;
   pop_t                         pop_r         [  RELEASES];
   pop_t                         pop_nxt       [  RELEASES];
-  logic       [     SLOT_W-1:0] sweep_r;
-  logic                         sweep_hit;
 
   // Arrivals
   logic       [     KIND_W-1:0] comp_kind     [NUM_PLANES];
@@ -259,29 +268,12 @@ module ins_reseq_order
     end
   end
 
-  // Sweep the table for barriers met behind a list head
-  always_comb begin
-    // Only some metadata fields are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    cell_meta_t meta;
-    /* verilator lint_on UNUSEDSIGNAL */
-    meta = slot_meta_r[sweep_r];
-    sweep_hit = slot_valid_r[sweep_r] && (meta.cls != CLS_P) &&
-        reached(frontier_r[meta.src[IDX_W-1:0]][meta.vc], meta.barrier);
-  end
-
   // Keep the TLP table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
       slot_met_r   <= '0;
-      sweep_r      <= '0;
     end else begin
-      sweep_r <= sweep_r + 1'b1;
-      if (sweep_hit) begin
-        slot_met_r[sweep_r] <= 1'b1;
-      end
-
       for (int j = 0; j < RELEASES; j++) begin
         if (pop_r[j].valid) begin
           slot_valid_r[pop_r[j].slot] <= 1'b0;
@@ -330,10 +322,12 @@ module ins_reseq_order
             case (kd)
               int'(CLS_P): ok = (head_r[s][v][kd][k].seq == frontier_r[s][v]);
               int'(CLS_NP):
-              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_NP]) && head_r[s][v][kd][k].met;
+              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_NP]) &&
+                   (head_r[s][v][kd][k].met || (met_upto_r[s][v][CLS_NP] != class_seq_r[s][v][CLS_NP]));
               int'(CLS_CPL):
               ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_CPL]) &&
-                   (head_r[s][v][kd][k].met || head_r[s][v][kd][k].ro);
+                   (head_r[s][v][kd][k].met || head_r[s][v][kd][k].ro ||
+                    (met_upto_r[s][v][CLS_CPL] != class_seq_r[s][v][CLS_CPL]));
               default: ok = 1'b1;
             endcase
             eligible[s][v][kd][k] = list_valid_r[s][v][kd][k] && !popping && ok;
@@ -515,6 +509,7 @@ module ins_reseq_order
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        logic             closed;
         logic [ SKIP-1:0] done;
         logic [WIN_W-1:0] base;
         int               steps;
@@ -553,6 +548,21 @@ module ins_reseq_order
             class_seq_nxt[s][v][c] = class_seq_r[s][v][c] + 1'b1;
           end
         end
+
+        // Close the checkpoint once F has reached it, and take a new one
+        closed = reached(frontier_r[s][v], cp_posted_r[s][v]);
+        cp_posted_nxt[s][v] = closed ? i_next_grant[s][v][CLS_P] : cp_posted_r[s][v];
+        cp_seq_nxt[s][v] = cp_seq_r[s][v];
+        met_upto_nxt[s][v] = met_upto_r[s][v];
+        for (int c = 1; c < NUM_CLASSES; c++) begin
+          if (closed) begin
+            cp_seq_nxt[s][v][c] = i_next_grant[s][v][c];
+            met_upto_nxt[s][v][c] = reached(cp_seq_r[s][v][c], class_seq_nxt[s][v][c]) ?
+                cp_seq_r[s][v][c] : class_seq_nxt[s][v][c];
+          end else if (met_upto_r[s][v][c] == class_seq_r[s][v][c]) begin
+            met_upto_nxt[s][v][c] = class_seq_nxt[s][v][c];
+          end
+        end
       end
     end
   end
@@ -584,9 +594,12 @@ module ins_reseq_order
       for (int s = 0; s < NUM_PORTS; s++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           frontier_r[s][v] <= '0;
-          window_r[s][v]   <= '0;
+          cp_posted_r[s][v] <= '0;
+          window_r[s][v] <= '0;
           for (int c = 0; c < NUM_CLASSES; c++) begin
             class_seq_r[s][v][c] <= '0;
+            cp_seq_r[s][v][c]    <= '0;
+            met_upto_r[s][v][c]  <= '0;
           end
           for (int kd = 0; kd < KINDS; kd++) begin
             list_valid_r[s][v][kd] <= '0;
@@ -601,6 +614,9 @@ module ins_reseq_order
       frontier_r   <= frontier_nxt;
       window_r     <= window_nxt;
       class_seq_r  <= class_seq_nxt;
+      cp_posted_r  <= cp_posted_nxt;
+      cp_seq_r     <= cp_seq_nxt;
+      met_upto_r   <= met_upto_nxt;
       list_valid_r <= list_valid_nxt;
     end
   end

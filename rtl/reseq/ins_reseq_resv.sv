@@ -4,7 +4,8 @@ module ins_reseq_resv
 #(
     parameter  int NUM_PORTS    = MAX_PORTS,
     parameter  int SHARED_CELLS = 67,
-    parameter  int CLASS_CAP    = 33,
+    parameter  int DATA_CAP     = 13,
+    parameter  int NP_CAP       = 2,
     parameter  int RETURNS      = 4,
     parameter  int RELEASES     = 2,
     localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
@@ -25,6 +26,9 @@ module ins_reseq_resv
     // Space returned once a TLP has left the buffer
     input logic       [RETURNS-1:0] i_ret_valid,
     input cell_meta_t               i_ret_meta [RETURNS],
+
+    // Next sequence number to grant per stream
+    output logic [SEQ_W-1:0] o_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
     // TLPs released this cycle
     input logic       [RELEASES-1:0] i_rel_valid,
@@ -59,6 +63,8 @@ module ins_reseq_resv
   logic      [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   deny_t                     deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   deny_t                     deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic      [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic      [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   claim_t                    claim_r         [  NUM_VCS] [NUM_CLASSES];
   claim_t                    claim_nxt       [  NUM_VCS] [NUM_CLASSES];
   logic      [    IDX_W-1:0] rr_ptr_r;
@@ -106,12 +112,18 @@ module ins_reseq_resv
     return {found, idx};
   endfunction
 
+  // Cap of the shared cells one (VC, class) may hold
+  function automatic logic [POOL_W-1:0] cap_of(input tlp_class_e cls);
+    return (cls == CLS_NP) ? POOL_W'(NP_CAP) : POOL_W'(DATA_CAP);
+  endfunction
+
   // Check one shared-pool candidate against the pool, its cap and the claimants
   function automatic logic shared_fits(
       input logic [NCELLS_W-1:0] ncells, input logic claimant, input logic [POOL_W-1:0] extra_total,
       input logic [POOL_W-1:0] extra_class, input logic [POOL_W-1:0] used_total,
       input logic [POOL_W-1:0] used_class, input logic claim_valid,
-      input logic [NCELLS_W-1:0] claim_cells, input logic [CLAIM_W-1:0] all_claims);
+      input logic [NCELLS_W-1:0] claim_cells, input logic [CLAIM_W-1:0] all_claims,
+      input logic [POOL_W-1:0] cap);
     logic [POOL_W+1:0] need_total;
     logic [POOL_W+1:0] need_class;
     need_total = (POOL_W + 2)'(used_total) + (POOL_W + 2)'(extra_total) +
@@ -124,7 +136,7 @@ module ins_reseq_resv
         need_class = need_class + (POOL_W + 2)'(claim_cells);
       end
     end
-    return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(CLASS_CAP));
+    return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(cap));
   endfunction
 
   // Register the requests
@@ -221,7 +233,9 @@ module ins_reseq_resv
       class_used_r[vc1][cls1],
       claim_r[vc1][cls1].valid,
       claim_r[vc1][cls1].ncells,
-      claim_total
+      claim_total,
+      cap_of(
+        cls1)
     );
     extra_total = fit1 ? POOL_W'(req_r[pick1].ncells) : '0;
     extra_class = (fit1 && (vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
@@ -234,7 +248,9 @@ module ins_reseq_resv
       class_used_r[vc2][cls2],
       claim_r[vc2][cls2].valid,
       claim_r[vc2][cls2].ncells,
-      claim_total
+      claim_total,
+      cap_of(
+        cls2)
     );
   end
 
@@ -257,6 +273,7 @@ module ins_reseq_resv
     floor_used_nxt  = floor_used_r;
     outstanding_nxt = outstanding_r;
     deny_nxt        = deny_r;
+    next_grant_nxt  = next_grant_r;
     claim_nxt       = claim_r;
     rr_ptr_nxt      = rr_ptr_r;
 
@@ -270,6 +287,7 @@ module ins_reseq_resv
       if (granted[i]) begin
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
         deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
+        next_grant_nxt[i][req.vc][req.cls]  = req.seq + 1'b1;
         if (granted_shared[i]) begin
           shared_used_nxt = shared_used_nxt + POOL_W'(req.ncells);
           class_used_nxt[req.vc][req.cls] = class_used_nxt[req.vc][req.cls] + POOL_W'(req.ncells);
@@ -346,6 +364,8 @@ module ins_reseq_resv
     end
   end
 
+  assign o_next_grant = next_grant_r;
+
   // Build the answers
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -370,6 +390,7 @@ module ins_reseq_resv
           for (int c = 0; c < NUM_CLASSES; c++) begin
             outstanding_r[i][v][c] <= '0;
             deny_r[i][v][c]        <= '0;
+            next_grant_r[i][v][c]  <= '0;
           end
         end
       end
@@ -385,6 +406,7 @@ module ins_reseq_resv
       floor_used_r  <= floor_used_nxt;
       outstanding_r <= outstanding_nxt;
       deny_r        <= deny_nxt;
+      next_grant_r  <= next_grant_nxt;
       class_used_r  <= class_used_nxt;
       claim_r       <= claim_nxt;
       rsp_d_r       <= rsp_now;
@@ -408,8 +430,9 @@ module ins_reseq_resv
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_cap
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
       a_class_cap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        class_used_r[v][c] <= POOL_W'(CLASS_CAP));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) class_used_r[v][c] <= cap_of(
+          tlp_class_e'(c)
+      ));
     end
   end
   a_shared_limit :

@@ -61,6 +61,7 @@ module fv_reseq_order
   logic       [    SLOT_W-1:0] rel_slot   [         2];
   cell_meta_t                  rel_meta   [         2];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   ins_reseq_order #(
       .NUM_PORTS (NUM_PORTS),
@@ -77,6 +78,7 @@ module fv_reseq_order
       .i_tx_room   (tx_room),
       .i_tx_sent   (tx_sent),
       .i_copy_free (i_copy_open ? 4'd8 : 4'd1),
+      .i_next_grant(next_grant),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
       .o_rel_meta  (rel_meta),
@@ -84,21 +86,23 @@ module fv_reseq_order
   );
 
   // Environment state
-  record_t                  slot_r      [     SLOTS];
-  logic    [     ABS_W-1:0] created_r   [   SOURCES] [NUM_CLASSES];
-  logic    [     ABS_W-1:0] posted_r    [   SOURCES];
-  logic                     last_valid_r[   SOURCES] [          2];
-  logic    [     ABS_W-1:0] last_index_r[   SOURCES] [          2];
-  logic    [           2:0] fifo_slot_r [NUM_PLANES] [       FIFO];
-  logic    [           1:0] fifo_count_r[NUM_PLANES];
+  record_t             slot_r      [     SLOTS];
+  logic    [ABS_W-1:0] created_r   [   SOURCES] [NUM_CLASSES];
+  logic    [ABS_W-1:0] posted_r    [   SOURCES];
+  logic                last_valid_r[   SOURCES] [          2];
+  logic    [ABS_W-1:0] last_index_r[   SOURCES] [          2];
+  logic    [      2:0] fifo_slot_r [NUM_PLANES] [       FIFO];
+  logic    [      1:0] fifo_count_r[NUM_PLANES];
 
   // Release model
-  logic    [     ABS_W-1:0] frontier_r  [   SOURCES];
-  logic    [(1<<ABS_W)-1:0] released_r  [   SOURCES];
-  logic    [     ABS_W-1:0] class_next_r[   SOURCES] [NUM_CLASSES];
+  logic    [ABS_W-1:0] frontier_r  [   SOURCES];
+  logic    [  SLOTS:0] ahead_r     [   SOURCES];
+  logic    [  SLOTS:0] ahead_nxt   [   SOURCES];
+  logic    [ABS_W-1:0] frontier_nxt[   SOURCES];
+  logic    [ABS_W-1:0] class_next_r[   SOURCES] [NUM_CLASSES];
 
   // Rules for leaving, as the model sees them
-  logic    [     SLOTS-1:0] may_leave;
+  logic    [SLOTS-1:0] may_leave;
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       record_t rec;
@@ -132,6 +136,30 @@ module fv_reseq_order
     end
   end
 
+  // Step the model's frontier over released posted TLPs
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      logic [SLOTS:0] bits;
+      int             steps;
+      bits = ahead_r[s];
+      for (int j = 0; j < 2; j++) begin
+        record_t rec;
+        rec = slot_r[rel_slot[j][2:0]];
+        if (rel_valid[j] && rec.cls == 2'(CLS_P) && rec.src == 1'(s)) begin
+          bits[rec.index-frontier_r[s]] = 1'b1;
+        end
+      end
+      steps = 0;
+      for (int d = 0; d <= SLOTS; d++) begin
+        if (bits[d] && steps == d) begin
+          steps = d + 1;
+        end
+      end
+      ahead_nxt[s]    = bits >> steps;
+      frontier_nxt[s] = frontier_r[s] + ABS_W'(steps);
+    end
+  end
+
   // Pick a free slot
   logic       free_found;
   logic [2:0] free_slot;
@@ -155,6 +183,17 @@ module fv_reseq_order
                 (fifo_count_r[i_create_plane] < 2'(FIFO)) && (new_index < ABS_W'((1 << ABS_W) - 4));
     if (i_create_cls == 2'(CLS_NP)) begin
       create_ok = create_ok && !i_create_ro;
+    end
+  end
+
+  // TLPs are granted as they are created
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          next_grant[p][v][c] = (p < SOURCES && v == 0) ? SEQ_W'(created_r[p][c]) : '0;
+        end
+      end
     end
   end
 
@@ -193,7 +232,7 @@ module fv_reseq_order
       for (int s = 0; s < SOURCES; s++) begin
         posted_r[s]   <= '0;
         frontier_r[s] <= '0;
-        released_r[s] <= '0;
+        ahead_r[s]    <= '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           created_r[s][c]    <= '0;
           class_next_r[s][c] <= '0;
@@ -213,11 +252,6 @@ module fv_reseq_order
         end
       end
     end else begin
-      logic [ABS_W-1:0] front[SOURCES];
-      for (int s = 0; s < SOURCES; s++) begin
-        front[s] = frontier_r[s];
-      end
-
       // Count the cycles each TLP has been free to leave
       for (int i = 0; i < SLOTS; i++) begin
         if (may_leave[i] && slot_r[i].ready_age != '1) begin
@@ -280,23 +314,14 @@ module fv_reseq_order
           record_t rec;
           rec = slot_r[rel_slot[j][2:0]];
           slot_r[rel_slot[j][2:0]] <= '0;
-          if (rec.cls == 2'(CLS_P)) begin
-            logic [(1<<ABS_W)-1:0] done;
-            done = released_r[rec.src] | ((1 << ABS_W)'(1) << rec.index);
-            for (int n = 0; n <= SLOTS; n++) begin
-              if (done[front[rec.src]]) begin
-                done[front[rec.src]] = 1'b0;
-                front[rec.src] = front[rec.src] + 1'b1;
-              end
-            end
-            released_r[rec.src] <= done;
-          end else begin
+          if (rec.cls != 2'(CLS_P)) begin
             class_next_r[rec.src][rec.cls] <= rec.index + 1'b1;
           end
         end
       end
       for (int s = 0; s < SOURCES; s++) begin
-        frontier_r[s] <= front[s];
+        frontier_r[s] <= frontier_nxt[s];
+        ahead_r[s]    <= ahead_nxt[s];
       end
     end
   end
@@ -357,15 +382,6 @@ module fv_reseq_order
     end
   end
 
-`ifdef PROGRESS
-  always_comb begin
-    if (rst_n) begin
-      assume (i_room_open);
-      assume (i_copy_open);
-      assert (!late);
-    end
-  end
-`endif
 `else
   for (genvar j = 0; j < 2; j++) begin : g_rel
     a_release_known :

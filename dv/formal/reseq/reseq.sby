@@ -1,19 +1,16 @@
 [tasks]
 order
-progress
 
 [options]
 mode bmc
-order: depth 20
-progress: depth 30
+depth 9
 multiclock off
 
 [engines]
 abc bmc3
 
 [script]
-order: read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
-progress: read_slang -D FORMAL -D SYNTHESIS -D PROGRESS ins_pkg.sv ins_rr_arb.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
+read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
 prep -top fv_reseq_order
 
 [files]

@@ -14,6 +14,7 @@ FLOOR = 16
 CELLS = 512
 BANK_DEPTH = 64
 BANKS = 8
+NP_CELLS = 2
 SHARED = 256
 NUM_VCS = 2
 NUM_CLASSES = 3
@@ -30,11 +31,13 @@ SAMPLE_W = 22
 
 
 def sizes(num_ports, num_planes):
-    """Shared pool and class cap as the unit derives them."""
+    """Shared pool and caps as the unit derives them."""
     margin = (num_planes - 1) * BANK_DEPTH + BANKS - num_planes + 2
     spare = CELLS - margin - num_ports * FLOOR
     shared = min(spare, SHARED)
-    return shared, shared // 2
+    np_cap = NP_CELLS
+    data_cap = min((shared - 2 * np_cap - 9) // 3, (shared - np_cap - NP_CELLS) // 4)
+    return shared, data_cap, np_cap
 
 
 def read_int(signal):
@@ -177,7 +180,7 @@ class Env:
         self.num_ports = num_ports
         self.num_planes = num_planes
         self.port_id = port_id
-        self.shared, self.cap = sizes(num_ports, num_planes)
+        self.shared, self.cap, self.np_cap = sizes(num_ports, num_planes)
         self.cycle = 0
         self.epoch = 0
         self.errors = []
@@ -437,7 +440,8 @@ class Env:
             self.class_used[tlp.vc][tlp.cls] += tlp.ncells
             if self.shared_used > self.shared:
                 self.error(f"{tlp}: shared pool overrun ({self.shared_used} cells)")
-            if self.class_used[tlp.vc][tlp.cls] > self.cap:
+            cap = self.np_cap if tlp.cls == NP else self.cap
+            if self.class_used[tlp.vc][tlp.cls] > cap:
                 self.error(f"{tlp}: class cap overrun ({self.class_used[tlp.vc][tlp.cls]})")
         if tlp.cls == P:
             ahead = tlp.index - self.frontier[(tlp.src, tlp.vc)]

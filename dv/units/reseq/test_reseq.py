@@ -9,7 +9,8 @@ from reseq_env import CPL, FLOOR, NP, P, WINDOW, Env
 def make_env(dut, seed_offset=0):
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed_offset
     env = Env(dut, seed)
-    dut._log.info("seed %d, shared pool %d cells, class cap %d cells", seed, env.shared, env.cap)
+    dut._log.info("seed %d, shared pool %d cells, caps %d (posted, completions) and %d (NP)",
+                  seed, env.shared, env.cap, env.np_cap)
     return env
 
 
@@ -165,6 +166,32 @@ async def test_barrier_latched_far_behind(dut):
 
 
 @cocotb.test()
+async def test_barrier_of_read_held_on_plane(dut):
+    """A read granted with no posted write outstanding waits on a plane while 2,200 writes pass."""
+    env = make_env(dut, 13)
+    await env.start()
+    all_rooms(env, 128, 8)
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 1)
+    read = env.add_tlp(6, 0, NP, 1, plane=0)
+    env.plane_stall[0] = 1 << 30
+    await env.run(20)
+    assert read.granted_at is not None, "the read was not granted"
+    for _ in range(2200):
+        env.add_tlp(6, 0, P, 1, plane=env.rng.randrange(1, env.num_planes))
+    while env.frontier[(6, 0)] < 2200:
+        await env.step()
+        if env.cycle > 20000:
+            env.error("posted writes did not pass the held read")
+            break
+    dut._log.info("frontier %d, %d past the read's barrier %d; plane 0 restarts",
+                  env.frontier[(6, 0)], env.frontier[(6, 0)] - read.barrier, read.barrier)
+    env.plane_stall[0] = env.cycle
+    await env.drain(400, "read held on a plane")
+    env.finish("read held on a plane")
+
+
+@cocotb.test()
 async def test_sequence_wrap(dut):
     """Posted and completion streams of one domain run past 4,096 on every plane."""
     env = make_env(dut, 6)
@@ -235,12 +262,14 @@ async def test_reservation_rules(dut):
     assert env.floor_used[0] == FLOOR and env.class_used[0][P] == env.cap, "floor or cap not reached"
     dut._log.info("floor %d and posted cap %d taken, next write denied", FLOOR, env.cap)
 
-    # Another class still takes shared space but leaves the claimant's cell
-    big = [env.add_tlp(1, 0, NP, 9) for _ in range(2)]
-    env.expect_rsp[(1, NP, 0, big[0].index)] = (1, 0)
-    env.expect_rsp[(1, NP, 0, big[1].index)] = (1, 1)
-    await env.run(40)
-    assert all(t.granted_at is not None for t in big), "non-posted reads not granted"
+    # Another class fills its floor, takes its NP cap from the pool and is then refused
+    reads = [env.add_tlp(1, 0, NP, 2) for _ in range(FLOOR // 2 + 2)]
+    for tlp in reads[:FLOOR // 2]:
+        env.expect_rsp[(1, NP, 0, tlp.index)] = (1, 0)
+    env.expect_rsp[(1, NP, 0, reads[FLOOR // 2].index)] = (1, 1)
+    env.expect_rsp[(1, NP, 0, reads[FLOOR // 2 + 1].index)] = (0, 0)
+    await env.run(8 * len(reads) + 40)
+    assert env.class_used[0][NP] == env.np_cap, "NP cap not reached"
 
     # Fill the rest of the shared pool with completions until they are refused
     for src in range(2, env.num_ports):
