@@ -259,7 +259,7 @@ Bridge p then requests a message with its own ID under its own enables:
 
 If bridge p requests ERR_NONFATAL or ERR_FATAL with SERR# Enable set, its Signaled System Error bit is set. The downstream bridges sit on the secondary bus of the upstream bridge, so their messages pass through it. A downstream bridge's message is sent only if the upstream bridge's Bridge Control SERR# Enable is set, and for ERR_NONFATAL and ERR_FATAL also its Command SERR# Enable. A requested ERR_NONFATAL or ERR_FATAL from a downstream bridge sets the upstream bridge's Received System Error whether or not it is sent. The upstream bridge's own messages are not gated by its Bridge Control.
 
-Each bridge holds at most one pending message of each severity. Errors that arrive while it is pending are covered by that message. Pending messages are sent in turn over the bridges, the most severe first within a bridge, to the posted slot of the upstream port (Msg, routing 000, 4-dword header).
+Each bridge holds at most one pending message of each severity. Errors that arrive while it is pending are covered by that message. Pending messages are chosen in turn over the bridges, the most severe first within a bridge, and one chosen message waits in a staging register for the posted slot of the upstream port (Msg, routing 000, 4-dword header). A message stops being pending when it is staged, so an error that arrives after that requests a new message.
 
 Every error is also offered to the error log. Each port and lane holds one entry until it is sent on ``o_err_log``. An error that arrives while its holding register is full is not logged, but still sets status and requests messages. Holding registers are sent one a cycle, round-robin over the ports and lane 0 first within a port.
 

@@ -63,6 +63,12 @@ module ins_cfg_err
   logic      [  NUM_MSG-1:0] pending_set;
   logic      [  NUM_MSG-1:0] msg_grant;
   logic      [NUM_PORTS-1:0] bridge_pending;
+  logic                      msg_load;
+  logic                      msg_valid_r;
+  logic      [    IDX_W-1:0] msg_port;
+  logic      [    IDX_W-1:0] msg_port_r;
+  logic      [          1:0] msg_severity;
+  logic      [          1:0] msg_severity_r;
   logic      [NUM_PORTS-1:0] bridge_grant;
   logic      [NUM_PORTS-1:0] port_held;
   logic      [NUM_PORTS-1:0] port_log_grant;
@@ -158,7 +164,7 @@ module ins_cfg_err
     if (!i_rst_n) begin
       pending_r <= '0;
     end else begin
-      pending_r <= (pending_r & ~(i_msg_take ? msg_grant : '0)) | pending_set;
+      pending_r <= (pending_r & ~(msg_load ? msg_grant : '0)) | pending_set;
     end
   end
 
@@ -176,23 +182,23 @@ module ins_cfg_err
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (bridge_pending),
-      .i_advance  (i_msg_take),
+      .i_advance  (msg_load),
       .o_grant    (bridge_grant),
-      .o_grant_idx(o_msg_port),
+      .o_grant_idx(msg_port),
       .o_valid    (msg_any)
   );
 
   always_comb begin
-    msg_grant      = '0;
-    o_msg_severity = 2'(SEV_COR);
+    msg_grant    = '0;
+    msg_severity = 2'(SEV_COR);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (bridge_grant[p]) begin
         if (pending_r[SEV_FATAL*NUM_PORTS+p]) begin
           msg_grant[SEV_FATAL*NUM_PORTS+p] = 1'b1;
-          o_msg_severity                   = 2'(SEV_FATAL);
+          msg_severity                     = 2'(SEV_FATAL);
         end else if (pending_r[SEV_NONFATAL*NUM_PORTS+p]) begin
           msg_grant[SEV_NONFATAL*NUM_PORTS+p] = 1'b1;
-          o_msg_severity                      = 2'(SEV_NONFATAL);
+          msg_severity                        = 2'(SEV_NONFATAL);
         end else begin
           msg_grant[SEV_COR*NUM_PORTS+p] = 1'b1;
         end
@@ -200,7 +206,29 @@ module ins_cfg_err
     end
   end
 
-  assign o_msg_valid = msg_any;
+  // Stage the chosen message so that taking it does not steer the arbiter in the same cycle
+  assign msg_load = msg_any && (!msg_valid_r || i_msg_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msg_valid_r <= 1'b0;
+    end else if (msg_load) begin
+      msg_valid_r <= 1'b1;
+    end else if (i_msg_take) begin
+      msg_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (msg_load) begin
+      msg_port_r     <= msg_port;
+      msg_severity_r <= msg_severity;
+    end
+  end
+
+  assign o_msg_valid    = msg_valid_r;
+  assign o_msg_port     = msg_port_r;
+  assign o_msg_severity = msg_severity_r;
 
   // Hold one log entry per port and segment, newer errors are not logged
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
