@@ -41,8 +41,10 @@ Source floor     16 per source            256    64    Cells reserved for the
                                                        sources
 Shared pool      ``min(256, 512 -         58     256   Cells any source may
                  margin - floors)``                    take
-Class cap        shared / 2               29     128   Shared cells per VC
-                                                       and class
+Data class cap   see Reservations         13     63    Shared cells per VC for
+                                                       posted and for CPL
+NP class cap     largest NP TLP           2      2     Shared cells per VC for
+                                                       NP
 Window           64                       64     64    Sequence numbers past
                                                        the next release
 ================ ======================== ====== ===== =======================
@@ -105,6 +107,15 @@ claimants in the pool and for its own class's claimant under the cap. The
 claimant itself is checked without its own reservation. The claimant is
 cleared when its request is granted, from either pool.
 
+The caps are chosen so that every (VC, class) can always get room for its
+largest TLP, whatever the other five hold. Each class may be blocked for ever
+downstream (NP credits held at zero, say) and so keep its cells, and the floor
+does not help, because held reads can fill a source's floor. So for each class
+the other five caps plus that class's largest TLP must fit in the shared pool.
+With ``S`` shared cells, an NP cap of 2 (the largest NP TLP is 2 cells) and a
+9-cell largest posted or completion TLP, the data class cap is
+``min((S - 13) / 3, (S - 4) / 4)``, rounded down.
+
 Space goes back to the pool that the grant named when the last cell of the
 TLP has been sent to ``ins_tx`` and freed, not at release. The sum of floors
 and shared pool is 512 less the placement margin, so the cell buffer always
@@ -155,33 +166,49 @@ List          Eligible head
 ============= ===============================================================
 Posted        Its number is ``F``
 Early         Always
-NP            Its number is the next NP number and its barrier is met
-CPL           Its number is the next CPL number and its barrier is met, or it
-              has RO set
+NP            Its number is the next NP number and its barrier is met, or its
+              number is below ``met_upto``
+CPL           Its number is the next CPL number and its barrier is met, or its
+              number is below ``met_upto``, or it has RO set
 ============= ===============================================================
 
 A head that was released in the previous cycle is not eligible while its list
 is being popped.
 
-A barrier is met once ``F`` has reached it, and "met" is latched so that a
-later wrap of the 12-bit compare cannot undo it. It is latched in three
-places: at arrival, every cycle at each list head, and by a sweep that visits
-one entry of the TLP table a cycle and so covers all 512 entries every 512
-cycles. The sweep covers TLPs that sit behind another TLP of their list.
+A barrier is met once ``F`` has reached it. The compare is made when the TLP
+arrives and in every cycle at each list head, and a met result is latched in
+the TLP table and the head. That alone is not enough, because ``F`` can run
+2,048 or more past a barrier while the TLP waits behind another TLP of its
+list or on a plane, and the 12-bit compare then reads "not met". The unit
+therefore also keeps a barrier checkpoint per source and VC:
 
-The latch is in time because ``F`` moves slowly relative to any barrier. ``F``
-never passes the number of posted TLPs that this egress has granted to the
-domain, and that count grows by at most one a cycle, because a source sends
-at most one request a cycle. The ingress stamps a barrier with its own count
-of granted posted TLPs when it sends the request, which is at most two behind
-the egress count. So ``F`` can be at most ``d + 2`` past a barrier ``d``
-cycles after the request. A TLP that arrives within 1,500 cycles of its
-request is compared at arrival with ``F`` less than 1,502 past its barrier,
-and the sweep reaches it at most 512 cycles later, before ``F`` can be 2,048
-past. Note that the compare can only err towards "not met", because a barrier
-is never more than 64 ahead of ``F``. A TLP that arrives later than that
-bound would wait for ``F`` to advance about 2,048 more, and it would never be
-released out of order.
+================= ===== =====================================================
+Register          Width Meaning
+================= ===== =====================================================
+``cp_posted``     12    Next posted number to grant when the checkpoint was
+                        taken
+``cp_seq[cls]``   12    Next NP or CPL number to grant when it was taken
+``met_upto[cls]`` 12    Every NP or CPL TLP of the stream below this number
+                        has met its barrier
+================= ===== =====================================================
+
+In every cycle in which ``F`` has reached ``cp_posted``, ``met_upto`` takes
+``cp_seq`` (or the next number to release if that is further) and a new
+checkpoint is taken from the grant counters of the reservation part. When a
+TLP is released and ``met_upto`` equals the next number to release,
+``met_upto`` moves on with it, so it is never behind the next number to
+release. All registers reset to zero.
+
+This is sound because barriers only name posted TLPs that were granted before
+the TLP itself. A TLP numbered below ``cp_seq`` was granted before the
+checkpoint, when at most ``cp_posted`` posted TLPs had been granted, so its
+barrier is at most ``cp_posted``. The compares cannot wrap: ``cp_posted`` is
+never more than 64 ahead of ``F``, because the window holds grants to 64 past
+``F``, and ``met_upto`` lies within 64 of the next number to release. A
+checkpoint closes as soon as the posted TLPs granted before it have all been
+released, so a TLP held anywhere, for any time, is covered by the second
+checkpoint after its grant. Note that the 12-bit compare of a barrier can only
+err towards "not met", because a barrier is never more than 64 ahead of ``F``.
 
 Release arbitration
 -------------------
@@ -281,6 +308,10 @@ Test                                       What it covers
 ``test_barrier_latched_far_behind``        Three reads held by a full NP queue
                                            while ``F`` runs 3,100 past, two of
                                            them not at their list head
+``test_barrier_of_read_held_on_plane``     A read granted with no posted write
+                                           outstanding waits on a stalled
+                                           plane while ``F`` runs 2,200 past
+                                           its barrier, then must leave
 ``test_sequence_wrap``                     4,400 posted and 2,200 completions
                                            of one domain over every plane
 ``test_near_full_banks``                   Every floor and the shared pool
@@ -298,24 +329,63 @@ Test                                       What it covers
                                            after
 ========================================== ====================================
 
-All twelve pass on the simulator and on Verilator at seed 1 (``make test``).
-The formal proof at 4 ports and 2 planes is not written yet.
+All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
-run on the simulator:
+run on the simulator. These runs were made before the barrier checkpoint and
+the class caps were added, and have not been repeated since:
 
 =============================== ==============================================
 Deliberate test bug             Tests that failed
 =============================== ==============================================
-No sweep of the TLP table       ``test_barrier_latched_far_behind``
 No mask of a list being popped  Random traffic, RO and IDO passing, wrap
 Claimant cells not held back    Random traffic, planes, near-full, rules,
                                 reset
 No hold of the queue's choice   ``test_large_tlp_not_starved``
 No window deny                  ``test_ro_passes_stuck_write``
 NP ignores its barrier          Random traffic, planes, reset
+No deny state after a deny      Latency and rate, random traffic, planes, IDO,
+                                barrier and others
 =============================== ==============================================
+
+Release-order proof
+-------------------
+
+``dv/formal/reseq/fv_reseq_order.sv`` checks ``ins_reseq_order`` at 4 ports
+and 2 planes against a model of the release rules. Its environment creates
+TLPs of two sources in all three classes, with RO, IDO and two ID classes,
+queues each on one of the two planes (two deep, so a stream can arrive out of
+order), delivers them when it chooses, and opens or closes the output queue
+room and the copy queue. The proof instance has 8 TLP slots instead of 512,
+and sequence numbers stay below 28, so wrapping is not covered there.
+
+============================ ===============================================
+Property                     Meaning
+============================ ===============================================
+``a_release_known``          A released TLP has arrived and is not released
+                             twice
+``a_release_intact``         Its source, class, number and size are unchanged
+``a_release_in_order``       Posted, class and barrier order hold as in
+                             Release rules
+``a_release_in_time``        With room downstream, a TLP that may leave does
+                             so within 16 cycles (simulation only, with
+                             ``-D PROGRESS``)
+============================ ===============================================
+
+The first three are immediate assertions for SymbiYosys
+(``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
+assertions for simulation. The proof is bounded at depth 9: two cycles of
+reset and seven cycles of operation, enough for about four TLPs to be created,
+delivered out of order and released. It passes, and takes about nine minutes
+on a loaded eight-core machine. Deeper bounds were not run to the end.
+``a_release_in_time`` cannot be reached within that depth and is checked in
+simulation only.
+
+The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``,
+uses 12-bit sequence numbers and releases 11,715 TLPs in 20,000 cycles. It
+passes on the simulator at seed 1, with and without ``-D PROGRESS``, and fails
+as it should on the deliberate test bug in which NP ignores its barrier.
 
 Measured figures
 ----------------
@@ -327,31 +397,36 @@ Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.78 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.75 a     2 TLPs a cycle
                                            cycle
-Copy rate, 9-cell TLPs, full buffer        3.36 cells 4 cells a cycle
+Copy rate, 9-cell TLPs, full buffer        3.24 cells 4 cells a cycle
                                            a cycle
-Throughput, 9-cell writes on all planes    2.52 cells Line rate 2.53 cells a
+Throughput, 9-cell writes on all planes    2.45 cells Line rate 2.53 cells a
                                            a cycle    cycle
 ========================================== ========== ======================
 
-The copy rate includes the idle latency of the first TLP. The throughput with
-all planes offering 9-cell writes is limited by the reservations: a 16-cell
-floor holds one 9-cell TLP and the shared pool 58 cells.
+The copy rate includes the idle latency of the first TLP. With 9-cell writes
+offered on every plane, only 2.40 cells a cycle get in, because the
+reservations limit them: a 16-cell floor holds one 9-cell TLP, the shared pool
+is 58 cells and each data class may hold 13 of them.
 
 Known limitations
 -----------------
 
-* Release reaches 1.78 TLPs a cycle for 1-cell TLPs against the target of two,
+* Release reaches 1.75 TLPs a cycle for 1-cell TLPs against the target of two,
   and one (VC, class) queue releases at most one TLP a cycle.
+* Throughput at full size stays below line rate when all sources send 9-cell
+  TLPs, because the reservations total 314 cells: the placement margin takes
+  198 of the 512.
 * An IDO write passes only if ``F`` has reached its ID barrier when it
   arrives. With ``F`` held back, only the first write of each other ID class
   passes, and later writes of that class wait in order.
-* Met latching assumes that an NP or CPL TLP arrives within 1,500 cycles of
-  its reservation request. A later TLP is delayed, never misordered.
 * The TLP table, lists and list heads are flops (about 60 bits per slot for
-  512 slots, and 49 bits for each of 512 lists at full size). They have not
-  been synthesized or timed. The release decision (eligibility of every head,
-  queue arbiters, room check and the two-of-six pick) is one cycle.
-* Throughput at full size is limited by the reservation sizes: 314 cells for
-  all sources together, since the placement margin takes 198 cells.
+  512 slots, and 49 bits for each of 512 lists at full size). A trial
+  synthesis of the unit alone at full size, at the slow corner and before the
+  barrier checkpoint was added, gave 589,032 cells with 74,854 registers and
+  missed the 2.5 ns clock by an estimated 5.6 ns. Its worst path runs from the
+  copy window through the read selection to the buffer address. The read
+  selection and the release decision (eligibility of every head, queue
+  arbiters, room check and the two-of-six pick, all in one cycle) must be
+  pipelined before layout. The trial is not a make target.
