@@ -65,13 +65,17 @@ pipeline stage, and a grant register behind them.
 #. Stage 2 keeps the stage-1 pairs that are still candidates in this cycle, and
    runs a second grant and accept round over the ports that neither kept pair
    uses. The result is registered.
-#. The registered pairs are issued on ``o_grant`` in the next cycle.
+#. The registered pairs are issued on ``o_grant`` in the next cycle, each if
+   its request is still set.
 
 A new decision starts every cycle, so a request seen in cycle t is granted in
-cycle t+2 at the earliest. A pair that is issued in a cycle is no candidate in
-that cycle, since ``i_req`` shows the pop only a cycle later. So one pair
-(input, output) is granted at most every other cycle on one plane. An input
-still starts a new TLP every cycle if its TLPs alternate between outputs.
+cycle t+2 at the earliest. ``i_req`` shows a grant only a cycle later, so a
+pair that is being granted stays a candidate only if its input has no other
+candidate. A decision is issued only if ``i_req`` of its pair is still set in
+the issue cycle, and is dropped otherwise, which happens when the grant of the
+cycle before emptied the FIFO. One pair can thus be granted in consecutive
+cycles while its FIFO holds more TLPs, and an input can start a new TLP every
+cycle.
 
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
@@ -156,7 +160,8 @@ Test                       What it checks
 ``review_starvation_case`` The example above at nine phase offsets, against the 89-cycle bound
 ``fairness``               Sixteen inputs on one output get even shares
 ``back_to_back``           A permutation of 9-cell streams, and two inputs crossing over two outputs
-``one_cell_tlps``          One-cell TLPs with alternating outputs, one output per input, read delay 2
+``one_cell_tlps``          One-cell TLPs: alternating outputs, one output per input, one TLP per
+                           queue (decisions dropped at issue), read delay 2
 ``ready_gaps``             Half of all cell cycles are gaps
 ``enable_low``             Enable low under load: no grants, drain, idle, then resume
 ``reset_mid_traffic``      Three resets under load with requests in the first cycle after reset
@@ -171,9 +176,9 @@ Permutation of 9-cell streams                   1.00 cells per cycle on every ou
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
 Uniform outputs, every input saturated, 9 cells 0.92 cells per cycle per output
 Review case, worst wait                         73 cycles
-Sixteen inputs on one output, longest wait      113 cycles
+Sixteen inputs on one output, longest wait      124 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
-One-cell TLPs, one output per input             0.5 grants per cycle per input
+One-cell TLPs, one output per input             1 grant per cycle per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
 =============================================== ===================================
 

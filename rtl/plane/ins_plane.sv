@@ -67,6 +67,7 @@ module ins_plane
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] issue;
   logic                  match_pending;
   logic                  xbar_busy;
 
@@ -136,11 +137,13 @@ module ins_plane
       end
     end
 
-    // The request state shows this cycle's grant only from the next cycle
+    // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
     for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [NUM_PORTS-1:0] others;
       cand[i] = in_eligible[i] ? (i_req[i] & out_eligible & claim_mask[i]) : '0;
-      if (o_grant[i]) begin
-        cand[i][grant_idx[i]] = 1'b0;
+      others  = cand[i] & ~(NUM_PORTS'(o_grant[i]) << grant_idx[i]);
+      if (others != '0) begin
+        cand[i] = others;
       end
     end
   end
@@ -164,10 +167,17 @@ module ins_plane
       .i_rst_n    (i_rst_n),
       .i_enable   (i_enable),
       .i_cand     (cand),
-      .o_grant    (o_grant),
+      .o_grant    (issue),
       .o_grant_dst(o_grant_dst),
       .o_pending  (match_pending)
   );
+
+  // Drop a decision whose FIFO emptied with the grant of the cycle before
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      o_grant[i] = issue[i] && i_req[i][grant_idx[i]];
+    end
+  end
 
   // Retire finished TLPs, then append grants
   always_comb begin

@@ -224,14 +224,13 @@ async def one_cell_tlps(dut):
     assert min(rates) >= 0.49
     await bench.drain()
 
-    # One pair is granted at most every other cycle, because the request cannot show a second TLP
     dut._log.info("one-cell: every input to one output")
     traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
     counts = list(bench.grants_by_input)
     await bench.run(600, traffic)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
     dut._log.info("one-cell, one output per input: grants per input over 600 cycles %s", grants)
-    assert min(grants) >= 297, f"an input missed grants: {grants}"
+    assert min(grants) >= 594, f"an input missed grants: {grants}"
 
     dut._log.info("one-cell: each input changes output every TLP")
     counts = list(bench.grants_by_input)
@@ -245,7 +244,26 @@ async def one_cell_tlps(dut):
     await bench.run(600, spread)
     grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
     dut._log.info("one-cell spread: grants per input over 600 cycles %s", grants)
-    assert min(grants) >= 360, f"an input was starved: {grants}"
+    assert min(grants) >= 594, f"an input was starved: {grants}"
+    await bench.drain()
+
+    # A decision for the pair granted the cycle before is dropped when its queue is now empty
+    dut._log.info("one-cell: at most one TLP per queue")
+    dropped = [0]
+
+    def single(b):
+        issue = int(b.dut.u_dut.issue.value)
+        dropped[0] += bin(issue & ~int(b.dut.o_grant.value)).count("1")
+        for src in range(b.ports):
+            dst = b.rng.randrange(b.ports)
+            if b.queued(src) < 2 and not b.fifos[src][dst]:
+                b.push(src, dst, 1)
+
+    counts = list(bench.grants_by_input)
+    await bench.run(600, single)
+    grants = [a - b for a, b in zip(bench.grants_by_input, counts)]
+    dut._log.info("one-cell single: %d decisions dropped at issue, grants per input %s", dropped[0], grants)
+    assert dropped[0] > 0, "no decision was dropped, the case was not reached"
     await bench.drain()
 
     # Two granted TLPs per input cover a read delay of one cycle, so a delay of two caps the rate
