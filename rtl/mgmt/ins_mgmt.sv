@@ -215,25 +215,27 @@ module ins_mgmt
 
   always_ff @(posedge i_clk) begin
     if (!i_mgmt_rst_n) begin
-      ready_r      <= 1'b0;
-      slverr_r     <= 1'b0;
-      rdata_r      <= '0;
-      stat_read_r  <= 1'b0;
-      stat_low_r   <= '0;
-      stat_high_r  <= '0;
-      stat_carry_r <= 1'b0;
-      stat_full_r  <= 1'b0;
+      ready_r     <= 1'b0;
+      slverr_r    <= 1'b0;
+      rdata_r     <= '0;
+      stat_read_r <= 1'b0;
     end else begin
       ready_r <= access && !ready_r;
       if (access && !ready_r) begin
-        slverr_r     <= !read_hit;
-        rdata_r      <= (i_pwrite || !read_hit) ? '0 : read_data;
-        stat_read_r  <= stat_hit && !i_pwrite;
-        stat_low_r   <= stat_low;
-        stat_high_r  <= stat_high;
-        stat_carry_r <= stat_carry;
-        stat_full_r  <= stat_full;
+        slverr_r    <= !read_hit;
+        rdata_r     <= (i_pwrite || !read_hit) ? '0 : read_data;
+        stat_read_r <= stat_hit && !i_pwrite;
       end
+    end
+  end
+
+  // Capture the selected counter, data only
+  always_ff @(posedge i_clk) begin
+    if (access && !ready_r) begin
+      stat_low_r   <= stat_low;
+      stat_high_r  <= stat_high;
+      stat_carry_r <= stat_carry;
+      stat_full_r  <= stat_full;
     end
   end
 
