@@ -2,27 +2,27 @@
 module ins_seq
   import ins_pkg::*;
 #(
-  parameter int NUM_PORTS  = MAX_PORTS,
-  parameter int NUM_PLANES = MAX_PLANES
+    parameter int NUM_PORTS  = MAX_PORTS,
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic [PORT_W-1:0]     i_port_id,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [PORT_W-1:0] i_port_id,
 
-  // Enqueue from ins_ibuf
-  input  voq_desc_t             i_enq      [NUM_SEGS],
+    // Enqueue from ins_ibuf
+    input voq_desc_t i_enq[NUM_SEGS],
 
-  // Reservations with every egress
-  output resv_req_t             o_resv_req [NUM_PORTS],
-  input  resv_rsp_t             i_resv_rsp [NUM_PORTS],
+    // Reservations with every egress
+    output resv_req_t o_resv_req[NUM_PORTS],
+    input  resv_rsp_t i_resv_rsp[NUM_PORTS],
 
-  // Plane lookup
-  output bal_req_t              o_bal_req  [NUM_SEGS],
-  input  bal_rsp_t              i_bal_rsp  [NUM_SEGS],
+    // Plane lookup
+    output bal_req_t o_bal_req[NUM_SEGS],
+    input  bal_rsp_t i_bal_rsp[NUM_SEGS],
 
-  // Bound TLPs to the ready FIFOs
-  output ready_push_t           o_ready    [NUM_SEGS],
-  output logic [NUM_PLANES-1:0] o_bind_pending
+    // Bound TLPs to the ready FIFOs
+    output ready_push_t                  o_ready       [NUM_SEGS],
+    output logic        [NUM_PLANES-1:0] o_bind_pending
 );
 
   // A stream is {egress, vc, class}; class 3 is never used
@@ -82,59 +82,59 @@ module ins_seq
   endfunction
 
   // Per-tag storage
-  tag_info_t info_r [NUM_TAGS];
-  tag_t      next_r [NUM_TAGS];
+  tag_info_t                     info_r            [   NUM_TAGS];
+  tag_t                          next_r            [   NUM_TAGS];
 
   // Per-stream state
-  tag_t                 head_r      [NUM_STREAMS];
-  tag_t                 tail_r      [NUM_STREAMS];
-  tag_t                 req_tag_r   [NUM_STREAMS];
-  tag_t                 met_tag_r   [NUM_STREAMS];
-  seq_t                 met_bar_r   [NUM_STREAMS];
-  logic                 met_free_r  [NUM_STREAMS];
-  logic [COUNT_W-1:0]   count_r     [NUM_STREAMS];
-  logic [COUNT_W-1:0]   sent_r      [NUM_STREAMS];
-  logic [COUNT_W-1:0]   met_cnt_r   [NUM_STREAMS];
-  logic [OUT_W-1:0]     stale_r     [NUM_STREAMS];
-  logic                 retry_r     [NUM_STREAMS];
-  logic [GAP_W-1:0]     gap_r       [NUM_STREAMS];
-  seq_t                 next_seq_r  [NUM_STREAMS];
+  tag_t                          head_r            [NUM_STREAMS];
+  tag_t                          tail_r            [NUM_STREAMS];
+  tag_t                          req_tag_r         [NUM_STREAMS];
+  tag_t                          met_tag_r         [NUM_STREAMS];
+  seq_t                          met_bar_r         [NUM_STREAMS];
+  logic                          met_free_r        [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] count_r           [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] sent_r            [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] met_cnt_r         [NUM_STREAMS];
+  logic        [      OUT_W-1:0] stale_r           [NUM_STREAMS];
+  logic                          retry_r           [NUM_STREAMS];
+  logic        [      GAP_W-1:0] gap_r             [NUM_STREAMS];
+  seq_t                          next_seq_r        [NUM_STREAMS];
 
   // Per-domain state
-  seq_t                 granted_p_r [NUM_DOMAINS];
-  seq_t                 id_bar_r    [NUM_DOMAINS][1 << RID_HASH_W];
+  seq_t                          granted_p_r       [NUM_DOMAINS];
+  seq_t                          id_bar_r          [NUM_DOMAINS] [1 << RID_HASH_W];
 
   // Enqueue decode
-  logic    [NUM_SEGS-1:0] enq_valid;
-  stream_t                enq_stream [NUM_SEGS];
-  domain_t                enq_domain [NUM_SEGS];
-  seq_t                   enq_seq    [NUM_SEGS];
-  seq_t                   enq_bar    [NUM_SEGS];
-  logic                   enq_free   [NUM_SEGS];
-  logic                   same_stream;
-  logic                   same_domain_p;
+  logic        [   NUM_SEGS-1:0] enq_valid;
+  stream_t                       enq_stream        [   NUM_SEGS];
+  domain_t                       enq_domain        [   NUM_SEGS];
+  seq_t                          enq_seq           [   NUM_SEGS];
+  seq_t                          enq_bar           [   NUM_SEGS];
+  logic                          enq_free          [   NUM_SEGS];
+  logic                          same_stream;
+  logic                          same_domain_p;
 
   // Responses
-  flight_t                flight_r   [REQ_STAGES][NUM_PORTS];
-  logic [NUM_STREAMS-1:0] rsp_hit;
-  logic [NUM_STREAMS-1:0] rsp_grant;
-  logic [NUM_STREAMS-1:0] rsp_deny;
-  logic [NUM_STREAMS-1:0] rsp_stale;
-  logic [NUM_SEGS-1:0]    bind_push;
-  ready_push_t            bind_tlp   [NUM_SEGS];
-  logic [BUCKET_W-1:0]    bind_bucket[NUM_SEGS];
-  logic                   grant_error;
+  flight_t                       flight_r          [ REQ_STAGES] [      NUM_PORTS];
+  logic        [NUM_STREAMS-1:0] rsp_hit;
+  logic        [NUM_STREAMS-1:0] rsp_grant;
+  logic        [NUM_STREAMS-1:0] rsp_deny;
+  logic        [NUM_STREAMS-1:0] rsp_stale;
+  logic        [   NUM_SEGS-1:0] bind_push;
+  ready_push_t                   bind_tlp          [   NUM_SEGS];
+  logic        [   BUCKET_W-1:0] bind_bucket       [   NUM_SEGS];
+  logic                          grant_error;
 
   // Request choice
-  logic [NUM_STREAMS-1:0] can_request;
-  logic [NUM_STREAMS-1:0] second_mask;
-  logic [NUM_STREAMS-1:0] pick_first;
-  logic [NUM_STREAMS-1:0] pick_second;
-  logic [STREAM_W-1:0]    pick_first_idx;
-  logic [STREAM_W-1:0]    pick_second_idx;
-  logic                   pick_first_valid;
-  logic                   pick_second_valid;
-  logic [NUM_STREAMS-1:0] picked;
+  logic        [NUM_STREAMS-1:0] can_request;
+  logic        [NUM_STREAMS-1:0] second_mask;
+  logic        [NUM_STREAMS-1:0] pick_first;
+  logic        [NUM_STREAMS-1:0] pick_second;
+  logic        [   STREAM_W-1:0] pick_first_idx;
+  logic        [   STREAM_W-1:0] pick_second_idx;
+  logic                          pick_first_valid;
+  logic                          pick_second_valid;
+  logic        [NUM_STREAMS-1:0] picked;
 
   // Decode the enqueues of this cycle
   always_comb begin
@@ -143,7 +143,7 @@ module ins_seq
       enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
     end
-    same_stream   = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
+    same_stream = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
     same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
 
     // Number the TLPs of each stream in arrival order
@@ -173,16 +173,16 @@ module ins_seq
     for (int l = 0; l < NUM_SEGS; l++) begin
       if (enq_valid[l]) begin
         info_r[i_enq[l].tag] <= '{
-          egress: i_enq[l].egress,
-          vc: i_enq[l].vc,
-          cls: i_enq[l].cls,
-          ro: i_enq[l].ro,
-          ido: i_enq[l].ido,
-          bucket: i_enq[l].bucket,
-          ncells: i_enq[l].ncells,
-          dwords: i_enq[l].dwords,
-          seq: enq_seq[l],
-          barrier: enq_bar[l]
+            egress: i_enq[l].egress,
+            vc: i_enq[l].vc,
+            cls: i_enq[l].cls,
+            ro: i_enq[l].ro,
+            ido: i_enq[l].ido,
+            bucket: i_enq[l].bucket,
+            ncells: i_enq[l].ncells,
+            dwords: i_enq[l].dwords,
+            seq: enq_seq[l],
+            barrier: enq_bar[l]
         };
       end
     end
@@ -273,40 +273,40 @@ module ins_seq
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       can_request[s] = (s % 4 != 3) && (sent_r[s] < count_r[s]) &&
-                       (32'(sent_r[s]) + 32'(stale_r[s]) - 32'(rsp_hit[s]) < MAX_OUTSTANDING) &&
+                       (32'(sent_r[s]) + 32'(stale_r[s]) - 32'(rsp_hit[s]) < unsigned'(MAX_OUTSTANDING)) &&
                        ((s % 4 == int'(CLS_P)) || (sent_r[s] < met_cnt_r[s])) && (gap_r[s] == '0);
     end
   end
 
   // Choose up to two streams of different egresses
   ins_rr_arb #(
-    .N(NUM_STREAMS)
+      .N(NUM_STREAMS)
   ) u_arb_first (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (can_request),
-    .i_advance  (1'b1),
-    .o_grant    (pick_first),
-    .o_grant_idx(pick_first_idx),
-    .o_valid    (pick_first_valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (can_request),
+      .i_advance  (1'b1),
+      .o_grant    (pick_first),
+      .o_grant_idx(pick_first_idx),
+      .o_valid    (pick_first_valid)
   );
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      second_mask[s] = pick_first_valid && (stream_t'(s >> 3) == (pick_first_idx >> 3));
+      second_mask[s] = pick_first_valid && (stream_t'(unsigned'(s) >> 3) == (pick_first_idx >> 3));
     end
   end
 
   ins_rr_arb #(
-    .N(NUM_STREAMS)
+      .N(NUM_STREAMS)
   ) u_arb_second (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (can_request & ~second_mask),
-    .i_advance  (1'b1),
-    .o_grant    (pick_second),
-    .o_grant_idx(pick_second_idx),
-    .o_valid    (pick_second_valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (can_request & ~second_mask),
+      .i_advance  (1'b1),
+      .o_grant    (pick_second),
+      .o_grant_idx(pick_second_idx),
+      .o_valid    (pick_second_valid)
   );
 
   assign picked = pick_first | pick_second;
@@ -340,19 +340,21 @@ module ins_seq
           stream = pick_second_idx;
         end
         if (valid) begin
-          o_resv_req[e].valid   <= 1'b1;
-          o_resv_req[e].vc      <= info_r[req_tag_r[stream]].vc;
-          o_resv_req[e].cls     <= info_r[req_tag_r[stream]].cls;
-          o_resv_req[e].seq     <= info_r[req_tag_r[stream]].seq;
-          o_resv_req[e].ncells  <= info_r[req_tag_r[stream]].ncells;
-          o_resv_req[e].retry   <= retry_r[stream] && (sent_r[stream] == '0);
-          flight_r[0][e].valid  <= 1'b1;
+          o_resv_req[e].valid <= 1'b1;
+          o_resv_req[e].vc <= info_r[req_tag_r[stream]].vc;
+          o_resv_req[e].cls <= info_r[req_tag_r[stream]].cls;
+          o_resv_req[e].seq <= info_r[req_tag_r[stream]].seq;
+          o_resv_req[e].ncells <= info_r[req_tag_r[stream]].ncells;
+          o_resv_req[e].retry <= retry_r[stream] && (sent_r[stream] == '0);
+          flight_r[0][e].valid <= 1'b1;
           flight_r[0][e].stream <= stream;
-          flight_r[0][e].tag    <= req_tag_r[stream];
+          flight_r[0][e].tag <= req_tag_r[stream];
           flight_r[0][e].barrier <=
-            (stream[1:0] == 2'(CLS_P) || info_r[req_tag_r[stream]].cls == CLS_CPL &&
-             info_r[req_tag_r[stream]].ro) ? info_r[req_tag_r[stream]].barrier :
-                                             granted_p_r[domain_of(stream)];
+            (stream[1:0] == 2'(CLS_P) || (info_r[req_tag_r[stream]].cls == CLS_CPL &&
+             info_r[req_tag_r[stream]].ro)) ? info_r[req_tag_r[stream]].barrier :
+                                             granted_p_r[domain_of(
+              stream
+          )];
         end
       end
     end
@@ -387,7 +389,7 @@ module ins_seq
       end
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        logic [1:0]         enq_n;
+        logic [        1:0] enq_n;
         tag_t               first_tag;
         logic [COUNT_W-1:0] count_pop;
         logic [COUNT_W-1:0] sent_now;
@@ -445,21 +447,21 @@ module ins_seq
         // Advance the met pointer over barriers the granted count has reached
         met_step = (s % 4 != int'(CLS_P)) && (met_cnt_r[s] < count_r[s]) &&
                    (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
-        met_now  = met_cnt_r[s] + COUNT_W'(met_step);
+        met_now = met_cnt_r[s] + COUNT_W'(met_step);
         if (s % 4 != int'(CLS_P)) begin
           met_cnt_r[s] <= met_now - COUNT_W'(rsp_grant[s]);
         end
         if (met_now == count_r[s]) begin
           if (enq_n != 2'd0) begin
-            met_tag_r[s]  <= first_tag;
+            met_tag_r[s] <= first_tag;
             met_bar_r[s]  <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_bar[0] :
                                                                                enq_bar[1];
             met_free_r[s] <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_free[0] :
                                                                                enq_free[1];
           end
         end else if (met_step) begin
-          met_tag_r[s]  <= next_r[met_tag_r[s]];
-          met_bar_r[s]  <= info_r[next_r[met_tag_r[s]]].barrier;
+          met_tag_r[s] <= next_r[met_tag_r[s]];
+          met_bar_r[s] <= info_r[next_r[met_tag_r[s]]].barrier;
           met_free_r[s] <= info_r[next_r[met_tag_r[s]]].cls == CLS_CPL &&
                            info_r[next_r[met_tag_r[s]]].ro;
         end
@@ -469,17 +471,17 @@ module ins_seq
 
   // Bind granted TLPs to planes
   ins_seq_bind #(
-    .NUM_PLANES(NUM_PLANES)
+      .NUM_PLANES(NUM_PLANES)
   ) u_bind (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_push        (bind_push),
-    .i_tlp         (bind_tlp),
-    .i_bucket      (bind_bucket),
-    .o_bal_req     (o_bal_req),
-    .i_bal_rsp     (i_bal_rsp),
-    .o_ready       (o_ready),
-    .o_bind_pending(o_bind_pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (bind_push),
+      .i_tlp         (bind_tlp),
+      .i_bucket      (bind_bucket),
+      .o_bal_req     (o_bal_req),
+      .i_bal_rsp     (i_bal_rsp),
+      .o_ready       (o_ready),
+      .o_bind_pending(o_bind_pending)
   );
 
 `ifndef SYNTHESIS
@@ -508,7 +510,7 @@ module ins_seq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_r[s] <= count_r[s]);
     a_outstanding_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(sent_r[s]) + 32'(stale_r[s]) <= MAX_OUTSTANDING);
+      32'(sent_r[s]) + 32'(stale_r[s]) <= unsigned'(MAX_OUTSTANDING));
     a_met_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) met_cnt_r[s] <= count_r[s]);
   end

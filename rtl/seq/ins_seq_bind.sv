@@ -2,49 +2,49 @@
 module ins_seq_bind
   import ins_pkg::*;
 #(
-  parameter int NUM_PLANES = MAX_PLANES,
-  parameter int DEPTH      = 8
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int DEPTH      = 8
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Granted TLPs in grant order, lane 0 first
-  input  logic [NUM_SEGS-1:0]   i_push,
-  input  ready_push_t           i_tlp       [NUM_SEGS],
-  input  logic [BUCKET_W-1:0]   i_bucket    [NUM_SEGS],
+    // Granted TLPs in grant order, lane 0 first
+    input logic        [NUM_SEGS-1:0] i_push,
+    input ready_push_t                i_tlp   [NUM_SEGS],
+    input logic        [BUCKET_W-1:0] i_bucket[NUM_SEGS],
 
-  // Plane lookup
-  output bal_req_t              o_bal_req   [NUM_SEGS],
-  input  bal_rsp_t              i_bal_rsp   [NUM_SEGS],
+    // Plane lookup
+    output bal_req_t o_bal_req[NUM_SEGS],
+    input  bal_rsp_t i_bal_rsp[NUM_SEGS],
 
-  // Ready FIFO pushes
-  output ready_push_t           o_ready     [NUM_SEGS],
-  output logic [NUM_PLANES-1:0] o_bind_pending
+    // Ready FIFO pushes
+    output ready_push_t                  o_ready       [NUM_SEGS],
+    output logic        [NUM_PLANES-1:0] o_bind_pending
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int STAGES = BAL_LATENCY + 1;
 
-  ready_push_t         queue_r       [DEPTH];
-  logic [BUCKET_W-1:0] queue_bucket_r[DEPTH];
-  logic [PTR_W-1:0]    rd_ptr_r;
-  logic [PTR_W-1:0]    wr_ptr_r;
-  logic [CNT_W-1:0]    count_r;
-  logic [1:0]          pop_n;
-  logic [1:0]          push_n;
-  logic                overflow;
+  ready_push_t                queue_r       [   DEPTH];
+  logic        [BUCKET_W-1:0] queue_bucket_r[   DEPTH];
+  logic        [   PTR_W-1:0] rd_ptr_r;
+  logic        [   PTR_W-1:0] wr_ptr_r;
+  logic        [   CNT_W-1:0] count_r;
+  logic        [         1:0] pop_n;
+  logic        [         1:0] push_n;
+  logic                       overflow;
 
-  ready_push_t         stage_r       [STAGES][NUM_SEGS];
-  ready_push_t         ready_r       [NUM_SEGS];
+  ready_push_t                stage_r       [  STAGES] [NUM_SEGS];
+  ready_push_t                ready_r       [NUM_SEGS];
 
   // Count pushes and pops
   assign push_n = 2'(i_push[0]) + 2'(i_push[1]);
   always_comb begin
     pop_n = 2'd0;
-    if (count_r >= CNT_W'(2)) begin
+    if (count_r >= CNT_W'(unsigned'(2))) begin
       pop_n = 2'd2;
-    end else if (count_r == CNT_W'(1)) begin
+    end else if (count_r == CNT_W'(unsigned'(1))) begin
       pop_n = 2'd1;
     end
   end
@@ -83,8 +83,8 @@ module ins_seq_bind
       end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        stage_r[0][l]       <= queue_r[rd_ptr_r+PTR_W'(l)];
-        stage_r[0][l].valid <= (pop_n > 2'(l));
+        stage_r[0][l]       <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))];
+        stage_r[0][l].valid <= (pop_n > 2'(unsigned'(l)));
       end
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s] <= stage_r[s-1];
@@ -99,10 +99,10 @@ module ins_seq_bind
       end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        o_bal_req[l].valid  <= (pop_n > 2'(l));
-        o_bal_req[l].bucket <= queue_bucket_r[rd_ptr_r+PTR_W'(l)];
-        o_bal_req[l].egress <= queue_r[rd_ptr_r+PTR_W'(l)].meta.dst;
-        o_bal_req[l].vc     <= queue_r[rd_ptr_r+PTR_W'(l)].meta.vc;
+        o_bal_req[l].valid  <= (pop_n > 2'(unsigned'(l)));
+        o_bal_req[l].bucket <= queue_bucket_r[rd_ptr_r+PTR_W'(unsigned'(l))];
+        o_bal_req[l].egress <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))].meta.dst;
+        o_bal_req[l].vc     <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))].meta.vc;
       end
     end
   end
@@ -128,17 +128,17 @@ module ins_seq_bind
     o_bind_pending = '0;
     for (int l = 0; l < NUM_SEGS; l++) begin
       for (int k = 0; k < NUM_PLANES; k++) begin
-        if (i_bal_rsp[l].valid && i_bal_rsp[l].plane == PLANE_W'(k)) begin
+        if (i_bal_rsp[l].valid && i_bal_rsp[l].plane == PLANE_W'(unsigned'(k))) begin
           o_bind_pending[k] = 1'b1;
         end
-        if (ready_r[l].valid && ready_r[l].plane == PLANE_W'(k)) begin
+        if (ready_r[l].valid && ready_r[l].plane == PLANE_W'(unsigned'(k))) begin
           o_bind_pending[k] = 1'b1;
         end
       end
     end
   end
 
-  assign overflow = (count_r + CNT_W'(push_n) - CNT_W'(pop_n)) > CNT_W'(DEPTH);
+  assign overflow = (count_r + CNT_W'(push_n) - CNT_W'(pop_n)) > CNT_W'(unsigned'(DEPTH));
 
 `ifndef SYNTHESIS
   a_no_overflow :
