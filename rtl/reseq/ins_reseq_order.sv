@@ -98,7 +98,9 @@ module ins_reseq_order
   logic       [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
-  // Barrier checkpoint per source and VC
+  // Barrier checkpoint per source and VC. A 12-bit barrier compare reads "not met" once F has
+  // run 2,048 past it, so every TLP granted before a checkpoint is marked met when F reaches
+  // the posted grant count taken with it.
   logic       [      SEQ_W-1:0] cp_posted_r   [ NUM_PORTS] [    NUM_VCS];
   logic       [      SEQ_W-1:0] cp_posted_nxt [ NUM_PORTS] [    NUM_VCS];
   logic       [      SEQ_W-1:0] cp_seq_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
