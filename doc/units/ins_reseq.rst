@@ -333,8 +333,8 @@ All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
-run on the simulator. These runs were made before the barrier checkpoint and
-the class caps were added, and have not been repeated since:
+run on the simulator. All but the last were made before the barrier
+checkpoint and the class caps were added, and have not been repeated since:
 
 =============================== ==============================================
 Deliberate test bug             Tests that failed
@@ -347,6 +347,8 @@ No window deny                  ``test_ro_passes_stuck_write``
 NP ignores its barrier          Random traffic, planes, reset
 No deny state after a deny      Latency and rate, random traffic, planes, IDO,
                                 barrier and others
+No barrier checkpoint           ``test_barrier_latched_far_behind``,
+                                ``test_barrier_of_read_held_on_plane``
 =============================== ==============================================
 
 Release-order proof
