@@ -377,17 +377,20 @@ Property                     Meaning
 
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
-assertions for simulation. The proof is bounded at depth 9: two cycles of
-reset and seven cycles of operation, enough for about four TLPs to be created,
-delivered out of order and released. It passes, and takes about nine minutes
-on a loaded eight-core machine. Deeper bounds were not run to the end.
+assertions for simulation. The proof is bounded at depth 8: two cycles of
+reset and six cycles of operation. That is enough for up to three TLPs to
+be released, and for a TLP to be released after a later TLP of its stream has
+arrived on the other plane, but not for both of them. It passes in about
+a minute on a loaded eight-core machine. A run at depth 9 had not finished
+after more than ten minutes and was not taken further, so the bound is short.
 ``a_release_in_time`` cannot be reached within that depth and is checked in
 simulation only.
 
 The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``,
-uses 12-bit sequence numbers and releases 11,715 TLPs in 20,000 cycles. It
-passes on the simulator at seed 1, with and without ``-D PROGRESS``, and fails
-as it should on the deliberate test bug in which NP ignores its barrier.
+uses 12-bit sequence numbers and releases 11,716 TLPs in 20,000 cycles. It
+passes on the simulator at seed 1, and at seed 2 with ``-D PROGRESS``. Before
+the barrier checkpoint was added it failed, as it should, on the deliberate
+test bug in which NP ignores its barrier.
 
 Measured figures
 ----------------

@@ -3,7 +3,7 @@ order
 
 [options]
 mode bmc
-depth 9
+depth 8
 multiclock off
 
 [engines]
