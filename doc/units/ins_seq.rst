@@ -97,6 +97,11 @@ pointer moves at most one TLP a cycle and never moves back, so a result is
 latched and a later wrap of the count cannot undo it. An NP or CPL TLP is
 requested only after the met pointer has passed it.
 
+The pointer keeps the barrier of the TLP under it in a register. A TLP
+enqueued while the pointer waits at the end of its list is loaded from the
+enqueue itself. Moving onto a TLP already in the list needs a read of the tag
+storage, and two such reads are granted a cycle, round robin over the streams.
+
 Requests
 --------
 
@@ -170,7 +175,8 @@ Assertions
 The unit asserts that answers arrive exactly when requests are due and name
 the requested sequence number, that a grant is for the stream head, that no
 grant arrives while stale answers are due, that the two chosen requests go to
-different egresses, that at most two grants arrive in a cycle, that the
+different egresses, that the two met-pointer reads are for different streams,
+that at most two grants arrive in a cycle, that the
 request and met counts stay within the list, that no more than four requests
 of a stream are outstanding, that the bind queue does not overflow, and that
 lookup answers arrive exactly when due.
@@ -204,8 +210,11 @@ every TLP is pushed exactly once.
      - One posted stream of 4,396 TLPs, past the 12-bit wrap
    * - ``test_reset_mid_traffic``
      - Reset under traffic and an enqueue in the first cycle after it
+   * - ``test_met_pointer_walk``
+     - Reads and completions interleaved with posted writes on two egresses,
+       the writes denied for 300 cycles, so the met pointers walk their lists
 
-All six pass on both simulators at 4 ports. They were also run once by hand on
+All seven pass on both simulators at 4 ports. They were also run once by hand on
 Verilator at 16 ports and 4 planes, where they pass, by adding
 ``-GNUM_PORTS=16 -GNUM_PLANES=4`` to the test command.
 
@@ -213,9 +222,9 @@ Limitations
 -----------
 
 The descriptor fields and list pointers are flop arrays, not RAMs behind the
-RAM wrapper, and every met pointer reads the next TLP of its list from them
-directly. At 16 ports that is 64 read ports into a 1,024-entry array, which is
-not a design for tape-out. The two request arbiters over 128 streams sit in
-series in one cycle. Neither has been synthesized for timing. The fake egress
+RAM wrapper. They are written by two enqueues and read by two requests, two
+answers, two met-pointer steps and two list pops a cycle, which a single-port
+RAM cannot serve without banking. The two request arbiters over 128 streams
+sit in series in one cycle. The unit has not been synthesized for timing. The fake egress
 does not model the floor, the shared pool or the claimant, only their effect
 as random denies.

@@ -136,6 +136,20 @@ module ins_seq
   logic                          pick_second_valid;
   logic        [NUM_STREAMS-1:0] picked;
 
+  // Met pointer reads, two a cycle
+  logic        [NUM_STREAMS-1:0] met_want;
+  logic        [NUM_STREAMS-1:0] met_read;
+  logic        [NUM_STREAMS-1:0] met_pick;
+  logic        [NUM_STREAMS-1:0] met_pick_first;
+  logic        [NUM_STREAMS-1:0] met_pick_second;
+  logic        [   STREAM_W-1:0] met_first_idx;
+  logic        [   STREAM_W-1:0] met_second_idx;
+  logic                          met_first_valid;
+  logic                          met_second_valid;
+  tag_t                          met_next_tag      [          2];
+  seq_t                          met_next_bar      [          2];
+  logic                          met_next_free     [          2];
+
   // Decode the enqueues of this cycle
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
@@ -375,6 +389,52 @@ module ins_seq
     end
   end
 
+  // Find met pointers that can step, and those that must read the next TLP
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      met_want[s] = (s % 4 != int'(CLS_P)) && (s % 4 != 3) && (met_cnt_r[s] < count_r[s]) &&
+                    (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
+      met_read[s] = met_want[s] && (met_cnt_r[s] + 1'b1 < count_r[s]);
+    end
+  end
+
+  ins_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_met_first (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (met_read),
+      .i_advance  (1'b1),
+      .o_grant    (met_pick_first),
+      .o_grant_idx(met_first_idx),
+      .o_valid    (met_first_valid)
+  );
+
+  ins_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_met_second (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (met_read & ~met_pick_first),
+      .i_advance  (1'b1),
+      .o_grant    (met_pick_second),
+      .o_grant_idx(met_second_idx),
+      .o_valid    (met_second_valid)
+  );
+
+  assign met_pick = met_pick_first | met_pick_second;
+
+  // Read the next TLP of the two chosen lists
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      stream_t stream;
+      stream = (p == 0) ? met_first_idx : met_second_idx;
+      met_next_tag[p] = next_r[met_tag_r[stream]];
+      met_next_bar[p] = info_r[met_next_tag[p]].barrier;
+      met_next_free[p] = (info_r[met_next_tag[p]].cls == CLS_CPL) && info_r[met_next_tag[p]].ro;
+    end
+  end
+
   // Update every stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,25 +505,23 @@ module ins_seq
         end
 
         // Advance the met pointer over barriers the granted count has reached
-        met_step = (s % 4 != int'(CLS_P)) && (met_cnt_r[s] < count_r[s]) &&
-                   (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
-        met_now = met_cnt_r[s] + COUNT_W'(met_step);
+        met_step = met_want[s] && (!met_read[s] || met_pick[s]);
+        met_now  = met_cnt_r[s] + COUNT_W'(met_step);
         if (s % 4 != int'(CLS_P)) begin
           met_cnt_r[s] <= met_now - COUNT_W'(rsp_grant[s]);
         end
         if (met_now == count_r[s]) begin
           if (enq_n != 2'd0) begin
             met_tag_r[s] <= first_tag;
-            met_bar_r[s]  <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_bar[0] :
-                                                                               enq_bar[1];
+            met_bar_r[s] <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_bar[0] :
+                enq_bar[1];
             met_free_r[s] <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_free[0] :
-                                                                               enq_free[1];
+                enq_free[1];
           end
         end else if (met_step) begin
-          met_tag_r[s] <= next_r[met_tag_r[s]];
-          met_bar_r[s] <= info_r[next_r[met_tag_r[s]]].barrier;
-          met_free_r[s] <= info_r[next_r[met_tag_r[s]]].cls == CLS_CPL &&
-                           info_r[next_r[met_tag_r[s]]].ro;
+          met_tag_r[s]  <= (met_pick_first[s]) ? met_next_tag[0] : met_next_tag[1];
+          met_bar_r[s]  <= (met_pick_first[s]) ? met_next_bar[0] : met_next_bar[1];
+          met_free_r[s] <= (met_pick_first[s]) ? met_next_free[0] : met_next_free[1];
         end
       end
     end
@@ -485,6 +543,9 @@ module ins_seq
   );
 
 `ifndef SYNTHESIS
+  a_met_reads_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (met_first_valid && met_second_valid) |-> (met_first_idx != met_second_idx));
   a_no_grant_while_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant_error);
   a_two_binds_at_most :

@@ -115,3 +115,23 @@ async def test_reset_mid_traffic(dut):
     await bench.drain(400)
     bench.summary()
     assert bench.bound == bench.enqueued
+
+
+@cocotb.test()
+async def test_met_pointer_walk(dut):
+    """Reads and completions interleaved with held posted writes on two egresses are met one by one."""
+    bench = await start(dut, 7)
+    bench.deny_classes = {CLS_P}
+    for _ in range(60):
+        for egress in (1, 2):
+            bench.queue(bench.new_tlp(egress=egress, vc=1, cls=CLS_P, ro=0, ido=0, ncells=1))
+            bench.queue(bench.new_tlp(egress=egress, vc=1, cls=bench.rng.choice([CLS_NP, CLS_CPL]),
+                                      ro=0, ncells=1))
+    await bench.run(300)
+    early = [t for t in bench.tlps.values() if t["cls"] != CLS_P and t["granted"]]
+    assert not early, f"{len(early)} reads or completions granted ahead of their posted writes"
+    dut._log.info("cycle %d: posted grants released", bench.cycle)
+    bench.deny_classes = set()
+    await bench.drain(1500)
+    bench.summary()
+    assert bench.bound == bench.enqueued
