@@ -161,6 +161,10 @@ Test                               What it checks
 Figure measured by ``make test`` (seed 1): with the register reset values, a
 bucket at line rate has every plane in its row 22 cycles after the window end.
 
+``make test`` runs the full size. The same tests also pass at 4 ports and 2
+planes when the parameters are passed to the simulator (``-GNUM_PORTS=4
+-GNUM_PLANES=2``), which was run on Verilator.
+
 The bounded proof in ``dv/formal/bal`` (``sby -f bal.sby``) runs at 4 ports and
 2 planes, over the plane states and the table with any sequence of planner
 writes and any downstream behaviour that shows a bound TLP in a pending bind,

@@ -149,7 +149,8 @@ cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
 flight. Every test drains the plane and checks that every TLP was delivered.
-The tests run with 16 ports under ``make test``.
+The tests run with 16 ports under ``make test``. They also pass at 4 ports
+(``-GNUM_PORTS=4``), which was run on Verilator.
 
 ========================== =========================================================================
 Test                       What it checks

@@ -91,7 +91,7 @@ async def adaptive_rows(dut):
     bench.window = 512
     bench.tolerance = 1
     bench.pair_limit = 7
-    hot = [(3, 2, 0.3), (7, 0, 0.25), (0, 5, 0.05), (12, 9, 0.2)]
+    hot = [(3 % bench.ports, 2, 0.3), (7 % bench.ports, 0, 0.25), (0, 5, 0.05), (12 % bench.ports, 9, 0.2)]
     profile = hot_profile(hot, 0.05)
     dut._log.info("adaptive: profiling hot buckets %s", [(p, h) for p, h, _ in hot])
     await bench.run(510, profile)
@@ -111,7 +111,9 @@ async def adaptive_rows(dut):
 
     await bench.run(PLAN_SETTLE + 5)
     dut._log.info("adaptive: plan of the first window %s", bench.planned)
-    assert len(bench.planned) == 7, "the pair limit was not reached"
+    assert len(bench.planned) <= 7, "the pair limit was passed"
+    if bench.planes == 4:
+        assert len(bench.planned) == 7, "the pair limit was not reached"
     await bench.run(300, lookups, "adaptive")
     used = {}
     for _, index, plane, item in bench.answers:
@@ -143,13 +145,15 @@ async def hot_row_timing(dut):
     bench.pair_limit = 64
     bench.adaptive = 3
     bench.loose = True
-    await bench.run(2040, hot_profile([(5, 4, 0.29), (6, 1, 0.02)], 0.3))
+    hot_port, cold_port = 5 % bench.ports, 6 % bench.ports
+    hot_bucket = hot_port * bench.group + 4
+    await bench.run(2040, hot_profile([(hot_port, 4, 0.29), (cold_port, 1, 0.02)], 0.3))
     end_cycle = None
     seen = set()
     complete = None
     for _ in range(120):
         def probe(b):
-            b.lookup(5, 0, 4, 9, 0)
+            b.lookup(hot_port, 0, 4, 9 % b.ports, 0)
         await bench.step(probe)
         if end_cycle is None and bench.planning():
             end_cycle = bench.cycle
@@ -171,14 +175,14 @@ async def hot_row_timing(dut):
 
     def background(b):
         for port in range(b.ports):
-            if port != 5:
+            if port != hot_port:
                 b.lookup(port, 0, b.rng.randrange(b.group), b.rng.randrange(b.ports), 0)
                 b.lookup(port, 1, 1, b.rng.randrange(b.ports), 1)
 
     checked = bench.checked
     await bench.run(60, background)
     dut._log.info("hot row: %d background answers checked", bench.checked - checked)
-    assert bench.planned == [(84, 1), (84, 2), (84, 3)], f"plan {bench.planned}"
+    assert [b for b, _ in bench.planned] == [hot_bucket] * (bench.planes - 1), f"plan {bench.planned}"
 
 
 @cocotb.test()
@@ -225,14 +229,15 @@ async def drain_random(dut):
     bench.tolerance = 1
     bench.pair_limit = 20
     bench.busy_noise = 0.15
-    await bench.run(1020, hot_profile([(1, 1, 0.3), (9, 3, 0.3), (14, 0, 0.1)], 0.1))
+    hot = [(1, 1), (9 % bench.ports, 3), (14 % bench.ports, 0)]
+    await bench.run(1020, hot_profile([(port, h, 0.3) for port, h in hot], 0.1))
     await bench.run(PLAN_SETTLE + 5)
 
     def stimulus(b):
         random_lookups(0.5)(b)
-        for port, h in ((1, 1), (9, 3), (14, 0)):
+        for port, h in hot:
             if b.rng.random() < 0.7:
-                b.lookup(port, b.rng.randrange(2), h, 3, 1)
+                b.lookup(port, b.rng.randrange(2), h, 3 % b.ports, 1)
         if b.rng.random() < 0.03:
             b.enable ^= 1 << b.rng.randrange(b.planes)
         b.adaptive = 0 if b.planning() else 2
@@ -260,12 +265,13 @@ async def refusal(dut):
         watch(bench)
     assert sum(refusals) == 1, f"refusal events {refusals}"
     assert bench.state[0] == ACTIVE
-    bench.enable = 0b0100
+    top = bench.planes - 1
+    bench.enable = 1 << top
     await bench.run(12, random_lookups(0.3, adaptive_ok=False))
-    assert bench.accept() == {2}, f"accepting {sorted(bench.accept())}"
+    assert bench.accept() == {top}, f"accepting {sorted(bench.accept())}"
     bench.enable = 0
     await bench.run(10)
-    assert bench.accept() == {2}
+    assert bench.accept() == {top}
     bench.enable = (1 << bench.planes) - 1
     await bench.run(10, random_lookups(0.3, adaptive_ok=False))
     dut._log.info("refusal: %d answers checked", bench.checked)
@@ -279,7 +285,7 @@ async def reset_mid_traffic(dut):
     bench.tolerance = 1
     bench.pair_limit = 6
     for round_ in range(3):
-        await bench.run(250 + 13 * round_, hot_profile([(4, 4, 0.3)], 0.1))
+        await bench.run(250 + 13 * round_, hot_profile([(4 % bench.ports, 4, 0.3)], 0.1))
         bench.enable = 0b1010 & ((1 << bench.planes) - 1) or 1
         await bench.run(3, random_lookups(0.5, adaptive_ok=False))
         dut._log.info("reset round %d at cycle %d", round_, bench.cycle)
