@@ -51,8 +51,9 @@ It checks:
 Sizes
 -----
 
-Every size runs in well under five minutes on one core. The bounded sizes
-explore every state up to the stated number of steps, which covers about
+The state counts below were measured by ``dv/murphi/run.sh``, in which every
+size finished in under two and a half minutes on a loaded machine. The bounded
+sizes explore every state up to the stated number of steps, which covers about
 three TLPs end to end.
 
 .. list-table::
