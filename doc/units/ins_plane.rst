@@ -42,9 +42,11 @@ TLP of ``e``. Only then is ``o_cell_ready[i]`` high. The TLP leaves both queues
 with the cell that has ``last`` set, and the next TLP of either port can be
 connected in the following cycle.
 
-Because a grant appends a TLP to the queue of its input and of its output in the
-same cycle, and at most one grant per input and per output is made in a cycle,
-the queues never wait on each other in a cycle, so the plane cannot deadlock.
+A grant appends its TLP to the queue of its input and of its output in the
+same cycle, and a cycle has at most one grant per input and per output. The
+queues are therefore all ordered by grant time. A loop of ports each waiting on
+the next would need some TLP to be granted before itself, so the plane cannot
+deadlock.
 
 A port is eligible for a new TLP when its queue is empty, or holds one TLP with
 at most ``LOOKAHEAD`` (5) cells left. The count includes the grant being issued
