@@ -43,8 +43,8 @@ module ins_cfg
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [NUM_PORTS-1:0] o_ur_ready,
 
-    // Switch events from ins_mgmt, tied low when left unconnected
-    input logic i_event_msi = 1'b0,
+    // Switch events from ins_mgmt
+    input  logic                   i_event_msi,
 
     // Peer notices to ins_cong, log entries to ins_mgmt
     output notice_t  o_notice,

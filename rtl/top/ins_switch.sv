@@ -143,6 +143,7 @@ module ins_switch
   notice_t               notice;
   logic [NUM_PORTS-1:0]  notice_event;
   err_log_t              err_log;
+  logic                  event_msi;
 
   // Gather per-port link signals
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link
@@ -363,7 +364,8 @@ module ins_switch
     .i_ur             (tx_ur),
     .o_ur_ready       (tx_ur_ready),
     .o_notice         (notice),
-    .o_err_log        (err_log)
+    .o_err_log        (err_log),
+    .i_event_msi      (event_msi)
   );
 
   ins_cong #(
@@ -402,6 +404,7 @@ module ins_switch
     .o_pslverr              (o_pslverr),
     .o_irq                  (o_irq),
     .o_cfg                  (mgmt_cfg),
+    .o_event_msi            (event_msi),
     .i_plane_state          (plane_state),
     .i_plane_disabled_event (plane_disabled_event),
     .i_disable_refused_event(disable_refused_event),
