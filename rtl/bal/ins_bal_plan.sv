@@ -101,7 +101,9 @@ module ins_bal_plan
               add = add + (TLP_BYTES_W + 1)'(i_prof[p][l].bytes);
             end
           end
-          count_r[p*GROUP+h] <= sat_add(window_end ? '0 : count_r[p*GROUP+h], add);
+          count_r[p*GROUP+h] <= sat_add(
+              (window_end || i_window == '0) ? '0 : count_r[p*GROUP+h], add
+          );
         end
       end
     end

@@ -268,9 +268,12 @@ class BalBench:
             self.planned = self.plan(snapshot, accept)
             self.plan_at = t + PLAN_SETTLE
             self.window_count = 0
+        elif not self.window:
+            self.counts = [min(a, COUNT_MAX) for a in adds]
+            self.window_count = 0
         else:
             self.counts = [min(c + a, COUNT_MAX) for c, a in zip(self.counts, adds)]
-            self.window_count = self.window_count + 1 if self.window else 0
+            self.window_count += 1
         if self.plan_at is not None and t >= self.plan_at:
             for bucket, plane in self.planned:
                 self.entries[bucket][self.fill[bucket]] = plane
