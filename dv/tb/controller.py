@@ -149,12 +149,15 @@ class PortController:
         # Wait out the cycle in which o_fc_hold rises after a fall
         for _ in range(2):
             await RisingEdge(clk)
-        while True:
+        for _ in range(20000):
             await ReadOnly()
             if value_of(self.harness.dut.i_rst_n) and not value_of(self.fc_hold) \
                     and not value_of(self.hot_reset):
                 break
             await RisingEdge(clk)
+        else:
+            self.harness.fail(f"port {self.port}: o_fc_hold or o_hot_reset still high after 20000 cycles")
+            return
         self.sample_init_fc()
         self.pending_up = True
         while self.pending_up:

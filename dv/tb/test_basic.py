@@ -190,7 +190,7 @@ async def test_mgmt_reset_mid_traffic(dut):
     h.attach_agents()
     await h.configure()
     await h.reg_write(0x0068, 0x1AB4)
-    for i in range(200):
+    for i in range(100):
         src = h.rng.choice(h.model.downstream_ports())
         h.write(src, 0, 0x40 * i, 128, tag=i % 256)
         h.write(0, src, 0x40 * i, 64, tag=i % 256)

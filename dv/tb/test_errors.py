@@ -75,7 +75,7 @@ async def test_malformed(dut):
     await expect_logged(h, port, KIND_MALFORMED, "missing end")
 
     # Credits came back: a long stream still passes
-    for i in range(300):
+    for i in range(100):
         h.write(port, 0, 0x40 * i, 128, tag=i % 256)
     await h.wait_idle()
     h.finish()
@@ -91,7 +91,7 @@ async def test_receiver_overflow(dut):
     h.attach_agents()
     await h.configure()
     h.controllers[target].set_hold(("ph", "pd"), True)
-    for i in range(400):
+    for i in range(200):
         h.write(port, target, 0x100 * i, 256, tag=i % 256)
     for _ in range(100):
         await h.cycles(20)

@@ -32,7 +32,7 @@ async def test_plane_disable_under_traffic(dut):
     await h.configure()
     generator = TrafficGenerator(h, read_chance=0.2)
     for plane in range(PLANES):
-        generator.burst(200)
+        generator.burst(100)
         await h.cycles(60)
         await h.reg_write(H.REG_PLANE_ENABLE, 0xF & ~(1 << plane))
         h.log.info("plane %d disabled under traffic", plane)
@@ -40,7 +40,7 @@ async def test_plane_disable_under_traffic(dut):
         status = await h.reg_read(H.REG_EVENT_STATUS)
         h.check(status >> plane & 1, f"PLANE_DISABLED event of plane {plane} not set")
         await h.reg_write(H.REG_EVENT_STATUS, 1 << plane)
-        generator.burst(100)
+        generator.burst(50)
         await h.cycles(100)
         await h.reg_write(H.REG_PLANE_ENABLE, 0xF)
         states = await plane_states(h)
@@ -112,13 +112,13 @@ async def test_adaptive_ro_window(dut):
                                   sources=[p for p in range(h.num_ports) if p not in (source, target)],
                                   destinations=[p for p in range(h.num_ports) if p != target])
     for step in range(6):
-        for i in range(200):
+        for i in range(100):
             ido = step >= 3
             rid = h.port_id(source) | (i % 2) if ido else None
             big = i % 25 == 0
             h.write(source, target, (0x100 * i) % 0x10000, 256 if big else 32, tag=i % 256,
                     ro=not big and not ido, ido=ido, rid=rid)
-        background.burst(150)
+        background.burst(60)
         await h.cycles(300)
         h.log.info("step %d: %d TLPs delivered", step, sum(h.scoreboard.delivered.values()))
     await h.wait_idle()

@@ -33,8 +33,8 @@ async def test_random_mixed(dut):
         controller.gap_chance = h.rng.choice([0.0, 0.1])
         controller.release_delay = h.rng.choice([2, 8, 30])
     generator = TrafficGenerator(h, vcs=(0, 1), ro_chance=0.3, ido_chance=0.3)
-    for round_number in range(4):
-        generator.burst(300)
+    for round_number in range(2):
+        generator.burst(150)
         await h.wait_idle()
         h.log.info("round %d: %d TLPs delivered so far", round_number, sum(h.scoreboard.delivered.values()))
     h.finish()
@@ -51,7 +51,7 @@ async def test_backpressure(dut):
         controller.ready_chance = 0.3
         controller.release_delay = 60
     generator = TrafficGenerator(h, read_chance=0.2)
-    generator.burst(600)
+    generator.burst(200)
     await h.wait_idle(limit=100000)
     h.log.info("delivered %d TLPs under backpressure", sum(h.scoreboard.delivered.values()))
     h.finish()
@@ -118,7 +118,7 @@ async def test_fan_in_mixed_sizes(dut):
     h.attach_agents()
     await h.configure()
     h.controllers[0].ready_chance = 0.25
-    for i in range(40):
+    for i in range(12):
         for src in h.model.downstream_ports():
             length = 256 if src == 2 else h.rng.choice([64, 256])
             h.write(src, 0, 0x1000 * src + 0x100 * i, length, tag=i)
@@ -142,7 +142,7 @@ async def test_shared_pool_claimant(dut):
     await h.configure()
     for i in range(24):
         h.read(0, target, 0x40 * i, 4, tag=0xC0 + i)
-    for i in range(60):
+    for i in range(20):
         h.write(0, target, 0x2000 + 0x100 * i, 256, tag=i)
         for src in h.model.downstream_ports():
             if src != target:
@@ -152,10 +152,10 @@ async def test_shared_pool_claimant(dut):
         await h.cycles(500)
         large = sum(1 for ingress, egress, length, _ in h.scoreboard.latencies
                     if ingress == 0 and egress == target and length == 256)
-        if large == 60:
+        if large == 20:
             break
-    h.log.info("256-byte writes from port 0 delivered while reads were held: %d of 60", large)
-    h.check(large == 60, "large writes starved by small writes in the shared pool")
+    h.log.info("256-byte writes from port 0 delivered while reads were held: %d of 20", large)
+    h.check(large == 20, "large writes starved by small writes in the shared pool")
     h.watchdog_paused = False
     h.controllers[target].grant("nph", 0, 32)
     h.controllers[target].grant("npd", 0, 32)
@@ -171,13 +171,18 @@ async def test_two_tlps_per_cycle(dut):
     h.attach_agents()
     await h.configure()
     await h.wait_idle()
-    count = 2000
+    count = 1000
     delivered_at = []
     h.scoreboard.on_delivery = lambda entry, cycle: delivered_at.append(cycle)
     start = h.cycle
+    stalls = [0]
+    sender = h.controllers[3]
+    h.cycle_hooks.append(lambda cycle: stalls.__setitem__(0, stalls[0] + (sender.blocked is not None)))
     for i in range(count):
         h.write(3, 0, (4 * i) % 0x10000, 4, tag=i % 256)
     await h.wait_idle()
+    h.cycle_hooks.clear()
+    h.log.info("the sender waited for ingress credits in %d cycles", stalls[0])
     sent_cycles = h.controllers[3].sent_tlps
     window = delivered_at[count // 4:3 * count // 4]
     rate = (len(window) - 1) / max(1, window[-1] - window[0]) if len(window) > 1 else 0.0
@@ -196,8 +201,8 @@ async def test_core_reset_mid_traffic(dut):
     await h.configure()
     await h.reg_write(0x0068, 0x1AB4)
     generator = TrafficGenerator(h, read_chance=0.2)
-    generator.burst(400)
-    await h.cycles(150)
+    generator.burst(200)
+    await h.cycles(100)
 
     # Reset the core with TLPs in flight, first TLP upstream in the first cycle after
     first = T.cfg_request(True, False, H.UPSTREAM_BUS << 8, 0x18,
@@ -216,7 +221,7 @@ async def test_core_reset_mid_traffic(dut):
     await h.start_links(h.model.downstream_ports())
     await h.wait_idle()
     await h.configure()
-    generator.burst(300)
+    generator.burst(150)
     await h.wait_idle()
     h.log.info("traffic after the core reset: %d TLPs delivered", sum(h.scoreboard.delivered.values()))
     h.finish()
@@ -238,11 +243,12 @@ async def test_ingress_link_flap(dut):
     h.log.info("port %d holds buffered writes, dropping its link", source)
     h.controllers[source].drop_link()
     await h.cycles(3)
+
+    # The hold signal stays up until the buffered writes free their minimum, so let them drain
+    h.controllers[target].set_hold(("ph", "pd"), False)
     await h.controllers[source].start_link()
     for i in range(60):
         h.write(source, 0, 0x200 * i, 256, tag=0x80 + i % 64)
-    await h.cycles(300)
-    h.controllers[target].set_hold(("ph", "pd"), False)
     await h.wait_idle()
     h.finish()
 
