@@ -25,7 +25,7 @@ module ins_seq
     output logic        [NUM_PLANES-1:0] o_bind_pending
 );
 
-  // A stream is {egress, vc, class}; class 3 is never used
+  // Streams are {egress, vc, class}, and class 3 is never used
   localparam int NUM_DOMAINS = NUM_PORTS * NUM_VCS;
   localparam int NUM_STREAMS = NUM_DOMAINS * 4;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
@@ -164,7 +164,7 @@ module ins_seq
     enq_seq[0] = next_seq_r[enq_stream[0]];
     enq_seq[1] = next_seq_r[enq_stream[1]] + seq_t'(same_stream);
 
-    // Barriers: posted count for NP and CPL, last matching posted for IDO
+    // Take the posted count for NP and CPL, the last matching posted TLP for IDO
     for (int l = 0; l < NUM_SEGS; l++) begin
       enq_free[l] = (i_enq[l].cls == CLS_CPL) && i_enq[l].ro;
       if (i_enq[l].cls == CLS_P) begin
