@@ -200,10 +200,10 @@ Port                    Dir   Description
 Timing
 ------
 
-An idle unit puts the first beat of a TLP on ``o_tx_*`` seven cycles after its
+An idle unit puts the first beat of a TLP on ``o_tx_*`` six cycles after its
 first cell arrives. The input register, the buffer write and the pick take
-three cycles, the window and the read two more, and packing and the output
-register the last two. The settings are registered, so a change of
+three cycles, and the window and the read two more. Cells returning from the
+buffer are packed in the cycle they arrive, so the output register adds one. The settings are registered, so a change of
 ``i_cfg`` takes effect one cycle later.
 
 Assertions
@@ -278,16 +278,16 @@ backpressure:
 ============================ ================== =========================
 Traffic                      Measured           Needed
 ============================ ================== =========================
-256-byte writes              0.287 TLPs a cycle 0.281 (line rate)
+256-byte writes              0.290 TLPs a cycle 0.281 (line rate)
 One-cell reads, both VCs     2.0 TLPs a cycle   2 TLPs a cycle
 ============================ ================== =========================
 
 Limitations
 -----------
 
-* The first beat leaves seven cycles after the first cell arrives, three more
+* The first beat leaves six cycles after the first cell arrives, two more
   than the four cycles the latency budget gives this unit.
-* 256-byte writes leave at 0.287 TLPs a cycle, 2% above line rate. Reads lose
+* 256-byte writes leave at 0.290 TLPs a cycle, 3% above line rate. Reads lose
   their bank to writes often enough that this margin is thin.
 * Only two TLPs of the same queue go in one cycle. Two one-cell TLPs of
   different queues take two cycles.

@@ -89,6 +89,7 @@ module ins_tx_out
   tx_slot_t                                 head_slot      [   LANES];
   logic     [     CELL_W-1:0]               head_data      [   LANES];
   logic     [      LANES-1:0]               head_avail;
+  logic     [     CELL_W-1:0]               rd_cell        [   LANES];
 
   // Segment choice
   logic     [            1:0]               a_cells;
@@ -229,11 +230,33 @@ module ins_tx_out
     end
   end
 
-  // Look at the four oldest cells
+  // Apply the INTx code rewrite to returning cells
+  for (genvar l = 0; l < LANES; l++) begin : g_edit
+    always_comb begin
+      rd_cell[l] = i_rd_data[l];
+      if (slot_r[rd_slot_r[l]].edit && slot_r[rd_slot_r[l]].first) begin
+        rd_cell[l][39:32] = slot_r[rd_slot_r[l]].code;
+      end
+    end
+  end
+
+  // Look at the four oldest cells, taking returning read data straight through
   for (genvar j = 0; j < LANES; j++) begin : g_head
-    assign head_slot[j]  = slot_r[win_head_r+WIN_PTR_W'(j)];
-    assign head_data[j]  = slot_data_r[win_head_r+WIN_PTR_W'(j)];
-    assign head_avail[j] = (32'(j) < 32'(win_count_r)) && slot_fetched_r[win_head_r+WIN_PTR_W'(j)];
+    logic [WIN_PTR_W-1:0] idx;
+    assign idx          = win_head_r + WIN_PTR_W'(j);
+    assign head_slot[j] = slot_r[idx];
+    always_comb begin
+      logic arriving;
+      arriving     = 1'b0;
+      head_data[j] = slot_data_r[idx];
+      for (int l = 0; l < LANES; l++) begin
+        if (i_rd_data_valid[l] && (rd_slot_r[l] == idx)) begin
+          arriving     = 1'b1;
+          head_data[j] = rd_cell[l];
+        end
+      end
+      head_avail[j] = (32'(j) < 32'(win_count_r)) && (slot_fetched_r[idx] || arriving);
+    end
   end
 
   // Form the first segment, and a second one when it fits
@@ -350,13 +373,10 @@ module ins_tx_out
       end
     end
 
-    // Rewrite the message code of a collapsed INTx message
+    // Keep returning cells
     for (int l = 0; l < LANES; l++) begin
       if (i_rd_data_valid[l]) begin
-        slot_data_r[rd_slot_r[l]] <= i_rd_data[l];
-        if (slot_r[rd_slot_r[l]].edit && slot_r[rd_slot_r[l]].first) begin
-          slot_data_r[rd_slot_r[l]][39:32] <= slot_r[rd_slot_r[l]].code;
-        end
+        slot_data_r[rd_slot_r[l]] <= rd_cell[l];
       end
     end
   end
