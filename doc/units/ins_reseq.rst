@@ -381,8 +381,9 @@ assertions for simulation. The proof is bounded at depth 8: two cycles of
 reset and six cycles of operation. That is enough for up to three TLPs to
 be released, and for a TLP to be released after a later TLP of its stream has
 arrived on the other plane, but not for both of them. It passes in about
-a minute on a loaded eight-core machine. A run at depth 9 had not finished
-after more than ten minutes and was not taken further, so the bound is short.
+a minute on a loaded eight-core machine. A run at depth 9, one more cycle of
+operation, also passed once and took ten minutes, so it is left out of the
+script. Deeper bounds were not run, so the bound is short.
 ``a_release_in_time`` cannot be reached within that depth and is checked in
 simulation only.
 
