@@ -14,7 +14,7 @@ SIMS        := poppy verilator
 comma       := ,
 space       := $(subst ,, )
 
-.PHONY: help lint lint-verilator lint-slang test elab synth model mutants clean
+.PHONY: help lint lint-verilator lint-slang test elab synth model formal mutants clean
 
 help:
 	@echo "targets: lint test elab synth model formal mutants pnr clean"
@@ -66,6 +66,13 @@ clean:
 # Model checking of the ordering protocol, outside CI
 model:
 	bash dv/murphi/run.sh
+
+# Bounded proofs at 4 ports and 2 planes, outside the per-landing CI
+FORMAL_DIRS := $(sort $(dir $(wildcard dv/formal/*/*.sby)))
+formal:
+	@set -e; for dir in $(FORMAL_DIRS); do \
+	  for job in $$dir*.sby; do echo "formal: $$job"; (cd $$dir && sby -f $$(basename $$job)); done; \
+	done
 
 # Mutants of the units whose tests pass
 MUTANT_UNITS ?=
