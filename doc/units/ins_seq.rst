@@ -225,6 +225,10 @@ The descriptor fields and list pointers are flop arrays, not RAMs behind the
 RAM wrapper. They are written by two enqueues and read by two requests, two
 answers, two met-pointer steps and two list pops a cycle, which a single-port
 RAM cannot serve without banking. The two request arbiters over 128 streams
-sit in series in one cycle. The unit has not been synthesized for timing. The fake egress
+sit in series in one cycle. Synthesis refuses the unit as it stands, because
+the descriptor array (53,248 bits) and the list-pointer array (10,240 bits)
+exceed the largest memory it builds from registers (4,096 bits). Both must
+move to banked RAMs behind the RAM wrapper before the unit can be synthesized
+or timed. The fake egress
 does not model the floor, the shared pool or the claimant, only their effect
 as random denies.
