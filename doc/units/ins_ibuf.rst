@@ -155,10 +155,9 @@ simply presented again in the next cycle, so a lost bank read costs that
 connection one cycle, never a cell. The next fetch can be of the next TLP, so
 a reader starts a new TLP every cycle when its TLPs have one cell. Read data
 goes into the prefetch FIFO, whose head is ``o_plane_cell``. A cell leaves in
-every cycle in which it is valid and ``i_plane_cell_ready`` is high. A reader
-with no context fetches the first cell in the grant cycle itself, so the first
-cell of a TLP granted in cycle t is on ``o_plane_cell`` in cycle t+2 at the
-earliest.
+every cycle in which it is valid and ``i_plane_cell_ready`` is high. The first
+cell of a TLP granted in cycle t is on ``o_plane_cell`` in cycle t+3 at the
+earliest, because the grant is registered before the first read.
 
 For a forwarded TLP, each cell is freed in the cycle its read is granted. When
 the last cell's read is granted, the tag is freed and the TLP's credits are
@@ -293,7 +292,7 @@ made by hand on Verilator and passed, and ``make test`` does not repeat it.
 Latency (``random_traffic``, shortest seen)   Cycles  Design value
 ============================================ ======= ===========================
 Descriptor to ``o_enq``                       3       3
-Grant to first cell on ``o_plane_cell``       2       2
+Grant to first cell on ``o_plane_cell``       3       3
 ============================================ ======= ===========================
 
 Known limitations
@@ -306,4 +305,8 @@ Known limitations
   bank depth, as the cell buffer's specification shows.
 * The per-tag and per-TLP stores and the FIFOs are flops, about 145,000 per
   port.
+* The ingress read takes three cycles against the architecture's budget of
+  two. Fetching the first cell in the grant cycle saves one, but synthesis then
+  missed the clock by 737 ps on the path from ``i_plane_grant_dst`` through the
+  tag store and the bank arbitration, so the grant is registered first.
 * The test runs at one port number and at 16 ports and 4 planes only.

@@ -73,10 +73,6 @@ module ins_ibuf_reader
   logic                                            ctx_empty;
   logic                                            ctx_full;
   logic                                            ctx_pop;
-  logic                                            ctx_push;
-  context_t                                        cur;
-  logic                                            cur_valid;
-  logic                                            tlp_done;
   // The context count is not needed beside empty and full
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [                   1:0]             ctx_count;
@@ -117,7 +113,7 @@ module ins_ibuf_reader
   ) u_contexts (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (ctx_push),
+      .i_push (i_grant),
       .i_data (ctx_in),
       .i_pop  (ctx_pop),
       .o_data (ctx_out),
@@ -126,26 +122,20 @@ module ins_ibuf_reader
       .o_count(ctx_count)
   );
 
-  assign ctx        = context_t'(ctx_out);
-
-  // Fetch a TLP granted to an idle reader in its grant cycle
-  assign cur        = ctx_empty ? context_t'(ctx_in) : ctx;
-  assign cur_valid  = !ctx_empty || i_grant;
+  assign ctx = context_t'(ctx_out);
   assign drain_busy = (drain_left_r != '0);
 
   // Issue the next read when the prefetch FIFO has room for it.
   // The last read of a broadcast copy waits for the previous drain, so that
   // at most one finished broadcast is being freed.
   always_comb begin
-    fetch_last = (fetch_index_r == cur.meta.ncells - 1'b1);
-    fetch_go   = cur_valid && ((int'(pf_count) + int'(flight_r)) < PREFETCH) &&
-                 !(cur.bcast && fetch_last && drain_busy);
+    fetch_last = (fetch_index_r == ctx.meta.ncells - 1'b1);
+    fetch_go   = !ctx_empty && ((int'(pf_count) + int'(flight_r)) < PREFETCH) &&
+                 !(ctx.bcast && fetch_last && drain_busy);
     o_rd_valid = fetch_go;
-    o_rd_addr = (fetch_index_r == '0) ? cur.id : fetch_addr_r;
+    o_rd_addr = (fetch_index_r == '0) ? ctx.id : fetch_addr_r;
     fetch_won = fetch_go && i_rd_grant;
-    tlp_done = fetch_won && fetch_last;
-    ctx_pop = tlp_done && !ctx_empty;
-    ctx_push = i_grant && !(ctx_empty && tlp_done);
+    ctx_pop = fetch_won && fetch_last;
   end
 
   always_ff @(posedge i_clk) begin
@@ -169,7 +159,7 @@ module ins_ibuf_reader
       flight_cell_r.valid <= 1'b1;
       flight_cell_r.first <= (fetch_index_r == '0);
       flight_cell_r.last  <= fetch_last;
-      flight_cell_r.meta  <= cur.meta;
+      flight_cell_r.meta  <= ctx.meta;
     end
   end
 
@@ -201,12 +191,12 @@ module ins_ibuf_reader
   end
 
   // Free forwarded cells as they are read
-  assign o_free_valid   = fetch_won && !cur.bcast;
+  assign o_free_valid   = fetch_won && !ctx.bcast;
   assign o_free_addr    = o_rd_addr;
-  assign o_tag_free     = tlp_done;
-  assign o_tag_free_tag = cur.tag;
-  assign o_copy_done    = tlp_done && cur.bcast;
-  assign o_copy_id      = cur.id;
+  assign o_tag_free     = ctx_pop;
+  assign o_tag_free_tag = ctx.tag;
+  assign o_copy_done    = ctx_pop && ctx.bcast;
+  assign o_copy_id      = ctx.id;
 
   // Free a broadcast TLP one cell a cycle after its last copy
   always_ff @(posedge i_clk) begin
@@ -214,7 +204,7 @@ module ins_ibuf_reader
       drain_left_r <= '0;
       drain_pos_r  <= '0;
     end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= cur.meta.ncells;
+      drain_left_r <= ctx.meta.ncells;
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -223,15 +213,15 @@ module ins_ibuf_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_won && cur.bcast) begin
+    if (fetch_won && ctx.bcast) begin
       seen_r[fetch_index_r] <= o_rd_addr;
     end
     if (o_copy_done && i_copy_last) begin
       drain_r <= seen_r;
       drain_r[fetch_index_r] <= o_rd_addr;
-      drain_vc_r    <= cur.meta.vc;
-      drain_cls_r   <= cur.meta.cls;
-      drain_dcred_r <= cur.dcred;
+      drain_vc_r    <= ctx.meta.vc;
+      drain_cls_r   <= ctx.meta.cls;
+      drain_dcred_r <= ctx.dcred;
     end
   end
 
@@ -240,10 +230,10 @@ module ins_ibuf_reader
 
   // Return credits when the storage is freed
   always_comb begin
-    o_credit_valid[0] = tlp_done && !cur.bcast;
-    o_credit_vc[0]    = cur.meta.vc;
-    o_credit_cls[0]   = cur.meta.cls;
-    o_credit_data[0]  = cur.dcred;
+    o_credit_valid[0] = ctx_pop && !ctx.bcast;
+    o_credit_vc[0]    = ctx.meta.vc;
+    o_credit_cls[0]   = ctx.meta.cls;
+    o_credit_data[0]  = ctx.dcred;
     o_credit_valid[1] = (drain_left_r == CELL_IDX_W'(1));
     o_credit_vc[1]    = drain_vc_r;
     o_credit_cls[1]   = drain_cls_r;
