@@ -271,7 +271,7 @@ module ins_cong
     end
   end
 
-  // Build the vendor-defined message: routed by ID, no data, payload in dword 3
+  // Build the vendor-defined message
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_local
     always_comb begin
       o_local_tlp[p] = '0;
@@ -287,7 +287,7 @@ module ins_cong
     end
   end
 
-  // Terminate peer notices: raise an event and treat the port as congested for the hold time
+  // Terminate peer notices and hold their ports congested
   assign peer_ours = i_notice.valid && (32'(i_notice.port) < NUM_PORTS) &&
                      (i_notice.data[79:64] == i_cfg.notice_vendor_id) &&
                      (i_notice.data[127:120] == NOTICE_FORMAT);

@@ -221,7 +221,7 @@ module ins_tx
 
   assign link_fall = link_up_r && !i_link_up;
   assign link_rise = !link_up_r && i_link_up;
-  // Register the settings used here; they may change under traffic
+  // Register the settings used here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upstream    <= 1'b0;
@@ -234,7 +234,7 @@ module ins_tx
     end
   end
 
-  // Register arriving cells; they are counted against room in the cycle they arrive
+  // Register arriving cells. They count against room from the cycle they arrive.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < LANES; l++) begin
@@ -594,7 +594,6 @@ module ins_tx
     end
   end
 
-  // Credit checks of the local TLPs
   // Hold each local TLP in a register, so that its credit check starts from flops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -632,6 +631,7 @@ module ins_tx
   assign o_local_cfg_ready  = !local_cfg_r.valid;
   assign o_local_cong_ready = !local_cong_r.valid;
 
+  // Check credits of the local TLPs
   always_comb begin
     logic [DATA_CRED_W-1:0] cfg_need;
     logic [DATA_CRED_W-1:0] cong_need;
@@ -716,7 +716,7 @@ module ins_tx
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  // Pick one TLP a cycle: discards first, then local TLPs, then the queues
+  // Pick discards first, then local TLPs, then the queues
   always_comb begin
     pick_valid      = 1'b0;
     pick_local      = 1'b0;

@@ -188,7 +188,7 @@ module ins_tx_out
     end
   end
 
-  // Reader l serves one pair of banks, so readers never meet on a bank; each takes its oldest cell
+  // Give reader l banks 2l and 2l+1 and its oldest cell there. Readers never meet on a bank.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic found_late;
