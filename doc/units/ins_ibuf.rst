@@ -306,7 +306,8 @@ Known limitations
 * The per-tag and per-TLP stores and the FIFOs are flops, about 145,000 per
   port.
 * The ingress read takes three cycles against the architecture's budget of
-  two. Fetching the first cell in the grant cycle saves one, but synthesis then
-  missed the clock by 737 ps on the path from ``i_plane_grant_dst`` through the
-  tag store and the bank arbitration, so the grant is registered first.
+  two. Fetching the first cell in the grant cycle saves one, but a synthesis
+  run of the unit then missed the clock on the path from
+  ``i_plane_grant_dst`` through the tag store and the bank arbitration, so the
+  grant is registered first.
 * The test runs at one port number and at 16 ports and 4 planes only.
