@@ -119,9 +119,9 @@ async def test_completion_latency(dut):
     worst = 0
     for port in (1, 8, 15):
         for segment_one in (False, True):
-            # Start in segment 1 by sending a 4-byte write first in the same beat
+            # Start in segment 1 behind a 4-byte write to another port, so no ordering rule delays it
             if segment_one:
-                h.write(port, 0, 0x3000, 4, tag=1)
+                h.write(port, 1 if port != 1 else 2, 0x3000, 4, tag=1)
             raw = T.completion(H.HOST_RID, h.port_id(port), 7 + port, bytes(range(64)))
             item = h.controllers[port].send(raw)
             seen = []
@@ -224,10 +224,11 @@ async def test_config_forwarding(dut):
         await h.cfg_write(target, 0x10, 0x12345678)
     h.log.info("Type 1 to Type 0 rewrite checked on %d ports", h.num_ports - 1)
 
-    # A bus below the secondary bus keeps Type 1
-    bridge = H.INTERNAL_BUS << 8 | 4 << 3
-    bus = h.secondary_bus(4)
-    await h.cfg_write(bridge, 0x18, (bus + 0x20) << 16 | bus << 8 | H.INTERNAL_BUS)
+    # A bus below the last port's secondary bus keeps Type 1
+    last = h.num_ports - 1
+    bridge = H.INTERNAL_BUS << 8 | last << 3
+    bus = h.secondary_bus(last)
+    await h.cfg_write(bridge, 0x18, (bus + 0x10) << 16 | bus << 8 | H.INTERNAL_BUS)
     await h.cfg_write(H.UPSTREAM_BUS << 8, 0x18, 0xFF << 16 | H.INTERNAL_BUS << 8 | H.UPSTREAM_BUS)
     raw = T.cfg_request(False, True, (bus + 1) << 8, 0, H.HOST_RID, tag=0x77)
     h.controllers[0].send(raw)
@@ -276,7 +277,8 @@ async def test_intx_collapse(dut):
     await h.wait_idle()
     h.log.info("INTD at the root: %s, sources: %s", h.scoreboard.intx_root.get(3), h.scoreboard.intx_sources)
 
-    # Release port 3 and the wire must fall
+    # Release port 3 and the wire must fall; a collapsed message has no expectation to wait for
     h.controllers[3].send(T.intx(False, 0, h.port_id(3)))
     await h.wait_idle()
+    await h.cycles(200)
     h.finish()

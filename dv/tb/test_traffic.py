@@ -178,8 +178,10 @@ async def test_two_tlps_per_cycle(dut):
     stalls = [0]
     sender = h.controllers[3]
     h.cycle_hooks.append(lambda cycle: stalls.__setitem__(0, stalls[0] + (sender.blocked is not None)))
+    # One plane carries one cell a cycle, so spread the stream over four egress ports on four planes
+    destinations = [5, 6, 7, 8]
     for i in range(count):
-        h.write(3, 0, (4 * i) % 0x10000, 4, tag=i % 256)
+        h.write(3, destinations[i % 4], (4 * i) % 0x10000, 4, tag=i % 256)
     await h.wait_idle()
     h.cycle_hooks.clear()
     h.log.info("the sender waited for ingress credits in %d cycles", stalls[0])
