@@ -305,7 +305,7 @@ async def test_large_tlp_not_starved(dut):
     await env.drain(20000, "large TLP")
     worst = max(t.released_at - t.granted_at for t in large)
     dut._log.info("9-cell writes: worst grant-to-release %d cycles", worst)
-    assert worst < 600, f"a 9-cell write waited {worst} cycles"
+    assert worst < 200, f"a 9-cell write waited {worst} cycles"
     env.finish("large TLP")
 
 
