@@ -333,23 +333,30 @@ All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
-run on the simulator. All but the last were made before the barrier
-checkpoint and the class caps were added, and have not been repeated since:
+run on the simulator at seed 1:
 
-=============================== ==============================================
-Deliberate test bug             Tests that failed
-=============================== ==============================================
-No mask of a list being popped  Random traffic, RO and IDO passing, wrap
-Claimant cells not held back    Random traffic, planes, near-full, rules,
-                                reset
-No hold of the queue's choice   ``test_large_tlp_not_starved``
-No window deny                  ``test_ro_passes_stuck_write``
-NP ignores its barrier          Random traffic, planes, reset
-No deny state after a deny      Latency and rate, random traffic, planes, IDO,
-                                barrier and others
-No barrier checkpoint           ``test_barrier_latched_far_behind``,
-                                ``test_barrier_of_read_held_on_plane``
-=============================== ==============================================
+=================================== ==========================================
+Deliberate test bug                 Tests that failed
+=================================== ==========================================
+No mask of a list being popped      Random traffic, RO and IDO passing, wrap,
+                                    reset
+Claimant not held back under the    ``test_claimant_keeps_large_write_moving``
+class cap
+Claimant not held back in the pool  None (see below)
+No hold of the queue's choice       ``test_large_tlp_not_starved``
+No window deny                      ``test_ro_passes_stuck_write``
+No deny state after a deny          Eleven of the thirteen
+NP ignores its barrier and the      Random traffic, planes, reset
+checkpoint
+No barrier checkpoint               ``test_barrier_latched_far_behind``,
+                                    ``test_barrier_of_read_held_on_plane``
+=================================== ==========================================
+
+The fault that drops the claimants' cells from the pool check survives, and
+it cannot change a decision. A claimant that fits under its class cap always
+fits in the pool, because the other five caps plus its own class's cells stay
+within the pool by the cap rule. The check is kept so that the claimant rule
+does not depend on the cap sizes.
 
 Release-order proof
 -------------------
@@ -429,10 +436,9 @@ Known limitations
   passes, and later writes of that class wait in order.
 * The TLP table, lists and list heads are flops (about 60 bits per slot for
   512 slots, and 49 bits for each of 512 lists at full size). A trial
-  synthesis of the unit alone at full size, at the slow corner and before the
-  barrier checkpoint was added, gave 589,032 cells with 74,854 registers and
-  missed the 2.5 ns clock by an estimated 5.6 ns. Its worst path runs from the
-  copy window through the read selection to the buffer address. The read
-  selection and the release decision (eligibility of every head, queue
-  arbiters, room check and the two-of-six pick, all in one cycle) must be
-  pipelined before layout. The trial is not a make target.
+  synthesis of the unit alone at full size and at the slow corner gave 566,205
+  cells with 77,399 registers and missed the 2.5 ns clock by about 7 ns. Its
+  worst path runs from the copy window through the read selection to the
+  buffer address. The read selection and the release decision (eligibility of
+  every head, queue arbiters, room check and the two-of-six pick, all in one
+  cycle) must be pipelined before layout. The trial is not a make target.
