@@ -345,7 +345,7 @@ class cap
 Claimant not held back in the pool  None (see below)
 No hold of the queue's choice       ``test_large_tlp_not_starved``
 No window deny                      ``test_ro_passes_stuck_write``
-No deny state after a deny          Eleven of the thirteen
+No deny state after a deny          Ten of the thirteen
 NP ignores its barrier and the      Random traffic, planes, reset
 checkpoint
 No barrier checkpoint               ``test_barrier_latched_far_behind``,
