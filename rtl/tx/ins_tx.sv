@@ -98,6 +98,7 @@ module ins_tx
   logic         [            QUEUE_W-1:0]      lane_queue       [     LANES];
   logic         [            QUEUE_W-1:0]      in_queue         [     LANES];
   cell_t                                       cell_r           [     LANES];
+  tx_hdr_info_t                                cell_info_r      [     LANES];
   tx_hdr_info_t                                lane_info        [     LANES];
   tx_hdr_info_t                                carry_info_r;
   tx_desc_t                                    lane_desc        [     LANES];
@@ -253,6 +254,7 @@ module ins_tx
       cell_r[l].last  <= i_cell[l].last;
       cell_r[l].meta  <= i_cell[l].meta;
       cell_r[l].data  <= i_cell[l].data;
+      cell_info_r[l]  <= decode_header(i_cell[l].data);
     end
   end
 
@@ -296,7 +298,7 @@ module ins_tx
     info = carry_info_r;
     for (int l = 0; l < LANES; l++) begin
       if (cell_r[l].valid && cell_r[l].first) begin
-        info = decode_header(cell_r[l].data);
+        info = cell_info_r[l];
       end
       lane_info[l] = info;
     end

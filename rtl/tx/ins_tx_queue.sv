@@ -112,7 +112,17 @@ module ins_tx_queue
   assign o_desc_count = desc_count_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
-  assign walk_ptr = desc_rd_r + DESC_PTR_W'(met_count_r);
+  // Keep the walk position as a register, equal to the head plus the marked count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_ptr <= '0;
+    end else if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
+      walk_ptr <= desc_rd_r + DESC_PTR_W'(i_desc_pops);
+    end else begin
+      walk_ptr <= walk_ptr + DESC_PTR_W'(walk_met);
+    end
+  end
+
   assign walk_desc = desc_r[walk_ptr];
   assign walk_gap = i_posted_left - walk_desc.posted_tag;
   assign walk_met  = (met_count_r < desc_count_r) &&
@@ -184,6 +194,9 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_desc_pops) <= 32'(desc_count_r));
   a_met_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) met_count_r <= desc_count_r);
+  a_walk_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ORDERED || (walk_ptr == desc_rd_r + DESC_PTR_W'(met_count_r)));
   a_stale_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= desc_count_r);
 `endif
