@@ -28,7 +28,7 @@ async def test_enumeration(dut):
         function.device_id = 0x1000 + port
         function.add_mem_region(1024 * 1024)
         device = Device(function)
-        attach(h.controllers[port], device.upstream_port)
+        attach(h.controllers[port], device.upstream_port, functions=[0])
         endpoints[port] = function
     h.watchdog_limit = 20000
 
