@@ -115,8 +115,10 @@ enqueued whole. A broadcast TLP is enqueued once per destination in its
 the FIFO with its last copy. Lane 1 takes the next TLP only if lane 0 finished
 its TLP in that cycle and the next one is forwarded.
 
-Every copy gets a tag from a free bitmap of 1,024 tags. Lane 0 takes the
-lowest free tag and lane 1 the highest. If no tag is free, enqueue waits. A
+Every copy gets a tag from a free bitmap of 1,024 tags. Two candidate tags
+are found a cycle ahead, the lowest and the highest free tag other than the
+current candidates, so the search is off the enqueue path. Lane 0 takes the
+low candidate and lane 1 the high one. Without a candidate, enqueue waits. A
 tag stays allocated until the last cell of its copy has been read from the
 cell buffer.
 
