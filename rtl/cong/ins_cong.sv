@@ -168,7 +168,7 @@ module ins_cong
   // Take one sample a cycle from a hot queue or a port a peer reported
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
-      candidate[e] = sample_r[e].valid && (32'(sample_r[e].src) < NUM_PORTS) &&
+      candidate[e] = sample_r[e].valid && (int'(sample_r[e].src) < NUM_PORTS) &&
                      (queue_hot_r[e][sample_r[e].vc] || peer_active_r[e]);
     end
   end
@@ -251,7 +251,7 @@ module ins_cong
       out_valid_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (send && (chosen_r.src == PORT_W'(p))) begin
+        if (send && (chosen_r.src == PORT_W'(unsigned'(p)))) begin
           out_valid_r[p] <= 1'b1;
         end else if (i_local_tlp_ready[p]) begin
           out_valid_r[p] <= 1'b0;
@@ -288,7 +288,7 @@ module ins_cong
   end
 
   // Terminate peer notices and hold their ports congested
-  assign peer_ours = i_notice.valid && (32'(i_notice.port) < NUM_PORTS) &&
+  assign peer_ours = i_notice.valid && (int'(i_notice.port) < NUM_PORTS) &&
                      (i_notice.data[79:64] == i_cfg.notice_vendor_id) &&
                      (i_notice.data[127:120] == NOTICE_FORMAT);
 
@@ -301,8 +301,8 @@ module ins_cong
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        peer_event_r[p] <= peer_ours && (i_notice.port == PORT_W'(p));
-        if (peer_ours && (i_notice.port == PORT_W'(p))) begin
+        peer_event_r[p] <= peer_ours && (i_notice.port == PORT_W'(unsigned'(p)));
+        if (peer_ours && (i_notice.port == PORT_W'(unsigned'(p)))) begin
           peer_hold_r[p]   <= i_notice.data[111:96];
           peer_active_r[p] <= (i_notice.data[111:96] != '0);
         end else if (peer_hold_r[p] != '0) begin

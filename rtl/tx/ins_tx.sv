@@ -349,7 +349,7 @@ module ins_tx
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int l = 0; l < LANES; l++) begin
-        q_addr_push[q][l] = cell_r[l].valid && (lane_queue[l] == QUEUE_W'(q));
+        q_addr_push[q][l] = cell_r[l].valid && (lane_queue[l] == QUEUE_W'(unsigned'(q)));
         q_desc_push[q][l] = q_addr_push[q][l] && cell_r[l].last;
       end
     end
@@ -414,8 +414,8 @@ module ins_tx
       used_nxt[q] = used_r[q];
       for (int l = 0; l < LANES; l++) begin
         used_nxt[q] = used_nxt[q] +
-                      TXQ_COUNT_W'(i_cell[l].valid && (in_queue[l] == QUEUE_W'(q))) -
-                      TXQ_COUNT_W'(free_valid[l] && (free_queue[l] == QUEUE_W'(q)));
+                      TXQ_COUNT_W'(i_cell[l].valid && (in_queue[l] == QUEUE_W'(unsigned'(q)))) -
+                      TXQ_COUNT_W'(free_valid[l] && (free_queue[l] == QUEUE_W'(unsigned'(q))));
       end
     end
   end
@@ -571,7 +571,7 @@ module ins_tx
       /* verilator lint_on UNUSEDSIGNAL */
       head  = q_head[v*NUM_CLASSES+POSTED];
       wires = wire_r;
-      if (32'(head.src) < NUM_PORTS) begin
+      if (int'(head.src) < NUM_PORTS) begin
         wires[{head.src[SOURCE_W-1:0], head.intx_pin}] = head.intx_assert;
       end
       collapsed_nxt = collapse(wires);
@@ -733,7 +733,7 @@ module ins_tx
       pick_discard = 1'b1;
       for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
         if (q_stale_ready[q]) begin
-          pick_queue     = QUEUE_W'(q);
+          pick_queue     = QUEUE_W'(unsigned'(q));
           pick_queue_vc  = VC_W'(q / NUM_CLASSES);
           pick_queue_cls = tlp_class_e'(q % NUM_CLASSES);
         end
@@ -759,7 +759,7 @@ module ins_tx
     pick_intx_drop   = 1'b0;
     pick_intx_change = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (pick_queue == QUEUE_W'(q)) begin
+      if (pick_queue == QUEUE_W'(unsigned'(q))) begin
         pick_head        = q_head[q];
         pick_second      = q_second[q];
         pick_pair_ok     = q_pair_ok[q];
@@ -816,15 +816,15 @@ module ins_tx
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       q_desc_pops[q] = '0;
-      if (job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(q))) begin
+      if (job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(unsigned'(q)))) begin
         q_desc_pops[q] = pick_pair ? 2'd2 : 2'd1;
       end
-      q_addr_pop[q] = (fetch_queue == QUEUE_W'(q)) ? fetch_count : 3'd0;
+      q_addr_pop[q] = (fetch_queue == QUEUE_W'(unsigned'(q))) ? fetch_count : 3'd0;
     end
     for (int l = 0; l < LANES; l++) begin
       fetch_addr[l] = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (fetch_queue == QUEUE_W'(q)) begin
+        if (fetch_queue == QUEUE_W'(unsigned'(q))) begin
           fetch_addr[l] = q_head_addr[q][l];
         end
       end
@@ -909,7 +909,7 @@ module ins_tx
       wire_r <= '0;
     end else if (job_ready && pick_valid && !pick_local && !pick_discard &&
                  (pick_queue_cls == CLS_P) && pick_head.intx &&
-                 (32'(pick_head.src) < NUM_PORTS)) begin
+                 (int'(pick_head.src) < NUM_PORTS)) begin
       wire_r[{pick_head.src[SOURCE_W-1:0], pick_head.intx_pin}] <= pick_head.intx_assert;
     end
   end

@@ -181,9 +181,9 @@ module ins_tx_out
   always_comb begin
     for (int j = 0; j < WINDOW; j++) begin
       logic [WIN_PTR_W-1:0] age;
-      age = WIN_PTR_W'(j) - win_head_r;
+      age = WIN_PTR_W'(unsigned'(j)) - win_head_r;
       slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j];
-      slot_late[j] = WIN_PTR_W'(j) >= win_head_r;
+      slot_late[j] = WIN_PTR_W'(unsigned'(j)) >= win_head_r;
       slot_group[j] = slot_r[j].addr[TXQ_ADDR_W-1-:GROUP_W];
     end
   end
@@ -200,12 +200,12 @@ module ins_tx_out
       late_idx   = '0;
       any_idx    = '0;
       for (int j = WINDOW - 1; j >= 0; j--) begin
-        if (slot_need[j] && (slot_group[j] == GROUP_W'(l))) begin
+        if (slot_need[j] && (slot_group[j] == GROUP_W'(unsigned'(l)))) begin
           found_any = 1'b1;
-          any_idx   = WIN_PTR_W'(j);
+          any_idx   = WIN_PTR_W'(unsigned'(j));
           if (slot_late[j]) begin
             found_late = 1'b1;
-            late_idx   = WIN_PTR_W'(j);
+            late_idx   = WIN_PTR_W'(unsigned'(j));
           end
         end
       end
@@ -243,7 +243,7 @@ module ins_tx_out
   // Look at the four oldest cells, taking returning read data straight through
   for (genvar j = 0; j < LANES; j++) begin : g_head
     logic [WIN_PTR_W-1:0] idx;
-    assign idx          = win_head_r + WIN_PTR_W'(j);
+    assign idx          = win_head_r + WIN_PTR_W'(unsigned'(j));
     assign head_slot[j] = slot_r[idx];
     always_comb begin
       logic arriving;
@@ -255,7 +255,7 @@ module ins_tx_out
           head_data[j] = rd_cell[l];
         end
       end
-      head_avail[j] = (32'(j) < 32'(win_count_r)) && (slot_fetched_r[idx] || arriving);
+      head_avail[j] = (j < int'(win_count_r)) && (slot_fetched_r[idx] || arriving);
     end
   end
 
@@ -324,13 +324,13 @@ module ins_tx_out
         end
       end
       for (int j = 0; j < LANES; j++) begin
-        if (32'(j) < 32'(pop_count)) begin
-          slot_fetched_r[win_head_r+WIN_PTR_W'(j)] <= 1'b0;
+        if (j < int'(pop_count)) begin
+          slot_fetched_r[win_head_r+WIN_PTR_W'(unsigned'(j))] <= 1'b0;
         end
       end
       for (int c = 0; c < LANES; c++) begin
-        if (32'(c) < 32'(fetch_count)) begin
-          slot_fetched_r[win_tail_r+WIN_PTR_W'(c)] <= job_r.local_tlp;
+        if (c < int'(fetch_count)) begin
+          slot_fetched_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= job_r.local_tlp;
         end
       end
       win_head_r  <= win_head_r + WIN_PTR_W'(pop_count);
@@ -343,10 +343,10 @@ module ins_tx_out
     for (int c = 0; c < LANES; c++) begin
       logic [JOB_CELLS_W-1:0] index;
       logic                   second;
-      index  = job_next_r + JOB_CELLS_W'(c);
+      index  = job_next_r + JOB_CELLS_W'(unsigned'(c));
       second = job_r.pair && (index >= JOB_CELLS_W'(job_r.ncells));
-      if (32'(c) < 32'(fetch_count)) begin
-        slot_r[win_tail_r+WIN_PTR_W'(c)] <= '{
+      if (c < int'(fetch_count)) begin
+        slot_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= '{
             addr: i_fetch_addr[c],
             queue_id: job_r.queue_id,
             local_tlp: job_r.local_tlp,
@@ -361,7 +361,7 @@ module ins_tx_out
             code: job_r.code
         };
         if (job_r.local_tlp) begin
-          slot_data_r[win_tail_r+WIN_PTR_W'(c)] <= job_data_r;
+          slot_data_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= job_data_r;
         end
       end
     end

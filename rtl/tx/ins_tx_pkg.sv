@@ -74,7 +74,7 @@ package ins_tx_pkg;
                                            input logic [HDR_CRED_W-1:0] need);
     logic [HDR_CRED_W-1:0] diff;
     diff = limit - (consumed + need);
-    return diff <= HDR_CRED_W'(1 << (HDR_CRED_W - 1));
+    return diff <= {1'b1, {(HDR_CRED_W - 1) {1'b0}}};
   endfunction
 
   function automatic logic credit_fits_data(input logic [DATA_CRED_W-1:0] limit,
@@ -82,7 +82,7 @@ package ins_tx_pkg;
                                             input logic [DATA_CRED_W-1:0] need);
     logic [DATA_CRED_W-1:0] diff;
     diff = limit - (consumed + need);
-    return diff <= DATA_CRED_W'(1 << (DATA_CRED_W - 1));
+    return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
 
   // One picked TLP, or two of one queue, on their way to the output stage

@@ -101,12 +101,12 @@ module ins_tx_queue
 
   // Present the head
   for (genvar c = 0; c < CELLS_PER_BEAT; c++) begin : g_head_addr
-    assign o_head_addr[c] = ring_r[ring_rd_r+RING_PTR_W'(c)];
+    assign o_head_addr[c] = ring_r[ring_rd_r+RING_PTR_W'(unsigned'(c))];
   end
 
   assign o_head_valid = (desc_count_r != '0);
   assign o_head = desc_r[desc_rd_r];
-  assign o_second_valid = (desc_count_r > DESC_CNT_W'(1));
+  assign o_second_valid = (desc_count_r > DESC_CNT_W'(1'b1));
   assign o_second = desc_r[desc_rd_r+1'b1];
   assign o_head_stale = (stale_r != '0);
   assign o_desc_count = desc_count_r;
@@ -139,7 +139,7 @@ module ins_tx_queue
   end
 
   assign o_head_met = !ORDERED || (met_count_r != '0);
-  assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1));
+  assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1'b1));
 
   // Mark everything queued at a link fall, and every arrival while down, for discard
   assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(i_desc_pops);
