@@ -225,6 +225,7 @@ a_data_after_grant   Read data only follows a granted read
 a_ring_no_overflow   A queue's address ring never overflows (per queue)
 a_desc_no_overflow   A queue's descriptor list never overflows
 a_met_in_queue       Marked descriptors are queued descriptors
+a_walk_position      The walk position is the head plus the marked count
 a_stale_in_queue     Descriptors marked for discard are queued
 ==================== =================================================
 
