@@ -37,8 +37,9 @@ The shares are fixed because the reorder buffer counts the cells it has
 released but not yet delivered for each queue separately. A shared pool could
 therefore be promised to two queues at once.
 
-``o_room[vc][cls]`` is the share less the cells the queue holds, and never
-more than the free descriptors less one. It is computed from registers that
+``o_room[vc][cls]`` is the share less the cells the queue holds. It is never
+more than the free descriptors less one, less the TLPs whose last cell is
+still in the input register. It is computed from registers that
 include every cell received up to the previous cycle. The reorder buffer must
 never send a queue more cells than the room it saw less the cells it has sent
 since. A cell is counted from the cycle it arrives until the cycle its data is
