@@ -184,30 +184,21 @@ module ins_reseq_resv
     end
   end
 
-  // Pick up to two shared-pool candidates, claimants first
+  // Pick up to two shared-pool candidates round-robin. Claimants get no priority here: their
+  // space is held for them anyway, and a claimant that keeps failing must not take both
+  // tries of every cycle from requests that would fit.
   always_comb begin
     logic [      IDX_W:0] first;
     logic [      IDX_W:0] second;
-    logic [NUM_PORTS-1:0] claimants;
     logic [NUM_PORTS-1:0] rest;
-    claimants = wants_shared & is_claimant;
-    if (claimants != '0) begin
-      first = first_from(claimants, rr_ptr_r);
-    end else begin
-      first = first_from(wants_shared, rr_ptr_r);
-    end
+    first       = first_from(wants_shared, rr_ptr_r);
     pick1_found = first[IDX_W];
     pick1       = first[IDX_W-1:0];
     rest        = wants_shared;
     if (pick1_found) begin
       rest[pick1] = 1'b0;
     end
-    claimants = rest & is_claimant;
-    if (claimants != '0) begin
-      second = first_from(claimants, rr_ptr_r);
-    end else begin
-      second = first_from(rest, rr_ptr_r);
-    end
+    second      = first_from(rest, rr_ptr_r);
     pick2_found = second[IDX_W];
     pick2       = second[IDX_W-1:0];
   end

@@ -221,6 +221,7 @@ class Env:
         self.cells_out = 0
         self.cells_in = 0
         self.granted_count = 0
+        self.denies = 0
         self.in_cells = collections.deque()
         self.depth_in = [0, 0]
         self.depth_out = [0, 0]
@@ -426,6 +427,7 @@ class Env:
                 self._send_to_plane(tlp)
             else:
                 self._check_deny(tlp, retry)
+                self.denies += 1
                 stream.retry_pos = tlp.index
                 stream.next_req = tlp.index
                 stream.backoff_until = self.cycle + self.rng.randint(*self.backoff)

@@ -4,7 +4,7 @@ module tb_reseq
 #(
     parameter int NUM_PORTS  = MAX_PORTS,
     parameter int NUM_PLANES = MAX_PLANES,
-    parameter int PORT_ID    = 5
+    parameter int PORT_ID    = NUM_PORTS - 1
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
