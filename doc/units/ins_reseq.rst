@@ -89,8 +89,10 @@ cycle. Each request is checked in this order:
 3. If the TLP fits in the rest of its source's floor, it is granted from the
    floor (``pool`` 0).
 4. Otherwise it is a shared candidate. At most two candidates a cycle are
-   tried, claimants first and then round-robin from the source after the last
-   first pick. A candidate is granted from the shared pool (``pool`` 1) if the
+   tried, round-robin from the source after the last first pick. Claimants
+   get no priority among the candidates. Their space is held for them, and a
+   claimant that cannot fit yet must not take every try from requests of
+   other classes that would fit. A candidate is granted from the shared pool (``pool`` 1) if the
    pool and its (VC, class) cap both have room for it after the cells held for
    claimants. Candidates that are not tried are denied.
 
@@ -330,6 +332,12 @@ Test                                       What it covers
 ========================================== ====================================
 
 All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
+The same tests also run at 4 ports and 2 planes with ``RESEQ_PORTS=4
+RESEQ_PLANES=2`` in the environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` as
+extra arguments of ``tools/cocotb_sim.sh``. There all thirteen pass on the
+simulator at seed 1. That run first showed that claimants tried first could
+starve other classes, which led to the round-robin rule above. ``make test``
+does not run this size.
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
