@@ -422,23 +422,23 @@ Release rate, 1-cell TLPs, full buffer     1.75 a     2 TLPs a cycle
                                            cycle
 Copy rate, 9-cell TLPs, full buffer        3.24 cells 4 cells a cycle
                                            a cycle
-Throughput, 9-cell writes on all planes    2.45 cells Line rate 2.53 cells a
+Throughput, 9-cell writes on all planes    2.56 cells Line rate 2.53 cells a
                                            a cycle    cycle
 ========================================== ========== ======================
 
 The copy rate includes the idle latency of the first TLP. With 9-cell writes
-offered on every plane, only 2.40 cells a cycle get in, because the
-reservations limit them: a 16-cell floor holds one 9-cell TLP, the shared pool
-is 58 cells and each data class may hold 13 of them.
+offered on every plane, 2.54 cells a cycle get in, because the reservations
+limit them: a 16-cell floor holds one 9-cell TLP, the shared pool is 58 cells
+and each data class may hold 13 of them.
 
 Known limitations
 -----------------
 
 * Release reaches 1.75 TLPs a cycle for 1-cell TLPs against the target of two,
   and one (VC, class) queue releases at most one TLP a cycle.
-* Throughput at full size stays below line rate when all sources send 9-cell
-  TLPs, because the reservations total 314 cells: the placement margin takes
-  198 of the 512.
+* Throughput at full size is bounded by the reservations, which total 314
+  cells because the placement margin takes 198 of the 512. With 9-cell writes
+  from every source it is just above line rate, with little margin.
 * An IDO write passes only if ``F`` has reached its ID barrier when it
   arrives. With ``F`` held back, only the first write of each other ID class
   passes, and later writes of that class wait in order.
