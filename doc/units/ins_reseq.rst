@@ -89,12 +89,13 @@ cycle. Each request is checked in this order:
 3. If the TLP fits in the rest of its source's floor, it is granted from the
    floor (``pool`` 0).
 4. Otherwise it is a shared candidate. At most two candidates a cycle are
-   tried, round-robin from the source after the last first pick. Claimants
-   get no priority among the candidates. Their space is held for them, and a
-   claimant that cannot fit yet must not take every try from requests of
-   other classes that would fit. A candidate is granted from the shared pool (``pool`` 1) if the
-   pool and its (VC, class) cap both have room for it after the cells held for
-   claimants. Candidates that are not tried are denied.
+   tried, round-robin from the source after the last first pick. A candidate
+   is granted from the shared pool (``pool`` 1) if the pool and its (VC,
+   class) cap both have room for it after the cells held for claimants.
+   Candidates that are not tried are denied. Claimants get no priority among
+   the candidates. Their space is held for them, and a claimant that cannot
+   fit yet must not take every try from requests of other classes that would
+   fit.
 
 Every deny of step 2, 3 or 4 sets the stream's deny state to the denied
 sequence number. A grant clears it. The ingress must drop its later
@@ -116,7 +117,8 @@ does not help, because held reads can fill a source's floor. So for each class
 the other five caps plus that class's largest TLP must fit in the shared pool.
 With ``S`` shared cells, an NP cap of 2 (the largest NP TLP is 2 cells) and a
 9-cell largest posted or completion TLP, the data class cap is
-``min((S - 13) / 3, (S - 4) / 4)``, rounded down.
+``min((S - 13) / 3, (S - 4) / 4)``, rounded down. An NP TLP of more than 2
+cells can only be granted from its source's floor.
 
 Space goes back to the pool that the grant named when the last cell of the
 TLP has been sent to ``ins_tx`` and freed, not at release. The sum of floors
@@ -182,7 +184,8 @@ arrives and in every cycle at each list head, and a met result is latched in
 the TLP table and the head. That alone is not enough, because ``F`` can run
 2,048 or more past a barrier while the TLP waits behind another TLP of its
 list or on a plane, and the 12-bit compare then reads "not met". The unit
-therefore also keeps a barrier checkpoint per source and VC:
+therefore also keeps a barrier checkpoint per source and VC, as the ordering
+model specification decides (section Findings):
 
 ================= ===== =====================================================
 Register          Width Meaning
