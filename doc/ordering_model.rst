@@ -51,10 +51,10 @@ It checks:
 Sizes
 -----
 
-The state counts below were measured by ``dv/murphi/run.sh``, in which every
-size finished in under two and a half minutes on a loaded machine. The bounded
-sizes explore every state up to the stated number of steps, which covers about
-three TLPs end to end.
+The state counts below were measured by ``make model``, in which the largest
+size took about three minutes on a loaded machine. The bounded sizes run on one
+thread, so that the breadth-first search explores every state up to the stated
+number of steps, which covers about three TLPs end to end.
 
 .. list-table::
    :header-rows: 1
@@ -76,12 +76,12 @@ three TLPs end to end.
      - Two ingresses, 1 posted each and 1 NP on ingress 0, 1- and 2-cell TLPs,
        floor 1, shared 2, caps 2 (P) and 1 (NP)
      - 24 steps
-     - 285,740
+     - 286,507
    * - ``order``
      - One ingress, 3 posted live with RO and IDO, window 2, numbers modulo 8,
        two planes with disable and drain
      - 20 steps
-     - 1,003,138
+     - 1,073,463
 
 Left out
 --------

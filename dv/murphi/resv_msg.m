@@ -246,8 +246,8 @@ begin
   end;
 end;
 
--- Close a checkpoint once the frontier reaches it: every NP or CPL TLP
--- granted before the checkpoint was taken has then met its barrier
+-- Close a checkpoint once the frontier reaches it. Every NP or CPL TLP
+-- granted before the checkpoint was taken has then met its barrier.
 procedure close_checkpoint(i : Ing);
 begin
   if reached(frontier[i], cp_posted[i]) then
@@ -285,7 +285,7 @@ begin
   end;
 end;
 
--- Record a frontier step and close a checkpoint that it reaches
+-- Step the frontier and shift the early-release window
 procedure step_frontier(i : Ing);
 begin
   frontier[i] := inc(frontier[i]);
@@ -681,37 +681,35 @@ ruleset i : Ing; k : Slot do
       off : Seq;
   begin
     t := live[i][k];
-    if true then
-      give_back(i, t);
-      live[i][k].st := OUTQ;
-      undefine live[i][k].seq;
-      undefine live[i][k].bar;
-      live[i][k].pos := outq_count(t.cls);
-      outq_used[t.cls] := outq_used[t.cls] + t.cells;
-      outq_n[t.cls] := outq_n[t.cls] + 1;
-      undefine live[i][k].pool;
-      if t.cls != P then live[i][k].ptag := outq_count(P); end;
+    give_back(i, t);
+    live[i][k].st := OUTQ;
+    undefine live[i][k].seq;
+    undefine live[i][k].bar;
+    live[i][k].pos := outq_count(t.cls);
+    outq_used[t.cls] := outq_used[t.cls] + t.cells;
+    outq_n[t.cls] := outq_n[t.cls] + 1;
+    undefine live[i][k].pool;
+    if t.cls != P then live[i][k].ptag := outq_count(P); end;
 
-      if t.cls = P then
-        off := dist(t.seq, frontier[i]);
-        if off >= WINDOW then error "posted release outside the window"; end;
-        if off = 0 then
-          step_frontier(i);
-          while early[i][0] do step_frontier(i); end;
-        else
-          early[i][off] := true;
-        end;
+    if t.cls = P then
+      off := dist(t.seq, frontier[i]);
+      if off >= WINDOW then error "posted release outside the window"; end;
+      if off = 0 then
+        step_frontier(i);
+        while early[i][0] do step_frontier(i); end;
       else
-        if CHECKPOINT then
-          if met_upto[i][t.cls] = next_rel[i][t.cls] then
-            met_upto[i][t.cls] := inc(met_upto[i][t.cls]);
-          end;
-        end;
-        next_rel[i][t.cls] := inc(next_rel[i][t.cls]);
-        head_met[i][t.cls] := false;
+        early[i][off] := true;
       end;
-      update_all();
+    else
+      if CHECKPOINT then
+        if met_upto[i][t.cls] = next_rel[i][t.cls] then
+          met_upto[i][t.cls] := inc(met_upto[i][t.cls]);
+        end;
+      end;
+      next_rel[i][t.cls] := inc(next_rel[i][t.cls]);
+      head_met[i][t.cls] := false;
     end;
+    update_all();
   end;
 endruleset;
 

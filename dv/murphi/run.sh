@@ -22,8 +22,9 @@ variant() {
 check() {
   local name=$1 expect=$2 bound=$3
   local args=(--deadlock-detection stuck)
+  # A bounded search is exact only in breadth-first order on one thread
   if [ "$bound" != 0 ]; then
-    args+=(--bound "$bound")
+    args+=(--threads 1 --bound "$bound")
   fi
   echo "model $name: generating"
   if ! rumur "${args[@]}" "$build/$name.m" -o "$build/$name.c" > "$build/$name.gen.log" 2>&1; then
