@@ -338,9 +338,9 @@ All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
 The same tests also run at 4 ports and 2 planes with ``RESEQ_PORTS=4
 RESEQ_PLANES=2`` in the environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` as
 extra arguments of ``tools/cocotb_sim.sh``. There all thirteen pass on the
-simulator at seed 1. That run first showed that claimants tried first could
-starve other classes, which led to the round-robin rule above. ``make test``
-does not run this size.
+simulator and on Verilator at seed 1. That run first showed that claimants
+tried first could starve other classes, which led to the round-robin rule
+above. ``make test`` does not run this size.
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
