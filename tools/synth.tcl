@@ -1,33 +1,93 @@
 # Synthesis of ins_switch at the ASAP7 slow corner
-# Words: output folder, then -parameter settings (NAME=VALUE), if any
+# Usage: gatesyn tools/synth.tcl OUT_DIR [NAME=VALUE ..]
 set out_dir [lindex $argv 0]
 set params [lrange $argv 1 end]
+set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "ins_switch"}]
+set boxes [expr {[info exists ::env(SYNTH_BLACKBOX)] ? $::env(SYNTH_BLACKBOX) : ""}]
 set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
 file mkdir $out_dir
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+puts "synth: $top in $out_dir, parameters {$params}, black boxes {$boxes}"
 
-# Read the slow-corner libraries and the RAM macro
-foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
-  read_liberty $lib
-}
-read_liberty $platform/lib/NLDM/fakeram7_64x256.lib
+# Read the slow-corner RVT cells, then the RAM macro
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs
+read_liberty $lib_dir/fakeram7_64x256.lib
 
-# Read the design with the macros mapped
+# Collect the file list
 set files {}
-foreach line [split [read [open rtl/ins_switch.f]] "\n"] {
-  if {[string trim $line] ne ""} { lappend files [string trim $line] }
+set list_file [open rtl/ins_switch.f]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend files $line
+  }
 }
-set read_args [list -top ins_switch -define SYNTHESIS=1 -define INS_RAM_MACROS=1 -blackbox fakeram7_64x256]
+close $list_file
+
+# Read the design with the RAM wrapper on macros
+set read_args [list -top $top -define SYNTHESIS=1 -define INS_RAM_MACROS=1 \
+  -blackbox fakeram7_64x256]
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
 foreach param $params {
   lappend read_args -parameter $param
 }
-read_rtl {*}$read_args $platform/verilog/fakeram7_64x256.sv {*}$files
-link_design ins_switch
-read_sdc syn/ins_switch.sdc
-set_reset_inputs {i_rst_n i_mgmt_rst_n}
+read_rtl {*}$read_args {*}$files
+set_reset_inputs [expr {$top eq "ins_switch" ? {i_rst_n i_mgmt_rst_n} : {i_rst_n}}]
 
-# Build and report
+# Build register arrays up to 64 Kbit from flops. The sequencing unit keeps its per-tag
+# tables (53,248 bits a port) in registers, and the default limit of 4 Kbit stops the run.
+set_memory_limit 65536
+link_design $top
+read_sdc syn/ins_switch.sdc
+puts "synth: design linked, building"
+
+# Build
 synthesize -effort low
 report_results
-report_checks -path_count 20 -group_path_count 20 > $out_dir/paths.rpt
+write_netlist $out_dir/$top.v
+puts "synth: netlist written"
+
+# Write the reports
+report_checks -path_count 50 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 20 > $out_dir/paths.rpt
 report_design_area > $out_dir/area.rpt
-write_netlist $out_dir/ins_switch.v
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
+
+# Report the worst path ending in each unit
+set units {
+  ins_rx    g_port*.u_rx.*
+  ins_ibuf  g_port*.u_ibuf.*
+  ins_seq   g_port*.u_seq.*
+  ins_reseq g_port*.u_reseq.*
+  ins_tx    g_port*.u_tx.*
+  ins_plane g_plane*.u_plane.*
+  ins_bal   u_bal.*
+  ins_cfg   u_cfg.*
+  ins_cong  u_cong.*
+  ins_mgmt  u_mgmt.*
+}
+if {$top ne "ins_switch"} {
+  set units [list $top *]
+}
+set unit_file [open $out_dir/units.rpt w]
+foreach {unit pattern} $units {
+  puts "synth: worst path into $unit"
+  set ends [get_cells -quiet $pattern]
+  if {[llength $ends] == 0} {
+    puts $unit_file "$unit: no cells match $pattern"
+    continue
+  }
+  puts $unit_file "==== $unit ($pattern)"
+  puts $unit_file [report_checks -to $ends -path_count 1]
+}
+close $unit_file
+puts "synth: done"
