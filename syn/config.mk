@@ -1,0 +1,31 @@
+# Layout of ins_switch at 4 ports and 2 planes
+SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+IP_ROOT  := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = ins_switch
+export DESIGN_NICKNAME    = ins_switch
+
+# Design sources and size
+export VERILOG_FILES      = $(addprefix $(IP_ROOT)/,$(shell grep -v '^\s*$$' $(IP_ROOT)/rtl/ins_switch.f))
+export VERILOG_DEFINES    = -DSYNTHESIS -DINS_RAM_MACROS
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_PLANES 2
+export SDC_FILE           = $(SYN_DIR)/ins_switch.sdc
+
+# RAM macros
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# Slow and fast corners
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION   = 30
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.55
