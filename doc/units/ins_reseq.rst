@@ -344,7 +344,9 @@ above. ``make test`` does not run this size.
 
 To check that the tests can see faults, deliberate test bugs were applied one
 at a time to a copy of the RTL, never to the RTL itself, and the suite was
-run on the simulator at seed 1:
+run on the simulator at seed 1. The runs used the RTL just before the
+round-robin try of shared candidates, except the class-cap claimant row, which
+was repeated after it:
 
 =================================== ==========================================
 Deliberate test bug                 Tests that failed
