@@ -35,17 +35,32 @@ lint-slang:
 	slang -f $(RTL_F) --top ins_switch -Weverything -Wno-unused-but-set -q $(SMALL_PARAMS)
 
 # Unit and top-level tests on the simulator and on Verilator
+# One rule per unit and simulator; UNIT_SPLIT runs each test module apart
+define sim_rule
+$(1)_$(2)_OKS := $$(foreach run,$$($(1)_RUNS),$(BUILD)/test/$(1)/$(2)/$$(run).ok)
+$$($(1)_$(2)_OKS): $(BUILD)/test/$(1)/$(2)/%.ok:
+	@mkdir -p $$(dir $$@)
+	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $(2) $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/test/$(1)/$(2)/$$* $$($(1)_ARGS) $$($(1)_ARGS_$(2)) > $(BUILD)/test/$(1)/$(2)/$$*.log 2>&1; \
+	then echo "PASS $(1) on $(2): $$*"; touch $$@; else echo "FAIL $(1) on $(2): $$*"; tail -n 20 $(BUILD)/test/$(1)/$(2)/$$*.log; fi
+UNIT_OKS += $$($(1)_$(2)_OKS)
+endef
+
 define unit_rule
 UNIT_ARGS :=
+UNIT_SPLIT :=
+UNIT_ARGS_poppy :=
+UNIT_ARGS_verilator :=
 include dv/units/$(1)/unit.mk
 $(1)_TOP := $$(UNIT_TOP)
-$(1)_TESTS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
 $(1)_ARGS := $$(UNIT_ARGS)
-$(foreach sim,$(SIMS),$(BUILD)/test/$(1)/$(sim).ok): $(BUILD)/test/$(1)/%.ok:
-	@mkdir -p $$(dir $$@)
-	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $$* $$($(1)_TOP) dv/units/$(1)/files.f $$($(1)_TESTS) $(BUILD)/test/$(1)/$$* $$($(1)_ARGS) > $(BUILD)/test/$(1)/$$*.log 2>&1; \
-	then echo "PASS $(1) on $$*"; touch $$@; else echo "FAIL $(1) on $$*"; tail -n 20 $(BUILD)/test/$(1)/$$*.log; fi
-UNIT_OKS += $(foreach sim,$(SIMS),$(BUILD)/test/$(1)/$(sim).ok)
+$(1)_ARGS_poppy := $$(UNIT_ARGS_poppy)
+$(1)_ARGS_verilator := $$(UNIT_ARGS_verilator)
+ifeq ($$(UNIT_SPLIT),)
+$(1)_RUNS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
+else
+$(1)_RUNS := $$(UNIT_TESTS)
+endif
+$$(foreach sim,$(SIMS),$$(eval $$(call sim_rule,$(1),$$(sim))))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 

@@ -19,6 +19,16 @@ TABLE = Path(__file__).with_name("table.csv")
 WORK = ROOT / "build" / "mutants"
 
 
+def unit_runs(unit):
+    settings = {}
+    for line in (ROOT / "dv" / "units" / unit / "unit.mk").read_text().splitlines():
+        if ":=" in line:
+            key, value = line.split(":=", 1)
+            settings[key.strip()] = value.split()
+    tests = settings.get("UNIT_TESTS", [])
+    return tests if settings.get("UNIT_SPLIT") else [",".join(tests)]
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -39,7 +49,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     unit = row["unit"]
-    markers = [f"build/test/{unit}/poppy.ok"]
+    markers = [f"build/test/{unit}/poppy/{run}.ok" for run in unit_runs(unit)]
     result = subprocess.run(["make", "--no-print-directory", "-C", str(copy)] + markers,
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
