@@ -166,7 +166,7 @@ and keeps the free count at M or more. It asserts that every write gets a
 free cell, that the writes of one cycle use distinct banks, and that
 ``o_free_cells`` is exact. Run it from the repository root with
 ``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal``. It passes as
-a bounded proof of depth 16, which took about 13 minutes. With the assumed
+a bounded proof of depth 16, which took 6 to 13 minutes. With the assumed
 margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds
 a write without a free cell at step 8. An unbounded attempt with PDR did not
 converge within five minutes and is not part of the project.
