@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run one cocotb test module on the simulator or on Verilator.
 # Usage: cocotb_sim.sh SIM TOP FILELIST TESTMODULE BUILDDIR [extra compile args...]
-#   SIM        poppy or verilator
+#   SIM        sim (the team simulator, poppy) or verilator
 #   TOP        toplevel module
 #   FILELIST   .f file, paths relative to the repository root
 #   TESTMODULE python module (its folder is put on PYTHONPATH via TEST_DIR)
@@ -29,7 +29,7 @@ rm -f "$COCOTB_RESULTS_FILE"
 
 cd "$root"
 case $sim in
-  poppy)
+  sim|poppy)
     init_args=()
     if [ -n "${RANDOM_INIT_MODULE:-}" ]; then
       init_args=(--two-state="random:$seed" --two-state-module "$RANDOM_INIT_MODULE")
