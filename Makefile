@@ -10,7 +10,7 @@ SEED        ?= 1
 SMALL_PARAMS := -GNUM_PORTS=4 -GNUM_PLANES=2
 UNIT_MKS    := $(sort $(wildcard dv/units/*/unit.mk))
 UNITS       := $(patsubst dv/units/%/unit.mk,%,$(UNIT_MKS))
-SIMS        := poppy verilator
+SIMS        := sim verilator
 comma       := ,
 space       := $(subst ,, )
 
@@ -48,12 +48,12 @@ endef
 define unit_rule
 UNIT_ARGS :=
 UNIT_SPLIT :=
-UNIT_ARGS_poppy :=
+UNIT_ARGS_sim :=
 UNIT_ARGS_verilator :=
 include dv/units/$(1)/unit.mk
 $(1)_TOP := $$(UNIT_TOP)
 $(1)_ARGS := $$(UNIT_ARGS)
-$(1)_ARGS_poppy := $$(UNIT_ARGS_poppy)
+$(1)_ARGS_sim := $$(UNIT_ARGS_sim)
 $(1)_ARGS_verilator := $$(UNIT_ARGS_verilator)
 ifeq ($$(UNIT_SPLIT),)
 $(1)_RUNS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))

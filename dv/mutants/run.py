@@ -49,7 +49,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     unit = row["unit"]
-    markers = [f"build/test/{unit}/poppy/{run}.ok" for run in unit_runs(unit)]
+    markers = [f"build/test/{unit}/sim/{run}.ok" for run in unit_runs(unit)]
     result = subprocess.run(["make", "--no-print-directory", "-C", str(copy)] + markers,
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
