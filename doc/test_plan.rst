@@ -236,7 +236,7 @@ Review findings
 Status
 ------
 
-The results below were taken on the simulator with seed 1 against the design as integrated on the day, with each module run by ``tools/cocotb_sim.sh`` as shown above. No top-level run on Verilator has finished: its C++ build of the full-size switch did not complete within 25 minutes on the shared machine, so every Verilator result is missing and counts as a failure until it is run.
+The results below were taken on the simulator with seed 1 against the design as integrated on the day. Each module was run by ``tools/cocotb_sim.sh`` as shown above, which is the command that ``make test`` runs for the default modules. The long modules have no make target yet. No top-level run on Verilator has finished: its C++ build of the full-size switch did not complete within 25 minutes on the shared machine, so every Verilator result is missing and counts as a failure until it is run.
 
 .. list-table::
    :header-rows: 1
@@ -278,10 +278,10 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_enumeration``: the root complex numbers the buses depth-first, so a downstream bridge it has not reached yet still has secondary and subordinate bus 0, and the switch then routes completions for the root (bus 0) to that port. The reference model lets a bridge with secondary bus 0 claim no bus. The specification's routing table does not say which is right, so it must be settled there.
-* ``test_two_tlps_per_cycle``: a stream of one-cell writes spread over four planes reaches 1.74 TLPs a cycle. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
-* ``test_error_log_overflow``: errors of two TLPs in one beat appear to be logged once.
-* ``test_all_to_all_line_rate``: the delivered fraction is below the target.
-* Switch behaviour that no test fails on yet: a Type 1 configuration request for a device other than 0 on a downstream port's secondary bus is rewritten and forwarded instead of completed with UR. cocotbext-pcie's device model drops such requests, so the link model answers them with UR itself.
+* ``test_enumeration`` fails because the root complex numbers the buses depth-first. A downstream bridge it has not reached yet still has secondary and subordinate bus 0, and the switch then routes completions for the root (bus 0) to that port. The reference model lets a bridge with secondary bus 0 claim no bus. The specification's routing table does not say which is right, so it must be settled there.
+* ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.74 TLPs a cycle. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
+* ``test_error_log_overflow`` fails because errors of two TLPs in one beat appear to be logged once.
+* ``test_all_to_all_line_rate`` fails because the delivered fraction is below the target.
+* A Type 1 configuration request for a device other than 0 on a downstream port's secondary bus is rewritten and forwarded instead of completed with UR. No test fails on it, because cocotbext-pcie's device model drops such requests and the link model then answers them with UR itself.
 * On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. Read the log of every run.
 
