@@ -78,16 +78,18 @@ set units {
 if {$top ne "ins_switch"} {
   set units [list $top *]
 }
-set unit_file [open $out_dir/units.rpt w]
+set summary $out_dir/units.rpt
+close [open $summary w]
 foreach {unit pattern} $units {
   puts "synth: worst path into $unit"
   set ends [get_cells -quiet $pattern]
   if {[llength $ends] == 0} {
-    puts $unit_file "$unit: no cells match $pattern"
-    continue
+    error "no cells match $pattern for $unit"
   }
-  puts $unit_file "==== $unit ($pattern)"
-  puts $unit_file [report_checks -to $ends -path_count 1]
+  report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
+  set line [open $summary a]
+  puts -nonewline $line "$unit: "
+  close $line
+  report_checks -to $ends -path_count 1 -format end >> $summary
 }
-close $unit_file
 puts "synth: done"

@@ -19,7 +19,9 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: full size, slow corner, log in $(SYNTH_DIR)/synth.log"
 	set -o pipefail; $(SYNTH_CMD) $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@grep -A12 "^Results" $(SYNTH_DIR)/synth.log || { echo "synth: no results in the log"; exit 1; }
+	@grep -E "^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) " \
+	  $(SYNTH_DIR)/synth.log || { echo "synth: no results in the log"; exit 1; }
+	@cat $(SYNTH_DIR)/units.rpt
 
 # Layout at the size that syn/config.mk gives, on the stock flow
 BUILD          ?= build
