@@ -236,7 +236,7 @@ Review findings
 Status
 ------
 
-The results below were taken on the simulator with seed 1 against the design as integrated on the day. Each module was run by ``tools/cocotb_sim.sh`` as shown above, which is the command that ``make test`` runs for the default modules. The long modules have no make target yet. No top-level run on Verilator has finished: its C++ build of the full-size switch did not complete within 25 minutes on the shared machine, so every Verilator result is missing and counts as a failure until it is run.
+The results below were taken on the simulator with seed 1 against the design as integrated on the day. The four default modules ran as one simulation of 27 tests and 149,000 cycles, which took 1,132 seconds, so the top level alone exceeds the ten minutes that ``make test`` aims at. Each module was run by ``tools/cocotb_sim.sh`` as shown above, which is the command that ``make test`` runs for the default modules. The long modules have no make target yet. No top-level run on Verilator has finished: its C++ build of the full-size switch did not complete within 25 minutes on the shared machine, so every Verilator result is missing and counts as a failure until it is run.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +268,13 @@ The results below were taken on the simulator with seed 1 against the design as 
      - Completions for the root leave on a downstream port whose bridge is not numbered yet
    * - ``test_perf.test_all_to_all_line_rate``
      - fail
-     - About 81% of the offered load delivered, against 97%
+     - 80.61% of the offered load delivered, against 97%
+   * - ``test_perf.test_all_to_all_plane0_disabled``
+     - fail
+     - 68.58% delivered, against 95%. Senders waited for ingress credits in 59.4% of port cycles
+   * - ``test_perf.test_hot_domain_adaptive``
+     - fail
+     - About 17% of line rate in every profiler window, against 90%
    * - The other ``test_perf`` runs
      - not run
      - Each takes over ten minutes on the simulator
@@ -281,7 +287,8 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * ``test_enumeration`` fails because the root complex numbers the buses depth-first. A downstream bridge it has not reached yet still has secondary and subordinate bus 0, and the switch then routes completions for the root (bus 0) to that port. The reference model lets a bridge with secondary bus 0 claim no bus. The specification's routing table does not say which is right, so it must be settled there.
 * ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.74 TLPs a cycle. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
 * ``test_error_log_overflow`` fails because errors of two TLPs in one beat appear to be logged once.
-* ``test_all_to_all_line_rate`` fails because the delivered fraction is below the target.
+* ``test_all_to_all_line_rate`` and ``test_all_to_all_plane0_disabled`` fail because the delivered fraction is below the target. With plane 0 disabled the senders wait for ingress credits in most cycles.
+* ``test_hot_domain_adaptive`` fails because the hot domain stays near 17% of line rate. The pinned run for contrast was not made, so it is not known whether the limit lies in the spreading or in the ingress credits.
 * A Type 1 configuration request for a device other than 0 on a downstream port's secondary bus is rewritten and forwarded instead of completed with UR. No test fails on it, because cocotbext-pcie's device model drops such requests and the link model then answers them with UR itself.
 * On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. Read the log of every run.
 
