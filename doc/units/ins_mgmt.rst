@@ -1,7 +1,7 @@
 ins_mgmt
 ========
 
-``ins_mgmt`` is the APB4 register block of the switch. It holds the run-time settings that it drives to the core on ``o_cfg``, the per-port statistics, the error log and the event registers behind ``o_irq``. The register map, with every offset, field, access type and reset value, is in the register map document. This page covers what the map does not, which is timing, resets and the paths to and from the core.
+``ins_mgmt`` is the APB4 register block of the switch. It holds the run-time settings that it drives to the core on ``o_cfg``, the per-port statistics, the error log and the event registers behind ``o_irq``. The register map, with every offset, field, access type and reset value, is in the Registers section of the interface specification. This page covers what the map does not, which is timing, resets and the paths to and from the core.
 
 Ports
 -----

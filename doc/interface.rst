@@ -1,10 +1,252 @@
-Register map
-============
+Interface specification
+=======================
+
+Insular-PCIeSW is a 16-port PCI Express transaction-layer switch. It connects to sixteen PCIe controllers at their transaction-layer interfaces, to a management controller over APB, and runs on one 400 MHz clock. This document describes what you see at its ports and registers. It is the reference for integration and for verification.
+
+Parameters
+----------
+
+=============== ======= ==========================================================
+Parameter       Default Meaning
+=============== ======= ==========================================================
+``NUM_PORTS``   16      Number of switch ports. 4 is the layout and proof size.
+``NUM_PLANES``  4       Number of crossbar planes. 2 is the layout and proof size.
+=============== ======= ==========================================================
+
+Two virtual channels (VC0 and VC1) are supported on every port. The maximum payload supported is 256 bytes.
+
+Ports
+-----
+
+Per-port signals are unpacked arrays indexed by port number. Credit signals have a second index, the VC. Every input is sampled and every output driven on the rising edge of ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock for ports, planes and APB, 400 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Core reset, synchronous, active low.
+   * - ``i_mgmt_rst_n``
+     - in
+     - 1
+     - Management reset, synchronous, active low.
+   * - ``i_rx_valid[p]``
+     - in
+     - 1
+     - Receive beat valid.
+   * - ``i_rx_data[p]``
+     - in
+     - 1024
+     - Receive beat, two 512-bit segments, segment 0 in bits 511:0.
+   * - ``i_rx_sop[p]``
+     - in
+     - 2
+     - A TLP starts at segment s.
+   * - ``i_rx_eop[p]``
+     - in
+     - 2
+     - A TLP ends in segment s.
+   * - ``i_rx_eop_dw[p]``
+     - in
+     - 2 x 4
+     - Index of the last dword of the ending TLP within segment s.
+   * - ``o_rx_fc_ph[p][v]``, ``o_rx_fc_nph``, ``o_rx_fc_cplh``
+     - out
+     - 8
+     - Cumulative header credits allocated (posted, non-posted, completion).
+   * - ``o_rx_fc_pd[p][v]``, ``o_rx_fc_npd``, ``o_rx_fc_cpld``
+     - out
+     - 12
+     - Cumulative data credits allocated.
+   * - ``o_fc_hold[p]``
+     - out
+     - 1
+     - Flow-control initialization must wait (see Flow control).
+   * - ``o_tx_valid[p]``
+     - out
+     - 1
+     - Transmit beat valid.
+   * - ``o_tx_data[p]``, ``o_tx_sop``, ``o_tx_eop``, ``o_tx_eop_dw``
+     - out
+     - as RX
+     - Transmit beat, same format as the receive beat.
+   * - ``i_tx_ready[p]``
+     - in
+     - 1
+     - The controller takes the transmit beat in this cycle.
+   * - ``i_tx_fc_ph_limit[p][v]`` and the other five types
+     - in
+     - 8 or 12
+     - Credit limits advertised by the link partner (cumulative).
+   * - ``i_tx_fc_ph_infinite[p]`` and the other five types
+     - in
+     - 2
+     - The link partner advertised infinite credits for that type, one bit per VC.
+   * - ``i_link_up[p]``
+     - in
+     - 1
+     - DL_Up from the controller.
+   * - ``i_link_speed[p]``, ``i_link_width[p]``
+     - in
+     - 4, 6
+     - Current link speed and negotiated width, reported in Link Status.
+   * - ``o_link_disable[p]``
+     - out
+     - 1
+     - Link Disable from the bridge's Link Control register.
+   * - ``o_hot_reset[p]``
+     - out
+     - 1
+     - Hot reset request to the port's controller.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[15:0]``, ``i_pwdata[31:0]``, ``i_pstrb[3:0]``
+     - in
+     -
+     - APB4 requester signals.
+   * - ``o_prdata[31:0]``, ``o_pready``, ``o_pslverr``
+     - out
+     -
+     - APB4 completer signals.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt to the management controller.
+
+Beat format
+-----------
+
+A beat carries up to two TLPs. A TLP starts only at the start of a segment, and a segment carries bytes of at most one TLP. A TLP that starts in segment 1 continues in segment 0 of the next valid beat. Beats with ``valid`` low carry nothing and may appear anywhere, also in the middle of a TLP.
+
+Dword n of a TLP that starts at segment s occupies bits ``[32n+31:32n]`` counted from the first bit of that segment, continuing into the following segments. Within a dword, the first byte on the wire is bits ``[31:24]``. Header dword 0 therefore reads as the base specification draws it, with Fmt in bits 31:29, Type in 28:24 and Length in 9:0. Payload bytes follow the same rule.
+
+Example: a memory write with a 4-dword header and 8 bytes of payload starts in segment 1 of a beat. Bits 543:512 hold header dword 0, bits 639:608 hold dword 3, bits 671:640 the first payload dword and bits 703:672 the second. ``sop`` is ``2'b10``, ``eop`` is ``2'b10`` and ``eop_dw[1]`` is 5.
+
+The receive side has no ready signal. The link partner is held back by credits alone, and every beat presented with ``valid`` high is taken.
+
+Flow control
+------------
+
+Each port advertises cumulative credits per VC and type on ``o_rx_fc_*``, in the form the controller places in InitFC and UpdateFC DLLPs. Header counters wrap at 256 and data counters at 4096. The credits cover the port's share of the ingress buffer. The budgets per VC and type and the rules for restarting the counts are given in the ingress unit's specification (Flow-control credits) and apply exactly.
+
+The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
+
+On the transmit side the switch applies the base specification's credit-limit test to the limits on ``i_tx_fc_*_limit``, per VC and type, and never sends a TLP that the test refuses. A type marked infinite is not checked. The consumed counts clear when ``i_link_up`` rises.
+
+Resets
+------
+
+``i_rst_n`` resets the switch core, which is everything except the management registers, statistics and error log. It is the PCIe conventional reset, and you should drive it from the fundamental reset and from the upstream controller's hot reset. While it is low:
+
+* ``o_tx_valid`` is low on every port, receive beats are ignored and nothing is counted,
+* ``o_hot_reset`` is high on every port whose active role is downstream or inter-switch, so that every link and its controller's flow-control state start again with the core,
+* APB accesses still complete.
+
+The credit outputs carry the initial advertisement from the first cycle after ``i_rst_n`` rises, and a TLP may arrive in that cycle. Port roles and the TC-to-VC map are latched from the management registers while ``i_rst_n`` is low and take effect when it rises.
+
+``i_mgmt_rst_n`` resets the management registers, statistics and error log alone. While it is low, ``o_pready`` is low and no APB transfer completes. The core keeps running and takes the register defaults as they appear. Every run-time setting can change under traffic, so this is safe. The latched port roles and TC-to-VC map are not affected. An APB access may start in the first cycle after ``i_mgmt_rst_n`` rises.
+
+Routing
+-------
+
+Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration header. The port with the upstream role holds the upstream bridge. Downstream bridge d is device d on the upstream bridge's secondary bus, where d is the port number. Memory windows have a granularity of 1 MB, and the prefetchable windows are 64-bit. No bridge has an I/O window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Outcome
+   * - Memory request from the upstream port
+     - Forwarded to the downstream port whose memory or prefetchable window contains the address, if its Memory Space Enable is set, else unsupported.
+   * - Memory request from a downstream port
+     - Forwarded to another downstream port whose window contains it, or upstream when the address lies outside the upstream bridge's windows. An address inside the upstream bridge's windows but in no downstream window, or in the requesting port's own window, is unsupported. The requesting bridge's Bus Master Enable must be set.
+   * - Completion, ID-routed message
+     - Forwarded to the port whose bus range contains the target bus, else upstream from a downstream port. A target that is one of the switch's own bridges is consumed.
+   * - Type 0 configuration request on the upstream port
+     - Consumed by the upstream bridge, which captures its bus number.
+   * - Type 1 configuration request on the upstream port
+     - Consumed when the bus is the upstream bridge's secondary bus (device d addresses downstream bridge d; other devices are unsupported). Rewritten to Type 0 and forwarded when the bus is a downstream bridge's secondary bus. Forwarded unchanged when it lies within a downstream bridge's range.
+   * - Configuration request on a downstream port
+     - Unsupported.
+   * - Message routed to the root complex
+     - Forwarded to the upstream port.
+   * - Message broadcast from the root complex
+     - Forwarded to every downstream port whose link is up.
+   * - Message with local routing, PME_TO_Ack
+     - Consumed. PME_TO_Ack is gathered from every downstream port whose link is up and then sent upstream once.
+   * - INTx message from a downstream port
+     - Forwarded to the upstream port in the port's posted order, swizzled by the source's device number and collapsed as it leaves (a message that does not change the collapsed wire is not sent).
+   * - I/O request
+     - Unsupported.
+   * - Request to a port whose link is down
+     - As no route.
+
+An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message not for this switch with local routing is dropped silently. The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
+
+Ordering
+--------
+
+A stream is the traffic from one ingress port to one egress port in one VC and one class, where the class is posted, non-posted or completion. For each pair of ports and each VC, the switch keeps the ordering rules of the base specification for a switch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Behaviour
+   * - Posted after posted
+     - Never passes, unless the later one has Relaxed Ordering set, or ID-Based Ordering set and a different requester ID. Such a TLP may pass.
+   * - Non-posted after posted
+     - Never passes.
+   * - Completion after posted
+     - Never passes, unless the completion has Relaxed Ordering set. Then it may pass.
+   * - Completion after completion
+     - Never passes (all completions of a stream keep their order).
+   * - Non-posted after non-posted
+     - Never passes.
+   * - Posted after non-posted or completion
+     - Passes when the earlier TLP is blocked, for example by credits.
+
+Traffic from different ingress ports, or in different VCs, has no order between them, and the switch may interleave it freely, also when it targets the same address. Two TLPs that the same ingress port sends to different egress ports have no order between them either.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Action
+   * - Malformed TLP (format, type, length, payload over Max_Payload_Size, prefix, overlong or missing end)
+     - Dropped at its end, credits returned, error reported and logged.
+   * - Receiver overflow (more than the advertised credits)
+     - Dropped, error reported and logged.
+   * - No route, I/O request, configuration request on a downstream port, forwarding disabled
+     - Non-posted: UR completion. Posted: dropped. Reported.
+   * - Completion with no route
+     - Dropped, reported as unexpected completion.
+   * - Poisoned TLP
+     - Forwarded unchanged, status set.
+   * - Egress link down
+     - TLPs queued for the port and arriving for it are discarded and counted, each non-posted request is completed with UR to its source.
+
+Registers
+---------
 
 The management controller reaches the switch through one APB4 slave port with a 16-bit byte address and 32-bit data. Every register is 32 bits wide and sits at a dword-aligned offset. The C header ``sw/ins_regs.h`` gives the same offsets, field masks and shifts under the names used here, with the prefix ``INS_``.
 
 Bus protocol
-------------
+~~~~~~~~~~~~
 
 Every transfer takes exactly one wait state. ``o_pready`` is low in the first cycle of the access phase and high in the second, and read data and ``o_pslverr`` are valid in that second cycle. A write takes effect at the end of the cycle in which ``o_pready`` is high, and so does the side effect of a read that pops the error log.
 
@@ -15,7 +257,7 @@ Every transfer takes exactly one wait state. ``o_pready`` is low in the first cy
 While ``i_mgmt_rst_n`` is low, ``o_pready`` is low and a transfer in progress waits. It completes normally once the reset is released, and a transfer can start in the first cycle after release.
 
 Access types
-------------
+~~~~~~~~~~~~
 
 =========== ==================================================================================
 Access      Behaviour
@@ -27,14 +269,14 @@ WO          Write only, reads 0. Writing 1 starts the action, writing 0 does not
 =========== ==================================================================================
 
 Reset domains
--------------
+~~~~~~~~~~~~~
 
 Registers in the management domain are reset by ``i_mgmt_rst_n`` alone and keep their values through a core reset. The active port roles and TC-to-VC map are in the core domain. While ``i_rst_n`` is low they follow ``ROLE`` and ``TC_VC`` in every cycle, and when the core leaves reset they keep the values of its last reset cycle until the next core reset. A management reset therefore never changes them, and a write to ``ROLE`` or ``TC_VC`` takes effect at the next core reset.
 
 Reset values make the switch run in pinned mode on all planes, with port 0 upstream, every other port downstream and every traffic class on VC0. The reset values of the core-domain registers in the table are those seen after a core reset with ``ROLE`` and ``TC_VC`` at their own reset values. Reset values that depend on the parameters are given for 16 ports and 4 planes, and the field lengths shrink with ``NUM_PORTS`` and ``NUM_PLANES``.
 
 Register summary
-----------------
+~~~~~~~~~~~~~~~~
 
 ====== ========================== ====== ============ ======
 Offset Name                       Access Reset        Domain
@@ -79,7 +321,7 @@ Offset Name                       Access Reset        Domain
 ``PLANE_STATE`` shows the balancer's live plane states and reads 0 while every plane is active.
 
 Identification
---------------
+~~~~~~~~~~~~~~
 
 ``ID`` holds the ASCII characters ``INSW``. ``VERSION`` holds the register map version, major in bits 31:16 and minor in bits 15:0.
 
@@ -92,7 +334,7 @@ Bits   Field          Reset Description
 ====== ============== ===== ===========================================
 
 Port roles
-----------
+~~~~~~~~~~
 
 ``ROLE`` and ``ROLE_ACTIVE`` hold a 2-bit role per port, port p in bits 2p+1:2p. The encodings are 0 for downstream, 1 for upstream and 2 for inter-switch. The encoding 3 is reserved and becomes downstream when it is latched.
 
@@ -106,12 +348,12 @@ Bits   Field          Reset Description
 ====== ============== ===== ==================================================
 
 Traffic class map
------------------
+~~~~~~~~~~~~~~~~~
 
 Bit t of ``TC_VC`` and ``TC_VC_ACTIVE`` is the VC of traffic class t, for t from 0 to 7. The map is latched at core reset like the roles.
 
 Planes and policy
------------------
+~~~~~~~~~~~~~~~~~
 
 Bit k of ``PLANE_ENABLE`` enables plane k. Clearing it starts the plane's drain, and setting it returns the plane to service at once. A request that would leave no plane enabled is refused by the balancer and raises ``DISABLE_REFUSED``, and the register keeps the value written.
 
@@ -120,7 +362,7 @@ Bit k of ``PLANE_ENABLE`` enables plane k. Clearing it starts the plane's drain,
 Bit v of ``VC_POLICY`` selects the policy of VC v: 0 pinned, 1 adaptive.
 
 Balancer and congestion settings
---------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each of these registers holds one field in its low bits. The units are those of the unit that uses the setting.
 
@@ -144,7 +386,7 @@ Register                     Bits   Reset   Description
 The vendor ID resets to 0, so you must program the product's own vendor ID before you enable adaptive policy or rely on notices.
 
 Events and interrupt
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 ``EVENT_STATUS``, ``EVENT_ENABLE`` and ``EVENT_PENDING`` share one layout. ``EVENT_PENDING`` is ``EVENT_STATUS`` AND ``EVENT_ENABLE``. ``o_irq`` is registered and goes high in the cycle after a bit of ``EVENT_PENDING`` becomes set. It stays high until every pending bit is cleared or disabled, and it is low while ``i_mgmt_rst_n`` is low.
 
@@ -161,7 +403,7 @@ Bits   Field                 Set when
 ====== ===================== ================================================================
 
 Error log
----------
+~~~~~~~~~
 
 The error log is a FIFO of 16 entries. Each entry holds the port on which the error was seen, its kind and the first four dwords of the TLP header. ``ERRLOG_INFO``, ``ERRLOG_HDR0`` to ``ERRLOG_HDR3`` show the oldest entry. To read an entry, read the info and header words and finish with ``ERRLOG_HDR3``. That read pops the entry. You can also pop the oldest entry by writing 1 to ``ERRLOG_CTRL.POP``. A pop of an empty log does nothing, and every word of an empty log reads 0.
 
@@ -183,7 +425,7 @@ Bits   Field                 Access Description
 The kinds are 1 malformed TLP, 2 receiver overflow, 3 unsupported request, 4 unexpected completion and 5 poisoned TLP.
 
 Statistics
-----------
+~~~~~~~~~~
 
 Each port has a block of eight words at 0x1000 + 0x20 × p. The TLP and dword counters are 32 bits and wrap, so you compute rates from the difference of two reads. The drop counters are 32 bits and saturate. A count reaches its counter two cycles after the core presents it. Writing 1 to ``STATS_CTRL.CLEAR`` (bit 0) clears every counter of every port, and counts presented in the cycle before the clear takes effect are lost. Nothing is counted while the core is in reset.
 
@@ -199,3 +441,8 @@ Offset Name           Counts
 ====== ============== ==============================================================
 
 The words at +0x0C and +0x1C are not defined and answer with ``o_pslverr``.
+
+Latency and progress
+--------------------
+
+A 64-byte completion through an idle switch leaves its egress within 48 cycles of entering, counted from the first beat in to the first beat out. Every accepted TLP leaves within 20,000 cycles plus the time during which its egress link withholds the credits it needs, provided the management settings are not changed meanwhile. Posted TLPs are never held behind blocked non-posted requests or completions.
