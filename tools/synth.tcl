@@ -51,7 +51,7 @@ read_sdc syn/ins_switch.sdc
 puts "synth: design linked, building"
 
 # Build
-synthesize -effort low
+synthesize -effort [expr {[info exists ::env(SYNTH_EFFORT)] ? $::env(SYNTH_EFFORT) : "low"}]
 report_results
 write_netlist $out_dir/$top.v
 puts "synth: netlist written"
