@@ -226,15 +226,15 @@ class SwitchModel:
             if device < self.num_ports and device != self.upstream:
                 return Route("local", reason="downstream bridge")
             return no_route
+        if not (internal <= bus <= last):
+            if ingress == self.upstream or not self._usable(self.upstream, ingress):
+                return no_route
+            return Route("fwd", self.upstream, raw=raw)
         for port in self.downstream_ports():
             if self.bridges[port].bus_in_range(bus):
                 if not self._usable(port, ingress):
                     return no_route
                 return Route("fwd", port, raw=raw)
-        if ingress != self.upstream and not (internal <= bus <= last):
-            if not self._usable(self.upstream, ingress):
-                return no_route
-            return Route("fwd", self.upstream, raw=raw)
         return no_route
 
     def _route_config(self, h, raw):
@@ -254,6 +254,8 @@ class SwitchModel:
                 if not self._usable(port, self.upstream):
                     return Route("ur", reason=f"link down on port {port}")
                 if bus == secondary:
+                    if (h.target_id >> 3) & 0x1F:
+                        return Route("ur", reason="only device 0 sits on a downstream link")
                     return Route("fwd", port, raw=T.type0_rewrite(raw))
                 return Route("fwd", port, raw=raw)
         return Route("ur", reason="bus in no range")

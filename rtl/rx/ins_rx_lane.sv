@@ -336,14 +336,20 @@ module ins_rx_lane
           action_nxt = ACT_LOCAL;
         end else if (bus_sec_r[up_idx]) begin
           no_route = 1'b1;
+        end else if (!bus_in_r[up_idx]) begin
+          // Check the switch's own range first, because a bridge that software has not
+          // numbered yet holds bus 0 and would claim the root's completions
+          if (is_up_port) begin
+            no_route = 1'b1;
+          end else begin
+            fwd  = 1'b1;
+            dest = up_port;
+          end
         end else if (bus_down != '0) begin
           fwd  = 1'b1;
           dest = lowest(bus_down);
-        end else if (is_up_port || bus_in_r[up_idx]) begin
-          no_route = 1'b1;
         end else begin
-          fwd  = 1'b1;
-          dest = up_port;
+          no_route = 1'b1;
         end
       end
 
@@ -366,9 +372,14 @@ module ins_rx_lane
             no_route = 1'b1;
           end
         end else if (sec_down != '0) begin
-          fwd         = 1'b1;
-          dest        = lowest(sec_down);
-          rewrite_nxt = 1'b1;
+          // Only device 0 sits on a downstream link, so other devices get UR
+          if (dev_r != 5'd0) begin
+            no_route = 1'b1;
+          end else begin
+            fwd         = 1'b1;
+            dest        = lowest(sec_down);
+            rewrite_nxt = 1'b1;
+          end
         end else if (bus_down != '0) begin
           fwd  = 1'b1;
           dest = lowest(bus_down);

@@ -274,12 +274,15 @@ def route(words, cfg, dec):
             action = ACT_LOCAL
         elif bus == br[up].sec:
             no_route = True
+        elif not br[up].in_range(bus):
+            if is_up:
+                no_route = True
+            else:
+                fwd, dest = True, up
         elif hits:
             fwd, dest = True, hits[0]
-        elif is_up or br[up].in_range(bus):
-            no_route = True
         else:
-            fwd, dest = True, up
+            no_route = True
 
     is_msg = typ >> 3 == 0b10
     if is_msg:
@@ -323,7 +326,9 @@ def route(words, cfg, dec):
         else:
             sec_hits = [d for d in downs if br[d].sec == bus]
             hits = [d for d in downs if br[d].in_range(bus)]
-            if sec_hits:
+            if sec_hits and dev != 0:
+                no_route = True
+            elif sec_hits:
                 fwd, dest, rewrite = True, sec_hits[0], True
             elif hits:
                 fwd, dest = True, hits[0]
