@@ -14,27 +14,35 @@ SIMS        := sim verilator
 comma       := ,
 space       := $(subst ,, )
 
-.PHONY: help lint lint-verilator lint-slang test elab synth model formal mutants clean
+.PHONY: help lint lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small test perf elab synth model formal mutants clean
 
 help:
-	@echo "targets: lint test elab synth model formal mutants pnr clean"
+	@echo "targets: lint test perf elab synth model formal mutants clean"
 
-# Lint every shipped build with Verilator and slang
-lint: lint-verilator lint-slang
+# Lint every shipped build with Verilator and slang; make -j runs the four at once
+lint: lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small
 
-lint-verilator:
+lint-verilator-full:
 	@echo "lint: Verilator, full size"
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ins_switch
+
+lint-verilator-small:
 	@echo "lint: Verilator, 4 ports and 2 planes"
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ins_switch $(SMALL_PARAMS)
 
-lint-slang:
-	@echo "lint: slang, full size"
-	slang -f $(RTL_F) --top ins_switch -Weverything -Wno-unused-but-set -q
-	@echo "lint: slang, 4 ports and 2 planes"
-	slang -f $(RTL_F) --top ins_switch -Weverything -Wno-unused-but-set -q $(SMALL_PARAMS)
+# Waivers: useless-cast, because width casts written for the parameters are the same
+# type only at some sizes; case-redundant-default, because unique cases keep a
+# default so that unreachable codes still assign every output
+SLANG_FLAGS := -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror -q
 
-# Unit and top-level tests on the simulator and on Verilator
+lint-slang-full:
+	@echo "lint: slang, full size"
+	slang -f $(RTL_F) --top ins_switch $(SLANG_FLAGS)
+
+lint-slang-small:
+	@echo "lint: slang, 4 ports and 2 planes"
+	slang -f $(RTL_F) --top ins_switch $(SLANG_FLAGS) $(SMALL_PARAMS)
+
 # One rule per unit and simulator; UNIT_SPLIT runs each test module apart
 define sim_rule
 $(1)_$(2)_OKS := $$(foreach run,$$($(1)_RUNS),$(BUILD)/test/$(1)/$(2)/$$(run).ok)
@@ -48,6 +56,8 @@ endef
 define unit_rule
 UNIT_ARGS :=
 UNIT_SPLIT :=
+UNIT_SIMS := $(SIMS)
+UNIT_LONG_TESTS :=
 UNIT_ARGS_sim :=
 UNIT_ARGS_verilator :=
 include dv/units/$(1)/unit.mk
@@ -60,7 +70,14 @@ $(1)_RUNS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
 else
 $(1)_RUNS := $$(UNIT_TESTS)
 endif
-$$(foreach sim,$(SIMS),$$(eval $$(call sim_rule,$(1),$$(sim))))
+$(1)_LONG := $$(UNIT_LONG_TESTS)
+$$(foreach sim,$$(UNIT_SIMS),$$(eval $$(call sim_rule,$(1),$$(sim))))
+LONG_OKS += $$(foreach run,$$($(1)_LONG),$(BUILD)/perf/$(1)/$$(run).ok)
+$$(foreach run,$$($(1)_LONG),$(BUILD)/perf/$(1)/$$(run).ok): $(BUILD)/perf/$(1)/%.ok:
+	@mkdir -p $$(dir $$@)
+	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) sim $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/perf/$(1)/$$* $$($(1)_ARGS) > $(BUILD)/perf/$(1)/$$*.log 2>&1; \
+	then echo "PASS $(1) measurement: $$*"; touch $$@; else echo "FAIL $(1) measurement: $$*"; fi
+	@grep -h -E "delivered|latency|line rate|TLPs a cycle|window" $(BUILD)/perf/$(1)/$$*/sim.log | grep -v regression | tail -n 12 || true
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
@@ -68,6 +85,12 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_OKS) || true
 	@python3 dv/summary.py $(UNIT_OKS)
+
+# Long measurement runs, outside CI
+perf:
+	@rm -rf $(BUILD)/perf
+	@$(MAKE) --no-print-directory -k -j$$(nproc) $(LONG_OKS) || true
+	@python3 dv/summary.py $(LONG_OKS)
 
 elab:
 	@echo "elab: whole design, full size"

@@ -155,9 +155,9 @@ module ins_reseq_order
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
     logic [PLANE_IDX_W-1:0] idx;
     idx = '0;
-    for (int k = NUM_PLANES - 1; k >= 0; k--) begin
-      if (vec[k]) begin
-        idx = PLANE_IDX_W'(k);
+    for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
+      if (vec[plane]) begin
+        idx = PLANE_IDX_W'(plane);
       end
     end
     return idx;
