@@ -57,5 +57,13 @@ case $sim in
     ;;
 esac
 
-# Judge the run from its results file only
-python3 "$root/dv/check_results.py" "$COCOTB_RESULTS_FILE" "$build/sim.log"
+# Judge the run from its results file, then from failed design assertions, which the
+# simulator reports in its log without failing the cocotb test
+status=0
+python3 "$root/dv/check_results.py" "$COCOTB_RESULTS_FILE" "$build/sim.log" || status=1
+if grep -q -E "ProcAssertFail|Assertion failed in" "$build/sim.log"; then
+  echo "FAIL: design assertions failed:"
+  grep -E -A1 "ProcAssertFail|Assertion failed in" "$build/sim.log" | head -n 10
+  status=1
+fi
+exit $status
