@@ -14,6 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("table.csv")
+NOTE = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
+        "# never to the product, and run against the unit tests named in its test column.\n")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order
@@ -70,7 +72,7 @@ def main():
     rows = []
     if TABLE.exists():
         with TABLE.open() as handle:
-            rows = list(csv.DictReader(handle))
+            rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in rows}
     control, data = candidates(units)
     picks = []
@@ -98,6 +100,7 @@ def main():
         next_id += 1
         rows.append(pick)
     with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)

@@ -69,7 +69,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle))
+        rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     if args.units:
         wanted = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]
