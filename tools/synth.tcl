@@ -81,6 +81,10 @@ if {$top ne "ins_switch"} {
 set summary $out_dir/units.rpt
 close [open $summary w]
 foreach {unit pattern} $units {
+  if {$unit in $boxes} {
+    puts "synth: $unit is a black box, no path reported"
+    continue
+  }
   puts "synth: worst path into $unit"
   set ends [get_cells -quiet $pattern]
   if {[llength $ends] == 0} {
