@@ -164,7 +164,7 @@ Timing
    * - Step
      - Cycles
    * - Enqueue to earliest request on ``o_resv_req``
-     - 3
+     - 4
    * - Request to answer
      - 3 (``RESV_LATENCY``)
    * - Answer to lookup on ``o_bal_req``
@@ -174,16 +174,18 @@ Timing
    * - Lookup answer to push on ``o_ready``
      - 1
 
-A posted TLP on an idle port is therefore pushed 11 cycles after its enqueue.
-One stream reaches four requests in five cycles, and the unit makes two
-requests and two binds a cycle.
+The enqueue is registered on entry before it is numbered and stored, which is
+one of the four cycles to the request. A posted TLP on an idle port is
+therefore pushed 12 cycles after its enqueue. One stream reaches four requests
+in five cycles, and the unit makes two requests and two binds a cycle.
 
 Reset
 -----
 
 ``i_rst_n`` clears every list, counter, pointer, barrier register and pipeline
 valid bit. Tag storage is not reset. No request, lookup or push is made while
-reset is asserted, and an enqueue in the first cycle after reset is accepted.
+reset is asserted. An enqueue presented while reset is asserted is ignored, and
+an enqueue in the first cycle after reset is accepted.
 
 Assertions
 ----------

@@ -109,6 +109,7 @@ module ins_seq
   seq_t                          id_bar_r          [NUM_DOMAINS] [1 << RID_HASH_W];
 
   // Enqueue decode
+  voq_desc_t                     enq_r             [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] enq_valid;
   stream_t                       enq_stream        [   NUM_SEGS];
   domain_t                       enq_domain        [   NUM_SEGS];
@@ -163,15 +164,26 @@ module ins_seq
   seq_t                          met_next_bar      [          2];
   logic                          met_next_free     [          2];
 
+  // Register the enqueues, so that the tag store is written from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        enq_r[l].valid <= 1'b0;
+      end
+    end else begin
+      enq_r <= i_enq;
+    end
+  end
+
   // Decode the enqueues of this cycle
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_valid[l]  = i_enq[l].valid;
-      enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
+      enq_valid[l]  = enq_r[l].valid;
+      enq_stream[l] = stream_of(enq_r[l].egress, enq_r[l].vc, enq_r[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
     end
     same_stream = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
-    same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
+    same_domain_p = enq_valid[0] && (enq_r[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
 
     // Number the TLPs of each stream in arrival order
     enq_seq[0] = next_seq_r[enq_stream[0]];
@@ -179,18 +191,18 @@ module ins_seq
 
     // Take the posted count for NP and CPL, the last matching posted TLP for IDO
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_free[l] = (i_enq[l].cls == CLS_CPL) && i_enq[l].ro;
-      if (i_enq[l].cls == CLS_P) begin
-        enq_bar[l] = i_enq[l].ido ? id_bar_r[enq_domain[l]][i_enq[l].rid_hash] : '0;
+      enq_free[l] = (enq_r[l].cls == CLS_CPL) && enq_r[l].ro;
+      if (enq_r[l].cls == CLS_P) begin
+        enq_bar[l] = enq_r[l].ido ? id_bar_r[enq_domain[l]][enq_r[l].rid_hash] : '0;
       end else begin
-        enq_bar[l] = next_seq_r[stream_of(i_enq[l].egress, i_enq[l].vc, CLS_P)];
+        enq_bar[l] = next_seq_r[stream_of(enq_r[l].egress, enq_r[l].vc, CLS_P)];
       end
     end
-    if (same_domain_p && i_enq[1].cls == CLS_P && i_enq[1].ido &&
-        i_enq[0].rid_hash == i_enq[1].rid_hash) begin
+    if (same_domain_p && enq_r[1].cls == CLS_P && enq_r[1].ido &&
+        enq_r[0].rid_hash == enq_r[1].rid_hash) begin
       enq_bar[1] = enq_seq[0] + 1'b1;
     end
-    if (same_domain_p && i_enq[1].cls != CLS_P) begin
+    if (same_domain_p && enq_r[1].cls != CLS_P) begin
       enq_bar[1] = enq_bar[1] + 1'b1;
     end
   end
@@ -199,28 +211,28 @@ module ins_seq
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_SEGS; l++) begin
       if (enq_valid[l]) begin
-        info_r[i_enq[l].tag] <= '{
-            egress: i_enq[l].egress,
-            vc: i_enq[l].vc,
-            cls: i_enq[l].cls,
-            ro: i_enq[l].ro,
-            ido: i_enq[l].ido,
-            bucket: i_enq[l].bucket,
-            ncells: i_enq[l].ncells,
-            dwords: i_enq[l].dwords,
+        info_r[enq_r[l].tag] <= '{
+            egress: enq_r[l].egress,
+            vc: enq_r[l].vc,
+            cls: enq_r[l].cls,
+            ro: enq_r[l].ro,
+            ido: enq_r[l].ido,
+            bucket: enq_r[l].bucket,
+            ncells: enq_r[l].ncells,
+            dwords: enq_r[l].dwords,
             seq: enq_seq[l],
             barrier: enq_bar[l]
         };
       end
     end
     if (enq_valid[0] && count_r[enq_stream[0]] != '0) begin
-      next_r[tail_r[enq_stream[0]]] <= i_enq[0].tag;
+      next_r[tail_r[enq_stream[0]]] <= enq_r[0].tag;
     end
     if (enq_valid[1]) begin
       if (same_stream) begin
-        next_r[i_enq[0].tag] <= i_enq[1].tag;
+        next_r[enq_r[0].tag] <= enq_r[1].tag;
       end else if (count_r[enq_stream[1]] != '0) begin
-        next_r[tail_r[enq_stream[1]]] <= i_enq[1].tag;
+        next_r[tail_r[enq_stream[1]]] <= enq_r[1].tag;
       end
     end
   end
@@ -235,8 +247,8 @@ module ins_seq
       end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        if (enq_valid[l] && i_enq[l].cls == CLS_P) begin
-          id_bar_r[enq_domain[l]][i_enq[l].rid_hash] <= enq_seq[l] + 1'b1;
+        if (enq_valid[l] && enq_r[l].cls == CLS_P) begin
+          id_bar_r[enq_domain[l]][enq_r[l].rid_hash] <= enq_seq[l] + 1'b1;
         end
       end
     end
@@ -552,13 +564,13 @@ module ins_seq
 
         enq_n = 2'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
                 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
-        first_tag = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? i_enq[0].tag : i_enq[1].tag;
+        first_tag = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_r[0].tag : enq_r[1].tag;
         count_pop = count_r[s] - COUNT_W'(rsp_grant[s]);
 
         // Append to the list
         if (enq_n != 2'd0) begin
           next_seq_r[s] <= next_seq_r[s] + seq_t'(enq_n);
-          tail_r[s] <= (enq_n == 2'd2) ? i_enq[1].tag : first_tag;
+          tail_r[s] <= (enq_n == 2'd2) ? enq_r[1].tag : first_tag;
         end
         count_r[s] <= count_pop + COUNT_W'(enq_n);
 
