@@ -264,8 +264,8 @@ The results below were taken on the simulator with seed 1 against the design as 
      - fail
      - 11 entries held and none counted as lost, against 16 and 4
    * - ``test_enum.test_enumeration``
-     - fail
-     - Completions for the root leave on a downstream port whose bridge is not numbered yet
+     - pass
+     - After the routing rule was settled: a bus outside the upstream bridge's range goes upstream first
    * - ``test_perf.test_all_to_all_line_rate``
      - fail
      - 80.61% of the offered load delivered, against 97%
@@ -284,11 +284,9 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_enumeration`` fails because the root complex numbers the buses depth-first. A downstream bridge it has not reached yet still has secondary and subordinate bus 0, and the switch then routes completions for the root (bus 0) to that port. The reference model lets a bridge with secondary bus 0 claim no bus. The specification's routing table does not say which is right, so it must be settled there.
 * ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.74 TLPs a cycle. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
 * ``test_error_log_overflow`` fails because errors of two TLPs in one beat appear to be logged once.
 * ``test_all_to_all_line_rate`` and ``test_all_to_all_plane0_disabled`` fail because the delivered fraction is below the target. With plane 0 disabled the senders wait for ingress credits in most cycles.
 * ``test_hot_domain_adaptive`` fails because the hot domain stays near 17% of line rate. The pinned run for contrast was not made, so it is not known whether the limit lies in the spreading or in the ingress credits.
-* A Type 1 configuration request for a device other than 0 on a downstream port's secondary bus is rewritten and forwarded instead of completed with UR. No test fails on it, because cocotbext-pcie's device model drops such requests and the link model then answers them with UR itself.
-* On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. Read the log of every run.
+* On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. The run script therefore fails every run whose log shows one.
 

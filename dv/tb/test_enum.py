@@ -10,9 +10,7 @@ from tb.pcie_link import attach
 ENDPOINT_PORTS = (1, 6, 11, 15)
 
 
-# Known issue: while the root complex numbers the buses depth-first, a downstream bridge that still
-# has secondary and subordinate bus 0 claims bus 0, so completions for the root leave on that port.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_enumeration(dut):
     """The root complex model enumerates the switch and reaches endpoint models behind it."""
     h = Harness(dut)
