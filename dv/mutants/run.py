@@ -66,6 +66,7 @@ def run_one(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
+    parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     with TABLE.open() as handle:
@@ -73,6 +74,9 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]
+    if args.ids:
+        wanted_ids = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted_ids]
     print(f"running {len(rows)} mutants")
     outcome = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -159,6 +159,7 @@ class Harness:
         self.wires = {}
         self.prev_link_up = True
         self.local_sent_at = {}
+        self.inside = [0] * NUM_VCS
 
     # Settings and credits
     def set_limit(self, vc, kind, value):
@@ -305,6 +306,7 @@ class Harness:
             fields["ncells"] |= tlp.ncells << (4 * lane)
             fields["dwords"] |= len(tlp.dwords) << (7 * lane)
             fields["data"] |= data << (256 * lane)
+            self.inside[tlp.vc] += 1
             if idx == tlp.ncells - 1:
                 self.note_enqueued(tlp)
         for key, value in fields.items():
@@ -350,6 +352,8 @@ class Harness:
                 assert self.posted_done[vc] >= self.barrier[uid], \
                     f"{tlp} passed earlier posted TLPs ({self.posted_done[vc]} of {self.barrier[uid]} left)"
         assert dwords == want, f"{tlp} altered"
+        if not tlp.local:
+            self.inside[vc] -= tlp.ncells
         self.sent_uids.add(uid)
         self.sent.append(tlp)
         if tlp.local:
@@ -446,6 +450,16 @@ class Harness:
                 self.local_cur[which] = None
         self.drops += int(dut.o_stat_drops.value)
         self.stat_tlps += int(dut.o_stat_tlps.value)
+        if self.link_up:
+            self.check_depth()
+
+    def check_depth(self):
+        """A VC's depth never exceeds the cells given to the port and not yet seen leave."""
+        raw = int(self.dut.o_depth.value)
+        for vc in range(NUM_VCS):
+            depth = (raw >> (10 * vc)) & 0x3FF
+            assert depth <= self.inside[vc], \
+                f"cycle {self.cycle}: VC{vc} depth {depth} above the {self.inside[vc]} cells inside"
 
     async def run(self, cycles):
         for _ in range(cycles):
