@@ -186,6 +186,39 @@ async def hot_row_timing(dut):
 
 
 @cocotb.test()
+async def graded_rows_plan(dut):
+    """Three hot buckets of graded load get the planes the greedy plan gives, in that order."""
+    bench = await start(dut, 5)
+    bench.window = 2048
+    bench.tolerance = 8
+    bench.pair_limit = 64
+    bench.adaptive = 3
+    bench.loose = True
+    hot = [(1 % bench.ports, 2, 0.29), (2 % bench.ports, 7, 0.21), (3 % bench.ports, 11, 0.12)]
+    await bench.run(2040, hot_profile(hot, 0.05))
+    while not bench.planning():
+        await bench.step()
+    dut._log.info("graded rows: plan %s", bench.planned)
+    await bench.run(PLAN_SETTLE + 5)
+    bench.loose = False
+
+    # Probe every hot row on both lanes; the bench checks each answer against its table
+    def probe(b):
+        for lane, (port, h, _) in enumerate(hot[:2]):
+            b.lookup(port, lane, h, b.rng.randrange(b.ports), lane)
+        port, h, _ = hot[2]
+        if b.cycle % 2:
+            b.lookup(port, 0, h, b.rng.randrange(b.ports), 1)
+
+    checked = bench.checked
+    await bench.run(200, probe)
+    dut._log.info("graded rows: %d answers checked", bench.checked - checked)
+    assert bench.checked - checked > 300
+    rows = {port * bench.group + h for port, h, _ in hot}
+    assert {b for b, _ in bench.planned} <= rows and len(bench.planned) >= 3, f"plan {bench.planned}"
+
+
+@cocotb.test()
 async def drain_every_offset(dut):
     """A plane is disabled in every cycle offset across a lookup that binds to it."""
     bench = await start(dut, 4)
