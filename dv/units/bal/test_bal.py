@@ -191,7 +191,7 @@ async def graded_rows_plan(dut):
     bench = await start(dut, 5)
     bench.window = 2048
     bench.tolerance = 8
-    bench.pair_limit = 64
+    bench.pair_limit = 4
     bench.adaptive = 3
     bench.loose = True
     hot = [(1 % bench.ports, 2, 0.29), (2 % bench.ports, 7, 0.21), (3 % bench.ports, 11, 0.12)]
@@ -215,7 +215,7 @@ async def graded_rows_plan(dut):
     dut._log.info("graded rows: %d answers checked", bench.checked - checked)
     assert bench.checked - checked > 300
     rows = {port * bench.group + h for port, h, _ in hot}
-    assert {b for b, _ in bench.planned} <= rows and len(bench.planned) >= 3, f"plan {bench.planned}"
+    assert {b for b, _ in bench.planned} <= rows and len(bench.planned) == 4, f"plan {bench.planned}"
 
 
 @cocotb.test()
