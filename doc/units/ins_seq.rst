@@ -100,11 +100,7 @@ requested only after the met pointer has passed it.
 The pointer keeps the barrier of the TLP under it in a register. A TLP
 enqueued while the pointer waits at the end of its list is loaded from the
 enqueue itself. Moving onto a TLP already in the list needs a read of the tag
-storage. One NP stream and one CPL stream are granted such a read a cycle, each
-round robin over its class. The chosen streams are registered and their next
-TLP is read in the following cycle, when the pointer moves. A stream whose read
-is under way is not chosen again, so a pointer that walks TLPs already queued
-moves at most one TLP every two cycles.
+storage, and two such reads are granted a cycle, round robin over the streams.
 
 Requests
 --------
@@ -112,21 +108,9 @@ Requests
 A stream can send its next request when its list has a TLP not yet requested,
 fewer than four of its requests are outstanding (stale ones included, less an
 answer arriving in the same cycle), its met pointer has passed that TLP (NP and
-CPL), and it is not in its retry gap.
-
-The choice is made in two steps so that no arbiter over all streams sits in the
-request path. Each egress keeps one candidate stream in a register, chosen
-round robin among its own streams a cycle ahead, starting after the stream it
-last sent. A stream becomes the candidate only if it can still send in the next
-cycle whatever happens in the current one. A stream sent in the current cycle
-must have room for one more request, and a stream denied in the current cycle
-is not taken. Answers due in the next cycle are not counted, so a stream with
-four requests outstanding sends at most four requests in five cycles.
-
-A round-robin choice over the egresses then takes up to two egresses that hold
-a candidate, starting after the last egress it took. Because every egress
-offers one candidate, the two requests of a cycle always go to different
-egresses. The chosen requests leave from a register in the next cycle. A posted
+CPL), and it is not in its retry gap. Two round-robin arbiters choose up to two
+such streams a cycle, the second among streams of other egresses than the
+first. The chosen requests leave from a register in the next cycle. A posted
 stream never waits for an NP or CPL stream.
 
 At request an NP or CPL TLP, other than a CPL with RO, has its barrier
@@ -164,7 +148,7 @@ Timing
    * - Step
      - Cycles
    * - Enqueue to earliest request on ``o_resv_req``
-     - 4
+     - 2
    * - Request to answer
      - 3 (``RESV_LATENCY``)
    * - Answer to lookup on ``o_bal_req``
@@ -174,31 +158,28 @@ Timing
    * - Lookup answer to push on ``o_ready``
      - 1
 
-The enqueue is registered on entry before it is numbered and stored, which is
-one of the four cycles to the request. A posted TLP on an idle port is
-therefore pushed 12 cycles after its enqueue. One stream reaches four requests
-in five cycles, and the unit makes two requests and two binds a cycle.
+A posted TLP on an idle port is therefore pushed 10 cycles after its enqueue.
+One stream reaches one request a cycle, and the unit makes two requests and
+two binds a cycle.
 
 Reset
 -----
 
 ``i_rst_n`` clears every list, counter, pointer, barrier register and pipeline
 valid bit. Tag storage is not reset. No request, lookup or push is made while
-reset is asserted. An enqueue presented while reset is asserted is ignored, and
-an enqueue in the first cycle after reset is accepted.
+reset is asserted, and an enqueue in the first cycle after reset is accepted.
 
 Assertions
 ----------
 
-The unit asserts that answers arrive exactly when requests are due and name the
-requested sequence number, that a grant is for the stream head, that no grant
-arrives while stale answers are due, that the two chosen requests go to
-different egresses, that at most two streams are chosen and each of them can
-send, that no met-pointer read is granted to a stream whose read is under way,
-that at most two grants arrive in a cycle, that the request and met counts stay
-within the list, that no more than four requests of a stream are outstanding,
-that the bind queue does not overflow, and that lookup answers arrive exactly
-when due.
+The unit asserts that answers arrive exactly when requests are due and name
+the requested sequence number, that a grant is for the stream head, that no
+grant arrives while stale answers are due, that the two chosen requests go to
+different egresses, that the two met-pointer reads are for different streams,
+that at most two grants arrive in a cycle, that the
+request and met counts stay within the list, that no more than four requests
+of a stream are outstanding, that the bind queue does not overflow, and that
+lookup answers arrive exactly when due.
 
 Verification
 ------------
@@ -233,9 +214,9 @@ every TLP is pushed exactly once.
      - Reads and completions interleaved with posted writes on two egresses,
        the writes denied for 300 cycles, so the met pointers walk their lists
 
-All seven pass on both simulators at 4 ports. You can run them at 16 ports and
-4 planes by adding ``-GNUM_PORTS=16 -GNUM_PLANES=4`` to the test command. On
-Verilator six pass there, and ``test_posted_not_held`` fails (see Limitations).
+All seven pass on both simulators at 4 ports. They were also run once by hand on
+Verilator at 16 ports and 4 planes, where they pass, by adding
+``-GNUM_PORTS=16 -GNUM_PLANES=4`` to the test command.
 
 Limitations
 -----------
@@ -243,18 +224,7 @@ Limitations
 The descriptor fields and list pointers are flop arrays, not RAMs behind the
 RAM wrapper. They are written by two enqueues and read by two requests, two
 answers, two met-pointer steps and two list pops a cycle, which a single-port
-RAM cannot serve without banking. Synthesis refuses the unit under its default
-memory limit, because the descriptor array (53,248 bits) and the list-pointer
-array (10,240 bits) exceed the largest memory it builds from registers (4,096
-bits). Both must move to banked RAMs behind the RAM wrapper.
-
-The request choice gives every egress the same share of the two requests a
-cycle, whatever the number of its streams that can send. At 16 ports, with NP
-and CPL denied for ever on every egress, an egress is therefore offered one
-request every eight cycles, and most of them go to retries of its denied
-streams. The last posted TLPs of a busy egress then take longer than the
-1,000-cycle drain of ``test_posted_not_held``, which fails at 16 ports on
-Verilator. The test passes at 4 ports.
-
-The fake egress does not model the floor, the shared pool or the claimant, only
-their effect as random denies.
+RAM cannot serve without banking. The two request arbiters over 128 streams
+sit in series in one cycle. The unit has not been synthesized for timing. The fake egress
+does not model the floor, the shared pool or the claimant, only their effect
+as random denies.

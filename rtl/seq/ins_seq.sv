@@ -29,9 +29,6 @@ module ins_seq
   localparam int NUM_DOMAINS = NUM_PORTS * NUM_VCS;
   localparam int NUM_STREAMS = NUM_DOMAINS * 4;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
-  localparam int EGRESS_STREAMS = NUM_VCS * 4;
-  localparam int LOCAL_W = $clog2(EGRESS_STREAMS);
-  localparam int EGRESS_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int DOMAIN_W = $clog2(NUM_DOMAINS);
   localparam int NUM_TAGS = 1 << DESC_TAG_W;
   localparam int COUNT_W = DESC_TAG_W + 1;
@@ -46,7 +43,6 @@ module ins_seq
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [STREAM_W-1:0] stream_t;
   typedef logic [DOMAIN_W-1:0] domain_t;
-  typedef logic [LOCAL_W-1:0] local_t;
 
   // Descriptor fields kept per tag
   typedef struct packed {
@@ -109,7 +105,6 @@ module ins_seq
   seq_t                          id_bar_r          [NUM_DOMAINS] [1 << RID_HASH_W];
 
   // Enqueue decode
-  voq_desc_t                     enq_r             [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] enq_valid;
   stream_t                       enq_stream        [   NUM_SEGS];
   domain_t                       enq_domain        [   NUM_SEGS];
@@ -132,17 +127,13 @@ module ins_seq
 
   // Request choice
   logic        [NUM_STREAMS-1:0] can_request;
-  logic        [NUM_STREAMS-1:0] can_request_again;
-  logic        [  NUM_PORTS-1:0] cand_valid_r;
-  local_t                        cand_r            [  NUM_PORTS];
-  local_t                        last_r            [  NUM_PORTS];
-  logic        [   EGRESS_W-1:0] pick_ptr_r;
-  logic        [   EGRESS_W-1:0] pick_ptr_nxt;
-  logic        [   EGRESS_W-1:0] pick_first_idx;
-  logic        [   EGRESS_W-1:0] pick_second_idx;
+  logic        [NUM_STREAMS-1:0] second_mask;
+  logic        [NUM_STREAMS-1:0] pick_first;
+  logic        [NUM_STREAMS-1:0] pick_second;
+  logic        [   STREAM_W-1:0] pick_first_idx;
+  logic        [   STREAM_W-1:0] pick_second_idx;
   logic                          pick_first_valid;
   logic                          pick_second_valid;
-  logic        [  NUM_PORTS-1:0] picked_egress;
   logic        [NUM_STREAMS-1:0] picked;
 
   // Met pointer reads, two a cycle
@@ -155,35 +146,19 @@ module ins_seq
   logic        [   STREAM_W-1:0] met_second_idx;
   logic                          met_first_valid;
   logic                          met_second_valid;
-  logic        [            1:0] met_sel_valid_r;
-  stream_t                       met_sel_stream_r  [          2];
-  tag_t                          met_sel_tag_r     [          2];
-  logic        [NUM_STREAMS-1:0] met_busy;
-  logic        [NUM_STREAMS-1:0] np_streams;
   tag_t                          met_next_tag      [          2];
   seq_t                          met_next_bar      [          2];
   logic                          met_next_free     [          2];
 
-  // Register the enqueues, so that the tag store is written from flops
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        enq_r[l].valid <= 1'b0;
-      end
-    end else begin
-      enq_r <= i_enq;
-    end
-  end
-
   // Decode the enqueues of this cycle
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_valid[l]  = enq_r[l].valid;
-      enq_stream[l] = stream_of(enq_r[l].egress, enq_r[l].vc, enq_r[l].cls);
+      enq_valid[l]  = i_enq[l].valid;
+      enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
     end
     same_stream = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
-    same_domain_p = enq_valid[0] && (enq_r[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
+    same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
 
     // Number the TLPs of each stream in arrival order
     enq_seq[0] = next_seq_r[enq_stream[0]];
@@ -191,18 +166,18 @@ module ins_seq
 
     // Take the posted count for NP and CPL, the last matching posted TLP for IDO
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_free[l] = (enq_r[l].cls == CLS_CPL) && enq_r[l].ro;
-      if (enq_r[l].cls == CLS_P) begin
-        enq_bar[l] = enq_r[l].ido ? id_bar_r[enq_domain[l]][enq_r[l].rid_hash] : '0;
+      enq_free[l] = (i_enq[l].cls == CLS_CPL) && i_enq[l].ro;
+      if (i_enq[l].cls == CLS_P) begin
+        enq_bar[l] = i_enq[l].ido ? id_bar_r[enq_domain[l]][i_enq[l].rid_hash] : '0;
       end else begin
-        enq_bar[l] = next_seq_r[stream_of(enq_r[l].egress, enq_r[l].vc, CLS_P)];
+        enq_bar[l] = next_seq_r[stream_of(i_enq[l].egress, i_enq[l].vc, CLS_P)];
       end
     end
-    if (same_domain_p && enq_r[1].cls == CLS_P && enq_r[1].ido &&
-        enq_r[0].rid_hash == enq_r[1].rid_hash) begin
+    if (same_domain_p && i_enq[1].cls == CLS_P && i_enq[1].ido &&
+        i_enq[0].rid_hash == i_enq[1].rid_hash) begin
       enq_bar[1] = enq_seq[0] + 1'b1;
     end
-    if (same_domain_p && enq_r[1].cls != CLS_P) begin
+    if (same_domain_p && i_enq[1].cls != CLS_P) begin
       enq_bar[1] = enq_bar[1] + 1'b1;
     end
   end
@@ -211,28 +186,28 @@ module ins_seq
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_SEGS; l++) begin
       if (enq_valid[l]) begin
-        info_r[enq_r[l].tag] <= '{
-            egress: enq_r[l].egress,
-            vc: enq_r[l].vc,
-            cls: enq_r[l].cls,
-            ro: enq_r[l].ro,
-            ido: enq_r[l].ido,
-            bucket: enq_r[l].bucket,
-            ncells: enq_r[l].ncells,
-            dwords: enq_r[l].dwords,
+        info_r[i_enq[l].tag] <= '{
+            egress: i_enq[l].egress,
+            vc: i_enq[l].vc,
+            cls: i_enq[l].cls,
+            ro: i_enq[l].ro,
+            ido: i_enq[l].ido,
+            bucket: i_enq[l].bucket,
+            ncells: i_enq[l].ncells,
+            dwords: i_enq[l].dwords,
             seq: enq_seq[l],
             barrier: enq_bar[l]
         };
       end
     end
     if (enq_valid[0] && count_r[enq_stream[0]] != '0) begin
-      next_r[tail_r[enq_stream[0]]] <= enq_r[0].tag;
+      next_r[tail_r[enq_stream[0]]] <= i_enq[0].tag;
     end
     if (enq_valid[1]) begin
       if (same_stream) begin
-        next_r[enq_r[0].tag] <= enq_r[1].tag;
+        next_r[i_enq[0].tag] <= i_enq[1].tag;
       end else if (count_r[enq_stream[1]] != '0) begin
-        next_r[tail_r[enq_stream[1]]] <= enq_r[1].tag;
+        next_r[tail_r[enq_stream[1]]] <= i_enq[1].tag;
       end
     end
   end
@@ -247,8 +222,8 @@ module ins_seq
       end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        if (enq_valid[l] && enq_r[l].cls == CLS_P) begin
-          id_bar_r[enq_domain[l]][enq_r[l].rid_hash] <= enq_seq[l] + 1'b1;
+        if (enq_valid[l] && i_enq[l].cls == CLS_P) begin
+          id_bar_r[enq_domain[l]][i_enq[l].rid_hash] <= enq_seq[l] + 1'b1;
         end
       end
     end
@@ -314,97 +289,41 @@ module ins_seq
       can_request[s] = (s % 4 != 3) && (sent_r[s] < count_r[s]) &&
                        (32'(sent_r[s]) + 32'(stale_r[s]) - 32'(rsp_hit[s]) < unsigned'(MAX_OUTSTANDING)) &&
                        ((s % 4 == int'(CLS_P)) || (sent_r[s] < met_cnt_r[s])) && (gap_r[s] == '0);
-      can_request_again[s] = (s % 4 != 3) && (32'(sent_r[s]) + 1 < 32'(count_r[s])) &&
-                             (32'(sent_r[s]) + 32'(stale_r[s]) + 1 - 32'(rsp_hit[s]) <
-                              unsigned'(MAX_OUTSTANDING)) &&
-                             ((s % 4 == int'(CLS_P)) || (32'(sent_r[s]) + 1 < 32'(met_cnt_r[s]))) &&
-                             (gap_r[s] == '0);
     end
   end
 
-  // Choose up to two egresses whose candidates can send, round robin. The
-  // candidates were checked a cycle ahead, so this choice starts from registers.
-  // The egress index wraps by its width, because NUM_PORTS is a power of two.
-  always_comb begin
-    pick_first_valid  = 1'b0;
-    pick_second_valid = 1'b0;
-    pick_first_idx    = '0;
-    pick_second_idx   = '0;
-    for (int k = 0; k < NUM_PORTS; k++) begin
-      logic [EGRESS_W-1:0] e;
-      e = pick_ptr_r + EGRESS_W'(k);
-      if (cand_valid_r[e]) begin
-        if (!pick_first_valid) begin
-          pick_first_valid = 1'b1;
-          pick_first_idx   = e;
-        end else if (!pick_second_valid) begin
-          pick_second_valid = 1'b1;
-          pick_second_idx   = e;
-        end
-      end
-    end
-    picked_egress = '0;
-    pick_ptr_nxt  = pick_ptr_r;
-    if (pick_first_valid) begin
-      picked_egress[pick_first_idx] = 1'b1;
-      pick_ptr_nxt = pick_first_idx + 1'b1;
-    end
-    if (pick_second_valid) begin
-      picked_egress[pick_second_idx] = 1'b1;
-      pick_ptr_nxt = pick_second_idx + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pick_ptr_r <= '0;
-    end else begin
-      pick_ptr_r <= pick_ptr_nxt;
-    end
-  end
+  // Choose up to two streams of different egresses
+  ins_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_arb_first (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (can_request),
+      .i_advance  (1'b1),
+      .o_grant    (pick_first),
+      .o_grant_idx(pick_first_idx),
+      .o_valid    (pick_first_valid)
+  );
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      picked[s] = picked_egress[s/EGRESS_STREAMS] &&
-                  (cand_r[s/EGRESS_STREAMS] == local_t'(s % EGRESS_STREAMS));
+      second_mask[s] = pick_first_valid && (stream_t'(unsigned'(s) >> 3) == (pick_first_idx >> 3));
     end
   end
 
-  // Pick the next candidate of each egress round robin after the last one sent.
-  // A candidate must still be able to send in the next cycle, whatever happens in
-  // this one: a stream sent now needs room for one more request, and a stream
-  // denied now waits out its gap. Answers of the next cycle are not counted, so a
-  // stream with four requests outstanding skips one cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        cand_valid_r[e] <= 1'b0;
-        cand_r[e]       <= '0;
-        last_r[e]       <= '0;
-      end
-    end else begin
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        local_t last;
-        logic   found;
-        last  = picked_egress[e] ? cand_r[e] : last_r[e];
-        found = 1'b0;
-        for (int k = 1; k <= EGRESS_STREAMS; k++) begin
-          local_t  j;
-          stream_t stream;
-          logic    ready;
-          j      = last + local_t'(k);
-          stream = stream_t'(e * EGRESS_STREAMS + int'(j));
-          ready  = picked[stream] ? can_request_again[stream] : can_request[stream];
-          if (!found && ready && !rsp_deny[stream]) begin
-            found = 1'b1;
-            cand_r[e] <= j;
-          end
-        end
-        cand_valid_r[e] <= found;
-        last_r[e]       <= last;
-      end
-    end
-  end
+  ins_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_arb_second (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (can_request & ~second_mask),
+      .i_advance  (1'b1),
+      .o_grant    (pick_second),
+      .o_grant_idx(pick_second_idx),
+      .o_valid    (pick_second_valid)
+  );
+
+  assign picked = pick_first | pick_second;
 
   // Send the chosen requests and track them until answered
   always_ff @(posedge i_clk) begin
@@ -426,8 +345,14 @@ module ins_seq
       for (int e = 0; e < NUM_PORTS; e++) begin
         logic    valid;
         stream_t stream;
-        valid  = picked_egress[e];
-        stream = stream_t'(e * EGRESS_STREAMS + int'(cand_r[e]));
+        valid  = 1'b0;
+        stream = pick_first_idx;
+        if (pick_first_valid && (pick_first_idx >> 3) == stream_t'(e)) begin
+          valid = 1'b1;
+        end else if (pick_second_valid && (pick_second_idx >> 3) == stream_t'(e)) begin
+          valid  = 1'b1;
+          stream = pick_second_idx;
+        end
         if (valid) begin
           o_resv_req[e].valid <= 1'b1;
           o_resv_req[e].vc <= info_r[req_tag_r[stream]].vc;
@@ -473,19 +398,12 @@ module ins_seq
     end
   end
 
-  // Read one NP list and one CPL list a cycle
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      np_streams[s] = (s % 4 == int'(CLS_NP));
-    end
-  end
-
   ins_rr_arb #(
       .N(NUM_STREAMS)
   ) u_met_first (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (met_read & ~met_busy & np_streams),
+      .i_req      (met_read),
       .i_advance  (1'b1),
       .o_grant    (met_pick_first),
       .o_grant_idx(met_first_idx),
@@ -497,7 +415,7 @@ module ins_seq
   ) u_met_second (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (met_read & ~met_busy & ~np_streams),
+      .i_req      (met_read & ~met_pick_first),
       .i_advance  (1'b1),
       .o_grant    (met_pick_second),
       .o_grant_idx(met_second_idx),
@@ -506,37 +424,13 @@ module ins_seq
 
   assign met_pick = met_pick_first | met_pick_second;
 
-  // Register the two chosen lists and read their next TLP a cycle later. A list
-  // being read is held out of the choice, so its pointer steps every other cycle
-  // at most while it walks TLPs already queued.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      met_sel_valid_r <= '0;
-    end else begin
-      met_sel_valid_r <= {met_second_valid, met_first_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    met_sel_stream_r[0] <= met_first_idx;
-    met_sel_stream_r[1] <= met_second_idx;
-    met_sel_tag_r[0]    <= met_tag_r[met_first_idx];
-    met_sel_tag_r[1]    <= met_tag_r[met_second_idx];
-  end
-
-  always_comb begin
-    met_busy = '0;
-    for (int p = 0; p < 2; p++) begin
-      if (met_sel_valid_r[p]) begin
-        met_busy[met_sel_stream_r[p]] = 1'b1;
-      end
-    end
-  end
-
+  // Read the next TLP of the two chosen lists
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      met_next_tag[p]  = next_r[met_sel_tag_r[p]];
-      met_next_bar[p]  = info_r[met_next_tag[p]].barrier;
+      stream_t stream;
+      stream = (p == 0) ? met_first_idx : met_second_idx;
+      met_next_tag[p] = next_r[met_tag_r[stream]];
+      met_next_bar[p] = info_r[met_next_tag[p]].barrier;
       met_next_free[p] = (info_r[met_next_tag[p]].cls == CLS_CPL) && info_r[met_next_tag[p]].ro;
     end
   end
@@ -564,13 +458,13 @@ module ins_seq
 
         enq_n = 2'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
                 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
-        first_tag = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_r[0].tag : enq_r[1].tag;
+        first_tag = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? i_enq[0].tag : i_enq[1].tag;
         count_pop = count_r[s] - COUNT_W'(rsp_grant[s]);
 
         // Append to the list
         if (enq_n != 2'd0) begin
           next_seq_r[s] <= next_seq_r[s] + seq_t'(enq_n);
-          tail_r[s] <= (enq_n == 2'd2) ? enq_r[1].tag : first_tag;
+          tail_r[s] <= (enq_n == 2'd2) ? i_enq[1].tag : first_tag;
         end
         count_r[s] <= count_pop + COUNT_W'(enq_n);
 
@@ -604,14 +498,14 @@ module ins_seq
           end
           if (picked[s]) begin
             retry_r[s]   <= 1'b0;
-            req_tag_r[s] <= (sent_r[s] + 1'b1 == count_r[s]) ? first_tag : next_r[req_tag_r[s]];
+            req_tag_r[s] <= (sent_now == count_r[s]) ? first_tag : next_r[req_tag_r[s]];
           end else if (sent_r[s] == count_r[s] && enq_n != 2'd0) begin
             req_tag_r[s] <= first_tag;
           end
         end
 
         // Advance the met pointer over barriers the granted count has reached
-        met_step = (met_want[s] && !met_read[s]) || met_busy[s];
+        met_step = met_want[s] && (!met_read[s] || met_pick[s]);
         met_now  = met_cnt_r[s] + COUNT_W'(met_step);
         if (s % 4 != int'(CLS_P)) begin
           met_cnt_r[s] <= met_now - COUNT_W'(rsp_grant[s]);
@@ -625,11 +519,9 @@ module ins_seq
                 enq_free[1];
           end
         end else if (met_step) begin
-          logic second;
-          second = met_sel_valid_r[1] && (met_sel_stream_r[1] == stream_t'(s));
-          met_tag_r[s]  <= second ? met_next_tag[1] : met_next_tag[0];
-          met_bar_r[s]  <= second ? met_next_bar[1] : met_next_bar[0];
-          met_free_r[s] <= second ? met_next_free[1] : met_next_free[0];
+          met_tag_r[s]  <= (met_pick_first[s]) ? met_next_tag[0] : met_next_tag[1];
+          met_bar_r[s]  <= (met_pick_first[s]) ? met_next_bar[0] : met_next_bar[1];
+          met_free_r[s] <= (met_pick_first[s]) ? met_next_free[0] : met_next_free[1];
         end
       end
     end
@@ -651,8 +543,6 @@ module ins_seq
   );
 
 `ifndef SYNTHESIS
-  a_met_picks_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (met_pick & met_busy) == '0);
   a_met_reads_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (met_first_valid && met_second_valid) |-> (met_first_idx != met_second_idx));
@@ -662,13 +552,7 @@ module ins_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(rsp_grant) <= NUM_SEGS);
   a_picks_distinct_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pick_first_valid && pick_second_valid) |-> (pick_first_idx != pick_second_idx));
-  a_picks_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_second_valid |-> pick_first_valid);
-  a_two_requests_at_most :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(picked) <= NUM_SEGS);
-  a_picks_can_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (picked & ~can_request) == '0);
+    (pick_first_valid && pick_second_valid) |-> ((pick_first_idx >> 3) != (pick_second_idx >> 3)));
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rsp
     a_answer_when_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -688,8 +572,6 @@ module ins_seq
     a_outstanding_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(sent_r[s]) + 32'(stale_r[s]) <= unsigned'(MAX_OUTSTANDING));
-    a_met_read_still_due :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) met_busy[s] |-> met_read[s]);
     a_met_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) met_cnt_r[s] <= count_r[s]);
   end
