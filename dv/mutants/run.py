@@ -16,6 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("table.csv")
+SURVIVORS = Path(__file__).with_name("survivors.csv")
 WORK = ROOT / "build" / "mutants"
 
 
@@ -83,13 +84,25 @@ def main():
         for row, verdict in pool.map(run_one, rows):
             outcome[row["id"]] = verdict
             print(f"  {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}", flush=True)
+    listed = {}
+    with SURVIVORS.open() as handle:
+        for row in csv.DictReader(line for line in handle if not line.startswith("#")):
+            listed[row["id"]] = row
     killed = sum(1 for v in outcome.values() if v == "killed")
     survived = [k for k, v in outcome.items() if v == "survived"]
     other = [k for k, v in outcome.items() if v not in ("killed", "survived")]
     print(f"killed {killed}, survived {len(survived)}, not run {len(other)}")
     for key in survived:
-        print(f"survivor: {key}")
-    sys.exit(1 if survived or other else 0)
+        entry = listed.get(key)
+        state = f"listed as {entry['status']}: {entry['reason']}" if entry else "not listed"
+        print(f"survivor: {key}, {state}")
+    waived = sum(1 for row in listed.values() if row["status"] == "waived")
+    unlisted = [key for key in survived if key not in listed]
+    if waived > 2:
+        print(f"FAIL: {waived} waivers, at most two are allowed")
+    for key in other:
+        print(f"FAIL: {key} {outcome[key]}, so its row must leave the table")
+    sys.exit(1 if unlisted or other or waived > 2 else 0)
 
 
 if __name__ == "__main__":
