@@ -96,12 +96,12 @@ package ins_pkg;
   } plane_state_e;
 
   typedef enum logic [2:0] {
-    ERR_NONE       = 3'd0,
-    ERR_MALFORMED  = 3'd1,
-    ERR_OVERFLOW   = 3'd2,
-    ERR_UR         = 3'd3,
-    ERR_UNEXP_CPL  = 3'd4,
-    ERR_POISONED   = 3'd5
+    ERR_NONE      = 3'd0,
+    ERR_MALFORMED = 3'd1,
+    ERR_OVERFLOW  = 3'd2,
+    ERR_UR        = 3'd3,
+    ERR_UNEXP_CPL = 3'd4,
+    ERR_POISONED  = 3'd5
   } err_kind_e;
 
   // Metadata carried beside every cell from the ingress reader to ins_tx
@@ -257,9 +257,9 @@ package ins_pkg;
   } bridge_cfg_t;
 
   typedef struct packed {
-    logic              valid;
-    err_kind_e         kind;
-    logic [HDR_W-1:0]  hdr;
+    logic             valid;
+    err_kind_e        kind;
+    logic [HDR_W-1:0] hdr;
   } rx_err_t;
 
   typedef struct packed {
@@ -290,22 +290,22 @@ package ins_pkg;
 
   // Settings from ins_mgmt to the core
   typedef struct packed {
-    logic [MAX_PLANES-1:0]           plane_enable;
-    logic [NUM_VCS-1:0]              vc_adaptive;
-    logic [15:0]                     prof_window;
-    logic [7:0]                      tolerance;
-    logic [7:0]                      pair_limit;
-    logic [DEPTH_W-1:0]              cong_threshold;
-    logic [DEPTH_W-1:0]              cong_hysteresis;
-    logic [WAIT_W-1:0]               flag_threshold;
-    logic [WAIT_W-1:0]               flag_hysteresis;
-    logic [15:0]                     notice_interval;
-    logic [15:0]                     notice_global_interval;
-    logic [15:0]                     notice_vendor_id;
-    logic [NUM_VCS-1:0][3:0]         vc_weight;
-    port_role_e [MAX_PORTS-1:0]      role;
-    logic [PORT_W-1:0]               upstream_port;
-    logic [NUM_TCS-1:0]              tc_vc;
+    logic [MAX_PLANES-1:0]      plane_enable;
+    logic [NUM_VCS-1:0]         vc_adaptive;
+    logic [15:0]                prof_window;
+    logic [7:0]                 tolerance;
+    logic [7:0]                 pair_limit;
+    logic [DEPTH_W-1:0]         cong_threshold;
+    logic [DEPTH_W-1:0]         cong_hysteresis;
+    logic [WAIT_W-1:0]          flag_threshold;
+    logic [WAIT_W-1:0]          flag_hysteresis;
+    logic [15:0]                notice_interval;
+    logic [15:0]                notice_global_interval;
+    logic [15:0]                notice_vendor_id;
+    logic [NUM_VCS-1:0][3:0]    vc_weight;
+    port_role_e [MAX_PORTS-1:0] role;
+    logic [PORT_W-1:0]          upstream_port;
+    logic [NUM_TCS-1:0]         tc_vc;
   } mgmt_cfg_t;
 
   // Eight requester-ID classes for ID-based ordering

@@ -1,15 +1,15 @@
 // Single-port RAM wrapper
 module ins_ram_sp #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 256,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 256,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_ce,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_ce,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   localparam int MACRO_DEPTH = 64;
@@ -26,7 +26,7 @@ module ins_ram_sp #(
   if (USE_MACRO) begin : g_macro
     localparam int NUM_MACROS = DEPTH / MACRO_DEPTH;
     localparam int SEL_W = (NUM_MACROS > 1) ? $clog2(NUM_MACROS) : 1;
-    logic [WIDTH-1:0] rdata[NUM_MACROS];
+    logic [WIDTH-1:0] rdata [NUM_MACROS];
     logic [SEL_W-1:0] sel_r;
 
     // Split the address over stacked macros
@@ -38,12 +38,12 @@ module ins_ram_sp #(
         assign hit = 1'b1;
       end
       fakeram7_64x256 u_macro (
-        .clk    (i_clk),
-        .ce_in  (i_ce && hit),
-        .we_in  (i_we),
-        .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-        .wd_in  (i_wdata),
-        .rd_out (rdata[m])
+          .clk    (i_clk),
+          .ce_in  (i_ce && hit),
+          .we_in  (i_we),
+          .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+          .wd_in  (i_wdata),
+          .rd_out (rdata[m])
       );
     end
 

@@ -1,22 +1,22 @@
 // Round-robin arbiter
 module ins_rr_arb #(
-  parameter int N = 4,
-  localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [N-1:0]     i_req,
-  input  logic             i_advance,
-  output logic [N-1:0]     o_grant,
-  output logic [IDX_W-1:0] o_grant_idx,
-  output logic             o_valid
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [    N-1:0] i_req,
+    input  logic             i_advance,
+    output logic [    N-1:0] o_grant,
+    output logic [IDX_W-1:0] o_grant_idx,
+    output logic             o_valid
 );
 
-  logic [N-1:0]     mask_r;
-  logic [N-1:0]     mask_nxt;
-  logic [N-1:0]     masked_req;
-  logic [N-1:0]     masked_grant;
-  logic [N-1:0]     plain_grant;
+  logic [N-1:0] mask_r;
+  logic [N-1:0] mask_nxt;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] masked_grant;
+  logic [N-1:0] plain_grant;
 
   function automatic logic [N-1:0] lowest(input logic [N-1:0] vec);
     return vec & (~vec + 1'b1);
