@@ -4,7 +4,7 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from the datapath, and each gets the first fault of a fixed
 operator list that applies to it. Existing rows are never redrawn.
-Usage: draw.py COUNT [UNIT ...]
+Usage: draw.py COUNT [--control-only] [UNIT ...]
 """
 import csv
 import re
@@ -68,7 +68,8 @@ def shuffled(entries, seed):
 
 def main():
     count = int(sys.argv[1])
-    units = sys.argv[2:]
+    control_only = "--control-only" in sys.argv[2:]
+    units = [arg for arg in sys.argv[2:] if not arg.startswith("--")]
     rows = []
     if TABLE.exists():
         with TABLE.open() as handle:
@@ -78,6 +79,8 @@ def main():
     picks = []
     for kind, pool in (("control", control), ("data", data)):
         want = count // 2 if kind == "control" else count - count // 2
+        if control_only:
+            want = count if kind == "control" else 0
         for entry in shuffled(pool, 2026 + len(rows)):
             unit, file, line = entry.split("\t")
             if (file, line) in taken or want == 0:
@@ -94,7 +97,7 @@ def main():
                     taken.add((file, line))
                     want -= 1
                     break
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for pick in picks:
         pick["id"] = f"M{next_id:02d}"
         next_id += 1
