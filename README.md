@@ -79,4 +79,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 26 are caught. Four survive, each argued equivalent in `dv/mutants/survivors.csv`: two are waived and two (out-of-range loop passes in the output stage and the receive unit) are open, because their equivalence was not proved.
 - Coverage is not measured, and the formal and coverage targets are not part of CI yet.
-- CI takes longer than its ten-minute aim: about 16 minutes on 8 cores, mainly the full-size Verilator lint (three minutes), the top-level tests on the simulator and the deliberate test bugs.
+- CI takes longer than its ten-minute aim: about 13 minutes on 8 cores, mainly the full-size Verilator lint (three minutes), the top-level tests on the simulator and the deliberate test bugs.
