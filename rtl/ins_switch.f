@@ -3,6 +3,7 @@ rtl/tx/ins_tx_pkg.sv
 rtl/common/ins_fifo.sv
 rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
+rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf.sv
 rtl/rx/ins_rx_lane.sv
 rtl/rx/ins_rx_credit.sv

@@ -10,6 +10,8 @@ module ins_cong
     // Only the congestion, flag and notice settings are read
     /* verilator lint_off UNUSEDSIGNAL */
     input mgmt_cfg_t i_cfg,
+    // Wired ahead of the notice requester ID, which is not built yet
+    input bridge_cfg_t i_bridge[NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Queue depths and samples per egress

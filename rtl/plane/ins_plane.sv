@@ -18,6 +18,10 @@ module ins_plane
     input  cell_t                 i_cell      [NUM_PORTS],
     output logic  [NUM_PORTS-1:0] o_cell_ready,
     output cell_t                 o_cell      [NUM_PORTS],
+    // Wired ahead of the credit gate on plane outputs, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  [NUM_PORTS-1:0] i_out_credit,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Status
     output logic [WAIT_W-1:0] o_waiting[NUM_PORTS],

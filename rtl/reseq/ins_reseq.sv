@@ -14,11 +14,16 @@ module ins_reseq
     output resv_rsp_t o_resv_rsp[NUM_PORTS],
 
     // Cells from the planes
-    input cell_t i_cell[NUM_PLANES],
+    input  cell_t                  i_cell        [NUM_PLANES],
+    output logic  [NUM_PLANES-1:0] o_plane_credit,
 
     // Release to ins_tx
     input  logic  [DEPTH_W-1:0] i_tx_room[       NUM_VCS][NUM_CLASSES],
     output cell_t               o_tx_cell[CELLS_PER_BEAT],
+    // Wired ahead of the waiting copy, which is not built yet; ins_tx takes every cell
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                i_tx_cell_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Congestion inputs
     output logic         [DEPTH_W-1:0] o_depth [NUM_VCS],
@@ -97,6 +102,13 @@ module ins_reseq
       for (int k = 0; k < NUM_PLANES; k++) begin
         cell_r[k] <= i_cell[k];
       end
+    end
+  end
+
+  // Return a plane credit for every cell taken
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      o_plane_credit[k] = cell_r[k].valid;
     end
   end
 

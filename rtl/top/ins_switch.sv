@@ -122,10 +122,13 @@ module ins_switch
   cell_t                         pl_cell_in            [NUM_PLANES] [     NUM_PORTS];
   logic         [ NUM_PORTS-1:0] pl_cell_ready         [NUM_PLANES];
   cell_t                         pl_cell_out           [NUM_PLANES] [     NUM_PORTS];
+  logic         [ NUM_PORTS-1:0] pl_out_credit         [NUM_PLANES];
   logic         [    WAIT_W-1:0] pl_waiting            [NUM_PLANES] [     NUM_PORTS];
 
   // Egress side
   cell_t                         eg_cell               [ NUM_PORTS] [    NUM_PLANES];
+  logic         [NUM_PLANES-1:0] eg_credit             [ NUM_PORTS];
+  logic         [ NUM_PORTS-1:0] tx_cell_ready;
   cell_t                         tx_cell               [ NUM_PORTS] [CELLS_PER_BEAT];
   logic         [   DEPTH_W-1:0] tx_room               [ NUM_PORTS] [       NUM_VCS] [NUM_CLASSES];
   logic         [   DEPTH_W-1:0] reseq_depth           [ NUM_PORTS] [       NUM_VCS];
@@ -170,6 +173,7 @@ module ins_switch
       assign pl_cell_in[k][i]    = ib_cell[i][k];
       assign ib_cell_ready[i][k] = pl_cell_ready[k][i];
       assign eg_cell[i][k]       = pl_cell_out[k][i];
+      assign pl_out_credit[k][i] = eg_credit[i][k];
     end
   end
 
@@ -256,8 +260,10 @@ module ins_switch
         .i_resv_req(resv_req_eg[p]),
         .o_resv_rsp(resv_rsp_eg[p]),
         .i_cell    (eg_cell[p]),
+        .o_plane_credit(eg_credit[p]),
         .i_tx_room (tx_room[p]),
         .o_tx_cell (tx_cell[p]),
+        .i_tx_cell_ready(tx_cell_ready[p]),
         .o_depth   (reseq_depth[p]),
         .o_sample  (sample[p])
     );
@@ -270,6 +276,7 @@ module ins_switch
         .i_port_id         (PORT_W'(p)),
         .i_cfg             (mgmt_cfg),
         .i_cell            (tx_cell[p]),
+        .o_cell_ready      (tx_cell_ready[p]),
         .o_room            (tx_room[p]),
         .i_local_cfg       (cfg_tlp[p]),
         .o_local_cfg_ready (cfg_tlp_ready[p]),
@@ -316,6 +323,7 @@ module ins_switch
         .i_cell      (pl_cell_in[k]),
         .o_cell_ready(pl_cell_ready[k]),
         .o_cell      (pl_cell_out[k]),
+        .i_out_credit(pl_out_credit[k]),
         .o_waiting   (pl_waiting[k]),
         .o_idle      (plane_idle[k])
     );
@@ -375,6 +383,7 @@ module ins_switch
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (mgmt_cfg),
+      .i_bridge         (bridge),
       .i_reseq_depth    (reseq_depth),
       .i_tx_depth       (tx_depth),
       .i_sample         (sample),

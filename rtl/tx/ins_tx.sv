@@ -15,6 +15,7 @@ module ins_tx
 
     // Cells from ins_reseq
     input  cell_t               i_cell[CELLS_PER_BEAT],
+    output logic                o_cell_ready,
     output logic  [DEPTH_W-1:0] o_room[       NUM_VCS][NUM_CLASSES],
 
     // Switch-generated TLPs
@@ -451,6 +452,9 @@ module ins_tx
       o_room[q/NUM_CLASSES][q%NUM_CLASSES] = DEPTH_W'(share_left);
     end
   end
+
+  // Take every cell, since the placement margin keeps a bank free for each
+  assign o_cell_ready = 1'b1;
 
   // Check link credits for each queue head, and for the head with the TLP behind it
   function automatic logic type_fits(

@@ -46,6 +46,7 @@ module tb_cong
   logic         [NUM_PORTS-1:0] congested  [NUM_PLANES];
   local_tlp_t                   local_tlp  [ NUM_PORTS];
   notice_t                      notice;
+  bridge_cfg_t                  bridge     [ NUM_PORTS];
 
   always_comb begin
     cfg                        = '0;
@@ -59,6 +60,7 @@ module tb_cong
   end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_port
+    assign bridge[e] = '0;
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       assign reseq_depth[e][v] = i_reseq_depth[(e*NUM_VCS+v)*DEPTH_W+:DEPTH_W];
       assign tx_depth[e][v]    = i_tx_depth[(e*NUM_VCS+v)*DEPTH_W+:DEPTH_W];
@@ -90,6 +92,7 @@ module tb_cong
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (cfg),
+      .i_bridge         (bridge),
       .i_reseq_depth    (reseq_depth),
       .i_tx_depth       (tx_depth),
       .i_sample         (sample),

@@ -51,6 +51,7 @@ module tb_plane
       .i_cell      (cell_in),
       .o_cell_ready(o_cell_ready),
       .o_cell      (cell_out),
+      .i_out_credit('0),
       .o_waiting   (waiting),
       .o_idle      (o_idle)
   );

@@ -60,6 +60,8 @@ module tb_reseq
       .i_cell    (cell_in),
       .i_tx_room (room_in),
       .o_tx_cell (cell_out),
+      .i_tx_cell_ready(1'b1),
+      .o_plane_credit(),
       .o_depth   (depth_out),
       .o_sample  (sample_out)
   );

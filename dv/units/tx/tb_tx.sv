@@ -143,6 +143,7 @@ module tb_tx
       .i_port_id         (i_port_id),
       .i_cfg             (cfg),
       .i_cell            (lane_cell),
+      .o_cell_ready      (),
       .o_room            (room),
       .i_local_cfg       (local_cfg),
       .o_local_cfg_ready (o_cfg_ready),
