@@ -19,7 +19,8 @@ Ports
 Port                            Dir   Meaning
 =============================== ===== ===================================================
 ``i_cfg``                       in    ``plane_enable``, ``vc_adaptive``, ``prof_window``,
-                                      ``tolerance`` and ``pair_limit`` are used
+                                      ``tolerance`` and ``pair_limit`` are used, each
+                                      through a register (see Settings)
 ``i_req[p][l]``                 in    Lookup of lane ``l`` of ingress ``p``: bucket, egress, VC
 ``o_rsp[p][l]``                 out   Plane of the lookup made two cycles earlier
 ``i_prof[p][l]``                in    Bucket and byte count of a TLP accepted by ``ins_rx``
@@ -32,6 +33,15 @@ Port                            Dir   Meaning
 ``o_plane_disabled_event[k]``   out   One-cycle pulse when plane ``k`` becomes DISABLED
 ``o_disable_refused_event``     out   One-cycle pulse when a disable is refused
 =============================== ===== ===================================================
+
+Settings
+--------
+
+The balancer registers the five settings it reads before any logic uses them,
+because the lookup and profiler paths behind them fill the cycle. A change of a
+setting therefore acts one cycle after it appears on ``i_cfg``. In this document
+"the cycle the bit is seen" is that later cycle. The registers also load during
+reset, so they hold the settings when reset ends.
 
 Mapping table
 -------------

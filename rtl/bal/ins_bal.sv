@@ -42,13 +42,30 @@ module ins_bal
   logic [    FILL_W-1:0] rd_fill;
   logic [   PLANE_W-1:0] rd_last;
 
+  // Settings, registered on entry
+  logic [NUM_PLANES-1:0] enable_r;
+  logic [   NUM_VCS-1:0] adaptive_r;
+  logic [          15:0] window_r;
+  logic [           7:0] tolerance_r;
+  logic [           7:0] pair_limit_r;
+
+  // Take settings a cycle late, because the lookup and profiler paths behind them fill the cycle.
+  // The registers load in reset too, so they hold the settings when reset ends.
+  always_ff @(posedge i_clk) begin
+    enable_r     <= i_cfg.plane_enable[NUM_PLANES-1:0];
+    adaptive_r   <= i_cfg.vc_adaptive;
+    window_r     <= i_cfg.prof_window;
+    tolerance_r  <= i_cfg.tolerance;
+    pair_limit_r <= i_cfg.pair_limit;
+  end
+
   ins_bal_state #(
       .NUM_PORTS (NUM_PORTS),
       .NUM_PLANES(NUM_PLANES)
   ) u_state (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_enable               (i_cfg.plane_enable[NUM_PLANES-1:0]),
+      .i_enable               (enable_r),
       .i_inflight             (inflight),
       .i_bind_pending         (i_bind_pending),
       .i_ready_empty          (i_ready_empty),
@@ -66,7 +83,7 @@ module ins_bal
   ) u_table (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adaptive  (i_cfg.vc_adaptive),
+      .i_adaptive  (adaptive_r),
       .i_accept_nxt(accept_nxt),
       .i_congested (i_congested),
       .i_req       (i_req),
@@ -87,9 +104,9 @@ module ins_bal
   ) u_plan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_window    (i_cfg.prof_window),
-      .i_tolerance (i_cfg.tolerance),
-      .i_pair_limit(i_cfg.pair_limit),
+      .i_window    (window_r),
+      .i_tolerance (tolerance_r),
+      .i_pair_limit(pair_limit_r),
       .i_accept_nxt(accept_nxt),
       .i_prof      (i_prof),
       .o_clear     (clear),

@@ -93,6 +93,16 @@ class BalBench:
         self.answers = []
         self.checked = 0
         self.disable_count = 0
+        # The balancer registers its settings, so logic sees the values driven a cycle before
+        self.last_driven = self.settings()
+        self.apply_settings(self.last_driven)
+
+    def settings(self):
+        return (self.enable, self.adaptive, self.window, self.tolerance, self.pair_limit)
+
+    def apply_settings(self, values):
+        (self.seen_enable, self.seen_adaptive, self.seen_window, self.seen_tolerance,
+         self.seen_pair_limit) = values
 
     def accept(self):
         return {k for k in range(self.planes) if self.state[k] == ACTIVE}
@@ -149,6 +159,8 @@ class BalBench:
         dut.i_prof_window.value = self.window
         dut.i_tolerance.value = self.tolerance
         dut.i_pair_limit.value = self.pair_limit
+        self.apply_settings(self.last_driven)
+        self.last_driven = self.settings()
 
     # Checks of cycle t, then the model's step to t+1
     def sample(self):
@@ -184,7 +196,7 @@ class BalBench:
 
         # Plane states
         bind, empty, idle = self.drain_inputs
-        stop = {k for k in range(self.planes) if self.state[k] == ACTIVE and not (self.enable >> k) & 1}
+        stop = {k for k in range(self.planes) if self.state[k] == ACTIVE and not (self.seen_enable >> k) & 1}
         staying = {k for k in range(self.planes) if self.state[k] == ACTIVE} - stop
         keep = {min(stop)} if not staying and stop else set()
         new_state = list(self.state)
@@ -194,7 +206,7 @@ class BalBench:
             for p in range(self.ports):
                 bit = p * self.planes + k
                 quiet = quiet and not (bind >> bit) & 1 and (empty >> bit) & 1
-            en = (self.enable >> k) & 1
+            en = (self.seen_enable >> k) & 1
             if self.state[k] == ACTIVE:
                 if k in stop and k not in keep:
                     new_state[k] = DRAINING
@@ -212,7 +224,7 @@ class BalBench:
             self.hold[k] = self.hold[k] + 1 if (self.state[k] == DRAINING and quiet and new_state[k] == DRAINING) else 0
         newly = keep - self.refused
         self.event_refused = int(bool(newly))
-        self.refused = (self.refused | keep) & {k for k in range(self.planes) if not (self.enable >> k) & 1}
+        self.refused = (self.refused | keep) & {k for k in range(self.planes) if not (self.seen_enable >> k) & 1}
         self.events_disabled = disabled_event
         self.state = new_state
         accept = self.accept()
@@ -229,7 +241,7 @@ class BalBench:
                 bucket, egress, vc = item
                 h = bucket % self.group
                 first = primary(h, accept)
-                if not (self.adaptive >> vc) & 1:
+                if not (self.seen_adaptive >> vc) & 1:
                     expect_next[index] = (first, item)
                     continue
                 if self.loose:
@@ -260,7 +272,7 @@ class BalBench:
             if item is not None:
                 adds[item[0]] += item[1]
         self.prof_now = [None] * self.lanes
-        window_end = self.window and self.window_count >= self.window - 1
+        window_end = self.seen_window and self.window_count >= self.seen_window - 1
         if window_end:
             snapshot = list(self.counts)
             self.counts = [min(a, COUNT_MAX) for a in adds]
@@ -268,7 +280,7 @@ class BalBench:
             self.planned = self.plan(snapshot, accept)
             self.plan_at = t + PLAN_SETTLE
             self.window_count = 0
-        elif not self.window:
+        elif not self.seen_window:
             self.counts = [min(a, COUNT_MAX) for a in adds]
             self.window_count = 0
         else:
@@ -284,7 +296,7 @@ class BalBench:
 
     def plan(self, snapshot, accept):
         """Greedy plan of one window: the pairs in the order they are written."""
-        threshold = ((self.tolerance * self.window) >> 1) & COUNT_MAX
+        threshold = ((self.seen_tolerance * self.seen_window) >> 1) & COUNT_MAX
         shares = list(snapshot)
         fill = [1] * NUM_BUCKETS
         last = {}
@@ -292,7 +304,7 @@ class BalBench:
         while True:
             best = max(range(NUM_BUCKETS), key=lambda b: (shares[b], -b))
             share = shares[best]
-            if share <= threshold or len(pairs) == self.pair_limit:
+            if share <= threshold or len(pairs) == self.seen_pair_limit:
                 break
             if fill[best] >= len(accept):
                 shares[best] = 0
