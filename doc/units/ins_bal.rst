@@ -52,8 +52,9 @@ bits ``h`` of the bucket. A row holds a fill count (1 to ``NUM_PLANES``), up to
 ``NUM_PLANES - 1`` plane numbers that the planner attached, and a round-robin
 pointer.
 
-Entry 0 of every row is its primary plane. It is not stored but computed as
-``enabled[h mod n]``, where ``enabled`` lists the accepting planes in ascending
+Entry 0 of every row is its primary plane. It is not stored in the row but
+taken from a register of the ``G`` primaries, which is loaded every cycle with
+``enabled[h mod n]`` for the planes that will accept in the following cycle, where ``enabled`` lists the accepting planes in ascending
 order and ``n`` is their number. The modulo by 3 is a constant table in the RTL,
 and the other plane counts use bit slices. With ``h = (egress - ingress - 1) mod
 NUM_PORTS`` every ingress therefore splits its ``NUM_PORTS - 1`` destinations
@@ -63,7 +64,9 @@ choosing a plane.
 
 A plane *accepts* when it will be ACTIVE in the next cycle. A lookup chooses its
 plane in the cycle before its answer and only among accepting planes, so an
-answer never names a plane that is not ACTIVE in the cycle it is given.
+answer never names a plane that is not ACTIVE in the cycle it is given. The
+accepting set is held in a register, loaded a cycle ahead from the next plane
+states and the next settings, so that the lookup path starts at flops.
 
 Lookups
 -------

@@ -33,6 +33,7 @@ module ins_bal
   localparam int FILL_W = $clog2(NUM_PLANES + 1);
 
   logic [NUM_PLANES-1:0] accept_nxt;
+  logic [NUM_PLANES-1:0] accept_ahead;
   logic [NUM_PLANES-1:0] inflight;
   logic                  clear;
   logic                  wr_valid;
@@ -66,11 +67,13 @@ module ins_bal
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
       .i_enable               (enable_r),
+      .i_enable_ahead         (i_cfg.plane_enable[NUM_PLANES-1:0]),
       .i_inflight             (inflight),
       .i_bind_pending         (i_bind_pending),
       .i_ready_empty          (i_ready_empty),
       .i_plane_idle           (i_plane_idle),
       .o_accept_nxt           (accept_nxt),
+      .o_accept_ahead         (accept_ahead),
       .o_plane_enable         (o_plane_enable),
       .o_plane_state          (o_plane_state),
       .o_plane_disabled_event (o_plane_disabled_event),
@@ -85,6 +88,7 @@ module ins_bal
       .i_rst_n     (i_rst_n),
       .i_adaptive  (adaptive_r),
       .i_accept_nxt(accept_nxt),
+      .i_accept_ahead(accept_ahead),
       .i_congested (i_congested),
       .i_req       (i_req),
       .o_rsp       (o_rsp),
@@ -105,6 +109,7 @@ module ins_bal
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_window    (window_r),
+      .i_window_ahead(i_cfg.prof_window),
       .i_tolerance (tolerance_r),
       .i_pair_limit(pair_limit_r),
       .i_accept_nxt(accept_nxt),

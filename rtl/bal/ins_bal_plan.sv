@@ -11,6 +11,7 @@ module ins_bal_plan
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic  [          15:0] i_window,
+    input logic  [          15:0] i_window_ahead,
     input logic  [           7:0] i_tolerance,
     input logic  [           7:0] i_pair_limit,
     input logic  [NUM_PLANES-1:0] i_accept_nxt,
@@ -38,6 +39,9 @@ module ins_bal_plan
 
   logic  [        15:0] window_r;
   logic                 window_end;
+  logic                 window_end_r;
+  logic                 restart_r;
+  logic  [        15:0] window_nxt;
   logic  [ COUNT_W-1:0] count_r     [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] share_r     [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] threshold_r;
@@ -73,16 +77,25 @@ module ins_bal_plan
   endfunction
 
   // Count profiler windows; a window of zero stops planning
-  assign window_end = (i_window != '0) && (window_r >= i_window - 1'b1);
+  assign window_end = window_end_r;
+  assign window_nxt = (!i_rst_n || window_end || i_window == '0) ? '0 : window_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_r    <= '0;
       threshold_r <= '0;
     end else begin
-      window_r    <= (window_end || i_window == '0) ? '0 : window_r + 1'b1;
+      window_r    <= window_nxt;
       threshold_r <= (COUNT_W'(i_tolerance) * COUNT_W'(i_window)) >> 1;
     end
+  end
+
+  // Decide the window end a cycle ahead from the next count and the next window setting,
+  // because the end fans out to every byte counter. Reset loads the first cycle's value.
+  always_ff @(posedge i_clk) begin
+    window_end_r <= (i_window_ahead != '0) && (window_nxt >= i_window_ahead - 1'b1);
+    restart_r    <= (i_window_ahead == '0) ||
+        ((i_window_ahead != '0) && (window_nxt >= i_window_ahead - 1'b1));
   end
 
   // Count bytes per bucket, restarting at each window end
@@ -101,9 +114,7 @@ module ins_bal_plan
               add = add + (TLP_BYTES_W + 1)'(i_prof[p][l].bytes);
             end
           end
-          count_r[p*GROUP+h] <= sat_add(
-              (window_end || i_window == '0) ? '0 : count_r[p*GROUP+h], add
-          );
+          count_r[p*GROUP+h] <= sat_add(restart_r ? '0 : count_r[p*GROUP+h], add);
         end
       end
     end

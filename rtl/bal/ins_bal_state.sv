@@ -8,6 +8,7 @@ module ins_bal_state
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic [NUM_PLANES-1:0] i_enable,
+    input logic [NUM_PLANES-1:0] i_enable_ahead,
 
     // Drain inputs
     input logic [NUM_PLANES-1:0] i_inflight,
@@ -15,8 +16,9 @@ module ins_bal_state
     input logic [NUM_PLANES-1:0] i_ready_empty [NUM_PORTS],
     input logic [NUM_PLANES-1:0] i_plane_idle,
 
-    // Planes that are ACTIVE in the next cycle
+    // Planes that are ACTIVE in the next cycle, and the same a cycle ahead
     output logic [NUM_PLANES-1:0] o_accept_nxt,
+    output logic [NUM_PLANES-1:0] o_accept_ahead,
 
     output logic         [NUM_PLANES-1:0] o_plane_enable,
     output plane_state_e                  o_plane_state          [NUM_PLANES],
@@ -38,6 +40,11 @@ module ins_bal_state
   logic         [NUM_PLANES-1:0] refused;
   logic         [NUM_PLANES-1:0] disabled_event_r;
   logic                          refused_event_r;
+  logic         [NUM_PLANES-1:0] active_ahead;
+  logic         [NUM_PLANES-1:0] stop_ahead;
+  logic         [NUM_PLANES-1:0] keep_ahead;
+  logic         [NUM_PLANES-1:0] accept_ahead;
+  logic         [NUM_PLANES-1:0] accept_r;
 
   function automatic logic [NUM_PLANES-1:0] lowest(input logic [NUM_PLANES-1:0] vec);
     return vec & (~vec + 1'b1);
@@ -114,12 +121,26 @@ module ins_bal_state
     end
   end
 
-  // Derive next-cycle ACTIVE planes without the drain condition, which only moves DRAINING planes
+  // Derive next-cycle ACTIVE planes a cycle ahead, from the next state and the next enables.
+  // The drain condition only moves DRAINING planes, so it never changes the result. Reset
+  // leaves every plane ACTIVE, which the register must see while reset is asserted.
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      o_accept_nxt[k] = active[k] ? !(stop_req[k] && !keep[k]) : i_enable[k];
+      active_ahead[k] = !i_rst_n || (state_nxt[k] == PLANE_ACTIVE);
+    end
+    stop_ahead = active_ahead & ~i_enable_ahead;
+    keep_ahead = ((active_ahead & ~stop_ahead) == '0) ? lowest(stop_ahead) : '0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      accept_ahead[k] = active_ahead[k] ? !(stop_ahead[k] && !keep_ahead[k]) : i_enable_ahead[k];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    accept_r <= accept_ahead;
+  end
+
+  assign o_accept_nxt   = accept_r;
+  assign o_accept_ahead = accept_ahead;
 
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
@@ -136,6 +157,9 @@ module ins_bal_state
     a_accept_is_next_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_accept_nxt[k] == (state_nxt[k] == PLANE_ACTIVE));
+    a_accept_matches_enable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_accept_nxt[k] == (active[k] ? !(stop_req[k] && !keep[k]) : i_enable[k]));
   end
   a_one_plane_accepts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_nxt != '0);

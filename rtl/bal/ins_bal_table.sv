@@ -12,6 +12,7 @@ module ins_bal_table
     input logic                  i_rst_n,
     input logic [   NUM_VCS-1:0] i_adaptive,
     input logic [NUM_PLANES-1:0] i_accept_nxt,
+    input logic [NUM_PLANES-1:0] i_accept_ahead,
     input logic [ NUM_PORTS-1:0] i_congested [NUM_PLANES],
 
     // Lookups
@@ -51,11 +52,15 @@ module ins_bal_table
   logic     [ FILL_W-1:0] fill_r   [NUM_BUCKETS];
   logic     [PLANE_W-1:0] ptr_r    [NUM_BUCKETS];
 
+  plane_t                 primary_r[      GROUP];
   bal_req_t               req_r    [  NUM_PORTS] [  NUM_SEGS];
   bal_rsp_t               rsp_r    [  NUM_PORTS] [  NUM_SEGS];
   bal_rsp_t               rsp_nxt  [  NUM_PORTS] [  NUM_SEGS];
   logic     [PLANE_W-1:0] ptr_nxt  [  NUM_PORTS] [  NUM_SEGS];
   logic                   ptr_write[  NUM_PORTS] [  NUM_SEGS];
+  plane_t                 cand     [  NUM_PORTS] [  NUM_SEGS] [NUM_PLANES];
+  logic     [PLANE_W-1:0] row_ptr  [  NUM_PORTS] [  NUM_SEGS];
+  logic     [PLANE_W-1:0] pos_from [  NUM_PORTS] [  NUM_SEGS] [NUM_PLANES];
 
   // Primary plane: the (h mod n)-th accepting plane
   function automatic plane_t primary(input logic [H_W-1:0] h, input logic [NUM_PLANES-1:0] accept);
@@ -88,6 +93,13 @@ module ins_bal_table
     return plane;
   endfunction
 
+  // Precompute the primaries of the accepting planes a cycle ahead
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < GROUP; h++) begin
+      primary_r[h] <= primary(H_W'(h), i_accept_ahead);
+    end
+  end
+
   // Register the requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,66 +115,80 @@ module ins_bal_table
     end
   end
 
-  // Pick a plane per lane, lane 1 continuing from lane 0 on a shared row
+  // Find the usable entry at or after each start position, for every lane in parallel
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [PLANE_W-1:0] carry_ptr;
-      logic               carry;
-      carry     = 1'b0;
-      carry_ptr = '0;
       for (int l = 0; l < NUM_SEGS; l++) begin
-        logic   [  BUCKET_W-1:0] row;
-        logic   [       H_W-1:0] h;
-        plane_t                  cand   [NUM_PLANES];
-        logic   [NUM_PLANES-1:0] valid;
-        logic   [NUM_PLANES-1:0] calm;
-        logic   [NUM_PLANES-1:0] usable;
-        logic   [   PLANE_W-1:0] start;
-        logic                    found;
-        logic   [   PLANE_W-1:0] pos;
+        logic [  BUCKET_W-1:0] row;
+        logic [       H_W-1:0] h;
+        logic [NUM_PLANES-1:0] valid;
+        logic [NUM_PLANES-1:0] calm;
+        logic [NUM_PLANES-1:0] usable;
 
         h   = req_r[p][l].bucket[H_W-1:0];
         row = BUCKET_W'(p * GROUP) | BUCKET_W'(h);
         for (int j = 0; j < NUM_PLANES; j++) begin
-          cand[j]  = (j == 0) ? primary(h, i_accept_nxt) : entry_r[row][j];
-          valid[j] = (FILL_W'(j) < fill_r[row]) && i_accept_nxt[cand[j][SEL_W-1:0]];
-          calm[j]  = valid[j] && !i_congested[cand[j][SEL_W-1:0]][req_r[p][l].egress[PSEL_W-1:0]];
+          cand[p][l][j] = (j == 0) ? primary_r[h] : entry_r[row][j];
+          valid[j] = (FILL_W'(j) < fill_r[row]) && i_accept_nxt[cand[p][l][j][SEL_W-1:0]];
+          calm[j] = valid[j] &&
+              !i_congested[cand[p][l][j][SEL_W-1:0]][req_r[p][l].egress[PSEL_W-1:0]];
         end
         usable = (calm != '0) ? calm : valid;
+        row_ptr[p][l] = ptr_r[row];
 
-        start  = ptr_r[row];
+        for (int first = 0; first < NUM_PLANES; first++) begin
+          logic [PLANE_W-1:0] start;
+          logic               found;
+          start = PLANE_W'(first);
+          if (FILL_W'(start) >= fill_r[row]) begin
+            start = '0;
+          end
+          found = 1'b0;
+          pos_from[p][l][first] = '0;
+          for (int step = 0; step < NUM_PLANES; step++) begin
+            logic [PLANE_W:0] at;
+            at = {1'b0, start} + (PLANE_W + 1)'(step);
+            if (at >= (PLANE_W + 1)'(NUM_PLANES)) begin
+              at = at - (PLANE_W + 1)'(NUM_PLANES);
+            end
+            if (!found && usable[at[SEL_W-1:0]]) begin
+              found = 1'b1;
+              pos_from[p][l][first] = at[PLANE_W-1:0];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pick a plane per lane, lane 1 continuing from lane 0 on a shared row
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [  SEL_W-1:0] carry_ptr;
+      logic               carry;
+      carry     = 1'b0;
+      carry_ptr = '0;
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        logic [  SEL_W-1:0] start;
+        logic [PLANE_W-1:0] pos;
+
+        start = row_ptr[p][l][SEL_W-1:0];
         if (carry && l > 0 && req_r[p][0].bucket == req_r[p][l].bucket) begin
           start = carry_ptr;
         end
-        if (FILL_W'(start) >= fill_r[row]) begin
-          start = '0;
-        end
-
-        found = 1'b0;
-        pos   = '0;
-        for (int step = 0; step < NUM_PLANES; step++) begin
-          logic [PLANE_W:0] at;
-          at = {1'b0, start} + (PLANE_W + 1)'(step);
-          if (at >= (PLANE_W + 1)'(NUM_PLANES)) begin
-            at = at - (PLANE_W + 1)'(NUM_PLANES);
-          end
-          if (!found && usable[at[SEL_W-1:0]]) begin
-            found = 1'b1;
-            pos   = at[PLANE_W-1:0];
-          end
-        end
+        pos = pos_from[p][l][start];
 
         rsp_nxt[p][l].valid = req_r[p][l].valid;
         ptr_write[p][l]     = 1'b0;
         ptr_nxt[p][l]       = '0;
         if (i_adaptive[req_r[p][l].vc]) begin
-          rsp_nxt[p][l].plane = cand[pos[SEL_W-1:0]];
+          rsp_nxt[p][l].plane = cand[p][l][pos[SEL_W-1:0]];
           ptr_write[p][l]     = req_r[p][l].valid;
           ptr_nxt[p][l]       = (32'(pos) == NUM_PLANES - 1) ? '0 : pos + 1'b1;
           carry               = req_r[p][l].valid;
-          carry_ptr           = ptr_nxt[p][l];
+          carry_ptr           = ptr_nxt[p][l][SEL_W-1:0];
         end else begin
-          rsp_nxt[p][l].plane = cand[0];
+          rsp_nxt[p][l].plane = cand[p][l][0];
         end
       end
     end
@@ -203,7 +229,7 @@ module ins_bal_table
   // Read a row for the planner
   always_comb begin
     o_rd_fill = fill_r[i_rd_bucket];
-    o_rd_last = (fill_r[i_rd_bucket] == FILL_W'(1)) ? primary(i_rd_bucket[H_W-1:0], i_accept_nxt) :
+    o_rd_last = (fill_r[i_rd_bucket] == FILL_W'(1)) ? primary_r[i_rd_bucket[H_W-1:0]] :
         entry_r[i_rd_bucket][SEL_W'(fill_r[i_rd_bucket]-1'b1)];
   end
 

@@ -37,6 +37,15 @@ module fv_bal
   logic         [NUM_PLANES-1:0] shown;
 
   logic         [NUM_PLANES-1:0] accept_nxt;
+  logic         [NUM_PLANES-1:0] accept_ahead;
+  logic         [NUM_PLANES-1:0] enable_r;
+  logic         [   NUM_VCS-1:0] adaptive_r;
+
+  // Settings through registers, as in ins_bal
+  always_ff @(posedge i_clk) begin
+    enable_r   <= i_cfg.plane_enable[NUM_PLANES-1:0];
+    adaptive_r <= i_cfg.vc_adaptive;
+  end
   logic         [NUM_PLANES-1:0] inflight;
   logic         [    FILL_W-1:0] rd_fill;
   logic         [   PLANE_W-1:0] rd_last;
@@ -47,12 +56,14 @@ module fv_bal
   ) u_state (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_enable               (i_cfg.plane_enable[NUM_PLANES-1:0]),
+      .i_enable               (enable_r),
+      .i_enable_ahead         (i_cfg.plane_enable[NUM_PLANES-1:0]),
       .i_inflight             (inflight),
       .i_bind_pending         (i_bind_pending),
       .i_ready_empty          (i_ready_empty),
       .i_plane_idle           (i_plane_idle),
       .o_accept_nxt           (accept_nxt),
+      .o_accept_ahead         (accept_ahead),
       .o_plane_enable         (plane_enable),
       .o_plane_state          (plane_state),
       .o_plane_disabled_event (disabled_event),
@@ -65,8 +76,9 @@ module fv_bal
   ) u_table (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adaptive  (i_cfg.vc_adaptive),
+      .i_adaptive  (adaptive_r),
       .i_accept_nxt(accept_nxt),
+      .i_accept_ahead(accept_ahead),
       .i_congested (i_congested),
       .i_req       (i_req),
       .o_rsp       (rsp),
