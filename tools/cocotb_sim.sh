@@ -7,7 +7,8 @@
 #   TESTMODULE python module (its folder is put on PYTHONPATH via TEST_DIR)
 # Environment: TEST_DIR (folder of the test module), SEED (default 1),
 #   RANDOM_INIT_MODULE (module started from a random state), BUILD_JOBS (C++ compile
-#   jobs for Verilator, default 2).
+#   jobs for Verilator, default all cores). Verilator builds are shared under
+#   build/verilator by top and arguments.
 set -euo pipefail
 
 sim=$1; top=$2; flist=$3; testmod=$4; build=$5; shift 5
@@ -27,6 +28,18 @@ build=$(cd "$build" && pwd)
 export COCOTB_RESULTS_FILE=$build/results.xml
 rm -f "$COCOTB_RESULTS_FILE"
 
+# List a file list and the files it names, following nested -f lines
+list_files() {
+  echo "$1"
+  sed -e 's/#.*//' -e 's://.*::' -e '/^[[:space:]]*$/d' "$1" | while read -r word rest; do
+    if [ "$word" = "-f" ]; then
+      list_files "$rest"
+    else
+      echo "$word"
+    fi
+  done
+}
+
 cd "$root"
 case $sim in
   sim|poppy)
@@ -43,13 +56,25 @@ case $sim in
     libdir=$("$py" -m cocotb_tools.config --lib-dir)
     vcpp="$("$py" -m cocotb_tools.config --share)/lib/verilator/verilator.cpp"
     echo "verilator: $top, $testmod, seed $seed"
-    verilator -cc --exe -Mdir "$build/obj" --top-module "$top" -f "$flist" "$@" \
-      --timescale 1ns/1ps --vpi --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique ${VERILATOR_EXTRA:-} \
-      --prefix Vtop -o Vtop -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
-      "$vcpp" > "$build/build.log" 2>&1
-    make -s -C "$build/obj" -j "${BUILD_JOBS:-2}" -f Vtop.mk >> "$build/build.log" 2>&1
-    "$build/obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1 || true
+    # Share one build between runs of the same top and arguments. The first run builds under
+    # a lock while the others wait, and a build older than any source file is redone.
+    key=$(printf '%s\n' "$top" "$flist" "$@" "${VERILATOR_EXTRA:-}" | sha1sum | cut -c1-12)
+    obj="$root/build/verilator/$top-$key"
+    mkdir -p "$obj"
+    (
+      flock 9
+      if [ ! -x "$obj/Vtop" ] || [ -n "$(find $(list_files "$flist") -newer "$obj/Vtop")" ]; then
+        echo "verilator: building $top in $obj"
+        verilator -cc --exe -Mdir "$obj" --top-module "$top" -f "$flist" "$@" \
+          --timescale 1ns/1ps --vpi --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique ${VERILATOR_EXTRA:-} \
+          --prefix Vtop -o Vtop -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
+          "$vcpp" > "$obj/build.log" 2>&1
+        make -s -C "$obj" -j "${BUILD_JOBS:-$(nproc)}" -f Vtop.mk >> "$obj/build.log" 2>&1
+      fi
+    ) 9> "$obj.lock"
+    cp "$obj/build.log" "$build/build.log"
+    "$obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1 || true
     ;;
   *)
     echo "unknown simulator $sim" >&2
