@@ -5,6 +5,7 @@ rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
 rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf.sv
+rtl/common/ins_cellbuf_wait.sv
 rtl/rx/ins_rx_lane.sv
 rtl/rx/ins_rx_credit.sv
 rtl/rx/ins_rx_pack.sv
