@@ -405,15 +405,21 @@ module ins_cellbuf_wait #(
     end
   end
 
+  // Keep each waiting write's data for the check next cycle; Verilator mixes up
+  // $stable on array elements in generate blocks, so the copy is explicit
+  logic [WRITES-1:0] waiting_r;
+  logic [DATA_W-1:0] waiting_data_r[WRITES];
+
+  always_ff @(posedge i_clk) begin
+    waiting_r      <= i_rst_n ? (i_wr_valid & ~o_wr_taken) : '0;
+    waiting_data_r <= i_wr_data;
+  end
+
   // Write handshake and placement
   for (genvar w = 0; w < WRITES; w++) begin : g_write_checks
-    logic [DATA_W-1:0] offered_data;
-    assign offered_data = i_wr_data[w];
     a_write_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_wr_valid[w] && !o_wr_taken[w]) |=> (i_wr_valid[w] && $stable(
-        offered_data
-    )));
+      waiting_r[w] |-> (i_wr_valid[w] && (i_wr_data[w] == waiting_data_r[w])));
     a_write_to_free_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_taken[w] |-> free_map_r[write_bank[w]][first_free[write_bank[w]]]);

@@ -1,0 +1,3 @@
+rtl/common/ins_ram_sp.sv
+rtl/common/ins_cellbuf_wait.sv
+dv/units/cellbuf_wait/tb_cellbuf_wait.sv

@@ -1,0 +1,2 @@
+UNIT_TOP := tb_cellbuf_wait
+UNIT_TESTS := test_cellbuf_wait
