@@ -38,53 +38,68 @@ module ins_cellbuf_wait #(
   localparam int BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam int LANE_W = (WRITES > 1) ? $clog2(WRITES) : 1;
   localparam int READ_W = (READS > 1) ? $clog2(READS) : 1;
-  localparam int RANK_W = $clog2(BANKS + WRITES + 1);
   localparam int FREE_SUM_W = $clog2(FREES + 1);
 
   // Cycles a write waits before it takes a bank ahead of the reads
   localparam int URGENT_WAIT = 2;
 
-  // Free bitmaps, counts and the registered bank order
-  logic [  BANK_DEPTH-1:0] free_map_r     [ BANKS];
-  logic [  BANK_DEPTH-1:0] free_map_nxt   [ BANKS];
-  logic [BANK_COUNT_W-1:0] bank_free_r    [ BANKS];
-  logic [BANK_COUNT_W-1:0] bank_free_nxt  [ BANKS];
-  logic [     COUNT_W-1:0] total_free_r;
-  logic [     COUNT_W-1:0] total_free_nxt;
-  logic [      BANK_W-1:0] order_r        [ BANKS];
-  logic [      BANK_W-1:0] order_nxt      [ BANKS];
+  // Free bitmaps and counts
+  logic [  BANK_DEPTH-1:0]             free_map_r    [ BANKS];
+  logic [  BANK_DEPTH-1:0]             free_map_nxt  [ BANKS];
+  logic [     COUNT_W-1:0]             free_base_r;
+  logic [        LANE_W:0]             taken_count_r;
+
+  // Bank preference, built from counts a cycle behind the bitmaps
+  logic [BANK_COUNT_W-1:0]             bank_free_r   [ BANKS];
+  logic [       BANKS-1:0]             bank_taken_r;
+  logic [  FREE_SUM_W-1:0]             bank_freed_r  [ BANKS];
+  logic [       BANKS-1:0]             order_r       [ BANKS];
+  logic [       BANKS-1:0]             order_nxt     [ BANKS];
 
   // Write waiting state
-  logic [             1:0] wait_r         [WRITES];
-  logic [      LANE_W-1:0] lane_prio_r;
-  logic [      WRITES-1:0] urgent;
+  logic [             1:0]             wait_r        [WRITES];
+  logic [      LANE_W-1:0]             lane_prio_r;
+  logic [      WRITES-1:0]             urgent;
+  logic [      WRITES-1:0]             normal;
+  logic [      WRITES-1:0][WRITES-1:0] urgent_rank;
+  logic [      WRITES-1:0][WRITES-1:0] normal_rank;
 
-  // Bank choice
-  logic [     INDEX_W-1:0] first_free     [ BANKS];
-  logic [       BANKS-1:0] has_free;
-  logic [       BANKS-1:0] read_wanted;
-  logic [      RANK_W-1:0] bank_rank      [ BANKS];
-  logic [      RANK_W-1:0] write_rank     [WRITES];
-  logic [      WRITES-1:0] write_taken;
-  logic [      BANK_W-1:0] write_bank     [WRITES];
-  logic [       BANKS-1:0] bank_written;
-  logic [      LANE_W-1:0] bank_lane      [ BANKS];
-  logic [  FREE_SUM_W-1:0] bank_freed     [ BANKS];
+  // Places: the banks in order of preference
+  logic [     INDEX_W-1:0]             first_free    [ BANKS];
+  logic [       BANKS-1:0]             has_free_r;
+  logic [       BANKS-1:0]             has_free_nxt;
+  logic [       BANKS-1:0]             has_two_free;
+  logic [       BANKS-1:0]             place_free;
+  logic [      ADDR_W-1:0]             place_addr    [ BANKS];
+  logic [       BANKS-1:0]             place_read;
+  logic [       BANKS-1:0]             place_urgent;
+  logic [       BANKS-1:0]             place_idle;
+  logic [      WRITES-1:0][ BANKS-1:0] urgent_pick;
+  logic [      WRITES-1:0][ BANKS-1:0] normal_pick;
+  logic [       BANKS-1:0]             write_place   [WRITES];
+  logic [      WRITES-1:0]             write_taken;
+
+  // Banks
+  logic [       BANKS-1:0]             bank_place    [ BANKS];
+  logic [      WRITES-1:0]             bank_lane     [ BANKS];
+  logic [       BANKS-1:0]             bank_written;
+  logic [       BANKS-1:0]             bank_urgent;
+  logic [  FREE_SUM_W-1:0]             bank_freed    [ BANKS];
 
   // Read arbitration
-  logic [      READ_W-1:0] read_prio_r;
-  logic [      BANK_W-1:0] read_bank      [ READS];
-  logic [       READS-1:0] read_grant;
-  logic [       BANKS-1:0] bank_read;
-  logic [      READ_W-1:0] bank_reader    [ BANKS];
-  logic [       READS-1:0] read_done_r;
-  logic [      BANK_W-1:0] read_bank_r    [ READS];
+  logic [      READ_W-1:0]             read_prio_r;
+  logic [      BANK_W-1:0]             read_bank     [ READS];
+  logic [       READS-1:0]             read_grant;
+  logic [       BANKS-1:0]             bank_read;
+  logic [      READ_W-1:0]             bank_reader   [ BANKS];
+  logic [       READS-1:0]             read_done_r;
+  logic [      BANK_W-1:0]             read_bank_r   [ READS];
 
   // Bank ports
-  logic [       BANKS-1:0] ram_ce;
-  logic [     INDEX_W-1:0] ram_addr       [ BANKS];
-  logic [      DATA_W-1:0] ram_wdata      [ BANKS];
-  logic [      DATA_W-1:0] ram_rdata      [ BANKS];
+  logic [       BANKS-1:0]             ram_ce;
+  logic [     INDEX_W-1:0]             ram_addr      [ BANKS];
+  logic [      DATA_W-1:0]             ram_wdata     [ BANKS];
+  logic [      DATA_W-1:0]             ram_rdata     [ BANKS];
 
   // Find the lowest set bit with a tree of muxes, one level per index bit
   function automatic logic [INDEX_W-1:0] lowest_set(input logic [BANK_DEPTH-1:0] vec);
@@ -108,132 +123,185 @@ module ins_cellbuf_wait #(
     return index[0];
   endfunction
 
-  // Find the lowest free cell of every bank
+  // Tell whether a vector has two or more set bits, with a tree
+  function automatic logic more_than_one(input logic [BANK_DEPTH-1:0] vec);
+    logic [BANK_DEPTH-1:0] any;
+    logic [BANK_DEPTH-1:0] two;
+    any = vec;
+    two = '0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int n = 0; n < (BANK_DEPTH >> (level + 1)); n++) begin
+        two[n] = two[2*n] | two[2*n+1] | (any[2*n] & any[2*n+1]);
+        any[n] = any[2*n] | any[2*n+1];
+      end
+    end
+    return two[0];
+  endfunction
+
+  // Pick the n-th set place for every n below WRITES. A thermometer counts the
+  // set places seen so far, so no adder sits in the path.
+  function automatic logic [WRITES-1:0][BANKS-1:0] nth_place(input logic [BANKS-1:0] mask);
+    logic [WRITES:0] seen;
+    logic [WRITES-1:0][BANKS-1:0] pick;
+    seen = '0;
+    seen[0] = 1'b1;
+    pick = '0;
+    for (int p = 0; p < BANKS; p++) begin
+      for (int n = 0; n < WRITES; n++) begin
+        pick[n][p] = mask[p] && seen[n] && !seen[n+1];
+      end
+      if (mask[p]) begin
+        seen = {seen[WRITES-1:0], 1'b1};
+      end
+    end
+    return pick;
+  endfunction
+
+  // Give every set lane its one-hot rank among the set lanes below it
+  function automatic logic [WRITES-1:0][WRITES-1:0] lane_ranks(input logic [WRITES-1:0] mask);
+    logic [WRITES:0] seen;
+    logic [WRITES-1:0][WRITES-1:0] rank;
+    seen = '0;
+    seen[0] = 1'b1;
+    rank = '0;
+    for (int w = 0; w < WRITES; w++) begin
+      for (int n = 0; n < WRITES; n++) begin
+        rank[w][n] = mask[w] && seen[n] && !seen[n+1];
+      end
+      if (mask[w]) begin
+        seen = {seen[WRITES-1:0], 1'b1};
+      end
+    end
+    return rank;
+  endfunction
+
+  // Find the lowest free cell of every bank and lay the banks out by preference
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      first_free[b] = lowest_set(free_map_r[b]);
-      has_free[b]   = |free_map_r[b];
+      first_free[b]   = lowest_set(free_map_r[b]);
+      has_two_free[b] = more_than_one(free_map_r[b]);
+    end
+    for (int p = 0; p < BANKS; p++) begin
+      place_free[p] = |(order_r[p] & has_free_r);
+      place_addr[p] = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        bank_place[b][p] = order_r[p][b];
+        if (order_r[p][b]) begin
+          place_addr[p] = place_addr[p] | {BANK_W'(unsigned'(b)), first_free[b]};
+        end
+      end
     end
   end
 
-  // Mark banks that readers ask for
+  // Rank the urgent writes from a rotating lane, so that none starves
   always_comb begin
+    logic [WRITES-1:0] rotated;
+    logic [WRITES-1:0][WRITES-1:0] rotated_rank;
+    for (int w = 0; w < WRITES; w++) begin
+      urgent[w] = i_wr_valid[w] && (wait_r[w] == 2'(URGENT_WAIT));
+      normal[w] = i_wr_valid[w] && (wait_r[w] != 2'(URGENT_WAIT));
+    end
+    rotated = '0;
+    for (int q = 0; q < WRITES; q++) begin
+      if (lane_prio_r == LANE_W'(unsigned'(q))) begin
+        for (int k = 0; k < WRITES; k++) begin
+          rotated[k] = urgent[(q+k)%WRITES];
+        end
+      end
+    end
+    rotated_rank = lane_ranks(rotated);
+    urgent_rank  = '0;
+    for (int q = 0; q < WRITES; q++) begin
+      if (lane_prio_r == LANE_W'(unsigned'(q))) begin
+        for (int w = 0; w < WRITES; w++) begin
+          urgent_rank[w] = rotated_rank[(w+WRITES-q)%WRITES];
+        end
+      end
+    end
+    normal_rank = lane_ranks(normal);
+  end
+
+  // Place urgent writes on banks with a free cell, most free first, whether or
+  // not a reader wants them. The places they fill follow from their count alone,
+  // so the other writes need not wait for the lane ranking.
+  always_comb begin
+    logic [WRITES-1:0] urgent_more;
+    urgent_pick = nth_place(place_free);
+    for (int n = 0; n < WRITES; n++) begin
+      urgent_more[n] = ($countones(urgent) > n);
+    end
+    place_urgent = '0;
+    for (int n = 0; n < WRITES; n++) begin
+      if (urgent_more[n]) begin
+        place_urgent = place_urgent | urgent_pick[n];
+      end
+    end
+    for (int w = 0; w < WRITES; w++) begin
+      write_place[w] = '0;
+      for (int n = 0; n < WRITES; n++) begin
+        if (urgent_rank[w][n]) begin
+          write_place[w] = urgent_pick[n];
+        end
+      end
+    end
+
+    // Mark places that readers ask for
     for (int r = 0; r < READS; r++) begin
       read_bank[r] = i_rd_addr[r][ADDR_W-1:INDEX_W];
     end
-    for (int b = 0; b < BANKS; b++) begin
-      read_wanted[b] = 1'b0;
+    for (int p = 0; p < BANKS; p++) begin
+      place_read[p] = 1'b0;
       for (int r = 0; r < READS; r++) begin
-        if (i_rd_valid[r] && (read_bank[r] == BANK_W'(unsigned'(b)))) begin
-          read_wanted[b] = 1'b1;
+        if (i_rd_valid[r] && order_r[p][read_bank[r]]) begin
+          place_read[p] = 1'b1;
         end
       end
     end
-  end
 
-  // List banks with a free cell: unread banks first, then banks readers want,
-  // each group in the registered most-free order
-  always_comb begin
-    logic [RANK_W-1:0] idle_count;
-    logic [RANK_W-1:0] busy_count;
-    logic [RANK_W-1:0] idle_total;
-    idle_total = '0;
-    for (int p = 0; p < BANKS; p++) begin
-      if (has_free[order_r[p]] && !read_wanted[order_r[p]]) begin
-        idle_total = idle_total + 1'b1;
-      end
-    end
-    idle_count = '0;
-    busy_count = idle_total;
-    for (int b = 0; b < BANKS; b++) begin
-      bank_rank[b] = '0;
-    end
-    for (int p = 0; p < BANKS; p++) begin
-      if (has_free[order_r[p]] && !read_wanted[order_r[p]]) begin
-        bank_rank[order_r[p]] = idle_count;
-        idle_count = idle_count + 1'b1;
-      end else if (has_free[order_r[p]]) begin
-        bank_rank[order_r[p]] = busy_count;
-        busy_count = busy_count + 1'b1;
-      end
-    end
-  end
-
-  // Rank the writes: urgent ones first, from a rotating lane, then the rest
-  always_comb begin
-    logic [RANK_W-1:0] urgent_count;
-    logic [RANK_W-1:0] normal_count;
-    logic [RANK_W-1:0] urgent_total;
+    // Place the other writes on free banks that no reader or urgent write takes
+    place_idle  = place_free & ~place_read & ~place_urgent;
+    normal_pick = nth_place(place_idle);
     for (int w = 0; w < WRITES; w++) begin
-      urgent[w] = i_wr_valid[w] && (wait_r[w] == 2'(URGENT_WAIT));
-    end
-    urgent_total = '0;
-    for (int w = 0; w < WRITES; w++) begin
-      urgent_total = urgent_total + RANK_W'(urgent[w]);
-    end
-    urgent_count = '0;
-    normal_count = urgent_total;
-    for (int w = 0; w < WRITES; w++) begin
-      write_rank[w] = '0;
-    end
-    for (int k = 0; k < WRITES; k++) begin
-      int lane;
-      lane = int'(lane_prio_r) + k;
-      if (lane >= WRITES) begin
-        lane = lane - WRITES;
-      end
-      if (urgent[lane[LANE_W-1:0]]) begin
-        write_rank[lane[LANE_W-1:0]] = urgent_count;
-        urgent_count = urgent_count + 1'b1;
-      end
-    end
-    for (int w = 0; w < WRITES; w++) begin
-      if (i_wr_valid[w] && !urgent[w]) begin
-        write_rank[w] = normal_count;
-        normal_count  = normal_count + 1'b1;
-      end
-    end
-  end
-
-  // Give each write the listed bank of its rank; a write that is not urgent
-  // never takes a bank a reader wants
-  always_comb begin
-    for (int w = 0; w < WRITES; w++) begin
-      write_taken[w] = 1'b0;
-      write_bank[w]  = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (i_wr_valid[w] && has_free[b] && (bank_rank[b] == write_rank[w]) &&
-            (urgent[w] || !read_wanted[b])) begin
-          write_taken[w] = 1'b1;
-          write_bank[w]  = BANK_W'(unsigned'(b));
+      for (int n = 0; n < WRITES; n++) begin
+        if (normal_rank[w][n]) begin
+          write_place[w] = normal_pick[n];
         end
       end
-      o_wr_addr[w] = {write_bank[w], first_free[write_bank[w]]};
+      write_taken[w] = |write_place[w];
+    end
+  end
+
+  // Return each taken write's cell address
+  always_comb begin
+    for (int w = 0; w < WRITES; w++) begin
+      o_wr_addr[w] = '0;
+      for (int p = 0; p < BANKS; p++) begin
+        if (write_place[w][p]) begin
+          o_wr_addr[w] = o_wr_addr[w] | place_addr[p];
+        end
+      end
     end
   end
 
   assign o_wr_taken = write_taken;
 
-  // Mark written banks
+  // Map places back to banks
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_written[b] = 1'b0;
-      bank_lane[b]    = '0;
       for (int w = 0; w < WRITES; w++) begin
-        if (write_taken[w] && (write_bank[w] == BANK_W'(unsigned'(b)))) begin
-          bank_written[b] = 1'b1;
-          bank_lane[b]    = LANE_W'(unsigned'(w));
-        end
+        bank_lane[b][w] = |(write_place[w] & bank_place[b]);
       end
+      bank_written[b] = |bank_lane[b];
+      bank_urgent[b]  = |(place_urgent & bank_place[b]);
     end
   end
 
-  // Grant reads on banks no write took, rotating priority among readers
+  // Grant reads on banks no urgent write took, rotating priority among readers
   always_comb begin
     for (int r = 0; r < READS; r++) begin
       int my_rank;
       my_rank = (r >= int'(read_prio_r)) ? r - int'(read_prio_r) : r - int'(read_prio_r) + READS;
-      read_grant[r] = i_rd_valid[r] && !bank_written[read_bank[r]];
+      read_grant[r] = i_rd_valid[r] && !bank_urgent[read_bank[r]];
       for (int q = 0; q < READS; q++) begin
         int other_rank;
         other_rank = (q >= int'(read_prio_r)) ? q - int'(read_prio_r) : q - int'(read_prio_r) + READS;
@@ -264,7 +332,12 @@ module ins_cellbuf_wait #(
     for (int b = 0; b < BANKS; b++) begin
       ram_ce[b]    = bank_written[b] || bank_read[b];
       ram_addr[b]  = bank_written[b] ? first_free[b] : i_rd_addr[bank_reader[b]][INDEX_W-1:0];
-      ram_wdata[b] = i_wr_data[bank_lane[b]];
+      ram_wdata[b] = '0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (bank_lane[b][w]) begin
+          ram_wdata[b] = ram_wdata[b] | i_wr_data[w];
+        end
+      end
     end
   end
 
@@ -302,27 +375,25 @@ module ins_cellbuf_wait #(
     end
   end
 
-  // Update bitmaps and counts
+  // Update the bitmaps
   always_comb begin
-    logic [COUNT_W-1:0] written;
-    logic [COUNT_W-1:0] freed;
-    written = '0;
-    freed   = '0;
     for (int b = 0; b < BANKS; b++) begin
       free_map_nxt[b] = free_map_r[b];
       if (bank_written[b]) begin
         free_map_nxt[b][first_free[b]] = 1'b0;
       end
-      bank_free_nxt[b] = bank_free_r[b] - BANK_COUNT_W'(bank_written[b]) + BANK_COUNT_W'(bank_freed[b]);
-      written = written + COUNT_W'(bank_written[b]);
-      freed = freed + COUNT_W'(bank_freed[b]);
     end
     for (int f = 0; f < FREES; f++) begin
       if (i_free_valid[f]) begin
         free_map_nxt[i_free_addr[f][ADDR_W-1:INDEX_W]][i_free_addr[f][INDEX_W-1:0]] = 1'b1;
       end
     end
-    total_free_nxt = total_free_r - written + freed;
+
+    // Keep a registered copy of which banks have a free cell, so that no wide
+    // OR sits in front of the placement
+    for (int b = 0; b < BANKS; b++) begin
+      has_free_nxt[b] = (bank_freed[b] != '0) || (bank_written[b] ? has_two_free[b] : has_free_r[b]);
+    end
   end
 
   // Order banks by free count, ties to the lower index
@@ -337,11 +408,8 @@ module ins_cellbuf_wait #(
       end
     end
     for (int p = 0; p < BANKS; p++) begin
-      order_nxt[p] = '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (rank[b] == BANK_W'(unsigned'(p))) begin
-          order_nxt[p] = BANK_W'(unsigned'(b));
-        end
+        order_nxt[p][b] = (rank[b] == BANK_W'(unsigned'(p)));
       end
     end
   end
@@ -350,22 +418,32 @@ module ins_cellbuf_wait #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < BANKS; b++) begin
-        free_map_r[b]  <= '1;
-        bank_free_r[b] <= BANK_COUNT_W'(BANK_DEPTH);
-        order_r[b]     <= BANK_W'(unsigned'(b));
+        free_map_r[b]   <= '1;
+        has_free_r[b]   <= 1'b1;
+        bank_free_r[b]  <= BANK_COUNT_W'(BANK_DEPTH);
+        bank_freed_r[b] <= '0;
+        order_r[b]      <= BANKS'(1) << b;
       end
       for (int w = 0; w < WRITES; w++) begin
         wait_r[w] <= '0;
       end
-      total_free_r <= COUNT_W'(BANKS * BANK_DEPTH);
-      lane_prio_r  <= '0;
-      read_prio_r  <= '0;
-      read_done_r  <= '0;
+      free_base_r   <= COUNT_W'(BANKS * BANK_DEPTH);
+      taken_count_r <= '0;
+      bank_taken_r  <= '0;
+      lane_prio_r   <= '0;
+      read_prio_r   <= '0;
+      read_done_r   <= '0;
     end else begin
-      free_map_r   <= free_map_nxt;
-      bank_free_r  <= bank_free_nxt;
-      order_r      <= order_nxt;
-      total_free_r <= total_free_nxt;
+      free_map_r <= free_map_nxt;
+      has_free_r <= has_free_nxt;
+      free_base_r <= free_base_r + COUNT_W'($countones(i_free_valid)) - COUNT_W'(taken_count_r);
+      taken_count_r <= (LANE_W + 1)'($countones(write_taken));
+      bank_taken_r <= bank_written;
+      for (int b = 0; b < BANKS; b++) begin
+        bank_freed_r[b] <= bank_freed[b];
+        bank_free_r[b]  <= bank_free_r[b] - BANK_COUNT_W'(bank_taken_r[b]) + BANK_COUNT_W'(bank_freed_r[b]);
+        order_r[b] <= order_nxt[b];
+      end
       for (int w = 0; w < WRITES; w++) begin
         if (!i_wr_valid[w] || write_taken[w]) begin
           wait_r[w] <= '0;
@@ -387,7 +465,9 @@ module ins_cellbuf_wait #(
     end
   end
 
-  assign o_free_cells = total_free_r;
+  // Count free cells, taking the last cycle's writes off here rather than in the
+  // register, to keep the write placement out of the adder
+  assign o_free_cells = free_base_r - COUNT_W'(taken_count_r);
 
 `ifndef SYNTHESIS
   // Cycles a write may wait while the buffer holds a free cell
@@ -397,7 +477,7 @@ module ins_cellbuf_wait #(
 
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WRITES; w++) begin
-      if (!i_rst_n || !i_wr_valid[w] || write_taken[w] || (total_free_r == '0)) begin
+      if (!i_rst_n || !i_wr_valid[w] || write_taken[w] || (o_free_cells == '0)) begin
         wait_cycles[w] <= 0;
       end else begin
         wait_cycles[w] <= wait_cycles[w] + 1;
@@ -422,13 +502,13 @@ module ins_cellbuf_wait #(
       waiting_r[w] |-> (i_wr_valid[w] && (i_wr_data[w] == waiting_data_r[w])));
     a_write_to_free_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_taken[w] |-> free_map_r[write_bank[w]][first_free[write_bank[w]]]);
+      o_wr_taken[w] |-> free_map_r[o_wr_addr[w][ADDR_W-1:INDEX_W]][o_wr_addr[w][INDEX_W-1:0]]);
     a_write_wait_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles[w] <= WAIT_BOUND);
     for (genvar v = w + 1; v < WRITES; v++) begin : g_pair
       a_write_banks_distinct :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_wr_taken[w] && o_wr_taken[v]) |-> (write_bank[w] != write_bank[v]));
+        (o_wr_taken[w] && o_wr_taken[v]) |-> (o_wr_addr[w][ADDR_W-1:INDEX_W] != o_wr_addr[v][ADDR_W-1:INDEX_W]));
     end
   end
 
@@ -454,13 +534,29 @@ module ins_cellbuf_wait #(
     end
   end
 
+  // Free flags
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+    a_has_free_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has_free_r[b] == (free_map_r[b] != '0));
+  end
+
+  // Bank order
+  for (genvar p = 0; p < BANKS; p++) begin : g_order_checks
+    a_order_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(order_r[p]));
+    for (genvar q = p + 1; q < BANKS; q++) begin : g_pair
+      a_order_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) order_r[p] != order_r[q]);
+    end
+  end
+
   // Counts
   a_depth_power_of_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (BANK_DEPTH & (BANK_DEPTH - 1)) == 0);
   a_banks_power_of_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (BANKS & (BANKS - 1)) == 0);
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_free_r) <= BANKS * BANK_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cells) <= BANKS * BANK_DEPTH);
 `endif
 
 endmodule
