@@ -74,6 +74,7 @@ module ins_cellbuf_wait #(
   logic [       BANKS-1:0]             place_read;
   logic [       BANKS-1:0]             place_urgent;
   logic [       BANKS-1:0]             place_idle;
+  logic [       BANKS-1:0]             place_normal;
   logic [      WRITES-1:0][ BANKS-1:0] urgent_pick;
   logic [      WRITES-1:0][ BANKS-1:0] normal_pick;
   logic [       BANKS-1:0]             write_place   [WRITES];
@@ -175,6 +176,19 @@ module ins_cellbuf_wait #(
     return rank;
   endfunction
 
+  // Tell for every n below WRITES whether more than n lanes are set
+  function automatic logic [WRITES-1:0] lane_count(input logic [WRITES-1:0] mask);
+    logic [WRITES:0] seen;
+    seen = '0;
+    seen[0] = 1'b1;
+    for (int w = 0; w < WRITES; w++) begin
+      if (mask[w]) begin
+        seen = {seen[WRITES-1:0], 1'b1};
+      end
+    end
+    return seen[WRITES:1];
+  endfunction
+
   // Find the lowest free cell of every bank and lay the banks out by preference
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -198,8 +212,8 @@ module ins_cellbuf_wait #(
     logic [WRITES-1:0] rotated;
     logic [WRITES-1:0][WRITES-1:0] rotated_rank;
     for (int w = 0; w < WRITES; w++) begin
-      urgent[w] = i_wr_valid[w] && (wait_r[w] == 2'(URGENT_WAIT));
-      normal[w] = i_wr_valid[w] && (wait_r[w] != 2'(URGENT_WAIT));
+      urgent[w] = i_wr_valid[w] && wait_r[w][1];
+      normal[w] = i_wr_valid[w] && !wait_r[w][1];
     end
     rotated = '0;
     for (int q = 0; q < WRITES; q++) begin
@@ -226,12 +240,15 @@ module ins_cellbuf_wait #(
   // so the other writes need not wait for the lane ranking.
   always_comb begin
     logic [WRITES-1:0] urgent_more;
-    urgent_pick = nth_place(place_free);
-    for (int n = 0; n < WRITES; n++) begin
-      urgent_more[n] = ($countones(urgent) > n);
-    end
+    logic [WRITES-1:0] normal_more;
+    logic [WRITES-1:0] free_more;
+    logic [WRITES-1:0] idle_more;
+    urgent_more  = lane_count(urgent);
+    normal_more  = lane_count(normal);
+    urgent_pick  = nth_place(place_free);
     place_urgent = '0;
     for (int n = 0; n < WRITES; n++) begin
+      free_more[n] = |urgent_pick[n];
       if (urgent_more[n]) begin
         place_urgent = place_urgent | urgent_pick[n];
       end
@@ -259,15 +276,22 @@ module ins_cellbuf_wait #(
     end
 
     // Place the other writes on free banks that no reader or urgent write takes
-    place_idle  = place_free & ~place_read & ~place_urgent;
-    normal_pick = nth_place(place_idle);
+    place_idle   = place_free & ~place_read & ~place_urgent;
+    normal_pick  = nth_place(place_idle);
+    place_normal = '0;
+    for (int n = 0; n < WRITES; n++) begin
+      idle_more[n] = |normal_pick[n];
+      if (normal_more[n]) begin
+        place_normal = place_normal | normal_pick[n];
+      end
+    end
     for (int w = 0; w < WRITES; w++) begin
       for (int n = 0; n < WRITES; n++) begin
         if (normal_rank[w][n]) begin
           write_place[w] = normal_pick[n];
         end
       end
-      write_taken[w] = |write_place[w];
+      write_taken[w] = |((urgent_rank[w] & free_more) | (normal_rank[w] & idle_more));
     end
   end
 
@@ -291,7 +315,7 @@ module ins_cellbuf_wait #(
       for (int w = 0; w < WRITES; w++) begin
         bank_lane[b][w] = |(write_place[w] & bank_place[b]);
       end
-      bank_written[b] = |bank_lane[b];
+      bank_written[b] = |((place_urgent | place_normal) & bank_place[b]);
       bank_urgent[b]  = |(place_urgent & bank_place[b]);
     end
   end
