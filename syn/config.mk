@@ -12,9 +12,11 @@ export VERILOG_DEFINES    = -DSYNTHESIS -DINS_RAM_MACROS
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_PLANES 2
 export SDC_FILE           = $(SYN_DIR)/ins_switch.sdc
 
-# RAM macros
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# Every macro the RAM wrappers can choose
+RAM_MACROS                = fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 \
+                            fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 

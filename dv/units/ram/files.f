@@ -1,0 +1,11 @@
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_256x34.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_32x46.sv
+rtl/common/ins_ram_sp.sv
+rtl/common/ins_ram_2p.sv
+dv/units/ram/tb_ram.sv

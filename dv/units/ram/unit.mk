@@ -1,0 +1,3 @@
+UNIT_TOP := tb_ram
+UNIT_TESTS := test_ram
+UNIT_ARGS := -DINS_RAM_MACROS
