@@ -1,5 +1,6 @@
-# Synthesis of ins_switch at the ASAP7 slow corner
+# Synthesis of ins_switch, or of one unit as top, at the ASAP7 slow corner
 # Usage: gatesyn tools/synth.tcl OUT_DIR [NAME=VALUE ..]
+# Environment: SYNTH_TOP (default ins_switch), SYNTH_BLACKBOX, SYNTH_THREADS, SYNTH_EFFORT
 set out_dir [lindex $argv 0]
 set params [lrange $argv 1 end]
 set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "ins_switch"}]
@@ -10,15 +11,21 @@ file mkdir $out_dir
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 puts "synth: $top in $out_dir, parameters {$params}, black boxes {$boxes}"
 
-# Read the slow-corner RVT cells, then the RAM macro
+# Read the slow-corner RVT cells, then every macro the RAM wrappers can choose
 set cell_libs [list \
   $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+set macros {
+  fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+}
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs
-read_liberty $lib_dir/fakeram7_64x256.lib
+foreach macro $macros {
+  read_liberty $lib_dir/$macro.lib
+}
 
 # Collect the file list
 set files {}
@@ -31,9 +38,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-# Read the design with the RAM wrapper on macros
-set read_args [list -top $top -define SYNTHESIS=1 -define INS_RAM_MACROS=1 \
-  -blackbox fakeram7_64x256]
+# Read the design with the RAM wrappers on macros
+set read_args [list -top $top -define SYNTHESIS=1 -define INS_RAM_MACROS=1]
+foreach macro $macros {
+  lappend read_args -blackbox $macro
+}
 foreach box $boxes {
   lappend read_args -blackbox $box
 }
@@ -61,8 +70,9 @@ report_checks -path_count 50 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
 report_design_area > $out_dir/area.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 
-# Report the worst path ending in each unit
+# Unit instance groups: the switch's units, or the unit on its own
 set units {
   ins_rx    g_port*.u_rx.*
   ins_ibuf  g_port*.u_ibuf.*
@@ -78,22 +88,59 @@ set units {
 if {$top ne "ins_switch"} {
   set units [list $top *]
 }
+
+# Sort the flops into the groups, leaving the macros out
+set flops {}
+foreach cell [all_registers -edge_triggered -cells] {
+  if {![string match "fake*" [get_property $cell ref_name]]} {
+    lappend flops [get_full_name $cell]
+  }
+}
+
+# Read the slack of the first endpoint from a report in end format
+proc report_slack {file} {
+  set handle [open $file]
+  set text [read $handle]
+  close $handle
+  if {![regexp {slack (-?[0-9.]+)} $text -> slack]} {
+    error "no slack in $file"
+  }
+  return $slack
+}
+
+# Report flop bits and the worst path into each group
 set summary $out_dir/units.rpt
 close [open $summary w]
 foreach {unit pattern} $units {
   if {$unit in $boxes} {
-    puts "synth: $unit is a black box, no path reported"
+    puts "synth: $unit is a black box, no figures"
     continue
   }
-  puts "synth: worst path into $unit"
   set ends [get_cells -quiet $pattern]
   if {[llength $ends] == 0} {
     error "no cells match $pattern for $unit"
   }
+  set bits 0
+  foreach flop $flops {
+    if {[string match $pattern $flop]} {
+      incr bits
+    }
+  }
   report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
-  set line [open $summary a]
-  puts -nonewline $line "$unit: "
-  close $line
-  report_checks -to $ends -path_count 1 -format end >> $summary
+  report_checks -to $ends -path_count 1 -format end > $out_dir/end_$unit.rpt
+  set slack [report_slack $out_dir/end_$unit.rpt]
+  set line "unit $unit: flop bits $bits, worst slack [format %.1f $slack] ps"
+  puts "synth: $line"
+  set handle [open $summary a]
+  puts $handle $line
+  close $handle
 }
+
+# Totals
+set total "total: cells [llength [get_cells *]], flop bits [llength $flops],\
+  worst slack [format %.1f [worst_slack -max]] ps, slow corner"
+puts "synth: $total"
+set handle [open $summary a]
+puts $handle $total
+close $handle
 puts "synth: done"

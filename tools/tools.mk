@@ -12,16 +12,40 @@ EQUIV_CMD       = eqcheck --config
 # Place and route runs the stock flow on the router
 PNR_EXE         = /usr/local/bin/laypnr
 
-# Synthesis of the full-size design
+# Synthesis of the full-size design, or of one unit alone at its full-size defaults
 SYNTH_DIR       = $(BUILD)/synth
+SYNTH_UNIT_DIR  = $(BUILD)/synth_unit/$(UNIT)
+SYNTH_UNITS     = ins_rx ins_ibuf ins_seq ins_reseq ins_tx ins_plane ins_bal ins_cfg ins_cong ins_mgmt
+
+# Fail unless the log in $(1) holds the results, a line for each group in $(2) and the totals
+define synth_check
+	@for key in cells registers area "worst slack" "total negative slack"; do \
+	  grep -q "^$$key " $(1)/synth.log || { echo "synth: no '$$key' line in $(1)/synth.log"; exit 1; }; \
+	done
+	@for unit in $(2); do \
+	  grep -q "^synth: unit $$unit: flop bits [0-9]*, worst slack -*[0-9.]* ps" $(1)/synth.log || \
+	    { echo "synth: no figures for $$unit in $(1)/synth.log"; exit 1; }; \
+	done
+	@grep -q "^synth: total: cells [0-9]*, flop bits [0-9]*, *worst slack -*[0-9.]* ps" $(1)/synth.log || \
+	  { echo "synth: no totals in $(1)/synth.log"; exit 1; }
+	@grep -q "^synth: done" $(1)/synth.log || { echo "synth: the run did not finish"; exit 1; }
+	@grep -E "^synth: (unit|total)" $(1)/synth.log
+endef
+
+.PHONY: synth-unit
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: full size, slow corner, log in $(SYNTH_DIR)/synth.log"
 	set -o pipefail; $(SYNTH_CMD) $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@grep -E "^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) " \
-	  $(SYNTH_DIR)/synth.log || { echo "synth: no results in the log"; exit 1; }
-	@cat $(SYNTH_DIR)/units.rpt
+	$(call synth_check,$(SYNTH_DIR),$(filter-out $(SYNTH_BLACKBOX),$(SYNTH_UNITS)))
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name the module, as in UNIT=ins_rx"; exit 1; }
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	@echo "synth: $(UNIT) alone at full size, slow corner, log in $(SYNTH_UNIT_DIR)/synth.log"
+	set -o pipefail; SYNTH_TOP=$(UNIT) $(SYNTH_CMD) $(SYNTH_UNIT_DIR) 2>&1 | tee $(SYNTH_UNIT_DIR)/synth.log
+	$(call synth_check,$(SYNTH_UNIT_DIR),$(UNIT))
 
 # Layout at the size that syn/config.mk gives, on the stock flow
 BUILD          ?= build
