@@ -68,6 +68,7 @@ module ins_ram_2p #(
   localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 1 << ROW_W;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
   localparam bit USE_MACRO = MACROS_ON && (DEPTH * WIDTH > 4096);
 
@@ -78,7 +79,7 @@ module ins_ram_2p #(
     logic [       ROW_W-1:0] read_row_r;
     logic [       ROW_W-1:0] write_row;
     logic [      WIDE_W-1:0] wdata_wide;
-    logic [      WIDE_W-1:0] rdata_wide  [ROWS];
+    logic [      WIDE_W-1:0] rdata_wide  [ROW_SLOTS];
 
     // Split the addresses into a row of macros and a word within them
     assign macro_raddr = MACRO_ADDR_W'(i_raddr);
@@ -140,11 +141,20 @@ module ins_ram_2p #(
       end
     end
 
+    // Read zero from row slots past the last row
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_no_row
+      assign rdata_wide[r] = '0;
+    end
+
     // Remember the row read, which answers next cycle
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        read_row_r <= read_row;
+    if (ROWS > 1) begin : g_row_select
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          read_row_r <= read_row;
+        end
       end
+    end else begin : g_one_row
+      assign read_row_r = '0;
     end
 
     assign o_rdata = rdata_wide[read_row_r][WIDTH-1:0];

@@ -71,6 +71,7 @@ module ins_ram_sp #(
   localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 1 << ROW_W;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
   localparam bit USE_MACRO = MACROS_ON && (DEPTH * WIDTH > 4096);
 
@@ -79,7 +80,7 @@ module ins_ram_sp #(
     logic [       ROW_W-1:0] row;
     logic [       ROW_W-1:0] row_r;
     logic [      WIDE_W-1:0] wdata_wide;
-    logic [      WIDE_W-1:0] rdata_wide [ROWS];
+    logic [      WIDE_W-1:0] rdata_wide [ROW_SLOTS];
 
     // Split the address into a row of macros and a word within them
     assign macro_addr = MACRO_ADDR_W'(i_addr);
@@ -145,11 +146,20 @@ module ins_ram_sp #(
       end
     end
 
+    // Read zero from row slots past the last row
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_no_row
+      assign rdata_wide[r] = '0;
+    end
+
     // Remember the row read, which answers next cycle
-    always_ff @(posedge i_clk) begin
-      if (i_ce && !i_we) begin
-        row_r <= row;
+    if (ROWS > 1) begin : g_row_select
+      always_ff @(posedge i_clk) begin
+        if (i_ce && !i_we) begin
+          row_r <= row;
+        end
       end
+    end else begin : g_one_row
+      assign row_r = '0;
     end
 
     assign o_rdata = rdata_wide[row_r][WIDTH-1:0];
