@@ -164,6 +164,7 @@ class Traffic:
     def __init__(self, rng):
         self.rng = rng
         self.offers = [None] * WRITES
+        self.lane_writes = [0] * WRITES
 
     def drop(self):
         self.offers = [None] * WRITES
@@ -174,7 +175,8 @@ class Traffic:
         free_count = model.total_free()
 
         # Offer new writes on idle lanes
-        offer_rate = {"random": 0.5, "near_full": 0.9, "meet": 0.8, "drain": 0.0}[mode]
+        offer_rate = {"random": 0.5, "near_full": 0.9, "meet": 0.8, "fill": 1.0, "one_free": 1.0,
+                      "drain": 0.0}[mode]
         for w in range(WRITES):
             if self.offers[w] is None and rng.random() < offer_rate:
                 self.offers[w] = rng.getrandbits(DATA_W)
@@ -182,6 +184,10 @@ class Traffic:
         # Free cells, few when the buffer is to stay near full
         if mode == "drain":
             count = FREES
+        elif mode == "fill":
+            count = 0
+        elif mode == "one_free":
+            count = 1
         elif mode == "near_full":
             count = rng.choice([0, 0, 0, 1, 2]) if free_count < 6 else 0
         elif mode == "meet":
@@ -194,11 +200,11 @@ class Traffic:
         # Read cells that stay live, aimed at banks with free cells when reads meet writes
         readable = [a for a in live if a not in free_set]
         reads = [None] * READS
-        if readable and mode != "drain":
+        if readable and mode not in ("drain", "fill"):
             target = [a for a in readable if model.free[a >> INDEX_W]]
             for r in range(READS):
                 if rng.random() < 0.8:
-                    pool = target if (mode in ("meet", "near_full") and target) else readable
+                    pool = target if (mode in ("meet", "near_full", "one_free") and target) else readable
                     reads[r] = rng.choice(pool)
         return list(self.offers), reads, frees
 
@@ -206,6 +212,7 @@ class Traffic:
         for w in range(WRITES):
             if taken[w]:
                 self.offers[w] = None
+                self.lane_writes[w] += 1
 
 
 async def cycle(dut, model, offers, reads, frees):
@@ -322,5 +329,22 @@ async def reads_meet_writes(dut):
     log_stats(dut, "reads meet writes", model)
     assert model.stats["urgent"] > 100, "too few writes waited two cycles"
     assert model.stats["preempted"] > 100, "too few reads gave way to waiting writes"
+    await drain(dut, model, traffic)
+    check_assertions()
+
+
+@cocotb.test()
+async def lanes_take_turns(dut):
+    """A full buffer gets one cell back a cycle while all four lanes offer, so lanes take turns."""
+    model = await start(dut)
+    traffic = Traffic(random.Random(41))
+    while model.total_free() > 0:
+        await run(dut, model, traffic, 1, "fill")
+    dut._log.info("buffer full")
+    traffic.lane_writes = [0] * WRITES
+    await run(dut, model, traffic, 600, "one_free")
+    log_stats(dut, "one free cell a cycle", model)
+    dut._log.info("writes per lane: %s", traffic.lane_writes)
+    assert min(traffic.lane_writes) >= 100, f"a lane was starved: {traffic.lane_writes}"
     await drain(dut, model, traffic)
     check_assertions()
