@@ -1,7 +1,7 @@
 // RAM wrapper test harness, several shapes on macros
 module tb_ram #(
-    localparam int SP_COUNT  = 7,
-    localparam int TP_COUNT  = 6,
+    localparam int SP_COUNT  = 8,
+    localparam int TP_COUNT  = 7,
     localparam int ADDR_MAX  = 12,
     localparam int WIDTH_MAX = 300
 ) (
@@ -24,10 +24,10 @@ module tb_ram #(
 );
 
   // Shapes, depth and width; the test lists the same ones
-  localparam int SP_DEPTH[SP_COUNT] = '{64, 200, 1000, 4096, 300, 16, 130};
-  localparam int SP_WIDTH[SP_COUNT] = '{256, 70, 34, 39, 64, 8, 300};
-  localparam int TP_DEPTH[TP_COUNT] = '{128, 100, 64, 96, 20, 200};
-  localparam int TP_WIDTH[TP_COUNT] = '{64, 100, 128, 46, 20, 50};
+  localparam int SP_DEPTH[SP_COUNT] = '{64, 200, 1000, 4096, 300, 16, 130, 128};
+  localparam int SP_WIDTH[SP_COUNT] = '{256, 70, 34, 39, 64, 8, 300, 32};
+  localparam int TP_DEPTH[TP_COUNT] = '{128, 100, 64, 96, 20, 200, 64};
+  localparam int TP_WIDTH[TP_COUNT] = '{64, 100, 128, 46, 20, 50, 64};
 
   for (genvar i = 0; i < SP_COUNT; i++) begin : g_sp
     localparam int DEPTH = SP_DEPTH[i];

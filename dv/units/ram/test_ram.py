@@ -11,9 +11,9 @@ WIDTH_MAX = 300
 # Shapes as the harness lists them, with the macro each should be tiled on
 SP_SHAPES = [(64, 256, "g_64x256", 1), (200, 70, "g_256x32", 3), (1000, 34, "g_256x34", 4),
              (4096, 39, "g_2048x39", 2), (300, 64, "g_128x64", 3), (16, 8, None, 0),
-             (130, 300, "g_256x34", 9)]
+             (130, 300, "g_256x34", 9), (128, 32, None, 0)]
 TP_SHAPES = [(128, 64, "g_128x64", 1), (100, 100, "g_128x64", 2), (64, 128, "g_64x64", 2),
-             (96, 46, "g_32x46", 3), (20, 20, None, 0), (200, 50, "g_128x64", 2)]
+             (96, 46, "g_32x46", 3), (20, 20, None, 0), (200, 50, "g_128x64", 2), (64, 64, None, 0)]
 
 
 class RamModel:
@@ -72,7 +72,7 @@ def pick_address(rng, depth, recent):
 
 @cocotb.test()
 async def tiling(dut):
-    """Every shape over 4 kbit sits on the expected macro kind and count, smaller ones on flops."""
+    """Every shape over 4,096 bits sits on the expected macro kind and count, others on flops."""
     for i, (depth, width, kind, tiles) in enumerate(SP_SHAPES):
         scope = dut.g_sp[i]
         if kind is None:
