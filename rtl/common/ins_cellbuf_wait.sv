@@ -44,20 +44,22 @@ module ins_cellbuf_wait #(
   localparam int URGENT_WAIT = 2;
 
   // Free bitmaps and counts
-  logic [  BANK_DEPTH-1:0]             free_map_r    [ BANKS];
-  logic [  BANK_DEPTH-1:0]             free_map_nxt  [ BANKS];
+  logic [  BANK_DEPTH-1:0]             free_map_r     [ BANKS];
+  logic [  BANK_DEPTH-1:0]             free_map_nxt   [ BANKS];
+  logic [  BANK_DEPTH-1:0]             free_map       [ BANKS];
+  logic [     INDEX_W-1:0]             written_index_r[ BANKS];
   logic [     COUNT_W-1:0]             free_base_r;
   logic [        LANE_W:0]             taken_count_r;
 
   // Bank preference, built from counts a cycle behind the bitmaps
-  logic [BANK_COUNT_W-1:0]             bank_free_r   [ BANKS];
+  logic [BANK_COUNT_W-1:0]             bank_free_r    [ BANKS];
   logic [       BANKS-1:0]             bank_taken_r;
-  logic [  FREE_SUM_W-1:0]             bank_freed_r  [ BANKS];
-  logic [       BANKS-1:0]             order_r       [ BANKS];
-  logic [       BANKS-1:0]             order_nxt     [ BANKS];
+  logic [  FREE_SUM_W-1:0]             bank_freed_r   [ BANKS];
+  logic [       BANKS-1:0]             order_r        [ BANKS];
+  logic [       BANKS-1:0]             order_nxt      [ BANKS];
 
   // Write waiting state
-  logic [             1:0]             wait_r        [WRITES];
+  logic [             1:0]             wait_r         [WRITES];
   logic [      LANE_W-1:0]             lane_prio_r;
   logic [      WRITES-1:0]             urgent;
   logic [      WRITES-1:0]             normal;
@@ -65,42 +67,42 @@ module ins_cellbuf_wait #(
   logic [      WRITES-1:0][WRITES-1:0] normal_rank;
 
   // Places: the banks in order of preference
-  logic [     INDEX_W-1:0]             first_free    [ BANKS];
+  logic [     INDEX_W-1:0]             first_free     [ BANKS];
   logic [       BANKS-1:0]             has_free_r;
   logic [       BANKS-1:0]             has_free_nxt;
   logic [       BANKS-1:0]             has_two_free;
   logic [       BANKS-1:0]             place_free;
-  logic [      ADDR_W-1:0]             place_addr    [ BANKS];
+  logic [      ADDR_W-1:0]             place_addr     [ BANKS];
   logic [       BANKS-1:0]             place_read;
   logic [       BANKS-1:0]             place_urgent;
   logic [       BANKS-1:0]             place_idle;
   logic [       BANKS-1:0]             place_normal;
   logic [      WRITES-1:0][ BANKS-1:0] urgent_pick;
   logic [      WRITES-1:0][ BANKS-1:0] normal_pick;
-  logic [       BANKS-1:0]             write_place   [WRITES];
+  logic [       BANKS-1:0]             write_place    [WRITES];
   logic [      WRITES-1:0]             write_taken;
 
   // Banks
-  logic [       BANKS-1:0]             bank_place    [ BANKS];
-  logic [      WRITES-1:0]             bank_lane     [ BANKS];
+  logic [       BANKS-1:0]             bank_place     [ BANKS];
+  logic [      WRITES-1:0]             bank_lane      [ BANKS];
   logic [       BANKS-1:0]             bank_written;
   logic [       BANKS-1:0]             bank_urgent;
-  logic [  FREE_SUM_W-1:0]             bank_freed    [ BANKS];
+  logic [  FREE_SUM_W-1:0]             bank_freed     [ BANKS];
 
   // Read arbitration
   logic [      READ_W-1:0]             read_prio_r;
-  logic [      BANK_W-1:0]             read_bank     [ READS];
+  logic [      BANK_W-1:0]             read_bank      [ READS];
   logic [       READS-1:0]             read_grant;
   logic [       BANKS-1:0]             bank_read;
-  logic [      READ_W-1:0]             bank_reader   [ BANKS];
+  logic [      READ_W-1:0]             bank_reader    [ BANKS];
   logic [       READS-1:0]             read_done_r;
-  logic [      BANK_W-1:0]             read_bank_r   [ READS];
+  logic [      BANK_W-1:0]             read_bank_r    [ READS];
 
   // Bank ports
   logic [       BANKS-1:0]             ram_ce;
-  logic [     INDEX_W-1:0]             ram_addr      [ BANKS];
-  logic [      DATA_W-1:0]             ram_wdata     [ BANKS];
-  logic [      DATA_W-1:0]             ram_rdata     [ BANKS];
+  logic [     INDEX_W-1:0]             ram_addr       [ BANKS];
+  logic [      DATA_W-1:0]             ram_wdata      [ BANKS];
+  logic [      DATA_W-1:0]             ram_rdata      [ BANKS];
 
   // Find the lowest set bit with a tree of muxes, one level per index bit
   function automatic logic [INDEX_W-1:0] lowest_set(input logic [BANK_DEPTH-1:0] vec);
@@ -189,11 +191,22 @@ module ins_cellbuf_wait #(
     return seen[WRITES:1];
   endfunction
 
+  // Clear the bit of the cell written last cycle here, from a registered index,
+  // so that the write placement does not drive the bitmap flops of its bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      free_map[b] = free_map_r[b];
+      if (bank_taken_r[b]) begin
+        free_map[b][written_index_r[b]] = 1'b0;
+      end
+    end
+  end
+
   // Find the lowest free cell of every bank and lay the banks out by preference
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      first_free[b]   = lowest_set(free_map_r[b]);
-      has_two_free[b] = more_than_one(free_map_r[b]);
+      first_free[b]   = lowest_set(free_map[b]);
+      has_two_free[b] = more_than_one(free_map[b]);
     end
     for (int p = 0; p < BANKS; p++) begin
       place_free[p] = |(order_r[p] & has_free_r);
@@ -355,7 +368,7 @@ module ins_cellbuf_wait #(
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       ram_ce[b]    = bank_written[b] || bank_read[b];
-      ram_addr[b]  = bank_written[b] ? first_free[b] : i_rd_addr[bank_reader[b]][INDEX_W-1:0];
+      ram_addr[b]  = bank_read[b] ? i_rd_addr[bank_reader[b]][INDEX_W-1:0] : first_free[b];
       ram_wdata[b] = '0;
       for (int w = 0; w < WRITES; w++) begin
         if (bank_lane[b][w]) begin
@@ -402,10 +415,7 @@ module ins_cellbuf_wait #(
   // Update the bitmaps
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      free_map_nxt[b] = free_map_r[b];
-      if (bank_written[b]) begin
-        free_map_nxt[b][first_free[b]] = 1'b0;
-      end
+      free_map_nxt[b] = free_map[b];
     end
     for (int f = 0; f < FREES; f++) begin
       if (i_free_valid[f]) begin
@@ -442,11 +452,12 @@ module ins_cellbuf_wait #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < BANKS; b++) begin
-        free_map_r[b]   <= '1;
-        has_free_r[b]   <= 1'b1;
-        bank_free_r[b]  <= BANK_COUNT_W'(BANK_DEPTH);
-        bank_freed_r[b] <= '0;
-        order_r[b]      <= BANKS'(1) << b;
+        free_map_r[b]      <= '1;
+        written_index_r[b] <= '0;
+        has_free_r[b]      <= 1'b1;
+        bank_free_r[b]     <= BANK_COUNT_W'(BANK_DEPTH);
+        bank_freed_r[b]    <= '0;
+        order_r[b]         <= BANKS'(1) << b;
       end
       for (int w = 0; w < WRITES; w++) begin
         wait_r[w] <= '0;
@@ -465,6 +476,7 @@ module ins_cellbuf_wait #(
       bank_taken_r <= bank_written;
       for (int b = 0; b < BANKS; b++) begin
         bank_freed_r[b] <= bank_freed[b];
+        written_index_r[b] <= first_free[b];
         bank_free_r[b]  <= bank_free_r[b] - BANK_COUNT_W'(bank_taken_r[b]) + BANK_COUNT_W'(bank_freed_r[b]);
         order_r[b] <= order_nxt[b];
       end
@@ -526,7 +538,7 @@ module ins_cellbuf_wait #(
       waiting_r[w] |-> (i_wr_valid[w] && (i_wr_data[w] == waiting_data_r[w])));
     a_write_to_free_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_taken[w] |-> free_map_r[o_wr_addr[w][ADDR_W-1:INDEX_W]][o_wr_addr[w][INDEX_W-1:0]]);
+      o_wr_taken[w] |-> free_map[o_wr_addr[w][ADDR_W-1:INDEX_W]][o_wr_addr[w][INDEX_W-1:0]]);
     a_write_wait_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles[w] <= WAIT_BOUND);
     for (genvar v = w + 1; v < WRITES; v++) begin : g_pair
@@ -540,7 +552,7 @@ module ins_cellbuf_wait #(
   for (genvar r = 0; r < READS; r++) begin : g_read_checks
     a_read_of_used_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid[r] |-> !free_map_r[i_rd_addr[r][ADDR_W-1:INDEX_W]][i_rd_addr[r][INDEX_W-1:0]]);
+      i_rd_valid[r] |-> !free_map[i_rd_addr[r][ADDR_W-1:INDEX_W]][i_rd_addr[r][INDEX_W-1:0]]);
     a_read_bank_not_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_grant[r] |-> !bank_written[read_bank[r]]);
@@ -550,7 +562,7 @@ module ins_cellbuf_wait #(
   for (genvar f = 0; f < FREES; f++) begin : g_free_checks
     a_free_is_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid[f] |-> !free_map_r[i_free_addr[f][ADDR_W-1:INDEX_W]][i_free_addr[f][INDEX_W-1:0]]);
+      i_free_valid[f] |-> !free_map[i_free_addr[f][ADDR_W-1:INDEX_W]][i_free_addr[f][INDEX_W-1:0]]);
     for (genvar g = f + 1; g < FREES; g++) begin : g_pair
       a_free_once :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -561,7 +573,7 @@ module ins_cellbuf_wait #(
   // Free flags
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
     a_has_free_matches :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) has_free_r[b] == (free_map_r[b] != '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has_free_r[b] == (free_map[b] != '0));
   end
 
   // Bank order
