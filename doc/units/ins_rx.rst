@@ -268,6 +268,11 @@ Reset
 
 ``i_rst_n`` clears the framing state, the pipeline valid bits, the carry register, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
 
+Size and timing
+---------------
+
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 7,691 flop bits in 28,705 cells and meets the 2.5 ns clock with 232 ps of setup slack before layout. The tightest paths run from the beat register through the header decode and credit check into the framing state (``s1_ctl_r``, ``dwords_r``), and from the address bits into the window compares (``win_hit_r``), which the layout estimate puts 49 ps inside the clock because each address bit feeds the compares of all 16 bridges.
+
 Limitations
 -----------
 
