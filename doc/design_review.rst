@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A planner step needs about 2.8 ns, more than one cycle.
      - low
      - A step is about ten pipelined cycles, and the hot bucket has its planes within about 40 cycles.
-     - Unit: ``test_bal.hot_row_timing``: the hot row has all its planes 22 cycles after the window ends. Passes.
+     - Unit: ``test_bal.hot_row_timing``: the hot row has all its planes 33 cycles after the window ends. Passes.
    * - R2-1
      - A read that is not at its stream's head while the posted frontier runs 3,000 past its barrier reads "not met" in 12 bits when it becomes the head, and hangs.
      - high

@@ -104,8 +104,10 @@ window of zero stops the profiler, and every row keeps its primary alone.
 
 The planner then works greedily on the shares, one step at a time:
 
-#. A pipelined maximum tree over the 256 shares, two levels a stage and four
+#. A pipelined maximum tree over the 256 shares, one level a stage and eight
    stages, gives the largest share and its bucket. Ties go to the lower bucket.
+   Two levels a stage missed the 2.5 ns clock, because each level is a 24-bit
+   compare followed by a select.
 #. Planning stops when that share is no more than the threshold
    ``tolerance * prof_window / 2`` bytes, or when ``pair_limit`` pairs have been
    written in this window. ``tolerance`` is thus in half-bytes a cycle, and its
@@ -172,7 +174,7 @@ Test                               What it checks
 ================================== ====================================================================
 
 Figure measured by ``make test`` (seed 1): with the register reset values, a
-bucket at line rate has every plane in its row 22 cycles after the window end.
+bucket at line rate has every plane in its row 33 cycles after the window end.
 
 ``make test`` runs the full size. The same tests also pass at 4 ports and 2
 planes when the parameters are passed to the simulator (``-GNUM_PORTS=4

@@ -29,7 +29,8 @@ module ins_bal_plan
 
   localparam int COUNT_W = 24;
   localparam int SEL_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
-  localparam int TREE_LAT = 4;
+  localparam int TREE_LAT = 8;
+  localparam int NODES = NUM_BUCKETS - 1;
   localparam int SETTLE_W = $clog2(TREE_LAT + 2);
 
   typedef struct packed {
@@ -45,10 +46,10 @@ module ins_bal_plan
   logic  [ COUNT_W-1:0] count_r     [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] share_r     [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] threshold_r;
+  logic  [        15:0] product_low_r;
+  logic  [        15:0] product_high_r;
 
-  node_t                stage1_r    [         64];
-  node_t                stage2_r    [         16];
-  node_t                stage3_r    [          4];
+  node_t                node_r      [      NODES];
   node_t                best_r;
 
   logic                 running_r;
@@ -61,12 +62,9 @@ module ins_bal_plan
   logic  [ PLANE_W-1:0] next_plane;
   logic  [ COUNT_W-1:0] reduced;
 
+  // Larger of two, the earlier one on a tie
   function automatic node_t larger(input node_t a, input node_t b);
     return (b.share > a.share) ? b : a;
-  endfunction
-
-  function automatic node_t max4(input node_t a, input node_t b, input node_t c, input node_t d);
-    return larger(larger(a, b), larger(c, d));
   endfunction
 
   function automatic logic [COUNT_W-1:0] sat_add(input logic [COUNT_W-1:0] a,
@@ -83,10 +81,15 @@ module ins_bal_plan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_r    <= '0;
-      threshold_r <= '0;
+      threshold_r    <= '0;
+      product_low_r  <= '0;
+      product_high_r <= '0;
     end else begin
       window_r    <= window_nxt;
-      threshold_r <= (COUNT_W'(i_tolerance) * COUNT_W'(i_window)) >> 1;
+      // Multiply in two halves over two cycles, since one 8 x 16 product does not fit
+      product_low_r  <= 16'(i_tolerance) * 16'(i_window[7:0]);
+      product_high_r <= 16'(i_tolerance) * 16'(i_window[15:8]);
+      threshold_r    <= COUNT_W'(({product_high_r, 8'h00} + 24'(product_low_r)) >> 1);
     end
   end
 
@@ -120,28 +123,25 @@ module ins_bal_plan
     end
   end
 
-  // Find the largest share, two tree levels per stage
+  // Find the largest share, one tree level per stage. Level l of the tree holds
+  // NUM_BUCKETS >> (l + 1) nodes, stored after the nodes of the levels below it.
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < 64; n++) begin
-      stage1_r[n] <= max4(
-          node_t
-'{share: share_r[4*n], bucket: BUCKET_W'(4 * n)},
-          node_t
-'{share: share_r[4*n+1], bucket: BUCKET_W'(4 * n + 1)},
-          node_t
-'{share: share_r[4*n+2], bucket: BUCKET_W'(4 * n + 2)},
-          node_t
-'{share: share_r[4*n+3], bucket: BUCKET_W'(4 * n + 3)}
-      );
+    for (int n = 0; n < NUM_BUCKETS / 2; n++) begin
+      node_r[n] <= larger(node_t'{share: share_r[2*n], bucket: BUCKET_W'(2 * n)},
+                          node_t'{share: share_r[2*n+1], bucket: BUCKET_W'(2 * n + 1)});
     end
-    for (int n = 0; n < 16; n++) begin
-      stage2_r[n] <= max4(stage1_r[4*n], stage1_r[4*n+1], stage1_r[4*n+2], stage1_r[4*n+3]);
+    for (int level = 1; level < TREE_LAT; level++) begin
+      int below;
+      int base;
+      below = NUM_BUCKETS - (NUM_BUCKETS >> (level - 1));
+      base  = NUM_BUCKETS - (NUM_BUCKETS >> level);
+      for (int n = 0; n < (NUM_BUCKETS >> (level + 1)); n++) begin
+        node_r[base+n] <= larger(node_r[below+2*n], node_r[below+2*n+1]);
+      end
     end
-    for (int n = 0; n < 4; n++) begin
-      stage3_r[n] <= max4(stage2_r[4*n], stage2_r[4*n+1], stage2_r[4*n+2], stage2_r[4*n+3]);
-    end
-    best_r <= max4(stage3_r[0], stage3_r[1], stage3_r[2], stage3_r[3]);
   end
+
+  assign best_r = node_r[NODES-1];
 
   // Next accepting plane after the row's last one
   always_comb begin
