@@ -40,7 +40,9 @@ Settings
 The balancer registers the five settings it reads before any logic uses them,
 because the lookup and profiler paths behind them fill the cycle. A change of a
 setting therefore acts one cycle after it appears on ``i_cfg``. In this document
-"the cycle the bit is seen" is that later cycle. The registers also load during
+"the cycle the bit is seen" is that later cycle. The one exception is the return
+of a plane to service, which follows ``plane_enable`` as it appears, so that
+``PLANE_STATE`` shows the plane active at once. The registers also load during
 reset, so they hold the settings when reset ends.
 
 Mapping table
@@ -138,7 +140,10 @@ cycle the bit is seen low. A DRAINING plane becomes DISABLED once, for
 - ``i_plane_idle`` for the plane is set.
 
 ``o_plane_disabled_event`` pulses in the first DISABLED cycle. Setting the
-enable bit returns a DRAINING or DISABLED plane to ACTIVE in the next cycle.
+enable bit returns a DRAINING or DISABLED plane to ACTIVE in the next cycle,
+counted from the cycle the bit appears on ``i_cfg``. Lookups choose such a plane
+from the cycle after it is ACTIVE, because the accepting set is decided a cycle
+ahead and the return cannot be known then.
 
 A request that would leave no plane ACTIVE is refused. If every ACTIVE plane
 has its enable bit clear, the lowest-numbered of them stays ACTIVE, and

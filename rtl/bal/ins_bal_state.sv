@@ -82,14 +82,14 @@ module ins_bal_state
           end
         end
         PLANE_DRAINING: begin
-          if (i_enable[k]) begin
+          if (i_enable_ahead[k]) begin
             state_nxt[k] = PLANE_ACTIVE;
           end else if (drained[k]) begin
             state_nxt[k] = PLANE_DISABLED;
           end
         end
         default: begin
-          if (i_enable[k]) begin
+          if (i_enable_ahead[k]) begin
             state_nxt[k] = PLANE_ACTIVE;
           end
         end
@@ -121,18 +121,17 @@ module ins_bal_state
     end
   end
 
-  // Derive next-cycle ACTIVE planes a cycle ahead, from the next state and the next enables.
-  // The drain condition only moves DRAINING planes, so it never changes the result. Reset
-  // leaves every plane ACTIVE, which the register must see while reset is asserted.
+  // Derive next-cycle accepting planes a cycle ahead, from the next state and the next
+  // settled enables. A plane that returns to service is chosen only once it is ACTIVE,
+  // because its return follows the enable as written and cannot be known a cycle ahead.
+  // Reset leaves every plane ACTIVE, which the register must see while reset is asserted.
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       active_ahead[k] = !i_rst_n || (state_nxt[k] == PLANE_ACTIVE);
     end
-    stop_ahead = active_ahead & ~i_enable_ahead;
-    keep_ahead = ((active_ahead & ~stop_ahead) == '0) ? lowest(stop_ahead) : '0;
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      accept_ahead[k] = active_ahead[k] ? !(stop_ahead[k] && !keep_ahead[k]) : i_enable_ahead[k];
-    end
+    stop_ahead   = active_ahead & ~i_enable_ahead;
+    keep_ahead   = ((active_ahead & ~stop_ahead) == '0) ? lowest(stop_ahead) : '0;
+    accept_ahead = active_ahead & ~(stop_ahead & ~keep_ahead);
   end
 
   always_ff @(posedge i_clk) begin
@@ -156,10 +155,10 @@ module ins_bal_state
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_accept
     a_accept_is_next_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_accept_nxt[k] == (state_nxt[k] == PLANE_ACTIVE));
+      o_accept_nxt[k] |-> (state_nxt[k] == PLANE_ACTIVE));
     a_accept_matches_enable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_accept_nxt[k] == (active[k] ? !(stop_req[k] && !keep[k]) : i_enable[k]));
+      o_accept_nxt[k] == (active[k] && !(stop_req[k] && !keep[k])));
   end
   a_one_plane_accepts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept_nxt != '0);

@@ -206,7 +206,8 @@ class BalBench:
             for p in range(self.ports):
                 bit = p * self.planes + k
                 quiet = quiet and not (bind >> bit) & 1 and (empty >> bit) & 1
-            en = (self.seen_enable >> k) & 1
+            # A plane returns to service on the enable as written, a cycle before the others see it
+            en = (self.enable >> k) & 1
             if self.state[k] == ACTIVE:
                 if k in stop and k not in keep:
                     new_state[k] = DRAINING
@@ -226,8 +227,8 @@ class BalBench:
         self.event_refused = int(bool(newly))
         self.refused = (self.refused | keep) & {k for k in range(self.planes) if not (self.seen_enable >> k) & 1}
         self.events_disabled = disabled_event
+        accept = {k for k in self.accept() if new_state[k] == ACTIVE}
         self.state = new_state
-        accept = self.accept()
 
         # Lookups of cycle t-1 answered in t+1, with the accepting planes of t+1
         expect_next = [None] * self.lanes
