@@ -21,8 +21,9 @@ Port                Dir   Meaning
 ``o_grant[i]``      out   Input ``i`` is granted the head TLP of FIFO ``o_grant_dst[i]``.
 ``o_grant_dst[i]``  out   Output of the grant.
 ``i_cell[i]``       in    Cells of the granted TLPs of input ``i``, ``valid`` low for a gap.
-``o_cell_ready[i]`` out   Input ``i`` is connected. A valid cell is taken in every cycle with ready high.
-``o_cell[e]``       out   Cells for egress ``e``, ``valid`` low for a gap. No backpressure.
+``o_cell_ready[i]`` out   Input ``i`` is connected and its output holds a credit. A valid cell is taken in every cycle with ready high.
+``o_cell[e]``       out   Cells for egress ``e``, ``valid`` low for a gap.
+``i_out_credit[e]`` in    One credit returned for output ``e``: a cell left the skid FIFO behind it.
 ``o_waiting[e]``    out   Inputs that want output ``e`` and are not connected to it.
 ``o_idle``          out   No connection, no granted or matched TLP, no cell inside.
 =================== ===== ========================================================
@@ -82,6 +83,31 @@ cycle.
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
 
+Output credits
+--------------
+
+Every output has a credit counter that starts at ``PLANE_CREDITS`` (8) after
+reset, one credit per entry of the skid FIFO in the reorder buffer behind it.
+A cell taken for the output spends a credit, and ``i_out_credit[e]`` returns
+one when a cell leaves that FIFO. The counter is registered, so a credit
+returned in cycle t can be spent in cycle t+1.
+
+``o_cell_ready[i]`` is high only while input ``i`` is connected and the
+counter of its output is not zero. A connection whose output runs out of
+credits is paused: the input keeps its cells in the ingress buffer, and the
+cells already taken still leave the plane two cycles later. The connection
+stays in both queues until the cell with ``last`` set has been taken, so a
+pair matched ahead takes over the input or the output only after that cell,
+and two TLPs never interleave on one output. The plane itself never holds a
+cell back.
+
+The round trip of one credit is four cycles when the skid FIFO passes a cell
+on in the cycle after it arrives: the cell is taken in cycle t, is on
+``o_cell`` in t+2, the credit returns in t+3 and is spent again in t+4.
+Eight credits therefore cover the round trip of the skid FIFO's own register
+stages as well, and a connection that is never short of credits runs at one
+cell per cycle.
+
 Starvation bound
 ----------------
 
@@ -108,9 +134,20 @@ claims. Every TLP at the head of its ready FIFO is therefore granted within
 Every cycle in which an ingress buffer leaves a gap on a connection adds one
 cycle to the claim that waits on it.
 
+Paused connections stretch the bound but do not break it, because a paused
+connection still holds its place in both queues and resumes as soon as its
+output has a credit. If every output whose skid FIFO holds a cell returns a
+credit at least once every ``R`` cycles, a connection delivers its cells at
+one per ``R`` cycles at worst, and the claim is granted within
+``D(R) = 2 * N * 9 * R + 3`` cycles. Every TLP at the head of its ready FIFO
+is then granted within ``63 + N * N * D(R)`` cycles. ``R`` is the longest time
+that a cell waits for a bank in the reorder buffer plus one cycle (see
+Egress reorder buffer). With ``R`` = 1, which holds while no skid FIFO waits, the
+bound is the one above.
+
 When the aged request is the only one, as in the example, it is granted within
-``63 + 2 * 9 + 8`` = 89 cycles of reaching the head of its FIFO, and the
-testbench checks that figure.
+``63 + 2 * 9 * R + 8`` cycles of reaching the head of its FIFO, which is 89
+cycles for ``R`` = 1 and 125 for ``R`` = 3. The testbench checks both figures.
 
 Status
 ------
@@ -136,6 +173,7 @@ Name                 Value  Meaning
 ``PLANE_GRANTS``     2      Granted TLPs per input not yet finished
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
+``PLANE_CREDITS``    8      Credits per output after reset
 Grant latency        2      Cycles from a visible request to the earliest grant
 Cell latency         2      Cycles from a taken input cell to ``o_cell``
 ==================== ====== =================================================
@@ -146,7 +184,11 @@ Verification
 The testbench in ``dv/units/plane`` drives the plane with a model of the
 ingress buffers: ready FIFOs per output, the request timing above, a read delay
 of two cycles from grant to first cell unless a test says otherwise, and
-random gaps. The scoreboard expects every taken cell on its output exactly two
+random gaps. Behind every output it models the skid FIFO, which passes a
+cell on with a chance per cycle set by the test (every cycle unless a test
+says otherwise) and returns its credit. The scoreboard keeps its own credit
+count per output, fails a ready without a credit or a skid FIFO past eight
+cells, expects every taken cell on its output exactly two
 cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
@@ -168,6 +210,11 @@ Test                       What it checks
 ``ready_gaps``             Half of all cell cycles are gaps
 ``enable_low``             Enable low under load: no grants, drain, idle, then resume
 ``reset_mid_traffic``      Three resets under load with requests in the first cycle after reset
+``credit_pause``           Credits returned at random on every output (chance 0.1 to 1 per cycle) under
+                           back-to-back 1- and 9-cell TLPs, then half the outputs without credits
+                           for 400 cycles, then one-cell TLPs
+``credit_starvation_case`` The example above with output 1 returning a credit every third cycle,
+                           against the 125-cycle bound
 ========================== =========================================================================
 
 Figures measured by ``make test`` on the simulator and on Verilator (seed 1):
@@ -179,6 +226,7 @@ Permutation of 9-cell streams                   1.00 cells per cycle on every ou
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
 Uniform outputs, every input saturated, 9 cells 0.92 cells per cycle per output
 Review case, worst wait                         73 cycles
+Review case, credits every third cycle, worst   91 cycles
 Sixteen inputs on one output, longest wait      124 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
 One-cell TLPs, one output per input             1 grant per cycle per input

@@ -18,10 +18,7 @@ module ins_plane
     input  cell_t                 i_cell      [NUM_PORTS],
     output logic  [NUM_PORTS-1:0] o_cell_ready,
     output cell_t                 o_cell      [NUM_PORTS],
-    // Wired ahead of the credit gate on plane outputs, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [NUM_PORTS-1:0] i_out_credit,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Status
     output logic [WAIT_W-1:0] o_waiting[NUM_PORTS],
@@ -55,6 +52,9 @@ module ins_plane
   logic  [ NCELLS_W-1:0] out_left_nxt     [NUM_PORTS];
 
   logic  [NUM_PORTS-1:0] connected;
+  logic  [NUM_PORTS-1:0] sending;
+  logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
+  logic  [NUM_PORTS-1:0] has_credit;
   logic  [NUM_PORTS-1:0] out_connected;
   logic  [NUM_PORTS-1:0] take;
   logic  [NUM_PORTS-1:0] finish;
@@ -84,7 +84,8 @@ module ins_plane
       in_dst[i] = in_slot_r[i][0].port;
       connected[i] = (in_count_r[i] != '0) && (out_count_r[in_dst[i]] != '0) &&
                      (out_slot_r[in_dst[i]][0].port == IDX_W'(i));
-      take[i] = connected[i] && i_cell[i].valid;
+      sending[i] = connected[i] && has_credit[in_dst[i]];
+      take[i] = sending[i] && i_cell[i].valid;
       finish[i] = take[i] && i_cell[i].last;
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
@@ -96,8 +97,28 @@ module ins_plane
     end
   end
 
-  // Accept no cell while in reset
-  assign o_cell_ready = i_rst_n ? connected : '0;
+  // Hold output credits, one per free skid entry behind the output
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      has_credit[e] = credit_r[e] != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        credit_r[e] <= PLANE_CREDIT_W'(PLANE_CREDITS);
+      end
+    end else begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        credit_r[e] <= credit_r[e] + PLANE_CREDIT_W'(i_out_credit[e]) -
+                       PLANE_CREDIT_W'(out_take[e]);
+      end
+    end
+  end
+
+  // Pause a connection whose output has no credit, and accept no cell while in reset
+  assign o_cell_ready = i_rst_n ? sending : '0;
 
   // Narrow the grant output to a port index
   always_comb begin
@@ -318,6 +339,14 @@ module ins_plane
     a_last_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[p] |-> i_cell[p].last == (in_left_r[p] == NCELLS_W'(1)));
+    a_credit_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_take[p] |-> has_credit[p]);
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_r[p] <= PLANE_CREDIT_W'(PLANE_CREDITS));
+    a_credit_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_out_credit[p] && !out_take[p] |-> credit_r[p] < PLANE_CREDIT_W'(PLANE_CREDITS));
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_count_r[p] <= COUNT_W'(SLOTS) && out_count_r[p] <= COUNT_W'(SLOTS));

@@ -11,6 +11,8 @@ CELL_DATA_W = 256
 META_W = 49
 CELL_BITS = 3 + META_W + CELL_DATA_W
 PLANE_GRANTS = 2
+# Credits per output, one per entry of the reorder buffer's skid FIFO
+PLANE_CREDITS = 8
 MAX_TLP_CELLS = 9
 
 # Fixed latency from a taken input cell to the output, in cycles
@@ -61,6 +63,10 @@ class PlaneBench:
         self.enable = 1
         self.gap_prob = 0.0
         self.read_delay = READ_DELAY
+        # Chance per cycle that an output's skid FIFO passes a cell on and returns its credit
+        self.credit_prob = [1.0] * ports
+        # Where set, the output returns credits only in cycles that are a multiple of its period
+        self.credit_period = [1] * ports
         self.reset_all()
         self.max_wait = 0
         self.wait_by_input = [0] * ports
@@ -79,6 +85,9 @@ class PlaneBench:
         self.seq = [[0] * n for _ in range(n)]
         self.delivered_seq = [[None] * n for _ in range(n)]
         self.live = {}
+        self.credits = [PLANE_CREDITS] * n
+        self.skid = [0] * n
+        self.paused = 0
 
     # Traffic
     def push(self, src, dst, ncells):
@@ -131,10 +140,23 @@ class PlaneBench:
         dut.i_cell_flat.value = cell_flat
         dut.i_enable.value = self.enable
 
+        # Skid FIFOs pass cells on at random and return a credit for each
+        credit = 0
+        for e in range(n):
+            if self.cycle % self.credit_period[e]:
+                continue
+            if self.skid[e] and self.rng.random() < self.credit_prob[e]:
+                self.skid[e] -= 1
+                credit |= 1 << e
+        self.credit_pulse = credit
+        dut.i_out_credit.value = credit
+
     def drive_reset(self):
         self.dut.i_req_flat.value = 0
         self.dut.i_req_cells_flat.value = 0
         self.dut.i_cell_flat.value = 0
+        self.dut.i_out_credit.value = 0
+        self.credit_pulse = 0
 
     def sample(self):
         n = self.ports
@@ -156,6 +178,8 @@ class PlaneBench:
                 assert e in expect, f"cycle {t}: unexpected cell at output {e}"
                 assert cell == expect[e], f"cycle {t}: output {e} cell {cell:x} != {expect[e]:x}"
                 self.check_output_order(e, cell)
+                self.skid[e] += 1
+                assert self.skid[e] <= PLANE_CREDITS, f"cycle {t}: skid FIFO of output {e} overflows"
                 self.cells_out[e] += 1
                 self.window_cells[e] += 1
             else:
@@ -183,19 +207,28 @@ class PlaneBench:
                 self.fifos[i][e][0].head_since = t + 1
             self.granted[i].append(tlp)
 
-        # Cells taken this cycle
+        # Cells taken this cycle, each against a credit of its output
         for i in range(n):
             if not (ready >> i) & 1:
+                if self.presented[i] is not None and not self.credits[self.granted[i][0].dst]:
+                    self.paused += 1
                 continue
             assert self.granted[i], f"cycle {t}: ready on input {i} with nothing granted"
+            tlp = self.granted[i][0]
+            assert self.credits[tlp.dst] > 0, f"cycle {t}: input {i} ready without a credit for output {tlp.dst}"
             if self.presented[i] is None:
                 continue
-            tlp = self.granted[i][0]
+            self.credits[tlp.dst] -= 1
             assert tlp.dst not in self.expected[t + PLANE_LATENCY], f"cycle {t}: two cells for output {tlp.dst}"
             self.expected[t + PLANE_LATENCY][tlp.dst] = self.presented[i]
             tlp.next_cell += 1
             if tlp.next_cell == tlp.ncells:
                 self.granted[i].popleft()
+
+        # Credits returned this cycle count from the next
+        for e in range(n):
+            if (self.credit_pulse >> e) & 1:
+                self.credits[e] += 1
 
         # Idle only with nothing granted and no cell inside
         busy = any(self.granted) or any(self.expected.values())

@@ -11,6 +11,7 @@ module tb_plane
     input  logic [         NUM_PORTS*NUM_PORTS-1:0] i_req_flat,
     input  logic [NUM_PORTS*NUM_PORTS*NCELLS_W-1:0] i_req_cells_flat,
     input  logic [         NUM_PORTS*CELL_BITS-1:0] i_cell_flat,
+    input  logic [                   NUM_PORTS-1:0] i_out_credit,
     output logic [                   NUM_PORTS-1:0] o_grant,
     output logic [            NUM_PORTS*PORT_W-1:0] o_grant_dst_flat,
     output logic [                   NUM_PORTS-1:0] o_cell_ready,
@@ -51,7 +52,7 @@ module tb_plane
       .i_cell      (cell_in),
       .o_cell_ready(o_cell_ready),
       .o_cell      (cell_out),
-      .i_out_credit('0),
+      .i_out_credit(i_out_credit),
       .o_waiting   (waiting),
       .o_idle      (o_idle)
   );

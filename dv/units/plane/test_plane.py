@@ -321,3 +321,69 @@ async def reset_mid_traffic(dut):
     await bench.run(500, traffic)
     await bench.drain()
     await RisingEdge(dut.i_clk)
+
+
+@cocotb.test()
+async def credit_pause(dut):
+    """Random credit return on every output under back-to-back 1- and 9-cell TLPs."""
+    bench = await start(dut, 11)
+    bench.read_delay = 1
+    bench.credit_prob = [bench.rng.choice((0.1, 0.3, 0.6, 0.9, 1.0)) for _ in range(bench.ports)]
+    dut._log.info("credit pause: return chance per output %s", bench.credit_prob)
+    size = [0] * bench.ports
+
+    def mixed(b):
+        for src in range(b.ports):
+            while b.queued(src) < 6:
+                size[src] ^= 1
+                b.push(src, b.rng.randrange(b.ports), MAX_TLP_CELLS if size[src] else 1)
+
+    await bench.run(3000, mixed, "credit pause")
+    report(bench, "credit pause")
+    dut._log.info("credit pause: %d input cycles paused for want of a credit", bench.paused)
+    assert bench.paused > 0, "no connection was paused, the case was not reached"
+
+    dut._log.info("credit pause: half the outputs stop returning credits for 400 cycles")
+    stopped = list(bench.credit_prob)
+    for e in range(0, bench.ports, 2):
+        bench.credit_prob[e] = 0.0
+    await bench.run(400, mixed)
+    bench.credit_prob = stopped
+    await bench.run(1000, mixed)
+
+    dut._log.info("credit pause: one-cell TLPs to one output each, credits at random")
+    traffic = keep_queued(6, lambda b, s: (s + 1) % b.ports, lambda b: 1)
+    await bench.run(1000, traffic)
+    bench.credit_prob = [1.0] * bench.ports
+    await bench.drain()
+
+
+@cocotb.test()
+async def credit_starvation_case(dut):
+    """The review case with output 1 returning a credit only every third cycle."""
+    bench = await start(dut, 12)
+    period = 3
+    bench.credit_period[1] = period
+    second = max(2, bench.ports // 4)
+    bound = AGE_LIMIT + 2 * MAX_TLP_CELLS * period + 8
+    worst = 0
+    for offset in range(0, MAX_TLP_CELLS, 2):
+        bench.max_wait = 0
+        started = bench.cycle
+
+        def streams(b):
+            while b.queued(0) < 4:
+                b.push(0, 1, MAX_TLP_CELLS)
+            if b.cycle - started >= offset:
+                while len(b.fifos[second][second + 1]) < 4:
+                    b.push(second, second + 1, MAX_TLP_CELLS)
+                if not b.fifos[second][1] and b.cycle - started > 40:
+                    b.push(second, 1, MAX_TLP_CELLS)
+
+        await bench.run(400, streams)
+        dut._log.info("paused review case offset %d: longest wait %d cycles, %d->1 TLPs %d",
+                      offset, bench.oldest_wait(), second, bench.seq[second][1])
+        worst = max(worst, bench.oldest_wait())
+        await bench.drain()
+    dut._log.info("paused review case: worst wait %d cycles against a bound of %d", worst, bound)
+    assert worst <= bound, f"a TLP waited {worst} cycles"
