@@ -246,6 +246,7 @@ package ins_pkg;
 
   // Routing state of one virtual bridge
   typedef struct packed {
+    logic [RID_W-1:0] id;
     logic [7:0]  pri_bus;
     logic [7:0]  sec_bus;
     logic [7:0]  sub_bus;

@@ -112,8 +112,22 @@
 #define INS_STATS_RX_TLPS               0x00u
 #define INS_STATS_RX_DWORDS             0x04u
 #define INS_STATS_RX_DROPS              0x08u
+#define INS_STATS_PEER_NOTICES          0x0Cu
 #define INS_STATS_TX_TLPS               0x10u
 #define INS_STATS_TX_DWORDS             0x14u
 #define INS_STATS_TX_DROPS              0x18u
+#define INS_STATS_PEER_LAST             0x1Cu
+
+/* Congestion notice payload, dword 3 of the message header */
+#define INS_NOTICE_FORMAT               0x1u
+#define INS_NOTICE_FORMAT_MASK          0xF0000000u
+#define INS_NOTICE_FORMAT_SHIFT         28
+#define INS_NOTICE_EGRESS_MASK          0x0F000000u
+#define INS_NOTICE_EGRESS_SHIFT         24
+#define INS_NOTICE_VC_MASK              0x00800000u
+#define INS_NOTICE_VC_SHIFT             23
+#define INS_NOTICE_LEVEL_MASK           0x007F0000u
+#define INS_NOTICE_LEVEL_SHIFT          16
+#define INS_NOTICE_HOLD_MASK            0x0000FFFFu
 
 #endif

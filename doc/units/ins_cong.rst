@@ -54,6 +54,15 @@ three cycles after its sample reaches the unit when the queue is already hot,
 and four cycles after the depth inputs cross the threshold when requests keep
 arriving.
 
+The first notice after a crossing leaves within 128 cycles when a request
+reaches the queue in the cycle of the crossing, no notice is waiting at its
+ingress port, its requester was not notified within the requester interval,
+and the global interval has at most 100 cycles left. The unit itself takes
+four of those cycles, and the rest is the global interval and the wait in
+``ins_tx`` for a TLP boundary. A candidate that is held back by a limit is
+dropped, not queued, so with the global interval running the first notice
+goes to the first request that arrives after it has expired.
+
 A notice is a 4-dword message without data (``dwords`` = 4):
 
 ===== ======= ===================================================================
@@ -62,17 +71,23 @@ Dword Bits    Field
 0     31:29   Fmt 001 (4-dword header, no data)
 0     28:24   Type 10010 (message routed by ID)
 0     23:0    TC 0, no attributes, Length 0
-1     31:16   Requester ID, 0000h (see limitations)
+1     31:16   Requester ID: ``i_bridge[p].id`` of the bridge of port p that sends it
 1     15:8    Tag, 00h
 1     7:0     Message code 7Fh (Vendor_Defined Type 1)
 2     31:16   Destination ID: the requester ID of the sampled request
 2     15:0    Vendor ID: ``i_cfg.notice_vendor_id``
-3     31:24   Notice format, 01h
-3     23:20   Egress port whose queue is congested
-3     19      VC of that queue
-3     18:16   Zero
+3     31:28   Notice format, 1h
+3     27:24   Egress port whose queue is congested
+3     23      VC of that queue
+3     22:16   Level: the depth of that queue when the sample was taken, in steps
+              of eight cells, 127 for 1,016 cells or more
 3     15:0    Hold time in cycles: ``i_cfg.notice_interval``
 ===== ======= ===================================================================
+
+The bridge IDs come from ``ins_cfg``. The upstream bridge's ID is its
+captured bus and device number with function 0, and downstream bridge d is
+(secondary bus of the upstream bridge, d, 0). The ID is read when
+``ins_tx`` takes the notice.
 
 A requester that receives a notice should slow its traffic toward the
 reported egress for the hold time. A Type 1 message is silently discarded by
@@ -81,14 +96,25 @@ a receiver that does not know the vendor ID.
 Peer notices
 ------------
 
-``ins_cfg`` passes every Type 1 vendor-defined message that is addressed to
-the switch to ``i_notice`` with the port it came in on and its first cell. A
-notice of this format (vendor ID equal to ``i_cfg.notice_vendor_id`` and
-format 01h) raises ``o_notice_event[p]`` for one cycle, and port p counts as
-congested for the hold time in its dword 3. Requests sampled at egress p then
-become notice candidates as if the queue were hot, so that their requesters
-are told in turn. A newer notice from the same port restarts the hold time.
-Other messages on ``i_notice`` are ignored.
+``ins_cfg`` passes every Type 1 vendor-defined message that the switch
+consumes to ``i_notice`` with the port it came in on and its first cell. These
+are the messages routed by ID to one of the switch's bridges and the messages
+with local routing. The unit terminates a message as a peer notice when all of
+these hold:
+
+* It is a 4-dword message without data (Fmt 001), routed by ID, or with local
+  routing on a port whose active role is inter-switch.
+* Its vendor ID equals ``i_cfg.notice_vendor_id`` and its format is 1h.
+
+A terminated notice raises ``o_notice_event[p]`` in the next cycle, and port
+p counts as congested for the hold time in its dword 3. Requests sampled at
+egress p then become notice candidates as if the queue were hot, so that
+their requesters are told in turn. A newer notice from the same port restarts
+the hold time. ``ins_mgmt`` counts the events per port and latches dword 3 of
+the notice on the event, so the management port shows the count and the last
+notice of every port. Every other message on ``i_notice`` is dropped without
+an event or a count, in particular a notice with local routing on a port that
+is not inter-switch.
 
 Ports
 -----
@@ -96,7 +122,8 @@ Ports
 ======================== ===== ==================================================
 Port                     Dir   Description
 ======================== ===== ==================================================
-``i_cfg``                in    Thresholds, hysteresis, intervals and vendor ID
+``i_cfg``                in    Thresholds, hysteresis, intervals, vendor ID, active roles
+``i_bridge[p].id``       in    Requester ID of the bridge of port p
 ``i_reseq_depth[e][v]``  in    Cells held in the reorder buffer
 ``i_tx_depth[e][v]``     in    Cells held in the output queue
 ``i_sample[e]``          in    Request sampled at egress e
@@ -124,7 +151,8 @@ Verification
 The unit test is in ``dv/units/cong``. A cycle model of the registers
 described here predicts every flag, every notice and every event, and the test
 compares them in every cycle. ``make test`` runs it on the simulator and on
-Verilator at seed 1, and all five tests pass on both.
+Verilator at seed 1. The test draws the port roles and bridge IDs at random,
+so every notice checks its requester ID against the bridge of its port.
 
 ============================= =====================================================
 Test                          What it covers
@@ -137,14 +165,17 @@ Test                          What it covers
                               interval over twelve requesters
 ``crossing_to_notice``        Cycles from a threshold crossing to a ready notice
 ``peer_notice``               A peer notice, and one with a foreign vendor ID
+``peer_routing``              ID-routed notice on a downstream port and local notice
+                              on an inter-switch port terminated, and local notices
+                              on downstream and upstream ports, a foreign vendor ID
+                              and routing to the root dropped without event or
+                              notices in turn
+``notice_contents``           Requester ID, destination, level at four depths
+                              (saturating at 127) and hold of sent notices
 ============================= =====================================================
 
 Limitations
 -----------
 
-* The Requester ID of a notice is zero, because the unit does not see the bus
-  number of the bridge that the notice leaves by.
-* Peer notices are not counted and their payload is not latched here. The
-  register block sees only ``o_notice_event``.
 * Samples beyond one a cycle are dropped, and so is a notice for a port whose
   previous notice is still waiting.

@@ -37,6 +37,9 @@ Ports
    * - ``i_notice_event``
      - in
      - One-cycle pulse per port when ``ins_cong`` terminates a peer notice.
+   * - ``i_notice``
+     - in
+     - The consumed vendor-defined messages from ``ins_cfg``, as ``ins_cong`` sees them. Dword 3 of the last valid one is held, and is latched into ``PEER_LAST`` of a port when that port's ``i_notice_event`` pulses in the next cycle. Unconnected, it reads as zero.
    * - ``i_err_log``
      - in
      - At most one error log entry a cycle from ``ins_cfg``.
@@ -77,7 +80,7 @@ Error log and statistics
 
 The error log is a 16-entry flop FIFO (``ins_fifo``) in the management domain. An entry that arrives when the log is full is counted and lost, unless the same cycle pops an entry, in which case the new entry is written.
 
-The statistics are 96 counters of 32 bits, six per port (``ins_mgmt_counter``). ``i_rx_stat`` and ``i_tx_stat`` are registered first, and each counter adds into its low 16 bits and carries into its high 16 bits one cycle later, so that no 32-bit carry chain sits in one cycle. A read adds the pending carry after the counter is selected, so it always returns the exact count. A drop counter is marked full when its high half would wrap, and then reads 0xFFFFFFFF until it is cleared. ``STATS_CTRL.CLEAR`` clears all of them at once.
+The statistics are 112 counters of 32 bits, seven per port (``ins_mgmt_counter``), and a 32-bit ``PEER_LAST`` word per port. The seventh counter, ``PEER_NOTICES``, counts ``i_notice_event`` pulses and saturates like the drop counters. ``i_rx_stat`` and ``i_tx_stat`` are registered first, and each counter adds into its low 16 bits and carries into its high 16 bits one cycle later, so that no 32-bit carry chain sits in one cycle. A read adds the pending carry after the counter is selected, so it always returns the exact count. A drop or peer-notice counter is marked full when its high half would wrap, and then reads 0xFFFFFFFF until it is cleared. ``STATS_CTRL.CLEAR`` clears all of them at once.
 
 Verification
 ------------
@@ -101,7 +104,7 @@ The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, w
    * - ``error_log``
      - 300 random pushes, pops by ``ERRLOG_HDR3`` and by ``ERRLOG_CTRL``, overflow count and event, overflow clear, pop of an empty log.
    * - ``statistics``
-     - 600 cycles of random counts on every port, clear, and wrapping and saturation from counters preloaded near their limits.
+     - 600 cycles of random counts on every port and random peer notices with their events one cycle later, clear, and wrapping and saturation from counters preloaded near their limits.
    * - ``c_header_offsets``
      - Offsets and field masks of ``sw/ins_regs.h`` against the register model.
    * - ``event_msi_requests``

@@ -107,6 +107,7 @@ module ins_cfg
   logic       [  NUM_PORTS-1:0] serr_en;
   logic       [  NUM_PORTS-1:0] bridge_serr_en;
   logic       [           15:0] bridge_id          [NUM_PORTS];
+  bridge_cfg_t                  bridge_state       [NUM_PORTS];
   logic       [            7:0] upstream_sec_bus;
   logic       [            7:0] capture_bus_r;
   logic       [            4:0] capture_dev_r;
@@ -289,7 +290,7 @@ module ins_cfg
         .i_set_sec_serr     (set_sec_serr[p]),
         .i_power_valid      (power_valid && upstream[p]),
         .i_power_limit      (power_limit),
-        .o_bridge           (o_bridge[p]),
+        .o_bridge           (bridge_state[p]),
         .o_report_en        (report_en[p]),
         .o_serr_en          (serr_en[p]),
         .o_bridge_serr_en   (bridge_serr_en[p]),
@@ -306,12 +307,20 @@ module ins_cfg
     upstream_sec_bus = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (upstream[p]) begin
-        upstream_sec_bus = o_bridge[p].sec_bus;
+        upstream_sec_bus = bridge_state[p].sec_bus;
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       bridge_id[p] = upstream[p] ? {capture_bus_r, capture_dev_r, 3'b000} :
                                    {upstream_sec_bus, 5'($unsigned(p)), 3'b000};
+    end
+  end
+
+  // Publish each bridge with its ID
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_bridge[p]    = bridge_state[p];
+      o_bridge[p].id = bridge_id[p];
     end
   end
 
@@ -715,7 +724,7 @@ module ins_cfg
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      msi_allowed[p] = msi_enable[p] && o_bridge[p].bus_master_en;
+      msi_allowed[p] = msi_enable[p] && bridge_state[p].bus_master_en;
     end
   end
 

@@ -7,10 +7,9 @@ module ins_cong
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
-    // Only the congestion, flag and notice settings are read
+    // Only the congestion, flag, notice and role settings and the bridge IDs are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input mgmt_cfg_t i_cfg,
-    // Wired ahead of the notice requester ID, which is not built yet
+    input mgmt_cfg_t   i_cfg,
     input bridge_cfg_t i_bridge[NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -38,14 +37,26 @@ module ins_cong
 
   // Notice fields
   localparam logic [7:0] VDM_TYPE1_CODE = 8'h7F;
-  localparam logic [7:0] NOTICE_FORMAT = 8'h01;
+  localparam logic [3:0] NOTICE_FORMAT = 4'h1;
   localparam logic [3:0] NOTICE_DWORDS = 4'd4;
+  localparam logic [2:0] FMT_4DW = 3'b001;
+  localparam logic [1:0] TYPE_MSG = 2'b10;
+  localparam logic [2:0] ROUTE_ID = 3'b010;
+  localparam logic [2:0] ROUTE_LOCAL = 3'b100;
+  localparam int LEVEL_W = 7;
+  localparam int LEVEL_SHIFT = 3;
 
   typedef struct packed {
-    logic [RID_W-1:0]      target;
-    logic [PORT_W-1:0]     egress;
-    logic [VC_W-1:0]       vc;
+    logic [3:0]            format;
+    logic [3:0]            egress;
+    logic                  vc;
+    logic [LEVEL_W-1:0]    level;
     logic [INTERVAL_W-1:0] hold;
+  } notice_payload_t;
+
+  typedef struct packed {
+    logic [RID_W-1:0]  target;
+    notice_payload_t   payload;
   } notice_fields_t;
 
   logic           [     SUM_W-1:0] depth_r         [ NUM_PORTS] [NUM_VCS];
@@ -63,6 +74,8 @@ module ins_cong
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            chosen_valid_r;
   logic           [    PORT_W-1:0] chosen_egress_r;
+  logic           [   LEVEL_W-1:0] sample_level    [ NUM_PORTS];
+  logic           [   LEVEL_W-1:0] chosen_level_r;
   logic           [   TARGETS-1:0] target_valid_r;
   logic           [     RID_W-1:0] target_rid_r    [   TARGETS];
   logic           [INTERVAL_W-1:0] target_age_r    [   TARGETS];
@@ -81,6 +94,10 @@ module ins_cong
   logic           [ NUM_PORTS-1:0] peer_event_r;
   logic           [ NUM_PORTS-1:0] peer_active_r;
   logic                            peer_ours;
+  logic                            peer_routed;
+  logic           [    PORT_W-1:0] peer_port;
+  logic           [           3:0] peer_format;
+  logic           [INTERVAL_W-1:0] peer_hold;
 
   // Add the reorder-buffer and output-queue depths
   always_ff @(posedge i_clk) begin
@@ -199,9 +216,20 @@ module ins_cong
     end
   end
 
+  // Report the depth in steps of eight cells, saturating
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [SUM_W-LEVEL_SHIFT-1:0] steps;
+      steps = depth_r[e][sample_r[e].vc][SUM_W-1:LEVEL_SHIFT];
+      sample_level[e] = (steps > (SUM_W - LEVEL_SHIFT)'({LEVEL_W{1'b1}})) ?
+          {LEVEL_W{1'b1}} : LEVEL_W'(steps);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     chosen_r <= sample_r[candidate_idx];
     chosen_egress_r <= PORT_W'(candidate_idx);
+    chosen_level_r <= sample_level[candidate_idx];
   end
 
   // Skip a requester notified within the interval, and keep the global spacing
@@ -266,9 +294,13 @@ module ins_cong
     if (send) begin
       out_r[chosen_r.src[SRC_IDX_W-1:0]] <= '{
           target: chosen_r.rid,
-          egress: chosen_egress_r,
-          vc: chosen_r.vc,
-          hold: i_cfg.notice_interval
+          payload: '{
+              format: NOTICE_FORMAT,
+              egress: 4'(chosen_egress_r),
+              vc: chosen_r.vc,
+              level: chosen_level_r,
+              hold: i_cfg.notice_interval
+          }
       };
     end
   end
@@ -280,19 +312,32 @@ module ins_cong
       o_local_tlp[p].valid = out_valid_r[p];
       o_local_tlp[p].cls = CLS_P;
       o_local_tlp[p].dwords = NOTICE_DWORDS;
-      o_local_tlp[p].data[31:0] = {3'b001, 5'b10010, 24'd0};
-      o_local_tlp[p].data[63:32] = {16'h0000, 8'h00, VDM_TYPE1_CODE};
+      o_local_tlp[p].data[31:0] = {FMT_4DW, TYPE_MSG, ROUTE_ID, 24'd0};
+      o_local_tlp[p].data[63:32] = {i_bridge[p].id, 8'h00, VDM_TYPE1_CODE};
       o_local_tlp[p].data[95:64] = {out_r[p].target, i_cfg.notice_vendor_id};
-      o_local_tlp[p].data[127:96] = {
-        NOTICE_FORMAT, out_r[p].egress, out_r[p].vc, 3'b000, out_r[p].hold
-      };
+      o_local_tlp[p].data[127:96] = out_r[p].payload;
     end
   end
 
-  // Terminate peer notices and hold their ports congested
-  assign peer_ours = i_notice.valid && (int'(i_notice.port) < NUM_PORTS) &&
+  // Terminate notices routed by ID to a bridge, or locally on an inter-switch port
+  assign peer_port = i_notice.port;
+  assign peer_format = i_notice.data[127:124];
+  assign peer_hold = i_notice.data[111:96];
+
+  always_comb begin
+    peer_routed = 1'b0;
+    if (i_notice.data[31:29] == FMT_4DW && i_notice.data[28:27] == TYPE_MSG) begin
+      if (i_notice.data[26:24] == ROUTE_ID) begin
+        peer_routed = 1'b1;
+      end else if (i_notice.data[26:24] == ROUTE_LOCAL) begin
+        peer_routed = i_cfg.role[peer_port] == ROLE_ISW;
+      end
+    end
+  end
+
+  assign peer_ours = i_notice.valid && (int'(peer_port) < NUM_PORTS) && peer_routed &&
                      (i_notice.data[79:64] == i_cfg.notice_vendor_id) &&
-                     (i_notice.data[127:120] == NOTICE_FORMAT);
+                     (peer_format == NOTICE_FORMAT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,10 +348,10 @@ module ins_cong
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        peer_event_r[p] <= peer_ours && (i_notice.port == PORT_W'(unsigned'(p)));
-        if (peer_ours && (i_notice.port == PORT_W'(unsigned'(p)))) begin
-          peer_hold_r[p]   <= i_notice.data[111:96];
-          peer_active_r[p] <= (i_notice.data[111:96] != '0);
+        peer_event_r[p] <= peer_ours && (peer_port == PORT_W'(unsigned'(p)));
+        if (peer_ours && (peer_port == PORT_W'(unsigned'(p)))) begin
+          peer_hold_r[p]   <= peer_hold;
+          peer_active_r[p] <= (peer_hold != '0);
         end else if (peer_hold_r[p] != '0) begin
           peer_hold_r[p]   <= peer_hold_r[p] - 1'b1;
           peer_active_r[p] <= (peer_hold_r[p] != INTERVAL_W'(1));

@@ -30,6 +30,11 @@ module ins_mgmt
     input logic         [NUM_PLANES-1:0] i_plane_disabled_event,
     input logic                          i_disable_refused_event,
     input logic         [ NUM_PORTS-1:0] i_notice_event,
+    // A terminated peer notice raises its port's event a cycle after it is here; only its
+    // payload dword is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input notice_t                       i_notice               = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input err_log_t                      i_err_log,
     input stat_t                         i_rx_stat              [ NUM_PORTS],
     input stat_t                         i_tx_stat              [ NUM_PORTS]
@@ -81,8 +86,10 @@ module ins_mgmt
   localparam int LOG_ENTRY_W = PORT_W + 3 + HDR_W;
   localparam int OVERFLOW_W = 16;
   localparam int STAT_W = 32;
-  localparam int STAT_COUNTERS = 6;
-  localparam logic [2:0] STAT_WORD[STAT_COUNTERS] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6};
+  localparam int STAT_COUNTERS = 7;
+  localparam int PEER_COUNTER = 6;
+  localparam logic [2:0] STAT_WORD[STAT_COUNTERS] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6, 3'd3};
+  localparam logic [2:0] PEER_LAST_WORD = 3'd7;
   localparam int EVENT_PEER_LSB = 16;
 
   // Event bit positions
@@ -201,6 +208,10 @@ module ins_mgmt
   logic [     PORT_W-1:0] stat_port;
   logic [            2:0] stat_word;
 
+  // Peer notices
+  logic [           31:0] notice_payload_r;
+  logic [           31:0] peer_last_r       [NUM_PORTS];
+
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] new_value,
                                                   input logic [APB_DATA_W-1:0] mask);
@@ -263,8 +274,7 @@ module ins_mgmt
     if (i_paddr[1:0] != 2'b00) begin
       read_hit = 1'b0;
     end else if (i_paddr[15:12] == STATS_PAGE) begin
-      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
-                 (stat_word != 3'd3) && (stat_word != 3'd7);
+      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT);
       stat_hit = read_hit;
     end else begin
       case (i_paddr)
@@ -336,6 +346,10 @@ module ins_mgmt
           stat_carry = count_carry[p][c];
           stat_full  = count_full[p][c];
         end
+      end
+      if (stat_port == PORT_W'($unsigned(p)) && stat_word == PEER_LAST_WORD) begin
+        stat_low  = peer_last_r[p][15:0];
+        stat_high = peer_last_r[p][31:16];
       end
     end
   end
@@ -526,11 +540,12 @@ module ins_mgmt
     assign increment[3] = 8'(tx_in_r.tlps);
     assign increment[4] = tx_in_r.dwords;
     assign increment[5] = 8'(tx_in_r.drops);
+    assign increment[PEER_COUNTER] = 8'(i_notice_event[p]);
 
     // Saturate the drop counters and let the others wrap
     for (genvar c = 0; c < STAT_COUNTERS; c++) begin : g_counter
       ins_mgmt_counter #(
-          .SATURATE(c == 2 || c == 5),
+          .SATURATE(c == 2 || c == 5 || c == PEER_COUNTER),
           .INC_W   (8)
       ) u_counter (
           .i_clk      (i_clk),
@@ -542,6 +557,29 @@ module ins_mgmt
           .o_carry    (count_carry[p][c]),
           .o_full     (count_full[p][c])
       );
+    end
+  end
+
+  // Latch dword 3 of the last peer notice of each port
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      notice_payload_r <= '0;
+    end else if (i_notice.valid) begin
+      notice_payload_r <= i_notice.data[127:96];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n || stats_clear) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        peer_last_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_notice_event[p]) begin
+          peer_last_r[p] <= notice_payload_r;
+        end
+      end
     end
   end
 

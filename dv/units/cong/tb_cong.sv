@@ -14,6 +14,8 @@ module tb_cong
     input logic [       15:0] i_notice_interval,
     input logic [       15:0] i_notice_global_interval,
     input logic [       15:0] i_notice_vendor_id,
+    input logic [2*NUM_PORTS-1:0] i_role,
+    input logic [NUM_PORTS*RID_W-1:0] i_bridge_id,
 
     // Depths, egress-major then VC
     input logic [NUM_PORTS*NUM_VCS*DEPTH_W-1:0] i_reseq_depth,
@@ -57,10 +59,16 @@ module tb_cong
     cfg.notice_interval        = i_notice_interval;
     cfg.notice_global_interval = i_notice_global_interval;
     cfg.notice_vendor_id       = i_notice_vendor_id;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.role[p] = port_role_e'(i_role[2*p+:2]);
+    end
   end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_port
-    assign bridge[e] = '0;
+    always_comb begin
+      bridge[e]    = '0;
+      bridge[e].id = i_bridge_id[e*RID_W+:RID_W];
+    end
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       assign reseq_depth[e][v] = i_reseq_depth[(e*NUM_VCS+v)*DEPTH_W+:DEPTH_W];
       assign tx_depth[e][v]    = i_tx_depth[(e*NUM_VCS+v)*DEPTH_W+:DEPTH_W];

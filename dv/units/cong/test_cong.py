@@ -13,7 +13,9 @@ TARGETS = 8
 DEPTH_W = 10
 WAIT_W = 5
 VENDOR = 0x1D5E
-NOTICE_FORMAT = 0x01
+NOTICE_FORMAT = 0x1
+ROLE_DOWN, ROLE_UP, ROLE_ISW = 0, 1, 2
+ROUTE_ID, ROUTE_LOCAL = 0b010, 0b100
 
 
 def next_state(state, level, threshold, hysteresis):
@@ -24,12 +26,29 @@ def next_state(state, level, threshold, hysteresis):
     return not (level == 0 or level + hysteresis < threshold)
 
 
-def notice_data(target, egress, vc, hold, vendor):
-    dw0 = (0b001 << 29) | (0b10010 << 24)
-    dw1 = 0x7F
+def notice_level(depth):
+    return min(depth >> 3, 127)
+
+
+def notice_data(target, egress, vc, hold, vendor, level=0, requester=0, route=ROUTE_ID):
+    dw0 = (0b001 << 29) | (0b10 << 27) | (route << 24)
+    dw1 = (requester << 16) | 0x7F
     dw2 = (target << 16) | vendor
-    dw3 = (NOTICE_FORMAT << 24) | (egress << 20) | (vc << 19) | hold
+    dw3 = (NOTICE_FORMAT << 28) | (egress << 24) | (vc << 23) | (level << 16) | hold
     return dw0 | (dw1 << 32) | (dw2 << 64) | (dw3 << 96)
+
+
+def peer_accepted(notice, cfg):
+    """A notice is ours when routed by ID, or locally on an inter-switch port, with our vendor and format."""
+    port, data = notice
+    if data >> 29 & 0b111 != 0b001 or data >> 27 & 0b11 != 0b10:
+        return False
+    route = data >> 24 & 0b111
+    if route == ROUTE_LOCAL:
+        routed = cfg["roles"][port] == ROLE_ISW
+    else:
+        routed = route == ROUTE_ID
+    return routed and data >> 64 & 0xFFFF == cfg["vendor"] and data >> 124 & 0xF == NOTICE_FORMAT
 
 
 class CongModel:
@@ -72,11 +91,15 @@ class CongModel:
         idx = self.arbitrate(candidates)
         send = None
         if self.chosen is not None:
-            egress, (src, vc, rid) = self.chosen
+            egress, (src, vc, rid), level = self.chosen
             recent = any(self.targets[t] == rid and self.ages[t] for t in range(TARGETS))
             if not recent and self.global_wait == 0 and self.out[src] is None:
-                send = (src, notice_data(rid, egress, vc, cfg["interval"], cfg["vendor"]), rid)
-        self.chosen = (idx, self.sample[idx]) if idx is not None else None
+                send = (src, notice_data(rid, egress, vc, cfg["interval"], cfg["vendor"], level,
+                                         cfg["ids"][src]), rid)
+        self.chosen = None
+        if idx is not None:
+            level = notice_level(self.depth[idx][self.sample[idx][1]])
+            self.chosen = (idx, self.sample[idx], level)
         # Clock edge
         for t in range(TARGETS):
             if self.ages[t]:
@@ -106,8 +129,7 @@ class CongModel:
                                              cfg["flag_hys"])
         self.depth = [[reseq[e][v] + tx[e][v] for v in range(VCS)] for e in range(PORTS)]
         self.sample = list(samples)
-        ours = notice is not None and notice[1] >> 64 & 0xFFFF == cfg["vendor"] and \
-            notice[1] >> 120 & 0xFF == NOTICE_FORMAT
+        ours = notice is not None and peer_accepted(notice, cfg)
         for p in range(PORTS):
             hit = ours and notice[0] == p
             self.peer_event[p] = hit
@@ -130,7 +152,9 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = CongModel()
         self.cfg = {"threshold": 100, "hysteresis": 20, "flag": 6, "flag_hys": 2, "interval": 0,
-                    "global": 0, "vendor": VENDOR}
+                    "global": 0, "vendor": VENDOR,
+                    "roles": [ROLE_UP] + [self.rng.choice((ROLE_DOWN, ROLE_ISW)) for _ in range(PORTS - 1)],
+                    "ids": [self.rng.getrandbits(16) for _ in range(PORTS)]}
         self.reseq = [[0] * VCS for _ in range(PORTS)]
         self.tx = [[0] * VCS for _ in range(PORTS)]
         self.waiting = [[0] * PORTS for _ in range(PLANES)]
@@ -159,6 +183,8 @@ class Bench:
         dut.i_notice_interval.value = cfg["interval"]
         dut.i_notice_global_interval.value = cfg["global"]
         dut.i_notice_vendor_id.value = cfg["vendor"]
+        dut.i_role.value = pack(cfg["roles"], 2)
+        dut.i_bridge_id.value = pack(cfg["ids"], 16)
         dut.i_reseq_depth.value = pack([d for row in self.reseq for d in row], DEPTH_W)
         dut.i_tx_depth.value = pack([d for row in self.tx for d in row], DEPTH_W)
         dut.i_waiting.value = pack([w for row in self.waiting for w in row], WAIT_W)
@@ -327,4 +353,71 @@ async def peer_notice(dut):
         await b.step(samples, [1] * PORTS)
     dut._log.info("%d notices sent toward requesters of the reported port", b.notices)
     assert b.notices >= 1
+    check_assertions()
+
+
+@cocotb.test()
+async def peer_routing(dut):
+    """Notices are terminated when routed by ID, or locally on an inter-switch port only."""
+    b = await start(dut)
+    b.cfg.update(threshold=400, interval=0, roles=[ROLE_UP, ROLE_DOWN, ROLE_ISW] + [ROLE_DOWN] * (PORTS - 3))
+    hold = 30
+    cases = [
+        ("ID-routed on a downstream port", 1, ROUTE_ID, VENDOR, True),
+        ("local on an inter-switch port", 2, ROUTE_LOCAL, VENDOR, True),
+        ("local on a downstream port", 1, ROUTE_LOCAL, VENDOR, False),
+        ("local on the upstream port", 0, ROUTE_LOCAL, VENDOR, False),
+        ("ID-routed with a foreign vendor ID", 2, ROUTE_ID, VENDOR ^ 0x100, False),
+        ("routed to the root", 2, 0b000, VENDOR, False),
+    ]
+    for label, port, route, vendor, expect in cases:
+        payload = notice_data(0x0A0B, 5, 1, hold, vendor, level=17, requester=0x0300, route=route)
+        await b.step([None] * PORTS, [1] * PORTS, notice=(port, payload))
+        await b.step([None] * PORTS, [1] * PORTS)
+        seen = (int(dut.o_notice_event.value) >> port) & 1
+        sent = b.notices
+        for _ in range(hold + 10):
+            samples = [None] * PORTS
+            samples[port] = (6, 0, 0x2222)
+            await b.step(samples, [1] * PORTS)
+        told = b.notices - sent
+        dut._log.info("peer notice %s: event %d, %d notices to requesters sending to port %d",
+                      label, seen, told, port)
+        assert seen == int(expect), f"{label}: event {seen}"
+        assert (told > 0) == expect, f"{label}: {told} notices"
+    check_assertions()
+
+
+@cocotb.test()
+async def notice_contents(dut):
+    """Requester ID of the bridge the notice leaves by, destination, vendor, level and hold."""
+    b = await start(dut)
+    b.cfg.update(threshold=64, hysteresis=8, interval=300, **{"global": 0})
+    b.cfg["ids"] = [(0x41 << 8) if p == 0 else (0x42 << 8) | (p << 3) for p in range(PORTS)]
+    for depth, src in ((70, 0), (300, 3), (1000, 12), (1023 + 500, 7)):
+        for e in range(PORTS):
+            b.reseq[e] = [0, 0]
+            b.tx[e] = [0, 0]
+        b.reseq[9][1] = min(depth, 1023)
+        b.tx[9][1] = max(0, depth - 1023)
+        for _ in range(4):
+            await b.step([None] * PORTS, [0] * PORTS)
+        samples = [None] * PORTS
+        samples[9] = (src, 1, 0x1000 + depth)
+        got = None
+        for _ in range(8):
+            await b.step(samples, [0] * PORTS)
+            samples = [None] * PORTS
+            if int(dut.o_local_valid.value) >> src & 1:
+                data_bits = str(dut.o_local_data.value)
+                top = len(data_bits) - 256 * src
+                got = int(data_bits[top - 128:top], 2)
+                break
+        assert got is not None, f"no notice for depth {depth}"
+        dut._log.info("depth %d from port %d: requester %04x, destination %04x, dword 3 %08x",
+                      depth, src, got >> 48 & 0xFFFF, got >> 80 & 0xFFFF, got >> 96)
+        assert got >> 48 & 0xFFFF == b.cfg["ids"][src]
+        assert got >> 80 & 0xFFFF == 0x1000 + depth
+        assert got >> 112 & 0x7F == min(depth >> 3, 127)
+        await b.step([None] * PORTS, [1] * PORTS)
     check_assertions()

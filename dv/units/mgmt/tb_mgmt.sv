@@ -24,6 +24,9 @@ module tb_mgmt
     input  logic [       NUM_PLANES-1:0] i_plane_disabled_event,
     input  logic                         i_disable_refused_event,
     input  logic [        NUM_PORTS-1:0] i_notice_event,
+    input  logic                         i_notice_valid,
+    input  logic [           PORT_W-1:0] i_notice_port,
+    input  logic [                 31:0] i_notice_payload,
     input  logic                         i_err_valid,
     input  logic [           PORT_W-1:0] i_err_port,
     input  logic [                  2:0] i_err_kind,
@@ -35,6 +38,7 @@ module tb_mgmt
   mgmt_cfg_t    cfg;
   plane_state_e plane_state[NUM_PLANES];
   err_log_t     err_log;
+  notice_t      notice;
   stat_t        rx_stat    [ NUM_PORTS];
   stat_t        tx_stat    [ NUM_PORTS];
 
@@ -53,6 +57,13 @@ module tb_mgmt
   assign err_log.kind  = err_kind_e'(i_err_kind);
   assign err_log.hdr   = i_err_hdr;
   assign o_cfg_bits    = cfg;
+
+  always_comb begin
+    notice             = '0;
+    notice.valid       = i_notice_valid;
+    notice.port        = i_notice_port;
+    notice.data[127:96] = i_notice_payload;
+  end
 
   ins_mgmt #(
       .NUM_PORTS (NUM_PORTS),
@@ -77,6 +88,7 @@ module tb_mgmt
       .i_plane_disabled_event (i_plane_disabled_event),
       .i_disable_refused_event(i_disable_refused_event),
       .i_notice_event         (i_notice_event),
+      .i_notice               (notice),
       .i_err_log              (err_log),
       .i_rx_stat              (rx_stat),
       .i_tx_stat              (tx_stat)

@@ -55,7 +55,8 @@ REGISTERS = [
 ]
 REG = {name: (offset, access, reset, mask) for name, offset, access, reset, mask in REGISTERS}
 STAT_WORDS = {0x00: "rx_tlps", 0x04: "rx_dwords", 0x08: "rx_drops",
-              0x10: "tx_tlps", 0x14: "tx_dwords", 0x18: "tx_drops"}
+              0x10: "tx_tlps", 0x14: "tx_dwords", 0x18: "tx_drops",
+              0x0C: "peer_notices", 0x1C: "peer_last"}
 
 # Settings record fields, most significant first
 CFG_FIELDS = [
@@ -112,6 +113,9 @@ class Bench:
         dut.i_plane_disabled_event.value = 0
         dut.i_disable_refused_event.value = 0
         dut.i_notice_event.value = 0
+        dut.i_notice_valid.value = 0
+        dut.i_notice_port.value = 0
+        dut.i_notice_payload.value = 0
         dut.i_err_valid.value = 0
         dut.i_err_port.value = 0
         dut.i_err_kind.value = 0
@@ -213,7 +217,7 @@ async def undefined_addresses(dut):
     bench = await start(dut)
     rng = random.Random(11)
     defined = {offset for _, offset, _, _, _ in REGISTERS}
-    probes = [0x000C, 0x001C, 0x0090, 0x00C4, 0x00E4, 0x0FFC, 0x100C, 0x101C,
+    probes = [0x000C, 0x001C, 0x0090, 0x00C4, 0x00E4, 0x0FFC, 0x1200 + 0x0C, 0x1E1C,
               0x1000 + 0x20 * NUM_PORTS, 0x1200, 0x2000, 0xFFFC, 0x0001, 0x0012, 0x1003]
     while len(probes) < 60:
         offset = rng.randrange(0, 0x10000)
@@ -434,9 +438,24 @@ async def statistics(dut):
     rng = random.Random(53)
     model = bench.stats
 
+    event = [0]
+
     async def drive(cycles):
         for _ in range(cycles):
             await FallingEdge(dut.i_clk)
+            # A terminated peer notice raises its port's event in the cycle after it is seen
+            dut.i_notice_event.value = event[0]
+            event[0] = 0
+            dut.i_notice_valid.value = 0
+            if rng.random() < 0.2:
+                port = rng.randrange(NUM_PORTS)
+                payload = rng.getrandbits(32)
+                dut.i_notice_valid.value = 1
+                dut.i_notice_port.value = port
+                dut.i_notice_payload.value = payload
+                event[0] = 1 << port
+                model[port]["peer_notices"] += 1
+                model[port]["peer_last"] = payload
             rx_bits = 0
             tx_bits = 0
             for port in range(NUM_PORTS):
@@ -455,12 +474,18 @@ async def statistics(dut):
         await FallingEdge(dut.i_clk)
         dut.i_rx_stat_bits.value = 0
         dut.i_tx_stat_bits.value = 0
+        dut.i_notice_valid.value = 0
+        dut.i_notice_event.value = event[0]
+        event[0] = 0
+        await FallingEdge(dut.i_clk)
+        dut.i_notice_event.value = 0
 
     async def check(what):
         for port in range(NUM_PORTS):
             for word, name in STAT_WORDS.items():
                 expected = model[port][name]
-                expected = min(expected, 0xFFFFFFFF) if "drops" in name else expected & 0xFFFFFFFF
+                saturate = "drops" in name or name == "peer_notices"
+                expected = min(expected, 0xFFFFFFFF) if saturate else expected & 0xFFFFFFFF
                 await bench.expect(0x1000 + 0x20 * port + word, expected,
                                    f"{what}: port {port} {name}")
 
@@ -695,4 +720,5 @@ async def c_header_offsets(dut):
     assert defines["EVENT_LOG_OVERFLOW_MASK"] == 1 << 6
     assert defines["ERRLOG_INFO_PORT_MASK"] == 0xF00 and defines["ERRLOG_INFO_KIND_MASK"] == 0x70000
     assert defines["STATS_TX_DROPS"] == 0x18
+    assert defines["STATS_PEER_NOTICES"] == 0x0C and defines["STATS_PEER_LAST"] == 0x1C
     dut._log.info("%d header offsets agree with the register map", len(REGISTERS) - 4)
