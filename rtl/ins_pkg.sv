@@ -213,6 +213,11 @@ package ins_pkg;
     logic [SEQ_W-1:0] seq;
   } resv_rsp_t;
 
+  // Request sources of ins_cfg
+  localparam logic [1:0] CFG_SRC_NP = 2'd0;
+  localparam logic [1:0] CFG_SRC_P = 2'd1;
+  localparam logic [1:0] CFG_SRC_UR = 2'd2;
+
   // Switch-generated TLP of one cell, into an ins_tx local queue
   typedef struct packed {
     logic              valid;

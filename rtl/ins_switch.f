@@ -36,6 +36,8 @@ rtl/bal/ins_bal_plan.sv
 rtl/bal/ins_bal.sv
 rtl/cfg/ins_cfg_bridge.sv
 rtl/cfg/ins_cfg_err.sv
+rtl/cfg/ins_cfg_arb.sv
+rtl/cfg/ins_cfg_out.sv
 rtl/cfg/ins_cfg.sv
 rtl/cong/ins_cong.sv
 rtl/mgmt/ins_mgmt_counter.sv

@@ -174,7 +174,18 @@ Every bridge implements the first 256 bytes of configuration space. Dwords not i
      - 0
      - Data (15:0).
 
-``o_bridge`` carries the bus numbers, windows, Memory Space and Bus Master Enables and Max_Payload_Size of every bridge. It changes in the cycle after the completing write.
+``o_bridge`` carries the bridge ID (``id``, as given under Bridge identity), the bus numbers, windows, Memory Space and Bus Master Enables and Max_Payload_Size of every bridge. It changes in the cycle after the completing write. ``ins_cong`` takes the ID as the Requester ID of the congestion notices that leave by that port.
+
+Structure
+---------
+
+The unit is split over five modules. ``ins_cfg`` holds the port roles, the
+bridge IDs, the decode and access stages and the resets, and instantiates the
+others: ``ins_cfg_bridge`` (one configuration space per port),
+``ins_cfg_err`` (error status, messages and log entries), ``ins_cfg_arb``
+(the choice of the next local request and the completion slot reservation)
+and ``ins_cfg_out`` (the completion slots, the posted slot with PME_TO_Ack,
+error messages and MSI, and the presentation on ``o_local_tlp``).
 
 Local queues
 ------------

@@ -10,7 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 # Port count of the harness, 16 unless the run sets NUM_PORTS for a smaller build
 NUM_PORTS = int(os.environ.get("NUM_PORTS", "16"))
 CELL_W = 256
-BRIDGE_W = 141
+BRIDGE_W = 157
 CLS_P, CLS_NP, CLS_CPL = 0, 1, 2
 ROLE_DOWN, ROLE_UP, ROLE_ISW = 0, 1, 2
 ERR_MALFORMED, ERR_OVERFLOW, ERR_UR, ERR_UNEXP_CPL, ERR_POISONED = 1, 2, 3, 4, 5
@@ -334,7 +334,7 @@ class Bench:
         bits = (int(self.dut.o_bridge_bits.value) >> (BRIDGE_W * port)) & ((1 << BRIDGE_W) - 1)
         fields = {}
         shift = BRIDGE_W
-        for name, width in (("pri_bus", 8), ("sec_bus", 8), ("sub_bus", 8), ("mem_base", 12),
+        for name, width in (("id", 16), ("pri_bus", 8), ("sec_bus", 8), ("sub_bus", 8), ("mem_base", 12),
                             ("mem_limit", 12), ("pref_base", 44), ("pref_limit", 44),
                             ("mem_en", 1), ("bus_master_en", 1), ("mps", 3)):
             shift -= width

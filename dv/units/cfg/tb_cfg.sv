@@ -13,7 +13,7 @@ module tb_cfg
     input  logic [      6*NUM_PORTS-1:0] i_link_width_bits,
     output logic [        NUM_PORTS-1:0] o_link_disable,
     output logic [        NUM_PORTS-1:0] o_hot_reset,
-    output logic [    141*NUM_PORTS-1:0] o_bridge_bits,
+    output logic [    157*NUM_PORTS-1:0] o_bridge_bits,
     input  logic [        NUM_PORTS-1:0] i_p_valid,
     input  logic [      2*NUM_PORTS-1:0] i_p_cls,
     input  logic [ CELL_W*NUM_PORTS-1:0] i_p_data,
@@ -70,7 +70,7 @@ module tb_cfg
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign link_speed[p]                = i_link_speed_bits[4*p+:4];
     assign link_width[p]                = i_link_width_bits[6*p+:6];
-    assign o_bridge_bits[141*p+:141]    = bridge[p];
+    assign o_bridge_bits[157*p+:157]    = bridge[p];
     assign local_p[p].valid             = i_p_valid[p];
     assign local_p[p].cls               = tlp_class_e'(i_p_cls[2*p+:2]);
     assign local_p[p].ur                = 1'b0;

@@ -100,6 +100,8 @@ async def enumeration(dut):
     bus = 2
     for port in range(NUM_PORTS):
         state = bench.bridge_state(port)
+        expect_id = bench.bridge_id(port)
+        assert state["id"] == expect_id, f"bridge {port} ID {state['id']:#06x}, expected {expect_id:#06x}"
         if port == up:
             assert state["sec_bus"] == 1 and state["sub_bus"] == 1 + NUM_PORTS - 1
             assert state["mem_base"] == 0x800 and state["mem_limit"] == 0x80F
