@@ -50,8 +50,11 @@ the next would need some TLP to be granted before itself, so the plane cannot
 deadlock.
 
 A port is eligible for a new TLP when its queue is empty, or holds one TLP with
-at most ``LOOKAHEAD`` (5) cells left. The count includes the grant being issued
-in the same cycle and any TLP that finishes in it.
+at most ``LOOKAHEAD`` (5) cells left. The count includes the decision being
+issued in the same cycle and any TLP that finishes in it. A decision counts
+even when it is dropped at issue (below), which costs the port at most one
+cycle of eligibility and keeps the request, enable and reset inputs out of the
+eligibility logic, because that logic feeds the matcher's second stage.
 
 Matcher
 -------
@@ -193,8 +196,9 @@ cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
 flight. Every test drains the plane and checks that every TLP was delivered.
-The tests run with 16 ports under ``make test``. They also pass at 4 ports
-(``-GNUM_PORTS=4``), which was run on Verilator.
+The tests run with 16 ports under ``make test``. They passed at 4 ports
+(``-GNUM_PORTS=4``) on Verilator before the output credits were added, and
+that size has not been run since.
 
 ========================== =========================================================================
 Test                       What it checks
@@ -224,12 +228,12 @@ Case                                            Result
 =============================================== ===================================
 Permutation of 9-cell streams                   1.00 cells per cycle on every output
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
-Uniform outputs, every input saturated, 9 cells 0.92 cells per cycle per output
+Uniform outputs, every input saturated, 9 cells 0.91 cells per cycle per output
 Review case, worst wait                         73 cycles
 Review case, credits every third cycle, worst   91 cycles
-Sixteen inputs on one output, longest wait      124 cycles
+Sixteen inputs on one output, longest wait      126 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
-One-cell TLPs, one output per input             1 grant per cycle per input
+One-cell TLPs, one output per input             598 grants in 600 cycles per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
 =============================================== ===================================
 

@@ -56,6 +56,10 @@ module ins_plane
   logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
   logic  [NUM_PORTS-1:0] has_credit;
   logic  [NUM_PORTS-1:0] out_connected;
+  logic  [    IDX_W-1:0] out_src          [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] out_grant;
+  logic  [    IDX_W-1:0] out_grant_src    [NUM_PORTS];
+  logic  [ NCELLS_W-1:0] out_grant_cells  [NUM_PORTS];
   logic  [NUM_PORTS-1:0] take;
   logic  [NUM_PORTS-1:0] finish;
   logic  [NUM_PORTS-1:0] out_take;
@@ -72,6 +76,7 @@ module ins_plane
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
   logic  [NUM_PORTS-1:0] issue;
+  logic  [NUM_PORTS-1:0] decision;
   logic                  match_pending;
   logic                  xbar_busy;
 
@@ -88,12 +93,13 @@ module ins_plane
       take[i] = sending[i] && i_cell[i].valid;
       finish[i] = take[i] && i_cell[i].last;
     end
+    // Look from the output side too, with one index step from the output's own slot
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_connected[e] = connected[out_slot_r[e][0].port] &&
-                         (in_dst[out_slot_r[e][0].port] == IDX_W'(e)) &&
-                         (out_count_r[e] != '0);
-      out_take[e] = out_connected[e] && take[out_slot_r[e][0].port];
-      out_finish[e] = out_connected[e] && finish[out_slot_r[e][0].port];
+      out_src[e] = out_slot_r[e][0].port;
+      out_connected[e] = (out_count_r[e] != '0) && (in_count_r[out_src[e]] != '0) &&
+                         (in_slot_r[out_src[e]][0].port == IDX_W'(e));
+      out_take[e] = out_connected[e] && has_credit[e] && i_cell[out_src[e]].valid;
+      out_finish[e] = out_take[e] && i_cell[out_src[e]].last;
     end
   end
 
@@ -127,7 +133,9 @@ module ins_plane
     end
   end
 
-  // Decide which ports can take another TLP, counting this cycle's grants and finished TLPs
+  // Decide which ports can take another TLP, counting this cycle's grants and finished TLPs.
+  // Eligibility counts every registered decision as a grant, also one dropped at issue, so
+  // that the request, enable and reset inputs reach the matcher through one AND only.
   always_comb begin
     logic [NCELLS_W-1:0] left_after;
     for (int e = 0; e < NUM_PORTS; e++) begin
@@ -136,18 +144,22 @@ module ins_plane
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       granted_cells[i] = i_req_cells[i][grant_idx[i]];
-      if (o_grant[i]) begin
-        out_granted[grant_idx[i]]       = 1'b1;
-        out_granted_cells[grant_idx[i]] = granted_cells[i];
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (decision[i] && grant_idx[i] == IDX_W'(e)) begin
+          out_granted[e]       = 1'b1;
+          out_granted_cells[e] = out_granted_cells[e] | granted_cells[i];
+        end
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_after[i] = in_count_r[i] - COUNT_W'(finish[i]);
       left_after  = finish[i] ? in_slot_r[i][1].ncells : in_left_r[i];
       if (in_after[i] == '0) begin
-        in_eligible[i] = !o_grant[i] || (granted_cells[i] <= NCELLS_W'(LOOKAHEAD));
+        in_eligible[i] = !decision[i] || (granted_cells[i] <= NCELLS_W'(LOOKAHEAD));
       end else begin
-        in_eligible[i] = (in_after[i] == COUNT_W'(1)) && !o_grant[i] &&
+        in_eligible[i] = (in_after[i] == COUNT_W'(1)) && !decision[i] &&
                          (left_after <= NCELLS_W'(LOOKAHEAD));
       end
     end
@@ -166,7 +178,7 @@ module ins_plane
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] others;
       cand[i] = in_eligible[i] ? (i_req[i] & out_eligible & claim_mask[i]) : '0;
-      others  = cand[i] & ~(NUM_PORTS'(o_grant[i]) << grant_idx[i]);
+      others  = cand[i] & ~(NUM_PORTS'(decision[i]) << grant_idx[i]);
       if (others != '0) begin
         cand[i] = others;
       end
@@ -193,6 +205,7 @@ module ins_plane
       .i_enable   (i_enable),
       .i_cand     (cand),
       .o_grant    (issue),
+      .o_decision (decision),
       .o_grant_dst(o_grant_dst),
       .o_pending  (match_pending)
   );
@@ -201,6 +214,22 @@ module ins_plane
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       o_grant[i] = issue[i] && i_req[i][grant_idx[i]];
+    end
+  end
+
+  // Gather the grant of each output, at most one, with an AND-OR over the inputs
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_grant[e]       = 1'b0;
+      out_grant_src[e]   = '0;
+      out_grant_cells[e] = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (o_grant[i] && grant_idx[i] == IDX_W'(e)) begin
+          out_grant[e]       = 1'b1;
+          out_grant_src[e]   = out_grant_src[e] | IDX_W'(i);
+          out_grant_cells[e] = out_grant_cells[e] | granted_cells[i];
+        end
+      end
     end
   end
 
@@ -235,17 +264,12 @@ module ins_plane
         out_count_nxt[e]   = out_count_r[e] - 1'b1;
         out_left_nxt[e]    = out_slot_r[e][1].ncells;
       end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (o_grant[i]) begin
-        out_slot_nxt[grant_idx[i]][out_count_nxt[grant_idx[i]][0]] = '{
-            port: IDX_W'(i),
-            ncells: i_req_cells[i][grant_idx[i]]
-        };
-        if (out_count_nxt[grant_idx[i]] == '0) begin
-          out_left_nxt[grant_idx[i]] = i_req_cells[i][grant_idx[i]];
+      if (out_grant[e]) begin
+        out_slot_nxt[e][out_count_nxt[e][0]] = '{port: out_grant_src[e], ncells: out_grant_cells[e]};
+        if (out_count_nxt[e] == '0) begin
+          out_left_nxt[e] = out_grant_cells[e];
         end
-        out_count_nxt[grant_idx[i]] = out_count_nxt[grant_idx[i]] + 1'b1;
+        out_count_nxt[e] = out_count_nxt[e] + 1'b1;
       end
     end
   end
@@ -339,6 +363,9 @@ module ins_plane
     a_last_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[p] |-> i_cell[p].last == (in_left_r[p] == NCELLS_W'(1)));
+    a_sides_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_take[p] == (take[out_src[p]] && in_dst[out_src[p]] == IDX_W'(p)));
     a_credit_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) out_take[p] |-> has_credit[p]);
     a_credit_range :

@@ -12,6 +12,7 @@ module ins_plane_match
     input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
 
     output logic [NUM_PORTS-1:0] o_grant,
+    output logic [NUM_PORTS-1:0] o_decision,
     output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
     output logic                 o_pending
 );
@@ -179,6 +180,7 @@ module ins_plane_match
     o_pending = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       o_grant[i]     = i_rst_n && i_enable && grant_r[i];
+      o_decision[i]  = grant_r[i];
       o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
       o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
