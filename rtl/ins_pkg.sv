@@ -275,6 +275,14 @@ package ins_pkg;
     logic [PORT_W-1:0] port;
     err_kind_e         kind;
     logic [HDR_W-1:0]  hdr;
+  } err_entry_t;
+
+  // Up to one log entry per segment lane a cycle, and the errors that found no room
+  localparam int ERR_LOST_W = 6;
+
+  typedef struct packed {
+    err_entry_t [NUM_SEGS-1:0] entry;
+    logic [ERR_LOST_W-1:0]     lost;
   } err_log_t;
 
   typedef struct packed {

@@ -45,7 +45,7 @@ Ports
      - Type 1 vendor-defined messages to ``ins_cong``, one cycle each.
    * - ``o_err_log``
      - out
-     - Error log entries to ``ins_mgmt``, at most one a cycle.
+     - Error log entries to ``ins_mgmt``, at most one per lane a cycle, and the count of errors that found no room.
 
 The parameters ``VENDOR_ID`` and ``DEVICE_ID`` set the identification of every bridge. They default to 0x0000 and 0x0001, and you must set them to the values assigned to the product. Note that enumeration software takes an ID dword of all zeros for an empty slot, which is why the Device ID default is not 0.
 
@@ -272,7 +272,7 @@ If bridge p requests ERR_NONFATAL or ERR_FATAL with SERR# Enable set, its Signal
 
 Each bridge holds at most one pending message of each severity. Errors that arrive while it is pending are covered by that message. Pending messages are chosen in turn over the bridges, the most severe first within a bridge, and one chosen message waits in a staging register for the posted slot of the upstream port (Msg, routing 000, 4-dword header). A message stops being pending when it is staged, so an error that arrives after that requests a new message.
 
-Every error is also offered to the error log. Each port and lane holds one entry until it is sent on ``o_err_log``. An error that arrives while its holding register is full is not logged, but still sets status and requests messages. Holding registers are sent one a cycle, round-robin over the ports and lane 0 first within a port.
+Every error is also offered to the error log. Each port and lane holds one entry until it is sent on ``o_err_log``. Each lane sends one holding register a cycle, round-robin over the ports, so two entries can leave in one cycle and the two lanes of one port never hold each other up. An error that arrives while its holding register is full and not being sent is not logged, but is added to ``o_err_log.lost`` in the next cycle, and ``ins_mgmt`` counts it as an overflow. It still sets status and requests messages. Every error is therefore either logged or counted.
 
 MSI
 ---
@@ -316,7 +316,7 @@ The unit tests are ``dv/units/cfg/test_cfg.py`` and ``dv/units/cfg/test_cfg_err.
    * - ``ur_completions``
      - 400 UR-marked requests, link-down discards and local completions on all ports under 50% ready, byte count and lower address of memory reads, order within a queue.
    * - ``error_reporting``
-     - 120 random errors under random enables: status bits, messages and their gating through the upstream bridge, log entries, RW1C clearing, and 32 errors in one cycle all logged.
+     - 120 random errors under random enables: status bits, messages and their gating through the upstream bridge, log entries, RW1C clearing, 32 errors in one cycle all logged, and 32 errors in each of four cycles in a row each logged or counted lost, with at least the two lanes' share logged.
    * - ``terminated_messages``
      - PME_TO_Ack gathering with links down and a second round, Set_Slot_Power_Limit capture, vendor-defined notices passed on and other messages dropped.
    * - ``resets_and_link_control``

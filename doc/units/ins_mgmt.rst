@@ -42,7 +42,7 @@ Ports
      - The consumed vendor-defined messages from ``ins_cfg``, as ``ins_cong`` sees them. Dword 3 of the last valid one is held, and is latched into ``PEER_LAST`` of a port when that port's ``i_notice_event`` pulses in the next cycle. Unconnected, it reads as zero.
    * - ``i_err_log``
      - in
-     - At most one error log entry a cycle from ``ins_cfg``.
+     - Up to two error log entries a cycle from ``ins_cfg`` (one per lane), and the number of errors that ``ins_cfg`` could not hold.
    * - ``i_rx_stat``, ``i_tx_stat``
      - in
      - Per port and cycle, the TLPs, dwords and drops counted by ``ins_rx`` and ``ins_tx``.
@@ -78,7 +78,7 @@ A transfer can start in the first cycle after either reset is released.
 Error log and statistics
 ------------------------
 
-The error log is a 16-entry flop FIFO (``ins_fifo``) in the management domain. An entry that arrives when the log is full is counted and lost, unless the same cycle pops an entry, in which case the new entry is written.
+The error log is a 16-entry FIFO of 135-bit entries in flops (2,160 bits, below the 4 kbit from which a table goes into a RAM wrapper) in the management domain. It takes up to two entries a cycle, lane 0 first, so it needs two writes a cycle, which the one-write RAM wrapper does not give. An entry that finds the log full is counted in ``ERRLOG_OVERFLOW``, where a pop in the same cycle makes room first. The lost count from ``ins_cfg`` is added to ``ERRLOG_OVERFLOW`` in the same cycle, and either kind of loss sets ``LOG_OVERFLOW``. The overflow count saturates at 65,535.
 
 The statistics are 112 counters of 32 bits, seven per port (``ins_mgmt_counter``), and a 32-bit ``PEER_LAST`` word per port. The seventh counter, ``PEER_NOTICES``, counts ``i_notice_event`` pulses and saturates like the drop counters. ``i_rx_stat`` and ``i_tx_stat`` are registered first, and each counter adds into its low 16 bits and carries into its high 16 bits one cycle later, so that no 32-bit carry chain sits in one cycle. A read adds the pending carry after the counter is selected, so it always returns the exact count. A drop or peer-notice counter is marked full when its high half would wrap, and then reads 0xFFFFFFFF until it is cleared. ``STATS_CTRL.CLEAR`` clears all of them at once.
 
@@ -103,6 +103,8 @@ The unit test is ``dv/units/mgmt/test_mgmt.py`` on the harness ``tb_mgmt.sv``, w
      - Event pulses, write-1-to-clear with strobes, ``EVENT_PENDING``, ``o_irq``, and a hardware set winning over a clear in the same cycle.
    * - ``error_log``
      - 300 random pushes, pops by ``ERRLOG_HDR3`` and by ``ERRLOG_CTRL``, overflow count and event, overflow clear, pop of an empty log.
+   * - ``error_log_lanes``
+     - 200 cycles of zero, one or two entries a cycle with random lost counts against reads and pops: order, count, overflow sum, and a drain in lane order.
    * - ``statistics``
      - 600 cycles of random counts on every port and random peer notices with their events one cycle later, clear, and wrapping and saturation from counters preloaded near their limits.
    * - ``c_header_offsets``

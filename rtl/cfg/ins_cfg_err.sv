@@ -70,12 +70,14 @@ module ins_cfg_err
   logic      [          1:0] msg_severity;
   logic      [          1:0] msg_severity_r;
   logic      [NUM_PORTS-1:0] bridge_grant;
-  logic      [NUM_PORTS-1:0] port_held;
-  logic      [NUM_PORTS-1:0] port_log_grant;
-  // The one-hot grant is used, the index is not
+  logic      [NUM_PORTS-1:0] lane_held           [NUM_SEGS];
+  logic      [NUM_PORTS-1:0] lane_grant          [NUM_SEGS];
+  logic      [ NUM_SEGS-1:0] lane_any;
+  // The one-hot grants are used, the indices are not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    IDX_W-1:0] hold_idx;
+  logic      [    IDX_W-1:0] lane_idx            [NUM_SEGS];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ NUM_HOLD-1:0] hold_lost;
   logic                      msg_any;
 
   logic      [ NUM_HOLD-1:0] hold_valid_r;
@@ -83,7 +85,6 @@ module ins_cfg_err
   err_kind_e                 hold_kind_r         [NUM_HOLD];
   logic      [    HDR_W-1:0] hold_hdr_r          [NUM_HOLD];
   logic      [ NUM_HOLD-1:0] hold_grant;
-  logic                      hold_any;
   err_log_t                  log_nxt;
   err_log_t                  log_r;
 
@@ -230,10 +231,12 @@ module ins_cfg_err
   assign o_msg_port     = msg_port_r;
   assign o_msg_severity = msg_severity_r;
 
-  // Hold one log entry per port and segment, newer errors are not logged
+  // Hold one log entry per port and segment, and count an error that finds its hold full
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
     localparam int P = h / NUM_SEGS;
     localparam int S = h % NUM_SEGS;
+
+    assign hold_lost[h] = i_err[P][S].valid && hold_valid_r[h] && !hold_grant[h];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -254,47 +257,40 @@ module ins_cfg_err
     end
   end
 
-  // Pick a port round-robin, then its lower segment first
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_held[p] = |hold_valid_r[NUM_SEGS*p+:NUM_SEGS];
-    end
-  end
-
-  ins_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_log_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (port_held),
-      .i_advance  (1'b1),
-      .o_grant    (port_log_grant),
-      .o_grant_idx(hold_idx),
-      .o_valid    (hold_any)
-  );
-
-  always_comb begin
-    hold_grant = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_log_grant[p]) begin
-        if (hold_valid_r[NUM_SEGS*p]) begin
-          hold_grant[NUM_SEGS*p] = 1'b1;
-        end else begin
-          hold_grant[NUM_SEGS*p+1] = 1'b1;
-        end
+  // Drain one hold per segment lane a cycle, each lane round-robin over the ports
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_lane
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        lane_held[s][p]               = hold_valid_r[NUM_SEGS*p+s];
+        hold_grant[NUM_SEGS*p+s]      = lane_grant[s][p];
       end
     end
+
+    ins_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_log_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (lane_held[s]),
+        .i_advance  (1'b1),
+        .o_grant    (lane_grant[s]),
+        .o_grant_idx(lane_idx[s]),
+        .o_valid    (lane_any[s])
+    );
   end
 
-  // Send one entry a cycle
+  // Send the drained entries and the count of lost errors
   always_comb begin
-    log_nxt       = '0;
-    log_nxt.valid = hold_any;
-    for (int h = 0; h < NUM_HOLD; h++) begin
-      if (hold_grant[h]) begin
-        log_nxt.port = hold_port_r[h];
-        log_nxt.kind = hold_kind_r[h];
-        log_nxt.hdr  = hold_hdr_r[h];
+    log_nxt      = '0;
+    log_nxt.lost = ERR_LOST_W'($countones(hold_lost));
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      log_nxt.entry[s].valid = lane_any[s];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (lane_grant[s][p]) begin
+          log_nxt.entry[s].port = hold_port_r[NUM_SEGS*p+s];
+          log_nxt.entry[s].kind = hold_kind_r[NUM_SEGS*p+s];
+          log_nxt.entry[s].hdr  = hold_hdr_r[NUM_SEGS*p+s];
+        end
       end
     end
   end

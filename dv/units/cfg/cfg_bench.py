@@ -184,6 +184,7 @@ class Bench:
         self.out = [deque() for _ in range(NUM_PORTS)]
         self.notices = deque()
         self.log = deque()
+        self.log_lost = 0
         self.ready_chance = [1.0] * NUM_PORTS
         self.errors = deque()
         self.link_up = [1] * NUM_PORTS
@@ -313,9 +314,13 @@ class Bench:
                     assert self.held[port] is None, f"port {port} dropped a presented TLP"
             if int(dut.o_notice_valid.value):
                 self.notices.append((int(dut.o_notice_port.value), to_int(dut.o_notice_data.value)))
-            if int(dut.o_log_valid.value):
-                self.log.append((int(dut.o_log_port.value), int(dut.o_log_kind.value),
-                                 int(dut.o_log_hdr.value)))
+            valid = int(dut.o_log_valid.value)
+            for lane in range(2):
+                if valid >> lane & 1:
+                    self.log.append(((int(dut.o_log_port.value) >> (4 * lane)) & 0xF,
+                                     (int(dut.o_log_kind.value) >> (3 * lane)) & 0x7,
+                                     (to_int(dut.o_log_hdr.value) >> (128 * lane)) & ((1 << 128) - 1)))
+            self.log_lost += int(dut.o_log_lost.value)
             await RisingEdge(dut.i_clk)
             self.cycle += 1
 

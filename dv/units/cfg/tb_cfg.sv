@@ -39,10 +39,11 @@ module tb_cfg
     output logic                         o_notice_valid,
     output logic [           PORT_W-1:0] o_notice_port,
     output logic [           CELL_W-1:0] o_notice_data,
-    output logic                         o_log_valid,
-    output logic [           PORT_W-1:0] o_log_port,
-    output logic [                  2:0] o_log_kind,
-    output logic [            HDR_W-1:0] o_log_hdr
+    output logic [         NUM_SEGS-1:0] o_log_valid,
+    output logic [  NUM_SEGS*PORT_W-1:0] o_log_port,
+    output logic [       NUM_SEGS*3-1:0] o_log_kind,
+    output logic [   NUM_SEGS*HDR_W-1:0] o_log_hdr,
+    output logic [       ERR_LOST_W-1:0] o_log_lost
 );
 
   mgmt_cfg_t         cfg;
@@ -98,10 +99,13 @@ module tb_cfg
   assign o_notice_valid = notice.valid;
   assign o_notice_port  = notice.port;
   assign o_notice_data  = notice.data;
-  assign o_log_valid    = err_log.valid;
-  assign o_log_port     = err_log.port;
-  assign o_log_kind     = err_log.kind;
-  assign o_log_hdr      = err_log.hdr;
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_log
+    assign o_log_valid[s]              = err_log.entry[s].valid;
+    assign o_log_port[s*PORT_W+:PORT_W] = err_log.entry[s].port;
+    assign o_log_kind[s*3+:3]          = err_log.entry[s].kind;
+    assign o_log_hdr[s*HDR_W+:HDR_W]   = err_log.entry[s].hdr;
+  end
+  assign o_log_lost = err_log.lost;
 
   ins_cfg #(
       .NUM_PORTS(NUM_PORTS)

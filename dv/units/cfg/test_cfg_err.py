@@ -196,6 +196,23 @@ async def error_reporting(dut):
     assert got == sorted((p, k, h) for p, _, k, h in entries), "burst of errors not logged"
     dut._log.info("a burst of %d errors was logged in full", len(entries))
 
+    # Errors on every port and segment in four cycles in a row are each logged or counted lost
+    bursts = []
+    for _ in range(4):
+        bursts.append([(port, segment, ERR_POISONED, random_request(rng))
+                       for port in range(NUM_PORTS) for segment in range(2)])
+    log_since = len(bench.log)
+    lost_since = bench.log_lost
+    bench.errors.extend(bursts)
+    await bench.idle(4 * NUM_PORTS + 20)
+    got = list(bench.log)[log_since:]
+    lost = bench.log_lost - lost_since
+    sent = [(p, k, h) for burst in bursts for p, _, k, h in burst]
+    dut._log.info("four bursts of %d errors: %d logged, %d counted lost", len(bursts[0]), len(got), lost)
+    assert len(got) + lost == len(sent), "an error was neither logged nor counted"
+    assert len(set(got)) == len(got) and set(got) <= set(sent), "a logged entry was not sent or doubled"
+    assert len(got) >= len(bursts[0]) + 2 * 3, "fewer entries logged than the two lanes drain"
+
 
 @cocotb.test()
 async def terminated_messages(dut):

@@ -31,6 +31,11 @@ module tb_mgmt
     input  logic [           PORT_W-1:0] i_err_port,
     input  logic [                  2:0] i_err_kind,
     input  logic [            HDR_W-1:0] i_err_hdr,
+    input  logic                         i_err1_valid,
+    input  logic [           PORT_W-1:0] i_err1_port,
+    input  logic [                  2:0] i_err1_kind,
+    input  logic [            HDR_W-1:0] i_err1_hdr,
+    input  logic [       ERR_LOST_W-1:0] i_err_lost,
     input  logic [     12*NUM_PORTS-1:0] i_rx_stat_bits,
     input  logic [     12*NUM_PORTS-1:0] i_tx_stat_bits
 );
@@ -52,10 +57,15 @@ module tb_mgmt
     assign tx_stat[p] = i_tx_stat_bits[12*p+:12];
   end
 
-  assign err_log.valid = i_err_valid;
-  assign err_log.port  = i_err_port;
-  assign err_log.kind  = err_kind_e'(i_err_kind);
-  assign err_log.hdr   = i_err_hdr;
+  assign err_log.entry[0].valid = i_err_valid;
+  assign err_log.entry[0].port  = i_err_port;
+  assign err_log.entry[0].kind  = err_kind_e'(i_err_kind);
+  assign err_log.entry[0].hdr   = i_err_hdr;
+  assign err_log.entry[1].valid = i_err1_valid;
+  assign err_log.entry[1].port  = i_err1_port;
+  assign err_log.entry[1].kind  = err_kind_e'(i_err1_kind);
+  assign err_log.entry[1].hdr   = i_err1_hdr;
+  assign err_log.lost           = i_err_lost;
   assign o_cfg_bits    = cfg;
 
   always_comb begin

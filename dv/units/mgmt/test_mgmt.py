@@ -120,6 +120,11 @@ class Bench:
         dut.i_err_port.value = 0
         dut.i_err_kind.value = 0
         dut.i_err_hdr.value = 0
+        dut.i_err1_valid.value = 0
+        dut.i_err1_port.value = 0
+        dut.i_err1_kind.value = 0
+        dut.i_err1_hdr.value = 0
+        dut.i_err_lost.value = 0
         dut.i_rx_stat_bits.value = 0
         dut.i_tx_stat_bits.value = 0
 
@@ -378,6 +383,52 @@ async def push_error(dut, port, kind, header):
     dut.i_err_hdr.value = header
     await FallingEdge(dut.i_clk)
     dut.i_err_valid.value = 0
+
+
+@cocotb.test()
+async def error_log_lanes(dut):
+    """Two entries a cycle and lost counts: every error is logged or counted, in lane order."""
+    bench = await start(dut)
+    rng = random.Random(43)
+    log = []
+    overflow = 0
+    for step in range(200):
+        await FallingEdge(dut.i_clk)
+        entries = [(rng.randrange(NUM_PORTS), rng.randrange(1, 6), random_header(rng))
+                   if rng.random() < 0.5 else None for _ in range(2)]
+        lost = rng.choice((0, 0, 0, 1, 5, 32))
+        for lane, entry in enumerate(entries):
+            prefix = "i_err" if lane == 0 else "i_err1"
+            getattr(dut, f"{prefix}_valid").value = int(entry is not None)
+            if entry is not None:
+                getattr(dut, f"{prefix}_port").value = entry[0]
+                getattr(dut, f"{prefix}_kind").value = entry[1]
+                getattr(dut, f"{prefix}_hdr").value = entry[2]
+                if len(log) < 16:
+                    log.append(entry)
+                else:
+                    overflow += 1
+        dut.i_err_lost.value = lost
+        overflow = min(overflow + lost, 0xFFFF)
+        await FallingEdge(dut.i_clk)
+        bench.idle_inputs()
+        if step % 3 == 0:
+            info = await bench.read(REG["ERRLOG_INFO"][0])
+            words = [await bench.read(REG[f"ERRLOG_HDR{n}"][0]) for n in range(4)]
+            if log:
+                port, kind, header = log.pop(0)
+                assert info == 1 | (port << 8) | (kind << 16), f"info 0x{info:x} at step {step}"
+                assert words == [(header >> (32 * n)) & 0xFFFFFFFF for n in range(4)], \
+                    f"header words at step {step}"
+        await bench.expect(REG["ERRLOG_COUNT"][0], len(log), f"ERRLOG_COUNT step {step}")
+        await bench.expect(REG["ERRLOG_OVERFLOW"][0], overflow, f"ERRLOG_OVERFLOW step {step}")
+    dut._log.info("200 steps of two-lane log traffic checked, %d lost", overflow)
+    while log:
+        port, kind, header = log.pop(0)
+        info = await bench.read(REG["ERRLOG_INFO"][0])
+        assert info == 1 | (port << 8) | (kind << 16), f"info 0x{info:x} while draining"
+        await bench.write(REG["ERRLOG_CTRL"][0], 1)
+    await bench.expect(REG["ERRLOG_COUNT"][0], 0, "drained")
 
 
 @cocotb.test()
