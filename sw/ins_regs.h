@@ -112,11 +112,13 @@
 #define INS_STATS_RX_TLPS               0x00u
 #define INS_STATS_RX_DWORDS             0x04u
 #define INS_STATS_RX_DROPS              0x08u
-#define INS_STATS_PEER_NOTICES          0x0Cu
 #define INS_STATS_TX_TLPS               0x10u
 #define INS_STATS_TX_DWORDS             0x14u
 #define INS_STATS_TX_DROPS              0x18u
-#define INS_STATS_PEER_LAST             0x1Cu
+
+/* Peer congestion notices, per port */
+#define INS_PEER_NOTICES(p)             (0x0100u + 8u * (p))
+#define INS_PEER_LAST(p)                (0x0104u + 8u * (p))
 
 /* Congestion notice payload, dword 3 of the message header */
 #define INS_NOTICE_FORMAT               0x1u

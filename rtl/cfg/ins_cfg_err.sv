@@ -258,14 +258,16 @@ module ins_cfg_err
   end
 
   // Drain one hold per segment lane a cycle, each lane round-robin over the ports
-  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_lane
-    always_comb begin
+  always_comb begin
+    for (int s = 0; s < NUM_SEGS; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        lane_held[s][p]               = hold_valid_r[NUM_SEGS*p+s];
-        hold_grant[NUM_SEGS*p+s]      = lane_grant[s][p];
+        lane_held[s][p]          = hold_valid_r[NUM_SEGS*p+s];
+        hold_grant[NUM_SEGS*p+s] = lane_grant[s][p];
       end
     end
+  end
 
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_lane
     ins_rr_arb #(
         .N(NUM_PORTS)
     ) u_log_arb (

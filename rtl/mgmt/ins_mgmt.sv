@@ -75,6 +75,7 @@ module ins_mgmt
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR3 = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATS_CTRL = 16'h00E0;
   localparam logic [3:0] STATS_PAGE = 4'h1;
+  localparam logic [8:0] PEER_PAGE = 9'h002;
 
   localparam logic [31:0] ID_VALUE = 32'h494E_5357;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -215,6 +216,7 @@ module ins_mgmt
   logic [     STAT_W-1:0] stat_value;
   logic [     PORT_W-1:0] stat_port;
   logic [            2:0] stat_word;
+  logic                   peer_hit;
 
   // Peer notices
   logic [           31:0] notice_payload_r;
@@ -271,8 +273,12 @@ module ins_mgmt
   end
 
   // Locate a statistics word
-  assign stat_port = i_paddr[8:5];
-  assign stat_word = i_paddr[4:2];
+  // Peer notice words sit apart from the statistics blocks, two per port from 0x0100,
+  // and are read through the same registered path
+  assign peer_hit  = i_paddr[15:7] == PEER_PAGE;
+  assign stat_port = peer_hit ? i_paddr[6:3] : i_paddr[8:5];
+  assign stat_word = peer_hit ? (i_paddr[2] ? PEER_LAST_WORD : STAT_WORD[PEER_COUNTER]) :
+                                i_paddr[4:2];
 
   // Decode reads
   always_comb begin
@@ -282,7 +288,11 @@ module ins_mgmt
     if (i_paddr[1:0] != 2'b00) begin
       read_hit = 1'b0;
     end else if (i_paddr[15:12] == STATS_PAGE) begin
-      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT);
+      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
+                 (stat_word != STAT_WORD[PEER_COUNTER]) && (stat_word != PEER_LAST_WORD);
+      stat_hit = read_hit;
+    end else if (peer_hit) begin
+      read_hit = {1'b0, stat_port} < PORT_COUNT;
       stat_hit = read_hit;
     end else begin
       case (i_paddr)

@@ -55,8 +55,9 @@ REGISTERS = [
 ]
 REG = {name: (offset, access, reset, mask) for name, offset, access, reset, mask in REGISTERS}
 STAT_WORDS = {0x00: "rx_tlps", 0x04: "rx_dwords", 0x08: "rx_drops",
-              0x10: "tx_tlps", 0x14: "tx_dwords", 0x18: "tx_drops",
-              0x0C: "peer_notices", 0x1C: "peer_last"}
+              0x10: "tx_tlps", 0x14: "tx_dwords", 0x18: "tx_drops"}
+# Peer notice words, two per port from 0x0100
+PEER_WORDS = {0x0: "peer_notices", 0x4: "peer_last"}
 
 # Settings record fields, most significant first
 CFG_FIELDS = [
@@ -105,7 +106,8 @@ class Bench:
                                        "pslverr": "o_pslverr"})
         self.apb = ApbMaster(bus, dut.i_clk)
         self.apb.log.setLevel("WARNING")
-        self.stats = [dict.fromkeys(STAT_WORDS.values(), 0) for _ in range(NUM_PORTS)]
+        self.stats = [dict.fromkeys(list(STAT_WORDS.values()) + list(PEER_WORDS.values()), 0)
+                      for _ in range(NUM_PORTS)]
 
     def idle_inputs(self):
         dut = self.dut
@@ -203,6 +205,8 @@ async def reset_values(dut):
     for port in range(NUM_PORTS):
         for word in STAT_WORDS:
             await bench.expect(0x1000 + 0x20 * port + word, 0, f"stats {port}+{word:#x}")
+        for word in PEER_WORDS:
+            await bench.expect(0x0100 + 8 * port + word, 0, f"peer word {port}+{word:#x}")
     await ReadOnly()
     cfg = decode_cfg(int(dut.o_cfg_bits.value))
     expected = {"plane_enable": (1 << NUM_PLANES) - 1, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 32,
@@ -222,11 +226,13 @@ async def undefined_addresses(dut):
     bench = await start(dut)
     rng = random.Random(11)
     defined = {offset for _, offset, _, _, _ in REGISTERS}
-    probes = [0x000C, 0x001C, 0x0090, 0x00C4, 0x00E4, 0x0FFC, 0x1200 + 0x0C, 0x1E1C,
+    probes = [0x000C, 0x001C, 0x0090, 0x00C4, 0x00E4, 0x0FFC, 0x100C, 0x101C,
+              0x0100 + 8 * NUM_PORTS, 0x00FC,
               0x1000 + 0x20 * NUM_PORTS, 0x1200, 0x2000, 0xFFFC, 0x0001, 0x0012, 0x1003]
     while len(probes) < 60:
         offset = rng.randrange(0, 0x10000)
         stats = 0x1000 <= offset < 0x1000 + 0x20 * NUM_PORTS and (offset & 0x1F) in STAT_WORDS
+        stats = stats or (0x0100 <= offset < 0x0100 + 8 * NUM_PORTS and (offset & 0x7) in PEER_WORDS)
         if offset not in defined and not stats:
             probes.append(offset)
     for offset in probes:
@@ -535,9 +541,11 @@ async def statistics(dut):
         for port in range(NUM_PORTS):
             for word, name in STAT_WORDS.items():
                 expected = model[port][name]
-                saturate = "drops" in name or name == "peer_notices"
-                expected = min(expected, 0xFFFFFFFF) if saturate else expected & 0xFFFFFFFF
+                expected = min(expected, 0xFFFFFFFF) if "drops" in name else expected & 0xFFFFFFFF
                 await bench.expect(0x1000 + 0x20 * port + word, expected,
+                                   f"{what}: port {port} {name}")
+            for word, name in PEER_WORDS.items():
+                await bench.expect(0x0100 + 8 * port + word, model[port][name],
                                    f"{what}: port {port} {name}")
 
     await drive(500)
@@ -547,7 +555,7 @@ async def statistics(dut):
     # Clear every counter
     await bench.write(REG["STATS_CTRL"][0], 1)
     for port in range(NUM_PORTS):
-        for name in STAT_WORDS.values():
+        for name in list(STAT_WORDS.values()) + list(PEER_WORDS.values()):
             model[port][name] = 0
     await check("after clear")
 
@@ -771,5 +779,7 @@ async def c_header_offsets(dut):
     assert defines["EVENT_LOG_OVERFLOW_MASK"] == 1 << 6
     assert defines["ERRLOG_INFO_PORT_MASK"] == 0xF00 and defines["ERRLOG_INFO_KIND_MASK"] == 0x70000
     assert defines["STATS_TX_DROPS"] == 0x18
-    assert defines["STATS_PEER_NOTICES"] == 0x0C and defines["STATS_PEER_LAST"] == 0x1C
+    text = header.read_text()
+    assert "INS_PEER_NOTICES(p)             (0x0100u + 8u * (p))" in text
+    assert "INS_PEER_LAST(p)                (0x0104u + 8u * (p))" in text
     dut._log.info("%d header offsets agree with the register map", len(REGISTERS) - 4)
