@@ -54,14 +54,15 @@ three cycles after its sample reaches the unit when the queue is already hot,
 and four cycles after the depth inputs cross the threshold when requests keep
 arriving.
 
-The first notice after a crossing leaves within 128 cycles when a request
-reaches the queue in the cycle of the crossing, no notice is waiting at its
-ingress port, its requester was not notified within the requester interval,
-and the global interval has at most 100 cycles left. The unit itself takes
-four of those cycles, and the rest is the global interval and the wait in
-``ins_tx`` for a TLP boundary. A candidate that is held back by a limit is
-dropped, not queued, so with the global interval running the first notice
-goes to the first request that arrives after it has expired.
+The first notice after a crossing leaves within 128 cycles when requests
+for the queue arrive in every cycle from the crossing on, no notice is waiting
+at their ingress port, their requester was not notified within the requester
+interval, and the global interval is at most 100 cycles. The unit itself
+takes four of those cycles, and the rest is what remains of the global
+interval and the wait in ``ins_tx`` for a TLP boundary. A candidate that is
+held back by a limit is dropped, not queued, so with the global interval
+running the first notice goes to the first request that arrives after it has
+expired.
 
 A notice is a 4-dword message without data (``dwords`` = 4):
 

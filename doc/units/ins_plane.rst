@@ -196,9 +196,10 @@ cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
 flight. Every test drains the plane and checks that every TLP was delivered.
-The tests run with 16 ports under ``make test``. They passed at 4 ports
-(``-GNUM_PORTS=4``) on Verilator before the output credits were added, and
-that size has not been run since.
+The tests run with 16 ports under ``make test``. They also passed at 4 ports
+on the simulator and on Verilator, run by hand with ``NUM_PORTS=4`` in the
+environment and ``-GNUM_PORTS=4`` as an extra argument of
+``tools/cocotb_sim.sh``. ``make test`` does not run that size.
 
 ========================== =========================================================================
 Test                       What it checks
