@@ -42,5 +42,6 @@ rtl/cfg/ins_cfg_out.sv
 rtl/cfg/ins_cfg.sv
 rtl/cong/ins_cong.sv
 rtl/mgmt/ins_mgmt_counter.sv
+rtl/mgmt/ins_mgmt_log.sv
 rtl/mgmt/ins_mgmt.sv
 rtl/top/ins_switch.sv

@@ -78,7 +78,7 @@ A transfer can start in the first cycle after either reset is released.
 Error log and statistics
 ------------------------
 
-The error log is a 16-entry FIFO of 135-bit entries in flops (2,160 bits, below the 4 kbit from which a table goes into a RAM wrapper) in the management domain. It takes up to two entries a cycle, lane 0 first, so it needs two writes a cycle, which the one-write RAM wrapper does not give. An entry that finds the log full is counted in ``ERRLOG_OVERFLOW``, where a pop in the same cycle makes room first. The lost count from ``ins_cfg`` is added to ``ERRLOG_OVERFLOW`` in the same cycle, and either kind of loss sets ``LOG_OVERFLOW``. The overflow count saturates at 65,535.
+The error log (``ins_mgmt_log``) is a 16-entry FIFO of 135-bit entries in flops (2,160 bits, below the 4 kbit from which a table goes into a RAM wrapper) in the management domain. It takes up to two entries a cycle, lane 0 first, so it needs two writes a cycle, which the one-write RAM wrapper does not give. An entry that finds the log full is counted in ``ERRLOG_OVERFLOW``, where a pop in the same cycle makes room first. The lost count from ``ins_cfg`` is added to ``ERRLOG_OVERFLOW`` in the same cycle, and either kind of loss sets ``LOG_OVERFLOW``. The overflow count saturates at 65,535.
 
 The statistics are 112 counters of 32 bits, seven per port (``ins_mgmt_counter``), and a 32-bit ``PEER_LAST`` word per port. The seventh counter, ``PEER_NOTICES``, counts ``i_notice_event`` pulses and saturates like the drop counters. The two peer notice words of port p are read at 0x0100 + 8 × p and 0x0104 + 8 × p, through the same registered read path as the statistics blocks, whose words +0x0C and +0x1C stay undefined. ``i_rx_stat`` and ``i_tx_stat`` are registered first, and each counter adds into its low 16 bits and carries into its high 16 bits one cycle later, so that no 32-bit carry chain sits in one cycle. A read adds the pending carry after the counter is selected, so it always returns the exact count. A drop or peer-notice counter is marked full when its high half would wrap, and then reads 0xFFFFFFFF until it is cleared. ``STATS_CTRL.CLEAR`` clears all of them at once.
 

@@ -83,9 +83,7 @@ module ins_mgmt
   localparam int ROLE_W = 2 * NUM_PORTS;
   localparam logic [PORT_W:0] PORT_COUNT = (PORT_W + 1)'(NUM_PORTS);
   localparam int LOG_DEPTH = 16;
-  localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int LOG_COUNT_W = 5;
-  localparam int LOG_ENTRY_W = PORT_W + 3 + HDR_W;
   localparam int OVERFLOW_W = 16;
   localparam int STAT_W = 32;
   localparam int STAT_COUNTERS = 7;
@@ -181,21 +179,12 @@ module ins_mgmt
   logic                   log_pop;
   logic                   log_empty;
   logic [LOG_COUNT_W-1:0] log_count;
-  logic [LOG_COUNT_W-1:0] log_room;
-  logic [  LOG_PTR_W-1:0] log_rd_ptr_r;
-  logic [  LOG_PTR_W-1:0] log_wr_ptr_r;
-  logic [LOG_COUNT_W-1:0] log_count_r;
-  logic [LOG_ENTRY_W-1:0] log_entry_r       [LOG_DEPTH];
-  logic [   NUM_SEGS-1:0] log_write;
-  logic [  LOG_PTR_W-1:0] log_write_ptr     [NUM_SEGS];
-  logic [LOG_ENTRY_W-1:0] log_write_entry   [NUM_SEGS];
-  logic [ERR_LOST_W+1:0]  log_lost_count;
-  logic [   OVERFLOW_W:0] overflow_sum;
   logic [     PORT_W-1:0] head_port;
   logic [            2:0] head_kind;
   logic [      HDR_W-1:0] head_hdr;
   logic                   log_lost;
-  logic [ OVERFLOW_W-1:0] overflow_r;
+  logic                   overflow_clear;
+  logic [ OVERFLOW_W-1:0] log_overflow;
 
   // Statistics
   logic [           15:0] count_low         [NUM_PORTS][STAT_COUNTERS];
@@ -333,7 +322,7 @@ module ins_mgmt
         ADDR_EVENT_ENABLE:    read_data = event_enable_r;
         ADDR_EVENT_PENDING:   read_data = event_status_r & event_enable_r;
         ADDR_ERRLOG_COUNT:    read_data[LOG_COUNT_W-1:0] = log_count;
-        ADDR_ERRLOG_OVERFLOW: read_data[OVERFLOW_W-1:0] = overflow_r;
+        ADDR_ERRLOG_OVERFLOW: read_data[OVERFLOW_W-1:0] = log_overflow;
         ADDR_ERRLOG_CTRL:     read_data = '0;
         ADDR_ERRLOG_INFO: begin
           read_data[0]         = !log_empty;
@@ -498,68 +487,31 @@ module ins_mgmt
   // Ask for one MSI each time an enabled event becomes pending
   assign o_event_msi = msi_r && i_mgmt_rst_n;
 
-  // Queue error log entries, up to one per segment lane a cycle. The log is 2,160 bits of
-  // flops, below the size that goes into a RAM, and takes two writes a cycle.
+  // Queue error log entries and count the lost ones
   assign log_pop = !log_empty &&
                    ((read_done && i_paddr == ADDR_ERRLOG_HDR3) ||
                     (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[0]));
-  assign log_empty = log_count_r == '0;
-  assign log_count = log_count_r;
-  assign log_room = LOG_COUNT_W'(LOG_DEPTH) - log_count_r + LOG_COUNT_W'(log_pop);
+  assign overflow_clear = write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1];
 
-  always_comb begin
-    logic [LOG_COUNT_W-1:0] taken;
-    taken          = '0;
-    log_lost_count = (ERR_LOST_W + 2)'(i_err_log.lost);
-    for (int s = 0; s < NUM_SEGS; s++) begin
-      log_write[s]       = i_err_log.entry[s].valid && (taken < log_room);
-      log_write_ptr[s]   = log_wr_ptr_r + LOG_PTR_W'(taken);
-      log_write_entry[s] = {i_err_log.entry[s].port, i_err_log.entry[s].kind, i_err_log.entry[s].hdr};
-      if (log_write[s]) begin
-        taken = taken + 1'b1;
-      end else if (i_err_log.entry[s].valid) begin
-        log_lost_count = log_lost_count + 1'b1;
-      end
-    end
-  end
-
-  assign log_push = log_write != '0;
-  assign log_lost = log_lost_count != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_mgmt_rst_n) begin
-      log_rd_ptr_r <= '0;
-      log_wr_ptr_r <= '0;
-      log_count_r  <= '0;
-    end else begin
-      log_rd_ptr_r <= log_rd_ptr_r + LOG_PTR_W'(log_pop);
-      log_wr_ptr_r <= log_wr_ptr_r + LOG_PTR_W'($countones(log_write));
-      log_count_r  <= log_count_r + LOG_COUNT_W'($countones(log_write)) - LOG_COUNT_W'(log_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SEGS; s++) begin
-      if (log_write[s]) begin
-        log_entry_r[log_write_ptr[s]] <= log_write_entry[s];
-      end
-    end
-  end
-
-  assign {head_port, head_kind, head_hdr} = log_entry_r[log_rd_ptr_r];
-
-  // Count lost entries, saturating
-  assign overflow_sum = (OVERFLOW_W + 1)'(overflow_r) + (OVERFLOW_W + 1)'(log_lost_count);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_mgmt_rst_n) begin
-      overflow_r <= '0;
-    end else if (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1]) begin
-      overflow_r <= '0;
-    end else if (log_lost) begin
-      overflow_r <= overflow_sum[OVERFLOW_W] ? '1 : overflow_sum[OVERFLOW_W-1:0];
-    end
-  end
+  ins_mgmt_log #(
+      .DEPTH     (LOG_DEPTH),
+      .COUNT_W   (LOG_COUNT_W),
+      .OVERFLOW_W(OVERFLOW_W)
+  ) u_log (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_mgmt_rst_n),
+      .i_err_log       (i_err_log),
+      .i_pop           (log_pop),
+      .i_clear_overflow(overflow_clear),
+      .o_empty         (log_empty),
+      .o_count         (log_count),
+      .o_head_port     (head_port),
+      .o_head_kind     (head_kind),
+      .o_head_hdr      (head_hdr),
+      .o_overflow      (log_overflow),
+      .o_logged        (log_push),
+      .o_lost          (log_lost)
+  );
 
   // Count traffic per port
   assign stats_clear = write_en && i_paddr == ADDR_STATS_CTRL && i_pstrb[0] && i_pwdata[0];
@@ -669,13 +621,6 @@ module ins_mgmt
   a_upstream_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     role_active_r[2*upstream_r+:2] == ROLE_UP);
-  a_log_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n)
-    log_count_r <= LOG_COUNT_W'(LOG_DEPTH));
-  a_log_no_loss_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n)
-    (log_room >= LOG_COUNT_W'(NUM_SEGS)) |-> (log_write == {i_err_log.entry[1].valid,
-                                                           i_err_log.entry[0].valid}));
 `endif
 
 endmodule
