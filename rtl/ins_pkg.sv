@@ -213,6 +213,11 @@ package ins_pkg;
     logic [SEQ_W-1:0] seq;
   } resv_rsp_t;
 
+  // Request sources of ins_cfg
+  localparam logic [1:0] CFG_SRC_NP = 2'd0;
+  localparam logic [1:0] CFG_SRC_P = 2'd1;
+  localparam logic [1:0] CFG_SRC_UR = 2'd2;
+
   // Switch-generated TLP of one cell, into an ins_tx local queue
   typedef struct packed {
     logic              valid;
@@ -246,6 +251,7 @@ package ins_pkg;
 
   // Routing state of one virtual bridge
   typedef struct packed {
+    logic [RID_W-1:0] id;
     logic [7:0]  pri_bus;
     logic [7:0]  sec_bus;
     logic [7:0]  sub_bus;
@@ -269,6 +275,14 @@ package ins_pkg;
     logic [PORT_W-1:0] port;
     err_kind_e         kind;
     logic [HDR_W-1:0]  hdr;
+  } err_entry_t;
+
+  // Up to one log entry per segment lane a cycle, and the errors that found no room
+  localparam int ERR_LOST_W = 6;
+
+  typedef struct packed {
+    err_entry_t [NUM_SEGS-1:0] entry;
+    logic [ERR_LOST_W-1:0]     lost;
   } err_log_t;
 
   typedef struct packed {

@@ -30,6 +30,11 @@ module ins_mgmt
     input logic         [NUM_PLANES-1:0] i_plane_disabled_event,
     input logic                          i_disable_refused_event,
     input logic         [ NUM_PORTS-1:0] i_notice_event,
+    // A terminated peer notice raises its port's event a cycle after it is here; only its
+    // payload dword is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input notice_t                       i_notice               = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input err_log_t                      i_err_log,
     input stat_t                         i_rx_stat              [ NUM_PORTS],
     input stat_t                         i_tx_stat              [ NUM_PORTS]
@@ -70,6 +75,7 @@ module ins_mgmt
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HDR3 = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATS_CTRL = 16'h00E0;
   localparam logic [3:0] STATS_PAGE = 4'h1;
+  localparam logic [8:0] PEER_PAGE = 9'h002;
 
   localparam logic [31:0] ID_VALUE = 32'h494E_5357;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -78,11 +84,12 @@ module ins_mgmt
   localparam logic [PORT_W:0] PORT_COUNT = (PORT_W + 1)'(NUM_PORTS);
   localparam int LOG_DEPTH = 16;
   localparam int LOG_COUNT_W = 5;
-  localparam int LOG_ENTRY_W = PORT_W + 3 + HDR_W;
   localparam int OVERFLOW_W = 16;
   localparam int STAT_W = 32;
-  localparam int STAT_COUNTERS = 6;
-  localparam logic [2:0] STAT_WORD[STAT_COUNTERS] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6};
+  localparam int STAT_COUNTERS = 7;
+  localparam int PEER_COUNTER = 6;
+  localparam logic [2:0] STAT_WORD[STAT_COUNTERS] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6, 3'd3};
+  localparam logic [2:0] PEER_LAST_WORD = 3'd7;
   localparam int EVENT_PEER_LSB = 16;
 
   // Event bit positions
@@ -171,15 +178,13 @@ module ins_mgmt
   logic                   log_push;
   logic                   log_pop;
   logic                   log_empty;
-  logic                   log_full;
   logic [LOG_COUNT_W-1:0] log_count;
-  logic [LOG_ENTRY_W-1:0] log_entry_in;
-  logic [LOG_ENTRY_W-1:0] log_head;
   logic [     PORT_W-1:0] head_port;
   logic [            2:0] head_kind;
   logic [      HDR_W-1:0] head_hdr;
   logic                   log_lost;
-  logic [ OVERFLOW_W-1:0] overflow_r;
+  logic                   overflow_clear;
+  logic [ OVERFLOW_W-1:0] log_overflow;
 
   // Statistics
   logic [           15:0] count_low         [NUM_PORTS][STAT_COUNTERS];
@@ -200,6 +205,11 @@ module ins_mgmt
   logic [     STAT_W-1:0] stat_value;
   logic [     PORT_W-1:0] stat_port;
   logic [            2:0] stat_word;
+  logic                   peer_hit;
+
+  // Peer notices
+  logic [           31:0] notice_payload_r;
+  logic [           31:0] peer_last_r       [NUM_PORTS];
 
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] new_value,
@@ -252,8 +262,12 @@ module ins_mgmt
   end
 
   // Locate a statistics word
-  assign stat_port = i_paddr[8:5];
-  assign stat_word = i_paddr[4:2];
+  // Peer notice words sit apart from the statistics blocks, two per port from 0x0100,
+  // and are read through the same registered path
+  assign peer_hit  = i_paddr[15:7] == PEER_PAGE;
+  assign stat_port = peer_hit ? i_paddr[6:3] : i_paddr[8:5];
+  assign stat_word = peer_hit ? (i_paddr[2] ? PEER_LAST_WORD : STAT_WORD[PEER_COUNTER]) :
+                                i_paddr[4:2];
 
   // Decode reads
   always_comb begin
@@ -264,7 +278,10 @@ module ins_mgmt
       read_hit = 1'b0;
     end else if (i_paddr[15:12] == STATS_PAGE) begin
       read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
-                 (stat_word != 3'd3) && (stat_word != 3'd7);
+                 (stat_word != STAT_WORD[PEER_COUNTER]) && (stat_word != PEER_LAST_WORD);
+      stat_hit = read_hit;
+    end else if (peer_hit) begin
+      read_hit = {1'b0, stat_port} < PORT_COUNT;
       stat_hit = read_hit;
     end else begin
       case (i_paddr)
@@ -305,7 +322,7 @@ module ins_mgmt
         ADDR_EVENT_ENABLE:    read_data = event_enable_r;
         ADDR_EVENT_PENDING:   read_data = event_status_r & event_enable_r;
         ADDR_ERRLOG_COUNT:    read_data[LOG_COUNT_W-1:0] = log_count;
-        ADDR_ERRLOG_OVERFLOW: read_data[OVERFLOW_W-1:0] = overflow_r;
+        ADDR_ERRLOG_OVERFLOW: read_data[OVERFLOW_W-1:0] = log_overflow;
         ADDR_ERRLOG_CTRL:     read_data = '0;
         ADDR_ERRLOG_INFO: begin
           read_data[0]         = !log_empty;
@@ -336,6 +353,10 @@ module ins_mgmt
           stat_carry = count_carry[p][c];
           stat_full  = count_full[p][c];
         end
+      end
+      if (stat_port == PORT_W'($unsigned(p)) && stat_word == PEER_LAST_WORD) begin
+        stat_low  = peer_last_r[p][15:0];
+        stat_high = peer_last_r[p][31:16];
       end
     end
   end
@@ -466,40 +487,31 @@ module ins_mgmt
   // Ask for one MSI each time an enabled event becomes pending
   assign o_event_msi = msi_r && i_mgmt_rst_n;
 
-  // Queue error log entries
+  // Queue error log entries and count the lost ones
   assign log_pop = !log_empty &&
                    ((read_done && i_paddr == ADDR_ERRLOG_HDR3) ||
                     (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[0]));
-  assign log_push = i_err_log.valid && (!log_full || log_pop);
-  assign log_lost = i_err_log.valid && log_full && !log_pop;
-  assign log_entry_in = {i_err_log.port, i_err_log.kind, i_err_log.hdr};
-  assign {head_port, head_kind, head_hdr} = log_head;
+  assign overflow_clear = write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1];
 
-  ins_fifo #(
-      .WIDTH(LOG_ENTRY_W),
-      .DEPTH(LOG_DEPTH)
+  ins_mgmt_log #(
+      .DEPTH     (LOG_DEPTH),
+      .COUNT_W   (LOG_COUNT_W),
+      .OVERFLOW_W(OVERFLOW_W)
   ) u_log (
-      .i_clk  (i_clk),
-      .i_rst_n(i_mgmt_rst_n),
-      .i_push (log_push),
-      .i_data (log_entry_in),
-      .i_pop  (log_pop),
-      .o_data (log_head),
-      .o_empty(log_empty),
-      .o_full (log_full),
-      .o_count(log_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_mgmt_rst_n),
+      .i_err_log       (i_err_log),
+      .i_pop           (log_pop),
+      .i_clear_overflow(overflow_clear),
+      .o_empty         (log_empty),
+      .o_count         (log_count),
+      .o_head_port     (head_port),
+      .o_head_kind     (head_kind),
+      .o_head_hdr      (head_hdr),
+      .o_overflow      (log_overflow),
+      .o_logged        (log_push),
+      .o_lost          (log_lost)
   );
-
-  // Count lost entries
-  always_ff @(posedge i_clk) begin
-    if (!i_mgmt_rst_n) begin
-      overflow_r <= '0;
-    end else if (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1]) begin
-      overflow_r <= '0;
-    end else if (log_lost && overflow_r != '1) begin
-      overflow_r <= overflow_r + 1'b1;
-    end
-  end
 
   // Count traffic per port
   assign stats_clear = write_en && i_paddr == ADDR_STATS_CTRL && i_pstrb[0] && i_pwdata[0];
@@ -526,11 +538,12 @@ module ins_mgmt
     assign increment[3] = 8'(tx_in_r.tlps);
     assign increment[4] = tx_in_r.dwords;
     assign increment[5] = 8'(tx_in_r.drops);
+    assign increment[PEER_COUNTER] = 8'(i_notice_event[p]);
 
     // Saturate the drop counters and let the others wrap
     for (genvar c = 0; c < STAT_COUNTERS; c++) begin : g_counter
       ins_mgmt_counter #(
-          .SATURATE(c == 2 || c == 5),
+          .SATURATE(c == 2 || c == 5 || c == PEER_COUNTER),
           .INC_W   (8)
       ) u_counter (
           .i_clk      (i_clk),
@@ -542,6 +555,29 @@ module ins_mgmt
           .o_carry    (count_carry[p][c]),
           .o_full     (count_full[p][c])
       );
+    end
+  end
+
+  // Latch dword 3 of the last peer notice of each port
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n) begin
+      notice_payload_r <= '0;
+    end else if (i_notice.valid) begin
+      notice_payload_r <= i_notice.data[127:96];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_mgmt_rst_n || stats_clear) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        peer_last_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_notice_event[p]) begin
+          peer_last_r[p] <= notice_payload_r;
+        end
+      end
     end
   end
 
@@ -585,9 +621,6 @@ module ins_mgmt
   a_upstream_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     role_active_r[2*upstream_r+:2] == ROLE_UP);
-  a_log_no_loss_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_mgmt_rst_n)
-    (i_err_log.valid && !log_full) |-> log_push);
 `endif
 
 endmodule

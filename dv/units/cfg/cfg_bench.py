@@ -10,7 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 # Port count of the harness, 16 unless the run sets NUM_PORTS for a smaller build
 NUM_PORTS = int(os.environ.get("NUM_PORTS", "16"))
 CELL_W = 256
-BRIDGE_W = 141
+BRIDGE_W = 157
 CLS_P, CLS_NP, CLS_CPL = 0, 1, 2
 ROLE_DOWN, ROLE_UP, ROLE_ISW = 0, 1, 2
 ERR_MALFORMED, ERR_OVERFLOW, ERR_UR, ERR_UNEXP_CPL, ERR_POISONED = 1, 2, 3, 4, 5
@@ -184,6 +184,7 @@ class Bench:
         self.out = [deque() for _ in range(NUM_PORTS)]
         self.notices = deque()
         self.log = deque()
+        self.log_lost = 0
         self.ready_chance = [1.0] * NUM_PORTS
         self.errors = deque()
         self.link_up = [1] * NUM_PORTS
@@ -313,9 +314,13 @@ class Bench:
                     assert self.held[port] is None, f"port {port} dropped a presented TLP"
             if int(dut.o_notice_valid.value):
                 self.notices.append((int(dut.o_notice_port.value), to_int(dut.o_notice_data.value)))
-            if int(dut.o_log_valid.value):
-                self.log.append((int(dut.o_log_port.value), int(dut.o_log_kind.value),
-                                 int(dut.o_log_hdr.value)))
+            valid = int(dut.o_log_valid.value)
+            for lane in range(2):
+                if valid >> lane & 1:
+                    self.log.append(((int(dut.o_log_port.value) >> (4 * lane)) & 0xF,
+                                     (int(dut.o_log_kind.value) >> (3 * lane)) & 0x7,
+                                     (to_int(dut.o_log_hdr.value) >> (128 * lane)) & ((1 << 128) - 1)))
+            self.log_lost += int(dut.o_log_lost.value)
             await RisingEdge(dut.i_clk)
             self.cycle += 1
 
@@ -334,7 +339,7 @@ class Bench:
         bits = (int(self.dut.o_bridge_bits.value) >> (BRIDGE_W * port)) & ((1 << BRIDGE_W) - 1)
         fields = {}
         shift = BRIDGE_W
-        for name, width in (("pri_bus", 8), ("sec_bus", 8), ("sub_bus", 8), ("mem_base", 12),
+        for name, width in (("id", 16), ("pri_bus", 8), ("sec_bus", 8), ("sub_bus", 8), ("mem_base", 12),
                             ("mem_limit", 12), ("pref_base", 44), ("pref_limit", 44),
                             ("mem_en", 1), ("bus_master_en", 1), ("mps", 3)):
             shift -= width

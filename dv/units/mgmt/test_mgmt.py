@@ -56,6 +56,8 @@ REGISTERS = [
 REG = {name: (offset, access, reset, mask) for name, offset, access, reset, mask in REGISTERS}
 STAT_WORDS = {0x00: "rx_tlps", 0x04: "rx_dwords", 0x08: "rx_drops",
               0x10: "tx_tlps", 0x14: "tx_dwords", 0x18: "tx_drops"}
+# Peer notice words, two per port from 0x0100
+PEER_WORDS = {0x0: "peer_notices", 0x4: "peer_last"}
 
 # Settings record fields, most significant first
 CFG_FIELDS = [
@@ -104,7 +106,8 @@ class Bench:
                                        "pslverr": "o_pslverr"})
         self.apb = ApbMaster(bus, dut.i_clk)
         self.apb.log.setLevel("WARNING")
-        self.stats = [dict.fromkeys(STAT_WORDS.values(), 0) for _ in range(NUM_PORTS)]
+        self.stats = [dict.fromkeys(list(STAT_WORDS.values()) + list(PEER_WORDS.values()), 0)
+                      for _ in range(NUM_PORTS)]
 
     def idle_inputs(self):
         dut = self.dut
@@ -112,10 +115,18 @@ class Bench:
         dut.i_plane_disabled_event.value = 0
         dut.i_disable_refused_event.value = 0
         dut.i_notice_event.value = 0
+        dut.i_notice_valid.value = 0
+        dut.i_notice_port.value = 0
+        dut.i_notice_payload.value = 0
         dut.i_err_valid.value = 0
         dut.i_err_port.value = 0
         dut.i_err_kind.value = 0
         dut.i_err_hdr.value = 0
+        dut.i_err1_valid.value = 0
+        dut.i_err1_port.value = 0
+        dut.i_err1_kind.value = 0
+        dut.i_err1_hdr.value = 0
+        dut.i_err_lost.value = 0
         dut.i_rx_stat_bits.value = 0
         dut.i_tx_stat_bits.value = 0
 
@@ -194,6 +205,8 @@ async def reset_values(dut):
     for port in range(NUM_PORTS):
         for word in STAT_WORDS:
             await bench.expect(0x1000 + 0x20 * port + word, 0, f"stats {port}+{word:#x}")
+        for word in PEER_WORDS:
+            await bench.expect(0x0100 + 8 * port + word, 0, f"peer word {port}+{word:#x}")
     await ReadOnly()
     cfg = decode_cfg(int(dut.o_cfg_bits.value))
     expected = {"plane_enable": (1 << NUM_PLANES) - 1, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 32,
@@ -214,10 +227,12 @@ async def undefined_addresses(dut):
     rng = random.Random(11)
     defined = {offset for _, offset, _, _, _ in REGISTERS}
     probes = [0x000C, 0x001C, 0x0090, 0x00C4, 0x00E4, 0x0FFC, 0x100C, 0x101C,
+              0x0100 + 8 * NUM_PORTS, 0x00FC,
               0x1000 + 0x20 * NUM_PORTS, 0x1200, 0x2000, 0xFFFC, 0x0001, 0x0012, 0x1003]
     while len(probes) < 60:
         offset = rng.randrange(0, 0x10000)
         stats = 0x1000 <= offset < 0x1000 + 0x20 * NUM_PORTS and (offset & 0x1F) in STAT_WORDS
+        stats = stats or (0x0100 <= offset < 0x0100 + 8 * NUM_PORTS and (offset & 0x7) in PEER_WORDS)
         if offset not in defined and not stats:
             probes.append(offset)
     for offset in probes:
@@ -377,6 +392,52 @@ async def push_error(dut, port, kind, header):
 
 
 @cocotb.test()
+async def error_log_lanes(dut):
+    """Two entries a cycle and lost counts: every error is logged or counted, in lane order."""
+    bench = await start(dut)
+    rng = random.Random(43)
+    log = []
+    overflow = 0
+    for step in range(200):
+        await FallingEdge(dut.i_clk)
+        entries = [(rng.randrange(NUM_PORTS), rng.randrange(1, 6), random_header(rng))
+                   if rng.random() < 0.5 else None for _ in range(2)]
+        lost = rng.choice((0, 0, 0, 1, 5, 32))
+        for lane, entry in enumerate(entries):
+            prefix = "i_err" if lane == 0 else "i_err1"
+            getattr(dut, f"{prefix}_valid").value = int(entry is not None)
+            if entry is not None:
+                getattr(dut, f"{prefix}_port").value = entry[0]
+                getattr(dut, f"{prefix}_kind").value = entry[1]
+                getattr(dut, f"{prefix}_hdr").value = entry[2]
+                if len(log) < 16:
+                    log.append(entry)
+                else:
+                    overflow += 1
+        dut.i_err_lost.value = lost
+        overflow = min(overflow + lost, 0xFFFF)
+        await FallingEdge(dut.i_clk)
+        bench.idle_inputs()
+        if step % 3 == 0:
+            info = await bench.read(REG["ERRLOG_INFO"][0])
+            words = [await bench.read(REG[f"ERRLOG_HDR{n}"][0]) for n in range(4)]
+            if log:
+                port, kind, header = log.pop(0)
+                assert info == 1 | (port << 8) | (kind << 16), f"info 0x{info:x} at step {step}"
+                assert words == [(header >> (32 * n)) & 0xFFFFFFFF for n in range(4)], \
+                    f"header words at step {step}"
+        await bench.expect(REG["ERRLOG_COUNT"][0], len(log), f"ERRLOG_COUNT step {step}")
+        await bench.expect(REG["ERRLOG_OVERFLOW"][0], overflow, f"ERRLOG_OVERFLOW step {step}")
+    dut._log.info("200 steps of two-lane log traffic checked, %d lost", overflow)
+    while log:
+        port, kind, header = log.pop(0)
+        info = await bench.read(REG["ERRLOG_INFO"][0])
+        assert info == 1 | (port << 8) | (kind << 16), f"info 0x{info:x} while draining"
+        await bench.write(REG["ERRLOG_CTRL"][0], 1)
+    await bench.expect(REG["ERRLOG_COUNT"][0], 0, "drained")
+
+
+@cocotb.test()
 async def error_log(dut):
     """Entries come out in order, pop by reading the last word or by command, and overflow."""
     bench = await start(dut)
@@ -434,9 +495,24 @@ async def statistics(dut):
     rng = random.Random(53)
     model = bench.stats
 
+    event = [0]
+
     async def drive(cycles):
         for _ in range(cycles):
             await FallingEdge(dut.i_clk)
+            # A terminated peer notice raises its port's event in the cycle after it is seen
+            dut.i_notice_event.value = event[0]
+            event[0] = 0
+            dut.i_notice_valid.value = 0
+            if rng.random() < 0.2:
+                port = rng.randrange(NUM_PORTS)
+                payload = rng.getrandbits(32)
+                dut.i_notice_valid.value = 1
+                dut.i_notice_port.value = port
+                dut.i_notice_payload.value = payload
+                event[0] = 1 << port
+                model[port]["peer_notices"] += 1
+                model[port]["peer_last"] = payload
             rx_bits = 0
             tx_bits = 0
             for port in range(NUM_PORTS):
@@ -455,6 +531,11 @@ async def statistics(dut):
         await FallingEdge(dut.i_clk)
         dut.i_rx_stat_bits.value = 0
         dut.i_tx_stat_bits.value = 0
+        dut.i_notice_valid.value = 0
+        dut.i_notice_event.value = event[0]
+        event[0] = 0
+        await FallingEdge(dut.i_clk)
+        dut.i_notice_event.value = 0
 
     async def check(what):
         for port in range(NUM_PORTS):
@@ -462,6 +543,9 @@ async def statistics(dut):
                 expected = model[port][name]
                 expected = min(expected, 0xFFFFFFFF) if "drops" in name else expected & 0xFFFFFFFF
                 await bench.expect(0x1000 + 0x20 * port + word, expected,
+                                   f"{what}: port {port} {name}")
+            for word, name in PEER_WORDS.items():
+                await bench.expect(0x0100 + 8 * port + word, model[port][name],
                                    f"{what}: port {port} {name}")
 
     await drive(500)
@@ -471,7 +555,7 @@ async def statistics(dut):
     # Clear every counter
     await bench.write(REG["STATS_CTRL"][0], 1)
     for port in range(NUM_PORTS):
-        for name in STAT_WORDS.values():
+        for name in list(STAT_WORDS.values()) + list(PEER_WORDS.values()):
             model[port][name] = 0
     await check("after clear")
 
@@ -695,4 +779,7 @@ async def c_header_offsets(dut):
     assert defines["EVENT_LOG_OVERFLOW_MASK"] == 1 << 6
     assert defines["ERRLOG_INFO_PORT_MASK"] == 0xF00 and defines["ERRLOG_INFO_KIND_MASK"] == 0x70000
     assert defines["STATS_TX_DROPS"] == 0x18
+    text = header.read_text()
+    assert "INS_PEER_NOTICES(p)             (0x0100u + 8u * (p))" in text
+    assert "INS_PEER_LAST(p)                (0x0104u + 8u * (p))" in text
     dut._log.info("%d header offsets agree with the register map", len(REGISTERS) - 4)
