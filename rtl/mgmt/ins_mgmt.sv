@@ -33,7 +33,7 @@ module ins_mgmt
     // A terminated peer notice raises its port's event a cycle after it is here; only its
     // payload dword is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input notice_t                       i_notice               = '0,
+    input notice_t                       i_notice,
     /* verilator lint_on UNUSEDSIGNAL */
     input err_log_t                      i_err_log,
     input stat_t                         i_rx_stat              [ NUM_PORTS],

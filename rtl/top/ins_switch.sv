@@ -418,6 +418,7 @@ module ins_switch
       .i_plane_disabled_event (plane_disabled_event),
       .i_disable_refused_event(disable_refused_event),
       .i_notice_event         (notice_event),
+      .i_notice               (notice),
       .i_err_log              (err_log),
       .i_rx_stat              (rx_stat),
       .i_tx_stat              (tx_stat)
