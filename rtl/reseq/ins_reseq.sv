@@ -20,10 +20,7 @@ module ins_reseq
     // Release to ins_tx
     input  logic  [DEPTH_W-1:0] i_tx_room[       NUM_VCS][NUM_CLASSES],
     output cell_t               o_tx_cell[CELLS_PER_BEAT],
-    // Wired ahead of the waiting copy, which is not built yet; ins_tx takes every cell
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                i_tx_cell_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Congestion inputs
     output logic         [DEPTH_W-1:0] o_depth [NUM_VCS],
@@ -39,10 +36,12 @@ module ins_reseq
   localparam int SENT_W = $clog2(CELLS_PER_BEAT + 1);
   localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1);
   localparam int FREE_W = $clog2(RESEQ_CELLS + 1);
+  localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam int INDEX_W = $clog2(MAX_TLP_CELLS);
+  localparam int SKID_CNT_W = $clog2(PLANE_CREDITS + 1);
 
-  // Hold back the cell buffer's placement margin so that every plane finds a bank
-  localparam int PLACE_MARGIN = (NUM_PLANES - 1) * BANK_DEPTH + BANKS - NUM_PLANES + 2;
-  localparam int SPARE_CELLS = RESEQ_CELLS - PLACE_MARGIN - NUM_PORTS * RESEQ_FLOOR;
+  // Everything outside the source floors is shared, because writers wait for banks
+  localparam int SPARE_CELLS = RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR;
   localparam int SHARED_CELLS = (SPARE_CELLS < RESEQ_SHARED) ? SPARE_CELLS : RESEQ_SHARED;
 
   // Cap each (VC, class) so that the other five caps leave room for its largest TLP
@@ -52,76 +51,121 @@ module ins_reseq
   localparam int DATA_CAP_NP = (SHARED_CELLS - NP_CAP - NP_CELLS) / 4;
   localparam int DATA_CAP = (DATA_CAP_P < DATA_CAP_NP) ? DATA_CAP_P : DATA_CAP_NP;
 
-  // Registered plane cells
-  cell_t                             cell_r        [    NUM_PLANES];
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    cell_meta_t        meta;
+    logic [CELL_W-1:0] data;
+  } skid_t;
+
+  // Addresses of a TLP's cells after the first, and its metadata
+  typedef struct packed {
+    logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] cells;
+    cell_meta_t                           meta;
+  } desc_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    tlp_class_e        cls;
+    logic [VC_W-1:0]   vc;
+    logic [PORT_W-1:0] src;
+    logic [RID_W-1:0]  rid;
+  } arrival_t;
+
+  // Skid FIFOs in front of the buffer
+  skid_t                              skid_head     [    NUM_PLANES];
+  logic         [     NUM_PLANES-1:0] skid_empty;
+  logic         [     NUM_PLANES-1:0] skid_full;
+  logic         [     SKID_CNT_W-1:0] skid_count    [    NUM_PLANES];
+  logic         [     NUM_PLANES-1:0] credit_r;
+  arrival_t                           arrival_r     [    NUM_PLANES];
 
   // Buffer ports
-  logic         [    NUM_PLANES-1:0] wr_valid;
-  logic         [        CELL_W-1:0] wr_data       [    NUM_PLANES];
-  logic         [        SLOT_W-1:0] wr_addr       [    NUM_PLANES];
-  logic         [CELLS_PER_BEAT-1:0] rd_valid;
-  logic         [        SLOT_W-1:0] rd_addr       [CELLS_PER_BEAT];
-  logic         [CELLS_PER_BEAT-1:0] rd_grant;
-  logic         [CELLS_PER_BEAT-1:0] rd_data_valid;
-  logic         [        CELL_W-1:0] rd_data       [CELLS_PER_BEAT];
-  logic         [CELLS_PER_BEAT-1:0] free_valid;
-  logic         [        SLOT_W-1:0] free_addr     [CELLS_PER_BEAT];
-  logic         [        FREE_W-1:0] free_cells;
+  logic         [     NUM_PLANES-1:0] wr_valid;
+  logic         [         CELL_W-1:0] wr_data       [    NUM_PLANES];
+  logic         [     NUM_PLANES-1:0] wr_taken;
+  logic         [         SLOT_W-1:0] wr_addr       [    NUM_PLANES];
+  logic         [ CELLS_PER_BEAT-1:0] rd_valid;
+  logic         [         SLOT_W-1:0] rd_addr       [CELLS_PER_BEAT];
+  logic         [ CELLS_PER_BEAT-1:0] rd_grant;
+  logic         [ CELLS_PER_BEAT-1:0] rd_data_valid;
+  logic         [         CELL_W-1:0] rd_data       [CELLS_PER_BEAT];
+  logic         [ CELLS_PER_BEAT-1:0] free_valid;
+  logic         [         SLOT_W-1:0] free_addr     [CELLS_PER_BEAT];
+  logic         [         FREE_W-1:0] free_cells;
 
   // Per-plane TLP assembly
-  logic         [        SLOT_W-1:0] first_addr_r  [    NUM_PLANES];
-  logic         [        SLOT_W-1:0] prev_addr_r   [    NUM_PLANES];
-  logic         [    NUM_PLANES-1:0] link_valid;
-  logic         [    NUM_PLANES-1:0] comp_valid_r;
-  logic         [        SLOT_W-1:0] comp_slot_r   [    NUM_PLANES];
-  cell_meta_t                        comp_meta_r   [    NUM_PLANES];
+  logic         [         SLOT_W-1:0] first_addr_r  [    NUM_PLANES];
+  logic         [        INDEX_W-1:0] index_r       [    NUM_PLANES];
+  logic         [         SLOT_W-1:0] cells_r       [    NUM_PLANES] [MAX_TLP_CELLS-1];
+  logic         [     NUM_PLANES-1:0] comp_valid_r;
+  logic         [         SLOT_W-1:0] comp_slot_r   [    NUM_PLANES];
+  cell_meta_t                         comp_meta_r   [    NUM_PLANES];
+  desc_t                              comp_desc_r   [    NUM_PLANES];
+
+  // Slot descriptors, one RAM per plane and release lane
+  desc_t                              desc_rdata    [    NUM_PLANES] [RELEASES];
 
   // Between the parts
-  logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic         [      RELEASES-1:0] rel_valid;
-  logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
-  cell_meta_t                        rel_meta      [      RELEASES];
-  logic         [CELLS_PER_BEAT-1:0] done_valid;
-  cell_meta_t                        done_meta     [CELLS_PER_BEAT];
-  logic         [    COPY_CNT_W-1:0] copy_free;
-  logic         [        SENT_W-1:0] sent          [       NUM_VCS] [NUM_CLASSES];
-  cell_t                             tx_cell       [CELLS_PER_BEAT];
+  logic         [          SEQ_W-1:0] next_seq      [     NUM_PORTS] [ NUM_VCS] [NUM_CLASSES];
+  logic         [          SEQ_W-1:0] next_grant    [     NUM_PORTS] [ NUM_VCS] [NUM_CLASSES];
+  logic         [       RELEASES-1:0] pick_valid;
+  logic         [         SLOT_W-1:0] pick_slot     [      RELEASES];
+  logic         [    PLANE_IDX_W-1:0] pick_plane    [      RELEASES];
+  logic         [       RELEASES-1:0] rel_valid;
+  logic         [         SLOT_W-1:0] rel_slot      [      RELEASES];
+  logic         [    PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
+  cell_meta_t                         rel_meta      [      RELEASES];
+  logic         [         SLOT_W-1:0] rel_cells     [      RELEASES] [MAX_TLP_CELLS-1];
+  cell_meta_t                         rel_desc_meta [      RELEASES];
+  logic         [ CELLS_PER_BEAT-1:0] done_valid;
+  cell_meta_t                         done_meta     [CELLS_PER_BEAT];
+  logic         [     COPY_CNT_W-1:0] copy_free;
+  logic         [         SENT_W-1:0] sent          [       NUM_VCS] [NUM_CLASSES];
 
   // Depth and sampling
-  logic         [       DEPTH_W-1:0] depth_r       [       NUM_VCS];
-  cong_sample_t                      sample_r;
+  logic         [        DEPTH_W-1:0] depth_r       [       NUM_VCS];
+  cong_sample_t                       sample_r;
 
-  // Register the cells from the planes
+  // Hold each plane's cells until the buffer takes them
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_skid
+    ins_fifo #(
+        .WIDTH($bits(skid_t)),
+        .DEPTH(PLANE_CREDITS)
+    ) u_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_cell[k].valid),
+        .i_data ({i_cell[k].first, i_cell[k].last, i_cell[k].meta, i_cell[k].data}),
+        .i_pop  (wr_taken[k]),
+        .o_data (skid_head[k]),
+        .o_empty(skid_empty[k]),
+        .o_full (skid_full[k]),
+        .o_count(skid_count[k])
+    );
+  end
+
+  // Offer every skid head to the buffer
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      wr_valid[k] = !skid_empty[k];
+      wr_data[k]  = skid_head[k].data;
+    end
+  end
+
+  // Return a plane credit for every cell that leaves its skid
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        cell_r[k] <= '0;
-      end
+      credit_r <= '0;
     end else begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        cell_r[k] <= i_cell[k];
-      end
+      credit_r <= wr_taken;
     end
   end
 
-  // Return a plane credit for every cell taken
-  always_comb begin
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      o_plane_credit[k] = cell_r[k].valid;
-    end
-  end
+  assign o_plane_credit = credit_r;
 
-  // Write every arriving cell
-  always_comb begin
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      wr_valid[k] = cell_r[k].valid;
-      wr_data[k] = cell_r[k].data;
-      link_valid[k] = cell_r[k].valid && !cell_r[k].first;
-    end
-  end
-
-  ins_cellbuf #(
+  ins_cellbuf_wait #(
       .BANKS     (BANKS),
       .BANK_DEPTH(BANK_DEPTH),
       .WRITES    (NUM_PLANES),
@@ -133,6 +177,7 @@ module ins_reseq
       .i_rst_n        (i_rst_n),
       .i_wr_valid     (wr_valid),
       .i_wr_data      (wr_data),
+      .o_wr_taken     (wr_taken),
       .o_wr_addr      (wr_addr),
       .i_rd_valid     (rd_valid),
       .i_rd_addr      (rd_addr),
@@ -144,27 +189,87 @@ module ins_reseq
       .o_free_cells   (free_cells)
   );
 
-  // Track each plane's TLP and hand over complete ones
+  // Collect the cell addresses of each plane's TLP
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      comp_valid_r <= '0;
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        index_r[k] <= '0;
+      end
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
-        comp_valid_r[k] <= cell_r[k].valid && cell_r[k].last;
+        if (wr_taken[k]) begin
+          index_r[k] <= skid_head[k].last ? '0 : (skid_head[k].first ? INDEX_W'(1) : index_r[k] + 1'b1);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      if (cell_r[k].valid) begin
-        prev_addr_r[k] <= wr_addr[k];
-        if (cell_r[k].first) begin
+      if (wr_taken[k]) begin
+        if (skid_head[k].first) begin
           first_addr_r[k] <= wr_addr[k];
+        end else begin
+          for (int i = 1; i < MAX_TLP_CELLS; i++) begin
+            if (index_r[k] == INDEX_W'(i)) begin
+              cells_r[k][i-1] <= wr_addr[k];
+            end
+          end
         end
       end
-      comp_slot_r[k] <= cell_r[k].first ? wr_addr[k] : first_addr_r[k];
-      comp_meta_r[k] <= cell_r[k].meta;
+    end
+  end
+
+  // Hand over each TLP once its last cell is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        comp_valid_r[k] <= wr_taken[k] && skid_head[k].last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      if (wr_taken[k] && skid_head[k].last) begin
+        comp_slot_r[k]      <= skid_head[k].first ? wr_addr[k] : first_addr_r[k];
+        comp_meta_r[k]      <= skid_head[k].meta;
+        comp_desc_r[k].meta <= skid_head[k].meta;
+        for (int i = 1; i < MAX_TLP_CELLS; i++) begin
+          comp_desc_r[k].cells[i-1] <= (index_r[k] == INDEX_W'(i)) ? wr_addr[k] : cells_r[k][i-1];
+        end
+      end
+    end
+  end
+
+  // Keep each TLP's descriptor by its slot, read with the release choice
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_desc_plane
+    for (genvar j = 0; j < RELEASES; j++) begin : g_desc_lane
+      ins_ram_2p #(
+          .DEPTH(RESEQ_CELLS),
+          .WIDTH($bits(desc_t))
+      ) u_desc (
+          .i_clk  (i_clk),
+          .i_re   (pick_valid[j] && (pick_plane[j] == PLANE_IDX_W'(k))),
+          .i_raddr(pick_slot[j]),
+          .o_rdata(desc_rdata[k][j]),
+          .i_we   (comp_valid_r[k]),
+          .i_waddr(comp_slot_r[k]),
+          .i_wdata(comp_desc_r[k])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      desc_t desc;
+      desc = desc_rdata[rel_plane[j]][j];
+      rel_desc_meta[j] = desc.meta;
+      for (int i = 0; i < MAX_TLP_CELLS - 1; i++) begin
+        rel_cells[j][i] = desc.cells[i];
+      end
     end
   end
 
@@ -202,41 +307,60 @@ module ins_reseq
       .i_tx_room   (i_tx_room),
       .i_tx_sent   (sent),
       .i_copy_free (copy_free),
+      .o_pick_valid(pick_valid),
+      .o_pick_slot (pick_slot),
+      .o_pick_plane(pick_plane),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
+      .o_rel_plane (rel_plane),
       .o_rel_meta  (rel_meta),
       .i_next_grant(next_grant),
       .o_next_seq  (next_seq)
   );
 
   ins_reseq_copy #(
-      .NUM_PLANES(NUM_PLANES),
-      .RELEASES  (RELEASES),
-      .DEPTH     (COPY_DEPTH),
-      .BANKS     (BANKS)
+      .RELEASES(RELEASES),
+      .DEPTH   (COPY_DEPTH),
+      .BANKS   (BANKS)
   ) u_copy (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_link_valid  (link_valid),
-      .i_link_addr   (prev_addr_r),
-      .i_link_next   (wr_addr),
-      .i_rel_valid   (rel_valid),
-      .i_rel_slot    (rel_slot),
-      .i_rel_meta    (rel_meta),
-      .o_free_entries(copy_free),
-      .o_rd_valid    (rd_valid),
-      .o_rd_addr     (rd_addr),
-      .i_rd_grant    (rd_grant),
-      .i_rd_data     (rd_data),
-      .o_free_valid  (free_valid),
-      .o_free_addr   (free_addr),
-      .o_done_valid  (done_valid),
-      .o_done_meta   (done_meta),
-      .o_tx_cell     (tx_cell),
-      .o_sent        (sent)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rel_valid    (rel_valid),
+      .i_rel_slot     (rel_slot),
+      .i_rel_cells    (rel_cells),
+      .i_rel_meta     (rel_desc_meta),
+      .o_free_entries (copy_free),
+      .o_rd_valid     (rd_valid),
+      .o_rd_addr      (rd_addr),
+      .i_rd_grant     (rd_grant),
+      .i_rd_data_valid(rd_data_valid),
+      .i_rd_data      (rd_data),
+      .o_free_valid   (free_valid),
+      .o_free_addr    (free_addr),
+      .o_done_valid   (done_valid),
+      .o_done_meta    (done_meta),
+      .o_tx_cell      (o_tx_cell),
+      .i_tx_ready     (i_tx_cell_ready),
+      .o_sent         (sent)
   );
 
-  assign o_tx_cell = tx_cell;
+  // Note the arriving cells for depth and sampling
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        arrival_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        arrival_r[k].valid <= i_cell[k].valid;
+        arrival_r[k].first <= i_cell[k].first;
+        arrival_r[k].cls   <= i_cell[k].meta.cls;
+        arrival_r[k].vc    <= i_cell[k].meta.vc;
+        arrival_r[k].src   <= i_cell[k].meta.src;
+        arrival_r[k].rid   <= i_cell[k].data[63:48];
+      end
+    end
+  end
 
   // Count cells held per VC
   always_ff @(posedge i_clk) begin
@@ -249,7 +373,7 @@ module ins_reseq
         logic [DEPTH_W-1:0] depth;
         depth = depth_r[v];
         for (int k = 0; k < NUM_PLANES; k++) begin
-          if (cell_r[k].valid && (cell_r[k].meta.vc == VC_W'(v))) begin
+          if (arrival_r[k].valid && (arrival_r[k].vc == VC_W'(v))) begin
             depth = depth + 1'b1;
           end
         end
@@ -268,11 +392,11 @@ module ins_reseq
     end else begin
       sample_r.valid <= 1'b0;
       for (int k = NUM_PLANES - 1; k >= 0; k--) begin
-        if (cell_r[k].valid && cell_r[k].first && (cell_r[k].meta.cls != CLS_CPL)) begin
+        if (arrival_r[k].valid && arrival_r[k].first && (arrival_r[k].cls != CLS_CPL)) begin
           sample_r.valid <= 1'b1;
-          sample_r.src   <= cell_r[k].meta.src;
-          sample_r.vc    <= cell_r[k].meta.vc;
-          sample_r.rid   <= cell_r[k].data[63:48];
+          sample_r.src   <= arrival_r[k].src;
+          sample_r.vc    <= arrival_r[k].vc;
+          sample_r.rid   <= arrival_r[k].rid;
         end
       end
     end
@@ -282,28 +406,74 @@ module ins_reseq
   assign o_sample = sample_r;
 
 `ifndef SYNTHESIS
-  logic [CELLS_PER_BEAT-1:0] rd_granted_r;
+  // Cells held in the buffer, for the checks only
+  logic [RESEQ_CELLS-1:0] held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_granted_r <= '0;
+      held_r <= '0;
     end else begin
-      rd_granted_r <= rd_valid & rd_grant;
+      for (int j = 0; j < CELLS_PER_BEAT; j++) begin
+        if (free_valid[j]) begin
+          held_r[free_addr[j]] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (wr_taken[k]) begin
+          held_r[wr_addr[k]] <= 1'b1;
+        end
+      end
     end
   end
 
-  a_read_data_follows_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_data_valid == rd_granted_r);
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_plane
     a_cell_for_this_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cell_r[k].valid |-> (cell_r[k].meta.dst == i_port_id));
-    a_cells_fit_buffer :
+      i_cell[k].valid |-> (i_cell[k].meta.dst == i_port_id));
+    a_skid_never_overflows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cell_r[k].valid |-> (free_cells >= FREE_W'($countones(
-        wr_valid
-    ))));
+      i_cell[k].valid |-> !skid_full[k]);
+    a_taken_only_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_taken[k] |-> wr_valid[k]);
+    a_cell_written_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_taken[k] |-> !held_r[wr_addr[k]]);
+    for (genvar o = 0; o < k; o++) begin : g_other
+      a_one_address_per_write :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_taken[k] && wr_taken[o] |-> (wr_addr[k] != wr_addr[o]));
+    end
   end
+  for (genvar j = 0; j < CELLS_PER_BEAT; j++) begin : g_chk_free
+    a_free_only_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid[j] |-> held_r[free_addr[j]]);
+  end
+  // Count cycles in which writes wait with free cells in the buffer
+  logic [1:0] stalled_r;
+  int         skid_total;
+
+  always_comb begin
+    skid_total = 0;
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      skid_total = skid_total + int'(skid_count[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stalled_r <= '0;
+    end else if ((wr_valid != '0) && (free_cells != '0) && (wr_taken == '0)) begin
+      stalled_r <= (stalled_r == 2'd3) ? stalled_r : stalled_r + 1'b1;
+    end else begin
+      stalled_r <= '0;
+    end
+  end
+
+  a_one_write_proceeds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stalled_r <= 2'd2);
+  a_reserved_cells_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cells) >= skid_total);
 `endif
 
 endmodule

@@ -2,34 +2,30 @@
 module ins_reseq_copy
   import ins_pkg::*;
 #(
-    parameter  int NUM_PLANES = MAX_PLANES,
-    parameter  int RELEASES   = 2,
-    parameter  int DEPTH      = 8,
-    parameter  int BANKS      = 8,
-    parameter  int WINDOW     = 32,
-    localparam int SLOT_W     = $clog2(RESEQ_CELLS),
-    localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
-    localparam int CNT_W      = $clog2(DEPTH + 1)
+    parameter  int RELEASES = 2,
+    parameter  int DEPTH    = 8,
+    parameter  int BANKS    = 8,
+    parameter  int WINDOW   = 16,
+    localparam int SLOT_W   = $clog2(RESEQ_CELLS),
+    localparam int SENT_W   = $clog2(CELLS_PER_BEAT + 1),
+    localparam int CNT_W    = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Cell links written as cells arrive
-    input logic [NUM_PLANES-1:0] i_link_valid,
-    input logic [    SLOT_W-1:0] i_link_addr [NUM_PLANES],
-    input logic [    SLOT_W-1:0] i_link_next [NUM_PLANES],
-
-    // Released TLPs
+    // Released TLPs with the addresses of their cells after the first
     input  logic       [RELEASES-1:0] i_rel_valid,
     input  logic       [  SLOT_W-1:0] i_rel_slot    [RELEASES],
+    input  logic       [  SLOT_W-1:0] i_rel_cells   [RELEASES] [MAX_TLP_CELLS-1],
     input  cell_meta_t                i_rel_meta    [RELEASES],
     output logic       [   CNT_W-1:0] o_free_entries,
 
     // Buffer reads
     output logic [CELLS_PER_BEAT-1:0] o_rd_valid,
-    output logic [        SLOT_W-1:0] o_rd_addr [CELLS_PER_BEAT],
+    output logic [        SLOT_W-1:0] o_rd_addr      [CELLS_PER_BEAT],
     input  logic [CELLS_PER_BEAT-1:0] i_rd_grant,
-    input  logic [        CELL_W-1:0] i_rd_data [CELLS_PER_BEAT],
+    input  logic [CELLS_PER_BEAT-1:0] i_rd_data_valid,
+    input  logic [        CELL_W-1:0] i_rd_data      [CELLS_PER_BEAT],
 
     // Cells sent go back to the buffer
     output logic [CELLS_PER_BEAT-1:0] o_free_valid,
@@ -39,9 +35,10 @@ module ins_reseq_copy
     output logic       [CELLS_PER_BEAT-1:0] o_done_valid,
     output cell_meta_t                      o_done_meta [CELLS_PER_BEAT],
 
-    // Cells to the output queue
-    output cell_t              o_tx_cell[CELLS_PER_BEAT],
-    output logic  [SENT_W-1:0] o_sent   [       NUM_VCS][NUM_CLASSES]
+    // Cells to the output queue, taken all together while the queue is ready
+    output cell_t              o_tx_cell  [CELLS_PER_BEAT],
+    input  logic               i_tx_ready,
+    output logic  [SENT_W-1:0] o_sent     [       NUM_VCS][NUM_CLASSES]
 );
 
   localparam int LANES = CELLS_PER_BEAT;
@@ -49,6 +46,13 @@ module ins_reseq_copy
   localparam int BANK_W = $clog2(BANKS);
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
+  localparam int RANK_W = $clog2(BANKS + 1);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]                    slot;
+    logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] cells;
+    cell_meta_t                           meta;
+  } entry_t;
 
   typedef struct packed {
     logic              first;
@@ -57,12 +61,8 @@ module ins_reseq_copy
     logic [SLOT_W-1:0] addr;
   } cell_info_t;
 
-  // Cell links
-  logic       [   SLOT_W-1:0] link_r        [RESEQ_CELLS];
-
   // Queue of released TLPs
-  logic       [   SLOT_W-1:0] entry_slot_r  [      DEPTH];
-  cell_meta_t                 entry_meta_r  [      DEPTH];
+  entry_t                     entry_r       [  DEPTH];
   logic       [    PTR_W-1:0] rd_ptr_r;
   logic       [    PTR_W-1:0] rd_ptr_nxt;
   logic       [    PTR_W-1:0] wr_ptr_r;
@@ -70,28 +70,24 @@ module ins_reseq_copy
   logic       [    CNT_W-1:0] count_r;
   logic       [    CNT_W-1:0] count_nxt;
 
-  // Progress through the head TLP
+  // Progress through the oldest TLP
   logic       [ NCELLS_W-1:0] index_r;
   logic       [ NCELLS_W-1:0] index_nxt;
-  logic       [   SLOT_W-1:0] cur_addr_r;
-  logic       [   SLOT_W-1:0] cur_addr_nxt;
 
   // Cells laid out this cycle
+  entry_t                     head0;
+  entry_t                     head1;
   logic       [    LANES-1:0] lane_valid;
-  cell_info_t                 lane_info     [      LANES];
-  logic       [   SLOT_W-1:0] head_addr     [    LANES+1];
-  logic       [   SLOT_W-1:0] next_addr     [    LANES+1];
-  cell_meta_t                 meta0;
-  cell_meta_t                 meta1;
+  cell_info_t                 lane_info     [  LANES];
   int                         remain;
   int                         size1;
   int                         taken;
   logic                       pop_head;
   logic                       pop_next;
 
-  // Reorder window of cells in release order
-  cell_info_t                 win_info_r    [     WINDOW];
-  logic       [   CELL_W-1:0] win_data_r    [     WINDOW];
+  // Window of cells in release order
+  cell_info_t                 win_info_r    [ WINDOW];
+  logic       [   CELL_W-1:0] win_data_r    [ WINDOW];
   logic       [   WINDOW-1:0] win_have_r;
   logic       [   WINDOW-1:0] win_have_nxt;
   logic       [   WINDOW-1:0] win_busy_r;
@@ -101,64 +97,62 @@ module ins_reseq_copy
   logic       [WIN_CNT_W-1:0] win_count_r;
   logic       [WIN_CNT_W-1:0] win_count_nxt;
 
-  // Reads in flight, one cycle
+  // Read choice per bank
+  logic       [   WINDOW-1:0] unread;
+  logic       [    BANKS-1:0] bank_found;
+  logic       [    WIN_W-1:0] bank_age      [  BANKS];
+  logic       [   RANK_W-1:0] bank_rank     [  BANKS];
   logic       [    LANES-1:0] port_used;
-  logic       [    WIN_W-1:0] port_slot     [      LANES];
+  logic       [    WIN_W-1:0] port_slot     [  LANES];
   logic       [    LANES-1:0] grant_r;
-  logic       [    WIN_W-1:0] grant_slot_r  [      LANES];
+  logic       [    WIN_W-1:0] grant_slot_r  [  LANES];
 
   // Cells leaving this cycle
+  int                         offered;
   int                         sending;
 
-  // Record the link from each cell to the next, a register per cell
-  for (genvar i = 0; i < RESEQ_CELLS; i++) begin : g_link
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        if (i_link_valid[k] && (i_link_addr[k] == SLOT_W'(i))) begin
-          link_r[i] <= i_link_next[k];
-        end
+  // Address of cell i of a queued TLP
+  function automatic logic [SLOT_W-1:0] cell_addr(
+      input logic [SLOT_W-1:0] slot, input logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] rest,
+      input int index);
+    logic [SLOT_W-1:0] addr;
+    addr = slot;
+    for (int i = 1; i < MAX_TLP_CELLS; i++) begin
+      if (index == i) begin
+        addr = rest[i-1];
       end
     end
-  end
+    return addr;
+  endfunction
 
   // Lay the next cells of the two oldest TLPs out over the lanes
   always_comb begin
-    logic [PTR_W-1:0] second;
-    second = rd_ptr_r + 1'b1;
-    meta0 = entry_meta_r[rd_ptr_r];
-    meta1 = entry_meta_r[second];
-    remain = (count_r >= 1) ? int'(meta0.ncells) - int'(index_r) : 0;
-    size1 = (count_r >= 2) ? int'(meta1.ncells) : 0;
-
-    head_addr[0] = (index_r == '0) ? entry_slot_r[rd_ptr_r] : cur_addr_r;
-    next_addr[0] = entry_slot_r[second];
-    for (int j = 1; j <= LANES; j++) begin
-      head_addr[j] = link_r[head_addr[j-1]];
-      next_addr[j] = link_r[next_addr[j-1]];
-    end
-
+    head0  = entry_r[rd_ptr_r];
+    head1  = entry_r[rd_ptr_r+1'b1];
+    remain = (count_r >= 1) ? int'(head0.meta.ncells) - int'(index_r) : 0;
+    size1  = (count_r >= 2) ? int'(head1.meta.ncells) : 0;
     for (int j = 0; j < LANES; j++) begin
       lane_valid[j] = 1'b0;
       lane_info[j]  = '0;
       if (j < remain) begin
         lane_valid[j]      = 1'b1;
         lane_info[j].first = (int'(index_r) + j == 0);
-        lane_info[j].last  = (int'(index_r) + j == int'(meta0.ncells) - 1);
-        lane_info[j].meta  = meta0;
-        lane_info[j].addr  = head_addr[j];
+        lane_info[j].last  = (int'(index_r) + j == int'(head0.meta.ncells) - 1);
+        lane_info[j].meta  = head0.meta;
+        lane_info[j].addr  = cell_addr(head0.slot, head0.cells, int'(index_r) + j);
       end else if (j - remain < size1) begin
         lane_valid[j]      = 1'b1;
         lane_info[j].first = (j - remain == 0);
         lane_info[j].last  = (j - remain == size1 - 1);
-        lane_info[j].meta  = meta1;
-        lane_info[j].addr  = next_addr[j-remain];
+        lane_info[j].meta  = head1.meta;
+        lane_info[j].addr  = cell_addr(head1.slot, head1.cells, j - remain);
       end
     end
 
     // Take as many as the window has room for
     taken = 0;
     for (int j = 0; j < LANES; j++) begin
-      if (lane_valid[j] && (int'(win_count_r) + j < WINDOW) && taken == j) begin
+      if (lane_valid[j] && (int'(win_count_r) + j < WINDOW)) begin
         taken = j + 1;
       end
     end
@@ -166,64 +160,82 @@ module ins_reseq_copy
 
   // Step past the cells taken
   always_comb begin
-    pop_head     = 1'b0;
-    pop_next     = 1'b0;
-    index_nxt    = index_r;
-    cur_addr_nxt = cur_addr_r;
+    pop_head  = 1'b0;
+    pop_next  = 1'b0;
+    index_nxt = index_r;
     if (count_r >= 1) begin
       if (taken < remain) begin
-        index_nxt    = index_r + NCELLS_W'(taken);
-        cur_addr_nxt = head_addr[taken];
+        index_nxt = index_r + NCELLS_W'(taken);
       end else begin
         pop_head  = 1'b1;
         index_nxt = '0;
         if (size1 > 0 && taken - remain == size1) begin
           pop_next = 1'b1;
         end else if (taken > remain) begin
-          index_nxt    = NCELLS_W'(taken - remain);
-          cur_addr_nxt = next_addr[taken-remain];
+          index_nxt = NCELLS_W'(taken - remain);
         end
       end
     end
   end
 
-  // Read the oldest waiting cells, one per bank
+  // Find the oldest unread cell of every bank
   always_comb begin
-    logic [BANKS-1:0] bank_used;
-    int               port;
-    bank_used = '0;
-    port_used = '0;
-    port      = 0;
-    for (int j = 0; j < LANES; j++) begin
-      port_slot[j]  = '0;
-      o_rd_valid[j] = 1'b0;
-      o_rd_addr[j]  = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      logic [WIN_W-1:0] age;
+      age       = WIN_W'(i) - win_head_r;
+      unread[i] = ({1'b0, age} < win_count_r) && !win_have_r[i] && !win_busy_r[i];
     end
-    for (int a = 0; a < WINDOW; a++) begin
-      logic [ WIN_W-1:0] slot;
-      logic [BANK_W-1:0] bank;
-      slot = win_head_r + WIN_W'(a);
-      bank = win_info_r[slot].addr[SLOT_W-1-:BANK_W];
-      if ((a < int'(win_count_r)) && !win_have_r[slot] && !win_busy_r[slot] && !bank_used[bank] &&
-          port < LANES) begin
-        bank_used[bank]  = 1'b1;
-        port_used[port]  = 1'b1;
-        port_slot[port]  = slot;
-        o_rd_valid[port] = 1'b1;
-        o_rd_addr[port]  = win_info_r[slot].addr;
-        port             = port + 1;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_found[b] = 1'b0;
+      bank_age[b]   = '0;
+      for (int a = WINDOW - 1; a >= 0; a--) begin
+        logic [WIN_W-1:0] slot;
+        slot = win_head_r + WIN_W'(a);
+        if (unread[slot] && (win_info_r[slot].addr[SLOT_W-1-:BANK_W] == BANK_W'(b))) begin
+          bank_found[b] = 1'b1;
+          bank_age[b]   = WIN_W'(a);
+        end
       end
     end
   end
 
-  // Send the oldest cells whose data has arrived
+  // Give the read ports to the oldest bank choices
   always_comb begin
-    sending = 0;
-    for (int j = 0; j < LANES; j++) begin
-      if ((j < int'(win_count_r)) && win_have_r[win_head_r+WIN_W'(j)] && sending == j) begin
-        sending = j + 1;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_rank[b] = '0;
+      for (int o = 0; o < BANKS; o++) begin
+        if (o != b && bank_found[o] && (bank_age[o] < bank_age[b])) begin
+          bank_rank[b] = bank_rank[b] + 1'b1;
+        end
       end
     end
+    for (int p = 0; p < LANES; p++) begin
+      port_used[p]  = 1'b0;
+      port_slot[p]  = '0;
+      o_rd_valid[p] = 1'b0;
+      o_rd_addr[p]  = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (bank_found[b] && (bank_rank[b] == RANK_W'(p))) begin
+          port_used[p]  = 1'b1;
+          port_slot[p]  = win_head_r + bank_age[b];
+          o_rd_valid[p] = 1'b1;
+          o_rd_addr[p]  = win_info_r[win_head_r+bank_age[b]].addr;
+        end
+      end
+    end
+  end
+
+  // Offer the oldest cells whose data has arrived
+  always_comb begin
+    offered = 0;
+    for (int j = 0; j < LANES; j++) begin
+      logic [WIN_W-1:0] slot;
+      slot = win_head_r + WIN_W'(j);
+      if ((j < int'(win_count_r)) && win_have_r[slot] && (offered == j)) begin
+        offered = j + 1;
+      end
+    end
+    sending = i_tx_ready ? offered : 0;
   end
 
   // Update the window
@@ -263,13 +275,17 @@ module ins_reseq_copy
     rd_ptr_nxt = rd_ptr_r + PTR_W'(pop_head) + PTR_W'(pop_next);
   end
 
+  // Queue entries are qualified by the count
   always_ff @(posedge i_clk) begin
     logic [PTR_W-1:0] wr;
     wr = wr_ptr_r;
     for (int j = 0; j < RELEASES; j++) begin
       if (i_rel_valid[j]) begin
-        entry_slot_r[wr] <= i_rel_slot[j];
-        entry_meta_r[wr] <= i_rel_meta[j];
+        entry_r[wr].slot <= i_rel_slot[j];
+        entry_r[wr].meta <= i_rel_meta[j];
+        for (int i = 0; i < MAX_TLP_CELLS - 1; i++) begin
+          entry_r[wr].cells[i] <= i_rel_cells[j][i];
+        end
         wr = wr + 1'b1;
       end
     end
@@ -309,7 +325,6 @@ module ins_reseq_copy
       wr_ptr_r    <= '0;
       count_r     <= '0;
       index_r     <= '0;
-      cur_addr_r  <= '0;
       win_have_r  <= '0;
       win_busy_r  <= '0;
       win_head_r  <= '0;
@@ -320,7 +335,6 @@ module ins_reseq_copy
       wr_ptr_r    <= wr_ptr_nxt;
       count_r     <= count_nxt;
       index_r     <= index_nxt;
-      cur_addr_r  <= cur_addr_nxt;
       win_have_r  <= win_have_nxt;
       win_busy_r  <= win_busy_nxt;
       win_head_r  <= win_head_nxt;
@@ -341,7 +355,7 @@ module ins_reseq_copy
       logic             send;
       slot               = win_head_r + WIN_W'(j);
       send               = (j < sending);
-      o_tx_cell[j].valid = send;
+      o_tx_cell[j].valid = (j < offered);
       o_tx_cell[j].first = win_info_r[slot].first;
       o_tx_cell[j].last  = win_info_r[slot].last;
       o_tx_cell[j].meta  = win_info_r[slot].meta;
@@ -367,10 +381,15 @@ module ins_reseq_copy
       (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r);
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
+  a_offer_held_while_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offered > 0) && !i_tx_ready |=> (offered >= $past(offered)));
   for (genvar j = 0; j < LANES; j++) begin : g_chk_port
     a_read_lands_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         grant_r[j] |-> (win_busy_r[grant_slot_r[j]] && !win_have_r[grant_slot_r[j]]));
+    a_read_data_follows_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid[j] == grant_r[j]);
   end
 `endif
 

@@ -8,6 +8,7 @@ module ins_reseq_order
     parameter  int COPY_DEPTH = 8,
     parameter  int SLOTS      = RESEQ_CELLS,
     localparam int SLOT_W     = $clog2(SLOTS),
+    localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
     localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
 ) (
@@ -26,10 +27,16 @@ module ins_reseq_order
     // Free entries of the copy queue
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
+    // TLPs chosen for release, a cycle ahead of the release
+    output logic       [   RELEASES-1:0] o_pick_valid,
+    output logic       [     SLOT_W-1:0] o_pick_slot [RELEASES],
+    output logic       [PLANE_IDX_W-1:0] o_pick_plane[RELEASES],
+
     // Released TLPs
-    output logic       [RELEASES-1:0] o_rel_valid,
-    output logic       [  SLOT_W-1:0] o_rel_slot [RELEASES],
-    output cell_meta_t                o_rel_meta [RELEASES],
+    output logic       [   RELEASES-1:0] o_rel_valid,
+    output logic       [     SLOT_W-1:0] o_rel_slot  [RELEASES],
+    output logic       [PLANE_IDX_W-1:0] o_rel_plane [RELEASES],
+    output cell_meta_t                   o_rel_meta  [RELEASES],
 
     // Next sequence number to grant per stream
     input logic [SEQ_W-1:0] i_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
@@ -42,7 +49,6 @@ module ins_reseq_order
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int WIN_W = $clog2(RESV_WINDOW);
   localparam int ROOM_W = DEPTH_W + 2;
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
@@ -72,7 +78,20 @@ module ins_reseq_order
     logic [PLANE_IDX_W-1:0] plane;
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
+    logic [NCELLS_W-1:0]    ncells;
   } pop_t;
+
+  // Link from a list entry to the next, with the next entry's head fields
+  typedef struct packed {
+    logic [SLOT_W-1:0] next;
+    head_t             head;
+  } link_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] addr;
+    link_t             link;
+  } link_wr_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
   logic       [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -84,11 +103,9 @@ module ins_reseq_order
   head_t                        head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   head_t                        head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
 
-  // TLP table indexed by the first cell
-  logic       [      SLOTS-1:0] slot_valid_r;
-  logic       [      SLOTS-1:0] slot_met_r;
-  cell_meta_t                   slot_meta_r   [     SLOTS];
-  logic       [     SLOT_W-1:0] slot_next_r   [     SLOTS];
+  // List links in RAM, one copy per plane and release lane
+  link_t                        link_rdata    [NUM_PLANES] [   RELEASES];
+  link_wr_t                     link_wr_r     [NUM_PLANES];
 
   // Posted frontier, early-release window and class order
   logic       [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
@@ -121,6 +138,7 @@ module ins_reseq_order
   // Arrivals
   logic       [     KIND_W-1:0] comp_kind     [NUM_PLANES];
   logic       [ NUM_PLANES-1:0] comp_met;
+  head_t                        comp_head     [NUM_PLANES];
   logic       [ NUM_PLANES-1:0] link_valid;
   logic       [     SLOT_W-1:0] link_addr     [NUM_PLANES];
 
@@ -177,26 +195,73 @@ module ins_reseq_order
       early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && reached(front, meta.barrier)));
       comp_kind[k] = early ? KIND_W'(KIND_EARLY) : KIND_W'(meta.cls);
       comp_met[k] = reached(front, meta.barrier);
+      comp_head[k].seq = meta.seq;
+      comp_head[k].barrier = meta.barrier;
+      comp_head[k].ro = meta.ro;
+      comp_head[k].ncells = meta.ncells;
+      comp_head[k].met = comp_met[k];
+    end
+  end
+
+  // Read the links of the TLPs chosen for release, one RAM copy per plane and lane
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_plane
+    for (genvar j = 0; j < RELEASES; j++) begin : g_link_lane
+      ins_ram_2p #(
+          .DEPTH(SLOTS),
+          .WIDTH($bits(link_t))
+      ) u_link (
+          .i_clk  (i_clk),
+          .i_re   (pop_nxt[j].valid && (pop_nxt[j].plane == PLANE_IDX_W'(k))),
+          .i_raddr(pop_nxt[j].slot),
+          .o_rdata(link_rdata[k][j]),
+          .i_we   (link_valid[k]),
+          .i_waddr(link_addr[k]),
+          .i_wdata({i_comp_slot[k], comp_head[k]})
+      );
+    end
+  end
+
+  // Remember last cycle's link writes. A link written in the cycle of its read is not in
+  // the RAM's read data yet, so it is taken from here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        link_wr_r[k].valid <= 1'b0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        link_wr_r[k].valid <= link_valid[k];
+        link_wr_r[k].addr  <= link_addr[k];
+        link_wr_r[k].link  <= {i_comp_slot[k], comp_head[k]};
+      end
     end
   end
 
   // Look up the successors of the TLPs being popped
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      // Only some metadata fields are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      cell_meta_t meta;
-      /* verilator lint_on UNUSEDSIGNAL */
-      pop_next[j]         = slot_next_r[pop_r[j].slot];
-      meta                = slot_meta_r[pop_next[j]];
-      pop_head[j].seq     = meta.seq;
-      pop_head[j].barrier = meta.barrier;
-      pop_head[j].ro      = meta.ro;
-      pop_head[j].ncells  = meta.ncells;
-      pop_head[j].met     = slot_met_r[pop_next[j]];
-      o_rel_valid[j]      = pop_r[j].valid;
-      o_rel_slot[j]       = pop_r[j].slot;
-      o_rel_meta[j]       = slot_meta_r[pop_r[j].slot];
+      link_wr_t bypass;
+      link_t    link;
+      bypass = link_wr_r[pop_r[j].plane];
+      link   = link_rdata[pop_r[j].plane][j];
+      if (bypass.valid && (bypass.addr == pop_r[j].slot)) begin
+        link = bypass.link;
+      end
+      pop_next[j]            = link.next;
+      pop_head[j]            = link.head;
+      o_pick_valid[j]        = pop_nxt[j].valid;
+      o_pick_slot[j]         = pop_nxt[j].slot;
+      o_pick_plane[j]        = pop_nxt[j].plane;
+      o_rel_valid[j]         = pop_r[j].valid;
+      o_rel_slot[j]          = pop_r[j].slot;
+      o_rel_plane[j]         = pop_r[j].plane;
+      o_rel_meta[j]          = '0;
+      o_rel_meta[j].src      = PORT_W'(pop_r[j].src);
+      o_rel_meta[j].vc       = pop_r[j].vc;
+      o_rel_meta[j].cls      = (pop_r[j].kind == KIND_W'(KIND_EARLY)) ? CLS_P :
+                               tlp_class_e'(pop_r[j].kind);
+      o_rel_meta[j].seq      = pop_r[j].seq;
+      o_rel_meta[j].ncells   = pop_r[j].ncells;
     end
   end
 
@@ -231,11 +296,7 @@ module ins_reseq_order
             append = i_comp_valid[k] && (i_comp_meta[k].src[IDX_W-1:0] == IDX_W'(s)) &&
                      (i_comp_meta[k].vc == VC_W'(v)) && (comp_kind[k] == KIND_W'(kd));
             single = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
-            arriving.seq = i_comp_meta[k].seq;
-            arriving.barrier = i_comp_meta[k].barrier;
-            arriving.ro = i_comp_meta[k].ro;
-            arriving.ncells = i_comp_meta[k].ncells;
-            arriving.met = comp_met[k];
+            arriving = comp_head[k];
 
             // Latch barriers met at the head
             if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
@@ -265,41 +326,6 @@ module ins_reseq_order
               end
             end
           end
-        end
-      end
-    end
-  end
-
-  // Keep the TLP table
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      slot_met_r   <= '0;
-    end else begin
-      for (int j = 0; j < RELEASES; j++) begin
-        if (pop_r[j].valid) begin
-          slot_valid_r[pop_r[j].slot] <= 1'b0;
-        end
-      end
-
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        if (i_comp_valid[k]) begin
-          slot_valid_r[i_comp_slot[k]] <= 1'b1;
-          slot_met_r[i_comp_slot[k]]   <= comp_met[k];
-        end
-      end
-    end
-  end
-
-  // Store TLP metadata and links, a register per slot with decoded enables
-  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        if (i_comp_valid[k] && (i_comp_slot[k] == SLOT_W'(i))) begin
-          slot_meta_r[i] <= i_comp_meta[k];
-        end
-        if (link_valid[k] && (link_addr[k] == SLOT_W'(i))) begin
-          slot_next_r[i] <= i_comp_slot[k];
         end
       end
     end
@@ -469,6 +495,7 @@ module ins_reseq_order
             pop_nxt[j].plane = winner[v][c].plane;
             pop_nxt[j].slot  = winner_slot[v][c];
             pop_nxt[j].seq   = winner_head[v][c].seq;
+            pop_nxt[j].ncells = winner_head[v][c].ncells;
           end
         end
         if (taken == 0) begin
@@ -642,6 +669,26 @@ module ins_reseq_order
         eligible[commit_r[v][c].src][v][commit_r[v][c].kind][commit_r[v][c].plane]);
     end
   end
+  // Slots in use, for the checks only
+  logic [SLOTS-1:0] slot_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      for (int j = 0; j < RELEASES; j++) begin
+        if (pop_r[j].valid) begin
+          slot_valid_r[pop_r[j].slot] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (i_comp_valid[k]) begin
+          slot_valid_r[i_comp_slot[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_plane
     a_slot_free_on_arrival :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,7 +2,8 @@ rtl/ins_pkg.sv
 rtl/common/ins_fifo.sv
 rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
-rtl/common/ins_cellbuf.sv
+rtl/common/ins_ram_2p.sv
+rtl/common/ins_cellbuf_wait.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv

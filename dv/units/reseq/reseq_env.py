@@ -16,6 +16,7 @@ BANK_DEPTH = 64
 BANKS = 8
 NP_CELLS = 2
 SHARED = 256
+PLANE_CREDITS = 8
 NUM_VCS = 2
 NUM_CLASSES = 3
 LANES = 4
@@ -30,10 +31,9 @@ CELL_W = 308
 SAMPLE_W = 22
 
 
-def sizes(num_ports, num_planes):
-    """Shared pool and caps as the unit derives them."""
-    margin = (num_planes - 1) * BANK_DEPTH + BANKS - num_planes + 2
-    spare = CELLS - margin - num_ports * FLOOR
+def sizes(num_ports):
+    """Shared pool and caps as the specification gives them."""
+    spare = CELLS - num_ports * FLOOR
     shared = min(spare, SHARED)
     np_cap = NP_CELLS
     data_cap = min((shared - 2 * np_cap - 9) // 3, (shared - np_cap - NP_CELLS) // 4)
@@ -180,7 +180,7 @@ class Env:
         self.num_ports = num_ports
         self.num_planes = num_planes
         self.port_id = port_id
-        self.shared, self.cap, self.np_cap = sizes(num_ports, num_planes)
+        self.shared, self.cap, self.np_cap = sizes(num_ports)
         self.cycle = 0
         self.epoch = 0
         self.errors = []
@@ -192,6 +192,9 @@ class Env:
         self.plane_stall = [0] * num_planes
         self.tx_cap = [[64] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.tx_drain = [[4] * NUM_CLASSES for _ in range(NUM_VCS)]
+        self.tx_ready_rate = 1.0
+        self.credit_delay = [(0, 0)] * num_planes
+        self.credit_hold = [0] * num_planes
         self.request_log = []
         self.expect_rsp = {}
         self.assertions_at_start = self.design_assertions()
@@ -210,6 +213,12 @@ class Env:
         self.inflight_req = {}
         self.plane_queue = [collections.deque() for _ in range(self.num_planes)]
         self.plane_cur = [None] * self.num_planes
+        self.credits = [PLANE_CREDITS] * self.num_planes
+        self.credit_line = [collections.deque() for _ in range(self.num_planes)]
+        self.pauses = 0
+        self.tx_stalls = 0
+        self.write_waits = 0
+        self.reads_lost = 0
         self.tx_held = [[0] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.rx_tlp = None
         self.released_posted = collections.defaultdict(set)
@@ -281,6 +290,7 @@ class Env:
         self.dut.resv_req.value = 0
         self.dut.cells.value = 0
         self.dut.tx_room.value = 0
+        self.dut.tx_ready.value = 1
         for _ in range(4):
             await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
@@ -317,7 +327,15 @@ class Env:
         self._read_responses()
         self._check_depth_sample()
         room = self._room_now()
-        self._read_tx()
+        self._read_credits()
+        self.write_waits += bin(read_int(self.dut.write_wait)).count("1")
+        self.reads_lost += bin(read_int(self.dut.read_lost)).count("1")
+        ready = self.rng.random() < self.tx_ready_rate
+        self.dut.tx_ready.value = int(ready)
+        if ready:
+            self._read_tx()
+        else:
+            self.tx_stalls += 1
         self._drive_room(room)
         req_word = self._issue_requests() if requests else 0
         self.dut.resv_req.value = req_word
@@ -486,6 +504,19 @@ class Env:
         self.plane_queue[tlp.plane].append((ready, tlp))
         self.live[tlp.key] = tlp
 
+    def _read_credits(self):
+        """Collect the credits that the unit returns, each after the plane's return delay."""
+        word = read_int(self.dut.plane_credit)
+        for plane in range(self.num_planes):
+            line = self.credit_line[plane]
+            if field(word, plane, 1):
+                line.append(self.cycle + self.rng.randint(*self.credit_delay[plane]))
+            while line and line[0] <= self.cycle and self.cycle >= self.credit_hold[plane]:
+                line.popleft()
+                self.credits[plane] += 1
+                if self.credits[plane] > PLANE_CREDITS:
+                    self.error(f"plane {plane}: more credits returned than cells sent")
+
     def _drive_planes(self):
         word = 0
         counts = [0, 0]
@@ -498,8 +529,13 @@ class Env:
             cur = self.plane_cur[plane]
             if cur is None or self.cycle < self.plane_stall[plane]:
                 continue
+            if self.credits[plane] == 0:
+                # The connection pauses at the plane input until a credit comes back
+                self.pauses += 1
+                continue
             if self.rng.random() < self.gap_rate:
                 continue
+            self.credits[plane] -= 1
             tlp, index = cur
             meta = pack_meta(tlp.src, self.port_id, tlp.vc, tlp.cls, tlp.seq, tlp.barrier_field(),
                              tlp.ro, tlp.ido, tlp.pool, tlp.ncells,

@@ -13,6 +13,10 @@ module tb_reseq
     input  logic [    NUM_PLANES*$bits(cell_t)-1:0] cells,
     input  logic [ NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] tx_room,
     output logic [CELLS_PER_BEAT*$bits(cell_t)-1:0] tx_cells,
+    input  logic                                    tx_ready,
+    output logic [                  NUM_PLANES-1:0] plane_credit,
+    output logic [                  NUM_PLANES-1:0] write_wait,
+    output logic [              CELLS_PER_BEAT-1:0] read_lost,
     output logic [             NUM_VCS*DEPTH_W-1:0] depth,
     output logic [        $bits(cong_sample_t)-1:0] sample
 );
@@ -48,6 +52,10 @@ module tb_reseq
   end
   assign sample = sample_out;
 
+  // Show writes that wait and reads that lose their bank to a write
+  assign write_wait = u_dut.wr_valid & ~u_dut.wr_taken;
+  assign read_lost  = u_dut.rd_valid & ~u_dut.rd_grant;
+
   ins_reseq #(
       .NUM_PORTS (NUM_PORTS),
       .NUM_PLANES(NUM_PLANES)
@@ -60,8 +68,8 @@ module tb_reseq
       .i_cell    (cell_in),
       .i_tx_room (room_in),
       .o_tx_cell (cell_out),
-      .i_tx_cell_ready(1'b1),
-      .o_plane_credit(),
+      .i_tx_cell_ready(tx_ready),
+      .o_plane_credit(plane_credit),
       .o_depth   (depth_out),
       .o_sample  (sample_out)
   );

@@ -4,7 +4,8 @@ import os
 
 import cocotb
 
-from reseq_env import CPL, FLOOR, NP, P, WINDOW, Env
+from reseq_env import CPL, FLOOR, NP, P, PLANE_CREDITS, WINDOW, Env
+
 
 def make_env(dut, seed_offset=0):
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed_offset
@@ -353,3 +354,68 @@ async def test_reset_mid_traffic(dut):
     env.add_random(400, ro_rate=0.1, ido_rate=0.1)
     await env.drain(8000, "after reset")
     env.finish("reset")
+
+
+@cocotb.test()
+async def test_writers_wait_near_full(dut):
+    """Near-full buffer with the output queue stalling, so writes and reads meet on banks."""
+    env = make_env(dut, 13)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    env.tx_ready_rate = 0.3
+    all_rooms(env, 64, 16)
+    for src in range(env.num_ports):
+        for _ in range(40):
+            env.add_tlp(src, env.rng.randrange(2), env.rng.choice((P, CPL)),
+                        env.rng.choice((1, 4, 9)))
+    for round_number in range(8):
+        await env.run(250)
+        dut._log.info("round %d: %d cells reserved, %d released, %d write waits, "
+                      "%d reads lost to writes", round_number,
+                      sum(env.floor_used) + env.shared_used, env.released, env.write_waits,
+                      env.reads_lost)
+    env.tx_ready_rate = 0.7
+    await env.drain(20000, "writers wait")
+    dut._log.info("writes waited %d plane-cycles, %d reads lost their bank, output stalled "
+                  "%d cycles", env.write_waits, env.reads_lost, env.tx_stalls)
+    assert env.write_waits > 0, "no write ever waited for a bank"
+    assert env.reads_lost > 0, "no read ever met a waiting write on its bank"
+    env.finish("writers wait")
+
+
+@cocotb.test()
+async def test_paused_plane_connection(dut):
+    """Plane 0 gets no credits back for a while and pauses mid-TLP, then resumes."""
+    env = make_env(dut, 14)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    all_rooms(env, 128, 16)
+    env.plane_choice = lambda tlp: tlp.index % env.num_planes
+    for index in range(600):
+        env.add_tlp(index % 4, 0, P, 9 if index % 3 else 1, ro=int(index % 11 == 0))
+    await env.run(100)
+    env.credit_hold[0] = env.cycle + 300
+    await env.run(300)
+    paused = env.pauses
+    dut._log.info("plane 0 held without credits for 300 cycles: %d paused plane-cycles, "
+                  "%d released", paused, env.released)
+    assert paused >= 250, f"plane 0 paused only {paused} cycles"
+    env.credit_delay = [(0, 6), (0, 0), (0, 3), (0, 0)][: env.num_planes]
+    await env.drain(20000, "paused connection")
+    assert env.credits == [PLANE_CREDITS] * env.num_planes, f"credits lost: {env.credits}"
+    env.finish("paused connection")
+
+
+@cocotb.test()
+async def test_output_not_ready(dut):
+    """Random traffic while the output queue takes cells in only some cycles."""
+    env = make_env(dut, 15)
+    await env.start()
+    env.tx_ready_rate = 0.5
+    all_rooms(env, 96, 8)
+    env.add_random(1000, ro_rate=0.2, ido_rate=0.2)
+    await env.drain(20000, "output not ready")
+    dut._log.info("output stalled %d cycles", env.tx_stalls)
+    env.finish("output not ready")
