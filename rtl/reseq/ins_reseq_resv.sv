@@ -86,6 +86,16 @@ module ins_reseq_resv
   logic      [    IDX_W-1:0] pick2;
   logic                      fit1;
   logic                      fit2;
+  logic                      fit2_after;
+  logic                      fit2_alone;
+
+  // Space returned, applied a cycle after the TLP left
+  logic      [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
+  logic      [  FLOOR_W+1:0] ret_floor_r     [NUM_PORTS];
+  logic      [   POOL_W-1:0] ret_class       [  NUM_VCS] [NUM_CLASSES];
+  logic      [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
+  logic      [   POOL_W-1:0] ret_shared;
+  logic      [   POOL_W-1:0] ret_shared_r;
 
   // Answers on their way out
   resv_rsp_t                 rsp_now         [NUM_PORTS];
@@ -228,9 +238,11 @@ module ins_reseq_resv
       cap_of(
         cls1)
     );
-    extra_total = fit1 ? POOL_W'(req_r[pick1].ncells) : '0;
-    extra_class = (fit1 && (vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
-    fit2 = pick2_found && shared_fits(
+
+    // Try the second pick with and without the first granted, then choose
+    extra_total = POOL_W'(req_r[pick1].ncells);
+    extra_class = ((vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
+    fit2_after = shared_fits(
       req_r[pick2].ncells,
       is_claimant[pick2],
       extra_total,
@@ -243,6 +255,20 @@ module ins_reseq_resv
       cap_of(
         cls2)
     );
+    fit2_alone = shared_fits(
+      req_r[pick2].ncells,
+      is_claimant[pick2],
+      '0,
+      '0,
+      shared_used_r,
+      class_used_r[vc2][cls2],
+      claim_r[vc2][cls2].valid,
+      claim_r[vc2][cls2].ncells,
+      claim_total,
+      cap_of(
+        cls2)
+    );
+    fit2 = pick2_found && (fit1 ? fit2_after : fit2_alone);
   end
 
   // Decide every request
@@ -254,6 +280,53 @@ module ins_reseq_resv
       granted[i] = floor_grant || granted_shared[i];
       short_of_space[i] = (pick1_found && !fit1 && (pick1 == IDX_W'(i))) ||
                           (pick2_found && !fit2 && (pick2 == IDX_W'(i)));
+    end
+  end
+
+  // Sum the space of TLPs that left, per pool
+  always_comb begin
+    ret_shared = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      ret_floor[i] = '0;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ret_class[v][c] = '0;
+      end
+    end
+    for (int r = 0; r < RETURNS; r++) begin
+      // Only the accounting fields of the metadata are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      meta = i_ret_meta[r];
+      if (i_ret_valid[r]) begin
+        if (meta.pool) begin
+          ret_shared = ret_shared + POOL_W'(meta.ncells);
+          ret_class[meta.vc][meta.cls] = ret_class[meta.vc][meta.cls] + POOL_W'(meta.ncells);
+        end else begin
+          ret_floor[meta.src[IDX_W-1:0]] = ret_floor[meta.src[IDX_W-1:0]] +
+                                           (FLOOR_W + 2)'(meta.ncells);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_shared_r <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        ret_floor_r[i] <= '0;
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          ret_class_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      ret_shared_r <= ret_shared;
+      ret_floor_r  <= ret_floor;
+      ret_class_r  <= ret_class;
     end
   end
 
@@ -279,10 +352,7 @@ module ins_reseq_resv
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
         deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
         next_grant_nxt[i][req.vc][req.cls]  = req.seq + 1'b1;
-        if (granted_shared[i]) begin
-          shared_used_nxt = shared_used_nxt + POOL_W'(req.ncells);
-          class_used_nxt[req.vc][req.cls] = class_used_nxt[req.vc][req.cls] + POOL_W'(req.ncells);
-        end else begin
+        if (!granted_shared[i]) begin
           floor_used_nxt[i] = floor_used_nxt[i] + FLOOR_W'(req.ncells);
         end
       end else if (req.valid && !held[i]) begin
@@ -317,23 +387,23 @@ module ins_reseq_resv
       end
     end
 
-    // Return space of TLPs that left
-    for (int r = 0; r < RETURNS; r++) begin
-      // Only the accounting fields of the metadata are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      cell_meta_t meta;
-      /* verilator lint_on UNUSEDSIGNAL */
-      meta = i_ret_meta[r];
-      if (i_ret_valid[r]) begin
-        if (meta.pool) begin
-          shared_used_nxt = shared_used_nxt - POOL_W'(meta.ncells);
-          class_used_nxt[meta.vc][meta.cls] = class_used_nxt[meta.vc][meta.cls] -
-                                              POOL_W'(meta.ncells);
-        end else begin
-          floor_used_nxt[meta.src[IDX_W-1:0]] = floor_used_nxt[meta.src[IDX_W-1:0]] -
-                                                FLOOR_W'(meta.ncells);
-        end
+    // Take shared space of the two picks and return space of TLPs that left
+    shared_used_nxt = shared_used_r - ret_shared_r +
+                      (fit1 ? POOL_W'(req_r[pick1].ncells) : '0) +
+                      (fit2 ? POOL_W'(req_r[pick2].ncells) : '0);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic take1;
+        logic take2;
+        take1 = fit1 && (req_r[pick1].vc == VC_W'(v)) && (req_r[pick1].cls == tlp_class_e'(c));
+        take2 = fit2 && (req_r[pick2].vc == VC_W'(v)) && (req_r[pick2].cls == tlp_class_e'(c));
+        class_used_nxt[v][c] = class_used_r[v][c] - ret_class_r[v][c] +
+                               (take1 ? POOL_W'(req_r[pick1].ncells) : '0) +
+                               (take2 ? POOL_W'(req_r[pick2].ncells) : '0);
       end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      floor_used_nxt[i] = floor_used_nxt[i] - FLOOR_W'(ret_floor_r[i]);
     end
 
     // Count releases against the stream

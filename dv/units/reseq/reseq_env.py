@@ -475,9 +475,10 @@ class Env:
             ahead = tlp.index - self.frontier[(tlp.src, tlp.vc)]
         else:
             ahead = tlp.index - self.class_next[(tlp.src, tlp.vc, tlp.cls)]
+        # Space comes back to the accounting two cycles after the last cell leaves
         decided = self.cycle - 2
         late = sum(r.ncells for cycle, r in self.recent_returns
-                   if cycle >= decided and r.src == tlp.src and r.pool == 0)
+                   if cycle >= decided - 1 and r.src == tlp.src and r.pool == 0)
         floor_room = FLOOR - self.floor_used[tlp.src] - late
         if ahead < WINDOW and tlp.ncells <= floor_room:
             self.error(f"{tlp}: denied with room in the source floor inside the window")
