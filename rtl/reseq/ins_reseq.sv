@@ -470,6 +470,26 @@ module ins_reseq
     end
   end
 
+  // Count how long each skid head has waited for a bank
+  logic [3:0] head_wait_r[NUM_PLANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      if (!i_rst_n || !wr_valid[k] || wr_taken[k]) begin
+        head_wait_r[k] <= '0;
+      end else if (head_wait_r[k] != 4'hf) begin
+        head_wait_r[k] <= head_wait_r[k] + 1'b1;
+      end
+    end
+  end
+
+  // A head waits two cycles to become urgent, then at most one turn of the urgent lanes
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_wait
+    a_skid_head_wait_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_wait_r[k] <= 4'(2 + NUM_PLANES - 1));
+  end
+
   a_one_write_proceeds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stalled_r <= 2'd2);
   a_reserved_cells_fit :

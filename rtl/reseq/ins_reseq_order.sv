@@ -54,6 +54,7 @@ module ins_reseq_order
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int Q_W = $clog2(QUEUES);
   localparam int SKIP = 4;
+  localparam int WINDOW_BITS = RESV_WINDOW;
 
   typedef struct packed {
     logic [SEQ_W-1:0]    seq;
@@ -447,61 +448,70 @@ module ins_reseq_order
     end
   end
 
-  // Release up to two TLPs a cycle
+  // Release up to two TLPs a cycle, the first two wanting queues from the rotating pointer
   always_comb begin
-    int budget;
-    int taken;
-    budget      = int'(i_copy_free);
-    rel_ptr_nxt = rel_ptr_r;
+    int                budget;
+    logic [QUEUES-1:0] rotated;
+    logic [QUEUES-1:0] first_rot;
+    logic [QUEUES-1:0] second_rot;
+    logic [QUEUES-1:0] chosen_rot;
+    logic [QUEUES-1:0] first_q;
+    logic [QUEUES-1:0] second_q;
+    budget = int'(i_copy_free);
     for (int j = 0; j < RELEASES; j++) begin
       if (pop_r[j].valid) begin
         budget = budget - 1;
       end
     end
-    if (budget > RELEASES) begin
-      budget = RELEASES;
+
+    // Rotate so that the pointer's queue is bit 0, then take the lowest two set bits
+    rotated = '0;
+    for (int o = 0; o < QUEUES; o++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (((int'(rel_ptr_r) + o) % QUEUES) == q) begin
+          rotated[o] = want[q];
+        end
+      end
     end
-    taken     = 0;
-    release_q = '0;
+    first_rot  = rotated & (~rotated + 1'b1);
+    second_rot = (rotated & ~first_rot) & (~(rotated & ~first_rot) + 1'b1);
+    chosen_rot = ((budget >= 1) ? first_rot : '0) | ((budget >= 2) ? second_rot : '0);
+    first_q    = '0;
+    second_q   = '0;
+    release_q  = '0;
+    for (int o = 0; o < QUEUES; o++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (((int'(rel_ptr_r) + o) % QUEUES) == q) begin
+          release_q[q] = chosen_rot[o];
+          first_q[q]   = first_rot[o];
+          second_q[q]  = second_rot[o];
+        end
+      end
+    end
+
+    rel_ptr_nxt = rel_ptr_r;
     for (int j = 0; j < RELEASES; j++) begin
       pop_nxt[j] = '0;
     end
-    for (int o = 0; o < QUEUES; o++) begin
-      int              q;
+    for (int q = 0; q < QUEUES; q++) begin
       logic [VC_W-1:0] v;
       logic [     1:0] c;
-      q = int'(rel_ptr_r) + o;
-      if (q >= QUEUES) begin
-        q = q - QUEUES;
-      end
-      v = '0;
-      c = '0;
-      for (int vv = 0; vv < NUM_VCS; vv++) begin
-        for (int cc = 0; cc < NUM_CLASSES; cc++) begin
-          if (vv * NUM_CLASSES + cc == q) begin
-            v = VC_W'(vv);
-            c = 2'(cc);
-          end
+      v = VC_W'(q / NUM_CLASSES);
+      c = 2'(q % NUM_CLASSES);
+      for (int j = 0; j < RELEASES; j++) begin
+        if (release_q[q] && ((j == 0) ? first_q[q] : second_q[q])) begin
+          pop_nxt[j].valid  = 1'b1;
+          pop_nxt[j].src    = winner[v][c].src;
+          pop_nxt[j].vc     = v;
+          pop_nxt[j].kind   = winner[v][c].kind;
+          pop_nxt[j].plane  = winner[v][c].plane;
+          pop_nxt[j].slot   = winner_slot[v][c];
+          pop_nxt[j].seq    = winner_head[v][c].seq;
+          pop_nxt[j].ncells = winner_head[v][c].ncells;
         end
       end
-      if (want[q] && taken < budget) begin
-        release_q[q] = 1'b1;
-        for (int j = 0; j < RELEASES; j++) begin
-          if (j == taken) begin
-            pop_nxt[j].valid = 1'b1;
-            pop_nxt[j].src   = winner[v][c].src;
-            pop_nxt[j].vc    = VC_W'(v);
-            pop_nxt[j].kind  = winner[v][c].kind;
-            pop_nxt[j].plane = winner[v][c].plane;
-            pop_nxt[j].slot  = winner_slot[v][c];
-            pop_nxt[j].seq   = winner_head[v][c].seq;
-            pop_nxt[j].ncells = winner_head[v][c].ncells;
-          end
-        end
-        if (taken == 0) begin
-          rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
-        end
-        taken = taken + 1;
+      if (release_q[q] && first_q[q]) begin
+        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
       end
     end
   end
@@ -534,63 +544,86 @@ module ins_reseq_order
     end
   end
 
-  // Advance the frontier over released posted TLPs
+  // Advance the frontier over released posted TLPs. Both outcomes are prepared from
+  // registers, and the release decision, which comes late in the cycle, only selects.
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         logic             closed;
+        logic             in_order;
         logic [ SKIP-1:0] done;
         logic [WIN_W-1:0] base;
-        int               steps;
+        int               steps_idle;
+        int               steps_rel;
+        logic [SEQ_W-1:0] front_idle;
+        logic [SEQ_W-1:0] front_rel;
+        logic [WINDOW_BITS-1:0] clear_idle;
+        logic [WINDOW_BITS-1:0] clear_rel;
         base = frontier_r[s][v][WIN_W-1:0];
         for (int j = 0; j < SKIP; j++) begin
           done[j] = window_r[s][v][base+WIN_W'(j)];
         end
-        if (release_q[v*NUM_CLASSES+int'(CLS_P)] && (winner[v][CLS_P].src == IDX_W'(s)) &&
-            (winner[v][CLS_P].kind == KIND_W'(CLS_P))) begin
-          done[0] = 1'b1;
-        end
-        steps = 0;
+        steps_idle = 0;
+        steps_rel  = 1;
         for (int j = 0; j < SKIP; j++) begin
-          if (done[j] && steps == j) begin
-            steps = j + 1;
+          if (done[j] && steps_idle == j) begin
+            steps_idle = j + 1;
+          end
+          if (j > 0 && done[j] && steps_rel == j) begin
+            steps_rel = j + 1;
           end
         end
-        window_nxt[s][v] = window_r[s][v];
+        clear_idle = '0;
+        clear_rel  = '0;
         for (int j = 0; j < SKIP; j++) begin
-          if (j < steps) begin
-            window_nxt[s][v][base+WIN_W'(j)] = 1'b0;
+          if (j < steps_idle) begin
+            clear_idle[base+WIN_W'(j)] = 1'b1;
+          end
+          if (j < steps_rel) begin
+            clear_rel[base+WIN_W'(j)] = 1'b1;
           end
         end
+        front_idle = frontier_r[s][v] + SEQ_W'(steps_idle);
+        front_rel  = frontier_r[s][v] + SEQ_W'(steps_rel);
+
+        in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (winner[v][CLS_P].src == IDX_W'(s)) &&
+                   (winner[v][CLS_P].kind == KIND_W'(CLS_P));
+        window_nxt[s][v] = window_r[s][v] & ~(in_order ? clear_rel : clear_idle);
         for (int j = 0; j < RELEASES; j++) begin
           if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
               (pop_r[j].kind == KIND_W'(KIND_EARLY))) begin
             window_nxt[s][v][pop_r[j].seq[WIN_W-1:0]] = 1'b1;
           end
         end
-        frontier_nxt[s][v]  = frontier_r[s][v] + SEQ_W'(steps);
+        frontier_nxt[s][v] = in_order ? front_rel : front_idle;
 
         // Step non-posted and completion order
-        class_seq_nxt[s][v] = class_seq_r[s][v];
-        for (int c = 1; c < NUM_CLASSES; c++) begin
-          if (release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s))) begin
-            class_seq_nxt[s][v][c] = class_seq_r[s][v][c] + 1'b1;
-          end
-        end
-
-        // Close the checkpoint once F has reached it, and take a new one
         closed = reached(frontier_r[s][v], cp_posted_r[s][v]);
         cp_posted_nxt[s][v] = closed ? i_next_grant[s][v][CLS_P] : cp_posted_r[s][v];
         cp_seq_nxt[s][v] = cp_seq_r[s][v];
+        class_seq_nxt[s][v] = class_seq_r[s][v];
         met_upto_nxt[s][v] = met_upto_r[s][v];
         for (int c = 1; c < NUM_CLASSES; c++) begin
+          logic             stepped;
+          logic [SEQ_W-1:0] seq_inc;
+          logic [SEQ_W-1:0] met_idle;
+          logic [SEQ_W-1:0] met_rel;
+          stepped = release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s));
+          seq_inc = class_seq_r[s][v][c] + 1'b1;
+          met_idle = met_upto_r[s][v][c];
+          met_rel = met_upto_r[s][v][c];
+
+          // Close the checkpoint once F has reached it, and take a new one
           if (closed) begin
             cp_seq_nxt[s][v][c] = i_next_grant[s][v][c];
-            met_upto_nxt[s][v][c] = reached(cp_seq_r[s][v][c], class_seq_nxt[s][v][c]) ?
-                cp_seq_r[s][v][c] : class_seq_nxt[s][v][c];
+            met_idle = reached(cp_seq_r[s][v][c], class_seq_r[s][v][c]) ?
+                cp_seq_r[s][v][c] : class_seq_r[s][v][c];
+            met_rel = reached(cp_seq_r[s][v][c], seq_inc) ? cp_seq_r[s][v][c] : seq_inc;
           end else if (met_upto_r[s][v][c] == class_seq_r[s][v][c]) begin
-            met_upto_nxt[s][v][c] = class_seq_nxt[s][v][c];
+            met_rel = seq_inc;
           end
+          class_seq_nxt[s][v][c] = stepped ? seq_inc : class_seq_r[s][v][c];
+          met_upto_nxt[s][v][c] = stepped ? met_rel : met_idle;
         end
       end
     end

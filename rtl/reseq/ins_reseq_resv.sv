@@ -73,6 +73,7 @@ module ins_reseq_resv
   // Decision signals
   logic      [NUM_PORTS-1:0] held;
   logic      [NUM_PORTS-1:0] outside;
+  logic      [NUM_PORTS-1:0] beyond_r;
   logic      [NUM_PORTS-1:0] floor_fit;
   logic      [NUM_PORTS-1:0] wants_shared;
   logic      [NUM_PORTS-1:0] is_claimant;
@@ -149,15 +150,20 @@ module ins_reseq_resv
     return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(cap));
   endfunction
 
-  // Register the requests
+  // Register the requests, with the window check made on arrival. The next number to
+  // release is then a cycle old, which can only deny more, never grant past the window.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         req_r[i] <= '0;
       end
+      beyond_r <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
+        logic [SEQ_W-1:0] ahead;
+        ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
         req_r[i] <= i_resv_req[i];
+        beyond_r[i] <= (ahead >= SEQ_W'(RESV_WINDOW));
       end
     end
   end
@@ -179,13 +185,11 @@ module ins_reseq_resv
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic       [ VC_W-1:0] vc;
       tlp_class_e             cls;
-      logic       [SEQ_W-1:0] ahead;
       vc = req_r[i].vc;
       cls = req_r[i].cls;
-      ahead = req_r[i].seq - i_next_seq[i][vc][cls];
       held[i] = req_r[i].valid && deny_r[i][vc][cls].valid &&
                 !(req_r[i].retry && (req_r[i].seq == deny_r[i][vc][cls].seq));
-      outside[i] = req_r[i].valid && !held[i] && (ahead >= SEQ_W'(RESV_WINDOW));
+      outside[i] = req_r[i].valid && !held[i] && beyond_r[i];
       floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req_r[i].ncells)) <=
                      (FLOOR_W + 1)'(RESEQ_FLOOR);
       wants_shared[i] = req_r[i].valid && !held[i] && !outside[i] && !floor_fit[i];

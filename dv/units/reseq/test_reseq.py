@@ -358,27 +358,38 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_writers_wait_near_full(dut):
-    """Near-full buffer with the output queue stalling, so writes and reads meet on banks."""
+    """Park most of the buffer behind closed queues, then run a full-rate flow through the rest,
+    so that the few free cells lie in the banks being read and writes wait for them."""
     env = make_env(dut, 13)
     await env.start()
     env.gap_rate = 0.0
     env.plane_delay = (0, 0)
-    env.tx_ready_rate = 0.9
-    all_rooms(env, 256, 64)
+    parked = ((1, CPL), (1, P), (0, CPL))
+    all_rooms(env, 0, 0)
     for src in range(env.num_ports):
-        for _ in range(120):
-            env.add_tlp(src, env.rng.randrange(2), env.rng.choice((P, P, CPL, CPL, NP)),
-                        env.rng.choice((1, 2)))
-    for round_number in range(8):
-        await env.run(250)
+        for index in range(28):
+            vc, cls = parked[index % len(parked)]
+            env.add_tlp(src, vc, cls, 1)
+    await env.run(800)
+    held = sum(env.floor_used) + env.shared_used
+    dut._log.info("parked %d cells behind closed queues", held)
+    assert held >= 440, f"only {held} cells parked"
+
+    # Run posted writes on VC 0 at full rate through the cells left
+    env.tx_cap[0][P] = 512
+    env.tx_drain[0][P] = 64
+    for index in range(1500):
+        env.add_tlp(index % env.num_ports, 0, P, (1, 2, 9)[index % 3])
+    for round_number in range(6):
+        await env.run(200)
         dut._log.info("round %d: %d cells reserved, %d released, %d write waits, "
                       "%d reads lost to writes", round_number,
                       sum(env.floor_used) + env.shared_used, env.released, env.write_waits,
                       env.reads_lost)
-    env.tx_ready_rate = 0.7
+    all_rooms(env, 128, 16)
     await env.drain(20000, "writers wait")
-    dut._log.info("writes waited %d plane-cycles, %d reads lost their bank, output stalled "
-                  "%d cycles", env.write_waits, env.reads_lost, env.tx_stalls)
+    dut._log.info("writes waited %d plane-cycles, %d reads lost their bank to a waiting write",
+                  env.write_waits, env.reads_lost)
     # A write waits only when every bank with a free cell is read or written, so a wait
     # is a read and a write meeting on one bank
     assert env.write_waits > 0, "no write ever waited for a bank"
