@@ -155,12 +155,23 @@ module ins_reseq_order
   pick_t                        cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
   logic       [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
+  logic       [  NUM_PORTS-1:0] queue_grant   [   NUM_VCS] [NUM_CLASSES];
+  logic       [  NUM_PORTS-1:0] cand_fits     [   NUM_VCS] [NUM_CLASSES];
   logic                         queue_any     [   NUM_VCS] [NUM_CLASSES];
   logic                         queue_advance [   NUM_VCS] [NUM_CLASSES];
   pick_t                        winner        [   NUM_VCS] [NUM_CLASSES];
   head_t                        winner_head   [   NUM_VCS] [NUM_CLASSES];
   logic       [     SLOT_W-1:0] winner_slot   [   NUM_VCS] [NUM_CLASSES];
   logic       [     QUEUES-1:0] want;
+
+  // Head numbers compared a cycle ahead, and how far each next number moved since
+  logic       [ NUM_PLANES-1:0] match_now     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [ NUM_PLANES-1:0] at_next     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic       [     QUEUES-1:0] release_q;
 
   // Barrier met when the frontier is not behind it
@@ -333,6 +344,60 @@ module ins_reseq_order
   end
 
 
+  // Compare each next head's number with the next number to release and the one after it,
+  // a cycle ahead. The release decision then only says how far the number moved: a head
+  // is at the next number if it matched with no step or matched the one after with one
+  // step. A posted frontier that moves two or more finds its head a cycle later.
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < NUM_CLASSES; kd++) begin
+          logic [SEQ_W-1:0] next;
+          next = (kd == int'(CLS_P)) ? frontier_r[s][v] : class_seq_r[s][v][kd];
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            match_now[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next);
+            match_after[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next + 1'b1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int kd = 0; kd < NUM_CLASSES; kd++) begin
+            match_now_r[s][v][kd]   <= '0;
+            match_after_r[s][v][kd] <= '0;
+            moved_r[s][v][kd]       <= 2'd0;
+          end
+        end
+      end
+    end else begin
+      match_now_r   <= match_now;
+      match_after_r <= match_after;
+      moved_r       <= moved;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < KINDS; kd++) begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            at_next[s][v][kd][k] = 1'b1;
+            if (kd < NUM_CLASSES) begin
+              at_next[s][v][kd][k] =
+                  (match_now_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
+                  (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Find eligible list heads
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
@@ -349,12 +414,12 @@ module ins_reseq_order
               end
             end
             case (kd)
-              int'(CLS_P): ok = (head_r[s][v][kd][k].seq == frontier_r[s][v]);
+              int'(CLS_P): ok = at_next[s][v][kd][k];
               int'(CLS_NP):
-              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_NP]) &&
+              ok = at_next[s][v][kd][k] &&
                    (head_r[s][v][kd][k].met || (met_upto_r[s][v][CLS_NP] != class_seq_r[s][v][CLS_NP]));
               int'(CLS_CPL):
-              ok = (head_r[s][v][kd][k].seq == class_seq_r[s][v][CLS_CPL]) &&
+              ok = at_next[s][v][kd][k] &&
                    (head_r[s][v][kd][k].met || head_r[s][v][kd][k].ro ||
                     (met_upto_r[s][v][CLS_CPL] != class_seq_r[s][v][CLS_CPL]));
               default: ok = 1'b1;
@@ -409,8 +474,6 @@ module ins_reseq_order
   // Choose a source per output queue
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_queue_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue_cls
-      // Only the grant index is used
-      /* verilator lint_off PINCONNECTEMPTY */
       ins_rr_arb #(
           .N(NUM_PORTS)
       ) u_queue_arb (
@@ -418,11 +481,10 @@ module ins_reseq_order
           .i_rst_n    (i_rst_n),
           .i_req      (queue_req[v][c]),
           .i_advance  (queue_advance[v][c]),
-          .o_grant    (),
+          .o_grant    (queue_grant[v][c]),
           .o_grant_idx(queue_src[v][c]),
           .o_valid    (queue_any[v][c])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
@@ -441,9 +503,19 @@ module ins_reseq_order
         winner[v][c] = pick;
         winner_head[v][c] = head_r[pick.src][v][pick.kind][pick.plane];
         winner_slot[v][c] = list_head_r[pick.src][v][pick.kind][pick.plane];
+        // Check every source's candidate against the room, so that the arbiter's grant
+        // only selects a result
         avail = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
-        want[v*NUM_CLASSES+c] = pick.valid && !avail[ROOM_W-1] &&
-                                (avail >= ROOM_W'(winner_head[v][c].ncells));
+        for (int s = 0; s < NUM_PORTS; s++) begin
+          logic [NCELLS_W-1:0] cand_cells;
+          cand_cells = head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane].ncells;
+          cand_fits[v][c][s] = !avail[ROOM_W-1] && (avail >= ROOM_W'(cand_cells));
+        end
+        if (commit_r[v][c].valid) begin
+          want[v*NUM_CLASSES+c] = !avail[ROOM_W-1] && (avail >= ROOM_W'(winner_head[v][c].ncells));
+        end else begin
+          want[v*NUM_CLASSES+c] = |(queue_grant[v][c] & cand_fits[v][c]);
+        end
       end
     end
   end
@@ -596,6 +668,8 @@ module ins_reseq_order
           end
         end
         frontier_nxt[s][v] = in_order ? front_rel : front_idle;
+        moved[s][v][CLS_P] = in_order ? ((steps_rel == 1) ? 2'd1 : 2'd2) :
+                             ((steps_idle == 0) ? 2'd0 : ((steps_idle == 1) ? 2'd1 : 2'd2));
 
         // Step non-posted and completion order
         closed = reached(frontier_r[s][v], cp_posted_r[s][v]);
@@ -623,6 +697,7 @@ module ins_reseq_order
             met_rel = seq_inc;
           end
           class_seq_nxt[s][v][c] = stepped ? seq_inc : class_seq_r[s][v][c];
+          moved[s][v][c] = stepped ? 2'd1 : 2'd0;
           met_upto_nxt[s][v][c] = stepped ? met_rel : met_idle;
         end
       end

@@ -79,7 +79,6 @@ module ins_reseq_resv
   logic      [NUM_PORTS-1:0] is_claimant;
   logic      [NUM_PORTS-1:0] granted;
   logic      [NUM_PORTS-1:0] granted_shared;
-  logic      [NUM_PORTS-1:0] short_of_space;
   logic      [  CLAIM_W-1:0] claim_total;
   logic                      pick1_found;
   logic      [    IDX_W-1:0] pick1;
@@ -105,22 +104,18 @@ module ins_reseq_resv
   // Find the first set bit at or after a start index
   function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
                                                 input logic [IDX_W-1:0] start);
-    logic             found;
-    logic [IDX_W-1:0] idx;
-    found = 1'b0;
-    idx   = '0;
-    for (int o = NUM_PORTS - 1; o >= 0; o--) begin
-      int j;
-      j = int'(start) + o;
-      if (j >= NUM_PORTS) begin
-        j = j - NUM_PORTS;
-      end
-      if (mask[j]) begin
-        found = 1'b1;
-        idx   = IDX_W'(j);
+    logic [  NUM_PORTS-1:0] rotated;
+    logic [  NUM_PORTS-1:0] lowest;
+    logic [      IDX_W-1:0] offset;
+    rotated = (mask >> start) | (mask << (NUM_PORTS - int'(start)));
+    lowest  = rotated & (~rotated + 1'b1);
+    offset  = '0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (lowest[o]) begin
+        offset = IDX_W'(o);
       end
     end
-    return {found, idx};
+    return {rotated != '0, offset + start};
   endfunction
 
   // Cap of the shared cells one (VC, class) may hold
@@ -208,10 +203,7 @@ module ins_reseq_resv
     first       = first_from(wants_shared, rr_ptr_r);
     pick1_found = first[IDX_W];
     pick1       = first[IDX_W-1:0];
-    rest        = wants_shared;
-    if (pick1_found) begin
-      rest[pick1] = 1'b0;
-    end
+    rest        = wants_shared & ~(NUM_PORTS'(pick1_found) << pick1);
     second      = first_from(rest, rr_ptr_r);
     pick2_found = second[IDX_W];
     pick2       = second[IDX_W-1:0];
@@ -282,8 +274,6 @@ module ins_reseq_resv
       floor_grant = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
       granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
       granted[i] = floor_grant || granted_shared[i];
-      short_of_space[i] = (pick1_found && !fit1 && (pick1 == IDX_W'(i))) ||
-                          (pick2_found && !fit2 && (pick2 == IDX_W'(i)));
     end
   end
 
@@ -365,29 +355,31 @@ module ins_reseq_resv
       end
     end
 
-    // Retire or appoint claimants
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      // Only some request fields are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      resv_req_t req;
-      /* verilator lint_on UNUSEDSIGNAL */
-      req = req_r[i];
-      if (granted[i] && is_claimant[i]) begin
-        claim_nxt[req.vc][req.cls].valid = 1'b0;
-      end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      // Only some request fields are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      resv_req_t req;
-      /* verilator lint_on UNUSEDSIGNAL */
-      req = req_r[i];
-      if (short_of_space[i] && !claim_r[req.vc][req.cls].valid &&
-          !claim_nxt[req.vc][req.cls].valid) begin
-        claim_nxt[req.vc][req.cls].valid  = 1'b1;
-        claim_nxt[req.vc][req.cls].src    = IDX_W'(i);
-        claim_nxt[req.vc][req.cls].seq    = req.seq;
-        claim_nxt[req.vc][req.cls].ncells = req.ncells;
+    // Retire a claimant once granted, and appoint the first pick of a class that did not fit.
+    // Only the two picks can fall short, so the first that did, in pick order, is appointed.
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic short1;
+        logic short2;
+        short1 = pick1_found && !fit1 && (req_r[pick1].vc == VC_W'(v)) &&
+                 (req_r[pick1].cls == tlp_class_e'(c));
+        short2 = pick2_found && !fit2 && (req_r[pick2].vc == VC_W'(v)) &&
+                 (req_r[pick2].cls == tlp_class_e'(c));
+        if (claim_r[v][c].valid) begin
+          if (granted[claim_r[v][c].src] && is_claimant[claim_r[v][c].src]) begin
+            claim_nxt[v][c].valid = 1'b0;
+          end
+        end else if (short1) begin
+          claim_nxt[v][c].valid  = 1'b1;
+          claim_nxt[v][c].src    = pick1;
+          claim_nxt[v][c].seq    = req_r[pick1].seq;
+          claim_nxt[v][c].ncells = req_r[pick1].ncells;
+        end else if (short2) begin
+          claim_nxt[v][c].valid  = 1'b1;
+          claim_nxt[v][c].src    = pick2;
+          claim_nxt[v][c].seq    = req_r[pick2].seq;
+          claim_nxt[v][c].ncells = req_r[pick2].ncells;
+        end
       end
     end
 

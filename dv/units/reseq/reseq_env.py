@@ -219,6 +219,7 @@ class Env:
         self.tx_stalls = 0
         self.write_waits = 0
         self.reads_lost = 0
+        self.min_free = CELLS
         self.tx_held = [[0] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.rx_tlp = None
         self.released_posted = collections.defaultdict(set)
@@ -330,6 +331,7 @@ class Env:
         self._read_credits()
         self.write_waits += bin(read_int(self.dut.write_wait)).count("1")
         self.reads_lost += bin(read_int(self.dut.read_lost)).count("1")
+        self.min_free = min(self.min_free, read_int(self.dut.free_cells))
         ready = self.rng.random() < self.tx_ready_rate
         self.dut.tx_ready.value = int(ready)
         if ready:

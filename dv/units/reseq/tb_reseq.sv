@@ -17,6 +17,7 @@ module tb_reseq
     output logic [                  NUM_PLANES-1:0] plane_credit,
     output logic [                  NUM_PLANES-1:0] write_wait,
     output logic [              CELLS_PER_BEAT-1:0] read_lost,
+    output logic [                               9:0] free_cells,
     output logic [             NUM_VCS*DEPTH_W-1:0] depth,
     output logic [        $bits(cong_sample_t)-1:0] sample
 );
@@ -55,6 +56,7 @@ module tb_reseq
   // Show writes that wait and reads that lose their bank to a write
   assign write_wait = u_dut.wr_valid & ~u_dut.wr_taken;
   assign read_lost  = u_dut.rd_valid & ~u_dut.rd_grant;
+  assign free_cells = u_dut.free_cells;
 
   ins_reseq #(
       .NUM_PORTS (NUM_PORTS),
