@@ -46,7 +46,7 @@ module ins_reseq_copy
   localparam int BANK_W = $clog2(BANKS);
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
-  localparam int RANK_W = $clog2(BANKS + 1);
+  localparam int RANK_W = $clog2(WINDOW + 1);
 
   typedef struct packed {
     logic [SLOT_W-1:0]                    slot;
@@ -98,10 +98,12 @@ module ins_reseq_copy
   logic       [WIN_CNT_W-1:0] win_count_nxt;
 
   // Read choice per bank
-  logic       [   WINDOW-1:0] unread;
-  logic       [    BANKS-1:0] bank_found;
-  logic       [    WIN_W-1:0] bank_age      [  BANKS];
-  logic       [   RANK_W-1:0] bank_rank     [  BANKS];
+  logic       [   WINDOW-1:0] unread_r;
+  logic       [   WINDOW-1:0] unread_nxt;
+  logic       [   WINDOW-1:0] from_head;
+  logic       [   WINDOW-1:0] older         [ WINDOW];
+  logic       [   WINDOW-1:0] bank_first;
+  logic       [   RANK_W-1:0] read_rank     [ WINDOW];
   logic       [    LANES-1:0] port_used;
   logic       [    WIN_W-1:0] port_slot     [  LANES];
   logic       [    LANES-1:0] grant_r;
@@ -178,35 +180,42 @@ module ins_reseq_copy
     end
   end
 
-  // Find the oldest unread cell of every bank
+  // Order the window entries by age: entries from the head to the end of the ring come
+  // before those that wrapped
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
-      logic [WIN_W-1:0] age;
-      age       = WIN_W'(i) - win_head_r;
-      unread[i] = ({1'b0, age} < win_count_r) && !win_have_r[i] && !win_busy_r[i];
+      from_head[i] = (WIN_W'(i) >= win_head_r);
     end
-    for (int b = 0; b < BANKS; b++) begin
-      bank_found[b] = 1'b0;
-      bank_age[b]   = '0;
-      for (int a = WINDOW - 1; a >= 0; a--) begin
-        logic [WIN_W-1:0] slot;
-        slot = win_head_r + WIN_W'(a);
-        if (unread[slot] && (win_info_r[slot].addr[SLOT_W-1-:BANK_W] == BANK_W'(b))) begin
-          bank_found[b] = 1'b1;
-          bank_age[b]   = WIN_W'(a);
+    for (int j = 0; j < WINDOW; j++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        if (j < i) begin
+          older[j][i] = from_head[j] || !from_head[i];
+        end else if (j > i) begin
+          older[j][i] = from_head[j] && !from_head[i];
+        end else begin
+          older[j][i] = 1'b0;
         end
       end
     end
   end
 
-  // Give the read ports to the oldest bank choices
+  // Take the oldest unread cell of every bank, then the four oldest of those
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_rank[b] = '0;
-      for (int o = 0; o < BANKS; o++) begin
-        if (o != b && bank_found[o] && (bank_age[o] < bank_age[b])) begin
-          bank_rank[b] = bank_rank[b] + 1'b1;
+    for (int i = 0; i < WINDOW; i++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int j = 0; j < WINDOW; j++) begin
+        if (unread_r[j] && older[j][i] &&
+            (win_info_r[j].addr[SLOT_W-1-:BANK_W] == win_info_r[i].addr[SLOT_W-1-:BANK_W])) begin
+          blocked = 1'b1;
         end
+      end
+      bank_first[i] = unread_r[i] && !blocked;
+    end
+    for (int i = 0; i < WINDOW; i++) begin
+      read_rank[i] = '0;
+      for (int j = 0; j < WINDOW; j++) begin
+        read_rank[i] = read_rank[i] + RANK_W'(bank_first[j] && older[j][i]);
       end
     end
     for (int p = 0; p < LANES; p++) begin
@@ -214,14 +223,23 @@ module ins_reseq_copy
       port_slot[p]  = '0;
       o_rd_valid[p] = 1'b0;
       o_rd_addr[p]  = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (bank_found[b] && (bank_rank[b] == RANK_W'(p))) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        if (bank_first[i] && (read_rank[i] == RANK_W'(p))) begin
           port_used[p]  = 1'b1;
-          port_slot[p]  = win_head_r + bank_age[b];
+          port_slot[p]  = WIN_W'(i);
           o_rd_valid[p] = 1'b1;
-          o_rd_addr[p]  = win_info_r[win_head_r+bank_age[b]].addr;
+          o_rd_addr[p]  = win_info_r[i].addr;
         end
       end
+    end
+  end
+
+  // Mark the entries still to read for the next cycle
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      logic [WIN_W-1:0] age;
+      age = WIN_W'(i) - win_head_nxt;
+      unread_nxt[i] = ({1'b0, age} < win_count_nxt) && !win_have_nxt[i] && !win_busy_nxt[i];
     end
   end
 
@@ -330,6 +348,7 @@ module ins_reseq_copy
       win_head_r  <= '0;
       win_count_r <= '0;
       grant_r     <= '0;
+      unread_r    <= '0;
     end else begin
       rd_ptr_r    <= rd_ptr_nxt;
       wr_ptr_r    <= wr_ptr_nxt;
@@ -340,6 +359,7 @@ module ins_reseq_copy
       win_head_r  <= win_head_nxt;
       win_count_r <= win_count_nxt;
       grant_r     <= port_used & i_rd_grant;
+      unread_r    <= unread_nxt;
     end
   end
 
