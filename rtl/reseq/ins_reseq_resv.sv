@@ -36,6 +36,7 @@ module ins_reseq_resv
 );
 
   localparam int IDX_W = $clog2(NUM_PORTS);
+  localparam int SPARE_W = POOL_W + 2;
 
   typedef struct packed {
     logic                valid;
@@ -78,6 +79,7 @@ module ins_reseq_resv
   logic      [NUM_PORTS-1:0] wants_shared;
   logic      [NUM_PORTS-1:0] is_claimant;
   logic      [NUM_PORTS-1:0] granted;
+  logic      [NUM_PORTS-1:0] floor_grant;
   logic      [NUM_PORTS-1:0] granted_shared;
   logic      [  CLAIM_W-1:0] claim_total;
   logic                      pick1_found;
@@ -88,6 +90,9 @@ module ins_reseq_resv
   logic                      fit2;
   logic                      fit2_after;
   logic                      fit2_alone;
+  logic signed [SPARE_W-1:0] spare_total     [NUM_PORTS];
+  logic signed [SPARE_W-1:0] spare_class     [NUM_PORTS];
+  logic      [NUM_PORTS-1:0] fits_alone;
 
   // Space returned, applied a cycle after the TLP left
   logic      [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
@@ -123,27 +128,6 @@ module ins_reseq_resv
     return (cls == CLS_NP) ? POOL_W'(NP_CAP) : POOL_W'(DATA_CAP);
   endfunction
 
-  // Check one shared-pool candidate against the pool, its cap and the claimants
-  function automatic logic shared_fits(
-      input logic [NCELLS_W-1:0] ncells, input logic claimant, input logic [POOL_W-1:0] extra_total,
-      input logic [POOL_W-1:0] extra_class, input logic [POOL_W-1:0] used_total,
-      input logic [POOL_W-1:0] used_class, input logic claim_valid,
-      input logic [NCELLS_W-1:0] claim_cells, input logic [CLAIM_W-1:0] all_claims,
-      input logic [POOL_W-1:0] cap);
-    logic [POOL_W+1:0] need_total;
-    logic [POOL_W+1:0] need_class;
-    need_total = (POOL_W + 2)'(used_total) + (POOL_W + 2)'(extra_total) +
-                 (POOL_W + 2)'(ncells) + (POOL_W + 2)'(all_claims);
-    need_class = (POOL_W + 2)'(used_class) + (POOL_W + 2)'(extra_class) + (POOL_W + 2)'(ncells);
-    if (claim_valid) begin
-      if (claimant) begin
-        need_total = need_total - (POOL_W + 2)'(claim_cells);
-      end else begin
-        need_class = need_class + (POOL_W + 2)'(claim_cells);
-      end
-    end
-    return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(cap));
-  endfunction
 
   // Register the requests, with the window check made on arrival. The next number to
   // release is then a cycle old, which can only deny more, never grant past the window.
@@ -209,71 +193,49 @@ module ins_reseq_resv
     pick2       = second[IDX_W-1:0];
   end
 
-  // Fit the two picks in turn
+  // Find every candidate's spare shared space after its own cells, for the pool and for its
+  // class, before the picks are known
   always_comb begin
-    logic       [  VC_W-1:0] vc1;
-    logic       [  VC_W-1:0] vc2;
-    tlp_class_e              cls1;
-    tlp_class_e              cls2;
-    logic       [POOL_W-1:0] extra_total;
-    logic       [POOL_W-1:0] extra_class;
-    vc1 = req_r[pick1].vc;
-    cls1 = req_r[pick1].cls;
-    vc2 = req_r[pick2].vc;
-    cls2 = req_r[pick2].cls;
-    fit1 = pick1_found && shared_fits(
-      req_r[pick1].ncells,
-      is_claimant[pick1],
-      '0,
-      '0,
-      shared_used_r,
-      class_used_r[vc1][cls1],
-      claim_r[vc1][cls1].valid,
-      claim_r[vc1][cls1].ncells,
-      claim_total,
-      cap_of(
-        cls1)
-    );
+    logic signed [SPARE_W-1:0] pool_left;
+    pool_left = SPARE_W'(SHARED_CELLS) - SPARE_W'(shared_used_r) - SPARE_W'(claim_total);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic       [VC_W-1:0] vc;
+      tlp_class_e            cls;
+      vc = req_r[i].vc;
+      cls = req_r[i].cls;
+      spare_total[i] = pool_left - SPARE_W'(req_r[i].ncells);
+      spare_class[i] = SPARE_W'(cap_of(cls)) - SPARE_W'(class_used_r[vc][cls]) -
+                       SPARE_W'(req_r[i].ncells);
+      if (claim_r[vc][cls].valid) begin
+        if (is_claimant[i]) begin
+          spare_total[i] = spare_total[i] + SPARE_W'(claim_r[vc][cls].ncells);
+        end else begin
+          spare_class[i] = spare_class[i] - SPARE_W'(claim_r[vc][cls].ncells);
+        end
+      end
+      fits_alone[i] = (spare_total[i] >= 0) && (spare_class[i] >= 0);
+    end
+  end
 
-    // Try the second pick with and without the first granted, then choose
-    extra_total = POOL_W'(req_r[pick1].ncells);
-    extra_class = ((vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
-    fit2_after = shared_fits(
-      req_r[pick2].ncells,
-      is_claimant[pick2],
-      extra_total,
-      extra_class,
-      shared_used_r,
-      class_used_r[vc2][cls2],
-      claim_r[vc2][cls2].valid,
-      claim_r[vc2][cls2].ncells,
-      claim_total,
-      cap_of(
-        cls2)
-    );
-    fit2_alone = shared_fits(
-      req_r[pick2].ncells,
-      is_claimant[pick2],
-      '0,
-      '0,
-      shared_used_r,
-      class_used_r[vc2][cls2],
-      claim_r[vc2][cls2].valid,
-      claim_r[vc2][cls2].ncells,
-      claim_total,
-      cap_of(
-        cls2)
-    );
+  // Fit the first pick, and the second with and without the first granted
+  always_comb begin
+    logic signed [SPARE_W-1:0] cells1;
+    logic                      same_class;
+    cells1 = SPARE_W'(req_r[pick1].ncells);
+    same_class = (req_r[pick1].vc == req_r[pick2].vc) && (req_r[pick1].cls == req_r[pick2].cls);
+    fit1 = pick1_found && fits_alone[pick1];
+    fit2_alone = fits_alone[pick2];
+    fit2_after = (spare_total[pick2] >= cells1) &&
+                 (same_class ? (spare_class[pick2] >= cells1) : (spare_class[pick2] >= 0));
     fit2 = pick2_found && (fit1 ? fit2_after : fit2_alone);
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic floor_grant;
-      floor_grant = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
+      floor_grant[i] = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
       granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
-      granted[i] = floor_grant || granted_shared[i];
+      granted[i] = floor_grant[i] || granted_shared[i];
     end
   end
 
@@ -346,9 +308,6 @@ module ins_reseq_resv
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
         deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
         next_grant_nxt[i][req.vc][req.cls]  = req.seq + 1'b1;
-        if (!granted_shared[i]) begin
-          floor_used_nxt[i] = floor_used_nxt[i] + FLOOR_W'(req.ncells);
-        end
       end else if (req.valid && !held[i]) begin
         deny_nxt[i][req.vc][req.cls].valid = 1'b1;
         deny_nxt[i][req.vc][req.cls].seq   = req.seq;
@@ -399,7 +358,8 @@ module ins_reseq_resv
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      floor_used_nxt[i] = floor_used_nxt[i] - FLOOR_W'(ret_floor_r[i]);
+      floor_used_nxt[i] = floor_used_r[i] - FLOOR_W'(ret_floor_r[i]) +
+                          (floor_grant[i] ? FLOOR_W'(req_r[i].ncells) : '0);
     end
 
     // Count releases against the stream
