@@ -5,7 +5,7 @@ module ins_reseq_copy
     parameter  int RELEASES = 2,
     parameter  int DEPTH    = 8,
     parameter  int BANKS    = 8,
-    parameter  int WINDOW   = 16,
+    parameter  int WINDOW   = 32,
     localparam int SLOT_W   = $clog2(RESEQ_CELLS),
     localparam int SENT_W   = $clog2(CELLS_PER_BEAT + 1),
     localparam int CNT_W    = $clog2(DEPTH + 1)
@@ -75,8 +75,11 @@ module ins_reseq_copy
   logic       [ NCELLS_W-1:0] index_nxt;
 
   // Cells laid out this cycle
+  entry_t                     arriving      [RELEASES];
   entry_t                     head0;
   entry_t                     head1;
+  logic                       have0;
+  logic                       have1;
   logic       [    LANES-1:0] lane_valid;
   cell_info_t                 lane_info     [  LANES];
   int                         remain;
@@ -104,6 +107,12 @@ module ins_reseq_copy
   logic       [   WINDOW-1:0] older         [ WINDOW];
   logic       [   WINDOW-1:0] bank_first;
   logic       [   RANK_W-1:0] read_rank     [ WINDOW];
+  logic       [    LANES-1:0] choose;
+  logic       [    WIN_W-1:0] choose_slot   [  LANES];
+  logic       [   SLOT_W-1:0] choose_addr   [  LANES];
+  logic       [    LANES-1:0] issue_r;
+  logic       [    WIN_W-1:0] issue_slot_r  [  LANES];
+  logic       [   SLOT_W-1:0] issue_addr_r  [  LANES];
   logic       [    LANES-1:0] port_used;
   logic       [    WIN_W-1:0] port_slot     [  LANES];
   logic       [    LANES-1:0] grant_r;
@@ -127,12 +136,37 @@ module ins_reseq_copy
     return addr;
   endfunction
 
+  // Line up the queued TLPs and, behind them, the ones released this cycle, so that a
+  // release into an empty queue is laid out at once
+  always_comb begin
+    int held;
+    held = int'(count_r);
+    for (int j = 0; j < RELEASES; j++) begin
+      arriving[j].slot = i_rel_slot[j];
+      arriving[j].meta = i_rel_meta[j];
+      for (int i = 0; i < MAX_TLP_CELLS - 1; i++) begin
+        arriving[j].cells[i] = i_rel_cells[j][i];
+      end
+    end
+    head0 = entry_r[rd_ptr_r];
+    head1 = entry_r[rd_ptr_r+1'b1];
+    have0 = (held >= 1);
+    have1 = (held >= 2);
+    if (held == 0) begin
+      head0 = i_rel_valid[0] ? arriving[0] : arriving[1];
+      head1 = arriving[1];
+      have0 = (i_rel_valid != '0);
+      have1 = (i_rel_valid == 2'b11);
+    end else if (held == 1) begin
+      head1 = i_rel_valid[0] ? arriving[0] : arriving[1];
+      have1 = (i_rel_valid != '0);
+    end
+  end
+
   // Lay the next cells of the two oldest TLPs out over the lanes
   always_comb begin
-    head0  = entry_r[rd_ptr_r];
-    head1  = entry_r[rd_ptr_r+1'b1];
-    remain = (count_r >= 1) ? int'(head0.meta.ncells) - int'(index_r) : 0;
-    size1  = (count_r >= 2) ? int'(head1.meta.ncells) : 0;
+    remain = have0 ? int'(head0.meta.ncells) - int'(index_r) : 0;
+    size1  = have1 ? int'(head1.meta.ncells) : 0;
     for (int j = 0; j < LANES; j++) begin
       lane_valid[j] = 1'b0;
       lane_info[j]  = '0;
@@ -165,7 +199,7 @@ module ins_reseq_copy
     pop_head  = 1'b0;
     pop_next  = 1'b0;
     index_nxt = index_r;
-    if (count_r >= 1) begin
+    if (have0) begin
       if (taken < remain) begin
         index_nxt = index_r + NCELLS_W'(taken);
       end else begin
@@ -219,18 +253,42 @@ module ins_reseq_copy
       end
     end
     for (int p = 0; p < LANES; p++) begin
-      port_used[p]  = 1'b0;
-      port_slot[p]  = '0;
-      o_rd_valid[p] = 1'b0;
-      o_rd_addr[p]  = '0;
+      choose[p]      = 1'b0;
+      choose_slot[p] = '0;
+      choose_addr[p] = '0;
       for (int i = 0; i < WINDOW; i++) begin
         if (bank_first[i] && (read_rank[i] == RANK_W'(p))) begin
-          port_used[p]  = 1'b1;
-          port_slot[p]  = WIN_W'(i);
-          o_rd_valid[p] = 1'b1;
-          o_rd_addr[p]  = win_info_r[i].addr;
+          choose[p]      = 1'b1;
+          choose_slot[p] = WIN_W'(i);
+          choose_addr[p] = win_info_r[i].addr;
         end
       end
+    end
+  end
+
+  // Issue the chosen reads from registers in the next cycle. A chosen entry counts as busy
+  // from its choice, and a read that loses its bank frees it for another choice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+    end else begin
+      issue_r <= choose;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LANES; p++) begin
+      issue_slot_r[p] <= choose_slot[p];
+      issue_addr_r[p] <= choose_addr[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      port_used[p]  = issue_r[p];
+      port_slot[p]  = issue_slot_r[p];
+      o_rd_valid[p] = issue_r[p];
+      o_rd_addr[p]  = issue_addr_r[p];
     end
   end
 
@@ -265,8 +323,11 @@ module ins_reseq_copy
         win_have_nxt[grant_slot_r[j]] = 1'b1;
         win_busy_nxt[grant_slot_r[j]] = 1'b0;
       end
-      if (port_used[j] && i_rd_grant[j]) begin
-        win_busy_nxt[port_slot[j]] = 1'b1;
+      if (port_used[j] && !i_rd_grant[j]) begin
+        win_busy_nxt[port_slot[j]] = 1'b0;
+      end
+      if (choose[j]) begin
+        win_busy_nxt[choose_slot[j]] = 1'b1;
       end
     end
     for (int j = 0; j < LANES; j++) begin
@@ -398,7 +459,9 @@ module ins_reseq_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_pop_only_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r);
+      (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r + CNT_W'($countones(i_rel_valid)));
+  a_releases_in_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid[1] |-> i_rel_valid[0]);
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
   a_offer_held_while_not_ready :
