@@ -60,6 +60,10 @@ module fv_reseq_order
   logic       [           1:0] rel_valid;
   logic       [    SLOT_W-1:0] rel_slot   [         2];
   cell_meta_t                  rel_meta   [         2];
+  logic       [           1:0] pick_valid;
+  logic       [    SLOT_W-1:0] pick_slot  [         2];
+  logic                        pick_plane [         2];
+  logic                        rel_plane  [         2];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
@@ -79,8 +83,12 @@ module fv_reseq_order
       .i_tx_sent   (tx_sent),
       .i_copy_free (i_copy_open ? 4'd8 : 4'd1),
       .i_next_grant(next_grant),
+      .o_pick_valid(pick_valid),
+      .o_pick_slot (pick_slot),
+      .o_pick_plane(pick_plane),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
+      .o_rel_plane (rel_plane),
       .o_rel_meta  (rel_meta),
       .o_next_seq  (next_seq)
   );
