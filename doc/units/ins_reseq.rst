@@ -10,17 +10,24 @@ planes and arrive out of order, so the unit keeps them in per-plane lists and
 releases them by sequence number, letting through early only what the PCIe
 ordering rules allow.
 
-The unit is built from four parts, one module each:
+Each plane output writes through a skid FIFO that returns a credit to the
+plane for every cell it hands to the cell buffer. A cell waits in the skid
+until a bank with a free cell is available, so the buffer holds back no
+placement margin and the whole buffer outside the source floors is shared.
+
+The unit is built from four parts, one module each, and the shared cell
+buffer ``ins_cellbuf_wait``:
 
 =================== =========================================================
 Module              Contents
 =================== =========================================================
-``ins_reseq``       Plane cell registers, cell buffer, cell links, depth and
-                    sampling, and the connections between the parts
+``ins_reseq``       Skid FIFOs and plane credits, the cell buffer, TLP
+                    assembly, slot descriptors, depth and sampling, and the
+                    connections between the parts
 ``ins_reseq_resv``  Reservation accounting and the grant or deny decision
-``ins_reseq_order`` TLP table, per-plane lists, frontier, release rules and
-                    the release arbiter
-``ins_reseq_copy``  Copy queue, reorder window, buffer reads, frees and the
+``ins_reseq_order`` Per-plane lists and their links, frontier, release rules
+                    and the release arbiter
+``ins_reseq_copy``  Copy queue, cell window, buffer reads, frees and the
                     cells to ``ins_tx``
 =================== =========================================================
 
@@ -34,49 +41,63 @@ fixed or derived from them and from the package.
 Figure           Rule                     16 / 4 4 / 2 Meaning
 ================ ======================== ====== ===== =======================
 Buffer           8 banks of 64            512    512   Cells of 256 bits
-Placement margin ``(P-1)*64 + 8 - P + 2`` 198    72    Free cells held back
-                                                       for the cell buffer,
-                                                       ``P`` planes
 Source floor     16 per source            256    64    Cells reserved for the
                                                        sources
-Shared pool      ``min(256, 512 -         58     256   Cells any source may
-                 margin - floors)``                    take
-Data class cap   see Reservations         13     63    Shared cells per VC for
+Shared pool      ``min(256, 512 -         256    256   Cells any source may
+                 floors)``                             take
+Data class cap   see Reservations         63     63    Shared cells per VC for
                                                        posted and for CPL
 NP class cap     largest NP TLP           2      2     Shared cells per VC for
                                                        NP
 Window           64                       64     64    Sequence numbers past
                                                        the next release
+Plane credits    ``PLANE_CREDITS``        8      8     Credits per plane
+                                                       output, and skid depth
 ================ ======================== ====== ===== =======================
 
-The shared pool at full size is 58 cells, not 256, because the bank placement
-margin of the cell buffer must come out of it. The cell buffer's specification
-proves the margin.
+``PLANE_CREDITS`` covers the credit round trip of five cycles: a cell taken at
+a plane input in cycle ``t`` reaches ``i_cell`` in ``t+2`` and the skid in
+``t+3``, where it can be written. Its credit is driven in ``t+4`` and can be
+spent again in ``t+5``. Three more credits leave room for further registers in
+the plane's credit path.
 
 Ports
 -----
 
-================= ====== ======================================================
-Port              Dir    Meaning
-================= ====== ======================================================
-``i_port_id``     in     This egress port, a constant
-``i_resv_req[i]`` in     Reservation request of ingress ``i``, at most one a
-                         cycle
-``o_resv_rsp[i]`` out    Answer to the request of three cycles earlier
-``i_cell[k]``     in     Cells of plane ``k``, one TLP at a time, no ready
-``i_tx_room``     in     Free cells of each ``ins_tx`` (VC, class) queue,
-                         counting every cell received up to the cycle before
-``o_tx_cell[j]``  out    Up to four cells a cycle, lane 0 first, in order
-``o_depth[vc]``   out    Cells held for the VC: written and not yet sent
-``o_sample``      out    Source, VC and requester ID of one arriving request
-================= ====== ======================================================
+===================== ====== ==================================================
+Port                  Dir    Meaning
+===================== ====== ==================================================
+``i_port_id``         in     This egress port, a constant
+``i_resv_req[i]``     in     Reservation request of ingress ``i``, at most one
+                             a cycle
+``o_resv_rsp[i]``     out    Answer to the request of three cycles earlier
+``i_cell[k]``         in     Cells of plane ``k``, one TLP at a time, each sent
+                             against a credit
+``o_plane_credit[k]`` out    One credit to plane ``k`` for each of its cells
+                             that left the skid FIFO, registered
+``i_tx_room``         in     Free cells of each ``ins_tx`` (VC, class) queue,
+                             counting every cell received up to the cycle
+                             before
+``o_tx_cell[j]``      out    Up to four cells a cycle, lane 0 first, in order
+``i_tx_cell_ready``   in     When high, ``ins_tx`` takes every valid cell on
+                             ``o_tx_cell`` in that cycle, when low none
+``o_depth[vc]``       out    Cells held for the VC: arrived and not yet taken
+``o_sample``          out    Source, VC and requester ID of one arriving
+                             request
+===================== ====== ==================================================
+
+The cells of one TLP are offered in order, and the first cells of TLPs in
+release order, lower lane first. While ``i_tx_cell_ready`` is low the same
+cells stay on offer, and more may join them behind.
 
 Reservations
 ------------
 
 A request that arrives in cycle ``t`` is registered and decided in cycle
 ``t+1``, and its answer is driven in cycle ``t+3``, echoing the VC, class and
-sequence number. Requests from all sixteen sources are decided in the same
+sequence number. The window check of step 2 is made in cycle ``t`` against the
+next number to release of that cycle, which can only deny more than a check
+in cycle ``t+1``. Requests from all sixteen sources are decided in the same
 cycle. Each request is checked in this order:
 
 1. If the stream has a pending deny, the request is denied unless it has the
@@ -104,9 +125,10 @@ set, so the grants of a stream are always in sequence order.
 
 The claimant rule keeps small TLPs from starving a large one. The first
 candidate of a (VC, class) that is tried and does not fit becomes that class's
-claimant, recorded as source, sequence number and cell count. While a claimant
-is recorded, every other shared grant must leave room for the cells of all
-claimants in the pool and for its own class's claimant under the cap. The
+claimant (the first pick before the second when both fall short), recorded as
+source, sequence number and cell count. While a claimant is recorded, every
+other shared grant must leave room for the cells of all claimants in the pool
+and for its own class's claimant under the cap. The
 claimant itself is checked without its own reservation. The claimant is
 cleared when its request is granted, from either pool.
 
@@ -121,9 +143,10 @@ With ``S`` shared cells, an NP cap of 2 (the largest NP TLP is 2 cells) and a
 cells can only be granted from its source's floor.
 
 Space goes back to the pool that the grant named when the last cell of the
-TLP has been sent to ``ins_tx`` and freed, not at release. The sum of floors
-and shared pool is 512 less the placement margin, so the cell buffer always
-holds at least the margin free and every plane finds a bank for its cell.
+TLP has been taken by ``ins_tx`` and freed, not at release. The sums are
+registered, so decisions see the space two cycles after the last cell leaves.
+Floors and shared pool add up to exactly the 512 cells of the buffer (see
+Bank placement and progress).
 
 The unit also counts outstanding TLPs per stream (granted and not released).
 The window keeps this at 64 or fewer, and an assertion checks it.
@@ -131,12 +154,19 @@ The window keeps this at 64 or fewer, and an assertion checks it.
 Arrival
 -------
 
-Cells from the planes are registered and written to the cell buffer in the
-next cycle, one per plane, and never wait. The buffer allocates the address in
-the same cycle. The unit links each cell to the next cell of its TLP and
-calls the TLP by the address of its first cell (its slot). When the last cell
-is written the TLP is complete, and in the following cycle its metadata is
-stored in the TLP table and it joins one list:
+Each plane output feeds a skid FIFO of ``PLANE_CREDITS`` cells. The plane
+sends a cell only against a credit, and the skid returns the credit one cycle
+after the cell leaves it, so the skid can never overflow. Every skid head is
+offered to the cell buffer in every cycle. The buffer takes it, or leaves it
+waiting, and gives the cell's address with the take. A taken cell is freed
+from its skid in the same cycle.
+
+The unit collects the addresses of each plane's TLP as its cells are taken,
+and calls the TLP by the address of its first cell (its slot). When the last
+cell is taken the TLP is complete, and in the next cycle two things happen.
+Its descriptor, which holds the addresses of its other cells and its
+metadata, is written at its slot in the descriptor RAM of its plane. And it
+joins one list:
 
 =========== ================================================================
 List        TLPs
@@ -151,7 +181,69 @@ There is one list of each kind per source, VC and plane, in arrival order. A
 plane delivers the TLPs of one stream in sequence order, so the next TLP of a
 stream is always at the head of one of its lists. A posted TLP joins the early
 list if it has RO set, or if it has IDO set and ``F`` has reached its ID
-barrier at arrival.
+barrier at arrival. The list heads (slot, number, barrier, RO, met, size) are
+registers. The rest of each list is a chain of links in the link RAM of its
+plane: the link of a TLP holds the slot and head fields of the TLP after it.
+
+Bank placement and progress
+---------------------------
+
+The cell buffer's banks are single-port. A write takes a bank that has a free
+cell and that no read uses in that cycle, the bank with the most free cells
+first. A write that has waited two cycles is urgent and takes a bank with a
+free cell whether or not a read wants it, and urgent writes are ranked from a
+lane that rotates every cycle. Reads go first otherwise. Three properties
+follow, and each is checked by an assertion in every test.
+
+A reserved cell always finds a free cell. Floors (16 per source) and the
+shared pool add up to 512 cells, the size of the buffer, and a reservation is
+returned only after the TLP's last cell has been freed. Every cell in a skid
+belongs to a granted TLP, so the cells in the buffer plus those in the skids
+never exceed 512. Whenever a skid holds a cell, the buffer has at least as
+many free cells as all the skids hold (``a_reserved_cells_fit``).
+
+At least one write a cycle proceeds once a write has waited two cycles. By
+the first property some bank has a free cell, and the top-ranked urgent write
+takes the bank with the most free cells. So the buffer never spends more than
+two cycles in a row with writes waiting, free cells and nothing written
+(``a_one_write_proceeds``), and no wait can depend on another in a cycle.
+
+A paused plane connection gets its cells through within a bound. A skid head
+waits two cycles to become urgent and then at most one turn of the urgent
+lanes, ``NUM_PLANES`` cycles, before it is taken. It waits no more than five
+cycles at full size (``a_skid_head_wait_bounded``). Its credit is back at the
+plane in the next cycle, so a connection that has run out of credits sends
+its next cell within seven cycles, and a skid full of eight cells drains
+within 48 cycles. The plane's own wait for a connection is bounded by its
+aging claim.
+
+Storage
+-------
+
+================= ======================== ================= =================
+Table             Entries                  Where             Accesses a cycle
+================= ======================== ================= =================
+Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
+                                           banks of 64
+                                           (macros)
+Descriptors       512 x 121 bits per plane ``ins_ram_2p``,   1 write, 1 read
+                                           one per plane and
+                                           release lane
+Links             512 x 39 bits per plane  ``ins_ram_2p``,   1 write, 1 read
+                                           one per plane and
+                                           release lane
+List heads, tails 512 lists                registers         all heads each
+                                                             cycle
+Skid FIFOs        8 x 307 bits per plane   registers         1 push, 1 pop
+================= ======================== ================= =================
+
+A plane completes at most one TLP a cycle, so each descriptor and link RAM has
+one writer. Two TLPs can be released in one cycle from the same plane, so
+each is kept twice, one copy read by each release lane. The RAMs are indexed
+by slot, so each plane's tables have room for all 512 slots although the four
+together never hold more than 512 TLPs. Nothing follows more than one link in
+a cycle. A link that is written in the cycle of its read is taken from a
+register of the last write of its plane.
 
 Release rules
 -------------
@@ -179,9 +271,15 @@ CPL           Its number is the next CPL number and its barrier is met, or its
 A head that was released in the previous cycle is not eligible while its list
 is being popped.
 
+The number compares are made a cycle ahead, on the heads that the lists will
+have, against the next number to release and the one after it. The release
+decision then only records how far each next number moved. When ``F`` moves
+by two or more in one cycle, the head at the new ``F`` becomes eligible a
+cycle later than it could. This only delays it.
+
 A barrier is met once ``F`` has reached it. The compare is made when the TLP
 arrives and in every cycle at each list head, and a met result is latched in
-the TLP table and the head. That alone is not enough, because ``F`` can run
+the head and in the list link that points to the TLP. That alone is not enough, because ``F`` can run
 2,048 or more past a barrier while the TLP waits behind another TLP of its
 list or on a plane, and the 12-bit compare then reads "not met". The unit
 therefore also keeps a barrier checkpoint per source and VC, as the ordering
@@ -223,40 +321,49 @@ eligible head for that queue: for posted, the in-order head if there is one,
 otherwise an early head chosen round-robin over the planes. The arbiter picks
 a source round-robin and then holds that choice until the queue has room for
 the whole TLP, so a large TLP cannot be starved by small ones. Room is
-``i_tx_room`` less the cells released to that queue and not yet sent.
+``i_tx_room`` less the cells released to that queue and not yet taken. The
+room check is made for every source's offer in parallel with the arbiter.
 
-Up to two queues release a TLP in a cycle, chosen round-robin over the six
-queues, and only while the copy queue has space. A queue releases at most one
-TLP a cycle. In the cycle after a release, the TLP leaves its list, the next
-head is loaded from the TLP table and the TLP goes to the copy queue.
+Up to two queues release a TLP in a cycle, the first two that want to from a
+pointer that rotates past the first, and only while the copy queue has space.
+A queue releases at most one TLP a cycle. The choice reads the link and the
+descriptor of each released TLP in the same cycle. In the next cycle the TLP
+leaves its list, the next head is loaded from the link, and the TLP goes to
+the copy queue with its descriptor.
 
 Copy to ins_tx
 --------------
 
-The copy queue holds up to eight released TLPs. Each cycle the cells of its
-two oldest TLPs are laid out in order, up to four, and appended to a reorder
-window of 32 cells. Up to four reads a cycle go to the oldest cells in the
-window that have not been read, at most one per bank. Writes take their banks
-first, and a read that is not granted is tried again. The oldest cells whose
-data has arrived are sent to ``ins_tx``, up to four a cycle and in order, with
-the TLP's metadata on every cell. A sent cell is freed in the same cycle, and
-the reservation of a TLP is returned when its last cell is sent.
+The copy queue holds up to eight released TLPs with their descriptors. Each
+cycle the cells of its two oldest TLPs are laid out in order, up to four, and
+appended to a window of 16 cells. The address of each cell comes from the
+descriptor, so no link is followed. For each of the eight banks the oldest
+unread cell of the window in that bank is found, and the four oldest of these
+are read, one per read port, so no two reads meet on a bank. A read that a
+waiting write takes its bank from is tried again. The oldest cells whose data
+has arrived, up to four and in order, are offered to ``ins_tx`` with the TLP's
+metadata on every cell. Offered cells leave, and are freed, only in a cycle in
+which ``i_tx_cell_ready`` is high. The reservation of a TLP is returned when
+its last cell leaves.
 
 Depth and sampling
 ------------------
 
-``o_depth[vc]`` counts cells written and not yet sent, per VC. ``o_sample`` is
-registered. It shows the source, VC and requester ID (bits 63:48 of the first
-cell, header DW1) of the first cell of a posted or non-posted TLP that was
-written in the cycle before, taking the lowest plane when several arrive.
+``o_depth[vc]`` counts cells arrived from the planes, in a skid or in the
+buffer, and not yet taken by ``ins_tx``, per VC. ``o_sample`` is registered.
+It shows the source, VC and requester ID (bits 63:48 of the first cell,
+header DW1) of the first cell of a posted or non-posted TLP that arrived two
+cycles before, taking the lowest plane when several arrive.
 
 Reset
 -----
 
 ``i_rst_n`` clears the accounting, deny states, claimants, lists, frontiers,
-the copy queue and window, and the cell buffer's free lists. TLPs in the
-buffer are lost, which is the core reset's meaning for the whole switch. From
-the first cycle after reset a request is answered and a cell is accepted.
+skid FIFOs, returned credits, the copy queue and window, and the cell
+buffer's free lists. TLPs in the buffer are lost, which is the core reset's
+meaning for the whole switch. The planes start again with all their credits.
+From the first cycle after reset a request is answered and a cell is
+accepted.
 
 Assertions
 ----------
@@ -274,11 +381,21 @@ Label                           Property
 ``a_commit_stays_eligible``     A held choice stays eligible until released
 ``a_slot_free_on_arrival``      A completed TLP's slot is not in use
 ``a_cell_for_this_port``        Every cell is addressed to this egress
-``a_cells_fit_buffer``          The buffer has a free cell for every write
+``a_skid_never_overflows``      No cell arrives at a full skid
+``a_taken_only_offered``        The buffer takes only offered writes
+``a_cell_written_once``         A write never lands on a cell in use
+``a_one_address_per_write``     Two writes of a cycle get different cells
+``a_free_only_held``            Only cells in use are freed
+``a_reserved_cells_fit``        Free cells cover every cell in the skids
+``a_one_write_proceeds``        Writes never wait more than two cycles in a
+                                row with free cells and nothing written
+``a_skid_head_wait_bounded``    A skid head is written within five cycles
 ``a_read_data_follows_grant``   Read data arrives one cycle after each grant
 ``a_read_lands_in_window``      Read data goes to a waiting window entry
+``a_offer_held_while_not_ready`` Cells on offer stay while ``ins_tx`` is not
+                                ready
 ``a_queue_no_overflow``         The copy queue never overflows
-``a_window_no_overflow``        The reorder window never overflows
+``a_window_no_overflow``        The cell window never overflows
 =============================== ============================================
 
 Verification
@@ -289,12 +406,17 @@ planes. It drives the reservation protocol of sixteen ingress ports as
 the interface specification states it (in-order requests, up to four
 outstanding per stream, retry after a deny, NP and CPL requests held back and
 restamped at request). Granted TLPs cross randomly chosen planes with random
-delays and gaps. Its model of the output queue checks that the room is never
-exceeded. Its model of the release rules checks every TLP that leaves: no TLP
-is lost, duplicated or altered, posted TLPs do not pass earlier posted TLPs
-except by RO or by the ID barrier, NP and CPL leave in class order after
-their barrier, and floors, shared pool and caps hold at every grant. Each test
-also fails if the simulation log shows a failed design assertion.
+delays and gaps. Its plane model sends a cell only against a credit, starting
+with ``PLANE_CREDITS`` per plane, and can delay or hold back the credits that
+the unit returns. Its model of the output queue checks that the room is never
+exceeded and can take cells in only some cycles. Its model of the release
+rules checks every TLP that leaves: no TLP is lost, duplicated or altered,
+posted TLPs do not pass earlier posted TLPs except by RO or by the ID barrier,
+NP and CPL leave in class order after their barrier, and floors, shared pool
+and caps hold at every grant. It also fails if the unit returns more credits
+than cells were sent. Each test also fails if the simulation log shows a
+failed design assertion, among them those of Bank placement and progress and
+the ones that no cell is written twice or freed while not in use.
 
 ========================================== ====================================
 Test                                       What it covers
@@ -332,44 +454,32 @@ Test                                       What it covers
 ``test_reset_mid_traffic``                 Reset with TLPs in every stage, then
                                            new traffic from the first cycle
                                            after
+``test_writers_wait_near_full``            About 440 cells parked behind closed
+                                           queues while 9-cell writes run at
+                                           full rate through the rest
+``test_paused_plane_connection``           Plane 0 gets no credit back for 300
+                                           cycles in the middle of its TLPs,
+                                           then credits return late on two
+                                           planes
+``test_output_not_ready``                  Random traffic while ``ins_tx``
+                                           takes cells in half the cycles
 ========================================== ====================================
 
-All thirteen pass on the simulator and on Verilator at seed 1 (``make test``).
-The same tests also run at 4 ports and 2 planes with ``RESEQ_PORTS=4
-RESEQ_PLANES=2`` in the environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` as
-extra arguments of ``tools/cocotb_sim.sh``. There all thirteen pass on the
-simulator and on Verilator at seed 1. That run first showed that claimants
-tried first could starve other classes, which led to the round-robin rule
-above. ``make test`` does not run this size.
+All sixteen pass on the simulator and on Verilator at seed 1
+(``make build/test/reseq/sim/test_reseq.ok`` and
+``make build/test/reseq/verilator/test_reseq.ok``). The 4-port, 2-plane run
+of the tests was not repeated after the rebuild.
 
-To check that the tests can see faults, deliberate test bugs were applied one
-at a time to a copy of the RTL, never to the RTL itself, and the suite was
-run on the simulator at seed 1. The runs used the RTL just before the
-round-robin try of shared candidates, except the class-cap claimant row, which
-was repeated after it:
+``test_writers_wait_near_full`` brings the buffer to 27 free cells at its
+fullest, but no write waited for a bank in that run, because the buffer
+places writes on the banks with the most free cells and these stay spread
+over all eight banks. The waiting and urgent paths of the cell buffer are
+covered by its own unit test, and the assertions of Bank placement and
+progress held in every run here, but this testbench does not yet show a
+write waiting at full size.
 
-=================================== ==========================================
-Deliberate test bug                 Tests that failed
-=================================== ==========================================
-No mask of a list being popped      Random traffic, RO and IDO passing, wrap,
-                                    reset
-Claimant not held back under the    ``test_claimant_keeps_large_write_moving``
-class cap
-Claimant not held back in the pool  None (see below)
-No hold of the queue's choice       ``test_large_tlp_not_starved``
-No window deny                      ``test_ro_passes_stuck_write``
-No deny state after a deny          Ten of the thirteen
-NP ignores its barrier and the      Random traffic, planes, reset
-checkpoint
-No barrier checkpoint               ``test_barrier_latched_far_behind``,
-                                    ``test_barrier_of_read_held_on_plane``
-=================================== ==========================================
-
-The fault that drops the claimants' cells from the pool check survives, and
-it cannot change a decision. A claimant that fits under its class cap always
-fits in the pool, because the other five caps plus its own class's cells stay
-within the pool by the cap rule. The check is kept so that the claimant rule
-does not depend on the cap sizes.
+The deliberate test bugs of the earlier design were not run again on this
+one.
 
 Release-order proof
 -------------------
@@ -397,21 +507,21 @@ Property                     Meaning
 
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
-assertions for simulation. The proof is bounded at depth 8: two cycles of
-reset and six cycles of operation. That is enough for up to three TLPs to
-be released, and for a TLP to be released after a later TLP of its stream has
-arrived on the other plane, but not for both of them. It passes in about
-a minute on a loaded eight-core machine. A run at depth 9, one more cycle of
-operation, also passed once and took ten minutes, so it is left out of the
-script. Deeper bounds were not run, so the bound is short.
+assertions for simulation. The proof instance includes the link RAMs of the
+lists (8 entries each) and the early head compares. The proof is bounded at
+depth 8: two cycles of reset and six cycles of operation. That is enough for
+up to three TLPs to be released, and for a TLP to be released after a later
+TLP of its stream has arrived on the other plane, but not for both of them.
+It passes in 115 seconds on the shared machine (``make formal``). Deeper
+bounds were not run on this design, so the bound is short.
 ``a_release_in_time`` cannot be reached within that depth and is checked in
-simulation only.
+simulation only. The proof covers ``ins_reseq_order`` alone, not the skid
+FIFOs, the cell buffer or the copy.
 
 The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``,
 uses 12-bit sequence numbers and releases 11,716 TLPs in 20,000 cycles. It
-passes on the simulator at seed 1, and at seed 2 with ``-D PROGRESS``. Before
-the barrier checkpoint was added it failed, as it should, on the deliberate
-test bug in which NP ignores its barrier.
+passes on the simulator at seed 1, and at seed 2 with ``-D PROGRESS`` (11,695
+TLPs).
 
 Measured figures
 ----------------
@@ -423,35 +533,42 @@ Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.75 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.92 a     2 TLPs a cycle
                                            cycle
-Copy rate, 9-cell TLPs, full buffer        3.24 cells 4 cells a cycle
+Copy rate, 9-cell TLPs, full buffer        3.35 cells 4 cells a cycle
                                            a cycle
-Throughput, 9-cell writes on all planes    2.56 cells Line rate 2.53 cells a
+Throughput, 9-cell writes on all planes    3.62 cells Line rate 2.53 cells a
                                            a cycle    cycle
 ========================================== ========== ======================
 
-The copy rate includes the idle latency of the first TLP. With 9-cell writes
-offered on every plane, 2.54 cells a cycle get in, because the reservations
-limit them: a 16-cell floor holds one 9-cell TLP, the shared pool is 58 cells
-and each data class may hold 13 of them.
+The release and copy rates include filling and emptying the pipeline: 378
+TLPs left in 197 cycles, which is two a cycle after the first eight cycles.
 
 Known limitations
 -----------------
 
-* Release reaches 1.75 TLPs a cycle for 1-cell TLPs against the target of two,
-  and one (VC, class) queue releases at most one TLP a cycle.
-* Throughput at full size is bounded by the reservations, which total 314
-  cells because the placement margin takes 198 of the 512. With 9-cell writes
-  from every source it is just above line rate, with little margin.
+* Timing is not met. Synthesis of the unit alone at 16 ports and 4 planes at
+  the slow corner, with the descriptor and link RAMs left as black boxes,
+  misses 2.5 ns by 0.77 ns (345,212 cells). The worst paths are the release
+  decision (from the registered pops through eligibility, the queue arbiters
+  and the two-of-six choice to the frontier), the append of an arriving TLP
+  (its early or in-order kind, the list match and the tail that the link is
+  written at), and the shared-pool decision of the reservations (about 0.7 ns
+  each). Each needs a pipeline stage. The run is made with
+  ``SYNTH_TOP=ins_reseq SYNTH_BLACKBOX=ins_ram_2p`` and the synthesis script,
+  outside ``make``.
+* Flops: the same run counts 53,792 registers, far above the 15,000 aimed at
+  and nearly the 60,000 that the receive, ingress, sequencing, reorder and
+  transmit units may have together. The order part has 27,217 (list heads
+  10,880, list head and tail pointers 9,216, the early-release windows 2,048),
+  the copy 11,357 (the 32-cell window holds 8,192 bits of data), the skid
+  FIFOs 9,864 and the reservations 3,730.
+* The descriptor and link RAMs are kept per plane, each with room for all 512
+  slots, and twice, once per release lane: 16 RAMs and about 650 Kbit per
+  egress. Indexing descriptors by the bank of the last cell, which four
+  completions of one cycle never share, would need one copy.
+* A posted head whose number ``F`` reaches by a move of two or more becomes
+  eligible a cycle late.
 * An IDO write passes only if ``F`` has reached its ID barrier when it
   arrives. With ``F`` held back, only the first write of each other ID class
   passes, and later writes of that class wait in order.
-* The TLP table, lists and list heads are flops (about 60 bits per slot for
-  512 slots, and 49 bits for each of 512 lists at full size). A trial
-  synthesis of the unit alone at full size and at the slow corner gave 566,205
-  cells with 77,399 registers and missed the 2.5 ns clock by about 7 ns. Its
-  worst path runs from the copy window through the read selection to the
-  buffer address. The read selection and the release decision (eligibility of
-  every head, queue arbiters, room check and the two-of-six pick, all in one
-  cycle) must be pipelined before layout. The trial is not a make target.
