@@ -455,8 +455,9 @@ Test                                       What it covers
                                            new traffic from the first cycle
                                            after
 ``test_writers_wait_near_full``            About 440 cells parked behind closed
-                                           queues while 9-cell writes run at
-                                           full rate through the rest
+                                           queues while 9-cell writes run
+                                           through the rest, with the output
+                                           queue taking cells in bursts
 ``test_paused_plane_connection``           Plane 0 gets no credit back for 300
                                            cycles in the middle of its TLPs,
                                            then credits return late on two
@@ -470,7 +471,7 @@ All sixteen pass on the simulator and on Verilator at seed 1
 ``make build/test/reseq/verilator/test_reseq.ok``). The 4-port, 2-plane run
 of the tests was not repeated after the rebuild.
 
-``test_writers_wait_near_full`` brings the buffer to 27 free cells at its
+``test_writers_wait_near_full`` brings the buffer to 13 free cells at its
 fullest, but no write waited for a bank in that run, because the buffer
 places writes on the banks with the most free cells and these stay spread
 over all eight banks. The waiting and urgent paths of the cell buffer are

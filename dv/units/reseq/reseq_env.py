@@ -193,6 +193,7 @@ class Env:
         self.tx_cap = [[64] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.tx_drain = [[4] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.tx_ready_rate = 1.0
+        self.tx_ready_burst = None
         self.credit_delay = [(0, 0)] * num_planes
         self.credit_hold = [0] * num_planes
         self.request_log = []
@@ -333,6 +334,9 @@ class Env:
         self.reads_lost += bin(read_int(self.dut.read_lost)).count("1")
         self.min_free = min(self.min_free, read_int(self.dut.free_cells))
         ready = self.rng.random() < self.tx_ready_rate
+        if self.tx_ready_burst is not None:
+            low, high = self.tx_ready_burst
+            ready = self.cycle % (low + high) >= low
         self.dut.tx_ready.value = int(ready)
         if ready:
             self._read_tx()

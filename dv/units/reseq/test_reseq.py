@@ -375,9 +375,11 @@ async def test_writers_wait_near_full(dut):
     dut._log.info("parked %d cells behind closed queues", held)
     assert held >= 430, f"only {held} cells parked"
 
-    # Run posted writes on VC 0 at full rate through the cells left
+    # Run posted writes on VC 0 through the cells left, with the output queue taking cells in
+    # bursts, so that the buffer fills while it waits and then reads and writes at full rate
     env.tx_cap[0][P] = 512
     env.tx_drain[0][P] = 64
+    env.tx_ready_burst = (24, 24)
     for index in range(1500):
         env.add_tlp(index % env.num_ports, 0, P, 9)
     for round_number in range(6):
@@ -386,11 +388,12 @@ async def test_writers_wait_near_full(dut):
                       "%d reads lost to writes", round_number,
                       sum(env.floor_used) + env.shared_used, env.released, env.write_waits,
                       env.reads_lost)
+    env.tx_ready_burst = None
     all_rooms(env, 128, 16)
     await env.drain(20000, "writers wait")
     dut._log.info("fewest free cells %d, writes waited %d plane-cycles, %d reads lost their "
                   "bank to a waiting write", env.min_free, env.write_waits, env.reads_lost)
-    assert env.min_free <= 32, f"buffer never came near full ({env.min_free} cells free)"
+    assert env.min_free <= 16, f"buffer never came near full ({env.min_free} cells free)"
     env.finish("writers wait")
 
 
