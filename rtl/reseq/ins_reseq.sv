@@ -18,8 +18,8 @@ module ins_reseq
     output logic  [NUM_PLANES-1:0] o_plane_credit,
 
     // Release to ins_tx
-    input  logic  [DEPTH_W-1:0] i_tx_room[       NUM_VCS][NUM_CLASSES],
-    output cell_t               o_tx_cell[CELLS_PER_BEAT],
+    input  logic  [DEPTH_W-1:0] i_tx_room      [       NUM_VCS][NUM_CLASSES],
+    output cell_t               o_tx_cell      [CELLS_PER_BEAT],
     input  logic                i_tx_cell_ready,
 
     // Congestion inputs
@@ -74,59 +74,59 @@ module ins_reseq
   } arrival_t;
 
   // Skid FIFOs in front of the buffer
-  skid_t                              skid_head     [    NUM_PLANES];
-  logic         [     NUM_PLANES-1:0] skid_empty;
-  logic         [     NUM_PLANES-1:0] skid_full;
-  logic         [     SKID_CNT_W-1:0] skid_count    [    NUM_PLANES];
-  logic         [     NUM_PLANES-1:0] credit_r;
-  arrival_t                           arrival_r     [    NUM_PLANES];
+  skid_t                             skid_head     [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] skid_empty;
+  logic         [    NUM_PLANES-1:0] skid_full;
+  logic         [    SKID_CNT_W-1:0] skid_count    [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] credit_r;
+  arrival_t                          arrival_r     [    NUM_PLANES];
 
   // Buffer ports
-  logic         [     NUM_PLANES-1:0] wr_valid;
-  logic         [         CELL_W-1:0] wr_data       [    NUM_PLANES];
-  logic         [     NUM_PLANES-1:0] wr_taken;
-  logic         [         SLOT_W-1:0] wr_addr       [    NUM_PLANES];
-  logic         [ CELLS_PER_BEAT-1:0] rd_valid;
-  logic         [         SLOT_W-1:0] rd_addr       [CELLS_PER_BEAT];
-  logic         [ CELLS_PER_BEAT-1:0] rd_grant;
-  logic         [ CELLS_PER_BEAT-1:0] rd_data_valid;
-  logic         [         CELL_W-1:0] rd_data       [CELLS_PER_BEAT];
-  logic         [ CELLS_PER_BEAT-1:0] free_valid;
-  logic         [         SLOT_W-1:0] free_addr     [CELLS_PER_BEAT];
-  logic         [         FREE_W-1:0] free_cells;
+  logic         [    NUM_PLANES-1:0] wr_valid;
+  logic         [        CELL_W-1:0] wr_data       [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] wr_taken;
+  logic         [        SLOT_W-1:0] wr_addr       [    NUM_PLANES];
+  logic         [CELLS_PER_BEAT-1:0] rd_valid;
+  logic         [        SLOT_W-1:0] rd_addr       [CELLS_PER_BEAT];
+  logic         [CELLS_PER_BEAT-1:0] rd_grant;
+  logic         [CELLS_PER_BEAT-1:0] rd_data_valid;
+  logic         [        CELL_W-1:0] rd_data       [CELLS_PER_BEAT];
+  logic         [CELLS_PER_BEAT-1:0] free_valid;
+  logic         [        SLOT_W-1:0] free_addr     [CELLS_PER_BEAT];
+  logic         [        FREE_W-1:0] free_cells;
 
   // Per-plane TLP assembly
-  logic         [         SLOT_W-1:0] first_addr_r  [    NUM_PLANES];
-  logic         [        INDEX_W-1:0] index_r       [    NUM_PLANES];
-  logic         [         SLOT_W-1:0] cells_r       [    NUM_PLANES] [MAX_TLP_CELLS-1];
-  logic         [     NUM_PLANES-1:0] comp_valid_r;
-  logic         [         SLOT_W-1:0] comp_slot_r   [    NUM_PLANES];
-  cell_meta_t                         comp_meta_r   [    NUM_PLANES];
-  desc_t                              comp_desc_r   [    NUM_PLANES];
+  logic         [        SLOT_W-1:0] first_addr_r  [    NUM_PLANES];
+  logic         [       INDEX_W-1:0] index_r       [    NUM_PLANES];
+  logic         [        SLOT_W-1:0] cells_r       [    NUM_PLANES] [MAX_TLP_CELLS-1];
+  logic         [    NUM_PLANES-1:0] comp_valid_r;
+  logic         [        SLOT_W-1:0] comp_slot_r   [    NUM_PLANES];
+  cell_meta_t                        comp_meta_r   [    NUM_PLANES];
+  desc_t                             comp_desc_r   [    NUM_PLANES];
 
   // Slot descriptors, one RAM per plane and release lane
-  desc_t                              desc_rdata    [    NUM_PLANES] [RELEASES];
+  desc_t                             desc_rdata    [    NUM_PLANES] [       RELEASES];
 
   // Between the parts
-  logic         [          SEQ_W-1:0] next_seq      [     NUM_PORTS] [ NUM_VCS] [NUM_CLASSES];
-  logic         [          SEQ_W-1:0] next_grant    [     NUM_PORTS] [ NUM_VCS] [NUM_CLASSES];
-  logic         [       RELEASES-1:0] pick_valid;
-  logic         [         SLOT_W-1:0] pick_slot     [      RELEASES];
-  logic         [    PLANE_IDX_W-1:0] pick_plane    [      RELEASES];
-  logic         [       RELEASES-1:0] rel_valid;
-  logic         [         SLOT_W-1:0] rel_slot      [      RELEASES];
-  logic         [    PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
-  cell_meta_t                         rel_meta      [      RELEASES];
-  logic         [         SLOT_W-1:0] rel_cells     [      RELEASES] [MAX_TLP_CELLS-1];
-  cell_meta_t                         rel_desc_meta [      RELEASES];
-  logic         [ CELLS_PER_BEAT-1:0] done_valid;
-  cell_meta_t                         done_meta     [CELLS_PER_BEAT];
-  logic         [     COPY_CNT_W-1:0] copy_free;
-  logic         [         SENT_W-1:0] sent          [       NUM_VCS] [NUM_CLASSES];
+  logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
+  logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
+  logic         [      RELEASES-1:0] pick_valid;
+  logic         [        SLOT_W-1:0] pick_slot     [      RELEASES];
+  logic         [   PLANE_IDX_W-1:0] pick_plane    [      RELEASES];
+  logic         [      RELEASES-1:0] rel_valid;
+  logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
+  logic         [   PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
+  cell_meta_t                        rel_meta      [      RELEASES];
+  logic         [        SLOT_W-1:0] rel_cells     [      RELEASES] [MAX_TLP_CELLS-1];
+  cell_meta_t                        rel_desc_meta [      RELEASES];
+  logic         [CELLS_PER_BEAT-1:0] done_valid;
+  cell_meta_t                        done_meta     [CELLS_PER_BEAT];
+  logic         [    COPY_CNT_W-1:0] copy_free;
+  logic         [        SENT_W-1:0] sent          [       NUM_VCS] [    NUM_CLASSES];
 
   // Depth and sampling
-  logic         [        DEPTH_W-1:0] depth_r       [       NUM_VCS];
-  cong_sample_t                       sample_r;
+  logic         [       DEPTH_W-1:0] depth_r       [       NUM_VCS];
+  cong_sample_t                      sample_r;
 
   // Hold each plane's cells until the buffer takes them
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_skid
@@ -431,13 +431,11 @@ module ins_reseq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cell[k].valid |-> (i_cell[k].meta.dst == i_port_id));
     a_skid_never_overflows :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cell[k].valid |-> !skid_full[k]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell[k].valid |-> !skid_full[k]);
     a_taken_only_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_taken[k] |-> wr_valid[k]);
     a_cell_written_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_taken[k] |-> !held_r[wr_addr[k]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_taken[k] |-> !held_r[wr_addr[k]]);
     for (genvar o = 0; o < k; o++) begin : g_other
       a_one_address_per_write :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

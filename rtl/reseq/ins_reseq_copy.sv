@@ -16,7 +16,7 @@ module ins_reseq_copy
     // Released TLPs with the addresses of their cells after the first
     input  logic       [RELEASES-1:0] i_rel_valid,
     input  logic       [  SLOT_W-1:0] i_rel_slot    [RELEASES],
-    input  logic       [  SLOT_W-1:0] i_rel_cells   [RELEASES] [MAX_TLP_CELLS-1],
+    input  logic       [  SLOT_W-1:0] i_rel_cells   [RELEASES][MAX_TLP_CELLS-1],
     input  cell_meta_t                i_rel_meta    [RELEASES],
     output logic       [   CNT_W-1:0] o_free_entries,
 
@@ -36,9 +36,9 @@ module ins_reseq_copy
     output cell_meta_t                      o_done_meta [CELLS_PER_BEAT],
 
     // Cells to the output queue, taken all together while the queue is ready
-    output cell_t              o_tx_cell  [CELLS_PER_BEAT],
+    output cell_t              o_tx_cell [CELLS_PER_BEAT],
     input  logic               i_tx_ready,
-    output logic  [SENT_W-1:0] o_sent     [       NUM_VCS][NUM_CLASSES]
+    output logic  [SENT_W-1:0] o_sent    [       NUM_VCS][NUM_CLASSES]
 );
 
   localparam int LANES = CELLS_PER_BEAT;
@@ -62,7 +62,7 @@ module ins_reseq_copy
   } cell_info_t;
 
   // Queue of released TLPs
-  entry_t                     entry_r       [  DEPTH];
+  entry_t                     entry_r       [   DEPTH];
   logic       [    PTR_W-1:0] rd_ptr_r;
   logic       [    PTR_W-1:0] rd_ptr_nxt;
   logic       [    PTR_W-1:0] wr_ptr_r;
@@ -81,7 +81,7 @@ module ins_reseq_copy
   logic                       have0;
   logic                       have1;
   logic       [    LANES-1:0] lane_valid;
-  cell_info_t                 lane_info     [  LANES];
+  cell_info_t                 lane_info     [   LANES];
   int                         remain;
   int                         size1;
   int                         taken;
@@ -89,8 +89,8 @@ module ins_reseq_copy
   logic                       pop_next;
 
   // Window of cells in release order
-  cell_info_t                 win_info_r    [ WINDOW];
-  logic       [   CELL_W-1:0] win_data_r    [ WINDOW];
+  cell_info_t                 win_info_r    [  WINDOW];
+  logic       [   CELL_W-1:0] win_data_r    [  WINDOW];
   logic       [   WINDOW-1:0] win_have_r;
   logic       [   WINDOW-1:0] win_have_nxt;
   logic       [   WINDOW-1:0] win_busy_r;
@@ -104,28 +104,28 @@ module ins_reseq_copy
   logic       [   WINDOW-1:0] unread_r;
   logic       [   WINDOW-1:0] unread_nxt;
   logic       [   WINDOW-1:0] from_head;
-  logic       [   WINDOW-1:0] older         [ WINDOW];
+  logic       [   WINDOW-1:0] older         [  WINDOW];
   logic       [   WINDOW-1:0] bank_first;
-  logic       [   RANK_W-1:0] read_rank     [ WINDOW];
+  logic       [   RANK_W-1:0] read_rank     [  WINDOW];
   logic       [    LANES-1:0] choose;
-  logic       [    WIN_W-1:0] choose_slot   [  LANES];
-  logic       [   SLOT_W-1:0] choose_addr   [  LANES];
+  logic       [    WIN_W-1:0] choose_slot   [   LANES];
+  logic       [   SLOT_W-1:0] choose_addr   [   LANES];
   logic       [    LANES-1:0] issue_r;
-  logic       [    WIN_W-1:0] issue_slot_r  [  LANES];
-  logic       [   SLOT_W-1:0] issue_addr_r  [  LANES];
+  logic       [    WIN_W-1:0] issue_slot_r  [   LANES];
+  logic       [   SLOT_W-1:0] issue_addr_r  [   LANES];
   logic       [    LANES-1:0] port_used;
-  logic       [    WIN_W-1:0] port_slot     [  LANES];
+  logic       [    WIN_W-1:0] port_slot     [   LANES];
   logic       [    LANES-1:0] grant_r;
-  logic       [    WIN_W-1:0] grant_slot_r  [  LANES];
+  logic       [    WIN_W-1:0] grant_slot_r  [   LANES];
 
   // Cells leaving this cycle
   int                         offered;
   int                         sending;
 
   // Address of cell i of a queued TLP
-  function automatic logic [SLOT_W-1:0] cell_addr(
-      input logic [SLOT_W-1:0] slot, input logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] rest,
-      input int index);
+  function automatic logic [SLOT_W-1:0] cell_addr(input logic [SLOT_W-1:0] slot,
+                                                  input logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] rest,
+                                                  input int index);
     logic [SLOT_W-1:0] addr;
     addr = slot;
     for (int i = 1; i < MAX_TLP_CELLS; i++) begin
@@ -459,14 +459,18 @@ module ins_reseq_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_pop_only_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r + CNT_W'($countones(i_rel_valid)));
+      (CNT_W'(pop_head) + CNT_W'(pop_next)) <= count_r + CNT_W'($countones(
+      i_rel_valid
+  )));
   a_releases_in_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid[1] |-> i_rel_valid[0]);
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
   a_offer_held_while_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (offered > 0) && !i_tx_ready |=> (offered >= $past(offered)));
+      (offered > 0) && !i_tx_ready |=> (offered >= $past(
+      offered
+  )));
   for (genvar j = 0; j < LANES; j++) begin : g_chk_port
     a_read_lands_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,15 +2,15 @@
 module ins_reseq_order
   import ins_pkg::*;
 #(
-    parameter  int NUM_PORTS  = MAX_PORTS,
-    parameter  int NUM_PLANES = MAX_PLANES,
-    parameter  int RELEASES   = 2,
-    parameter  int COPY_DEPTH = 8,
-    parameter  int SLOTS      = RESEQ_CELLS,
-    localparam int SLOT_W     = $clog2(SLOTS),
+    parameter  int NUM_PORTS   = MAX_PORTS,
+    parameter  int NUM_PLANES  = MAX_PLANES,
+    parameter  int RELEASES    = 2,
+    parameter  int COPY_DEPTH  = 8,
+    parameter  int SLOTS       = RESEQ_CELLS,
+    localparam int SLOT_W      = $clog2(SLOTS),
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
-    localparam int SENT_W     = $clog2(CELLS_PER_BEAT + 1),
-    localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1)
+    localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
+    localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,15 +28,15 @@ module ins_reseq_order
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
     // TLPs chosen for release, a cycle ahead of the release
-    output logic       [   RELEASES-1:0] o_pick_valid,
-    output logic       [     SLOT_W-1:0] o_pick_slot [RELEASES],
-    output logic       [PLANE_IDX_W-1:0] o_pick_plane[RELEASES],
+    output logic [   RELEASES-1:0] o_pick_valid,
+    output logic [     SLOT_W-1:0] o_pick_slot [RELEASES],
+    output logic [PLANE_IDX_W-1:0] o_pick_plane[RELEASES],
 
     // Released TLPs
     output logic       [   RELEASES-1:0] o_rel_valid,
-    output logic       [     SLOT_W-1:0] o_rel_slot  [RELEASES],
-    output logic       [PLANE_IDX_W-1:0] o_rel_plane [RELEASES],
-    output cell_meta_t                   o_rel_meta  [RELEASES],
+    output logic       [     SLOT_W-1:0] o_rel_slot [RELEASES],
+    output logic       [PLANE_IDX_W-1:0] o_rel_plane[RELEASES],
+    output cell_meta_t                   o_rel_meta [RELEASES],
 
     // Next sequence number to grant per stream
     input logic [SEQ_W-1:0] i_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
@@ -95,84 +95,84 @@ module ins_reseq_order
   } link_wr_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
-  logic       [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic       [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic       [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic       [     SLOT_W-1:0] list_head_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic       [     SLOT_W-1:0] list_tail_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic       [     SLOT_W-1:0] list_tail_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                        head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                        head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic     [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic     [     SLOT_W-1:0] list_head_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic     [     SLOT_W-1:0] list_tail_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic     [     SLOT_W-1:0] list_tail_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                      head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                      head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
 
   // List links in RAM, one copy per plane and release lane
-  link_t                        link_rdata    [NUM_PLANES] [   RELEASES];
-  link_wr_t                     link_wr_r     [NUM_PLANES];
+  link_t                      link_rdata    [NUM_PLANES] [   RELEASES];
+  link_wr_t                   link_wr_r     [NUM_PLANES];
 
   // Posted frontier, early-release window and class order
-  logic       [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
-  logic       [      SEQ_W-1:0] frontier_nxt  [ NUM_PORTS] [    NUM_VCS];
-  logic       [RESV_WINDOW-1:0] window_r      [ NUM_PORTS] [    NUM_VCS];
-  logic       [RESV_WINDOW-1:0] window_nxt    [ NUM_PORTS] [    NUM_VCS];
-  logic       [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
+  logic     [      SEQ_W-1:0] frontier_nxt  [ NUM_PORTS] [    NUM_VCS];
+  logic     [RESV_WINDOW-1:0] window_r      [ NUM_PORTS] [    NUM_VCS];
+  logic     [RESV_WINDOW-1:0] window_nxt    [ NUM_PORTS] [    NUM_VCS];
+  logic     [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   // Barrier checkpoint per source and VC. A 12-bit barrier compare reads "not met" once F has
   // run 2,048 past it, so every TLP granted before a checkpoint is marked met when F reaches
   // the posted grant count taken with it.
-  logic       [      SEQ_W-1:0] cp_posted_r   [ NUM_PORTS] [    NUM_VCS];
-  logic       [      SEQ_W-1:0] cp_posted_nxt [ NUM_PORTS] [    NUM_VCS];
-  logic       [      SEQ_W-1:0] cp_seq_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [      SEQ_W-1:0] cp_seq_nxt    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [      SEQ_W-1:0] met_upto_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [      SEQ_W-1:0] met_upto_nxt  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] cp_posted_r   [ NUM_PORTS] [    NUM_VCS];
+  logic     [      SEQ_W-1:0] cp_posted_nxt [ NUM_PORTS] [    NUM_VCS];
+  logic     [      SEQ_W-1:0] cp_seq_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] cp_seq_nxt    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] met_upto_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] met_upto_nxt  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   // Arbitration state
-  pick_t                        commit_r      [   NUM_VCS] [NUM_CLASSES];
-  pick_t                        commit_nxt    [   NUM_VCS] [NUM_CLASSES];
-  logic       [     ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
-  logic       [     ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
-  logic       [        Q_W-1:0] rel_ptr_r;
-  logic       [        Q_W-1:0] rel_ptr_nxt;
-  pop_t                         pop_r         [  RELEASES];
-  pop_t                         pop_nxt       [  RELEASES];
+  pick_t                      commit_r      [   NUM_VCS] [NUM_CLASSES];
+  pick_t                      commit_nxt    [   NUM_VCS] [NUM_CLASSES];
+  logic     [     ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
+  logic     [     ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
+  logic     [        Q_W-1:0] rel_ptr_r;
+  logic     [        Q_W-1:0] rel_ptr_nxt;
+  pop_t                       pop_r         [  RELEASES];
+  pop_t                       pop_nxt       [  RELEASES];
 
   // Arrivals
-  logic       [     KIND_W-1:0] comp_kind     [NUM_PLANES];
-  logic       [ NUM_PLANES-1:0] comp_met;
-  head_t                        comp_head     [NUM_PLANES];
-  logic       [ NUM_PLANES-1:0] link_valid;
-  logic       [     SLOT_W-1:0] link_addr     [NUM_PLANES];
+  logic     [     KIND_W-1:0] comp_kind     [NUM_PLANES];
+  logic     [ NUM_PLANES-1:0] comp_met;
+  head_t                      comp_head     [NUM_PLANES];
+  logic     [ NUM_PLANES-1:0] link_valid;
+  logic     [     SLOT_W-1:0] link_addr     [NUM_PLANES];
 
   // Pops
-  logic       [     SLOT_W-1:0] pop_next      [  RELEASES];
-  head_t                        pop_head      [  RELEASES];
+  logic     [     SLOT_W-1:0] pop_next      [  RELEASES];
+  head_t                      pop_head      [  RELEASES];
 
   // Eligibility and candidates
-  logic       [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic                         early_any     [ NUM_PORTS] [    NUM_VCS];
-  logic       [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
-  logic                         early_advance [ NUM_PORTS] [    NUM_VCS];
-  pick_t                        cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
-  logic       [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
-  logic       [  NUM_PORTS-1:0] queue_grant   [   NUM_VCS] [NUM_CLASSES];
-  logic       [  NUM_PORTS-1:0] cand_fits     [   NUM_VCS] [NUM_CLASSES];
-  logic                         queue_any     [   NUM_VCS] [NUM_CLASSES];
-  logic                         queue_advance [   NUM_VCS] [NUM_CLASSES];
-  pick_t                        winner        [   NUM_VCS] [NUM_CLASSES];
-  head_t                        winner_head   [   NUM_VCS] [NUM_CLASSES];
-  logic       [     SLOT_W-1:0] winner_slot   [   NUM_VCS] [NUM_CLASSES];
-  logic       [     QUEUES-1:0] want;
+  logic     [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic                       early_any     [ NUM_PORTS] [    NUM_VCS];
+  logic     [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
+  logic                       early_advance [ NUM_PORTS] [    NUM_VCS];
+  pick_t                      cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
+  logic     [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
+  logic     [  NUM_PORTS-1:0] queue_grant   [   NUM_VCS] [NUM_CLASSES];
+  logic     [  NUM_PORTS-1:0] cand_fits     [   NUM_VCS] [NUM_CLASSES];
+  logic                       queue_any     [   NUM_VCS] [NUM_CLASSES];
+  logic                       queue_advance [   NUM_VCS] [NUM_CLASSES];
+  pick_t                      winner        [   NUM_VCS] [NUM_CLASSES];
+  head_t                      winner_head   [   NUM_VCS] [NUM_CLASSES];
+  logic     [     SLOT_W-1:0] winner_slot   [   NUM_VCS] [NUM_CLASSES];
+  logic     [     QUEUES-1:0] want;
 
   // Head numbers compared a cycle ahead, and how far each next number moved since
-  logic       [ NUM_PLANES-1:0] match_now     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [ NUM_PLANES-1:0] at_next     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic       [     QUEUES-1:0] release_q;
+  logic     [ NUM_PLANES-1:0] match_now     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] at_next       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [     QUEUES-1:0] release_q;
 
   // Barrier met when the frontier is not behind it
   function automatic logic reached(input logic [SEQ_W-1:0] frontier,
@@ -259,21 +259,21 @@ module ins_reseq_order
       if (bypass.valid && (bypass.addr == pop_r[j].slot)) begin
         link = bypass.link;
       end
-      pop_next[j]            = link.next;
-      pop_head[j]            = link.head;
-      o_pick_valid[j]        = pop_nxt[j].valid;
-      o_pick_slot[j]         = pop_nxt[j].slot;
-      o_pick_plane[j]        = pop_nxt[j].plane;
-      o_rel_valid[j]         = pop_r[j].valid;
-      o_rel_slot[j]          = pop_r[j].slot;
-      o_rel_plane[j]         = pop_r[j].plane;
-      o_rel_meta[j]          = '0;
-      o_rel_meta[j].src      = PORT_W'(pop_r[j].src);
-      o_rel_meta[j].vc       = pop_r[j].vc;
+      pop_next[j] = link.next;
+      pop_head[j] = link.head;
+      o_pick_valid[j] = pop_nxt[j].valid;
+      o_pick_slot[j] = pop_nxt[j].slot;
+      o_pick_plane[j] = pop_nxt[j].plane;
+      o_rel_valid[j] = pop_r[j].valid;
+      o_rel_slot[j] = pop_r[j].slot;
+      o_rel_plane[j] = pop_r[j].plane;
+      o_rel_meta[j] = '0;
+      o_rel_meta[j].src = PORT_W'(pop_r[j].src);
+      o_rel_meta[j].vc = pop_r[j].vc;
       o_rel_meta[j].cls      = (pop_r[j].kind == KIND_W'(KIND_EARLY)) ? CLS_P :
                                tlp_class_e'(pop_r[j].kind);
-      o_rel_meta[j].seq      = pop_r[j].seq;
-      o_rel_meta[j].ncells   = pop_r[j].ncells;
+      o_rel_meta[j].seq = pop_r[j].seq;
+      o_rel_meta[j].ncells = pop_r[j].ncells;
     end
   end
 
@@ -355,7 +355,7 @@ module ins_reseq_order
           logic [SEQ_W-1:0] next;
           next = (kd == int'(CLS_P)) ? frontier_r[s][v] : class_seq_r[s][v][kd];
           for (int k = 0; k < NUM_PLANES; k++) begin
-            match_now[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next);
+            match_now[s][v][kd][k]   = (head_nxt[s][v][kd][k].seq == next);
             match_after[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next + 1'b1);
           end
         end
@@ -621,14 +621,14 @@ module ins_reseq_order
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic             closed;
-        logic             in_order;
-        logic [ SKIP-1:0] done;
-        logic [WIN_W-1:0] base;
-        int               steps_idle;
-        int               steps_rel;
-        logic [SEQ_W-1:0] front_idle;
-        logic [SEQ_W-1:0] front_rel;
+        logic                   closed;
+        logic                   in_order;
+        logic [       SKIP-1:0] done;
+        logic [      WIN_W-1:0] base;
+        int                     steps_idle;
+        int                     steps_rel;
+        logic [      SEQ_W-1:0] front_idle;
+        logic [      SEQ_W-1:0] front_rel;
         logic [WINDOW_BITS-1:0] clear_idle;
         logic [WINDOW_BITS-1:0] clear_rel;
         base = frontier_r[s][v][WIN_W-1:0];
@@ -656,7 +656,7 @@ module ins_reseq_order
           end
         end
         front_idle = frontier_r[s][v] + SEQ_W'(steps_idle);
-        front_rel  = frontier_r[s][v] + SEQ_W'(steps_rel);
+        front_rel = frontier_r[s][v] + SEQ_W'(steps_rel);
 
         in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (winner[v][CLS_P].src == IDX_W'(s)) &&
                    (winner[v][CLS_P].kind == KIND_W'(CLS_P));
@@ -682,16 +682,16 @@ module ins_reseq_order
           logic [SEQ_W-1:0] seq_inc;
           logic [SEQ_W-1:0] met_idle;
           logic [SEQ_W-1:0] met_rel;
-          stepped = release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s));
-          seq_inc = class_seq_r[s][v][c] + 1'b1;
+          stepped  = release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s));
+          seq_inc  = class_seq_r[s][v][c] + 1'b1;
           met_idle = met_upto_r[s][v][c];
-          met_rel = met_upto_r[s][v][c];
+          met_rel  = met_upto_r[s][v][c];
 
           // Close the checkpoint once F has reached it, and take a new one
           if (closed) begin
             cp_seq_nxt[s][v][c] = i_next_grant[s][v][c];
-            met_idle = reached(cp_seq_r[s][v][c], class_seq_r[s][v][c]) ?
-                cp_seq_r[s][v][c] : class_seq_r[s][v][c];
+            met_idle = reached(cp_seq_r[s][v][c], class_seq_r[s][v][c]) ? cp_seq_r[s][v][c] :
+                class_seq_r[s][v][c];
             met_rel = reached(cp_seq_r[s][v][c], seq_inc) ? cp_seq_r[s][v][c] : seq_inc;
           end else if (met_upto_r[s][v][c] == class_seq_r[s][v][c]) begin
             met_rel = seq_inc;

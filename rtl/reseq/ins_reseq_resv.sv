@@ -51,67 +51,67 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t                 req_r           [NUM_PORTS];
+  resv_req_t                   req_r           [NUM_PORTS];
 
   // Accounting state
-  logic      [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
-  logic      [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
-  logic      [   POOL_W-1:0] shared_used_r;
-  logic      [   POOL_W-1:0] shared_used_nxt;
-  logic      [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
-  logic      [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
-  logic      [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                     deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                     deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  claim_t                    claim_r         [  NUM_VCS] [NUM_CLASSES];
-  claim_t                    claim_nxt       [  NUM_VCS] [NUM_CLASSES];
-  logic      [    IDX_W-1:0] rr_ptr_r;
-  logic      [    IDX_W-1:0] rr_ptr_nxt;
+  logic        [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
+  logic        [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
+  logic        [   POOL_W-1:0] shared_used_r;
+  logic        [   POOL_W-1:0] shared_used_nxt;
+  logic        [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  claim_t                      claim_r         [  NUM_VCS] [NUM_CLASSES];
+  claim_t                      claim_nxt       [  NUM_VCS] [NUM_CLASSES];
+  logic        [    IDX_W-1:0] rr_ptr_r;
+  logic        [    IDX_W-1:0] rr_ptr_nxt;
 
   // Decision signals
-  logic      [NUM_PORTS-1:0] held;
-  logic      [NUM_PORTS-1:0] outside;
-  logic      [NUM_PORTS-1:0] beyond_r;
-  logic      [NUM_PORTS-1:0] floor_fit;
-  logic      [NUM_PORTS-1:0] wants_shared;
-  logic      [NUM_PORTS-1:0] is_claimant;
-  logic      [NUM_PORTS-1:0] granted;
-  logic      [NUM_PORTS-1:0] floor_grant;
-  logic      [NUM_PORTS-1:0] granted_shared;
-  logic      [  CLAIM_W-1:0] claim_total;
-  logic                      pick1_found;
-  logic      [    IDX_W-1:0] pick1;
-  logic                      pick2_found;
-  logic      [    IDX_W-1:0] pick2;
-  logic                      fit1;
-  logic                      fit2;
-  logic                      fit2_after;
-  logic                      fit2_alone;
-  logic signed [SPARE_W-1:0] spare_total     [NUM_PORTS];
-  logic signed [SPARE_W-1:0] spare_class     [NUM_PORTS];
-  logic      [NUM_PORTS-1:0] fits_alone;
+  logic        [NUM_PORTS-1:0] held;
+  logic        [NUM_PORTS-1:0] outside;
+  logic        [NUM_PORTS-1:0] beyond_r;
+  logic        [NUM_PORTS-1:0] floor_fit;
+  logic        [NUM_PORTS-1:0] wants_shared;
+  logic        [NUM_PORTS-1:0] is_claimant;
+  logic        [NUM_PORTS-1:0] granted;
+  logic        [NUM_PORTS-1:0] floor_grant;
+  logic        [NUM_PORTS-1:0] granted_shared;
+  logic        [  CLAIM_W-1:0] claim_total;
+  logic                        pick1_found;
+  logic        [    IDX_W-1:0] pick1;
+  logic                        pick2_found;
+  logic        [    IDX_W-1:0] pick2;
+  logic                        fit1;
+  logic                        fit2;
+  logic                        fit2_after;
+  logic                        fit2_alone;
+  logic signed [  SPARE_W-1:0] spare_total     [NUM_PORTS];
+  logic signed [  SPARE_W-1:0] spare_class     [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] fits_alone;
 
   // Space returned, applied a cycle after the TLP left
-  logic      [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
-  logic      [  FLOOR_W+1:0] ret_floor_r     [NUM_PORTS];
-  logic      [   POOL_W-1:0] ret_class       [  NUM_VCS] [NUM_CLASSES];
-  logic      [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
-  logic      [   POOL_W-1:0] ret_shared;
-  logic      [   POOL_W-1:0] ret_shared_r;
+  logic        [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
+  logic        [  FLOOR_W+1:0] ret_floor_r     [NUM_PORTS];
+  logic        [   POOL_W-1:0] ret_class       [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] ret_shared;
+  logic        [   POOL_W-1:0] ret_shared_r;
 
   // Answers on their way out
-  resv_rsp_t                 rsp_now         [NUM_PORTS];
-  resv_rsp_t                 rsp_d_r         [NUM_PORTS];
+  resv_rsp_t                   rsp_now         [NUM_PORTS];
+  resv_rsp_t                   rsp_d_r         [NUM_PORTS];
 
   // Find the first set bit at or after a start index
   function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
                                                 input logic [IDX_W-1:0] start);
-    logic [  NUM_PORTS-1:0] rotated;
-    logic [  NUM_PORTS-1:0] lowest;
-    logic [      IDX_W-1:0] offset;
+    logic [NUM_PORTS-1:0] rotated;
+    logic [NUM_PORTS-1:0] lowest;
+    logic [    IDX_W-1:0] offset;
     rotated = (mask >> start) | (mask << (NUM_PORTS - int'(start)));
     lowest  = rotated & (~rotated + 1'b1);
     offset  = '0;
@@ -162,8 +162,8 @@ module ins_reseq_resv
   // Check every request on its own
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic       [ VC_W-1:0] vc;
-      tlp_class_e             cls;
+      logic       [VC_W-1:0] vc;
+      tlp_class_e            cls;
       vc = req_r[i].vc;
       cls = req_r[i].cls;
       held[i] = req_r[i].valid && deny_r[i][vc][cls].valid &&
@@ -205,7 +205,7 @@ module ins_reseq_resv
       cls = req_r[i].cls;
       spare_total[i] = pool_left - SPARE_W'(req_r[i].ncells);
       spare_class[i] = SPARE_W'(cap_of(cls)) - SPARE_W'(class_used_r[vc][cls]) -
-                       SPARE_W'(req_r[i].ncells);
+          SPARE_W'(req_r[i].ncells);
       if (claim_r[vc][cls].valid) begin
         if (is_claimant[i]) begin
           spare_total[i] = spare_total[i] + SPARE_W'(claim_r[vc][cls].ncells);

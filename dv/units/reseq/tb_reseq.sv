@@ -17,7 +17,7 @@ module tb_reseq
     output logic [                  NUM_PLANES-1:0] plane_credit,
     output logic [                  NUM_PLANES-1:0] write_wait,
     output logic [              CELLS_PER_BEAT-1:0] read_lost,
-    output logic [                               9:0] free_cells,
+    output logic [                             9:0] free_cells,
     output logic [             NUM_VCS*DEPTH_W-1:0] depth,
     output logic [        $bits(cong_sample_t)-1:0] sample
 );
@@ -55,25 +55,25 @@ module tb_reseq
 
   // Show writes that wait and reads that lose their bank to a write
   assign write_wait = u_dut.wr_valid & ~u_dut.wr_taken;
-  assign read_lost  = u_dut.rd_valid & ~u_dut.rd_grant;
+  assign read_lost = u_dut.rd_valid & ~u_dut.rd_grant;
   assign free_cells = u_dut.free_cells;
 
   ins_reseq #(
       .NUM_PORTS (NUM_PORTS),
       .NUM_PLANES(NUM_PLANES)
   ) u_dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_port_id (PORT_W'(PORT_ID)),
-      .i_resv_req(req_in),
-      .o_resv_rsp(rsp_out),
-      .i_cell    (cell_in),
-      .i_tx_room (room_in),
-      .o_tx_cell (cell_out),
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_port_id      (PORT_W'(PORT_ID)),
+      .i_resv_req     (req_in),
+      .o_resv_rsp     (rsp_out),
+      .i_cell         (cell_in),
+      .i_tx_room      (room_in),
+      .o_tx_cell      (cell_out),
       .i_tx_cell_ready(tx_ready),
-      .o_plane_credit(plane_credit),
-      .o_depth   (depth_out),
-      .o_sample  (sample_out)
+      .o_plane_credit (plane_credit),
+      .o_depth        (depth_out),
+      .o_sample       (sample_out)
   );
 
 endmodule
