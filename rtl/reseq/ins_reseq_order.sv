@@ -172,6 +172,10 @@ module ins_reseq_order
   logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] at_next       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+
+  // Lists with a head next cycle that is not being popped
+  logic     [ NUM_PLANES-1:0] offer_nxt     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [ NUM_PLANES-1:0] offer_r       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [     QUEUES-1:0] release_q;
 
   // Barrier met when the frontier is not behind it
@@ -198,15 +202,26 @@ module ins_reseq_order
     for (int k = 0; k < NUM_PLANES; k++) begin
       // Only some metadata fields are used
       /* verilator lint_off UNUSEDSIGNAL */
-      cell_meta_t             meta;
+      cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic       [SEQ_W-1:0] front;
-      logic                   early;
+      logic       early;
+      logic       met;
       meta = i_comp_meta[k];
-      front = frontier_r[meta.src[IDX_W-1:0]][meta.vc];
-      early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && reached(front, meta.barrier)));
+
+      // Compare the barrier with every frontier, then select one result
+      met  = 1'b0;
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if ((meta.src[IDX_W-1:0] == IDX_W'(src)) && (meta.vc == VC_W'(v)) && reached(
+                  frontier_r[src][v], meta.barrier
+              )) begin
+            met = 1'b1;
+          end
+        end
+      end
+      early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && met));
       comp_kind[k] = early ? KIND_W'(KIND_EARLY) : KIND_W'(meta.cls);
-      comp_met[k] = reached(front, meta.barrier);
+      comp_met[k] = met;
       comp_head[k].seq = meta.seq;
       comp_head[k].barrier = meta.barrier;
       comp_head[k].ro = meta.ro;
@@ -347,10 +362,25 @@ module ins_reseq_order
   // Compare each next head's number with the next number to release and the one after it,
   // a cycle ahead. The release decision then only says how far the number moved: a head
   // is at the next number if it matched with no step or matched the one after with one
-  // step. A posted frontier that moves two or more finds its head a cycle later.
+  // step. A posted frontier that moves two or more finds its head a cycle later. A list
+  // that is popped next cycle is left out here, so its old head is not offered twice.
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < KINDS; kd++) begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            logic popped;
+            popped = 1'b0;
+            for (int j = 0; j < RELEASES; j++) begin
+              if (pop_nxt[j].valid && (pop_nxt[j].src == IDX_W'(s)) &&
+                  (pop_nxt[j].vc == VC_W'(v)) && (pop_nxt[j].kind == KIND_W'(kd)) &&
+                  (pop_nxt[j].plane == PLANE_IDX_W'(k))) begin
+                popped = 1'b1;
+              end
+            end
+            offer_nxt[s][v][kd][k] = list_valid_nxt[s][v][kd][k] && !popped;
+          end
+        end
         for (int kd = 0; kd < NUM_CLASSES; kd++) begin
           logic [SEQ_W-1:0] next;
           next = (kd == int'(CLS_P)) ? frontier_r[s][v] : class_seq_r[s][v][kd];
@@ -372,12 +402,16 @@ module ins_reseq_order
             match_after_r[s][v][kd] <= '0;
             moved_r[s][v][kd]       <= 2'd0;
           end
+          for (int kd = 0; kd < KINDS; kd++) begin
+            offer_r[s][v][kd] <= '0;
+          end
         end
       end
     end else begin
       match_now_r   <= match_now;
       match_after_r <= match_after;
       moved_r       <= moved;
+      offer_r       <= offer_nxt;
     end
   end
 
@@ -404,15 +438,7 @@ module ins_reseq_order
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int kd = 0; kd < KINDS; kd++) begin
           for (int k = 0; k < NUM_PLANES; k++) begin
-            logic popping;
             logic ok;
-            popping = 1'b0;
-            for (int j = 0; j < RELEASES; j++) begin
-              if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
-                  (pop_r[j].kind == KIND_W'(kd)) && (pop_r[j].plane == PLANE_IDX_W'(k))) begin
-                popping = 1'b1;
-              end
-            end
             case (kd)
               int'(CLS_P): ok = at_next[s][v][kd][k];
               int'(CLS_NP):
@@ -424,7 +450,7 @@ module ins_reseq_order
                     (met_upto_r[s][v][CLS_CPL] != class_seq_r[s][v][CLS_CPL]));
               default: ok = 1'b1;
             endcase
-            eligible[s][v][kd][k] = list_valid_r[s][v][kd][k] && !popping && ok;
+            eligible[s][v][kd][k] = offer_r[s][v][kd][k] && ok;
           end
         end
       end

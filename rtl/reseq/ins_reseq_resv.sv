@@ -73,6 +73,8 @@ module ins_reseq_resv
 
   // Decision signals
   logic        [NUM_PORTS-1:0] held;
+  logic        [NUM_PORTS-1:0] held_r;
+  logic        [NUM_PORTS-1:0] held_nxt;
   logic        [NUM_PORTS-1:0] outside;
   logic        [NUM_PORTS-1:0] beyond_r;
   logic        [NUM_PORTS-1:0] floor_fit;
@@ -166,8 +168,7 @@ module ins_reseq_resv
       tlp_class_e            cls;
       vc = req_r[i].vc;
       cls = req_r[i].cls;
-      held[i] = req_r[i].valid && deny_r[i][vc][cls].valid &&
-                !(req_r[i].retry && (req_r[i].seq == deny_r[i][vc][cls].seq));
+      held[i] = req_r[i].valid && held_r[i];
       outside[i] = req_r[i].valid && !held[i] && beyond_r[i];
       floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req_r[i].ncells)) <=
                      (FLOOR_W + 1)'(RESEQ_FLOOR);
@@ -236,6 +237,40 @@ module ins_reseq_resv
       floor_grant[i] = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
       granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
       granted[i] = floor_grant[i] || granted_shared[i];
+    end
+  end
+
+  // Work out whether each arriving request meets a pending deny of its stream. The deny
+  // state of the cycle's own decision is patched in at the end, so the compare of numbers
+  // is made on registers.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      // Only some request fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      resv_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic      old_held;
+      logic      denied_held;
+      logic      same_stream;
+      req = i_resv_req[i];
+      old_held = deny_r[i][req.vc][req.cls].valid &&
+                 !(req.retry && (req.seq == deny_r[i][req.vc][req.cls].seq));
+      denied_held = !(req.retry && (req.seq == req_r[i].seq));
+      same_stream = req_r[i].valid && !held[i] && (req_r[i].vc == req.vc) &&
+                    (req_r[i].cls == req.cls);
+      if (same_stream) begin
+        held_nxt[i] = req.valid && !granted[i] && denied_held;
+      end else begin
+        held_nxt[i] = req.valid && old_held;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_nxt;
     end
   end
 
