@@ -113,6 +113,8 @@ module ins_reseq_copy
   logic       [    LANES-1:0] issue_r;
   logic       [    WIN_W-1:0] issue_slot_r  [   LANES];
   logic       [   SLOT_W-1:0] issue_addr_r  [   LANES];
+  logic       [    LANES-1:0] lost_r;
+  logic       [    WIN_W-1:0] lost_slot_r   [   LANES];
   logic       [    LANES-1:0] port_used;
   logic       [    WIN_W-1:0] port_slot     [   LANES];
   logic       [    LANES-1:0] grant_r;
@@ -267,12 +269,21 @@ module ins_reseq_copy
   end
 
   // Issue the chosen reads from registers in the next cycle. A chosen entry counts as busy
-  // from its choice, and a read that loses its bank frees it for another choice.
+  // from its choice. A read that loses its bank frees its entry a cycle later, so that the
+  // grant only goes into registers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_r <= '0;
+      lost_r  <= '0;
     end else begin
       issue_r <= choose;
+      lost_r  <= port_used & ~i_rd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LANES; p++) begin
+      lost_slot_r[p] <= port_slot[p];
     end
   end
 
@@ -323,8 +334,8 @@ module ins_reseq_copy
         win_have_nxt[grant_slot_r[j]] = 1'b1;
         win_busy_nxt[grant_slot_r[j]] = 1'b0;
       end
-      if (port_used[j] && !i_rd_grant[j]) begin
-        win_busy_nxt[port_slot[j]] = 1'b0;
+      if (lost_r[j]) begin
+        win_busy_nxt[lost_slot_r[j]] = 1'b0;
       end
       if (choose[j]) begin
         win_busy_nxt[choose_slot[j]] = 1'b1;
