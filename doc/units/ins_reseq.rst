@@ -336,15 +336,17 @@ Copy to ins_tx
 
 The copy queue holds up to eight released TLPs with their descriptors. Each
 cycle the cells of its two oldest TLPs are laid out in order, up to four, and
-appended to a window of 16 cells. The address of each cell comes from the
+appended to a window of 32 cells. A TLP released into an empty queue is laid
+out in the cycle of its release. The address of each cell comes from the
 descriptor, so no link is followed. For each of the eight banks the oldest
 unread cell of the window in that bank is found, and the four oldest of these
-are read, one per read port, so no two reads meet on a bank. A read that a
-waiting write takes its bank from is tried again. The oldest cells whose data
-has arrived, up to four and in order, are offered to ``ins_tx`` with the TLP's
-metadata on every cell. Offered cells leave, and are freed, only in a cycle in
-which ``i_tx_cell_ready`` is high. The reservation of a TLP is returned when
-its last cell leaves.
+are chosen, one per read port, so no two reads meet on a bank. The chosen
+reads are issued from registers in the next cycle. A read that loses its
+bank to a waiting write frees its cell for another choice a cycle later. The
+oldest cells whose data has arrived, up to four and in order, are offered to
+``ins_tx`` with the TLP's metadata on every cell. Offered cells leave, and are
+freed, only in a cycle in which ``i_tx_cell_ready`` is high. The reservation
+of a TLP is returned when its last cell leaves.
 
 Depth and sampling
 ------------------
@@ -550,20 +552,20 @@ Known limitations
 
 * Timing is not met. Synthesis of the unit alone at 16 ports and 4 planes at
   the slow corner, with the descriptor and link RAMs left as black boxes,
-  misses 2.5 ns by 0.77 ns (345,212 cells). The worst paths are the release
-  decision (from the registered pops through eligibility, the queue arbiters
-  and the two-of-six choice to the frontier), the append of an arriving TLP
-  (its early or in-order kind, the list match and the tail that the link is
-  written at), and the shared-pool decision of the reservations (about 0.7 ns
-  each). Each needs a pipeline stage. The run is made with
+  misses 2.5 ns by 0.85 ns (352,537 cells). The worst path lies inside the
+  cell buffer, from its free-cell maps to a bank's address. The worst in the
+  unit's own logic, 0.73 ns over, is the append of an arriving TLP to its
+  list (its early or in-order kind, the list match and the tail that its link
+  is written at). The release decision and the shared-pool decision of the
+  reservations follow. Each needs a pipeline stage. The run is made with
   ``SYNTH_TOP=ins_reseq SYNTH_BLACKBOX=ins_ram_2p`` and the synthesis script,
-  outside ``make``.
-* Flops: the same run counts 53,792 registers, far above the 15,000 aimed at
+  outside ``make``. Runs of nearly the same logic differed by up to 0.2 ns.
+* Flops: the same run counts 54,308 registers, far above the 15,000 aimed at
   and nearly the 60,000 that the receive, ingress, sequencing, reorder and
-  transmit units may have together. The order part has 27,217 (list heads
-  10,880, list head and tail pointers 9,216, the early-release windows 2,048),
-  the copy 11,357 (the 32-cell window holds 8,192 bits of data), the skid
-  FIFOs 9,864 and the reservations 3,730.
+  transmit units may have together. The order part has 27,729 (list heads
+  10,880, list head and tail pointers 9,216, the early-release windows
+  2,048), the copy 11,361 (the 32-cell window holds 8,192 bits of data), the
+  skid FIFOs 9,864 and the reservations 3,730.
 * The descriptor and link RAMs are kept per plane, each with room for all 512
   slots, and twice, once per release lane: 16 RAMs and about 650 Kbit per
   egress. Indexing descriptors by the bank of the last cell, which four
