@@ -36,6 +36,7 @@ module ins_reseq_resv
 );
 
   localparam int IDX_W = $clog2(NUM_PORTS);
+  localparam int SPARE_W = POOL_W + 2;
 
   typedef struct packed {
     logic                valid;
@@ -50,66 +51,78 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t                 req_r           [NUM_PORTS];
+  resv_req_t                   req_r           [NUM_PORTS];
 
   // Accounting state
-  logic      [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
-  logic      [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
-  logic      [   POOL_W-1:0] shared_used_r;
-  logic      [   POOL_W-1:0] shared_used_nxt;
-  logic      [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
-  logic      [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
-  logic      [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                     deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                     deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic      [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  claim_t                    claim_r         [  NUM_VCS] [NUM_CLASSES];
-  claim_t                    claim_nxt       [  NUM_VCS] [NUM_CLASSES];
-  logic      [    IDX_W-1:0] rr_ptr_r;
-  logic      [    IDX_W-1:0] rr_ptr_nxt;
+  logic        [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
+  logic        [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
+  logic        [   POOL_W-1:0] shared_used_r;
+  logic        [   POOL_W-1:0] shared_used_nxt;
+  logic        [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  claim_t                      claim_r         [  NUM_VCS] [NUM_CLASSES];
+  claim_t                      claim_nxt       [  NUM_VCS] [NUM_CLASSES];
+  logic        [    IDX_W-1:0] rr_ptr_r;
+  logic        [    IDX_W-1:0] rr_ptr_nxt;
 
   // Decision signals
-  logic      [NUM_PORTS-1:0] held;
-  logic      [NUM_PORTS-1:0] outside;
-  logic      [NUM_PORTS-1:0] floor_fit;
-  logic      [NUM_PORTS-1:0] wants_shared;
-  logic      [NUM_PORTS-1:0] is_claimant;
-  logic      [NUM_PORTS-1:0] granted;
-  logic      [NUM_PORTS-1:0] granted_shared;
-  logic      [NUM_PORTS-1:0] short_of_space;
-  logic      [  CLAIM_W-1:0] claim_total;
-  logic                      pick1_found;
-  logic      [    IDX_W-1:0] pick1;
-  logic                      pick2_found;
-  logic      [    IDX_W-1:0] pick2;
-  logic                      fit1;
-  logic                      fit2;
+  logic        [NUM_PORTS-1:0] held;
+  logic        [NUM_PORTS-1:0] held_r;
+  logic        [NUM_PORTS-1:0] held_nxt;
+  logic        [NUM_PORTS-1:0] outside;
+  logic        [NUM_PORTS-1:0] beyond_r;
+  logic        [NUM_PORTS-1:0] floor_fit;
+  logic        [NUM_PORTS-1:0] wants_shared;
+  logic        [NUM_PORTS-1:0] is_claimant;
+  logic        [NUM_PORTS-1:0] granted;
+  logic        [NUM_PORTS-1:0] floor_grant;
+  logic        [NUM_PORTS-1:0] granted_shared;
+  logic        [  CLAIM_W-1:0] claim_total;
+  logic                        pick1_found;
+  logic        [    IDX_W-1:0] pick1;
+  logic                        pick2_found;
+  logic        [    IDX_W-1:0] pick2;
+  logic                        fit1;
+  logic                        fit2;
+  logic                        fit2_after;
+  logic                        fit2_alone;
+  logic signed [  SPARE_W-1:0] spare_total     [NUM_PORTS];
+  logic signed [  SPARE_W-1:0] spare_class     [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] fits_alone;
+
+  // Space returned, applied a cycle after the TLP left
+  logic        [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
+  logic        [  FLOOR_W+1:0] ret_floor_r     [NUM_PORTS];
+  logic        [   POOL_W-1:0] ret_class       [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
+  logic        [   POOL_W-1:0] ret_shared;
+  logic        [   POOL_W-1:0] ret_shared_r;
 
   // Answers on their way out
-  resv_rsp_t                 rsp_now         [NUM_PORTS];
-  resv_rsp_t                 rsp_d_r         [NUM_PORTS];
+  resv_rsp_t                   rsp_now         [NUM_PORTS];
+  resv_rsp_t                   rsp_d_r         [NUM_PORTS];
 
   // Find the first set bit at or after a start index
   function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
                                                 input logic [IDX_W-1:0] start);
-    logic             found;
-    logic [IDX_W-1:0] idx;
-    found = 1'b0;
-    idx   = '0;
-    for (int o = NUM_PORTS - 1; o >= 0; o--) begin
-      int j;
-      j = int'(start) + o;
-      if (j >= NUM_PORTS) begin
-        j = j - NUM_PORTS;
-      end
-      if (mask[j]) begin
-        found = 1'b1;
-        idx   = IDX_W'(j);
+    logic [NUM_PORTS-1:0] rotated;
+    logic [NUM_PORTS-1:0] lowest;
+    logic [    IDX_W-1:0] offset;
+    rotated = (mask >> start) | (mask << (NUM_PORTS - int'(start)));
+    lowest  = rotated & (~rotated + 1'b1);
+    offset  = '0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (lowest[o]) begin
+        offset = IDX_W'(o);
       end
     end
-    return {found, idx};
+    return {rotated != '0, offset + start};
   endfunction
 
   // Cap of the shared cells one (VC, class) may hold
@@ -117,37 +130,21 @@ module ins_reseq_resv
     return (cls == CLS_NP) ? POOL_W'(NP_CAP) : POOL_W'(DATA_CAP);
   endfunction
 
-  // Check one shared-pool candidate against the pool, its cap and the claimants
-  function automatic logic shared_fits(
-      input logic [NCELLS_W-1:0] ncells, input logic claimant, input logic [POOL_W-1:0] extra_total,
-      input logic [POOL_W-1:0] extra_class, input logic [POOL_W-1:0] used_total,
-      input logic [POOL_W-1:0] used_class, input logic claim_valid,
-      input logic [NCELLS_W-1:0] claim_cells, input logic [CLAIM_W-1:0] all_claims,
-      input logic [POOL_W-1:0] cap);
-    logic [POOL_W+1:0] need_total;
-    logic [POOL_W+1:0] need_class;
-    need_total = (POOL_W + 2)'(used_total) + (POOL_W + 2)'(extra_total) +
-                 (POOL_W + 2)'(ncells) + (POOL_W + 2)'(all_claims);
-    need_class = (POOL_W + 2)'(used_class) + (POOL_W + 2)'(extra_class) + (POOL_W + 2)'(ncells);
-    if (claim_valid) begin
-      if (claimant) begin
-        need_total = need_total - (POOL_W + 2)'(claim_cells);
-      end else begin
-        need_class = need_class + (POOL_W + 2)'(claim_cells);
-      end
-    end
-    return (need_total <= (POOL_W + 2)'(SHARED_CELLS)) && (need_class <= (POOL_W + 2)'(cap));
-  endfunction
 
-  // Register the requests
+  // Register the requests, with the window check made on arrival. The next number to
+  // release is then a cycle old, which can only deny more, never grant past the window.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         req_r[i] <= '0;
       end
+      beyond_r <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
+        logic [SEQ_W-1:0] ahead;
+        ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
         req_r[i] <= i_resv_req[i];
+        beyond_r[i] <= (ahead >= SEQ_W'(RESV_WINDOW));
       end
     end
   end
@@ -167,15 +164,12 @@ module ins_reseq_resv
   // Check every request on its own
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic       [ VC_W-1:0] vc;
-      tlp_class_e             cls;
-      logic       [SEQ_W-1:0] ahead;
+      logic       [VC_W-1:0] vc;
+      tlp_class_e            cls;
       vc = req_r[i].vc;
       cls = req_r[i].cls;
-      ahead = req_r[i].seq - i_next_seq[i][vc][cls];
-      held[i] = req_r[i].valid && deny_r[i][vc][cls].valid &&
-                !(req_r[i].retry && (req_r[i].seq == deny_r[i][vc][cls].seq));
-      outside[i] = req_r[i].valid && !held[i] && (ahead >= SEQ_W'(RESV_WINDOW));
+      held[i] = req_r[i].valid && held_r[i];
+      outside[i] = req_r[i].valid && !held[i] && beyond_r[i];
       floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req_r[i].ncells)) <=
                      (FLOOR_W + 1)'(RESEQ_FLOOR);
       wants_shared[i] = req_r[i].valid && !held[i] && !outside[i] && !floor_fit[i];
@@ -194,66 +188,136 @@ module ins_reseq_resv
     first       = first_from(wants_shared, rr_ptr_r);
     pick1_found = first[IDX_W];
     pick1       = first[IDX_W-1:0];
-    rest        = wants_shared;
-    if (pick1_found) begin
-      rest[pick1] = 1'b0;
-    end
+    rest        = wants_shared & ~(NUM_PORTS'(pick1_found) << pick1);
     second      = first_from(rest, rr_ptr_r);
     pick2_found = second[IDX_W];
     pick2       = second[IDX_W-1:0];
   end
 
-  // Fit the two picks in turn
+  // Find every candidate's spare shared space after its own cells, for the pool and for its
+  // class, before the picks are known
   always_comb begin
-    logic       [  VC_W-1:0] vc1;
-    logic       [  VC_W-1:0] vc2;
-    tlp_class_e              cls1;
-    tlp_class_e              cls2;
-    logic       [POOL_W-1:0] extra_total;
-    logic       [POOL_W-1:0] extra_class;
-    vc1 = req_r[pick1].vc;
-    cls1 = req_r[pick1].cls;
-    vc2 = req_r[pick2].vc;
-    cls2 = req_r[pick2].cls;
-    fit1 = pick1_found && shared_fits(
-      req_r[pick1].ncells,
-      is_claimant[pick1],
-      '0,
-      '0,
-      shared_used_r,
-      class_used_r[vc1][cls1],
-      claim_r[vc1][cls1].valid,
-      claim_r[vc1][cls1].ncells,
-      claim_total,
-      cap_of(
-        cls1)
-    );
-    extra_total = fit1 ? POOL_W'(req_r[pick1].ncells) : '0;
-    extra_class = (fit1 && (vc1 == vc2) && (cls1 == cls2)) ? POOL_W'(req_r[pick1].ncells) : '0;
-    fit2 = pick2_found && shared_fits(
-      req_r[pick2].ncells,
-      is_claimant[pick2],
-      extra_total,
-      extra_class,
-      shared_used_r,
-      class_used_r[vc2][cls2],
-      claim_r[vc2][cls2].valid,
-      claim_r[vc2][cls2].ncells,
-      claim_total,
-      cap_of(
-        cls2)
-    );
+    logic signed [SPARE_W-1:0] pool_left;
+    pool_left = SPARE_W'(SHARED_CELLS) - SPARE_W'(shared_used_r) - SPARE_W'(claim_total);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic       [VC_W-1:0] vc;
+      tlp_class_e            cls;
+      vc = req_r[i].vc;
+      cls = req_r[i].cls;
+      spare_total[i] = pool_left - SPARE_W'(req_r[i].ncells);
+      spare_class[i] = SPARE_W'(cap_of(cls)) - SPARE_W'(class_used_r[vc][cls]) -
+          SPARE_W'(req_r[i].ncells);
+      if (claim_r[vc][cls].valid) begin
+        if (is_claimant[i]) begin
+          spare_total[i] = spare_total[i] + SPARE_W'(claim_r[vc][cls].ncells);
+        end else begin
+          spare_class[i] = spare_class[i] - SPARE_W'(claim_r[vc][cls].ncells);
+        end
+      end
+      fits_alone[i] = (spare_total[i] >= 0) && (spare_class[i] >= 0);
+    end
+  end
+
+  // Fit the first pick, and the second with and without the first granted
+  always_comb begin
+    logic signed [SPARE_W-1:0] cells1;
+    logic                      same_class;
+    cells1 = SPARE_W'(req_r[pick1].ncells);
+    same_class = (req_r[pick1].vc == req_r[pick2].vc) && (req_r[pick1].cls == req_r[pick2].cls);
+    fit1 = pick1_found && fits_alone[pick1];
+    fit2_alone = fits_alone[pick2];
+    fit2_after = (spare_total[pick2] >= cells1) &&
+                 (same_class ? (spare_class[pick2] >= cells1) : (spare_class[pick2] >= 0));
+    fit2 = pick2_found && (fit1 ? fit2_after : fit2_alone);
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic floor_grant;
-      floor_grant = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
+      floor_grant[i] = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
       granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
-      granted[i] = floor_grant || granted_shared[i];
-      short_of_space[i] = (pick1_found && !fit1 && (pick1 == IDX_W'(i))) ||
-                          (pick2_found && !fit2 && (pick2 == IDX_W'(i)));
+      granted[i] = floor_grant[i] || granted_shared[i];
+    end
+  end
+
+  // Work out whether each arriving request meets a pending deny of its stream. The deny
+  // state of the cycle's own decision is patched in at the end, so the compare of numbers
+  // is made on registers.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      // Only some request fields are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      resv_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic      old_held;
+      logic      denied_held;
+      logic      same_stream;
+      req = i_resv_req[i];
+      old_held = deny_r[i][req.vc][req.cls].valid &&
+                 !(req.retry && (req.seq == deny_r[i][req.vc][req.cls].seq));
+      denied_held = !(req.retry && (req.seq == req_r[i].seq));
+      same_stream = req_r[i].valid && !held[i] && (req_r[i].vc == req.vc) &&
+                    (req_r[i].cls == req.cls);
+      if (same_stream) begin
+        held_nxt[i] = req.valid && !granted[i] && denied_held;
+      end else begin
+        held_nxt[i] = req.valid && old_held;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+    end
+  end
+
+  // Sum the space of TLPs that left, per pool
+  always_comb begin
+    ret_shared = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      ret_floor[i] = '0;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ret_class[v][c] = '0;
+      end
+    end
+    for (int r = 0; r < RETURNS; r++) begin
+      // Only the accounting fields of the metadata are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      cell_meta_t meta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      meta = i_ret_meta[r];
+      if (i_ret_valid[r]) begin
+        if (meta.pool) begin
+          ret_shared = ret_shared + POOL_W'(meta.ncells);
+          ret_class[meta.vc][meta.cls] = ret_class[meta.vc][meta.cls] + POOL_W'(meta.ncells);
+        end else begin
+          ret_floor[meta.src[IDX_W-1:0]] = ret_floor[meta.src[IDX_W-1:0]] +
+                                           (FLOOR_W + 2)'(meta.ncells);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_shared_r <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        ret_floor_r[i] <= '0;
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          ret_class_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      ret_shared_r <= ret_shared;
+      ret_floor_r  <= ret_floor;
+      ret_class_r  <= ret_class;
     end
   end
 
@@ -279,61 +343,58 @@ module ins_reseq_resv
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
         deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
         next_grant_nxt[i][req.vc][req.cls]  = req.seq + 1'b1;
-        if (granted_shared[i]) begin
-          shared_used_nxt = shared_used_nxt + POOL_W'(req.ncells);
-          class_used_nxt[req.vc][req.cls] = class_used_nxt[req.vc][req.cls] + POOL_W'(req.ncells);
-        end else begin
-          floor_used_nxt[i] = floor_used_nxt[i] + FLOOR_W'(req.ncells);
-        end
       end else if (req.valid && !held[i]) begin
         deny_nxt[i][req.vc][req.cls].valid = 1'b1;
         deny_nxt[i][req.vc][req.cls].seq   = req.seq;
       end
     end
 
-    // Retire or appoint claimants
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      // Only some request fields are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      resv_req_t req;
-      /* verilator lint_on UNUSEDSIGNAL */
-      req = req_r[i];
-      if (granted[i] && is_claimant[i]) begin
-        claim_nxt[req.vc][req.cls].valid = 1'b0;
-      end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      // Only some request fields are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      resv_req_t req;
-      /* verilator lint_on UNUSEDSIGNAL */
-      req = req_r[i];
-      if (short_of_space[i] && !claim_r[req.vc][req.cls].valid &&
-          !claim_nxt[req.vc][req.cls].valid) begin
-        claim_nxt[req.vc][req.cls].valid  = 1'b1;
-        claim_nxt[req.vc][req.cls].src    = IDX_W'(i);
-        claim_nxt[req.vc][req.cls].seq    = req.seq;
-        claim_nxt[req.vc][req.cls].ncells = req.ncells;
+    // Retire a claimant once granted, and appoint the first pick of a class that did not fit.
+    // Only the two picks can fall short, so the first that did, in pick order, is appointed.
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic short1;
+        logic short2;
+        short1 = pick1_found && !fit1 && (req_r[pick1].vc == VC_W'(v)) &&
+                 (req_r[pick1].cls == tlp_class_e'(c));
+        short2 = pick2_found && !fit2 && (req_r[pick2].vc == VC_W'(v)) &&
+                 (req_r[pick2].cls == tlp_class_e'(c));
+        if (claim_r[v][c].valid) begin
+          if (granted[claim_r[v][c].src] && is_claimant[claim_r[v][c].src]) begin
+            claim_nxt[v][c].valid = 1'b0;
+          end
+        end else if (short1) begin
+          claim_nxt[v][c].valid  = 1'b1;
+          claim_nxt[v][c].src    = pick1;
+          claim_nxt[v][c].seq    = req_r[pick1].seq;
+          claim_nxt[v][c].ncells = req_r[pick1].ncells;
+        end else if (short2) begin
+          claim_nxt[v][c].valid  = 1'b1;
+          claim_nxt[v][c].src    = pick2;
+          claim_nxt[v][c].seq    = req_r[pick2].seq;
+          claim_nxt[v][c].ncells = req_r[pick2].ncells;
+        end
       end
     end
 
-    // Return space of TLPs that left
-    for (int r = 0; r < RETURNS; r++) begin
-      // Only the accounting fields of the metadata are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      cell_meta_t meta;
-      /* verilator lint_on UNUSEDSIGNAL */
-      meta = i_ret_meta[r];
-      if (i_ret_valid[r]) begin
-        if (meta.pool) begin
-          shared_used_nxt = shared_used_nxt - POOL_W'(meta.ncells);
-          class_used_nxt[meta.vc][meta.cls] = class_used_nxt[meta.vc][meta.cls] -
-                                              POOL_W'(meta.ncells);
-        end else begin
-          floor_used_nxt[meta.src[IDX_W-1:0]] = floor_used_nxt[meta.src[IDX_W-1:0]] -
-                                                FLOOR_W'(meta.ncells);
-        end
+    // Take shared space of the two picks and return space of TLPs that left
+    shared_used_nxt = shared_used_r - ret_shared_r +
+                      (fit1 ? POOL_W'(req_r[pick1].ncells) : '0) +
+                      (fit2 ? POOL_W'(req_r[pick2].ncells) : '0);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic take1;
+        logic take2;
+        take1 = fit1 && (req_r[pick1].vc == VC_W'(v)) && (req_r[pick1].cls == tlp_class_e'(c));
+        take2 = fit2 && (req_r[pick2].vc == VC_W'(v)) && (req_r[pick2].cls == tlp_class_e'(c));
+        class_used_nxt[v][c] = class_used_r[v][c] - ret_class_r[v][c] +
+                               (take1 ? POOL_W'(req_r[pick1].ncells) : '0) +
+                               (take2 ? POOL_W'(req_r[pick2].ncells) : '0);
       end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      floor_used_nxt[i] = floor_used_r[i] - FLOOR_W'(ret_floor_r[i]) +
+                          (floor_grant[i] ? FLOOR_W'(req_r[i].ncells) : '0);
     end
 
     // Count releases against the stream
