@@ -16,6 +16,13 @@ package ins_tx_pkg;
   // Posted count carried by NP and CPL TLPs
   localparam int POST_TAG_W = 10;
 
+  // Class caps over the whole queue, per VC
+  localparam int CAP_P = 128;
+  localparam int CAP_NP = 64;
+  localparam int CAP_CPL = 64;
+  localparam int TXQ_DESC_DEPTH = 32;
+  localparam int TXQ_DESC_CNT_W = $clog2(TXQ_DESC_DEPTH + 1);
+
   // INTx message codes
   localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
   localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
@@ -84,6 +91,18 @@ package ins_tx_pkg;
     diff = limit - (consumed + need);
     return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
+
+  // One cell leaving the write skid in arrival order, with its address
+  typedef struct packed {
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    logic                  stale;
+    cell_meta_t            meta;
+    logic [TXQ_ADDR_W-1:0] addr;
+    logic [POST_TAG_W-1:0] posted_tag;
+    tx_hdr_info_t          info;
+  } tx_ret_t;
 
   // One picked TLP, or two of one queue, on their way to the output stage
   localparam int JOB_CELLS_W = NCELLS_W + 1;

@@ -37,8 +37,8 @@ module ins_tx_queue
     input logic [POST_TAG_W-1:0] i_posted_left,
 
     // Link state
-    input logic i_link_fall,
-    input logic i_link_down,
+    input logic                      i_link_fall,
+    input logic [CELLS_PER_BEAT-1:0] i_desc_stale,
 
     output logic [DESC_CNT_W-1:0] o_desc_count
 );
@@ -55,6 +55,7 @@ module ins_tx_queue
   logic     [DESC_CNT_W-1:0] desc_count_r;
   logic     [DESC_CNT_W-1:0] desc_count_nxt;
   logic     [           2:0] desc_pushes;
+  logic     [           2:0] stale_pushes;
 
   logic     [DESC_CNT_W-1:0] met_count_r;
   logic     [DESC_CNT_W-1:0] met_count_nxt;
@@ -80,6 +81,7 @@ module ins_tx_queue
 
   assign ring_pushes = ones_below(i_addr_push, CELLS_PER_BEAT);
   assign desc_pushes = ones_below(i_desc_push, CELLS_PER_BEAT);
+  assign stale_pushes = ones_below(i_desc_push & i_desc_stale, CELLS_PER_BEAT);
 
   // Append addresses in lane order
   always_ff @(posedge i_clk) begin
@@ -141,7 +143,7 @@ module ins_tx_queue
   assign o_head_met = !ORDERED || (met_count_r != '0);
   assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1'b1));
 
-  // Mark everything queued at a link fall, and every arrival while down, for discard
+  // Mark everything queued at a link fall, and every stale arrival, for discard
   assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(i_desc_pops);
 
   always_comb begin
@@ -151,9 +153,7 @@ module ins_tx_queue
     end else begin
       stale_nxt = stale_r - DESC_CNT_W'(i_desc_pops);
     end
-    if (i_link_down) begin
-      stale_nxt = stale_nxt + DESC_CNT_W'(desc_pushes);
-    end
+    stale_nxt = stale_nxt + DESC_CNT_W'(stale_pushes);
     if (i_link_fall) begin
       stale_nxt = desc_count_nxt;
     end

@@ -22,7 +22,11 @@ module tb_tx
     input  logic [    CELLS_PER_BEAT*NCELLS_W-1:0] i_cell_ncells,
     input  logic [    CELLS_PER_BEAT*TLP_DW_W-1:0] i_cell_dwords,
     input  logic [      CELLS_PER_BEAT*CELL_W-1:0] i_cell_data,
+    output logic                                   o_cell_ready,
     output logic [NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] o_room,
+
+    // Cell-store writes held back this cycle, as a lost bank would hold them
+    input logic [CELLS_PER_BEAT-1:0] i_write_stall,
 
     // Local TLPs
     input  logic              i_cfg_valid,
@@ -143,7 +147,7 @@ module tb_tx
       .i_port_id         (i_port_id),
       .i_cfg             (cfg),
       .i_cell            (lane_cell),
-      .o_cell_ready      (),
+      .o_cell_ready      (o_cell_ready),
       .o_room            (room),
       .i_local_cfg       (local_cfg),
       .o_local_cfg_ready (o_cfg_ready),
@@ -173,6 +177,11 @@ module tb_tx
       .o_depth           (depth),
       .o_stat            (stat)
   );
+
+  // Hold the chosen writes away from the cell store, so that they wait as for a busy bank
+  initial begin
+    force u_dut.u_store.i_wr_valid = u_dut.u_write.offer & ~i_write_stall;
+  end
 
   assign o_tx_eop_dw   = eop_dw;
   assign o_ur_valid    = ur.valid;

@@ -419,3 +419,59 @@ async def throughput(dut):
     await h.drain()
     assert len(h.sent) - base == 2000
     h.finish()
+
+
+@cocotb.test()
+async def bank_waits_keep_release_order(dut):
+    """Writes held back as by busy banks never let a completion pass a posted TLP released before it."""
+    h = await start(dut)
+    h.open_credits()
+    h.tx_ready_prob = 0.7
+    h.stall_prob = 0.4
+    h.stall_burst = 0.05
+    uid = 1
+    for _ in range(600):
+        if h.rng.random() < 0.4:
+            h.push(build(uid, 0, P, 5, 64, rng=h.rng))
+        else:
+            h.push(build(uid, 0, CPL, 5, 4, rng=h.rng))
+        uid += 1
+    await h.drain()
+    completions = sum(1 for t in h.sent if t.cls == CPL)
+    dut._log.info("%d TLPs out (%d completions), cell ready low in %d of %d cycles",
+                  len(h.sent), completions, h.not_ready_cycles, h.cycle)
+    assert len(h.sent) == uid - 1
+    assert h.not_ready_cycles > 0, "cell ready never went low"
+    h.finish()
+
+
+@cocotb.test()
+async def bank_waits_mixed_traffic(dut):
+    """Random traffic on both VCs with writes held back and slow credits."""
+    h = await start(dut)
+    h.tx_ready_prob = 0.6
+    h.stall_prob = 0.3
+    h.stall_burst = 0.03
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 40 if kind % 2 == 0 else 200)
+    uid = 1
+
+    def feed(hh):
+        nonlocal uid
+        if hh.cycle % 16 == 0:
+            for vc in range(2):
+                for kind in range(6):
+                    hh.grant(vc, kind, 3 if kind % 2 == 0 else 20)
+        if sum(len(q) for q in hh.pending) < 8 and uid < 1000:
+            hh.push(random_tlp(hh, uid))
+            uid += 1
+
+    h.hooks = [feed]
+    await h.run(3000)
+    h.hooks = []
+    h.open_credits()
+    await h.drain()
+    dut._log.info("%d TLPs out, cell ready low in %d of %d cycles", len(h.sent),
+                  h.not_ready_cycles, h.cycle)
+    h.finish()

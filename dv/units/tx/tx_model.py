@@ -128,6 +128,11 @@ class Harness:
         self.link_up = True
         self.hooks = []
         self.weights = [1, 1]
+        self.stall_prob = 0.0
+        self.stall_burst = 0.0
+        self.stall_left = 0
+        self.not_ready_cycles = 0
+        self.phantom_uid = 0xF00000
         self.inf = [[False] * 6 for _ in range(NUM_VCS)]
         self.reset_model()
 
@@ -205,6 +210,7 @@ class Harness:
             getattr(dut, name).value = 0
         dut.i_tx_ready.value = 0
         dut.i_ur_ready.value = 0
+        dut.i_write_stall.value = 0
         dut.i_link_up.value = 1 if self.link_up else 0
         self.drive_limits()
 
@@ -311,6 +317,40 @@ class Harness:
                 self.note_enqueued(tlp)
         for key, value in fields.items():
             getattr(dut, "i_cell_" + key).value = value
+
+    def drive_phantom(self):
+        """Offer a one-cell TLP that the port must refuse while its cell ready is low."""
+        if self.rng.random() < 0.5:
+            self.drive_cells([])
+            return
+        self.phantom_uid += 1
+        tlp = build(self.phantom_uid, self.rng.randrange(NUM_VCS), self.rng.choice((P, NP, CPL)),
+                    self.rng.randrange(16), rng=self.rng)
+        dut = self.dut
+        dut.i_cell_valid.value = 1
+        dut.i_cell_first.value = 1
+        dut.i_cell_last.value = 1
+        dut.i_cell_src.value = tlp.src
+        dut.i_cell_vc.value = tlp.vc
+        dut.i_cell_cls.value = tlp.cls
+        dut.i_cell_ro.value = 0
+        dut.i_cell_ncells.value = 1
+        dut.i_cell_dwords.value = len(tlp.dwords)
+        dut.i_cell_data.value = tlp.cells()[0]
+
+    def drive_stall(self):
+        """Hold cell-store writes back on random lanes, and now and then on all of them."""
+        mask = 0
+        if self.stall_left == 0 and self.rng.random() < self.stall_burst:
+            self.stall_left = self.rng.randrange(2, 8)
+        if self.stall_left:
+            self.stall_left -= 1
+            mask = 0xF
+        else:
+            for lane in range(LANES):
+                if self.rng.random() < self.stall_prob:
+                    mask |= 1 << lane
+        self.dut.i_write_stall.value = mask
 
     def drive_local(self):
         dut = self.dut
@@ -430,7 +470,12 @@ class Harness:
         dut.i_link_up.value = 1 if self.link_up else 0
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
         self.drive_limits()
-        self.drive_cells(self.plan_cells() if drive else [])
+        if int(dut.o_cell_ready.value):
+            self.drive_cells(self.plan_cells() if drive else [])
+        else:
+            self.not_ready_cycles += 1
+            self.drive_phantom()
+        self.drive_stall()
         self.drive_local()
         tx_ready = self.rng.random() < self.tx_ready_prob
         ur_ready = self.rng.random() < self.ur_ready_prob

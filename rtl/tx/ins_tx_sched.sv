@@ -1,0 +1,588 @@
+// Link-credit gate and output scheduler
+module ins_tx_sched
+  import ins_pkg::*;
+  import ins_tx_pkg::*;
+#(
+    parameter int NUM_PORTS = MAX_PORTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings and link state, registered
+    input logic                    i_local_vc,
+    input logic [NUM_VCS-1:0][3:0] i_vc_weight,
+    input logic [     PORT_W-1:0] i_port_id,
+    input logic                    i_link_up,
+    input logic                    i_link_rise,
+    input logic                    i_link_fall,
+
+    // Queue heads
+    input  logic     [NUM_QUEUES-1:0] i_head_valid,
+    input  tx_desc_t                  i_head        [NUM_QUEUES],
+    input  logic     [NUM_QUEUES-1:0] i_head_met,
+    input  logic     [NUM_QUEUES-1:0] i_head_stale,
+    input  logic     [NUM_QUEUES-1:0] i_second_valid,
+    input  tx_desc_t                  i_second      [NUM_QUEUES],
+    input  logic     [NUM_QUEUES-1:0] i_second_met,
+    output logic     [           1:0] o_desc_pops   [NUM_QUEUES],
+
+    // Switch-generated TLPs
+    input  local_tlp_t i_local_cfg,
+    output logic       o_local_cfg_ready,
+    input  local_tlp_t i_local_cong,
+    output logic       o_local_cong_ready,
+    output logic [2:0] o_local_dropped,
+
+    // Link partner credit limits
+    input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
+    input logic [ HDR_CRED_W-1:0] i_fc_nph_limit [NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_npd_limit [NUM_VCS],
+    input logic [ HDR_CRED_W-1:0] i_fc_cplh_limit[NUM_VCS],
+    input logic [DATA_CRED_W-1:0] i_fc_cpld_limit[NUM_VCS],
+    input logic [    NUM_VCS-1:0] i_fc_ph_inf,
+    input logic [    NUM_VCS-1:0] i_fc_pd_inf,
+    input logic [    NUM_VCS-1:0] i_fc_nph_inf,
+    input logic [    NUM_VCS-1:0] i_fc_npd_inf,
+    input logic [    NUM_VCS-1:0] i_fc_cplh_inf,
+    input logic [    NUM_VCS-1:0] i_fc_cpld_inf,
+
+    // Picks for the output stage
+    output logic                 o_job_valid,
+    output tx_job_t              o_job,
+    output logic    [CELL_W-1:0] o_job_data,
+    input  logic                 i_job_ready
+);
+
+  localparam int INTX_PINS = 4;
+  localparam int SOURCE_W = $clog2(NUM_PORTS);
+
+  // Credits consumed, per VC
+  logic         [         HDR_CRED_W-1:0]      cc_ph_r          [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_pd_r          [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0]      cc_nph_r         [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_npd_r         [   NUM_VCS];
+  logic         [         HDR_CRED_W-1:0]      cc_cplh_r        [   NUM_VCS];
+  logic         [        DATA_CRED_W-1:0]      cc_cpld_r        [   NUM_VCS];
+
+  // Scheduling
+  logic         [         NUM_QUEUES-1:0]      q_credit_ok;
+  logic         [         NUM_QUEUES-1:0]      q_pair_ok;
+  logic                                        pick_pair;
+  // The tag and RO bit of a picked TLP are not needed past the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_desc_t                                    pick_head;
+  tx_desc_t                                    pick_second;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        pick_pair_ok;
+  logic                                        pick_intx_drop;
+  logic                                        pick_intx_change;
+  logic         [                    7:0]      intx_code;
+  logic         [         NUM_QUEUES-1:0]      q_ready;
+  logic         [         NUM_QUEUES-1:0]      q_stale_ready;
+  logic         [         NUM_QUEUES-1:0]      q_intx_drop;
+  logic         [         NUM_QUEUES-1:0]      q_intx_change;
+  logic         [        NUM_CLASSES-1:0]      vc_class_ready   [   NUM_VCS];
+  logic         [$clog2(NUM_CLASSES)-1:0]      vc_class_idx     [   NUM_VCS];
+  logic         [            NUM_VCS-1:0]      vc_ready;
+  logic         [            NUM_VCS-1:0]      vc_advance;
+  logic         [               VC_W-1:0]      vc_cur_r;
+  logic         [                    4:0]      vc_served_r;
+  logic         [               VC_W-1:0]      pick_vc;
+  logic         [                    4:0]      vc_turn;
+  logic         [                    4:0]      vc_left;
+  logic                                        pick_valid;
+  logic                                        pick_local;
+  logic                                        pick_local_cong;
+  logic         [            QUEUE_W-1:0]      pick_queue;
+  logic         [               VC_W-1:0]      pick_queue_vc;
+  tlp_class_e                                  pick_queue_cls;
+  logic                                        pick_discard;
+  logic                                        pick_charge;
+  logic                                        local_turn_r;
+  logic                                        cfg_fits;
+  logic                                        cong_fits;
+  // The INTx fields of a local TLP are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_hdr_info_t                                cfg_info;
+  tx_hdr_info_t                                cong_info;
+  local_tlp_t                                  local_cfg_r;
+  local_tlp_t                                  local_cong_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INTx virtual wires per source port and pin
+  logic         [NUM_PORTS*INTX_PINS-1:0]      wire_r;
+  logic         [          INTX_PINS-1:0]      wire_collapsed;
+  logic         [                    1:0]      intx_out_pin     [   NUM_VCS];
+  assign o_job_valid = pick_valid;
+
+
+  // Check link credits for each queue head, and for the head with the TLP behind it
+  function automatic logic type_fits(
+      input logic inf_hdr, input logic inf_data, input logic [HDR_CRED_W-1:0] limit_hdr,
+      input logic [HDR_CRED_W-1:0] used_hdr, input logic [DATA_CRED_W-1:0] limit_data,
+      input logic [DATA_CRED_W-1:0] used_data, input logic [HDR_CRED_W-1:0] need_hdr,
+      input logic [DATA_CRED_W-1:0] need_data);
+    return (inf_hdr || credit_fits_hdr(limit_hdr, used_hdr, need_hdr)) &&
+        (inf_data || credit_fits_data(limit_data, used_data, need_data));
+  endfunction
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [DATA_CRED_W-1:0] need;
+        logic [DATA_CRED_W-1:0] need_pair;
+        logic [QUEUE_W-1:0] q;
+        q         = QUEUE_W'(v * NUM_CLASSES + c);
+        need      = DATA_CRED_W'(i_head[q].data_credits);
+        need_pair = need + DATA_CRED_W'(i_second[q].data_credits);
+        case (c)
+          POSTED: begin
+            q_credit_ok[q] = type_fits(
+              i_fc_ph_inf[v],
+              i_fc_pd_inf[v],
+              i_fc_ph_limit[v],
+              cc_ph_r[v],
+              i_fc_pd_limit[v],
+              cc_pd_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_ph_inf[v],
+              i_fc_pd_inf[v],
+              i_fc_ph_limit[v],
+              cc_ph_r[v],
+              i_fc_pd_limit[v],
+              cc_pd_r[v],
+              8'd2,
+              need_pair
+            );
+          end
+          NON_POSTED: begin
+            q_credit_ok[q] = type_fits(
+              i_fc_nph_inf[v],
+              i_fc_npd_inf[v],
+              i_fc_nph_limit[v],
+              cc_nph_r[v],
+              i_fc_npd_limit[v],
+              cc_npd_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_nph_inf[v],
+              i_fc_npd_inf[v],
+              i_fc_nph_limit[v],
+              cc_nph_r[v],
+              i_fc_npd_limit[v],
+              cc_npd_r[v],
+              8'd2,
+              need_pair
+            );
+          end
+          default: begin
+            q_credit_ok[q] = type_fits(
+              i_fc_cplh_inf[v],
+              i_fc_cpld_inf[v],
+              i_fc_cplh_limit[v],
+              cc_cplh_r[v],
+              i_fc_cpld_limit[v],
+              cc_cpld_r[v],
+              8'd1,
+              need
+            );
+            q_pair_ok[q] = type_fits(
+              i_fc_cplh_inf[v],
+              i_fc_cpld_inf[v],
+              i_fc_cplh_limit[v],
+              cc_cplh_r[v],
+              i_fc_cpld_limit[v],
+              cc_cpld_r[v],
+              8'd2,
+              need_pair
+            );
+          end
+        endcase
+
+        // Send the next TLP of the queue along when it is ready too
+        q_pair_ok[q] = q_pair_ok[q] && i_second_valid[q] && i_second_met[q] &&
+                       !i_head[q].intx && !i_second[q].intx;
+      end
+    end
+  end
+
+  // Collapse INTx wires after the swizzle by the source device number
+  function automatic logic [INTX_PINS-1:0] collapse(input logic [NUM_PORTS*INTX_PINS-1:0] wires);
+    logic [INTX_PINS-1:0] pins;
+    pins = '0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int n = 0; n < INTX_PINS; n++) begin
+        pins[(n+s)%INTX_PINS] = pins[(n+s)%INTX_PINS] | wires[s*INTX_PINS+n];
+      end
+    end
+    return pins;
+  endfunction
+
+  always_comb begin
+    wire_collapsed = collapse(wire_r);
+    q_intx_drop    = '0;
+    q_intx_change  = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [NUM_PORTS*INTX_PINS-1:0] wires;
+      logic [INTX_PINS-1:0] collapsed_nxt;
+      /* verilator lint_off UNUSEDSIGNAL */
+      tx_desc_t head;
+      /* verilator lint_on UNUSEDSIGNAL */
+      head  = i_head[v*NUM_CLASSES+POSTED];
+      wires = wire_r;
+      if (int'(head.src) < NUM_PORTS) begin
+        wires[{head.src[SOURCE_W-1:0], head.intx_pin}] = head.intx_assert;
+      end
+      collapsed_nxt = collapse(wires);
+      intx_out_pin[v] = head.intx_pin + head.src[1:0];
+      q_intx_change[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
+        (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
+      q_intx_drop[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
+        !q_intx_change[v*NUM_CLASSES+POSTED];
+    end
+  end
+
+  // Decide which heads may leave now
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_stale_ready[q] = i_head_valid[q] && i_head_stale[q];
+      q_ready[q] = i_head_valid[q] && !i_head_stale[q] && i_link_up && i_head_met[q] &&
+                   (q_credit_ok[q] || q_intx_drop[q]);
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_class_ready[v] = q_ready[v*NUM_CLASSES+:NUM_CLASSES];
+      vc_ready[v]       = |vc_class_ready[v];
+    end
+  end
+
+  // Hold each local TLP in a register, so that its credit check starts from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_cfg_r.valid  <= 1'b0;
+      local_cong_r.valid <= 1'b0;
+    end else begin
+      if (!local_cfg_r.valid) begin
+        local_cfg_r.valid <= i_local_cfg.valid;
+      end else if (!i_link_up || (i_job_ready && pick_local && !pick_local_cong)) begin
+        local_cfg_r.valid <= 1'b0;
+      end
+      if (!local_cong_r.valid) begin
+        local_cong_r.valid <= i_local_cong.valid;
+      end else if (!i_link_up || (i_job_ready && pick_local && pick_local_cong)) begin
+        local_cong_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!local_cfg_r.valid) begin
+      local_cfg_r.cls    <= i_local_cfg.cls;
+      local_cfg_r.dwords <= i_local_cfg.dwords;
+      local_cfg_r.data   <= i_local_cfg.data;
+      cfg_info           <= decode_header(i_local_cfg.data);
+    end
+    if (!local_cong_r.valid) begin
+      local_cong_r.cls    <= i_local_cong.cls;
+      local_cong_r.dwords <= i_local_cong.dwords;
+      local_cong_r.data   <= i_local_cong.data;
+      cong_info           <= decode_header(i_local_cong.data);
+    end
+  end
+
+  assign o_local_cfg_ready  = !local_cfg_r.valid;
+  assign o_local_cong_ready = !local_cong_r.valid;
+
+  // Check credits of the local TLPs
+  always_comb begin
+    logic [DATA_CRED_W-1:0] cfg_need;
+    logic [DATA_CRED_W-1:0] cong_need;
+    cfg_need  = DATA_CRED_W'(cfg_info.data_credits);
+    cong_need = DATA_CRED_W'(cong_info.data_credits);
+    if (local_cfg_r.cls == CLS_P) begin
+      cfg_fits = type_fits(
+        i_fc_ph_inf[i_local_vc],
+        i_fc_pd_inf[i_local_vc],
+        i_fc_ph_limit[i_local_vc],
+        cc_ph_r[i_local_vc],
+        i_fc_pd_limit[i_local_vc],
+        cc_pd_r[i_local_vc],
+        8'd1,
+        cfg_need
+      );
+    end else begin
+      cfg_fits = type_fits(
+        i_fc_cplh_inf[i_local_vc],
+        i_fc_cpld_inf[i_local_vc],
+        i_fc_cplh_limit[i_local_vc],
+        cc_cplh_r[i_local_vc],
+        i_fc_cpld_limit[i_local_vc],
+        cc_cpld_r[i_local_vc],
+        8'd1,
+        cfg_need
+      );
+    end
+    if (local_cong_r.cls == CLS_P) begin
+      cong_fits = type_fits(
+        i_fc_ph_inf[i_local_vc],
+        i_fc_pd_inf[i_local_vc],
+        i_fc_ph_limit[i_local_vc],
+        cc_ph_r[i_local_vc],
+        i_fc_pd_limit[i_local_vc],
+        cc_pd_r[i_local_vc],
+        8'd1,
+        cong_need
+      );
+    end else begin
+      cong_fits = type_fits(
+        i_fc_cplh_inf[i_local_vc],
+        i_fc_cpld_inf[i_local_vc],
+        i_fc_cplh_limit[i_local_vc],
+        cc_cplh_r[i_local_vc],
+        i_fc_cpld_limit[i_local_vc],
+        cc_cpld_r[i_local_vc],
+        8'd1,
+        cong_need
+      );
+    end
+    cfg_fits  = cfg_fits && local_cfg_r.valid;
+    cong_fits = cong_fits && local_cong_r.valid;
+  end
+
+  // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
+  // that a weight of one still lets a pair of TLPs go together.
+  always_comb begin
+    if (vc_ready[vc_cur_r]) begin
+      pick_vc = vc_cur_r;
+    end else begin
+      pick_vc = ~vc_cur_r;
+    end
+    vc_turn = (i_vc_weight[pick_vc] == '0) ? 5'd2 : {i_vc_weight[pick_vc], 1'b0};
+    vc_left = (pick_vc == vc_cur_r) ? vc_turn - vc_served_r : vc_turn;
+  end
+
+  // The grant index is used, the one-hot grant and valid are not
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_class_arb
+    /* verilator lint_off PINCONNECTEMPTY */
+    ins_rr_arb #(
+        .N(NUM_CLASSES)
+    ) u_class_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (vc_class_ready[v]),
+        .i_advance  (vc_advance[v]),
+        .o_grant    (),
+        .o_grant_idx(vc_class_idx[v]),
+        .o_valid    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Pick discards first, then local TLPs, then the queues
+  always_comb begin
+    pick_valid      = 1'b0;
+    pick_local      = 1'b0;
+    pick_local_cong = 1'b0;
+    pick_queue      = '0;
+    pick_queue_vc   = '0;
+    pick_queue_cls  = CLS_P;
+    pick_discard    = 1'b0;
+    vc_advance      = '0;
+    if (q_stale_ready != '0) begin
+      pick_valid   = 1'b1;
+      pick_discard = 1'b1;
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+        if (q_stale_ready[q]) begin
+          pick_queue     = QUEUE_W'(unsigned'(q));
+          pick_queue_vc  = VC_W'(q / NUM_CLASSES);
+          pick_queue_cls = tlp_class_e'(q % NUM_CLASSES);
+        end
+      end
+    end else if (i_link_up && (cfg_fits || cong_fits)) begin
+      pick_valid      = 1'b1;
+      pick_local      = 1'b1;
+      pick_local_cong = cong_fits && (!cfg_fits || local_turn_r);
+    end else if (vc_ready != '0) begin
+      pick_valid          = 1'b1;
+      pick_queue_vc       = pick_vc;
+      pick_queue_cls      = tlp_class_e'(vc_class_idx[pick_vc]);
+      pick_queue          = QUEUE_W'(pick_vc * NUM_CLASSES + vc_class_idx[pick_vc]);
+      vc_advance[pick_vc] = i_job_ready;
+    end
+  end
+
+  // Select the picked queue's head and the TLP behind it
+  always_comb begin
+    pick_head        = '0;
+    pick_second      = '0;
+    pick_pair_ok     = 1'b0;
+    pick_intx_drop   = 1'b0;
+    pick_intx_change = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (pick_queue == QUEUE_W'(unsigned'(q))) begin
+        pick_head        = i_head[q];
+        pick_second      = i_second[q];
+        pick_pair_ok     = q_pair_ok[q];
+        pick_intx_drop   = q_intx_drop[q];
+        pick_intx_change = q_intx_change[q];
+      end
+    end
+  end
+
+  assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
+                     (vc_left >= 5'd2);
+  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !(!pick_local && pick_intx_drop);
+
+  // Hand the pick to the output stage
+  assign intx_code = (pick_head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
+                     8'(intx_out_pin[pick_queue_vc]);
+
+  always_comb begin
+    o_job = '{
+        local_tlp: pick_local,
+        queue_id: pick_queue,
+        src: pick_head.src,
+        cls: pick_queue_cls,
+        ncells: pick_head.ncells,
+        dwords: pick_head.dwords,
+        pair: pick_pair,
+        src_b: pick_second.src,
+        ncells_b: pick_second.ncells,
+        dwords_b: pick_second.dwords,
+        discard: pick_discard || i_link_fall || pick_intx_drop,
+        silent: pick_intx_drop && !pick_discard,
+        edit: pick_intx_change && !pick_discard,
+        code: intx_code
+    };
+    o_job_data = '0;
+    if (pick_local) begin
+      o_job.src    = i_port_id;
+      o_job.ncells = NCELLS_W'(1);
+      o_job.pair   = 1'b0;
+      o_job.edit   = 1'b0;
+      o_job.silent = 1'b0;
+      if (pick_local_cong) begin
+        o_job.cls    = local_cong_r.cls;
+        o_job.dwords = TLP_DW_W'(local_cong_r.dwords);
+        o_job_data   = local_cong_r.data;
+      end else begin
+        o_job.cls    = local_cfg_r.cls;
+        o_job.dwords = TLP_DW_W'(local_cfg_r.dwords);
+        o_job_data   = local_cfg_r.data;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_desc_pops[q] = '0;
+      if (i_job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(unsigned'(q)))) begin
+        o_desc_pops[q] = pick_pair ? 2'd2 : 2'd1;
+      end
+    end
+  end
+
+  // Local TLPs held while the link is down are dropped
+  assign o_local_dropped = i_link_up ? 3'd0 : 3'(local_cfg_r.valid) + 3'(local_cong_r.valid);
+
+  // Update scheduling state on a pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vc_cur_r     <= '0;
+      vc_served_r  <= '0;
+      local_turn_r <= 1'b0;
+    end else if (i_job_ready && pick_valid) begin
+      if (pick_local) begin
+        local_turn_r <= !pick_local_cong;
+      end else if (!pick_discard) begin
+        logic [4:0] served;
+        served = ((pick_vc == vc_cur_r) ? vc_served_r : 5'd0) + (pick_pair ? 5'd2 : 5'd1);
+        if (served >= vc_turn) begin
+          vc_cur_r    <= ~pick_vc;
+          vc_served_r <= '0;
+        end else begin
+          vc_cur_r    <= pick_vc;
+          vc_served_r <= served;
+        end
+      end
+    end
+  end
+
+  // Charge link credits, and start them again at every rising link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_rise) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        cc_ph_r[v]   <= '0;
+        cc_pd_r[v]   <= '0;
+        cc_nph_r[v]  <= '0;
+        cc_npd_r[v]  <= '0;
+        cc_cplh_r[v] <= '0;
+        cc_cpld_r[v] <= '0;
+      end
+    end else if (pick_charge) begin
+      logic       [       VC_W-1:0] vc;
+      tlp_class_e                   cls;
+      logic       [DATA_CRED_W-1:0] need;
+      logic       [            1:0] headers;
+      headers = (pick_pair && !pick_local) ? 2'd2 : 2'd1;
+      if (pick_local) begin
+        vc   = i_local_vc;
+        cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
+        need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
+      end else begin
+        vc   = pick_queue_vc;
+        cls  = pick_queue_cls;
+        need = DATA_CRED_W'(pick_head.data_credits);
+        if (pick_pair) begin
+          need = need + DATA_CRED_W'(pick_second.data_credits);
+        end
+      end
+      case (cls)
+        CLS_P: begin
+          cc_ph_r[vc] <= cc_ph_r[vc] + HDR_CRED_W'(headers);
+          cc_pd_r[vc] <= cc_pd_r[vc] + need;
+        end
+        CLS_NP: begin
+          cc_nph_r[vc] <= cc_nph_r[vc] + HDR_CRED_W'(headers);
+          cc_npd_r[vc] <= cc_npd_r[vc] + need;
+        end
+        default: begin
+          cc_cplh_r[vc] <= cc_cplh_r[vc] + HDR_CRED_W'(headers);
+          cc_cpld_r[vc] <= cc_cpld_r[vc] + need;
+        end
+      endcase
+    end
+  end
+
+  // Record the wire an INTx message leaves with
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wire_r <= '0;
+    end else if (i_job_ready && pick_valid && !pick_local && !pick_discard &&
+                 (pick_queue_cls == CLS_P) && pick_head.intx &&
+                 (int'(pick_head.src) < NUM_PORTS)) begin
+      wire_r[{pick_head.src[SOURCE_W-1:0], pick_head.intx_pin}] <= pick_head.intx_assert;
+    end
+  end
+
+
+`ifndef SYNTHESIS
+  a_pair_from_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_pair |-> pick_valid && !pick_local && !pick_discard && pick_pair_ok);
+  a_local_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_local_cfg.valid && !o_local_cfg_ready |=> i_local_cfg.valid);
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop_checks
+    a_pop_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_desc_pops[q] != '0) |-> i_head_valid[q] && (i_head_met[q] || i_head_stale[q]));
+  end
+`endif
+
+endmodule
