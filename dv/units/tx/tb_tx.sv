@@ -178,9 +178,24 @@ module tb_tx
       .o_stat            (stat)
   );
 
-  // Hold the chosen writes away from the cell store, so that they wait as for a busy bank
-  initial begin
-    force u_dut.u_store.i_wr_valid = u_dut.u_write.offer & ~i_write_stall;
+  // Hold the chosen writes away from the cell store, so that they wait as for a busy bank.
+  // The offered lanes are rebuilt here from the skid registers, because the write module's
+  // own offer net is the forced net after port collapsing. The force is renewed at every
+  // falling edge, because Verilator evaluates its right-hand side once.
+  logic [CELLS_PER_BEAT-1:0] skid_offer;
+
+  always_comb begin
+    for (int p = 0; p < CELLS_PER_BEAT; p++) begin
+      logic [1:0] offset;
+      logic [2:0] entry;
+      offset        = 2'(p) - u_dut.u_write.head_r[1:0];
+      entry         = u_dut.u_write.head_r + 3'(offset);
+      skid_offer[p] = (4'(offset) < u_dut.u_write.count_r) && !u_dut.u_write.skid_written_r[entry];
+    end
+  end
+
+  always @(negedge i_clk) begin
+    force u_dut.u_store.i_wr_valid = skid_offer & ~i_write_stall;
   end
 
   assign o_tx_eop_dw   = eop_dw;
