@@ -24,7 +24,10 @@ rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv
 rtl/reseq/ins_reseq.sv
+rtl/tx/ins_tx_write.sv
 rtl/tx/ins_tx_queue.sv
+rtl/tx/ins_tx_queues.sv
+rtl/tx/ins_tx_sched.sv
 rtl/tx/ins_tx_out.sv
 rtl/tx/ins_tx.sv
 rtl/plane/ins_plane_match.sv

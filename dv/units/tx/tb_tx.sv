@@ -194,8 +194,15 @@ module tb_tx
     end
   end
 
+  // A write the store has seen and not taken must stay offered, so only new offers are held
+  logic [CELLS_PER_BEAT-1:0] store_waiting_r;
+
+  always_ff @(posedge i_clk) begin
+    store_waiting_r <= i_rst_n ? (u_dut.u_store.i_wr_valid & ~u_dut.u_store.o_wr_taken) : '0;
+  end
+
   always @(negedge i_clk) begin
-    force u_dut.u_store.i_wr_valid = skid_offer & ~i_write_stall;
+    force u_dut.u_store.i_wr_valid = skid_offer & ~(i_write_stall & ~store_waiting_r);
   end
 
   assign o_tx_eop_dw   = eop_dw;
