@@ -33,8 +33,10 @@ module ins_tx_queue
     output logic     [TXQ_ADDR_W-1:0] o_head_addr   [CELLS_PER_BEAT],
     input  logic     [           2:0] i_addr_pop,
 
-    // Posted TLPs of the VC that have left
+    // Posted TLPs of the VC that have left, not read by a posted queue
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [POST_TAG_W-1:0] i_posted_left,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Link state
     input logic                      i_link_fall,
@@ -43,13 +45,44 @@ module ins_tx_queue
     output logic [DESC_CNT_W-1:0] o_desc_count
 );
 
-  logic     [TXQ_ADDR_W-1:0] ring_r         [RING_DEPTH];
+  localparam int RING_BANKS = CELLS_PER_BEAT;
+  localparam int RING_BANK_DEPTH = RING_DEPTH / RING_BANKS;
+  localparam int RING_BANK_W = $clog2(RING_BANKS);
+  localparam int RING_INDEX_W = RING_PTR_W - RING_BANK_W;
+
+  logic     [ RING_BANKS-1:0] ring_we;
+  logic     [RING_INDEX_W-1:0] ring_waddr     [RING_BANKS];
+  logic     [TXQ_ADDR_W-1:0] ring_wdata     [RING_BANKS];
+  logic     [RING_INDEX_W-1:0] ring_raddr     [RING_BANKS];
+  logic     [TXQ_ADDR_W-1:0] ring_rdata     [RING_BANKS];
+  logic     [RING_PTR_W-1:0] ring_rd_nxt;
   logic     [RING_PTR_W-1:0] ring_wr_r;
   logic     [RING_PTR_W-1:0] ring_rd_r;
   logic     [RING_CNT_W-1:0] ring_count_r;
   logic     [           2:0] ring_pushes;
 
-  tx_desc_t                  desc_r         [DESC_DEPTH];
+  localparam int DESC_BANKS = CELLS_PER_BEAT;
+  localparam int DESC_BANK_DEPTH = DESC_DEPTH / DESC_BANKS;
+  localparam int DESC_BANK_W = $clog2(DESC_BANKS);
+  localparam int DESC_INDEX_W = DESC_PTR_W - DESC_BANK_W;
+  localparam int DESC_W = $bits(tx_desc_t);
+
+  // Tag and RO bit, the part of a descriptor that the walk reads
+  typedef struct packed {
+    logic                  ro;
+    logic [POST_TAG_W-1:0] posted_tag;
+  } walk_entry_t;
+
+  logic     [  DESC_BANKS-1:0] desc_we;
+  logic     [DESC_INDEX_W-1:0] desc_waddr     [DESC_BANKS];
+  tx_desc_t                    desc_wdata     [DESC_BANKS];
+  logic     [DESC_INDEX_W-1:0] desc_raddr     [DESC_BANKS];
+  logic     [      DESC_W-1:0] desc_rdata     [DESC_BANKS];
+  logic     [  DESC_BANKS-1:0] desc_bypass_r;
+  tx_desc_t                    desc_bypass_data_r[DESC_BANKS];
+  tx_desc_t                    desc_out       [DESC_BANKS];
+  logic     [  DESC_PTR_W-1:0] desc_rd_nxt;
+  logic     [  DESC_PTR_W-1:0] walk_ptr_nxt;
   logic     [DESC_PTR_W-1:0] desc_wr_r;
   logic     [DESC_PTR_W-1:0] desc_rd_r;
   logic     [DESC_CNT_W-1:0] desc_count_r;
@@ -62,11 +95,6 @@ module ins_tx_queue
   logic     [DESC_CNT_W-1:0] stale_r;
   logic     [DESC_CNT_W-1:0] stale_nxt;
   logic     [DESC_PTR_W-1:0] walk_ptr;
-  // Only the tag and the RO bit of the walked entry are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  tx_desc_t                  walk_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [POST_TAG_W-1:0] walk_gap;
   logic                      walk_met;
 
   // Count pushes ahead of each lane
@@ -83,52 +111,202 @@ module ins_tx_queue
   assign desc_pushes = ones_below(i_desc_push, CELLS_PER_BEAT);
   assign stale_pushes = ones_below(i_desc_push & i_desc_stale, CELLS_PER_BEAT);
 
-  // Append addresses in lane order
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      if (i_addr_push[l]) begin
-        ring_r[ring_wr_r+RING_PTR_W'(ones_below(i_addr_push, l))] <= i_addr[l];
+  // Append addresses in lane order, four banks by ring position
+  always_comb begin
+    for (int b = 0; b < RING_BANKS; b++) begin
+      ring_we[b]    = 1'b0;
+      ring_waddr[b] = '0;
+      ring_wdata[b] = '0;
+      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+        logic [RING_PTR_W-1:0] position;
+        position = ring_wr_r + RING_PTR_W'(ones_below(i_addr_push, l));
+        if (i_addr_push[l] && (position[RING_BANK_W-1:0] == RING_BANK_W'(unsigned'(b)))) begin
+          ring_we[b]    = 1'b1;
+          ring_waddr[b] = position[RING_PTR_W-1:RING_BANK_W];
+          ring_wdata[b] = i_addr[l];
+        end
       end
     end
   end
 
-  // Append descriptors in lane order
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-      if (i_desc_push[l]) begin
-        desc_r[desc_wr_r+DESC_PTR_W'(ones_below(i_desc_push, l))] <= i_desc[l];
+  // Read the four positions that head the ring next cycle. A position is fetched at least
+  // two cycles after its push, so the read never needs the data written in its own cycle.
+  assign ring_rd_nxt = ring_rd_r + RING_PTR_W'(i_addr_pop);
+
+  always_comb begin
+    for (int b = 0; b < RING_BANKS; b++) begin
+      logic [RING_BANK_W-1:0] offset;
+      offset        = RING_BANK_W'(unsigned'(b)) - ring_rd_nxt[RING_BANK_W-1:0];
+      ring_raddr[b] = RING_INDEX_W'((ring_rd_nxt + RING_PTR_W'(offset)) >> RING_BANK_W);
+    end
+  end
+
+  for (genvar b = 0; b < RING_BANKS; b++) begin : g_ring_bank
+    ins_ram_2p #(
+        .DEPTH(RING_BANK_DEPTH),
+        .WIDTH(TXQ_ADDR_W)
+    ) u_ring (
+        .i_clk  (i_clk),
+        .i_re   (1'b1),
+        .i_raddr(ring_raddr[b]),
+        .o_rdata(ring_rdata[b]),
+        .i_we   (ring_we[b]),
+        .i_waddr(ring_waddr[b]),
+        .i_wdata(ring_wdata[b])
+    );
+  end
+
+  // Append descriptors in lane order, four banks by list position
+  always_comb begin
+    for (int b = 0; b < DESC_BANKS; b++) begin
+      desc_we[b]    = 1'b0;
+      desc_waddr[b] = '0;
+      desc_wdata[b] = '0;
+      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+        logic [DESC_PTR_W-1:0] position;
+        position = desc_wr_r + DESC_PTR_W'(ones_below(i_desc_push, l));
+        if (i_desc_push[l] && (position[DESC_BANK_W-1:0] == DESC_BANK_W'(unsigned'(b)))) begin
+          desc_we[b]    = 1'b1;
+          desc_waddr[b] = position[DESC_PTR_W-1:DESC_BANK_W];
+          desc_wdata[b] = i_desc[l];
+        end
       end
+    end
+  end
+
+  // Read the four positions that head the list next cycle
+  assign desc_rd_nxt = desc_rd_r + DESC_PTR_W'(i_desc_pops);
+
+  always_comb begin
+    for (int b = 0; b < DESC_BANKS; b++) begin
+      logic [DESC_BANK_W-1:0] offset;
+      offset        = DESC_BANK_W'(unsigned'(b)) - desc_rd_nxt[DESC_BANK_W-1:0];
+      desc_raddr[b] = DESC_INDEX_W'((desc_rd_nxt + DESC_PTR_W'(offset)) >> DESC_BANK_W);
+    end
+  end
+
+  for (genvar b = 0; b < DESC_BANKS; b++) begin : g_desc_bank
+    ins_ram_2p #(
+        .DEPTH(DESC_BANK_DEPTH),
+        .WIDTH(DESC_W)
+    ) u_desc (
+        .i_clk  (i_clk),
+        .i_re   (1'b1),
+        .i_raddr(desc_raddr[b]),
+        .o_rdata(desc_rdata[b]),
+        .i_we   (desc_we[b]),
+        .i_waddr(desc_waddr[b]),
+        .i_wdata(desc_wdata[b])
+    );
+  end
+
+  // Pass a descriptor written in the cycle it is read, since a new TLP can head the list at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_bypass_r <= '0;
+    end else begin
+      for (int b = 0; b < DESC_BANKS; b++) begin
+        desc_bypass_r[b] <= desc_we[b] && (desc_waddr[b] == desc_raddr[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < DESC_BANKS; b++) begin
+      desc_bypass_data_r[b] <= desc_wdata[b];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < DESC_BANKS; b++) begin
+      desc_out[b] = desc_bypass_r[b] ? desc_bypass_data_r[b] : tx_desc_t'(desc_rdata[b]);
     end
   end
 
   // Present the head
   for (genvar c = 0; c < CELLS_PER_BEAT; c++) begin : g_head_addr
-    assign o_head_addr[c] = ring_r[ring_rd_r+RING_PTR_W'(unsigned'(c))];
+    assign o_head_addr[c] = ring_rdata[ring_rd_r[RING_BANK_W-1:0]+RING_BANK_W'(unsigned'(c))];
   end
 
   assign o_head_valid = (desc_count_r != '0);
-  assign o_head = desc_r[desc_rd_r];
+  assign o_head = desc_out[desc_rd_r[DESC_BANK_W-1:0]];
   assign o_second_valid = (desc_count_r > DESC_CNT_W'(1'b1));
-  assign o_second = desc_r[desc_rd_r+1'b1];
+  assign o_second = desc_out[desc_rd_r[DESC_BANK_W-1:0]+1'b1];
   assign o_head_stale = (stale_r != '0);
   assign o_desc_count = desc_count_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
   // Keep the walk position as a register, equal to the head plus the marked count
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_ptr <= '0;
-    end else if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
-      walk_ptr <= desc_rd_r + DESC_PTR_W'(i_desc_pops);
+  always_comb begin
+    if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
+      walk_ptr_nxt = desc_rd_nxt;
     end else begin
-      walk_ptr <= walk_ptr + DESC_PTR_W'(walk_met);
+      walk_ptr_nxt = walk_ptr + DESC_PTR_W'(walk_met);
     end
   end
 
-  assign walk_desc = desc_r[walk_ptr];
-  assign walk_gap = i_posted_left - walk_desc.posted_tag;
-  assign walk_met  = (met_count_r < desc_count_r) &&
-                     ((RO_EXEMPT && walk_desc.ro) || !walk_gap[POST_TAG_W-1]);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_ptr <= '0;
+    end else begin
+      walk_ptr <= walk_ptr_nxt;
+    end
+  end
+
+  // Keep a copy of the tags for the walk, which reads apart from the head
+  if (ORDERED) begin : g_walk
+    logic        [  DESC_BANKS-1:0] walk_bypass_r;
+    walk_entry_t                    walk_bypass_data_r;
+    logic        [ DESC_BANK_W-1:0] walk_bank_r;
+    logic        [$bits(walk_entry_t)-1:0] walk_rdata[DESC_BANKS];
+    walk_entry_t                    walk_entry;
+    logic        [  POST_TAG_W-1:0] walk_gap;
+
+    for (genvar b = 0; b < DESC_BANKS; b++) begin : g_bank
+      walk_entry_t wdata;
+      assign wdata = '{ro: desc_wdata[b].ro, posted_tag: desc_wdata[b].posted_tag};
+      ins_ram_2p #(
+          .DEPTH(DESC_BANK_DEPTH),
+          .WIDTH($bits(walk_entry_t))
+      ) u_walk (
+          .i_clk  (i_clk),
+          .i_re   (walk_ptr_nxt[DESC_BANK_W-1:0] == DESC_BANK_W'(unsigned'(b))),
+          .i_raddr(walk_ptr_nxt[DESC_PTR_W-1:DESC_BANK_W]),
+          .o_rdata(walk_rdata[b]),
+          .i_we   (desc_we[b]),
+          .i_waddr(desc_waddr[b]),
+          .i_wdata(wdata)
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        walk_bypass_r <= '0;
+        walk_bank_r   <= '0;
+      end else begin
+        walk_bank_r <= walk_ptr_nxt[DESC_BANK_W-1:0];
+        for (int b = 0; b < DESC_BANKS; b++) begin
+          walk_bypass_r[b] <= desc_we[b] && (DESC_BANK_W'(unsigned'(b)) == walk_ptr_nxt[DESC_BANK_W-1:0]) &&
+                              (desc_waddr[b] == walk_ptr_nxt[DESC_PTR_W-1:DESC_BANK_W]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      walk_bypass_data_r <= '{
+          ro: desc_wdata[walk_ptr_nxt[DESC_BANK_W-1:0]].ro,
+          posted_tag: desc_wdata[walk_ptr_nxt[DESC_BANK_W-1:0]].posted_tag
+      };
+    end
+
+    assign walk_entry = walk_bypass_r[walk_bank_r] ? walk_bypass_data_r :
+                        walk_entry_t'(walk_rdata[walk_bank_r]);
+    assign walk_gap = i_posted_left - walk_entry.posted_tag;
+    assign walk_met = (met_count_r < desc_count_r) &&
+                      ((RO_EXEMPT && walk_entry.ro) || !walk_gap[POST_TAG_W-1]);
+  end else begin : g_no_walk
+    assign walk_met = 1'b0;
+  end
 
   always_comb begin
     if (!ORDERED) begin
@@ -171,7 +349,7 @@ module ins_tx_queue
       stale_r      <= '0;
     end else begin
       ring_wr_r    <= ring_wr_r + RING_PTR_W'(ring_pushes);
-      ring_rd_r    <= ring_rd_r + RING_PTR_W'(i_addr_pop);
+      ring_rd_r    <= ring_rd_nxt;
       ring_count_r <= ring_count_r + RING_CNT_W'(ring_pushes) - RING_CNT_W'(i_addr_pop);
       desc_wr_r    <= desc_wr_r + DESC_PTR_W'(desc_pushes);
       desc_rd_r    <= desc_rd_r + DESC_PTR_W'(i_desc_pops);

@@ -64,10 +64,15 @@ module ins_tx_queues
     end
     for (int l = 0; l < LANES; l++) begin
       lane_queue[l] = QUEUE_W'(i_ret[l].meta.vc * NUM_CLASSES + i_ret[l].meta.cls);
-      if (i_ret[l].valid && i_ret[l].first) begin
-        carry_nxt[lane_queue[l]] = '{posted_tag: i_ret[l].posted_tag, info: i_ret[l].info};
+      lane_carry[l] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (lane_queue[l] == QUEUE_W'(unsigned'(q))) begin
+          if (i_ret[l].valid && i_ret[l].first) begin
+            carry_nxt[q] = '{posted_tag: i_ret[l].posted_tag, info: i_ret[l].info};
+          end
+          lane_carry[l] = carry_nxt[q];
+        end
       end
-      lane_carry[l] = carry_nxt[lane_queue[l]];
     end
   end
 

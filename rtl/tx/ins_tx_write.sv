@@ -314,9 +314,11 @@ module ins_tx_write
     open_nxt = open_r;
     for (int l = 0; l < LANES; l++) begin
       lane_in_order[l] = 1'b1;
-      if (accept[l]) begin
-        lane_in_order[l]     = (i_cell[l].first == !open_nxt[lane_queue[l]]);
-        open_nxt[lane_queue[l]] = !i_cell[l].last;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) begin
+          lane_in_order[l] = (i_cell[l].first == !open_nxt[q]);
+          open_nxt[q]      = !i_cell[l].last;
+        end
       end
     end
   end

@@ -2,6 +2,7 @@ rtl/ins_pkg.sv
 rtl/common/ins_fifo.sv
 rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
+rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf_wait.sv
 rtl/tx/ins_tx_pkg.sv
 rtl/tx/ins_tx_write.sv
