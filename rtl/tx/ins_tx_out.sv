@@ -3,7 +3,7 @@ module ins_tx_out
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-    parameter int  WINDOW    = 32,
+    parameter int  WINDOW    = 16,
     parameter int  UR_DEPTH  = 4,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
@@ -78,8 +78,13 @@ module ins_tx_out
   logic     [  WIN_CNT_W-1:0]               win_count_r;
   logic     [  WIN_CNT_W-1:0]               win_free;
 
-  // Reads in flight
+  // Reads chosen, requested and in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
+  logic     [      LANES-1:0]               rd_found;
+  logic     [      LANES-1:0]               req_valid_r;
+  logic     [  WIN_PTR_W-1:0]               req_slot_r     [   LANES];
+  logic     [ TXQ_ADDR_W-1:0]               req_addr_r     [   LANES];
+  logic     [     WINDOW-1:0]               slot_req_r;
   logic     [     WINDOW-1:0]               slot_need;
   logic     [     WINDOW-1:0]               slot_late;
   logic     [    GROUP_W-1:0]               slot_group     [  WINDOW];
@@ -182,13 +187,16 @@ module ins_tx_out
     for (int j = 0; j < WINDOW; j++) begin
       logic [WIN_PTR_W-1:0] age;
       age = WIN_PTR_W'(unsigned'(j)) - win_head_r;
-      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j];
+      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j] &&
+                     !slot_req_r[j];
       slot_late[j] = WIN_PTR_W'(unsigned'(j)) >= win_head_r;
       slot_group[j] = slot_r[j].addr[TXQ_ADDR_W-1-:GROUP_W];
     end
   end
 
-  // Give reader l banks 2l and 2l+1 and its oldest cell there. Readers never meet on a bank.
+  // Choose for reader l the oldest cell in banks 2l and 2l+1, so readers never meet on a
+  // bank. The choice is registered before it goes to the cell store, to keep the window
+  // search and the store's bank arbitration in separate cycles.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic found_late;
@@ -209,11 +217,37 @@ module ins_tx_out
           end
         end
       end
-      o_rd_valid[l] = found_any;
-      rd_slot[l]    = found_late ? late_idx : any_idx;
-      o_rd_addr[l]  = slot_r[rd_slot[l]].addr;
+      rd_found[l] = found_any;
+      rd_slot[l]  = found_late ? late_idx : any_idx;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= '0;
+      slot_req_r  <= '0;
+    end else begin
+      logic [WINDOW-1:0] requested;
+      requested = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (rd_found[l]) begin
+          requested[rd_slot[l]] = 1'b1;
+        end
+      end
+      req_valid_r <= rd_found;
+      slot_req_r  <= requested;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      req_slot_r[l] <= rd_slot[l];
+      req_addr_r[l] <= slot_r[rd_slot[l]].addr;
+    end
+  end
+
+  assign o_rd_valid = req_valid_r;
+  assign o_rd_addr  = req_addr_r;
 
   // Return read cells to their bank
   for (genvar l = 0; l < LANES; l++) begin : g_free
@@ -225,7 +259,7 @@ module ins_tx_out
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (i_rd_grant[l]) begin
-        rd_slot_r[l] <= rd_slot[l];
+        rd_slot_r[l] <= req_slot_r[l];
       end
     end
   end
@@ -316,7 +350,7 @@ module ins_tx_out
     end else begin
       for (int l = 0; l < LANES; l++) begin
         if (i_rd_grant[l] && o_rd_valid[l]) begin
-          slot_pending_r[rd_slot[l]] <= 1'b1;
+          slot_pending_r[req_slot_r[l]] <= 1'b1;
         end
         if (i_rd_data_valid[l]) begin
           slot_pending_r[rd_slot_r[l]] <= 1'b0;

@@ -20,7 +20,7 @@ package ins_tx_pkg;
   localparam int CAP_P = 128;
   localparam int CAP_NP = 64;
   localparam int CAP_CPL = 64;
-  localparam int TXQ_DESC_DEPTH = 32;
+  localparam int TXQ_DESC_DEPTH = 16;
   localparam int TXQ_DESC_CNT_W = $clog2(TXQ_DESC_DEPTH + 1);
 
   // INTx message codes
