@@ -8,49 +8,85 @@ controller. It also sends the TLPs that the switch itself generates, collapses
 INTx messages on the upstream port, and discards everything queued for a link
 that goes down. There is one instance per port.
 
-The unit is split into three modules in ``rtl/tx``: ``ins_tx`` (arrival,
-queues, credits and the pick), ``ins_tx_queue`` (one class queue) and
-``ins_tx_out`` (read window, packing, output register and UR entries).
-``ins_tx_pkg`` holds their shared types. The file list must name
-``ins_tx_pkg.sv`` before the other three.
+The unit is split into modules in ``rtl/tx``, one per file:
+
+================== ==========================================================
+Module             Contents
+================== ==========================================================
+``ins_tx``         Link state, settings, the cell store and the statistics
+``ins_tx_write``   Cell ready, write skid, posted tags, room and depth
+``ins_tx_queues``  The six class queues, header facts and posted counts
+``ins_tx_queue``   One class queue: address ring, descriptors, ordering walk
+``ins_tx_sched``   Local TLPs, credit gate, INTx collapse and the pick
+``ins_tx_out``     Read window, packing, output register and UR entries
+``ins_tx_pkg``     Shared types, listed before the modules
+================== ==========================================================
 
 Output queue
 ------------
 
-Cells are stored in an ``ins_cellbuf`` of eight banks of 64 cells, 512 cells
-in all. The cell buffer needs 198 of them held free at all times for its bank
-placement (its margin for 8 banks of 64 and four writes), which leaves 314.
-These are split into six queues, one per VC and class, and every queue owns a
-fixed share:
+Cells are stored in the shared ``ins_cellbuf_wait``, eight single-port banks
+of 64 cells, 512 cells in all. Its writes wait for a bank instead of relying
+on a placement margin. Reads go first, except on a bank that a write has
+waited two cycles for. Every one of the 512 cells can therefore be used.
 
-========== ============= ====================== ===========
-Class      Share (cells) Address ring (entries) Descriptors
-========== ============= ====================== ===========
-Posted     80            128                    32
-Non-posted 24            32                     32
-Completion 52            64                     32
-========== ============= ====================== ===========
+The cells are split into six queues, one per VC and class, each with a cap:
 
-The shares of both VCs add up to 312 cells. A queue never takes cells from
-another, so a class or a VC that has no link credits cannot block the others.
-The shares are fixed because the reorder buffer counts the cells it has
-released but not yet delivered for each queue separately. A shared pool could
-therefore be promised to two queues at once.
+========== ========== ====================== ===========
+Class      Cap (cells) Address ring (entries) Descriptors
+========== ========== ====================== ===========
+Posted     128        128                    16
+Non-posted 64         64                     16
+Completion 64         64                     16
+========== ========== ====================== ===========
 
-``o_room[vc][cls]`` is the share less the cells the queue holds. It is never
-more than the free descriptors less one, less the TLPs whose last cell is
-still in the input register. It is computed from registers that
-include every cell received up to the previous cycle. The reorder buffer must
-never send a queue more cells than the room it saw less the cells it has sent
-since. A cell is counted from the cycle it arrives until the cycle its data is
-read out of the buffer.
+The caps of both VCs add up to the 512 cells of the store, so a queue never
+takes cells that another needs, and a class or VC without link credits cannot
+block the others. The caps are fixed because the reorder buffer counts the
+cells it has released but not yet delivered for each queue separately. A
+shared pool could therefore be promised to two queues at once.
 
-Arriving cells are registered and written to the buffer in the next cycle.
-Each queue keeps the addresses of its cells in arrival order in a ring, and
-one descriptor per TLP, pushed in the cycle the TLP's last cell is written. The
-descriptor holds the source port, the RO bit, the cell and dword counts, the
-data credits taken from the header, the posted count described under
-ordering, and the INTx fields.
+``o_room[vc][cls]`` is the cap less the cells that the queue holds, and never
+more than the free descriptors, counted from the first cell of each TLP. A
+cell counts from the cycle it is taken on ``i_cell``, including the time it
+waits in the write skid, until the cycle its data is read out of the store.
+The reorder buffer must never send a queue more cells than the room it saw
+less the cells it has sent since.
+
+Taking cells
+------------
+
+``o_cell_ready`` comes from a register. In a cycle in which it is high, every
+valid cell on ``i_cell`` is taken. In a cycle in which it is low, none is
+taken and the reorder buffer offers them again. It is high whenever the write
+skid has room for four cells. The unit relies on the reorder buffer for these
+rules:
+
+* The cells of one TLP come in order.
+* The first cells of TLPs come in release order, lower lane first within a
+  cycle.
+* The cells of the TLPs of one queue are not interleaved. TLPs of different
+  queues may interleave.
+
+Taken cells enter an eight-entry skid. Entry i is always offered on write port
+i mod 4 of the store, and the four oldest entries are offered in every cycle.
+A write that waits stays on its port with the same data until the store takes
+it. Entries leave the skid in arrival order, only once they and every older
+entry have been written. Each leaving cell is registered with its store
+address, and in the next cycle it is appended to its queue's address ring.
+The last cell of a TLP pushes the TLP's descriptor.
+
+A TLP therefore reaches its queue, and can be picked, only when all its cells
+are written, and TLPs reach the queues in release order whatever write waits.
+A completion released after a posted TLP can never be queued ahead of it,
+even if the posted TLP's last cell waits for a bank longer than the whole
+completion.
+
+Each queue keeps the addresses of its cells in a ring and one descriptor per
+TLP. Both sit in RAM wrappers, four banks by position so that four cells or
+four TLPs can be appended and four read in a cycle. The descriptor holds the
+source port, the RO bit, the cell and dword counts, the data credits taken
+from the header, the posted tag described under ordering, and the INTx fields.
 
 Picking TLPs
 ------------
@@ -79,20 +115,25 @@ INTx message on the upstream port. This gives two TLPs a cycle for small TLPs.
 Ordering between classes
 ------------------------
 
-Within a queue TLPs leave in arrival order. Between the classes of one VC,
-every NP and CPL TLP waits for the posted TLPs of its VC that arrived before it.
-Each NP and CPL descriptor records the number of posted TLPs of its VC that
-had arrived before it, counted in lane order within a cycle. A posted TLP has
-left when it is picked, whether it is sent, dropped by INTx collapse or
-discarded. A completion with RO set is exempt. Posted TLPs never wait.
+Within a queue TLPs leave in release order. Between the classes of one VC,
+every NP and CPL TLP waits for the posted TLPs of its VC released before it.
+The unit counts, per VC, the posted TLPs whose first cell it has taken. When
+the first cell of an NP or CPL TLP is taken, the count at that moment,
+including posted first cells on lower lanes of the same cycle, becomes the
+TLP's posted tag. A posted TLP has left when it is picked, whether it is sent,
+dropped by INTx collapse or discarded. The TLP may leave once the posted TLPs
+of its VC that have left reach its tag. A completion with RO set is exempt.
+Posted TLPs never wait.
 
 The comparison cannot alias, however long NP or CPL credits stay at zero. In
 each NP and CPL queue a walk pointer moves over the descriptors in order, one
 a cycle, and marks every descriptor whose earlier posted TLPs have all left.
-A marked descriptor stays marked. The posted count of a descriptor is never
-more than 32 ahead of the count of posted TLPs left when it arrives, and the
-walk reaches it within 32 cycles of its earlier neighbours being marked, so
-the 10-bit difference stays far below its sign bit.
+A marked descriptor stays marked. When a descriptor is queued, its tag is at
+most the 16 posted descriptors of its queue plus the 8 skid cells ahead of the
+posted TLPs that have left, and the walk reaches it within 16 cycles of its
+earlier neighbours being marked, so the 10-bit difference stays far below its
+sign bit. The walk reads a copy of the tags and RO bits, kept in its own RAM
+wrappers so that it never competes with the head reads.
 
 Credit gate
 -----------
@@ -134,12 +175,14 @@ them. On every other port INTx messages leave unchanged.
 Output stage
 ------------
 
-The output stage holds a window of 32 cell places in leaving order. Each
+The output stage holds a window of 16 cell places in leaving order. Each
 cycle it takes up to four cells of the current pick. Reader l of the cell
-buffer serves banks 2l and 2l+1, and asks each cycle for the oldest cell in
-the window that still needs a read from those banks, so two readers never meet
-on a bank. A read that loses its bank to a write is presented again in a later
-cycle. A cell is freed in the buffer when its data returns.
+store serves banks 2l and 2l+1. In each cycle it chooses the oldest cell in
+the window that still needs a read from those banks, and presents that
+request to the store in the next cycle, so two readers never meet on a bank
+and the window search is timed apart from the store. A read that loses its
+bank to a waiting write is chosen again. A cell is freed in the store when its
+data returns.
 
 Beats are formed from the oldest cells. A segment carries up to two cells of
 one TLP, and a TLP starts only at a segment. A beat is sent when its first
@@ -153,15 +196,16 @@ ending TLP. The beat sits in an output register and is held until
 Link down
 ---------
 
-When ``i_link_up`` falls, every TLP then in a queue, in the output stage or in
-the output register is discarded, and so is every TLP whose last cell arrives
-while the link is down. Room is still reported, so the reorder buffer keeps
-draining. A TLP that had already started on the link is cut there. Every
-discarded non-posted request is queued for ``o_ur`` with its source port and
-its first cell, so that ``ins_cfg`` completes it with UR. When the four-entry
-UR queue is full, discarding stops until it drains. Local TLPs offered while
-the link is down are accepted and dropped. Every discarded TLP counts as one
-drop in ``o_stat``, except INTx messages dropped by collapse.
+When ``i_link_up`` falls, every TLP then in the skid, in a queue, in the
+output stage or in the output register is discarded, and so is every TLP
+whose last cell is taken while the link is down. Cells are still taken and
+room is still reported, so the reorder buffer keeps draining. A TLP that had
+already started on the link is cut there. Every discarded non-posted request
+is queued for ``o_ur`` with its source port and its first cell, so that
+``ins_cfg`` completes it with UR. When the four-entry UR queue is full,
+discarding stops until it drains. Local TLPs offered while the link is down
+are accepted and dropped. Every discarded TLP counts as one drop in
+``o_stat``, except INTx messages dropped by collapse.
 
 TLPs that arrive after the link comes back up are sent with the new credits,
 even while older TLPs are still being discarded.
@@ -169,11 +213,11 @@ even while older TLPs are still being discarded.
 Depth and statistics
 --------------------
 
-``o_depth[vc]`` is the number of cells that the VC's three queues hold.
-``o_stat`` is registered and counts the previous cycle: ``tlps`` is the
-number of TLP starts in the beat accepted, ``dwords`` the dwords it carried,
-and ``drops`` the discarded TLPs. Drops beyond three in a cycle are carried
-into later cycles.
+``o_depth[vc]`` is the number of cells that the VC's three queues hold,
+skid included. ``o_stat`` is registered and counts the previous cycle:
+``tlps`` is the number of TLP starts in the beat accepted, ``dwords`` the
+dwords it carried, and ``drops`` the discarded TLPs. Drops beyond three in a
+cycle are carried into later cycles.
 
 Ports
 -----
@@ -183,7 +227,8 @@ Port                    Dir   Description
 ======================= ===== ===================================================
 ``i_port_id``           in    This port's number
 ``i_cfg``               in    Upstream port, TC0 mapping and VC weights are read
-``i_cell[4]``           in    Cells from the reorder buffer, no backpressure
+``i_cell[4]``           in    Cells from the reorder buffer
+``o_cell_ready``        out   All valid cells on ``i_cell`` are taken this cycle
 ``o_room[vc][cls]``     out   Cells each queue can still take
 ``i_local_cfg``         in    One-cell TLP from ``ins_cfg``, valid/ready
 ``i_local_cong``        in    One-cell TLP from ``ins_cong``, valid/ready
@@ -201,11 +246,12 @@ Port                    Dir   Description
 Timing
 ------
 
-An idle unit puts the first beat of a TLP on ``o_tx_*`` six cycles after its
-first cell arrives. The input register, the buffer write and the pick take
-three cycles, and the window and the read two more. Cells returning from the
-buffer are packed in the cycle they arrive, so the output register adds one. The settings are registered, so a change of
-``i_cfg`` takes effect one cycle later.
+A cell taken in cycle t is offered to the store in t+1, leaves the skid in the
+cycle it is written and reaches its queue two cycles later. The pick, the
+read choice, the read request and the read take a cycle each, and cells
+returning from the store are packed in the cycle they arrive, so the output
+register adds one. The settings are registered, so a change of ``i_cfg``
+takes effect one cycle later.
 
 Assertions
 ----------
@@ -213,12 +259,19 @@ Assertions
 ==================== =================================================
 Label                Property
 ==================== =================================================
-a_share_kept         No queue holds more cells than its share
-a_space_held         All queues together hold at most 314 cells
+a_skid_no_overflow   The write skid never holds more than eight cells
+a_retire_written     Only skid entries that are held leave it
+a_taken_offered      The store takes only offered writes
+a_queue_contiguous   A queue's cells come one TLP after another
+a_cell_ready_offer   Cell ready is high while the skid has room for four
+a_cap_kept           No queue holds more cells than its cap
+a_tlps_kept          No queue has more TLPs than descriptors
+a_total_in_queue     All queues together hold at most 512 cells
 a_pair_from_queue    A pair is only picked from a queue
+a_pop_head           Only a marked or discarded head leaves a queue
 a_ur_stable          ``o_ur`` holds its entry until taken
 a_local_cfg_stable   A local TLP is held until taken
-a_window_no_overflow The read window never takes more than 32 cells
+a_window_no_overflow The read window never takes more than 16 cells
 a_pop_fetched        Only read cells are packed
 a_ur_no_overflow     The UR queue is never pushed when full
 a_tx_hold            A beat not taken stays on ``o_tx_data``
@@ -236,64 +289,73 @@ Verification
 The unit test is in ``dv/units/tx``. Its harness ``tb_tx`` flattens the ports.
 A Python model stands in for the reorder buffer: it releases each TLP only
 after the posted TLPs of its VC pushed before it, and only into the room
-reported. The checker rebuilds every TLP from the beats and checks that it is
+reported. While ``o_cell_ready`` is low it offers a one-cell TLP that is not
+in the model, so a cell taken then would leave as an unknown TLP. The harness
+can hold any new write back from the store for a cycle, as a busy bank would,
+by forcing the store's write valid low from the testbench; a write the store
+has already seen stays offered.
+
+The checker rebuilds every TLP from the beats and checks that it is
 unaltered, leaves once, keeps its queue order, leaves after the posted TLPs
-that arrived before it (unless it is a completion with RO), and never overruns
-a credit limit. INTx messages are checked against a model of the wires and the
-collapse in queue order. After a link fall it checks that every TLP not sent
-was discarded, that the UR entries are exactly the discarded requests, and
-that the drop count matches.
+that were released before it (unless it is a completion with RO), and never
+overruns a credit limit. INTx messages are checked against a model of the
+wires and the collapse in queue order. After a link fall it checks that every
+TLP not sent was discarded, that the UR entries are exactly the discarded
+requests, and that the drop count matches.
 
-``make test`` runs every test on the simulator and on Verilator at seed 1, and
-all pass on both.
+============================== ============================================================
+Test                           What it covers
+============================== ============================================================
+``mixed_traffic``              Random classes, VCs and sizes, slow credits, 40%
+                               backpressure, a reset in mid-traffic and traffic in the
+                               first cycle after it
+``packing_two_per_beat``       One-cell TLPs behind backpressure, two starts to a beat
+``credit_throttle_per_type``   Without NP header credits only reads stop. A posted data
+                               limit lets exactly five 16-dword writes through
+``infinite_credits``           Zero limits with infinite flags, then one finite type
+``write_burst_then_read``      Sixteen 256-byte writes, a read and a completion, with
+                               posted credits returned one at a time
+``np_starved_posted_flood``    NP credits at zero while 4,200 posted TLPs pass, then every
+                               read leaves
+``ro_completion_passes``       A completion with RO passes writes stuck on credits, one
+                               without RO does not
+``intx_collapse_upstream``     Two ports on one upstream pin, one behind a write burst, and
+                               300 random messages and writes
+``intx_passes_downstream``     INTx messages leave unchanged on another port
+``local_priority``             Local TLPs pass a queued backlog, and wait for credits
+``vc_weights``                 Weights 3 and 1 give VC0 75% of the TLPs
+``link_down_and_up``           A fall with full queues, arrivals and a local TLP while
+                               down, UR backpressure, a rise with new credits, and a one-
+                               cycle flap
+``throughput``                 Rates below
+``bank_waits_keep_release_order`` 9-cell posted writes and 1-cell completions of one
+                               domain, with 40% of new writes held back per lane and bursts
+                               of 2 to 7 cycles with every lane held, so that
+                               ``o_cell_ready`` goes low often
+``bank_waits_mixed_traffic``   Random traffic on both VCs with writes held back, slow
+                               credits and backpressure
+============================== ============================================================
 
-============================ ============================================================
-Test                         What it covers
-============================ ============================================================
-``mixed_traffic``            Random classes, VCs and sizes, slow credits, 40%
-                             backpressure, a reset in mid-traffic and traffic in the
-                             first cycle after it
-``packing_two_per_beat``     One-cell TLPs behind backpressure, 99 of 101 beats carry two
-``credit_throttle_per_type`` Without NP header credits only reads stop. A posted data
-                             limit lets exactly five 16-dword writes through
-``infinite_credits``         Zero limits with infinite flags, then one finite type
-``write_burst_then_read``    Sixteen 256-byte writes, a read and a completion, with
-                             posted credits returned one at a time
-``np_starved_posted_flood``  NP credits at zero while 4,200 posted TLPs pass, then every
-                             read leaves
-``ro_completion_passes``     A completion with RO passes writes stuck on credits, one
-                             without RO does not
-``intx_collapse_upstream``   Two ports on one upstream pin, one behind a write burst, and
-                             300 random messages and writes
-``intx_passes_downstream``   INTx messages leave unchanged on another port
-``local_priority``           Local TLPs pass a queued backlog, and wait for credits
-``vc_weights``               Weights 3 and 1 give VC0 75% of the TLPs
-``link_down_and_up``         A fall with full queues, arrivals and a local TLP while
-                             down, UR backpressure, a rise with new credits, and a one-
-                             cycle flap
-``throughput``               Rates below
-============================ ============================================================
-
-Rates measured by ``throughput`` with ``make test``, open credits and no
-backpressure:
+Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
+open credits and no backpressure:
 
 ============================ ================== =========================
 Traffic                      Measured           Needed
 ============================ ================== =========================
-256-byte writes              0.290 TLPs a cycle 0.281 (line rate)
+256-byte writes              0.325 TLPs a cycle 0.281 (line rate)
 One-cell reads, both VCs     2.0 TLPs a cycle   2 TLPs a cycle
 ============================ ================== =========================
 
 Limitations
 -----------
 
-* The first beat leaves six cycles after the first cell arrives, two more
-  than the four cycles the latency budget gives this unit.
-* 256-byte writes leave at 0.290 TLPs a cycle, 3% above line rate. Reads lose
-  their bank to writes often enough that this margin is thin.
+* The first beat leaves more cycles after the first cell arrives than the
+  four cycles the latency budget gives this unit.
 * Only two TLPs of the same queue go in one cycle. Two one-cell TLPs of
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The shares are fixed at design time, so a VC that carries no traffic keeps
-  its share unused.
+* The caps are fixed at design time, so a VC that carries no traffic keeps
+  its cells unused.
+* The address rings, descriptor lists and tag copies are below the size at
+  which the RAM wrapper uses a macro, so they are built from flops.

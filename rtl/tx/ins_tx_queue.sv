@@ -83,6 +83,11 @@ module ins_tx_queue
   tx_desc_t                    desc_out       [DESC_BANKS];
   logic     [  DESC_PTR_W-1:0] desc_rd_nxt;
   logic     [  DESC_PTR_W-1:0] walk_ptr_nxt;
+  logic                        walk_jump;
+  // A posted queue has no walk
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        walk_fresh_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [DESC_PTR_W-1:0] desc_wr_r;
   logic     [DESC_PTR_W-1:0] desc_rd_r;
   logic     [DESC_CNT_W-1:0] desc_count_r;
@@ -174,14 +179,15 @@ module ins_tx_queue
     end
   end
 
-  // Read the four positions that head the list next cycle
+  // Read the four positions from the head on. At most two leave in a cycle, so the next
+  // head and the TLP behind it are among them, and the read waits for no pick.
   assign desc_rd_nxt = desc_rd_r + DESC_PTR_W'(i_desc_pops);
 
   always_comb begin
     for (int b = 0; b < DESC_BANKS; b++) begin
       logic [DESC_BANK_W-1:0] offset;
-      offset        = DESC_BANK_W'(unsigned'(b)) - desc_rd_nxt[DESC_BANK_W-1:0];
-      desc_raddr[b] = DESC_INDEX_W'((desc_rd_nxt + DESC_PTR_W'(offset)) >> DESC_BANK_W);
+      offset        = DESC_BANK_W'(unsigned'(b)) - desc_rd_r[DESC_BANK_W-1:0];
+      desc_raddr[b] = DESC_INDEX_W'((desc_rd_r + DESC_PTR_W'(offset)) >> DESC_BANK_W);
     end
   end
 
@@ -237,8 +243,10 @@ module ins_tx_queue
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
   // Keep the walk position as a register, equal to the head plus the marked count
+  assign walk_jump = DESC_CNT_W'(i_desc_pops) > met_count_r;
+
   always_comb begin
-    if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
+    if (walk_jump) begin
       walk_ptr_nxt = desc_rd_nxt;
     end else begin
       walk_ptr_nxt = walk_ptr + DESC_PTR_W'(walk_met);
@@ -247,31 +255,38 @@ module ins_tx_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_ptr <= '0;
+      walk_ptr     <= '0;
+      walk_fresh_r <= 1'b0;
     end else begin
-      walk_ptr <= walk_ptr_nxt;
+      walk_ptr     <= walk_ptr_nxt;
+      walk_fresh_r <= !walk_jump;
     end
   end
 
-  // Keep a copy of the tags for the walk, which reads apart from the head
+  // Keep a copy of the tags for the walk, read from the walk position on. The walk moves
+  // one place a cycle, so the next position is among them. After a jump past discarded
+  // heads the walk waits a cycle for its read.
   if (ORDERED) begin : g_walk
-    logic        [  DESC_BANKS-1:0] walk_bypass_r;
-    walk_entry_t                    walk_bypass_data_r;
-    logic        [ DESC_BANK_W-1:0] walk_bank_r;
+    logic        [   DESC_BANKS-1:0] walk_bypass_r;
+    walk_entry_t                     walk_bypass_data_r[DESC_BANKS];
+    logic        [DESC_INDEX_W-1:0] walk_raddr[DESC_BANKS];
     logic        [$bits(walk_entry_t)-1:0] walk_rdata[DESC_BANKS];
-    walk_entry_t                    walk_entry;
-    logic        [  POST_TAG_W-1:0] walk_gap;
+    walk_entry_t                     walk_entry;
+    logic        [   POST_TAG_W-1:0] walk_gap;
 
     for (genvar b = 0; b < DESC_BANKS; b++) begin : g_bank
-      walk_entry_t wdata;
+      walk_entry_t          wdata;
+      logic [DESC_BANK_W-1:0] offset;
       assign wdata = '{ro: desc_wdata[b].ro, posted_tag: desc_wdata[b].posted_tag};
+      assign offset = DESC_BANK_W'(unsigned'(b)) - walk_ptr[DESC_BANK_W-1:0];
+      assign walk_raddr[b] = DESC_INDEX_W'((walk_ptr + DESC_PTR_W'(offset)) >> DESC_BANK_W);
       ins_ram_2p #(
           .DEPTH(DESC_BANK_DEPTH),
           .WIDTH($bits(walk_entry_t))
       ) u_walk (
           .i_clk  (i_clk),
-          .i_re   (walk_ptr_nxt[DESC_BANK_W-1:0] == DESC_BANK_W'(unsigned'(b))),
-          .i_raddr(walk_ptr_nxt[DESC_PTR_W-1:DESC_BANK_W]),
+          .i_re   (1'b1),
+          .i_raddr(walk_raddr[b]),
           .o_rdata(walk_rdata[b]),
           .i_we   (desc_we[b]),
           .i_waddr(desc_waddr[b]),
@@ -282,27 +297,27 @@ module ins_tx_queue
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         walk_bypass_r <= '0;
-        walk_bank_r   <= '0;
       end else begin
-        walk_bank_r <= walk_ptr_nxt[DESC_BANK_W-1:0];
         for (int b = 0; b < DESC_BANKS; b++) begin
-          walk_bypass_r[b] <= desc_we[b] && (DESC_BANK_W'(unsigned'(b)) == walk_ptr_nxt[DESC_BANK_W-1:0]) &&
-                              (desc_waddr[b] == walk_ptr_nxt[DESC_PTR_W-1:DESC_BANK_W]);
+          walk_bypass_r[b] <= desc_we[b] && (desc_waddr[b] == walk_raddr[b]);
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      walk_bypass_data_r <= '{
-          ro: desc_wdata[walk_ptr_nxt[DESC_BANK_W-1:0]].ro,
-          posted_tag: desc_wdata[walk_ptr_nxt[DESC_BANK_W-1:0]].posted_tag
-      };
+      for (int b = 0; b < DESC_BANKS; b++) begin
+        walk_bypass_data_r[b] <= '{ro: desc_wdata[b].ro, posted_tag: desc_wdata[b].posted_tag};
+      end
     end
 
-    assign walk_entry = walk_bypass_r[walk_bank_r] ? walk_bypass_data_r :
-                        walk_entry_t'(walk_rdata[walk_bank_r]);
+    always_comb begin
+      logic [DESC_BANK_W-1:0] bank;
+      bank       = walk_ptr[DESC_BANK_W-1:0];
+      walk_entry = walk_bypass_r[bank] ? walk_bypass_data_r[bank] : walk_entry_t'(walk_rdata[bank]);
+    end
+
     assign walk_gap = i_posted_left - walk_entry.posted_tag;
-    assign walk_met = (met_count_r < desc_count_r) &&
+    assign walk_met = walk_fresh_r && (met_count_r < desc_count_r) &&
                       ((RO_EXEMPT && walk_entry.ro) || !walk_gap[POST_TAG_W-1]);
   end else begin : g_no_walk
     assign walk_met = 1'b0;
