@@ -81,6 +81,7 @@ module ins_tx_out
   // Reads chosen, requested and in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
   logic     [      LANES-1:0]               rd_found;
+  logic     [ TXQ_ADDR_W-1:0]               rd_addr        [   LANES];
   logic     [      LANES-1:0]               req_valid_r;
   logic     [  WIN_PTR_W-1:0]               req_slot_r     [   LANES];
   logic     [ TXQ_ADDR_W-1:0]               req_addr_r     [   LANES];
@@ -219,6 +220,19 @@ module ins_tx_out
       end
       rd_found[l] = found_any;
       rd_slot[l]  = found_late ? late_idx : any_idx;
+      rd_addr[l]  = slot_r[rd_slot[l]].addr;
+
+      // Take a cell being fetched this cycle when the window has none for this reader
+      if (!found_any) begin
+        for (int c = LANES - 1; c >= 0; c--) begin
+          if ((c < int'(o_fetch_count)) &&
+              (i_fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
+            rd_found[l] = 1'b1;
+            rd_slot[l]  = win_tail_r + WIN_PTR_W'(unsigned'(c));
+            rd_addr[l]  = i_fetch_addr[c];
+          end
+        end
+      end
     end
   end
 
@@ -242,7 +256,7 @@ module ins_tx_out
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       req_slot_r[l] <= rd_slot[l];
-      req_addr_r[l] <= slot_r[rd_slot[l]].addr;
+      req_addr_r[l] <= rd_addr[l];
     end
   end
 

@@ -75,12 +75,13 @@ package ins_tx_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Credit-limit test of the base specification, modulo the field size
+  // Credit-limit test of the base specification, modulo the field size. The limit less
+  // the consumed count is formed first, so it is ready before the TLP's need arrives.
   function automatic logic credit_fits_hdr(input logic [HDR_CRED_W-1:0] limit,
                                            input logic [HDR_CRED_W-1:0] consumed,
                                            input logic [HDR_CRED_W-1:0] need);
     logic [HDR_CRED_W-1:0] diff;
-    diff = limit - (consumed + need);
+    diff = (limit - consumed) - need;
     return diff <= {1'b1, {(HDR_CRED_W - 1) {1'b0}}};
   endfunction
 
@@ -88,7 +89,7 @@ package ins_tx_pkg;
                                             input logic [DATA_CRED_W-1:0] consumed,
                                             input logic [DATA_CRED_W-1:0] need);
     logic [DATA_CRED_W-1:0] diff;
-    diff = limit - (consumed + need);
+    diff = (limit - consumed) - need;
     return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
 

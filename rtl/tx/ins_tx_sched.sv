@@ -75,6 +75,10 @@ module ins_tx_sched
   tx_desc_t                                    pick_second;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        pick_pair_ok;
+  logic         [        DATA_CRED_W-1:0]      pick_need;
+  logic         [        DATA_CRED_W-1:0]      pick_need_pair;
+  logic         [        DATA_CRED_W-1:0]      q_need           [NUM_QUEUES];
+  logic         [        DATA_CRED_W-1:0]      q_need_pair      [NUM_QUEUES];
   logic                                        pick_intx_drop;
   logic                                        pick_intx_change;
   logic         [                    7:0]      intx_code;
@@ -136,6 +140,8 @@ module ins_tx_sched
         q         = QUEUE_W'(v * NUM_CLASSES + c);
         need      = DATA_CRED_W'(i_head[q].data_credits);
         need_pair = need + DATA_CRED_W'(i_second[q].data_credits);
+        q_need[q] = need;
+        q_need_pair[q] = need_pair;
         case (c)
           POSTED: begin
             q_credit_ok[q] = type_fits(
@@ -421,6 +427,8 @@ module ins_tx_sched
     pick_head        = '0;
     pick_second      = '0;
     pick_pair_ok     = 1'b0;
+    pick_need        = '0;
+    pick_need_pair   = '0;
     pick_intx_drop   = 1'b0;
     pick_intx_change = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -428,6 +436,8 @@ module ins_tx_sched
         pick_head        = i_head[q];
         pick_second      = i_second[q];
         pick_pair_ok     = q_pair_ok[q];
+        pick_need        = q_need[q];
+        pick_need_pair   = q_need_pair[q];
         pick_intx_drop   = q_intx_drop[q];
         pick_intx_change = q_intx_change[q];
       end
@@ -537,10 +547,7 @@ module ins_tx_sched
       end else begin
         vc   = pick_queue_vc;
         cls  = pick_queue_cls;
-        need = DATA_CRED_W'(pick_head.data_credits);
-        if (pick_pair) begin
-          need = need + DATA_CRED_W'(pick_second.data_credits);
-        end
+        need = pick_pair ? pick_need_pair : pick_need;
       end
       case (cls)
         CLS_P: begin
