@@ -178,11 +178,12 @@ Output stage
 The output stage holds a window of 16 cell places in leaving order. Each
 cycle it takes up to four cells of the current pick. Reader l of the cell
 store serves banks 2l and 2l+1. In each cycle it chooses the oldest cell in
-the window that still needs a read from those banks, and presents that
-request to the store in the next cycle, so two readers never meet on a bank
-and the window search is timed apart from the store. A read that loses its
-bank to a waiting write is chosen again. A cell is freed in the store when its
-data returns.
+the window that still needs a read from those banks, or, when there is none,
+a cell of those banks that is being fetched into the window in that cycle. It
+presents the request to the store in the next cycle, so two readers never
+meet on a bank and the window search is timed apart from the store. A read
+that loses its bank to a waiting write is chosen again. A cell is freed in the
+store when its data returns.
 
 Beats are formed from the oldest cells. A segment carries up to two cells of
 one TLP, and a TLP starts only at a segment. A beat is sent when its first
@@ -248,9 +249,9 @@ Timing
 
 A cell taken in cycle t is offered to the store in t+1, leaves the skid in the
 cycle it is written and reaches its queue two cycles later. The pick, the
-read choice, the read request and the read take a cycle each, and cells
-returning from the store are packed in the cycle they arrive, so the output
-register adds one. The settings are registered, so a change of ``i_cfg``
+fetch with the read choice, the read request and the read take a cycle each,
+and cells returning from the store are packed in the cycle they arrive, so
+the output register adds one. The settings are registered, so a change of ``i_cfg``
 takes effect one cycle later.
 
 Assertions

@@ -70,6 +70,20 @@ module ins_tx
   logic                                   local_vc;
   logic         [   NUM_VCS-1:0][    3:0] vc_weight_r;
 
+  // Link partner credits, registered
+  logic         [HDR_CRED_W-1:0]          fc_ph_limit_r  [   NUM_VCS];
+  logic         [DATA_CRED_W-1:0]         fc_pd_limit_r  [   NUM_VCS];
+  logic         [HDR_CRED_W-1:0]          fc_nph_limit_r [   NUM_VCS];
+  logic         [DATA_CRED_W-1:0]         fc_npd_limit_r [   NUM_VCS];
+  logic         [HDR_CRED_W-1:0]          fc_cplh_limit_r[   NUM_VCS];
+  logic         [DATA_CRED_W-1:0]         fc_cpld_limit_r[   NUM_VCS];
+  logic         [   NUM_VCS-1:0]          fc_ph_inf_r;
+  logic         [   NUM_VCS-1:0]          fc_pd_inf_r;
+  logic         [   NUM_VCS-1:0]          fc_nph_inf_r;
+  logic         [   NUM_VCS-1:0]          fc_npd_inf_r;
+  logic         [   NUM_VCS-1:0]          fc_cplh_inf_r;
+  logic         [   NUM_VCS-1:0]          fc_cpld_inf_r;
+
   // Write side
   logic         [     LANES-1:0]          wr_valid;
   logic         [    CELL_W-1:0]          wr_data       [     LANES];
@@ -131,6 +145,40 @@ module ins_tx
       upstream    <= (i_cfg.upstream_port == i_port_id);
       local_vc    <= i_cfg.tc_vc[0];
       vc_weight_r <= i_cfg.vc_weight;
+    end
+  end
+
+  // Register the partner's credits. A limit seen a cycle late only holds TLPs back, and at
+  // a rising link the new limits are in place before the link is seen up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_ph_inf_r   <= '0;
+      fc_pd_inf_r   <= '0;
+      fc_nph_inf_r  <= '0;
+      fc_npd_inf_r  <= '0;
+      fc_cplh_inf_r <= '0;
+      fc_cpld_inf_r <= '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        fc_ph_limit_r[v]   <= '0;
+        fc_pd_limit_r[v]   <= '0;
+        fc_nph_limit_r[v]  <= '0;
+        fc_npd_limit_r[v]  <= '0;
+        fc_cplh_limit_r[v] <= '0;
+        fc_cpld_limit_r[v] <= '0;
+      end
+    end else begin
+      fc_ph_inf_r   <= i_fc_ph_inf;
+      fc_pd_inf_r   <= i_fc_pd_inf;
+      fc_nph_inf_r  <= i_fc_nph_inf;
+      fc_npd_inf_r  <= i_fc_npd_inf;
+      fc_cplh_inf_r <= i_fc_cplh_inf;
+      fc_cpld_inf_r <= i_fc_cpld_inf;
+      fc_ph_limit_r   <= i_fc_ph_limit;
+      fc_pd_limit_r   <= i_fc_pd_limit;
+      fc_nph_limit_r  <= i_fc_nph_limit;
+      fc_npd_limit_r  <= i_fc_npd_limit;
+      fc_cplh_limit_r <= i_fc_cplh_limit;
+      fc_cpld_limit_r <= i_fc_cpld_limit;
     end
   end
 
@@ -223,18 +271,18 @@ module ins_tx
       .i_local_cong      (i_local_cong),
       .o_local_cong_ready(o_local_cong_ready),
       .o_local_dropped   (local_dropped),
-      .i_fc_ph_limit     (i_fc_ph_limit),
-      .i_fc_pd_limit     (i_fc_pd_limit),
-      .i_fc_nph_limit    (i_fc_nph_limit),
-      .i_fc_npd_limit    (i_fc_npd_limit),
-      .i_fc_cplh_limit   (i_fc_cplh_limit),
-      .i_fc_cpld_limit   (i_fc_cpld_limit),
-      .i_fc_ph_inf       (i_fc_ph_inf),
-      .i_fc_pd_inf       (i_fc_pd_inf),
-      .i_fc_nph_inf      (i_fc_nph_inf),
-      .i_fc_npd_inf      (i_fc_npd_inf),
-      .i_fc_cplh_inf     (i_fc_cplh_inf),
-      .i_fc_cpld_inf     (i_fc_cpld_inf),
+      .i_fc_ph_limit     (fc_ph_limit_r),
+      .i_fc_pd_limit     (fc_pd_limit_r),
+      .i_fc_nph_limit    (fc_nph_limit_r),
+      .i_fc_npd_limit    (fc_npd_limit_r),
+      .i_fc_cplh_limit   (fc_cplh_limit_r),
+      .i_fc_cpld_limit   (fc_cpld_limit_r),
+      .i_fc_ph_inf       (fc_ph_inf_r),
+      .i_fc_pd_inf       (fc_pd_inf_r),
+      .i_fc_nph_inf      (fc_nph_inf_r),
+      .i_fc_npd_inf      (fc_npd_inf_r),
+      .i_fc_cplh_inf     (fc_cplh_inf_r),
+      .i_fc_cpld_inf     (fc_cpld_inf_r),
       .o_job_valid       (job_valid),
       .o_job             (job),
       .o_job_data        (job_data),
