@@ -72,7 +72,7 @@ module ins_tx_out
   tx_slot_t                                 slot_r         [  WINDOW];
   logic     [     WINDOW-1:0][  CELL_W-1:0] slot_data_r;
   logic     [     WINDOW-1:0]               slot_fetched_r;
-  logic     [     WINDOW-1:0]               slot_pending_r;
+  logic     [     WINDOW-1:0]               slot_arriving;
   logic     [  WIN_PTR_W-1:0]               win_head_r;
   logic     [  WIN_PTR_W-1:0]               win_tail_r;
   logic     [  WIN_CNT_W-1:0]               win_count_r;
@@ -183,12 +183,20 @@ module ins_tx_out
     end
   end
 
-  // Find the places that still need a read
+  // Find the places that still need a read. A granted read returns its data in the next
+  // cycle, so a place is in flight exactly while its data arrives, and the grant itself
+  // reaches only the read slot registers.
   always_comb begin
+    slot_arriving = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (i_rd_data_valid[l]) begin
+        slot_arriving[rd_slot_r[l]] = 1'b1;
+      end
+    end
     for (int j = 0; j < WINDOW; j++) begin
       logic [WIN_PTR_W-1:0] age;
       age = WIN_PTR_W'(unsigned'(j)) - win_head_r;
-      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j] &&
+      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_arriving[j] &&
                      !slot_req_r[j];
       slot_late[j] = WIN_PTR_W'(unsigned'(j)) >= win_head_r;
       slot_group[j] = slot_r[j].addr[TXQ_ADDR_W-1-:GROUP_W];
@@ -360,14 +368,9 @@ module ins_tx_out
       win_tail_r     <= '0;
       win_count_r    <= '0;
       slot_fetched_r <= '0;
-      slot_pending_r <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (i_rd_grant[l] && o_rd_valid[l]) begin
-          slot_pending_r[req_slot_r[l]] <= 1'b1;
-        end
         if (i_rd_data_valid[l]) begin
-          slot_pending_r[rd_slot_r[l]] <= 1'b0;
           slot_fetched_r[rd_slot_r[l]] <= 1'b1;
         end
       end
