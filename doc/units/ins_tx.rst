@@ -343,7 +343,7 @@ open credits and no backpressure:
 ============================ ================== =========================
 Traffic                      Measured           Needed
 ============================ ================== =========================
-256-byte writes              0.383 TLPs a cycle 0.281 (line rate)
+256-byte writes              0.372 TLPs a cycle 0.281 (line rate)
 One-cell reads, both VCs     2.0 TLPs a cycle   2 TLPs a cycle
 ============================ ================== =========================
 

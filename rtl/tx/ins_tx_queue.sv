@@ -323,34 +323,26 @@ module ins_tx_queue
     assign walk_met = 1'b0;
   end
 
+  // Mark everything queued at a link fall, and every stale arrival, for discard. Form the
+  // counts for every number of pops, then choose, so that the pick only drives a mux.
   always_comb begin
-    if (!ORDERED) begin
-      met_count_nxt = '0;
-    end else if (DESC_CNT_W'(i_desc_pops) > met_count_r) begin
-      met_count_nxt = '0;
-    end else begin
-      met_count_nxt = met_count_r - DESC_CNT_W'(i_desc_pops) + DESC_CNT_W'(walk_met);
+    logic [DESC_CNT_W-1:0] met_after[4];
+    logic [DESC_CNT_W-1:0] stale_after[4];
+    logic [DESC_CNT_W-1:0] count_after[4];
+    for (int k = 0; k < 4; k++) begin
+      met_after[k]   = (DESC_CNT_W'(k) > met_count_r) ? '0 :
+                       met_count_r - DESC_CNT_W'(k) + DESC_CNT_W'(walk_met);
+      stale_after[k] = ((DESC_CNT_W'(k) > stale_r) ? '0 : stale_r - DESC_CNT_W'(k)) +
+                       DESC_CNT_W'(stale_pushes);
+      count_after[k] = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(k);
     end
+    met_count_nxt  = ORDERED ? met_after[i_desc_pops] : '0;
+    desc_count_nxt = count_after[i_desc_pops];
+    stale_nxt      = i_link_fall ? desc_count_nxt : stale_after[i_desc_pops];
   end
 
   assign o_head_met = !ORDERED || (met_count_r != '0);
   assign o_second_met = !ORDERED || (met_count_r > DESC_CNT_W'(1'b1));
-
-  // Mark everything queued at a link fall, and every stale arrival, for discard
-  assign desc_count_nxt = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(i_desc_pops);
-
-  always_comb begin
-    stale_nxt = stale_r;
-    if (DESC_CNT_W'(i_desc_pops) > stale_r) begin
-      stale_nxt = '0;
-    end else begin
-      stale_nxt = stale_r - DESC_CNT_W'(i_desc_pops);
-    end
-    stale_nxt = stale_nxt + DESC_CNT_W'(stale_pushes);
-    if (i_link_fall) begin
-      stale_nxt = desc_count_nxt;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
