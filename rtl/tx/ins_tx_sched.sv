@@ -57,7 +57,11 @@ module ins_tx_sched
   localparam int INTX_PINS = 4;
   localparam int SOURCE_W = $clog2(NUM_PORTS);
 
-  // Credits consumed, per VC
+  // Credits consumed, per VC and class
+  logic         [ HDR_CRED_W-1:0]             cc_hdr_r         [NUM_VCS][NUM_CLASSES];
+  logic         [ HDR_CRED_W-1:0]             cc_hdr_nxt       [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             cc_data_r        [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             cc_data_nxt      [NUM_VCS][NUM_CLASSES];
   logic         [         HDR_CRED_W-1:0]      cc_ph_r          [   NUM_VCS];
   logic         [        DATA_CRED_W-1:0]      cc_pd_r          [   NUM_VCS];
   logic         [         HDR_CRED_W-1:0]      cc_nph_r         [   NUM_VCS];
@@ -75,8 +79,6 @@ module ins_tx_sched
   tx_desc_t                                    pick_second;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        pick_pair_ok;
-  logic         [        DATA_CRED_W-1:0]      pick_need;
-  logic         [        DATA_CRED_W-1:0]      pick_need_pair;
   logic         [        DATA_CRED_W-1:0]      q_need           [NUM_QUEUES];
   logic         [        DATA_CRED_W-1:0]      q_need_pair      [NUM_QUEUES];
   logic                                        pick_intx_drop;
@@ -427,8 +429,6 @@ module ins_tx_sched
     pick_head        = '0;
     pick_second      = '0;
     pick_pair_ok     = 1'b0;
-    pick_need        = '0;
-    pick_need_pair   = '0;
     pick_intx_drop   = 1'b0;
     pick_intx_change = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -436,8 +436,6 @@ module ins_tx_sched
         pick_head        = i_head[q];
         pick_second      = i_second[q];
         pick_pair_ok     = q_pair_ok[q];
-        pick_need        = q_need[q];
-        pick_need_pair   = q_need_pair[q];
         pick_intx_drop   = q_intx_drop[q];
         pick_intx_change = q_intx_change[q];
       end
@@ -523,46 +521,60 @@ module ins_tx_sched
     end
   end
 
-  // Charge link credits, and start them again at every rising link
+  // Charge link credits. Every sum is formed ahead of the pick, which then only selects one.
+  always_comb begin
+    tlp_class_e                   local_cls;
+    logic       [DATA_CRED_W-1:0] local_need;
+    local_cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
+    local_need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [QUEUE_W-1:0] q;
+        logic               from_queue;
+        logic               from_local;
+        q          = QUEUE_W'(v * NUM_CLASSES + c);
+        from_queue = pick_charge && !pick_local && (pick_queue == q);
+        from_local = pick_charge && pick_local && (i_local_vc == VC_W'(v)) &&
+                     (local_cls == tlp_class_e'(c));
+        cc_hdr_nxt[v][c]  = cc_hdr_r[v][c];
+        cc_data_nxt[v][c] = cc_data_r[v][c];
+        if (from_queue && pick_pair) begin
+          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(2);
+          cc_data_nxt[v][c] = cc_data_r[v][c] + q_need_pair[q];
+        end else if (from_queue) begin
+          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(1);
+          cc_data_nxt[v][c] = cc_data_r[v][c] + q_need[q];
+        end else if (from_local) begin
+          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(1);
+          cc_data_nxt[v][c] = cc_data_r[v][c] + local_need;
+        end
+      end
+    end
+  end
+
+  // Start the credit counts again at every rising link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_rise) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        cc_ph_r[v]   <= '0;
-        cc_pd_r[v]   <= '0;
-        cc_nph_r[v]  <= '0;
-        cc_npd_r[v]  <= '0;
-        cc_cplh_r[v] <= '0;
-        cc_cpld_r[v] <= '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          cc_hdr_r[v][c]  <= '0;
+          cc_data_r[v][c] <= '0;
+        end
       end
-    end else if (pick_charge) begin
-      logic       [       VC_W-1:0] vc;
-      tlp_class_e                   cls;
-      logic       [DATA_CRED_W-1:0] need;
-      logic       [            1:0] headers;
-      headers = (pick_pair && !pick_local) ? 2'd2 : 2'd1;
-      if (pick_local) begin
-        vc   = i_local_vc;
-        cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
-        need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
-      end else begin
-        vc   = pick_queue_vc;
-        cls  = pick_queue_cls;
-        need = pick_pair ? pick_need_pair : pick_need;
-      end
-      case (cls)
-        CLS_P: begin
-          cc_ph_r[vc] <= cc_ph_r[vc] + HDR_CRED_W'(headers);
-          cc_pd_r[vc] <= cc_pd_r[vc] + need;
-        end
-        CLS_NP: begin
-          cc_nph_r[vc] <= cc_nph_r[vc] + HDR_CRED_W'(headers);
-          cc_npd_r[vc] <= cc_npd_r[vc] + need;
-        end
-        default: begin
-          cc_cplh_r[vc] <= cc_cplh_r[vc] + HDR_CRED_W'(headers);
-          cc_cpld_r[vc] <= cc_cpld_r[vc] + need;
-        end
-      endcase
+    end else begin
+      cc_hdr_r  <= cc_hdr_nxt;
+      cc_data_r <= cc_data_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      cc_ph_r[v]   = cc_hdr_r[v][POSTED];
+      cc_pd_r[v]   = cc_data_r[v][POSTED];
+      cc_nph_r[v]  = cc_hdr_r[v][NON_POSTED];
+      cc_npd_r[v]  = cc_data_r[v][NON_POSTED];
+      cc_cplh_r[v] = cc_hdr_r[v][COMPLETION];
+      cc_cpld_r[v] = cc_data_r[v][COMPLETION];
     end
   end
 
