@@ -3,7 +3,7 @@ module ins_tx_out
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-    parameter int  WINDOW    = 32,
+    parameter int  WINDOW    = 16,
     parameter int  UR_DEPTH  = 4,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
@@ -72,14 +72,20 @@ module ins_tx_out
   tx_slot_t                                 slot_r         [  WINDOW];
   logic     [     WINDOW-1:0][  CELL_W-1:0] slot_data_r;
   logic     [     WINDOW-1:0]               slot_fetched_r;
-  logic     [     WINDOW-1:0]               slot_pending_r;
+  logic     [     WINDOW-1:0]               slot_arriving;
   logic     [  WIN_PTR_W-1:0]               win_head_r;
   logic     [  WIN_PTR_W-1:0]               win_tail_r;
   logic     [  WIN_CNT_W-1:0]               win_count_r;
   logic     [  WIN_CNT_W-1:0]               win_free;
 
-  // Reads in flight
+  // Reads chosen, requested and in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
+  logic     [      LANES-1:0]               rd_found;
+  logic     [ TXQ_ADDR_W-1:0]               rd_addr        [   LANES];
+  logic     [      LANES-1:0]               req_valid_r;
+  logic     [  WIN_PTR_W-1:0]               req_slot_r     [   LANES];
+  logic     [ TXQ_ADDR_W-1:0]               req_addr_r     [   LANES];
+  logic     [     WINDOW-1:0]               slot_req_r;
   logic     [     WINDOW-1:0]               slot_need;
   logic     [     WINDOW-1:0]               slot_late;
   logic     [    GROUP_W-1:0]               slot_group     [  WINDOW];
@@ -177,18 +183,29 @@ module ins_tx_out
     end
   end
 
-  // Find the places that still need a read
+  // Find the places that still need a read. A granted read returns its data in the next
+  // cycle, so a place is in flight exactly while its data arrives, and the grant itself
+  // reaches only the read slot registers.
   always_comb begin
+    slot_arriving = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (i_rd_data_valid[l]) begin
+        slot_arriving[rd_slot_r[l]] = 1'b1;
+      end
+    end
     for (int j = 0; j < WINDOW; j++) begin
       logic [WIN_PTR_W-1:0] age;
       age = WIN_PTR_W'(unsigned'(j)) - win_head_r;
-      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_pending_r[j];
+      slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_arriving[j] &&
+                     !slot_req_r[j];
       slot_late[j] = WIN_PTR_W'(unsigned'(j)) >= win_head_r;
       slot_group[j] = slot_r[j].addr[TXQ_ADDR_W-1-:GROUP_W];
     end
   end
 
-  // Give reader l banks 2l and 2l+1 and its oldest cell there. Readers never meet on a bank.
+  // Choose for reader l the oldest cell in banks 2l and 2l+1, so readers never meet on a
+  // bank. The choice is registered before it goes to the cell store, to keep the window
+  // search and the store's bank arbitration in separate cycles.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic found_late;
@@ -209,11 +226,50 @@ module ins_tx_out
           end
         end
       end
-      o_rd_valid[l] = found_any;
-      rd_slot[l]    = found_late ? late_idx : any_idx;
-      o_rd_addr[l]  = slot_r[rd_slot[l]].addr;
+      rd_found[l] = found_any;
+      rd_slot[l]  = found_late ? late_idx : any_idx;
+      rd_addr[l]  = slot_r[rd_slot[l]].addr;
+
+      // Take a cell being fetched this cycle when the window has none for this reader
+      if (!found_any) begin
+        for (int c = LANES - 1; c >= 0; c--) begin
+          if ((c < int'(o_fetch_count)) &&
+              (i_fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
+            rd_found[l] = 1'b1;
+            rd_slot[l]  = win_tail_r + WIN_PTR_W'(unsigned'(c));
+            rd_addr[l]  = i_fetch_addr[c];
+          end
+        end
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= '0;
+      slot_req_r  <= '0;
+    end else begin
+      logic [WINDOW-1:0] requested;
+      requested = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (rd_found[l]) begin
+          requested[rd_slot[l]] = 1'b1;
+        end
+      end
+      req_valid_r <= rd_found;
+      slot_req_r  <= requested;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      req_slot_r[l] <= rd_slot[l];
+      req_addr_r[l] <= rd_addr[l];
+    end
+  end
+
+  assign o_rd_valid = req_valid_r;
+  assign o_rd_addr  = req_addr_r;
 
   // Return read cells to their bank
   for (genvar l = 0; l < LANES; l++) begin : g_free
@@ -225,7 +281,7 @@ module ins_tx_out
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (i_rd_grant[l]) begin
-        rd_slot_r[l] <= rd_slot[l];
+        rd_slot_r[l] <= req_slot_r[l];
       end
     end
   end
@@ -312,14 +368,9 @@ module ins_tx_out
       win_tail_r     <= '0;
       win_count_r    <= '0;
       slot_fetched_r <= '0;
-      slot_pending_r <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (i_rd_grant[l] && o_rd_valid[l]) begin
-          slot_pending_r[rd_slot[l]] <= 1'b1;
-        end
         if (i_rd_data_valid[l]) begin
-          slot_pending_r[rd_slot_r[l]] <= 1'b0;
           slot_fetched_r[rd_slot_r[l]] <= 1'b1;
         end
       end

@@ -22,7 +22,11 @@ module tb_tx
     input  logic [    CELLS_PER_BEAT*NCELLS_W-1:0] i_cell_ncells,
     input  logic [    CELLS_PER_BEAT*TLP_DW_W-1:0] i_cell_dwords,
     input  logic [      CELLS_PER_BEAT*CELL_W-1:0] i_cell_data,
+    output logic                                   o_cell_ready,
     output logic [NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] o_room,
+
+    // Cell-store writes held back this cycle, as a lost bank would hold them
+    input logic [CELLS_PER_BEAT-1:0] i_write_stall,
 
     // Local TLPs
     input  logic              i_cfg_valid,
@@ -143,7 +147,7 @@ module tb_tx
       .i_port_id         (i_port_id),
       .i_cfg             (cfg),
       .i_cell            (lane_cell),
-      .o_cell_ready      (),
+      .o_cell_ready      (o_cell_ready),
       .o_room            (room),
       .i_local_cfg       (local_cfg),
       .o_local_cfg_ready (o_cfg_ready),
@@ -173,6 +177,33 @@ module tb_tx
       .o_depth           (depth),
       .o_stat            (stat)
   );
+
+  // Hold the chosen writes away from the cell store, so that they wait as for a busy bank.
+  // The offered lanes are rebuilt here from the skid registers, because the write module's
+  // own offer net is the forced net after port collapsing. The force is renewed at every
+  // falling edge, because Verilator evaluates its right-hand side once.
+  logic [CELLS_PER_BEAT-1:0] skid_offer;
+
+  always_comb begin
+    for (int p = 0; p < CELLS_PER_BEAT; p++) begin
+      logic [1:0] offset;
+      logic [2:0] entry;
+      offset        = 2'(p) - u_dut.u_write.head_r[1:0];
+      entry         = u_dut.u_write.head_r + 3'(offset);
+      skid_offer[p] = (4'(offset) < u_dut.u_write.count_r) && !u_dut.u_write.skid_written_r[entry];
+    end
+  end
+
+  // A write the store has seen and not taken must stay offered, so only new offers are held
+  logic [CELLS_PER_BEAT-1:0] store_waiting_r;
+
+  always_ff @(posedge i_clk) begin
+    store_waiting_r <= i_rst_n ? (u_dut.u_store.i_wr_valid & ~u_dut.u_store.o_wr_taken) : '0;
+  end
+
+  always @(negedge i_clk) begin
+    force u_dut.u_store.i_wr_valid = skid_offer & ~(i_write_stall & ~store_waiting_r);
+  end
 
   assign o_tx_eop_dw   = eop_dw;
   assign o_ur_valid    = ur.valid;
