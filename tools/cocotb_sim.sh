@@ -7,8 +7,9 @@
 #   TESTMODULE python module (its folder is put on PYTHONPATH via TEST_DIR)
 # Environment: TEST_DIR (folder of the test module), SEED (default 1),
 #   RANDOM_INIT_MODULE (module started from a random state), BUILD_JOBS (C++ compile
-#   jobs for Verilator, default all cores). Verilator builds are shared under
-#   build/verilator by top and arguments.
+#   jobs for Verilator, default all cores), VERILATOR_EXTRA (more Verilator build options,
+#   such as coverage). Verilator builds are shared under build/verilator by top and
+#   arguments, so each VERILATOR_EXTRA gets a build of its own.
 set -euo pipefail
 
 sim=$1; top=$2; flist=$3; testmod=$4; build=$5; shift 5
@@ -74,7 +75,10 @@ case $sim in
       fi
     ) 9> "$obj.lock"
     cp "$obj/build.log" "$build/build.log"
-    "$obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1 || true
+    # A coverage build writes its counts beside the run's log
+    rm -f "$build/coverage.dat"
+    "$obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build/coverage.dat" > "$build/sim.log" 2>&1 || true
     ;;
   *)
     echo "unknown simulator $sim" >&2
