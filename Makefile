@@ -14,10 +14,10 @@ SIMS        := sim verilator
 comma       := ,
 space       := $(subst ,, )
 
-.PHONY: help lint lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small test perf elab synth model formal mutants clean
+.PHONY: help lint lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small test coverage perf elab synth model formal mutants clean
 
 help:
-	@echo "targets: lint test perf elab synth model formal mutants clean"
+	@echo "targets: lint test coverage perf elab synth model formal mutants clean"
 
 # Lint every shipped build with Verilator and slang; make -j runs the four at once
 lint: lint-verilator-full lint-verilator-small lint-slang-full lint-slang-small
@@ -85,6 +85,32 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_OKS) || true
 	@python3 dv/summary.py $(UNIT_OKS)
+
+# Line and branch coverage over every Verilator run of the tests, built apart with
+# coverage on. COVERAGE_UNITS narrows the runs, and then only their own files count.
+COVERAGE_UNITS  ?= $(UNITS)
+COVERAGE_JOBS   ?= $(shell nproc)
+COVERAGE_TARGET := 90
+COVERAGE_BUILD  := $(BUILD)/coverage
+COVERAGE_OPTS   := --coverage-line
+COVERAGE_OKS     = $(patsubst $(BUILD)/%,$(COVERAGE_BUILD)/%,$(foreach u,$(COVERAGE_UNITS),$($(u)_verilator_OKS)))
+COVERAGE_LISTS   = $(foreach u,$(COVERAGE_UNITS),$(if $($(u)_verilator_OKS),dv/units/$(u)/files.f))
+COVERAGE_SCOPE   = $(if $(filter-out $(COVERAGE_UNITS),$(UNITS)),,$(RTL_F))
+
+coverage:
+	@rm -rf $(COVERAGE_BUILD)
+	@test -n "$(COVERAGE_OKS)" || { echo "coverage: no Verilator run in $(COVERAGE_UNITS)"; exit 1; }
+	@VERILATOR_EXTRA="$(COVERAGE_OPTS)" $(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) \
+	  BUILD=$(COVERAGE_BUILD) $(COVERAGE_OKS) || true
+	@python3 dv/summary.py $(COVERAGE_OKS)
+	@for ok in $(COVERAGE_OKS); do \
+	  test -s $${ok%.ok}/coverage.dat || { echo "coverage: no $${ok%.ok}/coverage.dat"; exit 1; }; \
+	done
+	verilator_coverage --write $(COVERAGE_BUILD)/coverage.dat $(COVERAGE_OKS:.ok=/coverage.dat)
+	verilator_coverage --write-info $(COVERAGE_BUILD)/coverage.info $(COVERAGE_BUILD)/coverage.dat
+	@set -o pipefail; python3 dv/coverage_report.py --info $(COVERAGE_BUILD)/coverage.info \
+	  --exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET) \
+	  --compiled $(COVERAGE_LISTS) --scope $(COVERAGE_SCOPE) | tee $(COVERAGE_BUILD)/report.txt
 
 # Long measurement runs, outside CI
 perf:
