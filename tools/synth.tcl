@@ -1,6 +1,8 @@
 # Synthesis of ins_switch, or of one unit as top, at the ASAP7 slow corner
 # Usage: gatesyn tools/synth.tcl OUT_DIR [NAME=VALUE ..]
-# Environment: SYNTH_TOP (default ins_switch), SYNTH_BLACKBOX, SYNTH_THREADS, SYNTH_EFFORT
+# Environment: SYNTH_TOP (default ins_switch), SYNTH_BLACKBOX, SYNTH_THREADS, SYNTH_EFFORT,
+#   SYNTH_STAGES (folder for the inner stages that guide eqcheck), SYNTH_SAME_POLARITY (1 keeps
+#   every register at the polarity of its source)
 set out_dir [lindex $argv 0]
 set params [lrange $argv 1 end]
 set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "ins_switch"}]
@@ -55,12 +57,22 @@ set_reset_inputs [expr {$top eq "ins_switch" ? {i_rst_n i_mgmt_rst_n} : {i_rst_n
 # Build register arrays up to 64 Kbit from flops. The sequencing unit keeps its per-tag
 # tables (53,248 bits a port) in registers, and the default limit of 4 Kbit stops the run.
 set_memory_limit 65536
+
+# Keep each register at the polarity of its source where asked, for an equivalence
+# check that pairs registers; it costs the balancer about 0.1 ns
+if {[info exists ::env(SYNTH_SAME_POLARITY)] && $::env(SYNTH_SAME_POLARITY) eq "1"} {
+  set_design_rules -same_polarity
+}
 link_design $top
 read_sdc syn/ins_switch.sdc
 puts "synth: design linked, building"
 
 # Build
-synthesize -effort [expr {[info exists ::env(SYNTH_EFFORT)] ? $::env(SYNTH_EFFORT) : "low"}]
+set build_args [list -effort [expr {[info exists ::env(SYNTH_EFFORT)] ? $::env(SYNTH_EFFORT) : "low"}]]
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend build_args -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$build_args
 report_results
 write_netlist $out_dir/$top.v
 puts "synth: netlist written"

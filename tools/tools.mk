@@ -67,3 +67,11 @@ pnr: $(PNR_NETLIST)
 	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/flow.log
+
+# Equivalence of one unit, synthesized alone at full size, with its RTL
+EQUIV_DIR       = $(BUILD)/equiv/$(UNIT)
+
+.PHONY: equiv
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv: name the module, as in UNIT=ins_rx"; exit 1; }
+	tools/equiv.sh $(UNIT) $(EQUIV_DIR)

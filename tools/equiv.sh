@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# Equivalence of one unit's netlist with its RTL
+# Usage: equiv.sh MODULE OUT_DIR
+# Environment: SYNTH_THREADS, EQUIV_WALL_S (time budget of the proof, default 3600)
+set -euo pipefail
+
+top=$1; out=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+macros=(fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46)
+
+# Work in the real folder, with every input one folder below it
+cd "$root"
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+rm -rf "$out/in" "$out/report.json"
+mkdir -p "$out/in"
+
+# Unpack the slow-corner cells for the checker
+libs=()
+for lib in asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SEQ_RVT_SS_nldm_220123 \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120; do
+  if [ -f "$lib_dir/$lib.lib.gz" ]; then
+    gzip -dc "$lib_dir/$lib.lib.gz" > "$out/in/$lib.lib"
+  else
+    cp "$lib_dir/$lib.lib" "$out/in/$lib.lib"
+  fi
+  libs+=("in/$lib.lib")
+done
+
+# Synthesize the unit alone with its inner stages
+echo "equiv: synthesizing $top with stages, log in $out/in/synth.log"
+start=$(date +%s)
+SYNTH_TOP=$top SYNTH_STAGES=$out/in/stages gatesyn tools/synth.tcl "$out/in" > "$out/in/synth.log" 2>&1 || {
+  tail -n 20 "$out/in/synth.log"
+  echo "equiv: synthesis of $top failed"
+  exit 1
+}
+grep -q "^synth: done" "$out/in/synth.log" || { echo "equiv: synthesis of $top did not finish"; exit 1; }
+grep "^synth: total" "$out/in/synth.log"
+echo "equiv: synthesis took $(( $(date +%s) - start )) s"
+
+# Write the reference from the same sources
+echo "equiv: writing the reference"
+box_args=()
+for macro in "${macros[@]}"; do
+  box_args+=(--blackbox "$macro")
+done
+files=$(sed -e 's/#.*//' -e 's://.*::' -e '/^[[:space:]]*$/d' rtl/ins_switch.f)
+# shellcheck disable=SC2086
+gatesyn ref --top "$top" -D SYNTHESIS=1 -D INS_RAM_MACROS=1 "${box_args[@]}" \
+  --findings "$out/in/ref.findings" -o "$out/in/ref.v" $files > "$out/in/ref.log" 2>&1 || {
+  tail -n 20 "$out/in/ref.log"
+  echo "equiv: the reference of $top was not written"
+  exit 1
+}
+[ -f "$out/in/ref.v.boxes" ] || : > "$out/in/ref.v.boxes"
+
+# An x in the reference (reads past an end, x constants, undriven nets, case pragmas)
+# must let any value pass, so the job then takes golden_x: dont_care and says so
+golden_x=free
+if grep -q -E "^(x|z|undriven|full_case|parallel_case)\b" "$out/in/ref.findings"; then
+  golden_x=dont_care
+  echo "equiv: the reference holds x, so the proof takes golden_x: dont_care:"
+  grep -E "^(x|z|undriven|full_case|parallel_case)\b" "$out/in/ref.findings" | head -n 20
+fi
+if grep -q -E "^(latch|stop)\b" "$out/in/ref.findings"; then
+  grep -E "^(latch|stop)\b" "$out/in/ref.findings"
+  echo "equiv: the reference of $top has a latch or was not written"
+  exit 1
+fi
+
+# Write the job
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$out/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$top.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+budget_wall_s: ${EQUIV_WALL_S:-3600}
+threads: ${SYNTH_THREADS:-2}
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+EOF
+
+# Prove; only exit 0 is a pass
+echo "equiv: proving $top, log in $out/eqcheck.log"
+start=$(date +%s)
+status=0
+(cd "$out" && eqcheck --config job.yaml) > "$out/run.log" 2>&1 || status=$?
+tail -n 5 "$out/run.log"
+echo "equiv: proof took $(( $(date +%s) - start )) s"
+case $status in
+  0) echo "equiv: $top PASS, netlist equal to the RTL" ;;
+  1) echo "equiv: $top FAIL, netlist differs from the RTL" ;;
+  2) echo "equiv: $top FAIL, no answer within the budget" ;;
+  *) echo "equiv: $top FAIL, the checker refused the job or could not run (exit $status)" ;;
+esac
+exit $(( status == 0 ? 0 : 1 ))
