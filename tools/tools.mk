@@ -75,3 +75,11 @@ EQUIV_DIR       = $(BUILD)/equiv/$(UNIT)
 equiv:
 	@test -n "$(UNIT)" || { echo "equiv: name the module, as in UNIT=ins_rx"; exit 1; }
 	tools/equiv.sh $(UNIT) $(EQUIV_DIR)
+
+# A unit test on the netlist of one unit from make synth-unit, started from X
+NETLIST_SIM_DIR = $(BUILD)/netlist_sim/$(UNIT)
+
+.PHONY: netlist-sim
+netlist-sim:
+	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "netlist-sim: name the module and its test, as in UNIT=ins_bal TEST=bal"; exit 1; }
+	tools/netlist_sim.sh $(TEST) $(UNIT) $(SYNTH_UNIT_DIR)/$(UNIT).v $(NETLIST_SIM_DIR) $(NETLIST_ARGS)
