@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Equivalence of one unit's netlist with its RTL
 # Usage: equiv.sh MODULE OUT_DIR
-# Environment: SYNTH_THREADS, EQUIV_WALL_S (time budget of the proof, default 3600)
+# Environment: SYNTH_THREADS, EQUIV_WALL_S (time budget of the proof, default 3600),
+#   EQUIV_GOLDEN_X (free by default, or dont_care)
 set -euo pipefail
 
 top=$1; out=$2
@@ -58,12 +59,12 @@ gatesyn ref --top "$top" -D SYNTHESIS=1 -D INS_RAM_MACROS=1 "${box_args[@]}" \
 }
 [ -f "$out/in/ref.v.boxes" ] || : > "$out/in/ref.v.boxes"
 
-# An x in the reference (reads past an end, x constants, undriven nets, case pragmas)
-# must let any value pass, so the job then takes golden_x: dont_care and says so
-golden_x=free
+# An x in the reference (reads past an end, x constants, undriven nets, case pragmas) is
+# listed. The proof holds the netlist to every value of such an x unless EQUIV_GOLDEN_X
+# is dont_care, which lets the netlist take any value there and says less.
+golden_x=${EQUIV_GOLDEN_X:-free}
 if grep -q -E "^(x|z|undriven|full_case|parallel_case)\b" "$out/in/ref.findings"; then
-  golden_x=dont_care
-  echo "equiv: the reference holds x, so the proof takes golden_x: dont_care:"
+  echo "equiv: the reference holds x, proved with golden_x: $golden_x:"
   grep -E "^(x|z|undriven|full_case|parallel_case)\b" "$out/in/ref.findings" | head -n 20
 fi
 if grep -q -E "^(latch|stop)\b" "$out/in/ref.findings"; then
