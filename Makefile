@@ -131,11 +131,12 @@ clean:
 model:
 	bash dv/murphi/run.sh
 
-# Bounded proofs at 4 ports and 2 planes, outside the per-landing CI
-FORMAL_DIRS := $(sort $(dir $(wildcard dv/formal/*/*.sby)))
+# Bounded proofs at 4 ports and 2 planes, outside the per-landing CI; work folders go to build/
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby)) dv/units/cellbuf/cellbuf.sby
 formal:
-	@set -e; for dir in $(FORMAL_DIRS); do \
-	  for job in $$dir*.sby; do echo "formal: $$job"; (cd $$dir && sby -f $$(basename $$job)); done; \
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); echo "formal: $$job"; rm -rf $(CURDIR)/$(BUILD)/formal/$$name*; \
+	  (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job)); \
 	done
 
 # Mutants of the units whose tests pass
