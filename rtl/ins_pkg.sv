@@ -39,7 +39,8 @@ package ins_pkg;
   // Ingress buffer
   localparam int IBUF_CELLS = 1024;
   localparam int IBUF_ADDR_W = 10;
-  localparam int IBUF_BANKS = 8;
+  localparam int IBUF_BANKS = 16;
+  localparam int IBUF_BCAST_SLOTS = 8;
   localparam int DESC_TAG_W = 10;
 
   // Ordering
@@ -157,6 +158,16 @@ package ins_pkg;
     logic [RET_HDR_W-1:0]  hdr;
     logic [RET_DATA_W-1:0] data;
   } credit_ret_t;
+
+  // Ingress buffer descriptor: every cell of the TLP, its credits and broadcast slot
+  localparam int IBUF_SLOT_W = 3;
+
+  typedef struct packed {
+    logic [MAX_TLP_CELLS-1:0][IBUF_ADDR_W-1:0] cells;
+    logic [TLP_DCRED_W-1:0]                    dcred;
+    logic                                      bcast;
+    logic [IBUF_SLOT_W-1:0]                    slot;
+  } ibuf_desc_t;
 
   // ins_ibuf to ins_seq
   typedef struct packed {

@@ -35,82 +35,100 @@ module ins_ibuf
 );
 
   localparam int ADDR_W = IBUF_ADDR_W;
-  localparam int CELLS = IBUF_CELLS;
   localparam int BANK_DEPTH = IBUF_CELLS / IBUF_BANKS;
-  localparam int READS = NUM_PLANES + 1;
+  localparam int READS = 2 * NUM_PLANES + 1;
+  localparam int LOCAL_READ = 2 * NUM_PLANES;
   localparam int PAIR_FREES = NUM_SEGS * MAX_TLP_CELLS;
-  localparam int FREES = PAIR_FREES + 2 + 2 * NUM_PLANES;
+  localparam int FREES = PAIR_FREES + 2 + 3 * NUM_PLANES;
   localparam int COPIES_W = $clog2(MAX_PORTS + 1);
   localparam int CREDIT_EVENTS = 2 * NUM_PLANES + 2;
+  localparam int TAGS = 1 << DESC_TAG_W;
+  localparam int DESC_W = $bits(ibuf_desc_t);
+  localparam int META_W = $bits(cell_meta_t);
+  localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
 
   // Cell buffer ports
-  logic        [CELLS_PER_BEAT-1:0]               wr_valid;
-  logic        [        CELL_W-1:0]               wr_data         [CELLS_PER_BEAT];
-  logic        [        ADDR_W-1:0]               wr_addr         [CELLS_PER_BEAT];
-  logic        [         READS-1:0]               rd_valid;
-  logic        [        ADDR_W-1:0]               rd_addr         [         READS];
-  logic        [         READS-1:0]               rd_grant;
-  logic        [         READS-1:0]               rd_data_valid;
-  logic        [        CELL_W-1:0]               rd_data         [         READS];
-  logic        [         FREES-1:0]               free_valid;
-  logic        [        ADDR_W-1:0]               free_addr       [         FREES];
-
-  // Cell links
-  logic        [         CELLS-1:0][  ADDR_W-1:0] cell_next_r;
-  logic        [CELLS_PER_BEAT-1:0]               link_we;
-  logic        [        ADDR_W-1:0]               link_addr       [CELLS_PER_BEAT];
-  logic        [        ADDR_W-1:0]               link_next       [CELLS_PER_BEAT];
+  logic        [CELLS_PER_BEAT-1:0]                           wr_valid;
+  logic        [        CELL_W-1:0]                           wr_data         [CELLS_PER_BEAT];
+  logic        [        ADDR_W-1:0]                           wr_addr         [CELLS_PER_BEAT];
+  logic        [         READS-1:0]                           rd_valid;
+  logic        [        ADDR_W-1:0]                           rd_addr         [         READS];
+  logic        [         READS-1:0]                           rd_grant;
+  logic        [         READS-1:0]                           rd_data_valid;
+  logic        [        CELL_W-1:0]                           rd_data         [         READS];
+  logic        [         FREES-1:0]                           free_valid;
+  logic        [        ADDR_W-1:0]                           free_addr       [         FREES];
 
   // Pairing
-  logic        [      NUM_SEGS-1:0]               pair_valid;
-  rx_desc_t                                       pair_desc       [      NUM_SEGS];
-  logic        [        ADDR_W-1:0]               pair_id         [      NUM_SEGS];
-  logic        [    PAIR_FREES-1:0]               pair_free_valid;
-  logic        [        ADDR_W-1:0]               pair_free_addr  [    PAIR_FREES];
-  logic        [      NUM_SEGS-1:0]               fwd_valid;
-  logic        [      NUM_SEGS-1:0]               local_valid;
-  logic        [      NUM_SEGS-1:0]               local_np;
+  logic        [      NUM_SEGS-1:0]                           pair_valid;
+  rx_desc_t                                                   pair_desc       [      NUM_SEGS];
+  logic        [        ADDR_W-1:0]                           pair_id         [      NUM_SEGS];
+  logic        [ MAX_TLP_CELLS-1:0][ADDR_W-1:0]               pair_cells      [      NUM_SEGS];
+  logic        [    PAIR_FREES-1:0]                           pair_free_valid;
+  logic        [        ADDR_W-1:0]                           pair_free_addr  [    PAIR_FREES];
+  logic        [      NUM_SEGS-1:0]                           fwd_valid;
+  logic        [      NUM_SEGS-1:0]                           local_valid;
+  logic        [      NUM_SEGS-1:0]                           local_np;
 
-  // Tags and copies
-  logic        [      NUM_SEGS-1:0]               tag_we;
-  logic        [    DESC_TAG_W-1:0]               tag             [      NUM_SEGS];
-  logic        [        ADDR_W-1:0]               tag_id          [      NUM_SEGS];
-  logic        [   TLP_DCRED_W-1:0]               tag_dcred       [      NUM_SEGS];
-  logic        [      NUM_SEGS-1:0]               tag_bcast;
-  logic                                           copies_we;
-  logic        [        ADDR_W-1:0]               copies_id;
-  logic        [      COPIES_W-1:0]               copies;
-  logic        [         CELLS-1:0][COPIES_W-1:0] copies_r;
+  // Descriptors and broadcast slots
+  logic        [      NUM_SEGS-1:0]                           desc_we;
+  logic        [    DESC_TAG_W-1:0]                           desc_tag        [      NUM_SEGS];
+  ibuf_desc_t                                                 desc_wdata      [      NUM_SEGS];
+  logic        [        DESC_W-1:0]                           desc_rdata      [      NUM_SEGS];
+  logic                                                       copies_we;
+  logic        [   IBUF_SLOT_W-1:0]                           copies_slot;
+  logic        [      COPIES_W-1:0]                           copies;
+  logic        [      COPIES_W-1:0]                           slot_count_r    [IBUF_BCAST_SLOTS];
+  logic        [IBUF_BCAST_SLOTS-1:0]                         slot_busy;
+
+  // Metadata pushed by ins_seq, one bank per push lane
+  logic        [        META_W-1:0]                           meta_rdata      [      NUM_SEGS];
+
+  // Fetch arbitration per bank
+  logic        [    NUM_PLANES-1:0]                           desc_req;
+  logic        [    DESC_TAG_W-1:0]                           desc_req_tag    [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           desc_grant;
+  logic        [    NUM_PLANES-1:0]                           desc_bank_r;
+  logic        [    NUM_PLANES-1:0]                           meta_req;
+  logic        [    DESC_TAG_W-1:0]                           meta_req_tag    [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           meta_req_lane;
+  logic        [    NUM_PLANES-1:0]                           meta_grant;
+  logic        [    NUM_PLANES-1:0]                           meta_bank_r;
+  logic        [   PLANE_IDX_W-1:0]                           desc_prio_r     [      NUM_SEGS];
+  logic        [   PLANE_IDX_W-1:0]                           meta_prio_r     [      NUM_SEGS];
+  logic        [      NUM_SEGS-1:0]                           desc_re;
+  logic        [    DESC_TAG_W-2:0]                           desc_raddr      [      NUM_SEGS];
+  logic        [      NUM_SEGS-1:0]                           meta_re;
+  logic        [    DESC_TAG_W-1:0]                           meta_raddr      [      NUM_SEGS];
+  logic        [   PLANE_IDX_W-1:0]                           desc_winner     [      NUM_SEGS];
+  logic        [   PLANE_IDX_W-1:0]                           meta_winner     [      NUM_SEGS];
 
   // Grants and readers
-  logic        [    DESC_TAG_W-1:0]               grant_tag       [    NUM_PLANES];
-  cell_meta_t                                     grant_meta      [    NUM_PLANES];
-  logic        [        ADDR_W-1:0]               grant_id        [    NUM_PLANES];
-  logic        [   TLP_DCRED_W-1:0]               grant_dcred     [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0]               grant_bcast;
-  logic        [    NUM_PLANES-1:0]               lists_empty;
-  logic        [    NUM_PLANES-1:0]               reader_empty;
-  logic        [    NUM_PLANES-1:0]               reader_free;
-  logic        [        ADDR_W-1:0]               reader_free_addr[    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0]               drain_free;
-  logic        [        ADDR_W-1:0]               drain_free_addr [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0]               tag_free;
-  logic        [    DESC_TAG_W-1:0]               tag_free_tag    [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0]               copy_done;
-  logic        [        ADDR_W-1:0]               copy_id         [    NUM_PLANES];
-  logic        [    NUM_PLANES-1:0]               copy_last;
-  logic        [      COPIES_W-1:0]               copy_left       [    NUM_PLANES];
+  logic        [    DESC_TAG_W-1:0]                           grant_tag       [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           grant_lane;
+  logic        [    NUM_PLANES-1:0]                           lists_empty;
+  logic        [    NUM_PLANES-1:0]                           reader_empty;
+  logic        [               1:0]                           reader_free     [    NUM_PLANES];
+  logic        [        ADDR_W-1:0]                           reader_free_addr[    NUM_PLANES] [2];
+  logic        [    NUM_PLANES-1:0]                           drain_free;
+  logic        [        ADDR_W-1:0]                           drain_free_addr [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           tag_free;
+  logic        [    DESC_TAG_W-1:0]                           tag_free_tag    [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           copy_done;
+  logic        [   IBUF_SLOT_W-1:0]                           copy_slot       [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           copy_last;
+  logic        [      COPIES_W-1:0]                           copy_left       [    NUM_PLANES];
 
   // Credit events
-  logic        [ CREDIT_EVENTS-1:0]               credit_valid;
-  logic        [          VC_W-1:0]               credit_vc       [ CREDIT_EVENTS];
-  tlp_class_e                                     credit_cls      [ CREDIT_EVENTS];
-  logic        [   TLP_DCRED_W-1:0]               credit_data     [ CREDIT_EVENTS];
-  credit_ret_t                                    credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
+  logic        [ CREDIT_EVENTS-1:0]                           credit_valid;
+  logic        [          VC_W-1:0]                           credit_vc       [ CREDIT_EVENTS];
+  tlp_class_e                                                 credit_cls      [ CREDIT_EVENTS];
+  logic        [   TLP_DCRED_W-1:0]                           credit_data     [ CREDIT_EVENTS];
+  credit_ret_t                                                credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
 
   // Local queues
-  logic        [               1:0]               local_free;
-  logic        [        ADDR_W-1:0]               local_free_addr [             2];
+  logic        [               1:0]                           local_free;
+  logic        [        ADDR_W-1:0]                           local_free_addr [             2];
 
   // Write cells as they arrive
   always_comb begin
@@ -146,30 +164,20 @@ module ins_ibuf
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Chain cells and pair them with descriptors
+  // Collect cell addresses and pair them with descriptors
   ins_ibuf_write u_write (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cell      (i_cell),
       .i_desc      (i_desc),
       .i_wr_addr   (wr_addr),
-      .o_link_we   (link_we),
-      .o_link_addr (link_addr),
-      .o_link_next (link_next),
       .o_pair_valid(pair_valid),
       .o_pair_desc (pair_desc),
       .o_pair_id   (pair_id),
+      .o_pair_cells(pair_cells),
       .o_free_valid(pair_free_valid),
       .o_free_addr (pair_free_addr)
   );
-
-  always_ff @(posedge i_clk) begin
-    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      if (link_we[w]) begin
-        cell_next_r[link_addr[w]] <= link_next[w];
-      end
-    end
-  end
 
   // Sort paired TLPs by action
   always_comb begin
@@ -192,19 +200,108 @@ module ins_ibuf
       .i_port_id     (i_port_id),
       .i_valid       (fwd_valid),
       .i_desc        (pair_desc),
-      .i_id          (pair_id),
+      .i_cells       (pair_cells),
       .o_enq         (o_enq),
-      .o_tag_we      (tag_we),
-      .o_tag         (tag),
-      .o_tag_id      (tag_id),
-      .o_tag_dcred   (tag_dcred),
-      .o_tag_bcast   (tag_bcast),
+      .o_desc_we     (desc_we),
+      .o_desc_tag    (desc_tag),
+      .o_desc        (desc_wdata),
       .o_copies_we   (copies_we),
-      .o_copies_id   (copies_id),
+      .o_copies_slot (copies_slot),
       .o_copies      (copies),
+      .i_slot_busy   (slot_busy),
       .i_tag_free    (tag_free),
       .i_tag_free_tag(tag_free_tag)
   );
+
+  // Pick one fetch per bank, rotating priority among the readers
+  function automatic logic [PLANE_IDX_W-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
+                                                          input logic [PLANE_IDX_W-1:0] prio);
+    logic [PLANE_IDX_W-1:0] pick;
+    pick = prio;
+    for (int step = NUM_PLANES - 1; step >= 0; step--) begin
+      logic [PLANE_IDX_W-1:0] cand;
+      cand = PLANE_IDX_W'((int'(prio) + step) % NUM_PLANES);
+      if (req[cand]) begin
+        pick = cand;
+      end
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < NUM_SEGS; b++) begin
+      logic [NUM_PLANES-1:0] want_desc;
+      logic [NUM_PLANES-1:0] want_meta;
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
+        want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
+      end
+      desc_winner[b] = rotate_pick(want_desc, desc_prio_r[b]);
+      meta_winner[b] = rotate_pick(want_meta, meta_prio_r[b]);
+      desc_re[b]     = (want_desc != '0);
+      meta_re[b]     = (want_meta != '0);
+      desc_raddr[b]  = desc_req_tag[desc_winner[b]][DESC_TAG_W-1:1];
+      meta_raddr[b]  = meta_req_tag[meta_winner[b]];
+    end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      desc_grant[k] = desc_req[k] && (desc_winner[desc_req_tag[k][0]] == PLANE_IDX_W'(k));
+      meta_grant[k] = meta_req[k] && (meta_winner[meta_req_lane[k]] == PLANE_IDX_W'(k));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_SEGS; b++) begin
+        desc_prio_r[b] <= '0;
+        meta_prio_r[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_SEGS; b++) begin
+        if (desc_re[b]) begin
+          desc_prio_r[b] <= PLANE_IDX_W'((int'(desc_winner[b]) + 1) % NUM_PLANES);
+        end
+        if (meta_re[b]) begin
+          meta_prio_r[b] <= PLANE_IDX_W'((int'(meta_winner[b]) + 1) % NUM_PLANES);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      desc_bank_r[k] <= desc_req_tag[k][0];
+      meta_bank_r[k] <= meta_req_lane[k];
+    end
+  end
+
+  // Descriptor banks by tag parity, metadata banks by push lane
+  for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store
+    ins_ram_2p #(
+        .DEPTH(TAGS / 2),
+        .WIDTH(DESC_W)
+    ) u_desc (
+        .i_clk  (i_clk),
+        .i_re   (desc_re[b]),
+        .i_raddr(desc_raddr[b]),
+        .o_rdata(desc_rdata[b]),
+        .i_we   (desc_we[b]),
+        .i_waddr(desc_tag[b][DESC_TAG_W-1:1]),
+        .i_wdata(desc_wdata[b])
+    );
+
+    ins_ram_2p #(
+        .DEPTH(TAGS),
+        .WIDTH(META_W)
+    ) u_meta (
+        .i_clk  (i_clk),
+        .i_re   (meta_re[b]),
+        .i_raddr(meta_raddr[b]),
+        .o_rdata(meta_rdata[b]),
+        .i_we   (i_ready[b].valid),
+        .i_waddr(i_ready[b].tag),
+        .i_wdata(i_ready[b].meta)
+    );
+  end
 
   // Ready lists and plane requests
   ins_ibuf_ready #(
@@ -213,46 +310,46 @@ module ins_ibuf
   ) u_ready (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_tag_we         (tag_we),
-      .i_tag            (tag),
-      .i_tag_id         (tag_id),
-      .i_tag_dcred      (tag_dcred),
-      .i_tag_bcast      (tag_bcast),
       .i_ready          (i_ready),
       .o_plane_req      (o_plane_req),
       .o_plane_req_cells(o_plane_req_cells),
       .i_plane_grant    (i_plane_grant),
       .i_plane_grant_dst(i_plane_grant_dst),
       .o_grant_tag      (grant_tag),
-      .o_grant_meta     (grant_meta),
-      .o_grant_id       (grant_id),
-      .o_grant_dcred    (grant_dcred),
-      .o_grant_bcast    (grant_bcast),
+      .o_grant_lane     (grant_lane),
       .o_lists_empty    (lists_empty)
   );
 
-  // One reader per plane
+  // One reader per plane, on two read ports
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_reader
     logic       [       VC_W-1:0] credit_vc_k  [2];
     tlp_class_e                   credit_cls_k [2];
     logic       [TLP_DCRED_W-1:0] credit_data_k[2];
     logic       [            1:0] credit_bits;
+    logic       [            1:0] rd_valid_k;
+    logic       [     ADDR_W-1:0] rd_addr_k    [2];
+    logic       [     CELL_W-1:0] rd_data_k    [2];
 
     ins_ibuf_reader u_reader (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_grant        (i_plane_grant[k]),
         .i_grant_tag    (grant_tag[k]),
-        .i_grant_meta   (grant_meta[k]),
-        .i_grant_id     (grant_id[k]),
-        .i_grant_dcred  (grant_dcred[k]),
-        .i_grant_bcast  (grant_bcast[k]),
-        .o_rd_valid     (rd_valid[k]),
-        .o_rd_addr      (rd_addr[k]),
-        .i_rd_grant     (rd_grant[k]),
-        .i_rd_data_valid(rd_data_valid[k]),
-        .i_rd_data      (rd_data[k]),
-        .i_rd_next      (cell_next_r[rd_addr[k]]),
+        .i_grant_lane   (grant_lane[k]),
+        .o_desc_req     (desc_req[k]),
+        .o_desc_tag     (desc_req_tag[k]),
+        .i_desc_grant   (desc_grant[k]),
+        .i_desc         (ibuf_desc_t'(desc_rdata[desc_bank_r[k]])),
+        .o_meta_req     (meta_req[k]),
+        .o_meta_tag     (meta_req_tag[k]),
+        .o_meta_lane    (meta_req_lane[k]),
+        .i_meta_grant   (meta_grant[k]),
+        .i_meta         (cell_meta_t'(meta_rdata[meta_bank_r[k]])),
+        .o_rd_valid     (rd_valid_k),
+        .o_rd_addr      (rd_addr_k),
+        .i_rd_grant     (rd_grant[2*k+:2]),
+        .i_rd_data_valid(rd_data_valid[2*k+:2]),
+        .i_rd_data      (rd_data_k),
         .o_cell         (o_plane_cell[k]),
         .i_cell_ready   (i_plane_cell_ready[k]),
         .o_free_valid   (reader_free[k]),
@@ -262,7 +359,7 @@ module ins_ibuf
         .o_tag_free     (tag_free[k]),
         .o_tag_free_tag (tag_free_tag[k]),
         .o_copy_done    (copy_done[k]),
-        .o_copy_id      (copy_id[k]),
+        .o_copy_slot    (copy_slot[k]),
         .i_copy_last    (copy_last[k]),
         .o_credit_valid (credit_bits),
         .o_credit_vc    (credit_vc_k),
@@ -270,6 +367,12 @@ module ins_ibuf
         .o_credit_data  (credit_data_k),
         .o_empty        (reader_empty[k])
     );
+
+    for (genvar l = 0; l < 2; l++) begin : g_port
+      assign rd_valid[2*k+l] = rd_valid_k[l];
+      assign rd_addr[2*k+l]  = rd_addr_k[l];
+      assign rd_data_k[l]    = rd_data[2*k+l];
+    end
 
     for (genvar c = 0; c < 2; c++) begin : g_credit
       assign credit_valid[2*k+c] = credit_bits[c];
@@ -283,29 +386,38 @@ module ins_ibuf
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       int   same;
-      logic first_of_id;
-      same        = 0;
-      first_of_id = 1'b1;
+      logic first_of_slot;
+      same          = 0;
+      first_of_slot = 1'b1;
       for (int j = 0; j < NUM_PLANES; j++) begin
-        if (copy_done[j] && (copy_id[j] == copy_id[k])) begin
+        if (copy_done[j] && (copy_slot[j] == copy_slot[k])) begin
           same = same + 1;
           if (j < k) begin
-            first_of_id = 1'b0;
+            first_of_slot = 1'b0;
           end
         end
       end
-      copy_left[k] = copies_r[copy_id[k]] - COPIES_W'(same);
-      copy_last[k] = copy_done[k] && (copy_left[k] == '0) && first_of_id;
+      copy_left[k] = slot_count_r[copy_slot[k]] - COPIES_W'(same);
+      copy_last[k] = copy_done[k] && (copy_left[k] == '0) && first_of_slot;
+    end
+    for (int q = 0; q < IBUF_BCAST_SLOTS; q++) begin
+      slot_busy[q] = (slot_count_r[q] != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (copies_we) begin
-      copies_r[copies_id] <= copies;
-    end
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      if (copy_done[k]) begin
-        copies_r[copy_id[k]] <= copy_left[k];
+    if (!i_rst_n) begin
+      for (int q = 0; q < IBUF_BCAST_SLOTS; q++) begin
+        slot_count_r[q] <= '0;
+      end
+    end else begin
+      if (copies_we) begin
+        slot_count_r[copies_slot] <= copies;
+      end
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (copy_done[k]) begin
+          slot_count_r[copy_slot[k]] <= copy_left[k];
+        end
       end
     end
   end
@@ -318,11 +430,11 @@ module ins_ibuf
       .i_push_np      (local_np),
       .i_push_id      (pair_id),
       .i_push_desc    (pair_desc),
-      .o_rd_valid     (rd_valid[NUM_PLANES]),
-      .o_rd_addr      (rd_addr[NUM_PLANES]),
-      .i_rd_grant     (rd_grant[NUM_PLANES]),
-      .i_rd_data_valid(rd_data_valid[NUM_PLANES]),
-      .i_rd_data      (rd_data[NUM_PLANES]),
+      .o_rd_valid     (rd_valid[LOCAL_READ]),
+      .o_rd_addr      (rd_addr[LOCAL_READ]),
+      .i_rd_grant     (rd_grant[LOCAL_READ]),
+      .i_rd_data_valid(rd_data_valid[LOCAL_READ]),
+      .i_rd_data      (rd_data[LOCAL_READ]),
       .o_local_p      (o_local_p),
       .o_local_np     (o_local_np),
       .i_local_p_pop  (i_local_p_pop),
@@ -346,10 +458,12 @@ module ins_ibuf
       free_addr[PAIR_FREES+q]  = local_free_addr[q];
     end
     for (int k = 0; k < NUM_PLANES; k++) begin
-      free_valid[PAIR_FREES+2+2*k]   = reader_free[k];
-      free_addr[PAIR_FREES+2+2*k]    = reader_free_addr[k];
-      free_valid[PAIR_FREES+2+2*k+1] = drain_free[k];
-      free_addr[PAIR_FREES+2+2*k+1]  = drain_free_addr[k];
+      free_valid[PAIR_FREES+2+3*k]   = reader_free[k][0];
+      free_addr[PAIR_FREES+2+3*k]    = reader_free_addr[k][0];
+      free_valid[PAIR_FREES+2+3*k+1] = reader_free[k][1];
+      free_addr[PAIR_FREES+2+3*k+1]  = reader_free_addr[k][1];
+      free_valid[PAIR_FREES+2+3*k+2] = drain_free[k];
+      free_addr[PAIR_FREES+2+3*k+2]  = drain_free_addr[k];
     end
   end
 
@@ -398,8 +512,16 @@ module ins_ibuf
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_copy_checks
     a_copy_count_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copy_done[k] |-> (copies_r[copy_id[k]] != '0));
+      copy_done[k] |-> (slot_count_r[copy_slot[k]] != '0));
   end
+  for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store_checks
+    a_desc_lane_parity :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      desc_we[b] |-> (int'(desc_tag[b][0]) == b));
+  end
+  a_slot_free_on_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    copies_we |-> (slot_count_r[copies_slot] == '0));
 `endif
 
 endmodule

@@ -13,25 +13,24 @@ module ins_ibuf_enq
     input logic              i_rst_n,
     input logic [PORT_W-1:0] i_port_id,
 
-    // Paired forward and broadcast TLPs, lane 0 first
-    input logic     [NUM_SEGS-1:0] i_valid,
-    input rx_desc_t                i_desc [NUM_SEGS],
-    input logic     [  ADDR_W-1:0] i_id   [NUM_SEGS],
+    // Paired forward and broadcast TLPs with their cells, lane 0 first
+    input logic     [                NUM_SEGS-1:0]             i_valid,
+    input rx_desc_t                                            i_desc [NUM_SEGS],
+    input logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0]            i_cells[NUM_SEGS],
 
     // Enqueue to ins_seq
     output voq_desc_t o_enq[NUM_SEGS],
 
-    // Tag records: the TLP, its data credits and whether it is shared
-    output logic [   NUM_SEGS-1:0] o_tag_we,
-    output logic [ DESC_TAG_W-1:0] o_tag      [NUM_SEGS],
-    output logic [     ADDR_W-1:0] o_tag_id   [NUM_SEGS],
-    output logic [TLP_DCRED_W-1:0] o_tag_dcred[NUM_SEGS],
-    output logic [   NUM_SEGS-1:0] o_tag_bcast,
+    // Descriptor writes, lane 0 to even tags and lane 1 to odd ones
+    output logic       [  NUM_SEGS-1:0] o_desc_we,
+    output logic       [DESC_TAG_W-1:0] o_desc_tag[NUM_SEGS],
+    output ibuf_desc_t                  o_desc    [NUM_SEGS],
 
-    // Copy count of a broadcast TLP
-    output logic                o_copies_we,
-    output logic [  ADDR_W-1:0] o_copies_id,
-    output logic [COPIES_W-1:0] o_copies,
+    // Copy count of a broadcast TLP, and the slots still counting
+    output logic                        o_copies_we,
+    output logic [     IBUF_SLOT_W-1:0] o_copies_slot,
+    output logic [        COPIES_W-1:0] o_copies,
+    input  logic [IBUF_BCAST_SLOTS-1:0] i_slot_busy,
 
     // Tags released after their last cell was read
     input logic [NUM_PLANES-1:0] i_tag_free,
@@ -41,7 +40,8 @@ module ins_ibuf_enq
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
   localparam int GROUP_W = $clog2(GROUP);
   localparam int PORT_SEL_W = $clog2(NUM_PORTS);
-  localparam int PEND_CNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int PEND_CNT_W = 3;
+  localparam int PEND_TOTAL_W = $clog2(PENDING_DEPTH + 5);
 
   typedef struct packed {
     logic                   bcast;
@@ -56,7 +56,7 @@ module ins_ibuf_enq
     logic [NCELLS_W-1:0]    ncells;
     logic [TLP_DW_W-1:0]    dwords;
     logic [TLP_DCRED_W-1:0] dcred;
-    logic [ADDR_W-1:0]      id;
+    logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
   } pending_t;
 
   localparam int PEND_W = $bits(pending_t);
@@ -77,6 +77,10 @@ module ins_ibuf_enq
   logic      [ MAX_PORTS-1:0] fan_mask;
   logic      [ MAX_PORTS-1:0] fan_pick;
   logic      [    PORT_W-1:0] fan_dest;
+  logic      [IBUF_SLOT_W-1:0] fan_slot_r;
+  logic [IBUF_BCAST_SLOTS-1:0] slot_free;
+  logic      [IBUF_SLOT_W-1:0] slot_pick;
+  logic [PEND_TOTAL_W-1:0] pend_total;
 
   // Tag free list
   logic      [      TAGS-1:0] tag_free_r;
@@ -115,14 +119,14 @@ module ins_ibuf_enq
       entry.ncells    = i_desc[p].ncells;
       entry.dwords    = i_desc[p].dwords;
       entry.dcred     = i_desc[p].data_credits;
-      entry.id        = i_id[p];
+      entry.cells     = i_cells[p];
       pend_in[p]      = entry;
     end
   end
 
   assign pend_push = i_valid;
 
-  ins_ibuf_fifo2 #(
+  ins_ibuf_rfifo #(
       .WIDTH(PEND_W),
       .DEPTH(PENDING_DEPTH)
   ) u_pending (
@@ -132,27 +136,28 @@ module ins_ibuf_enq
       .i_data     (pend_in),
       .i_pop_count(pend_pop_count),
       .o_data     (pend_out),
-      .o_count    (pend_count)
+      .o_count    (pend_count),
+      .o_total    (pend_total)
   );
 
   assign head[0] = pending_t'(pend_out[0]);
   assign head[1] = pending_t'(pend_out[1]);
 
-  // Find the lowest or highest set bit with a tree of muxes
-  function automatic logic [DESC_TAG_W-1:0] find_set(input logic [TAGS-1:0] vec, input logic high);
-    logic [      TAGS-1:0] any;
-    logic [DESC_TAG_W-1:0] index[TAGS];
+  // Find the lowest set bit with a tree of muxes
+  function automatic logic [DESC_TAG_W-2:0] lowest_set(input logic [TAGS/2-1:0] vec);
+    logic [  TAGS/2-1:0] any;
+    logic [DESC_TAG_W-2:0] index[TAGS/2];
     any = vec;
-    for (int i = 0; i < TAGS; i++) begin
+    for (int i = 0; i < TAGS / 2; i++) begin
       index[i] = '0;
     end
-    for (int level = 0; level < DESC_TAG_W; level++) begin
-      for (int n = 0; n < (TAGS >> (level + 1)); n++) begin
-        if ((high && any[2*n+1]) || (!high && !any[2*n])) begin
+    for (int level = 0; level < DESC_TAG_W - 1; level++) begin
+      for (int n = 0; n < (TAGS >> (level + 2)); n++) begin
+        if (any[2*n]) begin
+          index[n] = index[2*n];
+        end else begin
           index[n]        = index[2*n+1];
           index[n][level] = 1'b1;
-        end else begin
-          index[n] = index[2*n];
         end
         any[n] = any[2*n] | any[2*n+1];
       end
@@ -160,26 +165,24 @@ module ins_ibuf_enq
     return index[0];
   endfunction
 
-  // Pick the next two candidate tags a cycle ahead, leaving out the current ones
+  // Pick an even and an odd candidate tag a cycle ahead, leaving out the current ones
   always_comb begin
-    logic [TAGS-1:0] avail;
-    avail = tag_free_r;
-    if (cand_low_valid_r) begin
-      avail[cand_low_r] = 1'b0;
+    logic [TAGS/2-1:0] even_avail;
+    logic [TAGS/2-1:0] odd_avail;
+    for (int t = 0; t < TAGS / 2; t++) begin
+      even_avail[t] = tag_free_nxt[2*t];
+      odd_avail[t]  = tag_free_nxt[2*t+1];
     end
-    if (cand_high_valid_r) begin
-      avail[cand_high_r] = 1'b0;
-    end
-    cand_low_nxt        = find_set(avail, 1'b0);
-    cand_high_nxt       = find_set(avail, 1'b1);
-    cand_low_valid_nxt  = (avail != '0);
-    cand_high_valid_nxt = (avail != '0) && (cand_low_nxt != cand_high_nxt);
+    cand_low_nxt        = {lowest_set(even_avail), 1'b0};
+    cand_high_nxt       = {lowest_set(odd_avail), 1'b1};
+    cand_low_valid_nxt  = (even_avail != '0);
+    cand_high_valid_nxt = (odd_avail != '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_low_r        <= '0;
-      cand_high_r       <= '0;
+      cand_high_r       <= 1;
       cand_low_valid_r  <= 1'b0;
       cand_high_valid_r <= 1'b0;
     end else begin
@@ -194,6 +197,17 @@ module ins_ibuf_enq
   assign tag_high = cand_high_r;
   assign tag_any  = cand_low_valid_r;
   assign tag_two  = cand_low_valid_r && cand_high_valid_r;
+
+  // Lowest free broadcast slot
+  always_comb begin
+    slot_free = ~i_slot_busy;
+    slot_pick = '0;
+    for (int q = IBUF_BCAST_SLOTS - 1; q >= 0; q--) begin
+      if (slot_free[q]) begin
+        slot_pick = IBUF_SLOT_W'(q);
+      end
+    end
+  end
 
   // Pick the next destination of a broadcast
   always_comb begin
@@ -228,7 +242,7 @@ module ins_ibuf_enq
     fan_active_nxt = fan_active_r;
     fan_mask_nxt   = fan_mask_r;
     o_copies_we    = 1'b0;
-    o_copies_id    = head[0].id;
+    o_copies_slot  = fan_active_r ? fan_slot_r : slot_pick;
     o_copies       = COPIES_W'($countones(fan_mask));
     for (int p = 0; p < NUM_SEGS; p++) begin
       enq_nxt[p]          = '0;
@@ -245,7 +259,7 @@ module ins_ibuf_enq
     enq_nxt[0].tag = tag_low;
     enq_nxt[1].tag = tag_high;
 
-    if ((pend_count != '0) && tag_any) begin
+    if ((pend_count != '0) && tag_any && (!head[0].bcast || fan_active_r || (slot_free != '0))) begin
       take[0] = 1'b1;
       if (!head[0].bcast) begin
         pend_pop_count = 2'd1;
@@ -299,6 +313,7 @@ module ins_ibuf_enq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fan_active_r <= 1'b0;
+      fan_slot_r   <= '0;
       fan_mask_r   <= '0;
       tag_free_r   <= '1;
       for (int p = 0; p < NUM_SEGS; p++) begin
@@ -306,6 +321,9 @@ module ins_ibuf_enq
       end
     end else begin
       fan_active_r <= fan_active_nxt;
+      if (o_copies_we) begin
+        fan_slot_r <= slot_pick;
+      end
       fan_mask_r   <= fan_mask_nxt;
       tag_free_r   <= tag_free_nxt;
       enq_r        <= enq_nxt;
@@ -317,23 +335,24 @@ module ins_ibuf_enq
   // Record every new tag
   always_comb begin
     for (int p = 0; p < NUM_SEGS; p++) begin
-      o_tag_we[p]    = take[p];
-      o_tag[p]       = enq_nxt[p].tag;
-      o_tag_id[p]    = head[p].id;
-      o_tag_dcred[p] = head[p].dcred;
-      o_tag_bcast[p] = head[p].bcast;
+      o_desc_we[p]     = take[p];
+      o_desc_tag[p]    = enq_nxt[p].tag;
+      o_desc[p].cells  = head[p].cells;
+      o_desc[p].dcred  = head[p].dcred;
+      o_desc[p].bcast  = head[p].bcast;
+      o_desc[p].slot   = (p == 0) ? o_copies_slot : '0;
     end
   end
 
 `ifndef SYNTHESIS
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(pend_count) + int'(i_valid[0]) + int'(i_valid[1]) <= PENDING_DEPTH);
+    int'(pend_total) + int'(i_valid[0]) + int'(i_valid[1]) <= PENDING_DEPTH);
   a_tag_low_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take[0] |-> tag_free_r[tag_low]);
   a_tag_high_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take[1] |-> (tag_free_r[tag_high] && (tag_high != tag_low)));
+    take[1] |-> tag_free_r[tag_high]);
   a_bcast_has_destination :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take[0] && head[0].bcast) |-> (fan_mask != '0));

@@ -43,85 +43,73 @@ module ins_ibuf_local
     logic [TLP_DCRED_W-1:0] dcred;
   } local_info_t;
 
-  localparam int CELLS = 1 << ADDR_W;
   localparam int QUEUES = 2;
+  localparam int DEPTH = 256;
 
-  // Per-TLP records and links
-  local_info_t [ CELLS-1:0]             info_r;
-  logic        [ CELLS-1:0][ADDR_W-1:0] next_r;
+  typedef struct packed {
+    logic [ADDR_W-1:0] id;
+    local_info_t       info;
+  } local_entry_t;
 
-  // Lists
-  logic        [       1:0]             push          [QUEUES];
-  logic        [ADDR_W-1:0]             push_id       [     2];
-  logic                                 push_aux      [     2];
-  logic        [QUEUES-1:0]             list_valid;
-  logic        [ADDR_W-1:0]             list_head     [QUEUES];
-  // Local lists carry no side field
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 list_aux      [QUEUES];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       1:0]             list_link_we  [QUEUES];
-  logic        [ADDR_W-1:0]             list_link_addr[QUEUES] [2];
-  logic        [QUEUES-1:0]             list_pop;
+  localparam int ENTRY_W = $bits(local_entry_t);
+
+  // Queues in RAM
+  logic         [        1:0] push        [QUEUES];
+  logic         [ENTRY_W-1:0] push_entry  [     2];
+  logic         [ENTRY_W-1:0] queue_out   [QUEUES] [2];
+  logic         [        2:0] queue_count [QUEUES];
+  logic         [        1:0] queue_pop   [QUEUES];
+  local_entry_t               queue_head  [QUEUES];
+  logic         [QUEUES-1:0]  list_valid;
+  logic         [ADDR_W-1:0]  list_head   [QUEUES];
+  logic         [QUEUES-1:0]  list_pop;
 
   // Output stage per queue
-  logic        [QUEUES-1:0]             out_valid_r;
-  logic        [QUEUES-1:0]             loading_r;
-  logic        [ADDR_W-1:0]             out_id_r      [QUEUES];
-  local_info_t                          out_info_r    [QUEUES];
-  logic        [CELL_W-1:0]             out_data_r    [QUEUES];
-  logic        [QUEUES-1:0]             want;
-  logic                                 load_np;
-  logic        [QUEUES-1:0]             pop;
+  logic         [QUEUES-1:0]  out_valid_r;
+  logic         [QUEUES-1:0]  loading_r;
+  logic         [ADDR_W-1:0]  out_id_r    [QUEUES];
+  local_info_t                out_info_r  [QUEUES];
+  logic         [CELL_W-1:0]  out_data_r  [QUEUES];
+  logic         [QUEUES-1:0]  want;
+  logic                       load_np;
+  logic         [QUEUES-1:0]  pop;
 
-  // Store records and link appends
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_SEGS; p++) begin
-      if (i_push[p]) begin
-        info_r[i_push_id[p]] <= '{
-            cls: i_push_desc[p].cls,
-            ur: (i_push_desc[p].action == ACT_UR),
-            dwords: i_push_desc[p].dwords,
-            vc: i_push_desc[p].vc,
-            dcred: i_push_desc[p].data_credits
-        };
-      end
-    end
-    for (int q = 0; q < QUEUES; q++) begin
-      for (int p = 0; p < 2; p++) begin
-        if (list_link_we[q][p]) begin
-          next_r[list_link_addr[q][p]] <= push_id[p];
-        end
-      end
-    end
-  end
-
+  // Queue each TLP with its first cell and record
   for (genvar p = 0; p < 2; p++) begin : g_push
-    assign push_id[p]  = i_push_id[p];
-    assign push_aux[p] = 1'b0;
-    assign push[0][p]  = i_push[p] && !i_push_np[p];
-    assign push[1][p]  = i_push[p] && i_push_np[p];
+    local_entry_t entry;
+    assign entry.id         = i_push_id[p];
+    assign entry.info.cls   = i_push_desc[p].cls;
+    assign entry.info.ur    = (i_push_desc[p].action == ACT_UR);
+    assign entry.info.dwords = i_push_desc[p].dwords;
+    assign entry.info.vc    = i_push_desc[p].vc;
+    assign entry.info.dcred = i_push_desc[p].data_credits;
+    assign push_entry[p]    = entry;
+    assign push[0][p]       = i_push[p] && !i_push_np[p];
+    assign push[1][p]       = i_push[p] && i_push_np[p];
   end
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
-    ins_ibuf_list #(
-        .ID_W (ADDR_W),
-        .AUX_W(1)
-    ) u_list (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_push         (push[q]),
-        .i_push_id      (push_id),
-        .i_push_aux     (push_aux),
-        .i_pop          (list_pop[q]),
-        .i_head_next_id (next_r[list_head[q]]),
-        .i_head_next_aux(1'b0),
-        .o_valid        (list_valid[q]),
-        .o_head_id      (list_head[q]),
-        .o_head_aux     (list_aux[q]),
-        .o_link_we      (list_link_we[q]),
-        .o_link_addr    (list_link_addr[q])
+    // The total count is only needed by the assertions inside the queue
+    /* verilator lint_off PINCONNECTEMPTY */
+    ins_ibuf_rfifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (push[q]),
+        .i_data     (push_entry),
+        .i_pop_count(queue_pop[q]),
+        .o_data     (queue_out[q]),
+        .o_count    (queue_count[q]),
+        .o_total    ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign queue_head[q] = local_entry_t'(queue_out[q][0]);
+    assign list_valid[q] = (queue_count[q] != '0);
+    assign list_head[q]  = queue_head[q].id;
+    assign queue_pop[q]  = 2'(list_pop[q]);
   end
 
   // Load a head's first cell, posted queue first
@@ -160,7 +148,7 @@ module ins_ibuf_local
     for (int q = 0; q < QUEUES; q++) begin
       if (list_pop[q]) begin
         out_id_r[q]   <= list_head[q];
-        out_info_r[q] <= info_r[list_head[q]];
+        out_info_r[q] <= queue_head[q].info;
       end
       if (loading_r[q] && i_rd_data_valid) begin
         out_data_r[q] <= i_rd_data;

@@ -1,38 +1,44 @@
-// Plane reader with prefetch
+// Plane reader with descriptor fetch and two-read prefetch
 module ins_ibuf_reader
   import ins_pkg::*;
 #(
     parameter  int PREFETCH = 4,
-    localparam int ADDR_W   = IBUF_ADDR_W
+    localparam int ADDR_W   = IBUF_ADDR_W,
+    localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // TLP granted by the plane
-    input logic                         i_grant,
-    input logic       [ DESC_TAG_W-1:0] i_grant_tag,
-    input cell_meta_t                   i_grant_meta,
-    input logic       [     ADDR_W-1:0] i_grant_id,
-    input logic       [TLP_DCRED_W-1:0] i_grant_dcred,
-    input logic                         i_grant_bcast,
+    input logic                  i_grant,
+    input logic [DESC_TAG_W-1:0] i_grant_tag,
+    input logic                  i_grant_lane,
 
-    // Cell buffer read port
-    output logic              o_rd_valid,
-    output logic [ADDR_W-1:0] o_rd_addr,
-    input  logic              i_rd_grant,
-    input  logic              i_rd_data_valid,
-    input  logic [CELL_W-1:0] i_rd_data,
+    // Descriptor and metadata fetches, granted now, answered next cycle
+    output logic                  o_desc_req,
+    output logic [DESC_TAG_W-1:0] o_desc_tag,
+    input  logic                  i_desc_grant,
+    input  ibuf_desc_t            i_desc,
+    output logic                  o_meta_req,
+    output logic [DESC_TAG_W-1:0] o_meta_tag,
+    output logic                  o_meta_lane,
+    input  logic                  i_meta_grant,
+    input  cell_meta_t            i_meta,
 
-    // Link of the cell being read
-    input logic [ADDR_W-1:0] i_rd_next,
+    // Two cell buffer read ports, port 0 always the older cell
+    output logic [       1:0] o_rd_valid,
+    output logic [ADDR_W-1:0] o_rd_addr      [2],
+    input  logic [       1:0] i_rd_grant,
+    input  logic [       1:0] i_rd_data_valid,
+    input  logic [CELL_W-1:0] i_rd_data      [2],
 
     // Cells toward the plane
     output cell_t o_cell,
     input  logic  i_cell_ready,
 
     // Frees: cells of a forwarded TLP as they are read, a whole broadcast TLP after its last copy
-    output logic                  o_free_valid,
-    output logic [    ADDR_W-1:0] o_free_addr,
+    output logic [           1:0] o_free_valid,
+    output logic [    ADDR_W-1:0] o_free_addr   [2],
     output logic                  o_drain_valid,
     output logic [    ADDR_W-1:0] o_drain_addr,
     output logic                  o_tag_free,
@@ -40,7 +46,7 @@ module ins_ibuf_reader
 
     // Last read of a broadcast copy, answered in the same cycle
     output logic              o_copy_done,
-    output logic [ADDR_W-1:0] o_copy_id,
+    output logic [SLOT_W-1:0] o_copy_slot,
     input  logic              i_copy_last,
 
     // Credits of TLPs whose storage is freed
@@ -54,149 +60,231 @@ module ins_ibuf_reader
 );
 
   localparam int CELL_IDX_W = NCELLS_W;
+  localparam int CELL_T_W = $bits(cell_t);
+  localparam int PF_CNT_W = $clog2(PREFETCH + 1);
+  localparam int CTX = PLANE_GRANTS;
 
   typedef struct packed {
-    logic [DESC_TAG_W-1:0]  tag;
-    cell_meta_t             meta;
-    logic [ADDR_W-1:0]      id;
-    logic [TLP_DCRED_W-1:0] dcred;
-    logic                   bcast;
+    logic                  valid;
+    logic [DESC_TAG_W-1:0] tag;
+    logic                  lane;
+    logic                  desc_ok;
+    logic                  desc_fly;
+    logic                  meta_ok;
+    logic                  meta_fly;
+    ibuf_desc_t            desc;
+    cell_meta_t            meta;
   } context_t;
 
-  localparam int CTX_W = $bits(context_t);
-  localparam int CELL_T_W = $bits(cell_t);
-
-  // Granted TLPs
-  logic       [             CTX_W-1:0]             ctx_in;
-  logic       [             CTX_W-1:0]             ctx_out;
-  context_t                                        ctx;
-  logic                                            ctx_empty;
-  logic                                            ctx_full;
-  logic                                            ctx_pop;
-  // The context count is not needed beside empty and full
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [                   1:0]             ctx_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Granted TLPs, oldest at ctx_head_r
+  context_t                  ctx_r          [CTX];
+  logic                      ctx_head_r;
+  context_t                  ctx;
+  logic                      ctx_ready;
+  logic                      ctx_pop;
+  logic                      desc_slot;
+  logic                      meta_slot;
+  logic                      desc_back_r;
+  logic                      desc_back_slot_r;
+  logic                      meta_back_r;
+  logic                      meta_back_slot_r;
 
   // Fetch position in the head TLP
-  logic       [        CELL_IDX_W-1:0]             fetch_index_r;
-  logic       [            ADDR_W-1:0]             fetch_addr_r;
-  logic                                            fetch_last;
-  logic                                            fetch_go;
-  logic                                            fetch_won;
+  logic     [CELL_IDX_W-1:0] fetch_index_r;
+  logic     [CELL_IDX_W-1:0] fetch_second;
+  logic                      second_exists;
+  logic                      fetch_go;
+  logic     [           1:0] taken;
+  logic     [CELL_IDX_W-1:0] advance;
+  logic                      reach_end;
 
-  // Read in flight and prefetch FIFO
-  logic                                            flight_r;
-  cell_t                                           flight_cell_r;
-  cell_t                                           pf_in;
-  logic       [          CELL_T_W-1:0]             pf_out;
-  logic                                            pf_empty;
-  logic                                            pf_full;
-  logic                                            pf_pop;
-  logic       [$clog2(PREFETCH+1)-1:0]             pf_count;
+  // Reads in flight and prefetch FIFO
+  logic     [           1:0] flight_r;
+  cell_t                     flight_cell_r  [  2];
+  logic     [           1:0] pf_push;
+  logic     [  CELL_T_W-1:0] pf_in          [  2];
+  logic     [  CELL_T_W-1:0] pf_out         [  2];
+  logic     [  PF_CNT_W-1:0] pf_count;
+  logic     [           1:0] pf_pop_count;
 
-  // Cells of the broadcast TLP being read, and the one being freed
-  logic       [     MAX_TLP_CELLS-1:0][ADDR_W-1:0] seen_r;
-  logic       [     MAX_TLP_CELLS-1:0][ADDR_W-1:0] drain_r;
-  logic       [        CELL_IDX_W-1:0]             drain_left_r;
-  logic       [        CELL_IDX_W-1:0]             drain_pos_r;
-  logic       [              VC_W-1:0]             drain_vc_r;
-  tlp_class_e                                      drain_cls_r;
-  logic       [       TLP_DCRED_W-1:0]             drain_dcred_r;
-  logic                                            drain_busy;
+  // Broadcast TLP being freed
+  logic     [  CELL_IDX_W:0] drain_left_r;
+  logic     [CELL_IDX_W-1:0] drain_pos_r;
+  logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] drain_cells_r;
+  logic     [      VC_W-1:0] drain_vc_r;
+  tlp_class_e                drain_cls_r;
+  logic     [TLP_DCRED_W-1:0] drain_dcred_r;
+  logic                      drain_busy;
 
-  assign ctx_in = {i_grant_tag, i_grant_meta, i_grant_id, i_grant_dcred, i_grant_bcast};
-
-  ins_fifo #(
-      .WIDTH(CTX_W),
-      .DEPTH(PLANE_GRANTS)
-  ) u_contexts (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_grant),
-      .i_data (ctx_in),
-      .i_pop  (ctx_pop),
-      .o_data (ctx_out),
-      .o_empty(ctx_empty),
-      .o_full (ctx_full),
-      .o_count(ctx_count)
-  );
-
-  assign ctx = context_t'(ctx_out);
+  assign ctx = ctx_r[ctx_head_r];
+  assign ctx_ready = ctx.valid && ctx.desc_ok && ctx.meta_ok;
   assign drain_busy = (drain_left_r != '0);
 
-  // Issue the next read when the prefetch FIFO has room for it.
-  // The last read of a broadcast copy waits for the previous drain, so that
-  // at most one finished broadcast is being freed.
+  // Ask for the oldest missing descriptor and metadata
   always_comb begin
-    fetch_last = (fetch_index_r == ctx.meta.ncells - 1'b1);
-    fetch_go   = !ctx_empty && ((int'(pf_count) + int'(flight_r)) < PREFETCH) &&
-                 !(ctx.bcast && fetch_last && drain_busy);
-    o_rd_valid = fetch_go;
-    o_rd_addr = (fetch_index_r == '0) ? ctx.id : fetch_addr_r;
-    fetch_won = fetch_go && i_rd_grant;
-    ctx_pop = fetch_won && fetch_last;
+    logic other;
+    other = !ctx_head_r;
+    desc_slot = (ctx_r[ctx_head_r].valid && !ctx_r[ctx_head_r].desc_ok &&
+                 !ctx_r[ctx_head_r].desc_fly) ? ctx_head_r : other;
+    meta_slot = (ctx_r[ctx_head_r].valid && !ctx_r[ctx_head_r].meta_ok &&
+                 !ctx_r[ctx_head_r].meta_fly) ? ctx_head_r : other;
+    o_desc_req  = ctx_r[desc_slot].valid && !ctx_r[desc_slot].desc_ok && !ctx_r[desc_slot].desc_fly;
+    o_desc_tag  = ctx_r[desc_slot].tag;
+    o_meta_req  = ctx_r[meta_slot].valid && !ctx_r[meta_slot].meta_ok && !ctx_r[meta_slot].meta_fly;
+    o_meta_tag  = ctx_r[meta_slot].tag;
+    o_meta_lane = ctx_r[meta_slot].lane;
   end
 
+  // Issue two reads when the prefetch FIFO has room for both
+  always_comb begin
+    fetch_second  = fetch_index_r + 1'b1;
+    second_exists = (fetch_second < ctx.meta.ncells);
+    fetch_go      = ctx_ready && ((int'(pf_count) + int'(flight_r[0]) + int'(flight_r[1]) + 2) <= PREFETCH);
+    o_rd_valid[0] = fetch_go;
+    o_rd_valid[1] = fetch_go && second_exists;
+    o_rd_addr[0]  = ctx.desc.cells[fetch_index_r];
+    o_rd_addr[1]  = ctx.desc.cells[fetch_second];
+
+    // A read of the second cell counts only behind the first
+    taken[0] = o_rd_valid[0] && i_rd_grant[0];
+    taken[1] = taken[0] && o_rd_valid[1] && i_rd_grant[1];
+    advance  = CELL_IDX_W'(taken[0]) + CELL_IDX_W'(taken[1]);
+    reach_end = taken[0] && ((fetch_index_r + advance) == ctx.meta.ncells);
+
+    // The last read of a broadcast copy waits for the previous drain
+    if (ctx.desc.bcast && drain_busy && reach_end) begin
+      taken     = '0;
+      advance   = '0;
+      reach_end = 1'b0;
+    end
+    ctx_pop = reach_end;
+  end
+
+  // Keep contexts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_index_r <= '0;
-      fetch_addr_r  <= '0;
-      flight_r      <= 1'b0;
+      for (int s = 0; s < CTX; s++) begin
+        ctx_r[s].valid    <= 1'b0;
+        ctx_r[s].desc_ok  <= 1'b0;
+        ctx_r[s].desc_fly <= 1'b0;
+        ctx_r[s].meta_ok  <= 1'b0;
+        ctx_r[s].meta_fly <= 1'b0;
+      end
+      ctx_head_r       <= 1'b0;
+      desc_back_r      <= 1'b0;
+      desc_back_slot_r <= 1'b0;
+      meta_back_r      <= 1'b0;
+      meta_back_slot_r <= 1'b0;
+      fetch_index_r    <= '0;
+      flight_r         <= '0;
     end else begin
-      flight_r <= fetch_won;
-      if (fetch_won) begin
-        fetch_addr_r  <= i_rd_next;
-        fetch_index_r <= fetch_last ? '0 : fetch_index_r + 1'b1;
+      // Data of last cycle's fetches
+      if (desc_back_r) begin
+        ctx_r[desc_back_slot_r].desc     <= i_desc;
+        ctx_r[desc_back_slot_r].desc_ok  <= 1'b1;
+        ctx_r[desc_back_slot_r].desc_fly <= 1'b0;
+      end
+      if (meta_back_r) begin
+        ctx_r[meta_back_slot_r].meta     <= i_meta;
+        ctx_r[meta_back_slot_r].meta_ok  <= 1'b1;
+        ctx_r[meta_back_slot_r].meta_fly <= 1'b0;
+      end
+      desc_back_r      <= o_desc_req && i_desc_grant;
+      desc_back_slot_r <= desc_slot;
+      meta_back_r      <= o_meta_req && i_meta_grant;
+      meta_back_slot_r <= meta_slot;
+      if (o_desc_req && i_desc_grant) begin
+        ctx_r[desc_slot].desc_fly <= 1'b1;
+      end
+      if (o_meta_req && i_meta_grant) begin
+        ctx_r[meta_slot].meta_fly <= 1'b1;
+      end
+
+      // Retire the head, then take a grant into the free slot
+      if (ctx_pop) begin
+        ctx_r[ctx_head_r].valid   <= 1'b0;
+        ctx_r[ctx_head_r].desc_ok <= 1'b0;
+        ctx_r[ctx_head_r].meta_ok <= 1'b0;
+        ctx_head_r                <= !ctx_head_r;
+      end
+      if (i_grant) begin
+        logic slot;
+        if (ctx_pop) begin
+          slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
+        end else begin
+          slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
+        end
+        ctx_r[slot].valid    <= 1'b1;
+        ctx_r[slot].tag      <= i_grant_tag;
+        ctx_r[slot].lane     <= i_grant_lane;
+        ctx_r[slot].desc_ok  <= 1'b0;
+        ctx_r[slot].desc_fly <= 1'b0;
+        ctx_r[slot].meta_ok  <= 1'b0;
+        ctx_r[slot].meta_fly <= 1'b0;
+      end
+
+      flight_r <= taken;
+      if (taken[0]) begin
+        fetch_index_r <= ctx_pop ? '0 : fetch_index_r + advance;
       end
     end
   end
 
-  // Label the cell in flight
+  // Label the cells in flight
   always_ff @(posedge i_clk) begin
-    if (fetch_won) begin
-      flight_cell_r       <= '0;
-      flight_cell_r.valid <= 1'b1;
-      flight_cell_r.first <= (fetch_index_r == '0);
-      flight_cell_r.last  <= fetch_last;
-      flight_cell_r.meta  <= ctx.meta;
+    for (int l = 0; l < 2; l++) begin
+      if (taken[l]) begin
+        flight_cell_r[l]       <= '0;
+        flight_cell_r[l].valid <= 1'b1;
+        flight_cell_r[l].first <= ((fetch_index_r + CELL_IDX_W'(l)) == '0);
+        flight_cell_r[l].last  <= ((fetch_index_r + CELL_IDX_W'(l) + 1'b1) == ctx.meta.ncells);
+        flight_cell_r[l].meta  <= ctx.meta;
+      end
     end
   end
 
   always_comb begin
-    pf_in      = flight_cell_r;
-    pf_in.data = i_rd_data;
+    for (int l = 0; l < 2; l++) begin
+      cell_t labelled;
+      labelled      = flight_cell_r[l];
+      labelled.data = i_rd_data[l];
+      pf_in[l]      = labelled;
+    end
+    pf_push = flight_r;
   end
 
-  ins_fifo #(
+  ins_ibuf_fifo2 #(
       .WIDTH(CELL_T_W),
       .DEPTH(PREFETCH)
   ) u_prefetch (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (flight_r),
-      .i_data (pf_in),
-      .i_pop  (pf_pop),
-      .o_data (pf_out),
-      .o_empty(pf_empty),
-      .o_full (pf_full),
-      .o_count(pf_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (pf_push),
+      .i_data     (pf_in),
+      .i_pop_count(pf_pop_count),
+      .o_data     (pf_out),
+      .o_count    (pf_count)
   );
 
-  // Present the head cell
+  // Offer the head cell until the plane takes it
   always_comb begin
-    o_cell       = cell_t'(pf_out);
-    o_cell.valid = !pf_empty;
-    pf_pop       = !pf_empty && i_cell_ready;
+    o_cell       = cell_t'(pf_out[0]);
+    o_cell.valid = (pf_count != '0);
+    pf_pop_count = 2'(o_cell.valid && i_cell_ready);
   end
 
   // Free forwarded cells as they are read
-  assign o_free_valid   = fetch_won && !ctx.bcast;
-  assign o_free_addr    = o_rd_addr;
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      o_free_valid[l] = taken[l] && !ctx.desc.bcast;
+      o_free_addr[l]  = o_rd_addr[l];
+    end
+  end
+
   assign o_tag_free     = ctx_pop;
   assign o_tag_free_tag = ctx.tag;
-  assign o_copy_done    = ctx_pop && ctx.bcast;
-  assign o_copy_id      = ctx.id;
+  assign o_copy_done    = ctx_pop && ctx.desc.bcast;
+  assign o_copy_slot    = ctx.desc.slot;
 
   // Free a broadcast TLP one cell a cycle after its last copy
   always_ff @(posedge i_clk) begin
@@ -204,7 +292,7 @@ module ins_ibuf_reader
       drain_left_r <= '0;
       drain_pos_r  <= '0;
     end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= ctx.meta.ncells;
+      drain_left_r <= (CELL_IDX_W + 1)'(ctx.meta.ncells);
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -213,45 +301,48 @@ module ins_ibuf_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_won && ctx.bcast) begin
-      seen_r[fetch_index_r] <= o_rd_addr;
-    end
     if (o_copy_done && i_copy_last) begin
-      drain_r <= seen_r;
-      drain_r[fetch_index_r] <= o_rd_addr;
+      drain_cells_r <= ctx.desc.cells;
       drain_vc_r    <= ctx.meta.vc;
       drain_cls_r   <= ctx.meta.cls;
-      drain_dcred_r <= ctx.dcred;
+      drain_dcred_r <= ctx.desc.dcred;
     end
   end
 
   assign o_drain_valid = drain_busy;
-  assign o_drain_addr  = drain_r[drain_pos_r];
+  assign o_drain_addr  = drain_cells_r[drain_pos_r];
 
   // Return credits when the storage is freed
   always_comb begin
-    o_credit_valid[0] = ctx_pop && !ctx.bcast;
+    o_credit_valid[0] = ctx_pop && !ctx.desc.bcast;
     o_credit_vc[0]    = ctx.meta.vc;
     o_credit_cls[0]   = ctx.meta.cls;
-    o_credit_data[0]  = ctx.dcred;
-    o_credit_valid[1] = (drain_left_r == CELL_IDX_W'(1));
+    o_credit_data[0]  = ctx.desc.dcred;
+    o_credit_valid[1] = (drain_left_r == (CELL_IDX_W + 1)'(1));
     o_credit_vc[1]    = drain_vc_r;
     o_credit_cls[1]   = drain_cls_r;
     o_credit_data[1]  = drain_dcred_r;
   end
 
-  assign o_empty = ctx_empty && !flight_r && pf_empty;
+  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (flight_r == '0) && (pf_count == '0);
 
 `ifndef SYNTHESIS
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (!ctx_full || ctx_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_pop));
   a_ncells_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ctx_empty |-> (ctx.meta.ncells != '0 && int'(ctx.meta.ncells) <= MAX_TLP_CELLS));
+    ctx_ready |-> (ctx.meta.ncells != '0 && int'(ctx.meta.ncells) <= MAX_TLP_CELLS));
   a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r |-> !pf_full);
-  a_data_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r == i_rd_data_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(pf_count) + int'(flight_r[0]) + int'(flight_r[1]) <= PREFETCH);
+  a_data_in_flight0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[0] |-> i_rd_data_valid[0]);
+  a_data_in_flight1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[1] |-> i_rd_data_valid[1]);
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cell.valid && !i_cell_ready) |=> (o_cell.valid && ($past(o_cell) == o_cell)));
 `endif
 
 endmodule

@@ -16,15 +16,11 @@ module ins_ibuf_write
     // Addresses allocated by the cell buffer
     input logic [ADDR_W-1:0] i_wr_addr[CELLS_PER_BEAT],
 
-    // Cell links: next[o_link_addr] = o_link_next
-    output logic [CELLS_PER_BEAT-1:0] o_link_we,
-    output logic [ADDR_W-1:0] o_link_addr[CELLS_PER_BEAT],
-    output logic [ADDR_W-1:0] o_link_next[CELLS_PER_BEAT],
-
     // Paired TLPs, lane 0 first
     output logic     [NUM_SEGS-1:0] o_pair_valid,
     output rx_desc_t                o_pair_desc [NUM_SEGS],
     output logic     [  ADDR_W-1:0] o_pair_id   [NUM_SEGS],
+    output logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] o_pair_cells[NUM_SEGS],
 
     // Cells freed at pairing: all of a dropped TLP, all but the first of a local one
     output logic [PAIR_FREES-1:0] o_free_valid,
@@ -43,8 +39,6 @@ module ins_ibuf_write
   // TLP being written
   logic                       open_r;
   logic                       open_nxt;
-  logic     [     ADDR_W-1:0] tail_r;
-  logic     [     ADDR_W-1:0] tail_nxt;
   chain_t                     build_r;
   chain_t                     build_nxt;
 
@@ -61,33 +55,25 @@ module ins_ibuf_write
   rx_desc_t                   desc_pack       [NUM_SEGS];
   logic     [   NUM_SEGS-1:0] desc_valid;
 
-  // Link cells and close chains, lane by lane
+  // Collect cell addresses and close chains, lane by lane
   always_comb begin
-    logic              have_prev;
-    logic [ADDR_W-1:0] prev;
-    int                pushes;
+    logic have_prev;
+    int   pushes;
     have_prev   = open_r;
-    prev        = tail_r;
     build_nxt   = build_r;
     pushes      = 0;
     chain_push  = '0;
     chain_in[0] = '0;
     chain_in[1] = '0;
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      o_link_we[w]   = 1'b0;
-      o_link_addr[w] = prev;
-      o_link_next[w] = i_wr_addr[w];
       if (i_cell[w].valid) begin
         if (i_cell[w].first) begin
           build_nxt = '0;
-        end else begin
-          o_link_we[w] = have_prev;
         end
         if (int'(build_nxt.count) < MAX_TLP_CELLS) begin
           build_nxt.cells[build_nxt.count] = i_wr_addr[w];
           build_nxt.count                  = build_nxt.count + 1'b1;
         end
-        prev      = i_wr_addr[w];
         have_prev = 1'b1;
         if (i_cell[w].last) begin
           if (pushes < 2) begin
@@ -101,17 +87,14 @@ module ins_ibuf_write
       end
     end
     open_nxt = have_prev;
-    tail_nxt = prev;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r  <= 1'b0;
-      tail_r  <= '0;
       build_r <= '0;
     end else begin
       open_r  <= open_nxt;
-      tail_r  <= tail_nxt;
       build_r <= build_nxt;
     end
   end
@@ -158,6 +141,7 @@ module ins_ibuf_write
       o_pair_valid[p] = desc_valid[p];
       o_pair_desc[p]  = desc_pack[p];
       o_pair_id[p]    = chain_head[p].cells[0];
+      o_pair_cells[p] = chain_head[p].cells;
       for (int c = 0; c < MAX_TLP_CELLS; c++) begin
         o_free_addr[p*MAX_TLP_CELLS+c] = chain_head[p].cells[c];
         if (desc_valid[p] && (c < int'(chain_head[p].count))) begin

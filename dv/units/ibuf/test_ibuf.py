@@ -155,6 +155,7 @@ class Env:
         self.live_tags = {}
         self.seq_pending = []
         self.lists = {(k, e): deque() for k in range(NUM_PLANES) for e in range(NUM_PORTS)}
+        self.refill = set()
         self.plane_expect = [deque() for _ in range(NUM_PLANES)]
         self.plane_open = [0] * NUM_PLANES
         self.local_expect = [deque(), deque()]
@@ -299,22 +300,29 @@ class Env:
             for e in range(NUM_PORTS):
                 lst = self.lists[(k, e)]
                 req = field_of(req_text, k * NUM_PORTS + e, 1)
-                assert req == int(bool(lst)), f"plane {k} request for egress {e} is {req}"
-                if lst:
+                shown = bool(lst) and (k, e) not in self.refill
+                assert req == int(shown), f"plane {k} request for egress {e} is {req}"
+                if shown:
                     cells = field_of(cells_text, k * NUM_PORTS + e, 4)
                     assert cells == lst[0][2]["ncells"], f"plane {k} egress {e}: {cells} cells shown"
 
     def drive_grants(self):
         grants = 0
         dsts = 0
+        blocked = self.refill
+        self.refill = set()
         for k in range(NUM_PLANES):
-            ready_lists = [e for e in range(NUM_PORTS) if self.lists[(k, e)]]
+            ready_lists = [e for e in range(NUM_PORTS)
+                           if self.lists[(k, e)] and (k, e) not in blocked]
             if (ready_lists and self.plane_open[k] < PLANE_GRANTS
                     and self.rng.random() < self.profile["grant"]):
                 e = self.rng.choice(ready_lists)
                 grants |= 1 << k
                 dsts |= e << (4 * k)
                 tag, tlp, meta = self.lists[(k, e)].popleft()
+                if self.lists[(k, e)]:
+                    # The next head is fetched from the link store in the following cycle
+                    self.refill.add((k, e))
                 del self.live_tags[tag]
                 self.plane_open[k] += 1
                 for i, data in enumerate(tlp.cells):
@@ -547,7 +555,7 @@ async def random_traffic(dut):
     await env.drain()
     env.log("drained")
     assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
-    assert env.stats["read_latency"] == 3, "the first cell should follow its grant by three cycles"
+    assert env.stats["read_latency"] == 5, "the first cell should follow its grant by five cycles"
     check_assertions()
 
 
@@ -596,9 +604,9 @@ async def bank_conflicts(dut):
         valid = int(dut.u_dut.rd_valid.value)
         grant = int(dut.u_dut.rd_grant.value)
         for k in range(NUM_PLANES):
-            if valid >> k & 1:
+            if valid >> (2 * k) & 1:
                 asked[k] += 1
-                if not grant >> k & 1:
+                if not grant >> (2 * k) & 1:
                     denied[k] += 1
     env.log("conflicts")
     dut._log.info("reads asked per plane %s, denied %s", asked, denied)
@@ -629,7 +637,7 @@ async def broadcast_flood(dut):
     highest = 0
     for _ in range(1500):
         await env.step()
-        highest = max(highest, int(dut.u_dut.u_enq.pend_count.value))
+        highest = max(highest, int(dut.u_dut.u_enq.pend_total.value))
     env.log("broadcast flood")
     dut._log.info("highest pending count %d of 256", highest)
     assert highest > 64, "the flood never built a backlog"
