@@ -165,13 +165,20 @@ module ins_ibuf_enq
     return index[0];
   endfunction
 
-  // Pick an even and an odd candidate tag a cycle ahead, leaving out the current ones
+  // Pick an even and an odd candidate tag a cycle ahead, leaving out the current ones.
+  // Tags freed this cycle are seen next cycle, which keeps the read path off the search.
   always_comb begin
     logic [TAGS/2-1:0] even_avail;
     logic [TAGS/2-1:0] odd_avail;
     for (int t = 0; t < TAGS / 2; t++) begin
-      even_avail[t] = tag_free_nxt[2*t];
-      odd_avail[t]  = tag_free_nxt[2*t+1];
+      even_avail[t] = tag_free_r[2*t];
+      odd_avail[t]  = tag_free_r[2*t+1];
+    end
+    if (cand_low_valid_r) begin
+      even_avail[cand_low_r[DESC_TAG_W-1:1]] = 1'b0;
+    end
+    if (cand_high_valid_r) begin
+      odd_avail[cand_high_r[DESC_TAG_W-1:1]] = 1'b0;
     end
     cand_low_nxt        = {lowest_set(even_avail), 1'b0};
     cand_high_nxt       = {lowest_set(odd_avail), 1'b1};

@@ -65,6 +65,15 @@ module tb_ibuf
     end
   end
 
+  // Probes for the placement tests: write addresses and free cells
+  logic [CELLS_PER_BEAT*IBUF_ADDR_W-1:0] probe_wr_addr;
+  logic [                          10:0] probe_free_cells;
+
+  for (genvar w = 0; w < CELLS_PER_BEAT; w++) begin : g_probe
+    assign probe_wr_addr[w*IBUF_ADDR_W+:IBUF_ADDR_W] = u_dut.wr_addr[w];
+  end
+  assign probe_free_cells = 11'(u_dut.u_cells.total_free_r);
+
   ins_ibuf #(
       .NUM_PORTS (NUM_PORTS),
       .NUM_PLANES(NUM_PLANES)

@@ -14,9 +14,13 @@ CELLS_PER_BEAT = 4
 NUM_SEGS = 2
 MAX_TLP_CELLS = 9
 CELL_W = 256
-BUDGET = 598
+BANKS = 16
+BANK_DEPTH = 64
+MARGIN = (CELLS_PER_BEAT - 1) * BANK_DEPTH + BANKS - CELLS_PER_BEAT + 2
+DROP_SLACK = NUM_SEGS * MAX_TLP_CELLS * 3
+BUDGET = BANKS * BANK_DEPTH - MARGIN - DROP_SLACK
 TLP_BUDGET = 256
-DROP_HOLD = 3
+DROP_HOLD = 4
 BCAST_HOLD = 12
 DESC_DELAY = 8
 PLANE_GRANTS = 2
@@ -127,6 +131,7 @@ class Tlp:
                         self.dest_mask |= 1 << e
         self.copies_left = bin(self.dest_mask).count("1") if action == ACT_BCAST else 1
         self.release_cycle = None
+        self.banks = [None] * self.ncells
 
     def desc(self):
         return {"valid": 1, "action": self.action, "egress": self.egress,
@@ -156,6 +161,12 @@ class Env:
         self.seq_pending = []
         self.lists = {(k, e): deque() for k in range(NUM_PLANES) for e in range(NUM_PORTS)}
         self.refill = set()
+        self.lane_cells = []
+        self.pending_lanes = []
+        self.pause_left = [0] * NUM_PLANES
+        self.min_free = BANKS * BANK_DEPTH
+        self.busy_cycles = [0] * NUM_PLANES
+        self.plane_cells = [0] * NUM_PLANES
         self.plane_expect = [deque() for _ in range(NUM_PLANES)]
         self.plane_open = [0] * NUM_PLANES
         self.local_expect = [deque(), deque()]
@@ -177,6 +188,7 @@ class Env:
 
     def drive_rx(self):
         lanes = [{} for _ in range(CELLS_PER_BEAT)]
+        self.lane_cells = [None] * CELLS_PER_BEAT
         firsts = lasts = 0
         want = self.rng.choice(self.profile["rate"])
         if self.force_start:
@@ -199,6 +211,7 @@ class Env:
                 break
             lanes[lane] = {"valid": 1, "first": int(self.current_pos == 0), "last": int(last),
                            "data": tlp.cells[self.current_pos]}
+            self.lane_cells[lane] = (tlp, self.current_pos)
             self.current_pos += 1
             self.stats["cells"] += 1
             if last:
@@ -313,7 +326,8 @@ class Env:
         self.refill = set()
         for k in range(NUM_PLANES):
             ready_lists = [e for e in range(NUM_PORTS)
-                           if self.lists[(k, e)] and (k, e) not in blocked]
+                           if self.lists[(k, e)] and (k, e) not in blocked
+                           and self.readable(self.lists[(k, e)][0][1])]
             if (ready_lists and self.plane_open[k] < PLANE_GRANTS
                     and self.rng.random() < self.profile["grant"]):
                 e = self.rng.choice(ready_lists)
@@ -333,6 +347,25 @@ class Env:
         self.dut.i_plane_grant.value = grants
         self.dut.i_plane_grant_dst.value = dsts
 
+    def readable(self, tlp):
+        """With a bank set in the profile, only TLPs held wholly in those banks are granted."""
+        allowed = self.profile.get("bank_set")
+        return allowed is None or all(bank in allowed for bank in tlp.banks)
+
+    def plane_ready(self):
+        """Random ready, or long pauses as when an output has no credit."""
+        ready = 0
+        for k in range(NUM_PLANES):
+            if self.pause_left[k]:
+                self.pause_left[k] -= 1
+                continue
+            if self.rng.random() < self.profile.get("pause", 0.0):
+                self.pause_left[k] = self.rng.randint(20, 200)
+                continue
+            if self.rng.random() < self.profile["cell_ready"]:
+                ready |= 1 << k
+        return ready
+
     def check_cells(self, text, ready):
         size = width(CELL)
         for k in range(NUM_PLANES):
@@ -350,6 +383,7 @@ class Env:
                 assert cell[name] == expect[name], (
                     f"plane {k}, TLP {tlp.index}: {name} differs")
             self.stats["delivered"] += 1
+            self.plane_cells[k] += 1
             if cell["first"]:
                 latency = self.cycle - expect["granted"]
                 self.stats["read_latency"] = min(self.stats["read_latency"], latency)
@@ -437,10 +471,10 @@ class Env:
         self.check_credits(credit_text)
         self.check_enq(enq_text)
         self.check_requests(req_text, cells_text)
-        ready = 0
+        ready = self.plane_ready()
         for k in range(NUM_PLANES):
-            if self.rng.random() < self.profile["cell_ready"]:
-                ready |= 1 << k
+            if self.plane_open[k] and ready >> k & 1:
+                self.busy_cycles[k] += 1
         dut.i_plane_cell_ready.value = ready
         self.check_cells(cell_text, ready)
         self.check_local(local_texts)
@@ -453,6 +487,7 @@ class Env:
 
         # Check plane emptiness with this cycle's pushes applied
         await ReadOnly()
+        self.note_banks()
         empty = int(dut.o_plane_empty.value)
         for k in range(NUM_PLANES):
             pushed = any(p[1] == k for p in pushes)
@@ -464,6 +499,19 @@ class Env:
         for tag, plane, meta, tlp in pushes:
             self.lists[(plane, meta["dst"])].append((tag, tlp, meta))
 
+    def note_banks(self):
+        """Record the bank of every cell written, and the free cells left."""
+        text = bits(self.dut.probe_wr_addr)
+        for lane, item in enumerate(self.pending_lanes):
+            if item is not None:
+                tlp, pos = item
+                addr = field_of(text, lane, 10)
+                tlp.banks[pos] = None if addr is None else addr // BANK_DEPTH
+        # Cells are registered on entry and written one cycle after they are driven
+        self.pending_lanes = self.lane_cells
+        free = int(self.dut.probe_free_cells.value)
+        self.min_free = min(self.min_free, free)
+
     async def run(self, cycles):
         for _ in range(cycles):
             await self.step()
@@ -474,6 +522,8 @@ class Env:
         self.profile["rx_on"] = False
         self.profile["grant"] = max(self.profile["grant"], 0.5)
         self.profile["cell_ready"] = max(self.profile["cell_ready"], 0.5)
+        self.profile["pause"] = 0.0
+        self.profile.pop("bank_set", None)
         self.profile["local_on"] = True
         self.profile["local_pop"] = max(self.profile["local_pop"], 0.5)
         for _ in range(limit):
@@ -554,7 +604,7 @@ async def random_traffic(dut):
         env.log(f"random traffic, part {chunk + 1}")
     await env.drain()
     env.log("drained")
-    assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
+    assert env.stats["enq_latency"] == 4, "enqueue should follow the descriptor by four cycles"
     assert env.stats["read_latency"] == 5, "the first cell should follow its grant by five cycles"
     check_assertions()
 
@@ -641,5 +691,66 @@ async def broadcast_flood(dut):
     env.log("broadcast flood")
     dut._log.info("highest pending count %d of 256", highest)
     assert highest > 64, "the flood never built a backlog"
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def near_full_few_banks(dut):
+    """At the credit budget, cells are freed from one bank only while rx writes four a cycle."""
+    env = await start(dut, 707, profile(rate=[4], grant=0.0, local_pop=0.0, long=1.0,
+                                        cell_ready=1.0, actions={ACT_FWD: 100}))
+    await env.run(400)
+    env.log("filled")
+    assert env.stats["max_in_use"] >= BUDGET - MAX_TLP_CELLS, "the budget was never reached"
+    for bank in (0, 5, 11):
+        env.profile.update(grant=1.0, long=0.0, bank_set={bank})
+        await env.run(600)
+        env.log(f"freeing from bank {bank} only")
+    dut._log.info("fewest free cells seen %d, margin %d, budget %d", env.min_free, MARGIN, BUDGET)
+    assert env.min_free >= MARGIN, "the free count fell below the margin"
+    assert env.min_free <= MARGIN + DROP_SLACK + 2 * MAX_TLP_CELLS, "the buffer never came near full"
+    await env.drain()
+    check_assertions()
+
+
+# Known issue: the supply measured here stays below the 0.84 cells a cycle that a reader
+# needs with three planes, so the test is expected to fail until the reader is faster.
+@cocotb.test(expect_fail=True)
+async def reader_supply(dut):
+    """Four writes a cycle and eight read ports at full rate force bank losses; supply is measured."""
+    env = await start(dut, 808, profile(rate=[4], grant=1.0, cell_ready=1.0, long=1.0,
+                                        actions={ACT_FWD: 100}))
+    asked = [0] * NUM_PLANES
+    lost = [0] * NUM_PLANES
+    for _ in range(3000):
+        await env.step()
+        valid = int(dut.u_dut.rd_valid.value)
+        grant = int(dut.u_dut.rd_grant.value)
+        for k in range(NUM_PLANES):
+            for port in (2 * k, 2 * k + 1):
+                if valid >> port & 1:
+                    asked[k] += 1
+                    if not grant >> port & 1:
+                        lost[k] += 1
+    env.log("supply")
+    for k in range(NUM_PLANES):
+        supply = env.plane_cells[k] / max(env.busy_cycles[k], 1)
+        dut._log.info("reader %d: %d reads asked, %d lost to writes and other readers, "
+                      "%d cells in %d busy cycles, supply %.3f cells a cycle",
+                      k, asked[k], lost[k], env.plane_cells[k], env.busy_cycles[k], supply)
+        assert lost[k] > 100, f"reader {k} lost only {lost[k]} reads"
+        assert supply >= 0.84, f"reader {k} supplies {supply:.3f} cells a cycle"
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def credit_pause(dut):
+    """Plane outputs without credit hold cell ready low for up to 200 cycles at a time."""
+    env = await start(dut, 909, profile(pause=0.02, cell_ready=0.9, grant=0.7))
+    for chunk in range(3):
+        await env.run(700)
+        env.log(f"credit pauses, part {chunk + 1}")
     await env.drain()
     check_assertions()
