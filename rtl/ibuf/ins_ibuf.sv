@@ -62,6 +62,8 @@ module ins_ibuf
   logic        [        CELL_W-1:0]                           rd_data         [         READS];
   logic        [         FREES-1:0]                           free_valid;
   logic        [        ADDR_W-1:0]                           free_addr       [         FREES];
+  logic        [         FREES-1:0]                           free_valid_r;
+  logic        [        ADDR_W-1:0]                           free_addr_r     [         FREES];
 
   // Pairing
   logic        [      NUM_SEGS-1:0]                           pair_valid;
@@ -129,6 +131,10 @@ module ins_ibuf
   tlp_class_e                                                 credit_cls      [ CREDIT_EVENTS];
   logic        [   TLP_DCRED_W-1:0]                           credit_data     [ CREDIT_EVENTS];
   credit_ret_t                                                credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
+  logic        [ CREDIT_EVENTS-1:0]                           credit_valid_r;
+  logic        [          VC_W-1:0]                           credit_vc_r     [ CREDIT_EVENTS];
+  tlp_class_e                                                 credit_cls_r    [ CREDIT_EVENTS];
+  logic        [   TLP_DCRED_W-1:0]                           credit_data_r   [ CREDIT_EVENTS];
 
   // Local queues
   logic        [               1:0]                           local_free;
@@ -178,8 +184,8 @@ module ins_ibuf
       .o_rd_grant     (rd_grant),
       .o_rd_data_valid(rd_data_valid),
       .o_rd_data      (rd_data),
-      .i_free_valid   (free_valid),
-      .i_free_addr    (free_addr),
+      .i_free_valid   (free_valid_r),
+      .i_free_addr    (free_addr_r),
       .o_free_cells   ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -487,7 +493,26 @@ module ins_ibuf
     end
   end
 
-  // Sum credit returns per VC and class, one cycle later
+  // Register frees and credit events. Reads are granted after the same cycle's writes are
+  // placed, and counting their frees in that cycle too does not fit the clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r   <= '0;
+      credit_valid_r <= '0;
+    end else begin
+      free_valid_r   <= free_valid;
+      credit_valid_r <= credit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_addr_r   <= free_addr;
+    credit_vc_r   <= credit_vc;
+    credit_cls_r  <= credit_cls;
+    credit_data_r <= credit_data;
+  end
+
+  // Sum credit returns per VC and class
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -501,9 +526,9 @@ module ins_ibuf
           credit_ret_t sum;
           sum = '0;
           for (int x = 0; x < CREDIT_EVENTS; x++) begin
-            if (credit_valid[x] && (int'(credit_vc[x]) == v) && (int'(credit_cls[x]) == c)) begin
+            if (credit_valid_r[x] && (int'(credit_vc_r[x]) == v) && (int'(credit_cls_r[x]) == c)) begin
               sum.hdr  = sum.hdr + 1'b1;
-              sum.data = sum.data + RET_DATA_W'(credit_data[x]);
+              sum.data = sum.data + RET_DATA_W'(credit_data_r[x]);
             end
           end
           credit_ret_r[v][c] <= sum;
