@@ -4,13 +4,23 @@ Ingress buffer (ins_ibuf)
 Credit budget for ins_rx
 ------------------------
 
-The ingress buffer holds 1,024 cells. Of these, ``ins_rx`` may cover at most
-**598 cells** with the credits it advertises, summed over both VCs and all
-three classes. The other 426 cells are held back: 390 for the bank placement
-margin of the cell buffer (see the cell buffer's specification, section Bank
-placement margin) and 36 for the cells of dropped TLPs, which ``ins_rx``
-credits back itself while the buffer frees them up to two cycles after their
-descriptor (two descriptors a cycle, nine cells each).
+The ingress buffer holds 1,024 cells in sixteen banks of 64. Of these,
+``ins_rx`` may cover at most **746 cells** with the credits it advertises,
+summed over both VCs and all three classes. The other 278 cells are held
+back: 206 for the bank placement margin and 72 for the cells of dropped TLPs,
+which ``ins_rx`` credits back itself while the buffer frees them up to four
+cycles after their descriptor (two descriptors a cycle, nine cells each).
+
+The placement margin is the cell buffer's ``M = (W - 1) D + B - W + 2`` with
+``W`` = 4 writes, ``D`` = 64 cells a bank and ``B`` = 16 banks, which is
+3 x 64 + 16 - 4 + 2 = **206** cells. Writes go to the four banks ranked first
+by free count, from a ranking one cycle old. If at least 206 cells are free,
+fewer than four banks with two or more free cells would hold at most
+3 x 64 + 13 x 1 = 205, so four banks with at least two free cells exist, and
+each keeps at least one after the one write it can take during the ranking
+cycle. This holds whatever order cells are freed in, and the cell buffer's
+specification shows that the (W - 1) D term cannot be avoided. The margin
+leaves 1,024 - 206 = 818 cells that credits and dropped TLPs may occupy.
 
 A TLP with ``d`` data credits occupies at most ``1 + ceil(d/2)`` cells. The
 largest TLP of each class occupies:
@@ -25,33 +35,39 @@ CPL       9     3-DW header, 256-byte payload and digest (68 DW)
 
 With ``H`` header and ``D`` data credits of one type, those TLPs occupy at most
 ``H + ceil((H + D) / 2)`` cells, and at most ``2H`` for NP. The sum over the
-six types and two VCs must not exceed 598.
+six types and two VCs must not exceed 746. The present ``ins_rx`` budget of
+598 cells is within it.
 
 ``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
 credits of all six types and both VCs and any TLP it writes beyond its
-credits. The pending FIFO (see Enqueue and tags) holds 256 TLPs and has no
+credits. The pending queue (see Enqueue and tags) holds 256 TLPs and has no
 backpressure, so this bound is what keeps it from overflowing.
 
 Design
 ------
 
-The buffer stores every TLP of its port as a chain of cells in a banked cell
-buffer (``ins_cellbuf``) of eight banks of 128 cells, with four write lanes,
-one read lane per plane plus one for the local queues, and free lanes for
-every source of frees. A TLP is known inside the buffer by its *TLP id*, the
-address of its first cell, which stays unique while the TLP is stored.
+Cells and descriptors from ``ins_rx`` are registered on entry. The cells are
+written into a banked cell buffer (``ins_cellbuf``) of sixteen single-port
+banks of 64 cells, one ``fakeram7_64x256`` macro each, with four write lanes,
+two read lanes per plane reader and one for the local queues. Writes take
+their banks first and never stall. Four writes, eight plane reads and the
+local read use at most 13 of the 16 banks in a cycle.
 
-A TLP passes through these stages:
+Every TLP has a descriptor that holds the addresses of all its cells, at most
+nine, so no reader follows a link from cell to cell. A TLP passes through
+these stages:
 
-#. Cells from ``ins_rx`` are written as they arrive, and each cell's address
-   is linked to the previous cell of its TLP.
-#. The descriptor is paired with the chain, and the TLP is dropped, placed on
+#. The cell addresses of the TLP being written are collected, and the list
+   goes into a chain FIFO of 32 entries when its last cell is written.
+#. The descriptor is paired with the list, and the TLP is dropped, placed on
    a local queue, or queued for enqueue.
-#. Each copy to be forwarded gets a tag and is enqueued to ``ins_seq``.
-#. ``ins_seq`` pushes the reserved copy back with its plane and metadata, and
-   the tag is appended to the ready list of that plane and egress.
-#. A plane grants the head of a ready list, and that plane's reader streams
-   the TLP's cells toward it.
+#. Each copy to be forwarded gets a tag, its descriptor is written to the
+   descriptor store, and it is enqueued to ``ins_seq``.
+#. ``ins_seq`` pushes the reserved copy back with its plane and metadata. The
+   metadata is written to the metadata store and the tag is appended to the
+   ready list of that plane and egress.
+#. A plane grants the head of a ready list. That plane's reader fetches the
+   descriptor and metadata and streams the cells toward the plane.
 
 Ports
 -----
@@ -63,15 +79,17 @@ buffer adds to them.
 Port                     Behaviour of this unit
 ======================== =====================================================
 ``i_cell``, ``i_desc``   Taken in every cycle, no backpressure
-``o_credit_ret``         Registered, one cycle after the storage is freed
-``o_enq``                Registered, three cycles after the descriptor when
+``o_credit_ret``         Registered, two cycles after the last read or pop
+``o_enq``                Registered, four cycles after the descriptor when
                          nothing is queued ahead of it
-``i_ready``              Taken in every cycle, visible to the planes next cycle
+``i_ready``              Taken in every cycle, visible to the planes next
+                         cycle
 ``o_plane_req``,         Registered heads of the ready lists
 ``o_plane_req_cells``
-``o_plane_cell``         Head of the reader's prefetch FIFO, a flop output
+``o_plane_cell``         Head of the reader's prefetch FIFO, a flop output,
+                         held until taken with ``i_plane_cell_ready``
 ``o_plane_empty``        Combinational, includes the pushes of the cycle
-``o_local_p``,           Registered, four cycles after the descriptor of an
+``o_local_p``,           Registered, five cycles after the descriptor of an
 ``o_local_np``           empty queue
 ======================== =====================================================
 
@@ -79,17 +97,12 @@ Writes and pairing
 ------------------
 
 Cells never stall. Lane ``w`` is written at the address that the cell buffer
-allocates in the same cycle, and unless the cell starts a TLP, the link of the
-previous cell is set to it (``cell_next[prev] = addr``). The addresses of the
-TLP being written are also collected, up to nine. When its last cell is
-written, the list of addresses goes into a chain FIFO of 32 entries. Chains
-wait there at most nine cycles for their descriptors, at two a cycle, so the
-FIFO cannot overflow.
-
-Descriptors are registered once, so the chain is always in the FIFO when its
-descriptor is paired, even when the descriptor arrives in the cycle of the last
-cell. Descriptors pair with chains in order, two a cycle. The pairing cycle
-does the following for each action:
+allocates in the same cycle, and the address is added to the list of the TLP
+being written. Chains wait in the chain FIFO at most nine cycles for their
+descriptors, at two a cycle, so the FIFO cannot overflow. Descriptors are
+registered once more inside the buffer, so the chain is always in the FIFO
+when its descriptor is paired. Descriptors pair with chains in order, two a
+cycle. The pairing cycle does the following for each action:
 
 ============= ================================================================
 Action        At pairing
@@ -103,85 +116,91 @@ ACT_UR        Every cell but the first is freed, and the TLP goes to the
 ACT_DROP      Every cell is freed. No credit is returned
 ============= ================================================================
 
-Only the first cell of a local TLP is ever read, so the rest is freed at once.
-
 Enqueue and tags
 ----------------
 
-Forwarded and broadcast TLPs wait in a pending FIFO of 256 entries, in
-descriptor order. Each cycle, lane 0 takes the head. A forwarded TLP is
-enqueued whole. A broadcast TLP is enqueued once per destination in its
-``dest_mask``, in ascending port order, one destination a cycle, and leaves
-the FIFO with its last copy. Lane 1 takes the next TLP only if lane 0 finished
-its TLP in that cycle and the next one is forwarded.
+Forwarded and broadcast TLPs wait in a pending queue of 256 entries, in
+descriptor order, with their cell lists. The queue is held in two RAM banks
+by slot parity behind a front of four entries in flops. Each cycle, lane 0
+takes the head. A forwarded TLP is enqueued whole. A broadcast TLP is enqueued
+once per destination in its ``dest_mask``, in ascending port order, one
+destination a cycle, and leaves the queue with its last copy. Lane 1 takes the
+next TLP only if lane 0 finished its TLP in that cycle and the next one is
+forwarded.
 
-Every copy gets a tag from a free bitmap of 1,024 tags. Two candidate tags
-are found a cycle ahead, the lowest and the highest free tag other than the
-current candidates, so the search is off the enqueue path. Lane 0 takes the
-low candidate and lane 1 the high one. Without a candidate, enqueue waits. A
-tag stays allocated until the last cell of its copy has been read from the
-cell buffer.
+Every copy gets a tag from a free bitmap of 1,024 tags. Lane 0 always takes an
+even tag and lane 1 an odd one, each the lowest free tag of its parity found a
+cycle ahead, so that the two descriptor writes of a cycle go to different
+banks. Without a candidate, enqueue waits. A tag stays allocated until the
+last cell of its copy has been read.
 
 For a forwarded TLP, ``bucket`` is the one from ``ins_rx``. A broadcast copy
 gets the bucket of its own destination, computed as the balancer defines it
 (base ``(egress - ingress - 1) mod NUM_PORTS``, plus the requester-ID hash when
-IDO is set). With the first copy, the number of copies is written to a count
-kept per TLP id.
+IDO is set). A broadcast TLP also takes one of eight broadcast slots, which
+holds its count of copies still to be read. A broadcast waits at the head of
+the pending queue while all eight slots are in use.
 
 Ready lists
 -----------
 
-Each (plane, egress) pair has a ready list. A list is a linked list over the
-tag space, with its head, the head's cell count and its tail in registers, and
-a link store of next tag and next cell count per tag. The metadata of every
-pushed copy is kept per tag. Two pushes a cycle can append to any lists,
-including both to one list, and a grant can pop a list in the same cycle. A
-list therefore holds any number of tags, and the pushes never stall.
+Each (plane, egress) pair has a ready list of tags. A list keeps its head tag,
+the head's cell count and push lane, and its tail in flops. The rest of the
+list is a chain of links in RAM: for each plane, one link bank per push lane,
+and a bit per tag that says which lane wrote that tag's link. Two pushes a
+cycle can append to any lists, including both to one list, so the lists never
+stall. When a grant takes a head that has a successor, the list reads the
+successor's link in the grant cycle and shows it from the cycle after next.
+The list therefore shows no request for one cycle after each grant that leaves
+it non-empty, and at most one grant a cycle is taken from one plane's lists.
 
 ``o_plane_req[k][e]`` is the list's valid bit and ``o_plane_req_cells[k][e]``
-the head's cell count. Both are registers, so in cycle t they show every push
-and grant up to cycle t-1.
+the head's cell count. Both are registers. A push in cycle t shows in cycle
+t+1. A grant in cycle t empties the request in cycle t+1, and the next head
+shows in cycle t+2.
 
 Plane readers
 -------------
 
-Each plane has one reader. A grant in cycle t copies the head's tag, TLP id,
-data credits and metadata into a context FIFO of two entries, which matches
-the two granted TLPs that a plane may keep per input. The reader fetches the
-cells of the oldest context in order, starting at the TLP id and following the
-links.
+Each plane has one reader with two contexts, which matches the two granted
+TLPs that a plane may keep per input. A grant in cycle t fills a context with
+the tag and its push lane. From cycle t+1 the reader asks for the descriptor
+(from the bank of the tag's parity) and the metadata (from the bank of its
+push lane). Each of the four banks serves one of the readers a cycle with a
+rotating priority, and a reader that loses asks again. Both arrive a cycle
+after the grant.
 
-A fetch is presented to the cell buffer only while the four-entry prefetch FIFO
-has room for it, counting the read in flight. A fetch that loses its bank is
-simply presented again in the next cycle, so a lost bank read costs that
-connection one cycle, never a cell. The next fetch can be of the next TLP, so
-a reader starts a new TLP every cycle when its TLPs have one cell. Read data
-goes into the prefetch FIFO, whose head is ``o_plane_cell``. A cell leaves in
-every cycle in which it is valid and ``i_plane_cell_ready`` is high. The first
-cell of a TLP granted in cycle t is on ``o_plane_cell`` in cycle t+3 at the
-earliest, because the grant is registered before the first read.
+A context with its descriptor and metadata is read two cells a cycle. The
+reader presents the next two cells of the oldest context on its two read
+ports whenever the four-entry prefetch FIFO has room for both, counting the
+reads in flight. The first port always carries the older cell. A read counts
+only if it is granted and every older read of the cycle is granted too, so a
+read that loses its bank is presented again in the next cycle, and data of a
+read that does not count is dropped. A lost read delays the FIFO and never
+loses a cell. Read data goes into the prefetch FIFO, whose head is
+``o_plane_cell``. A cell is offered until a cycle in which
+``i_plane_cell_ready`` is high, however long that takes. The first cell of a
+TLP granted in cycle t is on ``o_plane_cell`` in cycle t+5 at the earliest.
 
-For a forwarded TLP, each cell is freed in the cycle its read is granted. When
-the last cell's read is granted, the tag is freed and the TLP's credits are
-returned.
+For a forwarded TLP, each cell is freed when its read counts. When the last
+read counts, the tag is freed and the TLP's credits are returned.
 
-For a broadcast copy, the reader keeps the addresses it read. When the last
-read of a copy is granted, the copy count of the TLP id is decremented, with
-several readers finishing copies of one TLP in the same cycle counted
-together. The reader that brings the count to zero frees the TLP's cells from
-its saved addresses, one a cycle, and returns the credits with the last one.
-While a reader is freeing one broadcast TLP, it holds the last read of its next
-broadcast copy, so that it never has two to free.
+For a broadcast copy, when the last read counts, the copy count of the TLP's
+slot is decremented, with several readers finishing copies of one TLP in the
+same cycle counted together. The reader that brings the count to zero frees
+the TLP's cells from the descriptor, one a cycle, and returns the credits with
+the last one. While a reader is freeing one broadcast TLP, it holds the last
+read of its next broadcast copy, so that it never has two to free.
 
 Local queues
 ------------
 
-The posted and the non-posted local queue are linked lists over TLP ids. When
-a queue's head register is empty, the buffer reads the first cell of the next
-TLP through the local read lane (the posted queue first) and shows it on
-``o_local_p`` or ``o_local_np``. A pop in a cycle with the head valid frees the
-first cell and returns the TLP's credits. The non-posted queue also takes
-local completions.
+The posted and the non-posted local queue hold the first-cell address and the
+record of each TLP, in RAM as the pending queue is. When a queue's head
+register is empty, the buffer reads the first cell of the next TLP through the
+local read lane (the posted queue first) and shows it on ``o_local_p`` or
+``o_local_np``. A pop in a cycle with the head valid frees the first cell and
+returns the TLP's credits. The non-posted queue also takes local completions.
 
 Credits and plane emptiness
 ---------------------------
@@ -189,8 +208,10 @@ Credits and plane emptiness
 Credits are returned as ``{1, data_credits}`` for the VC and class of the
 descriptor. The sources are the last read of a forwarded TLP, the last free of
 a broadcast TLP and the pop of a local TLP, up to ``2 * NUM_PLANES + 2`` in one
-cycle. They are summed per VC and class and registered, so ``o_credit_ret``
-follows the free by one cycle. Dropped TLPs return nothing.
+cycle. Frees and credit events are registered, then the credits are summed per
+VC and class and registered, so ``o_credit_ret`` follows the last read or the
+pop by two cycles, one cycle after the cells are free in the cell buffer.
+Dropped TLPs return nothing.
 
 ``o_plane_empty[k]`` is high when every ready list of plane k is empty, no push
 for plane k arrives in this cycle, and reader k has no context, no read in
@@ -207,22 +228,25 @@ per-tag records are not reset, because nothing reads them before writing them.
 Storage
 -------
 
-============================ ============ ==================================
-Store                        Entries      Bits per entry
-============================ ============ ==================================
-Cell buffer (RAM)            1,024        256
-Cell links                   1,024        10
-Tag records (TLP id,         1,024        16
-credits, broadcast)
-Tag metadata                 1,024        49
-Ready list links             1,024        14
-Broadcast copy counts        1,024        5
-Local queue links and info   1,024        26
-Chain FIFO                   32           94
-Pending FIFO                 256          63
-============================ ============ ==================================
+==================================== ============ ======= ====================
+Store                                Entries      Bits    Held in
+==================================== ============ ======= ====================
+Cells                                16 x 64      256     ``ins_ram_sp``, 16
+Descriptors (cells, credits, slot)   2 x 512      99      ``ins_ram_2p``, 2
+Metadata pushed by ``ins_seq``       2 x 1,024    49      ``ins_ram_2p``, 2
+Ready-list links                     8 x 1,024    15      ``ins_ram_2p``, 8
+Pending queue                        2 x 128      134     ``ins_ram_2p``, 2
+Local queues                         2 x 2 x 128  26      ``ins_ram_2p``, 4
+Free bitmap and counts               1,024        1       flops
+Tag bitmap, link lane bits           1,024 each   1       flops
+Broadcast slot counts                8            5       flops
+Chain FIFO                           32           94      flops
+Prefetch FIFOs and contexts          4 readers            flops
+==================================== ============ ======= ====================
 
-Apart from the cell RAM, these stores are flops.
+The free and tag bitmaps and the link lane bits take several writes a cycle,
+which no RAM port gives, so they stay in flops. Nothing reads more than one
+link of a list in a cycle.
 
 Assertions
 ----------
@@ -242,6 +266,11 @@ a_push_dst_in_range
 a_grant_requested           A plane grants only a non-empty list
 a_grant_room                A grant finds room in the reader's contexts
 a_prefetch_room             Read data always finds room in the prefetch FIFO
+a_offer_held                A cell offered while ``i_plane_cell_ready`` is
+                            low is offered unchanged in the next cycle
+a_one_link_read             One link read a cycle per plane
+a_desc_lane_parity          Lane 0 writes even tags, lane 1 odd ones
+a_slot_free_on_start        A broadcast takes a slot with no copies left
 a_copy_count_live           A finished broadcast copy has a count to decrement
 a_one_load, a_load_data     One local load at a time, and its data returns
 =========================== ==================================================
@@ -257,59 +286,68 @@ model plays ``ins_rx`` (TLPs of one to nine cells, at most two starts and two
 ends a cycle, descriptors zero to eight cycles late, the credit budget above),
 ``ins_seq`` (every enqueue checked field by field against the descriptor,
 pushes in random order to random planes), four planes (random grants of
-non-empty lists with at most two open grants, random ready) and ``ins_cfg``
-(random pops of the local queues). It checks the request registers in every
-cycle, that every cell reaches the plane exactly once and in order with the
-pushed metadata, that no tag is enqueued again before its copy is granted,
-that ``o_plane_empty`` never reads 1 while anything for the plane is held, and
-after draining, that the credits returned per VC and class equal those of
-every TLP that was not dropped.
+non-empty lists with at most two open grants, random or paused ready) and
+``ins_cfg`` (random pops of the local queues). It checks the request registers
+in every cycle, that every cell reaches the plane exactly once and in order
+with the pushed metadata, that no tag is enqueued again before its copy is
+granted, that ``o_plane_empty`` never reads 1 while anything for the plane is
+held, and after draining, that the credits returned per VC and class equal
+those of every TLP that was not dropped.
 
-======================= =======================================================
-Test                    What it drives
-======================= =======================================================
-``random_traffic``      Every action at random with backpressure, then a drain
-``reset_mid_traffic``   A reset with every queue busy, then new traffic from
-                        the first cycle after it, then a drain
-``near_full``           Planes and local pops stopped until the budget of 598
-                        cells is used, then full-rate writes at the budget
-``bank_conflicts``      Four cells written every cycle while all four readers
-                        read at full rate. Every reader loses its bank in more
-                        than 40% of its reads (831 to 965 of about 1,960), and
-                        no cell is lost or duplicated
-``broadcast_and_local`` 30% broadcast TLPs, local and UR TLPs with slow pops
-``broadcast_flood``     Half broadcasts among one- and two-cell TLPs at full
-                        rate with 256 TLPs admitted. The pending FIFO reaches
-                        254 entries and never overflows
-======================= =======================================================
+======================== ======================================================
+Test                     What it drives
+======================== ======================================================
+``random_traffic``       Every action at random with backpressure, then a drain
+``reset_mid_traffic``    A reset with every queue busy, then new traffic from
+                         the first cycle after it, then a drain
+``near_full``            Planes and local pops stopped until the budget of 746
+                         cells is used, then full-rate writes at the budget
+``bank_conflicts``       Four cells written every cycle while all four readers
+                         read at full rate
+``broadcast_and_local``  30% broadcast TLPs, local and UR TLPs with slow pops
+``broadcast_flood``      Half broadcasts among one- and two-cell TLPs at full
+                         rate with 256 TLPs admitted
+``near_full_few_banks``  The budget is filled, then only TLPs held wholly in
+                         one bank are granted (banks 0, 5 and 11 in turn) while
+                         four cells a cycle are written whenever the budget
+                         allows. It checks that the free count never falls
+                         below 206 and that every write finds its bank
+``reader_supply``        Four writes a cycle and all eight read ports at full
+                         rate with 9-cell TLPs. It prints each reader's reads,
+                         reads lost to writes and other readers, and supply in
+                         cells a cycle while its plane has a TLP open
+``credit_pause``         Random traffic with each plane's cell ready held low
+                         for 20 to 200 cycles at random
+======================== ======================================================
 
-All six pass on the simulator and on Verilator at seed 1, in under a minute
-each. Each test also fails if the simulator log reports a
-failed design assertion. With ``IBUF_PORTS=4 IBUF_PLANES=2`` in the
-environment and ``-GNUM_PORTS=4 -GNUM_PLANES=2`` passed to
-``tools/cocotb_sim.sh``, the same tests run at the layout size. That run was
-made by hand on Verilator and passed, and ``make test`` does not repeat it.
+Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
+``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
+simulator log reports a failed design assertion.
+
+``reader_supply`` is marked as expected to fail. Its last run on Verilator
+measured 0.686 cells a cycle for reader 0, with 1,104 of 3,537 reads lost,
+against the 0.84 that a reader needs with three planes. Most of the gap comes
+from the five-cycle start of each TLP with two contexts, rather than from the
+lost reads themselves.
 
 ============================================ ======= ===========================
 Latency (``random_traffic``, shortest seen)   Cycles  Design value
 ============================================ ======= ===========================
-Descriptor to ``o_enq``                       3       3
-Grant to first cell on ``o_plane_cell``       3       3
+Descriptor to ``o_enq``                       4       4
+Grant to first cell on ``o_plane_cell``       5       5
 ============================================ ======= ===========================
 
 Known limitations
 -----------------
 
 * Each broadcast holds the TLPs behind it for one cycle per destination.
-  Under a stream of broadcasts the pending FIFO fills to its bound of 256
+  Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
-* The margin of 390 cells for bank placement is large. It follows from the
-  bank depth, as the cell buffer's specification shows.
-* The per-tag and per-TLP stores and the FIFOs are flops, about 145,000 per
-  port.
-* The ingress read takes three cycles against the architecture's budget of
-  two. Fetching the first cell in the grant cycle saves one, but a synthesis
-  run of the unit then missed the clock on the path from
-  ``i_plane_grant_dst`` through the tag store and the bank arbitration, so the
-  grant is registered first.
+* A reader starts a TLP five cycles after its grant, two more than before the
+  descriptor fetch, and with two contexts a stream of short TLPs reaches about
+  0.4 cells a cycle per plane. The ``reader_supply`` test fails its 0.84
+  target.
+* A ready list shows no request for one cycle after each grant that leaves it
+  non-empty, so one list gives at most one TLP every two cycles.
+* The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
 * The test runs at one port number and at 16 ports and 4 planes only.
