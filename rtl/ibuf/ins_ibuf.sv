@@ -42,6 +42,7 @@ module ins_ibuf
   localparam int FREES = PAIR_FREES + 2 + 3 * NUM_PLANES;
   localparam int COPIES_W = $clog2(MAX_PORTS + 1);
   localparam int CREDIT_EVENTS = 2 * NUM_PLANES + 2;
+  localparam int SUM_LEAVES = 1 << $clog2(CREDIT_EVENTS);
   localparam int TAGS = 1 << DESC_TAG_W;
   localparam int DESC_W = $bits(ibuf_desc_t);
   localparam int META_W = $bits(cell_meta_t);
@@ -523,15 +524,24 @@ module ins_ibuf
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          credit_ret_t sum;
-          sum = '0;
+          logic [CREDIT_EVENTS-1:0] hit;
+          logic [   RET_DATA_W-1:0] part [SUM_LEAVES];
+          for (int x = 0; x < SUM_LEAVES; x++) begin
+            part[x] = '0;
+          end
           for (int x = 0; x < CREDIT_EVENTS; x++) begin
-            if (credit_valid_r[x] && (int'(credit_vc_r[x]) == v) && (int'(credit_cls_r[x]) == c)) begin
-              sum.hdr  = sum.hdr + 1'b1;
-              sum.data = sum.data + RET_DATA_W'(credit_data_r[x]);
+            hit[x]  = credit_valid_r[x] && (int'(credit_vc_r[x]) == v) && (int'(credit_cls_r[x]) == c);
+            part[x] = hit[x] ? RET_DATA_W'(credit_data_r[x]) : '0;
+          end
+
+          // Add the data credits as a tree
+          for (int level = SUM_LEAVES / 2; level >= 1; level = level / 2) begin
+            for (int x = 0; x < level; x++) begin
+              part[x] = part[2*x] + part[2*x+1];
             end
           end
-          credit_ret_r[v][c] <= sum;
+          credit_ret_r[v][c].hdr  <= RET_HDR_W'($countones(hit));
+          credit_ret_r[v][c].data <= part[0];
         end
       end
     end

@@ -79,11 +79,17 @@ module ins_ibuf_reader
   // Granted TLPs, oldest at ctx_head_r
   context_t                  ctx_r          [CTX];
   logic                      ctx_head_r;
+  // The fetch flags and lane of the head context are used through ctx_r only
+  /* verilator lint_off UNUSEDSIGNAL */
   context_t                  ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      ctx_ready;
   logic                      ctx_pop;
   logic                      desc_slot;
   logic                      meta_slot;
+  logic                      new_slot;
+  logic                      desc_at_grant;
+  logic                      meta_at_grant;
   logic                      desc_back_r;
   logic                      desc_back_slot_r;
   logic                      meta_back_r;
@@ -116,36 +122,60 @@ module ins_ibuf_reader
   logic     [TLP_DCRED_W-1:0] drain_dcred_r;
   logic                      drain_busy;
 
+  // Keep cell indices inside the descriptor; an index past the TLP is never valid
+  function automatic logic [CELL_IDX_W-1:0] cell_slot(input logic [CELL_IDX_W-1:0] index);
+    return (int'(index) < MAX_TLP_CELLS) ? index : '0;
+  endfunction
+
   assign ctx = ctx_r[ctx_head_r];
   assign ctx_ready = ctx.valid && ctx.desc_ok && ctx.meta_ok;
   assign drain_busy = (drain_left_r != '0);
 
-  // Ask for the oldest missing descriptor and metadata
+  // Place a grant in the free context
   always_comb begin
-    logic other;
-    other = !ctx_head_r;
-    desc_slot = (ctx_r[ctx_head_r].valid && !ctx_r[ctx_head_r].desc_ok &&
-                 !ctx_r[ctx_head_r].desc_fly) ? ctx_head_r : other;
-    meta_slot = (ctx_r[ctx_head_r].valid && !ctx_r[ctx_head_r].meta_ok &&
-                 !ctx_r[ctx_head_r].meta_fly) ? ctx_head_r : other;
-    o_desc_req  = ctx_r[desc_slot].valid && !ctx_r[desc_slot].desc_ok && !ctx_r[desc_slot].desc_fly;
-    o_desc_tag  = ctx_r[desc_slot].tag;
-    o_meta_req  = ctx_r[meta_slot].valid && !ctx_r[meta_slot].meta_ok && !ctx_r[meta_slot].meta_fly;
-    o_meta_tag  = ctx_r[meta_slot].tag;
-    o_meta_lane = ctx_r[meta_slot].lane;
+    if (ctx_pop) begin
+      new_slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
+    end else begin
+      new_slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
+    end
   end
 
-  // Issue two reads when the prefetch FIFO has room for both
+  // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
   always_comb begin
+    logic [CTX-1:0] need_desc;
+    logic [CTX-1:0] need_meta;
+    logic           other;
+    other = !ctx_head_r;
+    for (int c = 0; c < CTX; c++) begin
+      need_desc[c] = ctx_r[c].valid && !ctx_r[c].desc_ok && !ctx_r[c].desc_fly;
+      need_meta[c] = ctx_r[c].valid && !ctx_r[c].meta_ok && !ctx_r[c].meta_fly;
+    end
+    desc_slot   = need_desc[ctx_head_r] ? ctx_head_r : other;
+    meta_slot   = need_meta[ctx_head_r] ? ctx_head_r : other;
+    desc_at_grant = (need_desc == '0) && i_grant;
+    meta_at_grant = (need_meta == '0) && i_grant;
+    o_desc_req  = need_desc[desc_slot] || desc_at_grant;
+    o_desc_tag  = desc_at_grant ? i_grant_tag : ctx_r[desc_slot].tag;
+    o_meta_req  = need_meta[meta_slot] || meta_at_grant;
+    o_meta_tag  = meta_at_grant ? i_grant_tag : ctx_r[meta_slot].tag;
+    o_meta_lane = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
+  end
+
+  // Issue up to two reads into the room left in the prefetch FIFO
+  always_comb begin
+    int fetch_room;
     fetch_second  = fetch_index_r + 1'b1;
     second_exists = (fetch_second < ctx.meta.ncells);
-    fetch_go      = ctx_ready && ((int'(pf_count) + int'(flight_r[0]) + int'(flight_r[1]) + 2) <= PREFETCH);
+    fetch_room    = PREFETCH - int'(pf_count) - int'(flight_r[0]) - int'(flight_r[1]);
+    fetch_go      = ctx_ready && (fetch_room >= 1);
     o_rd_valid[0] = fetch_go;
-    o_rd_valid[1] = fetch_go && second_exists;
-    o_rd_addr[0]  = ctx.desc.cells[fetch_index_r];
-    o_rd_addr[1]  = ctx.desc.cells[fetch_second];
+    o_rd_valid[1] = fetch_go && second_exists && (fetch_room >= 2);
+    o_rd_addr[0]  = ctx.desc.cells[cell_slot(fetch_index_r)];
+    o_rd_addr[1]  = ctx.desc.cells[cell_slot(fetch_second)];
+  end
 
-    // A read of the second cell counts only behind the first
+  // A read of the second cell counts only behind the first
+  always_comb begin
     taken[0] = o_rd_valid[0] && i_rd_grant[0];
     taken[1] = taken[0] && o_rd_valid[1] && i_rd_grant[1];
     advance  = CELL_IDX_W'(taken[0]) + CELL_IDX_W'(taken[1]);
@@ -190,13 +220,13 @@ module ins_ibuf_reader
         ctx_r[meta_back_slot_r].meta_fly <= 1'b0;
       end
       desc_back_r      <= o_desc_req && i_desc_grant;
-      desc_back_slot_r <= desc_slot;
+      desc_back_slot_r <= desc_at_grant ? new_slot : desc_slot;
       meta_back_r      <= o_meta_req && i_meta_grant;
-      meta_back_slot_r <= meta_slot;
-      if (o_desc_req && i_desc_grant) begin
+      meta_back_slot_r <= meta_at_grant ? new_slot : meta_slot;
+      if (o_desc_req && i_desc_grant && !desc_at_grant) begin
         ctx_r[desc_slot].desc_fly <= 1'b1;
       end
-      if (o_meta_req && i_meta_grant) begin
+      if (o_meta_req && i_meta_grant && !meta_at_grant) begin
         ctx_r[meta_slot].meta_fly <= 1'b1;
       end
 
@@ -208,19 +238,13 @@ module ins_ibuf_reader
         ctx_head_r                <= !ctx_head_r;
       end
       if (i_grant) begin
-        logic slot;
-        if (ctx_pop) begin
-          slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
-        end else begin
-          slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
-        end
-        ctx_r[slot].valid    <= 1'b1;
-        ctx_r[slot].tag      <= i_grant_tag;
-        ctx_r[slot].lane     <= i_grant_lane;
-        ctx_r[slot].desc_ok  <= 1'b0;
-        ctx_r[slot].desc_fly <= 1'b0;
-        ctx_r[slot].meta_ok  <= 1'b0;
-        ctx_r[slot].meta_fly <= 1'b0;
+        ctx_r[new_slot].valid    <= 1'b1;
+        ctx_r[new_slot].tag      <= i_grant_tag;
+        ctx_r[new_slot].lane     <= i_grant_lane;
+        ctx_r[new_slot].desc_ok  <= 1'b0;
+        ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
+        ctx_r[new_slot].meta_ok  <= 1'b0;
+        ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
       end
 
       flight_r <= taken;
@@ -310,7 +334,7 @@ module ins_ibuf_reader
   end
 
   assign o_drain_valid = drain_busy;
-  assign o_drain_addr  = drain_cells_r[drain_pos_r];
+  assign o_drain_addr  = drain_cells_r[cell_slot(drain_pos_r)];
 
   // Return credits when the storage is freed
   always_comb begin

@@ -166,6 +166,7 @@ class Env:
         self.pause_left = [0] * NUM_PLANES
         self.min_free = BANKS * BANK_DEPTH
         self.busy_cycles = [0] * NUM_PLANES
+        self.open_hist = [[0, 0, 0] for _ in range(NUM_PLANES)]
         self.plane_cells = [0] * NUM_PLANES
         self.plane_expect = [deque() for _ in range(NUM_PLANES)]
         self.plane_open = [0] * NUM_PLANES
@@ -475,6 +476,7 @@ class Env:
         for k in range(NUM_PLANES):
             if self.plane_open[k] and ready >> k & 1:
                 self.busy_cycles[k] += 1
+                self.open_hist[k][self.plane_open[k]] += 1
         dut.i_plane_cell_ready.value = ready
         self.check_cells(cell_text, ready)
         self.check_local(local_texts)
@@ -605,7 +607,7 @@ async def random_traffic(dut):
     await env.drain()
     env.log("drained")
     assert env.stats["enq_latency"] == 4, "enqueue should follow the descriptor by four cycles"
-    assert env.stats["read_latency"] == 5, "the first cell should follow its grant by five cycles"
+    assert env.stats["read_latency"] == 4, "the first cell should follow its grant by four cycles"
     check_assertions()
 
 
@@ -734,13 +736,18 @@ async def reader_supply(dut):
                     if not grant >> port & 1:
                         lost[k] += 1
     env.log("supply")
+    supplies = []
     for k in range(NUM_PLANES):
         supply = env.plane_cells[k] / max(env.busy_cycles[k], 1)
         dut._log.info("reader %d: %d reads asked, %d lost to writes and other readers, "
-                      "%d cells in %d busy cycles, supply %.3f cells a cycle",
-                      k, asked[k], lost[k], env.plane_cells[k], env.busy_cycles[k], supply)
+                      "%d cells in %d busy cycles (%d with two TLPs granted), "
+                      "supply %.3f cells a cycle",
+                      k, asked[k], lost[k], env.plane_cells[k], env.busy_cycles[k],
+                      env.open_hist[k][2], supply)
+        supplies.append(supply)
+    for k in range(NUM_PLANES):
         assert lost[k] > 100, f"reader {k} lost only {lost[k]} reads"
-        assert supply >= 0.84, f"reader {k} supplies {supply:.3f} cells a cycle"
+        assert supplies[k] >= 0.84, f"reader {k} supplies {supplies[k]:.3f} cells a cycle"
     await env.drain()
     check_assertions()
 
