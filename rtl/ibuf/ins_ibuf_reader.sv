@@ -3,6 +3,7 @@ module ins_ibuf_reader
   import ins_pkg::*;
 #(
     parameter  int PREFETCH = 4,
+    localparam int SLOT_IDX_W = $clog2(PREFETCH),
     localparam int ADDR_W   = IBUF_ADDR_W,
     localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
 ) (
@@ -60,9 +61,15 @@ module ins_ibuf_reader
 );
 
   localparam int CELL_IDX_W = NCELLS_W;
-  localparam int CELL_T_W = $bits(cell_t);
-  localparam int PF_CNT_W = $clog2(PREFETCH + 1);
   localparam int CTX = PLANE_GRANTS;
+  localparam int COUNT_W = $clog2(PREFETCH + 1);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_WAIT = 2'd1,
+    SLOT_FLY  = 2'd2,
+    SLOT_FULL = 2'd3
+  } slot_state_e;
 
   typedef struct packed {
     logic                  valid;
@@ -72,22 +79,27 @@ module ins_ibuf_reader
     logic                  desc_fly;
     logic                  meta_ok;
     logic                  meta_fly;
+    logic                  placed;
     ibuf_desc_t            desc;
     cell_meta_t            meta;
   } context_t;
 
-  // Granted TLPs, oldest at ctx_head_r
+  // A read request: which context and cell, or none
+  typedef struct packed {
+    logic                  valid;
+    logic                  fresh;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic                  ctx;
+    logic [CELL_IDX_W-1:0] index;
+  } request_t;
+
+  // Granted TLPs, oldest at ctx_head_r; a context lives until its last cell leaves
   context_t                  ctx_r          [CTX];
   logic                      ctx_head_r;
-  // The fetch flags and lane of the head context are used through ctx_r only
-  /* verilator lint_off UNUSEDSIGNAL */
-  context_t                  ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      ctx_ready;
-  logic                      ctx_pop;
+  logic                      ctx_retire;
+  logic                      new_slot;
   logic                      desc_slot;
   logic                      meta_slot;
-  logic                      new_slot;
   logic                      desc_at_grant;
   logic                      meta_at_grant;
   logic                      desc_back_r;
@@ -95,23 +107,34 @@ module ins_ibuf_reader
   logic                      meta_back_r;
   logic                      meta_back_slot_r;
 
-  // Fetch position in the head TLP
-  logic     [CELL_IDX_W-1:0] fetch_index_r;
-  logic     [CELL_IDX_W-1:0] fetch_second;
-  logic                      second_exists;
-  logic                      fetch_go;
-  logic     [           1:0] taken;
-  logic     [CELL_IDX_W-1:0] advance;
-  logic                      reach_end;
+  // Allocation of cells to prefetch slots, in cell order
+  logic                      alloc_ctx_r;
+  logic     [CELL_IDX_W-1:0] alloc_index_r;
+  logic                      alloc_ready;
+  logic     [           1:0] alloc_count;
+  logic                      alloc_done;
+  logic     [   COUNT_W-1:0] alloc_room;
 
-  // Reads in flight and prefetch FIFO
+  // Prefetch slots, filled in any order and sent in order
+  slot_state_e               slot_state_r   [PREFETCH];
+  logic                      slot_ctx_r     [PREFETCH];
+  logic     [CELL_IDX_W-1:0] slot_index_r   [PREFETCH];
+  logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
+  logic     [SLOT_IDX_W-1:0] slot_head_r;
+  logic     [   COUNT_W-1:0] slot_count_r;
+  request_t                  request        [       2];
   logic     [           1:0] flight_r;
-  cell_t                     flight_cell_r  [  2];
-  logic     [           1:0] pf_push;
-  logic     [  CELL_T_W-1:0] pf_in          [  2];
-  logic     [  CELL_T_W-1:0] pf_out         [  2];
-  logic     [  PF_CNT_W-1:0] pf_count;
-  logic     [           1:0] pf_pop_count;
+  logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
+
+  // Output
+  logic                      out_valid;
+  logic                      out_last;
+  logic                      out_pop;
+  // The fetch flags and lane of the output context are not needed at the output
+  /* verilator lint_off UNUSEDSIGNAL */
+  context_t                  out_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [CELL_IDX_W-1:0] out_index;
 
   // Broadcast TLP being freed
   logic     [  CELL_IDX_W:0] drain_left_r;
@@ -122,18 +145,22 @@ module ins_ibuf_reader
   logic     [TLP_DCRED_W-1:0] drain_dcred_r;
   logic                      drain_busy;
 
-  // Keep cell indices inside the descriptor; an index past the TLP is never valid
+  function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base, input int step);
+    int sum;
+    sum = int'(base) + step;
+    return SLOT_IDX_W'((sum >= PREFETCH) ? sum - PREFETCH : sum);
+  endfunction
+
+  // Keep cell indices inside the descriptor; an index past the TLP is never read
   function automatic logic [CELL_IDX_W-1:0] cell_slot(input logic [CELL_IDX_W-1:0] index);
     return (int'(index) < MAX_TLP_CELLS) ? index : '0;
   endfunction
 
-  assign ctx = ctx_r[ctx_head_r];
-  assign ctx_ready = ctx.valid && ctx.desc_ok && ctx.meta_ok;
   assign drain_busy = (drain_left_r != '0);
 
   // Place a grant in the free context
   always_comb begin
-    if (ctx_pop) begin
+    if (ctx_retire) begin
       new_slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
     end else begin
       new_slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
@@ -150,63 +177,110 @@ module ins_ibuf_reader
       need_desc[c] = ctx_r[c].valid && !ctx_r[c].desc_ok && !ctx_r[c].desc_fly;
       need_meta[c] = ctx_r[c].valid && !ctx_r[c].meta_ok && !ctx_r[c].meta_fly;
     end
-    desc_slot   = need_desc[ctx_head_r] ? ctx_head_r : other;
-    meta_slot   = need_meta[ctx_head_r] ? ctx_head_r : other;
+    desc_slot     = need_desc[ctx_head_r] ? ctx_head_r : other;
+    meta_slot     = need_meta[ctx_head_r] ? ctx_head_r : other;
     desc_at_grant = (need_desc == '0) && i_grant;
     meta_at_grant = (need_meta == '0) && i_grant;
-    o_desc_req  = need_desc[desc_slot] || desc_at_grant;
-    o_desc_tag  = desc_at_grant ? i_grant_tag : ctx_r[desc_slot].tag;
-    o_meta_req  = need_meta[meta_slot] || meta_at_grant;
-    o_meta_tag  = meta_at_grant ? i_grant_tag : ctx_r[meta_slot].tag;
-    o_meta_lane = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
+    o_desc_req    = need_desc[desc_slot] || desc_at_grant;
+    o_desc_tag    = desc_at_grant ? i_grant_tag : ctx_r[desc_slot].tag;
+    o_meta_req    = need_meta[meta_slot] || meta_at_grant;
+    o_meta_tag    = meta_at_grant ? i_grant_tag : ctx_r[meta_slot].tag;
+    o_meta_lane   = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
   end
 
-  // Issue up to two reads into the room left in the prefetch FIFO
+  // Allocate up to two cells of one TLP into free slots
   always_comb begin
-    int fetch_room;
-    fetch_second  = fetch_index_r + 1'b1;
-    second_exists = (fetch_second < ctx.meta.ncells);
-    fetch_room    = PREFETCH - int'(pf_count) - int'(flight_r[0]) - int'(flight_r[1]);
-    fetch_go      = ctx_ready && (fetch_room >= 1);
-    o_rd_valid[0] = fetch_go;
-    o_rd_valid[1] = fetch_go && second_exists && (fetch_room >= 2);
-    o_rd_addr[0]  = ctx.desc.cells[cell_slot(fetch_index_r)];
-    o_rd_addr[1]  = ctx.desc.cells[cell_slot(fetch_second)];
-  end
-
-  // A read of the second cell counts only behind the first
-  always_comb begin
-    taken[0] = o_rd_valid[0] && i_rd_grant[0];
-    taken[1] = taken[0] && o_rd_valid[1] && i_rd_grant[1];
-    advance  = CELL_IDX_W'(taken[0]) + CELL_IDX_W'(taken[1]);
-    reach_end = taken[0] && ((fetch_index_r + advance) == ctx.meta.ncells);
-
-    // The last read of a broadcast copy waits for the previous drain
-    if (ctx.desc.bcast && drain_busy && reach_end) begin
-      taken     = '0;
-      advance   = '0;
-      reach_end = 1'b0;
+    int left;
+    int room;
+    alloc_ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
+                  ctx_r[alloc_ctx_r].desc_ok && ctx_r[alloc_ctx_r].meta_ok;
+    left        = int'(ctx_r[alloc_ctx_r].meta.ncells) - int'(alloc_index_r);
+    room        = PREFETCH - int'(slot_count_r);
+    alloc_room  = COUNT_W'(room);
+    alloc_count = '0;
+    if (alloc_ready) begin
+      alloc_count = 2'((left < room) ? ((left < 2) ? left : 2) : ((room < 2) ? room : 2));
     end
-    ctx_pop = reach_end;
+    alloc_done = alloc_ready && (int'(alloc_count) == left) && (left > 0);
+  end
+
+  // Present the oldest waiting slots, then the cells allocated this cycle
+  always_comb begin
+    int taken_slots;
+    request[0] = '0;
+    request[1] = '0;
+    taken_slots = 0;
+    for (int step = 0; step < PREFETCH; step++) begin
+      logic [SLOT_IDX_W-1:0] at;
+      at = slot_at(slot_head_r, step);
+      if ((step < int'(slot_count_r)) && (slot_state_r[at] == SLOT_WAIT) && (taken_slots < 2)) begin
+        request[taken_slots].valid = 1'b1;
+        request[taken_slots].slot  = at;
+        request[taken_slots].ctx   = slot_ctx_r[at];
+        request[taken_slots].index = slot_index_r[at];
+        taken_slots = taken_slots + 1;
+      end
+    end
+    for (int n = 0; n < 2; n++) begin
+      if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
+        request[taken_slots].valid = 1'b1;
+        request[taken_slots].fresh = 1'b1;
+        request[taken_slots].slot  = slot_at(slot_head_r, int'(slot_count_r) + n);
+        request[taken_slots].ctx   = alloc_ctx_r;
+        request[taken_slots].index = alloc_index_r + CELL_IDX_W'(n);
+        taken_slots = taken_slots + 1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      o_rd_valid[p] = request[p].valid;
+      o_rd_addr[p]  = ctx_r[request[p].ctx].desc.cells[cell_slot(request[p].index)];
+    end
+  end
+
+  // Free forwarded cells as their reads are granted
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      o_free_valid[p] = o_rd_valid[p] && i_rd_grant[p] && !ctx_r[request[p].ctx].desc.bcast;
+      o_free_addr[p]  = o_rd_addr[p];
+    end
+  end
+
+  // Offer the head slot until the plane takes it. The last cell of a broadcast copy
+  // waits for the previous drain, so that at most one finished broadcast is being freed.
+  always_comb begin
+    out_ctx   = ctx_r[slot_ctx_r[slot_head_r]];
+    out_index = slot_index_r[slot_head_r];
+    out_last  = ((out_index + 1'b1) == out_ctx.meta.ncells);
+    out_valid = (slot_count_r != '0) && (slot_state_r[slot_head_r] == SLOT_FULL) &&
+                !(out_ctx.desc.bcast && out_last && drain_busy);
+    o_cell       = '0;
+    o_cell.valid = out_valid;
+    o_cell.first = (out_index == '0);
+    o_cell.last  = out_last;
+    o_cell.meta  = out_ctx.meta;
+    o_cell.data  = slot_data_r[slot_head_r];
+    out_pop      = out_valid && i_cell_ready;
+    ctx_retire   = out_pop && out_last;
   end
 
   // Keep contexts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < CTX; s++) begin
-        ctx_r[s].valid    <= 1'b0;
-        ctx_r[s].desc_ok  <= 1'b0;
-        ctx_r[s].desc_fly <= 1'b0;
-        ctx_r[s].meta_ok  <= 1'b0;
-        ctx_r[s].meta_fly <= 1'b0;
+      for (int c = 0; c < CTX; c++) begin
+        ctx_r[c].valid    <= 1'b0;
+        ctx_r[c].desc_ok  <= 1'b0;
+        ctx_r[c].desc_fly <= 1'b0;
+        ctx_r[c].meta_ok  <= 1'b0;
+        ctx_r[c].meta_fly <= 1'b0;
+        ctx_r[c].placed   <= 1'b0;
       end
       ctx_head_r       <= 1'b0;
       desc_back_r      <= 1'b0;
       desc_back_slot_r <= 1'b0;
       meta_back_r      <= 1'b0;
       meta_back_slot_r <= 1'b0;
-      fetch_index_r    <= '0;
-      flight_r         <= '0;
+      alloc_ctx_r      <= 1'b0;
+      alloc_index_r    <= '0;
     end else begin
       // Data of last cycle's fetches
       if (desc_back_r) begin
@@ -230,8 +304,17 @@ module ins_ibuf_reader
         ctx_r[meta_slot].meta_fly <= 1'b1;
       end
 
-      // Retire the head, then take a grant into the free slot
-      if (ctx_pop) begin
+      // Move allocation to the next TLP once every cell of this one has a slot
+      if (alloc_done) begin
+        ctx_r[alloc_ctx_r].placed <= 1'b1;
+        alloc_ctx_r               <= !alloc_ctx_r;
+        alloc_index_r             <= '0;
+      end else begin
+        alloc_index_r <= alloc_index_r + CELL_IDX_W'(alloc_count);
+      end
+
+      // Retire the head after its last cell, then take a grant into the free context
+      if (ctx_retire) begin
         ctx_r[ctx_head_r].valid   <= 1'b0;
         ctx_r[ctx_head_r].desc_ok <= 1'b0;
         ctx_r[ctx_head_r].meta_ok <= 1'b0;
@@ -245,70 +328,64 @@ module ins_ibuf_reader
         ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
         ctx_r[new_slot].meta_ok  <= 1'b0;
         ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
-      end
-
-      flight_r <= taken;
-      if (taken[0]) begin
-        fetch_index_r <= ctx_pop ? '0 : fetch_index_r + advance;
+        ctx_r[new_slot].placed   <= 1'b0;
       end
     end
   end
 
-  // Label the cells in flight
+  // Track the slots
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < 2; l++) begin
-      if (taken[l]) begin
-        flight_cell_r[l]       <= '0;
-        flight_cell_r[l].valid <= 1'b1;
-        flight_cell_r[l].first <= ((fetch_index_r + CELL_IDX_W'(l)) == '0);
-        flight_cell_r[l].last  <= ((fetch_index_r + CELL_IDX_W'(l) + 1'b1) == ctx.meta.ncells);
-        flight_cell_r[l].meta  <= ctx.meta;
+    if (!i_rst_n) begin
+      for (int q = 0; q < PREFETCH; q++) begin
+        slot_state_r[q] <= SLOT_FREE;
+      end
+      slot_head_r  <= '0;
+      slot_count_r <= '0;
+      flight_r     <= '0;
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (n < int'(alloc_count)) begin
+          slot_state_r[slot_at(slot_head_r, int'(slot_count_r) + n)] <= SLOT_WAIT;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (o_rd_valid[p] && i_rd_grant[p]) begin
+          slot_state_r[request[p].slot] <= SLOT_FLY;
+        end
+        if (flight_r[p]) begin
+          slot_state_r[flight_slot_r[p]] <= SLOT_FULL;
+        end
+      end
+      if (out_pop) begin
+        slot_state_r[slot_head_r] <= SLOT_FREE;
+        slot_head_r <= slot_at(slot_head_r, 1);
+      end
+      slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
+      for (int p = 0; p < 2; p++) begin
+        flight_r[p] <= o_rd_valid[p] && i_rd_grant[p];
       end
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      cell_t labelled;
-      labelled      = flight_cell_r[l];
-      labelled.data = i_rd_data[l];
-      pf_in[l]      = labelled;
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < 2; n++) begin
+      if (n < int'(alloc_count)) begin
+        slot_ctx_r[slot_at(slot_head_r, int'(slot_count_r) + n)]   <= alloc_ctx_r;
+        slot_index_r[slot_at(slot_head_r, int'(slot_count_r) + n)] <= alloc_index_r + CELL_IDX_W'(n);
+      end
     end
-    pf_push = flight_r;
-  end
-
-  ins_ibuf_fifo2 #(
-      .WIDTH(CELL_T_W),
-      .DEPTH(PREFETCH)
-  ) u_prefetch (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (pf_push),
-      .i_data     (pf_in),
-      .i_pop_count(pf_pop_count),
-      .o_data     (pf_out),
-      .o_count    (pf_count)
-  );
-
-  // Offer the head cell until the plane takes it
-  always_comb begin
-    o_cell       = cell_t'(pf_out[0]);
-    o_cell.valid = (pf_count != '0);
-    pf_pop_count = 2'(o_cell.valid && i_cell_ready);
-  end
-
-  // Free forwarded cells as they are read
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      o_free_valid[l] = taken[l] && !ctx.desc.bcast;
-      o_free_addr[l]  = o_rd_addr[l];
+    for (int p = 0; p < 2; p++) begin
+      flight_slot_r[p] <= request[p].slot;
+      if (flight_r[p]) begin
+        slot_data_r[flight_slot_r[p]] <= i_rd_data[p];
+      end
     end
   end
 
-  assign o_tag_free     = ctx_pop;
-  assign o_tag_free_tag = ctx.tag;
-  assign o_copy_done    = ctx_pop && ctx.desc.bcast;
-  assign o_copy_slot    = ctx.desc.slot;
+  assign o_tag_free     = ctx_retire;
+  assign o_tag_free_tag = out_ctx.tag;
+  assign o_copy_done    = ctx_retire && out_ctx.desc.bcast;
+  assign o_copy_slot    = out_ctx.desc.slot;
 
   // Free a broadcast TLP one cell a cycle after its last copy
   always_ff @(posedge i_clk) begin
@@ -316,7 +393,7 @@ module ins_ibuf_reader
       drain_left_r <= '0;
       drain_pos_r  <= '0;
     end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= (CELL_IDX_W + 1)'(ctx.meta.ncells);
+      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.meta.ncells);
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -326,40 +403,42 @@ module ins_ibuf_reader
 
   always_ff @(posedge i_clk) begin
     if (o_copy_done && i_copy_last) begin
-      drain_cells_r <= ctx.desc.cells;
-      drain_vc_r    <= ctx.meta.vc;
-      drain_cls_r   <= ctx.meta.cls;
-      drain_dcred_r <= ctx.desc.dcred;
+      drain_cells_r <= out_ctx.desc.cells;
+      drain_vc_r    <= out_ctx.meta.vc;
+      drain_cls_r   <= out_ctx.meta.cls;
+      drain_dcred_r <= out_ctx.desc.dcred;
     end
   end
 
   assign o_drain_valid = drain_busy;
   assign o_drain_addr  = drain_cells_r[cell_slot(drain_pos_r)];
 
-  // Return credits when the storage is freed
+  // Return credits when the TLP has left
   always_comb begin
-    o_credit_valid[0] = ctx_pop && !ctx.desc.bcast;
-    o_credit_vc[0]    = ctx.meta.vc;
-    o_credit_cls[0]   = ctx.meta.cls;
-    o_credit_data[0]  = ctx.desc.dcred;
+    o_credit_valid[0] = ctx_retire && !out_ctx.desc.bcast;
+    o_credit_vc[0]    = out_ctx.meta.vc;
+    o_credit_cls[0]   = out_ctx.meta.cls;
+    o_credit_data[0]  = out_ctx.desc.dcred;
     o_credit_valid[1] = (drain_left_r == (CELL_IDX_W + 1)'(1));
     o_credit_vc[1]    = drain_vc_r;
     o_credit_cls[1]   = drain_cls_r;
     o_credit_data[1]  = drain_dcred_r;
   end
 
-  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (flight_r == '0) && (pf_count == '0);
+  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
 
 `ifndef SYNTHESIS
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_pop));
+    i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
   a_ncells_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctx_ready |-> (ctx.meta.ncells != '0 && int'(ctx.meta.ncells) <= MAX_TLP_CELLS));
-  a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(pf_count) + int'(flight_r[0]) + int'(flight_r[1]) <= PREFETCH);
+    alloc_ready |-> (ctx_r[alloc_ctx_r].meta.ncells != '0 &&
+                     int'(ctx_r[alloc_ctx_r].meta.ncells) <= MAX_TLP_CELLS));
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_count_r) <= PREFETCH);
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(alloc_count) <= int'(alloc_room));
   a_data_in_flight0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[0] |-> i_rd_data_valid[0]);
   a_data_in_flight1 :
