@@ -48,10 +48,6 @@ module ins_ibuf
   localparam int META_W = $bits(cell_meta_t);
   localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
 
-  // Entry registers
-  rx_cell_t                                                   cell_r          [CELLS_PER_BEAT];
-  rx_desc_t                                                   desc_in_r       [      NUM_SEGS];
-
   // Cell buffer ports
   logic        [CELLS_PER_BEAT-1:0]                           wr_valid;
   logic        [        CELL_W-1:0]                           wr_data         [CELLS_PER_BEAT];
@@ -141,27 +137,11 @@ module ins_ibuf
   logic        [               1:0]                           local_free;
   logic        [        ADDR_W-1:0]                           local_free_addr [             2];
 
-  // Register cells and descriptors on entry. The write placement decides which banks the
-  // readers get in the same cycle, so it must start from flops, not from the port.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-        cell_r[w].valid <= 1'b0;
-      end
-      for (int d = 0; d < NUM_SEGS; d++) begin
-        desc_in_r[d].valid <= 1'b0;
-      end
-    end else begin
-      cell_r    <= i_cell;
-      desc_in_r <= i_desc;
-    end
-  end
-
   // Write cells as they arrive
   always_comb begin
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      wr_valid[w] = cell_r[w].valid;
-      wr_data[w]  = cell_r[w].data;
+      wr_valid[w] = i_cell[w].valid;
+      wr_data[w]  = i_cell[w].data;
     end
   end
 
@@ -195,8 +175,8 @@ module ins_ibuf
   ins_ibuf_write u_write (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cell      (cell_r),
-      .i_desc      (desc_in_r),
+      .i_cell      (i_cell),
+      .i_desc      (i_desc),
       .i_wr_addr   (wr_addr),
       .o_pair_valid(pair_valid),
       .o_pair_desc (pair_desc),

@@ -2,7 +2,7 @@
 module ins_ibuf_reader
   import ins_pkg::*;
 #(
-    parameter  int PREFETCH = 4,
+    parameter  int PREFETCH = 6,
     localparam int SLOT_IDX_W = $clog2(PREFETCH),
     localparam int ADDR_W   = IBUF_ADDR_W,
     localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
@@ -87,10 +87,9 @@ module ins_ibuf_reader
   // A read request: which context and cell, or none
   typedef struct packed {
     logic                  valid;
-    logic                  fresh;
     logic [SLOT_IDX_W-1:0] slot;
-    logic                  ctx;
-    logic [CELL_IDX_W-1:0] index;
+    logic                  bcast;
+    logic [ADDR_W-1:0]     addr;
   } request_t;
 
   // Granted TLPs, oldest at ctx_head_r; a context lives until its last cell leaves
@@ -119,6 +118,8 @@ module ins_ibuf_reader
   slot_state_e               slot_state_r   [PREFETCH];
   logic                      slot_ctx_r     [PREFETCH];
   logic     [CELL_IDX_W-1:0] slot_index_r   [PREFETCH];
+  logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
+  logic     [    ADDR_W-1:0] alloc_addr     [       2];
   logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
   logic     [SLOT_IDX_W-1:0] slot_head_r;
   logic     [   COUNT_W-1:0] slot_count_r;
@@ -204,6 +205,13 @@ module ins_ibuf_reader
     alloc_done = alloc_ready && (int'(alloc_count) == left) && (left > 0);
   end
 
+  // Addresses of the cells allocated this cycle
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      alloc_addr[n] = ctx_r[alloc_ctx_r].desc.cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+    end
+  end
+
   // Present the oldest waiting slots, then the cells allocated this cycle
   always_comb begin
     int taken_slots;
@@ -216,31 +224,30 @@ module ins_ibuf_reader
       if ((step < int'(slot_count_r)) && (slot_state_r[at] == SLOT_WAIT) && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
         request[taken_slots].slot  = at;
-        request[taken_slots].ctx   = slot_ctx_r[at];
-        request[taken_slots].index = slot_index_r[at];
+        request[taken_slots].bcast = ctx_r[slot_ctx_r[at]].desc.bcast;
+        request[taken_slots].addr  = slot_addr_r[at];
         taken_slots = taken_slots + 1;
       end
     end
     for (int n = 0; n < 2; n++) begin
       if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
-        request[taken_slots].fresh = 1'b1;
         request[taken_slots].slot  = slot_at(slot_head_r, int'(slot_count_r) + n);
-        request[taken_slots].ctx   = alloc_ctx_r;
-        request[taken_slots].index = alloc_index_r + CELL_IDX_W'(n);
+        request[taken_slots].bcast = ctx_r[alloc_ctx_r].desc.bcast;
+        request[taken_slots].addr  = alloc_addr[n];
         taken_slots = taken_slots + 1;
       end
     end
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request[p].valid;
-      o_rd_addr[p]  = ctx_r[request[p].ctx].desc.cells[cell_slot(request[p].index)];
+      o_rd_addr[p]  = request[p].addr;
     end
   end
 
   // Free forwarded cells as their reads are granted
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      o_free_valid[p] = o_rd_valid[p] && i_rd_grant[p] && !ctx_r[request[p].ctx].desc.bcast;
+      o_free_valid[p] = o_rd_valid[p] && i_rd_grant[p] && !request[p].bcast;
       o_free_addr[p]  = o_rd_addr[p];
     end
   end
@@ -372,6 +379,7 @@ module ins_ibuf_reader
       if (n < int'(alloc_count)) begin
         slot_ctx_r[slot_at(slot_head_r, int'(slot_count_r) + n)]   <= alloc_ctx_r;
         slot_index_r[slot_at(slot_head_r, int'(slot_count_r) + n)] <= alloc_index_r + CELL_IDX_W'(n);
+        slot_addr_r[slot_at(slot_head_r, int'(slot_count_r) + n)]  <= alloc_addr[n];
       end
     end
     for (int p = 0; p < 2; p++) begin

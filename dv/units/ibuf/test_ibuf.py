@@ -17,10 +17,10 @@ CELL_W = 256
 BANKS = 16
 BANK_DEPTH = 64
 MARGIN = (CELLS_PER_BEAT - 1) * BANK_DEPTH + BANKS - CELLS_PER_BEAT + 2
-DROP_SLACK = NUM_SEGS * MAX_TLP_CELLS * 4
+DROP_SLACK = NUM_SEGS * MAX_TLP_CELLS * 3
 BUDGET = BANKS * BANK_DEPTH - MARGIN - DROP_SLACK
 TLP_BUDGET = 256
-DROP_HOLD = 5
+DROP_HOLD = 4
 BCAST_HOLD = 12
 DESC_DELAY = 8
 PLANE_GRANTS = 2
@@ -162,7 +162,6 @@ class Env:
         self.lists = {(k, e): deque() for k in range(NUM_PLANES) for e in range(NUM_PORTS)}
         self.refill = set()
         self.lane_cells = []
-        self.pending_lanes = []
         self.pause_left = [0] * NUM_PLANES
         self.min_free = BANKS * BANK_DEPTH
         self.busy_cycles = [0] * NUM_PLANES
@@ -290,7 +289,7 @@ class Env:
         for item in ready[:self.rng.choice([0, 1, 2, 2])]:
             self.seq_pending.remove(item)
             tag, tlp, egress, _ = item
-            plane = self.rng.randrange(NUM_PLANES)
+            plane = self.rng.randrange(self.profile.get("planes", NUM_PLANES))
             meta = {"src": PORT_ID, "dst": egress, "vc": tlp.vc, "cls": tlp.cls,
                     "seq": self.rng.getrandbits(12), "barrier": self.rng.getrandbits(12),
                     "ro": tlp.ro, "ido": tlp.ido, "pool": self.rng.randrange(2),
@@ -504,13 +503,11 @@ class Env:
     def note_banks(self):
         """Record the bank of every cell written, and the free cells left."""
         text = bits(self.dut.probe_wr_addr)
-        for lane, item in enumerate(self.pending_lanes):
+        for lane, item in enumerate(self.lane_cells):
             if item is not None:
                 tlp, pos = item
                 addr = field_of(text, lane, 10)
                 tlp.banks[pos] = None if addr is None else addr // BANK_DEPTH
-        # Cells are registered on entry and written one cycle after they are driven
-        self.pending_lanes = self.lane_cells
         free = int(self.dut.probe_free_cells.value)
         self.min_free = min(self.min_free, free)
 
@@ -606,7 +603,7 @@ async def random_traffic(dut):
         env.log(f"random traffic, part {chunk + 1}")
     await env.drain()
     env.log("drained")
-    assert env.stats["enq_latency"] == 4, "enqueue should follow the descriptor by four cycles"
+    assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
     assert env.stats["read_latency"] == 4, "the first cell should follow its grant by four cycles"
     check_assertions()
 
@@ -720,9 +717,10 @@ async def near_full_few_banks(dut):
 # needs with three planes, so the test is expected to fail until the reader is faster.
 @cocotb.test(expect_fail=True)
 async def reader_supply(dut):
-    """Four writes a cycle and eight read ports at full rate force bank losses; supply is measured."""
+    """Four writes a cycle and three planes reading at full rate force bank losses; supply is measured."""
+    active = min(3, NUM_PLANES)
     env = await start(dut, 808, profile(rate=[4], grant=1.0, cell_ready=1.0, long=1.0,
-                                        actions={ACT_FWD: 100}))
+                                        actions={ACT_FWD: 100}, planes=active))
     asked = [0] * NUM_PLANES
     lost = [0] * NUM_PLANES
     for _ in range(3000):
@@ -737,7 +735,7 @@ async def reader_supply(dut):
                         lost[k] += 1
     env.log("supply")
     supplies = []
-    for k in range(NUM_PLANES):
+    for k in range(active):
         supply = env.plane_cells[k] / max(env.busy_cycles[k], 1)
         dut._log.info("reader %d: %d reads asked, %d lost to writes and other readers, "
                       "%d cells in %d busy cycles (%d with two TLPs granted), "
@@ -745,7 +743,7 @@ async def reader_supply(dut):
                       k, asked[k], lost[k], env.plane_cells[k], env.busy_cycles[k],
                       env.open_hist[k][2], supply)
         supplies.append(supply)
-    for k in range(NUM_PLANES):
+    for k in range(active):
         assert lost[k] > 100, f"reader {k} lost only {lost[k]} reads"
         assert supplies[k] >= 0.84, f"reader {k} supplies {supplies[k]:.3f} cells a cycle"
     await env.drain()
