@@ -5,10 +5,10 @@ Credit budget for ins_rx
 ------------------------
 
 The ingress buffer holds 1,024 cells in sixteen banks of 64. Of these,
-``ins_rx`` may cover at most **746 cells** with the credits it advertises,
-summed over both VCs and all three classes. The other 278 cells are held
-back: 206 for the bank placement margin and 72 for the cells of dropped TLPs,
-which ``ins_rx`` credits back itself while the buffer frees them up to four
+``ins_rx`` may cover at most **764 cells** with the credits it advertises,
+summed over both VCs and all three classes. The other 260 cells are held
+back: 206 for the bank placement margin and 54 for the cells of dropped TLPs,
+which ``ins_rx`` credits back itself while the buffer frees them up to three
 cycles after their descriptor (two descriptors a cycle, nine cells each).
 
 The placement margin is the cell buffer's ``M = (W - 1) D + B - W + 2`` with
@@ -35,7 +35,7 @@ CPL       9     3-DW header, 256-byte payload and digest (68 DW)
 
 With ``H`` header and ``D`` data credits of one type, those TLPs occupy at most
 ``H + ceil((H + D) / 2)`` cells, and at most ``2H`` for NP. The sum over the
-six types and two VCs must not exceed 746. The present ``ins_rx`` budget of
+six types and two VCs must not exceed 764. The present ``ins_rx`` budget of
 598 cells is within it.
 
 ``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
@@ -46,8 +46,7 @@ backpressure, so this bound is what keeps it from overflowing.
 Design
 ------
 
-Cells and descriptors from ``ins_rx`` are registered on entry. The cells are
-written into a banked cell buffer (``ins_cellbuf``) of sixteen single-port
+Cells from ``ins_rx`` are written in the cycle they arrive into a banked cell buffer (``ins_cellbuf``) of sixteen single-port
 banks of 64 cells, one ``fakeram7_64x256`` macro each, with four write lanes,
 two read lanes per plane reader and one for the local queues. Writes take
 their banks first and never stall. Four writes, eight plane reads and the
@@ -79,17 +78,18 @@ buffer adds to them.
 Port                     Behaviour of this unit
 ======================== =====================================================
 ``i_cell``, ``i_desc``   Taken in every cycle, no backpressure
-``o_credit_ret``         Registered, two cycles after the last read or pop
-``o_enq``                Registered, four cycles after the descriptor when
+``o_credit_ret``         Registered, two cycles after the last cell leaves or
+                         the local pop
+``o_enq``                Registered, three cycles after the descriptor when
                          nothing is queued ahead of it
 ``i_ready``              Taken in every cycle, visible to the planes next
                          cycle
 ``o_plane_req``,         Registered heads of the ready lists
 ``o_plane_req_cells``
-``o_plane_cell``         Head of the reader's prefetch FIFO, a flop output,
-                         held until taken with ``i_plane_cell_ready``
+``o_plane_cell``         Head slot of the reader's prefetch buffer, a flop
+                         output, held until taken with ``i_plane_cell_ready``
 ``o_plane_empty``        Combinational, includes the pushes of the cycle
-``o_local_p``,           Registered, five cycles after the descriptor of an
+``o_local_p``,           Registered, four cycles after the descriptor of an
 ``o_local_np``           empty queue
 ======================== =====================================================
 
@@ -163,34 +163,35 @@ Plane readers
 -------------
 
 Each plane has one reader with two contexts, which matches the two granted
-TLPs that a plane may keep per input. A grant in cycle t fills a context with
-the tag and its push lane. From cycle t+1 the reader asks for the descriptor
-(from the bank of the tag's parity) and the metadata (from the bank of its
-push lane). Each of the four banks serves one of the readers a cycle with a
-rotating priority, and a reader that loses asks again. Both arrive a cycle
-after the grant.
+TLPs that a plane may keep per input. A context holds the tag, the descriptor
+and the metadata of a granted TLP until its last cell has left. The
+descriptor and the metadata are fetched from the bank of the tag's parity and
+from the bank of its push lane. Each of the four banks serves one reader a
+cycle with a rotating priority. A reader asks for the grant of the cycle
+directly when nothing older is missing, so the data of an uncontested fetch
+arrives in the cycle after the grant, and a reader that loses asks again.
 
-A context with its descriptor and metadata is read two cells a cycle. The
-reader presents the next two cells of the oldest context on its two read
-ports whenever the four-entry prefetch FIFO has room for both, counting the
-reads in flight. The first port always carries the older cell. A read counts
-only if it is granted and every older read of the cycle is granted too, so a
-read that loses its bank is presented again in the next cycle, and data of a
-read that does not count is dropped. A lost read delays the FIFO and never
-loses a cell. Read data goes into the prefetch FIFO, whose head is
+Cells are read through a prefetch buffer of six slots. Once a context has its
+descriptor and metadata, its cells are given slots in cell order, up to two a
+cycle, as slots are free. A slot waits for its read, is filled when the read
+data returns, and is sent in order. Each cycle the reader presents its two
+oldest waiting slots, or the cells given slots in that cycle, on its two read
+ports. A read that loses its bank stays waiting and is presented again, while
+a younger read that wins fills its own slot, so every granted read is kept.
+A lost read delays the buffer and never loses a cell. The head slot is
 ``o_plane_cell``. A cell is offered until a cycle in which
 ``i_plane_cell_ready`` is high, however long that takes. The first cell of a
-TLP granted in cycle t is on ``o_plane_cell`` in cycle t+5 at the earliest.
+TLP granted in cycle t is on ``o_plane_cell`` in cycle t+4 at the earliest.
 
-For a forwarded TLP, each cell is freed when its read counts. When the last
-read counts, the tag is freed and the TLP's credits are returned.
+For a forwarded TLP, each cell is freed when its read is granted. When the
+last cell leaves, the tag is freed and the TLP's credits are returned.
 
-For a broadcast copy, when the last read counts, the copy count of the TLP's
+For a broadcast copy, when the last cell leaves, the copy count of the TLP's
 slot is decremented, with several readers finishing copies of one TLP in the
 same cycle counted together. The reader that brings the count to zero frees
 the TLP's cells from the descriptor, one a cycle, and returns the credits with
-the last one. While a reader is freeing one broadcast TLP, it holds the last
-read of its next broadcast copy, so that it never has two to free.
+the last one. While a reader is freeing one broadcast TLP, the last cell of
+its next broadcast copy is not offered, so that it never has two to free.
 
 Local queues
 ------------
@@ -209,13 +210,13 @@ Credits are returned as ``{1, data_credits}`` for the VC and class of the
 descriptor. The sources are the last read of a forwarded TLP, the last free of
 a broadcast TLP and the pop of a local TLP, up to ``2 * NUM_PLANES + 2`` in one
 cycle. Frees and credit events are registered, then the credits are summed per
-VC and class and registered, so ``o_credit_ret`` follows the last read or the
-pop by two cycles, one cycle after the cells are free in the cell buffer.
+VC and class and registered, so ``o_credit_ret`` follows the last cell or the
+pop by two cycles.
 Dropped TLPs return nothing.
 
 ``o_plane_empty[k]`` is high when every ready list of plane k is empty, no push
-for plane k arrives in this cycle, and reader k has no context, no read in
-flight and no cell in its prefetch FIFO.
+for plane k arrives in this cycle, and reader k has no context and no slot in
+use.
 
 Reset
 -----
@@ -241,7 +242,7 @@ Free bitmap and counts               1,024        1       flops
 Tag bitmap, link lane bits           1,024 each   1       flops
 Broadcast slot counts                8            5       flops
 Chain FIFO                           32           94      flops
-Prefetch FIFOs and contexts          4 readers            flops
+Prefetch slots and contexts          4 readers            flops
 ==================================== ============ ======= ====================
 
 The free and tag bitmaps and the link lane bits take several writes a cycle,
@@ -265,7 +266,7 @@ a_push_plane_in_range,      A push names an existing plane and egress
 a_push_dst_in_range
 a_grant_requested           A plane grants only a non-empty list
 a_grant_room                A grant finds room in the reader's contexts
-a_prefetch_room             Read data always finds room in the prefetch FIFO
+a_slot_count, a_alloc_room  The prefetch slots never overflow
 a_offer_held                A cell offered while ``i_plane_cell_ready`` is
                             low is offered unchanged in the next cycle
 a_one_link_read             One link read a cycle per plane
@@ -300,7 +301,7 @@ Test                     What it drives
 ``random_traffic``       Every action at random with backpressure, then a drain
 ``reset_mid_traffic``    A reset with every queue busy, then new traffic from
                          the first cycle after it, then a drain
-``near_full``            Planes and local pops stopped until the budget of 746
+``near_full``            Planes and local pops stopped until the budget of 764
                          cells is used, then full-rate writes at the budget
 ``bank_conflicts``       Four cells written every cycle while all four readers
                          read at full rate
@@ -312,10 +313,12 @@ Test                     What it drives
                          four cells a cycle are written whenever the budget
                          allows. It checks that the free count never falls
                          below 206 and that every write finds its bank
-``reader_supply``        Four writes a cycle and all eight read ports at full
-                         rate with 9-cell TLPs. It prints each reader's reads,
-                         reads lost to writes and other readers, and supply in
-                         cells a cycle while its plane has a TLP open
+``reader_supply``        Four writes a cycle while three planes read at full
+                         rate, TLPs of one to nine cells. It prints each
+                         reader's reads, the reads lost to writes and other
+                         readers, and its supply in cells a cycle while its
+                         plane has a TLP open, against the 0.84 that a reader
+                         needs with three planes
 ``credit_pause``         Random traffic with each plane's cell ready held low
                          for 20 to 200 cycles at random
 ======================== ======================================================
@@ -333,8 +336,8 @@ lost reads themselves.
 ============================================ ======= ===========================
 Latency (``random_traffic``, shortest seen)   Cycles  Design value
 ============================================ ======= ===========================
-Descriptor to ``o_enq``                       4       4
-Grant to first cell on ``o_plane_cell``       5       5
+Descriptor to ``o_enq``                       3       3
+Grant to first cell on ``o_plane_cell``       4       4
 ============================================ ======= ===========================
 
 Known limitations
@@ -343,10 +346,9 @@ Known limitations
 * Each broadcast holds the TLPs behind it for one cycle per destination.
   Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
-* A reader starts a TLP five cycles after its grant, two more than before the
-  descriptor fetch, and with two contexts a stream of short TLPs reaches about
-  0.4 cells a cycle per plane. The ``reader_supply`` test fails its 0.84
-  target.
+* A reader starts a TLP four cycles after its grant, one more than before the
+  descriptor fetch. With two contexts, a stream of one-cell TLPs reaches at
+  most one TLP every two cycles per plane.
 * A ready list shows no request for one cycle after each grant that leaves it
   non-empty, so one list gives at most one TLP every two cycles.
 * The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.

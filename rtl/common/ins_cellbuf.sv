@@ -8,6 +8,7 @@ module ins_cellbuf
     parameter  int READS      = 4,
     parameter  int FREES      = 4,
     parameter  int DATA_W     = CELL_W,
+    parameter  bit LANE_BANKS = 1'b0,
     localparam int BANK_W     = $clog2(BANKS),
     localparam int INDEX_W    = $clog2(BANK_DEPTH),
     localparam int ADDR_W     = BANK_W + INDEX_W,
@@ -107,11 +108,15 @@ module ins_cellbuf
     end
   end
 
-  // Give the n-th valid write the n-th ranked bank
+  // Give the n-th valid write the n-th ranked bank. With LANE_BANKS set, lane w always
+  // takes the bank ranked w, so that the addresses come from registers alone.
   always_comb begin
     int slot;
     slot = 0;
     for (int w = 0; w < WRITES; w++) begin
+      if (LANE_BANKS) begin
+        slot = w;
+      end
       write_bank[w] = order_r[slot];
       o_wr_addr[w]  = {order_r[slot], first_free[order_r[slot]]};
       if (i_wr_valid[w]) begin

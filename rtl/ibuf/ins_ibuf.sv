@@ -153,7 +153,8 @@ module ins_ibuf
       .WRITES    (CELLS_PER_BEAT),
       .READS     (READS),
       .FREES     (FREES),
-      .DATA_W    (CELL_W)
+      .DATA_W    (CELL_W),
+      .LANE_BANKS(1'b1)
   ) u_cells (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -40,8 +40,8 @@ module ins_ibuf_enq
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
   localparam int GROUP_W = $clog2(GROUP);
   localparam int PORT_SEL_W = $clog2(NUM_PORTS);
-  localparam int PEND_CNT_W = 3;
-  localparam int PEND_TOTAL_W = $clog2(PENDING_DEPTH + 5);
+  localparam int PEND_CNT_W = 4;
+  localparam int PEND_TOTAL_W = $clog2(PENDING_DEPTH + 9);
 
   typedef struct packed {
     logic                   bcast;

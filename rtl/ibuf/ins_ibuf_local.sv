@@ -57,7 +57,7 @@ module ins_ibuf_local
   logic         [        1:0] push        [QUEUES];
   logic         [ENTRY_W-1:0] push_entry  [     2];
   logic         [ENTRY_W-1:0] queue_out   [QUEUES] [2];
-  logic         [        2:0] queue_count [QUEUES];
+  logic         [        3:0] queue_count [QUEUES];
   logic         [        1:0] queue_pop   [QUEUES];
   local_entry_t               queue_head  [QUEUES];
   logic         [QUEUES-1:0]  list_valid;

@@ -2,7 +2,7 @@
 module ins_ibuf_rfifo #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = 256,
-    localparam int FRONT = 4,
+    localparam int FRONT = 8,
     localparam int PTR_W = $clog2(DEPTH),
     localparam int CNT_W = $clog2(DEPTH + FRONT + 1),
     localparam int FRONT_W = $clog2(FRONT),
@@ -46,12 +46,13 @@ module ins_ibuf_rfifo #(
   logic [      WIDTH-1:0] arrive        [    2];
   logic [            1:0] arrive_valid;
 
-  // Route pushes: straight to the front while nothing waits in RAM
+  // Route pushes: straight to the front while nothing waits in RAM. The room leaves out
+  // this cycle's pops, which keeps the reader's grant path off the RAM address.
   always_comb begin
     int room;
     int used;
     logic spill;
-    room  = FRONT - int'(front_count_r) + int'(i_pop_count) - int'(flight_r[0]) - int'(flight_r[1]);
+    room  = FRONT - int'(front_count_r) - int'(flight_r[0]) - int'(flight_r[1]);
     used  = 0;
     spill = (ram_count_r != '0) || (flight_r != '0);
     to_ram   = '0;
@@ -92,7 +93,7 @@ module ins_ibuf_rfifo #(
   always_comb begin
     int room;
     logic [PTR_W-1:0] slot;
-    room = FRONT - int'(front_count_r) + int'(i_pop_count) - int'(flight_r[0]) - int'(flight_r[1]) -
+    room = FRONT - int'(front_count_r) - int'(flight_r[0]) - int'(flight_r[1]) -
            int'(to_front[0]) - int'(to_front[1]);
     fetch   = '0;
     bank_re = '0;
