@@ -4,8 +4,8 @@ Banked cell buffer (ins_cellbuf)
 ``ins_cellbuf`` stores cells in ``BANKS`` single-port banks of ``BANK_DEPTH``
 words, each behind the ``ins_ram_sp`` wrapper. It allocates an address for
 every write in the cycle of the write, serves reads on the banks that are not
-being written, and keeps a free list per bank. The ingress buffer, the reorder
-buffer and the output queue all use it, each with its own parameters.
+being written, and keeps a free list per bank. The ingress buffer uses it with
+16 banks of 64, four write lanes, nine read lanes and ``LANE_BANKS`` set.
 
 An address is ``{bank, index}``, with the bank in the upper ``$clog2(BANKS)``
 bits.
@@ -22,6 +22,7 @@ Parameter      Default Meaning
 ``READS``      4       Read lanes
 ``FREES``      4       Free lanes
 ``DATA_W``     256     Word width
+``LANE_BANKS`` 0       Lane ``w`` takes the bank ranked ``w``
 ``MARGIN``     390     Local parameter: free cells the caller must hold back
 ============== ======= =====================================================
 
@@ -47,7 +48,10 @@ Writes
 
 Writes never stall. The n-th valid write lane of a cycle, counted from lane 0,
 goes to the bank ranked n-th by free count, ties going to the lower bank
-number. The ranking is registered: the ranking used in cycle t is computed
+number. With ``LANE_BANKS`` set, lane ``w`` goes to the bank ranked ``w``
+whether or not the lanes before it are valid, so that ``o_wr_addr`` depends on
+registers only. The margin below holds in both modes, because every one of
+the ``WRITES`` ranked banks has a free cell. The ranking is registered: the ranking used in cycle t is computed
 from the counts at the start of cycle t-1. Within the chosen bank the lowest
 free index is taken. The ranking names ``WRITES`` distinct banks, so a bank
 takes at most one write a cycle.
@@ -89,7 +93,8 @@ their credit or reservation accounting to ``B * D - M`` cells.
 ========================= ====== ====== ==== =====
 Use                       BANKS  DEPTH  W    M
 ========================= ====== ====== ==== =====
-Ingress buffer            8      128    4    390
+Ingress buffer            16     64     4    206
+8 banks of 128, 4 writes  8      128    4    390
 8 banks of 64, 4 writes   8      64     4    198
 16 banks of 32, 4 writes  16     32     4    110
 ========================= ====== ====== ==== =====

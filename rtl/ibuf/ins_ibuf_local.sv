@@ -63,6 +63,7 @@ module ins_ibuf_local
   logic         [QUEUES-1:0]  list_valid;
   logic         [ADDR_W-1:0]  list_head   [QUEUES];
   logic         [QUEUES-1:0]  list_pop;
+  logic         [QUEUES-1:0]  list_pop_r;
 
   // Output stage per queue
   logic         [QUEUES-1:0]  out_valid_r;
@@ -109,7 +110,7 @@ module ins_ibuf_local
     assign queue_head[q] = local_entry_t'(queue_out[q][0]);
     assign list_valid[q] = (queue_count[q] != '0);
     assign list_head[q]  = queue_head[q].id;
-    assign queue_pop[q]  = 2'(list_pop[q]);
+    assign queue_pop[q]  = 2'(list_pop_r[q]);
   end
 
   // Load a head's first cell, posted queue first
@@ -126,11 +127,15 @@ module ins_ibuf_local
     pop[1]      = out_valid_r[1] && i_local_np_pop;
   end
 
+  // Apply the pop a cycle after the grant, which keeps the read grant off the queue
+  // pointers. The loading flag holds the queue meanwhile.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= '0;
       loading_r   <= '0;
+      list_pop_r  <= '0;
     end else begin
+      list_pop_r  <= list_pop;
       for (int q = 0; q < QUEUES; q++) begin
         if (list_pop[q]) begin
           loading_r[q] <= 1'b1;

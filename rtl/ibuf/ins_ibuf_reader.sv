@@ -122,6 +122,7 @@ module ins_ibuf_reader
   logic     [    ADDR_W-1:0] alloc_addr     [       2];
   logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
   logic     [SLOT_IDX_W-1:0] slot_head_r;
+  logic     [SLOT_IDX_W-1:0] slot_tail_r;
   logic     [   COUNT_W-1:0] slot_count_r;
   request_t                  request        [       2];
   logic     [           1:0] flight_r;
@@ -147,9 +148,12 @@ module ins_ibuf_reader
   logic                      drain_busy;
 
   function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base, input int step);
-    int sum;
-    sum = int'(base) + step;
-    return SLOT_IDX_W'((sum >= PREFETCH) ? sum - PREFETCH : sum);
+    logic [SLOT_IDX_W:0] sum;
+    sum = {1'b0, base} + (SLOT_IDX_W + 1)'(step);
+    if (sum >= (SLOT_IDX_W + 1)'(PREFETCH)) begin
+      sum = sum - (SLOT_IDX_W + 1)'(PREFETCH);
+    end
+    return sum[SLOT_IDX_W-1:0];
   endfunction
 
   // Keep cell indices inside the descriptor; an index past the TLP is never read
@@ -212,27 +216,36 @@ module ins_ibuf_reader
     end
   end
 
-  // Present the oldest waiting slots, then the cells allocated this cycle
+  // Present the oldest waiting slots, then the cells allocated this cycle. The waiting
+  // slots are rotated to the head first, so that the pick is a plain priority choice.
   always_comb begin
-    int taken_slots;
+    logic [PREFETCH-1:0] waiting;
+    logic [PREFETCH-1:0] rotated;
+    int                  taken_slots;
+    for (int q = 0; q < PREFETCH; q++) begin
+      waiting[q] = (slot_state_r[q] == SLOT_WAIT);
+    end
+    for (int step = 0; step < PREFETCH; step++) begin
+      rotated[step] = waiting[slot_at(slot_head_r, step)];
+    end
     request[0] = '0;
     request[1] = '0;
     taken_slots = 0;
     for (int step = 0; step < PREFETCH; step++) begin
-      logic [SLOT_IDX_W-1:0] at;
-      at = slot_at(slot_head_r, step);
-      if ((step < int'(slot_count_r)) && (slot_state_r[at] == SLOT_WAIT) && (taken_slots < 2)) begin
+      if (rotated[step] && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = at;
-        request[taken_slots].bcast = ctx_r[slot_ctx_r[at]].desc.bcast;
-        request[taken_slots].addr  = slot_addr_r[at];
+        request[taken_slots].slot  = slot_at(slot_head_r, step);
         taken_slots = taken_slots + 1;
       end
+    end
+    for (int p = 0; p < 2; p++) begin
+      request[p].bcast = ctx_r[slot_ctx_r[request[p].slot]].desc.bcast;
+      request[p].addr  = slot_addr_r[request[p].slot];
     end
     for (int n = 0; n < 2; n++) begin
       if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = slot_at(slot_head_r, int'(slot_count_r) + n);
+        request[taken_slots].slot  = slot_at(slot_tail_r, n);
         request[taken_slots].bcast = ctx_r[alloc_ctx_r].desc.bcast;
         request[taken_slots].addr  = alloc_addr[n];
         taken_slots = taken_slots + 1;
@@ -347,12 +360,13 @@ module ins_ibuf_reader
         slot_state_r[q] <= SLOT_FREE;
       end
       slot_head_r  <= '0;
+      slot_tail_r  <= '0;
       slot_count_r <= '0;
       flight_r     <= '0;
     end else begin
       for (int n = 0; n < 2; n++) begin
         if (n < int'(alloc_count)) begin
-          slot_state_r[slot_at(slot_head_r, int'(slot_count_r) + n)] <= SLOT_WAIT;
+          slot_state_r[slot_at(slot_tail_r, n)] <= SLOT_WAIT;
         end
       end
       for (int p = 0; p < 2; p++) begin
@@ -368,6 +382,7 @@ module ins_ibuf_reader
         slot_head_r <= slot_at(slot_head_r, 1);
       end
       slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
+      slot_tail_r  <= slot_at(slot_tail_r, int'(alloc_count));
       for (int p = 0; p < 2; p++) begin
         flight_r[p] <= o_rd_valid[p] && i_rd_grant[p];
       end
@@ -377,9 +392,9 @@ module ins_ibuf_reader
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < 2; n++) begin
       if (n < int'(alloc_count)) begin
-        slot_ctx_r[slot_at(slot_head_r, int'(slot_count_r) + n)]   <= alloc_ctx_r;
-        slot_index_r[slot_at(slot_head_r, int'(slot_count_r) + n)] <= alloc_index_r + CELL_IDX_W'(n);
-        slot_addr_r[slot_at(slot_head_r, int'(slot_count_r) + n)]  <= alloc_addr[n];
+        slot_ctx_r[slot_at(slot_tail_r, n)]   <= alloc_ctx_r;
+        slot_index_r[slot_at(slot_tail_r, n)] <= alloc_index_r + CELL_IDX_W'(n);
+        slot_addr_r[slot_at(slot_tail_r, n)]  <= alloc_addr[n];
       end
     end
     for (int p = 0; p < 2; p++) begin

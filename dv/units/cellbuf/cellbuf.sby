@@ -1,3 +1,7 @@
+[tasks]
+packed
+lanes
+
 [options]
 mode bmc
 depth 16
@@ -6,7 +10,8 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top fv_cellbuf ins_pkg.sv ins_ram_sp.sv ins_cellbuf.sv fv_cellbuf.sv
+packed: read_slang -DSYNTHESIS --top fv_cellbuf ins_pkg.sv ins_ram_sp.sv ins_cellbuf.sv fv_cellbuf.sv
+lanes: read_slang -DSYNTHESIS --top fv_cellbuf -G LANE_BANKS=1 ins_pkg.sv ins_ram_sp.sv ins_cellbuf.sv fv_cellbuf.sv
 prep -top fv_cellbuf
 flatten
 memory_map

@@ -6,6 +6,7 @@ module fv_cellbuf
   parameter int  BANK_DEPTH = 4,
   parameter int  WRITES     = 2,
   parameter int  FREES      = 2,
+  parameter bit  LANE_BANKS = 1'b0,
   localparam int ADDR_W     = $clog2(BANKS) + $clog2(BANK_DEPTH),
   localparam int CELLS      = BANKS * BANK_DEPTH,
   localparam int COUNT_W    = $clog2(CELLS + 1),
@@ -44,7 +45,8 @@ module fv_cellbuf
     .WRITES    (WRITES),
     .READS     (1),
     .FREES     (FREES),
-    .DATA_W    (1)
+    .DATA_W    (1),
+    .LANE_BANKS(LANE_BANKS)
   ) u_dut (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
