@@ -147,9 +147,10 @@ module ins_ibuf_reader
   logic     [TLP_DCRED_W-1:0] drain_dcred_r;
   logic                      drain_busy;
 
-  function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base, input int step);
+  function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base,
+                                                    input logic [SLOT_IDX_W:0] step);
     logic [SLOT_IDX_W:0] sum;
-    sum = {1'b0, base} + (SLOT_IDX_W + 1)'(step);
+    sum = {1'b0, base} + step;
     if (sum >= (SLOT_IDX_W + 1)'(PREFETCH)) begin
       sum = sum - (SLOT_IDX_W + 1)'(PREFETCH);
     end
@@ -226,7 +227,7 @@ module ins_ibuf_reader
       waiting[q] = (slot_state_r[q] == SLOT_WAIT);
     end
     for (int step = 0; step < PREFETCH; step++) begin
-      rotated[step] = waiting[slot_at(slot_head_r, step)];
+      rotated[step] = waiting[slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step))];
     end
     request[0] = '0;
     request[1] = '0;
@@ -234,7 +235,7 @@ module ins_ibuf_reader
     for (int step = 0; step < PREFETCH; step++) begin
       if (rotated[step] && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = slot_at(slot_head_r, step);
+        request[taken_slots].slot  = slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step));
         taken_slots = taken_slots + 1;
       end
     end
@@ -245,7 +246,7 @@ module ins_ibuf_reader
     for (int n = 0; n < 2; n++) begin
       if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
         request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = slot_at(slot_tail_r, n);
+        request[taken_slots].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
         request[taken_slots].bcast = ctx_r[alloc_ctx_r].desc.bcast;
         request[taken_slots].addr  = alloc_addr[n];
         taken_slots = taken_slots + 1;
@@ -366,7 +367,7 @@ module ins_ibuf_reader
     end else begin
       for (int n = 0; n < 2; n++) begin
         if (n < int'(alloc_count)) begin
-          slot_state_r[slot_at(slot_tail_r, n)] <= SLOT_WAIT;
+          slot_state_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= SLOT_WAIT;
         end
       end
       for (int p = 0; p < 2; p++) begin
@@ -379,10 +380,10 @@ module ins_ibuf_reader
       end
       if (out_pop) begin
         slot_state_r[slot_head_r] <= SLOT_FREE;
-        slot_head_r <= slot_at(slot_head_r, 1);
+        slot_head_r <= slot_at(slot_head_r, (SLOT_IDX_W + 1)'(1));
       end
       slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
-      slot_tail_r  <= slot_at(slot_tail_r, int'(alloc_count));
+      slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
       for (int p = 0; p < 2; p++) begin
         flight_r[p] <= o_rd_valid[p] && i_rd_grant[p];
       end
@@ -392,9 +393,9 @@ module ins_ibuf_reader
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < 2; n++) begin
       if (n < int'(alloc_count)) begin
-        slot_ctx_r[slot_at(slot_tail_r, n)]   <= alloc_ctx_r;
-        slot_index_r[slot_at(slot_tail_r, n)] <= alloc_index_r + CELL_IDX_W'(n);
-        slot_addr_r[slot_at(slot_tail_r, n)]  <= alloc_addr[n];
+        slot_ctx_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]   <= alloc_ctx_r;
+        slot_index_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_index_r + CELL_IDX_W'(n);
+        slot_addr_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]  <= alloc_addr[n];
       end
     end
     for (int p = 0; p < 2; p++) begin

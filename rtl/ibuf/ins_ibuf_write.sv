@@ -36,6 +36,12 @@ module ins_ibuf_write
     logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
   } chain_t;
 
+  // Cells written last cycle: flags and addresses
+  logic     [CELLS_PER_BEAT-1:0] seen_valid_r;
+  logic     [CELLS_PER_BEAT-1:0] seen_first_r;
+  logic     [CELLS_PER_BEAT-1:0] seen_last_r;
+  logic     [     ADDR_W-1:0] seen_addr_r     [CELLS_PER_BEAT];
+
   // TLP being written
   logic                       open_r;
   logic                       open_nxt;
@@ -43,7 +49,10 @@ module ins_ibuf_write
   chain_t                     build_nxt;
 
   // Finished chains waiting for their descriptors
+  logic     [            1:0] chain_done;
   logic     [            1:0] chain_push;
+  logic     [            1:0] fifo_pops;
+  logic     [            1:0] new_pops;
   logic     [    CHAIN_W-1:0] chain_in        [       2];
   logic     [    CHAIN_W-1:0] chain_out       [       2];
   logic     [            1:0] chain_pop_count;
@@ -55,6 +64,26 @@ module ins_ibuf_write
   rx_desc_t                   desc_pack       [NUM_SEGS];
   logic     [   NUM_SEGS-1:0] desc_valid;
 
+  // Register the cells written this cycle. Chains are built a cycle later, off the port,
+  // and a chain that its descriptor is waiting for is taken straight from the builder.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_valid_r <= '0;
+    end else begin
+      for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+        seen_valid_r[w] <= i_cell[w].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      seen_first_r[w] <= i_cell[w].first;
+      seen_last_r[w]  <= i_cell[w].last;
+      seen_addr_r[w]  <= i_wr_addr[w];
+    end
+  end
+
   // Collect cell addresses and close chains, lane by lane
   always_comb begin
     logic have_prev;
@@ -62,22 +91,22 @@ module ins_ibuf_write
     have_prev   = open_r;
     build_nxt   = build_r;
     pushes      = 0;
-    chain_push  = '0;
+    chain_done  = '0;
     chain_in[0] = '0;
     chain_in[1] = '0;
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      if (i_cell[w].valid) begin
-        if (i_cell[w].first) begin
+      if (seen_valid_r[w]) begin
+        if (seen_first_r[w]) begin
           build_nxt = '0;
         end
         if (int'(build_nxt.count) < MAX_TLP_CELLS) begin
-          build_nxt.cells[build_nxt.count] = i_wr_addr[w];
+          build_nxt.cells[build_nxt.count] = seen_addr_r[w];
           build_nxt.count                  = build_nxt.count + 1'b1;
         end
         have_prev = 1'b1;
-        if (i_cell[w].last) begin
+        if (seen_last_r[w]) begin
           if (pushes < 2) begin
-            chain_push[pushes] = 1'b1;
+            chain_done[pushes] = 1'b1;
             chain_in[pushes]   = build_nxt;
           end
           pushes    = pushes + 1;
@@ -107,15 +136,26 @@ module ins_ibuf_write
       .i_rst_n    (i_rst_n),
       .i_push     (chain_push),
       .i_data     (chain_in),
-      .i_pop_count(chain_pop_count),
+      .i_pop_count(fifo_pops),
       .o_data     (chain_out),
       .o_count    (chain_count)
   );
 
-  assign chain_head[0] = chain_t'(chain_out[0]);
-  assign chain_head[1] = chain_t'(chain_out[1]);
+  // Take chains from the FIFO first, then the ones finished this cycle
+  always_comb begin
+    int stored;
+    stored        = (int'(chain_count) > 2) ? 2 : int'(chain_count);
+    fifo_pops     = (int'(chain_pop_count) > stored) ? 2'(stored) : chain_pop_count;
+    new_pops      = chain_pop_count - fifo_pops;
+    chain_head[0] = (stored >= 1) ? chain_t'(chain_out[0]) : chain_t'(chain_in[0]);
+    chain_head[1] = (stored >= 2) ? chain_t'(chain_out[1]) :
+                    (stored == 1) ? chain_t'(chain_in[0]) : chain_t'(chain_in[1]);
+    for (int i = 0; i < 2; i++) begin
+      chain_push[i] = chain_done[i] && (i >= int'(new_pops));
+    end
+  end
 
-  // Register descriptors so that their chains are always stored first
+  // Register descriptors so that their chains are always built first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int d = 0; d < NUM_SEGS; d++) begin
@@ -165,13 +205,13 @@ module ins_ibuf_write
   for (genvar w = 0; w < CELLS_PER_BEAT; w++) begin : g_cell_checks
     a_continuation_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_cell[w].valid && !i_cell[w].first && (w == 0)) |-> open_r);
+      (seen_valid_r[w] && !seen_first_r[w] && (w == 0)) |-> open_r);
   end
 
   // Pairing. A dropped TLP may have been cut short, and its chain decides what is freed.
   a_chain_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(chain_pop_count) <= int'(chain_count));
+    int'(chain_pop_count) <= int'(chain_count) + int'(chain_done[0]) + int'(chain_done[1]));
   a_ncells_match0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (desc_valid[0] && desc_pack[0].action != ACT_DROP) |->
