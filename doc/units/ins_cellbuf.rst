@@ -170,8 +170,9 @@ used cells from the outside and assumes that the caller frees only used cells
 and keeps the free count at M or more. It asserts that every write gets a
 free cell, that the writes of one cycle use distinct banks, and that
 ``o_free_cells`` is exact. Run it from the repository root with
-``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal``. It passes as
-a bounded proof of depth 16, which took 6 to 13 minutes. With the assumed
+``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal packed``, and
+with ``lanes`` in place of ``packed`` for ``LANE_BANKS`` set. The ``packed``
+task passes as a bounded proof of depth 16, which took 6 to 21 minutes. With the assumed
 margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds
 a write without a free cell at step 8. An unbounded attempt with PDR did not
 converge within five minutes and is not part of the project.

@@ -46,7 +46,8 @@ backpressure, so this bound is what keeps it from overflowing.
 Design
 ------
 
-Cells from ``ins_rx`` are written in the cycle they arrive into a banked cell buffer (``ins_cellbuf``) of sixteen single-port
+Cells from ``ins_rx`` are written in the cycle they arrive, write lane ``w``
+to the bank ranked ``w`` by free count, into a banked cell buffer (``ins_cellbuf``) of sixteen single-port
 banks of 64 cells, one ``fakeram7_64x256`` macro each, with four write lanes,
 two read lanes per plane reader and one for the local queues. Writes take
 their banks first and never stall. Four writes, eight plane reads and the
@@ -57,7 +58,7 @@ nine, so no reader follows a link from cell to cell. A TLP passes through
 these stages:
 
 #. The cell addresses of the TLP being written are collected, and the list
-   goes into a chain FIFO of 32 entries when its last cell is written.
+   goes into a chain FIFO of 32 entries after its last cell is written.
 #. The descriptor is paired with the list, and the TLP is dropped, placed on
    a local queue, or queued for enqueue.
 #. Each copy to be forwarded gets a tag, its descriptor is written to the
@@ -98,10 +99,12 @@ Writes and pairing
 
 Cells never stall. Lane ``w`` is written at the address that the cell buffer
 allocates in the same cycle, and the address is added to the list of the TLP
-being written. Chains wait in the chain FIFO at most nine cycles for their
-descriptors, at two a cycle, so the FIFO cannot overflow. Descriptors are
-registered once more inside the buffer, so the chain is always in the FIFO
-when its descriptor is paired. Descriptors pair with chains in order, two a
+being written. The list is built a cycle after the cells are written, from
+registered lane flags and addresses. Chains wait in the chain FIFO at most nine
+cycles for their descriptors, at two a cycle, so the FIFO cannot overflow.
+Descriptors are registered once inside the buffer, and a chain finished in the
+pairing cycle is taken straight from the builder, so every descriptor finds its
+chain. Descriptors pair with chains in order, two a
 cycle. The pairing cycle does the following for each action:
 
 ============= ================================================================
@@ -327,11 +330,19 @@ Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
 simulator log reports a failed design assertion.
 
-``reader_supply`` is marked as expected to fail. Its last run on Verilator
-measured 0.686 cells a cycle for reader 0, with 1,104 of 3,537 reads lost,
-against the 0.84 that a reader needs with three planes. Most of the gap comes
-from the five-cycle start of each TLP with two contexts, rather than from the
-lost reads themselves.
+``reader_supply`` is marked as expected to fail. On Verilator at seed 1 it
+measured the following, with four cells written in every cycle, which is more
+than the line rate of 2.53 cells a cycle:
+
+====== ============ ========== ============ ================
+Reader Reads asked  Reads lost Busy cycles  Cells a cycle
+====== ============ ========== ============ ================
+0      3,558        1,001      2,992        0.855
+1      3,526        1,036      2,992        0.831
+2      3,562        1,129      2,985        0.814
+====== ============ ========== ============ ================
+
+Two of the three readers stay below 0.84.
 
 ============================================ ======= ===========================
 Latency (``random_traffic``, shortest seen)   Cycles  Design value

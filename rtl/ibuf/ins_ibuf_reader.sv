@@ -196,18 +196,24 @@ module ins_ibuf_reader
 
   // Allocate up to two cells of one TLP into free slots
   always_comb begin
-    int left;
-    int room;
+    logic [CELL_IDX_W-1:0] left;
+    logic                  room_one;
+    logic                  room_two;
     alloc_ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
                   ctx_r[alloc_ctx_r].desc_ok && ctx_r[alloc_ctx_r].meta_ok;
-    left        = int'(ctx_r[alloc_ctx_r].meta.ncells) - int'(alloc_index_r);
-    room        = PREFETCH - int'(slot_count_r);
-    alloc_room  = COUNT_W'(room);
+    left        = ctx_r[alloc_ctx_r].meta.ncells - alloc_index_r;
+    room_one    = (slot_count_r < COUNT_W'(PREFETCH));
+    room_two    = (slot_count_r < COUNT_W'(PREFETCH - 1));
+    alloc_room  = COUNT_W'(PREFETCH) - slot_count_r;
     alloc_count = '0;
     if (alloc_ready) begin
-      alloc_count = 2'((left < room) ? ((left < 2) ? left : 2) : ((room < 2) ? room : 2));
+      if (room_two && (left != CELL_IDX_W'(1))) begin
+        alloc_count = 2'd2;
+      end else if (room_one) begin
+        alloc_count = 2'd1;
+      end
     end
-    alloc_done = alloc_ready && (int'(alloc_count) == left) && (left > 0);
+    alloc_done = alloc_ready && (CELL_IDX_W'(alloc_count) == left);
   end
 
   // Addresses of the cells allocated this cycle
