@@ -124,7 +124,7 @@ Enqueue and tags
 
 Forwarded and broadcast TLPs wait in a pending queue of 256 entries, in
 descriptor order, with their cell lists. The queue is held in two RAM banks
-by slot parity behind a front of four entries in flops. Each cycle, lane 0
+by slot parity behind a front of eight entries in flops. Each cycle, lane 0
 takes the head. A forwarded TLP is enqueued whole. A broadcast TLP is enqueued
 once per destination in its ``dest_mask``, in ascending port order, one
 destination a cycle, and leaves the queue with its last copy. Lane 1 takes the
@@ -239,7 +239,7 @@ Cells                                16 x 64      256     ``ins_ram_sp``, 16
 Descriptors (cells, credits, slot)   2 x 512      99      ``ins_ram_2p``, 2
 Metadata pushed by ``ins_seq``       2 x 1,024    49      ``ins_ram_2p``, 2
 Ready-list links                     8 x 1,024    15      ``ins_ram_2p``, 8
-Pending queue                        2 x 128      134     ``ins_ram_2p``, 2
+Pending queue                        2 x 128      143     ``ins_ram_2p``, 2
 Local queues                         2 x 2 x 128  26      ``ins_ram_2p``, 4
 Free bitmap and counts               1,024        1       flops
 Tag bitmap, link lane bits           1,024 each   1       flops
@@ -328,7 +328,10 @@ Test                     What it drives
 
 Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
-simulator log reports a failed design assertion.
+simulator log reports a failed design assertion. All nine pass on the
+simulator and on Verilator at seed 1, ``reader_supply`` as an expected
+failure. In ``near_full_few_banks`` the fewest free cells seen was 260, which
+is 1,024 less the budget of 764, and no write missed its bank.
 
 ``reader_supply`` is marked as expected to fail. On Verilator at seed 1 it
 measured the following, with four cells written in every cycle, which is more
