@@ -172,7 +172,8 @@ free cell, that the writes of one cycle use distinct banks, and that
 ``o_free_cells`` is exact. Run it from the repository root with
 ``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal packed``, and
 with ``lanes`` in place of ``packed`` for ``LANE_BANKS`` set. The ``packed``
-task passes as a bounded proof of depth 16, which took 6 to 21 minutes. With the assumed
+task passes as a bounded proof of depth 16, which took 6 to 21 minutes, and
+the ``lanes`` task passes at the same depth in about 4 minutes. With the assumed
 margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds
 a write without a free cell at step 8. An unbounded attempt with PDR did not
 converge within five minutes and is not part of the project.
