@@ -1,38 +1,45 @@
-// Plane reader with prefetch
+// Plane reader with descriptor fetch and two-read prefetch
 module ins_ibuf_reader
   import ins_pkg::*;
 #(
-    parameter  int PREFETCH = 4,
-    localparam int ADDR_W   = IBUF_ADDR_W
+    parameter  int PREFETCH = 6,
+    localparam int SLOT_IDX_W = $clog2(PREFETCH),
+    localparam int ADDR_W   = IBUF_ADDR_W,
+    localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // TLP granted by the plane
-    input logic                         i_grant,
-    input logic       [ DESC_TAG_W-1:0] i_grant_tag,
-    input cell_meta_t                   i_grant_meta,
-    input logic       [     ADDR_W-1:0] i_grant_id,
-    input logic       [TLP_DCRED_W-1:0] i_grant_dcred,
-    input logic                         i_grant_bcast,
+    input logic                  i_grant,
+    input logic [DESC_TAG_W-1:0] i_grant_tag,
+    input logic                  i_grant_lane,
 
-    // Cell buffer read port
-    output logic              o_rd_valid,
-    output logic [ADDR_W-1:0] o_rd_addr,
-    input  logic              i_rd_grant,
-    input  logic              i_rd_data_valid,
-    input  logic [CELL_W-1:0] i_rd_data,
+    // Descriptor and metadata fetches, granted now, answered next cycle
+    output logic                  o_desc_req,
+    output logic [DESC_TAG_W-1:0] o_desc_tag,
+    input  logic                  i_desc_grant,
+    input  ibuf_desc_t            i_desc,
+    output logic                  o_meta_req,
+    output logic [DESC_TAG_W-1:0] o_meta_tag,
+    output logic                  o_meta_lane,
+    input  logic                  i_meta_grant,
+    input  cell_meta_t            i_meta,
 
-    // Link of the cell being read
-    input logic [ADDR_W-1:0] i_rd_next,
+    // Two cell buffer read ports, port 0 always the older cell
+    output logic [       1:0] o_rd_valid,
+    output logic [ADDR_W-1:0] o_rd_addr      [2],
+    input  logic [       1:0] i_rd_grant,
+    input  logic [       1:0] i_rd_data_valid,
+    input  logic [CELL_W-1:0] i_rd_data      [2],
 
     // Cells toward the plane
     output cell_t o_cell,
     input  logic  i_cell_ready,
 
     // Frees: cells of a forwarded TLP as they are read, a whole broadcast TLP after its last copy
-    output logic                  o_free_valid,
-    output logic [    ADDR_W-1:0] o_free_addr,
+    output logic [           1:0] o_free_valid,
+    output logic [    ADDR_W-1:0] o_free_addr   [2],
     output logic                  o_drain_valid,
     output logic [    ADDR_W-1:0] o_drain_addr,
     output logic                  o_tag_free,
@@ -40,7 +47,7 @@ module ins_ibuf_reader
 
     // Last read of a broadcast copy, answered in the same cycle
     output logic              o_copy_done,
-    output logic [ADDR_W-1:0] o_copy_id,
+    output logic [SLOT_W-1:0] o_copy_slot,
     input  logic              i_copy_last,
 
     // Credits of TLPs whose storage is freed
@@ -54,149 +61,361 @@ module ins_ibuf_reader
 );
 
   localparam int CELL_IDX_W = NCELLS_W;
+  localparam int CTX = PLANE_GRANTS;
+  localparam int COUNT_W = $clog2(PREFETCH + 1);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_WAIT = 2'd1,
+    SLOT_FLY  = 2'd2,
+    SLOT_FULL = 2'd3
+  } slot_state_e;
 
   typedef struct packed {
-    logic [DESC_TAG_W-1:0]  tag;
-    cell_meta_t             meta;
-    logic [ADDR_W-1:0]      id;
-    logic [TLP_DCRED_W-1:0] dcred;
-    logic                   bcast;
+    logic                  valid;
+    logic [DESC_TAG_W-1:0] tag;
+    logic                  lane;
+    logic                  desc_ok;
+    logic                  desc_fly;
+    logic                  meta_ok;
+    logic                  meta_fly;
+    logic                  placed;
+    ibuf_desc_t            desc;
+    cell_meta_t            meta;
   } context_t;
 
-  localparam int CTX_W = $bits(context_t);
-  localparam int CELL_T_W = $bits(cell_t);
+  // A read request: which context and cell, or none
+  typedef struct packed {
+    logic                  valid;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic                  bcast;
+    logic [ADDR_W-1:0]     addr;
+  } request_t;
 
-  // Granted TLPs
-  logic       [             CTX_W-1:0]             ctx_in;
-  logic       [             CTX_W-1:0]             ctx_out;
-  context_t                                        ctx;
-  logic                                            ctx_empty;
-  logic                                            ctx_full;
-  logic                                            ctx_pop;
-  // The context count is not needed beside empty and full
+  // Granted TLPs, oldest at ctx_head_r; a context lives until its last cell leaves
+  context_t                  ctx_r          [CTX];
+  logic                      ctx_head_r;
+  logic                      ctx_retire;
+  logic                      new_slot;
+  logic                      desc_slot;
+  logic                      meta_slot;
+  logic                      desc_at_grant;
+  logic                      meta_at_grant;
+  logic                      desc_back_r;
+  logic                      desc_back_slot_r;
+  logic                      meta_back_r;
+  logic                      meta_back_slot_r;
+
+  // Allocation of cells to prefetch slots, in cell order
+  logic                      alloc_ctx_r;
+  logic     [CELL_IDX_W-1:0] alloc_index_r;
+  logic                      alloc_ready;
+  logic     [           1:0] alloc_count;
+  logic                      alloc_done;
+  logic     [   COUNT_W-1:0] alloc_room;
+
+  // Prefetch slots, filled in any order and sent in order
+  slot_state_e               slot_state_r   [PREFETCH];
+  logic                      slot_ctx_r     [PREFETCH];
+  logic     [CELL_IDX_W-1:0] slot_index_r   [PREFETCH];
+  logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
+  logic     [    ADDR_W-1:0] alloc_addr     [       2];
+  logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
+  logic     [SLOT_IDX_W-1:0] slot_head_r;
+  logic     [SLOT_IDX_W-1:0] slot_tail_r;
+  logic     [   COUNT_W-1:0] slot_count_r;
+  request_t                  request        [       2];
+  logic     [           1:0] flight_r;
+  logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
+
+  // Output
+  logic                      out_valid;
+  logic                      out_last;
+  logic                      out_pop;
+  // The fetch flags and lane of the output context are not needed at the output
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [                   1:0]             ctx_count;
+  context_t                  out_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [CELL_IDX_W-1:0] out_index;
 
-  // Fetch position in the head TLP
-  logic       [        CELL_IDX_W-1:0]             fetch_index_r;
-  logic       [            ADDR_W-1:0]             fetch_addr_r;
-  logic                                            fetch_last;
-  logic                                            fetch_go;
-  logic                                            fetch_won;
+  // Broadcast TLP being freed
+  logic     [  CELL_IDX_W:0] drain_left_r;
+  logic     [CELL_IDX_W-1:0] drain_pos_r;
+  logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] drain_cells_r;
+  logic     [      VC_W-1:0] drain_vc_r;
+  tlp_class_e                drain_cls_r;
+  logic     [TLP_DCRED_W-1:0] drain_dcred_r;
+  logic                      drain_busy;
 
-  // Read in flight and prefetch FIFO
-  logic                                            flight_r;
-  cell_t                                           flight_cell_r;
-  cell_t                                           pf_in;
-  logic       [          CELL_T_W-1:0]             pf_out;
-  logic                                            pf_empty;
-  logic                                            pf_full;
-  logic                                            pf_pop;
-  logic       [$clog2(PREFETCH+1)-1:0]             pf_count;
+  function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base,
+                                                    input logic [SLOT_IDX_W:0] step);
+    logic [SLOT_IDX_W:0] sum;
+    sum = {1'b0, base} + step;
+    if (sum >= (SLOT_IDX_W + 1)'(PREFETCH)) begin
+      sum = sum - (SLOT_IDX_W + 1)'(PREFETCH);
+    end
+    return sum[SLOT_IDX_W-1:0];
+  endfunction
 
-  // Cells of the broadcast TLP being read, and the one being freed
-  logic       [     MAX_TLP_CELLS-1:0][ADDR_W-1:0] seen_r;
-  logic       [     MAX_TLP_CELLS-1:0][ADDR_W-1:0] drain_r;
-  logic       [        CELL_IDX_W-1:0]             drain_left_r;
-  logic       [        CELL_IDX_W-1:0]             drain_pos_r;
-  logic       [              VC_W-1:0]             drain_vc_r;
-  tlp_class_e                                      drain_cls_r;
-  logic       [       TLP_DCRED_W-1:0]             drain_dcred_r;
-  logic                                            drain_busy;
+  // Keep cell indices inside the descriptor; an index past the TLP is never read
+  function automatic logic [CELL_IDX_W-1:0] cell_slot(input logic [CELL_IDX_W-1:0] index);
+    return (int'(index) < MAX_TLP_CELLS) ? index : '0;
+  endfunction
 
-  assign ctx_in = {i_grant_tag, i_grant_meta, i_grant_id, i_grant_dcred, i_grant_bcast};
-
-  ins_fifo #(
-      .WIDTH(CTX_W),
-      .DEPTH(PLANE_GRANTS)
-  ) u_contexts (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_grant),
-      .i_data (ctx_in),
-      .i_pop  (ctx_pop),
-      .o_data (ctx_out),
-      .o_empty(ctx_empty),
-      .o_full (ctx_full),
-      .o_count(ctx_count)
-  );
-
-  assign ctx = context_t'(ctx_out);
   assign drain_busy = (drain_left_r != '0);
 
-  // Issue the next read when the prefetch FIFO has room for it.
-  // The last read of a broadcast copy waits for the previous drain, so that
-  // at most one finished broadcast is being freed.
+  // Place a grant in the free context
   always_comb begin
-    fetch_last = (fetch_index_r == ctx.meta.ncells - 1'b1);
-    fetch_go   = !ctx_empty && ((int'(pf_count) + int'(flight_r)) < PREFETCH) &&
-                 !(ctx.bcast && fetch_last && drain_busy);
-    o_rd_valid = fetch_go;
-    o_rd_addr = (fetch_index_r == '0) ? ctx.id : fetch_addr_r;
-    fetch_won = fetch_go && i_rd_grant;
-    ctx_pop = fetch_won && fetch_last;
+    if (ctx_retire) begin
+      new_slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
+    end else begin
+      new_slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
+    end
   end
 
+  // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
+  always_comb begin
+    logic [CTX-1:0] need_desc;
+    logic [CTX-1:0] need_meta;
+    logic           other;
+    other = !ctx_head_r;
+    for (int c = 0; c < CTX; c++) begin
+      need_desc[c] = ctx_r[c].valid && !ctx_r[c].desc_ok && !ctx_r[c].desc_fly;
+      need_meta[c] = ctx_r[c].valid && !ctx_r[c].meta_ok && !ctx_r[c].meta_fly;
+    end
+    desc_slot     = need_desc[ctx_head_r] ? ctx_head_r : other;
+    meta_slot     = need_meta[ctx_head_r] ? ctx_head_r : other;
+    desc_at_grant = (need_desc == '0) && i_grant;
+    meta_at_grant = (need_meta == '0) && i_grant;
+    o_desc_req    = need_desc[desc_slot] || desc_at_grant;
+    o_desc_tag    = desc_at_grant ? i_grant_tag : ctx_r[desc_slot].tag;
+    o_meta_req    = need_meta[meta_slot] || meta_at_grant;
+    o_meta_tag    = meta_at_grant ? i_grant_tag : ctx_r[meta_slot].tag;
+    o_meta_lane   = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
+  end
+
+  // Allocate up to two cells of one TLP into free slots
+  always_comb begin
+    logic [CELL_IDX_W-1:0] left;
+    logic                  room_one;
+    logic                  room_two;
+    alloc_ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
+                  ctx_r[alloc_ctx_r].desc_ok && ctx_r[alloc_ctx_r].meta_ok;
+    left        = ctx_r[alloc_ctx_r].meta.ncells - alloc_index_r;
+    room_one    = (slot_count_r < COUNT_W'(PREFETCH));
+    room_two    = (slot_count_r < COUNT_W'(PREFETCH - 1));
+    alloc_room  = COUNT_W'(PREFETCH) - slot_count_r;
+    alloc_count = '0;
+    if (alloc_ready) begin
+      if (room_two && (left != CELL_IDX_W'(1))) begin
+        alloc_count = 2'd2;
+      end else if (room_one) begin
+        alloc_count = 2'd1;
+      end
+    end
+    alloc_done = alloc_ready && (CELL_IDX_W'(alloc_count) == left);
+  end
+
+  // Addresses of the cells allocated this cycle
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      alloc_addr[n] = ctx_r[alloc_ctx_r].desc.cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+    end
+  end
+
+  // Present the oldest waiting slots, then the cells allocated this cycle. The waiting
+  // slots are rotated to the head first, so that the pick is a plain priority choice.
+  always_comb begin
+    logic [PREFETCH-1:0] waiting;
+    logic [PREFETCH-1:0] rotated;
+    int                  taken_slots;
+    for (int q = 0; q < PREFETCH; q++) begin
+      waiting[q] = (slot_state_r[q] == SLOT_WAIT);
+    end
+    for (int step = 0; step < PREFETCH; step++) begin
+      rotated[step] = waiting[slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step))];
+    end
+    request[0] = '0;
+    request[1] = '0;
+    taken_slots = 0;
+    for (int step = 0; step < PREFETCH; step++) begin
+      if (rotated[step] && (taken_slots < 2)) begin
+        request[taken_slots].valid = 1'b1;
+        request[taken_slots].slot  = slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step));
+        taken_slots = taken_slots + 1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      request[p].bcast = ctx_r[slot_ctx_r[request[p].slot]].desc.bcast;
+      request[p].addr  = slot_addr_r[request[p].slot];
+    end
+    for (int n = 0; n < 2; n++) begin
+      if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
+        request[taken_slots].valid = 1'b1;
+        request[taken_slots].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
+        request[taken_slots].bcast = ctx_r[alloc_ctx_r].desc.bcast;
+        request[taken_slots].addr  = alloc_addr[n];
+        taken_slots = taken_slots + 1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      o_rd_valid[p] = request[p].valid;
+      o_rd_addr[p]  = request[p].addr;
+    end
+  end
+
+  // Free forwarded cells as their reads are granted
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      o_free_valid[p] = o_rd_valid[p] && i_rd_grant[p] && !request[p].bcast;
+      o_free_addr[p]  = o_rd_addr[p];
+    end
+  end
+
+  // Offer the head slot until the plane takes it. The last cell of a broadcast copy
+  // waits for the previous drain, so that at most one finished broadcast is being freed.
+  always_comb begin
+    out_ctx   = ctx_r[slot_ctx_r[slot_head_r]];
+    out_index = slot_index_r[slot_head_r];
+    out_last  = ((out_index + 1'b1) == out_ctx.meta.ncells);
+    out_valid = (slot_count_r != '0) && (slot_state_r[slot_head_r] == SLOT_FULL) &&
+                !(out_ctx.desc.bcast && out_last && drain_busy);
+    o_cell       = '0;
+    o_cell.valid = out_valid;
+    o_cell.first = (out_index == '0);
+    o_cell.last  = out_last;
+    o_cell.meta  = out_ctx.meta;
+    o_cell.data  = slot_data_r[slot_head_r];
+    out_pop      = out_valid && i_cell_ready;
+    ctx_retire   = out_pop && out_last;
+  end
+
+  // Keep contexts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_index_r <= '0;
-      fetch_addr_r  <= '0;
-      flight_r      <= 1'b0;
+      for (int c = 0; c < CTX; c++) begin
+        ctx_r[c].valid    <= 1'b0;
+        ctx_r[c].desc_ok  <= 1'b0;
+        ctx_r[c].desc_fly <= 1'b0;
+        ctx_r[c].meta_ok  <= 1'b0;
+        ctx_r[c].meta_fly <= 1'b0;
+        ctx_r[c].placed   <= 1'b0;
+      end
+      ctx_head_r       <= 1'b0;
+      desc_back_r      <= 1'b0;
+      desc_back_slot_r <= 1'b0;
+      meta_back_r      <= 1'b0;
+      meta_back_slot_r <= 1'b0;
+      alloc_ctx_r      <= 1'b0;
+      alloc_index_r    <= '0;
     end else begin
-      flight_r <= fetch_won;
-      if (fetch_won) begin
-        fetch_addr_r  <= i_rd_next;
-        fetch_index_r <= fetch_last ? '0 : fetch_index_r + 1'b1;
+      // Data of last cycle's fetches
+      if (desc_back_r) begin
+        ctx_r[desc_back_slot_r].desc     <= i_desc;
+        ctx_r[desc_back_slot_r].desc_ok  <= 1'b1;
+        ctx_r[desc_back_slot_r].desc_fly <= 1'b0;
+      end
+      if (meta_back_r) begin
+        ctx_r[meta_back_slot_r].meta     <= i_meta;
+        ctx_r[meta_back_slot_r].meta_ok  <= 1'b1;
+        ctx_r[meta_back_slot_r].meta_fly <= 1'b0;
+      end
+      desc_back_r      <= o_desc_req && i_desc_grant;
+      desc_back_slot_r <= desc_at_grant ? new_slot : desc_slot;
+      meta_back_r      <= o_meta_req && i_meta_grant;
+      meta_back_slot_r <= meta_at_grant ? new_slot : meta_slot;
+      if (o_desc_req && i_desc_grant && !desc_at_grant) begin
+        ctx_r[desc_slot].desc_fly <= 1'b1;
+      end
+      if (o_meta_req && i_meta_grant && !meta_at_grant) begin
+        ctx_r[meta_slot].meta_fly <= 1'b1;
+      end
+
+      // Move allocation to the next TLP once every cell of this one has a slot
+      if (alloc_done) begin
+        ctx_r[alloc_ctx_r].placed <= 1'b1;
+        alloc_ctx_r               <= !alloc_ctx_r;
+        alloc_index_r             <= '0;
+      end else begin
+        alloc_index_r <= alloc_index_r + CELL_IDX_W'(alloc_count);
+      end
+
+      // Retire the head after its last cell, then take a grant into the free context
+      if (ctx_retire) begin
+        ctx_r[ctx_head_r].valid   <= 1'b0;
+        ctx_r[ctx_head_r].desc_ok <= 1'b0;
+        ctx_r[ctx_head_r].meta_ok <= 1'b0;
+        ctx_head_r                <= !ctx_head_r;
+      end
+      if (i_grant) begin
+        ctx_r[new_slot].valid    <= 1'b1;
+        ctx_r[new_slot].tag      <= i_grant_tag;
+        ctx_r[new_slot].lane     <= i_grant_lane;
+        ctx_r[new_slot].desc_ok  <= 1'b0;
+        ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
+        ctx_r[new_slot].meta_ok  <= 1'b0;
+        ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
+        ctx_r[new_slot].placed   <= 1'b0;
       end
     end
   end
 
-  // Label the cell in flight
+  // Track the slots
   always_ff @(posedge i_clk) begin
-    if (fetch_won) begin
-      flight_cell_r       <= '0;
-      flight_cell_r.valid <= 1'b1;
-      flight_cell_r.first <= (fetch_index_r == '0);
-      flight_cell_r.last  <= fetch_last;
-      flight_cell_r.meta  <= ctx.meta;
+    if (!i_rst_n) begin
+      for (int q = 0; q < PREFETCH; q++) begin
+        slot_state_r[q] <= SLOT_FREE;
+      end
+      slot_head_r  <= '0;
+      slot_tail_r  <= '0;
+      slot_count_r <= '0;
+      flight_r     <= '0;
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (n < int'(alloc_count)) begin
+          slot_state_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= SLOT_WAIT;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (o_rd_valid[p] && i_rd_grant[p]) begin
+          slot_state_r[request[p].slot] <= SLOT_FLY;
+        end
+        if (flight_r[p]) begin
+          slot_state_r[flight_slot_r[p]] <= SLOT_FULL;
+        end
+      end
+      if (out_pop) begin
+        slot_state_r[slot_head_r] <= SLOT_FREE;
+        slot_head_r <= slot_at(slot_head_r, (SLOT_IDX_W + 1)'(1));
+      end
+      slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
+      slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
+      for (int p = 0; p < 2; p++) begin
+        flight_r[p] <= o_rd_valid[p] && i_rd_grant[p];
+      end
     end
   end
 
-  always_comb begin
-    pf_in      = flight_cell_r;
-    pf_in.data = i_rd_data;
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < 2; n++) begin
+      if (n < int'(alloc_count)) begin
+        slot_ctx_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]   <= alloc_ctx_r;
+        slot_index_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_index_r + CELL_IDX_W'(n);
+        slot_addr_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]  <= alloc_addr[n];
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      flight_slot_r[p] <= request[p].slot;
+      if (flight_r[p]) begin
+        slot_data_r[flight_slot_r[p]] <= i_rd_data[p];
+      end
+    end
   end
 
-  ins_fifo #(
-      .WIDTH(CELL_T_W),
-      .DEPTH(PREFETCH)
-  ) u_prefetch (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (flight_r),
-      .i_data (pf_in),
-      .i_pop  (pf_pop),
-      .o_data (pf_out),
-      .o_empty(pf_empty),
-      .o_full (pf_full),
-      .o_count(pf_count)
-  );
-
-  // Present the head cell
-  always_comb begin
-    o_cell       = cell_t'(pf_out);
-    o_cell.valid = !pf_empty;
-    pf_pop       = !pf_empty && i_cell_ready;
-  end
-
-  // Free forwarded cells as they are read
-  assign o_free_valid   = fetch_won && !ctx.bcast;
-  assign o_free_addr    = o_rd_addr;
-  assign o_tag_free     = ctx_pop;
-  assign o_tag_free_tag = ctx.tag;
-  assign o_copy_done    = ctx_pop && ctx.bcast;
-  assign o_copy_id      = ctx.id;
+  assign o_tag_free     = ctx_retire;
+  assign o_tag_free_tag = out_ctx.tag;
+  assign o_copy_done    = ctx_retire && out_ctx.desc.bcast;
+  assign o_copy_slot    = out_ctx.desc.slot;
 
   // Free a broadcast TLP one cell a cycle after its last copy
   always_ff @(posedge i_clk) begin
@@ -204,7 +423,7 @@ module ins_ibuf_reader
       drain_left_r <= '0;
       drain_pos_r  <= '0;
     end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= ctx.meta.ncells;
+      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.meta.ncells);
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -213,45 +432,50 @@ module ins_ibuf_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_won && ctx.bcast) begin
-      seen_r[fetch_index_r] <= o_rd_addr;
-    end
     if (o_copy_done && i_copy_last) begin
-      drain_r <= seen_r;
-      drain_r[fetch_index_r] <= o_rd_addr;
-      drain_vc_r    <= ctx.meta.vc;
-      drain_cls_r   <= ctx.meta.cls;
-      drain_dcred_r <= ctx.dcred;
+      drain_cells_r <= out_ctx.desc.cells;
+      drain_vc_r    <= out_ctx.meta.vc;
+      drain_cls_r   <= out_ctx.meta.cls;
+      drain_dcred_r <= out_ctx.desc.dcred;
     end
   end
 
   assign o_drain_valid = drain_busy;
-  assign o_drain_addr  = drain_r[drain_pos_r];
+  assign o_drain_addr  = drain_cells_r[cell_slot(drain_pos_r)];
 
-  // Return credits when the storage is freed
+  // Return credits when the TLP has left
   always_comb begin
-    o_credit_valid[0] = ctx_pop && !ctx.bcast;
-    o_credit_vc[0]    = ctx.meta.vc;
-    o_credit_cls[0]   = ctx.meta.cls;
-    o_credit_data[0]  = ctx.dcred;
-    o_credit_valid[1] = (drain_left_r == CELL_IDX_W'(1));
+    o_credit_valid[0] = ctx_retire && !out_ctx.desc.bcast;
+    o_credit_vc[0]    = out_ctx.meta.vc;
+    o_credit_cls[0]   = out_ctx.meta.cls;
+    o_credit_data[0]  = out_ctx.desc.dcred;
+    o_credit_valid[1] = (drain_left_r == (CELL_IDX_W + 1)'(1));
     o_credit_vc[1]    = drain_vc_r;
     o_credit_cls[1]   = drain_cls_r;
     o_credit_data[1]  = drain_dcred_r;
   end
 
-  assign o_empty = ctx_empty && !flight_r && pf_empty;
+  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
 
 `ifndef SYNTHESIS
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (!ctx_full || ctx_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
   a_ncells_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ctx_empty |-> (ctx.meta.ncells != '0 && int'(ctx.meta.ncells) <= MAX_TLP_CELLS));
-  a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r |-> !pf_full);
-  a_data_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r == i_rd_data_valid);
+    alloc_ready |-> (ctx_r[alloc_ctx_r].meta.ncells != '0 &&
+                     int'(ctx_r[alloc_ctx_r].meta.ncells) <= MAX_TLP_CELLS));
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_count_r) <= PREFETCH);
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(alloc_count) <= int'(alloc_room));
+  a_data_in_flight0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[0] |-> i_rd_data_valid[0]);
+  a_data_in_flight1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[1] |-> i_rd_data_valid[1]);
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cell.valid && !i_cell_ready) |=> (o_cell.valid && ($past(o_cell) == o_cell)));
 `endif
 
 endmodule
