@@ -45,6 +45,8 @@ class Scoreboard:
         self.switch_cpl = {}
         self.errors = []
         self.routes = collections.Counter()
+        self.port_routes = collections.Counter()
+        self.intercept = None
         self.delivered = collections.Counter()
         self.delivered_bytes = collections.Counter()
         self.generated = []
@@ -68,6 +70,9 @@ class Scoreboard:
         h = T.parse(raw)
         route = self.model.route(ingress, raw, ended)
         self.routes[route.action] += 1
+        self.port_routes[(ingress, route.action)] += 1
+        if route.action in ("malformed", "unexpected", "silent") or (route.action == "ur" and h.cls == T.CLS_P):
+            self.port_routes[(ingress, "dropped")] += 1
         entries = []
         if route.action in ("fwd", "intx"):
             entries.append(self._expect(ingress, route.egress, h, route.raw, cycle, route.action))
@@ -137,6 +142,8 @@ class Scoreboard:
     def received(self, egress, raw, cycle):
         h = T.parse(raw)
         self.last_progress = cycle
+        if self.intercept is not None and self.intercept(egress, raw, h, cycle):
+            return
         bucket = self.pending[egress]
         if h.kind == "msg" and T.MSG_ASSERT_INTA <= h.msg_code < T.MSG_DEASSERT_INTA + 4:
             self._received_intx(egress, raw, h, cycle)

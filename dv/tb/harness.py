@@ -14,6 +14,7 @@ from model import tlp as T
 from model.routing import SwitchModel
 from model.scoreboard import Scoreboard
 from tb.controller import PortController, value_of
+from tb import regs as R
 
 CLOCK_NS = 2.5
 WATCHDOG_CYCLES = 6000
@@ -24,27 +25,51 @@ MEM_WINDOW_BASE = 0x4000_0000
 MEM_WINDOW_SIZE = 0x0100_0000
 HOST_MEMORY = 0x8000_0000
 
-# Register offsets
-REG_ID = 0x0000
-REG_CONFIG = 0x0008
-REG_ROLE = 0x0010
-REG_UPSTREAM = 0x0018
-REG_TC_VC = 0x0020
-REG_TC_VC_ACTIVE = 0x0024
-REG_PLANE_ENABLE = 0x0030
-REG_PLANE_STATE = 0x0034
-REG_VC_POLICY = 0x0038
-REG_EVENT_STATUS = 0x0080
-REG_EVENT_ENABLE = 0x0084
-REG_ERRLOG_COUNT = 0x00A0
-REG_ERRLOG_CTRL = 0x00A8
-REG_ERRLOG_INFO = 0x00B0
-REG_ERRLOG_HDR3 = 0x00C0
-REG_STATS = 0x1000
+# Register offsets, by their names in the register header
+REG_ID = R.reg("ID")
+REG_CONFIG = R.reg("CONFIG")
+REG_ROLE = R.reg("ROLE")
+REG_UPSTREAM = R.reg("UPSTREAM")
+REG_TC_VC = R.reg("TC_VC")
+REG_TC_VC_ACTIVE = R.reg("TC_VC_ACTIVE")
+REG_PLANE_ENABLE = R.reg("PLANE_ENABLE")
+REG_PLANE_STATE = R.reg("PLANE_STATE")
+REG_VC_POLICY = R.reg("VC_POLICY")
+REG_EVENT_STATUS = R.reg("EVENT_STATUS")
+REG_EVENT_ENABLE = R.reg("EVENT_ENABLE")
+REG_ERRLOG_COUNT = R.reg("ERRLOG_COUNT")
+REG_ERRLOG_CTRL = R.reg("ERRLOG_CTRL")
+REG_ERRLOG_INFO = R.reg("ERRLOG_INFO")
+REG_ERRLOG_HDR3 = R.reg("ERRLOG_HDR", 3)
+REG_STATS = R.reg("STATS", 0)
+FULL_PORTS = 16
 
 
 class TestFailure(AssertionError):
     pass
+
+
+def parameter(dut, name, default):
+    """A parameter of the testbench top, passed through to the switch."""
+    try:
+        return int(getattr(dut, name).value)
+    except (AttributeError, ValueError, TypeError):
+        return default
+
+
+def full_size_only(test):
+    """Keep a test that addresses sixteen ports only when the switch has them."""
+    import cocotb
+    ports = FULL_PORTS
+    try:
+        ports = len(cocotb.top.i_rx_valid)
+    except AttributeError:
+        pass
+    if ports >= FULL_PORTS:
+        return test
+    name = getattr(test, "name", None) or getattr(getattr(test, "func", None), "__name__", "a test")
+    logging.getLogger("cocotb.tb").info("%s needs %d ports and runs at full size only", name, FULL_PORTS)
+    return None
 
 
 class Harness:
@@ -57,6 +82,7 @@ class Harness:
         self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.rng = random.Random(self.seed)
         self.num_ports = num_ports or len(dut.i_rx_valid)
+        self.num_planes = parameter(dut, "NUM_PLANES", 4)
         self.model = SwitchModel(self.num_ports, tc_vc=tc_vc)
         self.errors = []
         self.controllers = [PortController(self, p) for p in range(self.num_ports)]
@@ -186,8 +212,12 @@ class Harness:
             raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
     # Resets
-    async def core_reset(self, cycles=8, first_tlp=None):
-        """Reset the core alone, and optionally send a TLP upstream in the first cycle after."""
+    async def core_reset(self, cycles=8, first_tlp=None, during=None):
+        """Reset the core alone, and optionally send TLPs upstream in the first cycle after.
+
+        first_tlp is one TLP or a list of them; during is a coroutine function awaited while
+        the core is in reset, before the remaining cycles.
+        """
         self.log.info("core reset for %d cycles", cycles)
         self.dut.i_rst_n.value = 0
         up = self.model.upstream
@@ -204,6 +234,8 @@ class Harness:
                 self.model.link_up[controller.port] = False
         self.scoreboard.core_reset()
         self.waiting.clear()
+        if during is not None:
+            await during()
         await self.cycles(cycles)
 
         # The upstream link stays up and restarts its credit state with the core
@@ -212,7 +244,8 @@ class Harness:
             controller.limits[t] = [0, 0]
             controller.consumed[t] = [0, 0]
         if first_tlp is not None:
-            controller.send(first_tlp, ignore_credits=True)
+            for raw in first_tlp if isinstance(first_tlp, list) else [first_tlp]:
+                controller.send(raw, ignore_credits=True)
         self.pending_release = True
         while self.pending_release:
             await RisingEdge(self.dut.i_clk)
@@ -254,6 +287,26 @@ class Harness:
 
     def pref_window(self, port):
         return (port + 1) << 36
+
+    def pick_ports(self, *indices):
+        """Distinct downstream ports, the index-th where it is still free, else the next free one."""
+        ports = self.model.downstream_ports()
+        chosen = []
+        for index in indices:
+            position = index % len(ports)
+            while ports[position] in chosen:
+                position = (position + 1) % len(ports)
+            chosen.append(ports[position])
+        return chosen
+
+    def downstream(self, index):
+        """The index-th downstream port, counted from the end when negative."""
+        ports = self.model.downstream_ports()
+        return ports[index % len(ports)]
+
+    @property
+    def all_planes(self):
+        return (1 << self.num_planes) - 1
 
     def address_of(self, port, offset=0):
         """An address that routes to the given port."""
@@ -404,6 +457,33 @@ class Harness:
                 self.cfg_write_nowait(bridge_id, cap + 8, control)
         await self.wait_local_completions()
         self.log.info("bridges configured: buses, windows, enables, MPS %d", mps)
+
+    async def overflow(self, port, target, raw, fill_tag=0):
+        """Fill the posted credits of a port behind a held target, then send raw past them.
+
+        Returns the item sent; its expectation is withdrawn, because the switch drops it.
+        """
+        source = self.controllers[port]
+        self.controllers[target].set_hold(("ph", "pd"), True)
+        for i in range(200):
+            self.write(port, target, 0x100 * i, 256, tag=(fill_tag + i) % 256)
+
+        # Credits still flow while the queues behind the ingress fill, so wait for a steady stall
+        steady = 0
+        for _ in range(400):
+            await self.cycles(10)
+            steady = steady + 1 if source.blocked is not None else 0
+            if steady >= 20:
+                break
+        if steady < 20:
+            self.fail(f"posted credits of port {port} never stayed used up")
+        queued = list(source.queue)
+        source.queue.clear()
+        item = source.send(raw, ignore_credits=True)
+        await self.cycles(4)
+        self.scoreboard.withdraw(item.entries)
+        source.queue.extend(queued)
+        return item
 
     # Traffic helpers
     def write(self, src, dst, offset, length, tag=0, tc=0, ro=False, ido=False, rid=None):

@@ -5,6 +5,9 @@ import cocotb
 from model import tlp as T
 from tb import harness as H
 from tb.harness import Harness
+from tb import regs as R
+
+VENDOR = R.reg("NOTICE_VENDOR_ID")
 
 
 @cocotb.test()
@@ -57,11 +60,13 @@ async def test_completion_latency(dut):
     await h.configure()
     await h.wait_idle()
     worst = 0
-    for port in (1, 8, 15):
+    ports = sorted({h.downstream(0), h.downstream(len(h.model.downstream_ports()) // 2), h.downstream(-1)})
+    for port in ports:
         for segment_one in (False, True):
             # Start in segment 1 behind a 4-byte write to another port, so no ordering rule delays it
             if segment_one:
-                h.write(port, 1 if port != 1 else 2, 0x3000, 4, tag=1)
+                other = h.downstream(0) if port != h.downstream(0) else h.downstream(1)
+                h.write(port, other, 0x3000, 4, tag=1)
             raw = T.completion(H.HOST_RID, h.port_id(port), 7 + port, bytes(range(64)))
             item = h.controllers[port].send(raw)
             seen = []
@@ -82,30 +87,32 @@ async def test_registers(dut):
     """Register reset values, access rules, errors and strobes."""
     h = Harness(dut)
     await h.start(links=False)
-    expected = {H.REG_ID: 0x494E5357, 0x0004: 0x00010000, H.REG_CONFIG: 0x00020410,
-                H.REG_ROLE: 0x00000001, 0x0014: 0x00000001, H.REG_UPSTREAM: 0,
-                H.REG_TC_VC: 0, H.REG_PLANE_ENABLE: 0xF, H.REG_PLANE_STATE: 0,
-                H.REG_VC_POLICY: 0, 0x0040: 0x800, 0x0044: 0x20, 0x0048: 0x40,
-                0x0050: 0x100, 0x0054: 0x40, 0x0058: 4, 0x005C: 2, 0x0060: 0x400,
-                0x0064: 0x40, 0x0068: 0, 0x006C: 0x11, H.REG_EVENT_STATUS: 0,
-                H.REG_ERRLOG_COUNT: 0}
+    config = 2 << 16 | h.num_planes << 8 | h.num_ports
+    reset_values = {"ID": 0x494E5357, "VERSION": 0x00010000, "CONFIG": config, "ROLE": 1,
+                    "ROLE_ACTIVE": 1, "UPSTREAM": 0, "TC_VC": 0, "PLANE_ENABLE": h.all_planes,
+                    "PLANE_STATE": 0, "VC_POLICY": 0, "PROF_WINDOW": 0x800, "TOLERANCE": 0x20,
+                    "PAIR_LIMIT": 0x40, "CONG_THRESHOLD": 0x100, "CONG_HYSTERESIS": 0x40,
+                    "FLAG_THRESHOLD": 4, "FLAG_HYSTERESIS": 2, "NOTICE_INTERVAL": 0x400,
+                    "NOTICE_GLOBAL_INTERVAL": 0x40, "NOTICE_VENDOR_ID": 0, "VC_WEIGHT": 0x11,
+                    "EVENT_STATUS": 0, "ERRLOG_COUNT": 0}
+    expected = {R.reg(name): value for name, value in reset_values.items()}
     for offset, value in expected.items():
         seen = await h.reg_read(offset)
         h.check(seen == value, f"register {offset:#06x} reads {seen:#x} after reset, expected {value:#x}")
     h.log.info("%d reset values checked", len(expected))
 
     # Read-write fields and strobes
-    await h.reg_write(0x0068, 0x12345678)
-    seen = await h.reg_read(0x0068)
+    await h.reg_write(VENDOR, 0x12345678)
+    seen = await h.reg_read(VENDOR)
     h.check(seen == 0x5678, f"NOTICE_VENDOR_ID reads {seen:#x}, expected 0x5678")
-    await h.reg_write(0x0068, 0x0000AB00, strb=0x2)
-    seen = await h.reg_read(0x0068)
+    await h.reg_write(VENDOR, 0x0000AB00, strb=0x2)
+    seen = await h.reg_read(VENDOR)
     h.check(seen == 0xAB78, f"strobed write gave {seen:#x}, expected 0xab78")
     await h.reg_write(H.REG_ID, 0)
     h.check(await h.reg_read(H.REG_ID) == 0x494E5357, "ID changed by a write")
 
     # Unmapped and misaligned offsets answer with an error
-    for offset in (0x000C, 0x0002, 0x100C, 0x1000 + 0x20 * h.num_ports):
+    for offset in (R.reg("CONFIG") + 4, 0x0002, R.reg("STATS", 0) + 0x0C, R.reg("STATS", h.num_ports)):
         await h.apb.read(offset, error_expected=True)
     h.log.info("error responses checked")
 
@@ -113,12 +120,13 @@ async def test_registers(dut):
     await h.start_links()
     h.attach_agents()
     await h.configure()
-    before = await h.reg_read(H.REG_STATS + 0x20 * 3)
+    port = h.downstream(-1)
+    before = await h.reg_read(H.REG_STATS + 0x20 * port)
     for i in range(10):
-        h.write(3, 0, 0x100 * i, 64, tag=i)
+        h.write(port, 0, 0x100 * i, 64, tag=i)
     await h.wait_idle()
-    after = await h.reg_read(H.REG_STATS + 0x20 * 3)
-    h.check((after - before) % (1 << 32) == 10, f"RX_TLPS of port 3 grew by {after - before}, expected 10")
+    after = await h.reg_read(H.REG_STATS + 0x20 * port)
+    h.check((after - before) % (1 << 32) == 10, f"RX_TLPS of port {port} grew by {after - before}, expected 10")
     h.finish()
 
 
@@ -129,7 +137,7 @@ async def test_mgmt_reset_mid_traffic(dut):
     await h.start()
     h.attach_agents()
     await h.configure()
-    await h.reg_write(0x0068, 0x1AB4)
+    await h.reg_write(VENDOR, 0x1AB4)
     for i in range(100):
         src = h.rng.choice(h.model.downstream_ports())
         h.write(src, 0, 0x40 * i, 128, tag=i % 256)
@@ -139,7 +147,7 @@ async def test_mgmt_reset_mid_traffic(dut):
     # Pulse the management reset, the requester starts its access in the cycle of the release
     h.dut.i_mgmt_rst_n.value = 0
     await h.cycles(5)
-    read = cocotb.start_soon(h.reg_read(0x0068))
+    read = cocotb.start_soon(h.reg_read(VENDOR))
     await h.cycles(1)
     h.dut.i_mgmt_rst_n.value = 1
     value = await read
@@ -184,10 +192,11 @@ async def test_messages(dut):
     h.attach_agents()
     await h.configure()
     h.controllers[0].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, H.HOST_RID, tag=1))
-    for port in (2, 9):
+    for port in (h.downstream(0), h.downstream(-1)):
         h.controllers[port].send(T.message(T.MSG_ERR_COR, T.ROUTE_TO_RC, h.port_id(port), tag=2))
-    h.controllers[5].send(T.message(T.MSG_VENDOR_1, T.ROUTE_ID, h.port_id(5), tag=3,
-                                    target_id=h.port_id(12), vendor_id=0x1AB4, data=bytes(8)))
+    source, target = h.downstream(1), h.downstream(-1)
+    h.controllers[source].send(T.message(T.MSG_VENDOR_1, T.ROUTE_ID, h.port_id(source), tag=3,
+                                         target_id=h.port_id(target), vendor_id=0x1AB4, data=bytes(8)))
     await h.wait_idle()
     h.log.info("messages delivered: %d", sum(h.scoreboard.delivered.values()))
     h.finish()
@@ -203,22 +212,28 @@ async def test_intx_collapse(dut):
     await h.configure()
     host = h.controllers[0]
 
-    # Ports 3 and 7 both reach INTD upstream from INTA
-    h.controllers[7].send(T.intx(True, 0, h.port_id(7)))
+    # Choose source pins that both swizzle to one upstream pin
+    busy, quiet = h.downstream(-1), h.downstream(-2)
+    busy_pin = 0
+    root_pin = h.model.intx_upstream_pin(busy, busy_pin)
+    quiet_pin = (root_pin - quiet) % 4
+    h.log.info("ports %d and %d share upstream pin %d", busy, quiet, root_pin)
+    h.controllers[quiet].send(T.intx(True, quiet_pin, h.port_id(quiet)))
     await h.wait_idle()
     host.set_hold(("ph", "pd"), True)
     for i in range(12):
-        h.write(3, 0, 0x100 * i, 256, tag=i)
-    h.controllers[3].send(T.intx(True, 0, h.port_id(3)))
+        h.write(busy, 0, 0x100 * i, 256, tag=i)
+    h.controllers[busy].send(T.intx(True, busy_pin, h.port_id(busy)))
     await h.cycles(20)
-    h.controllers[7].send(T.intx(False, 0, h.port_id(7)))
+    h.controllers[quiet].send(T.intx(False, quiet_pin, h.port_id(quiet)))
     await h.cycles(200)
     host.set_hold(("ph", "pd"), False)
     await h.wait_idle()
-    h.log.info("INTD at the root: %s, sources: %s", h.scoreboard.intx_root.get(3), h.scoreboard.intx_sources)
+    h.log.info("pin %d at the root: %s, sources: %s", root_pin, h.scoreboard.intx_root.get(root_pin),
+               h.scoreboard.intx_sources)
 
-    # Release port 3 and the wire must fall; a collapsed message has no expectation to wait for
-    h.controllers[3].send(T.intx(False, 0, h.port_id(3)))
+    # Release the busy port and the wire must fall; a collapsed message has no expectation to wait for
+    h.controllers[busy].send(T.intx(False, busy_pin, h.port_id(busy)))
     await h.wait_idle()
     await h.cycles(200)
     h.finish()

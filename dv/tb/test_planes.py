@@ -4,15 +4,15 @@ import cocotb
 
 from tb import harness as H
 from tb.harness import Harness
+from tb import regs as R
 from tb.traffic import TrafficGenerator
 
-PLANES = 4
 STATE_DISABLED = 2
 
 
 async def plane_states(h):
     value = await h.reg_read(H.REG_PLANE_STATE)
-    return [(value >> (2 * k)) & 3 for k in range(PLANES)]
+    return [(value >> (2 * k)) & 3 for k in range(h.num_planes)]
 
 
 async def wait_disabled(h, plane, limit=4000):
@@ -31,10 +31,10 @@ async def test_plane_disable_under_traffic(dut):
     h.attach_agents()
     await h.configure()
     generator = TrafficGenerator(h, read_chance=0.2)
-    for plane in range(PLANES):
+    for plane in range(h.num_planes):
         generator.burst(100)
         await h.cycles(60)
-        await h.reg_write(H.REG_PLANE_ENABLE, 0xF & ~(1 << plane))
+        await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes & ~(1 << plane))
         h.log.info("plane %d disabled under traffic", plane)
         h.check(await wait_disabled(h, plane), f"plane {plane} never reached DISABLED")
         status = await h.reg_read(H.REG_EVENT_STATUS)
@@ -42,7 +42,7 @@ async def test_plane_disable_under_traffic(dut):
         await h.reg_write(H.REG_EVENT_STATUS, 1 << plane)
         generator.burst(50)
         await h.cycles(100)
-        await h.reg_write(H.REG_PLANE_ENABLE, 0xF)
+        await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes)
         states = await plane_states(h)
         h.check(states[plane] == 0, f"plane {plane} not active at once after the enable ({states})")
         await h.wait_idle()
@@ -58,7 +58,7 @@ async def test_last_plane_refused(dut):
     h.attach_agents()
     await h.configure()
     await h.reg_write(H.REG_PLANE_ENABLE, 0x1)
-    for plane in (1, 2, 3):
+    for plane in range(1, h.num_planes):
         h.check(await wait_disabled(h, plane), f"plane {plane} never reached DISABLED")
     await h.reg_write(H.REG_PLANE_ENABLE, 0x0)
     await h.cycles(50)
@@ -69,7 +69,7 @@ async def test_last_plane_refused(dut):
     generator = TrafficGenerator(h, read_chance=0.2)
     generator.burst(200)
     await h.wait_idle()
-    await h.reg_write(H.REG_PLANE_ENABLE, 0xF)
+    await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes)
     h.finish()
 
 
@@ -81,17 +81,17 @@ async def test_disable_every_offset(dut):
     h.attach_agents()
     await h.configure()
 
-    # Port 1 to 2 lands on plane (2 - 1 - 1) mod 4 = 0 in pinned mode
+    # Port 1 to 2 lands on plane (2 - 1 - 1) mod NUM_PORTS = 0 in pinned mode
     source, target, plane = 1, 2, 0
     for offset in range(12):
         h.write(source, target, 0x40 * offset, 64, tag=offset)
         h.write(source, target, 0x40 * offset + 0x1000, 32, tag=0x40 + offset)
         await h.cycles(offset)
-        await h.reg_write(H.REG_PLANE_ENABLE, 0xF & ~(1 << plane))
+        await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes & ~(1 << plane))
         h.check(await wait_disabled(h, plane, limit=2000), f"offset {offset}: plane never disabled")
         h.write(source, target, 0x40 * offset + 0x2000, 64, tag=0x80 + offset)
         await h.wait_idle()
-        await h.reg_write(H.REG_PLANE_ENABLE, 0xF)
+        await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes)
         await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
     h.log.info("disable at offsets 0 to 11 across a bind: nothing lost")
     h.finish()
@@ -104,9 +104,9 @@ async def test_adaptive_ro_window(dut):
     await h.start()
     h.attach_agents()
     await h.configure()
-    await h.reg_write(0x0068, 0x1AB4)
+    await h.reg_write(R.reg("NOTICE_VENDOR_ID"), 0x1AB4)
     await h.reg_write(H.REG_VC_POLICY, 0x1)
-    await h.reg_write(0x0040, 256)
+    await h.reg_write(R.reg("PROF_WINDOW"), 256)
     source, target = 1, 2
     background = TrafficGenerator(h, read_chance=0.0, sizes=(256,),
                                   sources=[p for p in range(h.num_ports) if p not in (source, target)],

@@ -4,7 +4,8 @@ import cocotb
 
 from model import tlp as T
 from tb import harness as H
-from tb.harness import Harness
+from tb.harness import Harness, full_size_only
+from tb import regs as R
 from tb.traffic import TrafficGenerator
 
 TC_VC_ODD_ON_VC1 = 0xAA
@@ -68,12 +69,13 @@ async def test_posted_credits_throttled(dut):
     host = h.controllers[0]
     host.set_hold(("ph", "pd"), True)
 
-    # Writes from port 4 to the host, then a completion and a read behind them
+    # Writes from one port to the host, then a completion and a read behind them
+    port = h.downstream(3)
     for i in range(16):
-        h.write(4, 0, 0x100 * i, 256, tag=i)
-    read = T.mem_read(h.address_of(4, 0x80), 4, H.HOST_RID, tag=0x55)
+        h.write(port, 0, 0x100 * i, 256, tag=i)
+    read = T.mem_read(h.address_of(port, 0x80), 4, H.HOST_RID, tag=0x55)
     h.controllers[0].send(read)
-    h.read(4, 0, 0x4000, 64, tag=0x60)
+    h.read(port, 0, 0x4000, 64, tag=0x60)
     await h.cycles(600)
     h.log.info("posted credits held for 600 cycles, releasing")
     host.set_hold(("ph", "pd"), False)
@@ -85,7 +87,7 @@ async def test_posted_credits_throttled(dut):
 async def test_np_credits_zero_posted_flood(dut):
     """Non-posted credits at zero on an egress while over 4096 posted writes pass (DR-3)."""
     h = Harness(dut)
-    target = 7
+    target = h.downstream(6)
     h.controllers[target].partner_init["nph"] = 0
     h.controllers[target].partner_init["npd"] = 0
     await h.start()
@@ -120,7 +122,7 @@ async def test_fan_in_mixed_sizes(dut):
     h.controllers[0].ready_chance = 0.25
     for i in range(12):
         for src in h.model.downstream_ports():
-            length = 256 if src == 2 else h.rng.choice([64, 256])
+            length = 256 if src == h.downstream(1) else h.rng.choice([64, 256])
             h.write(src, 0, 0x1000 * src + 0x100 * i, length, tag=i)
     await h.wait_idle(limit=100000)
     worst = {}
@@ -134,7 +136,7 @@ async def test_fan_in_mixed_sizes(dut):
 async def test_shared_pool_claimant(dut):
     """A large write keeps moving while its floor is full of held reads and small writes flood (DR-9)."""
     h = Harness(dut)
-    target = 5
+    target = h.downstream(4)
     h.controllers[target].partner_init["nph"] = 0
     h.controllers[target].partner_init["npd"] = 0
     await h.start()
@@ -164,6 +166,8 @@ async def test_shared_pool_claimant(dut):
 
 
 # Known issue: the stream reaches 1.74 TLPs a cycle, held back by the posted header credits.
+# It needs four planes and four destinations beside the sender, so it runs at full size only.
+@full_size_only
 @cocotb.test(expect_fail=True)
 async def test_two_tlps_per_cycle(dut):
     """A stream of one-cell writes at two TLPs a cycle on one port (DR-12)."""
@@ -202,7 +206,7 @@ async def test_core_reset_mid_traffic(dut):
     await h.start()
     h.attach_agents()
     await h.configure()
-    await h.reg_write(0x0068, 0x1AB4)
+    await h.reg_write(R.reg("NOTICE_VENDOR_ID"), 0x1AB4)
     generator = TrafficGenerator(h, read_chance=0.2)
     generator.burst(200)
     await h.cycles(100)
@@ -211,13 +215,14 @@ async def test_core_reset_mid_traffic(dut):
     first = T.cfg_request(True, False, H.UPSTREAM_BUS << 8, 0x18,
                           H.HOST_RID, tag=0x33, data=0x00FF0201)
     hot_seen = []
-    h.cycle_hooks.append(lambda c: hot_seen.append(int(h.dut.o_hot_reset[5].value)) if c % 2 else None)
+    watched = h.downstream(4)
+    h.cycle_hooks.append(lambda c: hot_seen.append(int(h.dut.o_hot_reset[watched].value)) if c % 2 else None)
     await h.core_reset(first_tlp=first)
     h.cycle_hooks.clear()
     h.check(any(hot_seen), "o_hot_reset not driven on a downstream port during the core reset")
     h.check(h.controllers[0].sent_tlps > 0, "first TLP after the core reset not sent")
     h.log.info("core released at cycle %d, first TLP sent", h.reset_release_cycle)
-    vendor = await h.reg_read(0x0068)
+    vendor = await h.reg_read(R.reg("NOTICE_VENDOR_ID"))
     h.check(vendor == 0x1AB4, f"management register changed by the core reset ({vendor:#x})")
 
     # Links restart, the switch is configured again and carries traffic
@@ -234,7 +239,7 @@ async def test_core_reset_mid_traffic(dut):
 async def test_ingress_link_flap(dut):
     """An ingress link flaps while its TLPs are buffered, then sends to its new credits at once (DR-8)."""
     h = Harness(dut)
-    source, target = 6, 9
+    source, target = h.pick_ports(5, 8)
     h.controllers[target].throttle()
     await h.start()
     h.attach_agents()
@@ -260,7 +265,7 @@ async def test_ingress_link_flap(dut):
 async def test_egress_link_down(dut):
     """An egress link goes down with TLPs queued, non-posted requests get UR, and the link returns."""
     h = Harness(dut)
-    target = 10
+    target = h.downstream(9)
     h.controllers[target].throttle()
     await h.start()
     h.attach_agents()
@@ -268,7 +273,7 @@ async def test_egress_link_down(dut):
     h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), True)
     for i in range(20):
         h.write(0, target, 0x100 * i, 128, tag=i)
-        h.read(2, target, 0x100 * i, 8, tag=0x40 + i)
+        h.read(h.downstream(1), target, 0x100 * i, 8, tag=0x40 + i)
     await h.cycles(300)
     h.controllers[target].drop_link()
     h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), False)

@@ -1,8 +1,15 @@
 UNIT_TOP := tb_switch
-UNIT_TESTS := tb.test_basic tb.test_traffic tb.test_planes tb.test_errors
-UNIT_LONG_TESTS := tb.test_enum tb.test_perf
-# Each module runs on its own so the four share the machine's cores
+
+# make test runs the 4-port, 2-plane switch on Verilator. Every Verilator run builds the
+# design again (about 8 CPU minutes), so the modules run in two groups of about three
+# minutes each rather than one build per module.
+UNIT_SIMS := verilator
+UNIT_ARGS_verilator := -GNUM_PORTS=4 -GNUM_PLANES=2 -CFLAGS -O1
 UNIT_SPLIT := 1
-# Verilator's C++ build of the full-size switch does not finish in CI time, and the
-# tests address all sixteen ports, so the top level runs on the team simulator only
-UNIT_SIMS := sim
+UNIT_TESTS := tb.test_basic,tb.test_traffic,tb.test_errors,tb.test_resets,tb.test_stats \
+              tb.test_planes,tb.test_events,tb.test_corners
+
+# make perf runs the full-size switch on the simulator: the measurements, enumeration, and
+# every module again, including the tests that need sixteen ports or four planes
+UNIT_LONG_TESTS := tb.test_enum tb.test_perf tb.test_basic tb.test_traffic tb.test_errors \
+                   tb.test_resets tb.test_stats tb.test_planes tb.test_events tb.test_corners
