@@ -5,10 +5,15 @@ import struct
 import cocotb
 
 from model import tlp as T
+from tb import regs as R
 from tb import harness as H
 from tb.harness import Harness
 
-KIND_MALFORMED, KIND_OVERFLOW, KIND_UR, KIND_UNEXPECTED_CPL, KIND_POISONED = 1, 2, 3, 4, 5
+KIND_MALFORMED = R.reg("ERR_MALFORMED")
+KIND_OVERFLOW = R.reg("ERR_OVERFLOW")
+KIND_UR = R.reg("ERR_UR")
+KIND_UNEXPECTED_CPL = R.reg("ERR_UNEXP_CPL")
+KIND_POISONED = R.reg("ERR_POISONED")
 
 
 async def error_log(h):
@@ -17,9 +22,9 @@ async def error_log(h):
     count = await h.reg_read(H.REG_ERRLOG_COUNT)
     for _ in range(count):
         info = await h.reg_read(H.REG_ERRLOG_INFO)
-        hdr0 = await h.reg_read(H.REG_ERRLOG_INFO + 4)
+        hdr0 = await h.reg_read(R.reg("ERRLOG_HDR", 0))
         await h.reg_read(H.REG_ERRLOG_HDR3)
-        entries.append(((info >> 8) & 0xF, (info >> 16) & 7, hdr0))
+        entries.append((R.field(info, "ERRLOG_INFO_PORT"), R.field(info, "ERRLOG_INFO_KIND"), hdr0))
     return entries
 
 
@@ -41,16 +46,17 @@ async def configured(dut):
 
 
 def background(h, count=40):
+    first, second = h.downstream(0), h.downstream(1)
     for i in range(count):
-        h.write(8, 12, 0x40 * i, 64, tag=i)
-        h.write(12, 8, 0x40 * i, 64, tag=i)
+        h.write(first, second, 0x40 * i, 64, tag=i)
+        h.write(second, first, 0x40 * i, 64, tag=i)
 
 
 @cocotb.test()
 async def test_malformed(dut):
     """Malformed TLPs are dropped, logged and their credits returned, while other ports run on."""
     h = await configured(dut)
-    port = 3
+    port = h.downstream(-1)
     good = T.mem_write(h.address_of(0, 0x100), bytes(64), h.port_id(port), tag=1)
     cases = {
         "reserved type": struct.pack(">L", 0x03 << 24 | 0) + good[4:12],
@@ -85,26 +91,13 @@ async def test_malformed(dut):
 async def test_receiver_overflow(dut):
     """A TLP beyond the advertised credits is dropped and logged as overflow."""
     h = Harness(dut)
-    port, target = 4, 9
+    port, target = h.downstream(3), h.downstream(8)
     h.controllers[target].throttle()
     await h.start()
     h.attach_agents()
     await h.configure()
-    h.controllers[target].set_hold(("ph", "pd"), True)
-    for i in range(200):
-        h.write(port, target, 0x100 * i, 256, tag=i % 256)
-    for _ in range(100):
-        await h.cycles(20)
-        if h.controllers[port].blocked:
-            break
-    h.check(h.controllers[port].blocked is not None, "posted credits never ran out")
     raw = T.mem_write(h.address_of(target, 0xF000), bytes(256), h.port_id(port), tag=0xEE)
-    queued = list(h.controllers[port].queue)
-    h.controllers[port].queue.clear()
-    item = h.controllers[port].send(raw, ignore_credits=True)
-    await h.cycles(4)
-    h.scoreboard.withdraw(item.entries)
-    h.controllers[port].queue.extend(queued)
+    await h.overflow(port, target, raw)
     await expect_logged(h, port, KIND_OVERFLOW, "receiver overflow")
     h.controllers[target].set_hold(("ph", "pd"), False)
     await h.wait_idle(limit=100000)
@@ -122,8 +115,9 @@ async def test_unsupported_requests(dut):
     await expect_logged(h, 0, KIND_UR, "read with no route")
 
     # Posted with no route: dropped
-    h.controllers[5].send(T.mem_write(h.window(5) + 0x40, bytes(16), h.port_id(5), tag=3))
-    await expect_logged(h, 5, KIND_UR, "write to the own window")
+    port = h.downstream(0)
+    h.controllers[port].send(T.mem_write(h.window(port) + 0x40, bytes(16), h.port_id(port), tag=3))
+    await expect_logged(h, port, KIND_UR, "write to the own window")
 
     # I/O request
     cpl = await h.nonposted(0, T.io_read(0x1000, H.HOST_RID, tag=0x22))
@@ -131,30 +125,34 @@ async def test_unsupported_requests(dut):
     await expect_logged(h, 0, KIND_UR, "I/O request")
 
     # Configuration request on a downstream port
-    cpl = await h.nonposted(6, T.cfg_request(False, False, 0x0100, 0, h.port_id(6), tag=0x23))
+    port = h.downstream(1)
+    cpl = await h.nonposted(port, T.cfg_request(False, False, 0x0100, 0, h.port_id(port), tag=0x23))
     h.check(cpl is not None and T.parse(cpl).cpl_status == 1, "configuration read on a downstream port got no UR")
-    await expect_logged(h, 6, KIND_UR, "configuration request on a downstream port")
+    await expect_logged(h, port, KIND_UR, "configuration request on a downstream port")
 
     # Forwarding disabled by a cleared Bus Master Enable
-    bridge = H.INTERNAL_BUS << 8 | 7 << 3
+    port = h.downstream(2)
+    bridge = H.INTERNAL_BUS << 8 | port << 3
     await h.cfg_write(bridge, 0x04, 0x0002)
-    cpl = await h.nonposted(7, T.mem_read(H.HOST_MEMORY, 4, h.port_id(7), tag=0x24))
+    cpl = await h.nonposted(port, T.mem_read(H.HOST_MEMORY, 4, h.port_id(port), tag=0x24))
     h.check(cpl is not None and T.parse(cpl).cpl_status == 1, "read with Bus Master Enable clear got no UR")
-    await expect_logged(h, 7, KIND_UR, "bus master disabled")
+    await expect_logged(h, port, KIND_UR, "bus master disabled")
     await h.cfg_write(bridge, 0x04, 0x0006)
 
     # Completion with no route
-    h.controllers[9].send(T.completion(0x0500, h.port_id(9), 0x25, bytes(16)))
-    await expect_logged(h, 9, KIND_UNEXPECTED_CPL, "completion with no route")
+    port = h.downstream(-1)
+    h.controllers[port].send(T.completion(0x0500, h.port_id(port), 0x25, bytes(16)))
+    await expect_logged(h, port, KIND_UNEXPECTED_CPL, "completion with no route")
 
     # Type 1 vendor message with local routing: dropped silently
-    h.controllers[10].send(T.message(T.MSG_VENDOR_1, T.ROUTE_LOCAL, h.port_id(10), vendor_id=0x1AB4))
+    port = h.downstream(0)
+    h.controllers[port].send(T.message(T.MSG_VENDOR_1, T.ROUTE_LOCAL, h.port_id(port), vendor_id=0x1AB4))
     await h.cycles(60)
     entries = await error_log(h)
     h.check(not entries, f"vendor message with local routing was logged: {entries}")
 
     # Posted request with address outside every window from a downstream port goes upstream
-    h.write(11, 0, 0x80, 32, tag=0x26)
+    h.write(h.downstream(1), 0, 0x80, 32, tag=0x26)
     await h.wait_idle()
     h.finish()
 
@@ -163,7 +161,7 @@ async def test_unsupported_requests(dut):
 async def test_poisoned(dut):
     """A poisoned TLP is forwarded unchanged and logged."""
     h = await configured(dut)
-    raw = T.mem_write(h.address_of(13, 0x300), bytes(range(64)), H.HOST_RID, tag=0x31, ep=True)
+    raw = T.mem_write(h.address_of(h.downstream(-1), 0x300), bytes(range(64)), H.HOST_RID, tag=0x31, ep=True)
     h.controllers[0].send(raw)
     await h.wait_idle()
     await expect_logged(h, 0, KIND_POISONED, "poisoned write")
@@ -175,8 +173,9 @@ async def test_poisoned(dut):
 async def test_error_log_overflow(dut):
     """Errors past sixteen entries are counted as overflow and raise the event."""
     h = await configured(dut)
+    port = h.downstream(0)
     for i in range(20):
-        h.controllers[5].send(T.mem_write(h.window(5) + 0x40 * i, bytes(16), h.port_id(5), tag=i))
+        h.controllers[port].send(T.mem_write(h.window(port) + 0x40 * i, bytes(16), h.port_id(port), tag=i))
 
     # Wait until the log stops changing
     count = -1
@@ -185,12 +184,137 @@ async def test_error_log_overflow(dut):
         previous, count = count, await h.reg_read(H.REG_ERRLOG_COUNT)
         if count == previous:
             break
-    overflow = await h.reg_read(0x00A4)
+    overflow = await h.reg_read(R.reg("ERRLOG_OVERFLOW"))
     status = await h.reg_read(H.REG_EVENT_STATUS)
     h.log.info("error log: %d held, %d lost, events %#x", count, overflow, status)
     h.check(count == 16 and overflow == 4, f"log holds {count} and lost {overflow}, expected 16 and 4")
     h.check(status >> 6 & 1 and status >> 5 & 1, "ERROR_LOGGED or LOG_OVERFLOW not set")
     await h.reg_write(H.REG_ERRLOG_CTRL, 0x2)
-    h.check(await h.reg_read(0x00A4) == 0, "CLEAR_OVERFLOW did not clear the count")
+    h.check(await h.reg_read(R.reg("ERRLOG_OVERFLOW")) == 0, "CLEAR_OVERFLOW did not clear the count")
     await error_log(h)
+    h.finish()
+
+
+async def pop_entries(h):
+    """Pop every error log entry as (port, kind, [four header dwords])."""
+    entries = []
+    count = await h.reg_read(H.REG_ERRLOG_COUNT)
+    for _ in range(count):
+        info = await h.reg_read(H.REG_ERRLOG_INFO)
+        header = [await h.reg_read(R.reg("ERRLOG_HDR", n)) for n in range(4)]
+        h.check(info & R.reg("ERRLOG_INFO_VALID_MASK"), f"entry {info:#x} without VALID while the count was {count}")
+        entries.append((R.field(info, "ERRLOG_INFO_PORT"), R.field(info, "ERRLOG_INFO_KIND"), header))
+    return entries
+
+
+def header_dwords(raw):
+    """The header dwords of a TLP as the base specification draws them."""
+    size = 16 if raw[0] & 0x20 else 12
+    return [struct.unpack_from(">L", raw, 4 * n)[0] for n in range(size // 4)]
+
+
+def matches(entry, port, kind, raw):
+    dwords = header_dwords(raw)
+    return entry[0] == port and entry[1] == kind and entry[2][:len(dwords)] == dwords
+
+
+@cocotb.test()
+async def test_error_log_entries(dut):
+    """Every error kind is logged with its port, kind and header dwords."""
+    h = Harness(dut)
+    port, target = h.pick_ports(3, 8)
+    h.controllers[target].throttle()
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await pop_entries(h)
+    await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
+
+    # Four-dword headers where the kind allows, so that every logged dword is a header dword
+    good = T.mem_write(h.pref_window(h.downstream(0)) + 0x100, bytes(64), h.port_id(port), tag=0x11)
+    cases = [
+        ("malformed, length differs from the dwords", port, KIND_MALFORMED, good[:-8]),
+        ("unsupported posted write to the own window", port, KIND_UR,
+         T.mem_write(h.pref_window(port) + 0x40, bytes(16), h.port_id(port), tag=0x12)),
+        ("unsupported read with no route", 0, KIND_UR,
+         T.mem_read(0x4000_0010, 4, H.HOST_RID, tag=0x13)),
+        ("unexpected completion", port, KIND_UNEXPECTED_CPL,
+         T.completion(0x0500, h.port_id(port), 0x14, bytes(16))),
+        ("poisoned write", 0, KIND_POISONED,
+         T.mem_write(h.pref_window(port) + 0x200, bytes(range(32)), H.HOST_RID, tag=0x15, ep=True)),
+    ]
+    for name, source, kind, raw in cases:
+        h.controllers[source].send(raw)
+        await h.wait_idle()
+        await h.cycles(20)
+        entries = await pop_entries(h)
+        h.check(len(entries) == 1 and matches(entries[0], source, kind, raw),
+                f"{name}: log holds {entries}, expected port {source} kind {kind} header "
+                f"{[hex(d) for d in header_dwords(raw)]}")
+        h.log.info("%s: logged on port %d as kind %d with its header", name, source, kind)
+
+    # Receiver overflow, with the target's posted credits held until the port runs out
+    raw = T.mem_write(h.pref_window(target) + 0xF000, bytes(256), h.port_id(port), tag=0xEE)
+    await h.overflow(port, target, raw)
+    await h.cycles(60)
+    entries = await pop_entries(h)
+    h.check(len(entries) == 1 and matches(entries[0], port, KIND_OVERFLOW, raw),
+            f"receiver overflow: log holds {entries}")
+    h.log.info("receiver overflow: logged on port %d with its header", port)
+    h.controllers[target].set_hold(("ph", "pd"), False)
+    await h.wait_idle(limit=100000)
+    status = await h.reg_read(H.REG_EVENT_STATUS)
+    h.check(status & R.reg("EVENT_ERROR_LOGGED_MASK"), "ERROR_LOGGED not set")
+    h.check(not status & R.reg("EVENT_LOG_OVERFLOW_MASK"), "LOG_OVERFLOW set without an overflow")
+    h.finish()
+
+
+async def errors_everywhere(h, beats):
+    """Every port sends two unsupported writes a beat for some beats, all starting in one cycle."""
+    sent = []
+    for port in range(h.num_ports):
+        for i in range(2 * beats):
+            if port == h.model.upstream:
+                raw = T.mem_write(0x4000_0000 + 0x40 * i, bytes(16), H.HOST_RID, tag=i)
+            else:
+                raw = T.mem_write(h.window(port) + 0x40 * i, bytes(16), h.port_id(port), tag=i)
+            h.controllers[port].send(raw)
+            sent.append((port, raw))
+    await h.wait_idle()
+    await h.cycles(100)
+    held = await h.reg_read(H.REG_ERRLOG_COUNT)
+    lost = await h.reg_read(R.reg("ERRLOG_OVERFLOW"))
+    status = await h.reg_read(H.REG_EVENT_STATUS)
+    entries = await pop_entries(h)
+    h.log.info("%d errors in %d beats on every port: %d logged, %d counted as lost", len(sent), beats, held, lost)
+    h.check(held == min(len(sent), 16), f"log holds {held} entries, expected {min(len(sent), 16)}")
+    h.check(held + lost == len(sent), f"{held} logged and {lost} lost of {len(sent)} errors")
+    unmatched = list(sent)
+    for entry in entries:
+        match = next((s for s in unmatched if matches(entry, s[0], KIND_UR, s[1])), None)
+        if match is None:
+            h.fail(f"logged entry {entry} matches no error sent")
+        else:
+            unmatched.remove(match)
+    h.check(bool(status & R.reg("EVENT_ERROR_LOGGED_MASK")), "ERROR_LOGGED not set")
+    overflowed = bool(status & R.reg("EVENT_LOG_OVERFLOW_MASK"))
+    h.check(overflowed == (len(sent) > 16), f"LOG_OVERFLOW is {overflowed} after {len(sent)} errors")
+    await h.reg_write(H.REG_ERRLOG_CTRL, R.reg("ERRLOG_CTRL_CLEAR_OVERFLOW_MASK"))
+    await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
+
+
+@cocotb.test()
+async def test_error_log_one_beat_every_port(dut):
+    """Two errors in one beat on every port at once are all logged or counted as lost."""
+    h = await configured(dut)
+    await errors_everywhere(h, beats=1)
+    h.finish()
+
+
+# Known issue: an error that meets a full holding register is neither logged nor counted.
+@cocotb.test(expect_fail=True)
+async def test_error_log_back_to_back_every_port(dut):
+    """Two errors a beat for three beats on every port at once are all logged or counted as lost."""
+    h = await configured(dut)
+    await errors_everywhere(h, beats=3)
     h.finish()
