@@ -458,6 +458,13 @@ class Harness:
         await self.wait_local_completions()
         self.log.info("bridges configured: buses, windows, enables, MPS %d", mps)
 
+    def backpressure(self, ready=(1.0, 0.8, 0.6), delays=(2, 8, 30), gaps=(0.0, 0.1)):
+        """Give every link partner a random ready rate, credit return delay and idle-beat rate."""
+        for controller in self.controllers:
+            controller.ready_chance = self.rng.choice(ready)
+            controller.release_delay = self.rng.choice(delays)
+            controller.gap_chance = self.rng.choice(gaps)
+
     async def overflow(self, port, target, raw, fill_tag=0):
         """Fill the posted credits of a port behind a held target, then send raw past them.
 

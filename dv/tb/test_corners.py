@@ -59,6 +59,7 @@ async def test_disable_plane_under_spread_hot_domain(dut):
     h.attach_agents()
     await h.configure()
     await adaptive(h, 256)
+    h.backpressure(ready=(1.0, 0.8))
     others = [p for p in range(h.num_ports) if p not in (src, dst)]
     background = TrafficGenerator(h, read_chance=0.1, sizes=(64, 256), sources=others,
                                   destinations=[p for p in range(h.num_ports) if p != dst])
@@ -80,12 +81,16 @@ async def test_disable_plane_under_spread_hot_domain(dut):
         await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes)
         await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
 
-    # Posted writes have all gone; release the reads and drain
+    # Every posted TLP reaches the egress while its reads are still held
+    def posted_waiting():
+        return [e for e in h.scoreboard.missing() if f"to {dst}:" in e and " P " in e]
     for _ in range(100):
         await h.cycles(200)
-        if h.controllers[src].idle and not any(e for e in h.scoreboard.missing()
-                                                if f"to {dst}:" in e and " P " in e):
+        if h.controllers[src].idle and not posted_waiting():
             break
+    waiting = posted_waiting()
+    h.check(not waiting, f"{len(waiting)} posted TLPs held behind reads, first: {waiting[:1]}")
+    h.log.info("every posted TLP for port %d delivered with its reads held", dst)
     h.watchdog_paused = False
     h.controllers[dst].grant("nph", 0, 128)
     h.controllers[dst].grant("npd", 0, 128)
@@ -129,6 +134,7 @@ async def test_sequence_wrap_in_spread_domain(dut):
     h.attach_agents()
     await h.configure()
     await adaptive(h, 256)
+    h.backpressure(ready=(1.0, 0.8))
     src, dst = h.pick_ports(0, 1)
     writes = 0
     domain = lambda: sum(1 for i, e, _, _ in h.scoreboard.latencies if i == src and e == dst)

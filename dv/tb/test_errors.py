@@ -229,6 +229,7 @@ async def test_error_log_entries(dut):
     await h.configure()
     await pop_entries(h)
     await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
+    h.backpressure()
 
     # Four-dword headers where the kind allows, so that every logged dword is a header dword
     good = T.mem_write(h.pref_window(h.downstream(0)) + 0x100, bytes(64), h.port_id(port), tag=0x11)
@@ -271,6 +272,7 @@ async def test_error_log_entries(dut):
 
 async def errors_everywhere(h, beats):
     """Every port sends two unsupported writes a beat for some beats, all starting in one cycle."""
+    h.backpressure(gaps=(0.0,))
     sent = []
     for port in range(h.num_ports):
         for i in range(2 * beats):

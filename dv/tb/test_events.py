@@ -121,6 +121,7 @@ async def test_error_messages(dut):
     h.attach_agents()
     await h.configure()
     monitor = RootMonitor(h)
+    h.backpressure()
     up = h.model.upstream
     port = h.downstream(0)
 
@@ -220,6 +221,7 @@ async def test_msi_and_interrupt(dut):
     h.attach_agents()
     await h.configure()
     monitor = RootMonitor(h)
+    h.backpressure()
     up = h.model.upstream
     event_error = R.reg("EVENT_ERROR_LOGGED_MASK")
 

@@ -96,6 +96,14 @@ async def start_two_vcs(h):
     await h.configure()
 
 
+async def busy(h, wanted=20, limit=600):
+    """Wait until traffic flows and enough TLPs are inside the switch, so that a reset meets it."""
+    for _ in range(0, limit, 2):
+        if h.scoreboard.outstanding() >= wanted and sum(h.scoreboard.delivered.values()) >= wanted:
+            return
+        await h.cycles(2)
+
+
 def backpressure(h):
     for controller in h.controllers:
         controller.ready_chance = h.rng.choice([1.0, 0.8, 0.5])
@@ -112,10 +120,12 @@ async def test_core_reset_alone(dut):
         await h.reg_write(R.reg(name), value)
     backpressure(h)
     generator = TrafficGenerator(h, vcs=(0, 1), ro_chance=0.2, ido_chance=0.2, read_chance=0.2)
-    generator.burst(300)
-    await h.cycles(150)
+    generator.burst(40 * h.num_ports)
+    await busy(h)
     delivered = sum(h.scoreboard.delivered.values())
-    h.log.info("%d TLPs delivered before the core reset, %d outstanding", delivered, h.scoreboard.outstanding())
+    inside = h.scoreboard.outstanding()
+    h.log.info("%d TLPs delivered before the core reset, %d outstanding", delivered, inside)
+    h.check(inside > 0, "no TLP in flight when the core reset began")
     monitor = ResetMonitor(h)
 
     # A configuration write and a read of it arrive upstream in the first cycle after release
@@ -252,15 +262,17 @@ async def test_mgmt_reset_alone(dut):
     h.check(value_of(dut.o_irq) == 1, "o_irq not high after a logged error with ERROR_LOGGED enabled")
 
     generator = TrafficGenerator(h, vcs=(0, 1), ro_chance=0.2, ido_chance=0.2, read_chance=0.2)
-    generator.burst(300)
-    await h.cycles(100)
+    generator.burst(40 * h.num_ports)
+    await busy(h)
     monitor = ResetMonitor(h)
 
     # A read that starts before the reset waits through it and completes after
     read = cocotb.start_soon(h.reg_read(H.REG_ID))
     await RisingEdge(dut.i_clk)
     dut.i_mgmt_rst_n.value = 0
-    h.log.info("management reset asserted at cycle %d during a register read", h.cycle)
+    inside = h.scoreboard.outstanding()
+    h.log.info("management reset asserted at cycle %d during a register read, %d TLPs in flight", h.cycle, inside)
+    h.check(inside > 0, "no TLP in flight when the management reset began")
     await h.cycles(12)
     dut.i_mgmt_rst_n.value = 1
     value = await read
