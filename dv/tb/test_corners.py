@@ -2,7 +2,6 @@
 
 import cocotb
 
-from model import tlp as T
 from tb import harness as H
 from tb import regs as R
 from tb.harness import Harness

@@ -34,10 +34,8 @@ class ResetMonitor:
         self.mgmt_cycles = 0
         self.first_after_core = None
         self.was_core_reset = False
-        self.was_mgmt_reset = False
         self.running = True
         self.violations = []
-        self.mgmt_after = []
         cocotb.start_soon(self._run())
 
     def note(self, text):
@@ -74,7 +72,6 @@ class ResetMonitor:
                 if value_of(dut.o_irq):
                     self.note(f"cycle {cycle}: o_irq high during the management reset")
             self.was_core_reset = not core
-            self.was_mgmt_reset = not mgmt
 
 
 async def read_counters(h):
