@@ -45,7 +45,7 @@ lint-slang-small:
 
 # One rule per unit and simulator; UNIT_SPLIT runs each test module apart
 define sim_rule
-$(1)_$(2)_OKS := $$(foreach run,$$($(1)_RUNS),$(BUILD)/test/$(1)/$(2)/$$(run).ok)
+$(1)_$(2)_OKS := $$(foreach run,$$($(1)_RUNS_$(2)),$(BUILD)/test/$(1)/$(2)/$$(run).ok)
 $$($(1)_$(2)_OKS): $(BUILD)/test/$(1)/$(2)/%.ok:
 	@mkdir -p $$(dir $$@)
 	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $(2) $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/test/$(1)/$(2)/$$* $$($(1)_ARGS) $$($(1)_ARGS_$(2)) > $(BUILD)/test/$(1)/$(2)/$$*.log 2>&1; \
@@ -60,6 +60,8 @@ UNIT_SIMS := $(SIMS)
 UNIT_LONG_TESTS :=
 UNIT_ARGS_sim :=
 UNIT_ARGS_verilator :=
+UNIT_TESTS_sim :=
+UNIT_TESTS_verilator :=
 include dv/units/$(1)/unit.mk
 $(1)_TOP := $$(UNIT_TOP)
 $(1)_ARGS := $$(UNIT_ARGS)
@@ -70,6 +72,7 @@ $(1)_RUNS := $$(subst $$(space),$$(comma),$$(strip $$(UNIT_TESTS)))
 else
 $(1)_RUNS := $$(UNIT_TESTS)
 endif
+$$(foreach sim,$(SIMS),$$(eval $(1)_RUNS_$$(sim) := $$(if $$(UNIT_TESTS_$$(sim)),$$(UNIT_TESTS_$$(sim)),$$($(1)_RUNS))))
 $(1)_LONG := $$(UNIT_LONG_TESTS)
 $$(foreach sim,$$(UNIT_SIMS),$$(eval $$(call sim_rule,$(1),$$(sim))))
 LONG_OKS += $$(foreach run,$$($(1)_LONG),$(BUILD)/perf/$(1)/$$(run).ok)

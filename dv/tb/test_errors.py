@@ -168,8 +168,7 @@ async def test_poisoned(dut):
     h.finish()
 
 
-# Known issue: of 20 unsupported writes sent two a beat, 11 are logged and none counted as lost.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_error_log_overflow(dut):
     """Errors past sixteen entries are counted as overflow and raise the event."""
     h = await configured(dut)
@@ -313,8 +312,7 @@ async def test_error_log_one_beat_every_port(dut):
     h.finish()
 
 
-# Known issue: an error that meets a full holding register is neither logged nor counted.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_error_log_back_to_back_every_port(dut):
     """Two errors a beat for three beats on every port at once are all logged or counted as lost."""
     h = await configured(dut)
