@@ -134,13 +134,21 @@ clean:
 model:
 	bash dv/murphi/run.sh
 
-# Bounded proofs at 4 ports and 2 planes, outside the per-landing CI; work folders go to build/
+# Bounded proofs at 4 ports and 2 planes, one make job each; work folders go to build/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby)) dv/units/cellbuf/cellbuf.sby
-formal:
-	@set -e; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); echo "formal: $$job"; rm -rf $(CURDIR)/$(BUILD)/formal/$$name*; \
-	  (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job)); \
-	done
+FORMAL_OKS  := $(foreach job,$(FORMAL_JOBS),$(BUILD)/formal/$(basename $(notdir $(job))).ok)
+
+formal: $(FORMAL_OKS)
+
+define formal_rule
+$(BUILD)/formal/$(basename $(notdir $(1))).ok: $(1)
+	@echo "formal: $(1)"
+	@rm -rf $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1))) $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1)))_*
+	@mkdir -p $(BUILD)/formal
+	cd $(dir $(1)) && sby -f -d $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1))) $(notdir $(1))
+	@touch $$@
+endef
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 
 # Mutants of the units whose tests pass
 MUTANT_UNITS ?=
