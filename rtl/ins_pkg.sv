@@ -181,6 +181,15 @@ package ins_pkg;
     cell_meta_t            meta;
   } ready_push_t;
 
+  // ins_seq: fields of a queued TLP that only binding needs
+  typedef struct packed {
+    logic [BUCKET_W-1:0] bucket;
+    logic                ro;
+    logic                ido;
+    logic [TLP_DW_W-1:0] dwords;
+    logic [SEQ_W-1:0]    barrier;
+  } seq_info_t;
+
   // ins_seq and ins_bal
   typedef struct packed {
     logic                valid;

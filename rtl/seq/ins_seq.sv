@@ -26,44 +26,53 @@ module ins_seq
 );
 
   // Streams are {egress, vc, class}, and class 3 is never used
+  localparam int SUBS = NUM_VCS * 4;
+  localparam int SUB_W = $clog2(SUBS);
   localparam int NUM_DOMAINS = NUM_PORTS * NUM_VCS;
-  localparam int NUM_STREAMS = NUM_DOMAINS * 4;
+  localparam int NUM_STREAMS = NUM_PORTS * SUBS;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
   localparam int DOMAIN_W = $clog2(NUM_DOMAINS);
+  localparam int EGRESS_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int NUM_TAGS = 1 << DESC_TAG_W;
   localparam int COUNT_W = DESC_TAG_W + 1;
   localparam int MAX_OUTSTANDING = 4;
   localparam int OUT_W = 3;
   localparam int HALF_SEQ = 1 << (SEQ_W - 1);
   localparam int REQ_STAGES = RESV_LATENCY + 1;
+  localparam int LAST = REQ_STAGES - 1;
   localparam int RETRY_GAP = 8;
   localparam int GAP_W = $clog2(RETRY_GAP + 1);
+  localparam int PICKS = 2;
 
   typedef logic [DESC_TAG_W-1:0] tag_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [STREAM_W-1:0] stream_t;
   typedef logic [DOMAIN_W-1:0] domain_t;
 
-  // Descriptor fields kept per tag
+  // A list entry is named by its tag and the enqueue lane whose table copy holds it
   typedef struct packed {
-    logic [PORT_W-1:0]   egress;
-    logic [VC_W-1:0]     vc;
-    tlp_class_e          cls;
-    logic                ro;
-    logic                ido;
-    logic [BUCKET_W-1:0] bucket;
+    logic lane;
+    tag_t tag;
+  } ptr_t;
+
+  // Link to the next TLP of a stream, with what requests and met pointers need of it
+  typedef struct packed {
+    ptr_t                ptr;
     logic [NCELLS_W-1:0] ncells;
-    logic [TLP_DW_W-1:0] dwords;
-    seq_t                seq;
     seq_t                barrier;
-  } tag_info_t;
+    logic                free;
+  } link_t;
+
+  localparam int LINK_W = $bits(link_t);
+  localparam int LINK_READS = 2 * PICKS;
 
   // Request in flight toward an egress
   typedef struct packed {
-    logic    valid;
-    stream_t stream;
-    tag_t    tag;
-    seq_t    barrier;
+    logic                valid;
+    stream_t             stream;
+    ptr_t                ptr;
+    logic [NCELLS_W-1:0] ncells;
+    seq_t                restamp;
   } flight_t;
 
   function automatic stream_t stream_of(input logic [PORT_W-1:0] egress, input logic [VC_W-1:0] vc,
@@ -75,80 +84,178 @@ module ins_seq
     return domain_t'(stream >> 2);
   endfunction
 
+  function automatic logic [EGRESS_W-1:0] egress_of(input stream_t stream);
+    return EGRESS_W'(stream >> SUB_W);
+  endfunction
+
   function automatic logic reached(input seq_t count, input seq_t barrier);
     seq_t diff;
     diff = count - barrier;
     return diff < seq_t'(HALF_SEQ);
   endfunction
 
-  // Per-tag storage
-  tag_info_t                     info_r            [   NUM_TAGS];
-  tag_t                          next_r            [   NUM_TAGS];
+  // Lowest set bit at or above the pointer, else the lowest
+  function automatic logic [STREAM_W-1:0] first_up(input logic [NUM_STREAMS-1:0] req,
+                                                   input logic [STREAM_W-1:0] ptr);
+    logic [NUM_STREAMS-1:0] upper;
+    logic [STREAM_W-1:0] idx;
+    upper = req & ~((NUM_STREAMS'(1) << ptr) - 1'b1);
+    if (upper == '0) upper = req;
+    idx = '0;
+    for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
+      if (upper[i]) idx = STREAM_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // Highest set bit below the pointer, else the highest
+  function automatic logic [STREAM_W-1:0] first_down(input logic [NUM_STREAMS-1:0] req,
+                                                     input logic [STREAM_W-1:0] ptr);
+    logic [NUM_STREAMS-1:0] lower;
+    logic [STREAM_W-1:0] idx;
+    lower = req & ((NUM_STREAMS'(1) << ptr) - 1'b1);
+    if (lower == '0) lower = req;
+    idx = '0;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      if (lower[i]) idx = STREAM_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // The same two picks over egresses
+  function automatic logic [EGRESS_W-1:0] egress_up(input logic [NUM_PORTS-1:0] req,
+                                                    input logic [EGRESS_W-1:0] ptr);
+    logic [NUM_PORTS-1:0] upper;
+    logic [EGRESS_W-1:0] idx;
+    upper = req & ~((NUM_PORTS'(1) << ptr) - 1'b1);
+    if (upper == '0) upper = req;
+    idx = '0;
+    for (int i = NUM_PORTS - 1; i >= 0; i--) begin
+      if (upper[i]) idx = EGRESS_W'(i);
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [EGRESS_W-1:0] egress_down(input logic [NUM_PORTS-1:0] req,
+                                                      input logic [EGRESS_W-1:0] ptr);
+    logic [NUM_PORTS-1:0] lower;
+    logic [EGRESS_W-1:0] idx;
+    lower = req & ((NUM_PORTS'(1) << ptr) - 1'b1);
+    if (lower == '0) lower = req;
+    idx = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (lower[i]) idx = EGRESS_W'(i);
+    end
+    return idx;
+  endfunction
+
+  // Round robin among the streams of one egress
+  function automatic logic [SUB_W-1:0] sub_up(input logic [SUBS-1:0] req,
+                                              input logic [SUB_W-1:0] ptr);
+    logic [SUBS-1:0] upper;
+    logic [SUB_W-1:0] idx;
+    upper = req & ~((SUBS'(1) << ptr) - 1'b1);
+    if (upper == '0) upper = req;
+    idx = '0;
+    for (int i = SUBS - 1; i >= 0; i--) begin
+      if (upper[i]) idx = SUB_W'(i);
+    end
+    return idx;
+  endfunction
 
   // Per-stream state
-  tag_t                          head_r            [NUM_STREAMS];
-  tag_t                          tail_r            [NUM_STREAMS];
-  tag_t                          req_tag_r         [NUM_STREAMS];
-  tag_t                          met_tag_r         [NUM_STREAMS];
-  seq_t                          met_bar_r         [NUM_STREAMS];
-  logic                          met_free_r        [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] count_r           [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] sent_r            [NUM_STREAMS];
-  logic        [    COUNT_W-1:0] met_cnt_r         [NUM_STREAMS];
-  logic        [      OUT_W-1:0] stale_r           [NUM_STREAMS];
-  logic                          retry_r           [NUM_STREAMS];
-  logic        [      GAP_W-1:0] gap_r             [NUM_STREAMS];
-  seq_t                          next_seq_r        [NUM_STREAMS];
+  ptr_t                              tail_r           [NUM_STREAMS];
+  logic          [      COUNT_W-1:0] count_r          [NUM_STREAMS];
+  logic          [        OUT_W-1:0] sent_r           [NUM_STREAMS];
+  logic          [        OUT_W-1:0] stale_r          [NUM_STREAMS];
+  logic                              retry_r          [NUM_STREAMS];
+  logic          [        GAP_W-1:0] gap_r            [NUM_STREAMS];
+  seq_t                              next_seq_r       [NUM_STREAMS];
+  ptr_t                              req_ptr_r        [NUM_STREAMS];
+  logic          [     NCELLS_W-1:0] req_ncells_r     [NUM_STREAMS];
+  ptr_t                              met_ptr_r        [NUM_STREAMS];
+  seq_t                              met_bar_r        [NUM_STREAMS];
+  logic                              met_free_r       [NUM_STREAMS];
+  logic          [      COUNT_W-1:0] met_cnt_r        [NUM_STREAMS];
+  logic          [  NUM_STREAMS-1:0] met_busy_r;
 
   // Per-domain state
-  seq_t                          granted_p_r       [NUM_DOMAINS];
-  seq_t                          id_bar_r          [NUM_DOMAINS] [1 << RID_HASH_W];
+  seq_t                              granted_p_r      [NUM_DOMAINS];
+  seq_t                              id_bar_r         [NUM_DOMAINS] [1 << RID_HASH_W];
+
+  // Copy of the link table that holds each tag's link
+  logic          [     NUM_TAGS-1:0] link_copy_r;
 
   // Enqueue decode
-  logic        [   NUM_SEGS-1:0] enq_valid;
-  stream_t                       enq_stream        [   NUM_SEGS];
-  domain_t                       enq_domain        [   NUM_SEGS];
-  seq_t                          enq_seq           [   NUM_SEGS];
-  seq_t                          enq_bar           [   NUM_SEGS];
-  logic                          enq_free          [   NUM_SEGS];
-  logic                          same_stream;
-  logic                          same_domain_p;
+  logic          [     NUM_SEGS-1:0] enq_valid;
+  stream_t                           enq_stream       [   NUM_SEGS];
+  domain_t                           enq_domain       [   NUM_SEGS];
+  ptr_t                              enq_ptr          [   NUM_SEGS];
+  seq_t                              enq_seq          [   NUM_SEGS];
+  seq_t                              enq_bar          [   NUM_SEGS];
+  logic                              enq_free         [   NUM_SEGS];
+  logic                              same_stream;
+  logic                              same_domain_p;
+  logic          [     NUM_SEGS-1:0] link_we;
+  tag_t                              link_waddr       [   NUM_SEGS];
+  logic          [       LINK_W-1:0] link_wdata       [   NUM_SEGS];
+  seq_info_t                         enq_info         [   NUM_SEGS];
+  tag_t                              enq_tag          [   NUM_SEGS];
+
+  // Link reads: ports 0 and 1 advance request pointers, 2 and 3 met pointers
+  logic          [   LINK_READS-1:0] link_re;
+  logic          [   LINK_READS-1:0] link_rcopy;
+  tag_t                              link_raddr       [ LINK_READS];
+  logic          [       LINK_W-1:0] link_rdata       [ LINK_READS];
+  link_t                             link_rd          [ LINK_READS];
+  logic          [        PICKS-1:0] req_re;
+  logic          [        PICKS-1:0] req_rcopy;
+  tag_t                              req_raddr        [      PICKS];
+  logic          [        PICKS-1:0] req_rd_valid_r;
+  stream_t                           req_rd_stream_r  [      PICKS];
+  logic          [        PICKS-1:0] met_re;
+  logic          [        PICKS-1:0] met_rcopy;
+  tag_t                              met_raddr        [      PICKS];
+  logic          [        PICKS-1:0] met_rd_valid_r;
+  stream_t                           met_rd_stream_r  [      PICKS];
 
   // Responses
-  flight_t                       flight_r          [ REQ_STAGES] [      NUM_PORTS];
-  logic        [NUM_STREAMS-1:0] rsp_hit;
-  logic        [NUM_STREAMS-1:0] rsp_grant;
-  logic        [NUM_STREAMS-1:0] rsp_deny;
-  logic        [NUM_STREAMS-1:0] rsp_stale;
-  logic        [   NUM_SEGS-1:0] bind_push;
-  ready_push_t                   bind_tlp          [   NUM_SEGS];
-  logic        [   BUCKET_W-1:0] bind_bucket       [   NUM_SEGS];
-  logic                          grant_error;
+  flight_t                           flight_r         [ REQ_STAGES] [NUM_PORTS];
+  logic          [  NUM_STREAMS-1:0] rsp_hit;
+  logic          [  NUM_STREAMS-1:0] rsp_grant;
+  logic          [  NUM_STREAMS-1:0] rsp_deny;
+  logic          [  NUM_STREAMS-1:0] rsp_stale;
+  logic                              grant_error;
+  logic          [     NUM_SEGS-1:0] bind_push;
+  logic          [     NUM_SEGS-1:0] bind_copy;
+  ready_push_t                       bind_tlp         [   NUM_SEGS];
 
-  // Request choice
-  logic        [NUM_STREAMS-1:0] can_request;
-  logic        [NUM_STREAMS-1:0] second_mask;
-  logic        [NUM_STREAMS-1:0] pick_first;
-  logic        [NUM_STREAMS-1:0] pick_second;
-  logic        [   STREAM_W-1:0] pick_first_idx;
-  logic        [   STREAM_W-1:0] pick_second_idx;
-  logic                          pick_first_valid;
-  logic                          pick_second_valid;
-  logic        [NUM_STREAMS-1:0] picked;
+  // Request choice, registered, then the send
+  logic          [  NUM_STREAMS-1:0] pending_send;
+  logic          [  NUM_STREAMS-1:0] can_request;
+  logic          [        SUB_W-1:0] sub_pick         [  NUM_PORTS];
+  logic          [    NUM_PORTS-1:0] egress_valid;
+  logic          [     EGRESS_W-1:0] egress_first;
+  logic          [     EGRESS_W-1:0] egress_second;
+  logic          [     EGRESS_W-1:0] egress_ptr_r;
+  logic          [        SUB_W-1:0] sub_ptr_r        [  NUM_PORTS];
+  logic          [        PICKS-1:0] choice_valid_r;
+  stream_t                           choice_stream_r  [      PICKS];
+  logic          [        PICKS-1:0] send;
+  logic          [        PICKS-1:0] send_next;
+  ptr_t                              send_ptr         [      PICKS];
+  logic          [     NCELLS_W-1:0] send_ncells      [      PICKS];
+  logic          [  NUM_STREAMS-1:0] picked;
 
-  // Met pointer reads, two a cycle
-  logic        [NUM_STREAMS-1:0] met_want;
-  logic        [NUM_STREAMS-1:0] met_read;
-  logic        [NUM_STREAMS-1:0] met_pick;
-  logic        [NUM_STREAMS-1:0] met_pick_first;
-  logic        [NUM_STREAMS-1:0] met_pick_second;
-  logic        [   STREAM_W-1:0] met_first_idx;
-  logic        [   STREAM_W-1:0] met_second_idx;
-  logic                          met_first_valid;
-  logic                          met_second_valid;
-  tag_t                          met_next_tag      [          2];
-  seq_t                          met_next_bar      [          2];
-  logic                          met_next_free     [          2];
+  // Met pointer reads, chosen a cycle ahead
+  logic          [  NUM_STREAMS-1:0] met_want;
+  logic          [  NUM_STREAMS-1:0] met_read;
+  logic          [  NUM_STREAMS-1:0] met_step;
+  logic          [     STREAM_W-1:0] met_first;
+  logic          [     STREAM_W-1:0] met_second;
+  logic          [     STREAM_W-1:0] met_ptr_pick_r;
+  logic          [        PICKS-1:0] met_choice_valid_r;
+  stream_t                           met_choice_r     [      PICKS];
 
   // Decode the enqueues of this cycle
   always_comb begin
@@ -156,6 +263,8 @@ module ins_seq
       enq_valid[l]  = i_enq[l].valid;
       enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
+      enq_ptr[l]    = '{lane: 1'(l), tag: i_enq[l].tag};
+      enq_tag[l]    = i_enq[l].tag;
     end
     same_stream = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
     same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
@@ -180,35 +289,65 @@ module ins_seq
     if (same_domain_p && i_enq[1].cls != CLS_P) begin
       enq_bar[1] = enq_bar[1] + 1'b1;
     end
+
+    // Link each TLP behind the tail of its stream while that tail is queued
+    link_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
+    link_waddr[0] = tail_r[enq_stream[0]].tag;
+    link_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
+    link_waddr[1] = same_stream ? i_enq[0].tag : tail_r[enq_stream[1]].tag;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      link_wdata[l] = link_t'{
+          ptr: enq_ptr[l],
+          ncells: i_enq[l].ncells,
+          barrier: enq_bar[l],
+          free: enq_free[l]
+      };
+      enq_info[l] = '{
+          bucket: i_enq[l].bucket,
+          ro: i_enq[l].ro,
+          ido: i_enq[l].ido,
+          dwords: i_enq[l].dwords,
+          barrier: enq_bar[l]
+      };
+    end
   end
 
-  // Store the descriptors and chain them
+  // Record which copy holds each link
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      if (enq_valid[l]) begin
-        info_r[i_enq[l].tag] <= '{
-            egress: i_enq[l].egress,
-            vc: i_enq[l].vc,
-            cls: i_enq[l].cls,
-            ro: i_enq[l].ro,
-            ido: i_enq[l].ido,
-            bucket: i_enq[l].bucket,
-            ncells: i_enq[l].ncells,
-            dwords: i_enq[l].dwords,
-            seq: enq_seq[l],
-            barrier: enq_bar[l]
-        };
+      if (link_we[l]) begin
+        link_copy_r[link_waddr[l]] <= 1'(l);
       end
     end
-    if (enq_valid[0] && count_r[enq_stream[0]] != '0) begin
-      next_r[tail_r[enq_stream[0]]] <= i_enq[0].tag;
+  end
+
+  // Links, a copy per enqueue lane, replicated per read port
+  ins_seq_table #(
+      .WIDTH    (LINK_W),
+      .NUM_READS(LINK_READS),
+      .TAG_W    (DESC_TAG_W)
+  ) u_link (
+      .i_clk  (i_clk),
+      .i_we   (link_we),
+      .i_waddr(link_waddr),
+      .i_wdata(link_wdata),
+      .i_re   (link_re),
+      .i_rcopy(link_rcopy),
+      .i_raddr(link_raddr),
+      .o_rdata(link_rdata)
+  );
+
+  always_comb begin
+    for (int j = 0; j < PICKS; j++) begin
+      link_re[j]          = req_re[j];
+      link_rcopy[j]       = req_rcopy[j];
+      link_raddr[j]       = req_raddr[j];
+      link_re[PICKS+j]    = met_re[j];
+      link_rcopy[PICKS+j] = met_rcopy[j];
+      link_raddr[PICKS+j] = met_raddr[j];
     end
-    if (enq_valid[1]) begin
-      if (same_stream) begin
-        next_r[i_enq[0].tag] <= i_enq[1].tag;
-      end else if (count_r[enq_stream[1]] != '0) begin
-        next_r[tail_r[enq_stream[1]]] <= i_enq[1].tag;
-      end
+    for (int r = 0; r < LINK_READS; r++) begin
+      link_rd[r] = link_t'(link_rdata[r]);
     end
   end
 
@@ -229,25 +368,18 @@ module ins_seq
     end
   end
 
-  // Match answers with the requests in flight
+  // Match answers with the requests in flight, each stream at its own egress
   always_comb begin
-    rsp_hit     = '0;
-    rsp_grant   = '0;
-    rsp_deny    = '0;
-    rsp_stale   = '0;
     grant_error = 1'b0;
-    for (int e = 0; e < NUM_PORTS; e++) begin
-      if (flight_r[REQ_STAGES-1][e].valid) begin
-        rsp_hit[flight_r[REQ_STAGES-1][e].stream] = 1'b1;
-        if (stale_r[flight_r[REQ_STAGES-1][e].stream] != '0) begin
-          rsp_stale[flight_r[REQ_STAGES-1][e].stream] = 1'b1;
-          grant_error = grant_error || i_resv_rsp[e].grant;
-        end else if (i_resv_rsp[e].grant) begin
-          rsp_grant[flight_r[REQ_STAGES-1][e].stream] = 1'b1;
-        end else begin
-          rsp_deny[flight_r[REQ_STAGES-1][e].stream] = 1'b1;
-        end
-      end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic grant;
+      grant = i_resv_rsp[egress_of(stream_t'(s))].grant;
+      rsp_hit[s] = flight_r[LAST][egress_of(stream_t'(s))].valid &&
+                   (flight_r[LAST][egress_of(stream_t'(s))].stream == stream_t'(s));
+      rsp_stale[s] = rsp_hit[s] && (stale_r[s] != '0);
+      rsp_grant[s] = rsp_hit[s] && (stale_r[s] == '0) && grant;
+      rsp_deny[s] = rsp_hit[s] && (stale_r[s] == '0) && !grant;
+      grant_error = grant_error || (rsp_stale[s] && grant);
     end
   end
 
@@ -256,76 +388,118 @@ module ins_seq
     int lane;
     lane = 0;
     bind_push = '0;
+    bind_copy = '0;
     for (int l = 0; l < NUM_SEGS; l++) begin
-      bind_tlp[l]    = '0;
-      bind_bucket[l] = '0;
+      bind_tlp[l] = '0;
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      if (flight_r[REQ_STAGES-1][e].valid && rsp_grant[flight_r[REQ_STAGES-1][e].stream] &&
-          lane < NUM_SEGS) begin
+      flight_t f;
+      f = flight_r[LAST][e];
+      if (f.valid && rsp_grant[f.stream] && lane < NUM_SEGS) begin
         bind_push[lane]             = 1'b1;
+        bind_copy[lane]             = f.ptr.lane;
         bind_tlp[lane].valid        = 1'b1;
-        bind_tlp[lane].tag          = flight_r[REQ_STAGES-1][e].tag;
+        bind_tlp[lane].tag          = f.ptr.tag;
         bind_tlp[lane].meta.src     = i_port_id;
-        bind_tlp[lane].meta.dst     = info_r[flight_r[REQ_STAGES-1][e].tag].egress;
-        bind_tlp[lane].meta.vc      = info_r[flight_r[REQ_STAGES-1][e].tag].vc;
-        bind_tlp[lane].meta.cls     = info_r[flight_r[REQ_STAGES-1][e].tag].cls;
-        bind_tlp[lane].meta.seq     = info_r[flight_r[REQ_STAGES-1][e].tag].seq;
-        bind_tlp[lane].meta.barrier = flight_r[REQ_STAGES-1][e].barrier;
-        bind_tlp[lane].meta.ro      = info_r[flight_r[REQ_STAGES-1][e].tag].ro;
-        bind_tlp[lane].meta.ido     = info_r[flight_r[REQ_STAGES-1][e].tag].ido;
+        bind_tlp[lane].meta.dst     = PORT_W'(unsigned'(e));
+        bind_tlp[lane].meta.vc      = VC_W'(f.stream >> 2);
+        bind_tlp[lane].meta.cls     = tlp_class_e'(f.stream[1:0]);
+        bind_tlp[lane].meta.seq     = i_resv_rsp[e].seq;
+        bind_tlp[lane].meta.barrier = f.restamp;
         bind_tlp[lane].meta.pool    = i_resv_rsp[e].pool;
-        bind_tlp[lane].meta.ncells  = info_r[flight_r[REQ_STAGES-1][e].tag].ncells;
-        bind_tlp[lane].meta.dwords  = info_r[flight_r[REQ_STAGES-1][e].tag].dwords;
-        bind_bucket[lane]           = info_r[flight_r[REQ_STAGES-1][e].tag].bucket;
+        bind_tlp[lane].meta.ncells  = f.ncells;
         lane                        = lane + 1;
       end
     end
   end
 
-  // Streams that may send their next request
+  // Streams that may be chosen now and send next cycle
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      can_request[s] = (s % 4 != 3) && (sent_r[s] < count_r[s]) &&
-                       (32'(sent_r[s]) + 32'(stale_r[s]) - 32'(rsp_hit[s]) < unsigned'(MAX_OUTSTANDING)) &&
-                       ((s % 4 == int'(CLS_P)) || (sent_r[s] < met_cnt_r[s])) && (gap_r[s] == '0);
+      logic [COUNT_W:0] sent_after;
+      logic [COUNT_W:0] queued;
+      logic [OUT_W:0] outstanding;
+      logic next_hit;
+      pending_send[s] = 1'b0;
+      for (int k = 0; k < PICKS; k++) begin
+        pending_send[s] = pending_send[s] ||
+                          (choice_valid_r[k] && choice_stream_r[k] == stream_t'(s));
+      end
+      sent_after = (COUNT_W + 1)'(sent_r[s]) + (COUNT_W + 1)'(pending_send[s]);
+      queued = (COUNT_W + 1)'(count_r[s]) +
+               (COUNT_W + 1)'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
+               (COUNT_W + 1)'(enq_valid[1] && enq_stream[1] == stream_t'(s));
+      // Count what is outstanding once the send a cycle from now is made
+      next_hit = flight_r[LAST-1][egress_of(stream_t'(s))].valid &&
+                 (flight_r[LAST-1][egress_of(stream_t'(s))].stream == stream_t'(s));
+      outstanding = (OUT_W + 1)'(sent_r[s]) + (OUT_W + 1)'(stale_r[s]) +
+                    (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(rsp_hit[s]) -
+                    (OUT_W + 1)'(next_hit);
+      can_request[s] = (s % 4 != 3) && (sent_after < queued) &&
+                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
+                       ((s % 4 == int'(CLS_P)) || (sent_after < (COUNT_W + 1)'(met_cnt_r[s]))) &&
+                       (gap_r[s] == '0);
     end
   end
 
-  // Choose up to two streams of different egresses
-  ins_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_arb_first (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (can_request),
-      .i_advance  (1'b1),
-      .o_grant    (pick_first),
-      .o_grant_idx(pick_first_idx),
-      .o_valid    (pick_first_valid)
-  );
-
+  // Choose a stream per egress, then two egresses from opposite ends of a pointer
   always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      second_mask[s] = pick_first_valid && (stream_t'(unsigned'(s) >> 3) == (pick_first_idx >> 3));
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      egress_valid[e] = can_request[e*SUBS+:SUBS] != '0;
+      sub_pick[e]     = sub_up(can_request[e*SUBS+:SUBS], sub_ptr_r[e]);
+    end
+    egress_first  = egress_up(egress_valid, egress_ptr_r);
+    egress_second = egress_down(egress_valid, egress_ptr_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choice_valid_r <= '0;
+      egress_ptr_r   <= '0;
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sub_ptr_r[e] <= '0;
+      end
+    end else begin
+      choice_valid_r[0]  <= egress_valid != '0;
+      choice_valid_r[1]  <= (egress_valid != '0) && (egress_second != egress_first);
+      choice_stream_r[0] <= stream_t'({egress_first, sub_pick[egress_first]});
+      choice_stream_r[1] <= stream_t'({egress_second, sub_pick[egress_second]});
+      if (egress_valid != '0) begin
+        egress_ptr_r <= egress_first + 1'b1;
+        sub_ptr_r[egress_first] <= sub_pick[egress_first] + 1'b1;
+        if (egress_second != egress_first) begin
+          sub_ptr_r[egress_second] <= sub_pick[egress_second] + 1'b1;
+        end
+      end
     end
   end
 
-  ins_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_arb_second (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (can_request & ~second_mask),
-      .i_advance  (1'b1),
-      .o_grant    (pick_second),
-      .o_grant_idx(pick_second_idx),
-      .o_valid    (pick_second_valid)
-  );
+  // Send the chosen requests, taking a pointer that arrives this cycle from the link table
+  always_comb begin
+    picked = '0;
+    for (int k = 0; k < PICKS; k++) begin
+      stream_t s;
+      s = choice_stream_r[k];
+      send[k] = choice_valid_r[k] && (gap_r[s] == '0) && !rsp_deny[s];
+      send_ptr[k] = req_ptr_r[s];
+      send_ncells[k] = req_ncells_r[s];
+      for (int j = 0; j < PICKS; j++) begin
+        if (req_rd_valid_r[j] && req_rd_stream_r[j] == s) begin
+          send_ptr[k]    = link_rd[j].ptr;
+          send_ncells[k] = link_rd[j].ncells;
+        end
+      end
+      send_next[k] = (COUNT_W'(sent_r[s]) + 1'b1) < count_r[s];
+      req_re[k]    = send[k] && send_next[k];
+      req_raddr[k] = send_ptr[k].tag;
+      req_rcopy[k] = link_copy_r[send_ptr[k].tag];
+      if (send[k]) begin
+        picked[s] = 1'b1;
+      end
+    end
+  end
 
-  assign picked = pick_first | pick_second;
-
-  // Send the chosen requests and track them until answered
+  // Register the requests and track them until answered
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
@@ -334,6 +508,7 @@ module ins_seq
           flight_r[k][e].valid <= 1'b0;
         end
       end
+      req_rd_valid_r <= '0;
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         o_resv_req[e] <= '0;
@@ -342,33 +517,25 @@ module ins_seq
           flight_r[k][e] <= flight_r[k-1][e];
         end
       end
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        logic    valid;
-        stream_t stream;
-        valid  = 1'b0;
-        stream = pick_first_idx;
-        if (pick_first_valid && (pick_first_idx >> 3) == stream_t'(e)) begin
-          valid = 1'b1;
-        end else if (pick_second_valid && (pick_second_idx >> 3) == stream_t'(e)) begin
-          valid  = 1'b1;
-          stream = pick_second_idx;
-        end
-        if (valid) begin
-          o_resv_req[e].valid <= 1'b1;
-          o_resv_req[e].vc <= info_r[req_tag_r[stream]].vc;
-          o_resv_req[e].cls <= info_r[req_tag_r[stream]].cls;
-          o_resv_req[e].seq <= info_r[req_tag_r[stream]].seq;
-          o_resv_req[e].ncells <= info_r[req_tag_r[stream]].ncells;
-          o_resv_req[e].retry <= retry_r[stream] && (sent_r[stream] == '0);
-          flight_r[0][e].valid <= 1'b1;
-          flight_r[0][e].stream <= stream;
-          flight_r[0][e].tag <= req_tag_r[stream];
-          flight_r[0][e].barrier <=
-            (stream[1:0] == 2'(CLS_P) || (info_r[req_tag_r[stream]].cls == CLS_CPL &&
-             info_r[req_tag_r[stream]].ro)) ? info_r[req_tag_r[stream]].barrier :
-                                             granted_p_r[domain_of(
-              stream
-          )];
+      for (int k = 0; k < PICKS; k++) begin
+        stream_t s;
+        logic [EGRESS_W-1:0] e;
+        s = choice_stream_r[k];
+        e = egress_of(s);
+        req_rd_valid_r[k]  <= req_re[k];
+        req_rd_stream_r[k] <= s;
+        if (send[k]) begin
+          o_resv_req[e].valid    <= 1'b1;
+          o_resv_req[e].vc       <= VC_W'(s >> 2);
+          o_resv_req[e].cls      <= tlp_class_e'(s[1:0]);
+          o_resv_req[e].seq      <= next_seq_r[s] - seq_t'(count_r[s]) + seq_t'(sent_r[s]);
+          o_resv_req[e].ncells   <= send_ncells[k];
+          o_resv_req[e].retry    <= retry_r[s] && (sent_r[s] == '0);
+          flight_r[0][e].valid   <= 1'b1;
+          flight_r[0][e].stream  <= s;
+          flight_r[0][e].ptr     <= send_ptr[k];
+          flight_r[0][e].ncells  <= send_ncells[k];
+          flight_r[0][e].restamp <= granted_p_r[domain_of(s)];
         end
       end
     end
@@ -389,55 +556,51 @@ module ins_seq
     end
   end
 
-  // Find met pointers that can step, and those that must read the next TLP
+  // Find met pointers that can step, and those that must read the next link
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       met_want[s] = (s % 4 != int'(CLS_P)) && (s % 4 != 3) && (met_cnt_r[s] < count_r[s]) &&
-                    (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
+                    !met_busy_r[s] && (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
       met_read[s] = met_want[s] && (met_cnt_r[s] + 1'b1 < count_r[s]);
+      met_step[s] = met_want[s] && !met_read[s];
+    end
+    met_first  = first_up(met_read, met_ptr_pick_r);
+    met_second = first_down(met_read, met_ptr_pick_r);
+  end
+
+  // Read the links of the chosen met pointers
+  always_comb begin
+    for (int j = 0; j < PICKS; j++) begin
+      met_re[j]    = met_choice_valid_r[j];
+      met_raddr[j] = met_ptr_r[met_choice_r[j]].tag;
+      met_rcopy[j] = link_copy_r[met_ptr_r[met_choice_r[j]].tag];
     end
   end
 
-  ins_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_met_first (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (met_read),
-      .i_advance  (1'b1),
-      .o_grant    (met_pick_first),
-      .o_grant_idx(met_first_idx),
-      .o_valid    (met_first_valid)
-  );
-
-  ins_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_met_second (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (met_read & ~met_pick_first),
-      .i_advance  (1'b1),
-      .o_grant    (met_pick_second),
-      .o_grant_idx(met_second_idx),
-      .o_valid    (met_second_valid)
-  );
-
-  assign met_pick = met_pick_first | met_pick_second;
-
-  // Read the next TLP of the two chosen lists
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      stream_t stream;
-      stream = (p == 0) ? met_first_idx : met_second_idx;
-      met_next_tag[p] = next_r[met_tag_r[stream]];
-      met_next_bar[p] = info_r[met_next_tag[p]].barrier;
-      met_next_free[p] = (info_r[met_next_tag[p]].cls == CLS_CPL) && info_r[met_next_tag[p]].ro;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      met_choice_valid_r <= '0;
+      met_ptr_pick_r <= '0;
+      met_rd_valid_r <= '0;
+    end else begin
+      met_choice_valid_r[0] <= met_read != '0;
+      met_choice_valid_r[1] <= (met_read != '0) && (met_second != met_first);
+      met_choice_r[0] <= met_first;
+      met_choice_r[1] <= met_second;
+      if (met_read != '0) begin
+        met_ptr_pick_r <= met_first + 1'b1;
+      end
+      for (int j = 0; j < PICKS; j++) begin
+        met_rd_valid_r[j]  <= met_choice_valid_r[j];
+        met_rd_stream_r[j] <= met_choice_r[j];
+      end
     end
   end
 
   // Update every stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      met_busy_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         count_r[s]    <= '0;
         sent_r[s]     <= '0;
@@ -450,33 +613,61 @@ module ins_seq
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         logic [        1:0] enq_n;
-        tag_t               first_tag;
+        ptr_t               first_ptr;
+        logic [NCELLS_W-1:0] first_ncells;
+        seq_t               first_bar;
+        logic               first_free;
         logic [COUNT_W-1:0] count_pop;
-        logic [COUNT_W-1:0] sent_now;
         logic [COUNT_W-1:0] met_now;
-        logic               met_step;
+        logic               send_next_s;
+        logic               req_hit;
+        ptr_t               req_hit_ptr;
+        logic [NCELLS_W-1:0] req_hit_ncells;
+        logic               met_hit;
+        ptr_t               met_hit_ptr;
+        seq_t               met_hit_bar;
+        logic               met_hit_free;
 
         enq_n = 2'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
                 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
-        first_tag = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? i_enq[0].tag : i_enq[1].tag;
+        first_ptr = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_ptr[0] : enq_ptr[1];
+        first_ncells = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? i_enq[0].ncells :
+            i_enq[1].ncells;
+        first_bar = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_bar[0] : enq_bar[1];
+        first_free = (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_free[0] : enq_free[1];
         count_pop = count_r[s] - COUNT_W'(rsp_grant[s]);
+        send_next_s = (COUNT_W'(sent_r[s]) + 1'b1) < count_r[s];
+
+        req_hit        = 1'b0;
+        req_hit_ptr    = link_rd[0].ptr;
+        req_hit_ncells = link_rd[0].ncells;
+        for (int j = 0; j < PICKS; j++) begin
+          if (req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s)) begin
+            req_hit        = 1'b1;
+            req_hit_ptr    = link_rd[j].ptr;
+            req_hit_ncells = link_rd[j].ncells;
+          end
+        end
+        met_hit      = 1'b0;
+        met_hit_ptr  = link_rd[PICKS].ptr;
+        met_hit_bar  = link_rd[PICKS].barrier;
+        met_hit_free = link_rd[PICKS].free;
+        for (int j = 0; j < PICKS; j++) begin
+          if (met_rd_valid_r[j] && met_rd_stream_r[j] == stream_t'(s)) begin
+            met_hit      = 1'b1;
+            met_hit_ptr  = link_rd[PICKS+j].ptr;
+            met_hit_bar  = link_rd[PICKS+j].barrier;
+            met_hit_free = link_rd[PICKS+j].free;
+          end
+        end
 
         // Append to the list
         if (enq_n != 2'd0) begin
           next_seq_r[s] <= next_seq_r[s] + seq_t'(enq_n);
-          tail_r[s] <= (enq_n == 2'd2) ? i_enq[1].tag : first_tag;
+          tail_r[s] <= (enq_n == 2'd2) ? enq_ptr[1] : first_ptr;
         end
         count_r[s] <= count_pop + COUNT_W'(enq_n);
 
-        // Pop the granted head
-        if (rsp_grant[s]) begin
-          head_r[s] <= (count_pop == '0) ? first_tag : next_r[head_r[s]];
-        end else if (count_r[s] == '0 && enq_n != 2'd0) begin
-          head_r[s] <= first_tag;
-        end
-
-        // Advance the request pointer, or go back on a deny
-        sent_now = sent_r[s] + COUNT_W'(picked[s]);
         // Hold a denied stream back for a few cycles so that retries of streams
         // without space do not take the request slots of streams that have it
         if (rsp_deny[s]) begin
@@ -485,43 +676,57 @@ module ins_seq
           gap_r[s] <= gap_r[s] - 1'b1;
         end
 
+        // Go back to the denied TLP, or advance the request pointer
         if (rsp_deny[s]) begin
-          // A request sent in the same cycle is dropped with the others
-          stale_r[s]   <= OUT_W'(sent_now - 1'b1);
-          sent_r[s]    <= '0;
-          retry_r[s]   <= 1'b1;
-          req_tag_r[s] <= head_r[s];
+          stale_r[s]      <= sent_r[s] - 1'b1;
+          sent_r[s]       <= '0;
+          retry_r[s]      <= 1'b1;
+          req_ptr_r[s]    <= flight_r[LAST][egress_of(stream_t'(s))].ptr;
+          req_ncells_r[s] <= flight_r[LAST][egress_of(stream_t'(s))].ncells;
         end else begin
-          sent_r[s] <= sent_now - COUNT_W'(rsp_grant[s]);
+          sent_r[s] <= sent_r[s] + OUT_W'(picked[s]) - OUT_W'(rsp_grant[s]);
           if (rsp_stale[s]) begin
             stale_r[s] <= stale_r[s] - 1'b1;
           end
           if (picked[s]) begin
-            retry_r[s]   <= 1'b0;
-            req_tag_r[s] <= (sent_now == count_r[s]) ? first_tag : next_r[req_tag_r[s]];
-          end else if (sent_r[s] == count_r[s] && enq_n != 2'd0) begin
-            req_tag_r[s] <= first_tag;
+            retry_r[s] <= 1'b0;
+          end
+          if (picked[s] && !send_next_s) begin
+            if (enq_n != 2'd0) begin
+              req_ptr_r[s]    <= first_ptr;
+              req_ncells_r[s] <= first_ncells;
+            end
+          end else if (req_hit) begin
+            req_ptr_r[s]    <= req_hit_ptr;
+            req_ncells_r[s] <= req_hit_ncells;
+          end else if (!picked[s] && COUNT_W'(sent_r[s]) == count_r[s] && enq_n != 2'd0) begin
+            req_ptr_r[s]    <= first_ptr;
+            req_ncells_r[s] <= first_ncells;
           end
         end
 
         // Advance the met pointer over barriers the granted count has reached
-        met_step = met_want[s] && (!met_read[s] || met_pick[s]);
-        met_now  = met_cnt_r[s] + COUNT_W'(met_step);
-        if (s % 4 != int'(CLS_P)) begin
+        if (s % 4 != int'(CLS_P) && s % 4 != 3) begin
+          met_now = met_cnt_r[s] + COUNT_W'(met_step[s] || met_hit);
           met_cnt_r[s] <= met_now - COUNT_W'(rsp_grant[s]);
-        end
-        if (met_now == count_r[s]) begin
-          if (enq_n != 2'd0) begin
-            met_tag_r[s] <= first_tag;
-            met_bar_r[s] <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_bar[0] :
-                enq_bar[1];
-            met_free_r[s] <= (enq_valid[0] && enq_stream[0] == stream_t'(s)) ? enq_free[0] :
-                enq_free[1];
+          if (met_hit) begin
+            met_ptr_r[s]  <= met_hit_ptr;
+            met_bar_r[s]  <= met_hit_bar;
+            met_free_r[s] <= met_hit_free;
+          end else if (met_now == count_r[s] && enq_n != 2'd0) begin
+            met_ptr_r[s]  <= first_ptr;
+            met_bar_r[s]  <= first_bar;
+            met_free_r[s] <= first_free;
           end
-        end else if (met_step) begin
-          met_tag_r[s]  <= (met_pick_first[s]) ? met_next_tag[0] : met_next_tag[1];
-          met_bar_r[s]  <= (met_pick_first[s]) ? met_next_bar[0] : met_next_bar[1];
-          met_free_r[s] <= (met_pick_first[s]) ? met_next_free[0] : met_next_free[1];
+        end
+        if (met_hit) begin
+          met_busy_r[s] <= 1'b0;
+        end
+        for (int j = 0; j < PICKS; j++) begin
+          if (met_read != '0 && ((j == 0 && met_first == stream_t'(s)) ||
+              (j == 1 && met_second == stream_t'(s) && met_second != met_first))) begin
+            met_busy_r[s] <= 1'b1;
+          end
         end
       end
     end
@@ -533,9 +738,12 @@ module ins_seq
   ) u_bind (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_info_we     (enq_valid),
+      .i_info_tag    (enq_tag),
+      .i_info        (enq_info),
       .i_push        (bind_push),
+      .i_copy        (bind_copy),
       .i_tlp         (bind_tlp),
-      .i_bucket      (bind_bucket),
       .o_bal_req     (o_bal_req),
       .i_bal_rsp     (i_bal_rsp),
       .o_ready       (o_ready),
@@ -543,37 +751,40 @@ module ins_seq
   );
 
 `ifndef SYNTHESIS
-  a_met_reads_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (met_first_valid && met_second_valid) |-> (met_first_idx != met_second_idx));
   a_no_grant_while_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant_error);
   a_two_binds_at_most :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(rsp_grant) <= NUM_SEGS);
   a_picks_distinct_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pick_first_valid && pick_second_valid) |-> ((pick_first_idx >> 3) != (pick_second_idx >> 3)));
+    (choice_valid_r[0] && choice_valid_r[1]) |->
+      (egress_of(choice_stream_r[0]) != egress_of(choice_stream_r[1])));
+  a_met_reads_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (met_choice_valid_r[0] && met_choice_valid_r[1]) |-> (met_choice_r[0] != met_choice_r[1]));
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_rsp
     a_answer_when_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resv_rsp[e].valid == flight_r[REQ_STAGES-1][e].valid);
-    a_answer_names_request :
+      i_resv_rsp[e].valid == flight_r[LAST][e].valid);
+    a_answer_names_stream :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flight_r[REQ_STAGES-1][e].valid |->
-        (i_resv_rsp[e].seq == info_r[flight_r[REQ_STAGES-1][e].tag].seq));
-    a_grant_is_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (flight_r[REQ_STAGES-1][e].valid && rsp_grant[flight_r[REQ_STAGES-1][e].stream]) |->
-        (flight_r[REQ_STAGES-1][e].tag == head_r[flight_r[REQ_STAGES-1][e].stream]));
+      flight_r[LAST][e].valid |->
+        ((i_resv_rsp[e].vc == VC_W'(flight_r[LAST][e].stream >> 2)) &&
+         (i_resv_rsp[e].cls == tlp_class_e'(flight_r[LAST][e].stream[1:0]))));
   end
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_sent_within_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_r[s] <= count_r[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      COUNT_W'(sent_r[s]) <= count_r[s]);
     a_outstanding_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(sent_r[s]) + 32'(stale_r[s]) <= unsigned'(MAX_OUTSTANDING));
     a_met_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) met_cnt_r[s] <= count_r[s]);
+    a_grant_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_grant[s] |->
+        (i_resv_rsp[egress_of(stream_t'(s))].seq == next_seq_r[s] - seq_t'(count_r[s])));
   end
 `endif
 

@@ -2,74 +2,89 @@
 module ins_seq_bind
   import ins_pkg::*;
 #(
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int DEPTH      = 8
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Granted TLPs in grant order, lane 0 first
+    // Fields of every enqueued TLP, by tag, one copy per enqueue lane
+    input logic      [  NUM_SEGS-1:0] i_info_we,
+    input logic      [DESC_TAG_W-1:0] i_info_tag[NUM_SEGS],
+    input seq_info_t                  i_info    [NUM_SEGS],
+
+    // Granted TLPs, lane 0 first, with the copy that holds their fields
     input logic        [NUM_SEGS-1:0] i_push,
-    input ready_push_t                i_tlp   [NUM_SEGS],
-    input logic        [BUCKET_W-1:0] i_bucket[NUM_SEGS],
+    input logic        [NUM_SEGS-1:0] i_copy,
+    input ready_push_t                i_tlp [NUM_SEGS],
 
     // Plane lookup
     output bal_req_t o_bal_req[NUM_SEGS],
     input  bal_rsp_t i_bal_rsp[NUM_SEGS],
 
-    // Ready FIFO pushes
+    // Ready FIFO pushes, in the cycle of the lookup answer
     output ready_push_t                  o_ready       [NUM_SEGS],
     output logic        [NUM_PLANES-1:0] o_bind_pending
 );
 
-  localparam int PTR_W = $clog2(DEPTH);
-  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int INFO_W = $bits(seq_info_t);
   localparam int STAGES = BAL_LATENCY + 1;
 
-  ready_push_t                queue_r       [   DEPTH];
-  logic        [BUCKET_W-1:0] queue_bucket_r[   DEPTH];
-  logic        [   PTR_W-1:0] rd_ptr_r;
-  logic        [   PTR_W-1:0] wr_ptr_r;
-  logic        [   CNT_W-1:0] count_r;
-  logic        [         1:0] pop_n;
-  logic        [         1:0] push_n;
-  logic                       overflow;
+  logic        [INFO_W-1:0] info_wdata[NUM_SEGS];
+  logic        [INFO_W-1:0] info_rdata[NUM_SEGS];
+  seq_info_t                info_rd   [NUM_SEGS];
+  logic        [DESC_TAG_W-1:0] info_raddr[NUM_SEGS];
+  ready_push_t              grant_r   [NUM_SEGS];
+  ready_push_t              bound     [NUM_SEGS];
+  ready_push_t              stage_r   [  STAGES] [NUM_SEGS];
 
-  ready_push_t                stage_r       [  STAGES] [NUM_SEGS];
-  ready_push_t                ready_r       [NUM_SEGS];
-
-  // Count pushes and pops
-  assign push_n = 2'(i_push[0]) + 2'(i_push[1]);
+  // Keep the fields of every tag
   always_comb begin
-    pop_n = 2'd0;
-    if (count_r >= CNT_W'(unsigned'(2))) begin
-      pop_n = 2'd2;
-    end else if (count_r == CNT_W'(unsigned'(1))) begin
-      pop_n = 2'd1;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      info_wdata[l] = i_info[l];
+      info_rd[l]    = seq_info_t'(info_rdata[l]);
+      info_raddr[l] = i_tlp[l].tag;
     end
   end
 
-  // Queue the granted TLPs
+  ins_seq_table #(
+      .WIDTH    (INFO_W),
+      .NUM_READS(NUM_SEGS),
+      .TAG_W    (DESC_TAG_W)
+  ) u_info (
+      .i_clk  (i_clk),
+      .i_we   (i_info_we),
+      .i_waddr(i_info_tag),
+      .i_wdata(info_wdata),
+      .i_re   (i_push),
+      .i_rcopy(i_copy),
+      .i_raddr(info_raddr),
+      .o_rdata(info_rdata)
+  );
+
+  // Hold the grants while their fields are read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_ptr_r <= '0;
-      wr_ptr_r <= '0;
-      count_r  <= '0;
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        grant_r[l].valid <= 1'b0;
+      end
     end else begin
-      rd_ptr_r <= rd_ptr_r + PTR_W'(pop_n);
-      wr_ptr_r <= wr_ptr_r + PTR_W'(push_n);
-      count_r  <= count_r + CNT_W'(push_n) - CNT_W'(pop_n);
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        grant_r[l]       <= i_tlp[l];
+        grant_r[l].valid <= i_push[l];
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_push[0]) begin
-      queue_r[wr_ptr_r]        <= i_tlp[0];
-      queue_bucket_r[wr_ptr_r] <= i_bucket[0];
-    end
-    if (i_push[1]) begin
-      queue_r[wr_ptr_r+PTR_W'(i_push[0])]        <= i_tlp[1];
-      queue_bucket_r[wr_ptr_r+PTR_W'(i_push[0])] <= i_bucket[1];
+  // Complete the metadata, keeping the restamped barrier of NP and CPL
+  always_comb begin
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      bound[l]             = grant_r[l];
+      bound[l].meta.ro     = info_rd[l].ro;
+      bound[l].meta.ido    = info_rd[l].ido;
+      bound[l].meta.dwords = info_rd[l].dwords;
+      if (grant_r[l].meta.cls == CLS_P || (grant_r[l].meta.cls == CLS_CPL && info_rd[l].ro)) begin
+        bound[l].meta.barrier = info_rd[l].barrier;
+      end
     end
   end
 
@@ -81,10 +96,16 @@ module ins_seq_bind
           stage_r[s][l].valid <= 1'b0;
         end
       end
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        o_bal_req[l].valid <= 1'b0;
+      end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        stage_r[0][l]       <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))];
-        stage_r[0][l].valid <= (pop_n > 2'(unsigned'(l)));
+        stage_r[0][l]       <= bound[l];
+        o_bal_req[l].valid  <= grant_r[l].valid;
+        o_bal_req[l].bucket <= info_rd[l].bucket;
+        o_bal_req[l].egress <= grant_r[l].meta.dst;
+        o_bal_req[l].vc     <= grant_r[l].meta.vc;
       end
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s] <= stage_r[s-1];
@@ -92,38 +113,15 @@ module ins_seq_bind
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        o_bal_req[l].valid <= 1'b0;
-      end
-    end else begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        o_bal_req[l].valid  <= (pop_n > 2'(unsigned'(l)));
-        o_bal_req[l].bucket <= queue_bucket_r[rd_ptr_r+PTR_W'(unsigned'(l))];
-        o_bal_req[l].egress <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))].meta.dst;
-        o_bal_req[l].vc     <= queue_r[rd_ptr_r+PTR_W'(unsigned'(l))].meta.vc;
-      end
-    end
-  end
-
   // Push with the answered plane
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        ready_r[l].valid <= 1'b0;
-      end
-    end else begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        ready_r[l]       <= stage_r[STAGES-1][l];
-        ready_r[l].plane <= i_bal_rsp[l].plane;
-      end
+  always_comb begin
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      o_ready[l]       = stage_r[STAGES-1][l];
+      o_ready[l].plane = i_bal_rsp[l].plane;
     end
   end
 
-  assign o_ready = ready_r;
-
-  // Report planes named by answers not yet pushed
+  // Report planes named by answers, which are pushed in the same cycle
   always_comb begin
     o_bind_pending = '0;
     for (int l = 0; l < NUM_SEGS; l++) begin
@@ -131,18 +129,11 @@ module ins_seq_bind
         if (i_bal_rsp[l].valid && i_bal_rsp[l].plane == PLANE_W'(unsigned'(k))) begin
           o_bind_pending[k] = 1'b1;
         end
-        if (ready_r[l].valid && ready_r[l].plane == PLANE_W'(unsigned'(k))) begin
-          o_bind_pending[k] = 1'b1;
-        end
       end
     end
   end
 
-  assign overflow = (count_r + CNT_W'(push_n) - CNT_W'(pop_n)) > CNT_W'(unsigned'(DEPTH));
-
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow);
   a_in_order_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push[1] && !i_push[0]));
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_check

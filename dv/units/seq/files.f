@@ -1,5 +1,6 @@
 rtl/ins_pkg.sv
-rtl/common/ins_rr_arb.sv
+rtl/common/ins_ram_2p.sv
+rtl/seq/ins_seq_table.sv
 rtl/seq/ins_seq_bind.sv
 rtl/seq/ins_seq.sv
 dv/units/seq/tb_seq.sv

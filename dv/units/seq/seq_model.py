@@ -186,10 +186,11 @@ class SeqBench:
         self.cycle += 1
         self._check_requests()
         self._check_lookups()
-        self._check_ready()
+        self._present_lookup_answers()
         self._drive_enqueues()
         self._drive_answers()
         await Timer(500, unit="ps")
+        self._check_ready()
         self._check_bind_pending()
 
     async def run(self, cycles, stimulus=None):
@@ -210,9 +211,9 @@ class SeqBench:
             s = (t["egress"] * 2 + t["vc"]) * 4 + t["cls"]
             u = self.dut.u_dut
             try:
-                self.log.error("stream %d: count %s sent %s stale %s retry %s head %s req_tag %s", s,
+                self.log.error("stream %d: count %s sent %s stale %s retry %s met %s req_ptr %s", s,
                                u.count_r[s].value, u.sent_r[s].value, u.stale_r[s].value,
-                               u.retry_r[s].value, u.head_r[s].value, u.req_tag_r[s].value)
+                               u.retry_r[s].value, u.met_cnt_r[s].value, u.req_ptr_r[s].value)
             except AttributeError:
                 pass
         raise AssertionError(f"watchdog: {len(left)} TLPs not bound after {limit} cycles, first {left[:2]}")
@@ -337,22 +338,23 @@ class SeqBench:
 
     # Ready pushes
 
+    def _present_lookup_answers(self):
+        self._answers_now = [self.bal_due.pop((self.cycle, lane), None) for lane in range(2)]
+        self.dut.i_bal_rsp_flat.value = pack_array(BAL_RSP, [
+            dict(valid=1, plane=a["plane"]) if a else {} for a in self._answers_now])
+
     def _check_ready(self):
         items = read_array(READY, self.dut.o_ready_flat, 2)
         self._ready_now = items
         if items[0]["valid"] and items[1]["valid"]:
             self.double_binds += 1
-        # Answers given last cycle drive the pushes seen now, lane by lane
+        # Each lookup answer is pushed in its own cycle, on its own lane
         given = self._answers_now
         for lane in range(2):
             assert bool(items[lane]["valid"]) == bool(given[lane]), (
                 f"cycle {self.cycle} lane {lane}: push {items[lane]['valid']} for answer {given[lane]}")
             if given[lane]:
                 self._check_push(items[lane], given[lane])
-        # Present this cycle's answers
-        self._answers_now = [self.bal_due.pop((self.cycle, lane), None) for lane in range(2)]
-        self.dut.i_bal_rsp_flat.value = pack_array(BAL_RSP, [
-            dict(valid=1, plane=a["plane"]) if a else {} for a in self._answers_now])
 
     def _check_push(self, item, answer):
         tag = item["tag"]
