@@ -69,7 +69,7 @@ module ins_seq
   // Request in flight toward an egress
   typedef struct packed {
     logic                valid;
-    stream_t             stream;
+    logic [SUB_W-1:0]    sub;
     ptr_t                ptr;
     logic [NCELLS_W-1:0] ncells;
     seq_t                restamp;
@@ -248,6 +248,9 @@ module ins_seq
   logic          [  NUM_STREAMS-1:0] picked;
 
   // Met pointer reads, chosen a cycle ahead
+  logic          [  NUM_DOMAINS-1:0] posted_clear;
+  logic          [     NUM_SEGS-1:0] enq_met_ok;
+  logic          [              1:0] enq_met_n        [NUM_STREAMS];
   logic          [  NUM_STREAMS-1:0] met_want;
   logic          [  NUM_STREAMS-1:0] met_read;
   logic          [  NUM_STREAMS-1:0] met_step;
@@ -260,7 +263,7 @@ module ins_seq
   // Decode the enqueues of this cycle
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_valid[l]  = i_enq[l].valid;
+      enq_valid[l]  = i_enq[l].valid && (2'(i_enq[l].cls) != 2'd3);
       enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
       enq_ptr[l]    = '{lane: 1'(l), tag: i_enq[l].tag};
@@ -375,7 +378,7 @@ module ins_seq
       logic grant;
       grant = i_resv_rsp[egress_of(stream_t'(s))].grant;
       rsp_hit[s] = flight_r[LAST][egress_of(stream_t'(s))].valid &&
-                   (flight_r[LAST][egress_of(stream_t'(s))].stream == stream_t'(s));
+                   (flight_r[LAST][egress_of(stream_t'(s))].sub == SUB_W'(s));
       rsp_stale[s] = rsp_hit[s] && (stale_r[s] != '0);
       rsp_grant[s] = rsp_hit[s] && (stale_r[s] == '0) && grant;
       rsp_deny[s] = rsp_hit[s] && (stale_r[s] == '0) && !grant;
@@ -395,15 +398,15 @@ module ins_seq
     for (int e = 0; e < NUM_PORTS; e++) begin
       flight_t f;
       f = flight_r[LAST][e];
-      if (f.valid && rsp_grant[f.stream] && lane < NUM_SEGS) begin
+      if (f.valid && rsp_grant[e*SUBS+int'(f.sub)] && lane < NUM_SEGS) begin
         bind_push[lane]             = 1'b1;
         bind_copy[lane]             = f.ptr.lane;
         bind_tlp[lane].valid        = 1'b1;
         bind_tlp[lane].tag          = f.ptr.tag;
         bind_tlp[lane].meta.src     = i_port_id;
         bind_tlp[lane].meta.dst     = PORT_W'(unsigned'(e));
-        bind_tlp[lane].meta.vc      = VC_W'(f.stream >> 2);
-        bind_tlp[lane].meta.cls     = tlp_class_e'(f.stream[1:0]);
+        bind_tlp[lane].meta.vc      = VC_W'(f.sub >> 2);
+        bind_tlp[lane].meta.cls     = tlp_class_e'(f.sub[1:0]);
         bind_tlp[lane].meta.seq     = i_resv_rsp[e].seq;
         bind_tlp[lane].meta.barrier = f.restamp;
         bind_tlp[lane].meta.pool    = i_resv_rsp[e].pool;
@@ -431,13 +434,14 @@ module ins_seq
                (COUNT_W + 1)'(enq_valid[1] && enq_stream[1] == stream_t'(s));
       // Count what is outstanding once the send a cycle from now is made
       next_hit = flight_r[LAST-1][egress_of(stream_t'(s))].valid &&
-                 (flight_r[LAST-1][egress_of(stream_t'(s))].stream == stream_t'(s));
+                 (flight_r[LAST-1][egress_of(stream_t'(s))].sub == SUB_W'(s));
       outstanding = (OUT_W + 1)'(sent_r[s]) + (OUT_W + 1)'(stale_r[s]) +
                     (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(rsp_hit[s]) -
                     (OUT_W + 1)'(next_hit);
       can_request[s] = (s % 4 != 3) && (sent_after < queued) &&
                        (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
-                       ((s % 4 == int'(CLS_P)) || (sent_after < (COUNT_W + 1)'(met_cnt_r[s]))) &&
+                       ((s % 4 == int'(CLS_P)) ||
+                        (sent_after < (COUNT_W + 1)'(met_cnt_r[s]) + (COUNT_W + 1)'(enq_met_n[s]))) &&
                        (gap_r[s] == '0);
     end
   end
@@ -532,7 +536,7 @@ module ins_seq
           o_resv_req[e].ncells   <= send_ncells[k];
           o_resv_req[e].retry    <= retry_r[s] && (sent_r[s] == '0);
           flight_r[0][e].valid   <= 1'b1;
-          flight_r[0][e].stream  <= s;
+          flight_r[0][e].sub     <= SUB_W'(s);
           flight_r[0][e].ptr     <= send_ptr[k];
           flight_r[0][e].ncells  <= send_ncells[k];
           flight_r[0][e].restamp <= granted_p_r[domain_of(s)];
@@ -551,6 +555,33 @@ module ins_seq
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (rsp_grant[d*4+int'(CLS_P)]) begin
           granted_p_r[d] <= granted_p_r[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Meet a new NP or CPL TLP on arrival when every earlier posted TLP of its domain is
+  // granted and its stream has no TLP waiting under the met pointer
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      posted_clear[d] = granted_p_r[d] == next_seq_r[d*4+int'(CLS_P)];
+    end
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      enq_met_ok[l] = enq_free[l] || (posted_clear[enq_domain[l]] && !(l == 1 && same_domain_p));
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic lane0;
+      logic lane1;
+      lane0 = enq_valid[0] && enq_stream[0] == stream_t'(s);
+      lane1 = enq_valid[1] && enq_stream[1] == stream_t'(s);
+      enq_met_n[s] = 2'd0;
+      if (s % 4 != int'(CLS_P) && s % 4 != 3 && met_cnt_r[s] == count_r[s]) begin
+        if (lane0 && lane1) begin
+          enq_met_n[s] = enq_met_ok[0] ? (enq_met_ok[1] ? 2'd2 : 2'd1) : 2'd0;
+        end else if (lane0) begin
+          enq_met_n[s] = 2'(enq_met_ok[0]);
+        end else if (lane1) begin
+          enq_met_n[s] = 2'(enq_met_ok[1]);
         end
       end
     end
@@ -708,15 +739,22 @@ module ins_seq
         // Advance the met pointer over barriers the granted count has reached
         if (s % 4 != int'(CLS_P) && s % 4 != 3) begin
           met_now = met_cnt_r[s] + COUNT_W'(met_step[s] || met_hit);
-          met_cnt_r[s] <= met_now - COUNT_W'(rsp_grant[s]);
+          met_cnt_r[s] <= met_now + COUNT_W'(enq_met_n[s]) - COUNT_W'(rsp_grant[s]);
           if (met_hit) begin
             met_ptr_r[s]  <= met_hit_ptr;
             met_bar_r[s]  <= met_hit_bar;
             met_free_r[s] <= met_hit_free;
-          end else if (met_now == count_r[s] && enq_n != 2'd0) begin
-            met_ptr_r[s]  <= first_ptr;
-            met_bar_r[s]  <= first_bar;
-            met_free_r[s] <= first_free;
+          end else if (met_now == count_r[s] && enq_n > enq_met_n[s]) begin
+            // Stop at the first new TLP that was not met on arrival
+            if (enq_met_n[s] != 2'd0) begin
+              met_ptr_r[s]  <= enq_ptr[1];
+              met_bar_r[s]  <= enq_bar[1];
+              met_free_r[s] <= enq_free[1];
+            end else begin
+              met_ptr_r[s]  <= first_ptr;
+              met_bar_r[s]  <= first_bar;
+              met_free_r[s] <= first_free;
+            end
           end
         end
         if (met_hit) begin
@@ -751,6 +789,9 @@ module ins_seq
   );
 
 `ifndef SYNTHESIS
+  a_enqueue_class_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_enq[0].valid && 2'(i_enq[0].cls) == 2'd3) && !(i_enq[1].valid && 2'(i_enq[1].cls) == 2'd3));
   a_no_grant_while_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant_error);
   a_two_binds_at_most :
@@ -769,8 +810,8 @@ module ins_seq
     a_answer_names_stream :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flight_r[LAST][e].valid |->
-        ((i_resv_rsp[e].vc == VC_W'(flight_r[LAST][e].stream >> 2)) &&
-         (i_resv_rsp[e].cls == tlp_class_e'(flight_r[LAST][e].stream[1:0]))));
+        ((i_resv_rsp[e].vc == VC_W'(flight_r[LAST][e].sub >> 2)) &&
+         (i_resv_rsp[e].cls == tlp_class_e'(flight_r[LAST][e].sub[1:0]))));
   end
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_sent_within_count :
