@@ -377,7 +377,7 @@ module ins_seq
     for (int s = 0; s < NUM_STREAMS; s++) begin
       logic grant;
       grant = i_resv_rsp[egress_of(stream_t'(s))].grant;
-      rsp_hit[s] = flight_r[LAST][egress_of(stream_t'(s))].valid &&
+      rsp_hit[s] = (s % 4 != 3) && flight_r[LAST][egress_of(stream_t'(s))].valid &&
                    (flight_r[LAST][egress_of(stream_t'(s))].sub == SUB_W'(s));
       rsp_stale[s] = rsp_hit[s] && (stale_r[s] != '0);
       rsp_grant[s] = rsp_hit[s] && (stale_r[s] == '0) && grant;
@@ -416,33 +416,45 @@ module ins_seq
     end
   end
 
-  // Streams that may be chosen now and send next cycle
+  // Streams that may be chosen now and send next cycle. A TLP arriving now can be
+  // chosen at once when its stream has nothing else to request, so the enqueue
+  // terms are kept to a stream match and a met flag.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       logic [COUNT_W:0] sent_after;
-      logic [COUNT_W:0] queued;
       logic [OUT_W:0] outstanding;
       logic next_hit;
+      logic posted;
+      logic lane0;
+      logic lane1;
+      logic queued_ok;
+      logic arrival_ok;
+      posted = (s % 4 == int'(CLS_P));
       pending_send[s] = 1'b0;
       for (int k = 0; k < PICKS; k++) begin
         pending_send[s] = pending_send[s] ||
                           (choice_valid_r[k] && choice_stream_r[k] == stream_t'(s));
       end
       sent_after = (COUNT_W + 1)'(sent_r[s]) + (COUNT_W + 1)'(pending_send[s]);
-      queued = (COUNT_W + 1)'(count_r[s]) +
-               (COUNT_W + 1)'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
-               (COUNT_W + 1)'(enq_valid[1] && enq_stream[1] == stream_t'(s));
+
       // Count what is outstanding once the send a cycle from now is made
       next_hit = flight_r[LAST-1][egress_of(stream_t'(s))].valid &&
                  (flight_r[LAST-1][egress_of(stream_t'(s))].sub == SUB_W'(s));
       outstanding = (OUT_W + 1)'(sent_r[s]) + (OUT_W + 1)'(stale_r[s]) +
                     (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(rsp_hit[s]) -
                     (OUT_W + 1)'(next_hit);
-      can_request[s] = (s % 4 != 3) && (sent_after < queued) &&
-                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
-                       ((s % 4 == int'(CLS_P)) ||
-                        (sent_after < (COUNT_W + 1)'(met_cnt_r[s]) + (COUNT_W + 1)'(enq_met_n[s]))) &&
-                       (gap_r[s] == '0);
+
+      // A queued TLP not yet requested, or one arriving now at an idle stream
+      queued_ok = (sent_after < (COUNT_W + 1)'(count_r[s])) &&
+                  (posted || (sent_after < (COUNT_W + 1)'(met_cnt_r[s])));
+      lane0 = enq_valid[0] && enq_stream[0] == stream_t'(s);
+      lane1 = enq_valid[1] && enq_stream[1] == stream_t'(s);
+      arrival_ok = (sent_after == (COUNT_W + 1)'(count_r[s])) &&
+                   (posted || (met_cnt_r[s] == count_r[s])) &&
+                   (lane0 ? (posted || enq_met_ok[0]) : (lane1 && (posted || enq_met_ok[1])));
+
+      can_request[s] = (s % 4 != 3) && (queued_ok || arrival_ok) &&
+                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) && (gap_r[s] == '0);
     end
   end
 
@@ -468,11 +480,15 @@ module ins_seq
       choice_valid_r[1]  <= (egress_valid != '0) && (egress_second != egress_first);
       choice_stream_r[0] <= stream_t'({egress_first, sub_pick[egress_first]});
       choice_stream_r[1] <= stream_t'({egress_second, sub_pick[egress_second]});
-      if (egress_valid != '0) begin
-        egress_ptr_r <= egress_first + 1'b1;
-        sub_ptr_r[egress_first] <= sub_pick[egress_first] + 1'b1;
-        if (egress_second != egress_first) begin
-          sub_ptr_r[egress_second] <= sub_pick[egress_second] + 1'b1;
+
+      // Move the pointers a cycle late, from the registered choice, to keep them off the
+      // choice path; an egress chosen twice running can take the same stream twice
+      if (choice_valid_r[0]) begin
+        egress_ptr_r <= egress_of(choice_stream_r[0]) + 1'b1;
+      end
+      for (int k = 0; k < PICKS; k++) begin
+        if (choice_valid_r[k]) begin
+          sub_ptr_r[egress_of(choice_stream_r[k])] <= SUB_W'(choice_stream_r[k]) + 1'b1;
         end
       end
     end
@@ -673,7 +689,7 @@ module ins_seq
         req_hit_ptr    = link_rd[0].ptr;
         req_hit_ncells = link_rd[0].ncells;
         for (int j = 0; j < PICKS; j++) begin
-          if (req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s)) begin
+          if (s % 4 != 3 && req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s)) begin
             req_hit        = 1'b1;
             req_hit_ptr    = link_rd[j].ptr;
             req_hit_ncells = link_rd[j].ncells;
