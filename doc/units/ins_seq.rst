@@ -32,7 +32,7 @@ Ports
    * - ``o_resv_req[NUM_PORTS]``
      - out
      - ``resv_req_t``
-     - Reservation request to each egress, at most one a cycle each
+     - Reservation request to each egress, at most one a cycle each and two in all
    * - ``i_resv_rsp[NUM_PORTS]``
      - in
      - ``resv_rsp_t``
@@ -48,20 +48,20 @@ Ports
    * - ``o_ready[2]``
      - out
      - ``ready_push_t``
-     - Bound TLPs for the ready FIFOs, complete metadata
+     - Bound TLPs for the ready FIFOs, complete metadata, in the cycle of the
+       lookup answer on the same lane
    * - ``o_bind_pending[NUM_PLANES]``
      - out
      - logic
-     - A lookup answer naming the plane is held and not yet pushed, including
-       the cycle of the push
+     - A lookup answer names the plane in this cycle, so a push to it is made
 
 Queues and numbering
 --------------------
 
 Every enqueued TLP is appended to the linked list of its stream. The list
-holds the TLPs that have not been granted yet, in arrival order, so the list
-head is always the oldest TLP without a grant. The descriptor fields and the
-list pointer are stored per tag, for all 1,024 tags.
+holds the TLPs that have not been granted yet, in arrival order. A list entry
+is named by its tag and by the enqueue lane it arrived on, because each lane
+writes its own copy of the tables (see Storage).
 
 At enqueue a TLP takes the next 12-bit sequence number of its stream. Two
 TLPs of one stream in one cycle take consecutive numbers, lane 0 first. The
@@ -84,7 +84,48 @@ barrier is stored with the TLP:
      - Not used (0)
 
 Every posted TLP, with or without IDO, updates the ID barrier of its
-``rid_hash``.
+``rid_hash``. A descriptor with class code 3 is not queued.
+
+Storage
+-------
+
+Tables with an entry per tag are RAMs behind the two-port wrapper
+(``ins_ram_2p``, one read and one write a cycle, data one cycle after the
+read). Each table has one copy per enqueue lane, written only by that lane, so
+two enqueues a cycle never meet on a write port. Each copy is replicated once
+per read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entry
+     - Written at
+     - Read by
+     - RAMs
+   * - Link
+     - The next TLP of the stream: its tag and lane, cell count, barrier and
+       whether it is exempt from the barrier (28 bits)
+     - The tag of the stream's tail, when a TLP is appended behind it
+     - Two request pointers and two met pointers a cycle
+     - 2 copies x 4 reads, 1,024 x 28
+   * - Fields
+     - Bucket, RO, IDO, dword count and stored barrier (``seq_info_t``, 29 bits)
+     - The TLP's own tag, at enqueue
+     - Two binds a cycle
+     - 2 copies x 2 reads, 1,024 x 29
+
+A link is written into the copy of the lane of the TLP appended, and the tail
+can have come in on either lane, so the copy that holds a tag's link is known
+only from a 1,024-bit flop table (``link_copy_r``) written with every link.
+Every link read reads both copies and takes the one that this table named.
+A link is written only while the tail is still queued, so a granted tag, which
+``ins_ibuf`` can free and reuse, is never linked.
+
+Flops hold the state per stream (tail, count of queued TLPs, requests sent and
+stale, retry and retry gap, next sequence number, request pointer with its cell
+count, and for NP and CPL streams the met pointer with its barrier), the
+posted count and ID barriers per domain, and the pipelines.
 
 Met pointers
 ------------
@@ -93,51 +134,65 @@ Each NP and CPL stream has a met pointer that walks its list in order. The
 TLP under the pointer is met when the domain's granted posted count has
 reached its barrier (a 12-bit half-range compare, safe because fewer than
 2,048 posted TLPs of a domain can be live). A CPL with RO is met at once. The
-pointer moves at most one TLP a cycle and never moves back, so a result is
-latched and a later wrap of the count cannot undo it. An NP or CPL TLP is
-requested only after the met pointer has passed it.
+pointer never moves back, so a result is latched and a later wrap of the count
+cannot undo it. An NP or CPL TLP is requested only after the met pointer has
+passed it.
 
-The pointer keeps the barrier of the TLP under it in a register. A TLP
-enqueued while the pointer waits at the end of its list is loaded from the
-enqueue itself. Moving onto a TLP already in the list needs a read of the tag
-storage, and two such reads are granted a cycle, round robin over the streams.
+The pointer keeps the barrier of the TLP under it in flops. A TLP that arrives
+while the pointer waits at the end of its list is met on arrival if every
+posted TLP of its domain is already granted (or it is a CPL with RO), and is
+otherwise loaded under the pointer. Moving onto a TLP already in the list reads
+its link. Two such reads are chosen a cycle, a cycle ahead of the read, from
+opposite ends of a round-robin pointer, so one stream's pointer walks a TLP
+every three cycles while it reads.
 
 Requests
 --------
 
-A stream can send its next request when its list has a TLP not yet requested,
-fewer than four of its requests are outstanding (stale ones included, less an
-answer arriving in the same cycle), its met pointer has passed that TLP (NP and
-CPL), and it is not in its retry gap. Two round-robin arbiters choose up to two
-such streams a cycle, the second among streams of other egresses than the
-first. The chosen requests leave from a register in the next cycle. A posted
-stream never waits for an NP or CPL stream.
+A stream can be chosen when its list has a TLP not yet requested, fewer than
+four of its requests will be outstanding after the send, its met pointer has
+passed that TLP (NP and CPL), and it is not in its retry gap. A TLP arriving in
+this cycle at a stream with nothing else to request counts, so an idle stream
+is chosen in its enqueue cycle. Each egress picks one of its streams round
+robin, and two egresses are then chosen from opposite ends of a round-robin
+pointer. The choice is registered, and in the next cycle the two requests are
+formed from the request pointers and registered onto ``o_resv_req``. The round
+robin pointers move from the registered choice, so an egress chosen in two
+cycles running can take the same stream twice.
+
+Sending a request reads the link of the TLP sent, and the request pointer takes
+the next TLP a cycle later. A stream chosen again in that cycle takes the
+pointer straight from the RAM output, so one stream can send a request every
+cycle. A request pointer that reaches the end of its list takes the next TLP
+from the enqueue.
 
 At request an NP or CPL TLP, other than a CPL with RO, has its barrier
 restamped with the domain's granted posted count. The restamped value travels
 with the request and is put in ``meta.barrier`` at binding. A posted TLP
-carries its ID barrier.
+carries its ID barrier. A chosen request is dropped, and not sent, if its
+stream is denied or in its retry gap in the cycle of the send.
 
 Answers and go-back
 -------------------
 
 An answer is matched with its request by its egress and arrival time. A grant
-pops the stream head, adds one to the granted posted count for a posted TLP,
-and sends the TLP to binding with ``meta.pool`` from the answer. A deny makes
-every later request of the stream that is still outstanding stale, including
-one sent in the same cycle, and moves the request pointer back to the head.
-The next request of the stream carries ``retry``. The stream then waits
-``RETRY_GAP`` (8) cycles before it requests again, so that streams without
-space do not take the request slots of streams that have it. Stale answers
-must be denies; a grant among them is an assertion failure.
+adds one to the granted posted count for a posted TLP and sends the TLP to
+binding with ``meta.seq`` and ``meta.pool`` from the answer. A deny makes every
+later request of the stream that is still outstanding stale, and moves the
+request pointer back to the denied TLP, whose tag and cell count the request
+carried. The next request of the stream carries ``retry``. The stream then
+waits ``RETRY_GAP`` (8) cycles before it requests again, so that streams
+without space do not take the request slots of streams that have it. Stale
+answers must be denies; a grant among them is an assertion failure.
 
 Binding
 -------
 
-Granted TLPs enter a small queue in grant order, lane 0 first, and leave it two
-a cycle as lookups. Because the queue is in grant order, one stream's TLPs are
-pushed to every plane in sequence order. The TLP is pushed to ``o_ready``, with
-the plane of the answer, one cycle after the answer.
+Up to two grants a cycle, lowest egress first, read their fields from the
+field table. The lookup leaves on ``o_bal_req`` a cycle later, lane 0 first,
+and the TLP is pushed to ``o_ready`` with the plane of the answer in the cycle
+of the answer. The grants of one stream are pushed to every plane in sequence
+order.
 
 Timing
 ------
@@ -147,7 +202,7 @@ Timing
 
    * - Step
      - Cycles
-   * - Enqueue to earliest request on ``o_resv_req``
+   * - Enqueue to request on ``o_resv_req``, idle stream
      - 2
    * - Request to answer
      - 3 (``RESV_LATENCY``)
@@ -156,30 +211,32 @@ Timing
    * - Lookup to answer
      - 2 (``BAL_LATENCY``)
    * - Lookup answer to push on ``o_ready``
-     - 1
+     - 0
 
-A posted TLP on an idle port is therefore pushed 10 cycles after its enqueue.
-One stream reaches one request a cycle, and the unit makes two requests and
-two binds a cycle.
+A TLP of any class on an idle port, whose domain has no posted TLP waiting, is
+therefore pushed 9 cycles after its enqueue. One stream reaches one request a
+cycle, and the unit makes two requests and two binds a cycle.
 
 Reset
 -----
 
-``i_rst_n`` clears every list, counter, pointer, barrier register and pipeline
-valid bit. Tag storage is not reset. No request, lookup or push is made while
-reset is asserted, and an enqueue in the first cycle after reset is accepted.
+``i_rst_n`` clears every count, pointer state, barrier register and pipeline
+valid bit. Tables and the link copy flops are not reset. No request, lookup or
+push is made while reset is asserted, and an enqueue in the first cycle after
+reset is accepted.
 
 Assertions
 ----------
 
-The unit asserts that answers arrive exactly when requests are due and name
-the requested sequence number, that a grant is for the stream head, that no
+The unit asserts that no descriptor has class code 3, that answers arrive
+exactly when requests are due and name the requested VC and class, that a
+grant carries the sequence number of the stream's oldest queued TLP, that no
 grant arrives while stale answers are due, that the two chosen requests go to
 different egresses, that the two met-pointer reads are for different streams,
-that at most two grants arrive in a cycle, that the
-request and met counts stay within the list, that no more than four requests
-of a stream are outstanding, that the bind queue does not overflow, and that
-lookup answers arrive exactly when due.
+that at most two grants arrive in a cycle, that the request and met counts stay
+within the list, that no more than four requests of a stream are outstanding,
+that binds arrive lane 0 first, that lookup answers arrive exactly when due and
+name a plane that exists, and that every RAM address is in range.
 
 Verification
 ------------
@@ -207,24 +264,30 @@ every TLP is pushed exactly once.
      - A read behind 200 posted writes whose grants are held back, and a CPL
        with RO that passes them
    * - ``test_sequence_wrap``
-     - One posted stream of 4,396 TLPs, past the 12-bit wrap
+     - One posted stream of 4,396 TLPs, past the 12-bit wrap, at one request a
+       cycle
    * - ``test_reset_mid_traffic``
      - Reset under traffic and an enqueue in the first cycle after it
    * - ``test_met_pointer_walk``
      - Reads and completions interleaved with posted writes on two egresses,
        the writes denied for 300 cycles, so the met pointers walk their lists
 
-All seven pass on both simulators at 4 ports. They were also run once by hand on
-Verilator at 16 ports and 4 planes, where they pass, by adding
-``-GNUM_PORTS=16 -GNUM_PLANES=4`` to the test command.
+All seven pass on both simulators at 4 ports.
+
+Synthesis
+---------
+
+The unit alone at 16 ports and 4 planes, with the RAM wrapper as a black box,
+meets 2.5 ns at the slow corner. Its figures are given in the synthesis
+document.
 
 Limitations
 -----------
 
-The descriptor fields and list pointers are flop arrays, not RAMs behind the
-RAM wrapper. They are written by two enqueues and read by two requests, two
-answers, two met-pointer steps and two list pops a cycle, which a single-port
-RAM cannot serve without banking. The two request arbiters over 128 streams
-sit in series in one cycle. The unit has not been synthesized for timing. The fake egress
-does not model the floor, the shared pool or the claimant, only their effect
-as random denies.
+The link copy flops are a table with an entry per tag outside the RAM wrapper.
+They take two writes and four reads a cycle at any tags, which no one-write
+wrapper can serve. The two copies and their replicas are 12 RAMs of about
+1,024 x 28 bits a port. The timing figure does not include the RAM macros'
+own clock-to-output and setup times, because the wrapper is a black box in the
+unit's synthesis. The fake egress does not model the floor, the shared pool or
+the claimant, only their effect as random denies.

@@ -126,7 +126,7 @@ module ins_seq
   function automatic logic [EGRESS_W-1:0] egress_up(input logic [NUM_PORTS-1:0] req,
                                                     input logic [EGRESS_W-1:0] ptr);
     logic [NUM_PORTS-1:0] upper;
-    logic [EGRESS_W-1:0] idx;
+    logic [ EGRESS_W-1:0] idx;
     upper = req & ~((NUM_PORTS'(1) << ptr) - 1'b1);
     if (upper == '0) upper = req;
     idx = '0;
@@ -139,7 +139,7 @@ module ins_seq
   function automatic logic [EGRESS_W-1:0] egress_down(input logic [NUM_PORTS-1:0] req,
                                                       input logic [EGRESS_W-1:0] ptr);
     logic [NUM_PORTS-1:0] lower;
-    logic [EGRESS_W-1:0] idx;
+    logic [ EGRESS_W-1:0] idx;
     lower = req & ((NUM_PORTS'(1) << ptr) - 1'b1);
     if (lower == '0) lower = req;
     idx = '0;
@@ -152,7 +152,7 @@ module ins_seq
   // Round robin among the streams of one egress
   function automatic logic [SUB_W-1:0] sub_up(input logic [SUBS-1:0] req,
                                               input logic [SUB_W-1:0] ptr);
-    logic [SUBS-1:0] upper;
+    logic [ SUBS-1:0] upper;
     logic [SUB_W-1:0] idx;
     upper = req & ~((SUBS'(1) << ptr) - 1'b1);
     if (upper == '0) upper = req;
@@ -164,101 +164,101 @@ module ins_seq
   endfunction
 
   // Per-stream state
-  ptr_t                              tail_r           [NUM_STREAMS];
-  logic          [      COUNT_W-1:0] count_r          [NUM_STREAMS];
-  logic          [        OUT_W-1:0] sent_r           [NUM_STREAMS];
-  logic          [        OUT_W-1:0] stale_r          [NUM_STREAMS];
-  logic                              retry_r          [NUM_STREAMS];
-  logic          [        GAP_W-1:0] gap_r            [NUM_STREAMS];
-  seq_t                              next_seq_r       [NUM_STREAMS];
-  ptr_t                              req_ptr_r        [NUM_STREAMS];
-  logic          [     NCELLS_W-1:0] req_ncells_r     [NUM_STREAMS];
-  ptr_t                              met_ptr_r        [NUM_STREAMS];
-  seq_t                              met_bar_r        [NUM_STREAMS];
-  logic                              met_free_r       [NUM_STREAMS];
-  logic          [      COUNT_W-1:0] met_cnt_r        [NUM_STREAMS];
-  logic          [  NUM_STREAMS-1:0] met_busy_r;
+  ptr_t                          tail_r             [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] count_r            [NUM_STREAMS];
+  logic        [      OUT_W-1:0] sent_r             [NUM_STREAMS];
+  logic        [      OUT_W-1:0] stale_r            [NUM_STREAMS];
+  logic                          retry_r            [NUM_STREAMS];
+  logic        [      GAP_W-1:0] gap_r              [NUM_STREAMS];
+  seq_t                          next_seq_r         [NUM_STREAMS];
+  ptr_t                          req_ptr_r          [NUM_STREAMS];
+  logic        [   NCELLS_W-1:0] req_ncells_r       [NUM_STREAMS];
+  ptr_t                          met_ptr_r          [NUM_STREAMS];
+  seq_t                          met_bar_r          [NUM_STREAMS];
+  logic                          met_free_r         [NUM_STREAMS];
+  logic        [    COUNT_W-1:0] met_cnt_r          [NUM_STREAMS];
+  logic        [NUM_STREAMS-1:0] met_busy_r;
 
   // Per-domain state
-  seq_t                              granted_p_r      [NUM_DOMAINS];
-  seq_t                              id_bar_r         [NUM_DOMAINS] [1 << RID_HASH_W];
+  seq_t                          granted_p_r        [NUM_DOMAINS];
+  seq_t                          id_bar_r           [NUM_DOMAINS] [1 << RID_HASH_W];
 
   // Copy of the link table that holds each tag's link
-  logic          [     NUM_TAGS-1:0] link_copy_r;
+  logic        [   NUM_TAGS-1:0] link_copy_r;
 
   // Enqueue decode
-  logic          [     NUM_SEGS-1:0] enq_valid;
-  stream_t                           enq_stream       [   NUM_SEGS];
-  domain_t                           enq_domain       [   NUM_SEGS];
-  ptr_t                              enq_ptr          [   NUM_SEGS];
-  seq_t                              enq_seq          [   NUM_SEGS];
-  seq_t                              enq_bar          [   NUM_SEGS];
-  logic                              enq_free         [   NUM_SEGS];
-  logic                              same_stream;
-  logic                              same_domain_p;
-  logic          [     NUM_SEGS-1:0] link_we;
-  tag_t                              link_waddr       [   NUM_SEGS];
-  logic          [       LINK_W-1:0] link_wdata       [   NUM_SEGS];
-  seq_info_t                         enq_info         [   NUM_SEGS];
-  tag_t                              enq_tag          [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] enq_valid;
+  stream_t                       enq_stream         [   NUM_SEGS];
+  domain_t                       enq_domain         [   NUM_SEGS];
+  ptr_t                          enq_ptr            [   NUM_SEGS];
+  seq_t                          enq_seq            [   NUM_SEGS];
+  seq_t                          enq_bar            [   NUM_SEGS];
+  logic                          enq_free           [   NUM_SEGS];
+  logic                          same_stream;
+  logic                          same_domain_p;
+  logic        [   NUM_SEGS-1:0] link_we;
+  tag_t                          link_waddr         [   NUM_SEGS];
+  logic        [     LINK_W-1:0] link_wdata         [   NUM_SEGS];
+  seq_info_t                     enq_info           [   NUM_SEGS];
+  tag_t                          enq_tag            [   NUM_SEGS];
 
   // Link reads: ports 0 and 1 advance request pointers, 2 and 3 met pointers
-  logic          [   LINK_READS-1:0] link_re;
-  logic          [   LINK_READS-1:0] link_rcopy;
-  tag_t                              link_raddr       [ LINK_READS];
-  logic          [       LINK_W-1:0] link_rdata       [ LINK_READS];
-  link_t                             link_rd          [ LINK_READS];
-  logic          [        PICKS-1:0] req_re;
-  logic          [        PICKS-1:0] req_rcopy;
-  tag_t                              req_raddr        [      PICKS];
-  logic          [        PICKS-1:0] req_rd_valid_r;
-  stream_t                           req_rd_stream_r  [      PICKS];
-  logic          [        PICKS-1:0] met_re;
-  logic          [        PICKS-1:0] met_rcopy;
-  tag_t                              met_raddr        [      PICKS];
-  logic          [        PICKS-1:0] met_rd_valid_r;
-  stream_t                           met_rd_stream_r  [      PICKS];
+  logic        [ LINK_READS-1:0] link_re;
+  logic        [ LINK_READS-1:0] link_rcopy;
+  tag_t                          link_raddr         [ LINK_READS];
+  logic        [     LINK_W-1:0] link_rdata         [ LINK_READS];
+  link_t                         link_rd            [ LINK_READS];
+  logic        [      PICKS-1:0] req_re;
+  logic        [      PICKS-1:0] req_rcopy;
+  tag_t                          req_raddr          [      PICKS];
+  logic        [      PICKS-1:0] req_rd_valid_r;
+  stream_t                       req_rd_stream_r    [      PICKS];
+  logic        [      PICKS-1:0] met_re;
+  logic        [      PICKS-1:0] met_rcopy;
+  tag_t                          met_raddr          [      PICKS];
+  logic        [      PICKS-1:0] met_rd_valid_r;
+  stream_t                       met_rd_stream_r    [      PICKS];
 
   // Responses
-  flight_t                           flight_r         [ REQ_STAGES] [NUM_PORTS];
-  logic          [  NUM_STREAMS-1:0] rsp_hit;
-  logic          [  NUM_STREAMS-1:0] rsp_grant;
-  logic          [  NUM_STREAMS-1:0] rsp_deny;
-  logic          [  NUM_STREAMS-1:0] rsp_stale;
-  logic                              grant_error;
-  logic          [     NUM_SEGS-1:0] bind_push;
-  logic          [     NUM_SEGS-1:0] bind_copy;
-  ready_push_t                       bind_tlp         [   NUM_SEGS];
+  flight_t                       flight_r           [ REQ_STAGES] [      NUM_PORTS];
+  logic        [NUM_STREAMS-1:0] rsp_hit;
+  logic        [NUM_STREAMS-1:0] rsp_grant;
+  logic        [NUM_STREAMS-1:0] rsp_deny;
+  logic        [NUM_STREAMS-1:0] rsp_stale;
+  logic                          grant_error;
+  logic        [   NUM_SEGS-1:0] bind_push;
+  logic        [   NUM_SEGS-1:0] bind_copy;
+  ready_push_t                   bind_tlp           [   NUM_SEGS];
 
   // Request choice, registered, then the send
-  logic          [  NUM_STREAMS-1:0] pending_send;
-  logic          [  NUM_STREAMS-1:0] can_request;
-  logic          [        SUB_W-1:0] sub_pick         [  NUM_PORTS];
-  logic          [    NUM_PORTS-1:0] egress_valid;
-  logic          [     EGRESS_W-1:0] egress_first;
-  logic          [     EGRESS_W-1:0] egress_second;
-  logic          [     EGRESS_W-1:0] egress_ptr_r;
-  logic          [        SUB_W-1:0] sub_ptr_r        [  NUM_PORTS];
-  logic          [        PICKS-1:0] choice_valid_r;
-  stream_t                           choice_stream_r  [      PICKS];
-  logic          [        PICKS-1:0] send;
-  logic          [        PICKS-1:0] send_next;
-  ptr_t                              send_ptr         [      PICKS];
-  logic          [     NCELLS_W-1:0] send_ncells      [      PICKS];
-  logic          [  NUM_STREAMS-1:0] picked;
+  logic        [NUM_STREAMS-1:0] pending_send;
+  logic        [NUM_STREAMS-1:0] can_request;
+  logic        [      SUB_W-1:0] sub_pick           [  NUM_PORTS];
+  logic        [  NUM_PORTS-1:0] egress_valid;
+  logic        [   EGRESS_W-1:0] egress_first;
+  logic        [   EGRESS_W-1:0] egress_second;
+  logic        [   EGRESS_W-1:0] egress_ptr_r;
+  logic        [      SUB_W-1:0] sub_ptr_r          [  NUM_PORTS];
+  logic        [      PICKS-1:0] choice_valid_r;
+  stream_t                       choice_stream_r    [      PICKS];
+  logic        [      PICKS-1:0] send;
+  logic        [      PICKS-1:0] send_next;
+  ptr_t                          send_ptr           [      PICKS];
+  logic        [   NCELLS_W-1:0] send_ncells        [      PICKS];
+  logic        [NUM_STREAMS-1:0] picked;
 
   // Met pointer reads, chosen a cycle ahead
-  logic          [  NUM_DOMAINS-1:0] posted_clear;
-  logic          [     NUM_SEGS-1:0] enq_met_ok;
-  logic          [              1:0] enq_met_n        [NUM_STREAMS];
-  logic          [  NUM_STREAMS-1:0] met_want;
-  logic          [  NUM_STREAMS-1:0] met_read;
-  logic          [  NUM_STREAMS-1:0] met_step;
-  logic          [     STREAM_W-1:0] met_first;
-  logic          [     STREAM_W-1:0] met_second;
-  logic          [     STREAM_W-1:0] met_ptr_pick_r;
-  logic          [        PICKS-1:0] met_choice_valid_r;
-  stream_t                           met_choice_r     [      PICKS];
+  logic        [NUM_DOMAINS-1:0] posted_clear;
+  logic        [   NUM_SEGS-1:0] enq_met_ok;
+  logic        [            1:0] enq_met_n          [NUM_STREAMS];
+  logic        [NUM_STREAMS-1:0] met_want;
+  logic        [NUM_STREAMS-1:0] met_read;
+  logic        [NUM_STREAMS-1:0] met_step;
+  logic        [   STREAM_W-1:0] met_first;
+  logic        [   STREAM_W-1:0] met_second;
+  logic        [   STREAM_W-1:0] met_ptr_pick_r;
+  logic        [      PICKS-1:0] met_choice_valid_r;
+  stream_t                       met_choice_r       [      PICKS];
 
   // Decode the enqueues of this cycle
   always_comb begin
@@ -378,7 +378,7 @@ module ins_seq
       logic grant;
       grant = i_resv_rsp[egress_of(stream_t'(s))].grant;
       rsp_hit[s] = (s % 4 != 3) && flight_r[LAST][egress_of(stream_t'(s))].valid &&
-                   (flight_r[LAST][egress_of(stream_t'(s))].sub == SUB_W'(s));
+          (flight_r[LAST][egress_of(stream_t'(s))].sub == SUB_W'(s));
       rsp_stale[s] = rsp_hit[s] && (stale_r[s] != '0);
       rsp_grant[s] = rsp_hit[s] && (stale_r[s] == '0) && grant;
       rsp_deny[s] = rsp_hit[s] && (stale_r[s] == '0) && !grant;
@@ -439,7 +439,7 @@ module ins_seq
 
       // Count what is outstanding once the send a cycle from now is made
       next_hit = flight_r[LAST-1][egress_of(stream_t'(s))].valid &&
-                 (flight_r[LAST-1][egress_of(stream_t'(s))].sub == SUB_W'(s));
+          (flight_r[LAST-1][egress_of(stream_t'(s))].sub == SUB_W'(s));
       outstanding = (OUT_W + 1)'(sent_r[s]) + (OUT_W + 1)'(stale_r[s]) +
                     (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(rsp_hit[s]) -
                     (OUT_W + 1)'(next_hit);
@@ -656,24 +656,30 @@ module ins_seq
         retry_r[s]    <= 1'b0;
         gap_r[s]      <= '0;
         next_seq_r[s] <= '0;
+        // Class 3 is never queued, so its pointers are constants and need no flops
+        if (s % 4 == 3) begin
+          tail_r[s]       <= '0;
+          req_ptr_r[s]    <= '0;
+          req_ncells_r[s] <= '0;
+        end
       end
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        logic [        1:0] enq_n;
-        ptr_t               first_ptr;
+        logic [         1:0] enq_n;
+        ptr_t                first_ptr;
         logic [NCELLS_W-1:0] first_ncells;
-        seq_t               first_bar;
-        logic               first_free;
-        logic [COUNT_W-1:0] count_pop;
-        logic [COUNT_W-1:0] met_now;
-        logic               send_next_s;
-        logic               req_hit;
-        ptr_t               req_hit_ptr;
+        seq_t                first_bar;
+        logic                first_free;
+        logic [ COUNT_W-1:0] count_pop;
+        logic [ COUNT_W-1:0] met_now;
+        logic                send_next_s;
+        logic                req_hit;
+        ptr_t                req_hit_ptr;
         logic [NCELLS_W-1:0] req_hit_ncells;
-        logic               met_hit;
-        ptr_t               met_hit_ptr;
-        seq_t               met_hit_bar;
-        logic               met_hit_free;
+        logic                met_hit;
+        ptr_t                met_hit_ptr;
+        seq_t                met_hit_bar;
+        logic                met_hit_free;
 
         enq_n = 2'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
                 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
@@ -685,8 +691,8 @@ module ins_seq
         count_pop = count_r[s] - COUNT_W'(rsp_grant[s]);
         send_next_s = (COUNT_W'(sent_r[s]) + 1'b1) < count_r[s];
 
-        req_hit        = 1'b0;
-        req_hit_ptr    = link_rd[0].ptr;
+        req_hit = 1'b0;
+        req_hit_ptr = link_rd[0].ptr;
         req_hit_ncells = link_rd[0].ncells;
         for (int j = 0; j < PICKS; j++) begin
           if (s % 4 != 3 && req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s)) begin
@@ -815,7 +821,11 @@ module ins_seq
   a_picks_distinct_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (choice_valid_r[0] && choice_valid_r[1]) |->
-      (egress_of(choice_stream_r[0]) != egress_of(choice_stream_r[1])));
+      (egress_of(
+      choice_stream_r[0]
+  ) != egress_of(
+      choice_stream_r[1]
+  )));
   a_met_reads_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (met_choice_valid_r[0] && met_choice_valid_r[1]) |-> (met_choice_r[0] != met_choice_r[1]));
@@ -831,17 +841,16 @@ module ins_seq
   end
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_sent_within_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      COUNT_W'(sent_r[s]) <= count_r[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(sent_r[s]) <= count_r[s]);
     a_outstanding_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(sent_r[s]) + 32'(stale_r[s]) <= unsigned'(MAX_OUTSTANDING));
     a_met_within_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) met_cnt_r[s] <= count_r[s]);
     a_grant_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_grant[s] |->
-        (i_resv_rsp[egress_of(stream_t'(s))].seq == next_seq_r[s] - seq_t'(count_r[s])));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_grant[s] |-> (i_resv_rsp[egress_of(
+        stream_t'(s)
+    )].seq == next_seq_r[s] - seq_t'(count_r[s])));
   end
 `endif
 

@@ -29,13 +29,13 @@ module ins_seq_bind
   localparam int INFO_W = $bits(seq_info_t);
   localparam int STAGES = BAL_LATENCY + 1;
 
-  logic        [INFO_W-1:0] info_wdata[NUM_SEGS];
-  logic        [INFO_W-1:0] info_rdata[NUM_SEGS];
-  seq_info_t                info_rd   [NUM_SEGS];
+  logic        [    INFO_W-1:0] info_wdata[NUM_SEGS];
+  logic        [    INFO_W-1:0] info_rdata[NUM_SEGS];
+  seq_info_t                    info_rd   [NUM_SEGS];
   logic        [DESC_TAG_W-1:0] info_raddr[NUM_SEGS];
-  ready_push_t              grant_r   [NUM_SEGS];
-  ready_push_t              bound     [NUM_SEGS];
-  ready_push_t              stage_r   [  STAGES] [NUM_SEGS];
+  ready_push_t                  grant_r   [NUM_SEGS];
+  ready_push_t                  bound     [NUM_SEGS];
+  ready_push_t                  stage_r   [  STAGES] [NUM_SEGS];
 
   // Keep the fields of every tag
   always_comb begin

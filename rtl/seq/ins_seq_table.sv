@@ -8,7 +8,7 @@ module ins_seq_table #(
     input logic i_clk,
 
     // Lane l writes only its own copy
-    input logic [    1:0] i_we,
+    input logic [      1:0] i_we,
     input logic [TAG_W-1:0] i_waddr[2],
     input logic [WIDTH-1:0] i_wdata[2],
 
