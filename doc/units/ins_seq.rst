@@ -255,7 +255,8 @@ every TLP is pushed exactly once.
    * - Test
      - What it covers
    * - ``test_numbering_and_binds``
-     - Random traffic, every request granted, two binds in one cycle
+     - Random traffic, every request granted, two requests and two binds in
+       one cycle
    * - ``test_go_back``
      - Space denies and window denies, retries and stale answers
    * - ``test_posted_not_held``
@@ -271,8 +272,9 @@ every TLP is pushed exactly once.
    * - ``test_met_pointer_walk``
      - Reads and completions interleaved with posted writes on two egresses,
        the writes denied for 300 cycles, so the met pointers walk their lists
-
-All seven pass on both simulators at 4 ports.
+   * - ``test_two_a_cycle``
+     - One-cell writes to four egresses, enqueued two a cycle, leave as two
+       requests and two binds a cycle (at least 1.95 a cycle over 600 cycles)
 
 Synthesis
 ---------

@@ -109,6 +109,7 @@ class SeqBench:
         self.denies = 0
         self.retries = 0
         self.double_binds = 0
+        self.double_requests = 0
         self.last_bound_seq = {}
         self._answers_now = [None, None]
         self._ready_now = []
@@ -255,6 +256,8 @@ class SeqBench:
         reqs = read_array(RESV_REQ, self.dut.o_req_flat, self.ports)
         active = [e for e, r in enumerate(reqs) if r["valid"]]
         assert len(active) <= 2, f"cycle {self.cycle}: {len(active)} requests in one cycle"
+        if len(active) == 2:
+            self.double_requests += 1
         for e in active:
             r = reqs[e]
             self.requests += 1
@@ -387,5 +390,6 @@ class SeqBench:
 
     def summary(self):
         self.log.info("cycle %d: %d enqueued, %d requests, %d denies, %d retries, %d bound, "
-                      "%d cycles with two binds", self.cycle, self.enqueued, self.requests, self.denies,
-                      self.retries, self.bound, self.double_binds)
+                      "%d cycles with two requests, %d with two binds", self.cycle, self.enqueued,
+                      self.requests, self.denies, self.retries, self.bound, self.double_requests,
+                      self.double_binds)

@@ -36,6 +36,7 @@ async def test_numbering_and_binds(dut):
     bench.summary()
     assert bench.bound == bench.enqueued, f"{bench.bound} bound of {bench.enqueued}"
     assert bench.double_binds > 0, "never two binds in one cycle"
+    assert bench.double_requests > 0, "never two requests in one cycle"
 
 
 @cocotb.test()
@@ -135,3 +136,21 @@ async def test_met_pointer_walk(dut):
     await bench.drain(1500)
     bench.summary()
     assert bench.bound == bench.enqueued
+
+
+@cocotb.test()
+async def test_two_a_cycle(dut):
+    """One-cell writes to four egresses at two enqueues a cycle leave as two requests and two binds a cycle."""
+    bench = await start(dut, 8)
+    total = 2000
+    for i in range(total):
+        bench.queue(bench.new_tlp(egress=i % bench.ports, vc=0, cls=CLS_P, ro=0, ido=0, ncells=1))
+    await bench.run(200)
+    first = bench.bound
+    await bench.run(600)
+    rate = (bench.bound - first) / 600
+    dut._log.info("steady rate %.2f binds a cycle over cycles 200 to 800 (target 2)", rate)
+    await bench.drain(1000)
+    bench.summary()
+    assert bench.bound == total
+    assert rate >= 1.95, f"{rate:.2f} binds a cycle, below 2"
