@@ -40,8 +40,11 @@ module ins_seq
   localparam int HALF_SEQ = 1 << (SEQ_W - 1);
   localparam int REQ_STAGES = RESV_LATENCY + 1;
   localparam int LAST = REQ_STAGES - 1;
-  localparam int RETRY_GAP = 8;
-  localparam int GAP_W = $clog2(RETRY_GAP + 1);
+  localparam int GAP_TICK = 8;
+  localparam int TICK_W = $clog2(GAP_TICK);
+  localparam int MAX_BACKOFF = 2;
+  localparam int BACKOFF_W = 2;
+  localparam int GAP_W = MAX_BACKOFF + 2;
   localparam int PICKS = 2;
 
   typedef logic [DESC_TAG_W-1:0] tag_t;
@@ -169,6 +172,10 @@ module ins_seq
   logic        [      OUT_W-1:0] sent_r             [NUM_STREAMS];
   logic        [      OUT_W-1:0] stale_r            [NUM_STREAMS];
   logic                          retry_r            [NUM_STREAMS];
+  logic                          probe_r            [NUM_STREAMS];
+  logic        [  BACKOFF_W-1:0] backoff_r          [NUM_STREAMS];
+  logic        [     TICK_W-1:0] tick_r;
+  logic                          gap_tick;
   logic        [      GAP_W-1:0] gap_r              [NUM_STREAMS];
   seq_t                          next_seq_r         [NUM_STREAMS];
   ptr_t                          req_ptr_r          [NUM_STREAMS];
@@ -239,6 +246,8 @@ module ins_seq
   logic        [   EGRESS_W-1:0] egress_second;
   logic        [   EGRESS_W-1:0] egress_ptr_r;
   logic        [      SUB_W-1:0] sub_ptr_r          [  NUM_PORTS];
+  logic        [      SUB_W-1:0] sub_ptr            [  NUM_PORTS];
+  logic        [   EGRESS_W-1:0] egress_ptr;
   logic        [      PICKS-1:0] choice_valid_r;
   stream_t                       choice_stream_r    [      PICKS];
   logic        [      PICKS-1:0] send;
@@ -453,8 +462,27 @@ module ins_seq
                    (posted || (met_cnt_r[s] == count_r[s])) &&
                    (lane0 ? (posted || enq_met_ok[0]) : (lane1 && (posted || enq_met_ok[1])));
 
+      // After a deny, keep one request outstanding until a grant comes back, so that a
+      // stream denied again and again does not fill the request slots with stale requests
       can_request[s] = (s % 4 != 3) && (queued_ok || arrival_ok) &&
-                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) && (gap_r[s] == '0);
+                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) && (gap_r[s] == '0) &&
+                       !(probe_r[s] && sent_after != '0);
+    end
+  end
+
+  // Take the round-robin pointers past the choice still in the register
+  always_comb begin
+    egress_ptr = egress_ptr_r;
+    if (choice_valid_r[0]) begin
+      egress_ptr = egress_of(choice_stream_r[0]) + 1'b1;
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      sub_ptr[e] = sub_ptr_r[e];
+      for (int k = 0; k < PICKS; k++) begin
+        if (choice_valid_r[k] && egress_of(choice_stream_r[k]) == EGRESS_W'(e)) begin
+          sub_ptr[e] = SUB_W'(choice_stream_r[k]) + 1'b1;
+        end
+      end
     end
   end
 
@@ -462,10 +490,10 @@ module ins_seq
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
       egress_valid[e] = can_request[e*SUBS+:SUBS] != '0;
-      sub_pick[e]     = sub_up(can_request[e*SUBS+:SUBS], sub_ptr_r[e]);
+      sub_pick[e]     = sub_up(can_request[e*SUBS+:SUBS], sub_ptr[e]);
     end
-    egress_first  = egress_up(egress_valid, egress_ptr_r);
-    egress_second = egress_down(egress_valid, egress_ptr_r);
+    egress_first  = egress_up(egress_valid, egress_ptr);
+    egress_second = egress_down(egress_valid, egress_ptr);
   end
 
   always_ff @(posedge i_clk) begin
@@ -476,20 +504,15 @@ module ins_seq
         sub_ptr_r[e] <= '0;
       end
     end else begin
-      choice_valid_r[0]  <= egress_valid != '0;
-      choice_valid_r[1]  <= (egress_valid != '0) && (egress_second != egress_first);
+      choice_valid_r[0] <= egress_valid != '0;
+      choice_valid_r[1] <= (egress_valid != '0) && (egress_second != egress_first);
       choice_stream_r[0] <= stream_t'({egress_first, sub_pick[egress_first]});
       choice_stream_r[1] <= stream_t'({egress_second, sub_pick[egress_second]});
 
-      // Move the pointers a cycle late, from the registered choice, to keep them off the
-      // choice path; an egress chosen twice running can take the same stream twice
-      if (choice_valid_r[0]) begin
-        egress_ptr_r <= egress_of(choice_stream_r[0]) + 1'b1;
-      end
-      for (int k = 0; k < PICKS; k++) begin
-        if (choice_valid_r[k]) begin
-          sub_ptr_r[egress_of(choice_stream_r[k])] <= SUB_W'(choice_stream_r[k]) + 1'b1;
-        end
+      // Keep the pointers past the registered choice
+      egress_ptr_r <= egress_ptr;
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sub_ptr_r[e] <= sub_ptr[e];
       end
     end
   end
@@ -644,6 +667,17 @@ module ins_seq
     end
   end
 
+  // Count retry gaps in ticks of GAP_TICK cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r <= '0;
+    end else begin
+      tick_r <= tick_r + 1'b1;
+    end
+  end
+
+  assign gap_tick = (tick_r == '1);
+
   // Update every stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -654,6 +688,8 @@ module ins_seq
         met_cnt_r[s]  <= '0;
         stale_r[s]    <= '0;
         retry_r[s]    <= 1'b0;
+        probe_r[s]    <= 1'b0;
+        backoff_r[s]  <= '0;
         gap_r[s]      <= '0;
         next_seq_r[s] <= '0;
         // Class 3 is never queued, so its pointers are constants and need no flops
@@ -665,21 +701,22 @@ module ins_seq
       end
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        logic [         1:0] enq_n;
-        ptr_t                first_ptr;
-        logic [NCELLS_W-1:0] first_ncells;
-        seq_t                first_bar;
-        logic                first_free;
-        logic [ COUNT_W-1:0] count_pop;
-        logic [ COUNT_W-1:0] met_now;
-        logic                send_next_s;
-        logic                req_hit;
-        ptr_t                req_hit_ptr;
-        logic [NCELLS_W-1:0] req_hit_ncells;
-        logic                met_hit;
-        ptr_t                met_hit_ptr;
-        seq_t                met_hit_bar;
-        logic                met_hit_free;
+        logic [          1:0] enq_n;
+        ptr_t                 first_ptr;
+        logic [ NCELLS_W-1:0] first_ncells;
+        seq_t                 first_bar;
+        logic                 first_free;
+        logic [  COUNT_W-1:0] count_pop;
+        logic [  COUNT_W-1:0] met_now;
+        logic                 send_next_s;
+        logic                 req_hit;
+        ptr_t                 req_hit_ptr;
+        logic [ NCELLS_W-1:0] req_hit_ncells;
+        logic                 met_hit;
+        ptr_t                 met_hit_ptr;
+        seq_t                 met_hit_bar;
+        logic                 met_hit_free;
+        logic [BACKOFF_W-1:0] backoff;
 
         enq_n = 2'(enq_valid[0] && enq_stream[0] == stream_t'(s)) +
                 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
@@ -721,11 +758,22 @@ module ins_seq
         end
         count_r[s] <= count_pop + COUNT_W'(enq_n);
 
-        // Hold a denied stream back for a few cycles so that retries of streams
-        // without space do not take the request slots of streams that have it
+        // Hold a denied stream back, twice as long after each deny in a row up to 8 ticks,
+        // so that retries of streams without space do not take the request slots of
+        // streams that have it
+        backoff = '0;
+        if (probe_r[s]) begin
+          backoff = (backoff_r[s] == BACKOFF_W'(MAX_BACKOFF)) ? backoff_r[s] : backoff_r[s] + 1'b1;
+        end
         if (rsp_deny[s]) begin
-          gap_r[s] <= GAP_W'(RETRY_GAP);
-        end else if (gap_r[s] != '0) begin
+          probe_r[s]   <= 1'b1;
+          backoff_r[s] <= backoff;
+        end else if (rsp_grant[s]) begin
+          probe_r[s] <= 1'b0;
+        end
+        if (rsp_deny[s]) begin
+          gap_r[s] <= GAP_W'(2) << backoff;
+        end else if (gap_tick && gap_r[s] != '0) begin
           gap_r[s] <= gap_r[s] - 1'b1;
         end
 
