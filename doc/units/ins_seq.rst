@@ -151,14 +151,15 @@ Requests
 
 A stream can be chosen when its list has a TLP not yet requested, fewer than
 four of its requests will be outstanding after the send, its met pointer has
-passed that TLP (NP and CPL), and it is not in its retry gap. A TLP arriving in
+passed that TLP (NP and CPL), it is not in its retry gap, and, if it was
+denied and has had no grant since, none of its requests is outstanding. A TLP arriving in
 this cycle at a stream with nothing else to request counts, so an idle stream
 is chosen in its enqueue cycle. Each egress picks one of its streams round
 robin, and two egresses are then chosen from opposite ends of a round-robin
 pointer. The choice is registered, and in the next cycle the two requests are
-formed from the request pointers and registered onto ``o_resv_req``. The round
-robin pointers move from the registered choice, so an egress chosen in two
-cycles running can take the same stream twice.
+formed from the request pointers and registered onto ``o_resv_req``. The
+round-robin pointers are taken past the choice held in the register, so the
+pointer update stays off the choice path.
 
 Sending a request reads the link of the TLP sent, and the request pointer takes
 the next TLP a cycle later. A stream chosen again in that cycle takes the
@@ -180,10 +181,15 @@ adds one to the granted posted count for a posted TLP and sends the TLP to
 binding with ``meta.seq`` and ``meta.pool`` from the answer. A deny makes every
 later request of the stream that is still outstanding stale, and moves the
 request pointer back to the denied TLP, whose tag and cell count the request
-carried. The next request of the stream carries ``retry``. The stream then
-waits ``RETRY_GAP`` (8) cycles before it requests again, so that streams
-without space do not take the request slots of streams that have it. Stale
-answers must be denies; a grant among them is an assertion failure.
+carried. The next request of the stream carries ``retry``. Stale answers must be
+denies; a grant among them is an assertion failure.
+
+A denied stream waits before it requests again, so that streams without space
+do not take the request slots of streams that have it. The wait is counted in
+ticks of ``GAP_TICK`` (8) cycles: 2 ticks after a first deny, then 4 and 8
+ticks after each further deny with no grant between them, so between 9 and 64
+cycles. Until its next grant the stream keeps at most one request outstanding,
+which is the retry.
 
 Binding
 -------
@@ -258,7 +264,8 @@ every TLP is pushed exactly once.
      - Random traffic, every request granted, two requests and two binds in
        one cycle
    * - ``test_go_back``
-     - Space denies and window denies, retries and stale answers
+     - Space denies and window denies, retries, stale answers and the retry
+       back-off
    * - ``test_posted_not_held``
      - NP and CPL denied for ever while posted TLPs keep binding
    * - ``test_np_waits_for_posted``
@@ -275,6 +282,10 @@ every TLP is pushed exactly once.
    * - ``test_two_a_cycle``
      - One-cell writes to four egresses, enqueued two a cycle, leave as two
        requests and two binds a cycle (at least 1.95 a cycle over 600 cycles)
+
+All eight pass on both simulators at 4 ports, and on Verilator at 16 ports
+and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the test
+command by hand.
 
 Synthesis
 ---------
