@@ -692,11 +692,17 @@ module ins_seq
         backoff_r[s]  <= '0;
         gap_r[s]      <= '0;
         next_seq_r[s] <= '0;
-        // Class 3 is never queued, so its pointers are constants and need no flops
+        // Class 3 is never queued and posted streams have no met pointer, so these
+        // entries are constants and need no flops
         if (s % 4 == 3) begin
           tail_r[s]       <= '0;
           req_ptr_r[s]    <= '0;
           req_ncells_r[s] <= '0;
+        end
+        if (s % 4 == 3 || s % 4 == int'(CLS_P)) begin
+          met_ptr_r[s]  <= '0;
+          met_bar_r[s]  <= '0;
+          met_free_r[s] <= 1'b0;
         end
       end
     end else begin
