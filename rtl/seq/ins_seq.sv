@@ -233,6 +233,7 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] rsp_deny;
   logic        [NUM_STREAMS-1:0] rsp_stale;
   logic                          grant_error;
+  logic        [  NUM_PORTS-1:0] flight_live;
   logic        [   NUM_SEGS-1:0] bind_push;
   logic        [   NUM_SEGS-1:0] bind_copy;
   ready_push_t                   bind_tlp           [   NUM_SEGS];
@@ -393,35 +394,46 @@ module ins_seq
       rsp_deny[s] = rsp_hit[s] && (stale_r[s] == '0) && !grant;
       grant_error = grant_error || (rsp_stale[s] && grant);
     end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      flight_live[e] = flight_r[LAST][e].valid && (flight_r[LAST][e].sub[1:0] != 2'd3) &&
+                       (stale_r[e*SUBS+int'(flight_r[LAST][e].sub)] == '0);
+    end
   end
 
-  // Hand granted TLPs to binding, lowest egress first
+  // Hand granted TLPs to binding, the lowest and the highest granting egress. At most
+  // two grants arrive a cycle, and only the grant bit comes late in the cycle.
   always_comb begin
-    int lane;
-    lane = 0;
-    bind_push = '0;
-    bind_copy = '0;
-    for (int l = 0; l < NUM_SEGS; l++) begin
-      bind_tlp[l] = '0;
+    logic [NUM_PORTS-1:0] granting;
+    logic [ EGRESS_W-1:0] low;
+    logic [ EGRESS_W-1:0] high;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      granting[e] = flight_live[e] && i_resv_rsp[e].grant;
+    end
+    low  = '0;
+    high = '0;
+    for (int e = NUM_PORTS - 1; e >= 0; e--) begin
+      if (granting[e]) low = EGRESS_W'(e);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      flight_t f;
-      f = flight_r[LAST][e];
-      if (f.valid && rsp_grant[e*SUBS+int'(f.sub)] && lane < NUM_SEGS) begin
-        bind_push[lane]             = 1'b1;
-        bind_copy[lane]             = f.ptr.lane;
-        bind_tlp[lane].valid        = 1'b1;
-        bind_tlp[lane].tag          = f.ptr.tag;
-        bind_tlp[lane].meta.src     = i_port_id;
-        bind_tlp[lane].meta.dst     = PORT_W'(unsigned'(e));
-        bind_tlp[lane].meta.vc      = VC_W'(f.sub >> 2);
-        bind_tlp[lane].meta.cls     = tlp_class_e'(f.sub[1:0]);
-        bind_tlp[lane].meta.seq     = i_resv_rsp[e].seq;
-        bind_tlp[lane].meta.barrier = f.restamp;
-        bind_tlp[lane].meta.pool    = i_resv_rsp[e].pool;
-        bind_tlp[lane].meta.ncells  = f.ncells;
-        lane                        = lane + 1;
-      end
+      if (granting[e]) high = EGRESS_W'(e);
+    end
+    bind_push[0] = granting != '0;
+    bind_push[1] = (granting != '0) && (high != low);
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      logic [EGRESS_W-1:0] e;
+      e                        = (l == 0) ? low : high;
+      bind_copy[l]             = flight_r[LAST][e].ptr.lane;
+      bind_tlp[l]              = '0;
+      bind_tlp[l].valid        = bind_push[l];
+      bind_tlp[l].tag          = flight_r[LAST][e].ptr.tag;
+      bind_tlp[l].meta.src     = i_port_id;
+      bind_tlp[l].meta.dst     = PORT_W'(e);
+      bind_tlp[l].meta.vc      = VC_W'(flight_r[LAST][e].sub >> 2);
+      bind_tlp[l].meta.cls     = tlp_class_e'(flight_r[LAST][e].sub[1:0]);
+      bind_tlp[l].meta.seq     = i_resv_rsp[e].seq;
+      bind_tlp[l].meta.barrier = flight_r[LAST][e].restamp;
+      bind_tlp[l].meta.pool    = i_resv_rsp[e].pool;
+      bind_tlp[l].meta.ncells  = flight_r[LAST][e].ncells;
     end
   end
 
