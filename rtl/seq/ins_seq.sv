@@ -241,6 +241,10 @@ module ins_seq
   // Request choice, registered, then the send
   logic        [NUM_STREAMS-1:0] pending_send;
   logic        [NUM_STREAMS-1:0] can_request;
+  logic        [NUM_STREAMS-1:0] idle_ok;
+  logic        [   NUM_SEGS-1:0] arrival;
+  logic        [      PICKS-1:0] choice_valid;
+  stream_t                       choice_stream      [      PICKS];
   logic        [      SUB_W-1:0] sub_pick           [  NUM_PORTS];
   logic        [  NUM_PORTS-1:0] egress_valid;
   logic        [   EGRESS_W-1:0] egress_first;
@@ -437,19 +441,14 @@ module ins_seq
     end
   end
 
-  // Streams that may be chosen now and send next cycle. A TLP arriving now can be
-  // chosen at once when its stream has nothing else to request, so the enqueue
-  // terms are kept to a stream match and a met flag.
+  // Streams that may be chosen now and send next cycle, from flops only
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       logic [COUNT_W:0] sent_after;
       logic [OUT_W:0] outstanding;
       logic next_hit;
       logic posted;
-      logic lane0;
-      logic lane1;
-      logic queued_ok;
-      logic arrival_ok;
+      logic common_ok;
       posted = (s % 4 == int'(CLS_P));
       pending_send[s] = 1'b0;
       for (int k = 0; k < PICKS; k++) begin
@@ -465,20 +464,24 @@ module ins_seq
                     (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(rsp_hit[s]) -
                     (OUT_W + 1)'(next_hit);
 
-      // A queued TLP not yet requested, or one arriving now at an idle stream
-      queued_ok = (sent_after < (COUNT_W + 1)'(count_r[s])) &&
-                  (posted || (sent_after < (COUNT_W + 1)'(met_cnt_r[s])));
-      lane0 = enq_valid[0] && enq_stream[0] == stream_t'(s);
-      lane1 = enq_valid[1] && enq_stream[1] == stream_t'(s);
-      arrival_ok = (sent_after == (COUNT_W + 1)'(count_r[s])) &&
-                   (posted || (met_cnt_r[s] == count_r[s])) &&
-                   (lane0 ? (posted || enq_met_ok[0]) : (lane1 && (posted || enq_met_ok[1])));
-
       // After a deny, keep one request outstanding until a grant comes back, so that a
       // stream denied again and again does not fill the request slots with stale requests
-      can_request[s] = (s % 4 != 3) && (queued_ok || arrival_ok) &&
-                       (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) && (gap_r[s] == '0) &&
-                       !(probe_r[s] && sent_after != '0);
+      common_ok = (s % 4 != 3) && (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
+                  (gap_r[s] == '0) && !(probe_r[s] && sent_after != '0);
+
+      // A queued TLP not yet requested
+      can_request[s] = common_ok && (sent_after < (COUNT_W + 1)'(count_r[s])) &&
+                       (posted || (sent_after < (COUNT_W + 1)'(met_cnt_r[s])));
+
+      // Nothing left to request, so a TLP arriving now can be chosen at once
+      idle_ok[s] = common_ok && (sent_after == (COUNT_W + 1)'(count_r[s])) &&
+                   (posted || (met_cnt_r[s] == count_r[s]));
+    end
+
+    // The first TLP of each lane's stream that arrives at an idle stream
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      arrival[l] = enq_valid[l] && idle_ok[enq_stream[l]] &&
+                   ((i_enq[l].cls == CLS_P) || enq_met_ok[l]) && !(l == 1 && same_stream);
     end
   end
 
@@ -508,6 +511,44 @@ module ins_seq
     egress_second = egress_down(egress_valid, egress_ptr);
   end
 
+  // Fill the slots with the two picks, then with TLPs arriving at idle streams of other
+  // egresses, which come late in the cycle
+  always_comb begin
+    stream_t picks[PICKS];
+    logic [EGRESS_W-1:0] arrival_egress[NUM_SEGS];
+    logic [NUM_SEGS-1:0] arrival_free;
+    picks[0] = stream_t'({egress_first, sub_pick[egress_first]});
+    picks[1] = stream_t'({egress_second, sub_pick[egress_second]});
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      arrival_egress[l] = egress_of(enq_stream[l]);
+      arrival_free[l]   = arrival[l] && !egress_valid[arrival_egress[l]];
+    end
+    choice_valid  = '0;
+    choice_stream = picks;
+    if (egress_valid != '0) begin
+      choice_valid[0] = 1'b1;
+      if (egress_second != egress_first) begin
+        choice_valid[1] = 1'b1;
+      end else if (arrival_free[0]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = enq_stream[0];
+      end else if (arrival_free[1]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = enq_stream[1];
+      end
+    end else if (arrival[0]) begin
+      choice_valid[0]  = 1'b1;
+      choice_stream[0] = enq_stream[0];
+      if (arrival[1] && arrival_egress[1] != arrival_egress[0]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = enq_stream[1];
+      end
+    end else if (arrival[1]) begin
+      choice_valid[0]  = 1'b1;
+      choice_stream[0] = enq_stream[1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       choice_valid_r <= '0;
@@ -516,10 +557,8 @@ module ins_seq
         sub_ptr_r[e] <= '0;
       end
     end else begin
-      choice_valid_r[0] <= egress_valid != '0;
-      choice_valid_r[1] <= (egress_valid != '0) && (egress_second != egress_first);
-      choice_stream_r[0] <= stream_t'({egress_first, sub_pick[egress_first]});
-      choice_stream_r[1] <= stream_t'({egress_second, sub_pick[egress_second]});
+      choice_valid_r <= choice_valid;
+      choice_stream_r <= choice_stream;
 
       // Keep the pointers past the registered choice
       egress_ptr_r <= egress_ptr;
@@ -641,8 +680,15 @@ module ins_seq
   // Find met pointers that can step, and those that must read the next link
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic met_chosen;
+      // A stream is busy from its choice until its link arrives
+      met_chosen = 1'b0;
+      for (int j = 0; j < PICKS; j++) begin
+        met_chosen = met_chosen || (met_choice_valid_r[j] && met_choice_r[j] == stream_t'(s));
+      end
       met_want[s] = (s % 4 != int'(CLS_P)) && (s % 4 != 3) && (met_cnt_r[s] < count_r[s]) &&
-                    !met_busy_r[s] && (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
+                    !met_busy_r[s] && !met_chosen &&
+                    (met_free_r[s] || reached(granted_p_r[s/4], met_bar_r[s]));
       met_read[s] = met_want[s] && (met_cnt_r[s] + 1'b1 < count_r[s]);
       met_step[s] = met_want[s] && !met_read[s];
     end
@@ -849,8 +895,7 @@ module ins_seq
           met_busy_r[s] <= 1'b0;
         end
         for (int j = 0; j < PICKS; j++) begin
-          if (met_read != '0 && ((j == 0 && met_first == stream_t'(s)) ||
-              (j == 1 && met_second == stream_t'(s) && met_second != met_first))) begin
+          if (met_choice_valid_r[j] && met_choice_r[j] == stream_t'(s)) begin
             met_busy_r[s] <= 1'b1;
           end
         end
