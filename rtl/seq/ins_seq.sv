@@ -102,7 +102,9 @@ module ins_seq
                                                    input logic [STREAM_W-1:0] ptr);
     logic [NUM_STREAMS-1:0] upper;
     logic [STREAM_W-1:0] idx;
-    upper = req & ~((NUM_STREAMS'(1) << ptr) - 1'b1);
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      upper[i] = req[i] && (STREAM_W'(i) >= ptr);
+    end
     if (upper == '0) upper = req;
     idx = '0;
     for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
@@ -116,7 +118,9 @@ module ins_seq
                                                      input logic [STREAM_W-1:0] ptr);
     logic [NUM_STREAMS-1:0] lower;
     logic [STREAM_W-1:0] idx;
-    lower = req & ((NUM_STREAMS'(1) << ptr) - 1'b1);
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      lower[i] = req[i] && (STREAM_W'(i) < ptr);
+    end
     if (lower == '0) lower = req;
     idx = '0;
     for (int i = 0; i < NUM_STREAMS; i++) begin
@@ -130,7 +134,9 @@ module ins_seq
                                                     input logic [EGRESS_W-1:0] ptr);
     logic [NUM_PORTS-1:0] upper;
     logic [ EGRESS_W-1:0] idx;
-    upper = req & ~((NUM_PORTS'(1) << ptr) - 1'b1);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      upper[i] = req[i] && (EGRESS_W'(i) >= ptr);
+    end
     if (upper == '0) upper = req;
     idx = '0;
     for (int i = NUM_PORTS - 1; i >= 0; i--) begin
@@ -143,7 +149,9 @@ module ins_seq
                                                       input logic [EGRESS_W-1:0] ptr);
     logic [NUM_PORTS-1:0] lower;
     logic [ EGRESS_W-1:0] idx;
-    lower = req & ((NUM_PORTS'(1) << ptr) - 1'b1);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      lower[i] = req[i] && (EGRESS_W'(i) < ptr);
+    end
     if (lower == '0) lower = req;
     idx = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -157,13 +165,30 @@ module ins_seq
                                               input logic [SUB_W-1:0] ptr);
     logic [ SUBS-1:0] upper;
     logic [SUB_W-1:0] idx;
-    upper = req & ~((SUBS'(1) << ptr) - 1'b1);
+    for (int i = 0; i < SUBS; i++) begin
+      upper[i] = req[i] && (SUB_W'(i) >= ptr);
+    end
     if (upper == '0) upper = req;
     idx = '0;
     for (int i = SUBS - 1; i >= 0; i--) begin
       if (upper[i]) idx = SUB_W'(i);
     end
     return idx;
+  endfunction
+
+  // More than one bit set, by a tree, so that it does not wait for the picks
+  function automatic logic two_or_more(input logic [NUM_STREAMS-1:0] req);
+    logic [NUM_STREAMS-1:0] any;
+    logic [NUM_STREAMS-1:0] two;
+    any = req;
+    two = '0;
+    for (int width = NUM_STREAMS / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) begin
+        two[n] = two[2*n] || two[2*n+1] || (any[2*n] && any[2*n+1]);
+        any[n] = any[2*n] || any[2*n+1];
+      end
+    end
+    return two[0];
   endfunction
 
   // Per-stream state
@@ -712,7 +737,7 @@ module ins_seq
       met_rd_valid_r <= '0;
     end else begin
       met_choice_valid_r[0] <= met_read != '0;
-      met_choice_valid_r[1] <= (met_read != '0) && (met_second != met_first);
+      met_choice_valid_r[1] <= two_or_more(met_read);
       met_choice_r[0] <= met_first;
       met_choice_r[1] <= met_second;
       if (met_read != '0) begin
