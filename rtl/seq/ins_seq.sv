@@ -740,8 +740,9 @@ module ins_seq
       met_choice_valid_r[1] <= two_or_more(met_read);
       met_choice_r[0] <= met_first;
       met_choice_r[1] <= met_second;
-      if (met_read != '0) begin
-        met_ptr_pick_r <= met_first + 1'b1;
+      // Move the pointer a cycle late, from the registered choice
+      if (met_choice_valid_r[0]) begin
+        met_ptr_pick_r <= met_choice_r[0] + 1'b1;
       end
       for (int j = 0; j < PICKS; j++) begin
         met_rd_valid_r[j]  <= met_choice_valid_r[j];
