@@ -292,8 +292,11 @@ Synthesis
 ---------
 
 The unit alone at 16 ports and 4 planes, with the RAM wrapper as a black box,
-meets 2.5 ns at the slow corner. Its figures are given in the synthesis
-document.
+meets 2.5 ns at the slow corner with 82 ps to spare and 15,731 flop bits. The
+paths closest to the clock are the two choices: streams to the request choice
+register, and met pointers to the met choice register. Both are within about
+0.1 ns of the clock, and their slack moves by that much from one run to the
+next.
 
 Limitations
 -----------
