@@ -152,15 +152,16 @@ Requests
 A stream can be chosen when its list has a TLP not yet requested, fewer than
 four of its requests will be outstanding after the send, its met pointer has
 passed that TLP (NP and CPL), it is not in its retry gap, and, if it was
-denied and has had no grant since, none of its requests is outstanding. This choice uses flops only. Each egress picks one of its streams round
-robin, and two egresses are then chosen from opposite ends of a round-robin
-pointer. A TLP that arrives in this cycle at a stream with nothing else to
-request takes a slot that the picks leave free, on another egress, so an idle
-stream is chosen in its enqueue cycle. If both slots are taken, it is chosen
-from the next cycle on like any queued TLP. The choice is registered, and in the next cycle the two requests are
-formed from the request pointers and registered onto ``o_resv_req``. The
-round-robin pointers are taken past the choice held in the register, so the
-pointer update stays off the choice path.
+denied and has had no grant since, none of its requests is outstanding. This
+choice uses flops only. Each egress picks one of its streams round robin, and
+two egresses are then chosen from opposite ends of a round-robin pointer. A
+TLP that arrives in this cycle at a stream with nothing else to request takes
+a slot that the picks leave free, on another egress, so an idle stream is
+chosen in its enqueue cycle. If both slots are taken, it is chosen from the
+next cycle on like any queued TLP. The choice is registered, and in the next
+cycle the two requests are formed from the request pointers and registered
+onto ``o_resv_req``. The round-robin pointers are taken past the choice held
+in the register, so the pointer update stays off the choice path.
 
 Sending a request reads the link of the TLP sent, and the request pointer takes
 the next TLP a cycle later. A stream chosen again in that cycle takes the
@@ -196,10 +197,10 @@ Binding
 -------
 
 Up to two grants arrive a cycle. The lowest granting egress goes to lane 0 and
-the highest to lane 1, and both read their fields from the field table. The lookup leaves on ``o_bal_req`` a cycle later, lane 0 first,
-and the TLP is pushed to ``o_ready`` with the plane of the answer in the cycle
-of the answer. The grants of one stream are pushed to every plane in sequence
-order.
+the highest to lane 1, and both read their fields from the field table. The
+lookup leaves on ``o_bal_req`` a cycle later, lane 0 first, and the TLP is
+pushed to ``o_ready`` with the plane of the answer in the cycle of the answer.
+The grants of one stream are pushed to every plane in sequence order.
 
 Timing
 ------
