@@ -123,7 +123,8 @@ class Bridge:
         return self.sec <= bus <= self.sub
 
 
-BRIDGE_W = 141
+# The bridge ID field above the packed fields stays 0, since ins_rx does not read it
+BRIDGE_W = 157
 CFG_W = 168
 
 
