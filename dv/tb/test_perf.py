@@ -5,6 +5,7 @@ import cocotb
 from model import tlp as T
 from tb import harness as H
 from tb.harness import Harness
+from tb.stages import StageMonitor
 
 LINE_RATE_BYTES = 78.75
 WARM_UP = 2000
@@ -12,12 +13,15 @@ WINDOW = 20000
 PAYLOAD = 256
 
 
-async def all_to_all(dut, disabled_plane=None):
+async def all_to_all(dut, disabled_plane=None, adaptive=False):
     """Offer 256-byte posted writes from every port to every other port at line rate."""
     h = Harness(dut)
     await h.start()
     h.attach_agents(responders=False)
     await h.configure()
+    if adaptive:
+        await h.reg_write(0x0068, 0x1AB4)
+        await h.reg_write(H.REG_VC_POLICY, 1)
     if disabled_plane is not None:
         await h.reg_write(H.REG_PLANE_ENABLE, 0xF & ~(1 << disabled_plane))
         await h.cycles(200)
@@ -50,10 +54,13 @@ async def all_to_all(dut, disabled_plane=None):
         if start <= cycle < stop:
             stalls[0] += sum(1 for c in h.controllers if c.blocked is not None)
     h.cycle_hooks.append(count_stalls)
+    monitor = StageMonitor(h, window=2000, start=start)
+    monitor.begin()
     while h.cycle < stop:
         await h.cycles(2000)
         h.log.info("cycle %d: %d TLPs delivered", h.cycle, sum(h.scoreboard.delivered.values()))
     h.cycle_hooks.clear()
+    monitor.finish()
     h.log.info("senders waited for ingress credits in %.1f%% of port cycles of the window",
                100 * stalls[0] / (h.num_ports * WINDOW))
     offered = h.num_ports * WINDOW * LINE_RATE_BYTES / tlp_bytes
@@ -85,6 +92,15 @@ async def one_plane_disabled(dut, plane):
 @cocotb.test(expect_fail=True)
 async def test_all_to_all_plane0_disabled(dut):
     await one_plane_disabled(dut, 0)
+
+
+@cocotb.test()
+async def test_all_to_all_adaptive(dut):
+    """All-to-all 256-byte posted writes at line rate with VC0 in adaptive mode."""
+    h, fraction = await all_to_all(dut, adaptive=True)
+    h.log.info("all-to-all delivered fraction, adaptive: %.2f%% (target 97%%)", 100 * fraction)
+    h.check(fraction >= 0.97, f"adaptive: delivered {100 * fraction:.2f}% of offered load, target 97%")
+    h.finish()
 
 
 @cocotb.test()
@@ -147,8 +163,11 @@ async def hot_domain(dut, adaptive):
             if first_fast[0] is None and len(recent) * tlp_bytes >= 0.9 * LINE_RATE_BYTES * 256:
                 first_fast[0] = cycle - start
     h.scoreboard.on_delivery = count
+    monitor = StageMonitor(h, window=PROFILER_WINDOW, start=start)
+    monitor.begin()
     while h.cycle < start + cycles:
         await h.cycles(PROFILER_WINDOW)
+    monitor.finish()
     for controller in h.controllers:
         controller.queue.clear()
     await h.wait_idle(limit=60000)
@@ -206,8 +225,11 @@ async def test_read_latency_p99(dut):
     h.cycle_hooks.append(issue)
     await h.cycles(warm_up)
     h.scoreboard.latencies.clear()
+    monitor = StageMonitor(h, window=2000)
+    monitor.begin()
     await h.cycles(measured)
     h.cycle_hooks.clear()
+    monitor.finish()
     latencies = sorted(latency for _, _, _, latency in h.scoreboard.latencies)
     await h.wait_idle(limit=60000)
     p99 = latencies[int(0.99 * (len(latencies) - 1))] if latencies else None
