@@ -23,6 +23,7 @@ CELL_DATA_BITS = 256
 CELL_VALID = 2 + CELL_META_BITS + CELL_DATA_BITS
 CELL_FIRST = CELL_VALID - 1
 CLASS_NAMES = ("P", "NP", "CPL")
+AGE_LIMIT = 63
 TLP_256_DATA_CREDITS = 16
 
 
@@ -80,6 +81,7 @@ class StageMonitor:
         self.current = self._empty()
         self.windows = []
         self.running = False
+        self.ages = [[[0] * self.num_ports for _ in range(self.num_ports)] for _ in range(self.num_planes)]
 
     # Handles
     def _need(self, unit, name, where):
@@ -119,6 +121,7 @@ class StageMonitor:
             self.release_cells.append([cells[c] for c in range(4)] if cells is not None else None)
         self.pl_req = []
         self.pl_grant = []
+        self.pl_grant_dst = []
         self.pl_cell_in = []
         self.pl_cell_ready = []
         self.pl_cell_out = []
@@ -127,6 +130,8 @@ class StageMonitor:
             req = self._need(plane, "i_req", where)
             self.pl_req.append([req[i] for i in range(n)] if req is not None else None)
             self.pl_grant.append(self._need(plane, "o_grant", where))
+            dst = self._need(plane, "o_grant_dst", where)
+            self.pl_grant_dst.append([dst[i] for i in range(n)] if dst is not None else None)
             cell = self._need(plane, "i_cell", where)
             self.pl_cell_in.append([cell[i] for i in range(n)] if cell is not None else None)
             self.pl_cell_ready.append(self._need(plane, "o_cell_ready", where))
@@ -151,6 +156,10 @@ class StageMonitor:
             "out_idle_waiting": [[0] * n for _ in range(planes)],
             "grants": [0] * planes,
             "waiting_inputs": [0] * planes,
+            "aged_cycles": [0] * planes,
+            "aged_pairs": [0] * planes,
+            "age_cycles": 0,
+            "oldest_max": [0] * planes,
             "reseq_depth": [[0, 0] for _ in range(n)],
             "reseq_max": [0] * n,
             "tx_depth": [[0, 0] for _ in range(n)],
@@ -177,7 +186,10 @@ class StageMonitor:
         while self.running:
             await RisingEdge(clk)
             await ReadOnly()
-            if self.h.cycle < self.start or (self.h.cycle - self.start) % self.stride:
+            if self.h.cycle < self.start:
+                continue
+            self._ages(self.current)
+            if (self.h.cycle - self.start) % self.stride:
                 continue
             self._sample(self.current)
             if self.current["cycles"] * self.stride >= self.window:
@@ -205,6 +217,38 @@ class StageMonitor:
                 for index, item in enumerate(value):
                     total[key][index] = max(total[key][index], item) if key.endswith("_max") \
                         else total[key][index] + item
+
+    def _ages(self, s):
+        """Track, every cycle, how long each plane request has waited without a grant."""
+        n = self.num_ports
+        s["age_cycles"] += 1
+        for k in range(self.num_planes):
+            if self.pl_req[k] is None or self.pl_grant[k] is None:
+                continue
+            ages = self.ages[k]
+            grant = read(self.pl_grant[k])
+            if grant and self.pl_grant_dst[k] is not None:
+                for i in range(n):
+                    if bit(grant, i):
+                        ages[i][read(self.pl_grant_dst[k][i]) & 0xF] = 0
+            aged = 0
+            oldest = 0
+            for i in range(n):
+                request = read(self.pl_req[k][i])
+                row = ages[i]
+                for e in range(n):
+                    if bit(request, e):
+                        row[e] += 1
+                        if row[e] >= AGE_LIMIT:
+                            aged += 1
+                        if row[e] > oldest:
+                            oldest = row[e]
+                    elif row[e]:
+                        row[e] = 0
+            if aged:
+                s["aged_cycles"][k] += 1
+                s["aged_pairs"][k] += aged
+            s["oldest_max"][k] = max(s["oldest_max"][k], oldest)
 
     def _sample(self, s):
         n = self.num_ports
@@ -338,6 +382,12 @@ class StageMonitor:
                      k, out_busy / cycles, pct(in_busy, n * cycles), pct(in_idle, n * cycles),
                      pct(not_ready, n * cycles), pct(out_idle, n * cycles),
                      s["grants"][k] / cycles, s["waiting_inputs"][k] / cycles)
+        age_cycles = max(s["age_cycles"], 1)
+        log.info("  requests waiting %d cycles or more (the plane's aging claim), %% of cycles per plane: %s; "
+                 "mean such pairs: %s; longest wait: %s", AGE_LIMIT,
+                 " ".join(f"{pct(v, age_cycles):.0f}" for v in s["aged_cycles"]),
+                 " ".join(f"{v / age_cycles:.1f}" for v in s["aged_pairs"]),
+                 " ".join(str(v) for v in s["oldest_max"]))
         log.info("  reorder depth, mean cells VC0 per egress: %s",
                  " ".join(f"{s['reseq_depth'][e][0] / cycles:.0f}" for e in range(n)))
         log.info("  reorder depth, max cells per egress: %s", " ".join(str(v) for v in s["reseq_max"]))
