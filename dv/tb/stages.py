@@ -83,6 +83,9 @@ class StageMonitor:
         self.running = False
         self.ages = [[[0] * self.num_ports for _ in range(self.num_ports)] for _ in range(self.num_planes)]
 
+        # Posted data credits the switch has not yet returned, counted from an idle start
+        self.credit_base = [(read(c.fc_out["pd"][0]) - c.consumed["pd"][0]) % 4096 for c in h.controllers]
+
     # Handles
     def _need(self, unit, name, where):
         handle = child(unit, name)
@@ -171,6 +174,7 @@ class StageMonitor:
             "tx_beats": [0] * n,
             "tx_idle_queued": [0] * n,
             "credit_short": [0] * n,
+            "ingress_held": [0] * n,
         }
 
     # Sampling
@@ -307,6 +311,11 @@ class StageMonitor:
                 elif bit(wanted, j):
                     s["out_idle_waiting"][k][j] += 1
 
+        # Ingress posted data credits held by TLPs not yet freed
+        for i, controller in enumerate(self.h.controllers):
+            returned = (read(controller.fc_out["pd"][0]) - self.credit_base[i]) % 4096
+            s["ingress_held"][i] += (controller.consumed["pd"][0] - returned) % 4096
+
         # Reorder buffer, release copy, output queue and link
         for e in range(n):
             reseq = [read(h) for h in self.reseq_depth[e]] if self.reseq_depth[e] else [0, 0]
@@ -368,6 +377,8 @@ class StageMonitor:
         for (i, e, vc, cls), count in s["resv_deny"].items():
             deny_egress[e] += count
         log.info("  sampled denies per egress: %s", " ".join(f"{deny_egress[e]}" for e in range(n)))
+        log.info("  ingress posted VC0 data credits held by buffered TLPs, mean per port: %s",
+                 " ".join(f"{v / cycles:.0f}" for v in s["ingress_held"]))
         log.info("  ingress with a ready TLP for some plane, %% of cycles: %s",
                  " ".join(f"{pct(v):.0f}" for v in s["ready_any"]))
         for k in range(planes):

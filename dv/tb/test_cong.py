@@ -251,11 +251,17 @@ async def test_requesters_and_vcs(dut):
     up = h.model.upstream
     plan = [(up, 0x0000, 0), (up, 0x0008, 1), (3, requester(3), 0), (12, requester(12), 1),
             (9, requester(9, 2), 0)]
-    for src, rid, tc in plan:
-        h.controllers[src].rate = LINE_RATE_BYTES / 2
-        for i in range(40):
+    for i in range(40):
+        for src, rid, tc in plan:
+            h.controllers[src].rate = LINE_RATE_BYTES / 2
             bench.write(src, egress, tc=tc, rid=rid, tag=i, offset=(i * 256) % 0x10000 + tc * 0x20000)
-    await h.cycles(2500)
+    for _ in range(5):
+        await h.cycles(500)
+        h.log.info("cycle %d: egress %d holds %d cells on VC0 and %d on VC1", h.cycle, egress,
+                   bench.depth_of(egress, 0), bench.depth_of(egress, 1))
+    for vc in range(2):
+        h.log.info("egress %d VC%d crossed the threshold at cycles %s", egress, vc,
+                   bench.model.crossings[(egress, vc)][:4])
     for src, rid, tc in plan:
         got = bench.notices_to(rid)
         ports = {port for _, port, _ in got}
