@@ -6,7 +6,7 @@ from model import congestion as C
 from model.routing import ROLE_ISW, ROLE_UP, ROLE_DOWN
 from tb import harness as H
 from tb.harness import Harness
-from tb.cong_bench import CongBench, VENDOR_ID, SLACK, REG_PROF_WINDOW
+from tb.cong_bench import CongBench, VENDOR_ID, SLACK, REG_PROF_WINDOW, REG_TOLERANCE
 from tb.stages import read, bit
 
 LINE_RATE_BYTES = 78.75
@@ -246,23 +246,29 @@ async def test_requesters_and_vcs(dut):
     """Requesters behind the upstream port and behind downstream ports, on both VCs, are each notified."""
     egress = 6
     h, bench = await setup(dut, throttle={egress: (4, 64)}, two_vcs=True, release_delay=60)
-    await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=300, global_interval=16)
+    await bench.program(vendor=VENDOR_ID, threshold=48, hysteresis=16, interval=300, global_interval=16)
     bench.watch()
     up = h.model.upstream
-    plan = [(up, 0x0000, 0), (up, 0x0008, 1), (3, requester(3), 0), (12, requester(12), 1),
-            (9, requester(9, 2), 0)]
-    for i in range(40):
-        for src, rid, tc in plan:
-            h.controllers[src].rate = LINE_RATE_BYTES / 2
-            bench.write(src, egress, tc=tc, rid=rid, tag=i, offset=(i * 256) % 0x10000 + tc * 0x20000)
-    for _ in range(5):
-        await h.cycles(500)
-        h.log.info("cycle %d: egress %d holds %d cells on VC0 and %d on VC1", h.cycle, egress,
-                   bench.depth_of(egress, 0), bench.depth_of(egress, 1))
+
+    # One VC at a time, so that a sender's VC0 writes held by credits don't hold back its VC1 writes
+    phases = [
+        [(up, 0x0000, 0), (3, requester(3), 0), (9, requester(9, 2), 0)],
+        [(up, 0x0008, 1), (12, requester(12), 1), (13, requester(13, 1), 1), (14, requester(14), 1)],
+    ]
+    for plan in phases:
+        for i in range(40):
+            for src, rid, tc in plan:
+                h.controllers[src].rate = LINE_RATE_BYTES / 2
+                bench.write(src, egress, tc=tc, rid=rid, tag=i, offset=(i * 256) % 0x10000 + tc * 0x20000)
+        for _ in range(4):
+            await h.cycles(500)
+            h.log.info("cycle %d: egress %d holds %d cells on VC0 and %d on VC1", h.cycle, egress,
+                       bench.depth_of(egress, 0), bench.depth_of(egress, 1))
+        stop_floods(h, [src for src, _, _ in plan])
     for vc in range(2):
         h.log.info("egress %d VC%d crossed the threshold at cycles %s", egress, vc,
                    bench.model.crossings[(egress, vc)][:4])
-    for src, rid, tc in plan:
+    for src, rid, tc in phases[0] + phases[1]:
         got = bench.notices_to(rid)
         ports = {port for _, port, _ in got}
         vcs = {n.vc for _, _, n in got}
@@ -274,7 +280,6 @@ async def test_requesters_and_vcs(dut):
     models = {name for name, _, _ in bench.delivered}
     h.check("root complex" in models, "the root complex model received no notice")
     h.check(any(name.startswith("endpoint") for name in models), "no endpoint model received a notice")
-    stop_floods(h, [src for src, _, _ in plan])
     bench.finish()
     await drain(h, [egress])
     h.finish()
@@ -401,6 +406,9 @@ async def test_plane_flags(dut):
     h, bench = await setup(dut, two_vcs=True)
     await bench.program(vendor=VENDOR_ID, flag_threshold=2, flag_hysteresis=1)
     await h.reg_write(REG_PROF_WINDOW, 512)
+
+    # The spreading domain shares its congested egress with four others, so plan from 1 byte a cycle
+    await h.reg_write(REG_TOLERANCE, 2)
     await h.reg_write(H.REG_VC_POLICY, 0b10)
     bench.watch(planes=True)
     num_planes = len(bench.planes)
