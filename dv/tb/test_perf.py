@@ -237,3 +237,86 @@ async def test_read_latency_p99(dut):
                len(latencies), latencies[len(latencies) // 2] if latencies else None, p99)
     h.check(p99 is not None and p99 <= 160, f"p99 latency {p99} cycles, target 160")
     h.finish()
+
+
+RESV_SEQ = 5
+RESV_NCELLS = 1
+RESV_RSP_SEQ = 0
+SEQ_MASK = 0xFFF
+RESEQ_FLOOR = 16
+DATA_CLASS_CAP = 13
+
+
+@cocotb.test()
+async def test_single_stream_reservations(dut):
+    """One stream alone at line rate: how many cells it holds reserved, and how long, against its rate.
+
+    The floor of 16 cells and the posted class cap of 13 shared cells let it hold two 9-cell TLPs.
+    """
+    from tb.stages import read, bit, RESV_REQ_VALID, RESV_RSP_VALID, RESV_RSP_GRANT, CELL_VALID
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents(responders=False)
+    await h.configure()
+    h.watchdog_limit = 20000
+    source, target = HOT_SOURCE, HOT_TARGET
+    controller = h.controllers[source]
+    controller.rate = LINE_RATE_BYTES
+    tlp_bytes = 16 + PAYLOAD + 8
+    cycles = 4000
+    for i in range(int(cycles * LINE_RATE_BYTES / tlp_bytes) + 16):
+        address = h.pref_window(target) + (i * PAYLOAD) % 0x100000
+        controller.send(T.mem_write(address, bytes([i & 0xFF]) * PAYLOAD, h.port_id(source), tag=i % 256))
+
+    # Reserved cells of the stream: granted at the egress, less the cells its reorder buffer has released
+    top = dut.u_switch
+    request = top.g_port[source].u_seq.o_resv_req[target]
+    answer = top.g_port[target].u_reseq.o_resv_rsp[source]
+    released = [top.g_port[target].u_reseq.o_tx_cell[c] for c in range(4)]
+    asked = {}
+    counts = {"requests": 0, "grants": 0, "denies": 0, "held": 0, "max": 0, "cycles": 0, "cells": 0,
+              "held_sum": 0, "measured_cells": 0}
+    histogram = [0] * 8
+    start = h.cycle
+
+    def sample(cycle):
+        value = read(request)
+        if bit(value, RESV_REQ_VALID):
+            counts["requests"] += 1
+            asked[(value >> RESV_SEQ) & SEQ_MASK] = (value >> RESV_NCELLS) & 0xF
+        value = read(answer)
+        if bit(value, RESV_RSP_VALID):
+            seq = value & SEQ_MASK
+            if bit(value, RESV_RSP_GRANT):
+                counts["grants"] += 1
+                counts["held"] += asked.get(seq, 9)
+            else:
+                counts["denies"] += 1
+        out = sum(bit(read(cell), CELL_VALID) for cell in released)
+        counts["held"] -= out
+        counts["cells"] += out
+        if cycle - start > 500:
+            counts["cycles"] += 1
+            counts["held_sum"] += counts["held"]
+            counts["measured_cells"] += out
+            counts["max"] = max(counts["max"], counts["held"])
+            histogram[min(counts["held"] // 9, 7)] += 1
+    h.cycle_hooks.append(sample)
+    await h.cycles(cycles)
+    h.cycle_hooks.remove(sample)
+    controller.queue.clear()
+    share = counts["cells"] * 32 / (cycles * LINE_RATE_BYTES)
+    h.log.info("single stream %d->%d: %d reservation requests, %d granted, %d denied", source, target,
+               counts["requests"], counts["grants"], counts["denies"])
+    h.log.info("single stream: cells reserved and not yet released, most %d; cycles holding 0-8, 9-17, 18-26, "
+               "27+ cells: %s", counts["max"], " ".join(str(v) for v in histogram[:3] + [sum(histogram[3:])]))
+    h.log.info("single stream: about %.1f%% of line rate released (cells of 32 bytes)", 100 * share)
+    rate = counts["measured_cells"] / max(counts["cycles"], 1)
+    held = counts["held_sum"] / max(counts["cycles"], 1)
+    h.log.info("single stream after warm-up: %.2f cells a cycle released, %.1f cells reserved on average, so a "
+               "reservation is held %.0f cycles from grant to release; line rate (2.53 cells a cycle) would need "
+               "%.0f cells reserved", rate, held, held / max(rate, 1e-9), 2.53 * held / max(rate, 1e-9))
+    h.check(counts["max"] >= 2 * 9, f"the stream never held two 9-cell TLPs, though its floor of {RESEQ_FLOOR} "
+                                    f"and the class cap of {DATA_CLASS_CAP} allow three")
+    await h.wait_idle(limit=60000)
+    h.finish()
