@@ -13,7 +13,7 @@ WINDOW = 20000
 PAYLOAD = 256
 
 
-async def all_to_all(dut, disabled_plane=None, adaptive=False):
+async def all_to_all(dut, disabled_plane=None, adaptive=False, stagger=False, window=WINDOW):
     """Offer 256-byte posted writes from every port to every other port at line rate."""
     h = Harness(dut)
     await h.start()
@@ -29,13 +29,16 @@ async def all_to_all(dut, disabled_plane=None, adaptive=False):
 
     # Queue enough writes for the warm-up and the window at line rate
     tlp_bytes = 16 + PAYLOAD + 8
-    per_port = int((WARM_UP + WINDOW + 500) * LINE_RATE_BYTES / tlp_bytes) + 16
+    per_port = int((WARM_UP + window + 500) * LINE_RATE_BYTES / tlp_bytes) + 16
     for src in range(h.num_ports):
         controller = h.controllers[src]
         controller.rate = LINE_RATE_BYTES
         destinations = [d for d in range(h.num_ports) if d != src]
         for i in range(per_port):
-            dst = destinations[i % len(destinations)]
+            if stagger:
+                dst = (src + 1 + i % len(destinations)) % h.num_ports
+            else:
+                dst = destinations[i % len(destinations)]
             address = h.address_of(dst, (i * PAYLOAD) % 0x100000)
             if dst != h.model.upstream:
                 address = h.pref_window(dst) + (i * PAYLOAD) % 0x100000
@@ -46,7 +49,7 @@ async def all_to_all(dut, disabled_plane=None, adaptive=False):
     # Count deliveries inside the window
     counted = [0]
     start = h.cycle + WARM_UP
-    stop = start + WINDOW
+    stop = start + window
     h.scoreboard.on_delivery = lambda entry, cycle: counted.__setitem__(0, counted[0] + (start <= cycle < stop))
     stalls = [0]
 
@@ -62,8 +65,8 @@ async def all_to_all(dut, disabled_plane=None, adaptive=False):
     h.cycle_hooks.clear()
     monitor.finish()
     h.log.info("senders waited for ingress credits in %.1f%% of port cycles of the window",
-               100 * stalls[0] / (h.num_ports * WINDOW))
-    offered = h.num_ports * WINDOW * LINE_RATE_BYTES / tlp_bytes
+               100 * stalls[0] / (h.num_ports * window))
+    offered = h.num_ports * window * LINE_RATE_BYTES / tlp_bytes
     fraction = counted[0] / offered
     for controller in h.controllers:
         controller.queue.clear()
@@ -100,6 +103,19 @@ async def test_all_to_all_adaptive(dut):
     h, fraction = await all_to_all(dut, adaptive=True)
     h.log.info("all-to-all delivered fraction, adaptive: %.2f%% (target 97%%)", 100 * fraction)
     h.check(fraction >= 0.97, f"adaptive: delivered {100 * fraction:.2f}% of offered load, target 97%")
+    h.finish()
+
+
+@cocotb.test()
+async def test_all_to_all_staggered(dut):
+    """The same load with each port starting its rotation of destinations at its own offset, over 8,000 cycles.
+
+    In the other runs every port walks the destinations in the same order, so at any moment most ports
+    send to the same one or two egresses. Here the ports' targets form a permutation at every step.
+    """
+    h, fraction = await all_to_all(dut, stagger=True, window=8000)
+    h.log.info("all-to-all delivered fraction, staggered destinations: %.2f%% (target 97%%)", 100 * fraction)
+    h.check(fraction >= 0.97, f"staggered: delivered {100 * fraction:.2f}% of offered load, target 97%")
     h.finish()
 
 
