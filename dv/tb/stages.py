@@ -201,7 +201,8 @@ class StageMonitor:
 
     def _close_window(self):
         self.windows.append(self.current)
-        self.report(self.current, f"window {len(self.windows)} (cycles {self.h.cycle - self.window - self.start} "
+        span = self.current["cycles"] * self.stride
+        self.report(self.current, f"window {len(self.windows)} (cycles {self.h.cycle - span - self.start} "
                                   f"to {self.h.cycle - self.start} of the measurement)")
         self._merge(self.current)
         self.current = self._empty()
