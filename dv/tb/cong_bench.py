@@ -9,8 +9,6 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from model import congestion as C
-from model import tlp as T
-from tb import harness as H
 from tb.stages import read, bit, CELL_VALID, CELL_FIRST
 
 REG_PROF_WINDOW = 0x0040
