@@ -152,6 +152,7 @@ class StageMonitor:
             "resv_grant": collections.Counter(),
             "resv_deny": collections.Counter(),
             "ready_any": [0] * n,
+            "ready_fifos": [0] * n,
             "in_busy": [[0] * n for _ in range(planes)],
             "in_idle_waiting": [[0] * n for _ in range(planes)],
             "in_not_ready": [[0] * n for _ in range(planes)],
@@ -298,6 +299,8 @@ class StageMonitor:
             s["grants"][k] += bin(grant).count("1")
             s["waiting_inputs"][k] += sum(1 for value in requests if value)
             for i in range(n):
+                s["ready_fifos"][i] += bin(requests[i]).count("1")
+            for i in range(n):
                 valid = bit(read(self.pl_cell_in[k][i]), CELL_VALID) if self.pl_cell_in[k] else 0
                 if valid:
                     s["in_busy"][k][i] += 1
@@ -380,6 +383,8 @@ class StageMonitor:
         log.info("  sampled denies per egress: %s", " ".join(f"{deny_egress[e]}" for e in range(n)))
         log.info("  ingress posted VC0 data credits held by buffered TLPs, mean per port: %s",
                  " ".join(f"{v / cycles:.0f}" for v in s["ingress_held"]))
+        log.info("  non-empty ready FIFOs (plane, egress) per ingress, mean: %s",
+                 " ".join(f"{v / cycles:.1f}" for v in s["ready_fifos"]))
         log.info("  ingress with a ready TLP for some plane, %% of cycles: %s",
                  " ".join(f"{pct(v):.0f}" for v in s["ready_any"]))
         for k in range(planes):
