@@ -246,12 +246,23 @@ async def test_read_latency_p99(dut):
     await h.cycles(measured)
     h.cycle_hooks.clear()
     monitor.finish()
-    latencies = sorted(latency for _, _, _, latency in h.scoreboard.latencies)
-    await h.wait_idle(limit=60000)
+
+    # TLPs still inside at the end count with the time they have waited so far, a lower bound
+    end = h.cycle
+    delivered = [latency for _, _, _, latency in h.scoreboard.latencies]
+    waiting = [end - entry.first_in for bucket in h.scoreboard.pending.values() for queue in bucket.values()
+               for entry in queue if entry.first_in >= start + warm_up and not entry.optional]
+    latencies = sorted(delivered + waiting)
     p99 = latencies[int(0.99 * (len(latencies) - 1))] if latencies else None
-    h.log.info("64-byte reads at 70%% load: %d TLPs measured, p50 %s, p99 %s cycles (target 160)",
-               len(latencies), latencies[len(latencies) // 2] if latencies else None, p99)
+    h.log.info("64-byte reads at 70%% load: %d TLPs delivered in the window and %d still inside at its end, "
+               "p50 %s, p99 %s cycles (target 160)", len(delivered), len(waiting),
+               latencies[len(latencies) // 2] if latencies else None, p99)
     h.check(p99 is not None and p99 <= 160, f"p99 latency {p99} cycles, target 160")
+
+    # Drop what the senders still hold, then let the switch empty
+    for controller in h.controllers:
+        controller.queue.clear()
+    await h.wait_idle(limit=60000)
     h.finish()
 
 
