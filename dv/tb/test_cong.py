@@ -13,7 +13,6 @@ LINE_RATE_BYTES = 78.75
 NOTICE_LATENCY = 128
 TC_VC_ODD_ON_VC1 = 0xAA
 REG_ERRLOG_COUNT = 0x00A0
-KNOWN_REQUESTER_FAULT = "notices carry requester ID 0 instead of the sending bridge's ID"
 
 
 async def setup(dut, throttle=None, two_vcs=False, roles=None, release_delay=None):
@@ -81,7 +80,7 @@ def stop_floods(h, sources):
         h.controllers[src].queue.clear()
 
 
-# Known issue: notices carry requester ID 0 (KNOWN_REQUESTER_FAULT)
+# Known issue: notices carry requester ID 0 instead of the sending bridge's ID
 @cocotb.test(expect_fail=True)
 async def test_threshold_crossing(dut):
     """A requester filling an egress whose partner returns credits slowly is notified within 128 cycles.
