@@ -83,3 +83,9 @@ NETLIST_SIM_DIR = $(BUILD)/netlist_sim/$(UNIT)
 netlist-sim:
 	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "netlist-sim: name the module and its test, as in UNIT=ins_bal TEST=bal"; exit 1; }
 	tools/netlist_sim.sh $(TEST) $(UNIT) $(SYNTH_UNIT_DIR)/$(UNIT).v $(NETLIST_SIM_DIR) $(NETLIST_ARGS)
+
+# Proof that a deliberate test bug of dv/mutants/table.csv is equivalent to the design
+.PHONY: mutant-equiv
+mutant-equiv:
+	@test -n "$(ID)" || { echo "mutant-equiv: name the row, as in ID=M24"; exit 1; }
+	bash tools/mutant_equiv.sh $(ID)
