@@ -54,8 +54,8 @@ foreach param $params {
 read_rtl {*}$read_args {*}$files
 set_reset_inputs [expr {$top eq "ins_switch" ? {i_rst_n i_mgmt_rst_n} : {i_rst_n}}]
 
-# Build register arrays up to 64 Kbit from flops. The sequencing unit keeps its per-tag
-# tables (53,248 bits a port) in registers, and the default limit of 4 Kbit stops the run.
+# Build register arrays up to 64 Kbit from flops, so that a table left outside the RAM
+# wrapper shows in the flop count instead of stopping the run
 set_memory_limit 65536
 
 # Keep each register at the polarity of its source where asked, for an equivalence
