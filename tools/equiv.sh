@@ -31,6 +31,13 @@ for lib in asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_2201
   libs+=("in/$lib.lib")
 done
 
+# Copy the RAM macros' Liberty, which gives the reference and the checker their pins
+macro_libs=()
+for macro in "${macros[@]}"; do
+  cp "$lib_dir/$macro.lib" "$out/in/$macro.lib"
+  macro_libs+=("in/$macro.lib")
+done
+
 # Synthesize the unit alone with its inner stages
 echo "equiv: synthesizing $top with stages, log in $out/in/synth.log"
 start=$(date +%s)
@@ -47,7 +54,7 @@ echo "equiv: synthesis took $(( $(date +%s) - start )) s"
 echo "equiv: writing the reference"
 box_args=()
 for macro in "${macros[@]}"; do
-  box_args+=(--blackbox "$macro")
+  box_args+=(--blackbox "$macro" --lib "$out/in/$macro.lib")
 done
 files=$(sed -e 's/#.*//' -e 's://.*::' -e '/^[[:space:]]*$/d' rtl/ins_switch.f)
 # shellcheck disable=SC2086
@@ -74,7 +81,7 @@ if grep -q -E "^(latch|stop)\b" "$out/in/ref.findings"; then
 fi
 
 # Write the job
-lib_list=$(printf "'%s', " "${libs[@]}")
+lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
 cat > "$out/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']

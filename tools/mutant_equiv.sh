@@ -53,7 +53,7 @@ macros=(fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46)
 box_args=()
 for macro in "${macros[@]}"; do
-  box_args+=(--blackbox "$macro")
+  box_args+=(--blackbox "$macro" --lib "$work/eq/in/$macro.lib")
 done
 files=$(sed -e 's/#.*//' -e 's://.*::' -e '/^[[:space:]]*$/d' rtl/ins_switch.f)
 # shellcheck disable=SC2086
