@@ -7,9 +7,40 @@ FMT_4DW_NO_DATA = 0b001
 TYPE_MSG_ID = 0b10010
 TYPE_MSG_LOCAL = 0b10100
 MSG_VENDOR_1 = 0x7F
-NOTICE_FORMAT = 0x01
+NOTICE_FORMAT = 0x1
 RECENT_TARGETS = 8
 NOTICE_BYTES = 16
+LEVEL_CELLS = 8
+LEVEL_MAX = 127
+
+# Dword 3 fields as (shift, width)
+DWORD3 = {
+    "FORMAT": (28, 4),
+    "EGRESS": (24, 4),
+    "VC": (23, 1),
+    "LEVEL": (16, 7),
+    "HOLD": (0, 16),
+}
+
+
+def field_mask(name):
+    shift, width = DWORD3[name]
+    return ((1 << width) - 1) << shift
+
+
+def get_field(dword, name):
+    shift, width = DWORD3[name]
+    return (dword >> shift) & ((1 << width) - 1)
+
+
+def put_field(name, value):
+    shift, width = DWORD3[name]
+    return (value & ((1 << width) - 1)) << shift
+
+
+def level_of(depth):
+    """Queue depth in cells as a notice reports it."""
+    return min(depth // LEVEL_CELLS, LEVEL_MAX)
 
 
 @dataclass
@@ -25,9 +56,10 @@ class Notice:
     format: int
     egress: int
     vc: int
-    reserved: int
+    level: int
     hold: int
     size: int
+    dword3: int = 0
 
 
 def decode(raw):
@@ -36,18 +68,46 @@ def decode(raw):
     return Notice(fmt=dw0 >> 29, type=(dw0 >> 24) & 0x1F, dw0_rest=dw0 & 0xFFFFFF,
                   requester=dw1 >> 16, tag=(dw1 >> 8) & 0xFF, code=dw1 & 0xFF,
                   destination=dw2 >> 16, vendor=dw2 & 0xFFFF,
-                  format=dw3 >> 24, egress=(dw3 >> 20) & 0xF, vc=(dw3 >> 19) & 1,
-                  reserved=(dw3 >> 16) & 7, hold=dw3 & 0xFFFF, size=len(raw))
+                  format=get_field(dw3, "FORMAT"), egress=get_field(dw3, "EGRESS"), vc=get_field(dw3, "VC"),
+                  level=get_field(dw3, "LEVEL"), hold=get_field(dw3, "HOLD"), size=len(raw), dword3=dw3)
 
 
-def encode(requester, destination, vendor, egress, vc, hold, local=False, notice_format=NOTICE_FORMAT):
-    """A notice as a peer switch sends it, ID-routed or with local routing."""
+def payload(egress, vc, level, hold, notice_format=NOTICE_FORMAT):
+    """Dword 3 of a notice."""
+    return (put_field("FORMAT", notice_format) | put_field("EGRESS", egress) | put_field("VC", vc)
+            | put_field("LEVEL", level) | put_field("HOLD", hold))
+
+
+def encode(requester, destination, vendor, egress, vc, hold, local=False, notice_format=NOTICE_FORMAT,
+           level=0, data=None):
+    """A notice as a peer switch sends it, ID-routed or with local routing, and with data when given."""
     msg_type = TYPE_MSG_LOCAL if local else TYPE_MSG_ID
-    dw0 = FMT_4DW_NO_DATA << 29 | msg_type << 24
+    fmt = FMT_4DW_NO_DATA | (0b010 if data else 0)
+    length = len(data) // 4 if data else 0
+    dw0 = fmt << 29 | msg_type << 24 | length
     dw1 = requester << 16 | MSG_VENDOR_1
     dw2 = destination << 16 | vendor
-    dw3 = notice_format << 24 | (egress & 0xF) << 20 | (vc & 1) << 19 | (hold & 0xFFFF)
-    return struct.pack(">LLLL", dw0, dw1, dw2, dw3)
+    dw3 = payload(egress, vc, level, hold, notice_format)
+    return struct.pack(">LLLL", dw0, dw1, dw2, dw3) + (data or b"")
+
+
+def is_peer_notice(raw, vendor, local_allowed, bridge_ids):
+    """Whether the switch terminates this message as a peer notice on a port.
+
+    local_allowed says the port's active role is inter-switch, and bridge_ids are the IDs of every
+    bridge of the switch.
+    """
+    if len(raw) != NOTICE_BYTES:
+        return False
+    dw0, dw1, dw2, dw3 = struct.unpack_from(">LLLL", raw, 0)
+    if dw0 >> 29 != FMT_4DW_NO_DATA or dw1 & 0xFF != MSG_VENDOR_1:
+        return False
+    if dw2 & 0xFFFF != vendor or get_field(dw3, "FORMAT") != NOTICE_FORMAT:
+        return False
+    msg_type = (dw0 >> 24) & 0x1F
+    if msg_type == TYPE_MSG_ID:
+        return dw2 >> 16 in bridge_ids
+    return msg_type == TYPE_MSG_LOCAL and local_allowed
 
 
 def is_notice(raw):
@@ -121,6 +181,44 @@ class History:
         return not any(not state for when, state in self.changes if first <= when <= last)
 
 
+class Levels:
+    """Cycles at which the reported level of a queue changed."""
+
+    def __init__(self):
+        self.changes = [(0, 0)]
+
+    def record(self, cycle, level):
+        if level != self.changes[-1][1]:
+            self.changes.append((cycle, level))
+
+    def between(self, first, last):
+        values = set()
+        current = 0
+        for when, value in self.changes:
+            if when <= first:
+                current = value
+            elif when <= last:
+                values.add(value)
+        values.add(current)
+        return values
+
+
+class PeerCounters:
+    """PEER_NOTICES and PEER_LAST of every port."""
+
+    def __init__(self, num_ports):
+        self.count = [0] * num_ports
+        self.last = [0] * num_ports
+
+    def terminate(self, port, dword3):
+        self.count[port] = min(self.count[port] + 1, 0xFFFFFFFF)
+        self.last[port] = dword3
+
+    def clear(self):
+        self.count = [0] * len(self.count)
+        self.last = [0] * len(self.last)
+
+
 class CongestionModel:
     """Queue states per egress and VC, plane flags, peer holds and the notice rules."""
 
@@ -133,7 +231,9 @@ class CongestionModel:
         self.crossings = {(e, v): [] for e in range(num_ports) for v in range(2)}
         self.flags = {(k, e): Hysteresis() for k in range(num_planes) for e in range(num_ports)}
         self.flagged = {(k, e): History() for k in range(num_planes) for e in range(num_ports)}
+        self.levels = {(e, v): Levels() for e in range(num_ports) for v in range(2)}
         self.peer_until = [0] * num_ports
+        self.peer = PeerCounters(num_ports)
         self.vendor_history = [(0, 0)]
 
     # Settings as programmed
@@ -163,6 +263,7 @@ class CongestionModel:
         if after and not before:
             self.crossings[(egress, vc)].append(cycle)
         self.hot[(egress, vc)].record(cycle, after)
+        self.levels[(egress, vc)].record(cycle, level_of(depth))
 
     def observe_waiting(self, cycle, plane, egress, waiting):
         s = self.settings
@@ -170,8 +271,10 @@ class CongestionModel:
         self.flagged[(plane, egress)].record(cycle, flag)
 
     # Peer notices terminated on inter-switch ports
-    def peer_notice(self, cycle, port, hold):
+    def peer_notice(self, cycle, port, hold, dword3=None):
         self.peer_until[port] = cycle + hold
+        if dword3 is not None:
+            self.peer.terminate(port, dword3)
 
     def congested_between(self, egress, vc, first, last, peer_slack=0):
         if self.hot[(egress, vc)].any_between(first, last):
@@ -179,7 +282,7 @@ class CongestionModel:
         return self.peer_until[egress] + peer_slack >= first
 
     # Checks of one received notice
-    def check(self, notice, port, cycle, bridge_id, requester_port, window=160, check_requester=True):
+    def check(self, notice, port, cycle, bridge_id, requester_port, window=160):
         """Return the fields of a received notice that break the rules, as text."""
         s = self.settings
         faults = []
@@ -189,7 +292,7 @@ class CongestionModel:
             faults.append(f"Fmt {notice.fmt:03b} Type {notice.type:05b}, expected 001 10010")
         if notice.dw0_rest:
             faults.append(f"dword 0 bits 23:0 are {notice.dw0_rest:#x}, expected TC 0, no attributes, length 0")
-        if check_requester and notice.requester != bridge_id:
+        if notice.requester != bridge_id:
             faults.append(f"requester ID {notice.requester:04x}, expected the sending bridge {bridge_id:04x}")
         if notice.tag:
             faults.append(f"tag {notice.tag}, expected 0")
@@ -205,12 +308,14 @@ class CongestionModel:
             faults.append(f"vendor ID {notice.vendor:04x}, expected one of "
                           f"{', '.join(f'{v:04x}' for v in sorted(vendors))}")
         if notice.format != NOTICE_FORMAT:
-            faults.append(f"notice format {notice.format:#x}, expected 0x01")
-        if notice.reserved:
-            faults.append(f"dword 3 bits 18:16 are {notice.reserved}, expected 0")
+            faults.append(f"notice format {notice.format:#x}, expected {NOTICE_FORMAT:#x}")
         if notice.egress >= self.num_ports or not self.congested_between(notice.egress, notice.vc,
                                                                          cycle - window, cycle, peer_slack=64):
             faults.append(f"egress {notice.egress} VC{notice.vc} was not congested in the {window} cycles before")
+        elif notice.level not in self.levels[(notice.egress, notice.vc)].between(cycle - window, cycle):
+            levels = sorted(self.levels[(notice.egress, notice.vc)].between(cycle - window, cycle))
+            faults.append(f"level {notice.level}, but egress {notice.egress} VC{notice.vc} was at levels "
+                          f"{levels[0]} to {levels[-1]} in the {window} cycles before")
         if notice.hold != s.interval:
             faults.append(f"hold time {notice.hold}, expected NOTICE_INTERVAL {s.interval}")
         return faults

@@ -9,6 +9,8 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from model import congestion as C
+from model.routing import ROLE_ISW
+from tb import regs as R
 from tb.stages import read, bit, CELL_VALID, CELL_FIRST
 
 REG_PROF_WINDOW = 0x0040
@@ -61,11 +63,24 @@ class CongBench:
         self.delivered = []
         self.requesters = {}
         self.targets = collections.defaultdict(set)
-        self.requester_faults = 0
         self.plane_starts = []
         self.watch_planes = False
         self.running = False
-        self.check_requester = False
+        self.check_layout()
+
+    # The register header's notice fields against the layout the model decodes
+    def check_layout(self):
+        for name in C.DWORD3:
+            header = R.reg(f"NOTICE_{name}_MASK")
+            self.h.check(header == C.field_mask(name), f"INS_NOTICE_{name}_MASK is {header:#010x}, the "
+                                                       f"notice layout puts the field at {C.field_mask(name):#010x}")
+        self.h.check(R.reg("NOTICE_FORMAT") == C.NOTICE_FORMAT, "INS_NOTICE_FORMAT differs from the notice format")
+
+    # Peer-notice registers of one port
+    async def peer_registers(self, port):
+        count = await self.h.reg_read(R.reg("PEER_NOTICES", port))
+        last = await self.h.reg_read(R.reg("PEER_LAST", port))
+        return count, last
 
     # Receivers: the root complex model on the upstream port, endpoint models downstream
     def attach_models(self):
@@ -94,9 +109,9 @@ class CongBench:
             return
         notice = C.decode(raw)
         self.notices.append((cycle, port, notice, raw))
-        self.log.info("cycle %d: notice out of port %d to %04x for egress %d VC%d, requester ID %04x, "
+        self.log.info("cycle %d: notice out of port %d to %04x for egress %d VC%d level %d, requester ID %04x, "
                       "vendor %04x, hold %d", cycle, port, notice.destination, notice.egress, notice.vc,
-                      notice.requester, notice.vendor, notice.hold)
+                      notice.level, notice.requester, notice.vendor, notice.hold)
 
         # Hand it to the model behind the port; the TLP class packs no messages, so set the type by hand
         tlp = Tlp()
@@ -155,9 +170,20 @@ class CongBench:
         return self.h.write(src, dst, offset, length, tag=tag, tc=tc, rid=rid)
 
     def peer_notice(self, port, destination, egress=0, vc=0, hold=1000, local=False, vendor=VENDOR_ID,
-                    requester=0x4200):
-        raw = C.encode(requester, destination, vendor, egress, vc, hold, local=local)
-        return self.h.controllers[port].send(raw)
+                    requester=0x4200, level=0, notice_format=C.NOTICE_FORMAT, data=None):
+        """Send a peer notice, and tell the model when it has gone in if the switch must terminate it."""
+        h = self.h
+        raw = C.encode(requester, destination, vendor, egress, vc, hold, local=local, level=level,
+                       notice_format=notice_format, data=data)
+        bridges = {h.model.bridge_id(p) for p in range(h.num_ports)}
+        terminated = C.is_peer_notice(raw, self.model.settings.vendor, h.model.roles[port] == ROLE_ISW, bridges)
+        dword3 = C.payload(egress, vc, level, hold, notice_format)
+
+        def arrived(item, cycle):
+            if terminated:
+                self.model.peer_notice(cycle, port, hold, dword3)
+        h.controllers[port].send(raw, on_sent=arrived)
+        return terminated
 
     # Checks
     def check_notices(self, since=0):
@@ -170,10 +196,7 @@ class CongBench:
             if (notice.egress, notice.vc) not in self.targets[notice.destination]:
                 requester_port = None
             bridge = h.model.bridge_id(port)
-            problems = self.model.check(notice, port, cycle, bridge, requester_port, window=NOTICE_WINDOW,
-                                        check_requester=self.check_requester)
-            if notice.requester != bridge:
-                self.requester_faults += 1
+            problems = self.model.check(notice, port, cycle, bridge, requester_port, window=NOTICE_WINDOW)
             for text in problems:
                 faults += 1
                 h.fail(f"cycle {cycle} port {port}: notice {raw.hex()}: {text}")
@@ -187,11 +210,6 @@ class CongBench:
         by_model = collections.Counter(name for name, _, _ in self.delivered)
         self.log.info("notices received by the models: %s", dict(by_model))
 
-    def report_requester(self):
-        if self.requester_faults:
-            self.log.warning("%d notices carried a requester ID other than their bridge's; known fault, "
-                             "checked by test_threshold_crossing", self.requester_faults)
-
     def notices_to(self, destination, since=0, until=None):
         return [(cycle, port, n) for cycle, port, n, _ in self.notices
                 if n.destination == destination and cycle >= since and (until is None or cycle <= until)]
@@ -200,4 +218,3 @@ class CongBench:
         self.running = False
         self.check_notices()
         self.check_delivery()
-        self.report_requester()

@@ -3,9 +3,10 @@
 import cocotb
 
 from model import congestion as C
-from model.routing import ROLE_ISW, ROLE_UP, ROLE_DOWN
+from model.routing import ROLE_ISW, ROLE_UP
 from tb import harness as H
-from tb.harness import Harness
+from tb import regs as R
+from tb.harness import Harness, full_size_only
 from tb.cong_bench import CongBench, VENDOR_ID, SLACK, REG_PROF_WINDOW, REG_TOLERANCE
 from tb.stages import read, bit
 
@@ -15,9 +16,8 @@ TC_VC_ODD_ON_VC1 = 0xAA
 REG_ERRLOG_COUNT = 0x00A0
 
 
-async def setup(dut, throttle=None, two_vcs=False, roles=None, release_delay=None):
+async def setup(h, throttle=None, two_vcs=False, roles=None, release_delay=None):
     """Start the switch, optionally with odd TCs on VC1 and port roles, and attach the notice bench."""
-    h = Harness(dut)
     for port, (headers, data) in (throttle or {}).items():
         h.controllers[port].throttle(headers, data)
         if release_delay is not None:
@@ -35,7 +35,7 @@ async def setup(dut, throttle=None, two_vcs=False, roles=None, release_delay=Non
         if two_vcs:
             h.model.tc_vc = TC_VC_ODD_ON_VC1
         if roles:
-            h.model.roles = [roles.get(p, ROLE_DOWN) for p in range(h.num_ports)]
+            h.model.roles = [roles.get(p, h.model.roles[p]) for p in range(h.num_ports)]
         await h.start_links()
     else:
         await h.start()
@@ -43,11 +43,33 @@ async def setup(dut, throttle=None, two_vcs=False, roles=None, release_delay=Non
     await h.configure()
     bench = CongBench(h)
     bench.attach_models()
-    return h, bench
+    return bench
 
 
 def requester(port, device=0):
     return (0x10 + port) << 8 | device << 3
+
+
+def senders(h, count, exclude=(), start=2):
+    """Distinct requesters behind the downstream ports outside exclude, as (port, requester ID).
+
+    At 16 ports each sits behind a port of its own. With fewer ports they share ports and differ
+    in device number.
+    """
+    ports = [p for p in h.model.downstream_ports() if p not in exclude]
+    chosen = []
+    for i in range(count):
+        position = start + i
+        port = ports[position % len(ports)]
+        chosen.append((port, requester(port, position // len(ports))))
+    return chosen
+
+
+def flood_sources(h, egress, count=3):
+    """Ports that flood one egress, downstream ones first, then the upstream port."""
+    ports = [p for p in h.model.downstream_ports() if p != egress]
+    ports = ports[2:] + ports[:2]
+    return (ports + [h.model.upstream])[:count]
 
 
 async def drain(h, ports):
@@ -80,16 +102,15 @@ def stop_floods(h, sources):
         h.controllers[src].queue.clear()
 
 
-# Known issue: notices carry requester ID 0 instead of the sending bridge's ID
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_threshold_crossing(dut):
     """A requester filling an egress whose partner returns credits slowly is notified within 128 cycles.
 
-    Every field is checked, the sending bridge's requester ID included.
+    Every field is checked, the sending bridge's requester ID and the level included.
     """
-    egress, source = 5, 3
-    h, bench = await setup(dut, throttle={egress: (4, 64)}, release_delay=300)
-    bench.check_requester = True
+    h = Harness(dut)
+    egress, source = h.pick_ports(4, 2)
+    bench = await setup(h, throttle={egress: (4, 64)}, release_delay=300)
     await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=1024, global_interval=64)
     bench.watch()
     flood(bench, [source], egress, 60)
@@ -103,12 +124,19 @@ async def test_threshold_crossing(dut):
             break
     crossings = bench.model.crossings[(egress, 0)]
     h.check(bool(crossings), f"egress {egress} VC0 never reached the threshold of 64 cells")
-    first = [cycle for cycle, _, n, _ in bench.notices if n.egress == egress and n.vc == 0
+    first = [(cycle, port, n) for cycle, port, n, _ in bench.notices if n.egress == egress and n.vc == 0
              and crossings and cycle >= crossings[0]]
     if crossings and first:
-        latency = first[0] - crossings[0]
+        cycle, port, notice = first[0]
+        latency = cycle - crossings[0]
         h.log.info("congestion notice latency: depth crossed 64 cells at cycle %d, first notice beat out at "
-                   "cycle %d, %d cycles (target %d)", crossings[0], first[0], latency, NOTICE_LATENCY)
+                   "cycle %d, %d cycles (target %d)", crossings[0], cycle, latency, NOTICE_LATENCY)
+        h.log.info("first notice: port %d, requester ID %04x (bridge %04x), level %d, dword 3 %08x", port,
+                   notice.requester, h.model.bridge_id(source), notice.level, notice.dword3)
+        h.check(port == source, f"the first notice left by port {port}, expected {source}")
+        h.check(notice.requester == h.model.bridge_id(source),
+                f"the first notice carries requester ID {notice.requester:04x}, expected bridge "
+                f"{h.model.bridge_id(source):04x}")
         h.check(latency <= NOTICE_LATENCY, f"notice left {latency} cycles after the crossing, target 128")
     else:
         h.fail("no notice for the congested egress")
@@ -122,9 +150,10 @@ async def test_threshold_crossing(dut):
 @cocotb.test()
 async def test_hysteresis_per_queue(dut):
     """Notices start at the threshold, go on inside the hysteresis band and stop below it, per egress and VC."""
-    egress, other = 6, 11
-    a, b, c, d, e = 3, 4, 5, 8, 9
-    h, bench = await setup(dut, throttle={egress: (2, 32)}, two_vcs=True)
+    h = Harness(dut)
+    egress, other = h.pick_ports(5, 10)
+    (a_port, a), (b_port, b), (c_port, c), (d_port, d), (e_port, e) = senders(h, 5, exclude=(egress, other))
+    bench = await setup(h, throttle={egress: (2, 32)}, two_vcs=True)
     partner = h.controllers[egress]
     partner.set_hold(["ph", "pd"], True)
     await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=0, global_interval=0)
@@ -132,16 +161,16 @@ async def test_hysteresis_per_queue(dut):
 
     # Fill VC0 of the egress to 81 cells; the partner takes two TLPs and returns nothing
     for i in range(11):
-        bench.write(a, egress, tag=i, offset=i * 256)
-    bench.write(d, egress, length=4, tc=1, offset=0x8000)
-    bench.write(e, other, length=4, offset=0x9000)
+        bench.write(a_port, egress, rid=a, tag=i, offset=i * 256)
+    bench.write(d_port, egress, rid=d, length=4, tc=1, tag=16, offset=0x8000)
+    bench.write(e_port, other, rid=e, length=4, tag=17, offset=0x9000)
     await h.cycles(600)
     depth = bench.depth_of(egress, 0)
     h.log.info("phase 1: egress %d VC0 holds %d cells, VC1 %d", egress, depth, bench.depth_of(egress, 1))
     h.check(depth >= 64, f"phase 1: depth {depth} did not reach the threshold")
-    h.check(len(bench.notices_to(requester(a))) >= 1, "phase 1: the requester filling the queue got no notice")
-    h.check(not bench.notices_to(requester(d)), "phase 1: a request on VC1, whose queue is cool, was notified")
-    h.check(not bench.notices_to(requester(e)), "phase 1: a request to a cool egress was notified")
+    h.check(len(bench.notices_to(a)) >= 1, "phase 1: the requester filling the queue got no notice")
+    h.check(not bench.notices_to(d), "phase 1: a request on VC1, whose queue is cool, was notified")
+    h.check(not bench.notices_to(e), "phase 1: a request to a cool egress was notified")
 
     # Let three TLPs out so the depth sits inside the band, then sample a new requester
     partner.grant("ph", 0, 3)
@@ -149,11 +178,11 @@ async def test_hysteresis_per_queue(dut):
     await h.cycles(300)
     band_depth = bench.depth_of(egress, 0)
     mark = h.cycle
-    bench.write(b, egress, length=4, offset=0xA000)
+    bench.write(b_port, egress, rid=b, length=4, tag=18, offset=0xA000)
     await h.cycles(300)
     h.log.info("phase 2: depth %d before the sample, inside 32 to 63", band_depth)
     h.check(32 <= band_depth < 64, f"phase 2: depth {band_depth} is not inside the hysteresis band")
-    h.check(len(bench.notices_to(requester(b), since=mark)) >= 1,
+    h.check(len(bench.notices_to(b, since=mark)) >= 1,
             "phase 2: a request inside the hysteresis band was not notified")
 
     # Let four more out, below the band, and sample another requester
@@ -162,11 +191,11 @@ async def test_hysteresis_per_queue(dut):
     await h.cycles(300)
     low_depth = bench.depth_of(egress, 0)
     mark = h.cycle
-    bench.write(c, egress, length=4, offset=0xB000)
+    bench.write(c_port, egress, rid=c, length=4, tag=19, offset=0xB000)
     await h.cycles(300)
     h.log.info("phase 3: depth %d before the sample, below the band", low_depth)
     h.check(low_depth + 32 < 64, f"phase 3: depth {low_depth} is not below the band")
-    h.check(not bench.notices_to(requester(c), since=mark), "phase 3: a request to a cooled queue was notified")
+    h.check(not bench.notices_to(c, since=mark), "phase 3: a request to a cooled queue was notified")
     for vc in range(2):
         crossings = bench.model.crossings[(egress, vc)]
         if crossings:
@@ -181,8 +210,10 @@ async def test_hysteresis_per_queue(dut):
 
 
 async def rate_run(dut, interval, global_interval, devices, cycles=3000):
-    egress, sources = 6, [3, 4, 5]
-    h, bench = await setup(dut, throttle={egress: (4, 64)}, release_delay=40)
+    h = Harness(dut)
+    egress = h.pick_ports(5)[0]
+    sources = flood_sources(h, egress)
+    bench = await setup(h, throttle={egress: (4, 64)}, release_delay=40)
     await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=interval,
                         global_interval=global_interval)
     bench.watch()
@@ -195,12 +226,17 @@ async def rate_run(dut, interval, global_interval, devices, cycles=3000):
     return h, bench, egress, sources, start, end
 
 
+def flood_requesters(h, sources, devices):
+    return [requester(s, d) if s != h.model.upstream else (h.port_id(s) if d == 0 else d << 3)
+            for s in sources for d in devices]
+
+
 @cocotb.test()
 async def test_requester_rate_limit(dut):
     """Six requesters keep a queue hot; each is notified at most once per NOTICE_INTERVAL, and about that often."""
     interval = 400
     h, bench, egress, sources, start, end = await rate_run(dut, interval, 16, devices=(0, 1))
-    rids = [requester(s, d) for s in sources for d in (0, 1)]
+    rids = flood_requesters(h, sources, (0, 1))
     pairs = [(cycle, n.destination) for cycle, _, n, _ in bench.notices]
     for text in C.spacing_faults(pairs, interval, SLACK):
         h.fail(text)
@@ -243,16 +279,18 @@ async def test_global_rate_limit(dut):
 @cocotb.test()
 async def test_requesters_and_vcs(dut):
     """Requesters behind the upstream port and behind downstream ports, on both VCs, are each notified."""
-    egress = 6
-    h, bench = await setup(dut, throttle={egress: (4, 64)}, two_vcs=True, release_delay=60)
+    h = Harness(dut)
+    egress = h.pick_ports(5)[0]
+    up = h.model.upstream
+    behind = senders(h, 5, exclude=(egress,))
+    bench = await setup(h, throttle={egress: (4, 64)}, two_vcs=True, release_delay=60)
     await bench.program(vendor=VENDOR_ID, threshold=48, hysteresis=16, interval=300, global_interval=16)
     bench.watch()
-    up = h.model.upstream
 
     # One VC at a time, so that a sender's VC0 writes held by credits don't hold back its VC1 writes
     phases = [
-        [(up, 0x0000, 0), (3, requester(3), 0), (9, requester(9, 2), 0)],
-        [(up, 0x0008, 1), (12, requester(12), 1), (13, requester(13, 1), 1), (14, requester(14), 1)],
+        [(up, 0x0000, 0)] + [(port, rid, 0) for port, rid in behind[:2]],
+        [(up, 0x0008, 1)] + [(port, rid, 1) for port, rid in behind[2:]],
     ]
     for plan in phases:
         for i in range(40):
@@ -292,28 +330,34 @@ async def clear_events(h):
     await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
 
 
+def peer_ports(h):
+    """An inter-switch port and a downstream port beside it."""
+    peer = h.downstream(6)
+    down = h.pick_ports(6, 3)[1]
+    return peer, down
+
+
 @cocotb.test()
 async def test_peer_notices(dut):
     """Peer notices on an inter-switch port raise an event and mark that port congested for their hold time."""
-    peer, down = 7, 4
-    h, bench = await setup(dut, roles={0: ROLE_UP, peer: ROLE_ISW})
+    h = Harness(dut)
+    peer, down = peer_ports(h)
+    (x_port, x), (y_port, y), (z_port, z), (w_port, w), (v_port, v) = senders(h, 5, exclude=(peer, down))
+    bench = await setup(h, roles={h.model.upstream: ROLE_UP, peer: ROLE_ISW})
     await bench.program(vendor=VENDOR_ID, threshold=256, hysteresis=64, interval=300, global_interval=16)
     bench.watch()
     await clear_events(h)
 
-    def arrived(hold):
-        return lambda item, cycle: bench.model.peer_notice(cycle, peer, hold)
-
     # A local-routed peer notice with a hold of 1500 cycles
     hold = 1500
-    h.controllers[peer].send(C.encode(0x4200, 0, VENDOR_ID, 2, 0, hold, local=True), on_sent=arrived(hold))
+    h.check(bench.peer_notice(peer, 0, egress=2, hold=hold, local=True), "the model does not terminate a "
+            "local-routed notice on an inter-switch port")
     await h.cycles(60)
     events = await event_bits(h)
     h.check(events == 1 << peer, f"local-routed peer notice: PEER_NOTICE bits {events:#06x}, expected port {peer}")
     mark = h.cycle
-    x = requester(3)
     for i in range(12):
-        bench.write(3, peer, length=4, offset=i * 64, tag=i)
+        bench.write(x_port, peer, rid=x, length=4, offset=i * 64, tag=i)
         await h.cycles(100)
     got = bench.notices_to(x, since=mark)
     h.log.info("requester %04x writing to the peer port during the hold: %d notices", x, len(got))
@@ -325,55 +369,49 @@ async def test_peer_notices(dut):
 
     # After the hold, requests to the port are not notified
     await h.cycles(max(0, bench.model.peer_until[peer] + 100 - h.cycle))
-    y = requester(4)
     mark = h.cycle
     for i in range(6):
-        bench.write(4, peer, length=4, offset=0x1000 + i * 64, tag=i)
+        bench.write(y_port, peer, rid=y, length=4, offset=0x1000 + i * 64, tag=i)
         await h.cycles(100)
     h.check(not bench.notices_to(y, since=mark), "a request to the peer port after the hold was notified")
 
     # An ID-routed peer notice to the port's own bridge
     await clear_events(h)
-    hold = 800
-    h.controllers[peer].send(C.encode(0x4200, h.model.bridge_id(peer), VENDOR_ID, 1, 0, hold),
-                             on_sent=arrived(hold))
+    bench.peer_notice(peer, h.model.bridge_id(peer), egress=1, hold=800)
     await h.cycles(60)
     events = await event_bits(h)
     h.check(events == 1 << peer, f"ID-routed peer notice: PEER_NOTICE bits {events:#06x}, expected port {peer}")
-    z = requester(5)
     mark = h.cycle
     for i in range(4):
-        bench.write(5, peer, length=4, offset=0x2000 + i * 64, tag=i)
+        bench.write(z_port, peer, rid=z, length=4, offset=0x2000 + i * 64, tag=i)
         await h.cycles(60)
     h.check(len(bench.notices_to(z, since=mark)) >= 1, "no notice after an ID-routed peer notice")
     await h.cycles(max(0, bench.model.peer_until[peer] + 100 - h.cycle))
 
     # A notice with another vendor ID is not a peer notice
     await clear_events(h)
-    h.controllers[peer].send(C.encode(0x4200, 0, VENDOR_ID ^ 0x5555, 2, 0, 1500, local=True))
+    bench.peer_notice(peer, 0, egress=2, hold=1500, local=True, vendor=VENDOR_ID ^ 0x5555)
     await h.cycles(60)
     events = await event_bits(h)
     h.check(events == 0, f"foreign vendor ID: PEER_NOTICE bits {events:#06x}, expected none")
-    w = requester(8)
     mark = h.cycle
     for i in range(4):
-        bench.write(8, peer, length=4, offset=0x3000 + i * 64, tag=i)
+        bench.write(w_port, peer, rid=w, length=4, offset=0x3000 + i * 64, tag=i)
         await h.cycles(60)
     h.check(not bench.notices_to(w, since=mark), "a foreign-vendor notice marked the port congested")
 
     # A local-routed notice on a downstream port is dropped silently
     await clear_events(h)
     errors_before = await h.reg_read(REG_ERRLOG_COUNT)
-    h.controllers[down].send(C.encode(0x1400, 0, VENDOR_ID, 2, 0, 1500, local=True))
+    bench.peer_notice(down, 0, egress=2, hold=1500, local=True, requester=requester(down))
     await h.cycles(60)
     events = await event_bits(h)
     errors_after = await h.reg_read(REG_ERRLOG_COUNT)
     h.check(events == 0, f"local-routed notice on downstream port {down}: PEER_NOTICE bits {events:#06x}")
     h.check(errors_after == errors_before, f"local-routed notice on port {down} was logged as an error")
-    v = requester(9)
     mark = h.cycle
     for i in range(4):
-        bench.write(9, down, length=4, offset=0x4000 + i * 64, tag=i)
+        bench.write(v_port, down, rid=v, length=4, offset=0x4000 + i * 64, tag=i)
         await h.cycles(60)
     h.check(not bench.notices_to(v, since=mark), "a dropped notice marked its port congested")
     bench.finish()
@@ -381,14 +419,81 @@ async def test_peer_notices(dut):
     h.finish()
 
 
-# Known issue: the interface defines no register for the count of peer notices or the last one per port
-@cocotb.test(expect_fail=True)
+async def check_peer_registers(h, bench, what):
+    """Read PEER_NOTICES and PEER_LAST of every port and compare them with the model."""
+    for port in range(h.num_ports):
+        count, last = await bench.peer_registers(port)
+        expected_count = bench.model.peer.count[port]
+        expected_last = bench.model.peer.last[port]
+        h.check(count == expected_count, f"{what}: PEER_NOTICES of port {port} is {count}, "
+                                         f"expected {expected_count}")
+        h.check(last == expected_last, f"{what}: PEER_LAST of port {port} is {last:#010x}, "
+                                       f"expected {expected_last:#010x}")
+    h.log.info("%s: PEER_NOTICES %s, PEER_LAST %s", what, bench.model.peer.count,
+               [f"{value:08x}" for value in bench.model.peer.last])
+
+
+@cocotb.test()
 async def test_peer_notice_count_and_latch(dut):
-    """Peer notices are counted and the last one is latched per port, as the architecture asks."""
+    """Terminated peer notices are counted and the last one is latched per port, and nothing else is."""
     h = Harness(dut)
-    await h.start(links=False)
-    h.fail("peer notice count and last notice per port: the register map has no such registers, "
-           "so neither can be read at the ports")
+    peer, down = peer_ports(h)
+    bench = await setup(h, roles={h.model.upstream: ROLE_UP, peer: ROLE_ISW})
+    await bench.program(vendor=VENDOR_ID, threshold=256, hysteresis=64, interval=300, global_interval=16)
+    await check_peer_registers(h, bench, "after reset")
+    up_bridge = h.model.bridge_id(h.model.upstream)
+
+    # Messages as (port, what, options), each with its own payload so that the latch shows which came last
+    messages = [
+        (peer, "local routing on the inter-switch port", dict(destination=0, egress=2, vc=0, level=5,
+                                                             hold=100, local=True)),
+        (peer, "routed by ID to the port's own bridge", dict(destination=h.model.bridge_id(peer), egress=1,
+                                                             vc=1, level=127, hold=0x1234)),
+        (down, "routed by ID to the downstream bridge of its port",
+         dict(destination=h.model.bridge_id(down), egress=3, vc=0, level=64, hold=90)),
+        (down, "routed by ID to the upstream bridge", dict(destination=up_bridge, egress=peer, vc=1,
+                                                           level=1, hold=80)),
+        (down, "local routing on a downstream port", dict(destination=0, egress=2, vc=0, level=3, hold=70,
+                                                          local=True)),
+        (peer, "another vendor ID", dict(destination=0, egress=2, vc=0, level=9, hold=60, local=True,
+                                         vendor=VENDOR_ID ^ 0x5555)),
+        (peer, "format 0", dict(destination=0, egress=2, vc=0, level=9, hold=60, local=True, notice_format=0)),
+        (peer, "one dword of data", dict(destination=0, egress=2, vc=0, level=9, hold=60, local=True,
+                                         data=bytes(4))),
+        (peer, "a second one on the inter-switch port", dict(destination=0, egress=0, vc=0, level=17,
+                                                             hold=50, local=True)),
+    ]
+    for port, what, options in messages:
+        await clear_events(h)
+        terminated = bench.peer_notice(port, requester=0x4200, **options)
+        await h.cycles(80)
+        events = await event_bits(h)
+        expected = 1 << port if terminated else 0
+        h.log.info("port %d, %s: %s", port, what, "terminated" if terminated else "dropped")
+        h.check(events == expected, f"port {port}, {what}: PEER_NOTICE bits {events:#x}, expected {expected:#x}")
+        await check_peer_registers(h, bench, f"port {port}, {what}")
+
+    # A core reset leaves the registers alone
+    await h.core_reset()
+    await check_peer_registers(h, bench, "after a core reset")
+    await h.start_links()
+    await h.configure()
+
+    # STATS_CTRL.CLEAR clears them
+    await h.reg_write(R.reg("STATS_CTRL"), R.reg("STATS_CTRL_CLEAR_MASK"))
+    await h.cycles(8)
+    bench.model.peer.clear()
+    await check_peer_registers(h, bench, "after STATS_CTRL.CLEAR")
+
+    # So does a management reset
+    bench.peer_notice(peer, 0, egress=2, vc=0, level=2, hold=40, local=True)
+    await h.cycles(80)
+    await check_peer_registers(h, bench, "before the management reset")
+    await h.mgmt_reset()
+    bench.model.peer.clear()
+    await check_peer_registers(h, bench, "after the management reset")
+    bench.finish()
+    await h.wait_idle()
     h.finish()
 
 
@@ -397,12 +502,16 @@ BAL_REQ_EGRESS = 1
 BAL_RSP_VALID = 2
 
 
+# The holders are the sources whose primary plane toward the egress is the busy plane at 16 ports and
+# 4 planes, and several of them are needed to keep that plane's output busy, so it runs at full size only.
+@full_size_only
 @cocotb.test()
 async def test_plane_flags(dut):
     """Adaptive lookups skip a plane flagged toward the egress, and pinned lookups ignore the flag."""
     egress, busy_plane, spread_source = 9, 1, 2
     holders = [i for i in range(1, 16) if (egress - i - 1) % 16 % 4 == busy_plane and i != egress]
-    h, bench = await setup(dut, two_vcs=True)
+    h = Harness(dut)
+    bench = await setup(h, two_vcs=True)
     await bench.program(vendor=VENDOR_ID, flag_threshold=2, flag_hysteresis=1)
     await h.reg_write(REG_PROF_WINDOW, 512)
 
@@ -485,7 +594,7 @@ async def test_plane_flags(dut):
 
 
 async def notice_traffic(h, bench, egress, devices, count=300):
-    sources = [3, 4, 5]
+    sources = flood_sources(h, egress)
     flood(bench, sources, egress, count, devices=devices)
     return sources
 
@@ -493,8 +602,9 @@ async def notice_traffic(h, bench, egress, devices, count=300):
 @cocotb.test()
 async def test_mgmt_reset_in_notices(dut):
     """A management reset in the middle of notice traffic leaves no half notice, and the next one is right."""
-    egress = 6
-    h, bench = await setup(dut, throttle={egress: (4, 64)}, release_delay=40)
+    h = Harness(dut)
+    egress = h.pick_ports(5)[0]
+    bench = await setup(h, throttle={egress: (4, 64)}, release_delay=40)
     await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=1024, global_interval=64)
     bench.watch()
     sources = await notice_traffic(h, bench, egress, devices=(0, 1, 2))
@@ -527,8 +637,9 @@ async def test_mgmt_reset_in_notices(dut):
 @cocotb.test()
 async def test_core_reset_in_notices(dut):
     """A core reset in the middle of notice traffic leaves no half notice, and the first one after is right."""
-    egress = 6
-    h, bench = await setup(dut, throttle={egress: (4, 64)}, release_delay=40)
+    h = Harness(dut)
+    egress = h.pick_ports(5)[0]
+    bench = await setup(h, throttle={egress: (4, 64)}, release_delay=40)
     await bench.program(vendor=VENDOR_ID, threshold=64, hysteresis=32, interval=200, global_interval=16)
     bench.watch()
     sources = await notice_traffic(h, bench, egress, devices=(0, 1, 2))
