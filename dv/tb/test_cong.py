@@ -1,12 +1,14 @@
 # Congestion notices and plane flags at the top level
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import congestion as C
 from model.routing import ROLE_ISW, ROLE_UP
 from tb import harness as H
 from tb import regs as R
 from tb.harness import Harness, full_size_only
+from tb.controller import value_of
 from tb.cong_bench import CongBench, VENDOR_ID, SLACK, REG_PROF_WINDOW, REG_TOLERANCE
 from tb.stages import read, bit
 
@@ -433,6 +435,32 @@ async def check_peer_registers(h, bench, what):
                [f"{value:08x}" for value in bench.model.peer.last])
 
 
+async def read_error(h, offset):
+    """Read one word by hand, between the bus master's transfers, and return whether it answered an error."""
+    dut = h.dut
+    await RisingEdge(dut.i_clk)
+    dut.i_psel.value = 1
+    dut.i_penable.value = 0
+    dut.i_pwrite.value = 0
+    dut.i_paddr.value = offset
+    dut.i_pstrb.value = 0
+    await RisingEdge(dut.i_clk)
+    dut.i_penable.value = 1
+    error = None
+    for _ in range(16):
+        await ReadOnly()
+        ready = value_of(dut.o_pready)
+        answer = value_of(dut.o_pslverr)
+        await RisingEdge(dut.i_clk)
+        if ready:
+            error = bool(answer)
+            break
+    dut.i_psel.value = 0
+    dut.i_penable.value = 0
+    h.check(error is not None, f"the read at {offset:#06x} never completed")
+    return bool(error)
+
+
 @cocotb.test()
 async def test_peer_notice_count_and_latch(dut):
     """Terminated peer notices are counted and the last one is latched per port, and nothing else is."""
@@ -441,6 +469,16 @@ async def test_peer_notice_count_and_latch(dut):
     bench = await setup(h, roles={h.model.upstream: ROLE_UP, peer: ROLE_ISW})
     await bench.program(vendor=VENDOR_ID, threshold=256, hysteresis=64, interval=300, global_interval=16)
     await check_peer_registers(h, bench, "after reset")
+
+    # Words of ports that are not built, and the undefined statistics words, answer with an error
+    for offset in [R.reg("PEER_NOTICES", p) for p in range(h.num_ports, H.FULL_PORTS)] + \
+            [R.reg("PEER_LAST", p) for p in range(h.num_ports, H.FULL_PORTS)] + \
+            [R.reg("STATS", 0) + 0x0C, R.reg("STATS", h.num_ports - 1) + 0x1C]:
+        h.check(await read_error(h, offset), f"the read at {offset:#06x} answered without an error")
+    for offset in (R.reg("PEER_NOTICES", 0), R.reg("PEER_LAST", h.num_ports - 1)):
+        h.check(not await read_error(h, offset), f"the read at {offset:#06x} answered with an error")
+    h.log.info("peer-notice words of ports %d to %d and statistics words +0x0C and +0x1C answer with an error",
+               h.num_ports, H.FULL_PORTS - 1)
     up_bridge = h.model.bridge_id(h.model.upstream)
 
     # Messages as (port, what, options), each with its own payload so that the latch shows which came last
