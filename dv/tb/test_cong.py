@@ -477,8 +477,9 @@ async def test_peer_notice_count_and_latch(dut):
         h.check(await read_error(h, offset), f"the read at {offset:#06x} answered without an error")
     for offset in (R.reg("PEER_NOTICES", 0), R.reg("PEER_LAST", h.num_ports - 1)):
         h.check(not await read_error(h, offset), f"the read at {offset:#06x} answered with an error")
-    h.log.info("peer-notice words of ports %d to %d and statistics words +0x0C and +0x1C answer with an error",
-               h.num_ports, H.FULL_PORTS - 1)
+    if h.num_ports < H.FULL_PORTS:
+        h.log.info("peer-notice words of ports %d to %d answer with an error", h.num_ports, H.FULL_PORTS - 1)
+    h.log.info("statistics words +0x0C and +0x1C answer with an error")
     up_bridge = h.model.bridge_id(h.model.upstream)
 
     # Messages as (port, what, options), each with its own payload so that the latch shows which came last
