@@ -190,7 +190,7 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Request to a port whose link is down
      - As no route.
 
-An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message not for this switch with local routing is dropped silently. The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
+An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message with local routing that is not a peer congestion notice is dropped silently (see Congestion notices). The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
 
 Ordering
 --------
@@ -240,6 +240,43 @@ Errors
    * - Egress link down
      - TLPs queued for the port and arriving for it are discarded and counted, each non-posted request is completed with UR to its source.
 
+Congestion notices
+------------------
+
+The depth of an egress queue is the number of cells held for one egress port and VC in the reorder buffer and the output queue together. When it reaches ``CONG_THRESHOLD``, the switch starts to sample the requests that arrive for that queue, and keeps sampling them until the depth falls below ``CONG_THRESHOLD`` minus ``CONG_HYSTERESIS`` or reaches zero. A threshold of 0 turns notices off. Each sample becomes a congestion notice to the requester of the sampled request, unless one of these holds:
+
+* The same requester ID was sent a notice within the last ``NOTICE_INTERVAL`` cycles. The switch remembers the last eight requesters it notified.
+* Any notice was sent within the last ``NOTICE_GLOBAL_INTERVAL`` cycles.
+* A notice sent earlier on the same ingress port has not left yet.
+* Another egress port's sample was taken in the same cycle. One sample a cycle is taken, round robin over the egress ports.
+
+An interval of 0 turns that limit off. A sample that is not sent is dropped and not counted. The notice leaves on the port on which the sampled request arrived, at that port's next TLP boundary, ahead of forwarded traffic. The first notice after a crossing leaves within 128 cycles when requests for the queue arrive in every cycle from the crossing on, no earlier notice waits on their ingress port, their requester was not notified within ``NOTICE_INTERVAL``, and ``NOTICE_GLOBAL_INTERVAL`` is at most 100.
+
+A notice is a Vendor_Defined Type 1 message with a 4-dword header and no data:
+
+===== ======= ===================================================================
+Dword Bits    Field
+===== ======= ===================================================================
+0     31:29   Fmt 001b
+0     28:24   Type 10010b (routed by ID)
+0     23:0    TC 0, attributes 0, Length 0
+1     31:16   Requester ID: the ID of the bridge of the port it leaves by
+1     15:8    Tag 00h
+1     7:0     Message code 7Fh
+2     31:16   Destination ID: the requester ID of the sampled request
+2     15:0    Vendor ID: ``NOTICE_VENDOR_ID``
+3     31:28   Notice format 1h
+3     27:24   Egress port of the congested queue
+3     23      VC of the congested queue
+3     22:16   Level: the queue depth in cells when the request was sampled,
+              divided by 8 and rounded down, 127 for 1,016 cells or more
+3     15:0    Hold time in cycles: ``NOTICE_INTERVAL``
+===== ======= ===================================================================
+
+The bridge IDs are those of the Routing section. The upstream bridge uses its captured bus number, device 0 and function 0, and downstream bridge d uses the upstream bridge's secondary bus, device d and function 0. A notice that leaves downstream port 3 while the upstream bridge's secondary bus is 2, for example, carries requester ID 0218h. A requester that receives a notice should slow its traffic toward the reported egress for the hold time.
+
+The switch terminates a notice that a peer switch sends to it when the notice is a Vendor_Defined Type 1 message with a 4-dword header and no data, its vendor ID equals ``NOTICE_VENDOR_ID``, its dword 3 carries format 1h, and it is either routed by ID to one of the switch's bridges (on any port) or has local routing and arrives on a port whose active role is inter-switch. Such a notice sets ``EVENT_STATUS.PEER_NOTICE`` bit 16+p for its port p, adds one to that port's ``PEER_NOTICES`` and is latched in its ``PEER_LAST``. For the hold time in its dword 3, port p is treated as a congested egress: requests that arrive for port p on either VC are sampled and their requesters are sent notices under the limits above, with egress p and the level of the queue at which they were sampled. A later notice on the same port restarts the hold time. Every other Vendor_Defined Type 1 message that the switch consumes is dropped silently and not counted, in particular one with local routing on a port that is not inter-switch, one with another vendor ID or format, and one with data.
+
 Registers
 ---------
 
@@ -250,7 +287,7 @@ Bus protocol
 
 Every transfer takes exactly one wait state. ``o_pready`` is low in the first cycle of the access phase and high in the second, and read data and ``o_pslverr`` are valid in that second cycle. A write takes effect at the end of the cycle in which ``o_pready`` is high, and so does the side effect of a read that pops the error log.
 
-``o_pslverr`` is asserted, and nothing is written or popped, for an offset that no register in the table below occupies, for an offset with bits 1:0 not zero, and for a statistics block of a port at or above ``NUM_PORTS``. Writes to read-only registers are ignored without an error.
+``o_pslverr`` is asserted, and nothing is written or popped, for an offset that no register in the table below occupies, for an offset with bits 1:0 not zero, for a statistics block or a peer notice word of a port at or above ``NUM_PORTS``, and for the words +0x0C and +0x1C of every statistics block. Writes to read-only registers are ignored without an error.
 
 ``i_pstrb`` is honoured on every writable register. A byte lane whose strobe is low leaves its bits unchanged, and a write-1-to-clear or command bit in such a lane has no effect.
 
@@ -315,6 +352,8 @@ Offset Name                       Access Reset        Domain
 0x00BC ``ERRLOG_HDR2``            RO     0x00000000   mgmt
 0x00C0 ``ERRLOG_HDR3``            RO     0x00000000   mgmt
 0x00E0 ``STATS_CTRL``             WO     0x00000000   mgmt
+0x0100 ``PEER_NOTICES`` of port 0   RO     0x00000000   mgmt
+0x0104 ``PEER_LAST`` of port 0      RO     0x00000000   mgmt
 0x1000 ``STATS`` block of port 0  RO     0x00000000   mgmt
 ====== ========================== ====== ============ ======
 
@@ -376,7 +415,7 @@ Register                     Bits   Reset   Description
 ``CONG_HYSTERESIS``          9:0    64      Depth below the threshold at which notices stop, in cells
 ``FLAG_THRESHOLD``           4:0    4       Waiting inputs at which a plane is flagged congested
 ``FLAG_HYSTERESIS``          4:0    2       Waiting inputs below the threshold at which the flag clears
-``NOTICE_INTERVAL``          15:0   1024    Least cycles between notices to one requester
+``NOTICE_INTERVAL``          15:0   1024    Least cycles between notices to one requester, and the hold time sent in notices
 ``NOTICE_GLOBAL_INTERVAL``   15:0   64      Least cycles between any two notices
 ``NOTICE_VENDOR_ID``         15:0   0       Vendor ID sent in and matched on congestion notices
 ``VC_WEIGHT``                3:0    1       Weight of VC0 in the output arbiter
@@ -390,7 +429,7 @@ Events and interrupt
 
 ``EVENT_STATUS``, ``EVENT_ENABLE`` and ``EVENT_PENDING`` share one layout. ``EVENT_PENDING`` is ``EVENT_STATUS`` AND ``EVENT_ENABLE``. ``o_irq`` is registered and goes high in the cycle after a bit of ``EVENT_PENDING`` becomes set. It stays high until every pending bit is cleared or disabled, and it is low while ``i_mgmt_rst_n`` is low.
 
-The switch also sends an MSI through the upstream bridge when that bridge has MSI and Bus Master Enable set. One MSI is sent each time an event bit that is enabled in ``EVENT_ENABLE`` goes from clear to set, so an event that is already pending sends no second MSI until you clear it.
+The switch also sends an MSI through the upstream bridge when that bridge has MSI and Bus Master Enable set. One MSI is sent each time an event bit that is enabled in ``EVENT_ENABLE`` goes from clear to set in ``EVENT_STATUS``, so an event that is already pending sends no second MSI until you clear it. Setting a bit of ``EVENT_ENABLE`` whose event is already set in ``EVENT_STATUS`` sends no MSI, although the event becomes pending and raises ``o_irq``.
 
 ====== ===================== ================================================================
 Bits   Field                 Set when
@@ -407,7 +446,9 @@ Error log
 
 The error log is a FIFO of 16 entries. Each entry holds the port on which the error was seen, its kind and the first four dwords of the TLP header. ``ERRLOG_INFO``, ``ERRLOG_HDR0`` to ``ERRLOG_HDR3`` show the oldest entry. To read an entry, read the info and header words and finish with ``ERRLOG_HDR3``. That read pops the entry. You can also pop the oldest entry by writing 1 to ``ERRLOG_CTRL.POP``. A pop of an empty log does nothing, and every word of an empty log reads 0.
 
-An error that arrives while 16 entries are held is lost, increments ``ERRLOG_OVERFLOW`` and sets ``LOG_OVERFLOW``. The overflow count saturates at 65,535 and is cleared by ``ERRLOG_CTRL.CLEAR_OVERFLOW``.
+Every error that the switch reports is either written to the log or counted in ``ERRLOG_OVERFLOW``, never both and never neither. Errors are collected per port and per segment lane of the receive interface. Each port and lane holds one error, and each lane writes one held error a cycle to the log, round robin over the ports, so up to two errors a cycle reach the log. An error that arrives at a port and lane whose held error has not been written yet is not logged, and neither is an error that reaches a log holding 16 entries (a pop in the same cycle makes room first). Each such error adds one to ``ERRLOG_OVERFLOW`` and sets ``LOG_OVERFLOW``. The count saturates at 65,535 and is cleared by ``ERRLOG_CTRL.CLEAR_OVERFLOW``. A burst of errors on one port, up to two a beat, is therefore logged in arrival order until the log is full, and only errors on several ports in the same cycles can be lost before the log is full. Entries written in the same cycle are in lane order (segment 0 first). Entries of different ports have no defined order.
+
+The header words hold the first four dwords of the TLP as received, so for a TLP with a 3-dword header and data ``ERRLOG_HDR3`` holds its first payload dword.
 
 ====== ===================== ====== ===================================================================
 Bits   Field                 Access Description
@@ -434,13 +475,20 @@ Offset Name           Counts
 ====== ============== ==============================================================
 +0x00  ``RX_TLPS``    TLPs received on the port, wrapping
 +0x04  ``RX_DWORDS``  dwords of those TLPs, header included, wrapping
-+0x08  ``RX_DROPS``   TLPs dropped at the ingress (malformed or overflow), saturating
++0x08  ``RX_DROPS``   TLPs dropped at the ingress, saturating (see below)
 +0x10  ``TX_TLPS``    TLPs sent on the port, wrapping
 +0x14  ``TX_DWORDS``  dwords of those TLPs, wrapping
 +0x18  ``TX_DROPS``   TLPs discarded at the egress while its link was down, saturating
 ====== ============== ==============================================================
 
 The words at +0x0C and +0x1C are not defined and answer with ``o_pslverr``.
+
+``RX_TLPS`` counts every TLP received, dropped ones included. ``RX_DROPS`` counts every TLP that the ingress drops: malformed TLPs, receiver overflows, posted requests and completions without a route, and the messages that are dropped silently (a broadcast with no port to go to, and a Type 1 vendor-defined message with local routing on a port that is not inter-switch). A TLP that is cut at the ingress, because it overflows its credits, fails a header check, runs past its cell allowance or loses its end, adds eight dwords to ``RX_DWORDS`` for each cell it wrote. A TLP that overflows its credits writes only its header cell, so it adds eight.
+
+Peer notice registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Port p has ``PEER_NOTICES`` at 0x0100 + 8 × p and ``PEER_LAST`` at 0x0104 + 8 × p. ``PEER_NOTICES`` counts the peer notices terminated on the port (see Congestion notices) and saturates at 0xFFFFFFFF. ``PEER_LAST`` holds dword 3 of the last one, 0 if none. Both are cleared by ``STATS_CTRL.CLEAR`` and by the management reset, and a core reset does not change them. A count reaches its register two cycles after the notice is seen, like the statistics. The register header gives them as ``INS_PEER_NOTICES(p)`` and ``INS_PEER_LAST(p)``, and the fields of dword 3 as ``INS_NOTICE_*``.
 
 Latency and progress
 --------------------
