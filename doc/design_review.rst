@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5). This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Top-level results are those of the design before the storage revision unless a row says otherwise, because the top-level tests have not yet been run on the design with every rebuilt unit in place. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1
@@ -15,33 +15,33 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-1
      - The output queue serves classes round-robin, so a completion leaves ahead of earlier writes of its VC and the host reads stale data.
      - high
-     - Each NP and CPL TLP is held in ``ins_tx`` behind the posted TLPs of its VC queued before it. A completion with RO is exempt.
-     - Unit: ``test_tx.write_burst_then_read``. Top: ``test_posted_credits_throttled``. Both pass.
+     - Each NP and CPL TLP is held in ``ins_tx`` behind the posted TLPs of its VC taken before it, and leaves only after that many have left. A completion with RO is exempt, and posted TLPs never wait. The tag is taken when the TLP's first cell is taken.
+     - Unit: ``test_tx.write_burst_then_read``, ``ro_completion_passes``, ``np_starved_posted_flood`` and ``bank_waits_keep_release_order``, which pass on the simulator and on Verilator with the rebuilt output queue. Top: ``test_posted_credits_throttled`` under the ordering checker, which passes at full size on the simulator with the rebuilt output queue (``tb.test_traffic``, 10 of 10 at seed 1), and passed at 4 ports and 2 planes on Verilator before the rework.
    * - DR-2
      - Two plane readers of one port meet on one single-port bank, a cell is late on a connection with no gap handling, and the TLP is corrupted.
      - high
-     - Every plane cell carries a valid bit and each plane reader has a prefetch FIFO, so a lost bank read costs a cycle, never a cell.
-     - Unit: ``test_ibuf.bank_conflicts`` (every reader loses its bank on 42 to 49% of reads), passes. Top: ``test_all_to_all_line_rate`` (make perf), no conservation error.
+     - Every plane cell carries a valid bit. Each plane reader has a six-slot prefetch buffer and two read ports. A read that loses its bank waits in its slot and is presented again, and a younger read that wins fills its own slot.
+     - Unit: ``test_ibuf.bank_conflicts`` passes on the simulator and on Verilator, with the unit model's checks of every cell. ``test_ibuf.reader_supply`` measures the supply per reader (see DR-17). Top: ``test_all_to_all_line_rate`` (``make perf``) showed no conservation error on the design before the ingress buffer rework. It has not been run on the rebuilt ingress buffer.
    * - DR-3
      - NP credits held at zero while the host keeps writing: the posted frontier runs 2,048 past a read's barrier and a 12-bit compare says "not met" for ever.
      - high
-     - A met pointer per NP and CPL stream latches barriers as they are met, barriers are restamped at reservation, and the egress latches "met".
-     - Unit: ``test_reseq.test_barrier_latched_far_behind``, ``test_tx.np_starved_posted_flood``. Top: ``test_np_credits_zero_posted_flood`` (4,200 writes). All pass.
+     - A met pointer per NP and CPL stream walks the links stored in RAM, one step every three cycles per stream while it reads and two streams a cycle, and meets a TLP on arrival when its domain has no posted TLP waiting. Barriers are restamped at request with the granted posted count, and the egress latches "met".
+     - Unit: ``test_seq.test_np_waits_for_posted`` and ``test_seq.test_met_pointer_walk`` pass on the simulator and on Verilator at 4 ports. ``test_reseq.test_barrier_latched_far_behind`` and ``test_tx.np_starved_posted_flood`` pass on both simulators. Top: ``test_np_credits_zero_posted_flood`` (4,200 writes) passes, and has not been run with the rebuilt sequencing unit.
    * - DR-4
      - A full output queue is refilled by small heads as it drains, so a 9-cell head never fits.
      - high
-     - The release arbiter commits to one head per output queue round-robin and holds it until it fits.
-     - Unit: ``test_reseq.test_large_tlp_not_starved``. Top: ``test_fan_in_mixed_sizes``. Both pass.
+     - The release arbiter commits to one head per output queue round-robin and holds it until it fits. The room check is made for every source's offer in parallel with the arbiter.
+     - Unit: ``test_reseq.test_large_tlp_not_starved`` passes on both simulators after the reorder buffer rebuild. Top: ``test_fan_in_mixed_sizes`` passes, and has not been run with the rebuilt reorder buffer.
    * - DR-5
      - RO writes released early stop counting toward the 64 outstanding, so a later sequence number aliases onto the frontier.
      - high
      - A request 64 or more past its stream's next-to-release number is denied.
-     - Unit: ``test_reseq.test_ro_passes_stuck_write`` and ``test_ido_passes_stuck_write``. Top: ``test_adaptive_ro_window``. All pass.
+     - Unit: ``test_reseq.test_ro_passes_stuck_write`` and ``test_ido_passes_stuck_write`` pass. ``test_seq.test_go_back`` exercises the go-back after a window deny and passes on both simulators. Top: ``test_adaptive_ro_window`` passes.
    * - DR-6
      - A lookup binds to a plane in the cycle before its enable clears, the plane is declared disabled, and the TLP enters a ready FIFO that is never granted.
      - medium
      - The drain condition also waits for binds still in the lookup pipeline and in ``ins_seq``.
-     - Unit: ``test_bal.drain_every_offset``. Top: ``test_disable_every_offset``, in pinned mode, not with the hot domain spread across the plane. Both pass.
+     - Unit: ``test_bal.drain_every_offset``. Top: ``test_disable_every_offset``, in pinned mode, and ``test_corners.test_disable_plane_under_spread_hot_domain``, which disables each plane in turn under an adaptive hot domain with its reads held. All pass, the top-level tests at 4 ports and 2 planes on Verilator (``make test``) and at full size on the simulator.
    * - DR-7
      - INTx messages collapsed at the ingress reach the root out of order and leave the wire asserted.
      - medium
@@ -51,12 +51,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A core reset alone leaves the downstream controllers with old credit counts, so they over-send. A link flap with buffered TLPs overstates the space.
      - high
      - ``o_hot_reset`` is driven on every downstream port during core reset, and the credit state restarts at every fall of ``i_link_up`` (see R2-2).
-     - Unit: ``test_rx.link_fall_and_rise``. Top: ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``. All pass.
+     - Unit: ``test_rx.link_fall_and_rise``, passes. Top: ``test_resets.test_core_reset_alone`` (core reset with over 100 TLPs in flight, ``o_hot_reset`` on every downstream port in every reset cycle, the initial credit advertisement in the first cycle after release, and two TLPs presented in that cycle and answered), ``test_traffic.test_ingress_link_flap`` and ``test_traffic.test_egress_link_down``. All pass at 4 ports and 2 planes on Verilator (``make test``) and at full size on the simulator (``make perf``).
    * - DR-9
      - A source floor full of blocked reads, and 1-cell writes from other sources take every freed shared cell, so a 9-cell write is denied for ever.
      - high
-     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted.
-     - Unit: ``test_reseq.test_claimant_keeps_large_write_moving``. Top: ``test_shared_pool_claimant``. Both pass.
+     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Of the two candidates tried in a cycle, the claimant is the first that falls short, in try order.
+     - Unit: ``test_reseq.test_claimant_keeps_large_write_moving`` passes on both simulators after the reorder buffer rebuild. Top: ``test_shared_pool_claimant`` passes, and has not been run with the rebuilt reorder buffer.
    * - DR-10
      - A TLP with no end marker writes cells into the ingress buffer beyond its credits.
      - medium
@@ -70,8 +70,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-12
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
-     - Two TLPs a cycle at every stage, and the plane matcher can start a TLP on an input every cycle.
-     - Unit: ``test_plane.one_cell_tlps``, passes. Top: ``test_two_tlps_per_cycle`` measured 1.74 TLPs a cycle against 2, a listed known issue. ``test_read_latency_p99`` (make perf) was not run.
+     - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle.
+     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.92 a cycle including pipeline fill (``test_reseq.test_latency_and_rate``). Top: ``test_two_tlps_per_cycle`` fails as an expected failure: 1.74 TLPs a cycle against 2 before the rework, 1.76 with the rebuilt sequencing unit, and 1.28 with the rebuilt ingress buffer, whose readers take four cycles from grant to first cell. ``test_read_latency_p99`` (``make perf``) was stopped before it printed its percentiles. The plane issued 3.7 grants a cycle where this traffic needs about 5.3 (see the performance report).
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
@@ -80,8 +80,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-14
      - Four free cells in two banks, four cells to write in one cycle: two are lost.
      - high
-     - Writes go to the banks with the most free cells, and every buffer's accounting holds back a proven margin.
-     - Unit: ``test_cellbuf.near_full`` and ``bank_imbalance``, ``test_ibuf.near_full``, ``test_reseq.test_near_full_banks``, all pass. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells), passes.
+     - The ingress buffer writes to the banks with the most free cells and its accounting holds back a proven margin of 206 cells. The reorder buffer and the output queue have writers that wait for a bank, with no margin: cells wait in a skid FIFO per plane output or in the output queue's write skid until a bank with a free cell is free, and the floors and the shared pool add up to the 512 cells.
+     - Unit: ``test_ibuf.near_full`` and ``near_full_few_banks`` (fewest free cells 260, every write found a bank) with the assertions ``a_margin_held`` and ``a_write_finds_bank``, ``test_reseq.test_writers_wait_near_full``, ``test_near_full_banks`` and ``test_paused_plane_connection`` with ``a_reserved_cells_fit``, ``a_one_write_proceeds`` and ``a_skid_head_wait_bounded``, and ``test_cellbuf_wait`` (four tests). All pass on the simulator and on Verilator. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells, with packed placement and with lane-fixed banks), passes. ``test_cellbuf.near_full`` and ``bank_imbalance`` have no reported run since the lane option was added.
    * - DR-15
      - A planner step needs about 2.8 ns, more than one cycle.
      - low
@@ -91,17 +91,17 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A read that is not at its stream's head while the posted frontier runs 3,000 past its barrier reads "not met" in 12 bits when it becomes the head, and hangs.
      - high
      - The egress keeps a barrier checkpoint per source and VC that latches every arrived NP and CPL barrier before the frontier can run half the sequence space past it (found again by the ordering model, which also showed the checkpoint must close when nothing is outstanding). ``ins_tx`` latches its posted counts with an in-order walk pointer.
-     - Unit: ``test_reseq.test_barrier_latched_far_behind`` (frontier 3,100 past) and ``test_barrier_of_read_held_on_plane``, ``test_tx.np_starved_posted_flood``. Model: ``wrap`` size of the ordering model. All pass.
+     - Unit: ``test_reseq.test_barrier_latched_far_behind`` (frontier 3,100 past) and ``test_barrier_of_read_held_on_plane``, which pass on both simulators after the reorder buffer rebuild, and ``test_tx.np_starved_posted_flood``, which passes with the rebuilt output queue. Model: ``wrap`` size of the ordering model, passes.
    * - R2-2
      - DL_Up rises after InitFC, so credits restarted at that edge are too late, and a free count of zero would be advertised as infinite.
      - high
      - The credit state restarts when the link falls, ``o_fc_hold`` holds off flow-control initialization until every type has its minimum free, and the advertised values stay constant until DL_Up.
-     - Unit: ``test_rx.link_fall_and_rise`` checks the hold, the minimum free and the frozen advertisement. Top: ``test_ingress_link_flap``. Both pass.
+     - Unit: ``test_rx.link_fall_and_rise`` checks the hold, the minimum free and the frozen advertisement. Top: ``test_ingress_link_flap``. Both pass, the top-level test at 4 ports and 2 planes on Verilator and at full size on the simulator.
    * - R2-3
      - Two saturating streams on one plane keep an input and an output from ever being free together, so a TLP between them waits for ever.
      - high
      - A request that waits 63 cycles becomes aged, and one aged pair per plane at a time claims its input and output as each becomes free, chosen round-robin. The bound is stated in the plane specification.
-     - Unit: ``test_plane.review_starvation_case``: the TLP waits at most 73 cycles against a bound of 89. Passes.
+     - Unit: ``test_plane.review_starvation_case``: the TLP waits at most 73 cycles against a bound of 89. ``test_plane.credit_starvation_case`` repeats it with output 1 returning a credit every third cycle: at most 91 cycles against 125. Both pass on both simulators with the plane credit gate.
    * - R2-4
      - The switch's own PME_TO_Ack leaves through the local queue ahead of writes and PM_PME messages still queued for the upstream port.
      - high
@@ -112,3 +112,23 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - medium
      - Still open. The fix is specified but not built: when a downstream link falls, a Deassert_INTx for each pin is queued behind that port's last received TLP, and the upstream ``ins_tx`` drops those that change nothing.
      - Not yet, because the fix is not built. Planned: a top-level test that asserts INTA on a port, drops its link, and checks that the collapsed wire is deasserted at the root.
+   * - DR-16
+     - A reorder-buffer skid FIFO that deasserts ready while the plane and the ingress reader keep delivering overflows, and a pair matched ahead takes the output before the paused TLP's last cell has crossed, so two TLPs interleave on one output.
+     - high
+     - Every plane output has ``PLANE_CREDITS`` (8) credits, one per skid FIFO entry, returned one cycle after a cell leaves the FIFO, with a round trip of 5 cycles. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
+     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles; the scoreboard fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Top: the near-full reorder buffer run has not been run.
+   * - DR-17
+     - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
+     - high
+     - Each reader issues up to two reads a cycle into a six-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.855, 0.831 and 0.814 cells a cycle against 0.84 on Verilator at seed 1, so the finding is not closed and the test is an expected failure. The test writes four cells every cycle, above the line rate of 2.53. Top: ``test_all_to_all_plane1_disabled`` to ``plane3`` (``make perf``) have not been run. ``test_all_to_all_plane0_disabled`` measured 68.6% against 95% before the ingress buffer rework.
+   * - DR-18
+     - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
+     - high
+     - The aging claim: a request waiting 63 cycles is aged, one aged pair per plane holds a claim (round robin), and the claimed input and output are kept for each other. A paused connection stretches the bound by its credit waits: with a credit at least every R cycles, a claim is granted within 2 × N × 9 × R + 3 cycles.
+     - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 73 cycles against 89) and ``test_plane.credit_starvation_case`` (the same case with output 1 returning a credit every third cycle, worst 91 cycles against 125). Both pass on both simulators. Top: the exit-bound checker of every test.
+   * - DR-19
+     - A posted 9-cell TLP's last cell waits for a bank in the output queue while a completion released after it is written whole, so the completion is queued first with a posted count that leaves the write out, and the host reads stale data. Two posted TLPs can swap likewise.
+     - high
+     - Cells leave the output queue's write skid in arrival order, each only once it and every older cell are written. A TLP is queued when its last cell leaves the skid, and its posted tag comes from its first cell's arrival, so a TLP is eligible only when all its cells are written and keeps its release order.
+     - Unit: ``test_tx.bank_waits_keep_release_order`` (600 TLPs of one domain, 9-cell posted writes and 1-cell completions, store writes held back at random and in bursts of 2 to 7 cycles) and ``test_tx.bank_waits_mixed_traffic``. Both pass on the simulator and on Verilator. The test was not run against a design with the fault, so it is not shown to catch it.
