@@ -1,12 +1,12 @@
 Test plan
 =========
 
-The switch is verified at its top level by a cocotb testbench that drives all sixteen ports, the APB port and both resets, and checks every TLP that leaves against a transaction-level reference model. The model and the tests are written from the interface specification, the register map and the unit specifications, never from the RTL. Where the design and the specification disagree, the specification decides which one is fixed.
+The switch is verified at its top level by a cocotb testbench that drives every port, the APB port and both resets, and checks every TLP that leaves against a transaction-level reference model. The model and the tests are written from the interface specification, the register map and the unit specifications, never from the RTL. Where the design and the specification disagree, the specification decides which one is fixed.
 
 Testbench
 ---------
 
-The harness ``dv/tb/tb_switch.sv`` instantiates ``ins_switch`` with its parameters and passes every port through unchanged. cocotb reaches the unpacked per-port arrays directly on both simulators, so nothing is flattened.
+The harness ``dv/tb/tb_switch.sv`` instantiates ``ins_switch`` with its parameters ``NUM_PORTS`` and ``NUM_PLANES`` and passes every port through unchanged. cocotb reaches the unpacked per-port arrays directly on both simulators, so nothing is flattened. The harness reads the port count from the width of the port arrays and the plane count from ``NUM_PLANES``, and tests choose their ports among the downstream ports that exist. A test that needs sixteen ports or four planes is marked ``full_size_only`` and is left out at 4 ports, with a line in the log.
 
 .. list-table::
    :header-rows: 1
@@ -30,12 +30,15 @@ The controller samples the switch's outputs in the read-only phase of each cycle
 Running the tests
 -----------------
 
-``dv/units/top/unit.mk`` names the top (``tb_switch``) and the test modules, so ``make test`` runs them on the simulator and on Verilator with the unit tests. The enumeration test and the measurement runs are listed apart in ``UNIT_LONG_TESTS`` and are meant for a separate target, because the simulator runs the full-size switch at roughly 70 cycles a second. To run one module by hand:
+The top-level testbench runs at two sizes. ``make test`` runs every top-level module at 4 ports and 2 planes on Verilator, all from one shared build (``UNIT_ARGS_verilator`` in ``dv/units/top/unit.mk`` passes ``-GNUM_PORTS=4 -GNUM_PLANES=2`` to ``tb_switch``), and ``tb.test_basic``, ``tb.test_traffic``, ``tb.test_errors`` and ``tb.test_planes`` at full size on the simulator. ``make perf`` runs ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``, ``tb.test_enum``, ``tb.test_perf`` and ``tb.test_cong`` at full size on the simulator, which runs the full-size switch at 30 to 80 cycles a second. To run one module by hand:
 
 .. code-block:: sh
 
-   TEST_DIR=dv/units/top SEED=1 tools/cocotb_sim.sh verilator tb_switch \
-       dv/units/top/files.f tb.test_traffic build/tb/verilator/test_traffic
+   make build/test/top/verilator/tb.test_resets.ok
+   make build/perf/top/tb.test_corners.ok
+   TEST_DIR=dv/units/top SEED=1 COCOTB_TEST_FILTER=test_hysteresis_per_queue \
+       tools/cocotb_sim.sh sim tb_switch dv/units/top/files.f tb.test_cong \
+       build/cong/test_hysteresis_per_queue
 
 Set ``COCOTB_TEST_FILTER`` to a test name to run one test. The seed sets every random choice of the testbench. To start the design from a random state on the simulator, set ``RANDOM_INIT_MODULE=ins_switch``.
 
@@ -139,15 +142,65 @@ Features and tests
    * - Poisoned TLP, error log overflow
      - ``test_errors``
      - ``test_poisoned``, ``test_error_log_overflow``
-   * - All-to-all line rate, with each plane disabled in turn
+   * - Error log entries of each of the five kinds, with port, kind and header dwords, ``ERROR_LOGGED`` without ``LOG_OVERFLOW``
+     - ``test_errors``
+     - ``test_error_log_entries``
+   * - Two unsupported writes in one beat on every port in the same cycle, and the same for three beats back to back: every error logged or counted in ``ERRLOG_OVERFLOW``, every entry matching an error sent
+     - ``test_errors``
+     - ``test_error_log_one_beat_every_port``, ``test_error_log_back_to_back_every_port``
+   * - Core reset alone under traffic on both VCs: ``o_hot_reset`` on every downstream port and ``o_tx_valid`` low in every reset cycle, beats ignored and nothing counted, the initial credit advertisement and a configuration write and read in the first cycle after release, settings kept, 300 TLPs after links return
+     - ``test_resets``
+     - ``test_core_reset_alone``
+   * - Management reset alone, twice, under traffic with adaptive policy, a plane disabled and an event pending: ``o_pready`` and ``o_irq`` low, a read started before it completes, a write in the release cycle completes with one wait state, defaults restored, ``TC_VC_ACTIVE`` kept, no TLP lost
+     - ``test_resets``
+     - ``test_mgmt_reset_alone``
+   * - All six counters of every port after random TLPs, errors, local requests and messages, a receiver overflow, an egress link down with queued TLPs, the link returning, and a clear
+     - ``test_stats``
+     - ``test_statistics``
+   * - Error messages of five kinds from a downstream and the upstream bridge under ten settings of the reporting enables
+     - ``test_events``
+     - ``test_error_messages``
+   * - MSI of the upstream bridge for ``ERROR_LOGGED`` and ``PLANE_DISABLED``, ``o_irq`` and ``EVENT_PENDING``, and link-change MSI of each downstream bridge with 32- and 64-bit addresses
+     - ``test_events``
+     - ``test_msi_and_interrupt``
+   * - Each plane disabled in turn under an adaptive hot domain with its reads held
+     - ``test_corners``
+     - ``test_disable_plane_under_spread_hot_domain``
+   * - New plans while TLPs of a bucket are crossing
+     - ``test_corners``
+     - ``test_new_plan_with_tlps_in_flight``
+   * - 4,290 posted TLPs of one adaptive domain with RO, IDO, reads and completions over background traffic
+     - ``test_corners``
+     - ``test_sequence_wrap_in_spread_domain``
+   * - Congestion notice from a threshold crossing, every field checked, crossing to first beat against 128 cycles
+     - ``test_cong`` (long)
+     - ``test_threshold_crossing``
+   * - Hysteresis per egress and VC, requester and global rate limits, requesters behind several ports on both VCs
+     - ``test_cong`` (long)
+     - ``test_hysteresis_per_queue``, ``test_requester_rate_limit``, ``test_global_rate_limit``, ``test_requesters_and_vcs``
+   * - Peer notices terminated by routing and port role, their hold, count and last notice
+     - ``test_cong`` (long)
+     - ``test_peer_notices``, ``test_peer_notice_count_and_latch``
+   * - Plane flags steering adaptive lookups
+     - ``test_cong`` (long)
+     - ``test_plane_flags``
+   * - Management reset and core reset while notices flow
+     - ``test_cong`` (long)
+     - ``test_mgmt_reset_in_notices``, ``test_core_reset_in_notices``
+   * - All-to-all line rate, pinned and adaptive, with staggered destinations, and with each plane disabled in turn
      - ``test_perf`` (long)
-     - ``test_all_to_all_line_rate``, ``test_all_to_all_plane0_disabled`` to ``plane3``
+     - ``test_all_to_all_line_rate``, ``test_all_to_all_adaptive``, ``test_all_to_all_staggered``, ``test_all_to_all_plane0_disabled`` to ``plane3``
+   * - One stream alone at line rate: reserved cells, the most held and the hold time from grant to release
+     - ``test_perf`` (long)
+     - ``test_single_stream_reservations``
    * - Hot domain over a 50% background, adaptive and pinned
      - ``test_perf`` (long)
      - ``test_hot_domain_adaptive``, ``test_hot_domain_pinned``
    * - 64-byte reads at 70% load, p99 latency
      - ``test_perf`` (long)
      - ``test_read_latency_p99``
+
+The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
 
 Every row of the architecture's error table is covered: malformed and overflow by ``test_malformed`` and ``test_receiver_overflow``, the unsupported cases and the unexpected completion by ``test_unsupported_requests``, the local vendor message by the same test, poisoned TLPs by ``test_poisoned``, the egress link down by ``test_egress_link_down``, and a route to a port whose link is down by ``test_egress_link_down`` as well.
 
@@ -175,7 +228,143 @@ Cover points
    * - Plane disabled at each cycle offset across a bind
      - ``test_disable_every_offset``
    * - Core reset and management reset under traffic
-     - ``test_core_reset_mid_traffic``, ``test_mgmt_reset_mid_traffic``
+     - ``test_core_reset_mid_traffic``, ``test_mgmt_reset_mid_traffic``, ``test_core_reset_alone``, ``test_mgmt_reset_alone``
+   * - Reset with TLPs inside the switch (over 500 at 16 ports, over 100 at 4)
+     - ``test_core_reset_alone``, ``test_mgmt_reset_alone``
+   * - A plane disabled while a hot domain is spread over it
+     - ``test_disable_plane_under_spread_hot_domain``
+   * - Two errors in one beat on every port in the same cycle
+     - ``test_error_log_one_beat_every_port``, ``test_error_log_back_to_back_every_port``
+   * - Reorder buffer writes that wait for a bank, and output queue cell ready low
+     - Unit tests only (see Unit tests): at the top level ``o_cell_ready`` of the output queue was never seen low after the first cycle of a reset
+
+Limits of these tests: the statistics counters cannot be driven to their 32-bit wrap or to saturation at the top level, so the test compares differences modulo 2\ :sup:`32` and leaves wrap and saturation to the management unit's own test. Whether a bucket is really spread over several planes, or a TLP really in flight on a plane that left its row, cannot be seen at the ports, so the corner tests make those cases likely (small windows, hot domains, backpressure) and do not prove that they happened. Error messages and MSI are checked at the root port controller model of the harness, because cocotbext-pcie's root complex takes no messages.
+
+Coverage
+--------
+
+Line and branch coverage is measured on Verilator, because the simulator counts neither. You run it with ``make coverage``. The target builds every Verilator test of ``make test`` again with ``--coverage-line``, in a build of its own under ``build/verilator`` (the build is keyed by its options) and with its results under ``build/coverage/``. It then merges the counts of all runs with ``verilator_coverage`` and prints, for every RTL file, the lines and the branches that were reached. A branch is an arm of an ``if``, a ``case`` or a conditional operator. Toggle coverage is not collected.
+
+The target is 90% of the lines and 90% of the branches of the RTL, in total. The target fails when a test fails, when a run leaves no coverage file, when an RTL file of ``rtl/ins_switch.f`` was not compiled by any Verilator run, or when either total is below 90%. ``COVERAGE_UNITS`` narrows the runs to some unit tests (as in ``COVERAGE_UNITS="bal rx"``), and then only the RTL files of those tests are counted.
+
+Lines and branches that no test can reach are excluded in ``dv/coverage_exclusions.txt``, one range a line with its reason. The file is empty. An exclusion that matches no point of a measured file fails the target.
+
+============================= ============== ==============
+File                          Lines          Branches
+============================= ============== ==============
+``rtl/ins_pkg.sv``            2 / 2          none
+``rtl/bal/ins_bal_state.sv``  60 / 60        18 / 18
+``rtl/bal/ins_bal_table.sv``  119 / 119      37 / 37
+``rtl/bal/ins_bal_plan.sv``   88 / 88        29 / 30
+``rtl/bal/ins_bal.sv``        6 / 6          none
+``rtl/rx/ins_rx_lane.sv``     228 / 231      56 / 57
+``rtl/rx/ins_rx_credit.sv``   69 / 69        18 / 18
+``rtl/rx/ins_rx_pack.sv``     68 / 68        9 / 9
+``rtl/rx/ins_rx.sv``          267 / 269      72 / 72
+Total                         907 / 912      239 / 241
+                              (99.5%)        (99.2%)
+============================= ============== ==============
+
+These figures come from ``make coverage COVERAGE_UNITS="bal rx"`` with seed 1, that is from the balancer and receive unit tests alone. No figure for the whole design exists yet. The points not reached are a saturating add in the planner that never saturates (``ins_bal_plan.sv``, line 74), the default arms of two cases over a three-code source selector (``ins_rx.sv``, lines 462 and 506) and of the class decode (``ins_rx_lane.sv``, lines 468 to 470), and the false arm of the allowance limit in ``ins_rx_lane.sv`` (line 169). The cover points above are not collected by any tool, so ``make coverage`` does not check them.
+
+Unit tests
+----------
+
+Each unit test runs under ``make test`` on the simulator and on Verilator. The tests below were added or rebuilt with the storage revision, the plane credit gate, the congestion notices and the two-lane error log. The other unit tests are described in the unit documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Unit
+     - What it covers
+   * - ``test_cellbuf_wait.random_traffic``
+     - ``ins_cellbuf_wait``
+     - Random writes held until taken, reads and frees against a model of the bank rules, a core reset in mid-traffic and a write in the first cycle after it, then a drain that checks every cell comes back.
+   * - ``test_cellbuf_wait.near_full``
+     - ``ins_cellbuf_wait``
+     - Occupancy within a few cells of full, four lanes offering nearly every cycle, the buffer full and over 1,000 write stalls.
+   * - ``test_cellbuf_wait.reads_meet_writes``
+     - ``ins_cellbuf_wait``
+     - Reads aimed at the banks that still have free cells, so writes wait, turn urgent and take banks from readers, over 100 of each.
+   * - ``test_cellbuf_wait.lanes_take_turns``
+     - ``ins_cellbuf_wait``
+     - A full buffer gets one cell back a cycle while all four lanes offer, and every lane gets at least 100 writes.
+   * - ``test_ram.tiling``
+     - ``ins_ram_sp``, ``ins_ram_2p``
+     - Seven one-port and seven two-port shapes, each on the expected macro kind and count, or on flops at or below 4,096 bits.
+   * - ``test_ram.random_access``
+     - ``ins_ram_sp``, ``ins_ram_2p``
+     - 4,000 cycles of random reads and writes on all fourteen shapes against a model of a RAM, with read data held across writes and two-port reads of the word written in the same cycle.
+   * - ``test_ibuf.near_full_few_banks``
+     - ``ins_ibuf``
+     - The credit budget of 764 cells filled, then only TLPs held wholly in one bank granted (banks 0, 5 and 11 in turn) while four cells are written a cycle. The free count never falls below 206 and every write finds a bank.
+   * - ``test_ibuf.reader_supply``
+     - ``ins_ibuf``
+     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. Expected failure.
+   * - ``test_ibuf.credit_pause``
+     - ``ins_ibuf``
+     - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.
+   * - ``dv/units/cellbuf/cellbuf.sby``
+     - ``ins_cellbuf``
+     - Bounded proof of the placement margin, depth 16, 4 banks of 4 cells, 2 writes, with packed placement (task ``packed``) and with write lanes fixed to their ranked banks (task ``lanes``).
+   * - ``test_seq.test_sequence_wrap``
+     - ``ins_seq``
+     - One stream at one request a cycle through the registered choice, past the 12-bit wrap (4,396 TLPs in 4,400 cycles).
+   * - ``test_seq.test_go_back``
+     - ``ins_seq``
+     - Go-back after a deny restores the request pointer from the request's own tag. Retry back-off with one request outstanding.
+   * - ``test_seq.test_met_pointer_walk``
+     - ``ins_seq``
+     - The met pointer walks stored links while posted grants are held.
+   * - ``test_seq.test_two_a_cycle``
+     - ``ins_seq``
+     - Two enqueues, two requests and two binds a cycle on one port (2.00 binds a cycle over 600 cycles).
+   * - ``test_seq.test_posted_not_held``
+     - ``ins_seq``
+     - Posted streams drain while non-posted and completion streams are denied, with retry back-off.
+   * - Every ``test_seq`` test
+     - ``ins_seq``
+     - The scoreboard checks the push in the cycle of the lookup answer and ``o_bind_pending`` in that cycle.
+   * - ``test_plane.credit_pause``
+     - ``ins_plane``
+     - Credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles. Fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells.
+   * - ``test_plane.review_starvation_case``, ``credit_starvation_case``
+     - ``ins_plane``
+     - The aging claim at nine phase offsets (bound 89 cycles), and the same with one output returning a credit every third cycle (bound 125).
+   * - ``test_reseq.test_writers_wait_near_full``
+     - ``ins_reseq``
+     - About 440 cells parked behind closed output queues while 9-cell writes run through the rest of the buffer and the output queue takes cells in bursts. No cell lost or written twice.
+   * - ``test_reseq.test_paused_plane_connection``
+     - ``ins_reseq``
+     - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
+   * - ``test_reseq.test_output_not_ready``
+     - ``ins_reseq``
+     - Random traffic while the output queue takes cells in half the cycles.
+   * - ``test_tx.bank_waits_keep_release_order``
+     - ``ins_tx``
+     - 600 TLPs of one domain, 9-cell posted writes and 1-cell completions, with store writes held back at random and in bursts of 2 to 7 cycles. No completion leaves before the posted TLPs released before it, every TLP leaves once and unaltered, and ``o_cell_ready`` went low at least once. While it is low the harness offers a TLP that the model does not know, which would leave if a cell were taken.
+   * - ``test_tx.bank_waits_mixed_traffic``
+     - ``ins_tx``
+     - Random classes, VCs and sizes, held writes, slow credits and 40% backpressure, drained and checked by the model.
+   * - ``test_cong.notice_contents``
+     - ``ins_cong``
+     - Requester ID of the sending bridge, destination, vendor ID, level and hold of every notice, with the cycle model of every test.
+   * - ``test_cong.peer_routing``
+     - ``ins_cong``
+     - Peer notice termination by routing and port role.
+   * - ``test_mgmt.statistics``
+     - ``ins_mgmt``
+     - The counters, and the peer notice count and last notice registers.
+   * - ``test_mgmt.error_log_lanes``
+     - ``ins_mgmt``
+     - Two error log entries a cycle and the lost counts.
+   * - ``test_cfg_err.error_reporting``
+     - ``ins_cfg``
+     - Errors on every port in four cycles in a row, each logged or counted.
+
+The assertions of the reorder buffer (``a_reserved_cells_fit``, ``a_one_write_proceeds``, ``a_skid_head_wait_bounded``, ``a_cell_written_once``, ``a_free_only_held`` and ``a_skid_never_overflows``), of the output queue (``a_queue_contiguous`` among them) and of the waiting cell buffer (held offers, writes to free cells only, no read or free of a free cell, distinct banks and the wait bound) run in every test of their units.
 
 Review findings
 ---------------
@@ -189,10 +378,10 @@ Review findings
      - Test
    * - DR-1
      - Class queues in the output queue undo ordering
-     - ``test_posted_credits_throttled``
+     - ``test_posted_credits_throttled``, and the output queue's unit test ``bank_waits_keep_release_order``
    * - DR-2
      - Bank conflicts starve a plane connection
-     - ``test_all_to_all_line_rate`` under the conservation checker, and the ingress buffer's unit test
+     - ``test_all_to_all_line_rate`` under the conservation checker, and ``test_ibuf.bank_conflicts`` and ``reader_supply``
    * - DR-3
      - Posted barriers alias after 2,048 posted TLPs
      - ``test_np_credits_zero_posted_flood`` (4,200 posted writes)
@@ -204,13 +393,13 @@ Review findings
      - ``test_adaptive_ro_window`` (RO, then IDO from two requesters)
    * - DR-6
      - Plane drain misses binds in flight
-     - ``test_disable_every_offset``
+     - ``test_disable_every_offset``, ``test_disable_plane_under_spread_hot_domain``
    * - DR-7
      - INTx collapsed at the ingress reaches the root out of order
      - ``test_intx_collapse``
    * - DR-8
      - Credits not re-based on core reset or link retrain
-     - ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``
+     - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down``
    * - DR-9
      - Shared pool starves a large request
      - ``test_shared_pool_claimant``
@@ -228,65 +417,101 @@ Review findings
      - ``test_hot_domain_adaptive`` (background on every port but the hot ingress, to every port but the hot egress)
    * - DR-14
      - Bank writes are not guaranteed by credit counts
-     - Unit tests and the formal property of the cell buffer, not this testbench
+     - The ingress buffer: unit tests and the formal property of the cell buffer. The reorder buffer and output queue: writes wait, checked by the assertions of their unit tests (``test_writers_wait_near_full``, ``test_near_full_banks``) and by the waiting cell buffer's own test. Not this testbench.
    * - DR-15
      - Planner step timing
      - ``test_hot_domain_adaptive``, which prints the first cycle at which the hot domain runs above 90% over 256 cycles. The balancer's table is not visible at the ports, so this stands in for the cycle at which the hot row is full.
+   * - DR-16
+     - A paused plane connection overflows a skid FIFO or interleaves two TLPs
+     - Unit tests ``test_plane.credit_pause``, ``test_reseq.test_paused_plane_connection`` and ``test_ibuf.credit_pause``. The top-level run with near-full reorder buffers does not exist yet.
+   * - DR-17
+     - Bank losses starve plane readers with one plane disabled
+     - ``test_all_to_all_plane0_disabled`` to ``plane3``, and ``test_ibuf.reader_supply``
+   * - DR-18
+     - Out-of-phase streams starve a request in the matcher
+     - ``test_plane.review_starvation_case`` and ``credit_starvation_case``, and the exit-bound checker
+   * - DR-19
+     - A waiting write in the output queue reorders TLPs
+     - ``test_tx.bank_waits_keep_release_order``
 
 Status
 ------
 
-The results below were taken on the simulator with seed 1 against the design as integrated on the day. The four default modules ran as one simulation of 27 tests and 149,000 cycles, which took 1,132 seconds, so the top level alone exceeds the ten minutes that ``make test`` aims at. Each module was run by ``tools/cocotb_sim.sh`` as shown above, which is the command that ``make test`` runs for the default modules. The long modules have no make target yet. No top-level run on Verilator has finished: its C++ build of the full-size switch did not complete within 25 minutes on the shared machine, so every Verilator result is missing and counts as a failure until it is run.
+The results below were taken with seed 1. The top-level modules were run as a whole on the design before the storage revision. The rebuilt units were then run at the top level one at a time, each with the rest of the design as it was before, and no top-level run has yet been made on the design with every rebuilt unit in place.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 45
 
-   * - Test
+   * - Run
      - Result
      - Note
-   * - ``test_basic``: all eight tests
-     - pass
-     - Idle 64-byte completion latency 46 cycles from segment 0 and 47 from segment 1, against 48
-   * - ``test_traffic``: nine of ten tests
-     - pass
+   * - 4 ports, 2 planes, Verilator: ``tb.test_basic``, ``test_traffic``, ``test_errors``, ``test_resets``, ``test_stats``
+     - 28 of 28 pass
+     - Design before the storage revision. Two of them were then expected failures of the error log (``test_error_log_overflow``, ``test_error_log_back_to_back_every_port``)
+   * - 4 ports, 2 planes, Verilator: ``tb.test_planes``, ``test_events``, ``test_corners``
+     - 9 of 9 pass
+     - Design before the storage revision
+   * - ``tb.test_basic``, full size
+     - 8 of 8 pass
+     - Idle 64-byte completion 47 cycles at worst before the revision. With the rebuilt output queue, and again with the rebuilt ingress buffer, 48 cycles (the target, no margin left). With the rebuilt sequencing unit 44 (segment 0) and 45 (segment 1), with the rebuilt reorder buffer 46 and 47
+   * - ``tb.test_traffic``, full size
+     - 10 of 10 pass
+     - Before the revision and with the rebuilt output queue. ``test_two_tlps_per_cycle`` is an expected failure
+   * - ``tb.test_traffic.test_two_tlps_per_cycle``, full size
+     - fail (expected)
+     - 1.74 TLPs a cycle against 2 before the revision, 1.76 with the rebuilt sequencing unit, 1.28 with the rebuilt ingress buffer
+   * - ``tb.test_planes``, full size
+     - 4 of 4 pass
+     - Before the revision and with the plane credit gate
+   * - ``tb.test_errors``, full size
+     - 8 of 8 pass
+     - Before the revision, with the two error log tests as expected failures. With the two-lane error log ``test_error_log_overflow`` passes (16 held, 4 lost, events 0x60), and its expected-failure mark is removed. ``test_error_log_back_to_back_every_port`` has not been run on the two-lane error log
+   * - ``tb.test_resets``, full size
+     - 2 of 2 pass
+     - Resets with over 500 TLPs in flight
+   * - ``tb.test_stats``, ``tb.test_events``, full size
+     - 1 of 1 and 2 of 2 pass
      -
-   * - ``test_traffic.test_two_tlps_per_cycle``
-     - fail
-     - 1.74 TLPs a cycle against 2, sender stalled on posted header credits in 91 cycles
-   * - ``test_planes``: all four tests
+   * - ``tb.test_corners``, full size
+     - 3 of 3 pass
+     - 55,132 cycles, 13 min 24 s on the simulator
+   * - ``tb.test_enum.test_enumeration``
      - pass
-     -
-   * - ``test_errors``: four of five tests
-     - pass
-     -
-   * - ``test_errors.test_error_log_overflow``
-     - fail
-     - 11 entries held and none counted as lost, against 16 and 4
-   * - ``test_enum.test_enumeration``
-     - pass
-     - After the routing rule was settled: a bus outside the upstream bridge's range goes upstream first
-   * - ``test_perf.test_all_to_all_line_rate``
-     - fail
-     - 80.61% of the offered load delivered, against 97%
-   * - ``test_perf.test_all_to_all_plane0_disabled``
-     - fail
-     - 68.58% delivered, against 95%. Senders waited for ingress credits in 59.4% of port cycles
-   * - ``test_perf.test_hot_domain_adaptive``
-     - fail
-     - About 17% of line rate in every profiler window, against 90%
-   * - The other ``test_perf`` runs
+     - Not run since the revision
+   * - ``tb.test_perf``
+     - fail (expected)
+     - See the performance report for each run and its figures
+   * - ``tb.test_cong``
      - not run
-     - Each takes over ten minutes on the simulator
+     - Not yet run on the current design
+
+The bounded proofs were timed one after another with SymbiYosys, each writing its work folder under ``build/formal/``, on a loaded machine.
+
+================================ ======= ======================== ======== =========
+Proof                            Depth   Engine                   Outcome  Wall time
+================================ ======= ======================== ======== =========
+``dv/formal/bal/bal.sby``        12      abc bmc3                 pass     297 s
+``dv/formal/reseq/reseq.sby``    8       abc bmc3                 pass     54 s
+``dv/units/cellbuf/cellbuf.sby`` 16      smtbmc bitwuzla          pass     724 s
+================================ ======= ======================== ======== =========
+
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. ``make formal`` runs only the first two, because it looks for jobs in ``dv/formal/*/`` and the cell buffer job lies in ``dv/units/cellbuf/``.
+
+The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 
 Known issues
 ------------
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.74 TLPs a cycle. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
-* ``test_error_log_overflow`` fails because errors of two TLPs in one beat appear to be logged once.
-* ``test_all_to_all_line_rate`` and ``test_all_to_all_plane0_disabled`` fail because the delivered fraction is below the target. With plane 0 disabled the senders wait for ingress credits in most cycles.
-* ``test_hot_domain_adaptive`` fails because the hot domain stays near 17% of line rate. The pinned run for contrast was not made, so it is not known whether the limit lies in the spreading or in the ingress credits.
+* ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.28 to 1.76 TLPs a cycle, depending on the units in place. With the rebuilt ingress buffer a reader starts a TLP four cycles after its grant, and a ready list shows no request for one cycle after a grant that leaves it non-empty, so a stream of one-cell TLPs reaches at most one TLP every two cycles per plane. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
+* ``test_ibuf.reader_supply`` fails because two of three readers stay below 0.84 cells a cycle (0.831 and 0.814) with four writes every cycle.
+* The measurement runs of ``test_perf`` miss their targets (see the performance report).
+* ``test_completion_latency`` passes at exactly 48 cycles with the rebuilt output queue and with the rebuilt ingress buffer, each run with the rest of the design as before, so the idle completion has no margin left against the target.
+* At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, so the top-level tests do not exercise its low periods, and the reorder buffer's unit test brought the buffer to 13 free cells without a write waiting for a bank. The waiting and urgent paths are covered by the waiting cell buffer's own test.
+* ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
+* The statistics counters' wrap and saturation are checked only in the management unit's test.
+* The output queue's DR-19 test was not run against a design with the fault, so it is not shown to catch it.
+* ``make coverage`` and ``make formal`` are not part of CI, and ``make formal`` does not run the cell buffer proof.
 * On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. The run script therefore fails every run whose log shows one.
-
