@@ -1,26 +1,33 @@
 Synthesis and layout
 ====================
 
-The switch is synthesized at full size (16 ports, 4 planes) for the ASAP7
-slow corner, with one 400 MHz clock (2.5 ns) for ports, planes and APB. The
-RAM wrapper places every array over 4,096 bits on ``fakeram7_64x256`` macros,
-so each port holds 32 macros (16 in the ingress buffer, 8 in the reorder
-buffer and 8 in the output queue). The constraints are in
-``syn/ins_switch.sdc``. The tool that runs each step, and its version, is
-listed in ``tools/README.rst``.
+The switch is synthesized for the ASAP7 slow corner, with one 400 MHz clock
+(2.5 ns) for ports, planes and APB. The constraints are in
+``syn/ins_switch.sdc``. Every table with an entry per cell, TLP, tag or slot
+sits behind a RAM wrapper, and with ``INS_RAM_MACROS`` defined a table of
+more than 4,096 bits is tiled onto the platform's macros (see the storage
+rules of the design specification). The cell stores take one
+``fakeram7_64x256`` macro per bank, 32 a port (16 in the ingress buffer, 8 in
+the reorder buffer and 8 in the output queue), and the two-port tables go
+onto the ``fakeregfile`` macros. The tool that runs each step, and its
+version, is listed in ``tools/README.rst``.
 
 Running synthesis
 -----------------
 
-You run synthesis from the repository root with ``make synth``. It reads
-``rtl/ins_switch.f`` with ``SYNTHESIS`` and ``INS_RAM_MACROS`` defined, maps
-onto the RVT cells of the slow corner and writes the following files to
-``build/synth/``.
+You synthesize the whole switch at full size with ``make synth``, and one
+unit alone at its full-size defaults (16 ports, 4 planes) with
+``make synth-unit UNIT=<module>``. Both read ``rtl/ins_switch.f`` with
+``SYNTHESIS`` and ``INS_RAM_MACROS`` defined, map onto the RVT cells of the
+slow corner and write their files to ``build/synth/`` or
+``build/synth_unit/<module>/``.
 
 ==================== ==========================================================
 File                 Contents
 ==================== ==========================================================
-``synth.log``        Full log, ending in cells, registers, area and slack
+``synth.log``        Full log, ending in cells, registers, area and slack, a
+                     line per unit with its flop bits and worst slack, and the
+                     totals
 ``ins_switch.v``     Gate-level netlist with the RAM macros as instances
 ``paths.rpt``        The 20 worst setup paths in full
 ``endpoints.rpt``    The 50 worst endpoints, one line each
@@ -30,92 +37,254 @@ File                 Contents
 ``drv.rpt``          Slew, capacitance and fan-out violations
 ==================== ==========================================================
 
-The slack is estimated before layout, from wire loads and an ideal clock.
-Synthesis builds register arrays of up to 64 Kbit from flops, because the
-sequencing unit keeps its per-tag tables in registers. Three environment
-variables of the synthesis script help you time part of the design:
-``SYNTH_TOP`` names another top module, ``SYNTH_BLACKBOX`` lists modules
-that are left as black boxes, and ``SYNTH_EFFORT`` sets the effort from 0
-(fastest) to 4 (``low``, which is 1, by default).
+Both targets fail when the log lacks a result line, a unit's line or the
+totals. The line of a unit counts the paths that end in its cells. For a
+unit synthesized alone, paths into its output ports appear only in the total
+line.
 
-Results
--------
+The slack is estimated before layout, from wire loads by fan-out and an
+ideal clock, before repair. The synthesis tool also gives an estimate with
+layout effects, which is quoted beside it below where it was recorded.
+Environment variables of the synthesis script help you time part of the
+design: ``SYNTH_TOP`` names another top module, ``SYNTH_BLACKBOX`` lists
+modules that are left as black boxes, ``SYNTH_EFFORT`` sets the effort from 0
+(fastest) to 4 (``low``, which is 1, by default), ``SYNTH_THREADS`` limits the
+threads, and ``SYNTH_SAME_POLARITY=1`` keeps registers in the polarity of the
+RTL for equivalence checks.
 
-No full-size figures exist yet, because no run of the whole design has
-written a netlist. The runs below were made on a machine of 8 cores and
-23 GB, and their times are wall-clock times.
+Unit results
+------------
 
-======================================== ========== ==========================================
-Run                                      Size       Outcome
-======================================== ========== ==========================================
-``make synth``                           16 / 4     stopped by hand after 36 min, still
-                                                    building gates, at 10.1 GB
-synthesis script, first step of          4 / 2      stopped by hand after 39 min, in gate
-``make pnr``                                        mapping, at 17.9 GB
-synthesis script,                        16 / 4     stopped by hand after 4 min
-``SYNTH_BLACKBOX=ins_seq``
-synthesis script, ``SYNTH_TOP=ins_seq``  one port   stopped by hand after 6 min
-synthesis script,                        4 / 2      netlist after 11 min at 12 GB, figures
-``SYNTH_BLACKBOX=ins_seq``,                         below, per-unit reports cut short
-``SYNTH_EFFORT=0``
-======================================== ========== ==========================================
+Each unit was synthesized alone at full size (16 ports, 4 planes), slow
+corner, 2.5 ns. Where the command names ``SYNTH_BLACKBOX=ins_ram_2p``, the
+two-port RAM wrappers were left as black boxes, so their bits are not counted
+and the macros' own clock-to-output and setup times are not in the slack.
+Those runs used the synthesis script directly, as
+``SYNTH_TOP=<module> SYNTH_BLACKBOX=ins_ram_2p`` with it, because the wrapper
+then built two-port tables from flops. The other runs used
+``make synth-unit UNIT=<module>`` with ``SYNTH_THREADS`` of 1 or 2.
 
-The first four runs were stopped to keep the machine, which other jobs
-shared, from running out of memory. The last one, with ``ins_seq`` left out,
-is the only run that wrote a netlist:
+.. list-table::
+   :header-rows: 1
+   :widths: 13 25 10 10 10 12 20
 
-======================= ==================
-Figure                  Value
-======================= ==================
-Cells                   4,990,867
-Registers               859,075
-Area                    887,974 um2
-Worst setup slack       -8,687 ps
-Total negative slack    -39,900,915 ps
-======================= ==================
+   * - Unit
+     - Command
+     - Commit
+     - Cells
+     - Flop bits
+     - Worst slack
+     - With layout effects
+   * - ``ins_rx``
+     - ``make synth-unit UNIT=ins_rx``
+     - 558a8a4
+     - 28,705
+     - 7,691
+     - +232.3 ps
+     - met, +49 ps
+   * - ``ins_bal``
+     - ``make synth-unit UNIT=ins_bal``
+     - integration branch
+     - 110,458
+     - 22,970
+     - +25.7 ps
+     - not recorded
+   * - ``ins_ibuf``
+     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
+     - 42323c1
+     - 154,597
+     - 19,585
+     - -221.8 ps
+     - met, +38 ps
+   * - ``ins_seq``
+     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
+     - ee7204d
+     - 104,274
+     - 15,731
+     - +82.0 ps
+     - met, +7 ps
+   * - ``ins_seq`` with macros
+     - ``make synth-unit UNIT=ins_seq``
+     - ee7204d
+     - 110,272
+     - 15,771
+     - -120.2 ps
+     - met, +20 ps
+   * - ``ins_reseq``
+     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
+     - 9d70f89
+     - 352,537
+     - 54,308
+     - -853.5 ps
+     - not recorded
+   * - ``ins_tx``
+     - ``make synth-unit UNIT=ins_tx``
+     - 8c1a2cd
+     - 118,984
+     - 20,598
+     - -139.8 ps
+     - met, +3 ps
+   * - ``ins_plane``
+     - ``make synth-unit UNIT=ins_plane``
+     - ff78f9e (RTL)
+     - 89,756
+     - 12,973
+     - -124.7 ps
+     - met, +69 ps
+   * - ``ins_cong``
+     - ``make synth-unit UNIT=ins_cong``
+     - 441bd95
+     - 13,099
+     - 2,139
+     - +582.3 ps
+     - met, +657 ps
+   * - ``ins_cfg``
+     - ``make synth-unit UNIT=ins_cfg``
+     - 441bd95
+     - 59,020
+     - 11,650
+     - +363.4 ps
+     - met, +143 ps
+   * - ``ins_cellbuf_wait``
+     - ``make synth-unit UNIT=ins_cellbuf_wait``
+     - 558a8a4
+     - 15,780
+     - 759
+     - +147.1 ps
+     - met, +186 ps
 
-These figures are for 4 ports and 2 planes without the sequencing unit, and
-they are not the full-size figures that ``make synth`` is meant to give. The
-first four runs read the RTL of commit 03dcb1b, with uncommitted edits of the time in
-``rtl/cong/ins_cong.sv``, ``rtl/ibuf/ins_ibuf_reader.sv``, ``rtl/tx/ins_tx.sv``
-and ``rtl/tx/ins_tx_out.sv``. The last one read the working tree at commit
-972adad.
+``ins_cellbuf_wait`` also holds 8 ``fakeram7_64x256`` macros, and its worst
+path is the output ``o_wr_addr``, with +418.8 ps on the paths into its own
+cells. The ``ins_seq`` run with macros tiles its 12 tables onto
+``fakeregfile_32x46`` macros. The flop bits of the black-box runs of
+``ins_ibuf`` and ``ins_reseq`` are the script's register count.
 
-Worst path per unit
--------------------
+Five units miss 2.5 ns before layout:
 
-``make synth`` writes the worst path that ends in each unit to
-``build/synth/units.rpt``. Only the run at 4 ports and 2 planes without
-``ins_seq`` reached that report, and it was stopped after the units below.
-The slack is against the 2.5 ns clock.
+============= ========= =====================================================
+Unit          Miss      Worst path
+============= ========= =====================================================
+``ins_reseq`` 853.5 ps  Inside its cell buffer, from the free-cell maps to a
+                        bank macro's address. The worst in the reorder
+                        buffer's own logic, 727.5 ps over, is the append of
+                        an arriving TLP to its list (``u_order.frontier_r``
+                        to ``u_order.link_wr_r``), followed by the release
+                        decision and the shared-pool decision. Each needs a
+                        pipeline stage.
+``ins_ibuf``  221.8 ps  A reader's oldest prefetch slot, through the choice of
+                        the two oldest waiting slots and the read address,
+                        into the cell buffer's read arbitration over nine
+                        readers and a bank macro's address.
+``ins_tx``    139.8 ps  A class queue's head descriptor bypass, the credit
+                        check, the VC and class pick and the consumed-credit
+                        register, all in one cycle.
+``ins_plane`` 124.7 ps  A request input (with the constraints' 500 ps input
+                        delay) through the eligibility logic into the
+                        matcher's second grant-and-accept round. All 50 worst
+                        endpoints are in the matcher's decision register.
+``ins_seq``   120.2 ps  With the RAM macros in place, on its request and met
+                        choice paths. With the two-port RAMs as black boxes
+                        the same RTL meets the clock by 82.0 ps.
+============= ========= =====================================================
 
-========== ========== ======================================= ==========================================
-Unit       Slack (ps) Start point                             End point
-========== ========== ======================================= ==========================================
-ins_rx     -64        ``g_port[0].u_rx.s0_data_r[22]``        ``g_port[0].u_rx.s1_ctl_r[43]``
-ins_ibuf   -484       ``g_port[1].u_ibuf.u_write.u_chains.``  ``g_port[1].u_ibuf.u_cells.``
-                      ``rd_ptr_r[0]``                         ``free_map_r[3][115]``
-ins_reseq  -8,687     ``g_port[0].u_reseq.u_copy.``           address pin 5 of the macro of bank 6 in
-                      ``win_head_r[1]``                       ``g_port[0].u_reseq.u_cellbuf``
-ins_seq    none       left as a black box
-========== ========== ======================================= ==========================================
+All five but ``ins_reseq`` meet the clock by the estimate with layout
+effects. The run-to-run spread on similar RTL is tens of picoseconds for
+``ins_tx`` and about 0.15 ns for ``ins_seq``'s choice paths.
 
-The ``ins_reseq`` row is the worst path of the whole design, from
-``endpoints.rpt``. The run stopped at ``ins_seq``, which it could not
-report because that unit was a black box, so ``ins_tx``, ``ins_plane``,
-``ins_bal``, ``ins_cfg``, ``ins_cong`` and ``ins_mgmt`` have no measured
-slack. The script now passes over black boxes.
+The receive, ingress, sequencing, reorder and transmit units may hold 60,000
+flop bits a port together. Their figures above add up to 117,913
+(``ins_rx`` 7,691, ``ins_ibuf`` 19,585, ``ins_seq`` 15,731, ``ins_reseq``
+54,308, ``ins_tx`` 20,598), nearly twice the budget. The reorder buffer alone
+takes 54,308: list heads and pointers 20,096, the copy part 11,361 (of which
+the 32-cell window holds 8,192 bits of data), the skid FIFOs 9,864 and the
+reservations 3,730.
 
-The worst path of the design runs through ``ins_reseq_copy.sv``, where the
-loop that picks the cells to read walks all window slots in one cycle. The
-bank-used mask and the port counter of each slot depend on every slot before
-it, so the selection is a chain of about 280 cells (11.1 ns) that ends at the
-address pins of the reorder buffer macros. It should be split over pipeline
-stages or turned into a parallel priority pick per bank.
+The whole switch
+----------------
 
-Because that path misses the clock by far, synthesis stopped aiming at
-2.5 ns for the rest of the design, so the other slacks above can be worse
-than the design would give once that path is fixed.
+``make synth`` has not been run on the design as it is now. Before the
+storage revision, no run of the whole design wrote a netlist at full size:
+``make synth`` was stopped by hand after 36 minutes at 10.1 GB, and a run
+at 4 ports and 2 planes with ``ins_seq`` left out, at effort 0, wrote the
+only netlist (4,990,867 cells, 859,075 registers, worst slack -8,687 ps in
+the reorder buffer's copy window, which has since been rebuilt). The 64 ps
+miss of that run in ``ins_rx`` was not reproduced alone, where the same path
+has 240 ps of slack even at effort 0. The synthesis tool relaxes its target
+for the whole clock when one path misses far, which likely explains it, but
+no whole-switch run has checked this.
+
+Equivalence
+-----------
+
+You prove a unit's netlist equal to its RTL with ``make equiv
+UNIT=<module>``. The recipe synthesizes the unit alone at its full-size
+defaults with the same script and settings as ``make synth-unit``, and also
+writes the inner stages of synthesis, which guide the proof and do not
+change the netlist. It writes a reference of the RTL from the same sources,
+with the RAM macros as black boxes, and proves that the netlist, from any
+state it can power up in, behaves as the RTL does from some power-up state.
+Only a proof passes. A difference, a run that ends without an answer within
+its time budget (``EQUIV_WALL_S``, one hour by default) and a refused job all
+fail the target. Everything goes to ``build/equiv/<module>/``.
+
+Where the reference holds an unknown value, which a read past the end of an
+array or an x constant gives, the recipe lists the findings, and the proof
+holds the netlist to every value that the unknown can take. With
+``EQUIV_GOLDEN_X=dont_care`` the netlist may take any value there instead,
+which proves less. The references of ``ins_bal`` and ``ins_rx`` both hold
+such values, and both proofs pass without ``dont_care``.
+
+============ ======= ========== ========= ====== =====================
+Unit         Cells   Flop bits  Slack     Proof  Time (synthesis,
+                                (ps)             proof, whole recipe)
+============ ======= ========== ========= ====== =====================
+``ins_bal``  110,418 22,970     +12.2     equal  43 s, 158 s, 203 s
+``ins_rx``   28,705  7,691      +232.3    equal  14 s, 56 s, 71 s
+============ ======= ========== ========= ====== =====================
+
+These are runs of ``make equiv UNIT=ins_bal SYNTH_THREADS=1`` and
+``make equiv UNIT=ins_rx SYNTH_THREADS=1``, run side by side on a loaded
+machine. The proofs are made with registers free, from any power-up state,
+so they do not pair registers one to one, and they check no clock crossing
+(the design has one clock). ``SYNTH_SAME_POLARITY=1`` costs ``ins_bal`` about
+0.12 ns (-103.9 ps instead of +12.2 ps), so it is off by default, and both
+proofs passed without it. The other units have not been through the recipe.
+The recipe proves the netlist of its own synthesis run, not a routed
+netlist.
+
+Netlist simulation
+------------------
+
+``make netlist-sim UNIT=<module> TEST=<unit test folder>`` runs the unit
+test on the netlist that ``make synth-unit UNIT=<module>`` wrote, on the
+simulator, from unknown values and without timing checks, with the ASAP7
+cell models and the macro models of ``dv/macros``. It does not rebuild the
+netlist, so run ``make synth-unit`` first after an RTL change. The netlist
+writes each unpacked array port as one vector, so a small module in
+``dv/netlist/<module>_netlist_ports.sv`` puts it behind the RTL ports, and
+the testbench needs no change. Only ``ins_bal`` has such a module. Before the
+unit's tests, a reset check drives every testbench input low, holds reset for
+8 cycles, and fails if any output of the netlist is unknown in any of the
+4 cycles after reset ends. ``NETLIST_CONTROL`` narrows the outputs it checks
+to a list of name patterns, so that data outputs that may stay unknown can
+be left out.
+
+For ``ins_bal`` every output, ``o_rsp`` included, is known in the four
+cycles after reset, and all eight tests of the balancer's unit test pass on
+the netlist (seed 1, 11,520 cycles in 903 seconds of simulation, 15 minutes
+with the build). Run with the reset released before the first clock
+(``NETLIST_RESET_CYCLES=0``), the same check fails on every output, which
+shows that it sees unknown values.
+
+A top-level test on the whole switch's netlist needs a netlist of
+``ins_switch`` at 4 ports and 2 planes (the one that ``make pnr`` writes
+first), a port module ``dv/netlist/ins_switch_netlist_ports.sv`` for the
+switch's array ports, and a testbench run at 4 ports and 2 planes. The call
+is then ``make netlist-sim UNIT=ins_switch TEST=top
+NETLIST_DUT=u_switch.u_netlist NETLIST_TESTS=tb.test_basic``. None of these
+exists yet. The balancer alone (110,000 cells) ran at about 13 cycles a
+second on the simulator, so one top-level test on a netlist of millions of
+cells can take hours.
 
 Layout
 ------
@@ -154,26 +323,23 @@ or after placement (``PNR_STAGE=place``).
 Known issues
 ------------
 
-The sequencing unit (``ins_seq``) keeps its per-tag tables ``info_r``
-(1,024 entries of 52 bits) and ``next_r`` (1,024 entries of 10 bits) in
-registers and reads them from many places in every cycle. Each stream reads
-``next_r`` twice, to advance its head and its request pointer, and each egress
-request slot reads ``info_r``. At 16 ports that is 256 reads of ``next_r`` per
-port, every one a 1,024-to-1 multiplexer, and by a rough count of synthesis these
-reads make up about half of the gates of the whole switch, and most of the
-time and memory of the runs above went to them. The unit should read the next pointer only for
-the few streams that pop or send in a cycle, by choosing the stream's tag
-first, and should keep the tables behind the RAM wrapper where one read port
-a cycle is enough.
+Every unit's own figure leaves out what the black boxes hide. The two-port
+tables of the ingress buffer (about 370 Kbit a port), the sequencing unit
+(348,160 bits a port) and the reorder buffer (16 RAMs, about 650 Kbit per
+egress) were black boxes in those runs, so neither their macros' area nor
+their timing is in the figures, and the whole switch has not been
+synthesized with them tiled.
+
+The sequencing unit keeps its per-tag tables in two-port RAMs and reads a
+link only for the streams it has chosen, so it no longer dominates the gate
+count.
 
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
-value. They are in ``ins_ibuf_ready.sv`` (``list_head``), ``ins_ibuf_reader.sv``
-(``drain_r``), ``ins_reseq_resv.sv`` (``i_next_seq``, ``deny_r``, ``claim_r``,
-``mask``, ``class_used_r``, ``outstanding_nxt``, ``class_used_nxt``,
-``claim_nxt``), ``ins_reseq_order.sv`` (``want``) and ``ins_reseq_copy.sv``
-(``next_addr``, ``o_sent``).
+value. The references of ``ins_bal`` and ``ins_rx`` hold such values in the
+equivalence proofs, and the lines that cause them were not located.
 
-The following sign-off steps have not been run: the layout at 4 ports and
-2 planes, the equivalence check of the routed netlist, and the top-level test
-on the synthesized netlist.
+The following sign-off steps have not been run: the whole switch at full
+size, the layout at 4 ports and 2 planes, the equivalence check of the
+routed netlist and of every unit but ``ins_bal`` and ``ins_rx``, and a
+top-level test on a synthesized netlist.
