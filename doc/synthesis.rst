@@ -105,7 +105,7 @@ then built two-port tables from flops. The other runs used
      - met, +7 ps
    * - ``ins_seq`` with macros
      - ``make synth-unit UNIT=ins_seq``
-     - ee7204d
+     - ee7204d on the macro wrappers
      - 110,272
      - 15,771
      - -120.2 ps
@@ -187,8 +187,8 @@ Unit          Miss      Worst path
                         the same RTL meets the clock by 82.0 ps.
 ============= ========= =====================================================
 
-All five but ``ins_reseq`` meet the clock by the estimate with layout
-effects. The run-to-run spread on similar RTL is tens of picoseconds for
+The other four meet the clock by the estimate with layout effects, which
+was not recorded for ``ins_reseq``. The run-to-run spread on similar RTL is tens of picoseconds for
 ``ins_tx`` and about 0.15 ns for ``ins_seq``'s choice paths.
 
 The receive, ingress, sequencing, reorder and transmit units may hold 60,000
