@@ -1,0 +1,141 @@
+Performance
+===========
+
+The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
+
+Every figure on this page was measured with seed 1 on the RTL before the storage revision, at commit 83212bf, except the run with plane 0 disabled, which was made on an earlier commit of that design. That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits. None of the runs has been repeated on the current design, so the figures describe where that design lost throughput, not what the current one delivers.
+
+Running a measurement
+---------------------
+
+You run every measurement with ``make perf``, which takes well over two hours. To run a single one:
+
+.. code-block:: sh
+
+   TEST_DIR=dv/units/top SEED=1 COCOTB_TEST_FILTER=test_all_to_all_staggered \
+       tools/cocotb_sim.sh sim tb_switch dv/units/top/files.f tb.test_perf \
+       build/perf/test_all_to_all_staggered
+
+Stage report
+------------
+
+Every run prints a stage report per window (2,000 cycles for the all-to-all runs, one profiler window of 2,048 cycles for the hot-domain runs) and one for the whole measurement. The report reads the switch's ports and the ports of the unit instances only (``g_port[p].u_seq``, ``u_reseq``, ``u_tx``, ``u_ibuf`` and ``g_plane[k].u_plane``), so it keeps working for any unit whose ports keep their names. Reservation, plane and egress signals are sampled one cycle in four, so rates are means over the samples and deny counts are sample counts. The age of each plane request is tracked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Line
+     - Read from
+     - Meaning
+   * - reservations
+     - ``u_seq.o_resv_req``, ``u_reseq.o_resv_rsp``
+     - Requests (with retries), grants and denies per stream
+   * - ingress credits held
+     - ``o_rx_fc_pd`` and the sender's consumed count
+     - Posted VC0 data credits held by TLPs still in the ingress buffer
+   * - ready TLP
+     - ``u_ibuf.o_plane_empty``
+     - The ingress has a reserved TLP in a ready FIFO of some plane
+   * - plane k
+     - ``i_req``, ``o_grant``, ``i_cell``, ``o_cell_ready``, ``o_cell``
+     - Cells a cycle out of the plane, inputs carrying a cell, inputs with a request and no cell, inputs with a request and not connected, outputs with no cell while some input requests them
+   * - requests waiting 63 cycles or more
+     - ``i_req``, ``o_grant``, ``o_grant_dst``
+     - Requests old enough to take the plane's aging claim
+   * - reorder depth, release copy
+     - ``u_reseq.o_depth``, ``u_reseq.o_tx_cell``
+     - Cells held per egress and VC, cells copied to the output queue a cycle
+   * - output queue
+     - ``u_tx.o_depth``, ``u_tx.o_room``, ``u_tx.o_cell_ready``
+     - Cells held, room short of a 9-cell TLP, release copy held back
+   * - transmit
+     - ``o_tx_valid`` and the partner's credits
+     - Beats sent, idle cycles with cells queued, partner short of posted credits
+
+The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
+
+Results
+-------
+
+==================================================== ====================== ======== ======================================
+Run                                                  Measured               Target   Make target
+==================================================== ====================== ======== ======================================
+All-to-all 256-byte writes at line rate, pinned      80.61%                 97%      ``make perf`` (``test_all_to_all_line_rate``)
+The same, adaptive                                   80.64%                 97%      ``make perf`` (``test_all_to_all_adaptive``)
+The same, destinations staggered, 8,000 cycles       86.98%                 97%      ``make perf`` (``test_all_to_all_staggered``)
+The same as the first, plane 0 disabled              68.58%                 95%      ``make perf`` (``test_all_to_all_plane0_disabled``)
+The same, plane 1, 2 or 3 disabled                   not run                95%      ``make perf`` (``test_all_to_all_plane1_disabled`` to ``plane3``)
+Hot domain over a 50% background, adaptive           17.0% to 17.4%         90%      ``make perf`` (``test_hot_domain_adaptive``)
+The same, pinned                                     17.0% to 17.4%         printed  ``make perf`` (``test_hot_domain_pinned``)
+One stream alone at line rate                        17.6% of line rate     printed  ``make perf`` (``test_single_stream_reservations``)
+64-byte reads at 70% load, p99 latency               not finished           --       ``make perf`` (``test_read_latency_p99``)
+==================================================== ====================== ======== ======================================
+
+All-to-all, pinned
+~~~~~~~~~~~~~~~~~~
+
+``test_all_to_all_line_rate`` sends 256-byte posted writes from every port to every other port at line rate (78.75 bytes a cycle) and measures 20,000 cycles. It delivered 80.61% of the offered load, and the senders found the ingress out of posted credits in 51.1% of port cycles.
+
+================================== ==========================================================
+Stage                              Figure
+================================== ==========================================================
+Reservations                       4.39 requests a cycle, 0.75 of them retries, 17.9% of
+                                   answers denied, all posted VC0
+Plane cells a cycle (planes 0-3)   8.75, 8.74, 8.66, 6.51 (32.7 in all, against 40.5 at line
+                                   rate)
+Plane inputs, request and no cell  15%, 19%, 29%, 12%
+Plane outputs idle while requested 15%, 22%, 35%, 11%
+Requesting inputs a cycle          5.6, 8.0, 12.6, 2.8
+Reorder buffer per egress          35 cells on average, at most 65 to 73, of 512
+Release copy                       2.02 to 2.07 cells a cycle per egress
+Output queue                       19 cells on average, never short of room, never holding
+                                   the release copy back
+Transmit                           beats in 59% of cycles, idle with cells queued in 41%,
+                                   partner never short of credits
+================================== ==========================================================
+
+The egress side is not the limit. The output queue always has room, the link partner always has credits, and the transmitter is idle with cells queued only while the cells of the next TLP are still being copied in. The planes carry 32.7 cells a cycle against the 40.5 that line rate needs, while each plane input carries a cell in only 46% to 63% of cycles. Plane 3 carries less because pinned primaries give it 3 of every port's 15 destinations and the others 4. The rest of the loss is in matching: a connection lasts a whole TLP and an input or output takes its next TLP only in grant order, so 12% to 29% of input cycles and 11% to 35% of output cycles have a waiting request and no cell.
+
+The ingress buffer is full half of the time. A port advertises 192 posted VC0 data credits, twelve 256-byte writes, and holds 184 of them on average, about 11.5 writes. At 80.6% a port delivers 0.227 TLPs a cycle, so by Little's law a write spends about 51 cycles in the ingress buffer, where 41 would be needed for line rate. That time is reservation, binding, the wait for a plane connection and nine cycles of cells. Reservations are denied in 17.9% of answers, because a source's floor of 16 cells at an egress takes one 9-cell TLP and the posted VC0 cap of the shared pool (13 cells) one more for the whole egress, so a second TLP of a pair usually waits. Denies are uneven over the egresses (116 to 484 sampled per egress) and move from window to window.
+
+The pattern adds to this, because every port walks the destinations in the same order from the same start, so most ports send to the same one or two egresses at any moment. ``test_all_to_all_staggered`` offers the same load with each port starting from its own offset, so that the targets form a permutation at every step. It delivered 86.98% over 8,000 cycles. Denies fell to 8.5% of answers, spread evenly, the reorder buffer held 40 cells per egress on average (at most 62), and the senders still found the ingress out of credits in 47.0% of port cycles. The ingress held 183 of its 192 posted credits on average, so a write stayed about 47 cycles where 41 would be needed.
+
+Plane 2 is the weakest plane in both patterns. In the staggered run an input of plane 2 that is connected and has a request carries no cell in 30% of its cycles, against 7%, 7% and 2% on planes 0, 1 and 3. Plane 2 then has 11.8 requesting inputs a cycle (3.3 to 3.6 on planes 0 and 1) and leaves 30% of its outputs idle while requested. In the pinned run it is the most backlogged plane in all ten windows. Its ports do not show whether the ingress reader for plane 2 or the credits of its outputs leave these gaps.
+
+``test_all_to_all_adaptive`` delivered 80.64% with the same stage report. Each domain carries a fifteenth of line rate, about 5 bytes a cycle, far below the planner's threshold of 16, so every row keeps its primary plane alone. This run also tracked request ages: on plane 2 a request had waited 63 cycles or more in 41% of cycles, up to 104 cycles, so the aging claim was active there most of the time, while on the other planes it was rare (0% to 3% of cycles).
+
+With plane 0 disabled (``test_all_to_all_plane0_disabled``) the switch delivered 68.58% against 95%, and the senders waited for ingress credits in 59.4% of port cycles. This run was made before the stage report existed.
+
+Hot domain
+~~~~~~~~~~
+
+In ``test_hot_domain_adaptive`` and ``test_hot_domain_pinned``, port 1 sends 256-byte writes to port 2 at line rate, and every other port sends 50% of line rate to every port except port 2. The hot domain reached 17.0%, 17.4%, 17.4%, 17.2%, 17.4% and 17.4% of line rate in the six profiler windows, in both modes. The two runs were identical cycle for cycle. The hot domain's profile, about 13.5 bytes a cycle, never exceeds the planner's threshold of ``TOLERANCE`` × ``PROF_WINDOW`` / 2 bytes a window (16 bytes a cycle at the reset tolerance of 32), so its bucket is never given a second plane, and an adaptive lookup returns the primary plane as a pinned one does. Adaptive mode can only start to help once a domain already runs above 20% of line rate.
+
+The stage report shows the same in every window. 88% of the hot stream's reservation requests are denied (1,309 of 1,485 sampled answers). The reorder buffer of egress 2 holds 5 cells on average and never more than 12, and its release copy runs at 0.45 cells a cycle, 18% of the 2.53 that line rate needs, while the hot ingress holds 191 of its 192 posted credits all the time. The planes are lightly loaded (4.4 to 4.9 cells a cycle each, no request older than 45 cycles), and the background egresses deliver their offered load.
+
+``test_single_stream_reservations`` isolates the cause. Port 1 sends to port 2 at line rate with no other traffic. The stream holds 9 to 17 reserved cells in 61% of cycles and 18 in the rest, never more, because its floor of 16 cells and the posted VC0 cap of 13 shared cells admit exactly two 9-cell TLPs. 1,453 of its 1,651 requests are denied. It releases 0.44 cells a cycle, 17.6% of line rate, and holds 13.1 cells reserved on average, so a reservation lasts about 30 cycles from grant to release, where line rate would need about 75 cells reserved. The hot-domain figure is therefore set by the reorder buffer's admission of one source (floor plus class cap, about 29 cells) and the hold time of a reservation, not by the planes or the balancer. Meeting 90% needs about 70 cells of reorder buffer for one stream, or a much shorter hold. The shared pool of 58 cells of that design could not give it.
+
+64-byte reads at 70% load
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``test_read_latency_p99`` every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, and every port answers with 64-byte completions, 1.31 TLPs and about 2.6 cells a cycle per port into the planes. 10,000 cycles are measured. The first run was stopped during its drain, before it printed its percentiles, so no p99 latency has been measured. The test now prints p50 and p99 at the end of the window, counting the TLPs still inside with the time they have waited so far.
+
+================================== ==========================================================
+Stage                              Figure
+================================== ==========================================================
+Reservations                       16.2 requests a cycle, 12.8% denied, nearly all
+                                   completions
+Plane cells a cycle (planes 0-3)   6.98, 6.99, 6.96, 5.27 (26.2 in all, against about 42
+                                   offered)
+Grants a cycle (planes 0-3)        3.69, 3.77, 3.77, 2.81
+Requesting inputs a cycle          15.5, 15.7, 15.8, 10.4 of 16
+Plane outputs idle while requested 53%, 54%, 55%, 41%
+Requests waiting 63 cycles or more in 7%, 13%, 15%, 0% of cycles, longest wait 82 to 91
+                                   cycles
+Reorder buffer per egress          14 to 15 cells on average, at most 35
+Release copy                       1.61 to 1.70 cells a cycle per egress
+Output queue and transmit          never short of room or credits, beats in 72% of cycles
+================================== ==========================================================
+
+The switch carried about 62% of the offered cells, so queues grew for the whole window and the latency grows with the length of the run. The limit is the plane's grant rate. Almost every input of planes 0 to 2 has a request in every cycle, yet each plane issues only 3.7 grants a cycle and carries 7 cells a cycle, with more than half of its outputs idle while requested. With 1- and 3-cell TLPs a plane would need about 5.3 grants a cycle. An input holds at most two granted TLPs, and a connection starts only when its TLP is the oldest of both its input and its output, so a plane starts fewer TLPs a cycle than this traffic needs, and the 1.0 to 1.3 TLPs a cycle per port of the architecture's budget are not reached. The reorder buffer denies one completion reservation in eight, which adds retries, but it is far from full.
