@@ -148,7 +148,7 @@ Internal interfaces
    * - Sequencing unit to ingress buffer
      - ``ins_seq`` pushes a bound TLP to ``ins_ibuf`` in the cycle in which ``ins_bal`` answers its lookup, on the same lane, and raises ``o_bind_pending`` for that plane in that cycle. An idle TLP reaches the reservation request 2 cycles after its enqueue and the ready push 9 cycles after it.
    * - Ingress buffer ready lists
-     - A push in cycle t shows on ``o_plane_req`` in t+1. A grant in cycle t that leaves the list non-empty clears the request in t+1, and the next head shows in t+2, because the link is read from RAM. A grant that empties the list, or a list with one entry and a push in the grant cycle, clears or keeps the request in t+1.
+     - A push in cycle t shows on ``o_plane_req`` in t+1. A grant in cycle t that leaves the list non-empty clears the request in t+1, and the next head shows in t+2, because the link is read from RAM. A list therefore shows no request for one cycle after each grant that leaves it non-empty, and at most one grant a cycle is taken from one plane's lists.
    * - Ingress buffer to plane
      - A grant is followed by the first cell on ``o_plane_cell`` after at least 4 cycles. ``o_plane_cell`` holds its cell unchanged while ``i_plane_cell_ready`` is low, for any number of cycles, and a cell is taken only in a cycle with ready high. A descriptor reaches ``o_enq`` 3 cycles after it arrives, and ``o_credit_ret`` follows the cycle in which a TLP's last cell leaves (or its local pop) by two cycles.
 
