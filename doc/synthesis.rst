@@ -84,7 +84,7 @@ then built two-port tables from flops. The other runs used
      - met, +49 ps
    * - ``ins_bal``
      - ``make synth-unit UNIT=ins_bal``
-     - integration branch
+     - not recorded
      - 110,458
      - 22,970
      - +25.7 ps
