@@ -116,7 +116,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A reorder-buffer skid FIFO that deasserts ready while the plane and the ingress reader keep delivering overflows, and a pair matched ahead takes the output before the paused TLP's last cell has crossed, so two TLPs interleave on one output.
      - high
      - Every plane output has ``PLANE_CREDITS`` (8) credits, one per skid FIFO entry, returned one cycle after a cell leaves the FIFO, with a round trip of 5 cycles. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
-     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles; the scoreboard fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Top: the near-full reorder buffer run has not been run.
+     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Top: the near-full reorder buffer run has not been run.
    * - DR-17
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
