@@ -126,7 +126,7 @@ Every plane output starts with ``PLANE_CREDITS`` (8) credits after reset, one pe
 
 The credit round trip is 5 cycles when banks are free. A cell taken at the plane input in cycle t is on the plane output in t+2 and written into the skid at the end of that cycle. It is offered to the cell buffer in t+3 and taken there, the reorder buffer pulses the credit in t+4 from a register, and the plane's counter holds it in t+5, when it can be spent again. Five credits keep a connection at one cell a cycle, and the other three cover further register stages on the credit path.
 
-The plane grants every TLP at the head of its ready FIFO within 63 + N × N × D(R) cycles, with D(R) = 2 × N × 9 × R + 3, where N is the number of ports and R the longest interval between two credit returns of an output whose skid holds a cell. R is one plus the longest wait of a skid cell for a bank. With R = 1 the bound is 74,559 cycles at 16 ports. A sequencing-unit stream that was denied space waits 9 to 64 cycles before it retries, and the exit bound must add that wait as well.
+The plane grants every TLP at the head of its ready FIFO within 63 + N × N × D(R) cycles, with D(R) = 2 × N × 9 × R + 3, where N is the number of ports and R the longest interval between two credit returns of an output whose skid holds a cell. R is one plus the longest wait of a skid cell for a bank. With R = 1 the bound is 74,559 cycles at 16 ports, more than the 20,000 cycles that the interface specification allows a TLP, so that limit is met in every test but not proven. A sequencing-unit stream that was denied space waits 9 to 64 cycles before it retries, and the exit bound must add that wait as well.
 
 Internal interfaces
 -------------------
