@@ -8,7 +8,7 @@ Every figure on this page was measured with seed 1 on the RTL before the storage
 Running a measurement
 ---------------------
 
-You run every measurement with ``make perf``, which takes well over two hours. To run a single one:
+You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10, so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one:
 
 .. code-block:: sh
 
@@ -53,7 +53,7 @@ Every run prints a stage report per window (2,000 cycles for the all-to-all runs
      - ``o_tx_valid`` and the partner's credits
      - Beats sent, idle cycles with cells queued, partner short of posted credits
 
-The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
+The report grew while the runs were made. ``test_all_to_all_line_rate`` ran without the request-age, ingress-credit and ready-TLP lines, ``test_hot_domain_adaptive`` without the ingress-credit and ready-TLP lines, and ``test_hot_domain_pinned`` without the ready-TLP line. The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
 
 Results
 -------
@@ -65,12 +65,15 @@ All-to-all 256-byte writes at line rate, pinned      80.61%                 97% 
 The same, adaptive                                   80.64%                 97%      ``make perf`` (``test_all_to_all_adaptive``)
 The same, destinations staggered, 8,000 cycles       86.98%                 97%      ``make perf`` (``test_all_to_all_staggered``)
 The same as the first, plane 0 disabled              68.58%                 95%      ``make perf`` (``test_all_to_all_plane0_disabled``)
-The same, plane 1, 2 or 3 disabled                   not run                95%      ``make perf`` (``test_all_to_all_plane1_disabled`` to ``plane3``)
+The same, plane 1 disabled                           68.93%                 95%      ``make perf`` (``test_all_to_all_plane1_disabled``)
+The same, plane 2 or 3 disabled                      not run                95%      ``make perf`` (``test_all_to_all_plane2_disabled``, ``plane3``)
 Hot domain over a 50% background, adaptive           17.0% to 17.4%         90%      ``make perf`` (``test_hot_domain_adaptive``)
 The same, pinned                                     17.0% to 17.4%         printed  ``make perf`` (``test_hot_domain_pinned``)
 One stream alone at line rate                        17.6% of line rate     printed  ``make perf`` (``test_single_stream_reservations``)
-64-byte reads at 70% load, p99 latency               not finished           --       ``make perf`` (``test_read_latency_p99``)
+64-byte reads at 70% load, p99 latency               270 cycles (p50 65)    160      ``make perf`` (``test_read_latency_p99``)
 ==================================================== ====================== ======== ======================================
+
+The egress side (output queue, link credits and transmitter) is never the limit in these runs. The all-to-all runs are capped by what a plane can carry, the hot-domain runs by the reorder buffer's admission of one stream, and the read run by the rate at which a plane starts TLPs.
 
 All-to-all, pinned
 ~~~~~~~~~~~~~~~~~~
@@ -95,7 +98,7 @@ Transmit                           beats in 59% of cycles, idle with cells queue
                                    partner never short of credits
 ================================== ==========================================================
 
-The egress side is not the limit. The output queue always has room, the link partner always has credits, and the transmitter is idle with cells queued only while the cells of the next TLP are still being copied in. The planes carry 32.7 cells a cycle against the 40.5 that line rate needs, while each plane input carries a cell in only 46% to 63% of cycles. Plane 3 carries less because pinned primaries give it 3 of every port's 15 destinations and the others 4. The rest of the loss is in matching: a connection lasts a whole TLP and an input or output takes its next TLP only in grant order, so 12% to 29% of input cycles and 11% to 35% of output cycles have a waiting request and no cell.
+The egress side is not the limit. The output queue always has room and the link partner always has credits. The queue holds about two TLPs of cells on average, and the transmitter is idle with cells queued in 41% of cycles, which fits a TLP becoming eligible only once all its cells are written. The planes carry 32.7 cells a cycle against the 40.5 that line rate needs, while each plane input carries a cell in only 46% to 63% of cycles. Plane 3 carries less because pinned primaries give it 3 of every port's 15 destinations and the others 4. The rest of the loss is at the planes. 12% to 29% of input cycles and 11% to 35% of output cycles have a waiting request and no cell. A connection lasts a whole TLP, and an input or output takes its next TLP only in grant order, so a pair that could move often waits for another.
 
 The ingress buffer is full half of the time. A port advertises 192 posted VC0 data credits, twelve 256-byte writes, and holds 184 of them on average, about 11.5 writes. At 80.6% a port delivers 0.227 TLPs a cycle, so by Little's law a write spends about 51 cycles in the ingress buffer, where 41 would be needed for line rate. That time is reservation, binding, the wait for a plane connection and nine cycles of cells. Reservations are denied in 17.9% of answers, because a source's floor of 16 cells at an egress takes one 9-cell TLP and the posted VC0 cap of the shared pool (13 cells) one more for the whole egress, so a second TLP of a pair usually waits. Denies are uneven over the egresses (116 to 484 sampled per egress) and move from window to window.
 
@@ -103,23 +106,27 @@ The pattern adds to this, because every port walks the destinations in the same 
 
 Plane 2 is the weakest plane in both patterns. In the staggered run an input of plane 2 that is connected and has a request carries no cell in 30% of its cycles, against 7%, 7% and 2% on planes 0, 1 and 3. Plane 2 then has 11.8 requesting inputs a cycle (3.3 to 3.6 on planes 0 and 1) and leaves 30% of its outputs idle while requested. In the pinned run it is the most backlogged plane in all ten windows. Its ports do not show whether the ingress reader for plane 2 or the credits of its outputs leave these gaps.
 
-``test_all_to_all_adaptive`` delivered 80.64% with the same stage report. Each domain carries a fifteenth of line rate, about 5 bytes a cycle, far below the planner's threshold of 16, so every row keeps its primary plane alone. This run also tracked request ages: on plane 2 a request had waited 63 cycles or more in 41% of cycles, up to 104 cycles, so the aging claim was active there most of the time, while on the other planes it was rare (0% to 3% of cycles).
+A saturated plane carries about 9.3 cells a cycle of 9-cell TLPs, about one grant a cycle with 11 to 15 requesting inputs. That is 58% of its 16 ports, where the architecture's budget counted on a plane port carrying up to 0.84 of a cell a cycle with one plane disabled. In the staggered run planes 0 to 2 carry 9.3 to 9.4 cells a cycle. Pinned primaries give planes 0 to 2 four of every port's fifteen destinations, so at 9.3 cells a cycle each the four planes deliver at most about 35 cells a cycle, 86% of line rate, which is what the staggered run reaches. A plane would have to carry about 10.5 cells a cycle for four planes to reach 97% in pinned mode.
 
-With plane 0 disabled (``test_all_to_all_plane0_disabled``) the switch delivered 68.58% against 95%, and the senders waited for ingress credits in 59.4% of port cycles. This run was made before the stage report existed.
+``test_all_to_all_adaptive`` delivered 80.64% with the same stage report. Each domain carries a fifteenth of line rate, about 5 bytes a cycle, far below the planner's threshold of 16, so every row keeps its primary plane alone. This run also tracked request ages: on plane 2 a request had waited 63 cycles or more in 41% of cycles, up to 104 cycles, and such a request takes the plane's single aging claim, which keeps one input and one output for each other until both are free. The claim was therefore held on plane 2 most of the time, although the plane's ports cannot show it directly. On the other planes such waits were rare (0% to 3% of cycles).
+
+With plane 1 disabled (``test_all_to_all_plane1_disabled``) the switch delivered 68.93% against 95%. Planes 0, 2 and 3 carried 9.25 to 9.31 cells a cycle each, 27.9 of the 40.5 that line rate needs, which is 69%, and the aging claim was active on plane 3 in 61% of cycles and on plane 0 in 33%. Three planes would each have to carry about 12.8 cells a cycle to reach 95%. With plane 0 disabled (``test_all_to_all_plane0_disabled``) the switch delivered 68.58%, and the senders waited for ingress credits in 59.4% of port cycles. That run was made before the stage report existed.
 
 Hot domain
 ~~~~~~~~~~
 
 In ``test_hot_domain_adaptive`` and ``test_hot_domain_pinned``, port 1 sends 256-byte writes to port 2 at line rate, and every other port sends 50% of line rate to every port except port 2. The hot domain reached 17.0%, 17.4%, 17.4%, 17.2%, 17.4% and 17.4% of line rate in the six profiler windows, in both modes. The two runs were identical cycle for cycle. The hot domain's profile, about 13.5 bytes a cycle, never exceeds the planner's threshold of ``TOLERANCE`` × ``PROF_WINDOW`` / 2 bytes a window (16 bytes a cycle at the reset tolerance of 32), so its bucket is never given a second plane, and an adaptive lookup returns the primary plane as a pinned one does. Adaptive mode can only start to help once a domain already runs above 20% of line rate.
 
-The stage report shows the same in every window. 88% of the hot stream's reservation requests are denied (1,309 of 1,485 sampled answers). The reorder buffer of egress 2 holds 5 cells on average and never more than 12, and its release copy runs at 0.45 cells a cycle, 18% of the 2.53 that line rate needs, while the hot ingress holds 191 of its 192 posted credits all the time. The planes are lightly loaded (4.4 to 4.9 cells a cycle each, no request older than 45 cycles), and the background egresses deliver their offered load.
+The stage report shows the same in every window. 88% of the hot stream's reservation requests are denied (1,309 of 1,485 sampled answers). The reorder buffer of egress 2 holds 5 cells on average and never more than 12, and its release copy runs at 0.45 cells a cycle, 18% of the 2.53 that line rate needs, while the hot ingress holds 191 of its 192 posted credits all the time. The planes are lightly loaded (3.3 to 4.9 cells a cycle each, no request older than 45 cycles), and the background egresses deliver their offered load.
 
-``test_single_stream_reservations`` isolates the cause. Port 1 sends to port 2 at line rate with no other traffic. The stream holds 9 to 17 reserved cells in 61% of cycles and 18 in the rest, never more, because its floor of 16 cells and the posted VC0 cap of 13 shared cells admit exactly two 9-cell TLPs. 1,453 of its 1,651 requests are denied. It releases 0.44 cells a cycle, 17.6% of line rate, and holds 13.1 cells reserved on average, so a reservation lasts about 30 cycles from grant to release, where line rate would need about 75 cells reserved. The hot-domain figure is therefore set by the reorder buffer's admission of one source (floor plus class cap, about 29 cells) and the hold time of a reservation, not by the planes or the balancer. Meeting 90% needs about 70 cells of reorder buffer for one stream, or a much shorter hold. The shared pool of 58 cells of that design could not give it.
+``test_single_stream_reservations`` isolates the cause. Port 1 sends to port 2 at line rate with no other traffic. The stream holds 9 to 17 reserved cells in 61% of cycles and 18 in the rest, never more, because its floor of 16 cells and the posted VC0 cap of 13 shared cells admit exactly two 9-cell TLPs. 1,453 of its 1,651 requests are denied. It releases 0.44 cells a cycle, 17.6% of line rate, and holds 13.1 cells reserved on average, so a reservation lasts about 30 cycles from grant to release, where line rate would need about 75 cells reserved. The hot-domain figure is therefore set by the reorder buffer's admission of one source (floor plus class cap, about 29 cells) and the hold time of a reservation, not by the planes or the balancer. Meeting 90% needs about 68 cells of reorder buffer for one stream, or a hold several times shorter. The shared pool of 58 cells of that design could not give it. Adaptive mode spreads only a domain that already runs above the tolerance (16 bytes a cycle at reset), which a stream limited by its reservations never reaches, so with the reset settings adaptive and pinned runs behave the same.
 
 64-byte reads at 70% load
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In ``test_read_latency_p99`` every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, and every port answers with 64-byte completions, 1.31 TLPs and about 2.6 cells a cycle per port into the planes. 10,000 cycles are measured. The first run was stopped during its drain, before it printed its percentiles, so no p99 latency has been measured. The test now prints p50 and p99 at the end of the window, counting the TLPs still inside with the time they have waited so far.
+In ``test_read_latency_p99`` every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, and every port answers with 64-byte completions, 1.31 TLPs and about 2.6 cells a cycle per port into the planes. 10,000 cycles are measured. The test prints p50 and p99 at the end of the window, counting the TLPs still inside with the time they have waited so far, and empties the senders' queues before the drain. It measured p50 65 cycles and p99 270 cycles against 160, over 140,707 TLPs delivered in the window and 1,174 still inside at its end. Latency is counted from a TLP's first beat in, so it covers only what the switch accepted, 0.88 TLPs a cycle per port of the 1.31 offered. The rest waited at the senders for credits.
+
+The stage report below is that of an earlier run of the same window, which was stopped during its drain.
 
 ================================== ==========================================================
 Stage                              Figure
@@ -138,4 +145,4 @@ Release copy                       1.61 to 1.70 cells a cycle per egress
 Output queue and transmit          never short of room or credits, beats in 72% of cycles
 ================================== ==========================================================
 
-The switch carried about 62% of the offered cells, so queues grew for the whole window and the latency grows with the length of the run. The limit is the plane's grant rate. Almost every input of planes 0 to 2 has a request in every cycle, yet each plane issues only 3.7 grants a cycle and carries 7 cells a cycle, with more than half of its outputs idle while requested. With 1- and 3-cell TLPs a plane would need about 5.3 grants a cycle. An input holds at most two granted TLPs, and a connection starts only when its TLP is the oldest of both its input and its output, so a plane starts fewer TLPs a cycle than this traffic needs, and the 1.0 to 1.3 TLPs a cycle per port of the architecture's budget are not reached. The reorder buffer denies one completion reservation in eight, which adds retries, but it is far from full.
+The switch accepts about two thirds of the offered TLPs, and the senders' queues grow for the whole window. Inside the switch the queues stay short, so the p99 of 270 cycles is set by the waits for a plane connection. The limit is the plane's grant rate. Almost every input of planes 0 to 2 has a request in every cycle, yet each plane issues only 3.7 grants a cycle and carries 7 cells a cycle, with more than half of its outputs idle while requested. With 1- and 3-cell TLPs a plane would need about 5.3 grants a cycle. An input holds at most two granted TLPs, and a connection starts only when its TLP is the oldest of both its input and its output, so a plane starts fewer TLPs a cycle than this traffic needs, and the 1.0 to 1.3 TLPs a cycle per port of the architecture's budget are not reached. The reorder buffer denies one completion reservation in eight, which adds retries, but it is far from full.
