@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - NP credits held at zero while the host keeps writing: the posted frontier runs 2,048 past a read's barrier and a 12-bit compare says "not met" for ever.
      - high
      - A met pointer per NP and CPL stream walks the links stored in RAM, one step every three cycles per stream while it reads and two streams a cycle, and meets a TLP on arrival when its domain has no posted TLP waiting. Barriers are restamped at request with the granted posted count, and the egress latches "met".
-     - Unit: ``test_seq.test_np_waits_for_posted`` and ``test_seq.test_met_pointer_walk`` pass on the simulator and on Verilator at 4 ports. ``test_reseq.test_barrier_latched_far_behind`` and ``test_tx.np_starved_posted_flood`` pass on both simulators. Top: ``test_np_credits_zero_posted_flood`` (4,200 writes) passes, and has not been run with the rebuilt sequencing unit.
+     - Unit: ``test_seq.test_np_waits_for_posted`` and ``test_seq.test_met_pointer_walk`` pass on the simulator and on Verilator at 4 ports, and on Verilator at 16 ports and 4 planes. ``test_reseq.test_barrier_latched_far_behind`` and ``test_tx.np_starved_posted_flood`` pass on both simulators. Top: ``test_np_credits_zero_posted_flood`` (4,200 writes) passes, also on the simulator with the rebuilt sequencing unit.
    * - DR-4
      - A full output queue is refilled by small heads as it drains, so a 9-cell head never fits.
      - high
@@ -66,12 +66,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - With primaries ``(ingress + h) mod 3`` one plane port carries 6 of 15 flows when a plane is disabled, more than its capacity.
      - high
      - ``h = (egress - ingress - 1) mod NUM_PORTS`` and primary ``enabled[h mod n]``, which splits every port's flows 5/5/5.
-     - Top: ``test_all_to_all_plane0_disabled`` (make perf) measured 68.6% against 95%, a listed known issue. The runs with planes 1 to 3 disabled were not run.
+     - Top: ``test_all_to_all_plane0_disabled`` and ``plane1_disabled`` (make perf) measured 68.6% and 68.93% against 95%, listed known issues. The runs with planes 2 and 3 disabled were not run.
    * - DR-12
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle.
-     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.92 a cycle including pipeline fill (``test_reseq.test_latency_and_rate``). Top: ``test_two_tlps_per_cycle`` fails as an expected failure: 1.74 TLPs a cycle against 2 before the rework, 1.76 with the rebuilt sequencing unit, and 1.28 with the rebuilt ingress buffer, whose readers take four cycles from grant to first cell. ``test_read_latency_p99`` (``make perf``) was stopped before it printed its percentiles. The plane issued 3.7 grants a cycle where this traffic needs about 5.3 (see the performance report).
+     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.92 a cycle including pipeline fill (``test_reseq.test_latency_and_rate``). Top: ``test_two_tlps_per_cycle`` fails as an expected failure: 1.74 TLPs a cycle against 2 before the rework, 1.76 with the rebuilt sequencing unit, and 1.28 with the rebuilt ingress buffer, whose readers take four cycles from grant to first cell. ``test_read_latency_p99`` (``make perf``) measured p99 270 cycles against 160 before the storage revision, an expected failure, with each plane issuing 3.7 grants a cycle where this traffic needs about 5.3.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
@@ -121,7 +121,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
      - Each reader issues up to two reads a cycle into a six-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
-     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.855, 0.831 and 0.814 cells a cycle against 0.84 on Verilator at seed 1, so the finding is not closed and the test is an expected failure. The test writes four cells every cycle, above the line rate of 2.53. Top: ``test_all_to_all_plane1_disabled`` to ``plane3`` (``make perf``) have not been run. ``test_all_to_all_plane0_disabled`` measured 68.6% against 95% before the ingress buffer rework.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.855, 0.831 and 0.814 cells a cycle against 0.84 on Verilator at seed 1, so the finding is not closed and the test is an expected failure. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, before the storage revision, expected failures): ``test_all_to_all_plane0_disabled`` measured 68.6% and ``test_all_to_all_plane1_disabled`` 68.93% against 95%, with each remaining plane saturated at about 9.3 cells a cycle. The runs with plane 2 or 3 disabled have not been run.
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high
