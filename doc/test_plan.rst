@@ -457,7 +457,7 @@ The results below were taken with seed 1. The top-level modules were run as a wh
      - Idle 64-byte completion 47 cycles at worst before the revision. With the rebuilt output queue, and again with the rebuilt ingress buffer, 48 cycles (the target, no margin left). With the rebuilt sequencing unit 44 (segment 0) and 45 (segment 1), with the rebuilt reorder buffer 46 and 47
    * - ``tb.test_traffic``, full size
      - 10 of 10 pass
-     - Before the revision and with the rebuilt output queue. ``test_two_tlps_per_cycle`` is an expected failure
+     - Before the revision, with the rebuilt output queue and with the rebuilt sequencing unit. ``test_two_tlps_per_cycle`` is an expected failure
    * - ``tb.test_traffic.test_two_tlps_per_cycle``, full size
      - fail (expected)
      - 1.74 TLPs a cycle against 2 before the revision, 1.76 with the rebuilt sequencing unit, 1.28 with the rebuilt ingress buffer
@@ -507,7 +507,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.28 to 1.76 TLPs a cycle, depending on the units in place. With the rebuilt ingress buffer a reader starts a TLP four cycles after its grant, and a ready list shows no request for one cycle after a grant that leaves it non-empty, so a stream of one-cell TLPs reaches at most one TLP every two cycles per plane. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
 * ``test_ibuf.reader_supply`` fails because two of three readers stay below 0.84 cells a cycle (0.831 and 0.814) with four writes every cycle.
-* The measurement runs of ``test_perf`` miss their targets (see the performance report).
+* The measurement runs of ``test_perf`` miss their targets (see the performance report). The all-to-all runs are capped by a plane carrying about 9.3 cells a cycle of 9-cell TLPs, the hot-domain runs by the reorder buffer admitting two 9-cell TLPs of one stream, and the read latency (p99 270 cycles against 160) by a plane starting 3.7 TLPs a cycle where 5.3 are needed. The runs with plane 2 or 3 disabled have not been made.
 * ``test_completion_latency`` passes at exactly 48 cycles with the rebuilt output queue and with the rebuilt ingress buffer, each run with the rest of the design as before, so the idle completion has no margin left against the target.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, so the top-level tests do not exercise its low periods, and the reorder buffer's unit test brought the buffer to 13 free cells without a write waiting for a bank. The waiting and urgent paths are covered by the waiting cell buffer's own test.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
