@@ -483,8 +483,8 @@ The results below were taken with seed 1. The top-level modules were run as a wh
      - fail (expected)
      - See the performance report for each run and its figures
    * - ``tb.test_cong``
-     - not run
-     - Not yet run on the current design
+     - not run on the current design
+     - On the design before the revision, ``test_threshold_crossing`` failed only on the requester ID, which was 0, and measured 34 cycles from the crossing to the notice's first beat against 128. ``test_peer_notice_count_and_latch`` failed because the peer notice registers did not exist. Both are marked as expected failures
 
 The bounded proofs were timed one after another with SymbiYosys, each writing its work folder under ``build/formal/``, on a loaded machine.
 
