@@ -173,19 +173,19 @@ Features and tests
      - ``test_corners``
      - ``test_sequence_wrap_in_spread_domain``
    * - Congestion notice from a threshold crossing, every field checked, crossing to first beat against 128 cycles
-     - ``test_cong`` (long)
+     - ``test_cong``
      - ``test_threshold_crossing``
    * - Hysteresis per egress and VC, requester and global rate limits, requesters behind several ports on both VCs
-     - ``test_cong`` (long)
+     - ``test_cong``
      - ``test_hysteresis_per_queue``, ``test_requester_rate_limit``, ``test_global_rate_limit``, ``test_requesters_and_vcs``
    * - Peer notices terminated by routing and port role, their hold, count and last notice
-     - ``test_cong`` (long)
+     - ``test_cong``
      - ``test_peer_notices``, ``test_peer_notice_count_and_latch``
    * - Plane flags steering adaptive lookups
-     - ``test_cong`` (long)
+     - ``test_cong`` (full size only)
      - ``test_plane_flags``
    * - Management reset and core reset while notices flow
-     - ``test_cong`` (long)
+     - ``test_cong``
      - ``test_mgmt_reset_in_notices``, ``test_core_reset_in_notices``
    * - All-to-all line rate, pinned and adaptive, with staggered destinations, and with each plane disabled in turn
      - ``test_perf`` (long)
@@ -483,8 +483,8 @@ The results below were taken with seed 1. The top-level modules were run as a wh
      - fail (expected)
      - See the performance report for each run and its figures
    * - ``tb.test_cong``
-     - not run on the current design
-     - On the design before the revision, ``test_threshold_crossing`` failed only on the requester ID, which was 0, and measured 34 cycles from the crossing to the notice's first beat against 128. ``test_peer_notice_count_and_latch`` failed because the peer notice registers did not exist. Both are marked as expected failures
+     - 9 of 9 pass at 4 ports, 10 of 10 at full size
+     - At full size the first notice left 16 cycles after the crossing, against 128, with the sending bridge's requester ID. ``test_plane_flags`` runs at full size only
 
 The bounded proofs were timed one after another with SymbiYosys, each writing its work folder under ``build/formal/``, on a loaded machine.
 
@@ -496,7 +496,7 @@ Proof                            Depth   Engine                   Outcome  Wall 
 ``dv/units/cellbuf/cellbuf.sby`` 16      smtbmc bitwuzla          pass     724 s
 ================================ ======= ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. ``make formal`` runs only the first two, because it looks for jobs in ``dv/formal/*/`` and the cell buffer job lies in ``dv/units/cellbuf/``.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. ``make formal`` runs all three, each as its own make job, so ``make -j3 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 
