@@ -3,7 +3,22 @@ Performance
 
 The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
 
-Every figure on this page was measured with seed 1 on the RTL before the storage revision, at commit 83212bf, except the run with plane 0 disabled, which was made on an earlier commit of that design. That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits. None of the runs has been repeated on the current design, so the figures describe where that design lost throughput, not what the current one delivers.
+Every figure on this page was measured with seed 1 on the RTL before the storage revision, at commit 83212bf, except the run with plane 0 disabled, which was made on an earlier commit of that design. That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits. Except for the two runs of the next section, none has been repeated on the current design, so the figures describe where that design lost throughput, not what the current one delivers.
+
+Runs on the current design
+--------------------------
+
+Two runs were repeated on the current design, with the storage revision, the waiting writers and the plane output credits in place. Both miss their targets.
+
+======================================== ============================== ========= ============================================
+Run                                      Measured                       Target    Make target
+======================================== ============================== ========= ============================================
+All-to-all 256-byte writes, pinned       48.82% of offered load         97%       ``make perf`` (``test_all_to_all_line_rate``)
+Hot domain over 50% background, adaptive 49.3% to 49.5% of line rate    90%       ``make perf`` (``test_hot_domain_adaptive``)
+                                         from the second window on
+======================================== ============================== ========= ============================================
+
+The all-to-all figure is lower than the 80.61% of the design before the revision, and the hot domain higher than its 17%. In both runs the stage report puts the loss in the reorder buffer's release copy. Every egress copies only 1.1 to 1.3 cells a cycle to its output queue, against the 2.53 that line rate needs, while the reorder buffer holds 120 to 140 cells of the egress on average and releases none in about a third of the cycles. The output queue is nearly empty (about 11 cells) and always has room, the link partner never runs short of credits, and the transmit side is idle in about 60% of cycles with cells queued, because no whole TLP has arrived yet. In the all-to-all run 45% of reservation answers are denies, and the ingress buffers hold most of their posted credits, which is the back-pressure of the slow copy. The planes carry 4 to 5.4 cells a cycle each, well below their capacity. The copy's own unit test reaches 3.35 cells a cycle for one source, so the loss at the top level comes from how the copy meets traffic of many sources, which has not been isolated yet.
 
 Running a measurement
 ---------------------
