@@ -145,7 +145,7 @@ $(BUILD)/formal/$(basename $(notdir $(1))).ok: $(1)
 	@echo "formal: $(1)"
 	@rm -rf $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1))) $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1)))_*
 	@mkdir -p $(BUILD)/formal
-	cd $(dir $(1)) && sby -f -d $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1))) $(notdir $(1))
+	cd $(dir $(1)) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$(basename $(notdir $(1))) $(notdir $(1))
 	@touch $$@
 endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))

@@ -169,9 +169,9 @@ Bounded proof
 used cells from the outside and assumes that the caller frees only used cells
 and keeps the free count at M or more. It asserts that every write gets a
 free cell, that the writes of one cycle use distinct banks, and that
-``o_free_cells`` is exact. Run it from the repository root with
-``sby -f dv/units/cellbuf/cellbuf.sby -d build/cellbuf/formal packed``, and
-with ``lanes`` in place of ``packed`` for ``LANE_BANKS`` set. The ``packed``
+``o_free_cells`` is exact. ``make formal`` runs both tasks, ``packed`` and
+``lanes`` (``LANE_BANKS`` set), with their work folders under
+``build/formal``. The ``packed``
 task passes as a bounded proof of depth 16, which took 6 to 21 minutes, and
 the ``lanes`` task passes at the same depth in about 4 minutes. With the assumed
 margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds

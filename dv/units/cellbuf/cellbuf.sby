@@ -17,7 +17,7 @@ flatten
 memory_map
 
 [files]
-rtl/ins_pkg.sv
-rtl/common/ins_ram_sp.sv
-rtl/common/ins_cellbuf.sv
-dv/units/cellbuf/fv_cellbuf.sv
+../../../rtl/ins_pkg.sv
+../../../rtl/common/ins_ram_sp.sv
+../../../rtl/common/ins_cellbuf.sv
+fv_cellbuf.sv
