@@ -30,7 +30,7 @@ The controller samples the switch's outputs in the read-only phase of each cycle
 Running the tests
 -----------------
 
-The top-level testbench runs at two sizes. ``make test`` runs every top-level module at 4 ports and 2 planes on Verilator, all from one shared build (``UNIT_ARGS_verilator`` in ``dv/units/top/unit.mk`` passes ``-GNUM_PORTS=4 -GNUM_PLANES=2`` to ``tb_switch``), and ``tb.test_basic``, ``tb.test_traffic``, ``tb.test_errors`` and ``tb.test_planes`` at full size on the simulator. ``make perf`` runs ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``, ``tb.test_enum``, ``tb.test_perf`` and ``tb.test_cong`` at full size on the simulator, which runs the full-size switch at 30 to 80 cycles a second. To run one module by hand:
+The top-level testbench runs at two sizes. ``make test`` runs every top-level module at 4 ports and 2 planes on Verilator, all from one shared build (``UNIT_ARGS_verilator`` in ``dv/units/top/unit.mk`` passes ``-GNUM_PORTS=4 -GNUM_PLANES=2`` to ``tb_switch``), and ``tb.test_basic``, ``tb.test_traffic``, ``tb.test_errors``, ``tb.test_planes`` and ``tb.test_cong`` at full size on the simulator. ``make perf`` runs ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``, ``tb.test_enum`` and ``tb.test_perf`` at full size on the simulator, which runs the full-size switch at 30 to 80 cycles a second. To run one module by hand:
 
 .. code-block:: sh
 
@@ -182,7 +182,7 @@ Features and tests
      - ``test_cong``
      - ``test_peer_notices``, ``test_peer_notice_count_and_latch``
    * - Plane flags steering adaptive lookups
-     - ``test_cong`` (full size only)
+     - ``test_cong`` (full size only, so in ``make test`` on the simulator)
      - ``test_plane_flags``
    * - Management reset and core reset while notices flow
      - ``test_cong``
