@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Top-level results are those of the design before the storage revision unless a row says otherwise, because the top-level tests have not yet been run on the design with every rebuilt unit in place. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Every top-level test that ``make test`` runs passes on the current design, at 4 ports and 2 planes on Verilator and, for five modules, at full size on the simulator. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1

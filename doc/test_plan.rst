@@ -437,7 +437,7 @@ Review findings
 Status
 ------
 
-The results below were taken with seed 1. The top-level modules were run as a whole on the design before the storage revision. The rebuilt units were then run at the top level one at a time, each with the rest of the design as it was before, and no top-level run has yet been made on the design with every rebuilt unit in place.
+The results below were taken with seed 1. ``make test`` was run on a clean clone of the current design and passed every one of its 44 runs: every unit test on both simulators, every top-level module at 4 ports and 2 planes on Verilator, and five modules at full size on the simulator. The full-size runs of the other modules were made on the design before the storage revision.
 
 .. list-table::
    :header-rows: 1
@@ -446,36 +446,30 @@ The results below were taken with seed 1. The top-level modules were run as a wh
    * - Run
      - Result
      - Note
-   * - 4 ports, 2 planes, Verilator: ``tb.test_basic``, ``test_traffic``, ``test_errors``, ``test_resets``, ``test_stats``
-     - 28 of 28 pass
-     - Design before the storage revision. Two of them were then expected failures of the error log (``test_error_log_overflow``, ``test_error_log_back_to_back_every_port``)
-   * - 4 ports, 2 planes, Verilator: ``tb.test_planes``, ``test_events``, ``test_corners``
-     - 9 of 9 pass
-     - Design before the storage revision
+   * - 4 ports, 2 planes, Verilator: every top-level module
+     - pass
+     - Current design, in ``make test``. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
    * - ``tb.test_basic``, full size
      - 8 of 8 pass
-     - Idle 64-byte completion 47 cycles at worst before the revision. With the rebuilt output queue, and again with the rebuilt ingress buffer, 48 cycles (the target, no margin left). With the rebuilt sequencing unit 44 (segment 0) and 45 (segment 1), with the rebuilt reorder buffer 46 and 47
+     - Current design. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1), the target, with no margin left
    * - ``tb.test_traffic``, full size
      - 10 of 10 pass
-     - Before the revision, with the rebuilt output queue and with the rebuilt sequencing unit. ``test_two_tlps_per_cycle`` is an expected failure
+     - Current design. ``test_two_tlps_per_cycle`` is an expected failure
    * - ``tb.test_traffic.test_two_tlps_per_cycle``, full size
      - fail (expected)
-     - 1.74 TLPs a cycle against 2 before the revision, 1.76 with the rebuilt sequencing unit, 1.28 with the rebuilt ingress buffer
-   * - ``tb.test_planes``, full size
-     - 4 of 4 pass
-     - Before the revision and with the plane credit gate
-   * - ``tb.test_errors``, full size
-     - 8 of 8 pass
-     - Before the revision, with the two error log tests as expected failures. With the two-lane error log ``test_error_log_overflow`` passes (16 held, 4 lost, events 0x60), and its expected-failure mark is removed. ``test_error_log_back_to_back_every_port`` has not been run on the two-lane error log
+     - 1.28 TLPs a cycle against 2 on the current design, 1.74 before the revision
+   * - ``tb.test_planes``, ``tb.test_errors``, full size
+     - 4 of 4 and 8 of 8 pass
+     - Current design, with both error log tests expected to pass
    * - ``tb.test_resets``, full size
      - 2 of 2 pass
-     - Resets with over 500 TLPs in flight
+     - Design before the revision. Resets with over 500 TLPs in flight
    * - ``tb.test_stats``, ``tb.test_events``, full size
      - 1 of 1 and 2 of 2 pass
-     -
+     - Design before the revision
    * - ``tb.test_corners``, full size
      - 3 of 3 pass
-     - 55,132 cycles, 13 min 24 s on the simulator
+     - Design before the revision. 55,132 cycles, 13 min 24 s on the simulator
    * - ``tb.test_enum.test_enumeration``
      - pass
      - Not run since the revision
