@@ -64,7 +64,7 @@ Figures against the requirements' targets, seed 1. Each names the make target th
 | 1-cell writes from one port spread over the planes | 1.28 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 48.82% | 97% | `make perf` (`test_all_to_all_line_rate`) |
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 49.3% to 49.5% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
-| Line and branch coverage over the Verilator runs | 98.7% of lines, 90.5% of branches | 90% | `make coverage` |
+| Line and branch coverage over the Verilator runs | 98.7% of lines, 91.3% of branches | 90% | `make coverage` |
 | `ins_bal` alone, full size | +25.7 ps setup slack, 22,970 flop bits | 2.5 ns | `make synth-unit UNIT=ins_bal` |
 | `ins_rx` alone, 16 ports | +232 ps, 7,691 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` |
 | `ins_cong`, `ins_cfg` alone | +582 ps and +363 ps | 2.5 ns | `make synth-unit` |
@@ -92,8 +92,8 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The exit bound of 20,000 cycles that the specification states is checked in every test but not proven. The plane's proven worst-case wait at 16 ports is 74,559 cycles, and the sequencing unit's retry back-off adds up to 64 cycles after each deny.
 - The switch's PME_TO_Ack can overtake writes and PM_PME messages still queued for the upstream port, and a downstream link that goes down with INTx asserted never deasserts the wire. The fixes are specified in `doc/design_review.rst` but not built.
 - `ins_seq.sv` holds about 1,000 lines and is not yet split into modules of under 600 lines of logic.
-- `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected, and branch coverage (90.5%) is only just above its target.
+- `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected, and branch coverage (91.3%) is only just above its target.
 - The top-level tests at full size on the simulator run in `make test` for five modules only (basic, traffic, errors, planes, congestion). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. Three rows whose lines the storage rework removed left the table, and three were drawn in their place.
-- CI takes about 40 minutes on 8 cores, against its aim of half an hour: lint, test, elab and the test bugs took 17.5 minutes in a rehearsal on a clean clone, the proofs 7.5 minutes and coverage 18 minutes on a loaded machine. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
+- CI takes longer than its aim of half an hour: `.ci/run` took 37 minutes on a clean clone on 8 cores, of which lint, test, elab and the test bugs took about 19, the proofs about 8 and coverage about 11. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
