@@ -31,6 +31,17 @@ class Entry:
         self.kind = kind
 
 
+class PmeRound:
+    """A gathered PME_TO_Ack that the host must see once, behind the posted TLPs ahead of each ack."""
+    __slots__ = ("ahead", "ports", "cycle", "withheld")
+
+    def __init__(self, ahead, ports, cycle, withheld):
+        self.ahead = ahead
+        self.ports = ports
+        self.cycle = cycle
+        self.withheld = withheld
+
+
 class Scoreboard:
     """Predicts every TLP the switch must send and checks what it sends."""
 
@@ -57,6 +68,11 @@ class Scoreboard:
         self.intx_root = {}
         self.max_errors = 20
         self.on_delivery = None
+        self.now = 0
+        self.pme_records = {}
+        self.pme_rounds = collections.deque()
+        self.pme_acks = 0
+        self.discarded = collections.Counter()
 
     # Error reporting
     def fail(self, text):
@@ -68,6 +84,7 @@ class Scoreboard:
     def sent(self, ingress, raw, cycle, ended=True):
         """Record a TLP whose first beat entered on ingress; returns its route."""
         h = T.parse(raw)
+        self.now = max(self.now, cycle)
         route = self.model.route(ingress, raw, ended)
         self.routes[route.action] += 1
         self.port_routes[(ingress, route.action)] += 1
@@ -80,7 +97,7 @@ class Scoreboard:
             for port in route.mask:
                 entries.append(self._expect(ingress, port, h, route.raw, cycle, "fwd"))
         elif route.action == "ur" and h.cls == T.CLS_NP:
-            self.switch_cpl[(ingress, h.rid, h.tag)] = ("ur", cycle)
+            self._expect_completion(ingress, h, "ur", cycle)
         elif route.action == "local":
             self._local(ingress, h, raw, cycle)
         if route.action == "intx":
@@ -111,7 +128,16 @@ class Scoreboard:
                 value, = struct.unpack_from("<L", raw, 12)
                 first_be = raw[7] & 0xF
                 self.model.config_write(port, h.address, value, first_be)
-            self.switch_cpl[(ingress, h.rid, h.tag)] = ("cfg", cycle)
+            self._expect_completion(ingress, h, "cfg", cycle)
+        elif h.kind == "msg" and h.msg_code == T.MSG_PME_TO_ACK and ingress != self.model.upstream:
+            self._pme_ack(ingress, h, cycle)
+
+    def _expect_completion(self, port, h, kind, cycle, extra=0):
+        """A completion the switch itself must send to port, timed from cycle against the exit bound.
+
+        The bound grows by extra and by the cycles in which port withholds credits from now on.
+        """
+        self.switch_cpl[(port, h.rid, h.tag)] = (kind, cycle, extra, self.withheld(port))
 
     def withdraw(self, entries):
         """Expect these TLPs to be dropped after all, for example on receiver overflow."""
@@ -138,15 +164,61 @@ class Scoreboard:
                 wires[self.model.intx_upstream_pin(port, pin)] = True
         return wires
 
+    # PME_TO_Ack gathering
+    def _pme_ack(self, ingress, h, cycle):
+        domain = self.domains[(ingress, self.model.upstream, self.model.vc_of(h.tc))]
+        ahead = [e for e in domain if e.header.cls == T.CLS_P and not e.done and not e.optional]
+        self.pme_records[ingress] = ahead
+        self._pme_round_check(cycle)
+
+    def _pme_round_check(self, cycle):
+        """Close the round once every downstream port whose link is up has sent its ack."""
+        if not self.pme_records:
+            return
+        waiting = [p for p in self.model.downstream_ports()
+                   if self.model.link_up[p] and p not in self.pme_records]
+        if waiting:
+            return
+        ahead = [e for entries in self.pme_records.values() for e in entries]
+        up = self.model.upstream
+        self.pme_rounds.append(PmeRound(ahead, sorted(self.pme_records), cycle, self.withheld(up)))
+        self.log.info("PME_TO_Ack round closed at cycle %d by ports %s, %d posted TLPs ahead",
+                      cycle, sorted(self.pme_records), len(ahead))
+        self.pme_records.clear()
+
+    def _received_pme_ack(self, egress, raw, h, cycle):
+        self.pme_acks += 1
+        self.generated.append((egress, cycle, T.describe(raw)))
+        if egress != self.model.upstream:
+            self.fail(f"cycle {cycle} port {egress}: PME_TO_Ack left a downstream port")
+            return
+        if not self.pme_rounds:
+            self.fail(f"cycle {cycle}: PME_TO_Ack reached the host with no round closed "
+                      f"(early or duplicated), records from ports {sorted(self.pme_records)}")
+            return
+        round_ = self.pme_rounds.popleft()
+        for entry in round_.ahead:
+            if not entry.done and not entry.optional:
+                self.fail(f"cycle {cycle}: PME_TO_Ack passed {T.describe(entry.raw)} from port "
+                          f"{entry.ingress}, which was ahead of that port's ack")
+        allowed = self.exit_bound + self.withheld(egress) - round_.withheld
+        if cycle - round_.cycle > allowed:
+            self.fail(f"PME_TO_Ack left {cycle - round_.cycle} cycles after its round closed, "
+                      f"above the bound of {allowed}")
+
     # Traffic out of the switch
     def received(self, egress, raw, cycle):
         h = T.parse(raw)
         self.last_progress = cycle
+        self.now = max(self.now, cycle)
         if self.intercept is not None and self.intercept(egress, raw, h, cycle):
             return
         bucket = self.pending[egress]
         if h.kind == "msg" and T.MSG_ASSERT_INTA <= h.msg_code < T.MSG_DEASSERT_INTA + 4:
             self._received_intx(egress, raw, h, cycle)
+            return
+        if h.kind == "msg" and h.msg_code == T.MSG_PME_TO_ACK:
+            self._received_pme_ack(egress, raw, h, cycle)
             return
         queue = bucket.get(raw)
         if queue:
@@ -157,13 +229,18 @@ class Scoreboard:
             return
         key = (egress, h.target_id, h.tag) if h.kind == "cpl" else None
         if key and key in self.switch_cpl:
-            expected, sent_cycle = self.switch_cpl.pop(key)
+            expected, accept, extra, snapshot = self.switch_cpl.pop(key)
             if expected == "ur" and h.cpl_status != CPL_UR:
                 self.fail(f"port {egress}: completion for tag {h.tag} has status {h.cpl_status}, expected UR")
+            allowed = self.exit_bound + extra + self.withheld(egress) - snapshot
+            if cycle - accept > allowed:
+                self.fail(f"port {egress}: {expected} completion for tag {h.tag} left {cycle - accept} "
+                          f"cycles after its request was accepted, above the bound of {allowed}")
+            self.latencies.append((egress, egress, 0, cycle - accept))
             self.generated.append((egress, cycle, T.describe(raw)))
             return
         if h.kind == "msg" and h.msg_code in (T.MSG_ERR_COR, T.MSG_ERR_NONFATAL, T.MSG_ERR_FATAL,
-                                              T.MSG_VENDOR_1, T.MSG_PME_TO_ACK):
+                                              T.MSG_VENDOR_1):
             self.generated.append((egress, cycle, T.describe(raw)))
             return
         self.fail(f"cycle {cycle} port {egress}: unexpected TLP ({T.describe(raw)}), "
@@ -214,15 +291,37 @@ class Scoreboard:
         self.generated.append((egress, cycle, T.describe(raw)))
 
     # Link and reset events
-    def link_down(self, port):
-        """TLPs queued for a port whose link fell are discarded, and non-posted ones get UR."""
-        for queue in self.pending[port].values():
-            for entry in queue:
-                if not entry.optional:
-                    entry.optional = True
-                    if entry.header.cls == T.CLS_NP:
-                        self.switch_cpl.setdefault((entry.ingress, entry.header.rid, entry.header.tag),
-                                                   ("ur", entry.first_in))
+    def link_down(self, port, strict=False):
+        """TLPs queued for a port whose link fell are discarded, and non-posted ones get UR.
+
+        With strict set, a discarded TLP that still leaves later is reported as unexpected.
+        The port's INTx wires read as deasserted, and an open PME_TO_Ack round stops waiting for it.
+        """
+        withheld = self.withheld(port)
+        for raw in list(self.pending[port]):
+            queue = self.pending[port][raw]
+            for entry in list(queue):
+                if entry.optional:
+                    continue
+                if strict:
+                    queue.remove(entry)
+                    domain = self.domains[(entry.ingress, entry.egress, entry.vc)]
+                    if entry in domain:
+                        domain.remove(entry)
+                    self.discarded[entry.header.cls] += 1
+                entry.optional = True
+                if entry.header.cls == T.CLS_NP:
+                    key = (entry.ingress, entry.header.rid, entry.header.tag)
+                    if key not in self.switch_cpl:
+                        self.switch_cpl[key] = ("ur", entry.accept, withheld - entry.withheld,
+                                                self.withheld(entry.ingress))
+            if not queue:
+                del self.pending[port][raw]
+        for key in self.intx_sources:
+            if key[0] == port:
+                self.intx_sources[key] = False
+        self.pme_records.pop(port, None)
+        self._pme_round_check(self.now)
 
     def core_reset(self):
         """Everything inside the core is lost at a core reset."""
@@ -231,6 +330,8 @@ class Scoreboard:
         self.pending.clear()
         self.domains.clear()
         self.switch_cpl.clear()
+        self.pme_records.clear()
+        self.pme_rounds.clear()
         self.intx_sources.clear()
         self.intx_root.clear()
         self.model.upstream_bus = 0
@@ -244,7 +345,7 @@ class Scoreboard:
             for queue in bucket.values():
                 count += sum(1 for e in queue if include_optional or not e.optional)
         count += sum(1 for value in self.switch_cpl.values() if not value[0].endswith("optional"))
-        return count
+        return count + len(self.pme_rounds)
 
     def missing(self):
         result = []
@@ -253,9 +354,12 @@ class Scoreboard:
                 for entry in queue:
                     if not entry.optional:
                         result.append(f"port {entry.ingress} to {egress}: {T.describe(entry.raw)}")
-        for (port, rid, tag), (kind, cycle) in self.switch_cpl.items():
+        for (port, rid, tag), (kind, *_) in self.switch_cpl.items():
             if not kind.endswith("optional"):
                 result.append(f"port {port}: no {kind} completion for requester {rid:04x} tag {tag}")
+        for round_ in self.pme_rounds:
+            result.append(f"port {self.model.upstream}: no PME_TO_Ack for the round closed at cycle "
+                          f"{round_.cycle} by ports {round_.ports}")
         return result
 
     def check_end(self):

@@ -7,6 +7,8 @@ from model import tlp as T
 from model.credits import TYPES, field_bits, may_send, within_limit, type_names
 from tb.beats import Reassembler, to_segments, last_dword, SEG_BITS
 
+MAX_PAYLOAD_CREDITS = 16
+
 
 def value_of(handle):
     """Integer value of a signal, with unknown bits read as zero."""
@@ -91,6 +93,7 @@ class PortController:
         self.ready_chance = 1.0
         self.ready = 1
         self.withheld = 0
+        self.starved = False
         self.received_tlps = 0
         self.received_bytes = 0
         self.first_beats = []
@@ -122,6 +125,20 @@ class PortController:
             for vc in range(2):
                 self.limit_in[t][vc].value = self.partner_limit[t][vc]
             self.infinite_in[t].value = self.partner_infinite[t]
+        self._update_starved()
+
+    def _update_starved(self):
+        """Note whether some type lacks the credits of a largest TLP, which withholds them from the switch."""
+        starved = False
+        for t in TYPES:
+            bits = field_bits(t)
+            need = 1 if t.endswith("h") else MAX_PAYLOAD_CREDITS
+            for vc in range(2):
+                if self.partner_infinite[t] >> vc & 1:
+                    continue
+                if (self.partner_limit[t][vc] - self.partner_received[t][vc]) % (1 << bits) < need:
+                    starved = True
+        self.starved = starved
 
     def send(self, raw, vc=None, **options):
         if vc is None:
@@ -173,7 +190,7 @@ class PortController:
         self.link_up = True
         self.harness.model.link_up[self.port] = True
 
-    def drop_link(self):
+    def drop_link(self, strict=False):
         # The switch cuts a TLP that is open when the link falls, so expect none of it
         if self.current is not None:
             self.harness.scoreboard.withdraw(self.current.entries)
@@ -181,7 +198,7 @@ class PortController:
         self.link_up_in.value = 0
         self.link_up = False
         self.harness.model.link_up[self.port] = False
-        self.harness.scoreboard.link_down(self.port)
+        self.harness.scoreboard.link_down(self.port, strict=strict)
         for releases in self.releases:
             releases.clear()
         self.log.info("port %d: link down", self.port)
@@ -220,11 +237,13 @@ class PortController:
                 if count:
                     self.limit_in[dat][vc].value = self.partner_limit[dat][vc]
                 changed = True
+        if changed:
+            self._update_starved()
         ready = 1 if self.ready_chance >= 1.0 else int(self.rng.random() < self.ready_chance)
         if ready != self.ready:
             self.tx_ready.value = ready
             self.ready = ready
-        if not ready or any(self.hold.values()):
+        if not ready or self.starved or any(self.hold.values()):
             self.withheld += 1
         return changed
 
@@ -319,6 +338,7 @@ class PortController:
                     not within_limit(self.partner_limit[ctype][vc], self.partner_received[ctype][vc], field_bits(ctype)):
                 self.harness.fail(f"port {self.port} cycle {cycle}: {ctype} credits of VC{vc} overrun "
                                   f"(limit {self.partner_limit[ctype][vc]}, used {self.partner_received[ctype][vc]})")
+        self._update_starved()
         self.releases[h.cls].append((cycle + self.release_delay, hdr, dat, vc, h.data_credits))
         self.received_tlps += 1
         self.received_bytes += len(raw)
@@ -343,3 +363,4 @@ class PortController:
         mask = (1 << field_bits(ctype)) - 1
         self.partner_limit[ctype][vc] = (self.partner_limit[ctype][vc] + count) & mask
         self.limit_in[ctype][vc].value = self.partner_limit[ctype][vc]
+        self._update_starved()

@@ -400,7 +400,7 @@ class Harness:
         """Wait until the switch has answered every configuration request sent to it."""
         upstream = self.controllers[self.model.upstream]
         for _ in range(0, limit, 8):
-            if upstream.idle and not any(kind == "cfg" for kind, _ in self.scoreboard.switch_cpl.values()):
+            if upstream.idle and not any(value[0] == "cfg" for value in self.scoreboard.switch_cpl.values()):
                 return
             await self.cycles(8)
         self.fail("configuration requests not completed")

@@ -7,7 +7,7 @@ UNIT_SIMS := sim verilator
 UNIT_ARGS_verilator := -GNUM_PORTS=4 -GNUM_PLANES=2 -CFLAGS -Og
 UNIT_SPLIT := 1
 UNIT_TESTS := tb.test_basic tb.test_traffic tb.test_errors tb.test_planes tb.test_resets \
-              tb.test_stats tb.test_events tb.test_corners tb.test_cong
+              tb.test_stats tb.test_events tb.test_corners tb.test_cong tb.test_power
 UNIT_TESTS_sim := tb.test_basic tb.test_traffic tb.test_errors tb.test_planes tb.test_cong
 
 # make perf runs the measurements, enumeration, and the modules that make test runs only at
