@@ -2,6 +2,7 @@
 
 import cocotb
 
+from model import tlp as T
 from tb import harness as H
 from tb import regs as R
 from tb.harness import Harness
@@ -154,4 +155,103 @@ async def test_sequence_wrap_in_spread_domain(dut):
     total = domain()
     h.log.info("domain %d to %d: %d TLPs delivered in order, %d of them posted", src, dst, total, writes)
     h.check(writes > 4096, f"only {writes} posted TLPs sent, the sequence numbers did not wrap")
+    h.finish()
+
+
+
+CREDIT_TYPES = ("ph", "pd", "nph", "npd")
+
+
+def primary_plane(h, ingress, egress):
+    """The plane of a pinned domain with IDO clear, from the balancer's bucket mapping."""
+    return ((egress - ingress - 1) % h.num_ports) % h.num_planes
+
+
+async def wait_blocked(h, ports, rounds=20, limit=4000):
+    """Wait until every port has stayed out of ingress credits for a number of checks in a row."""
+    steady = {p: 0 for p in ports}
+    for _ in range(limit // 10):
+        await h.cycles(10)
+        for port in ports:
+            steady[port] = steady[port] + 1 if h.controllers[port].blocked is not None else 0
+        if all(count >= rounds for count in steady.values()):
+            return True
+    return False
+
+
+@cocotb.test()
+async def test_egress_link_down_in_reorder_buffer(dut):
+    """An egress link falls with writes and reads of several sources and planes in its reorder buffer."""
+    h = Harness(dut)
+    target = h.downstream(-1)
+    partner = h.controllers[target]
+    for ctype in CREDIT_TYPES:
+        partner.partner_init[ctype] = 0
+    partner.set_hold(CREDIT_TYPES, True)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+
+    # One source per primary plane toward the target, the remaining ports carry background
+    sources = []
+    for port in range(h.num_ports):
+        if port != target and primary_plane(h, port, target) not in [primary_plane(h, s, target) for s in sources]:
+            sources.append(port)
+    others = [p for p in range(h.num_ports) if p not in sources and p != target]
+    h.log.info("sources %s send to port %d on planes %s, background from %s", sources, target,
+               [primary_plane(h, p, target) for p in sources], others)
+    h.check(len(sources) > 1 and others, "too few ports for sources on two planes and a background")
+
+    # Sources send only to the target, the first a hot domain with IDO writes that hash to other buckets
+    h.watchdog_paused = True
+    hot_domain(h, sources[0], target, 160, start_tag=0, read_every=6)
+    for port in sources[1:]:
+        for i in range(80):
+            if i % 4 == 3:
+                h.read(port, target, 0x200 * i, 16, tag=i)
+            else:
+                h.write(port, target, 0x200 * i, 256, tag=i)
+    background = TrafficGenerator(h, read_chance=0.2, sizes=(64, 256), sources=others,
+                                  destinations=[p for p in range(h.num_ports) if p != target])
+    background.burst(40)
+
+    # A source that stays out of credits holds target TLPs in its ingress buffer. Its stream head
+    # is then refused only for a full floor or a full window, so the source has TLPs in the
+    # target's reorder buffer, and the sources reach it over different planes.
+    delivered = lambda: sum(h.scoreboard.delivered[p] for p in range(h.num_ports) if p != target)
+    before = delivered()
+    h.check(await wait_blocked(h, sources), f"sources {sources} did not stay out of ingress credits")
+    await h.cycles(1000)
+    h.check(partner.received_tlps == 0, "the target received TLPs with no credits")
+    h.check(all(h.controllers[p].blocked is not None for p in sources), "a source got credits back")
+    h.check(delivered() > before, "no background TLP reached the other ports while the target was held")
+    h.log.info("every source out of credits for 1000 cycles with the target held, %d background TLPs delivered",
+               delivered() - before)
+
+    # Drop the link and expect UR for every discarded read, with the other ports still busy
+    before = delivered()
+    partner.drop_link(strict=True)
+    h.log.info("link of port %d down at cycle %d", target, h.cycle)
+    background.burst(60)
+    for port in others:
+        h.read(port, target, 0x8000, 16, tag=0xC0)
+    h.watchdog_paused = False
+    await h.wait_idle()
+    after = delivered() - before
+    h.check(after > 0, "no TLP reached the other ports after the link fell")
+    discarded = h.scoreboard.discarded
+    h.log.info("discarded at the fall: %d posted, %d non-posted; completions and messages from the switch %d; "
+               "%d TLPs to other ports after the fall", discarded[T.CLS_P], discarded[T.CLS_NP],
+               len(h.scoreboard.generated), after)
+    h.check(discarded[T.CLS_NP] > 0, "no read was waiting for the target when its link fell")
+
+    # The link returns and carries new traffic
+    partner.set_hold(CREDIT_TYPES, False)
+    for ctype in CREDIT_TYPES:
+        partner.partner_init[ctype] = 64
+    await partner.start_link()
+    for port in sources:
+        for i in range(8):
+            h.write(port, target, 0x300 * i, 128, tag=0xD0 + i)
+    await h.wait_idle()
     h.finish()
