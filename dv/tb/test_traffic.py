@@ -275,7 +275,7 @@ async def test_egress_link_down(dut):
         h.write(0, target, 0x100 * i, 128, tag=i)
         h.read(h.downstream(1), target, 0x100 * i, 8, tag=0x40 + i)
     await h.cycles(300)
-    h.controllers[target].drop_link()
+    h.controllers[target].drop_link(strict=True)
     h.controllers[target].set_hold(("ph", "pd", "nph", "npd"), False)
     await h.wait_idle()
     h.log.info("UR completions and messages from the switch: %d", len(h.scoreboard.generated))
