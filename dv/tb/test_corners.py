@@ -179,9 +179,7 @@ async def wait_blocked(h, ports, rounds=20, limit=4000):
     return False
 
 
-@cocotb.test()
-async def test_egress_link_down_in_reorder_buffer(dut):
-    """An egress link falls with writes and reads of several sources and planes in its reorder buffer."""
+async def egress_link_down_in_reorder_buffer(dut, window=None):
     h = Harness(dut)
     target = h.downstream(-1)
     partner = h.controllers[target]
@@ -191,6 +189,8 @@ async def test_egress_link_down_in_reorder_buffer(dut):
     await h.start()
     h.attach_agents()
     await h.configure()
+    if window:
+        await adaptive(h, window)
 
     # One source per primary plane toward the target, the remaining ports carry background
     sources = []
@@ -255,3 +255,15 @@ async def test_egress_link_down_in_reorder_buffer(dut):
             h.write(port, target, 0x300 * i, 128, tag=0xD0 + i)
     await h.wait_idle()
     h.finish()
+
+
+@cocotb.test()
+async def test_egress_link_down_in_reorder_buffer(dut):
+    """An egress link falls with writes and reads of several sources and planes in its reorder buffer."""
+    await egress_link_down_in_reorder_buffer(dut)
+
+
+@cocotb.test()
+async def test_egress_link_down_adaptive(dut):
+    """The same fall in adaptive mode, with the hot domain spread while the target's buffers fill."""
+    await egress_link_down_in_reorder_buffer(dut, window=128)
