@@ -158,7 +158,6 @@ async def test_sequence_wrap_in_spread_domain(dut):
     h.finish()
 
 
-
 CREDIT_TYPES = ("ph", "pd", "nph", "npd")
 
 
