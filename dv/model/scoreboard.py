@@ -73,6 +73,7 @@ class Scoreboard:
         self.pme_rounds = collections.deque()
         self.pme_acks = 0
         self.discarded = collections.Counter()
+        self.worst_exit = (0, 0, None)
 
     # Error reporting
     def fail(self, text):
@@ -164,6 +165,13 @@ class Scoreboard:
                 wires[self.model.intx_upstream_pin(port, pin)] = True
         return wires
 
+    def _exit_check(self, waited, allowed, text):
+        """Compare one TLP's time in the switch with the exit bound, and keep the closest."""
+        if waited - allowed > self.worst_exit[0] - self.worst_exit[1] or not self.worst_exit[2]:
+            self.worst_exit = (waited, allowed, text)
+        if waited > allowed:
+            self.fail(f"{text()} left {waited} cycles after it was accepted, above the bound of {allowed}")
+
     # PME_TO_Ack gathering
     def _pme_ack(self, ingress, h, cycle):
         domain = self.domains[(ingress, self.model.upstream, self.model.vc_of(h.tc))]
@@ -202,9 +210,7 @@ class Scoreboard:
                 self.fail(f"cycle {cycle}: PME_TO_Ack passed {T.describe(entry.raw)} from port "
                           f"{entry.ingress}, which was ahead of that port's ack")
         allowed = self.exit_bound + self.withheld(egress) - round_.withheld
-        if cycle - round_.cycle > allowed:
-            self.fail(f"PME_TO_Ack left {cycle - round_.cycle} cycles after its round closed, "
-                      f"above the bound of {allowed}")
+        self._exit_check(cycle - round_.cycle, allowed, lambda: "PME_TO_Ack (timed from its round's last ack)")
 
     # Traffic out of the switch
     def received(self, egress, raw, cycle):
@@ -233,9 +239,7 @@ class Scoreboard:
             if expected == "ur" and h.cpl_status != CPL_UR:
                 self.fail(f"port {egress}: completion for tag {h.tag} has status {h.cpl_status}, expected UR")
             allowed = self.exit_bound + extra + self.withheld(egress) - snapshot
-            if cycle - accept > allowed:
-                self.fail(f"port {egress}: {expected} completion for tag {h.tag} left {cycle - accept} "
-                          f"cycles after its request was accepted, above the bound of {allowed}")
+            self._exit_check(cycle - accept, allowed, lambda: f"port {egress}: {expected} completion for tag {h.tag}")
             self.latencies.append((egress, egress, 0, cycle - accept))
             self.generated.append((egress, cycle, T.describe(raw)))
             return
@@ -259,9 +263,8 @@ class Scoreboard:
         domain.remove(entry)
         latency = cycle - entry.first_in
         allowed = self.exit_bound + self.withheld(entry.egress) - entry.withheld
-        if cycle - entry.accept > allowed:
-            self.fail(f"port {entry.ingress} to {entry.egress}: TLP left {cycle - entry.accept} "
-                      f"cycles after it was accepted, above the bound of {allowed}")
+        self._exit_check(cycle - entry.accept, allowed,
+                         lambda: f"port {entry.ingress} to {entry.egress}: {T.describe(entry.raw)}")
         self.latencies.append((entry.ingress, entry.egress, h.length * 4, latency))
         self.delivered[entry.egress] += 1
         self.delivered_bytes[entry.egress] += len(entry.raw)
