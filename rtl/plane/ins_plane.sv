@@ -2,7 +2,8 @@
 module ins_plane
   import ins_pkg::*;
 #(
-    parameter int NUM_PORTS = MAX_PORTS
+    parameter int NUM_PORTS = MAX_PORTS,
+    parameter int AGE_LIMIT = 63
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +28,6 @@ module ins_plane
 
   // An input or output takes its next TLP once its current one has this many cells left
   localparam int LOOKAHEAD = 5;
-  localparam int AGE_LIMIT = 63;
   localparam int SLOTS = PLANE_GRANTS;
   localparam int COUNT_W = $clog2(SLOTS + 1);
   localparam int IDX_W = $clog2(NUM_PORTS);
@@ -52,6 +52,8 @@ module ins_plane
   logic  [ NCELLS_W-1:0] out_left_nxt     [NUM_PORTS];
 
   logic  [NUM_PORTS-1:0] connected;
+  logic  [NUM_PORTS-1:0] connected_nxt;
+  logic  [NUM_PORTS-1:0] out_connected_nxt;
   logic  [NUM_PORTS-1:0] sending;
   logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
   logic  [NUM_PORTS-1:0] has_credit;
@@ -66,12 +68,28 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_finish;
   logic  [NUM_PORTS-1:0] in_eligible;
   logic  [NUM_PORTS-1:0] out_granted;
-  logic  [  COUNT_W-1:0] in_after         [NUM_PORTS];
-  logic  [  COUNT_W-1:0] out_after        [NUM_PORTS];
   logic  [ NCELLS_W-1:0] granted_cells    [NUM_PORTS];
-  logic  [ NCELLS_W-1:0] out_granted_cells[NUM_PORTS];
   logic  [NUM_PORTS-1:0] out_eligible;
   logic  [NUM_PORTS-1:0] claim_mask       [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] short_tlp        [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] chosen           [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] short_r          [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] in_big;
+  logic  [NUM_PORTS-1:0] out_big;
+  logic  [NUM_PORTS-1:0] early_in_big;
+  logic  [NUM_PORTS-1:0] early_out_big;
+  logic  [NUM_PORTS-1:0] in_empty;
+  logic  [NUM_PORTS-1:0] in_room;
+  logic  [NUM_PORTS-1:0] in_last;
+  logic  [NUM_PORTS-1:0] in_next_room;
+  logic  [NUM_PORTS-1:0] finish_due;
+  logic  [NUM_PORTS-1:0] out_empty;
+  logic  [NUM_PORTS-1:0] out_room;
+  logic  [NUM_PORTS-1:0] out_last;
+  logic  [NUM_PORTS-1:0] out_next_room;
+  logic  [NUM_PORTS-1:0] out_finish_due;
+  logic  [NUM_PORTS-1:0] in_early;
+  logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
@@ -83,23 +101,43 @@ module ins_plane
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
 
-  // Find connected inputs
+  // Find connected inputs and outputs, registered from the next queue state
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_dst[i] = in_slot_r[i][0].port;
-      connected[i] = (in_count_r[i] != '0) && (out_count_r[in_dst[i]] != '0) &&
-                     (out_slot_r[in_dst[i]][0].port == IDX_W'(i));
+      in_dst[i]  = in_slot_r[i][0].port;
       sending[i] = connected[i] && has_credit[in_dst[i]];
-      take[i] = sending[i] && i_cell[i].valid;
-      finish[i] = take[i] && i_cell[i].last;
+      take[i]    = sending[i] && i_cell[i].valid;
+      finish[i]  = take[i] && i_cell[i].last;
     end
-    // Look from the output side too, with one index step from the output's own slot
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_src[e] = out_slot_r[e][0].port;
-      out_connected[e] = (out_count_r[e] != '0) && (in_count_r[out_src[e]] != '0) &&
-                         (in_slot_r[out_src[e]][0].port == IDX_W'(e));
-      out_take[e] = out_connected[e] && has_credit[e] && i_cell[out_src[e]].valid;
+      out_src[e]    = out_slot_r[e][0].port;
+      out_take[e]   = out_connected[e] && has_credit[e] && i_cell[out_src[e]].valid;
       out_finish[e] = out_take[e] && i_cell[out_src[e]].last;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [IDX_W-1:0] dst;
+      dst = in_slot_nxt[i][0].port;
+      connected_nxt[i] = (in_count_nxt[i] != '0) && (out_count_nxt[dst] != '0) &&
+                         (out_slot_nxt[dst][0].port == IDX_W'(i));
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [IDX_W-1:0] src;
+      src = out_slot_nxt[e][0].port;
+      out_connected_nxt[e] = (out_count_nxt[e] != '0) && (in_count_nxt[src] != '0) &&
+                             (in_slot_nxt[src][0].port == IDX_W'(e));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      connected     <= '0;
+      out_connected <= '0;
+    end else begin
+      connected     <= connected_nxt;
+      out_connected <= out_connected_nxt;
     end
   end
 
@@ -134,53 +172,91 @@ module ins_plane
   end
 
   // Decide which ports can take another TLP, counting this cycle's grants and finished TLPs.
-  // Eligibility counts every registered decision as a grant, also one dropped at issue, so
-  // that the request, enable and reset inputs reach the matcher through one AND only.
+  // Eligibility counts every registered decision as a grant, also one dropped at issue.
   always_comb begin
-    logic [NCELLS_W-1:0] left_after;
-    for (int e = 0; e < NUM_PORTS; e++) begin
-      out_granted[e]       = 1'b0;
-      out_granted_cells[e] = '0;
-    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       granted_cells[i] = i_req_cells[i][grant_idx[i]];
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        short_tlp[i][e] = (i_req_cells[i][e] <= NCELLS_W'(LOOKAHEAD));
+        chosen[i][e]    = decision[i] && (grant_idx[i] == IDX_W'(e));
+      end
+      in_big[i]       = ((chosen[i] & ~short_tlp[i]) != '0);
+      early_in_big[i] = ((chosen[i] & ~short_r[i]) != '0);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
+      out_granted[e]   = 1'b0;
+      out_big[e]       = 1'b0;
+      early_out_big[e] = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (decision[i] && grant_idx[i] == IDX_W'(e)) begin
-          out_granted[e]       = 1'b1;
-          out_granted_cells[e] = out_granted_cells[e] | granted_cells[i];
-        end
+        out_granted[e]   = out_granted[e] || chosen[i][e];
+        out_big[e]       = out_big[e] || (chosen[i][e] && !short_tlp[i][e]);
+        early_out_big[e] = early_out_big[e] || (chosen[i][e] && !short_r[i][e]);
       end
     end
+
+    // Prepare both outcomes of a TLP finishing now from registers
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_after[i] = in_count_r[i] - COUNT_W'(finish[i]);
-      left_after  = finish[i] ? in_slot_r[i][1].ncells : in_left_r[i];
-      if (in_after[i] == '0) begin
-        in_eligible[i] = !decision[i] || (granted_cells[i] <= NCELLS_W'(LOOKAHEAD));
-      end else begin
-        in_eligible[i] = (in_after[i] == COUNT_W'(1)) && !decision[i] &&
-                         (left_after <= NCELLS_W'(LOOKAHEAD));
-      end
+      in_empty[i]    = (in_count_r[i] == '0);
+      in_room[i]     = (in_count_r[i] == COUNT_W'(1)) && !decision[i] &&
+                       (in_left_r[i] <= NCELLS_W'(LOOKAHEAD));
+      in_last[i]     = (in_count_r[i] == COUNT_W'(1));
+      in_next_room[i] = (in_count_r[i] == COUNT_W'(2)) && !decision[i] &&
+                        (in_slot_r[i][1].ncells <= NCELLS_W'(LOOKAHEAD));
+      finish_due[i]  = connected[i] && has_credit[in_dst[i]] && (in_left_r[i] == NCELLS_W'(1));
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_after[e] = out_count_r[e] - COUNT_W'(out_finish[e]);
-      left_after   = out_finish[e] ? out_slot_r[e][1].ncells : out_left_r[e];
-      if (out_after[e] == '0) begin
-        out_eligible[e] = !out_granted[e] || (out_granted_cells[e] <= NCELLS_W'(LOOKAHEAD));
-      end else begin
-        out_eligible[e] = (out_after[e] == COUNT_W'(1)) && !out_granted[e] &&
-                          (left_after <= NCELLS_W'(LOOKAHEAD));
-      end
+      out_empty[e]     = (out_count_r[e] == '0);
+      out_room[e]      = (out_count_r[e] == COUNT_W'(1)) && !out_granted[e] &&
+                         (out_left_r[e] <= NCELLS_W'(LOOKAHEAD));
+      out_last[e]      = (out_count_r[e] == COUNT_W'(1));
+      out_next_room[e] = (out_count_r[e] == COUNT_W'(2)) && !out_granted[e] &&
+                         (out_slot_r[e][1].ncells <= NCELLS_W'(LOOKAHEAD));
+      out_finish_due[e] = out_connected[e] && has_credit[e] && (out_left_r[e] == NCELLS_W'(1));
+    end
+
+    // Exact eligibility of the cycle, for the final check of a decision
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_eligible[i] = finish[i] ? ((in_last[i] && !in_big[i]) || in_next_room[i]) :
+                                   ((in_empty[i] && !in_big[i]) || in_room[i]);
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_eligible[e] = out_finish[e] ? ((out_last[e] && !out_big[e]) || out_next_room[e]) :
+                                        ((out_empty[e] && !out_big[e]) || out_room[e]);
+    end
+
+    // Early eligibility for the first iteration, from registers only. It expects a last cell
+    // that is due to be sent and takes the size of a decision from the request of the cycle
+    // before, which differs only when the same pair was granted then, and the final check
+    // drops a match that this guess allowed wrongly.
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_early[i] = finish_due[i] ? ((in_last[i] && !early_in_big[i]) || in_next_room[i]) :
+                                    ((in_empty[i] && !early_in_big[i]) || in_room[i]);
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_early[e] = out_finish_due[e] ? ((out_last[e] && !early_out_big[e]) || out_next_room[e]) :
+                                         ((out_empty[e] && !early_out_big[e]) || out_room[e]);
     end
 
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] others;
-      cand[i] = in_eligible[i] ? (i_req[i] & out_eligible & claim_mask[i]) : '0;
-      others  = cand[i] & ~(NUM_PORTS'(decision[i]) << grant_idx[i]);
+      cand[i] = in_early[i] ? (i_req[i] & out_early & claim_mask[i]) : '0;
+      others  = cand[i] & ~chosen[i];
       if (others != '0) begin
         cand[i] = others;
+      end
+    end
+  end
+
+  // Register the size test of every request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        short_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        short_r[i] <= short_tlp[i];
       end
     end
   end
@@ -204,16 +280,20 @@ module ins_plane
       .i_rst_n    (i_rst_n),
       .i_enable   (i_enable),
       .i_cand     (cand),
+      .i_mask     (claim_mask),
+      .i_in_ok    (in_eligible),
+      .i_out_ok   (out_eligible),
       .o_grant    (issue),
       .o_decision (decision),
       .o_grant_dst(o_grant_dst),
       .o_pending  (match_pending)
   );
 
-  // Drop a decision whose FIFO emptied with the grant of the cycle before
+  // Drop a decision whose FIFO emptied with the grant of the cycle before, or that a claim
+  // taken since the decision now forbids
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_grant[i] = issue[i] && i_req[i][grant_idx[i]];
+      o_grant[i] = issue[i] && i_req[i][grant_idx[i]] && claim_mask[i][grant_idx[i]];
     end
   end
 
@@ -341,6 +421,22 @@ module ins_plane
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_PORTS-1:0] in_head_match;
+  logic [NUM_PORTS-1:0] out_head_match;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_head_match[p] = (in_count_r[p] != '0) && (out_count_r[in_dst[p]] != '0) &&
+                         (out_slot_r[in_dst[p]][0].port == IDX_W'(p));
+      out_head_match[p] = (out_count_r[p] != '0) && (in_count_r[out_src[p]] != '0) &&
+                          (in_slot_r[out_src[p]][0].port == IDX_W'(p));
+    end
+  end
+
+  a_connected_heads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    connected == in_head_match && out_connected == out_head_match);
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[p] |-> i_req[p][grant_idx[p]]);

@@ -18,23 +18,46 @@ module ins_plane_claim
     output logic [NUM_PORTS-1:0] o_mask[NUM_PORTS]
 );
 
-  logic [    AGE_W-1:0] age_r         [NUM_PORTS] [NUM_PORTS];
-  logic [NUM_PORTS-1:0] aged          [NUM_PORTS];
-  logic [NUM_PORTS-1:0] aged_inputs;
+  logic [    AGE_W-1:0] age_r      [NUM_PORTS] [NUM_PORTS];
+  logic [NUM_PORTS-1:0] aged       [NUM_PORTS];
+  logic [NUM_PORTS-1:0] served     [NUM_PORTS];
 
-  logic                 claim_valid_r;
-  logic [    IDX_W-1:0] claim_src_r;
-  logic [    IDX_W-1:0] claim_dst_r;
-  logic                 claim_done;
+  // Frame members and claims, one claim per input and per output at most
+  logic [NUM_PORTS-1:0] frame_r    [NUM_PORTS];
+  logic [NUM_PORTS-1:0] frame_nxt  [NUM_PORTS];
+  logic                 frame_empty;
+  logic [NUM_PORTS-1:0] in_claim_r;
+  logic [    IDX_W-1:0] in_dst_r   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_claim_r;
+  logic [NUM_PORTS-1:0] in_done;
+
+  // Claim picker
+  logic [NUM_PORTS-1:0] free       [NUM_PORTS];
+  logic [NUM_PORTS-1:0] free_inputs;
   logic [NUM_PORTS-1:0] pick_src;
   logic [NUM_PORTS-1:0] pick_dst;
-  logic [    IDX_W-1:0] src_ptr_r;
-  logic [    IDX_W-1:0] dst_ptr_r     [NUM_PORTS];
   logic [    IDX_W-1:0] src_index;
   logic [    IDX_W-1:0] dst_index;
+  logic                 pick_valid;
+  logic                 row_valid_r;
+  logic [    IDX_W-1:0] row_src_r;
+  logic [NUM_PORTS-1:0] row_r;
+  logic                 pick_valid_r;
+  logic [    IDX_W-1:0] pick_src_r;
+  logic [    IDX_W-1:0] pick_dst_r;
+  logic                 commit;
+  logic [    IDX_W-1:0] src_ptr_r;
+  logic [    IDX_W-1:0] dst_ptr_r  [NUM_PORTS];
 
+  // Keep the lowest set bit, with a log-depth prefix OR instead of an increment, which would
+  // be built as a ripple chain across the vector
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] vec);
-    return vec & (~vec + 1'b1);
+    logic [NUM_PORTS-1:0] below;
+    below = vec << 1;
+    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vec & ~below;
   endfunction
 
   function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] vec,
@@ -59,6 +82,15 @@ module ins_plane_claim
     return (index == IDX_W'(NUM_PORTS - 1)) ? '0 : index + 1'b1;
   endfunction
 
+  // Mark pairs that are granted now or whose request went away
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        served[i][e] = !i_req[i][e] || (i_grant[i] && i_grant_dst[i] == IDX_W'(e));
+      end
+    end
+  end
+
   // Age every request that is not granted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -70,7 +102,7 @@ module ins_plane_claim
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int e = 0; e < NUM_PORTS; e++) begin
-          if (!i_req[i][e] || (i_grant[i] && i_grant_dst[i] == IDX_W'(e))) begin
+          if (served[i][e]) begin
             age_r[i][e] <= '0;
           end else if (age_r[i][e] != AGE_W'(AGE_LIMIT)) begin
             age_r[i][e] <= age_r[i][e] + 1'b1;
@@ -80,66 +112,117 @@ module ins_plane_claim
     end
   end
 
+  // Admit every aged pair at once when the frame has emptied, and drop members as they are served.
+  // A pair that ages during a frame waits for the next one, so that no younger pair can take a
+  // port ahead of a member more than once per frame.
   always_comb begin
+    frame_empty = 1'b1;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      frame_empty = frame_empty && (frame_r[i] == '0);
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         aged[i][e] = (age_r[i][e] == AGE_W'(AGE_LIMIT));
       end
-      aged_inputs[i] = (aged[i] != '0);
+      frame_nxt[i] = (frame_empty ? aged[i] : frame_r[i]) & ~served[i];
     end
   end
 
-  // Pick the next claim round-robin over inputs, then over that input's outputs
+  // Pick a new claim in three steps, one pick at a time: an input with an unclaimed member
+  // whose output is unclaimed, then one of its outputs, then the claim is taken if its pair is
+  // still a member. Each step is one round-robin choice, which keeps the picker short.
   always_comb begin
-    pick_src  = rr_pick(aged_inputs, src_ptr_r);
-    src_index = index_of(pick_src);
-    pick_dst  = rr_pick(aged[src_index], dst_ptr_r[src_index]);
-    dst_index = index_of(pick_dst);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      free[i]        = in_claim_r[i] ? '0 : (frame_r[i] & ~out_claim_r);
+      free_inputs[i] = (free[i] != '0);
+    end
+    pick_valid = !row_valid_r && !pick_valid_r && (free_inputs != '0);
+    pick_src   = rr_pick(free_inputs, src_ptr_r);
+    src_index  = index_of(pick_src);
+    pick_dst   = rr_pick(row_r, dst_ptr_r[row_src_r]);
+    dst_index  = index_of(pick_dst);
+    commit     = pick_valid_r && frame_r[pick_src_r][pick_dst_r] && !served[pick_src_r][pick_dst_r];
   end
 
-  // A claim ends when its pair is granted or its request goes away
-  assign claim_done = claim_valid_r &&
-                      ((i_grant[claim_src_r] && i_grant_dst[claim_src_r] == claim_dst_r) ||
-                       !i_req[claim_src_r][claim_dst_r]);
+  // End a claim when its pair is granted or its request goes away
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_done[i] = in_claim_r[i] && served[i][in_dst_r[i]];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      claim_valid_r <= 1'b0;
-      claim_src_r   <= '0;
-      claim_dst_r   <= '0;
-      src_ptr_r     <= '0;
+      in_claim_r   <= '0;
+      out_claim_r  <= '0;
+      src_ptr_r    <= '0;
+      row_valid_r  <= 1'b0;
+      row_src_r    <= '0;
+      row_r        <= '0;
+      pick_valid_r <= 1'b0;
+      pick_src_r   <= '0;
+      pick_dst_r   <= '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
+        frame_r[i]   <= '0;
+        in_dst_r[i]  <= '0;
         dst_ptr_r[i] <= '0;
       end
-    end else if (claim_done) begin
-      claim_valid_r <= 1'b0;
-    end else if (!claim_valid_r && aged_inputs != '0) begin
-      claim_valid_r        <= 1'b1;
-      claim_src_r          <= src_index;
-      claim_dst_r          <= dst_index;
-      src_ptr_r            <= next_index(src_index);
-      dst_ptr_r[src_index] <= next_index(dst_index);
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        frame_r[i] <= frame_nxt[i];
+        if (in_done[i]) begin
+          in_claim_r[i]            <= 1'b0;
+          out_claim_r[in_dst_r[i]] <= 1'b0;
+        end
+      end
+      if (commit) begin
+        in_claim_r[pick_src_r]  <= 1'b1;
+        in_dst_r[pick_src_r]    <= pick_dst_r;
+        out_claim_r[pick_dst_r] <= 1'b1;
+      end
+      row_valid_r  <= pick_valid;
+      row_src_r    <= src_index;
+      row_r        <= free[src_index];
+      pick_valid_r <= row_valid_r;
+      pick_src_r   <= row_src_r;
+      pick_dst_r   <= dst_index;
+      if (pick_valid_r) begin
+        src_ptr_r             <= next_index(pick_src_r);
+        dst_ptr_r[pick_src_r] <= next_index(pick_dst_r);
+      end
     end
   end
 
-  // Hold the claimed input and output for each other
+  // Hold each claimed input and output for each other
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_mask[i] = '1;
-      if (claim_valid_r) begin
-        if (IDX_W'(i) == claim_src_r) begin
-          o_mask[i] = NUM_PORTS'(1) << claim_dst_r;
-        end else begin
-          o_mask[i] = ~(NUM_PORTS'(1) << claim_dst_r);
-        end
-      end
+      o_mask[i] = in_claim_r[i] ? (NUM_PORTS'(1) << in_dst_r[i]) : ~out_claim_r;
     end
   end
 
 `ifndef SYNTHESIS
-  a_claim_is_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_valid_r && !claim_done |-> i_req[claim_src_r][claim_dst_r]);
+  logic [NUM_PORTS-1:0] claimed_outputs;
+  always_comb begin
+    claimed_outputs = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (in_claim_r[i]) begin
+        claimed_outputs = claimed_outputs | (NUM_PORTS'(1) << in_dst_r[i]);
+      end
+    end
+  end
+
+  a_claims_match_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_outputs == out_claim_r);
+  a_claims_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(out_claim_r) == $countones(in_claim_r));
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
+    a_claim_in_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_claim_r[i] |-> frame_r[i][in_dst_r[i]]);
+    a_member_aged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (frame_r[i] & ~aged[i]) == '0);
+  end
 `endif
 
 endmodule

@@ -10,6 +10,10 @@ module ins_plane_match
 
     // Candidate pairs, rows per input, already masked by eligibility and claims
     input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
+    // Claim mask and port eligibility of the cycle, for the second iteration
+    input logic [NUM_PORTS-1:0] i_mask[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] i_in_ok,
+    input logic [NUM_PORTS-1:0] i_out_ok,
 
     output logic [NUM_PORTS-1:0] o_grant,
     output logic [NUM_PORTS-1:0] o_decision,
@@ -19,19 +23,22 @@ module ins_plane_match
 
   localparam int IDX_W = $clog2(NUM_PORTS);
 
-  // Grant pointer per output, accept pointer per input
-  logic [    IDX_W-1:0] grant_ptr_r   [NUM_PORTS];
-  logic [    IDX_W-1:0] grant_ptr_nxt [NUM_PORTS];
-  logic [    IDX_W-1:0] accept_ptr_r  [NUM_PORTS];
-  logic [    IDX_W-1:0] accept_ptr_nxt[NUM_PORTS];
+  // Grant pointer per output, accept pointer per input, each held as the mask of the
+  // positions after the last pick so that no index is decoded on the way to the next pick
+  logic [NUM_PORTS-1:0] grant_ptr_r   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant_ptr_nxt [NUM_PORTS];
+  logic [NUM_PORTS-1:0] accept_ptr_r  [NUM_PORTS];
+  logic [NUM_PORTS-1:0] accept_ptr_nxt[NUM_PORTS];
 
   // First iteration
   logic [NUM_PORTS-1:0] first_grant   [NUM_PORTS];
   logic [NUM_PORTS-1:0] first_offer   [NUM_PORTS];
   logic [NUM_PORTS-1:0] first_accept  [NUM_PORTS];
   logic [NUM_PORTS-1:0] first_match_r [NUM_PORTS];
+  logic [NUM_PORTS-1:0] cand_r        [NUM_PORTS];
 
   // Second iteration
+  logic [NUM_PORTS-1:0] late_cand     [NUM_PORTS];
   logic [NUM_PORTS-1:0] kept          [NUM_PORTS];
   logic [NUM_PORTS-1:0] in_matched;
   logic [NUM_PORTS-1:0] out_matched;
@@ -39,20 +46,38 @@ module ins_plane_match
   logic [NUM_PORTS-1:0] second_grant  [NUM_PORTS];
   logic [NUM_PORTS-1:0] second_offer  [NUM_PORTS];
   logic [NUM_PORTS-1:0] second_accept [NUM_PORTS];
+  logic [NUM_PORTS-1:0] round_match   [NUM_PORTS];
   logic [NUM_PORTS-1:0] final_match   [NUM_PORTS];
   logic [NUM_PORTS-1:0] grant_r;
   logic [    IDX_W-1:0] grant_dst_r   [NUM_PORTS];
 
+  // Keep the lowest set bit, with a log-depth prefix OR instead of an increment, which would
+  // be built as a ripple chain across the vector
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] vec);
-    return vec & (~vec + 1'b1);
+    logic [NUM_PORTS-1:0] below;
+    below = vec << 1;
+    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vec & ~below;
   endfunction
 
-  // Round-robin pick starting at the pointer
+  // Round-robin pick from the first position the pointer mask allows, wrapping to the lowest
   function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] vec,
-                                                   input logic [IDX_W-1:0] ptr);
+                                                   input logic [NUM_PORTS-1:0] after);
     logic [NUM_PORTS-1:0] upper;
-    upper = vec & ~((NUM_PORTS'(1) << ptr) - 1'b1);
+    upper = vec & after;
     return (upper != '0) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  // Mask of the positions above a one-hot pick; empty after the last position, which wraps
+  function automatic logic [NUM_PORTS-1:0] above(input logic [NUM_PORTS-1:0] onehot);
+    logic [NUM_PORTS-1:0] mask;
+    mask = onehot << 1;
+    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
+      mask = mask | (mask << span);
+    end
+    return mask;
   endfunction
 
   function automatic logic [IDX_W-1:0] index_of(input logic [NUM_PORTS-1:0] onehot);
@@ -66,10 +91,6 @@ module ins_plane_match
     return index;
   endfunction
 
-  function automatic logic [IDX_W-1:0] next_index(input logic [IDX_W-1:0] index);
-    return (index == IDX_W'(NUM_PORTS - 1)) ? '0 : index + 1'b1;
-  endfunction
-
   // Grant and accept of the first iteration
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
@@ -77,88 +98,87 @@ module ins_plane_match
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[i] = i_cand[i][e];
       end
-      first_grant[e] = rr_pick(column, grant_ptr_r[e]);
+      first_grant[e] = rr_pick(column, grant_ptr_nxt[e]);
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         first_offer[i][e] = first_grant[e][i];
       end
-      first_accept[i] = rr_pick(first_offer[i], accept_ptr_r[i]);
+      first_accept[i] = rr_pick(first_offer[i], accept_ptr_nxt[i]);
     end
   end
 
-  // Move pointers one past first-iteration accepts
+  // Move pointers one past first-iteration accepts. The move is made from the registered
+  // match at the start of the next cycle, which keeps it off the path from the requests.
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
-      grant_ptr_nxt[e] = grant_ptr_r[e];
+      logic [NUM_PORTS-1:0] column;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[i] = first_match_r[i][e];
+      end
+      grant_ptr_nxt[e] = (column != '0) ? above(column) : grant_ptr_r[e];
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      accept_ptr_nxt[i] = accept_ptr_r[i];
-      if (first_accept[i] != '0) begin
-        accept_ptr_nxt[i] = next_index(index_of(first_accept[i]));
-      end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        if (first_accept[i][e]) begin
-          grant_ptr_nxt[e] = next_index(IDX_W'(i));
-        end
-      end
+      accept_ptr_nxt[i] = (first_match_r[i] != '0) ? above(first_match_r[i]) : accept_ptr_r[i];
     end
   end
 
+  // Register the first iteration with the candidates it saw
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         grant_ptr_r[p]   <= '0;
         accept_ptr_r[p]  <= '0;
         first_match_r[p] <= '0;
+        cand_r[p]        <= '0;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (i_enable) begin
-          grant_ptr_r[p]  <= grant_ptr_nxt[p];
-          accept_ptr_r[p] <= accept_ptr_nxt[p];
-        end
+        grant_ptr_r[p]   <= grant_ptr_nxt[p];
+        accept_ptr_r[p]  <= accept_ptr_nxt[p];
         first_match_r[p] <= i_enable ? first_accept[p] : '0;
+        cand_r[p]        <= i_cand[p];
       end
     end
   end
 
-  // Keep first-iteration pairs that are still candidates
+  // Run the second iteration on last cycle's candidates under this cycle's claims. Only the
+  // final pairs are checked against this cycle's eligibility, which keeps the request inputs
+  // off the second iteration.
   always_comb begin
     out_matched = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      kept[i]       = first_match_r[i] & i_cand[i];
+      late_cand[i]  = cand_r[i] & i_mask[i];
+      kept[i]       = first_match_r[i] & late_cand[i];
       in_matched[i] = (kept[i] != '0);
       out_matched   = out_matched | kept[i];
     end
   end
 
-  // Grant and accept of the second iteration over unmatched ports
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      second_cand[i] = in_matched[i] ? '0 : (i_cand[i] & ~out_matched);
+      second_cand[i] = in_matched[i] ? '0 : (late_cand[i] & ~out_matched);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic [NUM_PORTS-1:0] column;
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[i] = second_cand[i][e];
       end
-      second_grant[e] = rr_pick(column, grant_ptr_r[e]);
+      second_grant[e] = rr_pick(column, grant_ptr_nxt[e]);
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         second_offer[i][e] = second_grant[e][i];
       end
-      second_accept[i] = rr_pick(second_offer[i], accept_ptr_r[i]);
+      second_accept[i] = rr_pick(second_offer[i], accept_ptr_nxt[i]);
     end
   end
 
   // Register the decision and issue it next cycle
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      final_match[i] = kept[i] | second_accept[i];
+      round_match[i] = kept[i] | second_accept[i];
+      final_match[i] = i_in_ok[i] ? (round_match[i] & i_out_ok) : '0;
     end
   end
 
@@ -192,7 +212,7 @@ module ins_plane_match
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match[i]));
     a_decision_is_candidate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      final_match[i] != '0 |-> (final_match[i] & i_cand[i]) != '0);
+      final_match[i] != '0 |-> (final_match[i] & late_cand[i]) != '0);
   end
 
   logic output_shared;
