@@ -89,12 +89,16 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_next_room;
   logic  [NUM_PORTS-1:0] out_finish_due;
   logic  [NUM_PORTS-1:0] in_early;
+  logic  [NUM_PORTS-1:0] fresh            [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] in_idle;
+  logic  [NUM_PORTS-1:0] out_idle;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
   logic  [NUM_PORTS-1:0] issue;
   logic  [NUM_PORTS-1:0] decision;
+  logic  [NUM_PORTS-1:0] decision_map     [NUM_PORTS];
   logic                  match_pending;
   logic                  xbar_busy;
 
@@ -178,7 +182,7 @@ module ins_plane
       granted_cells[i] = i_req_cells[i][grant_idx[i]];
       for (int e = 0; e < NUM_PORTS; e++) begin
         short_tlp[i][e] = (i_req_cells[i][e] <= NCELLS_W'(LOOKAHEAD));
-        chosen[i][e]    = decision[i] && (grant_idx[i] == IDX_W'(e));
+        chosen[i][e]    = decision_map[i][e];
       end
       in_big[i]       = ((chosen[i] & ~short_tlp[i]) != '0);
       early_in_big[i] = ((chosen[i] & ~short_r[i]) != '0);
@@ -237,6 +241,16 @@ module ins_plane
                                          ((out_empty[e] && !early_out_big[e]) || out_room[e]);
     end
 
+    // Offer requests between ports with no TLP and no decision to the second iteration at once,
+    // so that a request to an idle plane is granted in the cycle after it is seen
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_idle[p]  = in_empty[p] && !decision[p];
+      out_idle[p] = out_empty[p] && !out_granted[p];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      fresh[i] = in_idle[i] ? (i_req[i] & out_idle) : '0;
+    end
+
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] others;
@@ -280,11 +294,13 @@ module ins_plane
       .i_rst_n    (i_rst_n),
       .i_enable   (i_enable),
       .i_cand     (cand),
+      .i_fresh    (fresh),
       .i_mask     (claim_mask),
       .i_in_ok    (in_eligible),
       .i_out_ok   (out_eligible),
       .o_grant    (issue),
       .o_decision (decision),
+      .o_decision_map(decision_map),
       .o_grant_dst(o_grant_dst),
       .o_pending  (match_pending)
   );

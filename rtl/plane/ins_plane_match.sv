@@ -10,13 +10,16 @@ module ins_plane_match
 
     // Candidate pairs, rows per input, already masked by eligibility and claims
     input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
-    // Claim mask and port eligibility of the cycle, for the second iteration
+    // Requests between idle ports, claim mask and port eligibility of the cycle, for the
+    // second iteration
+    input logic [NUM_PORTS-1:0] i_fresh[NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_mask[NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_in_ok,
     input logic [NUM_PORTS-1:0] i_out_ok,
 
     output logic [NUM_PORTS-1:0] o_grant,
     output logic [NUM_PORTS-1:0] o_decision,
+    output logic [NUM_PORTS-1:0] o_decision_map[NUM_PORTS],
     output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
     output logic                 o_pending
 );
@@ -49,7 +52,7 @@ module ins_plane_match
   logic [NUM_PORTS-1:0] round_match   [NUM_PORTS];
   logic [NUM_PORTS-1:0] final_match   [NUM_PORTS];
   logic [NUM_PORTS-1:0] grant_r;
-  logic [    IDX_W-1:0] grant_dst_r   [NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant_map_r   [NUM_PORTS];
 
   // Keep the lowest set bit, with a log-depth prefix OR instead of an increment, which would
   // be built as a ripple chain across the vector
@@ -142,13 +145,13 @@ module ins_plane_match
     end
   end
 
-  // Run the second iteration on last cycle's candidates under this cycle's claims. Only the
-  // final pairs are checked against this cycle's eligibility, which keeps the request inputs
-  // off the second iteration.
+  // Run the second iteration on last cycle's candidates, and on this cycle's requests between
+  // idle ports, under this cycle's claims. Only the final pairs are checked against this
+  // cycle's eligibility, which keeps the request sizes and cells off the second iteration.
   always_comb begin
     out_matched = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      late_cand[i]  = cand_r[i] & i_mask[i];
+      late_cand[i]  = (cand_r[i] | i_fresh[i]) & i_mask[i];
       kept[i]       = first_match_r[i] & late_cand[i];
       in_matched[i] = (kept[i] != '0);
       out_matched   = out_matched | kept[i];
@@ -186,12 +189,12 @@ module ins_plane_match
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         grant_r[i]     <= 1'b0;
-        grant_dst_r[i] <= '0;
+        grant_map_r[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         grant_r[i]     <= i_enable && (final_match[i] != '0);
-        grant_dst_r[i] <= index_of(final_match[i]);
+        grant_map_r[i] <= final_match[i];
       end
     end
   end
@@ -201,7 +204,8 @@ module ins_plane_match
     for (int i = 0; i < NUM_PORTS; i++) begin
       o_grant[i]     = i_rst_n && i_enable && grant_r[i];
       o_decision[i]  = grant_r[i];
-      o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
+      o_decision_map[i] = grant_map_r[i];
+      o_grant_dst[i] = PORT_W'(index_of(grant_map_r[i]));
       o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
   end

@@ -387,3 +387,44 @@ async def credit_starvation_case(dut):
         await bench.drain()
     dut._log.info("paused review case: worst wait %d cycles against a bound of %d", worst, bound)
     assert worst <= bound, f"a TLP waited {worst} cycles"
+
+
+# Cells a cycle that one plane must carry with 9-cell TLPs: four planes at 97% of line rate,
+# and three planes at 95% with one disabled
+PLANE_NEED_FOUR = 10.5
+PLANE_NEED_THREE = 12.8
+
+
+@cocotb.test()
+async def saturated_throughput(dut):
+    """Sixteen inputs with 9-cell TLPs to random outputs, output credits returned at random."""
+    bench = await start(dut, 13)
+    bench.credit_prob = [bench.rng.uniform(0.85, 1.0) for _ in range(bench.ports)]
+    dut._log.info("saturated: credit return chance per output %s",
+                  " ".join(f"{p:.2f}" for p in bench.credit_prob))
+    for depth in (2, 4, 8):
+        traffic = keep_queued(depth, lambda b, s: b.rng.randrange(b.ports), lambda b: MAX_TLP_CELLS)
+        await bench.run(300, traffic)
+        bench.start_window()
+        idle_in, idle_out, cycles = 0, 0, 2000
+        for _ in range(cycles):
+            await bench.step(traffic)
+            ready = int(dut.o_cell_ready.value)
+            for i in range(bench.ports):
+                if not (ready >> i) & 1 and any(bench.fifos[i]):
+                    idle_in += 1
+            for e in range(bench.ports):
+                if bench.out_tlp[e] is None and any(bench.fifos[i][e] for i in range(bench.ports)):
+                    idle_out += 1
+        total = sum(bench.window_cells) / bench.window_cycles
+        dut._log.info("saturated, %d TLPs queued per input: %.2f cells a cycle on the plane "
+                      "(%.2f per output); inputs idle with a request %.0f%%, outputs %.0f%%",
+                      depth, total, total / bench.ports,
+                      100.0 * idle_in / (cycles * bench.ports), 100.0 * idle_out / (cycles * bench.ports))
+        if bench.ports == 16:
+            dut._log.info("saturated, %d TLPs queued per input: %s the %.1f cells a cycle for four planes, "
+                          "%s the %.1f for three", depth,
+                          "meets" if total >= PLANE_NEED_FOUR else "misses", PLANE_NEED_FOUR,
+                          "meets" if total >= PLANE_NEED_THREE else "misses", PLANE_NEED_THREE)
+        assert total > 0.4 * bench.ports, f"plane carried only {total:.2f} cells a cycle"
+        await bench.drain()
