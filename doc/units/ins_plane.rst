@@ -53,8 +53,15 @@ A port is eligible for a new TLP when its queue is empty, or holds one TLP with
 at most ``LOOKAHEAD`` (5) cells left. The count includes the decision being
 issued in the same cycle and any TLP that finishes in it. A decision counts
 even when it is dropped at issue (below), which costs the port at most one
-cycle of eligibility and keeps the request, enable and reset inputs out of the
-eligibility logic, because that logic feeds the matcher's second stage.
+cycle of eligibility.
+
+Eligibility is computed twice. The early value uses registers only: it expects
+the last cell of a connection to be taken when it is due and its output holds
+a credit, and it takes the size of the decision being issued from the request
+sizes of the cycle before. That size differs only when the same pair was also
+granted in the cycle before. The exact value uses the cells and request sizes
+of the cycle, and it is applied only to the final pairs of a decision, so that
+the request inputs never pass through a whole matching round.
 
 Matcher
 -------
@@ -62,26 +69,34 @@ Matcher
 The matcher is an iterative round-robin matcher with two iterations, one per
 pipeline stage, and a grant register behind them.
 
-#. Stage 1 takes the candidate pairs: requested, both ports eligible, allowed by
-   the claim (see Starvation bound). Every output grants one requesting input
-   from its grant pointer, and every input accepts one grant from its accept
-   pointer. The grant pointer of an output moves to one past the input that
-   accepted it, and the accept pointer of that input to one past the output.
-   Pointers move only on first-iteration accepts.
-#. Stage 2 keeps the stage-1 pairs that are still candidates in this cycle, and
-   runs a second grant and accept round over the ports that neither kept pair
-   uses. The result is registered.
+#. Stage 1 takes the candidate pairs: requested, both ports eligible by the
+   early value, allowed by the claims (see Starvation bound). Every output
+   grants one requesting input from its grant pointer, and every input accepts
+   one grant from its accept pointer. The first-iteration pairs and the
+   candidates are registered.
+#. Stage 2 keeps the stage-1 pairs that the claims of the cycle still allow,
+   and runs a second grant and accept round over the ports that neither kept
+   pair uses. Its candidates are the registered ones of stage 1 and the
+   requests of the cycle between ports that hold no TLP and no decision. Each
+   resulting pair is kept only if both its ports are eligible by the exact
+   value, and the result is registered.
 #. The registered pairs are issued on ``o_grant`` in the next cycle, each if
-   its request is still set.
+   its request is still set and the claims of the cycle allow it.
 
-A new decision starts every cycle, so a request seen in cycle t is granted in
-cycle t+2 at the earliest. ``i_req`` shows a grant only a cycle later, so a
-pair that is being granted stays a candidate only if its input has no other
-candidate. A decision is issued only if ``i_req`` of its pair is still set in
-the issue cycle, and is dropped otherwise, which happens when the grant of the
-cycle before emptied the FIFO. One pair can thus be granted in consecutive
-cycles while its FIFO holds more TLPs, and an input can start a new TLP every
-cycle.
+The grant pointer of an output moves to one past the input that accepted it in
+the first iteration, and the accept pointer of that input to one past the
+output. The move is made at the start of the next cycle from the registered
+pairs, and both iterations of that cycle already use the moved pointers. The
+pointers are held as masks of the positions after the last pick.
+
+A request to an idle plane is granted in the second cycle after it is seen,
+through the second iteration. A request to a port that is busy goes through
+both stages and is granted in the third cycle at the earliest. ``i_req`` shows
+a grant only a cycle later, so a pair that is being granted stays a candidate
+only if its input has no other candidate. A decision whose request has gone in
+the issue cycle is dropped, which happens when the grant of the cycle before
+emptied the FIFO. One pair can thus be granted in consecutive cycles while its
+FIFO holds more TLPs, and an input can start a new TLP every cycle.
 
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
@@ -120,33 +135,70 @@ with 9-cell TLPs while input 4 also holds a TLP for output 1. Input 4 and
 output 1 then become eligible at different times, forever.
 
 Every pair (input, output) therefore has an age counter. It counts the cycles
-in which the request is present and not granted, and clears on a grant. A
-request whose age reaches ``AGE_LIMIT`` (63) is *aged*. One aged pair per plane
-at a time holds a *claim*, chosen round-robin over inputs and then round-robin
-over that input's aged outputs. While the claim is held, the claimed input is a
-candidate for the claimed output only, and the claimed output for the claimed
-input only. Both ports finish the TLPs they already hold and are granted to each
-other as soon as both are eligible. The claim ends at that grant.
+in which the request is present and not granted, and clears on a grant or when
+the request goes. A request whose age reaches ``AGE_LIMIT`` (63) is *aged*.
 
-With ``N`` = ``NUM_PORTS``, a claim is granted within ``D = 2 * N * 9 + 3``
-cycles if the ingress buffers present the cells of granted TLPs without gaps:
-no more than two TLPs per input are granted ahead of it, and they pass one after
-another at worst. An aged request is claimed after at most ``N * N - 1`` other
-claims. Every TLP at the head of its ready FIFO is therefore granted within
-``63 + N * N * D`` cycles, which is 74,559 cycles at 16 ports and 1,263 at 4.
-Every cycle in which an ingress buffer leaves a gap on a connection adds one
-cycle to the claim that waits on it.
+Aged pairs are served in frames. When no pair is a member of the current frame,
+every aged pair joins the next one in a single cycle. A member leaves when it is
+granted or its request goes, and a pair that ages while a frame is open waits
+for the next frame. Members take *claims* one at a time: a picker chooses a
+member whose input and output are both unclaimed, round-robin over inputs and
+then over that input's members, and the claim is taken two cycles later if the
+pair is still a member. A pick takes three cycles, and a new pick starts in
+every cycle in which none is in flight and a member is free. Claims thus form a
+matching, and several are held at once.
 
-Paused connections stretch the bound but do not break it, because a paused
-connection still holds its place in both queues and resumes as soon as its
-output has a credit. If every output whose skid FIFO holds a cell returns a
-credit at least once every ``R`` cycles, a connection delivers its cells at
-one per ``R`` cycles at worst, and the claim is granted within
-``D(R) = 2 * N * 9 * R + 3`` cycles. Every TLP at the head of its ready FIFO
-is then granted within ``63 + N * N * D(R)`` cycles. ``R`` is the longest time
-that a cell waits for a bank in the reorder buffer plus one cycle (see
-Egress reorder buffer). With ``R`` = 1, which holds while no skid FIFO waits, the
-bound is the one above.
+While a claim is held, the claimed input is a candidate for the claimed output
+only, and the claimed output for the claimed input only. A decision that a
+claim taken since then forbids is dropped at issue. Both ports finish the TLPs
+they already hold and are granted to each other as soon as both are eligible.
+The claim ends at that grant.
+
+The bound uses these terms:
+
+============ ==================================================================
+Term         Meaning
+============ ==================================================================
+``N``        Number of ports
+``L``        Largest TLP in cells (9)
+``A``        ``AGE_LIMIT`` (63)
+``R``        Longest interval between two cells of a connection that is not
+             waiting for its last cell, set by output credits and reader gaps
+``D``        Longest time a claim is held, ``2 × N × L × R + 3``
+``F``        Longest frame, ``(2 × N − 1) × D + 3 × N × N``
+``W``        Longest wait at the head of a ready FIFO, ``A + 2 × F + 2``
+============ ==================================================================
+
+A claim taken in cycle c is granted by c + D. At most two TLPs per input are
+granted and unfinished at c, so at most 2N in the plane. Both grant queues of a
+port are in grant order, so the oldest unfinished TLP heads both of its queues,
+is connected, and delivers a cell at least every R cycles. Every TLP granted
+before c has therefore finished by c + 2NLR. The claimed ports take no other
+TLP meanwhile, so they are then empty and eligible, the claimed pair is the only
+candidate of both, and its grant is issued within three more cycles.
+
+A frame that starts in cycle s has at most N × N members and ends by s + F. A
+member P = (i, e) that is not yet claimed is, in each cycle, either blocked,
+because another member holds a claim on i or e, or free. At most 2(N − 1) other
+members share a port with P, each claims at most once per frame, and each claim
+is held at most D cycles. While P is free, the picker is busy with a pick of its
+own, which takes three cycles per member. P is therefore claimed by
+s + 2(N − 1)D + 3N², and granted D cycles later.
+
+A request that reaches the head of its ready FIFO in cycle h is aged by h + A,
+waits at most F for the open frame to end, joins the next frame in the cycle
+after, and is granted within F of its start. Every TLP at the head of its ready
+FIFO is therefore granted within W cycles:
+
+============ =========== =========== =========== ============
+Ports        D (R = 1)   F (R = 1)   W (R = 1)   W (R = 3)
+============ =========== =========== =========== ============
+4            75          573         1,211       3,227
+16           291         9,789       19,643      55,355
+============ =========== =========== =========== ============
+
+A TLP with k TLPs ahead of it in its ready FIFO is granted within (k + 1) × W
+cycles, because the age of a pair starts again at each grant.
 
 When the aged request is the only one, as in the example, it is granted within
 ``63 + 2 * 9 * R + 8`` cycles of reaching the head of its FIFO, which is 89
@@ -177,7 +229,8 @@ Name                 Value  Meaning
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
 ``PLANE_CREDITS``    8      Credits per output after reset
-Grant latency        2      Cycles from a visible request to the earliest grant
+Grant latency        2, 3   Cycles from a visible request to the earliest grant,
+                            between idle ports and through both stages
 Cell latency         2      Cycles from a taken input cell to ``o_cell``
 ==================== ====== =================================================
 
@@ -220,6 +273,10 @@ Test                       What it checks
                            for 400 cycles, then one-cell TLPs
 ``credit_starvation_case`` The example above with output 1 returning a credit every third cycle,
                            against the 125-cycle bound
+``saturated_throughput``   Sixteen inputs with 9-cell TLPs to random outputs, 2, 4 and 8 TLPs queued
+                           per input, credits returned with a chance of 0.85 to 1 per output;
+                           prints cells a cycle on the plane and the share of ports idle while a
+                           request waits for them
 ========================== =========================================================================
 
 Figures measured by ``make test`` on the simulator and on Verilator (seed 1):
@@ -229,15 +286,50 @@ Case                                            Result
 =============================================== ===================================
 Permutation of 9-cell streams                   1.00 cells per cycle on every output
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
-Uniform outputs, every input saturated, 9 cells 0.91 cells per cycle per output
-Review case, worst wait                         73 cycles
-Review case, credits every third cycle, worst   91 cycles
-Sixteen inputs on one output, longest wait      126 cycles
+Uniform outputs, every input saturated, 9 cells 0.89 cells per cycle per output
+Saturated, 2 TLPs queued per input, 9 cells     10.95 cells per cycle on the plane
+Saturated, 4 TLPs queued per input, 9 cells     12.44 cells per cycle on the plane
+Saturated, 8 TLPs queued per input, 9 cells     13.25 cells per cycle on the plane
+Review case, worst wait                         75 cycles
+Review case, credits every third cycle, worst   92 cycles
+Sixteen inputs on one output, longest wait      138 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
-One-cell TLPs, one output per input             598 grants in 600 cycles per input
+One-cell TLPs, one output per input             597 (Verilator) and 598 (simulator) grants in 600 cycles per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
 =============================================== ===================================
 
 With a read delay of two cycles, two granted TLPs per input do not cover the
 time from grant to first cell, so one-cell TLPs reach two in three cycles per
 input on one plane.
+
+In the saturated runs, 17% to 32% of the inputs and 23% to 27% of the outputs
+are idle in a cycle while a request waits for them. A connection lasts a whole
+TLP, so an input or output that finishes first waits for the other port of its
+next pair. Neither a longer look-ahead (7 cells) nor a first iteration that
+prefers pairs whose TLPs end together changed the figures by more than the
+run-to-run spread.
+
+Proofs
+------
+
+``make formal`` runs ``dv/formal/plane/plane.sby``, which has three tasks:
+
+========= ============================================================================
+Task      What it shows
+========= ============================================================================
+``claim`` Proved for all depths (PDR) at 4 ports with ``AGE_LIMIT`` 3 and free
+          requests and grants: claims form a matching of frame members, members are
+          aged, join only an empty frame and leave only when served, a claim keeps its
+          output until its pair is served, the mask holds claimed ports for each
+          other, and the picker starts whenever a member is free, finishes in two
+          cycles and takes its claim
+``hold``  Bounded to depth 24 at 2 ports: the whole plane with TLPs of 1 or 2 cells,
+          a reader without gaps and credits returned at once. Every claim is granted
+          within ``2 × N × 2 + 3`` cycles, grants respect the claims and the reader's
+          queue matches the plane's
+``hold4`` The same at 4 ports, bounded to depth 24
+========= ============================================================================
+
+At depth 24 the ``hold`` task covers claims taken up to about cycle 13 for their
+whole bound. The frame and wait bounds above rest on these properties and on
+the argument given with them, which is not itself checked by a tool.

@@ -56,6 +56,7 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_connected_nxt;
   logic  [NUM_PORTS-1:0] sending;
   logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
+  logic  [PLANE_CREDIT_W-1:0] credit_nxt[NUM_PORTS];
   logic  [NUM_PORTS-1:0] has_credit;
   logic  [NUM_PORTS-1:0] out_connected;
   logic  [    IDX_W-1:0] out_src          [NUM_PORTS];
@@ -89,9 +90,6 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_next_room;
   logic  [NUM_PORTS-1:0] out_finish_due;
   logic  [NUM_PORTS-1:0] in_early;
-  logic  [NUM_PORTS-1:0] fresh            [NUM_PORTS];
-  logic  [NUM_PORTS-1:0] in_idle;
-  logic  [NUM_PORTS-1:0] out_idle;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
@@ -145,22 +143,24 @@ module ins_plane
     end
   end
 
-  // Hold output credits, one per free skid entry behind the output
+  // Hold output credits, one per free skid entry behind the output, with the non-zero test
+  // in a flop because it reaches both the cell path and eligibility
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
-      has_credit[e] = credit_r[e] != '0;
+      credit_nxt[e] = credit_r[e] + PLANE_CREDIT_W'(i_out_credit[e]) - PLANE_CREDIT_W'(out_take[e]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      has_credit <= '1;
       for (int e = 0; e < NUM_PORTS; e++) begin
         credit_r[e] <= PLANE_CREDIT_W'(PLANE_CREDITS);
       end
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
-        credit_r[e] <= credit_r[e] + PLANE_CREDIT_W'(i_out_credit[e]) -
-                       PLANE_CREDIT_W'(out_take[e]);
+        credit_r[e]   <= credit_nxt[e];
+        has_credit[e] <= (credit_nxt[e] != '0);
       end
     end
   end
@@ -206,7 +206,7 @@ module ins_plane
       in_last[i]     = (in_count_r[i] == COUNT_W'(1));
       in_next_room[i] = (in_count_r[i] == COUNT_W'(2)) && !decision[i] &&
                         (in_slot_r[i][1].ncells <= NCELLS_W'(LOOKAHEAD));
-      finish_due[i]  = connected[i] && has_credit[in_dst[i]] && (in_left_r[i] == NCELLS_W'(1));
+      finish_due[i]  = connected[i] && (in_left_r[i] == NCELLS_W'(1));
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       out_empty[e]     = (out_count_r[e] == '0);
@@ -228,10 +228,10 @@ module ins_plane
                                         ((out_empty[e] && !out_big[e]) || out_room[e]);
     end
 
-    // Early eligibility for the first iteration, from registers only. It expects a last cell
-    // that is due to be sent and takes the size of a decision from the request of the cycle
-    // before, which differs only when the same pair was granted then, and the final check
-    // drops a match that this guess allowed wrongly.
+    // Early eligibility for the matcher, from registers only. It expects a last cell that is
+    // due to be sent, on the input side whatever the credits, and takes the size of a decision
+    // from the request of the cycle before, which differs only when the same pair was granted
+    // then. The final check drops a match that this guess allowed wrongly.
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_early[i] = finish_due[i] ? ((in_last[i] && !early_in_big[i]) || in_next_room[i]) :
                                     ((in_empty[i] && !early_in_big[i]) || in_room[i]);
@@ -239,16 +239,6 @@ module ins_plane
     for (int e = 0; e < NUM_PORTS; e++) begin
       out_early[e] = out_finish_due[e] ? ((out_last[e] && !early_out_big[e]) || out_next_room[e]) :
                                          ((out_empty[e] && !early_out_big[e]) || out_room[e]);
-    end
-
-    // Offer requests between ports with no TLP and no decision to the second iteration at once,
-    // so that a request to an idle plane is granted in the cycle after it is seen
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      in_idle[p]  = in_empty[p] && !decision[p];
-      out_idle[p] = out_empty[p] && !out_granted[p];
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      fresh[i] = in_idle[i] ? (i_req[i] & out_idle) : '0;
     end
 
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
@@ -294,7 +284,6 @@ module ins_plane
       .i_rst_n    (i_rst_n),
       .i_enable   (i_enable),
       .i_cand     (cand),
-      .i_fresh    (fresh),
       .i_mask     (claim_mask),
       .i_in_ok    (in_eligible),
       .i_out_ok   (out_eligible),
@@ -480,6 +469,8 @@ module ins_plane
       out_take[p] == (take[out_src[p]] && in_dst[out_src[p]] == IDX_W'(p)));
     a_credit_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) out_take[p] |-> has_credit[p]);
+    a_credit_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) has_credit[p] == (credit_r[p] != '0));
     a_credit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit_r[p] <= PLANE_CREDIT_W'(PLANE_CREDITS));

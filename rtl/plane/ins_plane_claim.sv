@@ -30,6 +30,11 @@ module ins_plane_claim
   logic [    IDX_W-1:0] in_dst_r   [NUM_PORTS];
   logic [NUM_PORTS-1:0] out_claim_r;
   logic [NUM_PORTS-1:0] in_done;
+  logic [NUM_PORTS-1:0] in_claim_nxt;
+  logic [    IDX_W-1:0] in_dst_nxt [NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_claim_nxt;
+  logic [NUM_PORTS-1:0] mask_r     [NUM_PORTS];
+  logic [NUM_PORTS-1:0] mask_nxt   [NUM_PORTS];
 
   // Claim picker
   logic [NUM_PORTS-1:0] free       [NUM_PORTS];
@@ -151,6 +156,32 @@ module ins_plane_claim
     end
   end
 
+  // Drop served claims, then take the committed one
+  always_comb begin
+    in_claim_nxt  = in_claim_r;
+    out_claim_nxt = out_claim_r;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_dst_nxt[i] = in_dst_r[i];
+      if (in_done[i]) begin
+        in_claim_nxt[i]            = 1'b0;
+        out_claim_nxt[in_dst_r[i]] = 1'b0;
+      end
+    end
+    if (commit) begin
+      in_claim_nxt[pick_src_r]  = 1'b1;
+      in_dst_nxt[pick_src_r]    = pick_dst_r;
+      out_claim_nxt[pick_dst_r] = 1'b1;
+    end
+  end
+
+  // Hold each claimed input and output for each other, with the mask in flops because it
+  // gates every request of the matcher
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      mask_nxt[i] = in_claim_nxt[i] ? (NUM_PORTS'(1) << in_dst_nxt[i]) : ~out_claim_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_claim_r   <= '0;
@@ -166,26 +197,22 @@ module ins_plane_claim
         frame_r[i]   <= '0;
         in_dst_r[i]  <= '0;
         dst_ptr_r[i] <= '0;
+        mask_r[i]    <= '1;
       end
     end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        frame_r[i] <= frame_nxt[i];
-        if (in_done[i]) begin
-          in_claim_r[i]            <= 1'b0;
-          out_claim_r[in_dst_r[i]] <= 1'b0;
-        end
-      end
-      if (commit) begin
-        in_claim_r[pick_src_r]  <= 1'b1;
-        in_dst_r[pick_src_r]    <= pick_dst_r;
-        out_claim_r[pick_dst_r] <= 1'b1;
-      end
+      in_claim_r   <= in_claim_nxt;
+      out_claim_r  <= out_claim_nxt;
       row_valid_r  <= pick_valid;
       row_src_r    <= src_index;
       row_r        <= free[src_index];
       pick_valid_r <= row_valid_r;
       pick_src_r   <= row_src_r;
       pick_dst_r   <= dst_index;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        frame_r[i]  <= frame_nxt[i];
+        in_dst_r[i] <= in_dst_nxt[i];
+        mask_r[i]   <= mask_nxt[i];
+      end
       if (pick_valid_r) begin
         src_ptr_r             <= next_index(pick_src_r);
         dst_ptr_r[pick_src_r] <= next_index(pick_dst_r);
@@ -193,12 +220,7 @@ module ins_plane_claim
     end
   end
 
-  // Hold each claimed input and output for each other
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      o_mask[i] = in_claim_r[i] ? (NUM_PORTS'(1) << in_dst_r[i]) : ~out_claim_r;
-    end
-  end
+  assign o_mask = mask_r;
 
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0] claimed_outputs;

@@ -10,9 +10,7 @@ module ins_plane_match
 
     // Candidate pairs, rows per input, already masked by eligibility and claims
     input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
-    // Requests between idle ports, claim mask and port eligibility of the cycle, for the
-    // second iteration
-    input logic [NUM_PORTS-1:0] i_fresh[NUM_PORTS],
+    // Claim mask and port eligibility of the cycle, for the second iteration
     input logic [NUM_PORTS-1:0] i_mask[NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_in_ok,
     input logic [NUM_PORTS-1:0] i_out_ok,
@@ -145,14 +143,14 @@ module ins_plane_match
     end
   end
 
-  // Run the second iteration on last cycle's candidates, and on this cycle's requests between
-  // idle ports, under this cycle's claims. Only the final pairs are checked against this
-  // cycle's eligibility, which keeps the request sizes and cells off the second iteration.
+  // Run the second iteration on the candidates of this cycle and of the cycle before, under
+  // this cycle's claims. The kept pairs come from registers only, so this cycle's candidates
+  // enter late, and only the final pairs are checked against this cycle's exact eligibility.
   always_comb begin
     out_matched = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      late_cand[i]  = (cand_r[i] | i_fresh[i]) & i_mask[i];
-      kept[i]       = first_match_r[i] & late_cand[i];
+      late_cand[i]  = (cand_r[i] | i_cand[i]) & i_mask[i];
+      kept[i]       = first_match_r[i] & i_mask[i];
       in_matched[i] = (kept[i] != '0);
       out_matched   = out_matched | kept[i];
     end
