@@ -54,6 +54,10 @@ module ins_plane
   logic  [NUM_PORTS-1:0] connected;
   logic  [NUM_PORTS-1:0] connected_nxt;
   logic  [NUM_PORTS-1:0] out_connected_nxt;
+  logic  [    IDX_W-1:0] in_head_after    [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] in_some_after;
+  logic  [    IDX_W-1:0] out_head_after   [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] out_some_after;
   logic  [NUM_PORTS-1:0] sending;
   logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
   logic  [PLANE_CREDIT_W-1:0] credit_nxt[NUM_PORTS];
@@ -92,6 +96,9 @@ module ins_plane
   logic  [NUM_PORTS-1:0] in_early;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] cand_all         [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] aside            [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] req_r            [NUM_PORTS];
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
   logic  [NUM_PORTS-1:0] issue;
@@ -118,18 +125,29 @@ module ins_plane
     end
   end
 
+  // A grant changes a connection only where both queues are empty once this cycle's TLPs
+  // have finished, so the heads after the finishes decide the rest without the grants
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_head_after[p]   = finish[p] ? in_slot_r[p][1].port : in_slot_r[p][0].port;
+      in_some_after[p]   = (in_count_r[p] > COUNT_W'(finish[p]));
+      out_head_after[p]  = out_finish[p] ? out_slot_r[p][1].port : out_slot_r[p][0].port;
+      out_some_after[p]  = (out_count_r[p] > COUNT_W'(out_finish[p]));
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [IDX_W-1:0] dst;
-      dst = in_slot_nxt[i][0].port;
-      connected_nxt[i] = (in_count_nxt[i] != '0) && (out_count_nxt[dst] != '0) &&
-                         (out_slot_nxt[dst][0].port == IDX_W'(i));
+      connected_nxt[i] = (in_some_after[i] && out_some_after[in_head_after[i]] &&
+                          (out_head_after[in_head_after[i]] == IDX_W'(i))) ||
+                         (o_grant[i] && !in_some_after[i] && !out_some_after[grant_idx[i]]);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      logic [IDX_W-1:0] src;
-      src = out_slot_nxt[e][0].port;
-      out_connected_nxt[e] = (out_count_nxt[e] != '0) && (in_count_nxt[src] != '0) &&
-                             (in_slot_nxt[src][0].port == IDX_W'(e));
+      logic joined;
+      joined = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        joined = joined || (o_grant[i] && chosen[i][e] && !in_some_after[i]);
+      end
+      out_connected_nxt[e] = (out_some_after[e] && in_some_after[out_head_after[e]] &&
+                              (in_head_after[out_head_after[e]] == IDX_W'(e))) ||
+                             (joined && !out_some_after[e]);
     end
   end
 
@@ -244,23 +262,25 @@ module ins_plane
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] others;
-      cand[i] = in_early[i] ? (i_req[i] & out_early & claim_mask[i]) : '0;
-      others  = cand[i] & ~chosen[i];
-      if (others != '0) begin
-        cand[i] = others;
-      end
+      cand_all[i] = in_early[i] ? (i_req[i] & out_early & claim_mask[i]) : '0;
+      others      = cand_all[i] & ~chosen[i];
+      cand[i]     = (others != '0) ? others : cand_all[i];
+      aside[i]    = ((req_r[i] & ~chosen[i]) != '0) ? chosen[i] : '0;
     end
   end
 
-  // Register the size test of every request
+  // Register every request and its size test. The second iteration sets a pair granted now
+  // aside by the requests of the cycle before, which keeps the request inputs off it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         short_r[i] <= '0;
+        req_r[i]   <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         short_r[i] <= short_tlp[i];
+        req_r[i]   <= i_req[i];
       end
     end
   end
@@ -284,6 +304,8 @@ module ins_plane
       .i_rst_n    (i_rst_n),
       .i_enable   (i_enable),
       .i_cand     (cand),
+      .i_cand_all (cand_all),
+      .i_aside    (aside),
       .i_mask     (claim_mask),
       .i_in_ok    (in_eligible),
       .i_out_ok   (out_eligible),

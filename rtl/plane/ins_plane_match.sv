@@ -10,6 +10,10 @@ module ins_plane_match
 
     // Candidate pairs, rows per input, already masked by eligibility and claims
     input logic [NUM_PORTS-1:0] i_cand[NUM_PORTS],
+    // The same before a pair granted now is set aside, for the second iteration, and the
+    // pairs granted now whose inputs request other outputs
+    input logic [NUM_PORTS-1:0] i_cand_all[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] i_aside[NUM_PORTS],
     // Claim mask and port eligibility of the cycle, for the second iteration
     input logic [NUM_PORTS-1:0] i_mask[NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_in_ok,
@@ -146,11 +150,14 @@ module ins_plane_match
   // Run the second iteration on the candidates of this cycle and of the cycle before, under
   // this cycle's claims. The kept pairs come from registers only, so this cycle's candidates
   // enter late, and only the final pairs are checked against this cycle's exact eligibility.
+  // A pair granted now is not kept, and is offered again only through this cycle's
+  // candidates and only while its input requested no other output in the cycle before,
+  // because its FIFO may be empty.
   always_comb begin
     out_matched = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      late_cand[i]  = (cand_r[i] | i_cand[i]) & i_mask[i];
-      kept[i]       = first_match_r[i] & i_mask[i];
+      late_cand[i]  = ((cand_r[i] & ~grant_map_r[i]) | (i_cand_all[i] & ~i_aside[i])) & i_mask[i];
+      kept[i]       = first_match_r[i] & i_mask[i] & ~grant_map_r[i];
       in_matched[i] = (kept[i] != '0);
       out_matched   = out_matched | kept[i];
     end
