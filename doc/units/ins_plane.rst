@@ -55,13 +55,14 @@ issued in the same cycle and any TLP that finishes in it. A decision counts
 even when it is dropped at issue (below), which costs the port at most one
 cycle of eligibility.
 
-Eligibility is computed twice. The early value uses registers only: it expects
-the last cell of a connection to be taken when it is due and its output holds
-a credit, and it takes the size of the decision being issued from the request
-sizes of the cycle before. That size differs only when the same pair was also
-granted in the cycle before. The exact value uses the cells and request sizes
-of the cycle, and it is applied only to the final pairs of a decision, so that
-the request inputs never pass through a whole matching round.
+Eligibility is computed twice. The early value uses registers only. It
+expects the last cell of a connection to be taken when it is due, on the input
+side whatever the output's credits, and it takes the size of the decision being
+issued from the request sizes of the cycle before. That size differs only when
+the same pair was also granted in the cycle before. The exact value uses the
+cells and request sizes of the cycle, and it is applied only to the final pairs
+of a decision, so that the request cells and sizes never pass through a
+matching round. A wrong early guess drops a match, never grants a wrong one.
 
 Matcher
 -------
@@ -75,11 +76,13 @@ pipeline stage, and a grant register behind them.
    one grant from its accept pointer. The first-iteration pairs and the
    candidates are registered.
 #. Stage 2 keeps the stage-1 pairs that the claims of the cycle still allow,
-   and runs a second grant and accept round over the ports that neither kept
-   pair uses. Its candidates are the registered ones of stage 1 and the
-   requests of the cycle between ports that hold no TLP and no decision. Each
-   resulting pair is kept only if both its ports are eligible by the exact
-   value, and the result is registered.
+   except a pair that is being granted in this cycle, and runs a second grant
+   and accept round over the ports that no kept pair uses. Its candidates are
+   the registered ones of stage 1 and those of the cycle. A pair being granted
+   in the cycle is offered again only among the candidates of the cycle, and
+   only if its input requested no other output in the cycle before, because
+   its FIFO may be empty. Each resulting pair is kept only if both its ports
+   are eligible by the exact value, and the result is registered.
 #. The registered pairs are issued on ``o_grant`` in the next cycle, each if
    its request is still set and the claims of the cycle allow it.
 
@@ -89,11 +92,10 @@ output. The move is made at the start of the next cycle from the registered
 pairs, and both iterations of that cycle already use the moved pointers. The
 pointers are held as masks of the positions after the last pick.
 
-A request to an idle plane is granted in the second cycle after it is seen,
-through the second iteration. A request to a port that is busy goes through
-both stages and is granted in the third cycle at the earliest. ``i_req`` shows
-a grant only a cycle later, so a pair that is being granted stays a candidate
-only if its input has no other candidate. A decision whose request has gone in
+A request is granted in the second cycle after it is seen at the earliest,
+through the second iteration. ``i_req`` shows a grant only a cycle later, so in
+the first iteration a pair that is being granted stays a candidate only if its
+input has no other candidate. A decision whose request has gone in
 the issue cycle is dropped, which happens when the grant of the cycle before
 emptied the FIFO. One pair can thus be granted in consecutive cycles while its
 FIFO holds more TLPs, and an input can start a new TLP every cycle.
@@ -229,8 +231,7 @@ Name                 Value  Meaning
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
 ``PLANE_CREDITS``    8      Credits per output after reset
-Grant latency        2, 3   Cycles from a visible request to the earliest grant,
-                            between idle ports and through both stages
+Grant latency        2      Cycles from a visible request to the earliest grant
 Cell latency         2      Cycles from a taken input cell to ``o_cell``
 ==================== ====== =================================================
 
@@ -286,15 +287,15 @@ Case                                            Result
 =============================================== ===================================
 Permutation of 9-cell streams                   1.00 cells per cycle on every output
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
-Uniform outputs, every input saturated, 9 cells 0.89 cells per cycle per output
-Saturated, 2 TLPs queued per input, 9 cells     10.95 cells per cycle on the plane
-Saturated, 4 TLPs queued per input, 9 cells     12.44 cells per cycle on the plane
-Saturated, 8 TLPs queued per input, 9 cells     13.25 cells per cycle on the plane
-Review case, worst wait                         75 cycles
-Review case, credits every third cycle, worst   92 cycles
-Sixteen inputs on one output, longest wait      138 cycles
+Uniform outputs, every input saturated, 9 cells 0.90 cells per cycle per output
+Saturated, 2 TLPs queued per input, 9 cells     10.90 cells per cycle on the plane
+Saturated, 4 TLPs queued per input, 9 cells     12.59 cells per cycle on the plane
+Saturated, 8 TLPs queued per input, 9 cells     13.28 cells per cycle on the plane
+Review case, worst wait                         74 cycles
+Review case, credits every third cycle, worst   91 cycles
+Sixteen inputs on one output, longest wait      117 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
-One-cell TLPs, one output per input             597 (Verilator) and 598 (simulator) grants in 600 cycles per input
+One-cell TLPs, one output per input             598 grants in 600 cycles per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
 =============================================== ===================================
 
@@ -302,7 +303,7 @@ With a read delay of two cycles, two granted TLPs per input do not cover the
 time from grant to first cell, so one-cell TLPs reach two in three cycles per
 input on one plane.
 
-In the saturated runs, 17% to 32% of the inputs and 23% to 27% of the outputs
+In the saturated runs, 17% to 32% of the inputs and 23% to 26% of the outputs
 are idle in a cycle while a request waits for them. A connection lasts a whole
 TLP, so an input or output that finishes first waits for the other port of its
 next pair. Neither a longer look-ahead (7 cells) nor a first iteration that
