@@ -331,6 +331,8 @@ Task      What it shows
 ``hold4`` The same at 4 ports, bounded to depth 24
 ========= ============================================================================
 
-At depth 24 the ``hold`` task covers claims taken up to about cycle 13 for their
-whole bound. The frame and wait bounds above rest on these properties and on
+The first claim can be taken about ten cycles after reset, so at depth 24 the
+``hold`` task follows claims taken in cycles 10 to 13 over their whole bound of
+11 cycles. The ``hold4`` task, whose bound is 19 cycles, follows no claim over
+its whole bound. The frame and wait bounds above rest on these properties and on
 the argument given with them, which is not itself checked by a tool.
