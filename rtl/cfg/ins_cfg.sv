@@ -71,7 +71,6 @@ module ins_cfg
   localparam logic [2:0] FMT_3DW_DATA = 3'b010;
   localparam logic [2:0] STATUS_SC = 3'b000;
   localparam logic [2:0] STATUS_UR = 3'b001;
-  localparam logic [7:0] CODE_PME_TO_ACK = 8'h1B;
   localparam logic [7:0] CODE_SET_POWER = 8'h50;
   localparam logic [7:0] CODE_VENDOR_1 = 8'h7F;
 
@@ -158,7 +157,6 @@ module ins_cfg
   logic       [            1:0] work;
   logic       [           11:0] byte_count;
   logic       [            6:0] lower_addr;
-  logic       [  NUM_PORTS-1:0] pme_ack_set;
   logic                         notice_valid;
 
   // Generated TLPs
@@ -408,14 +406,10 @@ module ins_cfg
 
   // Consume posted messages
   always_comb begin
-    pme_ack_set  = '0;
     power_valid  = 1'b0;
     power_limit  = {dw4[17:16], dw4[31:24]};
     notice_valid = 1'b0;
     if (s1_valid && s1_src == CFG_SRC_P && s1_cls == CLS_P && req_type[4:3] == 2'b10) begin
-      if (dw1[7:0] == CODE_PME_TO_ACK && !upstream[s1_port]) begin
-        pme_ack_set[s1_port] = 1'b1;
-      end
       if (dw1[7:0] == CODE_SET_POWER && req_fmt[1] && upstream[s1_port]) begin
         power_valid = 1'b1;
       end
@@ -485,7 +479,6 @@ module ins_cfg
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_upstream       (upstream),
-      .i_upstream_idx   (upstream_idx),
       .i_link_up        (i_link_up),
       .i_bridge_id      (bridge_id),
       .i_msi_allowed    (msi_allowed),
@@ -500,7 +493,6 @@ module ins_cfg
       .i_cpl_tlp        (cpl_tlp),
       .i_cpl_dwords     ((s2_work_r == WORK_READ) ? 4'd4 : 4'd3),
       .o_slot_busy      (slot_busy),
-      .i_pme_ack_set    (pme_ack_set),
       .i_msg_valid      (msg_valid),
       .i_msg_port       (msg_port),
       .i_msg_severity   (msg_severity),

@@ -11,7 +11,6 @@ module ins_cfg_out
 
     // Port roles, links and bridges
     input logic [NUM_PORTS-1:0] i_upstream,
-    input logic [    IDX_W-1:0] i_upstream_idx,
     input logic [NUM_PORTS-1:0] i_link_up,
     input logic [         15:0] i_bridge_id   [NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_msi_allowed,
@@ -30,7 +29,6 @@ module ins_cfg_out
     output logic [NUM_PORTS-1:0] o_slot_busy,
 
     // Messages for the posted slot
-    input  logic [NUM_PORTS-1:0] i_pme_ack_set,
     input  logic                 i_msg_valid,
     input  logic [    IDX_W-1:0] i_msg_port,
     input  logic [          1:0] i_msg_severity,
@@ -43,11 +41,9 @@ module ins_cfg_out
 
   localparam int POST_W = 160;
   localparam logic [4:0] TYPE_MSG_ROOT = 5'b10000;
-  localparam logic [4:0] TYPE_MSG_GATHER = 5'b10101;
   localparam logic [2:0] FMT_4DW = 3'b001;
   localparam logic [31:0] MSI_DW0_3DW = 32'h4000_0001;
   localparam logic [31:0] MSI_DW0_4DW = 32'h6000_0001;
-  localparam logic [7:0] CODE_PME_TO_ACK = 8'h1B;
   localparam logic [7:0] CODE_ERR_COR = 8'h30;
   localparam logic [7:0] CODE_ERR_NONFATAL = 8'h31;
   localparam logic [7:0] CODE_ERR_FATAL = 8'h33;
@@ -75,8 +71,6 @@ module ins_cfg_out
   logic                 post_taken;
   logic                 hold_cpl_r;
   logic [NUM_PORTS-1:0] present_post;
-  logic [NUM_PORTS-1:0] pme_ack_r;
-  logic                 pme_send;
 
   // Fill the completion slots
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slot
@@ -111,26 +105,6 @@ module ins_cfg_out
     end
   end
 
-  // Gather PME_TO_Ack from every downstream port whose link is up
-  always_comb begin
-    logic covered;
-    covered = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!i_upstream[p] && i_link_up[p] && !pme_ack_r[p]) begin
-        covered = 1'b0;
-      end
-    end
-    pme_send = covered && (pme_ack_r != '0) && !post_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pme_ack_r <= '0;
-    end else begin
-      pme_ack_r <= ((pme_send ? '0 : pme_ack_r) & i_link_up) | i_pme_ack_set;
-    end
-  end
-
   // Raise MSI for switch events on the upstream bridge and link changes below it
   always_ff @(posedge i_clk) begin
     link_up_r <= i_link_up;
@@ -161,14 +135,14 @@ module ins_cfg_out
   assign msi_target = i_msi_addr[msi_port];
   assign msi_payload = {i_msi_data[msi_port][7:0], i_msi_data[msi_port][15:8], 16'h0000};
 
-  // Fill the posted slot with PME_TO_Ack, an error message or an MSI, in that order
-  assign msg_take = i_msg_valid && !post_valid_r && !pme_send;
-  assign msi_take = msi_any && !post_valid_r && !pme_send && !i_msg_valid;
+  // Fill the posted slot with an error message or an MSI, in that order
+  assign msg_take = i_msg_valid && !post_valid_r;
+  assign msi_take = msi_any && !post_valid_r && !i_msg_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       post_valid_r <= 1'b0;
-    end else if (pme_send || msg_take || msi_take) begin
+    end else if (msg_take || msi_take) begin
       post_valid_r <= 1'b1;
     end else if (post_taken) begin
       post_valid_r <= 1'b0;
@@ -176,12 +150,7 @@ module ins_cfg_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (pme_send) begin
-      post_dwords_r <= 4'd4;
-      post_data_r <= {
-        96'h0, i_bridge_id[i_upstream_idx], 8'h00, CODE_PME_TO_ACK, FMT_4DW, TYPE_MSG_GATHER, 24'h0
-      };
-    end else if (msg_take) begin
+    if (msg_take) begin
       post_dwords_r <= 4'd4;
       post_data_r <= {
         96'h0,
@@ -252,7 +221,7 @@ module ins_cfg_out
     (i_done && i_done_keep) |-> !slot_valid_r[i_done_dest]);
   a_post_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pme_send || msg_take || msi_take) |-> !post_valid_r);
+    (msg_take || msi_take) |-> !post_valid_r);
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_held
     logic              held_valid;
     logic [CELL_W-1:0] held_data;

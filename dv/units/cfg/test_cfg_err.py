@@ -216,40 +216,26 @@ async def error_reporting(dut):
 
 @cocotb.test()
 async def terminated_messages(dut):
-    """PME_TO_Ack gathering, slot power capture, congestion notices and dropped messages."""
+    """PME_TO_Ack left alone, slot power capture, congestion notices and dropped messages."""
     bench = await start(dut, seed=17, upstream=0,
                         roles=[ROLE_UP] + [ROLE_ISW if p == LAST else ROLE_DOWN for p in range(1, NUM_PORTS)])
     rng = bench.rng
     await enumerate_switch(bench)
     up = bench.upstream
-    up_id = bench.bridge_id(up)
-    pme_ack = [0x35000000, (up_id << 16) | 0x1B, 0, 0]
 
-    # Gather PME_TO_Ack from every downstream port whose link is up
+    # Consume PME_TO_Ack without an answer, since the upstream egress gathers them
     for down_port in (1, LAST - 1):
         bench.link_up[down_port] = 0
     bench.drive_static()
-    since = len(bench.out[up])
-    order = [p for p in range(NUM_PORTS) if p != up and bench.link_up[p]]
+    outputs = [len(bench.out[p]) for p in range(NUM_PORTS)]
+    order = list(range(NUM_PORTS))
     rng.shuffle(order)
-    for n, port in enumerate(order):
+    for port in order:
         bench.p_queue[port].append((CLS_P, message(0x1B, rid=0x0200 + port, routing=0b101)))
         await bench.idle(8)
-        sent = posted_out(bench, up, since)
-        if n < len(order) - 1:
-            assert sent == [], f"PME_TO_Ack sent after {n + 1} of {len(order)} ports"
-    assert posted_out(bench, up, since) == [pme_ack], "gathered PME_TO_Ack missing or wrong"
-    dut._log.info("one PME_TO_Ack sent after %d ports answered", len(order))
-
-    # A second round starts afresh
-    since = len(bench.out[up])
-    for port in order[:-1]:
-        bench.p_queue[port].append((CLS_P, message(0x1B, routing=0b101)))
     await bench.idle(30)
-    assert posted_out(bench, up, since) == [], "second round sent early"
-    bench.p_queue[order[-1]].append((CLS_P, message(0x1B, routing=0b101)))
-    await bench.idle(10)
-    assert posted_out(bench, up, since) == [pme_ack], "second round not sent"
+    assert [len(bench.out[p]) for p in range(NUM_PORTS)] == outputs, "a PME_TO_Ack made output"
+    dut._log.info("PME_TO_Ack from all %d ports consumed without output", NUM_PORTS)
     bench.link_up = [1] * NUM_PORTS
     bench.drive_static()
 
