@@ -45,7 +45,10 @@ module ins_rx
 );
 
   localparam int NUM_ENDS = NUM_SEGS + 1;
-  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int INJECT_BEATS = 2;
+  localparam logic [31:0] DEASSERT_DW0 = 32'h3400_0000;
+  localparam logic [7:0] CODE_DEASSERT_INTA = 8'h24;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
   localparam int IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -62,6 +65,7 @@ module ins_rx
   // Framing result of one beat, carried beside its data
   typedef struct packed {
     logic                              beat;
+    logic                              inject;
     logic                              close;
     logic                              hold;
     logic [NUM_SEGS-1:0]               start;
@@ -77,29 +81,44 @@ module ins_rx
     logic [1:0]                        open_src;
   } beat_ctl_t;
 
-  // Route and header of one TLP
+  // Ends of one beat, kept for the route stage
   typedef struct packed {
-    route_action_e        action;
-    err_kind_e            route_err;
-    logic [PORT_W-1:0]    egress;
-    logic [MAX_PORTS-1:0] dest_mask;
-    logic [VC_W-1:0]      vc;
-    tlp_class_e           cls;
-    logic                 ro;
-    logic                 ido;
-    logic [RID_W-1:0]     rid;
-    logic [8:0]           data_credits;
-    logic                 hdr_bad;
-    logic                 overflow;
-    logic [HDR_W-1:0]     hdr;
+    logic                              beat;
+    logic                              inject;
+    logic [NUM_SEGS-1:0]               overflow;
+    logic [NUM_ENDS-1:0]               end_valid;
+    logic [NUM_ENDS-1:0]               end_bad;
+    logic [NUM_ENDS-1:0][1:0]          end_src;
+    logic [NUM_ENDS-1:0][NCELLS_W-1:0] end_cells;
+    logic [NUM_ENDS-1:0][TLP_DW_W-1:0] end_dwords;
+    logic [1:0]                        open_src;
+  } end_ctl_t;
+
+  // Route and header of one TLP. The requester ID, attributes and data credits are read
+  // from the header where they are needed, so no copy of them is kept.
+  typedef struct packed {
+    route_action_e     action;
+    err_kind_e         route_err;
+    logic [PORT_W-1:0] egress;
+    logic [VC_W-1:0]   vc;
+    tlp_class_e        cls;
+    logic              hdr_bad;
+    logic              overflow;
+    logic [HDR_W-1:0]  hdr;
   } tlp_info_t;
 
   // Descriptor queue entry
   typedef struct packed {
-    rx_desc_t         desc;
-    err_kind_e        err;
-    logic [HDR_W-1:0] hdr;
-    logic [8:0]       data_credits;
+    route_action_e        action;
+    logic [PORT_W-1:0]    egress;
+    logic [MAX_PORTS-1:0] dest_mask;
+    logic [VC_W-1:0]      vc;
+    tlp_class_e           cls;
+    logic [NCELLS_W-1:0]  ncells;
+    logic [TLP_DW_W-1:0]  dwords;
+    logic                 inject;
+    err_kind_e            err;
+    logic [HDR_W-1:0]     hdr;
   } queue_entry_t;
 
 
@@ -116,9 +135,11 @@ module ins_rx
   logic [NUM_PORTS-1:0] mem_en_r;
   logic [NUM_PORTS-1:0] bus_master_en_r;
   logic [NUM_PORTS-1:0] ports_up_r;
+  logic [    RID_W-1:0] own_id_r;
 
   always_ff @(posedge i_clk) begin
     own_port_r   <= i_port_id;
+    own_id_r     <= i_bridge[i_port_id[IDX_W-1:0]].id;
     up_port_r    <= i_cfg.upstream_port;
     is_up_port_r <= (i_port_id == i_cfg.upstream_port);
     own_is_isw_r <= (i_cfg.role[i_port_id] == ROLE_ISW);
@@ -132,29 +153,71 @@ module ins_rx
     end
   end
 
-  // Input register
+  // Input register state
   logic                              s0_valid_r;
+  logic                              s0_inject_r;
   logic                              s0_link_r;
   logic [  BEAT_W-1:0]               s0_data_r;
   logic [NUM_SEGS-1:0]               s0_sop_r;
   logic [NUM_SEGS-1:0]               s0_eop_r;
   logic [NUM_SEGS-1:0][DW_IDX_W-1:0] s0_eop_dw_r;
 
+  // Deassert every INTx pin behind the last TLP of a downstream link that went down. Two
+  // beats of two messages follow the cycle that closes an open TLP, so they can't be cut,
+  // and they take no credit, because the credit unit charged them at the fall.
+  logic [             1:0] inject_left_r;
+  logic                    link_fall;
+  logic                    inject_beat;
+  logic [  BEAT_W-1:0]     inject_data;
+
+  assign link_fall   = s0_link_r && !i_link_up;
+  assign inject_beat = (inject_left_r != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s0_valid_r <= 1'b0;
-      s0_link_r  <= 1'b0;
+      inject_left_r <= '0;
+    end else if (link_fall && !is_up_port_r) begin
+      inject_left_r <= 2'(INJECT_BEATS);
+    end else if (inject_beat) begin
+      inject_left_r <= inject_left_r - 1'b1;
+    end
+  end
+
+  always_comb begin
+    inject_data = i_rx_data;
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      logic [7:0] code;
+      code = CODE_DEASSERT_INTA + 8'((INJECT_BEATS - int'(inject_left_r)) * NUM_SEGS + s);
+      inject_data[SEG_W*s+:CELL_W] = {192'h0, own_id_r, 8'h00, code, DEASSERT_DW0};
+    end
+  end
+
+  // Input register
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r  <= 1'b0;
+      s0_inject_r <= 1'b0;
+      s0_link_r   <= 1'b0;
     end else begin
-      s0_valid_r <= i_rx_valid && i_link_up;
-      s0_link_r  <= i_link_up;
+      s0_valid_r  <= (i_rx_valid && i_link_up) || inject_beat;
+      s0_inject_r <= inject_beat;
+      s0_link_r   <= i_link_up;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s0_data_r   <= i_rx_data;
-    s0_sop_r    <= i_rx_sop;
-    s0_eop_r    <= i_rx_eop;
-    s0_eop_dw_r <= i_rx_eop_dw;
+    if (inject_beat) begin
+      s0_data_r   <= inject_data;
+      s0_sop_r    <= '1;
+      s0_eop_r    <= '1;
+      s0_eop_dw_r <= {NUM_SEGS{DW_IDX_W'(3)}};
+    end else begin
+      s0_data_r   <= i_rx_data;
+      s0_sop_r    <= i_rx_sop;
+      s0_eop_r    <= i_rx_eop;
+      s0_eop_dw_r <= i_rx_eop_dw;
+    end
   end
 
   // Header lanes
@@ -188,17 +251,12 @@ module ins_rx
         .o_data_credits  (lane_data_credits[s]),
         .o_exp_dwords    (lane_exp_dwords[s]),
         .o_allowance     (lane_allowance[s]),
+        .o_rewrite       (lane_rewrite[s]),
         .o_action        (lane_info[s].action),
         .o_route_err     (lane_info[s].route_err),
         .o_egress        (lane_info[s].egress),
-        .o_dest_mask     (lane_info[s].dest_mask),
-        .o_rewrite       (lane_rewrite[s]),
         .o_vc_q          (lane_info[s].vc),
         .o_cls_q         (lane_info[s].cls),
-        .o_ro_q          (lane_info[s].ro),
-        .o_ido_q         (lane_info[s].ido),
-        .o_rid_q         (lane_info[s].rid),
-        .o_data_credits_q(lane_info[s].data_credits),
         .o_hdr_bad_q     (lane_info[s].hdr_bad),
         .o_hdr_q         (lane_info[s].hdr)
     );
@@ -209,7 +267,7 @@ module ins_rx
   logic       [DATA_CRED_W-1:0] free_data    [ NUM_VCS] [NUM_CLASSES];
   logic       [   NUM_SEGS-1:0] charge_valid;
   logic       [   NUM_SEGS-1:0] overflow;
-  logic       [   NUM_SEGS-1:0] drop_valid_r;
+  logic       [   NUM_SEGS-1:0] drop_valid;
   logic       [       VC_W-1:0] drop_vc      [NUM_SEGS];
   tlp_class_e                   drop_cls     [NUM_SEGS];
   logic       [            8:0] drop_data    [NUM_SEGS];
@@ -219,11 +277,14 @@ module ins_rx
       .i_rst_n       (i_rst_n),
       .i_link_up     (i_link_up),
       .i_mps         (mps_r),
+      .i_inject      (link_fall && !is_up_port_r),
+      .i_inject_vc   (tc_vc_r[0]),
+      .i_inject_busy (inject_beat || s0_inject_r),
       .i_charge_valid(charge_valid),
       .i_charge_vc   (lane_vc),
       .i_charge_cls  (lane_cls),
       .i_charge_data (lane_data_credits),
-      .i_drop_valid  (drop_valid_r),
+      .i_drop_valid  (drop_valid),
       .i_drop_vc     (drop_vc),
       .i_drop_cls    (drop_cls),
       .i_drop_data   (drop_data),
@@ -244,7 +305,7 @@ module ins_rx
   endfunction
 
   // Check both starts against the credits free, the second after the first
-  assign charge_valid = s0_valid_r ? s0_sop_r : '0;
+  assign charge_valid = (s0_valid_r && !s0_inject_r) ? s0_sop_r : '0;
 
   always_comb begin
     logic signed [ HDR_CRED_W:0] left_hdr;
@@ -258,7 +319,7 @@ module ins_rx
           left_data = left_data - $signed({4'b0, lane_data_credits[e]});
         end
       end
-      overflow[s] = (left_hdr < 1) || (left_data < $signed({4'b0, lane_data_credits[s]}));
+      overflow[s] = !s0_inject_r && ((left_hdr < 1) || (left_data < $signed({4'b0, lane_data_credits[s]})));
     end
   end
 
@@ -296,20 +357,9 @@ module ins_rx
     ctl_nxt     = '0;
     src         = SRC_OPEN;
 
-    if (!s0_link_r) begin
-      // Close a TLP cut off by the link going down
-      if (open_r && !discard_r) begin
-        ctl_nxt.close         = 1'b1;
-        ctl_nxt.end_valid[0]  = 1'b1;
-        ctl_nxt.end_bad[0]    = 1'b1;
-        ctl_nxt.end_src[0]    = SRC_OPEN;
-        ctl_nxt.end_cells[0]  = cells_r;
-        ctl_nxt.end_dwords[0] = {cells_r, 3'b000};
-      end
-      open_nxt    = 1'b0;
-      discard_nxt = 1'b0;
-    end else if (s0_valid_r) begin
+    if (s0_valid_r) begin
       ctl_nxt.beat     = 1'b1;
+      ctl_nxt.inject   = s0_inject_r;
       ctl_nxt.overflow = overflow;
       for (int s = 0; s < NUM_SEGS; s++) begin
         seg_cells  = (!s0_eop_r[s] || s0_eop_dw_r[s][3]) ? 2'd2 : 2'd1;
@@ -388,6 +438,18 @@ module ins_rx
       end
       ctl_nxt.hold     = open_nxt && !discard_nxt;
       ctl_nxt.open_src = ctl_nxt.start[1] ? SRC_LANE1 : (ctl_nxt.start[0] ? SRC_LANE0 : SRC_OPEN);
+    end else if (!s0_link_r) begin
+      // Close a TLP cut off by the link going down
+      if (open_r && !discard_r) begin
+        ctl_nxt.close         = 1'b1;
+        ctl_nxt.end_valid[0]  = 1'b1;
+        ctl_nxt.end_bad[0]    = 1'b1;
+        ctl_nxt.end_src[0]    = SRC_OPEN;
+        ctl_nxt.end_cells[0]  = cells_r;
+        ctl_nxt.end_dwords[0] = {cells_r, 3'b000};
+      end
+      open_nxt    = 1'b0;
+      discard_nxt = 1'b0;
     end
   end
 
@@ -411,9 +473,8 @@ module ins_rx
 
   // Beat pipeline alongside the routing stages
   beat_ctl_t              s1_ctl_r;
-  beat_ctl_t              s2_ctl_r;
+  end_ctl_t               s2_ctl_r;
   logic      [BEAT_W-1:0] s1_data_r;
-  logic      [BEAT_W-1:0] s2_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -421,13 +482,22 @@ module ins_rx
       s2_ctl_r <= '0;
     end else begin
       s1_ctl_r <= ctl_nxt;
-      s2_ctl_r <= s1_ctl_r;
+      s2_ctl_r <= '{
+          beat: s1_ctl_r.beat,
+          inject: s1_ctl_r.inject,
+          overflow: s1_ctl_r.overflow,
+          end_valid: s1_ctl_r.end_valid,
+          end_bad: s1_ctl_r.end_bad,
+          end_src: s1_ctl_r.end_src,
+          end_cells: s1_ctl_r.end_cells,
+          end_dwords: s1_ctl_r.end_dwords,
+          open_src: s1_ctl_r.open_src
+      };
     end
   end
 
   always_ff @(posedge i_clk) begin
     s1_data_r <= s0_data_r;
-    s2_data_r <= s1_data_r;
   end
 
   // Bucket of a TLP
@@ -443,13 +513,27 @@ module ins_rx
     return (BUCKET_W'(ingress) << $clog2(GROUP)) + offset;
   endfunction
 
+  // Data credits charged for a TLP, from Fmt bit 1 and Length
+  function automatic logic [8:0] data_credits_of(input logic has_data, input logic [9:0] length);
+    logic [10:0] length_dw;
+    length_dw = (length == '0) ? 11'd1024 : {1'b0, length};
+    return has_data ? 9'((length_dw + 11'd3) >> 2) : 9'd0;
+  endfunction
+
   // Final stage: resolve each ending TLP
-  tlp_info_t    open_info_r;
-  tlp_info_t    end_info    [NUM_ENDS];
-  queue_entry_t end_entry   [NUM_ENDS];
+  tlp_info_t                    open_info_r;
+  tlp_info_t                    end_info     [NUM_ENDS];
+  queue_entry_t                 end_entry    [NUM_ENDS];
+  logic         [MAX_PORTS-1:0] bcast_mask;
 
   assign lane_info[0].overflow = s2_ctl_r.overflow[0];
   assign lane_info[1].overflow = s2_ctl_r.overflow[1];
+
+  // Broadcast to the downstream ports whose link is up now, or drop when none is left
+  always_comb begin
+    bcast_mask = '0;
+    bcast_mask[NUM_PORTS-1:0] = ports_up_r & ~(NUM_PORTS'(1) << up_port_r[IDX_W-1:0]);
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_ENDS; k++) begin
@@ -462,7 +546,11 @@ module ins_rx
         default:   end_info[k] = open_info_r;
       endcase
 
-      if (end_info[k].hdr_bad) begin
+      if (s2_ctl_r.inject) begin
+        // Drop a Deassert_INTx without an error when the upstream link is down
+        action = (end_info[k].action == ACT_FWD) ? ACT_FWD : ACT_DROP;
+        err    = ERR_NONE;
+      end else if (end_info[k].hdr_bad) begin
         action = ACT_DROP;
         err    = ERR_MALFORMED;
       end else if (end_info[k].overflow) begin
@@ -471,28 +559,24 @@ module ins_rx
       end else if (s2_ctl_r.end_bad[k]) begin
         action = ACT_DROP;
         err    = ERR_MALFORMED;
+      end else if (end_info[k].action == ACT_BCAST && bcast_mask == '0) begin
+        action = ACT_DROP;
+        err    = end_info[k].route_err;
       end else begin
         action = end_info[k].action;
         err    = end_info[k].route_err;
       end
 
-      end_entry[k].desc.valid = s2_ctl_r.end_valid[k];
-      end_entry[k].desc.action = action;
-      end_entry[k].desc.egress = (action == ACT_FWD) ? end_info[k].egress : own_port_r;
-      end_entry[k].desc.dest_mask = (action == ACT_BCAST) ? end_info[k].dest_mask : '0;
-      end_entry[k].desc.vc = end_info[k].vc;
-      end_entry[k].desc.cls = end_info[k].cls;
-      end_entry[k].desc.ro = end_info[k].ro;
-      end_entry[k].desc.ido = end_info[k].ido;
-      end_entry[k].desc.rid = end_info[k].rid;
-      end_entry[k].desc.bucket =
-          bucket_of(end_entry[k].desc.egress, own_port_r, end_info[k].ido, end_info[k].rid);
-      end_entry[k].desc.ncells = s2_ctl_r.end_cells[k];
-      end_entry[k].desc.dwords = s2_ctl_r.end_dwords[k];
-      end_entry[k].desc.data_credits = TLP_DCRED_W'(end_info[k].data_credits);
-      end_entry[k].err = err;
-      end_entry[k].hdr = end_info[k].hdr;
-      end_entry[k].data_credits = end_info[k].data_credits;
+      end_entry[k].action    = action;
+      end_entry[k].egress    = (action == ACT_FWD) ? end_info[k].egress : own_port_r;
+      end_entry[k].dest_mask = (action == ACT_BCAST) ? bcast_mask : '0;
+      end_entry[k].vc        = end_info[k].vc;
+      end_entry[k].cls       = end_info[k].cls;
+      end_entry[k].ncells    = s2_ctl_r.end_cells[k];
+      end_entry[k].dwords    = s2_ctl_r.end_dwords[k];
+      end_entry[k].inject    = s2_ctl_r.inject;
+      end_entry[k].err       = err;
+      end_entry[k].hdr       = end_info[k].hdr;
     end
   end
 
@@ -508,33 +592,36 @@ module ins_rx
     end
   end
 
-  // Pack cells, at most four and two ends a cycle
+  // Pack cells, at most four and two ends a cycle. Cells leave a cycle ahead of the route,
+  // because only the Type 1 to Type 0 rewrite changes them.
   ins_rx_pack u_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_beat      (s2_ctl_r.beat),
-      .i_close     (s2_ctl_r.close),
-      .i_hold      (s2_ctl_r.hold),
-      .i_start     (s2_ctl_r.start),
+      .i_beat      (s1_ctl_r.beat),
+      .i_close     (s1_ctl_r.close),
+      .i_hold      (s1_ctl_r.hold),
+      .i_start     (s1_ctl_r.start),
       .i_rewrite   (lane_rewrite),
-      .i_cell_wr   (s2_ctl_r.cell_wr),
-      .i_cell_first(s2_ctl_r.cell_first),
-      .i_cell_last (s2_ctl_r.cell_last),
-      .i_data      (s2_data_r),
+      .i_cell_wr   (s1_ctl_r.cell_wr),
+      .i_cell_first(s1_ctl_r.cell_first),
+      .i_cell_last (s1_ctl_r.cell_last),
+      .i_data      (s1_data_r),
       .o_cell      (o_cell)
   );
 
-  // Descriptor queue, up to three in and two out a cycle
+  // Descriptor queue, up to three in and two out a cycle. Every entry in the first two
+  // places is presented and leaves in the same cycle, and any window of k cycles ends at
+  // most 2k + 1 TLPs, so three places are enough.
   queue_entry_t                   queue_r   [QUEUE_DEPTH];
   queue_entry_t                   queue_nxt [QUEUE_DEPTH];
   logic         [QUEUE_CNT_W-1:0] count_r;
   logic         [QUEUE_CNT_W-1:0] count_nxt;
   logic         [            1:0] pop_count;
   logic         [QUEUE_CNT_W-1:0] kept;
+  logic         [  QUEUE_CNT_W:0] fill;
 
   always_comb begin
-    logic [QUEUE_CNT_W-1:0] fill;
-    pop_count = (count_r >= 4'd2) ? 2'd2 : count_r[1:0];
+    pop_count = (count_r >= QUEUE_CNT_W'(2)) ? 2'd2 : 2'(count_r);
     kept      = count_r - QUEUE_CNT_W'(pop_count);
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       case (pop_count)
@@ -543,18 +630,18 @@ module ins_rx
         default: queue_nxt[i] = queue_r[i];
       endcase
     end
-    fill = kept;
+    fill = {1'b0, kept};
     for (int k = 0; k < NUM_ENDS; k++) begin
       if (s2_ctl_r.end_valid[k]) begin
         for (int i = 0; i < QUEUE_DEPTH; i++) begin
-          if (QUEUE_CNT_W'(unsigned'(i)) == fill) begin
+          if ((QUEUE_CNT_W + 1)'(unsigned'(i)) == fill) begin
             queue_nxt[i] = end_entry[k];
           end
         end
         fill = fill + 1'b1;
       end
     end
-    count_nxt = fill;
+    count_nxt = QUEUE_CNT_W'(fill);
   end
 
   always_ff @(posedge i_clk) begin
@@ -571,66 +658,67 @@ module ins_rx
     end
   end
 
-  // Present descriptors, errors, samples and drop returns
-  logic         [NUM_SEGS-1:0] desc_valid_r;
-  logic         [NUM_SEGS-1:0] err_valid_r;
-  logic         [NUM_SEGS-1:0] prof_valid_r;
-  queue_entry_t                head_r       [NUM_SEGS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_stat       <= '0;
-      desc_valid_r <= '0;
-      err_valid_r  <= '0;
-      prof_valid_r <= '0;
-      drop_valid_r <= '0;
-    end else begin
-      stat_t stat;
-      stat = '0;
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        logic pop;
-        pop = (l < int'(pop_count));
-        desc_valid_r[l] <= pop;
-        err_valid_r[l]  <= pop && (queue_r[l].err != ERR_NONE);
-        prof_valid_r[l] <= pop && (queue_r[l].desc.action == ACT_FWD);
-        drop_valid_r[l] <= pop && (queue_r[l].desc.action == ACT_DROP);
-        if (pop) begin
-          stat.tlps   = stat.tlps + 1'b1;
-          stat.dwords = stat.dwords + 8'(queue_r[l].desc.dwords);
-          stat.drops  = stat.drops + 2'(queue_r[l].desc.action == ACT_DROP);
-        end
-      end
-      o_stat <= stat;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < NUM_SEGS; l++) begin
-      head_r[l] <= queue_r[l];
-    end
-  end
+  // Present the first two entries with their errors, samples and drop returns
+  logic [NUM_SEGS-1:0] present;
 
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
+    logic [RID_W-1:0] rid;
+    logic             ido;
+    logic [      8:0] data_credits;
+
+    assign present[l]   = (count_r > QUEUE_CNT_W'(l));
+    assign rid          = queue_r[l].hdr[63:48];
+    assign ido          = queue_r[l].hdr[18];
+    assign data_credits = data_credits_of(queue_r[l].hdr[30], queue_r[l].hdr[9:0]);
+
     always_comb begin
-      o_desc[l]        = head_r[l].desc;
-      o_desc[l].valid  = desc_valid_r[l];
-      o_err[l].valid   = err_valid_r[l];
-      o_err[l].kind    = head_r[l].err;
-      o_err[l].hdr     = head_r[l].hdr;
-      o_prof[l].valid  = prof_valid_r[l];
-      o_prof[l].bucket = head_r[l].desc.bucket;
-      o_prof[l].bytes  = {head_r[l].desc.dwords, 2'b00};
+      o_desc[l].valid        = present[l];
+      o_desc[l].action       = queue_r[l].action;
+      o_desc[l].egress       = queue_r[l].egress;
+      o_desc[l].dest_mask    = queue_r[l].dest_mask;
+      o_desc[l].vc           = queue_r[l].vc;
+      o_desc[l].cls          = queue_r[l].cls;
+      o_desc[l].ro           = queue_r[l].hdr[13];
+      o_desc[l].ido          = ido;
+      o_desc[l].rid          = rid;
+      o_desc[l].bucket       = bucket_of(queue_r[l].egress, own_port_r, ido, rid);
+      o_desc[l].ncells       = queue_r[l].ncells;
+      o_desc[l].dwords       = queue_r[l].dwords;
+      o_desc[l].data_credits = TLP_DCRED_W'(data_credits);
+      o_err[l].valid         = present[l] && (queue_r[l].err != ERR_NONE);
+      o_err[l].kind          = queue_r[l].err;
+      o_err[l].hdr           = queue_r[l].hdr;
+      o_prof[l].valid        = present[l] && (queue_r[l].action == ACT_FWD);
+      o_prof[l].bucket       = o_desc[l].bucket;
+      o_prof[l].bytes        = {queue_r[l].dwords, 2'b00};
     end
 
-    assign drop_vc[l]   = head_r[l].desc.vc;
-    assign drop_cls[l]  = head_r[l].desc.cls;
-    assign drop_data[l] = head_r[l].data_credits;
+    assign drop_valid[l] = present[l] && (queue_r[l].action == ACT_DROP);
+    assign drop_vc[l]    = queue_r[l].vc;
+    assign drop_cls[l]   = queue_r[l].cls;
+    assign drop_data[l]  = data_credits;
+  end
+
+  // Count received TLPs, leaving out the generated Deassert_INTx messages
+  always_comb begin
+    o_stat = '0;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      if (present[l] && !queue_r[l].inject) begin
+        o_stat.tlps   = o_stat.tlps + 1'b1;
+        o_stat.dwords = o_stat.dwords + 8'(queue_r[l].dwords);
+        o_stat.drops  = o_stat.drops + 2'(queue_r[l].action == ACT_DROP);
+      end
+    end
   end
 
 `ifndef SYNTHESIS
   // The descriptor queue never overflows
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_nxt <= 4'd8);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH));
+
+  // The link stays down while the Deassert_INTx beats are made
+  a_inject_link_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject_beat |-> !i_link_up);
 
   // No TLP is written past the largest TLP
   a_cells_bound :

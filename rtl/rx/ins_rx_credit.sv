@@ -7,6 +7,11 @@ module ins_rx_credit
     input logic       i_link_up,
     input logic [2:0] i_mps,
 
+    // Posted headers taken at a link fall for the Deassert_INTx messages
+    input logic            i_inject,
+    input logic [VC_W-1:0] i_inject_vc,
+    input logic            i_inject_busy,
+
     // Charges of TLPs decoded this cycle
     input logic       [NUM_SEGS-1:0] i_charge_valid,
     input logic       [    VC_W-1:0] i_charge_vc   [NUM_SEGS],
@@ -34,6 +39,9 @@ module ins_rx_credit
     output logic                   o_fc_hold
 );
 
+  // One Deassert_INTx per pin
+  localparam int INJECT_TLPS = 4;
+
   // Credit budgets, index VC * 3 + class, classes in the order P, NP, CPL
   localparam logic [NUM_VCS*NUM_CLASSES-1:0][HDR_CRED_W-1:0] HDR_LIMIT = {
     8'd29, 8'd16, 8'd38, 8'd50, 8'd32, 8'd69
@@ -46,8 +54,6 @@ module ins_rx_credit
   logic [ HDR_CRED_W-1:0] recv_hdr_r    [NUM_VCS][NUM_CLASSES];
   logic [DATA_CRED_W-1:0] alloc_data_r  [NUM_VCS][NUM_CLASSES];
   logic [DATA_CRED_W-1:0] recv_data_r   [NUM_VCS][NUM_CLASSES];
-  logic [ HDR_CRED_W-1:0] adv_hdr_r     [NUM_VCS][NUM_CLASSES];
-  logic [DATA_CRED_W-1:0] adv_data_r    [NUM_VCS][NUM_CLASSES];
   logic [ HDR_CRED_W-1:0] alloc_hdr_nxt [NUM_VCS][NUM_CLASSES];
   logic [ HDR_CRED_W-1:0] recv_hdr_nxt  [NUM_VCS][NUM_CLASSES];
   logic [DATA_CRED_W-1:0] alloc_data_nxt[NUM_VCS][NUM_CLASSES];
@@ -56,10 +62,14 @@ module ins_rx_credit
   logic                   hold_r;
   logic                   hold_nxt;
   logic                   link_fall;
+  logic                   link_rise;
+  logic                   frozen;
   logic                   min_met;
   logic [DATA_CRED_W-1:0] min_data_pc;
 
   assign link_fall   = link_prev_r && !i_link_up;
+  assign link_rise   = !link_prev_r && i_link_up;
+  assign frozen      = !hold_r && !link_prev_r && !i_link_up;
   assign min_data_pc = (i_mps == 3'd0) ? 12'd8 : 12'd16;
 
   // Count charges and returns per type
@@ -89,12 +99,24 @@ module ins_rx_credit
           end
         end
 
-        // Rebase on a link fall
-        if (link_fall) begin
+        // Charge the Deassert_INTx messages of a link fall ahead of their beats
+        if (link_fall && i_inject && i_inject_vc == VC_W'(unsigned'(v)) && c == int'(CLS_P)) begin
+          chg_hdr = chg_hdr + HDR_CRED_W'(INJECT_TLPS);
+        end
+
+        // Rebase on a link fall, and again on the rise to take in the returns held back
+        // while the advertisement was frozen. Between the two nothing is received, so the
+        // received count holds those returns, negated.
+        if (link_fall || link_rise) begin
           alloc_hdr_nxt[v][c]  = alloc_hdr_r[v][c] + ret_hdr - recv_hdr_r[v][c] - chg_hdr;
           alloc_data_nxt[v][c] = alloc_data_r[v][c] + ret_data - recv_data_r[v][c] - chg_data;
           recv_hdr_nxt[v][c]   = '0;
           recv_data_nxt[v][c]  = '0;
+        end else if (frozen) begin
+          alloc_hdr_nxt[v][c]  = alloc_hdr_r[v][c];
+          alloc_data_nxt[v][c] = alloc_data_r[v][c];
+          recv_hdr_nxt[v][c]   = recv_hdr_r[v][c] - ret_hdr;
+          recv_data_nxt[v][c]  = recv_data_r[v][c] - ret_data;
         end else begin
           alloc_hdr_nxt[v][c]  = alloc_hdr_r[v][c] + ret_hdr;
           alloc_data_nxt[v][c] = alloc_data_r[v][c] + ret_data;
@@ -121,7 +143,7 @@ module ins_rx_credit
     end
   end
 
-  assign hold_nxt = link_fall || (hold_r && !min_met);
+  assign hold_nxt = link_fall || (hold_r && (!min_met || i_inject_busy));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,8 +155,6 @@ module ins_rx_credit
           alloc_data_r[v][c] <= DATA_LIMIT[v*NUM_CLASSES+c];
           recv_hdr_r[v][c]   <= '0;
           recv_data_r[v][c]  <= '0;
-          adv_hdr_r[v][c]    <= HDR_LIMIT[v*NUM_CLASSES+c];
-          adv_data_r[v][c]   <= DATA_LIMIT[v*NUM_CLASSES+c];
         end
       end
     end else begin
@@ -146,12 +166,6 @@ module ins_rx_credit
           alloc_data_r[v][c] <= alloc_data_nxt[v][c];
           recv_hdr_r[v][c]   <= recv_hdr_nxt[v][c];
           recv_data_r[v][c]  <= recv_data_nxt[v][c];
-
-          // Freeze the advertisement once the hold ends, until the link is up
-          if (hold_r || i_link_up) begin
-            adv_hdr_r[v][c]  <= alloc_hdr_nxt[v][c];
-            adv_data_r[v][c] <= alloc_data_nxt[v][c];
-          end
         end
       end
     end
@@ -159,12 +173,12 @@ module ins_rx_credit
 
   // Map to the ports
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    assign o_rx_fc_ph[v]   = adv_hdr_r[v][CLS_P];
-    assign o_rx_fc_pd[v]   = adv_data_r[v][CLS_P];
-    assign o_rx_fc_nph[v]  = adv_hdr_r[v][CLS_NP];
-    assign o_rx_fc_npd[v]  = adv_data_r[v][CLS_NP];
-    assign o_rx_fc_cplh[v] = adv_hdr_r[v][CLS_CPL];
-    assign o_rx_fc_cpld[v] = adv_data_r[v][CLS_CPL];
+    assign o_rx_fc_ph[v]   = alloc_hdr_r[v][CLS_P];
+    assign o_rx_fc_pd[v]   = alloc_data_r[v][CLS_P];
+    assign o_rx_fc_nph[v]  = alloc_hdr_r[v][CLS_NP];
+    assign o_rx_fc_npd[v]  = alloc_data_r[v][CLS_NP];
+    assign o_rx_fc_cplh[v] = alloc_hdr_r[v][CLS_CPL];
+    assign o_rx_fc_cpld[v] = alloc_data_r[v][CLS_CPL];
   end
 
   assign o_fc_hold = hold_r;
@@ -174,7 +188,7 @@ module ins_rx_credit
   logic frozen_r;
 
   always_ff @(posedge i_clk) begin
-    frozen_r <= !hold_r && !i_link_up;
+    frozen_r <= frozen;
   end
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
@@ -183,17 +197,17 @@ module ins_rx_credit
       logic [DATA_CRED_W-1:0] adv_data_prev_r;
 
       always_ff @(posedge i_clk) begin
-        adv_hdr_prev_r  <= adv_hdr_r[v][c];
-        adv_data_prev_r <= adv_data_r[v][c];
+        adv_hdr_prev_r  <= alloc_hdr_r[v][c];
+        adv_data_prev_r <= alloc_data_r[v][c];
       end
 
       // The frozen advertisement is never zero and does not move
       a_frozen_nonzero :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!hold_r && !link_prev_r) |-> (adv_hdr_r[v][c] != '0 && adv_data_r[v][c] != '0));
+        (!hold_r && !link_prev_r) |-> (alloc_hdr_r[v][c] != '0 && alloc_data_r[v][c] != '0));
       a_frozen_stable :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        frozen_r |-> (adv_hdr_r[v][c] == adv_hdr_prev_r && adv_data_r[v][c] == adv_data_prev_r));
+        frozen_r |-> (alloc_hdr_r[v][c] == adv_hdr_prev_r && alloc_data_r[v][c] == adv_data_prev_r));
     end
   end
 `endif

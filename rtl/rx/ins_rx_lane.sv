@@ -34,18 +34,15 @@ module ins_rx_lane
     output logic       [        10:0] o_exp_dwords,
     output logic       [NCELLS_W-1:0] o_allowance,
 
+    // Rewrite, one cycle later
+    output logic o_rewrite,
+
     // Route, two cycles later
     output route_action_e                 o_action,
     output err_kind_e                     o_route_err,
     output logic          [   PORT_W-1:0] o_egress,
-    output logic          [MAX_PORTS-1:0] o_dest_mask,
-    output logic                          o_rewrite,
     output logic          [     VC_W-1:0] o_vc_q,
     output tlp_class_e                    o_cls_q,
-    output logic                          o_ro_q,
-    output logic                          o_ido_q,
-    output logic          [    RID_W-1:0] o_rid_q,
-    output logic          [          8:0] o_data_credits_q,
     output logic                          o_hdr_bad_q,
     output logic          [    HDR_W-1:0] o_hdr_q
 );
@@ -66,6 +63,7 @@ module ins_rx_lane
   localparam logic [2:0] MSG_BY_ID = 3'b010;
   localparam logic [2:0] MSG_BCAST = 3'b011;
   localparam logic [2:0] MSG_LOCAL = 3'b100;
+  localparam logic [2:0] MSG_GATHER = 3'b101;
 
   localparam logic [7:0] CODE_VENDOR_1 = 8'h7F;
   localparam int IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -88,7 +86,6 @@ module ins_rx_lane
   logic [      9:0] length;
   logic [     10:0] length_dw;
   logic [     31:0] dw2;
-  logic [RID_W-1:0] rid;
   logic [      7:0] msg_code;
   logic [      7:0] bus;
   logic [      4:0] dev;
@@ -111,7 +108,6 @@ module ins_rx_lane
   assign tlp_type   = i_hdr[28:24];
   assign tc         = i_hdr[22:20];
   assign length     = i_hdr[9:0];
-  assign rid        = i_hdr[63:48];
   assign msg_code   = i_hdr[39:32];
   assign dw2        = i_hdr[95:64];
   assign bus        = dw2[31:24];
@@ -226,10 +222,6 @@ module ins_rx_lane
   logic                        poisoned_r;
   logic        [     VC_W-1:0] vc_r;
   tlp_class_e                  cls_r;
-  logic                        ro_r;
-  logic                        ido_r;
-  logic        [    RID_W-1:0] rid_r;
-  logic        [          8:0] data_credits_r;
   logic                        hdr_bad_r;
   logic        [    HDR_W-1:0] hdr_r;
 
@@ -245,10 +237,6 @@ module ins_rx_lane
     poisoned_r     <= i_hdr[14];
     vc_r           <= o_vc;
     cls_r          <= o_cls;
-    ro_r           <= i_hdr[13];
-    ido_r          <= i_hdr[18];
-    rid_r          <= rid;
-    data_credits_r <= o_data_credits;
     hdr_bad_r      <= hdr_bad;
     hdr_r          <= i_hdr;
   end
@@ -395,7 +383,7 @@ module ins_rx_lane
       // Implicit routing
       KIND_MSG_IMPLICIT: begin
         case (msg_route_r)
-          MSG_TO_ROOT: begin
+          MSG_TO_ROOT, MSG_GATHER: begin
             if (is_up_port) begin
               no_route = 1'b1;
             end else begin
@@ -477,19 +465,16 @@ module ins_rx_lane
     egress_nxt = (action_nxt == ACT_FWD) ? dest : i_port_id;
   end
 
+  // Rewrite the header cell in the cycle before the route settles
+  assign o_rewrite = rewrite_nxt;
+
   // Stage two registers
   always_ff @(posedge i_clk) begin
     o_action         <= action_nxt;
     o_route_err      <= err_nxt;
     o_egress         <= egress_nxt;
-    o_dest_mask      <= mask_nxt;
-    o_rewrite        <= rewrite_nxt;
     o_vc_q           <= vc_r;
     o_cls_q          <= cls_r;
-    o_ro_q           <= ro_r;
-    o_ido_q          <= ido_r;
-    o_rid_q          <= rid_r;
-    o_data_credits_q <= data_credits_r;
     o_hdr_bad_q      <= hdr_bad_r;
     o_hdr_q          <= hdr_r;
   end

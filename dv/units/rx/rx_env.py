@@ -44,6 +44,7 @@ class Frame:
     words: list
     has_end: bool = True
     ignore_credits: bool = False
+    generated: bool = False
     sent: int = 0
     truncated: bool = False
     overflow: bool = False
@@ -92,6 +93,8 @@ class RxEnv:
         self.recv = [[[0, 0] for _ in range(3)] for _ in range(2)]
         self.adv = [[list(x) for x in row] for row in self.alloc]
         self.hold = False
+        self.inject_busy = 0
+        self.generated = 0
         self.link_prev = False
         self.consumed = [[[0, 0] for _ in range(3)] for _ in range(2)]
         self.s0_starts = []
@@ -235,6 +238,22 @@ class RxEnv:
                           self.cycle, self.cur.name, self.cur.sent)
             self.cur = None
 
+    def injects(self):
+        return self.cfg.port != self.cfg.upstream
+
+    def expect_deasserts(self):
+        """A downstream port's link fell: a Deassert_INTx per pin follows its last TLP."""
+        if not self.injects():
+            return
+        rid = self.cfg.bridges[self.cfg.port].bid
+        for pin in range(4):
+            f = Frame(f"deassert INT{'ABCD'[pin]}", m.deassert_intx(rid, pin), generated=True)
+            f.expect = m.expect_generated(f.name, f.words, self.cfg)
+            f.sent = 1
+            self.frames.append(f)
+            self.cell_frames.append(f)
+        self.generated += 4
+
     # Buffer model: return credits of queued TLPs
     def build_returns(self):
         ret = [[[0, 0] for _ in range(3)] for _ in range(2)]
@@ -371,10 +390,11 @@ class RxEnv:
                 assert bits(pr, 9, 8) == exp.bucket and bits(pr, 0, 9) == 4 * exp.dwords, \
                     f"cycle {cyc}: {f.name} profile sample {pr:x}"
             self.stats["tlps"] += 1
-            self.desc_count[0] += 1
-            self.desc_count[1] += exp.dwords
+            if not f.generated:
+                self.desc_count[0] += 1
+                self.desc_count[1] += exp.dwords
+                self.desc_count[2] += int(exp.action == m.ACT_DROP)
             if exp.action == m.ACT_DROP:
-                self.desc_count[2] += 1
                 self.drops_now.append((exp.vc, exp.cls, exp.data_credits))
             else:
                 self.pending_returns.append((exp.vc, exp.cls, exp.data_credits))
@@ -415,6 +435,10 @@ class RxEnv:
             taken[(v, c)] = (th + 1, td + dec.data_credits)
 
         fall = self.link_prev and not self.link
+        inject_vc = self.cfg.tc_vc & 1
+        busy = self.inject_busy > 0
+        if busy:
+            self.inject_busy -= 1
         mins_met = True
         for v in range(2):
             for c in range(3):
@@ -429,6 +453,8 @@ class RxEnv:
                         ret[0] += 1
                         ret[1] += dd
                 chg = taken.get((v, c), (0, 0))
+                if fall and self.injects() and (v, c) == (inject_vc, m.CLS_P):
+                    chg = (chg[0] + 4, chg[1])
                 for k, mod in ((0, m.HDR_MOD), (1, m.DATA_MOD)):
                     if fall:
                         self.alloc[v][c][k] = (self.alloc[v][c][k] + ret[k] - self.recv[v][c][k]
@@ -437,9 +463,11 @@ class RxEnv:
                     else:
                         self.alloc[v][c][k] = (self.alloc[v][c][k] + ret[k]) % mod
                         self.recv[v][c][k] = (self.recv[v][c][k] + chg[k]) % mod
-                    if self.hold or self.link:
+                    if self.hold or self.link or fall:
                         self.adv[v][c][k] = self.alloc[v][c][k]
-        self.hold = fall or (self.hold and not mins_met)
+        self.hold = fall or (self.hold and (not mins_met or busy))
+        if fall and self.injects():
+            self.inject_busy = 3
         self.link_prev = self.link
         self.s0_starts = list(self.drive_starts) if self.link else []
 
@@ -449,6 +477,7 @@ class RxEnv:
         self.cycle += 1
         if not self.link and self.link_prev:
             self.truncate_open()
+            self.expect_deasserts()
         if not self.link:
             self.consumed = [[[0, 0] for _ in range(3)] for _ in range(2)]
         self.drive()

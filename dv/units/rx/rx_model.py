@@ -94,6 +94,7 @@ def msg(route, code, target=0, addr=None, ndw=0, rid=0x0100, **kw):
 # Configuration
 @dataclass
 class Bridge:
+    bid: int = 0
     pri: int = 0
     sec: int = 0
     sub: int = 0
@@ -106,8 +107,8 @@ class Bridge:
     mps: int = 1
 
     def pack(self):
-        v = self.pri
-        for width, value in ((8, self.sec), (8, self.sub), (12, self.mem_base),
+        v = self.bid
+        for width, value in ((8, self.pri), (8, self.sec), (8, self.sub), (12, self.mem_base),
                              (12, self.mem_limit), (44, self.pref_base), (44, self.pref_limit),
                              (1, int(self.mem_en)), (1, int(self.bme)), (3, self.mps)):
             v = (v << width) | value
@@ -123,7 +124,6 @@ class Bridge:
         return self.sec <= bus <= self.sub
 
 
-# The bridge ID field above the packed fields stays 0, since ins_rx does not read it
 BRIDGE_W = 157
 CFG_W = 168
 
@@ -160,6 +160,7 @@ def standard_cfg(port, upstream=0):
     """Upstream port 0 on bus 1, internal bus 2, port d below bus 16*d, 1 GB windows."""
     cfg = SwitchCfg(port=port, upstream=upstream)
     up = cfg.bridges[upstream]
+    up.bid = 1 << 8
     up.pri, up.sec, up.sub = 1, 2, 0xFF
     up.mem_base, up.mem_limit = 0x800, 0xBFF
     up.pref_base, up.pref_limit = 0x10000, 0x1FFFF
@@ -167,6 +168,7 @@ def standard_cfg(port, upstream=0):
         if d == upstream:
             continue
         b = cfg.bridges[d]
+        b.bid = (2 << 8) | (d << 3)
         b.pri, b.sec, b.sub = 2, 16 * d, 16 * d + 15 if d < 15 else 0xFE
         b.mem_base = 0x800 + 0x40 * d
         b.mem_limit = b.mem_base + 0x3F
@@ -293,7 +295,7 @@ def route(words, cfg, dec):
             addr_route()
         elif r == MR_ID:
             id_route()
-        elif r == MR_TO_ROOT:
+        elif r in (MR_TO_ROOT, MR_GATHER):
             if is_up:
                 no_route = True
             else:
@@ -448,6 +450,21 @@ def expect_tlp(name, words, cfg, overflow, has_end, segments_sent=None):
                   rid=dec.rid, bucket=bucket(egress, cfg.port, dec.ido, dec.rid),
                   dwords=dwords, data_credits=dec.data_credits, hdr=dec.hdr,
                   check_data=act != ACT_DROP)
+
+
+def deassert_intx(rid, pin):
+    """Deassert_INTx of one pin as a downstream port sends it after its link goes down."""
+    return [dw0(0b001, 0b10100, 0), (rid << 16) | (CODE_ASSERT_INTA + 4 + pin), 0, 0]
+
+
+def expect_generated(name, words, cfg):
+    """A Deassert_INTx made at a link fall: forwarded, or dropped without an error."""
+    exp = expect_tlp(name, words, cfg, False, True)
+    if exp.action != ACT_FWD:
+        exp.action, exp.err, exp.egress = ACT_DROP, ERR_NONE, cfg.port
+        exp.bucket = bucket(cfg.port, cfg.port, exp.ido, exp.rid)
+        exp.check_data = False
+    return exp
 
 
 def fill_cells(dcred):

@@ -68,7 +68,7 @@ async def routing_upstream(dut):
     f = env.last_desc
     env.log.info("64-byte completion: first cell %d cycles and descriptor %d cycles after its beat",
                  f.first_cell_cycle - f.start_cycle, f.desc_cycle - f.start_cycle)
-    assert (f.first_cell_cycle - f.start_cycle, f.desc_cycle - f.start_cycle) == (4, 5)
+    assert (f.first_cell_cycle - f.start_cycle, f.desc_cycle - f.start_cycle) == (3, 4)
     F, B, L, U, D = m.ACT_FWD, m.ACT_BCAST, m.ACT_LOCAL, m.ACT_UR, m.ACT_DROP
     N, E_UR, E_CPL, E_POI, E_MAL = m.ERR_NONE, m.ERR_UR, m.ERR_UNEXP_CPL, m.ERR_POISONED, m.ERR_MALFORMED
     table = [
@@ -105,7 +105,7 @@ async def routing_upstream(dut):
         ("message to root", m.msg(m.MR_TO_ROOT, m.CODE_ERR_COR), D, E_UR),
         ("pme turn-off broadcast", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF), B, N),
         ("set slot power limit", m.msg(m.MR_LOCAL, m.CODE_SET_SLOT_POWER, ndw=1), L, N),
-        ("pme-to-ack", m.msg(m.MR_GATHER, m.CODE_PME_TO_ACK), L, N),
+        ("pme-to-ack on the upstream port", m.msg(m.MR_GATHER, m.CODE_PME_TO_ACK), D, E_UR),
         ("reserved routing message", m.msg(6, 0x40), L, N),
         ("vendor type 1 to port 4", m.msg(m.MR_ID, m.CODE_VENDOR_1, target=0x4100, ndw=2), F, N),
         ("vendor type 1 to bridge 5", m.msg(m.MR_ID, m.CODE_VENDOR_1, target=0x0228, ndw=2), L, N),
@@ -166,6 +166,7 @@ async def routing_downstream(dut):
         ("err_cor to the root", m.msg(m.MR_TO_ROOT, m.CODE_ERR_COR), F, N),
         ("assert intA", m.msg(m.MR_LOCAL, m.CODE_ASSERT_INTA), F, N),
         ("deassert intD", m.msg(m.MR_LOCAL, m.CODE_ASSERT_INTA + 7), F, N),
+        ("pme-to-ack to the upstream port", m.msg(m.MR_GATHER, m.CODE_PME_TO_ACK), F, N),
         ("broadcast from below", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF), D, E_UR),
         ("vendor type 1, local routing", m.msg(m.MR_LOCAL, m.CODE_VENDOR_1, ndw=1), D, N),
         ("vendor type 1 to the root", m.msg(m.MR_ID, m.CODE_VENDOR_1, target=0x0000), F, N),
@@ -187,6 +188,7 @@ async def routing_downstream(dut):
         ("cpl to port 5 still forwarded", m.cpl(0x5500, 1), F, N),
         ("cpl to the root, link down", m.cpl(0x0000, 1), D, E_CPL),
         ("message to the root, link down", m.msg(m.MR_TO_ROOT, m.CODE_ERR_COR), D, E_UR),
+        ("pme-to-ack, upstream link down", m.msg(m.MR_GATHER, m.CODE_PME_TO_ACK), D, E_UR),
     ])
     env.log.info("routing on a downstream port: %d TLPs checked", env.stats["tlps"])
 
