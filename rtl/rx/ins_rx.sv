@@ -76,7 +76,6 @@ module ins_rx
     logic [NUM_ENDS-1:0]               end_valid;
     logic [NUM_ENDS-1:0]               end_bad;
     logic [NUM_ENDS-1:0][1:0]          end_src;
-    logic [NUM_ENDS-1:0][NCELLS_W-1:0] end_cells;
     logic [NUM_ENDS-1:0][TLP_DW_W-1:0] end_dwords;
     logic [1:0]                        open_src;
   } beat_ctl_t;
@@ -89,19 +88,16 @@ module ins_rx
     logic [NUM_ENDS-1:0]               end_valid;
     logic [NUM_ENDS-1:0]               end_bad;
     logic [NUM_ENDS-1:0][1:0]          end_src;
-    logic [NUM_ENDS-1:0][NCELLS_W-1:0] end_cells;
     logic [NUM_ENDS-1:0][TLP_DW_W-1:0] end_dwords;
     logic [1:0]                        open_src;
   } end_ctl_t;
 
-  // Route and header of one TLP. The requester ID, attributes and data credits are read
-  // from the header where they are needed, so no copy of them is kept.
+  // Route and header of one TLP. Fields that the header holds are read from it where they
+  // are needed, so no copy of them is kept.
   typedef struct packed {
     route_action_e     action;
     err_kind_e         route_err;
     logic [PORT_W-1:0] egress;
-    logic [VC_W-1:0]   vc;
-    tlp_class_e        cls;
     logic              hdr_bad;
     logic              overflow;
     logic [HDR_W-1:0]  hdr;
@@ -111,10 +107,6 @@ module ins_rx
   typedef struct packed {
     route_action_e        action;
     logic [PORT_W-1:0]    egress;
-    logic [MAX_PORTS-1:0] dest_mask;
-    logic [VC_W-1:0]      vc;
-    tlp_class_e           cls;
-    logic [NCELLS_W-1:0]  ncells;
     logic [TLP_DW_W-1:0]  dwords;
     logic                 inject;
     err_kind_e            err;
@@ -131,21 +123,17 @@ module ins_rx
   logic                 own_is_isw_r;
   logic [          2:0] mps_r;
   logic [  NUM_TCS-1:0] tc_vc_r;
-  logic [          7:0] up_pri_bus_r;
   logic [NUM_PORTS-1:0] mem_en_r;
   logic [NUM_PORTS-1:0] bus_master_en_r;
   logic [NUM_PORTS-1:0] ports_up_r;
-  logic [    RID_W-1:0] own_id_r;
 
   always_ff @(posedge i_clk) begin
     own_port_r   <= i_port_id;
-    own_id_r     <= i_bridge[i_port_id[IDX_W-1:0]].id;
     up_port_r    <= i_cfg.upstream_port;
     is_up_port_r <= (i_port_id == i_cfg.upstream_port);
     own_is_isw_r <= (i_cfg.role[i_port_id] == ROLE_ISW);
     mps_r        <= i_bridge[i_port_id[IDX_W-1:0]].mps;
     tc_vc_r      <= i_cfg.tc_vc;
-    up_pri_bus_r <= i_bridge[i_cfg.upstream_port[IDX_W-1:0]].pri_bus;
     ports_up_r   <= i_ports_up;
     for (int p = 0; p < NUM_PORTS; p++) begin
       mem_en_r[p]        <= i_bridge[p].mem_en;
@@ -188,7 +176,9 @@ module ins_rx
     for (int s = 0; s < NUM_SEGS; s++) begin
       logic [7:0] code;
       code = CODE_DEASSERT_INTA + 8'((INJECT_BEATS - int'(inject_left_r)) * NUM_SEGS + s);
-      inject_data[SEG_W*s+:CELL_W] = {192'h0, own_id_r, 8'h00, code, DEASSERT_DW0};
+      inject_data[SEG_W*s+:CELL_W] = {
+        192'h0, i_bridge[i_port_id[IDX_W-1:0]].id, 8'h00, code, DEASSERT_DW0
+      };
     end
   end
 
@@ -224,7 +214,6 @@ module ins_rx
   tlp_class_e                lane_cls         [NUM_SEGS];
   logic       [    VC_W-1:0] lane_vc          [NUM_SEGS];
   logic       [         8:0] lane_data_credits[NUM_SEGS];
-  logic       [        10:0] lane_exp_dwords  [NUM_SEGS];
   logic       [NCELLS_W-1:0] lane_allowance   [NUM_SEGS];
   tlp_info_t                 lane_info        [NUM_SEGS];
   logic       [NUM_SEGS-1:0] lane_rewrite;
@@ -242,21 +231,18 @@ module ins_rx
         .i_own_is_isw    (own_is_isw_r),
         .i_mps           (mps_r),
         .i_tc_vc         (tc_vc_r),
-        .i_up_pri_bus    (up_pri_bus_r),
+        .i_up_pri_bus    (i_bridge[i_cfg.upstream_port[IDX_W-1:0]].pri_bus),
         .i_mem_en        (mem_en_r),
         .i_bus_master_en (bus_master_en_r),
         .i_ports_up      (ports_up_r),
         .o_cls           (lane_cls[s]),
         .o_vc            (lane_vc[s]),
         .o_data_credits  (lane_data_credits[s]),
-        .o_exp_dwords    (lane_exp_dwords[s]),
         .o_allowance     (lane_allowance[s]),
         .o_rewrite       (lane_rewrite[s]),
         .o_action        (lane_info[s].action),
         .o_route_err     (lane_info[s].route_err),
         .o_egress        (lane_info[s].egress),
-        .o_vc_q          (lane_info[s].vc),
-        .o_cls_q         (lane_info[s].cls),
         .o_hdr_bad_q     (lane_info[s].hdr_bad),
         .o_hdr_q         (lane_info[s].hdr)
     );
@@ -327,15 +313,12 @@ module ins_rx
   logic                     open_r;
   logic                     discard_r;
   logic      [NCELLS_W-1:0] cells_r;
-  logic      [TLP_DW_W-1:0] dwords_r;
   logic      [NCELLS_W-1:0] allow_r;
-  logic      [        10:0] exp_r;
   logic                     open_nxt;
   logic                     discard_nxt;
   logic      [NCELLS_W-1:0] cells_nxt;
   logic      [TLP_DW_W-1:0] dwords_nxt;
   logic      [NCELLS_W-1:0] allow_nxt;
-  logic      [        10:0] exp_nxt;
   beat_ctl_t                ctl_nxt;
 
   // Frame both segments in order
@@ -351,9 +334,8 @@ module ins_rx
     open_nxt    = open_r;
     discard_nxt = discard_r;
     cells_nxt   = cells_r;
-    dwords_nxt  = dwords_r;
+    dwords_nxt  = '0;
     allow_nxt   = allow_r;
-    exp_nxt     = exp_r;
     ctl_nxt     = '0;
     src         = SRC_OPEN;
 
@@ -376,7 +358,6 @@ module ins_rx
             ctl_nxt.end_valid[s]  = 1'b1;
             ctl_nxt.end_bad[s]    = 1'b1;
             ctl_nxt.end_src[s]    = src;
-            ctl_nxt.end_cells[s]  = cells_nxt;
             ctl_nxt.end_dwords[s] = {cells_nxt, 3'b000};
           end
           src              = (s == 0) ? SRC_LANE0 : SRC_LANE1;
@@ -384,9 +365,7 @@ module ins_rx
           open_nxt         = 1'b1;
           discard_nxt      = 1'b0;
           cells_nxt        = '0;
-          dwords_nxt       = '0;
           allow_nxt        = overflow[s] ? NCELLS_W'(1) : lane_allowance[s];
-          exp_nxt          = lane_exp_dwords[s];
         end
 
         // Write or discard the segment's cells
@@ -405,7 +384,6 @@ module ins_rx
             ctl_nxt.end_valid[s+1]  = 1'b1;
             ctl_nxt.end_bad[s+1]    = 1'b1;
             ctl_nxt.end_src[s+1]    = src;
-            ctl_nxt.end_cells[s+1]  = cells_nxt;
             ctl_nxt.end_dwords[s+1] = {cells_nxt, 3'b000};
             open_nxt                = !s0_eop_r[s];
             discard_nxt             = !s0_eop_r[s];
@@ -413,14 +391,14 @@ module ins_rx
             ctl_nxt.cell_wr[2*s]    = 1'b1;
             ctl_nxt.cell_wr[2*s+1]  = (seg_cells == 2'd2);
             ctl_nxt.cell_first[2*s] = (cells_nxt == '0);
+            // Every earlier segment of an open TLP was full, so its dwords follow from its cells
+            dwords_nxt              = {cells_nxt, 3'b000} + TLP_DW_W'(seg_dwords);
             cells_nxt               = cells_nxt + NCELLS_W'(seg_cells);
-            dwords_nxt              = dwords_nxt + TLP_DW_W'(seg_dwords);
             if (s0_eop_r[s]) begin
               ctl_nxt.cell_last[2*s+int'(seg_cells)-1] = 1'b1;
               ctl_nxt.end_valid[s+1]                   = 1'b1;
-              ctl_nxt.end_bad[s+1]                     = ({4'b0, dwords_nxt} != exp_nxt);
+              ctl_nxt.end_bad[s+1]                     = 1'b0;
               ctl_nxt.end_src[s+1]                     = src;
-              ctl_nxt.end_cells[s+1]                   = cells_nxt;
               ctl_nxt.end_dwords[s+1]                  = dwords_nxt;
               open_nxt                                 = 1'b0;
             end else if (cells_nxt == allow_nxt) begin
@@ -429,7 +407,6 @@ module ins_rx
               ctl_nxt.end_valid[s+1]   = 1'b1;
               ctl_nxt.end_bad[s+1]     = 1'b1;
               ctl_nxt.end_src[s+1]     = src;
-              ctl_nxt.end_cells[s+1]   = cells_nxt;
               ctl_nxt.end_dwords[s+1]  = {cells_nxt, 3'b000};
               discard_nxt              = 1'b1;
             end
@@ -445,7 +422,6 @@ module ins_rx
         ctl_nxt.end_valid[0]  = 1'b1;
         ctl_nxt.end_bad[0]    = 1'b1;
         ctl_nxt.end_src[0]    = SRC_OPEN;
-        ctl_nxt.end_cells[0]  = cells_r;
         ctl_nxt.end_dwords[0] = {cells_r, 3'b000};
       end
       open_nxt    = 1'b0;
@@ -458,16 +434,12 @@ module ins_rx
       open_r    <= 1'b0;
       discard_r <= 1'b0;
       cells_r   <= '0;
-      dwords_r  <= '0;
       allow_r   <= '0;
-      exp_r     <= '0;
     end else begin
       open_r    <= open_nxt;
       discard_r <= discard_nxt;
       cells_r   <= cells_nxt;
-      dwords_r  <= dwords_nxt;
       allow_r   <= allow_nxt;
-      exp_r     <= exp_nxt;
     end
   end
 
@@ -489,7 +461,6 @@ module ins_rx
           end_valid: s1_ctl_r.end_valid,
           end_bad: s1_ctl_r.end_bad,
           end_src: s1_ctl_r.end_src,
-          end_cells: s1_ctl_r.end_cells,
           end_dwords: s1_ctl_r.end_dwords,
           open_src: s1_ctl_r.open_src
       };
@@ -513,6 +484,24 @@ module ins_rx
     return (BUCKET_W'(ingress) << $clog2(GROUP)) + offset;
   endfunction
 
+  // Expected dwords of a TLP: header, payload and digest
+  function automatic logic [10:0] dwords_of(input logic four_dw, input logic has_data,
+                                            input logic digest, input logic [9:0] length);
+    logic [10:0] length_dw;
+    length_dw = (length == '0) ? 11'd1024 : {1'b0, length};
+    return (four_dw ? 11'd4 : 11'd3) + (has_data ? length_dw : 11'd0) + 11'(digest);
+  endfunction
+
+  // Class of a TLP from Fmt bit 1 and Type
+  function automatic tlp_class_e class_of(input logic has_data, input logic [4:0] tlp_type);
+    if (tlp_type[4:1] == 4'b0101) begin
+      return CLS_CPL;
+    end else if ((tlp_type[4:3] == 2'b10) || ((tlp_type == '0) && has_data)) begin
+      return CLS_P;
+    end
+    return CLS_NP;
+  endfunction
+
   // Data credits charged for a TLP, from Fmt bit 1 and Length
   function automatic logic [8:0] data_credits_of(input logic has_data, input logic [9:0] length);
     logic [10:0] length_dw;
@@ -525,26 +514,39 @@ module ins_rx
   tlp_info_t                    end_info     [NUM_ENDS];
   queue_entry_t                 end_entry    [NUM_ENDS];
   logic         [MAX_PORTS-1:0] bcast_mask;
+  logic         [MAX_PORTS-1:0] bcast_mask_r;
+  logic                         bcast_waiting;
 
   assign lane_info[0].overflow = s2_ctl_r.overflow[0];
   assign lane_info[1].overflow = s2_ctl_r.overflow[1];
 
-  // Broadcast to the downstream ports whose link is up now, or drop when none is left
+  // Broadcast to the downstream ports whose link is up, or drop when none is. The mask is
+  // kept in one register beside the queue, so it holds while a broadcast waits there.
   always_comb begin
     bcast_mask = '0;
     bcast_mask[NUM_PORTS-1:0] = ports_up_r & ~(NUM_PORTS'(1) << up_port_r[IDX_W-1:0]);
+    if (bcast_waiting) begin
+      bcast_mask = bcast_mask_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bcast_mask_r <= bcast_mask;
   end
 
   always_comb begin
     for (int k = 0; k < NUM_ENDS; k++) begin
-      route_action_e action;
-      err_kind_e     err;
+      route_action_e        action;
+      err_kind_e            err;
+      logic          [10:0] expected_dwords;
       case (info_src_e'(s2_ctl_r.end_src[k]))
         SRC_OPEN:  end_info[k] = open_info_r;
         SRC_LANE0: end_info[k] = lane_info[0];
         SRC_LANE1: end_info[k] = lane_info[1];
         default:   end_info[k] = open_info_r;
       endcase
+      expected_dwords = dwords_of(end_info[k].hdr[29], end_info[k].hdr[30], end_info[k].hdr[15],
+                                  end_info[k].hdr[9:0]);
 
       if (s2_ctl_r.inject) begin
         // Drop a Deassert_INTx without an error when the upstream link is down
@@ -556,7 +558,7 @@ module ins_rx
       end else if (end_info[k].overflow) begin
         action = ACT_DROP;
         err    = ERR_OVERFLOW;
-      end else if (s2_ctl_r.end_bad[k]) begin
+      end else if (s2_ctl_r.end_bad[k] || ({4'b0, s2_ctl_r.end_dwords[k]} != expected_dwords)) begin
         action = ACT_DROP;
         err    = ERR_MALFORMED;
       end else if (end_info[k].action == ACT_BCAST && bcast_mask == '0) begin
@@ -569,10 +571,6 @@ module ins_rx
 
       end_entry[k].action    = action;
       end_entry[k].egress    = (action == ACT_FWD) ? end_info[k].egress : own_port_r;
-      end_entry[k].dest_mask = (action == ACT_BCAST) ? bcast_mask : '0;
-      end_entry[k].vc        = end_info[k].vc;
-      end_entry[k].cls       = end_info[k].cls;
-      end_entry[k].ncells    = s2_ctl_r.end_cells[k];
       end_entry[k].dwords    = s2_ctl_r.end_dwords[k];
       end_entry[k].inject    = s2_ctl_r.inject;
       end_entry[k].err       = err;
@@ -644,6 +642,8 @@ module ins_rx
     count_nxt = QUEUE_CNT_W'(fill);
   end
 
+  assign bcast_waiting = (count_r == QUEUE_CNT_W'(QUEUE_DEPTH)) && (queue_r[2].action == ACT_BCAST);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -662,27 +662,33 @@ module ins_rx
   logic [NUM_SEGS-1:0] present;
 
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
-    logic [RID_W-1:0] rid;
-    logic             ido;
-    logic [      8:0] data_credits;
+    logic [   RID_W-1:0] rid;
+    logic                ido;
+    logic [         8:0] data_credits;
+    logic [    VC_W-1:0] vc;
+    tlp_class_e          cls;
+    logic [NCELLS_W-1:0] cells;
 
     assign present[l]   = (count_r > QUEUE_CNT_W'(l));
     assign rid          = queue_r[l].hdr[63:48];
     assign ido          = queue_r[l].hdr[18];
     assign data_credits = data_credits_of(queue_r[l].hdr[30], queue_r[l].hdr[9:0]);
+    assign vc           = tc_vc_r[queue_r[l].hdr[22:20]];
+    assign cls          = class_of(queue_r[l].hdr[30], queue_r[l].hdr[28:24]);
+    assign cells        = NCELLS_W'((queue_r[l].dwords + TLP_DW_W'(7)) >> 3);
 
     always_comb begin
       o_desc[l].valid        = present[l];
       o_desc[l].action       = queue_r[l].action;
       o_desc[l].egress       = queue_r[l].egress;
-      o_desc[l].dest_mask    = queue_r[l].dest_mask;
-      o_desc[l].vc           = queue_r[l].vc;
-      o_desc[l].cls          = queue_r[l].cls;
+      o_desc[l].dest_mask    = (queue_r[l].action == ACT_BCAST) ? bcast_mask_r : '0;
+      o_desc[l].vc           = vc;
+      o_desc[l].cls          = cls;
       o_desc[l].ro           = queue_r[l].hdr[13];
       o_desc[l].ido          = ido;
       o_desc[l].rid          = rid;
       o_desc[l].bucket       = bucket_of(queue_r[l].egress, own_port_r, ido, rid);
-      o_desc[l].ncells       = queue_r[l].ncells;
+      o_desc[l].ncells       = cells;
       o_desc[l].dwords       = queue_r[l].dwords;
       o_desc[l].data_credits = TLP_DCRED_W'(data_credits);
       o_err[l].valid         = present[l] && (queue_r[l].err != ERR_NONE);
@@ -694,8 +700,8 @@ module ins_rx
     end
 
     assign drop_valid[l] = present[l] && (queue_r[l].action == ACT_DROP);
-    assign drop_vc[l]    = queue_r[l].vc;
-    assign drop_cls[l]   = queue_r[l].cls;
+    assign drop_vc[l]    = vc;
+    assign drop_cls[l]   = cls;
     assign drop_data[l]  = data_credits;
   end
 

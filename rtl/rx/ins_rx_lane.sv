@@ -31,7 +31,6 @@ module ins_rx_lane
     output tlp_class_e                o_cls,
     output logic       [    VC_W-1:0] o_vc,
     output logic       [         8:0] o_data_credits,
-    output logic       [        10:0] o_exp_dwords,
     output logic       [NCELLS_W-1:0] o_allowance,
 
     // Rewrite, one cycle later
@@ -41,8 +40,6 @@ module ins_rx_lane
     output route_action_e                 o_action,
     output err_kind_e                     o_route_err,
     output logic          [   PORT_W-1:0] o_egress,
-    output logic          [     VC_W-1:0] o_vc_q,
-    output tlp_class_e                    o_cls_q,
     output logic                          o_hdr_bad_q,
     output logic          [    HDR_W-1:0] o_hdr_q
 );
@@ -142,20 +139,21 @@ module ins_rx_lane
 
   assign hdr_bad = !legal || length_bad || too_big || (is_intx && is_up_port);
 
-  // Classify and charge
-  always_comb begin
-    if (tlp_type[4:1] == TYPE_CPL[4:1]) begin
-      o_cls = CLS_CPL;
-    end else if (is_msg || ((tlp_type == TYPE_MEM) && has_data)) begin
-      o_cls = CLS_P;
-    end else begin
-      o_cls = CLS_NP;
+  // Class of a TLP from Fmt bit 1 and Type
+  function automatic tlp_class_e class_of(input logic with_data, input logic [4:0] fmt_type);
+    if (fmt_type[4:1] == TYPE_CPL[4:1]) begin
+      return CLS_CPL;
+    end else if ((fmt_type[4:3] == 2'b10) || ((fmt_type == TYPE_MEM) && with_data)) begin
+      return CLS_P;
     end
-  end
+    return CLS_NP;
+  endfunction
+
+  // Classify and charge
+  assign o_cls = class_of(has_data, tlp_type);
 
   assign o_vc = i_tc_vc[tc];
   assign o_data_credits = has_data ? 9'((length_dw + 11'd3) >> 2) : 9'd0;
-  assign o_exp_dwords = (fmt[0] ? 11'd4 : 11'd3) + (has_data ? length_dw : 11'd0) + 11'(i_hdr[15]);
 
   // Cells a TLP of this charge can fill, at most the largest TLP
   always_comb begin
@@ -220,8 +218,6 @@ module ins_rx_lane
   logic        [          7:0] msg_code_r;
   logic        [          4:0] dev_r;
   logic                        poisoned_r;
-  logic        [     VC_W-1:0] vc_r;
-  tlp_class_e                  cls_r;
   logic                        hdr_bad_r;
   logic        [    HDR_W-1:0] hdr_r;
 
@@ -235,8 +231,6 @@ module ins_rx_lane
     msg_code_r     <= msg_code;
     dev_r          <= dev;
     poisoned_r     <= i_hdr[14];
-    vc_r           <= o_vc;
-    cls_r          <= o_cls;
     hdr_bad_r      <= hdr_bad;
     hdr_r          <= i_hdr;
   end
@@ -440,7 +434,7 @@ module ins_rx_lane
     // Resolve no route by class
     if (no_route) begin
       rewrite_nxt = 1'b0;
-      case (cls_r)
+      case (class_of(hdr_r[30], hdr_r[28:24]))
         CLS_P: begin
           action_nxt = ACT_DROP;
           err_nxt    = ERR_UR;
@@ -473,8 +467,6 @@ module ins_rx_lane
     o_action         <= action_nxt;
     o_route_err      <= err_nxt;
     o_egress         <= egress_nxt;
-    o_vc_q           <= vc_r;
-    o_cls_q          <= cls_r;
     o_hdr_bad_q      <= hdr_bad_r;
     o_hdr_q          <= hdr_r;
   end
