@@ -94,7 +94,7 @@ class RxEnv:
         self.adv = [[list(x) for x in row] for row in self.alloc]
         self.hold = False
         self.inject_busy = 0
-        self.generated = 0
+        self.deasserts = []
         self.link_prev = False
         self.consumed = [[[0, 0] for _ in range(3)] for _ in range(2)]
         self.s0_starts = []
@@ -252,7 +252,9 @@ class RxEnv:
             f.sent = 1
             self.frames.append(f)
             self.cell_frames.append(f)
-        self.generated += 4
+            self.deasserts.append(f)
+        self.log.info("cycle %d: link down, four Deassert_INTx expected, %s", self.cycle,
+                      m.ACT_NAMES[self.deasserts[-1].expect.action])
 
     # Buffer model: return credits of queued TLPs
     def build_returns(self):

@@ -549,3 +549,106 @@ async def reset_mid_traffic(dut):
     await env.drain()
     env.check_totals()
     env.log.info("resets: %d TLPs after the last reset", env.stats["tlps"])
+
+
+@cocotb.test()
+async def link_down_deasserts(dut):
+    """A Deassert_INTx per pin follows the last TLP of a downstream port whose link falls."""
+    cfg = m.standard_cfg(DOWN, UP)
+    env = await new_env(dut, cfg, seed=31)
+    rid = cfg.bridges[DOWN].bid
+
+    # Assert INTA, keep it in the buffer behind writes, then cut a TLP with the link
+    env.hold_returns = True
+    env.gap_prob = 0.5
+    env.send("write before the assert", m.mem_wr(0x4000_0000, 16))
+    env.send("assert INTA", m.msg(m.MR_LOCAL, m.CODE_ASSERT_INTA, rid=rid))
+    env.send("long write cut by the link", m.mem_wr(0x4000_0000, 64))
+    while env.cur is None or env.cur.sent < 2:
+        await env.step()
+    env.link = False
+    await env.run(30)
+    names = [f.name for f in env.frames]
+    assert not names, f"descriptors still missing after the fall: {names}"
+    order = [f.name for f in env.deasserts]
+    assert order == ["deassert INTA", "deassert INTB", "deassert INTC", "deassert INTD"], order
+    for f in env.deasserts:
+        assert f.desc_cycle > 0 and f.expect.action == m.ACT_FWD and f.expect.egress == UP, \
+            f"{f.name}: descriptor at cycle {f.desc_cycle}, action {m.ACT_NAMES[f.expect.action]}"
+    env.log.info("four Deassert_INTx forwarded to port %d behind the cut write", UP)
+    env.gap_prob = 0.0
+    env.hold_returns = False
+    while env.hold:
+        await env.step()
+    env.link = True
+    await env.drain()
+
+    # Every posted header credit in use at the fall: the messages still go, and the hold
+    # lasts until their credits come back as well
+    env.deasserts = []
+    env.hold_returns = True
+    for i in range(m.HDR_LIMIT[0][m.CLS_P]):
+        env.send(f"one-dword write {i}", m.mem_wr(0x4000_0000, 1))
+    await env.run(120)
+    assert not env.queue and env.free(0, m.CLS_P, 0) == 0, "posted headers should be used up"
+    env.link = False
+    await env.run(20)
+    assert env.hold and env.free(0, m.CLS_P, 0) == -4, \
+        f"hold {env.hold}, posted headers free {env.free(0, m.CLS_P, 0)}"
+    assert all(f.expect.action == m.ACT_FWD and f.desc_cycle > 0 for f in env.deasserts)
+    env.hold_returns = False
+    env.return_in_order = True
+    while env.hold:
+        await env.step()
+    assert env.free(0, m.CLS_P, 0) >= 1
+    env.return_in_order = False
+    env.link = True
+    env.send("write in the first cycle after the link returns", m.mem_wr(0x4000_0000, 4))
+    await env.drain()
+    env.log.info("Deassert_INTx sent with no posted header credit free")
+
+    # Upstream link down: dropped without an error, credits returned by the unit
+    env.deasserts = []
+    cfg2 = m.standard_cfg(DOWN, UP)
+    cfg2.ports_up &= ~(1 << UP)
+    await change_cfg(env, cfg2)
+    env.link = False
+    await env.run(30)
+    assert [f.expect.action for f in env.deasserts] == [m.ACT_DROP] * 4
+    assert all(f.expect.err == m.ERR_NONE and f.desc_cycle > 0 for f in env.deasserts)
+    while env.hold:
+        await env.step()
+    env.link = True
+    await change_cfg(env, m.standard_cfg(DOWN, UP))
+
+    # The link falls during a core reset: nothing is made after it
+    env.deasserts = []
+    env.send("write before the reset", m.mem_wr(0x4000_0000, 16))
+    await env.run(3)
+    env.link = False
+    await env.reset(3)
+    await env.run(30)
+    assert env.deasserts == [], "Deassert_INTx made for a fall inside the core reset"
+    env.link = True
+    env.send("write after the reset", m.mem_wr(0x4000_0000, 4))
+    await env.drain()
+    env.check_totals()
+    env.log.info("link down Deassert_INTx: %d TLPs checked", env.stats["tlps"])
+
+
+@cocotb.test()
+async def upstream_link_down(dut):
+    """The upstream port makes no Deassert_INTx when its own link falls."""
+    cfg = m.standard_cfg(UP, UP)
+    env = await new_env(dut, cfg, seed=37)
+    env.send("completion", m.cpl(0x1100, 16))
+    await env.run(6)
+    env.link = False
+    await env.run(30)
+    assert env.deasserts == []
+    while env.hold:
+        await env.step()
+    env.link = True
+    await env.drain()
+    env.check_totals()
+    env.log.info("upstream link fall: no Deassert_INTx")
