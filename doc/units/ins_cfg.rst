@@ -184,8 +184,8 @@ bridge IDs, the decode and access stages and the resets, and instantiates the
 others: ``ins_cfg_bridge`` (one configuration space per port),
 ``ins_cfg_err`` (error status, messages and log entries), ``ins_cfg_arb``
 (the choice of the next local request and the completion slot reservation)
-and ``ins_cfg_out`` (the completion slots, the posted slot with PME_TO_Ack,
-error messages and MSI, and the presentation on ``o_local_tlp``).
+and ``ins_cfg_out`` (the completion slots, the posted slot with error
+messages and MSI, and the presentation on ``o_local_tlp``).
 
 Local queues
 ------------
@@ -194,7 +194,7 @@ Each port offers up to three sources: the head of its non-posted local queue, th
 
 A taken entry passes a decode stage and an access stage. Without contention, a completion is presented on ``o_local_tlp`` five cycles after its request reached the head of its queue. Entries of one queue are handled in order, and so are the completions they produce.
 
-Each port has one completion slot. The upstream port also has one posted slot, filled with a gathered PME_TO_Ack, an error message or an MSI, in that order of priority. When both slots of the upstream port hold a TLP, the posted one is presented first unless a completion is already being presented. A presented TLP stays unchanged until it is taken.
+Each port has one completion slot. The upstream port also has one posted slot, filled with an error message or an MSI, in that order of priority. When both slots of the upstream port hold a TLP, the posted one is presented first unless a completion is already being presented. A presented TLP stays unchanged until it is taken.
 
 Configuration requests
 ----------------------
@@ -217,7 +217,7 @@ A UR completion of a memory read (Type 0 or 1, no data) carries the Byte Count o
 Terminated messages
 -------------------
 
-Posted local entries are consumed and produce no TLP, except as listed here.
+Posted local entries are consumed and produce no TLP, except as listed here. PME_TO_Ack never reaches a local queue from a downstream port, because ``ins_rx`` forwards it to the upstream port like any posted TLP, and the upstream ``ins_tx`` sends one acknowledgement for all of them. One that reaches a local queue anyway is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +225,6 @@ Posted local entries are consumed and produce no TLP, except as listed here.
 
    * - Message
      - Action
-   * - PME_TO_Ack from a port other than the upstream port
-     - Recorded for that port. When every port other than the upstream port whose link is up has an ack recorded, one PME_TO_Ack (routing 101) is sent upstream with the upstream bridge's ID and every record is cleared. A record is also cleared when the link of its port is down.
    * - Set_Slot_Power_Limit with data, on the upstream port
      - Payload byte 0 is captured as the Slot Power Limit Value and bits 1:0 of payload byte 1 as the Scale, shown in the upstream bridge's Device Capabilities.
    * - Type 1 vendor-defined message (code 0x7F)
@@ -318,7 +316,7 @@ The unit tests are ``dv/units/cfg/test_cfg.py`` and ``dv/units/cfg/test_cfg_err.
    * - ``error_reporting``
      - 120 random errors under random enables: status bits, messages and their gating through the upstream bridge, log entries, RW1C clearing, 32 errors in one cycle all logged, and 32 errors in each of four cycles in a row each logged or counted lost, with at least the two lanes' share logged.
    * - ``terminated_messages``
-     - PME_TO_Ack gathering with links down and a second round, Set_Slot_Power_Limit capture, vendor-defined notices passed on and other messages dropped.
+     - PME_TO_Ack from every port consumed without output, also with links down, Set_Slot_Power_Limit capture, vendor-defined notices passed on and other messages dropped.
    * - ``resets_and_link_control``
      - Hot reset during core reset, Secondary Bus Reset of a downstream and of the upstream bridge, Link Disable, core reset with queues and slots busy, and a request in the first cycle after it.
    * - ``library_encodings``

@@ -19,13 +19,13 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+1
      - Framing of both segments, one header lane per segment, credit check and charge, first routing stage (window and bus-range compares).
    * - t+2
-     - Second routing stage (egress choice, action, error).
+     - Second routing stage (egress choice, action, error), Type 1 to Type 0 rewrite and cell packing.
    * - t+3
-     - Type 1 to Type 0 rewrite, cell packing, final action and bucket, descriptors queued.
+     - Cells on ``o_cell``. Final action, end checks and descriptors queued.
    * - t+4
-     - Cells on ``o_cell``. Descriptors appear one cycle later at the earliest.
+     - Descriptors on ``o_desc``, at the earliest.
 
-The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows and bus numbers, which are compared directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
 
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
@@ -34,7 +34,7 @@ Cells
 
 Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound.
 
-A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through an eight-entry queue.
+A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through a queue of three places. Both of its first two places are presented in every cycle and leave in that cycle. Any k cycles in a row end at most 2k + 1 TLPs, because every end but one needs a start, so three places are enough, and an assertion checks it.
 
 Checks
 ------
@@ -93,17 +93,17 @@ The first routing stage compares the TLP's address against every bridge's memory
      - Bus equal to the upstream bridge's secondary bus: ``ACT_LOCAL`` for device d of a downstream port d, otherwise ``ACT_UR``. Bus outside the upstream bridge's range: ``ACT_UR``. Bus equal to a downstream bridge's secondary bus: rewritten to Type 0 and forwarded to that port. Bus inside a downstream bridge's range: forwarded unchanged. Otherwise ``ACT_UR``.
    * - Configuration request on a downstream port, I/O request
      - ``ACT_UR``.
-   * - Message routed to the root complex
-     - The upstream port. No route on the upstream port.
+   * - Message routed to the root complex or gathered to it (PME_TO_Ack)
+     - The upstream port, class posted, unchanged. No route on the upstream port.
    * - Address-routed message
      - As a memory request, without the enable checks.
    * - Broadcast from the root complex
-     - On the upstream port, ``ACT_BCAST`` to every other port whose link is up, or a silent ``ACT_DROP`` when no such port exists. No route on a downstream port.
+     - On the upstream port, ``ACT_BCAST`` to every other port whose link is up, or a silent ``ACT_DROP`` when no such port exists. The link state is read again at the TLP's end, and a broadcast whose targets have all gone down by then is dropped silently too. No route on a downstream port.
    * - INTx message from a downstream port
      - ``ACT_FWD`` to the upstream port, class posted, unchanged.
    * - Type 1 vendor-defined message with local routing
      - ``ACT_LOCAL`` on an inter-switch port, else a silent ``ACT_DROP``.
-   * - Other local, gathered (PME_TO_Ack) and reserved-routing messages
+   * - Other local and reserved-routing messages
      - ``ACT_LOCAL``.
 
 A forward to the own port or to a port whose link is down (``i_ports_up``) counts as no route. A memory request is forwarded only when the bridge on each side allows it. On the ingress side that is the upstream bridge's Memory Space Enable for a request from the upstream port and the own bridge's Bus Master Enable otherwise. On the egress side it is the upstream bridge's Bus Master Enable toward the upstream port and the target bridge's Memory Space Enable otherwise. A disabled forward counts as no route.
@@ -155,7 +155,7 @@ Descriptor fields
 
 With G = 256 / NUM_PORTS and base = (egress - i_port_id - 1) mod NUM_PORTS, h is base when IDO is clear and (base + rid_hash(rid)) mod G when it is set. Broadcast, local, UR and dropped TLPs use egress equal to the own port, so their bucket is one that no forwarded stream uses. NUM_PORTS must be a power of two.
 
-``o_err`` carries the error kind and header bits 127:0 (dword 0 in bits 31:0, in cell layout) with the descriptor. ``o_prof`` carries the bucket and the TLP's bytes (4 times ``dwords``) for every ``ACT_FWD`` descriptor. ``o_stat`` counts per cycle the descriptors presented (``tlps``), their ``dwords`` and the ones with ``ACT_DROP`` (``drops``).
+``o_err`` carries the error kind and header bits 127:0 (dword 0 in bits 31:0, in cell layout) with the descriptor. ``o_prof`` carries the bucket and the TLP's bytes (4 times ``dwords``) for every ``ACT_FWD`` descriptor. ``o_stat`` counts per cycle the descriptors presented (``tlps``), their ``dwords`` and the ones with ``ACT_DROP`` (``drops``), leaving out the Deassert_INTx messages of a link fall.
 
 Flow-control credits
 --------------------
@@ -222,11 +222,41 @@ For every VC and credit type the unit keeps two counters, the credits allocated 
 Link down and up
 ~~~~~~~~~~~~~~~~
 
-The credit state restarts when ``i_link_up`` falls, not when it rises. In the first cycle with ``i_link_up`` low after it was high, A is set to the credits free (A - R, including that cycle's charges and returns) and R to 0. TLPs that were received before the fall stay in the buffer, and their returns keep adding to A.
+The credit state restarts when ``i_link_up`` falls, not when it rises. In the first cycle with ``i_link_up`` low after it was high, A is set to the credits free (A - R, including that cycle's charges and returns) and R to 0. On a port that is not the upstream port, 4 posted header credits of the VC that TC 0 maps to are charged in the same cycle for the Deassert_INTx messages below. TLPs that were received before the fall stay in the buffer, and their returns keep adding to A.
 
-``o_fc_hold`` rises in the cycle after the fall. It stays high until every credit type has at least its minimum free: 1 header credit, and for data credits the port's Max_Payload_Size divided by 16 for P and CPL (8 or 16) and 1 for NP. When ``o_fc_hold`` falls, the values on ``o_rx_fc_*`` are frozen and do not change until ``i_link_up`` is high again. The controller can take them for InitFC at any point in that time, and none of them is 0. From the cycle after ``i_link_up`` rises the outputs follow A again, which by then may have grown by the returns that arrived meanwhile. While ``o_fc_hold`` is high the outputs follow A, but the controller must not use them, and it must not raise the link.
+``o_fc_hold`` rises in the cycle after the fall. It stays high until every credit type has at least its minimum free: 1 header credit, and for data credits the port's Max_Payload_Size divided by 16 for P and CPL (8 or 16) and 1 for NP. On a port that is not the upstream port it also stays high for at least the three cycles after the fall in which the Deassert_INTx messages are made. When ``o_fc_hold`` falls, the values on ``o_rx_fc_*`` are frozen and do not change until ``i_link_up`` is high again. The controller can take them for InitFC at any point in that time, and none of them is 0. From the cycle after ``i_link_up`` rises the outputs follow A again, which by then has grown by the returns that arrived meanwhile. While ``o_fc_hold`` is high the outputs follow A, from the cycle after the fall on, but the controller must not use them, and it must not raise the link.
+
+While the values are frozen, returns are subtracted from R instead of added to A, so A - R stays the credits free. When the link rises, A takes them in and R returns to 0.
 
 Beats presented while ``i_link_up`` is low are ignored. A TLP that is open when the link falls is cut as a missing end.
+
+Deassert_INTx on link down
+--------------------------
+
+When the link of a port that is not the upstream port falls, the unit makes one Deassert_INTx message for each pin, INTA to INTD in that order, and hands them to the ingress buffer behind the last TLP that the port received. If a TLP was open at the fall, it is cut in the cycle after the fall, and the messages follow in the next two cycles as two beats of two messages. They take the path of any INTx message from the port, so they stay behind every earlier posted TLP of the port to the upstream port, also an Assert_INTx that is still waiting in the ingress buffer. The upstream ``ins_tx`` drops those that do not change its collapsed wire.
+
+The messages are made after the beat input, so the rule that beats are ignored while the link is down does not touch them, and they are not discarded. They are made only when the fall is seen outside the core reset. The link state register is cleared by the reset, so a link that goes down during the reset, or is down when it ends, makes none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Fmt, Type
+     - 001b, 10100b (4-dword header, no data, local routing)
+   * - TC, attributes, TD, EP, Length
+     - 0
+   * - Requester ID
+     - ``i_bridge[i_port_id].id``, the ID of the port's own bridge as ``ins_cfg`` gives it
+   * - Tag
+     - 0
+   * - Message Code
+     - 0x24, 0x25, 0x26 and 0x27 (Deassert_INTA to Deassert_INTD)
+   * - Header dwords 2 and 3, rest of the cell
+     - 0
+
+Each message is one cell and one descriptor. It is routed like an INTx message from the port, so it gets ``ACT_FWD`` to the upstream port in the VC that TC 0 maps to. When the upstream port's link is down it gets ``ACT_DROP``, and no error is reported, because the port sent nothing wrong. Its credits were charged at the fall, so the overflow check does not apply to it, and its credit returns to A like that of any TLP. It is counted in ``o_prof`` when forwarded, but not in ``o_stat``.
 
 Ports
 -----
@@ -266,12 +296,12 @@ Ports
 Reset
 -----
 
-``i_rst_n`` clears the framing state, the pipeline valid bits, the carry register, the descriptor queue and the credit counters. Beats presented while it is low are ignored, and a beat presented in the first cycle after it rises is taken.
+``i_rst_n`` clears the framing state, the pipeline valid bits, the carry register, the descriptor queue, the Deassert_INTx counter and the credit counters. Beats presented while it is low are ignored, nothing is presented on ``o_cell`` or ``o_desc``, and a beat presented in the first cycle after it rises is taken.
 
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 7,691 flop bits in 28,705 cells and meets the 2.5 ns clock with 232 ps of setup slack before layout. The tightest paths run from the beat register through the header decode and credit check into the framing state (``s1_ctl_r``, ``dwords_r``), and from the address bits into the window compares (``win_hit_r``), which the layout estimate puts 49 ps inside the clock because each address bit feeds the compares of all 16 bridges.
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 4,997 flop bits in 21,775 cells and meets the 2.5 ns clock with 229.8 ps of setup slack before layout. The tightest paths run from the beat register through the header decode and credit check into the framing state (``s1_ctl_r``, ``cells_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,548 bits) and the descriptor queue. The queue keeps only what the header does not hold, so the requester ID, attributes, class, VC, data credits, cell count and bucket are recomputed from the stored header as a descriptor is presented, and one broadcast mask serves every place of the queue.
 
 Limitations
 -----------
@@ -279,7 +309,8 @@ Limitations
 * The ECRC of a digest is forwarded but not checked, and the operand length of an AtomicOp is checked only against Max_Payload_Size.
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
-* The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL.
+* The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
+* Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.
 
 Verification
 ------------
@@ -310,7 +341,13 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
      - The hold with no credit free, the hold lasting until exactly the minimum is free at 128 and 256 bytes Max_Payload_Size, the frozen advertisement, a TLP in the first cycle after the link rises, and flaps with TLPs in flight.
    * - ``reset_mid_traffic``
      - Three core resets under random traffic, each followed by a TLP in the first cycle after reset.
+   * - ``link_down_deasserts``
+     - On a downstream port, an Assert_INTx held in the buffer behind a write, then a TLP cut by the link and the four Deassert_INTx after it in pin order. The same with every posted header credit in use at the fall, the messages forwarded and the hold lasting until their credits return. The same with the upstream link down, the messages dropped without an error. A link that falls inside a core reset, with no messages after it.
+   * - ``upstream_link_down``
+     - A fall of the upstream port's own link makes no messages.
 
-``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 4 cycles after its beat and its descriptor 5 cycles after it.
+``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 3 cycles after its beat and its descriptor 4 cycles after it.
 
-All nine tests pass on the simulator and on Verilator in ``make test`` (seed 1). They were also run on the simulator with seeds 2 to 12. The suite runs at 16 ports. At 4 ports the unit is linted, and six of the tests (all but the three routing tables, which name ports above 3) were run once by hand on the simulator with the model set to 4 ports and passed. That run is not part of ``make test``.
+Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
+
+All eleven tests pass on the simulator and on Verilator (seed 1) at 16 ports. The runs on other seeds and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
