@@ -282,7 +282,7 @@ Ports
      - Credit restart in progress, flow-control initialization must wait.
    * - ``i_bridge``, ``i_cfg``, ``i_ports_up``
      - in
-     - Bridge windows, bus numbers and enables, roles and TC-to-VC map, link state of every port.
+     - Bridge windows, bus numbers, enables and IDs, roles and TC-to-VC map, link state of every port.
    * - ``o_cell``, ``o_desc``
      - out
      - Cells and descriptors to the ingress buffer, registered.
