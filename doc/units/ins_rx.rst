@@ -283,15 +283,18 @@ Ports
    * - ``i_bridge``, ``i_cfg``, ``i_ports_up``
      - in
      - Bridge windows, bus numbers, enables and IDs, roles and TC-to-VC map, link state of every port.
-   * - ``o_cell``, ``o_desc``
+   * - ``o_cell``
      - out
-     - Cells and descriptors to the ingress buffer, registered.
+     - Cells to the ingress buffer, registered.
+   * - ``o_desc``
+     - out
+     - Descriptors to the ingress buffer. They come from the queue registers through the header decode and the bucket sum, not from a register of their own.
    * - ``i_credit_ret``
      - in
      - Credits freed by the ingress buffer.
    * - ``o_prof``, ``o_err``, ``o_stat``
      - out
-     - Profiler samples, errors and statistics, registered with the descriptors.
+     - Profiler samples, errors and statistics, with the descriptors and from the same registers.
 
 Reset
 -----

@@ -12,10 +12,10 @@ module ins_cfg_out
     // Port roles, links and bridges
     input logic [NUM_PORTS-1:0] i_upstream,
     input logic [NUM_PORTS-1:0] i_link_up,
-    input logic [         15:0] i_bridge_id   [NUM_PORTS],
+    input logic [         15:0] i_bridge_id  [NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_msi_allowed,
-    input logic [         63:0] i_msi_addr    [NUM_PORTS],
-    input logic [         15:0] i_msi_data    [NUM_PORTS],
+    input logic [         63:0] i_msi_addr   [NUM_PORTS],
+    input logic [         15:0] i_msi_data   [NUM_PORTS],
     input logic                 i_event_msi,
 
     // Completion slots, reserved at arbitration and filled by the access stage
@@ -29,10 +29,10 @@ module ins_cfg_out
     output logic [NUM_PORTS-1:0] o_slot_busy,
 
     // Messages for the posted slot
-    input  logic                 i_msg_valid,
-    input  logic [    IDX_W-1:0] i_msg_port,
-    input  logic [          1:0] i_msg_severity,
-    output logic                 o_msg_take,
+    input  logic             i_msg_valid,
+    input  logic [IDX_W-1:0] i_msg_port,
+    input  logic [      1:0] i_msg_severity,
+    output logic             o_msg_take,
 
     // Generated TLPs to every ins_tx
     output local_tlp_t                 o_local_tlp      [NUM_PORTS],
@@ -51,8 +51,8 @@ module ins_cfg_out
   // Completion slots
   logic [NUM_PORTS-1:0] slot_valid_r;
   logic [NUM_PORTS-1:0] slot_pending_r;
-  logic [   SLOT_W-1:0] slot_data_r   [NUM_PORTS];
-  logic [          3:0] slot_dwords_r [NUM_PORTS];
+  logic [   SLOT_W-1:0] slot_data_r    [NUM_PORTS];
+  logic [          3:0] slot_dwords_r  [NUM_PORTS];
   logic [NUM_PORTS-1:0] slot_taken;
 
   // Posted slot

@@ -51,6 +51,7 @@ module ins_rx
   localparam logic [7:0] CODE_DEASSERT_INTA = 8'h24;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
+  localparam int GROUP_W = $clog2(GROUP);
   localparam int IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [PORT_W-1:0] PORT_MASK = PORT_W'(NUM_PORTS - 1);
   localparam logic [BUCKET_W-1:0] GROUP_MASK = BUCKET_W'(GROUP - 1);
@@ -105,12 +106,13 @@ module ins_rx
 
   // Descriptor queue entry
   typedef struct packed {
-    route_action_e        action;
-    logic [PORT_W-1:0]    egress;
-    logic [TLP_DW_W-1:0]  dwords;
-    logic                 inject;
-    err_kind_e            err;
-    logic [HDR_W-1:0]     hdr;
+    route_action_e       action;
+    logic [PORT_W-1:0]   egress;
+    logic [TLP_DW_W-1:0] dwords;
+    logic [GROUP_W-1:0]  bucket;
+    logic                inject;
+    err_kind_e           err;
+    logic [HDR_W-1:0]    hdr;
   } queue_entry_t;
 
 
@@ -134,14 +136,13 @@ module ins_rx
     own_is_isw_r <= (i_cfg.role[i_port_id] == ROLE_ISW);
     mps_r        <= i_bridge[i_port_id[IDX_W-1:0]].mps;
     tc_vc_r      <= i_cfg.tc_vc;
-    ports_up_r   <= i_ports_up;
     for (int p = 0; p < NUM_PORTS; p++) begin
       mem_en_r[p]        <= i_bridge[p].mem_en;
       bus_master_en_r[p] <= i_bridge[p].bus_master_en;
     end
   end
 
-  // Input register state
+  // Input register
   logic                              s0_valid_r;
   logic                              s0_inject_r;
   logic                              s0_link_r;
@@ -153,10 +154,10 @@ module ins_rx
   // Deassert every INTx pin behind the last TLP of a downstream link that went down. Two
   // beats of two messages follow the cycle that closes an open TLP, so they can't be cut,
   // and they take no credit, because the credit unit charged them at the fall.
-  logic [             1:0] inject_left_r;
-  logic                    link_fall;
-  logic                    inject_beat;
-  logic [  BEAT_W-1:0]     inject_data;
+  logic [         1:0]               inject_left_r;
+  logic                              link_fall;
+  logic                              inject_beat;
+  logic [  BEAT_W-1:0]               inject_data;
 
   assign link_fall   = s0_link_r && !i_link_up;
   assign inject_beat = (inject_left_r != '0);
@@ -171,6 +172,7 @@ module ins_rx
     end
   end
 
+  // Build the headers in the first cell of each segment
   always_comb begin
     inject_data = i_rx_data;
     for (int s = 0; s < NUM_SEGS; s++) begin
@@ -182,8 +184,7 @@ module ins_rx
     end
   end
 
-  // Input register
-
+  // Take a beat, or a Deassert_INTx beat while the link is down
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r  <= 1'b0;
@@ -222,29 +223,29 @@ module ins_rx
     ins_rx_lane #(
         .NUM_PORTS(NUM_PORTS)
     ) u_lane (
-        .i_clk           (i_clk),
-        .i_port_id       (own_port_r),
-        .i_hdr           (s0_data_r[SEG_W*s+:HDR_W]),
-        .i_bridge        (i_bridge),
-        .i_up_port       (up_port_r),
-        .i_is_up_port    (is_up_port_r),
-        .i_own_is_isw    (own_is_isw_r),
-        .i_mps           (mps_r),
-        .i_tc_vc         (tc_vc_r),
-        .i_up_pri_bus    (i_bridge[i_cfg.upstream_port[IDX_W-1:0]].pri_bus),
-        .i_mem_en        (mem_en_r),
-        .i_bus_master_en (bus_master_en_r),
-        .i_ports_up      (ports_up_r),
-        .o_cls           (lane_cls[s]),
-        .o_vc            (lane_vc[s]),
-        .o_data_credits  (lane_data_credits[s]),
-        .o_allowance     (lane_allowance[s]),
-        .o_rewrite       (lane_rewrite[s]),
-        .o_action        (lane_info[s].action),
-        .o_route_err     (lane_info[s].route_err),
-        .o_egress        (lane_info[s].egress),
-        .o_hdr_bad_q     (lane_info[s].hdr_bad),
-        .o_hdr_q         (lane_info[s].hdr)
+        .i_clk          (i_clk),
+        .i_port_id      (own_port_r),
+        .i_hdr          (s0_data_r[SEG_W*s+:HDR_W]),
+        .i_bridge       (i_bridge),
+        .i_up_port      (up_port_r),
+        .i_is_up_port   (is_up_port_r),
+        .i_own_is_isw   (own_is_isw_r),
+        .i_mps          (mps_r),
+        .i_tc_vc        (tc_vc_r),
+        .i_up_pri_bus   (i_bridge[i_cfg.upstream_port[IDX_W-1:0]].pri_bus),
+        .i_mem_en       (mem_en_r),
+        .i_bus_master_en(bus_master_en_r),
+        .i_ports_up     (ports_up_r),
+        .o_cls          (lane_cls[s]),
+        .o_vc           (lane_vc[s]),
+        .o_data_credits (lane_data_credits[s]),
+        .o_allowance    (lane_allowance[s]),
+        .o_rewrite      (lane_rewrite[s]),
+        .o_action       (lane_info[s].action),
+        .o_route_err    (lane_info[s].route_err),
+        .o_egress       (lane_info[s].egress),
+        .o_hdr_bad_q    (lane_info[s].hdr_bad),
+        .o_hdr_q        (lane_info[s].hdr)
     );
   end
 
@@ -305,7 +306,8 @@ module ins_rx
           left_data = left_data - $signed({4'b0, lane_data_credits[e]});
         end
       end
-      overflow[s] = !s0_inject_r && ((left_hdr < 1) || (left_data < $signed({4'b0, lane_data_credits[s]})));
+      overflow[s] = !s0_inject_r &&
+          ((left_hdr < 1) || (left_data < $signed({4'b0, lane_data_credits[s]})));
     end
   end
 
@@ -514,24 +516,25 @@ module ins_rx
   tlp_info_t                    end_info     [NUM_ENDS];
   queue_entry_t                 end_entry    [NUM_ENDS];
   logic         [MAX_PORTS-1:0] bcast_mask;
-  logic         [MAX_PORTS-1:0] bcast_mask_r;
-  logic                         bcast_waiting;
+  logic         [ NUM_ENDS-1:0] bcast_end;
+  logic                         bcast_queued;
 
   assign lane_info[0].overflow = s2_ctl_r.overflow[0];
   assign lane_info[1].overflow = s2_ctl_r.overflow[1];
 
-  // Broadcast to the downstream ports whose link is up, or drop when none is. The mask is
-  // kept in one register beside the queue, so it holds while a broadcast waits there.
+  // Broadcast to the downstream ports whose link is up, or drop when none is
   always_comb begin
     bcast_mask = '0;
     bcast_mask[NUM_PORTS-1:0] = ports_up_r & ~(NUM_PORTS'(1) << up_port_r[IDX_W-1:0]);
-    if (bcast_waiting) begin
-      bcast_mask = bcast_mask_r;
-    end
   end
 
+  // Copy the link states, but hold them while a broadcast is being queued or waits in the
+  // queue, so that its mask, read from this copy when it is presented, stays the one that
+  // decided it
   always_ff @(posedge i_clk) begin
-    bcast_mask_r <= bcast_mask;
+    if (!((bcast_end != '0) || bcast_queued)) begin
+      ports_up_r <= i_ports_up;
+    end
   end
 
   always_comb begin
@@ -569,12 +572,15 @@ module ins_rx
         err    = end_info[k].route_err;
       end
 
-      end_entry[k].action    = action;
-      end_entry[k].egress    = (action == ACT_FWD) ? end_info[k].egress : own_port_r;
-      end_entry[k].dwords    = s2_ctl_r.end_dwords[k];
-      end_entry[k].inject    = s2_ctl_r.inject;
-      end_entry[k].err       = err;
-      end_entry[k].hdr       = end_info[k].hdr;
+      bcast_end[k] = s2_ctl_r.end_valid[k] && (action == ACT_BCAST);
+      end_entry[k].action = action;
+      end_entry[k].egress = (action == ACT_FWD) ? end_info[k].egress : i_port_id;
+      end_entry[k].dwords = s2_ctl_r.end_dwords[k];
+      end_entry[k].bucket = GROUP_W
+          '(bucket_of(end_entry[k].egress, i_port_id, end_info[k].hdr[18], end_info[k].hdr[63:48]));
+      end_entry[k].inject = s2_ctl_r.inject;
+      end_entry[k].err = err;
+      end_entry[k].hdr = end_info[k].hdr;
     end
   end
 
@@ -642,7 +648,14 @@ module ins_rx
     count_nxt = QUEUE_CNT_W'(fill);
   end
 
-  assign bcast_waiting = (count_r == QUEUE_CNT_W'(QUEUE_DEPTH)) && (queue_r[2].action == ACT_BCAST);
+  always_comb begin
+    bcast_queued = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if ((count_r > QUEUE_CNT_W'(i)) && (queue_r[i].action == ACT_BCAST)) begin
+        bcast_queued = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -662,12 +675,12 @@ module ins_rx
   logic [NUM_SEGS-1:0] present;
 
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
-    logic [   RID_W-1:0] rid;
-    logic                ido;
-    logic [         8:0] data_credits;
-    logic [    VC_W-1:0] vc;
-    tlp_class_e          cls;
-    logic [NCELLS_W-1:0] cells;
+    logic       [   RID_W-1:0] rid;
+    logic                      ido;
+    logic       [         8:0] data_credits;
+    logic       [    VC_W-1:0] vc;
+    tlp_class_e                cls;
+    logic       [NCELLS_W-1:0] cells;
 
     assign present[l]   = (count_r > QUEUE_CNT_W'(l));
     assign rid          = queue_r[l].hdr[63:48];
@@ -681,13 +694,13 @@ module ins_rx
       o_desc[l].valid        = present[l];
       o_desc[l].action       = queue_r[l].action;
       o_desc[l].egress       = queue_r[l].egress;
-      o_desc[l].dest_mask    = (queue_r[l].action == ACT_BCAST) ? bcast_mask_r : '0;
+      o_desc[l].dest_mask    = (queue_r[l].action == ACT_BCAST) ? bcast_mask : '0;
       o_desc[l].vc           = vc;
       o_desc[l].cls          = cls;
       o_desc[l].ro           = queue_r[l].hdr[13];
       o_desc[l].ido          = ido;
       o_desc[l].rid          = rid;
-      o_desc[l].bucket       = bucket_of(queue_r[l].egress, own_port_r, ido, rid);
+      o_desc[l].bucket       = (BUCKET_W'(i_port_id) << GROUP_W) | BUCKET_W'(queue_r[l].bucket);
       o_desc[l].ncells       = cells;
       o_desc[l].dwords       = queue_r[l].dwords;
       o_desc[l].data_credits = TLP_DCRED_W'(data_credits);

@@ -193,12 +193,12 @@ module ins_rx_credit
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
-      logic [ HDR_CRED_W-1:0] adv_hdr_prev_r;
-      logic [DATA_CRED_W-1:0] adv_data_prev_r;
+      logic [ HDR_CRED_W-1:0] hdr_prev_r;
+      logic [DATA_CRED_W-1:0] data_prev_r;
 
       always_ff @(posedge i_clk) begin
-        adv_hdr_prev_r  <= alloc_hdr_r[v][c];
-        adv_data_prev_r <= alloc_data_r[v][c];
+        hdr_prev_r  <= alloc_hdr_r[v][c];
+        data_prev_r <= alloc_data_r[v][c];
       end
 
       // The frozen advertisement is never zero and does not move
@@ -207,7 +207,7 @@ module ins_rx_credit
         (!hold_r && !link_prev_r) |-> (alloc_hdr_r[v][c] != '0 && alloc_data_r[v][c] != '0));
       a_frozen_stable :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        frozen_r |-> (alloc_hdr_r[v][c] == adv_hdr_prev_r && alloc_data_r[v][c] == adv_data_prev_r));
+        frozen_r |-> (alloc_hdr_r[v][c] == hdr_prev_r && alloc_data_r[v][c] == data_prev_r));
     end
   end
 `endif

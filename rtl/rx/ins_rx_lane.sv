@@ -37,11 +37,11 @@ module ins_rx_lane
     output logic o_rewrite,
 
     // Route, two cycles later
-    output route_action_e                 o_action,
-    output err_kind_e                     o_route_err,
-    output logic          [   PORT_W-1:0] o_egress,
-    output logic                          o_hdr_bad_q,
-    output logic          [    HDR_W-1:0] o_hdr_q
+    output route_action_e              o_action,
+    output err_kind_e                  o_route_err,
+    output logic          [PORT_W-1:0] o_egress,
+    output logic                       o_hdr_bad_q,
+    output logic          [ HDR_W-1:0] o_hdr_q
 );
 
   localparam logic [4:0] TYPE_MEM = 5'b00000;
@@ -222,17 +222,17 @@ module ins_rx_lane
   logic        [    HDR_W-1:0] hdr_r;
 
   always_ff @(posedge i_clk) begin
-    win_hit_r      <= win_hit_nxt;
-    bus_in_r       <= bus_in_nxt;
-    bus_sec_r      <= bus_sec_nxt;
-    up_id_r        <= up_id_nxt;
-    kind_r         <= kind_nxt;
-    msg_route_r    <= tlp_type[2:0];
-    msg_code_r     <= msg_code;
-    dev_r          <= dev;
-    poisoned_r     <= i_hdr[14];
-    hdr_bad_r      <= hdr_bad;
-    hdr_r          <= i_hdr;
+    win_hit_r   <= win_hit_nxt;
+    bus_in_r    <= bus_in_nxt;
+    bus_sec_r   <= bus_sec_nxt;
+    up_id_r     <= up_id_nxt;
+    kind_r      <= kind_nxt;
+    msg_route_r <= tlp_type[2:0];
+    msg_code_r  <= msg_code;
+    dev_r       <= dev;
+    poisoned_r  <= i_hdr[14];
+    hdr_bad_r   <= hdr_bad;
+    hdr_r       <= i_hdr;
   end
 
   // Stage two: pick the route
@@ -434,7 +434,9 @@ module ins_rx_lane
     // Resolve no route by class
     if (no_route) begin
       rewrite_nxt = 1'b0;
-      case (class_of(hdr_r[30], hdr_r[28:24]))
+      case (class_of(
+          hdr_r[30], hdr_r[28:24]
+      ))
         CLS_P: begin
           action_nxt = ACT_DROP;
           err_nxt    = ERR_UR;
@@ -464,11 +466,11 @@ module ins_rx_lane
 
   // Stage two registers
   always_ff @(posedge i_clk) begin
-    o_action         <= action_nxt;
-    o_route_err      <= err_nxt;
-    o_egress         <= egress_nxt;
-    o_hdr_bad_q      <= hdr_bad_r;
-    o_hdr_q          <= hdr_r;
+    o_action    <= action_nxt;
+    o_route_err <= err_nxt;
+    o_egress    <= egress_nxt;
+    o_hdr_bad_q <= hdr_bad_r;
+    o_hdr_q     <= hdr_r;
   end
 
 endmodule
