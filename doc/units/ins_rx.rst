@@ -304,7 +304,9 @@ Reset
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 4,997 flop bits in 21,775 cells and meets the 2.5 ns clock with 229.8 ps of setup slack before layout. The tightest paths run from the beat register through the header decode and credit check into the framing state (``s1_ctl_r``, ``cells_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,548 bits) and the descriptor queue. The queue keeps only what the header does not hold, so the requester ID, attributes, class, VC, data credits, cell count and bucket are recomputed from the stored header as a descriptor is presented, and one broadcast mask serves every place of the queue.
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 4,993 flop bits in 22,209 cells and meets the 2.5 ns clock with 218.9 ps of setup slack before layout. The tightest paths run from the credit counters through the credit check into the framing state (``s1_ctl_r``, ``cells_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits). The queue keeps only what the header does not hold, so the requester ID, attributes, class, VC, data credits and cell count are read from the stored header as a descriptor is presented.
+
+Because of that, ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` pass a few gates after the queue registers. In a synthesis run of this version with extra reports on the output ports, the latest of them (``o_stat``, two small sums) arrived 0.93 ns after the clock edge and ``o_desc`` 0.65 ns, where a plain register output arrives at about 0.15 ns. The unit meets its own constraint, which budgets 0.5 ns for the neighbour beyond each output, with over 1 ns to spare, but the neighbour has 0.15 to 0.4 ns less than its own constraint assumes. The whole switch has not been timed with this version.
 
 Limitations
 -----------
