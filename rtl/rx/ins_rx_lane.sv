@@ -31,23 +31,17 @@ module ins_rx_lane
     output tlp_class_e                o_cls,
     output logic       [    VC_W-1:0] o_vc,
     output logic       [         8:0] o_data_credits,
-    output logic       [        10:0] o_exp_dwords,
     output logic       [NCELLS_W-1:0] o_allowance,
 
+    // Rewrite, one cycle later
+    output logic o_rewrite,
+
     // Route, two cycles later
-    output route_action_e                 o_action,
-    output err_kind_e                     o_route_err,
-    output logic          [   PORT_W-1:0] o_egress,
-    output logic          [MAX_PORTS-1:0] o_dest_mask,
-    output logic                          o_rewrite,
-    output logic          [     VC_W-1:0] o_vc_q,
-    output tlp_class_e                    o_cls_q,
-    output logic                          o_ro_q,
-    output logic                          o_ido_q,
-    output logic          [    RID_W-1:0] o_rid_q,
-    output logic          [          8:0] o_data_credits_q,
-    output logic                          o_hdr_bad_q,
-    output logic          [    HDR_W-1:0] o_hdr_q
+    output route_action_e              o_action,
+    output err_kind_e                  o_route_err,
+    output logic          [PORT_W-1:0] o_egress,
+    output logic                       o_hdr_bad_q,
+    output logic          [ HDR_W-1:0] o_hdr_q
 );
 
   localparam logic [4:0] TYPE_MEM = 5'b00000;
@@ -66,6 +60,7 @@ module ins_rx_lane
   localparam logic [2:0] MSG_BY_ID = 3'b010;
   localparam logic [2:0] MSG_BCAST = 3'b011;
   localparam logic [2:0] MSG_LOCAL = 3'b100;
+  localparam logic [2:0] MSG_GATHER = 3'b101;
 
   localparam logic [7:0] CODE_VENDOR_1 = 8'h7F;
   localparam int IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -88,7 +83,6 @@ module ins_rx_lane
   logic [      9:0] length;
   logic [     10:0] length_dw;
   logic [     31:0] dw2;
-  logic [RID_W-1:0] rid;
   logic [      7:0] msg_code;
   logic [      7:0] bus;
   logic [      4:0] dev;
@@ -111,7 +105,6 @@ module ins_rx_lane
   assign tlp_type   = i_hdr[28:24];
   assign tc         = i_hdr[22:20];
   assign length     = i_hdr[9:0];
-  assign rid        = i_hdr[63:48];
   assign msg_code   = i_hdr[39:32];
   assign dw2        = i_hdr[95:64];
   assign bus        = dw2[31:24];
@@ -146,20 +139,21 @@ module ins_rx_lane
 
   assign hdr_bad = !legal || length_bad || too_big || (is_intx && is_up_port);
 
-  // Classify and charge
-  always_comb begin
-    if (tlp_type[4:1] == TYPE_CPL[4:1]) begin
-      o_cls = CLS_CPL;
-    end else if (is_msg || ((tlp_type == TYPE_MEM) && has_data)) begin
-      o_cls = CLS_P;
-    end else begin
-      o_cls = CLS_NP;
+  // Class of a TLP from Fmt bit 1 and Type
+  function automatic tlp_class_e class_of(input logic with_data, input logic [4:0] fmt_type);
+    if (fmt_type[4:1] == TYPE_CPL[4:1]) begin
+      return CLS_CPL;
+    end else if ((fmt_type[4:3] == 2'b10) || ((fmt_type == TYPE_MEM) && with_data)) begin
+      return CLS_P;
     end
-  end
+    return CLS_NP;
+  endfunction
+
+  // Classify and charge
+  assign o_cls = class_of(has_data, tlp_type);
 
   assign o_vc = i_tc_vc[tc];
   assign o_data_credits = has_data ? 9'((length_dw + 11'd3) >> 2) : 9'd0;
-  assign o_exp_dwords = (fmt[0] ? 11'd4 : 11'd3) + (has_data ? length_dw : 11'd0) + 11'(i_hdr[15]);
 
   // Cells a TLP of this charge can fill, at most the largest TLP
   always_comb begin
@@ -224,33 +218,21 @@ module ins_rx_lane
   logic        [          7:0] msg_code_r;
   logic        [          4:0] dev_r;
   logic                        poisoned_r;
-  logic        [     VC_W-1:0] vc_r;
-  tlp_class_e                  cls_r;
-  logic                        ro_r;
-  logic                        ido_r;
-  logic        [    RID_W-1:0] rid_r;
-  logic        [          8:0] data_credits_r;
   logic                        hdr_bad_r;
   logic        [    HDR_W-1:0] hdr_r;
 
   always_ff @(posedge i_clk) begin
-    win_hit_r      <= win_hit_nxt;
-    bus_in_r       <= bus_in_nxt;
-    bus_sec_r      <= bus_sec_nxt;
-    up_id_r        <= up_id_nxt;
-    kind_r         <= kind_nxt;
-    msg_route_r    <= tlp_type[2:0];
-    msg_code_r     <= msg_code;
-    dev_r          <= dev;
-    poisoned_r     <= i_hdr[14];
-    vc_r           <= o_vc;
-    cls_r          <= o_cls;
-    ro_r           <= i_hdr[13];
-    ido_r          <= i_hdr[18];
-    rid_r          <= rid;
-    data_credits_r <= o_data_credits;
-    hdr_bad_r      <= hdr_bad;
-    hdr_r          <= i_hdr;
+    win_hit_r   <= win_hit_nxt;
+    bus_in_r    <= bus_in_nxt;
+    bus_sec_r   <= bus_sec_nxt;
+    up_id_r     <= up_id_nxt;
+    kind_r      <= kind_nxt;
+    msg_route_r <= tlp_type[2:0];
+    msg_code_r  <= msg_code;
+    dev_r       <= dev;
+    poisoned_r  <= i_hdr[14];
+    hdr_bad_r   <= hdr_bad;
+    hdr_r       <= i_hdr;
   end
 
   // Stage two: pick the route
@@ -395,7 +377,7 @@ module ins_rx_lane
       // Implicit routing
       KIND_MSG_IMPLICIT: begin
         case (msg_route_r)
-          MSG_TO_ROOT: begin
+          MSG_TO_ROOT, MSG_GATHER: begin
             if (is_up_port) begin
               no_route = 1'b1;
             end else begin
@@ -452,7 +434,9 @@ module ins_rx_lane
     // Resolve no route by class
     if (no_route) begin
       rewrite_nxt = 1'b0;
-      case (cls_r)
+      case (class_of(
+          hdr_r[30], hdr_r[28:24]
+      ))
         CLS_P: begin
           action_nxt = ACT_DROP;
           err_nxt    = ERR_UR;
@@ -477,21 +461,16 @@ module ins_rx_lane
     egress_nxt = (action_nxt == ACT_FWD) ? dest : i_port_id;
   end
 
+  // Rewrite the header cell in the cycle before the route settles
+  assign o_rewrite = rewrite_nxt;
+
   // Stage two registers
   always_ff @(posedge i_clk) begin
-    o_action         <= action_nxt;
-    o_route_err      <= err_nxt;
-    o_egress         <= egress_nxt;
-    o_dest_mask      <= mask_nxt;
-    o_rewrite        <= rewrite_nxt;
-    o_vc_q           <= vc_r;
-    o_cls_q          <= cls_r;
-    o_ro_q           <= ro_r;
-    o_ido_q          <= ido_r;
-    o_rid_q          <= rid_r;
-    o_data_credits_q <= data_credits_r;
-    o_hdr_bad_q      <= hdr_bad_r;
-    o_hdr_q          <= hdr_r;
+    o_action    <= action_nxt;
+    o_route_err <= err_nxt;
+    o_egress    <= egress_nxt;
+    o_hdr_bad_q <= hdr_bad_r;
+    o_hdr_q     <= hdr_r;
   end
 
 endmodule
