@@ -33,6 +33,10 @@ module ins_tx
     input  logic                              i_tx_ready,
     input  logic                              i_link_up,
 
+    // Every port's link, and this port's bridge ID, for PME_TO_Ack on the upstream port
+    input logic [NUM_PORTS-1:0] i_ports_up,
+    input logic [    RID_W-1:0] i_bridge_id,
+
     // Link partner credit limits
     input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
     input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
@@ -69,6 +73,9 @@ module ins_tx
   logic                                   upstream;
   logic                                   local_vc;
   logic         [   NUM_VCS-1:0][    3:0] vc_weight_r;
+  logic         [ NUM_PORTS-1:0]          ports_up_r;
+  logic         [ NUM_PORTS-1:0]          downstream_r;
+  logic         [     RID_W-1:0]          bridge_id_r;
 
   // Link partner credits, registered
   logic         [HDR_CRED_W-1:0]          fc_ph_limit_r  [   NUM_VCS];
@@ -138,13 +145,21 @@ module ins_tx
   // Register the settings used here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upstream    <= 1'b0;
-      local_vc    <= '0;
-      vc_weight_r <= '0;
+      upstream     <= 1'b0;
+      local_vc     <= '0;
+      vc_weight_r  <= '0;
+      ports_up_r   <= '0;
+      downstream_r <= '0;
+      bridge_id_r  <= '0;
     end else begin
       upstream    <= (i_cfg.upstream_port == i_port_id);
       local_vc    <= i_cfg.tc_vc[0];
       vc_weight_r <= i_cfg.vc_weight;
+      ports_up_r  <= i_ports_up;
+      bridge_id_r <= i_bridge_id;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        downstream_r[p] <= (i_cfg.upstream_port != PORT_W'(p));
+      end
     end
   end
 
@@ -258,6 +273,9 @@ module ins_tx
       .i_link_up         (link_up_r),
       .i_link_rise       (link_rise),
       .i_link_fall       (link_fall),
+      .i_ports_up        (ports_up_r),
+      .i_downstream      (downstream_r),
+      .i_bridge_id       (bridge_id_r),
       .i_head_valid      (head_valid),
       .i_head            (head),
       .i_head_met        (head_met),

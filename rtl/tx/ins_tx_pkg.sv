@@ -27,6 +27,10 @@ package ins_tx_pkg;
   localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
   localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
 
+  // PME_TO_Ack, a gathered message without data
+  localparam logic [4:0] TYPE_MSG_GATHER = 5'b10101;
+  localparam logic [7:0] MSG_PME_TO_ACK = 8'h1B;
+
   // One queued TLP
   typedef struct packed {
     logic [PORT_W-1:0]      src;
@@ -38,6 +42,7 @@ package ins_tx_pkg;
     logic                   intx;
     logic [1:0]             intx_pin;
     logic                   intx_assert;
+    logic                   pme_ack;
   } tx_desc_t;
 
   // Header facts taken from a TLP's first cell
@@ -46,6 +51,7 @@ package ins_tx_pkg;
     logic                   intx;
     logic [1:0]             intx_pin;
     logic                   intx_assert;
+    logic                   pme_ack;
   } tx_hdr_info_t;
 
   // Decode the first header dword and the message code
@@ -71,6 +77,7 @@ package ins_tx_pkg;
     info.intx         = !fmt[1] && (tlp_type == 5'b10100) && (code[7:3] == 5'b00100);
     info.intx_pin     = code[1:0];
     info.intx_assert  = !code[2];
+    info.pme_ack      = !fmt[1] && (tlp_type == TYPE_MSG_GATHER) && (code == MSG_PME_TO_ACK);
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

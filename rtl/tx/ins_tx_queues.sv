@@ -105,7 +105,8 @@ module ins_tx_queues
           posted_tag: lane_carry[l].posted_tag,
           intx: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.intx,
           intx_pin: lane_carry[l].info.intx_pin,
-          intx_assert: lane_carry[l].info.intx_assert
+          intx_assert: lane_carry[l].info.intx_assert,
+          pme_ack: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.pme_ack
       };
       lane_stale[l] = i_ret[l].stale;
     end

@@ -16,6 +16,11 @@ module ins_tx_sched
     input logic                    i_link_rise,
     input logic                    i_link_fall,
 
+    // PME_TO_Ack gathering on the upstream port, registered
+    input logic [NUM_PORTS-1:0] i_ports_up,
+    input logic [NUM_PORTS-1:0] i_downstream,
+    input logic [    RID_W-1:0] i_bridge_id,
+
     // Queue heads
     input  logic     [NUM_QUEUES-1:0] i_head_valid,
     input  tx_desc_t                  i_head        [NUM_QUEUES],
@@ -62,12 +67,12 @@ module ins_tx_sched
   logic         [ HDR_CRED_W-1:0]             cc_hdr_nxt       [NUM_VCS][NUM_CLASSES];
   logic         [DATA_CRED_W-1:0]             cc_data_r        [NUM_VCS][NUM_CLASSES];
   logic         [DATA_CRED_W-1:0]             cc_data_nxt      [NUM_VCS][NUM_CLASSES];
-  logic         [         HDR_CRED_W-1:0]      cc_ph_r          [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0]      cc_pd_r          [   NUM_VCS];
-  logic         [         HDR_CRED_W-1:0]      cc_nph_r         [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0]      cc_npd_r         [   NUM_VCS];
-  logic         [         HDR_CRED_W-1:0]      cc_cplh_r        [   NUM_VCS];
-  logic         [        DATA_CRED_W-1:0]      cc_cpld_r        [   NUM_VCS];
+
+  // Credits left under each limit
+  logic         [ HDR_CRED_W-1:0]             avail_hdr        [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             avail_data       [NUM_VCS][NUM_CLASSES];
+  logic         [NUM_CLASSES-1:0]             inf_hdr          [NUM_VCS];
+  logic         [NUM_CLASSES-1:0]             inf_data         [NUM_VCS];
 
   // Scheduling
   logic         [         NUM_QUEUES-1:0]      q_credit_ok;
@@ -88,6 +93,11 @@ module ins_tx_sched
   logic         [         NUM_QUEUES-1:0]      q_stale_ready;
   logic         [         NUM_QUEUES-1:0]      q_intx_drop;
   logic         [         NUM_QUEUES-1:0]      q_intx_change;
+  logic         [         NUM_QUEUES-1:0]      q_pme_drop;
+  logic                                        pick_pme_drop;
+  logic                                        pick_drop;
+  logic         [            NUM_VCS-1:0]      vc_pair_room;
+  logic         [            NUM_VCS-1:0]      vc_turn_over     [2];
   logic         [        NUM_CLASSES-1:0]      vc_class_ready   [   NUM_VCS];
   logic         [$clog2(NUM_CLASSES)-1:0]      vc_class_idx     [   NUM_VCS];
   logic         [            NUM_VCS-1:0]      vc_ready;
@@ -95,8 +105,6 @@ module ins_tx_sched
   logic         [               VC_W-1:0]      vc_cur_r;
   logic         [                    4:0]      vc_served_r;
   logic         [               VC_W-1:0]      pick_vc;
-  logic         [                    4:0]      vc_turn;
-  logic         [                    4:0]      vc_left;
   logic                                        pick_valid;
   logic                                        pick_local;
   logic                                        pick_local_cong;
@@ -120,102 +128,77 @@ module ins_tx_sched
   logic         [NUM_PORTS*INTX_PINS-1:0]      wire_r;
   logic         [          INTX_PINS-1:0]      wire_collapsed;
   logic         [                    1:0]      intx_out_pin     [   NUM_VCS];
+
+  // PME_TO_Ack rounds
+  logic         [          NUM_PORTS-1:0]      pme_acked_r;
+  logic         [          NUM_PORTS-1:0]      pme_acked;
+  logic                                        pme_taken_r;
+  logic         [             PORT_W-1:0]      pme_src_r;
+  logic                                        pme_round_done;
+  logic                                        pme_owed_r;
+  logic                                        pme_load;
+  logic         [             CELL_W-1:0]      pme_tlp;
+
   assign o_job_valid = pick_valid;
 
 
   // Check link credits for each queue head, and for the head with the TLP behind it
-  function automatic logic type_fits(
-      input logic inf_hdr, input logic inf_data, input logic [HDR_CRED_W-1:0] limit_hdr,
-      input logic [HDR_CRED_W-1:0] used_hdr, input logic [DATA_CRED_W-1:0] limit_data,
-      input logic [DATA_CRED_W-1:0] used_data, input logic [HDR_CRED_W-1:0] need_hdr,
-      input logic [DATA_CRED_W-1:0] need_data);
-    return (inf_hdr || credit_fits_hdr(limit_hdr, used_hdr, need_hdr)) &&
-        (inf_data || credit_fits_data(limit_data, used_data, need_data));
+  function automatic logic hdr_fits(input logic [HDR_CRED_W-1:0] avail,
+                                    input logic [HDR_CRED_W-1:0] need);
+    logic [HDR_CRED_W-1:0] diff;
+    diff = avail - need;
+    return diff <= {1'b1, {(HDR_CRED_W - 1) {1'b0}}};
   endfunction
 
+  function automatic logic data_fits(input logic [DATA_CRED_W-1:0] avail,
+                                     input logic [DATA_CRED_W-1:0] need);
+    logic [DATA_CRED_W-1:0] diff;
+    diff = avail - need;
+    return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
+  endfunction
+
+  // Form the credits left per VC and class from registers alone
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      avail_hdr[v][POSTED]      = i_fc_ph_limit[v] - cc_hdr_r[v][POSTED];
+      avail_hdr[v][NON_POSTED]  = i_fc_nph_limit[v] - cc_hdr_r[v][NON_POSTED];
+      avail_hdr[v][COMPLETION]  = i_fc_cplh_limit[v] - cc_hdr_r[v][COMPLETION];
+      avail_data[v][POSTED]     = i_fc_pd_limit[v] - cc_data_r[v][POSTED];
+      avail_data[v][NON_POSTED] = i_fc_npd_limit[v] - cc_data_r[v][NON_POSTED];
+      avail_data[v][COMPLETION] = i_fc_cpld_limit[v] - cc_data_r[v][COMPLETION];
+      inf_hdr[v]                = {i_fc_cplh_inf[v], i_fc_nph_inf[v], i_fc_ph_inf[v]};
+      inf_data[v]               = {i_fc_cpld_inf[v], i_fc_npd_inf[v], i_fc_pd_inf[v]};
+    end
+  end
+
+  // A pair is checked without adding the two needs: each must fit in half of what is
+  // left, which keeps the adder off the pick path and only gives up pairs when credits
+  // are short.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic [DATA_CRED_W-1:0] need;
-        logic [DATA_CRED_W-1:0] need_pair;
         logic [QUEUE_W-1:0] q;
-        q         = QUEUE_W'(v * NUM_CLASSES + c);
-        need      = DATA_CRED_W'(i_head[q].data_credits);
-        need_pair = need + DATA_CRED_W'(i_second[q].data_credits);
-        q_need[q] = need;
-        q_need_pair[q] = need_pair;
-        case (c)
-          POSTED: begin
-            q_credit_ok[q] = type_fits(
-              i_fc_ph_inf[v],
-              i_fc_pd_inf[v],
-              i_fc_ph_limit[v],
-              cc_ph_r[v],
-              i_fc_pd_limit[v],
-              cc_pd_r[v],
-              8'd1,
-              need
-            );
-            q_pair_ok[q] = type_fits(
-              i_fc_ph_inf[v],
-              i_fc_pd_inf[v],
-              i_fc_ph_limit[v],
-              cc_ph_r[v],
-              i_fc_pd_limit[v],
-              cc_pd_r[v],
-              8'd2,
-              need_pair
-            );
-          end
-          NON_POSTED: begin
-            q_credit_ok[q] = type_fits(
-              i_fc_nph_inf[v],
-              i_fc_npd_inf[v],
-              i_fc_nph_limit[v],
-              cc_nph_r[v],
-              i_fc_npd_limit[v],
-              cc_npd_r[v],
-              8'd1,
-              need
-            );
-            q_pair_ok[q] = type_fits(
-              i_fc_nph_inf[v],
-              i_fc_npd_inf[v],
-              i_fc_nph_limit[v],
-              cc_nph_r[v],
-              i_fc_npd_limit[v],
-              cc_npd_r[v],
-              8'd2,
-              need_pair
-            );
-          end
-          default: begin
-            q_credit_ok[q] = type_fits(
-              i_fc_cplh_inf[v],
-              i_fc_cpld_inf[v],
-              i_fc_cplh_limit[v],
-              cc_cplh_r[v],
-              i_fc_cpld_limit[v],
-              cc_cpld_r[v],
-              8'd1,
-              need
-            );
-            q_pair_ok[q] = type_fits(
-              i_fc_cplh_inf[v],
-              i_fc_cpld_inf[v],
-              i_fc_cplh_limit[v],
-              cc_cplh_r[v],
-              i_fc_cpld_limit[v],
-              cc_cpld_r[v],
-              8'd2,
-              need_pair
-            );
-          end
-        endcase
+        logic [DATA_CRED_W-1:0] need;
+        logic [DATA_CRED_W-1:0] need_second;
+        logic [DATA_CRED_W-1:0] half;
+        logic pair_data;
+        q              = QUEUE_W'(v * NUM_CLASSES + c);
+        need           = DATA_CRED_W'(i_head[q].data_credits);
+        need_second    = DATA_CRED_W'(i_second[q].data_credits);
+        half           = avail_data[v][c] >> 1;
+        q_need[q]      = need;
+        q_need_pair[q] = need + need_second;
+        pair_data      = !avail_data[v][c][DATA_CRED_W-1] && (need <= half) &&
+                         (need_second <= half);
+        q_credit_ok[q] = (inf_hdr[v][c] || hdr_fits(avail_hdr[v][c], HDR_CRED_W'(1))) &&
+                         (inf_data[v][c] || data_fits(avail_data[v][c], need));
+        q_pair_ok[q]   = (inf_hdr[v][c] || hdr_fits(avail_hdr[v][c], HDR_CRED_W'(2))) &&
+                         (inf_data[v][c] || pair_data);
 
         // Send the next TLP of the queue along when it is ready too
         q_pair_ok[q] = q_pair_ok[q] && i_second_valid[q] && i_second_met[q] &&
-                       !i_head[q].intx && !i_second[q].intx;
+                       !i_head[q].intx && !i_second[q].intx && !i_head[q].pme_ack &&
+                       !i_second[q].pme_ack;
       end
     end
   end
@@ -256,12 +239,21 @@ module ins_tx_sched
     end
   end
 
+  // Drop every forwarded PME_TO_Ack; the round's own one is generated below
+  always_comb begin
+    q_pme_drop = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      q_pme_drop[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] &&
+                                         i_head[v*NUM_CLASSES+POSTED].pme_ack;
+    end
+  end
+
   // Decide which heads may leave now
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       q_stale_ready[q] = i_head_valid[q] && i_head_stale[q];
       q_ready[q] = i_head_valid[q] && !i_head_stale[q] && i_link_up && i_head_met[q] &&
-                   (q_credit_ok[q] || q_intx_drop[q]);
+                   (q_credit_ok[q] || q_intx_drop[q] || q_pme_drop[q]);
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       vc_class_ready[v] = q_ready[v*NUM_CLASSES+:NUM_CLASSES];
@@ -276,7 +268,7 @@ module ins_tx_sched
       local_cong_r.valid <= 1'b0;
     end else begin
       if (!local_cfg_r.valid) begin
-        local_cfg_r.valid <= i_local_cfg.valid;
+        local_cfg_r.valid <= i_local_cfg.valid || pme_load;
       end else if (!i_link_up || (i_job_ready && pick_local && !pick_local_cong)) begin
         local_cfg_r.valid <= 1'b0;
       end
@@ -289,7 +281,12 @@ module ins_tx_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!local_cfg_r.valid) begin
+    if (pme_load) begin
+      local_cfg_r.cls    <= CLS_P;
+      local_cfg_r.dwords <= 4'd4;
+      local_cfg_r.data   <= pme_tlp;
+      cfg_info           <= decode_header(pme_tlp);
+    end else if (!local_cfg_r.valid) begin
       local_cfg_r.cls    <= i_local_cfg.cls;
       local_cfg_r.dwords <= i_local_cfg.dwords;
       local_cfg_r.data   <= i_local_cfg.data;
@@ -303,63 +300,25 @@ module ins_tx_sched
     end
   end
 
-  assign o_local_cfg_ready  = !local_cfg_r.valid;
+  assign o_local_cfg_ready  = !local_cfg_r.valid && !pme_load;
   assign o_local_cong_ready = !local_cong_r.valid;
 
   // Check credits of the local TLPs
   always_comb begin
-    logic [DATA_CRED_W-1:0] cfg_need;
-    logic [DATA_CRED_W-1:0] cong_need;
-    cfg_need  = DATA_CRED_W'(cfg_info.data_credits);
-    cong_need = DATA_CRED_W'(cong_info.data_credits);
-    if (local_cfg_r.cls == CLS_P) begin
-      cfg_fits = type_fits(
-        i_fc_ph_inf[i_local_vc],
-        i_fc_pd_inf[i_local_vc],
-        i_fc_ph_limit[i_local_vc],
-        cc_ph_r[i_local_vc],
-        i_fc_pd_limit[i_local_vc],
-        cc_pd_r[i_local_vc],
-        8'd1,
-        cfg_need
-      );
-    end else begin
-      cfg_fits = type_fits(
-        i_fc_cplh_inf[i_local_vc],
-        i_fc_cpld_inf[i_local_vc],
-        i_fc_cplh_limit[i_local_vc],
-        cc_cplh_r[i_local_vc],
-        i_fc_cpld_limit[i_local_vc],
-        cc_cpld_r[i_local_vc],
-        8'd1,
-        cfg_need
-      );
-    end
-    if (local_cong_r.cls == CLS_P) begin
-      cong_fits = type_fits(
-        i_fc_ph_inf[i_local_vc],
-        i_fc_pd_inf[i_local_vc],
-        i_fc_ph_limit[i_local_vc],
-        cc_ph_r[i_local_vc],
-        i_fc_pd_limit[i_local_vc],
-        cc_pd_r[i_local_vc],
-        8'd1,
-        cong_need
-      );
-    end else begin
-      cong_fits = type_fits(
-        i_fc_cplh_inf[i_local_vc],
-        i_fc_cpld_inf[i_local_vc],
-        i_fc_cplh_limit[i_local_vc],
-        cc_cplh_r[i_local_vc],
-        i_fc_cpld_limit[i_local_vc],
-        cc_cpld_r[i_local_vc],
-        8'd1,
-        cong_need
-      );
-    end
-    cfg_fits  = cfg_fits && local_cfg_r.valid;
-    cong_fits = cong_fits && local_cong_r.valid;
+    int cfg_cls;
+    int cong_cls;
+    cfg_cls   = (local_cfg_r.cls == CLS_P) ? POSTED : COMPLETION;
+    cong_cls  = (local_cong_r.cls == CLS_P) ? POSTED : COMPLETION;
+    cfg_fits  = local_cfg_r.valid &&
+                (inf_hdr[i_local_vc][cfg_cls] ||
+                 hdr_fits(avail_hdr[i_local_vc][cfg_cls], HDR_CRED_W'(1))) &&
+                (inf_data[i_local_vc][cfg_cls] ||
+                 data_fits(avail_data[i_local_vc][cfg_cls], DATA_CRED_W'(cfg_info.data_credits)));
+    cong_fits = local_cong_r.valid &&
+                (inf_hdr[i_local_vc][cong_cls] ||
+                 hdr_fits(avail_hdr[i_local_vc][cong_cls], HDR_CRED_W'(1))) &&
+                (inf_data[i_local_vc][cong_cls] ||
+                 data_fits(avail_data[i_local_vc][cong_cls], DATA_CRED_W'(cong_info.data_credits)));
   end
 
   // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
@@ -370,8 +329,20 @@ module ins_tx_sched
     end else begin
       pick_vc = ~vc_cur_r;
     end
-    vc_turn = (i_vc_weight[pick_vc] == '0) ? 5'd2 : {i_vc_weight[pick_vc], 1'b0};
-    vc_left = (pick_vc == vc_cur_r) ? vc_turn - vc_served_r : vc_turn;
+  end
+
+  // Work out from registers alone, for each VC, whether a pair fits in its turn and
+  // whether one or two TLPs end the turn, so the pick only selects
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [4:0] turn;
+      logic [4:0] served;
+      turn            = (i_vc_weight[v] == '0) ? 5'd2 : {i_vc_weight[v], 1'b0};
+      served          = (VC_W'(v) == vc_cur_r) ? vc_served_r : 5'd0;
+      vc_pair_room[v] = (turn - served) >= 5'd2;
+      vc_turn_over[0][v] = (served + 5'd1) >= turn;
+      vc_turn_over[1][v] = (served + 5'd2) >= turn;
+    end
   end
 
   // The grant index is used, the one-hot grant and valid are not
@@ -431,6 +402,7 @@ module ins_tx_sched
     pick_pair_ok     = 1'b0;
     pick_intx_drop   = 1'b0;
     pick_intx_change = 1'b0;
+    pick_pme_drop    = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (pick_queue == QUEUE_W'(unsigned'(q))) begin
         pick_head        = i_head[q];
@@ -438,13 +410,15 @@ module ins_tx_sched
         pick_pair_ok     = q_pair_ok[q];
         pick_intx_drop   = q_intx_drop[q];
         pick_intx_change = q_intx_change[q];
+        pick_pme_drop    = q_pme_drop[q];
       end
     end
   end
 
+  assign pick_drop = pick_intx_drop || pick_pme_drop;
   assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
-                     (vc_left >= 5'd2);
-  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !(!pick_local && pick_intx_drop);
+                     vc_pair_room[pick_vc];
+  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !(!pick_local && pick_drop);
 
   // Hand the pick to the output stage
   assign intx_code = (pick_head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
@@ -462,8 +436,8 @@ module ins_tx_sched
         src_b: pick_second.src,
         ncells_b: pick_second.ncells,
         dwords_b: pick_second.dwords,
-        discard: pick_discard || i_link_fall || pick_intx_drop,
-        silent: pick_intx_drop && !pick_discard,
+        discard: pick_discard || i_link_fall || pick_drop,
+        silent: pick_drop && !pick_discard,
         edit: pick_intx_change && !pick_discard,
         code: intx_code
     };
@@ -510,7 +484,7 @@ module ins_tx_sched
       end else if (!pick_discard) begin
         logic [4:0] served;
         served = ((pick_vc == vc_cur_r) ? vc_served_r : 5'd0) + (pick_pair ? 5'd2 : 5'd1);
-        if (served >= vc_turn) begin
+        if (vc_turn_over[pick_pair][pick_vc]) begin
           vc_cur_r    <= ~pick_vc;
           vc_served_r <= '0;
         end else begin
@@ -532,21 +506,31 @@ module ins_tx_sched
         logic [QUEUE_W-1:0] q;
         logic               from_queue;
         logic               from_local;
+        logic [HDR_CRED_W-1:0] hdr_one;
+        logic [HDR_CRED_W-1:0] hdr_two;
+        logic [DATA_CRED_W-1:0] data_one;
+        logic [DATA_CRED_W-1:0] data_two;
+        logic [DATA_CRED_W-1:0] data_local;
         q          = QUEUE_W'(v * NUM_CLASSES + c);
+        hdr_one    = cc_hdr_r[v][c] + HDR_CRED_W'(1);
+        hdr_two    = cc_hdr_r[v][c] + HDR_CRED_W'(2);
+        data_one   = cc_data_r[v][c] + q_need[q];
+        data_two   = cc_data_r[v][c] + q_need_pair[q];
+        data_local = cc_data_r[v][c] + local_need;
         from_queue = pick_charge && !pick_local && (pick_queue == q);
         from_local = pick_charge && pick_local && (i_local_vc == VC_W'(v)) &&
                      (local_cls == tlp_class_e'(c));
         cc_hdr_nxt[v][c]  = cc_hdr_r[v][c];
         cc_data_nxt[v][c] = cc_data_r[v][c];
         if (from_queue && pick_pair) begin
-          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(2);
-          cc_data_nxt[v][c] = cc_data_r[v][c] + q_need_pair[q];
+          cc_hdr_nxt[v][c]  = hdr_two;
+          cc_data_nxt[v][c] = data_two;
         end else if (from_queue) begin
-          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(1);
-          cc_data_nxt[v][c] = cc_data_r[v][c] + q_need[q];
+          cc_hdr_nxt[v][c]  = hdr_one;
+          cc_data_nxt[v][c] = data_one;
         end else if (from_local) begin
-          cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(1);
-          cc_data_nxt[v][c] = cc_data_r[v][c] + local_need;
+          cc_hdr_nxt[v][c]  = hdr_one;
+          cc_data_nxt[v][c] = data_local;
         end
       end
     end
@@ -567,16 +551,6 @@ module ins_tx_sched
     end
   end
 
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      cc_ph_r[v]   = cc_hdr_r[v][POSTED];
-      cc_pd_r[v]   = cc_data_r[v][POSTED];
-      cc_nph_r[v]  = cc_hdr_r[v][NON_POSTED];
-      cc_npd_r[v]  = cc_data_r[v][NON_POSTED];
-      cc_cplh_r[v] = cc_hdr_r[v][COMPLETION];
-      cc_cpld_r[v] = cc_data_r[v][COMPLETION];
-    end
-  end
 
   // Record the wire an INTx message leaves with
   always_ff @(posedge i_clk) begin
@@ -589,6 +563,53 @@ module ins_tx_sched
     end
   end
 
+  // Note each forwarded PME_TO_Ack as it leaves the queue, a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pme_taken_r <= 1'b0;
+      pme_src_r   <= '0;
+    end else begin
+      pme_taken_r <= i_job_ready && pick_valid && !pick_local && !pick_discard && pick_pme_drop;
+      pme_src_r   <= pick_head.src;
+    end
+  end
+
+  // A round ends when every downstream port whose link is up has acknowledged. A port
+  // whose link goes down leaves the round, and can end it.
+  always_comb begin
+    pme_acked = pme_acked_r;
+    if (pme_taken_r && (int'(pme_src_r) < NUM_PORTS)) begin
+      pme_acked[pme_src_r[SOURCE_W-1:0]] = 1'b1;
+    end
+    pme_acked      = pme_acked & i_ports_up & i_downstream;
+    pme_round_done = (pme_acked != '0) && ((i_ports_up & i_downstream & ~pme_acked) == '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_fall) begin
+      pme_acked_r <= '0;
+      pme_owed_r  <= 1'b0;
+    end else begin
+      pme_acked_r <= pme_round_done ? '0 : pme_acked;
+      if (pme_round_done) begin
+        pme_owed_r <= 1'b1;
+      end else if (pme_load) begin
+        pme_owed_r <= 1'b0;
+      end
+    end
+  end
+
+  // Send the round's PME_TO_Ack from the upstream bridge through the local slot
+  assign pme_load = pme_owed_r && !local_cfg_r.valid && i_link_up;
+  assign pme_tlp  = CELL_W'({
+    64'h0,
+    i_bridge_id,
+    8'h00,
+    MSG_PME_TO_ACK,
+    3'b001,
+    TYPE_MSG_GATHER,
+    24'h0
+  });
 
 `ifndef SYNTHESIS
   a_pair_from_queue :

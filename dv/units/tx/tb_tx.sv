@@ -48,6 +48,8 @@ module tb_tx
     output logic [NUM_SEGS*DW_IDX_W-1:0] o_tx_eop_dw,
     input  logic                         i_tx_ready,
     input  logic                         i_link_up,
+    input  logic [        NUM_PORTS-1:0] i_ports_up,
+    input  logic [                 15:0] i_bridge_id,
 
     // Credit limits, VC0 in the low bits
     input logic [ NUM_VCS*HDR_CRED_W-1:0] i_ph_limit,
@@ -160,6 +162,8 @@ module tb_tx
       .o_tx_eop_dw       (eop_dw),
       .i_tx_ready        (i_tx_ready),
       .i_link_up         (i_link_up),
+      .i_ports_up        (i_ports_up),
+      .i_bridge_id       (i_bridge_id),
       .i_fc_ph_limit     (ph_limit),
       .i_fc_pd_limit     (pd_limit),
       .i_fc_nph_limit    (nph_limit),

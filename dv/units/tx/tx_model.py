@@ -134,6 +134,8 @@ class Harness:
         self.not_ready_cycles = 0
         self.phantom_uid = 0xF00000
         self.inf = [[False] * 6 for _ in range(NUM_VCS)]
+        self.ports_up = 0xFFFF
+        self.bridge_id = 0x0100
         self.reset_model()
 
     def reset_model(self):
@@ -212,6 +214,8 @@ class Harness:
         dut.i_ur_ready.value = 0
         dut.i_write_stall.value = 0
         dut.i_link_up.value = 1 if self.link_up else 0
+        dut.i_ports_up.value = self.ports_up
+        dut.i_bridge_id.value = self.bridge_id
         self.drive_limits()
 
     def drive_limits(self):
@@ -468,6 +472,7 @@ class Harness:
         for hook in list(self.hooks):
             hook(self)
         dut.i_link_up.value = 1 if self.link_up else 0
+        dut.i_ports_up.value = self.ports_up
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
         self.drive_limits()
         if int(dut.o_cell_ready.value):
