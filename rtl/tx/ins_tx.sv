@@ -77,13 +77,7 @@ module ins_tx
   logic         [ NUM_PORTS-1:0]          downstream_r;
   logic         [     RID_W-1:0]          bridge_id_r;
 
-  // Link partner credits, registered
-  logic         [HDR_CRED_W-1:0]          fc_ph_limit_r  [   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_pd_limit_r  [   NUM_VCS];
-  logic         [HDR_CRED_W-1:0]          fc_nph_limit_r [   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_npd_limit_r [   NUM_VCS];
-  logic         [HDR_CRED_W-1:0]          fc_cplh_limit_r[   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_cpld_limit_r[   NUM_VCS];
+  // Link partner infinite credits, registered
   logic         [   NUM_VCS-1:0]          fc_ph_inf_r;
   logic         [   NUM_VCS-1:0]          fc_pd_inf_r;
   logic         [   NUM_VCS-1:0]          fc_nph_inf_r;
@@ -163,7 +157,8 @@ module ins_tx
     end
   end
 
-  // Register the partner's credits. A limit seen a cycle late only holds TLPs back, and at
+  // Register the partner's infinite flags. The limits are taken into the scheduler's
+  // credit balances, a cycle late as well. A limit seen late only holds TLPs back, and at
   // a rising link the new limits are in place before the link is seen up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,14 +168,6 @@ module ins_tx
       fc_npd_inf_r  <= '0;
       fc_cplh_inf_r <= '0;
       fc_cpld_inf_r <= '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        fc_ph_limit_r[v]   <= '0;
-        fc_pd_limit_r[v]   <= '0;
-        fc_nph_limit_r[v]  <= '0;
-        fc_npd_limit_r[v]  <= '0;
-        fc_cplh_limit_r[v] <= '0;
-        fc_cpld_limit_r[v] <= '0;
-      end
     end else begin
       fc_ph_inf_r   <= i_fc_ph_inf;
       fc_pd_inf_r   <= i_fc_pd_inf;
@@ -188,12 +175,6 @@ module ins_tx
       fc_npd_inf_r  <= i_fc_npd_inf;
       fc_cplh_inf_r <= i_fc_cplh_inf;
       fc_cpld_inf_r <= i_fc_cpld_inf;
-      fc_ph_limit_r   <= i_fc_ph_limit;
-      fc_pd_limit_r   <= i_fc_pd_limit;
-      fc_nph_limit_r  <= i_fc_nph_limit;
-      fc_npd_limit_r  <= i_fc_npd_limit;
-      fc_cplh_limit_r <= i_fc_cplh_limit;
-      fc_cpld_limit_r <= i_fc_cpld_limit;
     end
   end
 
@@ -289,12 +270,12 @@ module ins_tx
       .i_local_cong      (i_local_cong),
       .o_local_cong_ready(o_local_cong_ready),
       .o_local_dropped   (local_dropped),
-      .i_fc_ph_limit     (fc_ph_limit_r),
-      .i_fc_pd_limit     (fc_pd_limit_r),
-      .i_fc_nph_limit    (fc_nph_limit_r),
-      .i_fc_npd_limit    (fc_npd_limit_r),
-      .i_fc_cplh_limit   (fc_cplh_limit_r),
-      .i_fc_cpld_limit   (fc_cpld_limit_r),
+      .i_fc_ph_limit     (i_fc_ph_limit),
+      .i_fc_pd_limit     (i_fc_pd_limit),
+      .i_fc_nph_limit    (i_fc_nph_limit),
+      .i_fc_npd_limit    (i_fc_npd_limit),
+      .i_fc_cplh_limit   (i_fc_cplh_limit),
+      .i_fc_cpld_limit   (i_fc_cpld_limit),
       .i_fc_ph_inf       (fc_ph_inf_r),
       .i_fc_pd_inf       (fc_pd_inf_r),
       .i_fc_nph_inf      (fc_nph_inf_r),

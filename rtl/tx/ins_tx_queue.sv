@@ -81,6 +81,9 @@ module ins_tx_queue
   logic     [  DESC_BANKS-1:0] desc_bypass_r;
   tx_desc_t                    desc_bypass_data_r[DESC_BANKS];
   tx_desc_t                    desc_out       [DESC_BANKS];
+  tx_desc_t                    head_r;
+  tx_desc_t                    second_r;
+  tx_desc_t                    position_desc  [4];
   logic     [  DESC_PTR_W-1:0] desc_rd_nxt;
   logic     [  DESC_PTR_W-1:0] walk_ptr_nxt;
   logic                        walk_jump;
@@ -179,15 +182,18 @@ module ins_tx_queue
     end
   end
 
-  // Read the four positions from the head on. At most two leave in a cycle, so the next
-  // head and the TLP behind it are among them, and the read waits for no pick.
+  // Read the four positions past the head and the TLP behind it. At most two leave in a
+  // cycle, so the two that follow them next cycle are among these, and the read waits for
+  // no pick.
   assign desc_rd_nxt = desc_rd_r + DESC_PTR_W'(i_desc_pops);
 
   always_comb begin
     for (int b = 0; b < DESC_BANKS; b++) begin
+      logic [DESC_PTR_W-1:0] ahead;
       logic [DESC_BANK_W-1:0] offset;
-      offset        = DESC_BANK_W'(unsigned'(b)) - desc_rd_r[DESC_BANK_W-1:0];
-      desc_raddr[b] = DESC_INDEX_W'((desc_rd_r + DESC_PTR_W'(offset)) >> DESC_BANK_W);
+      ahead         = desc_rd_r + DESC_PTR_W'(2);
+      offset        = DESC_BANK_W'(unsigned'(b)) - ahead[DESC_BANK_W-1:0];
+      desc_raddr[b] = DESC_INDEX_W'((ahead + DESC_PTR_W'(offset)) >> DESC_BANK_W);
     end
   end
 
@@ -234,10 +240,30 @@ module ins_tx_queue
     assign o_head_addr[c] = ring_rdata[ring_rd_r[RING_BANK_W-1:0]+RING_BANK_W'(unsigned'(c))];
   end
 
+  // Hold the head and the TLP behind it in registers, so the scheduler starts from flops.
+  // Each of the next four positions comes from these, from the read ahead, or from a
+  // write in this cycle when the queue is that short.
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      logic [DESC_BANK_W-1:0] bank;
+      bank = desc_rd_r[DESC_BANK_W-1:0] + DESC_BANK_W'(unsigned'(k));
+      if (desc_count_r > DESC_CNT_W'(unsigned'(k))) begin
+        position_desc[k] = (k == 0) ? head_r : (k == 1) ? second_r : desc_out[bank];
+      end else begin
+        position_desc[k] = desc_wdata[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r   <= position_desc[i_desc_pops];
+    second_r <= position_desc[i_desc_pops+1'b1];
+  end
+
   assign o_head_valid = (desc_count_r != '0);
-  assign o_head = desc_out[desc_rd_r[DESC_BANK_W-1:0]];
+  assign o_head = head_r;
   assign o_second_valid = (desc_count_r > DESC_CNT_W'(1'b1));
-  assign o_second = desc_out[desc_rd_r[DESC_BANK_W-1:0]+1'b1];
+  assign o_second = second_r;
   assign o_head_stale = (stale_r != '0);
   assign o_desc_count = desc_count_r;
 

@@ -38,7 +38,7 @@ module ins_tx_sched
     output logic       o_local_cong_ready,
     output logic [2:0] o_local_dropped,
 
-    // Link partner credit limits
+    // Link partner credit limits as they arrive, and infinite flags registered
     input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
     input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
     input logic [ HDR_CRED_W-1:0] i_fc_nph_limit [NUM_VCS],
@@ -67,6 +67,14 @@ module ins_tx_sched
   logic         [ HDR_CRED_W-1:0]             cc_hdr_nxt       [NUM_VCS][NUM_CLASSES];
   logic         [DATA_CRED_W-1:0]             cc_data_r        [NUM_VCS][NUM_CLASSES];
   logic         [DATA_CRED_W-1:0]             cc_data_nxt      [NUM_VCS][NUM_CLASSES];
+  logic         [            1:0]             charge_hdr_r     [NUM_VCS][NUM_CLASSES];
+  logic         [            1:0]             charge_hdr_nxt   [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             charge_data_r    [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             charge_data_nxt  [NUM_VCS][NUM_CLASSES];
+  logic         [ HDR_CRED_W-1:0]             left_hdr_r       [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             left_data_r      [NUM_VCS][NUM_CLASSES];
+  logic         [ HDR_CRED_W-1:0]             limit_hdr        [NUM_VCS][NUM_CLASSES];
+  logic         [DATA_CRED_W-1:0]             limit_data       [NUM_VCS][NUM_CLASSES];
 
   // Credits left under each limit
   logic         [ HDR_CRED_W-1:0]             avail_hdr        [NUM_VCS][NUM_CLASSES];
@@ -157,17 +165,18 @@ module ins_tx_sched
     return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
 
-  // Form the credits left per VC and class from registers alone
+  // Take the last pick's charge, still held apart from the consumed count, off the
+  // balance of each VC and class, so the check starts from registers alone
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      avail_hdr[v][POSTED]      = i_fc_ph_limit[v] - cc_hdr_r[v][POSTED];
-      avail_hdr[v][NON_POSTED]  = i_fc_nph_limit[v] - cc_hdr_r[v][NON_POSTED];
-      avail_hdr[v][COMPLETION]  = i_fc_cplh_limit[v] - cc_hdr_r[v][COMPLETION];
-      avail_data[v][POSTED]     = i_fc_pd_limit[v] - cc_data_r[v][POSTED];
-      avail_data[v][NON_POSTED] = i_fc_npd_limit[v] - cc_data_r[v][NON_POSTED];
-      avail_data[v][COMPLETION] = i_fc_cpld_limit[v] - cc_data_r[v][COMPLETION];
-      inf_hdr[v]                = {i_fc_cplh_inf[v], i_fc_nph_inf[v], i_fc_ph_inf[v]};
-      inf_data[v]               = {i_fc_cpld_inf[v], i_fc_npd_inf[v], i_fc_pd_inf[v]};
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        avail_hdr[v][c]  = left_hdr_r[v][c] - HDR_CRED_W'(charge_hdr_r[v][c]);
+        avail_data[v][c] = left_data_r[v][c] - charge_data_r[v][c];
+      end
+      limit_hdr[v]  = '{i_fc_ph_limit[v], i_fc_nph_limit[v], i_fc_cplh_limit[v]};
+      limit_data[v] = '{i_fc_pd_limit[v], i_fc_npd_limit[v], i_fc_cpld_limit[v]};
+      inf_hdr[v]    = {i_fc_cplh_inf[v], i_fc_nph_inf[v], i_fc_ph_inf[v]};
+      inf_data[v]   = {i_fc_cpld_inf[v], i_fc_npd_inf[v], i_fc_pd_inf[v]};
     end
   end
 
@@ -303,22 +312,32 @@ module ins_tx_sched
   assign o_local_cfg_ready  = !local_cfg_r.valid && !pme_load;
   assign o_local_cong_ready = !local_cong_r.valid;
 
-  // Check credits of the local TLPs
+  // Check credits of the local TLPs on both VCs and both classes, then select, so the
+  // local VC setting only drives the last multiplexer
   always_comb begin
-    int cfg_cls;
-    int cong_cls;
-    cfg_cls   = (local_cfg_r.cls == CLS_P) ? POSTED : COMPLETION;
-    cong_cls  = (local_cong_r.cls == CLS_P) ? POSTED : COMPLETION;
-    cfg_fits  = local_cfg_r.valid &&
-                (inf_hdr[i_local_vc][cfg_cls] ||
-                 hdr_fits(avail_hdr[i_local_vc][cfg_cls], HDR_CRED_W'(1))) &&
-                (inf_data[i_local_vc][cfg_cls] ||
-                 data_fits(avail_data[i_local_vc][cfg_cls], DATA_CRED_W'(cfg_info.data_credits)));
-    cong_fits = local_cong_r.valid &&
-                (inf_hdr[i_local_vc][cong_cls] ||
-                 hdr_fits(avail_hdr[i_local_vc][cong_cls], HDR_CRED_W'(1))) &&
-                (inf_data[i_local_vc][cong_cls] ||
-                 data_fits(avail_data[i_local_vc][cong_cls], DATA_CRED_W'(cong_info.data_credits)));
+    logic [NUM_VCS-1:0] cfg_fits_p;
+    logic [NUM_VCS-1:0] cfg_fits_cpl;
+    logic [NUM_VCS-1:0] cong_fits_p;
+    logic [NUM_VCS-1:0] cong_fits_cpl;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic hdr_p;
+      logic hdr_cpl;
+      hdr_p            = inf_hdr[v][POSTED] || hdr_fits(avail_hdr[v][POSTED], HDR_CRED_W'(1));
+      hdr_cpl          = inf_hdr[v][COMPLETION] ||
+                         hdr_fits(avail_hdr[v][COMPLETION], HDR_CRED_W'(1));
+      cfg_fits_p[v]    = hdr_p && (inf_data[v][POSTED] ||
+                         data_fits(avail_data[v][POSTED], DATA_CRED_W'(cfg_info.data_credits)));
+      cfg_fits_cpl[v]  = hdr_cpl && (inf_data[v][COMPLETION] ||
+                         data_fits(avail_data[v][COMPLETION], DATA_CRED_W'(cfg_info.data_credits)));
+      cong_fits_p[v]   = hdr_p && (inf_data[v][POSTED] ||
+                         data_fits(avail_data[v][POSTED], DATA_CRED_W'(cong_info.data_credits)));
+      cong_fits_cpl[v] = hdr_cpl && (inf_data[v][COMPLETION] ||
+                         data_fits(avail_data[v][COMPLETION], DATA_CRED_W'(cong_info.data_credits)));
+    end
+    cfg_fits  = local_cfg_r.valid && ((local_cfg_r.cls == CLS_P) ? cfg_fits_p[i_local_vc] :
+                                                                  cfg_fits_cpl[i_local_vc]);
+    cong_fits = local_cong_r.valid && ((local_cong_r.cls == CLS_P) ? cong_fits_p[i_local_vc] :
+                                                                    cong_fits_cpl[i_local_vc]);
   end
 
   // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
@@ -495,7 +514,7 @@ module ins_tx_sched
     end
   end
 
-  // Charge link credits. Every sum is formed ahead of the pick, which then only selects one.
+  // Charge link credits. The pick only selects the amount, which is added a cycle later.
   always_comb begin
     tlp_class_e                   local_cls;
     logic       [DATA_CRED_W-1:0] local_need;
@@ -506,32 +525,24 @@ module ins_tx_sched
         logic [QUEUE_W-1:0] q;
         logic               from_queue;
         logic               from_local;
-        logic [HDR_CRED_W-1:0] hdr_one;
-        logic [HDR_CRED_W-1:0] hdr_two;
-        logic [DATA_CRED_W-1:0] data_one;
-        logic [DATA_CRED_W-1:0] data_two;
-        logic [DATA_CRED_W-1:0] data_local;
         q          = QUEUE_W'(v * NUM_CLASSES + c);
-        hdr_one    = cc_hdr_r[v][c] + HDR_CRED_W'(1);
-        hdr_two    = cc_hdr_r[v][c] + HDR_CRED_W'(2);
-        data_one   = cc_data_r[v][c] + q_need[q];
-        data_two   = cc_data_r[v][c] + q_need_pair[q];
-        data_local = cc_data_r[v][c] + local_need;
         from_queue = pick_charge && !pick_local && (pick_queue == q);
         from_local = pick_charge && pick_local && (i_local_vc == VC_W'(v)) &&
                      (local_cls == tlp_class_e'(c));
-        cc_hdr_nxt[v][c]  = cc_hdr_r[v][c];
-        cc_data_nxt[v][c] = cc_data_r[v][c];
+        charge_hdr_nxt[v][c]  = '0;
+        charge_data_nxt[v][c] = '0;
         if (from_queue && pick_pair) begin
-          cc_hdr_nxt[v][c]  = hdr_two;
-          cc_data_nxt[v][c] = data_two;
+          charge_hdr_nxt[v][c]  = 2'd2;
+          charge_data_nxt[v][c] = q_need_pair[q];
         end else if (from_queue) begin
-          cc_hdr_nxt[v][c]  = hdr_one;
-          cc_data_nxt[v][c] = data_one;
+          charge_hdr_nxt[v][c]  = 2'd1;
+          charge_data_nxt[v][c] = q_need[q];
         end else if (from_local) begin
-          cc_hdr_nxt[v][c]  = hdr_one;
-          cc_data_nxt[v][c] = data_local;
+          charge_hdr_nxt[v][c]  = 2'd1;
+          charge_data_nxt[v][c] = local_need;
         end
+        cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(charge_hdr_r[v][c]);
+        cc_data_nxt[v][c] = cc_data_r[v][c] + charge_data_r[v][c];
       end
     end
   end
@@ -541,13 +552,25 @@ module ins_tx_sched
     if (!i_rst_n || i_link_rise) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          cc_hdr_r[v][c]  <= '0;
-          cc_data_r[v][c] <= '0;
+          cc_hdr_r[v][c]      <= '0;
+          cc_data_r[v][c]     <= '0;
+          charge_hdr_r[v][c]  <= '0;
+          charge_data_r[v][c] <= '0;
+          left_hdr_r[v][c]    <= i_rst_n ? limit_hdr[v][c] : '0;
+          left_data_r[v][c]   <= i_rst_n ? limit_data[v][c] : '0;
         end
       end
     end else begin
-      cc_hdr_r  <= cc_hdr_nxt;
-      cc_data_r <= cc_data_nxt;
+      cc_hdr_r      <= cc_hdr_nxt;
+      cc_data_r     <= cc_data_nxt;
+      charge_hdr_r  <= charge_hdr_nxt;
+      charge_data_r <= charge_data_nxt;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          left_hdr_r[v][c]  <= limit_hdr[v][c] - cc_hdr_nxt[v][c];
+          left_data_r[v][c] <= limit_data[v][c] - cc_data_nxt[v][c];
+        end
+      end
     end
   end
 

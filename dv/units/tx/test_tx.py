@@ -4,7 +4,8 @@ import random
 import cocotb
 from cocotb.clock import Clock
 
-from tx_model import CPL, NP, P, Harness, build, build_intx, build_local
+from tx_model import (CPL, INTX_ASSERT, INTX_DEASSERT, MSG_GATHER, MSG_TO_ROOT, NP, P, PM_PME,
+                      PME_TO_ACK, Harness, build, build_intx, build_local, build_message)
 
 PH, PD, NPH, NPD, CPLH, CPLD = range(6)
 
@@ -474,4 +475,145 @@ async def bank_waits_mixed_traffic(dut):
     await h.drain()
     dut._log.info("%d TLPs out, cell ready low in %d of %d cycles", len(h.sent),
                   h.not_ready_cycles, h.cycle)
+    h.finish()
+
+
+@cocotb.test()
+async def intx_deassert_without_change(dut):
+    """Deasserts that leave the collapsed wire as it is are dropped; the one that lowers it leaves."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.open_credits()
+    # Ports 3 and 7 pin A and port 2 pin B all land on INTD after the swizzle
+    steps = [
+        (3, 0, False),  # never asserted: dropped
+        (3, 0, True),   # raises INTD
+        (3, 0, True),   # already asserted: dropped
+        (7, 0, True),   # INTD already high: dropped
+        (3, 0, False),  # port 7 still holds INTD: dropped
+        (3, 0, False),  # already deasserted: dropped
+        (2, 1, False),  # never asserted: dropped
+        (7, 0, False),  # lowers INTD
+        (7, 0, False),  # already deasserted: dropped
+    ]
+    uid = 1
+    for src, pin, level in steps:
+        h.push(build(uid, 0, P, src, 8, rng=h.rng))
+        uid += 1
+        h.push(build_intx(uid, 0, src, pin, level))
+        uid += 1
+    await h.drain()
+    want = [INTX_ASSERT + 3, INTX_DEASSERT + 3]
+    dut._log.info("INTx codes out: %s", [hex(c) for c in h.intx_out])
+    assert h.intx_out == want, f"INTx messages out {h.intx_out}, want {want}"
+    assert h.drops == 0, "dropped INTx messages must not count as drops"
+    h.finish()
+
+
+@cocotb.test()
+async def intx_link_down_deasserts(dut):
+    """A downstream port's four Deasserts after its link falls lower only the wires it held alone."""
+    h = await start(dut, port_id=0, upstream=0)
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+    uid = 1
+    # Port 6 raises pins A and C (INTC and INTA after the swizzle), port 2 raises pin A (INTC)
+    for src, pin in ((6, 0), (6, 2), (2, 0)):
+        h.push(build_intx(uid, 0, src, pin, True))
+        uid += 1
+    await h.drain()
+    # Port 6 writes, then its link falls and the four Deasserts follow its last TLP
+    h.set_limit(0, 0, h.consumed[0][0])
+
+    def trickle(hh):
+        if hh.cycle % 9 == 0:
+            hh.set_limit(0, 0, hh.limit[0][0] + 1)
+
+    h.hooks = [trickle]
+    writes = []
+    for _ in range(10):
+        h.push(build(uid, 0, P, 6, 32, rng=h.rng))
+        writes.append(uid)
+        uid += 1
+    deasserts = []
+    for pin in range(4):
+        h.push(build_intx(uid, 0, 6, pin, False))
+        deasserts.append(uid)
+        uid += 1
+    await h.drain()
+    order = [t.uid for t in h.sent]
+    assert max(order.index(w) for w in writes) < order.index(deasserts[2]), \
+        "a Deassert passed the writes queued ahead of it"
+    # Port 2 still holds INTC, so only INTA falls now
+    assert h.intx_out == [INTX_ASSERT + 2, INTX_ASSERT + 0, INTX_DEASSERT + 0], \
+        f"INTx codes out {[hex(c) for c in h.intx_out]}"
+    h.hooks = []
+    h.open_credits()
+    h.push(build_intx(uid, 0, 2, 0, False))
+    await h.drain()
+    dut._log.info("INTx codes out: %s", [hex(c) for c in h.intx_out])
+    assert h.intx_out[-1] == INTX_DEASSERT + 2, "the last holder's Deassert did not lower INTC"
+    assert h.drops == 0
+    h.finish()
+
+
+@cocotb.test()
+async def pme_to_ack_gathered(dut):
+    """One PME_TO_Ack leaves, last, once every downstream port whose link is up has sent its own."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.ports_up = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 5)
+    h.bridge_id = 0x0300
+    for vc in range(2):
+        for kind in range(6):
+            h.set_limit(vc, kind, 100 if kind % 2 == 0 else 1800)
+    h.set_limit(0, 0, 2)
+
+    def trickle(hh):
+        if hh.cycle % 7 == 0:
+            hh.set_limit(0, 0, hh.limit[0][0] + 1)
+
+    h.hooks = [trickle]
+    uid = 1
+    for src in (5, 1, 2):
+        for _ in range(4):
+            h.push(build(uid, 0, P, src, 16, rng=h.rng))
+            uid += 1
+        h.push(build_message(uid, 0, src, MSG_TO_ROOT, PM_PME))
+        uid += 1
+        h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
+    await h.drain()
+    await h.run(20)
+    dut._log.info("round 1: %d TLPs out, PME_TO_Ack sent after %s", len(h.sent), h.pme_sent)
+    assert len(h.pme_sent) == 1, f"{len(h.pme_sent)} PME_TO_Ack sent for one round"
+    assert h.pme_sent[0] == (len(h.sent), 3), "PME_TO_Ack did not leave last"
+
+    # Second round: port 5 never answers until its link goes down
+    h.hooks = []
+    h.open_credits()
+    for src in (1, 2):
+        h.push(build(uid, 0, P, src, 4, rng=h.rng))
+        uid += 1
+        h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
+    await h.drain()
+    await h.run(100)
+    assert len(h.pme_sent) == 1, "PME_TO_Ack sent while port 5 had not answered"
+    h.ports_up &= ~(1 << 5)
+    await h.run(20)
+    dut._log.info("round 2 after port 5 went down: PME_TO_Ack sent after %s", h.pme_sent)
+    assert len(h.pme_sent) == 2, "the link fall of the last port did not end the round"
+    assert h.drops == 0, "dropped PME_TO_Ack messages must not count as drops"
+    h.finish()
+
+
+@cocotb.test()
+async def pme_to_ack_passes_downstream(dut):
+    """On a port that is not upstream, PME_TO_Ack messages are not gathered."""
+    h = await start(dut, port_id=4, upstream=0)
+    h.open_credits()
+    for i in range(1, 9):
+        h.push(build_message(i, 0, 0, MSG_GATHER, PME_TO_ACK))
+    await h.drain()
+    assert len(h.sent) == 8 and not h.pme_sent
     h.finish()

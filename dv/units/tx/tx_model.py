@@ -16,6 +16,10 @@ DATA_MOD = 1 << 12
 MASK32 = (1 << 32) - 1
 INTX_ASSERT = 0x20
 INTX_DEASSERT = 0x24
+PM_PME = 0x18
+PME_TO_ACK = 0x1B
+MSG_TO_ROOT = 0b10000
+MSG_GATHER = 0b10101
 
 
 def data_credits(dw0):
@@ -43,6 +47,7 @@ class Tlp:
         self.ncells = (len(dwords) + CELL_DW - 1) // CELL_DW
         self.dcred = data_credits(dwords[0])
         self.local = False
+        self.pme_ack = False
         self.release_after = 0
 
     @property
@@ -83,6 +88,19 @@ def build_intx(uid, vc, src, pin, assert_wire):
     code = (INTX_ASSERT if assert_wire else INTX_DEASSERT) + pin
     hdr = [(0b001 << 29) | (0b10100 << 24), (src << 24) | code, 0x5A000000 | uid, 0]
     return Tlp(uid, vc, P, src, hdr, intx=(pin, assert_wire))
+
+
+def build_message(uid, vc, src, routing, code):
+    """A message without data from a downstream port, tagged by uid in dword 2."""
+    hdr = [(0b001 << 29) | (routing << 24), ((src + 2) << 24) | code, 0x5A000000 | uid, 0]
+    tlp = Tlp(uid, vc, P, src, hdr)
+    tlp.pme_ack = routing == MSG_GATHER and code == PME_TO_ACK
+    return tlp
+
+
+def pme_to_ack_words(requester):
+    """The PME_TO_Ack that the switch sends upstream, from the given requester ID."""
+    return [(0b001 << 29) | (MSG_GATHER << 24), (requester << 16) | PME_TO_ACK, 0, 0]
 
 
 def build_local(uid, cls, src):
@@ -167,6 +185,9 @@ class Harness:
         self.prev_link_up = True
         self.local_sent_at = {}
         self.inside = [0] * NUM_VCS
+        self.intx_out = []
+        self.pme_sent = []
+        self.pme_dropped = 0
 
     # Settings and credits
     def set_limit(self, vc, kind, value):
@@ -373,6 +394,9 @@ class Harness:
         return 2 * tlp.cls
 
     def check_tlp(self, dwords):
+        if self.port_id == self.upstream and dwords[0] == pme_to_ack_words(0)[0] and uid_of(dwords) == 0:
+            self.take_pme_ack(dwords)
+            return
         uid = uid_of(dwords)
         assert uid in self.expected, f"unknown TLP {uid:#x} left the port"
         assert uid not in self.sent_uids, f"TLP {uid} left twice"
@@ -390,6 +414,7 @@ class Harness:
                 code = self.apply_intx(tlp)
                 assert code is not None, f"{tlp} left but the collapsed wire did not change"
                 want[1] = (want[1] & ~0xFF) | code
+                self.intx_out.append(code)
             if tlp.cls == P:
                 self.posted_done[vc] += 1
             elif not (tlp.cls == CPL and tlp.ro) and not self.discardable:
@@ -417,6 +442,12 @@ class Harness:
             if head.uid in self.discardable:
                 seq.popleft()
                 continue
+            if head.pme_ack and self.port_id == self.upstream:
+                seq.popleft()
+                self.sent_uids.add(head.uid)
+                self.posted_done[head.vc] += 1
+                self.pme_dropped += 1
+                continue
             if head.intx is None or self.port_id != self.upstream:
                 return
             saved = dict(self.wires)
@@ -426,6 +457,17 @@ class Harness:
             seq.popleft()
             self.sent_uids.add(head.uid)
             self.posted_done[head.vc] += 1
+
+    def take_pme_ack(self, dwords):
+        """The switch's own PME_TO_Ack: check its words and charge one posted header credit."""
+        for queue in range(6):
+            self.retire_intx(queue)
+        want = pme_to_ack_words(self.bridge_id)
+        assert dwords == want, f"PME_TO_Ack {[hex(d) for d in dwords]} is not {[hex(d) for d in want]}"
+        self.pme_sent.append((len(self.sent), self.pme_dropped))
+        self.consumed[0][0] += 1
+        if not self.inf[0][0]:
+            assert self.consumed[0][0] <= self.limit[0][0], "PME_TO_Ack overran posted header credits"
 
     def apply_intx(self, tlp):
         """Update the wire of an INTx message; return its code if the collapsed wire changes."""
@@ -473,6 +515,7 @@ class Harness:
             hook(self)
         dut.i_link_up.value = 1 if self.link_up else 0
         dut.i_ports_up.value = self.ports_up
+        dut.i_bridge_id.value = self.bridge_id
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
         self.drive_limits()
         if int(dut.o_cell_ready.value):
