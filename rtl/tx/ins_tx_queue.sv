@@ -102,6 +102,8 @@ module ins_tx_queue
   logic     [DESC_CNT_W-1:0] met_count_nxt;
   logic     [DESC_CNT_W-1:0] stale_r;
   logic     [DESC_CNT_W-1:0] stale_nxt;
+  logic     [DESC_CNT_W-1:0] stale_now;
+  logic     [           1:0] stale_pops_r;
   logic     [DESC_PTR_W-1:0] walk_ptr;
   logic                      walk_met;
 
@@ -264,7 +266,7 @@ module ins_tx_queue
   assign o_head = head_r;
   assign o_second_valid = (desc_count_r > DESC_CNT_W'(1'b1));
   assign o_second = second_r;
-  assign o_head_stale = (stale_r != '0);
+  assign o_head_stale = (stale_now != '0);
   assign o_desc_count = desc_count_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
@@ -351,20 +353,23 @@ module ins_tx_queue
 
   // Mark everything queued at a link fall, and every stale arrival, for discard. Form the
   // counts for every number of pops, then choose, so that the pick only drives a mux.
+  // The stale count takes its pops a cycle late, and subtracts them at the start of the
+  // next cycle, to keep the pick off its adder.
+  assign stale_now = (DESC_CNT_W'(stale_pops_r) > stale_r) ? '0 :
+                     stale_r - DESC_CNT_W'(stale_pops_r);
+
   always_comb begin
     logic [DESC_CNT_W-1:0] met_after[4];
-    logic [DESC_CNT_W-1:0] stale_after[4];
     logic [DESC_CNT_W-1:0] count_after[4];
     for (int k = 0; k < 4; k++) begin
       met_after[k]   = (DESC_CNT_W'(k) > met_count_r) ? '0 :
                        met_count_r - DESC_CNT_W'(k) + DESC_CNT_W'(walk_met);
-      stale_after[k] = ((DESC_CNT_W'(k) > stale_r) ? '0 : stale_r - DESC_CNT_W'(k)) +
-                       DESC_CNT_W'(stale_pushes);
       count_after[k] = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(k);
     end
     met_count_nxt  = ORDERED ? met_after[i_desc_pops] : '0;
     desc_count_nxt = count_after[i_desc_pops];
-    stale_nxt      = i_link_fall ? desc_count_nxt : stale_after[i_desc_pops];
+    stale_nxt      = i_link_fall ? desc_count_r + DESC_CNT_W'(desc_pushes) :
+                                   stale_now + DESC_CNT_W'(stale_pushes);
   end
 
   assign o_head_met = !ORDERED || (met_count_r != '0);
@@ -380,6 +385,7 @@ module ins_tx_queue
       desc_count_r <= '0;
       met_count_r  <= '0;
       stale_r      <= '0;
+      stale_pops_r <= '0;
     end else begin
       ring_wr_r    <= ring_wr_r + RING_PTR_W'(ring_pushes);
       ring_rd_r    <= ring_rd_nxt;
@@ -389,6 +395,7 @@ module ins_tx_queue
       desc_count_r <= desc_count_nxt;
       met_count_r  <= met_count_nxt;
       stale_r      <= stale_nxt;
+      stale_pops_r <= i_desc_pops;
     end
   end
 
@@ -409,7 +416,7 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ORDERED || (walk_ptr == desc_rd_r + DESC_PTR_W'(met_count_r)));
   a_stale_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= desc_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_now <= desc_count_r);
 `endif
 
 endmodule

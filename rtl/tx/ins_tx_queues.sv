@@ -48,6 +48,7 @@ module ins_tx_queues
   logic      [           2:0] addr_pop   [NUM_QUEUES];
   logic      [TXQ_ADDR_W-1:0] head_addr  [NUM_QUEUES] [LANES];
   logic      [POST_TAG_W-1:0] posted_left_r[NUM_VCS];
+  logic      [           1:0] posted_pops_r[NUM_VCS];
   // The descriptor counts are checked by the queues themselves
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [TXQ_DESC_CNT_W-1:0] desc_count [NUM_QUEUES];
@@ -158,15 +159,18 @@ module ins_tx_queues
     );
   end
 
-  // Count posted TLPs that have left, per VC
+  // Count posted TLPs that have left, per VC. The count takes its pops a cycle late, which
+  // only holds NP and CPL TLPs back, to keep the pick off its adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        posted_pops_r[v] <= '0;
         posted_left_r[v] <= '0;
       end
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        posted_left_r[v] <= posted_left_r[v] + POST_TAG_W'(i_desc_pops[v*NUM_CLASSES+POSTED]);
+        posted_pops_r[v] <= i_desc_pops[v*NUM_CLASSES+POSTED];
+        posted_left_r[v] <= posted_left_r[v] + POST_TAG_W'(posted_pops_r[v]);
       end
     end
   end

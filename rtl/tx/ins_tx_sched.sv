@@ -61,6 +61,7 @@ module ins_tx_sched
 
   localparam int INTX_PINS = 4;
   localparam int SOURCE_W = $clog2(NUM_PORTS);
+  localparam int CHARGE_W = TLP_DCRED_W + 1;
 
   // Credits consumed, per VC and class
   logic         [ HDR_CRED_W-1:0]             cc_hdr_r         [NUM_VCS][NUM_CLASSES];
@@ -69,8 +70,8 @@ module ins_tx_sched
   logic         [DATA_CRED_W-1:0]             cc_data_nxt      [NUM_VCS][NUM_CLASSES];
   logic         [            1:0]             charge_hdr_r     [NUM_VCS][NUM_CLASSES];
   logic         [            1:0]             charge_hdr_nxt   [NUM_VCS][NUM_CLASSES];
-  logic         [DATA_CRED_W-1:0]             charge_data_r    [NUM_VCS][NUM_CLASSES];
-  logic         [DATA_CRED_W-1:0]             charge_data_nxt  [NUM_VCS][NUM_CLASSES];
+  logic         [   CHARGE_W-1:0]             charge_data_r    [NUM_VCS][NUM_CLASSES];
+  logic         [   CHARGE_W-1:0]             charge_data_nxt  [NUM_VCS][NUM_CLASSES];
   logic         [ HDR_CRED_W-1:0]             left_hdr_r       [NUM_VCS][NUM_CLASSES];
   logic         [DATA_CRED_W-1:0]             left_data_r      [NUM_VCS][NUM_CLASSES];
   logic         [ HDR_CRED_W-1:0]             limit_hdr        [NUM_VCS][NUM_CLASSES];
@@ -108,6 +109,8 @@ module ins_tx_sched
   logic         [            NUM_VCS-1:0]      vc_turn_over     [2];
   logic         [        NUM_CLASSES-1:0]      vc_class_ready   [   NUM_VCS];
   logic         [$clog2(NUM_CLASSES)-1:0]      vc_class_idx     [   NUM_VCS];
+  logic         [        NUM_CLASSES-1:0]      vc_class_grant   [   NUM_VCS];
+  logic         [         NUM_QUEUES-1:0]      q_picked;
   logic         [            NUM_VCS-1:0]      vc_ready;
   logic         [            NUM_VCS-1:0]      vc_advance;
   logic         [               VC_W-1:0]      vc_cur_r;
@@ -171,7 +174,7 @@ module ins_tx_sched
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         avail_hdr[v][c]  = left_hdr_r[v][c] - HDR_CRED_W'(charge_hdr_r[v][c]);
-        avail_data[v][c] = left_data_r[v][c] - charge_data_r[v][c];
+        avail_data[v][c] = left_data_r[v][c] - DATA_CRED_W'(charge_data_r[v][c]);
       end
       limit_hdr[v]  = '{i_fc_ph_limit[v], i_fc_nph_limit[v], i_fc_cplh_limit[v]};
       limit_data[v] = '{i_fc_pd_limit[v], i_fc_npd_limit[v], i_fc_cpld_limit[v]};
@@ -200,7 +203,9 @@ module ins_tx_sched
         pair_data      = !avail_data[v][c][DATA_CRED_W-1] && (need <= half) &&
                          (need_second <= half);
         q_credit_ok[q] = (inf_hdr[v][c] || hdr_fits(avail_hdr[v][c], HDR_CRED_W'(1))) &&
-                         (inf_data[v][c] || data_fits(avail_data[v][c], need));
+                         (inf_data[v][c] ||
+                          data_fits(left_data_r[v][c],
+                                    need + DATA_CRED_W'(charge_data_r[v][c])));
         q_pair_ok[q]   = (inf_hdr[v][c] || hdr_fits(avail_hdr[v][c], HDR_CRED_W'(2))) &&
                          (inf_data[v][c] || pair_data);
 
@@ -364,7 +369,7 @@ module ins_tx_sched
     end
   end
 
-  // The grant index is used, the one-hot grant and valid are not
+  // The valid is not used
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_class_arb
     /* verilator lint_off PINCONNECTEMPTY */
     ins_rr_arb #(
@@ -374,7 +379,7 @@ module ins_tx_sched
         .i_rst_n    (i_rst_n),
         .i_req      (vc_class_ready[v]),
         .i_advance  (vc_advance[v]),
-        .o_grant    (),
+        .o_grant    (vc_class_grant[v]),
         .o_grant_idx(vc_class_idx[v]),
         .o_valid    ()
     );
@@ -479,11 +484,21 @@ module ins_tx_sched
     end
   end
 
+  // Pop the picked queue from one-hot grants, so the pick is never encoded and decoded
+  // again on its way to the queue counters
   always_comb begin
+    logic [NUM_QUEUES-1:0] stale_first;
+    logic                  queue_turn;
+    stale_first = q_stale_ready & (~q_stale_ready + 1'b1);
+    queue_turn  = (q_stale_ready == '0) && !(i_link_up && (cfg_fits || cong_fits));
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_picked[q] = (q_stale_ready != '0) ? stale_first[q] :
+                    queue_turn && (pick_vc == VC_W'(q / NUM_CLASSES)) &&
+                    vc_class_grant[q/NUM_CLASSES][q%NUM_CLASSES];
       o_desc_pops[q] = '0;
-      if (i_job_ready && pick_valid && !pick_local && (pick_queue == QUEUE_W'(unsigned'(q)))) begin
-        o_desc_pops[q] = pick_pair ? 2'd2 : 2'd1;
+      if (i_job_ready && q_picked[q]) begin
+        o_desc_pops[q] = ((q_stale_ready == '0) && q_pair_ok[q] &&
+                          vc_pair_room[q/NUM_CLASSES]) ? 2'd2 : 2'd1;
       end
     end
   end
@@ -533,16 +548,16 @@ module ins_tx_sched
         charge_data_nxt[v][c] = '0;
         if (from_queue && pick_pair) begin
           charge_hdr_nxt[v][c]  = 2'd2;
-          charge_data_nxt[v][c] = q_need_pair[q];
+          charge_data_nxt[v][c] = CHARGE_W'(q_need_pair[q]);
         end else if (from_queue) begin
           charge_hdr_nxt[v][c]  = 2'd1;
-          charge_data_nxt[v][c] = q_need[q];
+          charge_data_nxt[v][c] = CHARGE_W'(q_need[q]);
         end else if (from_local) begin
           charge_hdr_nxt[v][c]  = 2'd1;
-          charge_data_nxt[v][c] = local_need;
+          charge_data_nxt[v][c] = CHARGE_W'(local_need);
         end
         cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(charge_hdr_r[v][c]);
-        cc_data_nxt[v][c] = cc_data_r[v][c] + charge_data_r[v][c];
+        cc_data_nxt[v][c] = cc_data_r[v][c] + DATA_CRED_W'(charge_data_r[v][c]);
       end
     end
   end
@@ -641,6 +656,9 @@ module ins_tx_sched
   a_local_cfg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_local_cfg.valid && !o_local_cfg_ready |=> i_local_cfg.valid);
+  a_picked_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid && !pick_local |-> q_picked == (NUM_QUEUES'(1) << pick_queue));
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop_checks
     a_pop_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

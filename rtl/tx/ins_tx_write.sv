@@ -94,6 +94,7 @@ module ins_tx_write
   logic         [ TXQ_COUNT_W-1:0]      used_nxt      [NUM_QUEUES];
   logic         [   TLP_CNT_W-1:0]      tlps_r        [NUM_QUEUES];
   logic         [   TLP_CNT_W-1:0]      tlps_nxt      [NUM_QUEUES];
+  logic         [           1:0]      desc_pops_r   [NUM_QUEUES];
   logic         [  NUM_QUEUES-1:0]      open_r;
   logic         [  NUM_QUEUES-1:0]      open_nxt;
   logic         [       LANES-1:0]      lane_in_order;
@@ -254,7 +255,7 @@ module ins_tx_write
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       used_nxt[q] = used_r[q];
-      tlps_nxt[q] = tlps_r[q] - TLP_CNT_W'(i_desc_pops[q]);
+      tlps_nxt[q] = tlps_r[q] - TLP_CNT_W'(desc_pops_r[q]);
       for (int l = 0; l < LANES; l++) begin
         used_nxt[q] = used_nxt[q] +
                       TXQ_COUNT_W'(accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) -
@@ -266,16 +267,20 @@ module ins_tx_write
     end
   end
 
+  // TLPs that leave are counted a cycle late, which only holds room back, to keep the
+  // pick off this adder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        used_r[q] <= '0;
-        tlps_r[q] <= '0;
+        used_r[q]      <= '0;
+        tlps_r[q]      <= '0;
+        desc_pops_r[q] <= '0;
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        used_r[q] <= used_nxt[q];
-        tlps_r[q] <= tlps_nxt[q];
+        used_r[q]      <= used_nxt[q];
+        tlps_r[q]      <= tlps_nxt[q];
+        desc_pops_r[q] <= i_desc_pops[q];
       end
     end
   end
