@@ -143,11 +143,19 @@ module ins_tx_queue
   // two cycles after its push, so the read never needs the data written in its own cycle.
   assign ring_rd_nxt = ring_rd_r + RING_PTR_W'(i_addr_pop);
 
+  // Form the read addresses for every number of pops, then choose, since the pops come
+  // late from the output stage
   always_comb begin
     for (int b = 0; b < RING_BANKS; b++) begin
-      logic [RING_BANK_W-1:0] offset;
-      offset        = RING_BANK_W'(unsigned'(b)) - ring_rd_nxt[RING_BANK_W-1:0];
-      ring_raddr[b] = RING_INDEX_W'((ring_rd_nxt + RING_PTR_W'(offset)) >> RING_BANK_W);
+      logic [RING_INDEX_W-1:0] raddr_after[2*CELLS_PER_BEAT];
+      for (int k = 0; k < 2 * CELLS_PER_BEAT; k++) begin
+        logic [RING_PTR_W-1:0] start;
+        logic [RING_BANK_W-1:0] offset;
+        start          = ring_rd_r + RING_PTR_W'(k);
+        offset         = RING_BANK_W'(unsigned'(b)) - start[RING_BANK_W-1:0];
+        raddr_after[k] = RING_INDEX_W'((start + RING_PTR_W'(offset)) >> RING_BANK_W);
+      end
+      ring_raddr[b] = raddr_after[i_addr_pop];
     end
   end
 

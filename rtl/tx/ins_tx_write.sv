@@ -71,6 +71,7 @@ module ins_tx_write
   logic         [       CNT_W-1:0]      count_r;
   logic         [       CNT_W-1:0]      count_nxt;
   logic                                 ready_r;
+  logic         [   2*LANES-1:0]      ready_after;
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -152,6 +153,14 @@ module ins_tx_write
 
   assign count_nxt = count_r - CNT_W'(retires) + CNT_W'(pushes);
 
+  // Decide the ready for every number of retired cells, then choose, since the retires
+  // come late from the store's bank arbitration
+  always_comb begin
+    for (int k = 0; k < 2 * LANES; k++) begin
+      ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r         <= '0;
@@ -180,7 +189,7 @@ module ins_tx_write
       head_r         <= head_r + PTR_W'(retires);
       tail_r         <= tail_r + PTR_W'(pushes);
       count_r        <= count_nxt;
-      ready_r        <= (int'(count_nxt) <= SKID_DEPTH - LANES);
+      ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= posted_nxt[v];
       end
