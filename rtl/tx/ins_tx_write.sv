@@ -72,6 +72,7 @@ module ins_tx_write
   logic         [       CNT_W-1:0]      count_nxt;
   logic                                 ready_r;
   logic         [   2*LANES-1:0]      ready_after;
+  logic         [       CNT_W-1:0]      count_after   [2*LANES];
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -153,10 +154,11 @@ module ins_tx_write
 
   assign count_nxt = count_r - CNT_W'(retires) + CNT_W'(pushes);
 
-  // Decide the ready for every number of retired cells, then choose, since the retires
-  // come late from the store's bank arbitration
+  // Form the count and the ready for every number of retired cells, then choose, since
+  // the retires come late from the store's bank arbitration
   always_comb begin
     for (int k = 0; k < 2 * LANES; k++) begin
+      count_after[k] = count_r + CNT_W'(pushes) - CNT_W'(k);
       ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
     end
   end
@@ -188,7 +190,7 @@ module ins_tx_write
       skid_written_r <= written;
       head_r         <= head_r + PTR_W'(retires);
       tail_r         <= tail_r + PTR_W'(pushes);
-      count_r        <= count_nxt;
+      count_r        <= count_after[retires];
       ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= posted_nxt[v];
