@@ -532,9 +532,9 @@ module ins_tx_sched
   // Charge link credits. The pick only selects the amount, which is added a cycle later.
   always_comb begin
     tlp_class_e                   local_cls;
-    logic       [DATA_CRED_W-1:0] local_need;
+    logic       [   CHARGE_W-1:0] local_need;
     local_cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
-    local_need = DATA_CRED_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
+    local_need = CHARGE_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [QUEUE_W-1:0] q;
@@ -554,7 +554,7 @@ module ins_tx_sched
           charge_data_nxt[v][c] = CHARGE_W'(q_need[q]);
         end else if (from_local) begin
           charge_hdr_nxt[v][c]  = 2'd1;
-          charge_data_nxt[v][c] = CHARGE_W'(local_need);
+          charge_data_nxt[v][c] = local_need;
         end
         cc_hdr_nxt[v][c]  = cc_hdr_r[v][c] + HDR_CRED_W'(charge_hdr_r[v][c]);
         cc_data_nxt[v][c] = cc_data_r[v][c] + DATA_CRED_W'(charge_data_r[v][c]);
