@@ -4,7 +4,7 @@ module ins_tx_out
   import ins_tx_pkg::*;
 #(
     parameter int  WINDOW    = 16,
-    parameter int  UR_DEPTH  = 4,
+    parameter int  UR_DEPTH  = 2,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
 ) (
@@ -56,7 +56,7 @@ module ins_tx_out
 
   localparam int LANES = CELLS_PER_BEAT;
   localparam int GROUP_W = $clog2(LANES);
-  localparam int UR_W = PORT_W + CELL_W;
+  localparam int UR_W = PORT_W + HDR_W;
 
   // Job being fetched
   logic                                     job_valid_r;
@@ -504,13 +504,13 @@ module ins_tx_out
     ur_push_data = '0;
     if (flush && flush_ur) begin
       ur_push      = !ur_full;
-      ur_push_data = {out_src_r[flush_seg], out_data_r[flush_seg*SEG_W+:CELL_W]};
+      ur_push_data = {out_src_r[flush_seg], out_data_r[flush_seg*SEG_W+:HDR_W]};
     end else if (sink_ur) begin
       ur_push = 1'b1;
       if (a_ur) begin
-        ur_push_data = {head_slot[0].src, head_data[0]};
+        ur_push_data = {head_slot[0].src, head_data[0][HDR_W-1:0]};
       end else begin
-        ur_push_data = {head_slot[b_base].src, head_data[b_base]};
+        ur_push_data = {head_slot[b_base].src, head_data[b_base][HDR_W-1:0]};
       end
     end
   end
@@ -534,8 +534,9 @@ module ins_tx_out
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_ur.valid = !ur_empty;
-  assign o_ur.src   = ur_head[CELL_W+:PORT_W];
-  assign o_ur.data  = ur_head[0+:CELL_W];
+  // Only the request header is kept, since the UR completion is built from it alone
+  assign o_ur.src   = ur_head[HDR_W+:PORT_W];
+  assign o_ur.data  = CELL_W'(ur_head[0+:HDR_W]);
 
   // Count what left and what was dropped
   always_comb begin

@@ -66,13 +66,15 @@ module ins_tx_write
   logic         [      CELL_W-1:0]      skid_data_r   [SKID_DEPTH];
   logic         [  POST_TAG_W-1:0]      skid_tag_r    [SKID_DEPTH];
   logic         [  TXQ_ADDR_W-1:0]      skid_addr_r   [SKID_DEPTH];
+  logic         [       CNT_W-1:0]      head_pos_r;
+  logic         [       CNT_W-1:0]      tail_pos_r;
   logic         [       PTR_W-1:0]      head_r;
   logic         [       PTR_W-1:0]      tail_r;
   logic         [       CNT_W-1:0]      count_r;
   logic         [       CNT_W-1:0]      count_nxt;
   logic                                 ready_r;
   logic         [   2*LANES-1:0]      ready_after;
-  logic         [       CNT_W-1:0]      count_after   [2*LANES];
+  logic         [       CNT_W-1:0]      head_after    [2*LANES];
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -100,6 +102,12 @@ module ins_tx_write
   logic         [  NUM_QUEUES-1:0]      open_r;
   logic         [  NUM_QUEUES-1:0]      open_nxt;
   logic         [       LANES-1:0]      lane_in_order;
+
+  // Keep the positions with a wrap bit and take the count as their difference, so the
+  // late retire count only selects the next head
+  assign head_r  = head_pos_r[PTR_W-1:0];
+  assign tail_r  = tail_pos_r[PTR_W-1:0];
+  assign count_r = tail_pos_r - head_pos_r;
 
   // Take every valid cell while ready, in lane order
   always_comb begin
@@ -154,20 +162,19 @@ module ins_tx_write
 
   assign count_nxt = count_r - CNT_W'(retires) + CNT_W'(pushes);
 
-  // Form the count and the ready for every number of retired cells, then choose, since
+  // Form the head and the ready for every number of retired cells, then choose, since
   // the retires come late from the store's bank arbitration
   always_comb begin
     for (int k = 0; k < 2 * LANES; k++) begin
-      count_after[k] = count_r + CNT_W'(pushes) - CNT_W'(k);
+      head_after[k]  = head_pos_r + CNT_W'(k);
       ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r         <= '0;
-      tail_r         <= '0;
-      count_r        <= '0;
+      head_pos_r     <= '0;
+      tail_pos_r     <= '0;
       ready_r        <= 1'b0;
       skid_written_r <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -188,9 +195,8 @@ module ins_tx_write
         end
       end
       skid_written_r <= written;
-      head_r         <= head_r + PTR_W'(retires);
-      tail_r         <= tail_r + PTR_W'(pushes);
-      count_r        <= count_after[retires];
+      head_pos_r     <= head_after[retires];
+      tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
       ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= posted_nxt[v];
