@@ -81,6 +81,7 @@ module ins_tx_out
   // Reads chosen, requested and in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
   logic     [      LANES-1:0]               rd_found;
+  logic     [     WINDOW-1:0]               rd_onehot      [   LANES];
   logic     [ TXQ_ADDR_W-1:0]               rd_addr        [   LANES];
   logic     [      LANES-1:0]               req_valid_r;
   logic     [  WIN_PTR_W-1:0]               req_slot_r     [   LANES];
@@ -205,33 +206,31 @@ module ins_tx_out
 
   // Choose for reader l the oldest cell in banks 2l and 2l+1, so readers never meet on a
   // bank. The choice is registered before it goes to the cell store, to keep the window
-  // search and the store's bank arbitration in separate cycles.
+  // search and the store's bank arbitration in separate cycles. The address is selected
+  // by the one-hot result of the search, which is encoded only for the registers.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic found_late;
-      logic found_any;
-      logic [WIN_PTR_W-1:0] late_idx;
-      logic [WIN_PTR_W-1:0] any_idx;
-      found_late = 1'b0;
-      found_any  = 1'b0;
-      late_idx   = '0;
-      any_idx    = '0;
-      for (int j = WINDOW - 1; j >= 0; j--) begin
-        if (slot_need[j] && (slot_group[j] == GROUP_W'(unsigned'(l)))) begin
-          found_any = 1'b1;
-          any_idx   = WIN_PTR_W'(unsigned'(j));
-          if (slot_late[j]) begin
-            found_late = 1'b1;
-            late_idx   = WIN_PTR_W'(unsigned'(j));
-          end
-        end
+      logic [WINDOW-1:0] candidate;
+      logic [WINDOW-1:0] late_candidate;
+      candidate = '0;
+      for (int j = 0; j < WINDOW; j++) begin
+        candidate[j] = slot_need[j] && (slot_group[j] == GROUP_W'(unsigned'(l)));
       end
-      rd_found[l] = found_any;
-      rd_slot[l]  = found_late ? late_idx : any_idx;
-      rd_addr[l]  = slot_r[rd_slot[l]].addr;
+      late_candidate = candidate & slot_late;
+      rd_found[l]    = (candidate != '0);
+      rd_onehot[l]   = (late_candidate != '0) ? late_candidate & (~late_candidate + 1'b1) :
+                                                candidate & (~candidate + 1'b1);
+      rd_slot[l]     = '0;
+      rd_addr[l]     = '0;
+      for (int j = 0; j < WINDOW; j++) begin
+        if (rd_onehot[l][j]) begin
+          rd_slot[l] = WIN_PTR_W'(unsigned'(j));
+        end
+        rd_addr[l] = rd_addr[l] | (slot_r[j].addr & {TXQ_ADDR_W{rd_onehot[l][j]}});
+      end
 
       // Take a cell being fetched this cycle when the window has none for this reader
-      if (!found_any) begin
+      if (!rd_found[l]) begin
         for (int c = LANES - 1; c >= 0; c--) begin
           if ((c < int'(o_fetch_count)) &&
               (i_fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
