@@ -127,8 +127,24 @@ module ins_tx_queues
     localparam int CLS = q % NUM_CLASSES;
     localparam int VC = q / NUM_CLASSES;
     logic [TXQ_ADDR_W-1:0] ret_addr[LANES];
+    tx_desc_t              queue_desc[LANES];
     for (genvar l = 0; l < LANES; l++) begin : g_addr
       assign ret_addr[l] = i_ret[l].addr;
+
+      // Store no message fields outside the posted queue, and no source in the completion
+      // queue, since nothing reads them there
+      always_comb begin
+        queue_desc[l] = lane_desc[l];
+        if (CLS != POSTED) begin
+          queue_desc[l].intx        = 1'b0;
+          queue_desc[l].intx_pin    = '0;
+          queue_desc[l].intx_assert = 1'b0;
+          queue_desc[l].pme_ack     = 1'b0;
+        end
+        if (CLS == COMPLETION) begin
+          queue_desc[l].src = '0;
+        end
+      end
     end
     ins_tx_queue #(
         .RING_DEPTH(ring_of(CLS)),
@@ -141,7 +157,7 @@ module ins_tx_queues
         .i_addr_push   (addr_push[q]),
         .i_addr        (ret_addr),
         .i_desc_push   (desc_push[q]),
-        .i_desc        (lane_desc),
+        .i_desc        (queue_desc),
         .o_head_valid  (o_head_valid[q]),
         .o_head        (o_head[q]),
         .o_head_met    (o_head_met[q]),

@@ -79,7 +79,6 @@ module ins_tx_sched
 
   // Credits left under each limit
   logic         [ HDR_CRED_W-1:0]             avail_hdr        [NUM_VCS][NUM_CLASSES];
-  logic         [DATA_CRED_W-1:0]             avail_data       [NUM_VCS][NUM_CLASSES];
   logic         [NUM_CLASSES-1:0]             inf_hdr          [NUM_VCS];
   logic         [NUM_CLASSES-1:0]             inf_data         [NUM_VCS];
 
@@ -168,13 +167,13 @@ module ins_tx_sched
     return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
 
-  // Take the last pick's charge, still held apart from the consumed count, off the
-  // balance of each VC and class, so the check starts from registers alone
+  // Take the last pick's header charge, still held apart from the consumed count, off the
+  // balance of each VC and class. The data checks add the held charge to the need instead,
+  // so every check starts from registers alone.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         avail_hdr[v][c]  = left_hdr_r[v][c] - HDR_CRED_W'(charge_hdr_r[v][c]);
-        avail_data[v][c] = left_data_r[v][c] - DATA_CRED_W'(charge_data_r[v][c]);
       end
       limit_hdr[v]  = '{i_fc_ph_limit[v], i_fc_nph_limit[v], i_fc_cplh_limit[v]};
       limit_data[v] = '{i_fc_pd_limit[v], i_fc_npd_limit[v], i_fc_cpld_limit[v]};
@@ -185,23 +184,26 @@ module ins_tx_sched
 
   // A pair is checked without adding the two needs: each must fit in half of what is
   // left, which keeps the adder off the pick path and only gives up pairs when credits
-  // are short.
+  // are short. Twice each need plus the pending charge is compared with the balance, so
+  // the charge is not subtracted first.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [QUEUE_W-1:0] q;
         logic [DATA_CRED_W-1:0] need;
         logic [DATA_CRED_W-1:0] need_second;
-        logic [DATA_CRED_W-1:0] half;
+        logic [DATA_CRED_W-1:0] twice;
+        logic [DATA_CRED_W-1:0] twice_second;
         logic pair_data;
         q              = QUEUE_W'(v * NUM_CLASSES + c);
         need           = DATA_CRED_W'(i_head[q].data_credits);
         need_second    = DATA_CRED_W'(i_second[q].data_credits);
-        half           = avail_data[v][c] >> 1;
+        twice          = (need << 1) + DATA_CRED_W'(charge_data_r[v][c]);
+        twice_second   = (need_second << 1) + DATA_CRED_W'(charge_data_r[v][c]);
         q_need[q]      = need;
         q_need_pair[q] = need + need_second;
-        pair_data      = !avail_data[v][c][DATA_CRED_W-1] && (need <= half) &&
-                         (need_second <= half);
+        pair_data      = !left_data_r[v][c][DATA_CRED_W-1] && (twice <= left_data_r[v][c]) &&
+                         (twice_second <= left_data_r[v][c]);
         q_credit_ok[q] = (inf_hdr[v][c] || hdr_fits(avail_hdr[v][c], HDR_CRED_W'(1))) &&
                          (inf_data[v][c] ||
                           data_fits(left_data_r[v][c],
@@ -331,13 +333,21 @@ module ins_tx_sched
       hdr_cpl          = inf_hdr[v][COMPLETION] ||
                          hdr_fits(avail_hdr[v][COMPLETION], HDR_CRED_W'(1));
       cfg_fits_p[v]    = hdr_p && (inf_data[v][POSTED] ||
-                         data_fits(avail_data[v][POSTED], DATA_CRED_W'(cfg_info.data_credits)));
+                         data_fits(left_data_r[v][POSTED],
+                                   DATA_CRED_W'(cfg_info.data_credits) +
+                                   DATA_CRED_W'(charge_data_r[v][POSTED])));
       cfg_fits_cpl[v]  = hdr_cpl && (inf_data[v][COMPLETION] ||
-                         data_fits(avail_data[v][COMPLETION], DATA_CRED_W'(cfg_info.data_credits)));
+                         data_fits(left_data_r[v][COMPLETION],
+                                   DATA_CRED_W'(cfg_info.data_credits) +
+                                   DATA_CRED_W'(charge_data_r[v][COMPLETION])));
       cong_fits_p[v]   = hdr_p && (inf_data[v][POSTED] ||
-                         data_fits(avail_data[v][POSTED], DATA_CRED_W'(cong_info.data_credits)));
+                         data_fits(left_data_r[v][POSTED],
+                                   DATA_CRED_W'(cong_info.data_credits) +
+                                   DATA_CRED_W'(charge_data_r[v][POSTED])));
       cong_fits_cpl[v] = hdr_cpl && (inf_data[v][COMPLETION] ||
-                         data_fits(avail_data[v][COMPLETION], DATA_CRED_W'(cong_info.data_credits)));
+                         data_fits(left_data_r[v][COMPLETION],
+                                   DATA_CRED_W'(cong_info.data_credits) +
+                                   DATA_CRED_W'(charge_data_r[v][COMPLETION])));
     end
     cfg_fits  = local_cfg_r.valid && ((local_cfg_r.cls == CLS_P) ? cfg_fits_p[i_local_vc] :
                                                                   cfg_fits_cpl[i_local_vc]);
