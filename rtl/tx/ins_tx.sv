@@ -33,6 +33,10 @@ module ins_tx
     input  logic                              i_tx_ready,
     input  logic                              i_link_up,
 
+    // Every port's link, and this port's bridge ID, for PME_TO_Ack on the upstream port
+    input logic [NUM_PORTS-1:0] i_ports_up,
+    input logic [    RID_W-1:0] i_bridge_id,
+
     // Link partner credit limits
     input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
     input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
@@ -69,14 +73,11 @@ module ins_tx
   logic                                   upstream;
   logic                                   local_vc;
   logic         [   NUM_VCS-1:0][    3:0] vc_weight_r;
+  logic         [ NUM_PORTS-1:0]          ports_up_r;
+  logic         [ NUM_PORTS-1:0]          downstream_r;
+  logic         [     RID_W-1:0]          bridge_id_r;
 
-  // Link partner credits, registered
-  logic         [HDR_CRED_W-1:0]          fc_ph_limit_r  [   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_pd_limit_r  [   NUM_VCS];
-  logic         [HDR_CRED_W-1:0]          fc_nph_limit_r [   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_npd_limit_r [   NUM_VCS];
-  logic         [HDR_CRED_W-1:0]          fc_cplh_limit_r[   NUM_VCS];
-  logic         [DATA_CRED_W-1:0]         fc_cpld_limit_r[   NUM_VCS];
+  // Link partner infinite credits, registered
   logic         [   NUM_VCS-1:0]          fc_ph_inf_r;
   logic         [   NUM_VCS-1:0]          fc_pd_inf_r;
   logic         [   NUM_VCS-1:0]          fc_nph_inf_r;
@@ -138,17 +139,26 @@ module ins_tx
   // Register the settings used here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upstream    <= 1'b0;
-      local_vc    <= '0;
-      vc_weight_r <= '0;
+      upstream     <= 1'b0;
+      local_vc     <= '0;
+      vc_weight_r  <= '0;
+      ports_up_r   <= '0;
+      downstream_r <= '0;
+      bridge_id_r  <= '0;
     end else begin
       upstream    <= (i_cfg.upstream_port == i_port_id);
       local_vc    <= i_cfg.tc_vc[0];
       vc_weight_r <= i_cfg.vc_weight;
+      ports_up_r  <= i_ports_up;
+      bridge_id_r <= i_bridge_id;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        downstream_r[p] <= (i_cfg.upstream_port != PORT_W'(p));
+      end
     end
   end
 
-  // Register the partner's credits. A limit seen a cycle late only holds TLPs back, and at
+  // Register the partner's infinite flags. The limits are taken into the scheduler's
+  // credit balances, a cycle late as well. A limit seen late only holds TLPs back, and at
   // a rising link the new limits are in place before the link is seen up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,14 +168,6 @@ module ins_tx
       fc_npd_inf_r  <= '0;
       fc_cplh_inf_r <= '0;
       fc_cpld_inf_r <= '0;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        fc_ph_limit_r[v]   <= '0;
-        fc_pd_limit_r[v]   <= '0;
-        fc_nph_limit_r[v]  <= '0;
-        fc_npd_limit_r[v]  <= '0;
-        fc_cplh_limit_r[v] <= '0;
-        fc_cpld_limit_r[v] <= '0;
-      end
     end else begin
       fc_ph_inf_r   <= i_fc_ph_inf;
       fc_pd_inf_r   <= i_fc_pd_inf;
@@ -173,12 +175,6 @@ module ins_tx
       fc_npd_inf_r  <= i_fc_npd_inf;
       fc_cplh_inf_r <= i_fc_cplh_inf;
       fc_cpld_inf_r <= i_fc_cpld_inf;
-      fc_ph_limit_r   <= i_fc_ph_limit;
-      fc_pd_limit_r   <= i_fc_pd_limit;
-      fc_nph_limit_r  <= i_fc_nph_limit;
-      fc_npd_limit_r  <= i_fc_npd_limit;
-      fc_cplh_limit_r <= i_fc_cplh_limit;
-      fc_cpld_limit_r <= i_fc_cpld_limit;
     end
   end
 
@@ -258,6 +254,9 @@ module ins_tx
       .i_link_up         (link_up_r),
       .i_link_rise       (link_rise),
       .i_link_fall       (link_fall),
+      .i_ports_up        (ports_up_r),
+      .i_downstream      (downstream_r),
+      .i_bridge_id       (bridge_id_r),
       .i_head_valid      (head_valid),
       .i_head            (head),
       .i_head_met        (head_met),
@@ -271,12 +270,12 @@ module ins_tx
       .i_local_cong      (i_local_cong),
       .o_local_cong_ready(o_local_cong_ready),
       .o_local_dropped   (local_dropped),
-      .i_fc_ph_limit     (fc_ph_limit_r),
-      .i_fc_pd_limit     (fc_pd_limit_r),
-      .i_fc_nph_limit    (fc_nph_limit_r),
-      .i_fc_npd_limit    (fc_npd_limit_r),
-      .i_fc_cplh_limit   (fc_cplh_limit_r),
-      .i_fc_cpld_limit   (fc_cpld_limit_r),
+      .i_fc_ph_limit     (i_fc_ph_limit),
+      .i_fc_pd_limit     (i_fc_pd_limit),
+      .i_fc_nph_limit    (i_fc_nph_limit),
+      .i_fc_npd_limit    (i_fc_npd_limit),
+      .i_fc_cplh_limit   (i_fc_cplh_limit),
+      .i_fc_cpld_limit   (i_fc_cpld_limit),
       .i_fc_ph_inf       (fc_ph_inf_r),
       .i_fc_pd_inf       (fc_pd_inf_r),
       .i_fc_nph_inf      (fc_nph_inf_r),

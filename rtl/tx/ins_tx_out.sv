@@ -4,7 +4,7 @@ module ins_tx_out
   import ins_tx_pkg::*;
 #(
     parameter int  WINDOW    = 16,
-    parameter int  UR_DEPTH  = 4,
+    parameter int  UR_DEPTH  = 2,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
 ) (
@@ -56,7 +56,7 @@ module ins_tx_out
 
   localparam int LANES = CELLS_PER_BEAT;
   localparam int GROUP_W = $clog2(LANES);
-  localparam int UR_W = PORT_W + CELL_W;
+  localparam int UR_W = PORT_W + HDR_W;
 
   // Job being fetched
   logic                                     job_valid_r;
@@ -81,6 +81,7 @@ module ins_tx_out
   // Reads chosen, requested and in flight
   logic     [  WIN_PTR_W-1:0]               rd_slot        [   LANES];
   logic     [      LANES-1:0]               rd_found;
+  logic     [     WINDOW-1:0]               rd_onehot      [   LANES];
   logic     [ TXQ_ADDR_W-1:0]               rd_addr        [   LANES];
   logic     [      LANES-1:0]               req_valid_r;
   logic     [  WIN_PTR_W-1:0]               req_slot_r     [   LANES];
@@ -205,33 +206,31 @@ module ins_tx_out
 
   // Choose for reader l the oldest cell in banks 2l and 2l+1, so readers never meet on a
   // bank. The choice is registered before it goes to the cell store, to keep the window
-  // search and the store's bank arbitration in separate cycles.
+  // search and the store's bank arbitration in separate cycles. The address is selected
+  // by the one-hot result of the search, which is encoded only for the registers.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic found_late;
-      logic found_any;
-      logic [WIN_PTR_W-1:0] late_idx;
-      logic [WIN_PTR_W-1:0] any_idx;
-      found_late = 1'b0;
-      found_any  = 1'b0;
-      late_idx   = '0;
-      any_idx    = '0;
-      for (int j = WINDOW - 1; j >= 0; j--) begin
-        if (slot_need[j] && (slot_group[j] == GROUP_W'(unsigned'(l)))) begin
-          found_any = 1'b1;
-          any_idx   = WIN_PTR_W'(unsigned'(j));
-          if (slot_late[j]) begin
-            found_late = 1'b1;
-            late_idx   = WIN_PTR_W'(unsigned'(j));
-          end
-        end
+      logic [WINDOW-1:0] candidate;
+      logic [WINDOW-1:0] late_candidate;
+      candidate = '0;
+      for (int j = 0; j < WINDOW; j++) begin
+        candidate[j] = slot_need[j] && (slot_group[j] == GROUP_W'(unsigned'(l)));
       end
-      rd_found[l] = found_any;
-      rd_slot[l]  = found_late ? late_idx : any_idx;
-      rd_addr[l]  = slot_r[rd_slot[l]].addr;
+      late_candidate = candidate & slot_late;
+      rd_found[l]    = (candidate != '0);
+      rd_onehot[l]   = (late_candidate != '0) ? late_candidate & (~late_candidate + 1'b1) :
+                                                candidate & (~candidate + 1'b1);
+      rd_slot[l]     = '0;
+      rd_addr[l]     = '0;
+      for (int j = 0; j < WINDOW; j++) begin
+        if (rd_onehot[l][j]) begin
+          rd_slot[l] = WIN_PTR_W'(unsigned'(j));
+        end
+        rd_addr[l] = rd_addr[l] | (slot_r[j].addr & {TXQ_ADDR_W{rd_onehot[l][j]}});
+      end
 
       // Take a cell being fetched this cycle when the window has none for this reader
-      if (!found_any) begin
+      if (!rd_found[l]) begin
         for (int c = LANES - 1; c >= 0; c--) begin
           if ((c < int'(o_fetch_count)) &&
               (i_fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
@@ -504,13 +503,13 @@ module ins_tx_out
     ur_push_data = '0;
     if (flush && flush_ur) begin
       ur_push      = !ur_full;
-      ur_push_data = {out_src_r[flush_seg], out_data_r[flush_seg*SEG_W+:CELL_W]};
+      ur_push_data = {out_src_r[flush_seg], out_data_r[flush_seg*SEG_W+:HDR_W]};
     end else if (sink_ur) begin
       ur_push = 1'b1;
       if (a_ur) begin
-        ur_push_data = {head_slot[0].src, head_data[0]};
+        ur_push_data = {head_slot[0].src, head_data[0][HDR_W-1:0]};
       end else begin
-        ur_push_data = {head_slot[b_base].src, head_data[b_base]};
+        ur_push_data = {head_slot[b_base].src, head_data[b_base][HDR_W-1:0]};
       end
     end
   end
@@ -534,8 +533,9 @@ module ins_tx_out
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_ur.valid = !ur_empty;
-  assign o_ur.src   = ur_head[CELL_W+:PORT_W];
-  assign o_ur.data  = ur_head[0+:CELL_W];
+  // Only the request header is kept, since the UR completion is built from it alone
+  assign o_ur.src   = ur_head[HDR_W+:PORT_W];
+  assign o_ur.data  = CELL_W'(ur_head[0+:HDR_W]);
 
   // Count what left and what was dropped
   always_comb begin

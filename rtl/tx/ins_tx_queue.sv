@@ -81,6 +81,9 @@ module ins_tx_queue
   logic     [  DESC_BANKS-1:0] desc_bypass_r;
   tx_desc_t                    desc_bypass_data_r[DESC_BANKS];
   tx_desc_t                    desc_out       [DESC_BANKS];
+  tx_desc_t                    head_r;
+  tx_desc_t                    second_r;
+  tx_desc_t                    position_desc  [4];
   logic     [  DESC_PTR_W-1:0] desc_rd_nxt;
   logic     [  DESC_PTR_W-1:0] walk_ptr_nxt;
   logic                        walk_jump;
@@ -99,6 +102,8 @@ module ins_tx_queue
   logic     [DESC_CNT_W-1:0] met_count_nxt;
   logic     [DESC_CNT_W-1:0] stale_r;
   logic     [DESC_CNT_W-1:0] stale_nxt;
+  logic     [DESC_CNT_W-1:0] stale_now;
+  logic     [           1:0] stale_pops_r;
   logic     [DESC_PTR_W-1:0] walk_ptr;
   logic                      walk_met;
 
@@ -138,11 +143,19 @@ module ins_tx_queue
   // two cycles after its push, so the read never needs the data written in its own cycle.
   assign ring_rd_nxt = ring_rd_r + RING_PTR_W'(i_addr_pop);
 
+  // Form the read addresses for every number of pops, then choose, since the pops come
+  // late from the output stage
   always_comb begin
     for (int b = 0; b < RING_BANKS; b++) begin
-      logic [RING_BANK_W-1:0] offset;
-      offset        = RING_BANK_W'(unsigned'(b)) - ring_rd_nxt[RING_BANK_W-1:0];
-      ring_raddr[b] = RING_INDEX_W'((ring_rd_nxt + RING_PTR_W'(offset)) >> RING_BANK_W);
+      logic [RING_INDEX_W-1:0] raddr_after[2*CELLS_PER_BEAT];
+      for (int k = 0; k < 2 * CELLS_PER_BEAT; k++) begin
+        logic [RING_PTR_W-1:0] start;
+        logic [RING_BANK_W-1:0] offset;
+        start          = ring_rd_r + RING_PTR_W'(k);
+        offset         = RING_BANK_W'(unsigned'(b)) - start[RING_BANK_W-1:0];
+        raddr_after[k] = RING_INDEX_W'((start + RING_PTR_W'(offset)) >> RING_BANK_W);
+      end
+      ring_raddr[b] = raddr_after[i_addr_pop];
     end
   end
 
@@ -179,15 +192,18 @@ module ins_tx_queue
     end
   end
 
-  // Read the four positions from the head on. At most two leave in a cycle, so the next
-  // head and the TLP behind it are among them, and the read waits for no pick.
+  // Read the four positions past the head and the TLP behind it. At most two leave in a
+  // cycle, so the two that follow them next cycle are among these, and the read waits for
+  // no pick.
   assign desc_rd_nxt = desc_rd_r + DESC_PTR_W'(i_desc_pops);
 
   always_comb begin
     for (int b = 0; b < DESC_BANKS; b++) begin
+      logic [DESC_PTR_W-1:0] ahead;
       logic [DESC_BANK_W-1:0] offset;
-      offset        = DESC_BANK_W'(unsigned'(b)) - desc_rd_r[DESC_BANK_W-1:0];
-      desc_raddr[b] = DESC_INDEX_W'((desc_rd_r + DESC_PTR_W'(offset)) >> DESC_BANK_W);
+      ahead         = desc_rd_r + DESC_PTR_W'(2);
+      offset        = DESC_BANK_W'(unsigned'(b)) - ahead[DESC_BANK_W-1:0];
+      desc_raddr[b] = DESC_INDEX_W'((ahead + DESC_PTR_W'(offset)) >> DESC_BANK_W);
     end
   end
 
@@ -234,11 +250,31 @@ module ins_tx_queue
     assign o_head_addr[c] = ring_rdata[ring_rd_r[RING_BANK_W-1:0]+RING_BANK_W'(unsigned'(c))];
   end
 
+  // Hold the head and the TLP behind it in registers, so the scheduler starts from flops.
+  // Each of the next four positions comes from these, from the read ahead, or from a
+  // write in this cycle when the queue is that short.
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      logic [DESC_BANK_W-1:0] bank;
+      bank = desc_rd_r[DESC_BANK_W-1:0] + DESC_BANK_W'(unsigned'(k));
+      if (desc_count_r > DESC_CNT_W'(unsigned'(k))) begin
+        position_desc[k] = (k == 0) ? head_r : (k == 1) ? second_r : desc_out[bank];
+      end else begin
+        position_desc[k] = desc_wdata[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r   <= position_desc[i_desc_pops];
+    second_r <= position_desc[i_desc_pops+1'b1];
+  end
+
   assign o_head_valid = (desc_count_r != '0);
-  assign o_head = desc_out[desc_rd_r[DESC_BANK_W-1:0]];
+  assign o_head = head_r;
   assign o_second_valid = (desc_count_r > DESC_CNT_W'(1'b1));
-  assign o_second = desc_out[desc_rd_r[DESC_BANK_W-1:0]+1'b1];
-  assign o_head_stale = (stale_r != '0);
+  assign o_second = second_r;
+  assign o_head_stale = (stale_now != '0);
   assign o_desc_count = desc_count_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
@@ -325,20 +361,23 @@ module ins_tx_queue
 
   // Mark everything queued at a link fall, and every stale arrival, for discard. Form the
   // counts for every number of pops, then choose, so that the pick only drives a mux.
+  // The stale count takes its pops a cycle late, and subtracts them at the start of the
+  // next cycle, to keep the pick off its adder.
+  assign stale_now = (DESC_CNT_W'(stale_pops_r) > stale_r) ? '0 :
+                     stale_r - DESC_CNT_W'(stale_pops_r);
+
   always_comb begin
     logic [DESC_CNT_W-1:0] met_after[4];
-    logic [DESC_CNT_W-1:0] stale_after[4];
     logic [DESC_CNT_W-1:0] count_after[4];
     for (int k = 0; k < 4; k++) begin
       met_after[k]   = (DESC_CNT_W'(k) > met_count_r) ? '0 :
                        met_count_r - DESC_CNT_W'(k) + DESC_CNT_W'(walk_met);
-      stale_after[k] = ((DESC_CNT_W'(k) > stale_r) ? '0 : stale_r - DESC_CNT_W'(k)) +
-                       DESC_CNT_W'(stale_pushes);
       count_after[k] = desc_count_r + DESC_CNT_W'(desc_pushes) - DESC_CNT_W'(k);
     end
     met_count_nxt  = ORDERED ? met_after[i_desc_pops] : '0;
     desc_count_nxt = count_after[i_desc_pops];
-    stale_nxt      = i_link_fall ? desc_count_nxt : stale_after[i_desc_pops];
+    stale_nxt      = i_link_fall ? desc_count_r + DESC_CNT_W'(desc_pushes) :
+                                   stale_now + DESC_CNT_W'(stale_pushes);
   end
 
   assign o_head_met = !ORDERED || (met_count_r != '0);
@@ -354,6 +393,7 @@ module ins_tx_queue
       desc_count_r <= '0;
       met_count_r  <= '0;
       stale_r      <= '0;
+      stale_pops_r <= '0;
     end else begin
       ring_wr_r    <= ring_wr_r + RING_PTR_W'(ring_pushes);
       ring_rd_r    <= ring_rd_nxt;
@@ -363,6 +403,7 @@ module ins_tx_queue
       desc_count_r <= desc_count_nxt;
       met_count_r  <= met_count_nxt;
       stale_r      <= stale_nxt;
+      stale_pops_r <= i_desc_pops;
     end
   end
 
@@ -383,7 +424,7 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ORDERED || (walk_ptr == desc_rd_r + DESC_PTR_W'(met_count_r)));
   a_stale_in_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= desc_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_now <= desc_count_r);
 `endif
 
 endmodule

@@ -48,6 +48,7 @@ module ins_tx_queues
   logic      [           2:0] addr_pop   [NUM_QUEUES];
   logic      [TXQ_ADDR_W-1:0] head_addr  [NUM_QUEUES] [LANES];
   logic      [POST_TAG_W-1:0] posted_left_r[NUM_VCS];
+  logic      [           1:0] posted_pops_r[NUM_VCS];
   // The descriptor counts are checked by the queues themselves
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [TXQ_DESC_CNT_W-1:0] desc_count [NUM_QUEUES];
@@ -105,7 +106,8 @@ module ins_tx_queues
           posted_tag: lane_carry[l].posted_tag,
           intx: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.intx,
           intx_pin: lane_carry[l].info.intx_pin,
-          intx_assert: lane_carry[l].info.intx_assert
+          intx_assert: lane_carry[l].info.intx_assert,
+          pme_ack: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.pme_ack
       };
       lane_stale[l] = i_ret[l].stale;
     end
@@ -125,8 +127,24 @@ module ins_tx_queues
     localparam int CLS = q % NUM_CLASSES;
     localparam int VC = q / NUM_CLASSES;
     logic [TXQ_ADDR_W-1:0] ret_addr[LANES];
+    tx_desc_t              queue_desc[LANES];
     for (genvar l = 0; l < LANES; l++) begin : g_addr
       assign ret_addr[l] = i_ret[l].addr;
+
+      // Store no message fields outside the posted queue, and no source in the completion
+      // queue, since nothing reads them there
+      always_comb begin
+        queue_desc[l] = lane_desc[l];
+        if (CLS != POSTED) begin
+          queue_desc[l].intx        = 1'b0;
+          queue_desc[l].intx_pin    = '0;
+          queue_desc[l].intx_assert = 1'b0;
+          queue_desc[l].pme_ack     = 1'b0;
+        end
+        if (CLS == COMPLETION) begin
+          queue_desc[l].src = '0;
+        end
+      end
     end
     ins_tx_queue #(
         .RING_DEPTH(ring_of(CLS)),
@@ -139,7 +157,7 @@ module ins_tx_queues
         .i_addr_push   (addr_push[q]),
         .i_addr        (ret_addr),
         .i_desc_push   (desc_push[q]),
-        .i_desc        (lane_desc),
+        .i_desc        (queue_desc),
         .o_head_valid  (o_head_valid[q]),
         .o_head        (o_head[q]),
         .o_head_met    (o_head_met[q]),
@@ -157,15 +175,18 @@ module ins_tx_queues
     );
   end
 
-  // Count posted TLPs that have left, per VC
+  // Count posted TLPs that have left, per VC. The count takes its pops a cycle late, which
+  // only holds NP and CPL TLPs back, to keep the pick off its adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
+        posted_pops_r[v] <= '0;
         posted_left_r[v] <= '0;
       end
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        posted_left_r[v] <= posted_left_r[v] + POST_TAG_W'(i_desc_pops[v*NUM_CLASSES+POSTED]);
+        posted_pops_r[v] <= i_desc_pops[v*NUM_CLASSES+POSTED];
+        posted_left_r[v] <= posted_left_r[v] + POST_TAG_W'(posted_pops_r[v]);
       end
     end
   end

@@ -66,11 +66,15 @@ module ins_tx_write
   logic         [      CELL_W-1:0]      skid_data_r   [SKID_DEPTH];
   logic         [  POST_TAG_W-1:0]      skid_tag_r    [SKID_DEPTH];
   logic         [  TXQ_ADDR_W-1:0]      skid_addr_r   [SKID_DEPTH];
+  logic         [       CNT_W-1:0]      head_pos_r;
+  logic         [       CNT_W-1:0]      tail_pos_r;
   logic         [       PTR_W-1:0]      head_r;
   logic         [       PTR_W-1:0]      tail_r;
   logic         [       CNT_W-1:0]      count_r;
   logic         [       CNT_W-1:0]      count_nxt;
   logic                                 ready_r;
+  logic         [   2*LANES-1:0]      ready_after;
+  logic         [       CNT_W-1:0]      head_after    [2*LANES];
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -94,9 +98,16 @@ module ins_tx_write
   logic         [ TXQ_COUNT_W-1:0]      used_nxt      [NUM_QUEUES];
   logic         [   TLP_CNT_W-1:0]      tlps_r        [NUM_QUEUES];
   logic         [   TLP_CNT_W-1:0]      tlps_nxt      [NUM_QUEUES];
+  logic         [           1:0]      desc_pops_r   [NUM_QUEUES];
   logic         [  NUM_QUEUES-1:0]      open_r;
   logic         [  NUM_QUEUES-1:0]      open_nxt;
   logic         [       LANES-1:0]      lane_in_order;
+
+  // Keep the positions with a wrap bit and take the count as their difference, so the
+  // late retire count only selects the next head
+  assign head_r  = head_pos_r[PTR_W-1:0];
+  assign tail_r  = tail_pos_r[PTR_W-1:0];
+  assign count_r = tail_pos_r - head_pos_r;
 
   // Take every valid cell while ready, in lane order
   always_comb begin
@@ -151,11 +162,19 @@ module ins_tx_write
 
   assign count_nxt = count_r - CNT_W'(retires) + CNT_W'(pushes);
 
+  // Form the head and the ready for every number of retired cells, then choose, since
+  // the retires come late from the store's bank arbitration
+  always_comb begin
+    for (int k = 0; k < 2 * LANES; k++) begin
+      head_after[k]  = head_pos_r + CNT_W'(k);
+      ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r         <= '0;
-      tail_r         <= '0;
-      count_r        <= '0;
+      head_pos_r     <= '0;
+      tail_pos_r     <= '0;
       ready_r        <= 1'b0;
       skid_written_r <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -176,10 +195,9 @@ module ins_tx_write
         end
       end
       skid_written_r <= written;
-      head_r         <= head_r + PTR_W'(retires);
-      tail_r         <= tail_r + PTR_W'(pushes);
-      count_r        <= count_nxt;
-      ready_r        <= (int'(count_nxt) <= SKID_DEPTH - LANES);
+      head_pos_r     <= head_after[retires];
+      tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
+      ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= posted_nxt[v];
       end
@@ -254,7 +272,7 @@ module ins_tx_write
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       used_nxt[q] = used_r[q];
-      tlps_nxt[q] = tlps_r[q] - TLP_CNT_W'(i_desc_pops[q]);
+      tlps_nxt[q] = tlps_r[q] - TLP_CNT_W'(desc_pops_r[q]);
       for (int l = 0; l < LANES; l++) begin
         used_nxt[q] = used_nxt[q] +
                       TXQ_COUNT_W'(accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) -
@@ -266,16 +284,20 @@ module ins_tx_write
     end
   end
 
+  // TLPs that leave are counted a cycle late, which only holds room back, to keep the
+  // pick off this adder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        used_r[q] <= '0;
-        tlps_r[q] <= '0;
+        used_r[q]      <= '0;
+        tlps_r[q]      <= '0;
+        desc_pops_r[q] <= '0;
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        used_r[q] <= used_nxt[q];
-        tlps_r[q] <= tlps_nxt[q];
+        used_r[q]      <= used_nxt[q];
+        tlps_r[q]      <= tlps_nxt[q];
+        desc_pops_r[q] <= i_desc_pops[q];
       end
     end
   end
