@@ -1,2 +1,2 @@
 UNIT_TOP := tb_reseq
-UNIT_TESTS := test_reseq
+UNIT_TESTS := test_reseq test_copy_rate
