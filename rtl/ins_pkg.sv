@@ -56,6 +56,10 @@ package ins_pkg;
   localparam int TXQ_CELLS = 512;
   localparam int DEPTH_W = 10;
 
+  // The release copy holds at most this many TLPs between release and their last cell's
+  // handover, and an output queue with as many free descriptors reports its whole cell room
+  localparam int COPY_FLIGHT_TLPS = 12;
+
   // Balancer
   localparam int NUM_BUCKETS = 256;
   localparam int BUCKET_W = 8;

@@ -6,6 +6,7 @@ module ins_reseq_copy
     parameter  int DEPTH    = 8,
     parameter  int BANKS    = 8,
     parameter  int WINDOW   = 32,
+    parameter  int FLIGHT   = COPY_FLIGHT_TLPS,
     localparam int SLOT_W   = $clog2(RESEQ_CELLS),
     localparam int SENT_W   = $clog2(CELLS_PER_BEAT + 1),
     localparam int CNT_W    = $clog2(DEPTH + 1)
@@ -47,6 +48,7 @@ module ins_reseq_copy
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
   localparam int RANK_W = $clog2(WINDOW + 1);
+  localparam int FLIGHT_W = $clog2(FLIGHT + 1);
 
   typedef struct packed {
     logic [SLOT_W-1:0]                    slot;
@@ -123,6 +125,11 @@ module ins_reseq_copy
   // Cells leaving this cycle
   int                         offered;
   int                         sending;
+
+  // TLPs between release and the handover of their last cell
+  logic       [ FLIGHT_W-1:0] flight_r;
+  logic       [ FLIGHT_W-1:0] flight_nxt;
+  logic       [    CNT_W-1:0] free_entries_r;
 
   // Address of cell i of a queued TLP
   function automatic logic [SLOT_W-1:0] cell_addr(input logic [SLOT_W-1:0] slot,
@@ -463,7 +470,37 @@ module ins_reseq_copy
     end
   end
 
-  assign o_free_entries = CNT_W'(DEPTH) - count_r;
+  // Count the TLPs in flight
+  always_comb begin
+    flight_nxt = flight_r;
+    for (int j = 0; j < RELEASES; j++) begin
+      flight_nxt = flight_nxt + FLIGHT_W'(i_rel_valid[j]);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      flight_nxt = flight_nxt - FLIGHT_W'(o_done_valid[j]);
+    end
+  end
+
+  // Offer the lesser of the free queue entries and the flight allowance. Both are taken from
+  // the registers and this cycle's releases only, so a TLP that leaves frees its place a cycle
+  // late and the laid-out and finished TLPs stay off the release decision's path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r       <= '0;
+      free_entries_r <= CNT_W'((DEPTH < FLIGHT) ? DEPTH : FLIGHT);
+    end else begin
+      int released;
+      int queue_left;
+      int flight_left;
+      released    = int'($countones(i_rel_valid));
+      queue_left  = DEPTH - int'(count_r) - released;
+      flight_left = FLIGHT - int'(flight_r) - released;
+      flight_r       <= flight_nxt;
+      free_entries_r <= CNT_W'((queue_left < flight_left) ? queue_left : flight_left);
+    end
+  end
+
+  assign o_free_entries = free_entries_r;
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :
@@ -475,6 +512,8 @@ module ins_reseq_copy
   )));
   a_releases_in_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid[1] |-> i_rel_valid[0]);
+  a_flight_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= FLIGHT);
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
   a_offer_held_while_not_ready :
