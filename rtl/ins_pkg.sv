@@ -56,8 +56,8 @@ package ins_pkg;
   localparam int TXQ_CELLS = 512;
   localparam int DEPTH_W = 10;
 
-  // The release copy holds at most this many TLPs between release and their last cell's
-  // handover, and an output queue with as many free descriptors reports its whole cell room
+  // The release copy holds at most this many TLPs between release and the handover of their
+  // first cell, and an output queue with as many free descriptors reports its whole cell room
   localparam int COPY_FLIGHT_TLPS = 12;
 
   // Balancer

@@ -126,9 +126,10 @@ module ins_reseq_copy
   int                         offered;
   int                         sending;
 
-  // TLPs between release and the handover of their last cell
+  // TLPs released whose first cell has not been handed over
   logic       [ FLIGHT_W-1:0] flight_r;
   logic       [ FLIGHT_W-1:0] flight_nxt;
+  logic       [    LANES-1:0] first_sent;
   logic       [    CNT_W-1:0] free_entries_r;
 
   // Address of cell i of a queued TLP
@@ -470,31 +471,34 @@ module ins_reseq_copy
     end
   end
 
-  // Count the TLPs in flight
+  // Count the TLPs in flight. The output queue counts a TLP from its first cell on.
   always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      logic [WIN_W-1:0] slot;
+      slot          = win_head_r + WIN_W'(j);
+      first_sent[j] = (j < sending) && win_info_r[slot].first;
+    end
     flight_nxt = flight_r;
     for (int j = 0; j < RELEASES; j++) begin
       flight_nxt = flight_nxt + FLIGHT_W'(i_rel_valid[j]);
     end
     for (int j = 0; j < LANES; j++) begin
-      flight_nxt = flight_nxt - FLIGHT_W'(o_done_valid[j]);
+      flight_nxt = flight_nxt - FLIGHT_W'(first_sent[j]);
     end
   end
 
-  // Offer the lesser of the free queue entries and the flight allowance. Both are taken from
-  // the registers and this cycle's releases only, so a TLP that leaves frees its place a cycle
-  // late and the laid-out and finished TLPs stay off the release decision's path.
+  // Offer the lesser of the free queue entries and the flight allowance from a register. The
+  // queue entries come from the count before this cycle's layout, so an entry frees a cycle
+  // late and the descriptor read stays off the release decision's path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r       <= '0;
       free_entries_r <= CNT_W'((DEPTH < FLIGHT) ? DEPTH : FLIGHT);
     end else begin
-      int released;
       int queue_left;
       int flight_left;
-      released    = int'($countones(i_rel_valid));
-      queue_left  = DEPTH - int'(count_r) - released;
-      flight_left = FLIGHT - int'(flight_r) - released;
+      queue_left  = DEPTH - int'(count_r) - int'($countones(i_rel_valid));
+      flight_left = FLIGHT - int'(flight_nxt);
       flight_r       <= flight_nxt;
       free_entries_r <= CNT_W'((queue_left < flight_left) ? queue_left : flight_left);
     end
