@@ -14,6 +14,9 @@ LINE_RATE = 2.53
 # Cells a cycle that the output queue sends, one full beat
 BEAT_CELLS = 4.0
 
+# Cells in the copy's window
+COPY_WINDOW = 32
+
 # Output queue caps per class and descriptors per queue. With at least FLIGHT_TLPS
 # descriptors free the room is the cells left, otherwise no more than the free descriptors.
 QUEUE_CAPS = (128, 64, 64)
@@ -128,7 +131,7 @@ class CopyProbe:
         self.counts["TLPs released"] += released
         self.counts["cycles with no release"] += int(released == 0)
         self.counts["cycles with queue empty"] += int(queued == 0)
-        self.counts["cycles with window full"] += int(window == 32)
+        self.counts["cycles with window full"] += int(window == COPY_WINDOW)
         self.counts["cycles with fewer reads than unread"] += int(chosen < min(4, unread))
 
     def report(self, log, label):
