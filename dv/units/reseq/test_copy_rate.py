@@ -104,6 +104,12 @@ def make_env(dut, seed_offset):
     return env
 
 
+def read_count(handle):
+    """Read a vector or an integer variable, which some simulators return as a plain int."""
+    value = handle.value
+    return value if isinstance(value, int) else read_int(handle)
+
+
 class CopyProbe:
     """Counts, cycle by cycle, where the copy of one egress spends its cycles."""
 
@@ -120,7 +126,7 @@ class CopyProbe:
         chosen = bin(read_int(copy.choose)).count("1")
         unread = bin(read_int(copy.unread_r)).count("1")
         lost = bin(read_int(copy.lost_r)).count("1")
-        offered = read_int(copy.offered)
+        offered = read_count(copy.offered)
         released = bin(read_int(copy.i_rel_valid)).count("1")
         self.counts["queued TLPs"] += queued
         self.counts["window cells"] += window
