@@ -48,6 +48,10 @@ module ins_cellbuf_wait #(
   logic [  BANK_DEPTH-1:0]             free_map_nxt   [ BANKS];
   logic [  BANK_DEPTH-1:0]             free_map       [ BANKS];
   logic [     INDEX_W-1:0]             written_index_r[ BANKS];
+  logic [     INDEX_W-1:0]             lowest_r       [ BANKS];
+  logic [     INDEX_W-1:0]             second_r       [ BANKS];
+  logic [     INDEX_W-1:0]             lowest_nxt     [ BANKS];
+  logic [     INDEX_W-1:0]             second_nxt     [ BANKS];
   logic [     COUNT_W-1:0]             free_base_r;
   logic [        LANE_W:0]             taken_count_r;
 
@@ -126,6 +130,41 @@ module ins_cellbuf_wait #(
     return index[0];
   endfunction
 
+  // Find the two lowest set bits with a tree of muxes, one level per index bit
+  function automatic logic [1:0][INDEX_W-1:0] lowest_two(input logic [BANK_DEPTH-1:0] vec);
+    logic [BANK_DEPTH-1:0] any;
+    logic [BANK_DEPTH-1:0] two;
+    logic [   INDEX_W-1:0] low   [BANK_DEPTH];
+    logic [   INDEX_W-1:0] second[BANK_DEPTH];
+    any = vec;
+    two = '0;
+    for (int i = 0; i < BANK_DEPTH; i++) begin
+      low[i]    = '0;
+      second[i] = '0;
+    end
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int n = 0; n < (BANK_DEPTH >> (level + 1)); n++) begin
+        logic [INDEX_W-1:0] low_upper;
+        logic [INDEX_W-1:0] second_upper;
+        low_upper           = low[2*n+1];
+        second_upper        = second[2*n+1];
+        low_upper[level]    = 1'b1;
+        second_upper[level] = 1'b1;
+        if (two[2*n]) begin
+          second[n] = second[2*n];
+        end else if (any[2*n]) begin
+          second[n] = low_upper;
+        end else begin
+          second[n] = second_upper;
+        end
+        low[n] = any[2*n] ? low[2*n] : low_upper;
+        two[n] = two[2*n] | two[2*n+1] | (any[2*n] & any[2*n+1]);
+        any[n] = any[2*n] | any[2*n+1];
+      end
+    end
+    return {second[0], low[0]};
+  endfunction
+
   // Tell whether a vector has two or more set bits, with a tree
   function automatic logic more_than_one(input logic [BANK_DEPTH-1:0] vec);
     logic [BANK_DEPTH-1:0] any;
@@ -202,10 +241,15 @@ module ins_cellbuf_wait #(
     end
   end
 
-  // Find the lowest free cell of every bank and lay the banks out by preference
+  // Take the lowest free cell of every bank from the two lowest of the last map, skipping the
+  // cell written last cycle, so that no search of the bitmap sits before the bank address
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      first_free[b]   = lowest_set(free_map[b]);
+      if (bank_taken_r[b] && (lowest_r[b] == written_index_r[b])) begin
+        first_free[b] = second_r[b];
+      end else begin
+        first_free[b] = lowest_r[b];
+      end
       has_two_free[b] = more_than_one(free_map[b]);
     end
     for (int p = 0; p < BANKS; p++) begin
@@ -428,6 +472,11 @@ module ins_cellbuf_wait #(
     for (int b = 0; b < BANKS; b++) begin
       has_free_nxt[b] = (bank_freed[b] != '0) || (bank_written[b] ? has_two_free[b] : has_free_r[b]);
     end
+
+    // Find the two lowest free cells for the next cycle, before this cycle's write
+    for (int b = 0; b < BANKS; b++) begin
+      {second_nxt[b], lowest_nxt[b]} = lowest_two(free_map_nxt[b]);
+    end
   end
 
   // Order banks by free count, ties to the lower index
@@ -454,6 +503,8 @@ module ins_cellbuf_wait #(
       for (int b = 0; b < BANKS; b++) begin
         free_map_r[b]      <= '1;
         written_index_r[b] <= '0;
+        lowest_r[b]        <= '0;
+        second_r[b]        <= INDEX_W'(1);
         has_free_r[b]      <= 1'b1;
         bank_free_r[b]     <= BANK_COUNT_W'(BANK_DEPTH);
         bank_freed_r[b]    <= '0;
@@ -477,6 +528,8 @@ module ins_cellbuf_wait #(
       for (int b = 0; b < BANKS; b++) begin
         bank_freed_r[b] <= bank_freed[b];
         written_index_r[b] <= first_free[b];
+        lowest_r[b]        <= lowest_nxt[b];
+        second_r[b]        <= second_nxt[b];
         bank_free_r[b]  <= bank_free_r[b] - BANK_COUNT_W'(bank_taken_r[b]) + BANK_COUNT_W'(bank_freed_r[b]);
         order_r[b] <= order_nxt[b];
       end
@@ -574,6 +627,9 @@ module ins_cellbuf_wait #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
     a_has_free_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) has_free_r[b] == (free_map[b] != '0));
+    a_first_free_lowest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      has_free_r[b] |-> (first_free[b] == lowest_set(free_map[b])));
   end
 
   // Bank order
