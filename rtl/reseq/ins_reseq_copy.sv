@@ -105,7 +105,16 @@ module ins_reseq_copy
   // Read choice per bank
   logic       [   WINDOW-1:0] unread_r;
   logic       [   WINDOW-1:0] unread_nxt;
-  logic       [   WINDOW-1:0] from_head;
+  logic       [   WINDOW-1:0] from_head_r;
+  logic       [   WINDOW-1:0] from_head_nxt;
+  logic       [   WINDOW-1:0] chosen;
+
+  // Entries at the head, one-hot per lane, and what they hold
+  logic       [   WINDOW-1:0] head_lane_r   [   LANES];
+  logic       [   WINDOW-1:0] head_lane_nxt [   LANES];
+  logic       [    LANES-1:0] head_have;
+  cell_info_t                 head_info     [   LANES];
+  logic       [   CELL_W-1:0] head_data     [   LANES];
   logic       [   WINDOW-1:0] older         [  WINDOW];
   logic       [   WINDOW-1:0] bank_first;
   logic       [   RANK_W-1:0] read_rank     [  WINDOW];
@@ -225,17 +234,14 @@ module ins_reseq_copy
   end
 
   // Order the window entries by age: entries from the head to the end of the ring come
-  // before those that wrapped
+  // before those that wrapped. The split at the head is kept in a register.
   always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      from_head[i] = (WIN_W'(i) >= win_head_r);
-    end
     for (int j = 0; j < WINDOW; j++) begin
       for (int i = 0; i < WINDOW; i++) begin
         if (j < i) begin
-          older[j][i] = from_head[j] || !from_head[i];
+          older[j][i] = from_head_r[j] || !from_head_r[i];
         end else if (j > i) begin
-          older[j][i] = from_head[j] && !from_head[i];
+          older[j][i] = from_head_r[j] && !from_head_r[i];
         end else begin
           older[j][i] = 1'b0;
         end
@@ -261,6 +267,9 @@ module ins_reseq_copy
       for (int j = 0; j < WINDOW; j++) begin
         read_rank[i] = read_rank[i] + RANK_W'(bank_first[j] && older[j][i]);
       end
+    end
+    for (int i = 0; i < WINDOW; i++) begin
+      chosen[i] = bank_first[i] && (read_rank[i] < RANK_W'(LANES));
     end
     for (int p = 0; p < LANES; p++) begin
       choose[p]      = 1'b0;
@@ -320,13 +329,26 @@ module ins_reseq_copy
     end
   end
 
+  // Select the head entries with the registered one-hot lanes
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      head_have[j] = |(win_have_r & head_lane_r[j]);
+      head_info[j] = '0;
+      head_data[j] = '0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (head_lane_r[j][i]) begin
+          head_info[j] = head_info[j] | win_info_r[i];
+          head_data[j] = head_data[j] | win_data_r[i];
+        end
+      end
+    end
+  end
+
   // Offer the oldest cells whose data has arrived
   always_comb begin
     offered = 0;
     for (int j = 0; j < LANES; j++) begin
-      logic [WIN_W-1:0] slot;
-      slot = win_head_r + WIN_W'(j);
-      if ((j < int'(win_count_r)) && win_have_r[slot] && (offered == j)) begin
+      if ((j < int'(win_count_r)) && head_have[j] && (offered == j)) begin
         offered = j + 1;
       end
     end
@@ -345,17 +367,21 @@ module ins_reseq_copy
       if (lost_r[j]) begin
         win_busy_nxt[lost_slot_r[j]] = 1'b0;
       end
-      if (choose[j]) begin
-        win_busy_nxt[choose_slot[j]] = 1'b1;
-      end
     end
+    win_busy_nxt = win_busy_nxt | chosen;
     for (int j = 0; j < LANES; j++) begin
       if (j < sending) begin
-        win_have_nxt[win_head_r+WIN_W'(j)] = 1'b0;
+        win_have_nxt = win_have_nxt & ~head_lane_r[j];
       end
     end
     win_head_nxt  = win_head_r + WIN_W'(sending);
     win_count_nxt = win_count_r + WIN_CNT_W'(taken) - WIN_CNT_W'(sending);
+    for (int i = 0; i < WINDOW; i++) begin
+      from_head_nxt[i] = (WIN_W'(i) >= win_head_nxt);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      head_lane_nxt[j] = WINDOW'(1) << (win_head_nxt + WIN_W'(j));
+    end
   end
 
   // Push released TLPs and pop laid-out ones
@@ -426,6 +452,10 @@ module ins_reseq_copy
       win_have_r  <= '0;
       win_busy_r  <= '0;
       win_head_r  <= '0;
+      from_head_r <= '1;
+      for (int j = 0; j < LANES; j++) begin
+        head_lane_r[j] <= WINDOW'(1) << j;
+      end
       win_count_r <= '0;
       grant_r     <= '0;
       unread_r    <= '0;
@@ -437,6 +467,8 @@ module ins_reseq_copy
       win_have_r  <= win_have_nxt;
       win_busy_r  <= win_busy_nxt;
       win_head_r  <= win_head_nxt;
+      from_head_r <= from_head_nxt;
+      head_lane_r <= head_lane_nxt;
       win_count_r <= win_count_nxt;
       grant_r     <= port_used & i_rd_grant;
       unread_r    <= unread_nxt;
@@ -451,22 +483,20 @@ module ins_reseq_copy
       end
     end
     for (int j = 0; j < LANES; j++) begin
-      logic [WIN_W-1:0] slot;
-      logic             send;
-      slot               = win_head_r + WIN_W'(j);
+      logic send;
       send               = (j < sending);
       o_tx_cell[j].valid = (j < offered);
-      o_tx_cell[j].first = win_info_r[slot].first;
-      o_tx_cell[j].last  = win_info_r[slot].last;
-      o_tx_cell[j].meta  = win_info_r[slot].meta;
-      o_tx_cell[j].data  = win_data_r[slot];
+      o_tx_cell[j].first = head_info[j].first;
+      o_tx_cell[j].last  = head_info[j].last;
+      o_tx_cell[j].meta  = head_info[j].meta;
+      o_tx_cell[j].data  = head_data[j];
       o_free_valid[j]    = send;
-      o_free_addr[j]     = win_info_r[slot].addr;
-      o_done_valid[j]    = send && win_info_r[slot].last;
-      o_done_meta[j]     = win_info_r[slot].meta;
+      o_free_addr[j]     = head_info[j].addr;
+      o_done_valid[j]    = send && head_info[j].last;
+      o_done_meta[j]     = head_info[j].meta;
       if (send) begin
-        o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] =
-            o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] + 1'b1;
+        o_sent[head_info[j].meta.vc][head_info[j].meta.cls] =
+            o_sent[head_info[j].meta.vc][head_info[j].meta.cls] + 1'b1;
       end
     end
   end
@@ -474,9 +504,7 @@ module ins_reseq_copy
   // Count the TLPs in flight. The output queue counts a TLP from its first cell on.
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      logic [WIN_W-1:0] slot;
-      slot          = win_head_r + WIN_W'(j);
-      first_sent[j] = (j < sending) && win_info_r[slot].first;
+      first_sent[j] = (j < sending) && head_info[j].first;
     end
     flight_nxt = flight_r;
     for (int j = 0; j < RELEASES; j++) begin
@@ -516,6 +544,14 @@ module ins_reseq_copy
   )));
   a_releases_in_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid[1] |-> i_rel_valid[0]);
+  for (genvar j = 0; j < LANES; j++) begin : g_chk_head
+    a_head_lane_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_lane_r[j] == (WINDOW'(1) << (win_head_r + WIN_W'(j))));
+  end
+  a_from_head_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      from_head_r == ~((WINDOW'(1) << win_head_r) - 1'b1));
   a_flight_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= FLIGHT);
   a_window_no_overflow :
