@@ -134,35 +134,35 @@ module ins_cellbuf_wait #(
   function automatic logic [1:0][INDEX_W-1:0] lowest_two(input logic [BANK_DEPTH-1:0] vec);
     logic [BANK_DEPTH-1:0] any;
     logic [BANK_DEPTH-1:0] two;
-    logic [   INDEX_W-1:0] low   [BANK_DEPTH];
-    logic [   INDEX_W-1:0] second[BANK_DEPTH];
+    logic [   INDEX_W-1:0] first_index   [BANK_DEPTH];
+    logic [   INDEX_W-1:0] second_index[BANK_DEPTH];
     any = vec;
     two = '0;
     for (int i = 0; i < BANK_DEPTH; i++) begin
-      low[i]    = '0;
-      second[i] = '0;
+      first_index[i]  = '0;
+      second_index[i] = '0;
     end
     for (int level = 0; level < INDEX_W; level++) begin
       for (int n = 0; n < (BANK_DEPTH >> (level + 1)); n++) begin
-        logic [INDEX_W-1:0] low_upper;
+        logic [INDEX_W-1:0] first_upper;
         logic [INDEX_W-1:0] second_upper;
-        low_upper           = low[2*n+1];
-        second_upper        = second[2*n+1];
-        low_upper[level]    = 1'b1;
+        first_upper         = first_index[2*n+1];
+        second_upper        = second_index[2*n+1];
+        first_upper[level]  = 1'b1;
         second_upper[level] = 1'b1;
         if (two[2*n]) begin
-          second[n] = second[2*n];
+          second_index[n] = second_index[2*n];
         end else if (any[2*n]) begin
-          second[n] = low_upper;
+          second_index[n] = first_upper;
         end else begin
-          second[n] = second_upper;
+          second_index[n] = second_upper;
         end
-        low[n] = any[2*n] ? low[2*n] : low_upper;
+        first_index[n] = any[2*n] ? first_index[2*n] : first_upper;
         two[n] = two[2*n] | two[2*n+1] | (any[2*n] & any[2*n+1]);
         any[n] = any[2*n] | any[2*n+1];
       end
     end
-    return {second[0], low[0]};
+    return {second_index[0], first_index[0]};
   endfunction
 
   // Tell whether a vector has two or more set bits, with a tree
@@ -528,8 +528,8 @@ module ins_cellbuf_wait #(
       for (int b = 0; b < BANKS; b++) begin
         bank_freed_r[b] <= bank_freed[b];
         written_index_r[b] <= first_free[b];
-        lowest_r[b]        <= lowest_nxt[b];
-        second_r[b]        <= second_nxt[b];
+        lowest_r[b] <= lowest_nxt[b];
+        second_r[b] <= second_nxt[b];
         bank_free_r[b]  <= bank_free_r[b] - BANK_COUNT_W'(bank_taken_r[b]) + BANK_COUNT_W'(bank_freed_r[b]);
         order_r[b] <= order_nxt[b];
       end
@@ -629,7 +629,9 @@ module ins_cellbuf_wait #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) has_free_r[b] == (free_map[b] != '0));
     a_first_free_lowest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      has_free_r[b] |-> (first_free[b] == lowest_set(free_map[b])));
+      has_free_r[b] |-> (first_free[b] == lowest_set(
+        free_map[b]
+    )));
   end
 
   // Bank order

@@ -64,7 +64,7 @@ module ins_reseq_copy
   } cell_info_t;
 
   // Queue of released TLPs
-  entry_t                     entry_r       [   DEPTH];
+  entry_t                     entry_r        [   DEPTH];
   logic       [    PTR_W-1:0] rd_ptr_r;
   logic       [    PTR_W-1:0] rd_ptr_nxt;
   logic       [    PTR_W-1:0] wr_ptr_r;
@@ -77,13 +77,13 @@ module ins_reseq_copy
   logic       [ NCELLS_W-1:0] index_nxt;
 
   // Cells laid out this cycle
-  entry_t                     arriving      [RELEASES];
+  entry_t                     arriving       [RELEASES];
   entry_t                     head0;
   entry_t                     head1;
   logic                       have0;
   logic                       have1;
   logic       [    LANES-1:0] lane_valid;
-  cell_info_t                 lane_info     [   LANES];
+  cell_info_t                 lane_info      [   LANES];
   int                         remain;
   int                         size1;
   int                         taken;
@@ -91,8 +91,8 @@ module ins_reseq_copy
   logic                       pop_next;
 
   // Window of cells in release order
-  cell_info_t                 win_info_r    [  WINDOW];
-  logic       [   CELL_W-1:0] win_data_r    [  WINDOW];
+  cell_info_t                 win_info_r     [  WINDOW];
+  logic       [   CELL_W-1:0] win_data_r     [  WINDOW];
   logic       [   WINDOW-1:0] win_have_r;
   logic       [   WINDOW-1:0] win_have_nxt;
   logic       [   WINDOW-1:0] win_busy_r;
@@ -110,26 +110,26 @@ module ins_reseq_copy
   logic       [   WINDOW-1:0] chosen;
 
   // Entries at the head, one-hot per lane, and what they hold
-  logic       [   WINDOW-1:0] head_lane_r   [   LANES];
-  logic       [   WINDOW-1:0] head_lane_nxt [   LANES];
+  logic       [   WINDOW-1:0] head_lane_r    [   LANES];
+  logic       [   WINDOW-1:0] head_lane_nxt  [   LANES];
   logic       [    LANES-1:0] head_have;
-  cell_info_t                 head_info     [   LANES];
-  logic       [   CELL_W-1:0] head_data     [   LANES];
-  logic       [   WINDOW-1:0] older         [  WINDOW];
+  cell_info_t                 head_info      [   LANES];
+  logic       [   CELL_W-1:0] head_data      [   LANES];
+  logic       [   WINDOW-1:0] older          [  WINDOW];
   logic       [   WINDOW-1:0] bank_first;
-  logic       [   RANK_W-1:0] read_rank     [  WINDOW];
+  logic       [   RANK_W-1:0] read_rank      [  WINDOW];
   logic       [    LANES-1:0] choose;
-  logic       [    WIN_W-1:0] choose_slot   [   LANES];
-  logic       [   SLOT_W-1:0] choose_addr   [   LANES];
+  logic       [    WIN_W-1:0] choose_slot    [   LANES];
+  logic       [   SLOT_W-1:0] choose_addr    [   LANES];
   logic       [    LANES-1:0] issue_r;
-  logic       [    WIN_W-1:0] issue_slot_r  [   LANES];
-  logic       [   SLOT_W-1:0] issue_addr_r  [   LANES];
+  logic       [    WIN_W-1:0] issue_slot_r   [   LANES];
+  logic       [   SLOT_W-1:0] issue_addr_r   [   LANES];
   logic       [    LANES-1:0] lost_r;
-  logic       [    WIN_W-1:0] lost_slot_r   [   LANES];
+  logic       [    WIN_W-1:0] lost_slot_r    [   LANES];
   logic       [    LANES-1:0] port_used;
-  logic       [    WIN_W-1:0] port_slot     [   LANES];
+  logic       [    WIN_W-1:0] port_slot      [   LANES];
   logic       [    LANES-1:0] grant_r;
-  logic       [    WIN_W-1:0] grant_slot_r  [   LANES];
+  logic       [    WIN_W-1:0] grant_slot_r   [   LANES];
 
   // Cells leaving this cycle
   int                         offered;
