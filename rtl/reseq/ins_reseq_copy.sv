@@ -6,6 +6,7 @@ module ins_reseq_copy
     parameter  int DEPTH    = 8,
     parameter  int BANKS    = 8,
     parameter  int WINDOW   = 32,
+    parameter  int FLIGHT   = COPY_FLIGHT_TLPS,
     localparam int SLOT_W   = $clog2(RESEQ_CELLS),
     localparam int SENT_W   = $clog2(CELLS_PER_BEAT + 1),
     localparam int CNT_W    = $clog2(DEPTH + 1)
@@ -47,6 +48,7 @@ module ins_reseq_copy
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
   localparam int RANK_W = $clog2(WINDOW + 1);
+  localparam int FLIGHT_W = $clog2(FLIGHT + 1);
 
   typedef struct packed {
     logic [SLOT_W-1:0]                    slot;
@@ -62,7 +64,7 @@ module ins_reseq_copy
   } cell_info_t;
 
   // Queue of released TLPs
-  entry_t                     entry_r       [   DEPTH];
+  entry_t                     entry_r        [   DEPTH];
   logic       [    PTR_W-1:0] rd_ptr_r;
   logic       [    PTR_W-1:0] rd_ptr_nxt;
   logic       [    PTR_W-1:0] wr_ptr_r;
@@ -75,13 +77,13 @@ module ins_reseq_copy
   logic       [ NCELLS_W-1:0] index_nxt;
 
   // Cells laid out this cycle
-  entry_t                     arriving      [RELEASES];
+  entry_t                     arriving       [RELEASES];
   entry_t                     head0;
   entry_t                     head1;
   logic                       have0;
   logic                       have1;
   logic       [    LANES-1:0] lane_valid;
-  cell_info_t                 lane_info     [   LANES];
+  cell_info_t                 lane_info      [   LANES];
   int                         remain;
   int                         size1;
   int                         taken;
@@ -89,8 +91,8 @@ module ins_reseq_copy
   logic                       pop_next;
 
   // Window of cells in release order
-  cell_info_t                 win_info_r    [  WINDOW];
-  logic       [   CELL_W-1:0] win_data_r    [  WINDOW];
+  cell_info_t                 win_info_r     [  WINDOW];
+  logic       [   CELL_W-1:0] win_data_r     [  WINDOW];
   logic       [   WINDOW-1:0] win_have_r;
   logic       [   WINDOW-1:0] win_have_nxt;
   logic       [   WINDOW-1:0] win_busy_r;
@@ -103,26 +105,41 @@ module ins_reseq_copy
   // Read choice per bank
   logic       [   WINDOW-1:0] unread_r;
   logic       [   WINDOW-1:0] unread_nxt;
-  logic       [   WINDOW-1:0] from_head;
-  logic       [   WINDOW-1:0] older         [  WINDOW];
+  logic       [   WINDOW-1:0] from_head_r;
+  logic       [   WINDOW-1:0] from_head_nxt;
+  logic       [   WINDOW-1:0] chosen;
+
+  // Entries at the head, one-hot per lane, and what they hold
+  logic       [   WINDOW-1:0] head_lane_r    [   LANES];
+  logic       [   WINDOW-1:0] head_lane_nxt  [   LANES];
+  logic       [    LANES-1:0] head_have;
+  cell_info_t                 head_info      [   LANES];
+  logic       [   CELL_W-1:0] head_data      [   LANES];
+  logic       [   WINDOW-1:0] older          [  WINDOW];
   logic       [   WINDOW-1:0] bank_first;
-  logic       [   RANK_W-1:0] read_rank     [  WINDOW];
+  logic       [   RANK_W-1:0] read_rank      [  WINDOW];
   logic       [    LANES-1:0] choose;
-  logic       [    WIN_W-1:0] choose_slot   [   LANES];
-  logic       [   SLOT_W-1:0] choose_addr   [   LANES];
+  logic       [    WIN_W-1:0] choose_slot    [   LANES];
+  logic       [   SLOT_W-1:0] choose_addr    [   LANES];
   logic       [    LANES-1:0] issue_r;
-  logic       [    WIN_W-1:0] issue_slot_r  [   LANES];
-  logic       [   SLOT_W-1:0] issue_addr_r  [   LANES];
+  logic       [    WIN_W-1:0] issue_slot_r   [   LANES];
+  logic       [   SLOT_W-1:0] issue_addr_r   [   LANES];
   logic       [    LANES-1:0] lost_r;
-  logic       [    WIN_W-1:0] lost_slot_r   [   LANES];
+  logic       [    WIN_W-1:0] lost_slot_r    [   LANES];
   logic       [    LANES-1:0] port_used;
-  logic       [    WIN_W-1:0] port_slot     [   LANES];
+  logic       [    WIN_W-1:0] port_slot      [   LANES];
   logic       [    LANES-1:0] grant_r;
-  logic       [    WIN_W-1:0] grant_slot_r  [   LANES];
+  logic       [    WIN_W-1:0] grant_slot_r   [   LANES];
 
   // Cells leaving this cycle
   int                         offered;
   int                         sending;
+
+  // TLPs released whose first cell has not been handed over
+  logic       [ FLIGHT_W-1:0] flight_r;
+  logic       [ FLIGHT_W-1:0] flight_nxt;
+  logic       [    LANES-1:0] first_sent;
+  logic       [    CNT_W-1:0] free_entries_r;
 
   // Address of cell i of a queued TLP
   function automatic logic [SLOT_W-1:0] cell_addr(input logic [SLOT_W-1:0] slot,
@@ -217,17 +234,14 @@ module ins_reseq_copy
   end
 
   // Order the window entries by age: entries from the head to the end of the ring come
-  // before those that wrapped
+  // before those that wrapped. The split at the head is kept in a register.
   always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      from_head[i] = (WIN_W'(i) >= win_head_r);
-    end
     for (int j = 0; j < WINDOW; j++) begin
       for (int i = 0; i < WINDOW; i++) begin
         if (j < i) begin
-          older[j][i] = from_head[j] || !from_head[i];
+          older[j][i] = from_head_r[j] || !from_head_r[i];
         end else if (j > i) begin
-          older[j][i] = from_head[j] && !from_head[i];
+          older[j][i] = from_head_r[j] && !from_head_r[i];
         end else begin
           older[j][i] = 1'b0;
         end
@@ -253,6 +267,9 @@ module ins_reseq_copy
       for (int j = 0; j < WINDOW; j++) begin
         read_rank[i] = read_rank[i] + RANK_W'(bank_first[j] && older[j][i]);
       end
+    end
+    for (int i = 0; i < WINDOW; i++) begin
+      chosen[i] = bank_first[i] && (read_rank[i] < RANK_W'(LANES));
     end
     for (int p = 0; p < LANES; p++) begin
       choose[p]      = 1'b0;
@@ -312,13 +329,26 @@ module ins_reseq_copy
     end
   end
 
+  // Select the head entries with the registered one-hot lanes
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      head_have[j] = |(win_have_r & head_lane_r[j]);
+      head_info[j] = '0;
+      head_data[j] = '0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (head_lane_r[j][i]) begin
+          head_info[j] = head_info[j] | win_info_r[i];
+          head_data[j] = head_data[j] | win_data_r[i];
+        end
+      end
+    end
+  end
+
   // Offer the oldest cells whose data has arrived
   always_comb begin
     offered = 0;
     for (int j = 0; j < LANES; j++) begin
-      logic [WIN_W-1:0] slot;
-      slot = win_head_r + WIN_W'(j);
-      if ((j < int'(win_count_r)) && win_have_r[slot] && (offered == j)) begin
+      if ((j < int'(win_count_r)) && head_have[j] && (offered == j)) begin
         offered = j + 1;
       end
     end
@@ -337,17 +367,21 @@ module ins_reseq_copy
       if (lost_r[j]) begin
         win_busy_nxt[lost_slot_r[j]] = 1'b0;
       end
-      if (choose[j]) begin
-        win_busy_nxt[choose_slot[j]] = 1'b1;
-      end
     end
+    win_busy_nxt = win_busy_nxt | chosen;
     for (int j = 0; j < LANES; j++) begin
       if (j < sending) begin
-        win_have_nxt[win_head_r+WIN_W'(j)] = 1'b0;
+        win_have_nxt = win_have_nxt & ~head_lane_r[j];
       end
     end
     win_head_nxt  = win_head_r + WIN_W'(sending);
     win_count_nxt = win_count_r + WIN_CNT_W'(taken) - WIN_CNT_W'(sending);
+    for (int i = 0; i < WINDOW; i++) begin
+      from_head_nxt[i] = (WIN_W'(i) >= win_head_nxt);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      head_lane_nxt[j] = WINDOW'(1) << (win_head_nxt + WIN_W'(j));
+    end
   end
 
   // Push released TLPs and pop laid-out ones
@@ -418,6 +452,10 @@ module ins_reseq_copy
       win_have_r  <= '0;
       win_busy_r  <= '0;
       win_head_r  <= '0;
+      from_head_r <= '1;
+      for (int j = 0; j < LANES; j++) begin
+        head_lane_r[j] <= WINDOW'(1) << j;
+      end
       win_count_r <= '0;
       grant_r     <= '0;
       unread_r    <= '0;
@@ -429,6 +467,8 @@ module ins_reseq_copy
       win_have_r  <= win_have_nxt;
       win_busy_r  <= win_busy_nxt;
       win_head_r  <= win_head_nxt;
+      from_head_r <= from_head_nxt;
+      head_lane_r <= head_lane_nxt;
       win_count_r <= win_count_nxt;
       grant_r     <= port_used & i_rd_grant;
       unread_r    <= unread_nxt;
@@ -443,27 +483,56 @@ module ins_reseq_copy
       end
     end
     for (int j = 0; j < LANES; j++) begin
-      logic [WIN_W-1:0] slot;
-      logic             send;
-      slot               = win_head_r + WIN_W'(j);
+      logic send;
       send               = (j < sending);
       o_tx_cell[j].valid = (j < offered);
-      o_tx_cell[j].first = win_info_r[slot].first;
-      o_tx_cell[j].last  = win_info_r[slot].last;
-      o_tx_cell[j].meta  = win_info_r[slot].meta;
-      o_tx_cell[j].data  = win_data_r[slot];
+      o_tx_cell[j].first = head_info[j].first;
+      o_tx_cell[j].last  = head_info[j].last;
+      o_tx_cell[j].meta  = head_info[j].meta;
+      o_tx_cell[j].data  = head_data[j];
       o_free_valid[j]    = send;
-      o_free_addr[j]     = win_info_r[slot].addr;
-      o_done_valid[j]    = send && win_info_r[slot].last;
-      o_done_meta[j]     = win_info_r[slot].meta;
+      o_free_addr[j]     = head_info[j].addr;
+      o_done_valid[j]    = send && head_info[j].last;
+      o_done_meta[j]     = head_info[j].meta;
       if (send) begin
-        o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] =
-            o_sent[win_info_r[slot].meta.vc][win_info_r[slot].meta.cls] + 1'b1;
+        o_sent[head_info[j].meta.vc][head_info[j].meta.cls] =
+            o_sent[head_info[j].meta.vc][head_info[j].meta.cls] + 1'b1;
       end
     end
   end
 
-  assign o_free_entries = CNT_W'(DEPTH) - count_r;
+  // Count the TLPs in flight. The output queue counts a TLP from its first cell on.
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      first_sent[j] = (j < sending) && head_info[j].first;
+    end
+    flight_nxt = flight_r;
+    for (int j = 0; j < RELEASES; j++) begin
+      flight_nxt = flight_nxt + FLIGHT_W'(i_rel_valid[j]);
+    end
+    for (int j = 0; j < LANES; j++) begin
+      flight_nxt = flight_nxt - FLIGHT_W'(first_sent[j]);
+    end
+  end
+
+  // Offer the lesser of the free queue entries and the flight allowance from a register. The
+  // queue entries come from the count before this cycle's layout, so an entry frees a cycle
+  // late and the descriptor read stays off the release decision's path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r       <= '0;
+      free_entries_r <= CNT_W'((DEPTH < FLIGHT) ? DEPTH : FLIGHT);
+    end else begin
+      int queue_left;
+      int flight_left;
+      queue_left  = DEPTH - int'(count_r) - int'($countones(i_rel_valid));
+      flight_left = FLIGHT - int'(flight_nxt);
+      flight_r       <= flight_nxt;
+      free_entries_r <= CNT_W'((queue_left < flight_left) ? queue_left : flight_left);
+    end
+  end
+
+  assign o_free_entries = free_entries_r;
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :
@@ -475,6 +544,16 @@ module ins_reseq_copy
   )));
   a_releases_in_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid[1] |-> i_rel_valid[0]);
+  for (genvar j = 0; j < LANES; j++) begin : g_chk_head
+    a_head_lane_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_lane_r[j] == (WINDOW'(1) << (win_head_r + WIN_W'(j))));
+  end
+  a_from_head_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      from_head_r == ~((WINDOW'(1) << win_head_r) - 1'b1));
+  a_flight_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= FLIGHT);
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_count_r <= WIN_CNT_W'(WINDOW));
   a_offer_held_while_not_ready :
