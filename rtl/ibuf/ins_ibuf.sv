@@ -84,7 +84,8 @@ module ins_ibuf
   logic        [      COPIES_W-1:0]                           slot_count_r    [IBUF_BCAST_SLOTS];
   logic        [IBUF_BCAST_SLOTS-1:0]                         slot_busy;
 
-  // Metadata pushed by ins_seq, one bank per push lane
+  // Pushes from ins_seq, registered once, and their metadata, one bank per push lane
+  ready_push_t                                                ready_r         [      NUM_SEGS];
   logic        [        META_W-1:0]                           meta_rdata      [      NUM_SEGS];
 
   // Fetch arbitration per bank
@@ -109,6 +110,7 @@ module ins_ibuf
   // Grants and readers
   logic        [    DESC_TAG_W-1:0]                           grant_tag       [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           grant_lane;
+  logic        [      NCELLS_W-1:0]                           grant_cells     [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           lists_empty;
   logic        [    NUM_PLANES-1:0]                           reader_empty;
   logic        [               1:0]                           reader_free     [    NUM_PLANES];
@@ -221,6 +223,17 @@ module ins_ibuf
       .i_tag_free_tag(tag_free_tag)
   );
 
+  // Plane index a number of steps after another, wrapping at NUM_PLANES
+  function automatic logic [PLANE_IDX_W-1:0] next_plane(input logic [PLANE_IDX_W-1:0] from,
+                                                         input int step);
+    int sum;
+    sum = int'(from) + step;
+    if (sum >= NUM_PLANES) begin
+      sum = sum - NUM_PLANES;
+    end
+    return PLANE_IDX_W'(sum);
+  endfunction
+
   // Pick one fetch per bank, rotating priority among the readers
   function automatic logic [PLANE_IDX_W-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
                                                           input logic [PLANE_IDX_W-1:0] prio);
@@ -228,7 +241,7 @@ module ins_ibuf
     pick = prio;
     for (int step = NUM_PLANES - 1; step >= 0; step--) begin
       logic [PLANE_IDX_W-1:0] cand;
-      cand = PLANE_IDX_W'((int'(prio) + step) % NUM_PLANES);
+      cand = next_plane(prio, step);
       if (req[cand]) begin
         pick = cand;
       end
@@ -266,10 +279,10 @@ module ins_ibuf
     end else begin
       for (int b = 0; b < NUM_SEGS; b++) begin
         if (desc_re[b]) begin
-          desc_prio_r[b] <= PLANE_IDX_W'((int'(desc_winner[b]) + 1) % NUM_PLANES);
+          desc_prio_r[b] <= next_plane(desc_winner[b], 1);
         end
         if (meta_re[b]) begin
-          meta_prio_r[b] <= PLANE_IDX_W'((int'(meta_winner[b]) + 1) % NUM_PLANES);
+          meta_prio_r[b] <= next_plane(meta_winner[b], 1);
         end
       end
     end
@@ -305,10 +318,31 @@ module ins_ibuf
         .i_re   (meta_re[b]),
         .i_raddr(meta_raddr[b]),
         .o_rdata(meta_rdata[b]),
-        .i_we   (i_ready[b].valid),
-        .i_waddr(i_ready[b].tag),
-        .i_wdata(i_ready[b].meta)
+        .i_we   (ready_r[b].valid),
+        .i_waddr(ready_r[b].tag),
+        .i_wdata(ready_r[b].meta)
     );
+  end
+
+  // Register the pushes, which fan out to every list and link bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        ready_r[p].valid <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        ready_r[p].valid <= i_ready[p].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      ready_r[p].tag   <= i_ready[p].tag;
+      ready_r[p].plane <= i_ready[p].plane;
+      ready_r[p].meta  <= i_ready[p].meta;
+    end
   end
 
   // Ready lists and plane requests
@@ -318,13 +352,14 @@ module ins_ibuf
   ) u_ready (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_ready          (i_ready),
+      .i_ready          (ready_r),
       .o_plane_req      (o_plane_req),
       .o_plane_req_cells(o_plane_req_cells),
       .i_plane_grant    (i_plane_grant),
       .i_plane_grant_dst(i_plane_grant_dst),
       .o_grant_tag      (grant_tag),
       .o_grant_lane     (grant_lane),
+      .o_grant_cells    (grant_cells),
       .o_lists_empty    (lists_empty)
   );
 
@@ -344,6 +379,7 @@ module ins_ibuf
         .i_grant        (i_plane_grant[k]),
         .i_grant_tag    (grant_tag[k]),
         .i_grant_lane   (grant_lane[k]),
+        .i_grant_cells  (grant_cells[k]),
         .o_desc_req     (desc_req[k]),
         .o_desc_tag     (desc_req_tag[k]),
         .i_desc_grant   (desc_grant[k]),
@@ -537,6 +573,9 @@ module ins_ibuf
       pushed = 1'b0;
       for (int p = 0; p < NUM_SEGS; p++) begin
         if (i_ready[p].valid && (int'(i_ready[p].plane) == k)) begin
+          pushed = 1'b1;
+        end
+        if (ready_r[p].valid && (int'(ready_r[p].plane) == k)) begin
           pushed = 1'b1;
         end
       end

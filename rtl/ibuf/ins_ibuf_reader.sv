@@ -14,6 +14,7 @@ module ins_ibuf_reader
     input logic                  i_grant,
     input logic [DESC_TAG_W-1:0] i_grant_tag,
     input logic                  i_grant_lane,
+    input logic [  NCELLS_W-1:0] i_grant_cells,
 
     // Descriptor and metadata fetches, granted now, answered next cycle
     output logic                  o_desc_req,
@@ -26,7 +27,7 @@ module ins_ibuf_reader
     input  logic                  i_meta_grant,
     input  cell_meta_t            i_meta,
 
-    // Two cell buffer read ports, port 0 always the older cell
+    // Two cell buffer read ports from registers, port 0 always the older cell
     output logic [       1:0] o_rd_valid,
     output logic [ADDR_W-1:0] o_rd_addr      [2],
     input  logic [       1:0] i_rd_grant,
@@ -75,6 +76,7 @@ module ins_ibuf_reader
     logic                  valid;
     logic [DESC_TAG_W-1:0] tag;
     logic                  lane;
+    logic [NCELLS_W-1:0]   ncells;
     logic                  desc_ok;
     logic                  desc_fly;
     logic                  meta_ok;
@@ -84,7 +86,7 @@ module ins_ibuf_reader
     cell_meta_t            meta;
   } context_t;
 
-  // A read request: which context and cell, or none
+  // A read request: which slot and cell, or none
   typedef struct packed {
     logic                  valid;
     logic [SLOT_IDX_W-1:0] slot;
@@ -110,6 +112,9 @@ module ins_ibuf_reader
   logic                      alloc_ctx_r;
   logic     [CELL_IDX_W-1:0] alloc_index_r;
   logic                      alloc_ready;
+  logic                      alloc_arrive;
+  logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] alloc_cells;
+  logic                      alloc_bcast;
   logic     [           1:0] alloc_count;
   logic                      alloc_done;
   logic     [   COUNT_W-1:0] alloc_room;
@@ -119,17 +124,27 @@ module ins_ibuf_reader
   logic                      slot_ctx_r     [PREFETCH];
   logic     [CELL_IDX_W-1:0] slot_index_r   [PREFETCH];
   logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
+  logic                      slot_bcast_r   [PREFETCH];
   logic     [    ADDR_W-1:0] alloc_addr     [       2];
   logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
   logic     [SLOT_IDX_W-1:0] slot_head_r;
   logic     [SLOT_IDX_W-1:0] slot_tail_r;
   logic     [   COUNT_W-1:0] slot_count_r;
-  request_t                  request        [       2];
+  request_t                  request_r      [       2];
+  request_t                  request_nxt    [       2];
+  logic     [SLOT_IDX_W-1:0] issue_r;
+  logic     [   COUNT_W-1:0] unissued_r;
+  logic     [   COUNT_W-1:0] unissued_nxt;
+  logic     [SLOT_IDX_W-1:0] issue_nxt;
+  logic     [           1:0] read_won;
   logic     [           1:0] flight_r;
   logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
 
   // Output
   logic                      out_valid;
+  logic                      out_full;
+  logic                      out_arrive;
+  logic                      out_arrive_port;
   logic                      out_last;
   logic                      out_pop;
   // The fetch flags and lane of the output context are not needed at the output
@@ -194,18 +209,21 @@ module ins_ibuf_reader
     o_meta_lane   = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
   end
 
-  // Allocate up to two cells of one TLP into free slots
+  // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives
   always_comb begin
     logic [CELL_IDX_W-1:0] left;
     logic                  room_one;
     logic                  room_two;
-    alloc_ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
-                  ctx_r[alloc_ctx_r].desc_ok && ctx_r[alloc_ctx_r].meta_ok;
-    left        = ctx_r[alloc_ctx_r].meta.ncells - alloc_index_r;
-    room_one    = (slot_count_r < COUNT_W'(PREFETCH));
-    room_two    = (slot_count_r < COUNT_W'(PREFETCH - 1));
-    alloc_room  = COUNT_W'(PREFETCH) - slot_count_r;
-    alloc_count = '0;
+    alloc_arrive = desc_back_r && (desc_back_slot_r == alloc_ctx_r);
+    alloc_cells  = ctx_r[alloc_ctx_r].desc_ok ? ctx_r[alloc_ctx_r].desc.cells : i_desc.cells;
+    alloc_bcast  = ctx_r[alloc_ctx_r].desc_ok ? ctx_r[alloc_ctx_r].desc.bcast : i_desc.bcast;
+    alloc_ready  = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
+                   (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive);
+    left         = ctx_r[alloc_ctx_r].ncells - alloc_index_r;
+    room_one     = (slot_count_r < COUNT_W'(PREFETCH));
+    room_two     = (slot_count_r < COUNT_W'(PREFETCH - 1));
+    alloc_room   = COUNT_W'(PREFETCH) - slot_count_r;
+    alloc_count  = '0;
     if (alloc_ready) begin
       if (room_two && (left != CELL_IDX_W'(1))) begin
         alloc_count = 2'd2;
@@ -219,73 +237,98 @@ module ins_ibuf_reader
   // Addresses of the cells allocated this cycle
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      alloc_addr[n] = ctx_r[alloc_ctx_r].desc.cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+      alloc_addr[n] = alloc_cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
     end
   end
 
-  // Present the oldest waiting slots, then the cells allocated this cycle. The waiting
-  // slots are rotated to the head first, so that the pick is a plain priority choice.
+  // Choose next cycle's reads: the ungranted ones, then slots not yet presented, oldest
+  // first. The requests are registered so that the bank arbitration starts from flops.
   always_comb begin
-    logic [PREFETCH-1:0] waiting;
-    logic [PREFETCH-1:0] rotated;
-    int                  taken_slots;
-    for (int q = 0; q < PREFETCH; q++) begin
-      waiting[q] = (slot_state_r[q] == SLOT_WAIT);
-    end
-    for (int step = 0; step < PREFETCH; step++) begin
-      rotated[step] = waiting[slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step))];
-    end
-    request[0] = '0;
-    request[1] = '0;
-    taken_slots = 0;
-    for (int step = 0; step < PREFETCH; step++) begin
-      if (rotated[step] && (taken_slots < 2)) begin
-        request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = slot_at(slot_head_r, (SLOT_IDX_W + 1)'(step));
-        taken_slots = taken_slots + 1;
-      end
-    end
+    request_t candidate[4];
+    int       kept;
+    int       offered;
+    int       taken;
     for (int p = 0; p < 2; p++) begin
-      request[p].bcast = ctx_r[slot_ctx_r[request[p].slot]].desc.bcast;
-      request[p].addr  = slot_addr_r[request[p].slot];
+      read_won[p] = request_r[p].valid && i_rd_grant[p];
+    end
+    for (int n = 0; n < 4; n++) begin
+      candidate[n] = '0;
+    end
+    offered = 0;
+    for (int n = 0; n < 2; n++) begin
+      if (int'(unissued_r) > n) begin
+        candidate[offered].valid = 1'b1;
+        candidate[offered].slot  = slot_at(issue_r, (SLOT_IDX_W + 1)'(n));
+        candidate[offered].bcast = slot_bcast_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
+        candidate[offered].addr  = slot_addr_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
+        offered = offered + 1;
+      end
     end
     for (int n = 0; n < 2; n++) begin
-      if ((n < int'(alloc_count)) && (taken_slots < 2)) begin
-        request[taken_slots].valid = 1'b1;
-        request[taken_slots].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
-        request[taken_slots].bcast = ctx_r[alloc_ctx_r].desc.bcast;
-        request[taken_slots].addr  = alloc_addr[n];
-        taken_slots = taken_slots + 1;
+      if (n < int'(alloc_count)) begin
+        candidate[offered].valid = 1'b1;
+        candidate[offered].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
+        candidate[offered].bcast = alloc_bcast;
+        candidate[offered].addr  = alloc_addr[n];
+        offered = offered + 1;
       end
     end
+    request_nxt[0] = '0;
+    request_nxt[1] = '0;
+    kept = 0;
     for (int p = 0; p < 2; p++) begin
-      o_rd_valid[p] = request[p].valid;
-      o_rd_addr[p]  = request[p].addr;
+      if (request_r[p].valid && !read_won[p]) begin
+        request_nxt[kept] = request_r[p];
+        kept = kept + 1;
+      end
+    end
+    taken = 0;
+    for (int n = 0; n < 4; n++) begin
+      if (candidate[n].valid && (kept + taken < 2)) begin
+        request_nxt[kept+taken] = candidate[n];
+        taken = taken + 1;
+      end
+    end
+    unissued_nxt = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(taken);
+    issue_nxt    = slot_at(issue_r, (SLOT_IDX_W + 1)'(taken));
+    for (int p = 0; p < 2; p++) begin
+      o_rd_valid[p] = request_r[p].valid;
+      o_rd_addr[p]  = request_r[p].addr;
     end
   end
 
   // Free forwarded cells as their reads are granted
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      o_free_valid[p] = o_rd_valid[p] && i_rd_grant[p] && !request[p].bcast;
-      o_free_addr[p]  = o_rd_addr[p];
+      o_free_valid[p] = read_won[p] && !request_r[p].bcast;
+      o_free_addr[p]  = request_r[p].addr;
     end
   end
 
-  // Offer the head slot until the plane takes it. The last cell of a broadcast copy
-  // waits for the previous drain, so that at most one finished broadcast is being freed.
+  // Offer the head slot until the plane takes it, straight from the read data in the cycle
+  // it returns. The last cell of a broadcast copy waits for the previous drain, so that at
+  // most one finished broadcast is being freed.
   always_comb begin
-    out_ctx   = ctx_r[slot_ctx_r[slot_head_r]];
-    out_index = slot_index_r[slot_head_r];
-    out_last  = ((out_index + 1'b1) == out_ctx.meta.ncells);
-    out_valid = (slot_count_r != '0) && (slot_state_r[slot_head_r] == SLOT_FULL) &&
+    out_ctx    = ctx_r[slot_ctx_r[slot_head_r]];
+    out_index  = slot_index_r[slot_head_r];
+    out_last   = ((out_index + 1'b1) == out_ctx.ncells);
+    out_full   = (slot_state_r[slot_head_r] == SLOT_FULL);
+    out_arrive = 1'b0;
+    out_arrive_port = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      if (flight_r[p] && (flight_slot_r[p] == slot_head_r)) begin
+        out_arrive      = 1'b1;
+        out_arrive_port = 1'(p);
+      end
+    end
+    out_valid = (slot_count_r != '0) && (out_full || out_arrive) && out_ctx.meta_ok &&
                 !(out_ctx.desc.bcast && out_last && drain_busy);
     o_cell       = '0;
     o_cell.valid = out_valid;
     o_cell.first = (out_index == '0);
     o_cell.last  = out_last;
     o_cell.meta  = out_ctx.meta;
-    o_cell.data  = slot_data_r[slot_head_r];
+    o_cell.data  = out_full ? slot_data_r[slot_head_r] : i_rd_data[out_arrive_port];
     out_pop      = out_valid && i_cell_ready;
     ctx_retire   = out_pop && out_last;
   end
@@ -351,6 +394,7 @@ module ins_ibuf_reader
         ctx_r[new_slot].valid    <= 1'b1;
         ctx_r[new_slot].tag      <= i_grant_tag;
         ctx_r[new_slot].lane     <= i_grant_lane;
+        ctx_r[new_slot].ncells   <= i_grant_cells;
         ctx_r[new_slot].desc_ok  <= 1'b0;
         ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
         ctx_r[new_slot].meta_ok  <= 1'b0;
@@ -370,6 +414,10 @@ module ins_ibuf_reader
       slot_tail_r  <= '0;
       slot_count_r <= '0;
       flight_r     <= '0;
+      issue_r      <= '0;
+      unissued_r   <= '0;
+      request_r[0] <= '0;
+      request_r[1] <= '0;
     end else begin
       for (int n = 0; n < 2; n++) begin
         if (n < int'(alloc_count)) begin
@@ -377,8 +425,8 @@ module ins_ibuf_reader
         end
       end
       for (int p = 0; p < 2; p++) begin
-        if (o_rd_valid[p] && i_rd_grant[p]) begin
-          slot_state_r[request[p].slot] <= SLOT_FLY;
+        if (read_won[p]) begin
+          slot_state_r[request_r[p].slot] <= SLOT_FLY;
         end
         if (flight_r[p]) begin
           slot_state_r[flight_slot_r[p]] <= SLOT_FULL;
@@ -390,9 +438,11 @@ module ins_ibuf_reader
       end
       slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
       slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
-      for (int p = 0; p < 2; p++) begin
-        flight_r[p] <= o_rd_valid[p] && i_rd_grant[p];
-      end
+      flight_r     <= read_won;
+      issue_r      <= issue_nxt;
+      unissued_r   <= unissued_nxt;
+      request_r[0] <= request_nxt[0];
+      request_r[1] <= request_nxt[1];
     end
   end
 
@@ -402,10 +452,11 @@ module ins_ibuf_reader
         slot_ctx_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]   <= alloc_ctx_r;
         slot_index_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_index_r + CELL_IDX_W'(n);
         slot_addr_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]  <= alloc_addr[n];
+        slot_bcast_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_bcast;
       end
     end
     for (int p = 0; p < 2; p++) begin
-      flight_slot_r[p] <= request[p].slot;
+      flight_slot_r[p] <= request_r[p].slot;
       if (flight_r[p]) begin
         slot_data_r[flight_slot_r[p]] <= i_rd_data[p];
       end
@@ -423,7 +474,7 @@ module ins_ibuf_reader
       drain_left_r <= '0;
       drain_pos_r  <= '0;
     end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.meta.ncells);
+      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.ncells);
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -463,8 +514,19 @@ module ins_ibuf_reader
     i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
   a_ncells_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_ready |-> (ctx_r[alloc_ctx_r].meta.ncells != '0 &&
-                     int'(ctx_r[alloc_ctx_r].meta.ncells) <= MAX_TLP_CELLS));
+    alloc_ready |-> (ctx_r[alloc_ctx_r].ncells != '0 &&
+                     int'(ctx_r[alloc_ctx_r].ncells) <= MAX_TLP_CELLS));
+  a_ncells_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid |-> (out_ctx.meta.ncells == out_ctx.ncells));
+  a_unissued_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued_r) <= int'(slot_count_r));
+  a_request_waits0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    request_r[0].valid |-> (slot_state_r[request_r[0].slot] == SLOT_WAIT));
+  a_request_waits1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    request_r[1].valid |-> (slot_state_r[request_r[1].slot] == SLOT_WAIT));
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_count_r) <= PREFETCH);
   a_alloc_room :

@@ -21,6 +21,7 @@ module ins_ibuf_ready
     // Granted tag per plane and the push lane that holds its metadata
     output logic [DESC_TAG_W-1:0] o_grant_tag [NUM_PLANES],
     output logic [NUM_PLANES-1:0] o_grant_lane,
+    output logic [  NCELLS_W-1:0] o_grant_cells[NUM_PLANES],
 
     // Every ready list of a plane is empty
     output logic [NUM_PLANES-1:0] o_lists_empty
@@ -45,7 +46,9 @@ module ins_ibuf_ready
   logic [ NUM_PORTS-1:0]             list_busy     [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             list_head     [NUM_PLANES] [NUM_PORTS];
   logic [     AUX_W-1:0]             list_aux      [NUM_PLANES] [NUM_PORTS];
-  logic [ NUM_PORTS-1:0]             list_re       [NUM_PLANES];
+  logic [ NUM_PORTS-1:0]             list_want     [NUM_PLANES];
+  logic [ NUM_PORTS-1:0]             list_on_pop   [NUM_PLANES];
+  logic [ NUM_PORTS-1:0]             list_go       [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             list_raddr    [NUM_PLANES] [NUM_PORTS];
   logic [           1:0]             list_link_we  [NUM_PLANES] [NUM_PORTS];
   logic [DESC_TAG_W-1:0]             list_link_addr[NUM_PLANES] [NUM_PORTS] [2];
@@ -78,8 +81,10 @@ module ins_ibuf_ready
           .i_push_id   (push_tag),
           .i_push_aux  (push_aux),
           .i_pop       (pop),
-          .o_link_re   (list_re[k][e]),
+          .o_fetch_want(list_want[k][e]),
+          .o_fetch_on_pop(list_on_pop[k][e]),
           .o_link_raddr(list_raddr[k][e]),
+          .i_fetch_go  (list_go[k][e]),
           .i_link_id   (link_id[k]),
           .i_link_aux  (link_aux[k]),
           .o_valid     (list_valid[k][e]),
@@ -89,6 +94,16 @@ module ins_ibuf_ready
           .o_link_we   (list_link_we[k][e]),
           .o_link_waddr(list_link_addr[k][e])
       );
+    end
+
+    // Give the plane's one link read to the granted list, else to the lowest list waiting
+    always_comb begin
+      logic [NUM_PORTS-1:0] popped;
+      popped      = NUM_PORTS'(i_plane_grant[k]) << i_plane_grant_dst[k];
+      list_go[k]  = popped & list_on_pop[k];
+      if (list_go[k] == '0) begin
+        list_go[k] = list_want[k] & (~list_want[k] + 1'b1);
+      end
     end
 
     // Gather the plane's link writes and its one link read with an OR
@@ -105,8 +120,8 @@ module ins_ibuf_ready
           link_waddr[k][p] = link_waddr[k][p] |
                              ({DESC_TAG_W{list_link_we[k][e][p]}} & list_link_addr[k][e][p]);
         end
-        link_re[k]    = link_re[k] | list_re[k][e];
-        link_raddr[k] = link_raddr[k] | ({DESC_TAG_W{list_re[k][e]}} & list_raddr[k][e]);
+        link_re[k]    = link_re[k] | list_go[k][e];
+        link_raddr[k] = link_raddr[k] | ({DESC_TAG_W{list_go[k][e]}} & list_raddr[k][e]);
       end
     end
 
@@ -147,6 +162,7 @@ module ins_ibuf_ready
     for (int k = 0; k < NUM_PLANES; k++) begin
       o_grant_tag[k]   = list_head[k][int'(i_plane_grant_dst[k])];
       o_grant_lane[k]  = list_aux[k][int'(i_plane_grant_dst[k])][0];
+      o_grant_cells[k] = list_aux[k][int'(i_plane_grant_dst[k])][AUX_W-1:1];
       o_plane_req[k]   = list_valid[k];
       o_lists_empty[k] = (list_busy[k] == '0);
       for (int e = 0; e < NUM_PORTS; e++) begin
@@ -169,7 +185,7 @@ module ins_ibuf_ready
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_plane_grant[k] |-> list_valid[k][int'(i_plane_grant_dst[k])]);
     a_one_link_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list_re[k]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list_go[k]));
   end
 `endif
 

@@ -160,7 +160,9 @@ class Env:
         self.live_tags = {}
         self.seq_pending = []
         self.lists = {(k, e): deque() for k in range(NUM_PLANES) for e in range(NUM_PORTS)}
-        self.refill = set()
+        self.hidden = {key: 0 for key in self.lists}
+        self.shown = set()
+        self.push_delay = []
         self.lane_cells = []
         self.pause_left = [0] * NUM_PLANES
         self.min_free = BANKS * BANK_DEPTH
@@ -309,24 +311,31 @@ class Env:
     # Plane side
 
     def check_requests(self, req_text, cells_text):
+        """A request shows the head of a non-empty list, hidden for at most one cycle at a time."""
+        self.shown = set()
         for k in range(NUM_PLANES):
             for e in range(NUM_PORTS):
                 lst = self.lists[(k, e)]
                 req = field_of(req_text, k * NUM_PORTS + e, 1)
-                shown = bool(lst) and (k, e) not in self.refill
-                assert req == int(shown), f"plane {k} request for egress {e} is {req}"
-                if shown:
+                if req:
+                    assert lst, f"plane {k} requests egress {e} with an empty list"
                     cells = field_of(cells_text, k * NUM_PORTS + e, 4)
                     assert cells == lst[0][2]["ncells"], f"plane {k} egress {e}: {cells} cells shown"
+                    self.shown.add((k, e))
+                    self.hidden[(k, e)] = 0
+                elif lst:
+                    self.hidden[(k, e)] += 1
+                    assert self.hidden[(k, e)] <= 1, \
+                        f"plane {k} egress {e} hides a non-empty list for {self.hidden[(k, e)]} cycles"
+                else:
+                    self.hidden[(k, e)] = 0
 
     def drive_grants(self):
         grants = 0
         dsts = 0
-        blocked = self.refill
-        self.refill = set()
         for k in range(NUM_PLANES):
             ready_lists = [e for e in range(NUM_PORTS)
-                           if self.lists[(k, e)] and (k, e) not in blocked
+                           if (k, e) in self.shown
                            and self.readable(self.lists[(k, e)][0][1])]
             if (ready_lists and self.plane_open[k] < PLANE_GRANTS
                     and self.rng.random() < self.profile["grant"]):
@@ -334,9 +343,6 @@ class Env:
                 grants |= 1 << k
                 dsts |= e << (4 * k)
                 tag, tlp, meta = self.lists[(k, e)].popleft()
-                if self.lists[(k, e)]:
-                    # The next head is fetched from the link store in the following cycle
-                    self.refill.add((k, e))
                 del self.live_tags[tag]
                 self.plane_open[k] += 1
                 for i, data in enumerate(tlp.cells):
@@ -491,14 +497,16 @@ class Env:
         self.note_banks()
         empty = int(dut.o_plane_empty.value)
         for k in range(NUM_PLANES):
-            pushed = any(p[1] == k for p in pushes)
+            pushed = any(p[1] == k for p in pushes + self.push_delay)
             holds = pushed or self.plane_open[k] > 0 or any(
                 self.lists[(k, e)] for e in range(NUM_PORTS))
             if empty >> k & 1:
                 assert not holds, f"plane {k} reads empty while the port holds TLPs for it"
 
-        for tag, plane, meta, tlp in pushes:
+        # A push is registered once before it reaches its list
+        for tag, plane, meta, tlp in self.push_delay:
             self.lists[(plane, meta["dst"])].append((tag, tlp, meta))
+        self.push_delay = pushes
 
     def note_banks(self):
         """Record the bank of every cell written, and the free cells left."""
@@ -528,7 +536,7 @@ class Env:
         for _ in range(limit):
             await self.step()
             busy = (self.current or self.descs or self.expect_enq or self.seq_pending
-                    or any(self.lists.values()) or any(self.plane_expect)
+                    or any(self.lists.values()) or self.push_delay or any(self.plane_expect)
                     or any(self.local_expect))
             if not busy:
                 break
@@ -604,7 +612,7 @@ async def random_traffic(dut):
     await env.drain()
     env.log("drained")
     assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
-    assert env.stats["read_latency"] == 4, "the first cell should follow its grant by four cycles"
+    assert env.stats["read_latency"] == 3, "the first cell should follow its grant by three cycles"
     check_assertions()
 
 
@@ -713,9 +721,7 @@ async def near_full_few_banks(dut):
     check_assertions()
 
 
-# Known issue: the supply measured here stays below the 0.84 cells a cycle that a reader
-# needs with three planes, so the test is expected to fail until the reader is faster.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def reader_supply(dut):
     """Four writes a cycle and three planes reading at full rate force bank losses; supply is measured."""
     active = min(3, NUM_PLANES)
