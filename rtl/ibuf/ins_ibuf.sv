@@ -90,6 +90,8 @@ module ins_ibuf
 
   // Fetch arbitration per bank
   logic        [    NUM_PLANES-1:0]                           desc_req;
+  logic        [    NUM_PLANES-1:0]                           desc_ahead;
+  logic        [    NUM_PLANES-1:0]                           meta_ahead;
   logic        [    DESC_TAG_W-1:0]                           desc_req_tag    [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           desc_grant;
   logic        [    NUM_PLANES-1:0]                           desc_bank_r;
@@ -111,6 +113,9 @@ module ins_ibuf
   logic        [    DESC_TAG_W-1:0]                           grant_tag       [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           grant_lane;
   logic        [      NCELLS_W-1:0]                           grant_cells     [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           spec_valid;
+  logic        [    DESC_TAG_W-1:0]                           spec_tag        [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           spec_lane;
   logic        [    NUM_PLANES-1:0]                           lists_empty;
   logic        [    NUM_PLANES-1:0]                           reader_empty;
   logic        [               1:0]                           reader_free     [    NUM_PLANES];
@@ -234,7 +239,8 @@ module ins_ibuf
     return PLANE_IDX_W'(sum);
   endfunction
 
-  // Pick one fetch per bank, rotating priority among the readers
+  // Pick one fetch per bank, rotating priority among the readers. Fetches for granted TLPs
+  // go first, and fetches ahead take a bank that none of them wants.
   function automatic logic [PLANE_IDX_W-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
                                                           input logic [PLANE_IDX_W-1:0] prio);
     logic [PLANE_IDX_W-1:0] pick;
@@ -254,8 +260,18 @@ module ins_ibuf
       logic [NUM_PLANES-1:0] want_desc;
       logic [NUM_PLANES-1:0] want_meta;
       for (int k = 0; k < NUM_PLANES; k++) begin
-        want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
-        want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
+        want_desc[k] = desc_req[k] && !desc_ahead[k] && (int'(desc_req_tag[k][0]) == b);
+        want_meta[k] = meta_req[k] && !meta_ahead[k] && (int'(meta_req_lane[k]) == b);
+      end
+      if (want_desc == '0) begin
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
+        end
+      end
+      if (want_meta == '0) begin
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
+        end
       end
       desc_winner[b] = rotate_pick(want_desc, desc_prio_r[b]);
       meta_winner[b] = rotate_pick(want_meta, meta_prio_r[b]);
@@ -360,6 +376,9 @@ module ins_ibuf
       .o_grant_tag      (grant_tag),
       .o_grant_lane     (grant_lane),
       .o_grant_cells    (grant_cells),
+      .o_spec_valid     (spec_valid),
+      .o_spec_tag       (spec_tag),
+      .o_spec_lane      (spec_lane),
       .o_lists_empty    (lists_empty)
   );
 
@@ -380,11 +399,16 @@ module ins_ibuf
         .i_grant_tag    (grant_tag[k]),
         .i_grant_lane   (grant_lane[k]),
         .i_grant_cells  (grant_cells[k]),
+        .i_spec_valid   (spec_valid[k]),
+        .i_spec_tag     (spec_tag[k]),
+        .i_spec_lane    (spec_lane[k]),
         .o_desc_req     (desc_req[k]),
+        .o_desc_ahead   (desc_ahead[k]),
         .o_desc_tag     (desc_req_tag[k]),
         .i_desc_grant   (desc_grant[k]),
         .i_desc         (ibuf_desc_t'(desc_rdata[desc_bank_r[k]])),
         .o_meta_req     (meta_req[k]),
+        .o_meta_ahead   (meta_ahead[k]),
         .o_meta_tag     (meta_req_tag[k]),
         .o_meta_lane    (meta_req_lane[k]),
         .i_meta_grant   (meta_grant[k]),

@@ -2,7 +2,7 @@
 module ins_ibuf_reader
   import ins_pkg::*;
 #(
-    parameter  int PREFETCH = 6,
+    parameter  int PREFETCH = 5,
     localparam int SLOT_IDX_W = $clog2(PREFETCH),
     localparam int ADDR_W   = IBUF_ADDR_W,
     localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
@@ -16,12 +16,19 @@ module ins_ibuf_reader
     input logic                  i_grant_lane,
     input logic [  NCELLS_W-1:0] i_grant_cells,
 
+    // Head of the list granted last, whose descriptor and metadata are fetched ahead
+    input logic                  i_spec_valid,
+    input logic [DESC_TAG_W-1:0] i_spec_tag,
+    input logic                  i_spec_lane,
+
     // Descriptor and metadata fetches, granted now, answered next cycle
     output logic                  o_desc_req,
+    output logic                  o_desc_ahead,
     output logic [DESC_TAG_W-1:0] o_desc_tag,
     input  logic                  i_desc_grant,
     input  ibuf_desc_t            i_desc,
     output logic                  o_meta_req,
+    output logic                  o_meta_ahead,
     output logic [DESC_TAG_W-1:0] o_meta_tag,
     output logic                  o_meta_lane,
     input  logic                  i_meta_grant,
@@ -107,6 +114,29 @@ module ins_ibuf_reader
   logic                      desc_back_slot_r;
   logic                      meta_back_r;
   logic                      meta_back_slot_r;
+  logic                      desc_need;
+  logic                      meta_need;
+
+  // Descriptor and metadata fetched ahead for the next grant of the same list
+  logic                      ahead_valid_r;
+  logic     [DESC_TAG_W-1:0] ahead_tag_r;
+  logic                      ahead_lane_r;
+  logic                      ahead_desc_ok_r;
+  logic                      ahead_meta_ok_r;
+  ibuf_desc_t                ahead_desc_r;
+  cell_meta_t                ahead_meta_r;
+  logic                      ahead_retarget;
+  logic     [DESC_TAG_W-1:0] ahead_tag;
+  logic                      ahead_lane;
+  logic                      ahead_desc_want;
+  logic                      ahead_meta_want;
+  logic                      desc_back_ahead_r;
+  logic                      meta_back_ahead_r;
+  logic                      ahead_desc_hit;
+  logic                      ahead_meta_hit;
+  ibuf_desc_t                ahead_desc;
+  cell_meta_t                ahead_meta;
+  logic                      alloc_at_grant;
 
   // Allocation of cells to prefetch slots, in cell order
   logic                      alloc_ctx_r;
@@ -132,6 +162,8 @@ module ins_ibuf_reader
   logic     [   COUNT_W-1:0] slot_count_r;
   request_t                  request_r      [       2];
   request_t                  request_nxt    [       2];
+  request_t                  outcome_request[       4] [2];
+  logic     [           1:0] outcome_taken  [       4];
   logic     [SLOT_IDX_W-1:0] issue_r;
   logic     [   COUNT_W-1:0] unissued_r;
   logic     [   COUNT_W-1:0] unissued_nxt;
@@ -188,6 +220,16 @@ module ins_ibuf_reader
     end
   end
 
+  // Use what was fetched ahead when the grant names its tag, including data arriving now
+  always_comb begin
+    ahead_desc     = ahead_desc_ok_r ? ahead_desc_r : i_desc;
+    ahead_meta     = ahead_meta_ok_r ? ahead_meta_r : i_meta;
+    ahead_desc_hit = i_grant && ahead_valid_r && (ahead_tag_r == i_grant_tag) &&
+                     (ahead_desc_ok_r || desc_back_ahead_r);
+    ahead_meta_hit = i_grant && ahead_valid_r && (ahead_tag_r == i_grant_tag) &&
+                     (ahead_meta_ok_r || meta_back_ahead_r);
+  end
+
   // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
   always_comb begin
     logic [CTX-1:0] need_desc;
@@ -200,13 +242,29 @@ module ins_ibuf_reader
     end
     desc_slot     = need_desc[ctx_head_r] ? ctx_head_r : other;
     meta_slot     = need_meta[ctx_head_r] ? ctx_head_r : other;
-    desc_at_grant = (need_desc == '0) && i_grant;
-    meta_at_grant = (need_meta == '0) && i_grant;
-    o_desc_req    = need_desc[desc_slot] || desc_at_grant;
-    o_desc_tag    = desc_at_grant ? i_grant_tag : ctx_r[desc_slot].tag;
-    o_meta_req    = need_meta[meta_slot] || meta_at_grant;
-    o_meta_tag    = meta_at_grant ? i_grant_tag : ctx_r[meta_slot].tag;
-    o_meta_lane   = meta_at_grant ? i_grant_lane : ctx_r[meta_slot].lane;
+    desc_at_grant = (need_desc == '0) && i_grant && !ahead_desc_hit;
+    meta_at_grant = (need_meta == '0) && i_grant && !ahead_meta_hit;
+    desc_need     = need_desc[desc_slot] || desc_at_grant;
+    meta_need     = need_meta[meta_slot] || meta_at_grant;
+
+    // Follow the head of the list granted last, once nothing of the old target is arriving
+    ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
+                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag));
+    ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
+    ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
+    ahead_desc_want = !i_grant && (ahead_retarget ||
+                      (ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r));
+    ahead_meta_want = !i_grant && (ahead_retarget ||
+                      (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
+
+    // Fetches for granted TLPs go first, fetches ahead take what is left
+    o_desc_req   = desc_need || ahead_desc_want;
+    o_desc_ahead = !desc_need;
+    o_desc_tag   = desc_at_grant ? i_grant_tag : (desc_need ? ctx_r[desc_slot].tag : ahead_tag);
+    o_meta_req   = meta_need || ahead_meta_want;
+    o_meta_ahead = !meta_need;
+    o_meta_tag   = meta_at_grant ? i_grant_tag : (meta_need ? ctx_r[meta_slot].tag : ahead_tag);
+    o_meta_lane  = meta_at_grant ? i_grant_lane : (meta_need ? ctx_r[meta_slot].lane : ahead_lane);
   end
 
   // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives
@@ -214,12 +272,22 @@ module ins_ibuf_reader
     logic [CELL_IDX_W-1:0] left;
     logic                  room_one;
     logic                  room_two;
-    alloc_arrive = desc_back_r && (desc_back_slot_r == alloc_ctx_r);
-    alloc_cells  = ctx_r[alloc_ctx_r].desc_ok ? ctx_r[alloc_ctx_r].desc.cells : i_desc.cells;
-    alloc_bcast  = ctx_r[alloc_ctx_r].desc_ok ? ctx_r[alloc_ctx_r].desc.bcast : i_desc.bcast;
-    alloc_ready  = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
-                   (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive);
-    left         = ctx_r[alloc_ctx_r].ncells - alloc_index_r;
+    alloc_arrive   = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
+    alloc_at_grant = ahead_desc_hit && (new_slot == alloc_ctx_r) &&
+                     !(ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed);
+    if (alloc_at_grant) begin
+      alloc_cells = ahead_desc.cells;
+      alloc_bcast = ahead_desc.bcast;
+    end else if (ctx_r[alloc_ctx_r].desc_ok) begin
+      alloc_cells = ctx_r[alloc_ctx_r].desc.cells;
+      alloc_bcast = ctx_r[alloc_ctx_r].desc.bcast;
+    end else begin
+      alloc_cells = i_desc.cells;
+      alloc_bcast = i_desc.bcast;
+    end
+    alloc_ready  = alloc_at_grant || (ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
+                   (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive));
+    left         = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells - alloc_index_r;
     room_one     = (slot_count_r < COUNT_W'(PREFETCH));
     room_two     = (slot_count_r < COUNT_W'(PREFETCH - 1));
     alloc_room   = COUNT_W'(PREFETCH) - slot_count_r;
@@ -251,6 +319,11 @@ module ins_ibuf_reader
     for (int p = 0; p < 2; p++) begin
       read_won[p] = request_r[p].valid && i_rd_grant[p];
     end
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      outcome_request[outcome][0] = '0;
+      outcome_request[outcome][1] = '0;
+      outcome_taken[outcome]      = '0;
+    end
     for (int n = 0; n < 4; n++) begin
       candidate[n] = '0;
     end
@@ -273,24 +346,35 @@ module ins_ibuf_reader
         offered = offered + 1;
       end
     end
-    request_nxt[0] = '0;
-    request_nxt[1] = '0;
-    kept = 0;
-    for (int p = 0; p < 2; p++) begin
-      if (request_r[p].valid && !read_won[p]) begin
-        request_nxt[kept] = request_r[p];
-        kept = kept + 1;
+
+    // Work out the next requests for every outcome of this cycle's bank arbitration, and
+    // let the late read grants only select one
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      request_t next[2];
+      next[0] = '0;
+      next[1] = '0;
+      kept = 0;
+      for (int p = 0; p < 2; p++) begin
+        if (request_r[p].valid && !outcome[p]) begin
+          next[kept] = request_r[p];
+          kept = kept + 1;
+        end
       end
-    end
-    taken = 0;
-    for (int n = 0; n < 4; n++) begin
-      if (candidate[n].valid && (kept + taken < 2)) begin
-        request_nxt[kept+taken] = candidate[n];
-        taken = taken + 1;
+      taken = 0;
+      for (int n = 0; n < 4; n++) begin
+        if (candidate[n].valid && (kept + taken < 2)) begin
+          next[kept+taken] = candidate[n];
+          taken = taken + 1;
+        end
       end
+      outcome_request[outcome][0] = next[0];
+      outcome_request[outcome][1] = next[1];
+      outcome_taken[outcome]      = 2'(taken);
     end
-    unissued_nxt = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(taken);
-    issue_nxt    = slot_at(issue_r, (SLOT_IDX_W + 1)'(taken));
+    request_nxt[0] = outcome_request[read_won][0];
+    request_nxt[1] = outcome_request[read_won][1];
+    unissued_nxt   = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(outcome_taken[read_won]);
+    issue_nxt      = slot_at(issue_r, (SLOT_IDX_W + 1)'(outcome_taken[read_won]));
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request_r[p].valid;
       o_rd_addr[p]  = request_r[p].addr;
@@ -353,12 +437,12 @@ module ins_ibuf_reader
       alloc_index_r    <= '0;
     end else begin
       // Data of last cycle's fetches
-      if (desc_back_r) begin
+      if (desc_back_r && !desc_back_ahead_r) begin
         ctx_r[desc_back_slot_r].desc     <= i_desc;
         ctx_r[desc_back_slot_r].desc_ok  <= 1'b1;
         ctx_r[desc_back_slot_r].desc_fly <= 1'b0;
       end
-      if (meta_back_r) begin
+      if (meta_back_r && !meta_back_ahead_r) begin
         ctx_r[meta_back_slot_r].meta     <= i_meta;
         ctx_r[meta_back_slot_r].meta_ok  <= 1'b1;
         ctx_r[meta_back_slot_r].meta_fly <= 1'b0;
@@ -367,10 +451,10 @@ module ins_ibuf_reader
       desc_back_slot_r <= desc_at_grant ? new_slot : desc_slot;
       meta_back_r      <= o_meta_req && i_meta_grant;
       meta_back_slot_r <= meta_at_grant ? new_slot : meta_slot;
-      if (o_desc_req && i_desc_grant && !desc_at_grant) begin
+      if (desc_need && i_desc_grant && !desc_at_grant) begin
         ctx_r[desc_slot].desc_fly <= 1'b1;
       end
-      if (o_meta_req && i_meta_grant && !meta_at_grant) begin
+      if (meta_need && i_meta_grant && !meta_at_grant) begin
         ctx_r[meta_slot].meta_fly <= 1'b1;
       end
 
@@ -395,12 +479,59 @@ module ins_ibuf_reader
         ctx_r[new_slot].tag      <= i_grant_tag;
         ctx_r[new_slot].lane     <= i_grant_lane;
         ctx_r[new_slot].ncells   <= i_grant_cells;
-        ctx_r[new_slot].desc_ok  <= 1'b0;
+        ctx_r[new_slot].desc_ok  <= ahead_desc_hit;
         ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
-        ctx_r[new_slot].meta_ok  <= 1'b0;
+        ctx_r[new_slot].meta_ok  <= ahead_meta_hit;
         ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
-        ctx_r[new_slot].placed   <= 1'b0;
+        ctx_r[new_slot].placed   <= alloc_at_grant && alloc_done;
+        if (ahead_desc_hit) begin
+          ctx_r[new_slot].desc <= ahead_desc;
+        end
+        if (ahead_meta_hit) begin
+          ctx_r[new_slot].meta <= ahead_meta;
+        end
       end
+    end
+  end
+
+  // Keep the fetch ahead; every grant ends it, used or not
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_valid_r     <= 1'b0;
+      ahead_desc_ok_r   <= 1'b0;
+      ahead_meta_ok_r   <= 1'b0;
+      desc_back_ahead_r <= 1'b0;
+      meta_back_ahead_r <= 1'b0;
+    end else begin
+      desc_back_ahead_r <= !desc_need && ahead_desc_want && i_desc_grant;
+      meta_back_ahead_r <= !meta_need && ahead_meta_want && i_meta_grant;
+      if (i_grant) begin
+        ahead_valid_r <= 1'b0;
+      end else if (ahead_retarget) begin
+        ahead_valid_r   <= 1'b1;
+        ahead_desc_ok_r <= 1'b0;
+        ahead_meta_ok_r <= 1'b0;
+      end else begin
+        if (desc_back_ahead_r) begin
+          ahead_desc_ok_r <= 1'b1;
+        end
+        if (meta_back_ahead_r) begin
+          ahead_meta_ok_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ahead_retarget) begin
+      ahead_tag_r  <= i_spec_tag;
+      ahead_lane_r <= i_spec_lane;
+    end
+    if (desc_back_ahead_r) begin
+      ahead_desc_r <= i_desc;
+    end
+    if (meta_back_ahead_r) begin
+      ahead_meta_r <= i_meta;
     end
   end
 

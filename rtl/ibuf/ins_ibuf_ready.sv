@@ -23,6 +23,11 @@ module ins_ibuf_ready
     output logic [NUM_PLANES-1:0] o_grant_lane,
     output logic [  NCELLS_W-1:0] o_grant_cells[NUM_PLANES],
 
+    // Head of the list each plane granted last
+    output logic [NUM_PLANES-1:0] o_spec_valid,
+    output logic [DESC_TAG_W-1:0] o_spec_tag  [NUM_PLANES],
+    output logic [NUM_PLANES-1:0] o_spec_lane,
+
     // Every ready list of a plane is empty
     output logic [NUM_PLANES-1:0] o_lists_empty
 );
@@ -37,7 +42,13 @@ module ins_ibuf_ready
   logic                              link_re       [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_raddr    [NUM_PLANES];
   logic [    LINK_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
-  logic [NUM_PLANES-1:0]             link_sel_r;
+  logic [  NUM_SEGS-1:0]             pend_we_r     [NUM_PLANES];
+  logic [DESC_TAG_W-1:0]             pend_waddr_r  [NUM_PLANES] [NUM_SEGS];
+  logic [    LINK_W-1:0]             pend_data_r   [  NUM_SEGS];
+  logic [DESC_TAG_W-1:0]             read_addr_r   [NUM_PLANES];
+  logic [NUM_PLANES-1:0]             forward_r;
+  logic [    LINK_W-1:0]             forward_data_r[NUM_PLANES];
+  logic [    PORT_W-1:0]             last_dst_r    [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_id       [NUM_PLANES];
   logic [     AUX_W-1:0]             link_aux      [NUM_PLANES];
 
@@ -134,26 +145,80 @@ module ins_ibuf_ready
           .i_re   (link_re[k]),
           .i_raddr(link_raddr[k]),
           .o_rdata(link_rdata[k][p]),
-          .i_we   (link_we[k][p]),
-          .i_waddr(link_waddr[k][p]),
-          .i_wdata({push_tag[p], push_aux[p]})
+          .i_we   (pend_we_r[k][p]),
+          .i_waddr(pend_waddr_r[k][p]),
+          .i_wdata(pend_data_r[p])
       );
     end
 
-    assign {link_id[k], link_aux[k]} = link_rdata[k][link_sel_r[k]];
+    // Take the link from the bank its lane wrote, or from a write still pending at the read
+    assign {link_id[k], link_aux[k]} = forward_r[k] ? forward_data_r[k] :
+                                       link_rdata[k][link_lane_r[read_addr_r[k]]];
   end
 
-  // Note which lane wrote each link, and pick that bank on the read
+  // Hold link writes for a cycle before they reach the banks and the lane bits, because
+  // their addresses fan out to every tag. A link is never read in the cycle it is written,
+  // so only a write pending in the read cycle must be forwarded.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        pend_we_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        pend_we_r[k] <= link_we[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_SEGS; p++) begin
+      pend_data_r[p] <= {push_tag[p], push_aux[p]};
+    end
     for (int k = 0; k < NUM_PLANES; k++) begin
       for (int p = 0; p < NUM_SEGS; p++) begin
-        if (link_we[k][p]) begin
-          link_lane_r[link_waddr[k][p]] <= 1'(p);
+        pend_waddr_r[k][p] <= link_waddr[k][p];
+        if (pend_we_r[k][p]) begin
+          link_lane_r[pend_waddr_r[k][p]] <= 1'(p);
         end
       end
-      if (link_re[k]) begin
-        link_sel_r[k] <= link_lane_r[link_raddr[k]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      read_addr_r[k]    <= link_raddr[k];
+      forward_r[k]      <= 1'b0;
+      forward_data_r[k] <= pend_data_r[0];
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        if (pend_we_r[k][p] && (pend_waddr_r[k][p] == link_raddr[k])) begin
+          forward_r[k]      <= 1'b1;
+          forward_data_r[k] <= pend_data_r[p];
+        end
       end
+    end
+  end
+
+  // Remember the list each plane granted last
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        last_dst_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (i_plane_grant[k]) begin
+          last_dst_r[k] <= i_plane_grant_dst[k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      o_spec_valid[k] = list_valid[k][int'(last_dst_r[k])];
+      o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
+      o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
     end
   end
 
@@ -184,6 +249,11 @@ module ins_ibuf_ready
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_plane_grant[k] |-> list_valid[k][int'(i_plane_grant_dst[k])]);
+    for (genvar p = 0; p < NUM_SEGS; p++) begin : g_link_checks
+      a_link_not_read_when_written :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (link_re[k] && link_we[k][p]) |-> (link_waddr[k][p] != link_raddr[k]));
+    end
     a_one_link_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(list_go[k]));
   end

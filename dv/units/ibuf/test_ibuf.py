@@ -612,7 +612,7 @@ async def random_traffic(dut):
     await env.drain()
     env.log("drained")
     assert env.stats["enq_latency"] == 3, "enqueue should follow the descriptor by three cycles"
-    assert env.stats["read_latency"] == 3, "the first cell should follow its grant by three cycles"
+    assert env.stats["read_latency"] == 2, "the first cell should follow its grant by two cycles"
     check_assertions()
 
 
