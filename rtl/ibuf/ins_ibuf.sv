@@ -114,6 +114,7 @@ module ins_ibuf
   logic        [    NUM_PLANES-1:0]                           grant_lane;
   logic        [      NCELLS_W-1:0]                           grant_cells     [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           spec_valid;
+  logic        [        PORT_W-1:0]                           spec_dst        [    NUM_PLANES];
   logic        [    DESC_TAG_W-1:0]                           spec_tag        [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           spec_lane;
   logic        [    NUM_PLANES-1:0]                           lists_empty;
@@ -377,6 +378,7 @@ module ins_ibuf
       .o_grant_lane     (grant_lane),
       .o_grant_cells    (grant_cells),
       .o_spec_valid     (spec_valid),
+      .o_spec_dst       (spec_dst),
       .o_spec_tag       (spec_tag),
       .o_spec_lane      (spec_lane),
       .o_lists_empty    (lists_empty)
@@ -399,7 +401,9 @@ module ins_ibuf
         .i_grant_tag    (grant_tag[k]),
         .i_grant_lane   (grant_lane[k]),
         .i_grant_cells  (grant_cells[k]),
+        .i_grant_dst    (i_plane_grant_dst[k]),
         .i_spec_valid   (spec_valid[k]),
+        .i_spec_dst     (spec_dst[k]),
         .i_spec_tag     (spec_tag[k]),
         .i_spec_lane    (spec_lane[k]),
         .o_desc_req     (desc_req[k]),

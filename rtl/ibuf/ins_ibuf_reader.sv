@@ -15,9 +15,11 @@ module ins_ibuf_reader
     input logic [DESC_TAG_W-1:0] i_grant_tag,
     input logic                  i_grant_lane,
     input logic [  NCELLS_W-1:0] i_grant_cells,
+    input logic [    PORT_W-1:0] i_grant_dst,
 
     // Head of the list granted last, whose descriptor and metadata are fetched ahead
     input logic                  i_spec_valid,
+    input logic [    PORT_W-1:0] i_spec_dst,
     input logic [DESC_TAG_W-1:0] i_spec_tag,
     input logic                  i_spec_lane,
 
@@ -120,6 +122,8 @@ module ins_ibuf_reader
   // Descriptor and metadata fetched ahead for the next grant of the same list
   logic                      ahead_valid_r;
   logic     [DESC_TAG_W-1:0] ahead_tag_r;
+  logic     [    PORT_W-1:0] ahead_dst_r;
+  logic                      ahead_match;
   logic                      ahead_lane_r;
   logic                      ahead_desc_ok_r;
   logic                      ahead_meta_ok_r;
@@ -220,14 +224,15 @@ module ins_ibuf_reader
     end
   end
 
-  // Use what was fetched ahead when the grant names its tag, including data arriving now
+  // Use what was fetched ahead when the grant takes the same list, including data arriving
+  // now. The list is compared instead of the tag to keep the grant off a tag compare, which
+  // is exact because a list head changes only with a grant, and every grant ends the fetch.
   always_comb begin
     ahead_desc     = ahead_desc_ok_r ? ahead_desc_r : i_desc;
     ahead_meta     = ahead_meta_ok_r ? ahead_meta_r : i_meta;
-    ahead_desc_hit = i_grant && ahead_valid_r && (ahead_tag_r == i_grant_tag) &&
-                     (ahead_desc_ok_r || desc_back_ahead_r);
-    ahead_meta_hit = i_grant && ahead_valid_r && (ahead_tag_r == i_grant_tag) &&
-                     (ahead_meta_ok_r || meta_back_ahead_r);
+    ahead_match    = i_grant && ahead_valid_r && (ahead_dst_r == i_grant_dst);
+    ahead_desc_hit = ahead_match && (ahead_desc_ok_r || desc_back_ahead_r);
+    ahead_meta_hit = ahead_match && (ahead_meta_ok_r || meta_back_ahead_r);
   end
 
   // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
@@ -525,6 +530,7 @@ module ins_ibuf_reader
   always_ff @(posedge i_clk) begin
     if (ahead_retarget) begin
       ahead_tag_r  <= i_spec_tag;
+      ahead_dst_r  <= i_spec_dst;
       ahead_lane_r <= i_spec_lane;
     end
     if (desc_back_ahead_r) begin
@@ -650,6 +656,9 @@ module ins_ibuf_reader
   a_ncells_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid |-> (out_ctx.meta.ncells == out_ctx.ncells));
+  a_ahead_same_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_match |-> (ahead_tag_r == i_grant_tag));
   a_unissued_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued_r) <= int'(slot_count_r));
   a_request_waits0 :

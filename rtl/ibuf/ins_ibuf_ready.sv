@@ -25,6 +25,7 @@ module ins_ibuf_ready
 
     // Head of the list each plane granted last
     output logic [NUM_PLANES-1:0] o_spec_valid,
+    output logic [    PORT_W-1:0] o_spec_dst  [NUM_PLANES],
     output logic [DESC_TAG_W-1:0] o_spec_tag  [NUM_PLANES],
     output logic [NUM_PLANES-1:0] o_spec_lane,
 
@@ -44,6 +45,7 @@ module ins_ibuf_ready
   logic [    LINK_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
   logic [  NUM_SEGS-1:0]             pend_we_r     [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             pend_waddr_r  [NUM_PLANES] [NUM_SEGS];
+  logic [DESC_TAG_W-1:0]             lane_waddr_r  [NUM_PLANES] [NUM_SEGS];
   logic [    LINK_W-1:0]             pend_data_r   [  NUM_SEGS];
   logic [DESC_TAG_W-1:0]             read_addr_r   [NUM_PLANES];
   logic [NUM_PLANES-1:0]             forward_r;
@@ -157,7 +159,7 @@ module ins_ibuf_ready
   end
 
   // Hold link writes for a cycle before they reach the banks and the lane bits, because
-  // their addresses fan out to every tag. A link is never read in the cycle it is written,
+  // their addresses fan out to every tag, with a copy of each address for the lane bits. A link is never read in the cycle it is written,
   // so only a write pending in the read cycle must be forwarded.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,8 +180,9 @@ module ins_ibuf_ready
     for (int k = 0; k < NUM_PLANES; k++) begin
       for (int p = 0; p < NUM_SEGS; p++) begin
         pend_waddr_r[k][p] <= link_waddr[k][p];
+        lane_waddr_r[k][p] <= link_waddr[k][p];
         if (pend_we_r[k][p]) begin
-          link_lane_r[pend_waddr_r[k][p]] <= 1'(p);
+          link_lane_r[lane_waddr_r[k][p]] <= 1'(p);
         end
       end
     end
@@ -217,6 +220,7 @@ module ins_ibuf_ready
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       o_spec_valid[k] = list_valid[k][int'(last_dst_r[k])];
+      o_spec_dst[k]   = last_dst_r[k];
       o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
       o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
     end
