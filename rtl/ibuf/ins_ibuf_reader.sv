@@ -22,6 +22,8 @@ module ins_ibuf_reader
     input logic [    PORT_W-1:0] i_spec_dst,
     input logic [DESC_TAG_W-1:0] i_spec_tag,
     input logic                  i_spec_lane,
+    input logic                  i_spec_pushed,
+    input cell_meta_t            i_spec_meta,
 
     // Descriptor and metadata fetches, granted now, answered next cycle
     output logic                  o_desc_req,
@@ -141,6 +143,7 @@ module ins_ibuf_reader
   ibuf_desc_t                ahead_desc;
   cell_meta_t                ahead_meta;
   logic                      alloc_at_grant;
+  logic     [CELL_IDX_W-1:0] alloc_total;
 
   // Allocation of cells to prefetch slots, in cell order
   logic                      alloc_ctx_r;
@@ -167,7 +170,8 @@ module ins_ibuf_reader
   request_t                  request_r      [       2];
   request_t                  request_nxt    [       2];
   request_t                  outcome_request[       4] [2];
-  logic     [           1:0] outcome_taken  [       4];
+  logic     [   COUNT_W-1:0] outcome_unissued[      4];
+  logic     [SLOT_IDX_W-1:0] outcome_issue  [       4];
   logic     [SLOT_IDX_W-1:0] issue_r;
   logic     [   COUNT_W-1:0] unissued_r;
   logic     [   COUNT_W-1:0] unissued_nxt;
@@ -226,7 +230,8 @@ module ins_ibuf_reader
 
   // Use what was fetched ahead when the grant takes the same list, including data arriving
   // now. The list is compared instead of the tag to keep the grant off a tag compare, which
-  // is exact because a list head changes only with a grant, and every grant ends the fetch.
+  // is exact because a list head changes only with a grant, and every grant ends the fetch
+  // or aims it at the entry that becomes the head.
   always_comb begin
     ahead_desc     = ahead_desc_ok_r ? ahead_desc_r : i_desc;
     ahead_meta     = ahead_meta_ok_r ? ahead_meta_r : i_meta;
@@ -252,15 +257,16 @@ module ins_ibuf_reader
     desc_need     = need_desc[desc_slot] || desc_at_grant;
     meta_need     = need_meta[meta_slot] || meta_at_grant;
 
-    // Follow the head of the list granted last, once nothing of the old target is arriving
-    ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
-                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag));
+    // Aim at the entry behind a granted head in the grant cycle, else follow the head of the
+    // list granted last once nothing of the old target is arriving
+    ahead_retarget  = i_spec_valid && (i_grant || (!desc_back_ahead_r && !meta_back_ahead_r &&
+                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag))));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
-    ahead_desc_want = !i_grant && (ahead_retarget ||
-                      (ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r));
-    ahead_meta_want = !i_grant && (ahead_retarget ||
-                      (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
+    ahead_desc_want = ahead_retarget ||
+                      (!i_grant && ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r);
+    ahead_meta_want = (ahead_retarget && !i_spec_pushed) ||
+                      (!i_grant && ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r);
 
     // Fetches for granted TLPs go first, fetches ahead take what is left
     o_desc_req   = desc_need || ahead_desc_want;
@@ -292,7 +298,8 @@ module ins_ibuf_reader
     end
     alloc_ready  = alloc_at_grant || (ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
                    (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive));
-    left         = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells - alloc_index_r;
+    alloc_total  = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
+    left         = alloc_total - alloc_index_r;
     room_one     = (slot_count_r < COUNT_W'(PREFETCH));
     room_two     = (slot_count_r < COUNT_W'(PREFETCH - 1));
     alloc_room   = COUNT_W'(PREFETCH) - slot_count_r;
@@ -327,7 +334,8 @@ module ins_ibuf_reader
     for (int outcome = 0; outcome < 4; outcome++) begin
       outcome_request[outcome][0] = '0;
       outcome_request[outcome][1] = '0;
-      outcome_taken[outcome]      = '0;
+      outcome_unissued[outcome]   = '0;
+      outcome_issue[outcome]      = '0;
     end
     for (int n = 0; n < 4; n++) begin
       candidate[n] = '0;
@@ -374,12 +382,13 @@ module ins_ibuf_reader
       end
       outcome_request[outcome][0] = next[0];
       outcome_request[outcome][1] = next[1];
-      outcome_taken[outcome]      = 2'(taken);
+      outcome_unissued[outcome]   = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(taken);
+      outcome_issue[outcome]      = slot_at(issue_r, (SLOT_IDX_W + 1)'(taken));
     end
     request_nxt[0] = outcome_request[read_won][0];
     request_nxt[1] = outcome_request[read_won][1];
-    unissued_nxt   = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(outcome_taken[read_won]);
-    issue_nxt      = slot_at(issue_r, (SLOT_IDX_W + 1)'(outcome_taken[read_won]));
+    unissued_nxt   = outcome_unissued[read_won];
+    issue_nxt      = outcome_issue[read_won];
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request_r[p].valid;
       o_rd_addr[p]  = request_r[p].addr;
@@ -499,7 +508,7 @@ module ins_ibuf_reader
     end
   end
 
-  // Keep the fetch ahead; every grant ends it, used or not
+  // Keep the fetch ahead; every grant ends it, used or not, and may start the next
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_valid_r     <= 1'b0;
@@ -510,12 +519,12 @@ module ins_ibuf_reader
     end else begin
       desc_back_ahead_r <= !desc_need && ahead_desc_want && i_desc_grant;
       meta_back_ahead_r <= !meta_need && ahead_meta_want && i_meta_grant;
-      if (i_grant) begin
-        ahead_valid_r <= 1'b0;
-      end else if (ahead_retarget) begin
+      if (ahead_retarget) begin
         ahead_valid_r   <= 1'b1;
         ahead_desc_ok_r <= 1'b0;
-        ahead_meta_ok_r <= 1'b0;
+        ahead_meta_ok_r <= i_spec_pushed;
+      end else if (i_grant) begin
+        ahead_valid_r <= 1'b0;
       end else begin
         if (desc_back_ahead_r) begin
           ahead_desc_ok_r <= 1'b1;
@@ -536,7 +545,9 @@ module ins_ibuf_reader
     if (desc_back_ahead_r) begin
       ahead_desc_r <= i_desc;
     end
-    if (meta_back_ahead_r) begin
+    if (ahead_retarget && i_spec_pushed) begin
+      ahead_meta_r <= i_spec_meta;
+    end else if (meta_back_ahead_r) begin
       ahead_meta_r <= i_meta;
     end
   end
@@ -651,8 +662,7 @@ module ins_ibuf_reader
     i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
   a_ncells_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_ready |-> (ctx_r[alloc_ctx_r].ncells != '0 &&
-                     int'(ctx_r[alloc_ctx_r].ncells) <= MAX_TLP_CELLS));
+    alloc_ready |-> (alloc_total != '0 && int'(alloc_total) <= MAX_TLP_CELLS));
   a_ncells_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid |-> (out_ctx.meta.ncells == out_ctx.ncells));

@@ -23,11 +23,13 @@ module ins_ibuf_ready
     output logic [NUM_PLANES-1:0] o_grant_lane,
     output logic [  NCELLS_W-1:0] o_grant_cells[NUM_PLANES],
 
-    // Head of the list each plane granted last
+    // Entry to fetch ahead for each plane
     output logic [NUM_PLANES-1:0] o_spec_valid,
     output logic [    PORT_W-1:0] o_spec_dst  [NUM_PLANES],
     output logic [DESC_TAG_W-1:0] o_spec_tag  [NUM_PLANES],
     output logic [NUM_PLANES-1:0] o_spec_lane,
+    output logic [NUM_PLANES-1:0] o_spec_pushed,
+    output cell_meta_t            o_spec_meta [NUM_PLANES],
 
     // Every ready list of a plane is empty
     output logic [NUM_PLANES-1:0] o_lists_empty
@@ -35,6 +37,8 @@ module ins_ibuf_ready
 
   localparam int AUX_W = NCELLS_W + 1;
   localparam int LINK_W = DESC_TAG_W + AUX_W;
+  localparam int QUARTERS = 4;
+  localparam int QUARTER_W = DESC_TAG_W - 2;
 
   // Link store banks per plane and push lane, and the lane that wrote each link
   logic [      TAGS-1:0]             link_lane_r;
@@ -45,7 +49,8 @@ module ins_ibuf_ready
   logic [    LINK_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
   logic [  NUM_SEGS-1:0]             pend_we_r     [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             pend_waddr_r  [NUM_PLANES] [NUM_SEGS];
-  logic [DESC_TAG_W-1:0]             lane_waddr_r  [NUM_PLANES] [NUM_SEGS];
+  logic [  QUARTERS-1:0]             lane_we_r     [NUM_PLANES] [NUM_SEGS];
+  logic [QUARTER_W-1:0]              lane_waddr_r  [NUM_PLANES] [NUM_SEGS] [QUARTERS];
   logic [    LINK_W-1:0]             pend_data_r   [  NUM_SEGS];
   logic [DESC_TAG_W-1:0]             read_addr_r   [NUM_PLANES];
   logic [NUM_PLANES-1:0]             forward_r;
@@ -57,8 +62,12 @@ module ins_ibuf_ready
   // List state
   logic [ NUM_PORTS-1:0]             list_valid    [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_busy     [NUM_PLANES];
+  logic [ NUM_PORTS-1:0]             list_single   [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             list_head     [NUM_PLANES] [NUM_PORTS];
   logic [     AUX_W-1:0]             list_aux      [NUM_PLANES] [NUM_PORTS];
+  logic [ NUM_PORTS-1:0]             next_valid    [NUM_PLANES];
+  logic [DESC_TAG_W-1:0]             next_id       [NUM_PLANES] [NUM_PORTS];
+  logic [     AUX_W-1:0]             next_aux      [NUM_PLANES] [NUM_PORTS];
   logic [ NUM_PORTS-1:0]             list_want     [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_on_pop   [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_go       [NUM_PLANES];
@@ -102,8 +111,12 @@ module ins_ibuf_ready
           .i_link_aux  (link_aux[k]),
           .o_valid     (list_valid[k][e]),
           .o_busy      (list_busy[k][e]),
+          .o_single    (list_single[k][e]),
           .o_head_id   (list_head[k][e]),
           .o_head_aux  (list_aux[k][e]),
+          .o_next_valid(next_valid[k][e]),
+          .o_next_id   (next_id[k][e]),
+          .o_next_aux  (next_aux[k][e]),
           .o_link_we   (list_link_we[k][e]),
           .o_link_waddr(list_link_addr[k][e])
       );
@@ -159,16 +172,26 @@ module ins_ibuf_ready
   end
 
   // Hold link writes for a cycle before they reach the banks and the lane bits, because
-  // their addresses fan out to every tag, with a copy of each address for the lane bits. A link is never read in the cycle it is written,
+  // their addresses fan out to every tag. The lane bits take the address in four quarters,
+  // each zero outside its quarter, so that no one register drives all of them. A link is never read in the cycle it is written,
   // so only a write pending in the read cycle must be forwarded.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         pend_we_r[k] <= '0;
+        for (int p = 0; p < NUM_SEGS; p++) begin
+          lane_we_r[k][p] <= '0;
+        end
       end
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         pend_we_r[k] <= link_we[k];
+        for (int p = 0; p < NUM_SEGS; p++) begin
+          for (int q = 0; q < QUARTERS; q++) begin
+            lane_we_r[k][p][q] <= link_we[k][p] &&
+                                  (int'(link_waddr[k][p][DESC_TAG_W-1:QUARTER_W]) == q);
+          end
+        end
       end
     end
   end
@@ -180,9 +203,15 @@ module ins_ibuf_ready
     for (int k = 0; k < NUM_PLANES; k++) begin
       for (int p = 0; p < NUM_SEGS; p++) begin
         pend_waddr_r[k][p] <= link_waddr[k][p];
-        lane_waddr_r[k][p] <= link_waddr[k][p];
-        if (pend_we_r[k][p]) begin
-          link_lane_r[lane_waddr_r[k][p]] <= 1'(p);
+        for (int q = 0; q < QUARTERS; q++) begin
+          if (int'(link_waddr[k][p][DESC_TAG_W-1:QUARTER_W]) == q) begin
+            lane_waddr_r[k][p][q] <= link_waddr[k][p][QUARTER_W-1:0];
+          end else begin
+            lane_waddr_r[k][p][q] <= '0;
+          end
+          if (lane_we_r[k][p][q]) begin
+            link_lane_r[q*(1<<QUARTER_W)+int'(lane_waddr_r[k][p][q])] <= 1'(p);
+          end
         end
       end
     end
@@ -217,12 +246,37 @@ module ins_ibuf_ready
     end
   end
 
+  // Offer the entry that becomes the head of the list a plane grants now, or else of the
+  // list it granted last: the entry behind the head, or a push into a list that has no
+  // other entry left, with its metadata, or the head itself
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      o_spec_valid[k] = list_valid[k][int'(last_dst_r[k])];
-      o_spec_dst[k]   = last_dst_r[k];
-      o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
-      o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
+      logic [    PORT_W-1:0] target;
+      logic                  open_list;
+      logic [NUM_SEGS-1:0] to_target;
+      target    = i_plane_grant[k] ? i_plane_grant_dst[k] : last_dst_r[k];
+      open_list = i_plane_grant[k] ? list_single[k][int'(target)] : !list_busy[k][int'(target)];
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        to_target[p] = i_ready[p].valid && (int'(i_ready[p].plane) == k) &&
+                       (i_ready[p].meta.dst == target) && open_list;
+      end
+      o_spec_dst[k]    = target;
+      o_spec_pushed[k] = 1'b0;
+      o_spec_meta[k]   = to_target[0] ? i_ready[0].meta : i_ready[1].meta;
+      if (i_plane_grant[k] && next_valid[k][int'(target)]) begin
+        o_spec_valid[k] = 1'b1;
+        o_spec_tag[k]   = next_id[k][int'(target)];
+        o_spec_lane[k]  = next_aux[k][int'(target)][0];
+      end else if (to_target != '0) begin
+        o_spec_valid[k]  = 1'b1;
+        o_spec_tag[k]    = to_target[0] ? i_ready[0].tag : i_ready[1].tag;
+        o_spec_lane[k]   = !to_target[0];
+        o_spec_pushed[k] = 1'b1;
+      end else begin
+        o_spec_valid[k] = !i_plane_grant[k] && list_valid[k][int'(target)];
+        o_spec_tag[k]   = list_head[k][int'(target)];
+        o_spec_lane[k]  = list_aux[k][int'(target)][0];
+      end
     end
   end
 
