@@ -84,8 +84,7 @@ module ins_ibuf
   logic        [      COPIES_W-1:0]                           slot_count_r    [IBUF_BCAST_SLOTS];
   logic        [IBUF_BCAST_SLOTS-1:0]                         slot_busy;
 
-  // Pushes from ins_seq, registered once, and their metadata, one bank per push lane
-  ready_push_t                                                ready_r         [      NUM_SEGS];
+  // Metadata pushed by ins_seq, one bank per push lane
   logic        [        META_W-1:0]                           meta_rdata      [      NUM_SEGS];
 
   // Fetch arbitration per bank
@@ -138,10 +137,6 @@ module ins_ibuf
   tlp_class_e                                                 credit_cls      [ CREDIT_EVENTS];
   logic        [   TLP_DCRED_W-1:0]                           credit_data     [ CREDIT_EVENTS];
   credit_ret_t                                                credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
-  logic        [ CREDIT_EVENTS-1:0]                           credit_valid_r;
-  logic        [          VC_W-1:0]                           credit_vc_r     [ CREDIT_EVENTS];
-  tlp_class_e                                                 credit_cls_r    [ CREDIT_EVENTS];
-  logic        [   TLP_DCRED_W-1:0]                           credit_data_r   [ CREDIT_EVENTS];
 
   // Local queues
   logic        [               1:0]                           local_free;
@@ -337,31 +332,10 @@ module ins_ibuf
         .i_re   (meta_re[b]),
         .i_raddr(meta_raddr[b]),
         .o_rdata(meta_rdata[b]),
-        .i_we   (ready_r[b].valid),
-        .i_waddr(ready_r[b].tag),
-        .i_wdata(ready_r[b].meta)
+        .i_we   (i_ready[b].valid),
+        .i_waddr(i_ready[b].tag),
+        .i_wdata(i_ready[b].meta)
     );
-  end
-
-  // Register the pushes, which fan out to every list and link bank
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int p = 0; p < NUM_SEGS; p++) begin
-        ready_r[p].valid <= 1'b0;
-      end
-    end else begin
-      for (int p = 0; p < NUM_SEGS; p++) begin
-        ready_r[p].valid <= i_ready[p].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_SEGS; p++) begin
-      ready_r[p].tag   <= i_ready[p].tag;
-      ready_r[p].plane <= i_ready[p].plane;
-      ready_r[p].meta  <= i_ready[p].meta;
-    end
   end
 
   // Ready lists and plane requests
@@ -371,7 +345,7 @@ module ins_ibuf
   ) u_ready (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_ready          (ready_r),
+      .i_ready          (i_ready),
       .o_plane_req      (o_plane_req),
       .o_plane_req_cells(o_plane_req_cells),
       .i_plane_grant    (i_plane_grant),
@@ -545,26 +519,21 @@ module ins_ibuf
     end
   end
 
-  // Register frees and credit events. Reads are granted after the same cycle's writes are
-  // placed, and counting their frees in that cycle too does not fit the clock.
+  // Register frees. Reads are granted after the same cycle's writes are placed, and counting
+  // their frees in that cycle too does not fit the clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_valid_r   <= '0;
-      credit_valid_r <= '0;
+      free_valid_r <= '0;
     end else begin
-      free_valid_r   <= free_valid;
-      credit_valid_r <= credit_valid;
+      free_valid_r <= free_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    free_addr_r   <= free_addr;
-    credit_vc_r   <= credit_vc;
-    credit_cls_r  <= credit_cls;
-    credit_data_r <= credit_data;
+    free_addr_r <= free_addr;
   end
 
-  // Sum credit returns per VC and class
+  // Sum credit returns per VC and class in the cycle the TLP leaves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -581,8 +550,8 @@ module ins_ibuf
             part[x] = '0;
           end
           for (int x = 0; x < CREDIT_EVENTS; x++) begin
-            hit[x]  = credit_valid_r[x] && (int'(credit_vc_r[x]) == v) && (int'(credit_cls_r[x]) == c);
-            part[x] = hit[x] ? RET_DATA_W'(credit_data_r[x]) : '0;
+            hit[x]  = credit_valid[x] && (int'(credit_vc[x]) == v) && (int'(credit_cls[x]) == c);
+            part[x] = hit[x] ? RET_DATA_W'(credit_data[x]) : '0;
           end
 
           // Add the data credits as a tree
@@ -607,9 +576,6 @@ module ins_ibuf
       pushed = 1'b0;
       for (int p = 0; p < NUM_SEGS; p++) begin
         if (i_ready[p].valid && (int'(i_ready[p].plane) == k)) begin
-          pushed = 1'b1;
-        end
-        if (ready_r[p].valid && (int'(ready_r[p].plane) == k)) begin
           pushed = 1'b1;
         end
       end

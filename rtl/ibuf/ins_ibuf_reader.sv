@@ -258,15 +258,16 @@ module ins_ibuf_reader
     meta_need     = need_meta[meta_slot] || meta_at_grant;
 
     // Aim at the entry behind a granted head in the grant cycle, else follow the head of the
-    // list granted last once nothing of the old target is arriving
+    // list granted last once nothing of the old target is arriving. Metadata is not fetched
+    // ahead in a grant cycle, because a fetch at the grant still returns in time.
     ahead_retarget  = i_spec_valid && (i_grant || (!desc_back_ahead_r && !meta_back_ahead_r &&
                       (!ahead_valid_r || (ahead_tag_r != i_spec_tag))));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
     ahead_desc_want = ahead_retarget ||
                       (!i_grant && ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r);
-    ahead_meta_want = (ahead_retarget && !i_spec_pushed) ||
-                      (!i_grant && ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r);
+    ahead_meta_want = !i_grant && ((ahead_retarget && !i_spec_pushed) ||
+                      (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
 
     // Fetches for granted TLPs go first, fetches ahead take what is left
     o_desc_req   = desc_need || ahead_desc_want;

@@ -246,36 +246,38 @@ module ins_ibuf_ready
     end
   end
 
-  // Offer the entry that becomes the head of the list a plane grants now, or else of the
-  // list it granted last: the entry behind the head, or a push into a list that has no
-  // other entry left, with its metadata, or the head itself
+  // Offer the entry that becomes the head of the list granted last: the entry behind the
+  // head when the plane grants that list again now, or a push into the list when it holds
+  // no other entry, with its metadata, or else its head. Only the list granted last is
+  // looked at, so that a grant selects nothing and only qualifies the offer.
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      logic [    PORT_W-1:0] target;
-      logic                  open_list;
-      logic [NUM_SEGS-1:0] to_target;
-      target    = i_plane_grant[k] ? i_plane_grant_dst[k] : last_dst_r[k];
-      open_list = i_plane_grant[k] ? list_single[k][int'(target)] : !list_busy[k][int'(target)];
+      logic                repeat_grant;
+      logic                open_list;
+      logic [NUM_SEGS-1:0] to_last;
+      repeat_grant = i_plane_grant[k] && (i_plane_grant_dst[k] == last_dst_r[k]);
+      open_list    = repeat_grant ? list_single[k][int'(last_dst_r[k])] :
+                                    !list_busy[k][int'(last_dst_r[k])];
       for (int p = 0; p < NUM_SEGS; p++) begin
-        to_target[p] = i_ready[p].valid && (int'(i_ready[p].plane) == k) &&
-                       (i_ready[p].meta.dst == target) && open_list;
+        to_last[p] = i_ready[p].valid && (int'(i_ready[p].plane) == k) &&
+                     (i_ready[p].meta.dst == last_dst_r[k]) && open_list;
       end
-      o_spec_dst[k]    = target;
+      o_spec_dst[k]    = last_dst_r[k];
       o_spec_pushed[k] = 1'b0;
-      o_spec_meta[k]   = to_target[0] ? i_ready[0].meta : i_ready[1].meta;
-      if (i_plane_grant[k] && next_valid[k][int'(target)]) begin
+      o_spec_meta[k]   = to_last[0] ? i_ready[0].meta : i_ready[1].meta;
+      if (repeat_grant && next_valid[k][int'(last_dst_r[k])]) begin
         o_spec_valid[k] = 1'b1;
-        o_spec_tag[k]   = next_id[k][int'(target)];
-        o_spec_lane[k]  = next_aux[k][int'(target)][0];
-      end else if (to_target != '0) begin
+        o_spec_tag[k]   = next_id[k][int'(last_dst_r[k])];
+        o_spec_lane[k]  = next_aux[k][int'(last_dst_r[k])][0];
+      end else if (to_last != '0) begin
         o_spec_valid[k]  = 1'b1;
-        o_spec_tag[k]    = to_target[0] ? i_ready[0].tag : i_ready[1].tag;
-        o_spec_lane[k]   = !to_target[0];
+        o_spec_tag[k]    = to_last[0] ? i_ready[0].tag : i_ready[1].tag;
+        o_spec_lane[k]   = !to_last[0];
         o_spec_pushed[k] = 1'b1;
       end else begin
-        o_spec_valid[k] = !i_plane_grant[k] && list_valid[k][int'(target)];
-        o_spec_tag[k]   = list_head[k][int'(target)];
-        o_spec_lane[k]  = list_aux[k][int'(target)][0];
+        o_spec_valid[k] = !i_plane_grant[k] && list_valid[k][int'(last_dst_r[k])];
+        o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
+        o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
       end
     end
   end

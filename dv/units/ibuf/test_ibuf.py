@@ -162,7 +162,6 @@ class Env:
         self.lists = {(k, e): deque() for k in range(NUM_PLANES) for e in range(NUM_PORTS)}
         self.hidden = {key: 0 for key in self.lists}
         self.shown = set()
-        self.push_delay = []
         self.lane_cells = []
         self.pause_left = [0] * NUM_PLANES
         self.min_free = BANKS * BANK_DEPTH
@@ -497,16 +496,14 @@ class Env:
         self.note_banks()
         empty = int(dut.o_plane_empty.value)
         for k in range(NUM_PLANES):
-            pushed = any(p[1] == k for p in pushes + self.push_delay)
+            pushed = any(p[1] == k for p in pushes)
             holds = pushed or self.plane_open[k] > 0 or any(
                 self.lists[(k, e)] for e in range(NUM_PORTS))
             if empty >> k & 1:
                 assert not holds, f"plane {k} reads empty while the port holds TLPs for it"
 
-        # A push is registered once before it reaches its list
-        for tag, plane, meta, tlp in self.push_delay:
+        for tag, plane, meta, tlp in pushes:
             self.lists[(plane, meta["dst"])].append((tag, tlp, meta))
-        self.push_delay = pushes
 
     def note_banks(self):
         """Record the bank of every cell written, and the free cells left."""
@@ -536,7 +533,7 @@ class Env:
         for _ in range(limit):
             await self.step()
             busy = (self.current or self.descs or self.expect_enq or self.seq_pending
-                    or any(self.lists.values()) or self.push_delay or any(self.plane_expect)
+                    or any(self.lists.values()) or any(self.plane_expect)
                     or any(self.local_expect))
             if not busy:
                 break
