@@ -79,7 +79,7 @@ buffer adds to them.
 Port                     Behaviour of this unit
 ======================== =====================================================
 ``i_cell``, ``i_desc``   Taken in every cycle, no backpressure
-``o_credit_ret``         Registered, two cycles after the last cell leaves or
+``o_credit_ret``         Registered, one cycle after the last cell leaves or
                          the local pop
 ``o_enq``                Registered, three cycles after the descriptor when
                          nothing is queued ahead of it
@@ -87,8 +87,9 @@ Port                     Behaviour of this unit
                          cycle
 ``o_plane_req``,         Registered heads of the ready lists
 ``o_plane_req_cells``
-``o_plane_cell``         Head slot of the reader's prefetch buffer, a flop
-                         output, held until taken with ``i_plane_cell_ready``
+``o_plane_cell``         Head slot of the reader's prefetch buffer, or the read
+                         data for it in the cycle it returns, held until taken
+                         with ``i_plane_cell_ready``
 ``o_plane_empty``        Combinational, includes the pushes of the cycle
 ``o_local_p``,           Registered, four cycles after the descriptor of an
 ``o_local_np``           empty queue
@@ -147,44 +148,72 @@ the pending queue while all eight slots are in use.
 Ready lists
 -----------
 
-Each (plane, egress) pair has a ready list of tags. A list keeps its head tag,
-the head's cell count and push lane, and its tail in flops. The rest of the
-list is a chain of links in RAM: for each plane, one link bank per push lane,
-and a bit per tag that says which lane wrote that tag's link. Two pushes a
-cycle can append to any lists, including both to one list, so the lists never
-stall. When a grant takes a head that has a successor, the list reads the
-successor's link in the grant cycle and shows it from the cycle after next.
-The list therefore shows no request for one cycle after each grant that leaves
-it non-empty, and at most one grant a cycle is taken from one plane's lists.
+Each (plane, egress) pair has a ready list of tags. A list keeps its head and
+the entry behind it, each with its cell count and push lane, and its tail in
+flops. The rest of the list is a chain of links in RAM: for each plane, one
+link bank per push lane, and a bit per tag that says which lane wrote that
+tag's link. Two pushes a cycle can append to any lists, including both to one
+list, so the lists never stall. A push into a list whose entries are all held
+in flops is taken into them directly.
 
-``o_plane_req[k][e]`` is the list's valid bit and ``o_plane_req_cells[k][e]``
-the head's cell count. Both are registers. A push in cycle t shows in cycle
-t+1. A grant in cycle t empties the request in cycle t+1, and the next head
-shows in cycle t+2.
+When a grant takes the head, the entry behind it becomes the head in the next
+cycle, and the list reads the link of the new last entry held in flops. A
+plane has one link read a cycle. It goes to the list granted in that cycle,
+and otherwise to the lowest-numbered list that holds only its head while
+more entries wait in links. An entry that arrives from a link read cannot have
+its own link read in the same cycle, so a list that is granted in two
+consecutive cycles can hide its request for one cycle.
+
+Link writes are held for one cycle before they reach the banks and the lane
+bits, because their addresses fan out to every tag. A link is never read in
+the cycle it is written, so the only write that can still be pending at a read
+is forwarded from the holding register.
+
+``o_plane_req[k][e]`` is the list's head valid bit and
+``o_plane_req_cells[k][e]`` the head's cell count. Both are registers. A push
+in cycle t shows in cycle t+1. While a list holds a TLP its request is low for
+at most one cycle at a time.
 
 Plane readers
 -------------
 
 Each plane has one reader with two contexts, which matches the two granted
-TLPs that a plane may keep per input. A context holds the tag, the descriptor
-and the metadata of a granted TLP until its last cell has left. The
-descriptor and the metadata are fetched from the bank of the tag's parity and
-from the bank of its push lane. Each of the four banks serves one reader a
-cycle with a rotating priority. A reader asks for the grant of the cycle
-directly when nothing older is missing, so the data of an uncontested fetch
-arrives in the cycle after the grant, and a reader that loses asks again.
+TLPs that a plane may keep per input. A context holds the tag, the cell count,
+the descriptor and the metadata of a granted TLP until its last cell has left.
+The descriptor and the metadata are fetched from the bank of the tag's parity
+and from the bank of its push lane. Each of the four banks serves one reader a
+cycle with a rotating priority, fetches for granted TLPs first. A reader asks
+for the grant of the cycle directly when nothing older is missing, so the data
+of an uncontested fetch arrives in the cycle after the grant, and a reader
+that loses asks again.
 
-Cells are read through a prefetch buffer of six slots. Once a context has its
-descriptor and metadata, its cells are given slots in cell order, up to two a
-cycle, as slots are free. A slot waits for its read, is filled when the read
-data returns, and is sent in order. Each cycle the reader presents its two
-oldest waiting slots, or the cells given slots in that cycle, on its two read
-ports. A read that loses its bank stays waiting and is presented again, while
-a younger read that wins fills its own slot, so every granted read is kept.
-A lost read delays the buffer and never loses a cell. The head slot is
-``o_plane_cell``. A cell is offered until a cycle in which
+Each reader also fetches ahead the descriptor and the metadata of the head of
+the list its plane granted last. These fetches take only banks that no fetch
+for a granted TLP wants, and none is made in a grant cycle, so that the grant,
+which arrives late, stays out of the fetch arbitration. When the plane grants that list,
+the reader uses what it fetched, including data that arrives in the grant
+cycle. A list head changes only with a grant, and every grant ends the fetch
+ahead, so comparing the list is exact, and ``a_ahead_same_tag`` checks it
+against the tag. A list granted in two consecutive cycles misses the fetch
+ahead for the second TLP.
+
+Cells are read through a prefetch buffer of five slots. Once the descriptor of
+a context is known, or arrives in this cycle, its cells are given slots in
+cell order, up to two a cycle, as slots are free. After a fetch ahead, the
+first two cells get their slots in the grant cycle. A slot waits for its read,
+is filled when the read data returns, and is sent in order. The two read ports
+are driven from registers that hold the two oldest waiting slots. A read that
+loses its bank stays in its register and is presented again, while a younger
+read that wins fills its own slot, so every granted read is kept. The next
+requests are worked out for each of the four outcomes of the bank arbitration
+and the read grants only select one. A lost read delays the buffer and never
+loses a cell.
+
+The head slot is ``o_plane_cell``, taken straight from the read data in the
+cycle it returns. A cell is offered until a cycle in which
 ``i_plane_cell_ready`` is high, however long that takes. The first cell of a
-TLP granted in cycle t is on ``o_plane_cell`` in cycle t+4 at the earliest.
+TLP granted in cycle t is on ``o_plane_cell`` in cycle t+2 when its
+descriptor was fetched ahead, and in t+3 at the earliest otherwise.
 
 For a forwarded TLP, each cell is freed when its read is granted. When the
 last cell leaves, the tag is freed and the TLP's credits are returned.
@@ -212,14 +241,13 @@ Credits and plane emptiness
 Credits are returned as ``{1, data_credits}`` for the VC and class of the
 descriptor. The sources are the last read of a forwarded TLP, the last free of
 a broadcast TLP and the pop of a local TLP, up to ``2 * NUM_PLANES + 2`` in one
-cycle. Frees and credit events are registered, then the credits are summed per
-VC and class and registered, so ``o_credit_ret`` follows the last cell or the
-pop by two cycles.
-Dropped TLPs return nothing.
+cycle. The credits are summed per VC and class and registered, so
+``o_credit_ret`` follows the last cell or the pop by one cycle. Frees are
+registered before they reach the cell buffer. Dropped TLPs return nothing.
 
 ``o_plane_empty[k]`` is high when every ready list of plane k is empty, no push
 for plane k arrives in this cycle, and reader k has no context and no slot in
-use.
+use. A fetch ahead holds nothing, so it does not count.
 
 Reset
 -----
@@ -245,7 +273,7 @@ Free bitmap and counts               1,024        1       flops
 Tag bitmap, link lane bits           1,024 each   1       flops
 Broadcast slot counts                8            5       flops
 Chain FIFO                           32           94      flops
-Prefetch slots and contexts          4 readers            flops
+Prefetch slots, contexts, fetch ahead 4 readers            flops
 ==================================== ============ ======= ====================
 
 The free and tag bitmaps and the link lane bits take several writes a cycle,
@@ -273,6 +301,10 @@ a_slot_count, a_alloc_room  The prefetch slots never overflow
 a_offer_held                A cell offered while ``i_plane_cell_ready`` is
                             low is offered unchanged in the next cycle
 a_one_link_read             One link read a cycle per plane
+a_link_read_after_write     No link is read in the cycle it is written
+a_fetch_wanted              A list reads a link only when it needs one
+a_ahead_same_tag            A grant that uses a fetch ahead names its tag
+a_request_waits0/1          A registered read names a waiting slot
 a_desc_lane_parity          Lane 0 writes even tags, lane 1 odd ones
 a_slot_free_on_start        A broadcast takes a slot with no copies left
 a_copy_count_live           A finished broadcast copy has a count to decrement
@@ -328,30 +360,34 @@ Test                     What it drives
 
 Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
-simulator log reports a failed design assertion. All nine pass on the
-simulator and on Verilator at seed 1, ``reader_supply`` as an expected
-failure. In ``near_full_few_banks`` the fewest free cells seen was 260, which
-is 1,024 less the budget of 764, and no write missed its bank.
+simulator log reports a failed design assertion. The model accepts a request
+that is low for one cycle at a time while its list holds a TLP, and checks
+that a shown request always names the list's head. All nine pass on the
+simulator and on Verilator at seed 1. In ``near_full_few_banks`` the fewest
+free cells seen was 260, which is 1,024 less the budget of 764, and no write
+missed its bank.
 
-``reader_supply`` is marked as expected to fail. On Verilator at seed 1 it
-measured the following, with four cells written in every cycle, which is more
-than the line rate of 2.53 cells a cycle:
+``reader_supply`` measured the following on both simulators at seed 1, with
+four cells written in every cycle, which is more than the line rate of 2.53
+cells a cycle. Every reader is above the 0.84 cells a cycle that it needs with
+three planes:
 
 ====== ============ ========== ============ ================
 Reader Reads asked  Reads lost Busy cycles  Cells a cycle
 ====== ============ ========== ============ ================
-0      3,558        1,001      2,992        0.855
-1      3,526        1,036      2,992        0.831
-2      3,562        1,129      2,985        0.814
+0      3,790        1,165      2,992        0.877
+1      3,769        1,176      2,988        0.867
+2      3,855        1,323      2,975        0.850
 ====== ============ ========== ============ ================
 
-Two of the three readers stay below 0.84.
+With four prefetch slots instead of five the same test measured 0.816 to
+0.835, below the figure.
 
 ============================================ ======= ===========================
 Latency (``random_traffic``, shortest seen)   Cycles  Design value
 ============================================ ======= ===========================
 Descriptor to ``o_enq``                       3       3
-Grant to first cell on ``o_plane_cell``       4       4
+Grant to first cell on ``o_plane_cell``       2       2, after a fetch ahead
 ============================================ ======= ===========================
 
 Known limitations
@@ -360,10 +396,10 @@ Known limitations
 * Each broadcast holds the TLPs behind it for one cycle per destination.
   Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
-* A reader starts a TLP four cycles after its grant, one more than before the
-  descriptor fetch. With two contexts, a stream of one-cell TLPs reaches at
-  most one TLP every two cycles per plane.
-* A ready list shows no request for one cycle after each grant that leaves it
-  non-empty, so one list gives at most one TLP every two cycles.
+* A grant that finds no fetch ahead for its TLP starts it three cycles after
+  the grant instead of two. With two granted TLPs per plane input, a plane
+  then carries one-cell TLPs of one port at less than one every two cycles.
 * The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
+* The local queues' RAM banks of 128 x 26 bits are below the size at which the
+  RAM wrapper uses a macro, so they are built of flops (about 13,300 bits).
 * The test runs at one port number and at 16 ports and 4 planes only.

@@ -116,8 +116,6 @@ module ins_ibuf
   logic        [        PORT_W-1:0]                           spec_dst        [    NUM_PLANES];
   logic        [    DESC_TAG_W-1:0]                           spec_tag        [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           spec_lane;
-  logic        [    NUM_PLANES-1:0]                           spec_pushed;
-  cell_meta_t                                                 spec_meta       [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           lists_empty;
   logic        [    NUM_PLANES-1:0]                           reader_empty;
   logic        [               1:0]                           reader_free     [    NUM_PLANES];
@@ -357,8 +355,6 @@ module ins_ibuf
       .o_spec_dst       (spec_dst),
       .o_spec_tag       (spec_tag),
       .o_spec_lane      (spec_lane),
-      .o_spec_pushed    (spec_pushed),
-      .o_spec_meta      (spec_meta),
       .o_lists_empty    (lists_empty)
   );
 
@@ -384,8 +380,6 @@ module ins_ibuf
         .i_spec_dst     (spec_dst[k]),
         .i_spec_tag     (spec_tag[k]),
         .i_spec_lane    (spec_lane[k]),
-        .i_spec_pushed  (spec_pushed[k]),
-        .i_spec_meta    (spec_meta[k]),
         .o_desc_req     (desc_req[k]),
         .o_desc_ahead   (desc_ahead[k]),
         .o_desc_tag     (desc_req_tag[k]),

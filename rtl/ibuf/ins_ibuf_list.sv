@@ -25,12 +25,8 @@ module ins_ibuf_list #(
     // Head
     output logic             o_valid,
     output logic             o_busy,
-    output logic             o_single,
     output logic [ ID_W-1:0] o_head_id,
     output logic [AUX_W-1:0] o_head_aux,
-    output logic             o_next_valid,
-    output logic [ ID_W-1:0] o_next_id,
-    output logic [AUX_W-1:0] o_next_aux,
 
     // Link writes: link[o_link_waddr[l]] = {i_push_id[l], i_push_aux[l]}
     output logic [     1:0] o_link_we,
@@ -138,12 +134,8 @@ module ins_ibuf_list #(
 
   assign o_valid    = head_valid_r;
   assign o_busy     = nonempty;
-  assign o_single   = head_valid_r && !next_valid_r && !fetch_r && all_held_r;
   assign o_head_id  = head_r[ENTRY_W-1:AUX_W];
   assign o_head_aux = head_r[AUX_W-1:0];
-  assign o_next_valid = next_valid_r;
-  assign o_next_id    = next_r[ENTRY_W-1:AUX_W];
-  assign o_next_aux   = next_r[AUX_W-1:0];
 
 `ifndef SYNTHESIS
   a_pop_nonempty :

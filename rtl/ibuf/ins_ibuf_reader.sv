@@ -22,8 +22,6 @@ module ins_ibuf_reader
     input logic [    PORT_W-1:0] i_spec_dst,
     input logic [DESC_TAG_W-1:0] i_spec_tag,
     input logic                  i_spec_lane,
-    input logic                  i_spec_pushed,
-    input cell_meta_t            i_spec_meta,
 
     // Descriptor and metadata fetches, granted now, answered next cycle
     output logic                  o_desc_req,
@@ -230,8 +228,7 @@ module ins_ibuf_reader
 
   // Use what was fetched ahead when the grant takes the same list, including data arriving
   // now. The list is compared instead of the tag to keep the grant off a tag compare, which
-  // is exact because a list head changes only with a grant, and every grant ends the fetch
-  // or aims it at the entry that becomes the head.
+  // is exact because a list head changes only with a grant, and every grant ends the fetch.
   always_comb begin
     ahead_desc     = ahead_desc_ok_r ? ahead_desc_r : i_desc;
     ahead_meta     = ahead_meta_ok_r ? ahead_meta_r : i_meta;
@@ -257,16 +254,16 @@ module ins_ibuf_reader
     desc_need     = need_desc[desc_slot] || desc_at_grant;
     meta_need     = need_meta[meta_slot] || meta_at_grant;
 
-    // Aim at the entry behind a granted head in the grant cycle, else follow the head of the
-    // list granted last once nothing of the old target is arriving. Metadata is not fetched
-    // ahead in a grant cycle, because a fetch at the grant still returns in time.
-    ahead_retarget  = i_spec_valid && (i_grant || (!desc_back_ahead_r && !meta_back_ahead_r &&
-                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag))));
+    // Follow the head of the list granted last, once nothing of the old target is arriving.
+    // A grant cycle fetches nothing ahead, which keeps the late grant out of the fetch
+    // arbitration.
+    ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
+                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
-    ahead_desc_want = ahead_retarget ||
-                      (!i_grant && ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r);
-    ahead_meta_want = !i_grant && ((ahead_retarget && !i_spec_pushed) ||
+    ahead_desc_want = !i_grant && (ahead_retarget ||
+                      (ahead_valid_r && !ahead_desc_ok_r && !desc_back_ahead_r));
+    ahead_meta_want = !i_grant && (ahead_retarget ||
                       (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
 
     // Fetches for granted TLPs go first, fetches ahead take what is left
@@ -279,14 +276,16 @@ module ins_ibuf_reader
     o_meta_lane  = meta_at_grant ? i_grant_lane : (meta_need ? ctx_r[meta_slot].lane : ahead_lane);
   end
 
-  // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives
+  // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives,
+  // or in the grant cycle from a fetch ahead. A grant takes the allocation context whenever
+  // that context is free, so the grant-cycle case leaves out the context retired in the same
+  // cycle, to keep the cell ready input off this path.
   always_comb begin
     logic [CELL_IDX_W-1:0] left;
     logic                  room_one;
     logic                  room_two;
     alloc_arrive   = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
-    alloc_at_grant = ahead_desc_hit && (new_slot == alloc_ctx_r) &&
-                     !(ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed);
+    alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
     if (alloc_at_grant) begin
       alloc_cells = ahead_desc.cells;
       alloc_bcast = ahead_desc.bcast;
@@ -509,7 +508,7 @@ module ins_ibuf_reader
     end
   end
 
-  // Keep the fetch ahead; every grant ends it, used or not, and may start the next
+  // Keep the fetch ahead; every grant ends it, used or not
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_valid_r     <= 1'b0;
@@ -520,12 +519,12 @@ module ins_ibuf_reader
     end else begin
       desc_back_ahead_r <= !desc_need && ahead_desc_want && i_desc_grant;
       meta_back_ahead_r <= !meta_need && ahead_meta_want && i_meta_grant;
-      if (ahead_retarget) begin
+      if (i_grant) begin
+        ahead_valid_r <= 1'b0;
+      end else if (ahead_retarget) begin
         ahead_valid_r   <= 1'b1;
         ahead_desc_ok_r <= 1'b0;
-        ahead_meta_ok_r <= i_spec_pushed;
-      end else if (i_grant) begin
-        ahead_valid_r <= 1'b0;
+        ahead_meta_ok_r <= 1'b0;
       end else begin
         if (desc_back_ahead_r) begin
           ahead_desc_ok_r <= 1'b1;
@@ -546,9 +545,7 @@ module ins_ibuf_reader
     if (desc_back_ahead_r) begin
       ahead_desc_r <= i_desc;
     end
-    if (ahead_retarget && i_spec_pushed) begin
-      ahead_meta_r <= i_spec_meta;
-    end else if (meta_back_ahead_r) begin
+    if (meta_back_ahead_r) begin
       ahead_meta_r <= i_meta;
     end
   end
@@ -667,6 +664,9 @@ module ins_ibuf_reader
   a_ncells_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid |-> (out_ctx.meta.ncells == out_ctx.ncells));
+  a_grant_takes_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_at_grant |-> (new_slot == alloc_ctx_r));
   a_ahead_same_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_match |-> (ahead_tag_r == i_grant_tag));

@@ -23,13 +23,11 @@ module ins_ibuf_ready
     output logic [NUM_PLANES-1:0] o_grant_lane,
     output logic [  NCELLS_W-1:0] o_grant_cells[NUM_PLANES],
 
-    // Entry to fetch ahead for each plane
+    // Head of the list each plane granted last
     output logic [NUM_PLANES-1:0] o_spec_valid,
     output logic [    PORT_W-1:0] o_spec_dst  [NUM_PLANES],
     output logic [DESC_TAG_W-1:0] o_spec_tag  [NUM_PLANES],
     output logic [NUM_PLANES-1:0] o_spec_lane,
-    output logic [NUM_PLANES-1:0] o_spec_pushed,
-    output cell_meta_t            o_spec_meta [NUM_PLANES],
 
     // Every ready list of a plane is empty
     output logic [NUM_PLANES-1:0] o_lists_empty
@@ -62,12 +60,8 @@ module ins_ibuf_ready
   // List state
   logic [ NUM_PORTS-1:0]             list_valid    [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_busy     [NUM_PLANES];
-  logic [ NUM_PORTS-1:0]             list_single   [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             list_head     [NUM_PLANES] [NUM_PORTS];
   logic [     AUX_W-1:0]             list_aux      [NUM_PLANES] [NUM_PORTS];
-  logic [ NUM_PORTS-1:0]             next_valid    [NUM_PLANES];
-  logic [DESC_TAG_W-1:0]             next_id       [NUM_PLANES] [NUM_PORTS];
-  logic [     AUX_W-1:0]             next_aux      [NUM_PLANES] [NUM_PORTS];
   logic [ NUM_PORTS-1:0]             list_want     [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_on_pop   [NUM_PLANES];
   logic [ NUM_PORTS-1:0]             list_go       [NUM_PLANES];
@@ -111,12 +105,8 @@ module ins_ibuf_ready
           .i_link_aux  (link_aux[k]),
           .o_valid     (list_valid[k][e]),
           .o_busy      (list_busy[k][e]),
-          .o_single    (list_single[k][e]),
           .o_head_id   (list_head[k][e]),
           .o_head_aux  (list_aux[k][e]),
-          .o_next_valid(next_valid[k][e]),
-          .o_next_id   (next_id[k][e]),
-          .o_next_aux  (next_aux[k][e]),
           .o_link_we   (list_link_we[k][e]),
           .o_link_waddr(list_link_addr[k][e])
       );
@@ -246,39 +236,14 @@ module ins_ibuf_ready
     end
   end
 
-  // Offer the entry that becomes the head of the list granted last: the entry behind the
-  // head when the plane grants that list again now, or a push into the list when it holds
-  // no other entry, with its metadata, or else its head. Only the list granted last is
-  // looked at, so that a grant selects nothing and only qualifies the offer.
+  // Offer the head of the list each plane granted last. Nothing here depends on the grants
+  // or pushes of the cycle, which arrive late.
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      logic                repeat_grant;
-      logic                open_list;
-      logic [NUM_SEGS-1:0] to_last;
-      repeat_grant = i_plane_grant[k] && (i_plane_grant_dst[k] == last_dst_r[k]);
-      open_list    = repeat_grant ? list_single[k][int'(last_dst_r[k])] :
-                                    !list_busy[k][int'(last_dst_r[k])];
-      for (int p = 0; p < NUM_SEGS; p++) begin
-        to_last[p] = i_ready[p].valid && (int'(i_ready[p].plane) == k) &&
-                     (i_ready[p].meta.dst == last_dst_r[k]) && open_list;
-      end
-      o_spec_dst[k]    = last_dst_r[k];
-      o_spec_pushed[k] = 1'b0;
-      o_spec_meta[k]   = to_last[0] ? i_ready[0].meta : i_ready[1].meta;
-      if (repeat_grant && next_valid[k][int'(last_dst_r[k])]) begin
-        o_spec_valid[k] = 1'b1;
-        o_spec_tag[k]   = next_id[k][int'(last_dst_r[k])];
-        o_spec_lane[k]  = next_aux[k][int'(last_dst_r[k])][0];
-      end else if (to_last != '0) begin
-        o_spec_valid[k]  = 1'b1;
-        o_spec_tag[k]    = to_last[0] ? i_ready[0].tag : i_ready[1].tag;
-        o_spec_lane[k]   = !to_last[0];
-        o_spec_pushed[k] = 1'b1;
-      end else begin
-        o_spec_valid[k] = !i_plane_grant[k] && list_valid[k][int'(last_dst_r[k])];
-        o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
-        o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
-      end
+      o_spec_valid[k] = list_valid[k][int'(last_dst_r[k])];
+      o_spec_dst[k]   = last_dst_r[k];
+      o_spec_tag[k]   = list_head[k][int'(last_dst_r[k])];
+      o_spec_lane[k]  = list_aux[k][int'(last_dst_r[k])][0];
     end
   end
 
@@ -310,7 +275,7 @@ module ins_ibuf_ready
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_plane_grant[k] |-> list_valid[k][int'(i_plane_grant_dst[k])]);
     for (genvar p = 0; p < NUM_SEGS; p++) begin : g_link_checks
-      a_link_not_read_when_written :
+      a_link_read_after_write :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (link_re[k] && link_we[k][p]) |-> (link_waddr[k][p] != link_raddr[k]));
     end
