@@ -89,6 +89,8 @@ module ins_ibuf
 
   // Fetch arbitration per bank
   logic        [    NUM_PLANES-1:0]                           desc_req;
+  logic        [    NUM_PLANES-1:0]                           desc_ahead;
+  logic        [    NUM_PLANES-1:0]                           meta_ahead;
   logic        [    DESC_TAG_W-1:0]                           desc_req_tag    [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           desc_grant;
   logic        [    NUM_PLANES-1:0]                           desc_bank_r;
@@ -109,6 +111,11 @@ module ins_ibuf
   // Grants and readers
   logic        [    DESC_TAG_W-1:0]                           grant_tag       [    NUM_PLANES];
   logic        [    NUM_PLANES-1:0]                           grant_lane;
+  logic        [      NCELLS_W-1:0]                           grant_cells     [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           spec_valid;
+  logic        [        PORT_W-1:0]                           spec_dst        [    NUM_PLANES];
+  logic        [    DESC_TAG_W-1:0]                           spec_tag        [    NUM_PLANES];
+  logic        [    NUM_PLANES-1:0]                           spec_lane;
   logic        [    NUM_PLANES-1:0]                           lists_empty;
   logic        [    NUM_PLANES-1:0]                           reader_empty;
   logic        [               1:0]                           reader_free     [    NUM_PLANES];
@@ -128,10 +135,6 @@ module ins_ibuf
   tlp_class_e                                                 credit_cls      [ CREDIT_EVENTS];
   logic        [   TLP_DCRED_W-1:0]                           credit_data     [ CREDIT_EVENTS];
   credit_ret_t                                                credit_ret_r    [       NUM_VCS] [NUM_CLASSES];
-  logic        [ CREDIT_EVENTS-1:0]                           credit_valid_r;
-  logic        [          VC_W-1:0]                           credit_vc_r     [ CREDIT_EVENTS];
-  tlp_class_e                                                 credit_cls_r    [ CREDIT_EVENTS];
-  logic        [   TLP_DCRED_W-1:0]                           credit_data_r   [ CREDIT_EVENTS];
 
   // Local queues
   logic        [               1:0]                           local_free;
@@ -221,14 +224,26 @@ module ins_ibuf
       .i_tag_free_tag(tag_free_tag)
   );
 
-  // Pick one fetch per bank, rotating priority among the readers
+  // Plane index a number of steps after another, wrapping at NUM_PLANES
+  function automatic logic [PLANE_IDX_W-1:0] next_plane(input logic [PLANE_IDX_W-1:0] from,
+                                                         input int step);
+    int sum;
+    sum = int'(from) + step;
+    if (sum >= NUM_PLANES) begin
+      sum = sum - NUM_PLANES;
+    end
+    return PLANE_IDX_W'(sum);
+  endfunction
+
+  // Pick one fetch per bank, rotating priority among the readers. Fetches for granted TLPs
+  // go first, and fetches ahead take a bank that none of them wants.
   function automatic logic [PLANE_IDX_W-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
                                                           input logic [PLANE_IDX_W-1:0] prio);
     logic [PLANE_IDX_W-1:0] pick;
     pick = prio;
     for (int step = NUM_PLANES - 1; step >= 0; step--) begin
       logic [PLANE_IDX_W-1:0] cand;
-      cand = PLANE_IDX_W'((int'(prio) + step) % NUM_PLANES);
+      cand = next_plane(prio, step);
       if (req[cand]) begin
         pick = cand;
       end
@@ -241,8 +256,18 @@ module ins_ibuf
       logic [NUM_PLANES-1:0] want_desc;
       logic [NUM_PLANES-1:0] want_meta;
       for (int k = 0; k < NUM_PLANES; k++) begin
-        want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
-        want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
+        want_desc[k] = desc_req[k] && !desc_ahead[k] && (int'(desc_req_tag[k][0]) == b);
+        want_meta[k] = meta_req[k] && !meta_ahead[k] && (int'(meta_req_lane[k]) == b);
+      end
+      if (want_desc == '0) begin
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
+        end
+      end
+      if (want_meta == '0) begin
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
+        end
       end
       desc_winner[b] = rotate_pick(want_desc, desc_prio_r[b]);
       meta_winner[b] = rotate_pick(want_meta, meta_prio_r[b]);
@@ -266,10 +291,10 @@ module ins_ibuf
     end else begin
       for (int b = 0; b < NUM_SEGS; b++) begin
         if (desc_re[b]) begin
-          desc_prio_r[b] <= PLANE_IDX_W'((int'(desc_winner[b]) + 1) % NUM_PLANES);
+          desc_prio_r[b] <= next_plane(desc_winner[b], 1);
         end
         if (meta_re[b]) begin
-          meta_prio_r[b] <= PLANE_IDX_W'((int'(meta_winner[b]) + 1) % NUM_PLANES);
+          meta_prio_r[b] <= next_plane(meta_winner[b], 1);
         end
       end
     end
@@ -325,6 +350,11 @@ module ins_ibuf
       .i_plane_grant_dst(i_plane_grant_dst),
       .o_grant_tag      (grant_tag),
       .o_grant_lane     (grant_lane),
+      .o_grant_cells    (grant_cells),
+      .o_spec_valid     (spec_valid),
+      .o_spec_dst       (spec_dst),
+      .o_spec_tag       (spec_tag),
+      .o_spec_lane      (spec_lane),
       .o_lists_empty    (lists_empty)
   );
 
@@ -344,11 +374,19 @@ module ins_ibuf
         .i_grant        (i_plane_grant[k]),
         .i_grant_tag    (grant_tag[k]),
         .i_grant_lane   (grant_lane[k]),
+        .i_grant_cells  (grant_cells[k]),
+        .i_grant_dst    (i_plane_grant_dst[k]),
+        .i_spec_valid   (spec_valid[k]),
+        .i_spec_dst     (spec_dst[k]),
+        .i_spec_tag     (spec_tag[k]),
+        .i_spec_lane    (spec_lane[k]),
         .o_desc_req     (desc_req[k]),
+        .o_desc_ahead   (desc_ahead[k]),
         .o_desc_tag     (desc_req_tag[k]),
         .i_desc_grant   (desc_grant[k]),
         .i_desc         (ibuf_desc_t'(desc_rdata[desc_bank_r[k]])),
         .o_meta_req     (meta_req[k]),
+        .o_meta_ahead   (meta_ahead[k]),
         .o_meta_tag     (meta_req_tag[k]),
         .o_meta_lane    (meta_req_lane[k]),
         .i_meta_grant   (meta_grant[k]),
@@ -475,26 +513,21 @@ module ins_ibuf
     end
   end
 
-  // Register frees and credit events. Reads are granted after the same cycle's writes are
-  // placed, and counting their frees in that cycle too does not fit the clock.
+  // Register frees. Reads are granted after the same cycle's writes are placed, and counting
+  // their frees in that cycle too does not fit the clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_valid_r   <= '0;
-      credit_valid_r <= '0;
+      free_valid_r <= '0;
     end else begin
-      free_valid_r   <= free_valid;
-      credit_valid_r <= credit_valid;
+      free_valid_r <= free_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    free_addr_r   <= free_addr;
-    credit_vc_r   <= credit_vc;
-    credit_cls_r  <= credit_cls;
-    credit_data_r <= credit_data;
+    free_addr_r <= free_addr;
   end
 
-  // Sum credit returns per VC and class
+  // Sum credit returns per VC and class in the cycle the TLP leaves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -511,8 +544,8 @@ module ins_ibuf
             part[x] = '0;
           end
           for (int x = 0; x < CREDIT_EVENTS; x++) begin
-            hit[x]  = credit_valid_r[x] && (int'(credit_vc_r[x]) == v) && (int'(credit_cls_r[x]) == c);
-            part[x] = hit[x] ? RET_DATA_W'(credit_data_r[x]) : '0;
+            hit[x]  = credit_valid[x] && (int'(credit_vc[x]) == v) && (int'(credit_cls[x]) == c);
+            part[x] = hit[x] ? RET_DATA_W'(credit_data[x]) : '0;
           end
 
           // Add the data credits as a tree
