@@ -201,6 +201,20 @@ package ins_pkg;
     logic [SEQ_W-1:0]    barrier;
   } seq_info_t;
 
+  // ins_seq: a list entry, named by its tag and the enqueue lane whose table copy holds it
+  typedef struct packed {
+    logic                  lane;
+    logic [DESC_TAG_W-1:0] tag;
+  } seq_ptr_t;
+
+  // ins_seq: link to the next TLP of a stream, with what requests and met pointers need
+  typedef struct packed {
+    seq_ptr_t            ptr;
+    logic [NCELLS_W-1:0] ncells;
+    logic [SEQ_W-1:0]    barrier;
+    logic                free;
+  } seq_link_t;
+
   // ins_seq and ins_bal
   typedef struct packed {
     logic                valid;

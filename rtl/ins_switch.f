@@ -20,6 +20,10 @@ rtl/ibuf/ins_ibuf_reader.sv
 rtl/ibuf/ins_ibuf_local.sv
 rtl/ibuf/ins_ibuf.sv
 rtl/seq/ins_seq_table.sv
+rtl/seq/ins_seq_rr.sv
+rtl/seq/ins_seq_pick.sv
+rtl/seq/ins_seq_met.sv
+rtl/seq/ins_seq_flight.sv
 rtl/seq/ins_seq_bind.sv
 rtl/seq/ins_seq.sv
 rtl/reseq/ins_reseq_resv.sv

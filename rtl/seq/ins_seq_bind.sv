@@ -12,10 +12,10 @@ module ins_seq_bind
     input logic      [DESC_TAG_W-1:0] i_info_tag[NUM_SEGS],
     input seq_info_t                  i_info    [NUM_SEGS],
 
-    // Granted TLPs, lane 0 first, with the copy that holds their fields
-    input logic        [NUM_SEGS-1:0] i_push,
-    input logic        [NUM_SEGS-1:0] i_copy,
-    input ready_push_t                i_tlp [NUM_SEGS],
+    // Field reads a cycle before the answers, and the granted TLPs of each lane
+    input logic        [NUM_SEGS-1:0] i_info_re,
+    input seq_ptr_t                   i_info_ptr[NUM_SEGS],
+    input ready_push_t                i_tlp     [NUM_SEGS],
 
     // Plane lookup
     output bal_req_t o_bal_req[NUM_SEGS],
@@ -29,61 +29,64 @@ module ins_seq_bind
   localparam int INFO_W = $bits(seq_info_t);
   localparam int STAGES = BAL_LATENCY + 1;
 
-  logic        [    INFO_W-1:0] info_wdata[NUM_SEGS];
-  logic        [    INFO_W-1:0] info_rdata[NUM_SEGS];
-  seq_info_t                    info_rd   [NUM_SEGS];
-  logic        [DESC_TAG_W-1:0] info_raddr[NUM_SEGS];
-  ready_push_t                  grant_r   [NUM_SEGS];
-  ready_push_t                  bound     [NUM_SEGS];
-  ready_push_t                  stage_r   [  STAGES] [NUM_SEGS];
+  logic        [    INFO_W-1:0] info_wdata [NUM_SEGS];
+  logic        [    INFO_W-1:0] info_rdata [NUM_SEGS];
+  seq_info_t                    info_rd    [NUM_SEGS];
+  logic        [DESC_TAG_W-1:0] info_raddr [NUM_SEGS];
+  logic        [  NUM_SEGS-1:0] info_rcopy;
+  ready_push_t                  grant      [NUM_SEGS];
+  seq_info_t                    grant_info [NUM_SEGS];
+  ready_push_t                  bound      [NUM_SEGS];
+  ready_push_t                  stage_r    [  STAGES] [NUM_SEGS];
 
   // Keep the fields of every tag
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
       info_wdata[l] = i_info[l];
       info_rd[l]    = seq_info_t'(info_rdata[l]);
-      info_raddr[l] = i_tlp[l].tag;
+      info_raddr[l] = i_info_ptr[l].tag;
+      info_rcopy[l] = i_info_ptr[l].lane;
     end
   end
 
   ins_seq_table #(
       .WIDTH    (INFO_W),
       .NUM_READS(NUM_SEGS),
-      .TAG_W    (DESC_TAG_W)
+      .TAG_W    (DESC_TAG_W),
+      .FIND_COPY(1'b0),
+      .BYPASS   (1'b0)
   ) u_info (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_info_we),
       .i_waddr(i_info_tag),
       .i_wdata(info_wdata),
-      .i_re   (i_push),
-      .i_rcopy(i_copy),
+      .i_re   (i_info_re),
+      .i_rcopy(info_rcopy),
       .i_raddr(info_raddr),
       .o_rdata(info_rdata)
   );
 
-  // Hold the grants while their fields are read
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        grant_r[l].valid <= 1'b0;
-      end
-    end else begin
-      for (int l = 0; l < NUM_SEGS; l++) begin
-        grant_r[l]       <= i_tlp[l];
-        grant_r[l].valid <= i_push[l];
-      end
+  // Move a lone grant of lane 1 to lane 0, so that lookups and pushes fill lane 0 first
+  always_comb begin
+    grant      = i_tlp;
+    grant_info = info_rd;
+    if (!i_tlp[0].valid) begin
+      grant[0]       = i_tlp[1];
+      grant_info[0]  = info_rd[1];
+      grant[1].valid = 1'b0;
     end
   end
 
   // Complete the metadata, keeping the restamped barrier of NP and CPL
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      bound[l]             = grant_r[l];
-      bound[l].meta.ro     = info_rd[l].ro;
-      bound[l].meta.ido    = info_rd[l].ido;
-      bound[l].meta.dwords = info_rd[l].dwords;
-      if (grant_r[l].meta.cls == CLS_P || (grant_r[l].meta.cls == CLS_CPL && info_rd[l].ro)) begin
-        bound[l].meta.barrier = info_rd[l].barrier;
+      bound[l]             = grant[l];
+      bound[l].meta.ro     = grant_info[l].ro;
+      bound[l].meta.ido    = grant_info[l].ido;
+      bound[l].meta.dwords = grant_info[l].dwords;
+      if (grant[l].meta.cls == CLS_P || (grant[l].meta.cls == CLS_CPL && grant_info[l].ro)) begin
+        bound[l].meta.barrier = grant_info[l].barrier;
       end
     end
   end
@@ -102,10 +105,10 @@ module ins_seq_bind
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
         stage_r[0][l]       <= bound[l];
-        o_bal_req[l].valid  <= grant_r[l].valid;
-        o_bal_req[l].bucket <= info_rd[l].bucket;
-        o_bal_req[l].egress <= grant_r[l].meta.dst;
-        o_bal_req[l].vc     <= grant_r[l].meta.vc;
+        o_bal_req[l].valid  <= grant[l].valid;
+        o_bal_req[l].bucket <= grant_info[l].bucket;
+        o_bal_req[l].egress <= grant[l].meta.dst;
+        o_bal_req[l].vc     <= grant[l].meta.vc;
       end
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s] <= stage_r[s-1];
@@ -135,7 +138,8 @@ module ins_seq_bind
 
 `ifndef SYNTHESIS
   a_in_order_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push[1] && !i_push[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_bal_req[1].valid && !o_bal_req[0].valid));
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_check
     a_answer_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,260 @@
+// Reservation request choice
+module ins_seq_pick
+  import ins_pkg::*;
+#(
+    parameter  int NUM_PORTS       = MAX_PORTS,
+    localparam int SUBS            = NUM_VCS * 4,
+    localparam int SUB_W           = $clog2(SUBS),
+    localparam int NUM_STREAMS     = NUM_PORTS * SUBS,
+    localparam int STREAM_W        = $clog2(NUM_STREAMS),
+    localparam int EGRESS_W        = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    localparam int COUNT_W         = DESC_TAG_W + 1,
+    localparam int OUT_W           = 3,
+    localparam int MAX_OUTSTANDING = 4,
+    localparam int PICKS           = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Stream state, from flops
+    input logic [    COUNT_W-1:0] i_count   [NUM_STREAMS],
+    input logic [    COUNT_W-1:0] i_met_cnt [NUM_STREAMS],
+    input logic [      OUT_W-1:0] i_sent    [NUM_STREAMS],
+    input logic [      OUT_W-1:0] i_stale   [NUM_STREAMS],
+    input logic [NUM_STREAMS-1:0] i_waiting,
+    input logic [NUM_STREAMS-1:0] i_probe,
+    input logic [NUM_STREAMS-1:0] i_rsp_hit,
+    input logic [NUM_STREAMS-1:0] i_next_hit,
+
+    // TLPs of this cycle that may be chosen at once if their stream is idle
+    input logic [NUM_SEGS-1:0] i_arrival,
+    input logic [STREAM_W-1:0] i_arrival_stream[NUM_SEGS],
+    input logic [NUM_SEGS-1:0] i_fast_ok,
+
+    // Arrivals sent in their enqueue cycle, and the request lane each takes
+    output logic [NUM_SEGS-1:0] o_fast,
+    output logic [NUM_SEGS-1:0] o_fast_lane,
+
+    // Registered choice
+    output logic [   PICKS-1:0] o_choice_valid,
+    output logic [STREAM_W-1:0] o_choice_stream[PICKS]
+);
+
+  logic [NUM_STREAMS-1:0] pending_send;
+  logic [NUM_STREAMS-1:0] can_request;
+  logic [NUM_STREAMS-1:0] idle_ok;
+  logic [   NUM_SEGS-1:0] arrival;
+  logic [   NUM_SEGS-1:0] late;
+  logic [      PICKS-1:0] choice_valid;
+  logic [   STREAM_W-1:0] choice_stream [    PICKS];
+  logic [      SUB_W-1:0] sub_pick      [NUM_PORTS];
+  logic [  NUM_PORTS-1:0] egress_valid;
+  logic                   egress_any;
+  logic [   EGRESS_W-1:0] egress_first;
+  logic [   EGRESS_W-1:0] egress_second;
+  logic [   EGRESS_W-1:0] egress_ptr_r;
+  logic [      SUB_W-1:0] sub_ptr_r     [NUM_PORTS];
+  logic [      SUB_W-1:0] sub_ptr       [NUM_PORTS];
+  logic [   EGRESS_W-1:0] egress_ptr;
+
+  function automatic logic [EGRESS_W-1:0] egress_of(input logic [STREAM_W-1:0] stream);
+    return EGRESS_W'(stream >> SUB_W);
+  endfunction
+
+  // Decode the choice held in the register
+  always_comb begin
+    pending_send = '0;
+    for (int k = 0; k < PICKS; k++) begin
+      if (o_choice_valid[k]) begin
+        pending_send[o_choice_stream[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Streams that may be chosen now and send next cycle
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      logic [COUNT_W:0] sent_after;
+      logic [  OUT_W:0] outstanding;
+      logic             posted;
+      logic             common_ok;
+      posted = (s % 4 == int'(CLS_P));
+      sent_after = (COUNT_W + 1)'(i_sent[s]) + (COUNT_W + 1)'(pending_send[s]);
+
+      // Count what is outstanding once the send a cycle from now is made
+      outstanding = (OUT_W + 1)'(i_sent[s]) + (OUT_W + 1)'(i_stale[s]) +
+                    (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(i_rsp_hit[s]) -
+                    (OUT_W + 1)'(i_next_hit[s]);
+
+      // After a deny, keep one request outstanding until a grant comes back, so that a
+      // stream denied again and again does not fill the request slots with stale requests
+      common_ok = (s % 4 != 3) && (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
+                  !i_waiting[s] && !(i_probe[s] && sent_after != '0);
+
+      // A queued TLP not yet requested
+      can_request[s] = common_ok && (sent_after < (COUNT_W + 1)'(i_count[s])) &&
+                       (posted || (sent_after < (COUNT_W + 1)'(i_met_cnt[s])));
+
+      // Nothing left to request, so a TLP arriving now can be chosen at once
+      idle_ok[s] = common_ok && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
+                   (posted || (i_met_cnt[s] == i_count[s]));
+    end
+
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      arrival[l] = i_arrival[l] && idle_ok[i_arrival_stream[l]];
+    end
+  end
+
+  // Send an arrival at once on a lane and to an egress that the registered choice leaves
+  // free. The choice may still be dropped by a deny, which only wastes its lane.
+  always_comb begin
+    logic [EGRESS_W-1:0] egress       [NUM_SEGS];
+    logic [NUM_SEGS-1:0] egress_clear;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      egress[l] = egress_of(i_arrival_stream[l]);
+      egress_clear[l] = 1'b1;
+      for (int k = 0; k < PICKS; k++) begin
+        if (o_choice_valid[k] && egress_of(o_choice_stream[k]) == egress[l]) begin
+          egress_clear[l] = 1'b0;
+        end
+      end
+    end
+    o_fast = '0;
+    o_fast_lane = '0;
+    if (arrival[0] && i_fast_ok[0] && egress_clear[0] && !o_choice_valid[1]) begin
+      o_fast[0] = 1'b1;
+      o_fast_lane[0] = o_choice_valid[0];
+    end
+    if (arrival[1] && i_fast_ok[1] && egress_clear[1]) begin
+      if (!o_fast[0]) begin
+        o_fast[1] = !o_choice_valid[1];
+        o_fast_lane[1] = o_choice_valid[0];
+      end else begin
+        o_fast[1] = !o_choice_valid[0] && (egress[1] != egress[0]);
+        o_fast_lane[1] = 1'b1;
+      end
+    end
+    late = arrival & ~o_fast;
+  end
+
+  // Take the round-robin pointers past the choice still in the register
+  always_comb begin
+    egress_ptr = egress_ptr_r;
+    if (o_choice_valid[0]) begin
+      egress_ptr = egress_of(o_choice_stream[0]) + 1'b1;
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      sub_ptr[e] = sub_ptr_r[e];
+      for (int k = 0; k < PICKS; k++) begin
+        if (o_choice_valid[k] && egress_of(o_choice_stream[k]) == EGRESS_W'(e)) begin
+          sub_ptr[e] = SUB_W'(o_choice_stream[k]) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Choose a stream per egress
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
+    // Only the first pick is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic             sub_two;
+    logic [SUB_W-1:0] sub_down;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ins_seq_rr #(
+        .N(SUBS)
+    ) u_sub (
+        .i_req (can_request[e*SUBS+:SUBS]),
+        .i_ptr (sub_ptr[e]),
+        .o_any (egress_valid[e]),
+        .o_two (sub_two),
+        .o_up  (sub_pick[e]),
+        .o_down(sub_down)
+    );
+  end
+
+  // Choose two egresses from opposite ends of a pointer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic egress_two;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ins_seq_rr #(
+      .N(NUM_PORTS)
+  ) u_egress (
+      .i_req (egress_valid),
+      .i_ptr (egress_ptr),
+      .o_any (egress_any),
+      .o_two (egress_two),
+      .o_up  (egress_first),
+      .o_down(egress_second)
+  );
+
+  // Fill the slots with the two picks, then with TLPs arriving at idle streams of other
+  // egresses, which come late in the cycle
+  always_comb begin
+    logic [STREAM_W-1:0] picks         [   PICKS];
+    logic [EGRESS_W-1:0] arrival_egress[NUM_SEGS];
+    logic [NUM_SEGS-1:0] arrival_free;
+    picks[0] = STREAM_W'({egress_first, sub_pick[egress_first]});
+    picks[1] = STREAM_W'({egress_second, sub_pick[egress_second]});
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      arrival_egress[l] = egress_of(i_arrival_stream[l]);
+      arrival_free[l]   = late[l] && !egress_valid[arrival_egress[l]];
+    end
+    choice_valid  = '0;
+    choice_stream = picks;
+    if (egress_any) begin
+      choice_valid[0] = 1'b1;
+      if (egress_second != egress_first) begin
+        choice_valid[1] = 1'b1;
+      end else if (arrival_free[0]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = i_arrival_stream[0];
+      end else if (arrival_free[1]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = i_arrival_stream[1];
+      end
+    end else if (late[0]) begin
+      choice_valid[0]  = 1'b1;
+      choice_stream[0] = i_arrival_stream[0];
+      if (late[1] && arrival_egress[1] != arrival_egress[0]) begin
+        choice_valid[1]  = 1'b1;
+        choice_stream[1] = i_arrival_stream[1];
+      end
+    end else if (late[1]) begin
+      choice_valid[0]  = 1'b1;
+      choice_stream[0] = i_arrival_stream[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_choice_valid <= '0;
+      egress_ptr_r   <= '0;
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sub_ptr_r[e] <= '0;
+      end
+    end else begin
+      o_choice_valid  <= choice_valid;
+      o_choice_stream <= choice_stream;
+
+      // Keep the pointers past the registered choice
+      egress_ptr_r    <= egress_ptr;
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        sub_ptr_r[e] <= sub_ptr[e];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_picks_distinct_egress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_choice_valid[0] && o_choice_valid[1]) |->
+      (egress_of(
+      o_choice_stream[0]
+  ) != egress_of(
+      o_choice_stream[1]
+  )));
+`endif
+
+endmodule
