@@ -41,10 +41,11 @@ module ins_seq_pick
 );
 
   logic [NUM_STREAMS-1:0] pending_send;
+  logic [NUM_STREAMS-1:0] pending_r;
+  logic [NUM_STREAMS-1:0] pending_nxt;
   logic [NUM_STREAMS-1:0] can_request;
   logic [NUM_STREAMS-1:0] idle_ok;
   logic [   NUM_SEGS-1:0] arrival;
-  logic [   NUM_SEGS-1:0] late;
   logic [      PICKS-1:0] choice_valid;
   logic [   STREAM_W-1:0] choice_stream [    PICKS];
   logic [      SUB_W-1:0] sub_pick      [NUM_PORTS];
@@ -61,15 +62,8 @@ module ins_seq_pick
     return EGRESS_W'(stream >> SUB_W);
   endfunction
 
-  // Decode the choice held in the register
-  always_comb begin
-    pending_send = '0;
-    for (int k = 0; k < PICKS; k++) begin
-      if (o_choice_valid[k]) begin
-        pending_send[o_choice_stream[k]] = 1'b1;
-      end
-    end
-  end
+  // The choice held in the register, one bit per stream
+  assign pending_send = pending_r;
 
   // Streams that may be chosen now and send next cycle
   always_comb begin
@@ -134,7 +128,6 @@ module ins_seq_pick
         o_fast_lane[1] = 1'b1;
       end
     end
-    late = arrival & ~o_fast;
   end
 
   // Take the round-robin pointers past the choice still in the register
@@ -189,47 +182,36 @@ module ins_seq_pick
       .o_down(egress_second)
   );
 
-  // Fill the slots with the two picks, then with TLPs arriving at idle streams of other
-  // egresses, which come late in the cycle
+  // Fill the slots with the two picks. An arrival that was not sent at once is queued and
+  // is picked from the next cycle on, which keeps the late enqueue off the choice.
   always_comb begin
-    logic [STREAM_W-1:0] picks         [   PICKS];
-    logic [EGRESS_W-1:0] arrival_egress[NUM_SEGS];
-    logic [NUM_SEGS-1:0] arrival_free;
-    picks[0] = STREAM_W'({egress_first, sub_pick[egress_first]});
-    picks[1] = STREAM_W'({egress_second, sub_pick[egress_second]});
-    for (int l = 0; l < NUM_SEGS; l++) begin
-      arrival_egress[l] = egress_of(i_arrival_stream[l]);
-      arrival_free[l]   = late[l] && !egress_valid[arrival_egress[l]];
+    logic [NUM_STREAMS-1:0] first_hot;
+    logic [NUM_STREAMS-1:0] second_hot;
+
+    // Decode each pick on its own, so that the one-hot choice is ready with the index
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      for (int j = 0; j < SUBS; j++) begin
+        first_hot[e*SUBS+j]  = (egress_first == EGRESS_W'(e)) && (sub_pick[e] == SUB_W'(j));
+        second_hot[e*SUBS+j] = (egress_second == EGRESS_W'(e)) && (sub_pick[e] == SUB_W'(j));
+      end
     end
-    choice_valid  = '0;
-    choice_stream = picks;
-    if (egress_any) begin
-      choice_valid[0] = 1'b1;
-      if (egress_second != egress_first) begin
-        choice_valid[1] = 1'b1;
-      end else if (arrival_free[0]) begin
-        choice_valid[1]  = 1'b1;
-        choice_stream[1] = i_arrival_stream[0];
-      end else if (arrival_free[1]) begin
-        choice_valid[1]  = 1'b1;
-        choice_stream[1] = i_arrival_stream[1];
-      end
-    end else if (late[0]) begin
-      choice_valid[0]  = 1'b1;
-      choice_stream[0] = i_arrival_stream[0];
-      if (late[1] && arrival_egress[1] != arrival_egress[0]) begin
-        choice_valid[1]  = 1'b1;
-        choice_stream[1] = i_arrival_stream[1];
-      end
-    end else if (late[1]) begin
-      choice_valid[0]  = 1'b1;
-      choice_stream[0] = i_arrival_stream[1];
+    choice_stream[0] = STREAM_W'({egress_first, sub_pick[egress_first]});
+    choice_stream[1] = STREAM_W'({egress_second, sub_pick[egress_second]});
+    choice_valid[0]  = egress_any;
+    choice_valid[1]  = egress_any && (egress_second != egress_first);
+    pending_nxt      = '0;
+    if (choice_valid[0]) begin
+      pending_nxt = first_hot;
+    end
+    if (choice_valid[1]) begin
+      pending_nxt = pending_nxt | second_hot;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_choice_valid <= '0;
+      pending_r      <= '0;
       egress_ptr_r   <= '0;
       for (int e = 0; e < NUM_PORTS; e++) begin
         sub_ptr_r[e] <= '0;
@@ -237,6 +219,7 @@ module ins_seq_pick
     end else begin
       o_choice_valid  <= choice_valid;
       o_choice_stream <= choice_stream;
+      pending_r       <= pending_nxt;
 
       // Keep the pointers past the registered choice
       egress_ptr_r    <= egress_ptr;
@@ -247,6 +230,13 @@ module ins_seq_pick
   end
 
 `ifndef SYNTHESIS
+  a_pending_matches_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      pending_r
+  ) == $countones(
+      o_choice_valid
+  ) && (!o_choice_valid[0] || pending_r[o_choice_stream[0]]) &&
+      (!o_choice_valid[1] || pending_r[o_choice_stream[1]]));
   a_picks_distinct_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_choice_valid[0] && o_choice_valid[1]) |->
