@@ -158,7 +158,7 @@ module ins_seq
       enq_ptr[l]    = '{lane: 1'(l), tag: i_enq[l].tag};
       enq_tag[l]    = i_enq[l].tag;
     end
-    same_stream = enq_valid[0] && (enq_stream[0] == enq_stream[1]);
+    same_stream = enq_valid[0] && enq_valid[1] && (enq_stream[0] == enq_stream[1]);
     same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
 
     // Number the TLPs of each stream in arrival order

@@ -111,6 +111,7 @@ class SeqBench:
         self.double_binds = 0
         self.double_requests = 0
         self.last_bound_seq = {}
+        self.timings = []
         self._answers_now = [None, None]
         self._ready_now = []
 
@@ -141,7 +142,8 @@ class SeqBench:
         domain = (tlp["egress"], tlp["vc"])
         t = dict(tlp)
         t.update(tag=tag, seq=self.next_seq[stream] % SEQ_MOD, order=self.next_seq[stream],
-                 posted_before=self.posted_enq[domain], granted=False, bound=False)
+                 posted_before=self.posted_enq[domain], granted=False, bound=False,
+                 enq_cycle=self.cycle)
         self.next_seq[stream] += 1
         if t["cls"] == CLS_P:
             t["id_bar"] = self.id_bar[(domain, t["rid_hash"])]
@@ -262,6 +264,7 @@ class SeqBench:
             r = reqs[e]
             self.requests += 1
             t = self._find(e, r["vc"], r["cls"], r["seq"])
+            t.setdefault("request_cycle", self.cycle)
             assert r["ncells"] == t["ncells"], f"request cell count {r['ncells']} for {t}"
             domain = (e, r["vc"])
             if r["cls"] != CLS_P and not (r["cls"] == CLS_CPL and t["ro"]):
@@ -385,6 +388,7 @@ class SeqBench:
         self.last_bound_seq[stream] = t["order"]
         t["bound"] = True
         self.bound += 1
+        self.timings.append((t["request_cycle"] - t["enq_cycle"], self.cycle - t["enq_cycle"]))
         del self.tlps[tag]
         self.free_tags.append(tag)
 

@@ -154,3 +154,22 @@ async def test_two_a_cycle(dut):
     bench.summary()
     assert bench.bound == total
     assert rate >= 1.95, f"{rate:.2f} binds a cycle, below 2"
+
+
+@cocotb.test()
+async def test_idle_timing(dut):
+    """A lone TLP at an idle stream is requested in the next cycle and pushed 7 cycles after its enqueue."""
+    bench = await start(dut, 9)
+    classes = [CLS_P, CLS_NP, CLS_CPL]
+    for i in range(48):
+        bench.queue(bench.new_tlp(egress=i % bench.ports, vc=(i // bench.ports) % 2,
+                                  cls=classes[i % 3], ro=0, ido=0, ncells=1 + i % 9))
+        await bench.run(12)
+    await bench.drain(100)
+    bench.summary()
+    requests = sorted({r for r, _ in bench.timings})
+    pushes = sorted({p for _, p in bench.timings})
+    dut._log.info("enqueue to request %s cycles, enqueue to push %s cycles", requests, pushes)
+    assert bench.bound == bench.enqueued == 48
+    assert requests == [1], f"enqueue to request {requests}, expected 1"
+    assert pushes == [7], f"enqueue to push {pushes}, expected 7"
