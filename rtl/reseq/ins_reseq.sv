@@ -39,6 +39,10 @@ module ins_reseq
   localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int INDEX_W = $clog2(MAX_TLP_CELLS);
   localparam int SKID_CNT_W = $clog2(PLANE_CREDITS + 1);
+  localparam int IDX_W = $clog2(NUM_PORTS);
+  localparam int KINDS = 4;
+  localparam int KIND_EARLY = 3;
+  localparam int LISTS = NUM_PORTS * NUM_VCS * KINDS;
 
   // Everything outside the source floors is shared, because writers wait for banks
   localparam int SPARE_CELLS = RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR;
@@ -75,6 +79,12 @@ module ins_reseq
 
   // Skid FIFOs in front of the buffer
   skid_t                             skid_head     [    NUM_PLANES];
+  skid_t                             offer         [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] offer_met;
+  logic         [         LISTS-1:0] offer_list    [    NUM_PLANES];
+  logic         [         LISTS-1:0] comp_list_r   [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] skid_push;
+  logic         [    NUM_PLANES-1:0] skid_pop;
   logic         [    NUM_PLANES-1:0] skid_empty;
   logic         [    NUM_PLANES-1:0] skid_full;
   logic         [    SKID_CNT_W-1:0] skid_count    [    NUM_PLANES];
@@ -102,6 +112,7 @@ module ins_reseq
   logic         [    NUM_PLANES-1:0] comp_valid_r;
   logic         [        SLOT_W-1:0] comp_slot_r   [    NUM_PLANES];
   cell_meta_t                        comp_meta_r   [    NUM_PLANES];
+  logic         [    NUM_PLANES-1:0] comp_met_r;
   desc_t                             comp_desc_r   [    NUM_PLANES];
 
   // Slot descriptors, one RAM per plane and release lane
@@ -110,12 +121,11 @@ module ins_reseq
   // Between the parts
   logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
   logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
-  logic         [      RELEASES-1:0] pick_valid;
   logic         [        SLOT_W-1:0] pick_slot     [      RELEASES];
-  logic         [   PLANE_IDX_W-1:0] pick_plane    [      RELEASES];
   logic         [      RELEASES-1:0] rel_valid;
   logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
   logic         [   PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
+  logic                              rel_lane      [      RELEASES];
   cell_meta_t                        rel_meta      [      RELEASES];
   logic         [        SLOT_W-1:0] rel_cells     [      RELEASES] [MAX_TLP_CELLS-1];
   cell_meta_t                        rel_desc_meta [      RELEASES];
@@ -136,9 +146,9 @@ module ins_reseq
     ) u_skid (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_cell[k].valid),
+        .i_push (skid_push[k]),
         .i_data ({i_cell[k].first, i_cell[k].last, i_cell[k].meta, i_cell[k].data}),
-        .i_pop  (wr_taken[k]),
+        .i_pop  (skid_pop[k]),
         .o_data (skid_head[k]),
         .o_empty(skid_empty[k]),
         .o_full (skid_full[k]),
@@ -146,12 +156,61 @@ module ins_reseq
     );
   end
 
-  // Offer every skid head to the buffer
+  // Offer every skid head to the buffer, or the arriving cell past an empty skid, which
+  // saves the arrival a cycle
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      wr_valid[k] = !skid_empty[k];
-      wr_data[k]  = skid_head[k].data;
+      if (skid_empty[k]) begin
+        offer[k] = {i_cell[k].first, i_cell[k].last, i_cell[k].meta, i_cell[k].data};
+      end else begin
+        offer[k] = skid_head[k];
+      end
+      wr_valid[k]  = !skid_empty[k] || i_cell[k].valid;
+      wr_data[k]   = offer[k].data;
+      skid_pop[k]  = wr_taken[k] && !skid_empty[k];
+      skid_push[k] = i_cell[k].valid && !(skid_empty[k] && wr_taken[k]);
     end
+  end
+
+  // Check each offered cell's posted barrier against its frontier here, a cycle ahead of the
+  // lists. The frontier is then a cycle old, which can only leave a barrier unmet for longer.
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      logic [IDX_W-1:0] src;
+      logic [SEQ_W-1:0] frontier;
+      logic [SEQ_W-1:0] diff;
+      src          = offer[k].meta.src[IDX_W-1:0];
+      frontier     = next_seq[src][offer[k].meta.vc][CLS_P];
+      diff         = frontier - offer[k].meta.barrier;
+      offer_met[k] = !diff[SEQ_W-1];
+    end
+  end
+
+  // Find the list each offered cell's TLP joins, one-hot, so that the append fans out from
+  // registers. Posted TLPs with RO, or with IDO and a met barrier, go to the early lists.
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      logic early;
+      int   kind;
+      early = (offer[k].meta.cls == CLS_P) &&
+              (offer[k].meta.ro || (offer[k].meta.ido && offer_met[k]));
+      kind = early ? KIND_EARLY : int'(offer[k].meta.cls);
+      offer_list[k] = '0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int kd = 0; kd < KINDS; kd++) begin
+            offer_list[k][(s*NUM_VCS+v)*KINDS+kd] =
+                (offer[k].meta.src[IDX_W-1:0] == IDX_W'(s)) && (offer[k].meta.vc == VC_W'(v)) &&
+                (kind == kd);
+          end
+        end
+      end
+    end
+  end
+
+  // Register every cycle, qualified by the completion valid
+  always_ff @(posedge i_clk) begin
+    comp_list_r <= offer_list;
   end
 
   // Return a plane credit for every cell that leaves its skid
@@ -198,7 +257,7 @@ module ins_reseq
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         if (wr_taken[k]) begin
-          index_r[k] <= skid_head[k].last ? '0 : (skid_head[k].first ? INDEX_W'(1) : index_r[k] + 1'b1);
+          index_r[k] <= offer[k].last ? '0 : (offer[k].first ? INDEX_W'(1) : index_r[k] + 1'b1);
         end
       end
     end
@@ -207,7 +266,7 @@ module ins_reseq
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       if (wr_taken[k]) begin
-        if (skid_head[k].first) begin
+        if (offer[k].first) begin
           first_addr_r[k] <= wr_addr[k];
         end else begin
           for (int i = 1; i < MAX_TLP_CELLS; i++) begin
@@ -226,17 +285,18 @@ module ins_reseq
       comp_valid_r <= '0;
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
-        comp_valid_r[k] <= wr_taken[k] && skid_head[k].last;
+        comp_valid_r[k] <= wr_taken[k] && offer[k].last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      if (wr_taken[k] && skid_head[k].last) begin
-        comp_slot_r[k]      <= skid_head[k].first ? wr_addr[k] : first_addr_r[k];
-        comp_meta_r[k]      <= skid_head[k].meta;
-        comp_desc_r[k].meta <= skid_head[k].meta;
+      if (wr_taken[k] && offer[k].last) begin
+        comp_slot_r[k]      <= offer[k].first ? wr_addr[k] : first_addr_r[k];
+        comp_meta_r[k]      <= offer[k].meta;
+        comp_met_r[k]       <= offer_met[k];
+        comp_desc_r[k].meta <= offer[k].meta;
         for (int i = 1; i < MAX_TLP_CELLS; i++) begin
           comp_desc_r[k].cells[i-1] <= (index_r[k] == INDEX_W'(i)) ? wr_addr[k] : cells_r[k][i-1];
         end
@@ -252,7 +312,7 @@ module ins_reseq
           .WIDTH($bits(desc_t))
       ) u_desc (
           .i_clk  (i_clk),
-          .i_re   (pick_valid[j] && (pick_plane[j] == PLANE_IDX_W'(k))),
+          .i_re   (1'b1),
           .i_raddr(pick_slot[j]),
           .o_rdata(desc_rdata[k][j]),
           .i_we   (comp_valid_r[k]),
@@ -265,7 +325,7 @@ module ins_reseq
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       desc_t desc;
-      desc = desc_rdata[rel_plane[j]][j];
+      desc = desc_rdata[rel_plane[j]][rel_lane[j]];
       rel_desc_meta[j] = desc.meta;
       for (int i = 0; i < MAX_TLP_CELLS - 1; i++) begin
         rel_cells[j][i] = desc.cells[i];
@@ -304,15 +364,16 @@ module ins_reseq
       .i_comp_valid(comp_valid_r),
       .i_comp_slot (comp_slot_r),
       .i_comp_meta (comp_meta_r),
+      .i_comp_met  (comp_met_r),
+      .i_comp_list (comp_list_r),
       .i_tx_room   (i_tx_room),
       .i_tx_sent   (sent),
       .i_copy_free (copy_free),
-      .o_pick_valid(pick_valid),
       .o_pick_slot (pick_slot),
-      .o_pick_plane(pick_plane),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
       .o_rel_plane (rel_plane),
+      .o_rel_lane  (rel_lane),
       .o_rel_meta  (rel_meta),
       .i_next_grant(next_grant),
       .o_next_seq  (next_seq)

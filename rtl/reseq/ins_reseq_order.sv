@@ -10,7 +10,8 @@ module ins_reseq_order
     localparam int SLOT_W      = $clog2(SLOTS),
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
-    localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1)
+    localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1),
+    localparam int LISTS       = NUM_PORTS * NUM_VCS * 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,6 +20,8 @@ module ins_reseq_order
     input logic       [NUM_PLANES-1:0] i_comp_valid,
     input logic       [    SLOT_W-1:0] i_comp_slot [NUM_PLANES],
     input cell_meta_t                  i_comp_meta [NUM_PLANES],
+    input logic       [NUM_PLANES-1:0] i_comp_met,
+    input logic       [     LISTS-1:0] i_comp_list [NUM_PLANES],
 
     // Output queue room and cells handed over
     input logic [DEPTH_W-1:0] i_tx_room[NUM_VCS][NUM_CLASSES],
@@ -27,15 +30,14 @@ module ins_reseq_order
     // Free entries of the copy queue
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
-    // TLPs chosen for release, a cycle ahead of the release
-    output logic [   RELEASES-1:0] o_pick_valid,
-    output logic [     SLOT_W-1:0] o_pick_slot [RELEASES],
-    output logic [PLANE_IDX_W-1:0] o_pick_plane[RELEASES],
+    // Slots of the TLPs chosen for release, a cycle ahead of the release
+    output logic [SLOT_W-1:0] o_pick_slot[RELEASES],
 
     // Released TLPs
     output logic       [   RELEASES-1:0] o_rel_valid,
     output logic       [     SLOT_W-1:0] o_rel_slot [RELEASES],
     output logic       [PLANE_IDX_W-1:0] o_rel_plane[RELEASES],
+    output logic                         o_rel_lane [RELEASES],
     output cell_meta_t                   o_rel_meta [RELEASES],
 
     // Next sequence number to grant per stream
@@ -74,6 +76,16 @@ module ins_reseq_order
   typedef struct packed {
     logic                   valid;
     logic [IDX_W-1:0]       src;
+    logic [KIND_W-1:0]      kind;
+    logic [PLANE_IDX_W-1:0] plane;
+    logic [SLOT_W-1:0]      slot;
+    logic [SEQ_W-1:0]       seq;
+    logic [NCELLS_W-1:0]    ncells;
+  } commit_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [IDX_W-1:0]       src;
     logic [VC_W-1:0]        vc;
     logic [KIND_W-1:0]      kind;
     logic [PLANE_IDX_W-1:0] plane;
@@ -107,6 +119,9 @@ module ins_reseq_order
   // List links in RAM, one copy per plane and release lane
   link_t                      link_rdata    [NUM_PLANES] [   RELEASES];
   link_wr_t                   link_wr_r     [NUM_PLANES];
+  link_wr_t                   link_old_r    [NUM_PLANES];
+  logic     [   RELEASES-1:0] newer_hit_r;
+  logic     [   RELEASES-1:0] older_hit_r;
 
   // Posted frontier, early-release window and class order
   logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
@@ -127,17 +142,23 @@ module ins_reseq_order
   logic     [      SEQ_W-1:0] met_upto_nxt  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   // Arbitration state
-  pick_t                      commit_r      [   NUM_VCS] [NUM_CLASSES];
-  pick_t                      commit_nxt    [   NUM_VCS] [NUM_CLASSES];
+  commit_t                    commit_r      [   NUM_VCS] [NUM_CLASSES];
+  commit_t                    commit_nxt    [   NUM_VCS] [NUM_CLASSES];
   logic     [     ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
   logic     [     ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
+  logic     [     ROOM_W-1:0] room_left_r   [   NUM_VCS] [NUM_CLASSES];
+  logic     [     ROOM_W-1:0] room_next     [   NUM_VCS] [NUM_CLASSES];
+  logic     [     QUEUES-1:0] lane_q_r      [  RELEASES];
+  logic     [     QUEUES-1:0] lane_q_nxt    [  RELEASES];
+  logic     [     QUEUES-1:0] lane_sel      [  RELEASES];
+  logic     [     SLOT_W-1:0] lane_slot     [  RELEASES];
+  logic     [PLANE_IDX_W-1:0] lane_plane    [  RELEASES];
   logic     [        Q_W-1:0] rel_ptr_r;
   logic     [        Q_W-1:0] rel_ptr_nxt;
   pop_t                       pop_r         [  RELEASES];
   pop_t                       pop_nxt       [  RELEASES];
 
   // Arrivals
-  logic     [     KIND_W-1:0] comp_kind     [NUM_PLANES];
   logic     [ NUM_PLANES-1:0] comp_met;
   head_t                      comp_head     [NUM_PLANES];
   logic     [ NUM_PLANES-1:0] link_valid;
@@ -149,19 +170,17 @@ module ins_reseq_order
 
   // Eligibility and candidates
   logic     [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [ NUM_PLANES-1:0] eligible_next [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  head_t                      cand_head     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [     SLOT_W-1:0] cand_slot     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic                       early_any     [ NUM_PORTS] [    NUM_VCS];
   logic     [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
   logic                       early_advance [ NUM_PORTS] [    NUM_VCS];
   pick_t                      cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
   logic     [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
-  logic     [  NUM_PORTS-1:0] queue_grant   [   NUM_VCS] [NUM_CLASSES];
-  logic     [  NUM_PORTS-1:0] cand_fits     [   NUM_VCS] [NUM_CLASSES];
   logic                       queue_any     [   NUM_VCS] [NUM_CLASSES];
-  logic                       queue_advance [   NUM_VCS] [NUM_CLASSES];
-  pick_t                      winner        [   NUM_VCS] [NUM_CLASSES];
-  head_t                      winner_head   [   NUM_VCS] [NUM_CLASSES];
-  logic     [     SLOT_W-1:0] winner_slot   [   NUM_VCS] [NUM_CLASSES];
+  logic                       queue_take    [   NUM_VCS] [NUM_CLASSES];
   logic     [     QUEUES-1:0] want;
 
   // Head numbers compared a cycle ahead, and how far each next number moved since
@@ -172,6 +191,7 @@ module ins_reseq_order
   logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] at_next       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [ NUM_PLANES-1:0] at_after      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
 
   // Lists with a head next cycle that is not being popped
   logic     [ NUM_PLANES-1:0] offer_nxt     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -197,31 +217,15 @@ module ins_reseq_order
     return idx;
   endfunction
 
-  // Sort arrivals into early and in-order lists
+  // Take the head fields of arrivals, whose lists were found a cycle ahead
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       // Only some metadata fields are used
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic       early;
-      logic       met;
       meta = i_comp_meta[k];
-
-      // Compare the barrier with every frontier, then select one result
-      met  = 1'b0;
-      for (int src = 0; src < NUM_PORTS; src++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if ((meta.src[IDX_W-1:0] == IDX_W'(src)) && (meta.vc == VC_W'(v)) && reached(
-                  frontier_r[src][v], meta.barrier
-              )) begin
-            met = 1'b1;
-          end
-        end
-      end
-      early = (meta.cls == CLS_P) && (meta.ro || (meta.ido && met));
-      comp_kind[k] = early ? KIND_W'(KIND_EARLY) : KIND_W'(meta.cls);
-      comp_met[k] = met;
+      comp_met[k] = i_comp_met[k];
       comp_head[k].seq = meta.seq;
       comp_head[k].barrier = meta.barrier;
       comp_head[k].ro = meta.ro;
@@ -230,7 +234,8 @@ module ins_reseq_order
     end
   end
 
-  // Read the links of the TLPs chosen for release, one RAM copy per plane and lane
+  // Read the links of the TLPs chosen for release, one RAM copy per plane and lane. Every copy
+  // reads every cycle, because a read enable from the release choice would fan out to all.
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_plane
     for (genvar j = 0; j < RELEASES; j++) begin : g_link_lane
       ins_ram_2p #(
@@ -238,28 +243,46 @@ module ins_reseq_order
           .WIDTH($bits(link_t))
       ) u_link (
           .i_clk  (i_clk),
-          .i_re   (pop_nxt[j].valid && (pop_nxt[j].plane == PLANE_IDX_W'(k))),
-          .i_raddr(pop_nxt[j].slot),
+          .i_re   (1'b1),
+          .i_raddr(lane_slot[j]),
           .o_rdata(link_rdata[k][j]),
-          .i_we   (link_valid[k]),
-          .i_waddr(link_addr[k]),
-          .i_wdata({i_comp_slot[k], comp_head[k]})
+          .i_we   (link_wr_r[k].valid),
+          .i_waddr(link_wr_r[k].addr),
+          .i_wdata(link_wr_r[k].link)
       );
     end
   end
 
-  // Remember last cycle's link writes. A link written in the cycle of its read is not in
-  // the RAM's read data yet, so it is taken from here.
+  // Write each link a cycle after the append, from registers, and keep it one more cycle. A
+  // pop reads the RAM a cycle before it uses the data, so a link written in the cycle of the
+  // read or in the cycle of the use is taken from these registers instead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid <= 1'b0;
+        link_wr_r[k].valid  <= 1'b0;
+        link_old_r[k].valid <= 1'b0;
       end
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         link_wr_r[k].valid <= link_valid[k];
         link_wr_r[k].addr  <= link_addr[k];
         link_wr_r[k].link  <= {i_comp_slot[k], comp_head[k]};
+        link_old_r[k]      <= link_wr_r[k];
+      end
+    end
+  end
+
+  // Compare each lane's read with the two writes it can miss, in the cycle of the read, so
+  // that the cycle that uses the link only selects
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newer_hit_r <= '0;
+      older_hit_r <= '0;
+    end else begin
+      for (int j = 0; j < RELEASES; j++) begin
+        newer_hit_r[j] <= link_valid[lane_plane[j]] && (link_addr[lane_plane[j]] == lane_slot[j]);
+        older_hit_r[j] <= link_wr_r[lane_plane[j]].valid &&
+                          (link_wr_r[lane_plane[j]].addr == lane_slot[j]);
       end
     end
   end
@@ -267,28 +290,39 @@ module ins_reseq_order
   // Look up the successors of the TLPs being popped
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      link_wr_t bypass;
-      link_t    link;
-      bypass = link_wr_r[pop_r[j].plane];
-      link   = link_rdata[pop_r[j].plane][j];
-      if (bypass.valid && (bypass.addr == pop_r[j].slot)) begin
-        link = bypass.link;
+      link_t link;
+      link = link_rdata[pop_r[j].plane][j];
+      if (newer_hit_r[j]) begin
+        link = link_wr_r[pop_r[j].plane].link;
+      end else if (older_hit_r[j]) begin
+        link = link_old_r[pop_r[j].plane].link;
       end
       pop_next[j] = link.next;
       pop_head[j] = link.head;
-      o_pick_valid[j] = pop_nxt[j].valid;
-      o_pick_slot[j] = pop_nxt[j].slot;
-      o_pick_plane[j] = pop_nxt[j].plane;
-      o_rel_valid[j] = pop_r[j].valid;
-      o_rel_slot[j] = pop_r[j].slot;
-      o_rel_plane[j] = pop_r[j].plane;
+      o_pick_slot[j] = lane_slot[j];
+    end
+  end
+
+  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      pop_t pop;
+      logic lane;
+      lane = (j == 0) ? !pop_r[0].valid : 1'b1;
+      pop  = pop_r[lane];
+      if (j == 1 && !pop_r[0].valid) begin
+        pop.valid = 1'b0;
+      end
+      o_rel_valid[j] = pop.valid;
+      o_rel_lane[j] = lane;
+      o_rel_slot[j] = pop.slot;
+      o_rel_plane[j] = pop.plane;
       o_rel_meta[j] = '0;
-      o_rel_meta[j].src = PORT_W'(pop_r[j].src);
-      o_rel_meta[j].vc = pop_r[j].vc;
-      o_rel_meta[j].cls      = (pop_r[j].kind == KIND_W'(KIND_EARLY)) ? CLS_P :
-                               tlp_class_e'(pop_r[j].kind);
-      o_rel_meta[j].seq = pop_r[j].seq;
-      o_rel_meta[j].ncells = pop_r[j].ncells;
+      o_rel_meta[j].src = PORT_W'(pop.src);
+      o_rel_meta[j].vc = pop.vc;
+      o_rel_meta[j].cls = (pop.kind == KIND_W'(KIND_EARLY)) ? CLS_P : tlp_class_e'(pop.kind);
+      o_rel_meta[j].seq = pop.seq;
+      o_rel_meta[j].ncells = pop.ncells;
     end
   end
 
@@ -308,6 +342,7 @@ module ins_reseq_order
           for (int k = 0; k < NUM_PLANES; k++) begin
             logic  pop;
             logic  append;
+            logic  linked;
             logic  single;
             logic  port;
             head_t arriving;
@@ -320,9 +355,8 @@ module ins_reseq_order
                 port = 1'(j);
               end
             end
-            append = i_comp_valid[k] && (i_comp_meta[k].src[IDX_W-1:0] == IDX_W'(s)) &&
-                     (i_comp_meta[k].vc == VC_W'(v)) && (comp_kind[k] == KIND_W'(kd));
-            single = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
+            append   = i_comp_valid[k] && i_comp_list[k][(s*NUM_VCS+v)*KINDS+kd];
+            single   = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
             arriving = comp_head[k];
 
             // Latch barriers met at the head
@@ -341,17 +375,19 @@ module ins_reseq_order
               end
             end
 
+            // Link from the tail of any list that was not empty. A tail leaving alone this
+            // cycle gets a link that is never read, which keeps the pops off the write path.
             if (append) begin
               list_tail_nxt[s][v][kd][k] = i_comp_slot[k];
               if (!list_valid_r[s][v][kd][k] || (pop && single)) begin
                 list_valid_nxt[s][v][kd][k] = 1'b1;
                 list_head_nxt[s][v][kd][k]  = i_comp_slot[k];
                 head_nxt[s][v][kd][k]       = arriving;
-              end else begin
-                link_valid[k] = 1'b1;
-                link_addr[k]  = list_tail_r[s][v][kd][k];
               end
             end
+            linked = append && list_valid_r[s][v][kd][k];
+            link_valid[k] = link_valid[k] | linked;
+            link_addr[k] = link_addr[k] | (list_tail_r[s][v][kd][k] & {SLOT_W{linked}});
           end
         end
       end
@@ -415,16 +451,20 @@ module ins_reseq_order
     end
   end
 
+  // A stream whose committed TLP may leave this cycle is looked at one number further on, so
+  // that its next TLP can be committed while the current one is released
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int kd = 0; kd < KINDS; kd++) begin
           for (int k = 0; k < NUM_PLANES; k++) begin
-            at_next[s][v][kd][k] = 1'b1;
+            at_next[s][v][kd][k]  = 1'b1;
+            at_after[s][v][kd][k] = 1'b1;
             if (kd < NUM_CLASSES) begin
               at_next[s][v][kd][k] =
                   (match_now_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
                   (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
+              at_after[s][v][kd][k] = match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0);
             end
           end
         end
@@ -432,25 +472,53 @@ module ins_reseq_order
     end
   end
 
-  // Find eligible list heads
+  // Find eligible list heads, as they stand and for the next commit
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int kd = 0; kd < KINDS; kd++) begin
+          logic follows;
+          logic covered;
+          logic covered_after;
+          follows = 1'b0;
+          covered = 1'b0;
+          covered_after = 1'b0;
+          if (kd < NUM_CLASSES) begin
+            follows = commit_r[v][kd].valid && (commit_r[v][kd].src == IDX_W'(s)) &&
+                      (commit_r[v][kd].kind == KIND_W'(kd));
+          end
+          if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
+            covered = met_upto_r[s][v][kd] != class_seq_r[s][v][kd];
+            covered_after = covered && (met_upto_r[s][v][kd] != class_seq_r[s][v][kd] + 1'b1);
+          end
           for (int k = 0; k < NUM_PLANES; k++) begin
             logic ok;
+            logic ok_next;
+            logic exempt;
+            logic held;
+            exempt = head_r[s][v][kd][k].met || ((kd == int'(CLS_CPL)) && head_r[s][v][kd][k].ro);
             case (kd)
-              int'(CLS_P): ok = at_next[s][v][kd][k];
-              int'(CLS_NP):
-              ok = at_next[s][v][kd][k] &&
-                   (head_r[s][v][kd][k].met || (met_upto_r[s][v][CLS_NP] != class_seq_r[s][v][CLS_NP]));
-              int'(CLS_CPL):
-              ok = at_next[s][v][kd][k] &&
-                   (head_r[s][v][kd][k].met || head_r[s][v][kd][k].ro ||
-                    (met_upto_r[s][v][CLS_CPL] != class_seq_r[s][v][CLS_CPL]));
-              default: ok = 1'b1;
+              int'(CLS_P): begin
+                ok      = at_next[s][v][kd][k];
+                ok_next = follows ? at_after[s][v][kd][k] : at_next[s][v][kd][k];
+              end
+              int'(CLS_NP), int'(CLS_CPL): begin
+                ok = at_next[s][v][kd][k] && (exempt || covered);
+                ok_next = follows ? (at_after[s][v][kd][k] && (exempt || covered_after)) : ok;
+              end
+              default: begin
+                ok      = 1'b1;
+                ok_next = 1'b1;
+              end
             endcase
+
+            // Leave out the committed early list, which may be popped this cycle
+            held = (kd == KIND_EARLY) && commit_r[v][CLS_P].valid &&
+                   (commit_r[v][CLS_P].src == IDX_W'(s)) &&
+                   (commit_r[v][CLS_P].kind == KIND_W'(KIND_EARLY)) &&
+                   (commit_r[v][CLS_P].plane == PLANE_IDX_W'(k));
             eligible[s][v][kd][k] = offer_r[s][v][kd][k] && ok;
+            eligible_next[s][v][kd][k] = offer_r[s][v][kd][k] && ok_next && !held;
           end
         end
       end
@@ -467,7 +535,7 @@ module ins_reseq_order
       ) u_early_arb (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
-          .i_req      (eligible[s][v][KIND_EARLY]),
+          .i_req      (eligible_next[s][v][KIND_EARLY]),
           .i_advance  (early_advance[s][v]),
           .o_grant    (),
           .o_grant_idx(early_plane[s][v]),
@@ -477,20 +545,22 @@ module ins_reseq_order
     end
   end
 
-  // Offer one candidate per stream
+  // Offer one candidate per stream, with its head fields
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          cand[s][v][c].valid = |eligible[s][v][c];
+          cand[s][v][c].valid = |eligible_next[s][v][c];
           cand[s][v][c].src   = IDX_W'(s);
           cand[s][v][c].kind  = KIND_W'(c);
-          cand[s][v][c].plane = lowest_plane(eligible[s][v][c]);
+          cand[s][v][c].plane = lowest_plane(eligible_next[s][v][c]);
           if (c == int'(CLS_P) && !cand[s][v][c].valid && early_any[s][v]) begin
             cand[s][v][c].valid = 1'b1;
             cand[s][v][c].kind  = KIND_W'(KIND_EARLY);
             cand[s][v][c].plane = early_plane[s][v];
           end
+          cand_head[s][v][c] = head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane];
+          cand_slot[s][v][c] = list_head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane];
           queue_req[v][c][s] = cand[s][v][c].valid;
         end
       end
@@ -500,65 +570,163 @@ module ins_reseq_order
   // Choose a source per output queue
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_queue_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue_cls
+      // Only the grant index is used
+      /* verilator lint_off PINCONNECTEMPTY */
       ins_rr_arb #(
           .N(NUM_PORTS)
       ) u_queue_arb (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_req      (queue_req[v][c]),
-          .i_advance  (queue_advance[v][c]),
-          .o_grant    (queue_grant[v][c]),
+          .i_advance  (queue_take[v][c]),
+          .o_grant    (),
           .o_grant_idx(queue_src[v][c]),
           .o_valid    (queue_any[v][c])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
-  // Hold each queue's choice until it has room
+  // Release committed TLPs whose queue has room for them. The room is taken a cycle old, less
+  // the cells released since, which keeps the output queue's input off this path. Room only
+  // grows apart from the cells handed over, so the old figure never overstates it.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic  [ROOM_W-1:0] avail;
-        pick_t              pick;
-        if (commit_r[v][c].valid) begin
-          pick = commit_r[v][c];
-        end else begin
-          pick = cand[queue_src[v][c]][v][c];
-          pick.valid = queue_any[v][c];
-        end
-        winner[v][c] = pick;
-        winner_head[v][c] = head_r[pick.src][v][pick.kind][pick.plane];
-        winner_slot[v][c] = list_head_r[pick.src][v][pick.kind][pick.plane];
-        // Check every source's candidate against the room, so that the arbiter's grant
-        // only selects a result
-        avail = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
-        for (int s = 0; s < NUM_PORTS; s++) begin
-          logic [NCELLS_W-1:0] cand_cells;
-          cand_cells = head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane].ncells;
-          cand_fits[v][c][s] = !avail[ROOM_W-1] && (avail >= ROOM_W'(cand_cells));
-        end
-        if (commit_r[v][c].valid) begin
-          want[v*NUM_CLASSES+c] = !avail[ROOM_W-1] && (avail >= ROOM_W'(winner_head[v][c].ncells));
-        end else begin
-          want[v*NUM_CLASSES+c] = |(queue_grant[v][c] & cand_fits[v][c]);
-        end
+        want[v*NUM_CLASSES+c] = commit_r[v][c].valid && !room_left_r[v][c][ROOM_W-1] &&
+                                (room_left_r[v][c] >= ROOM_W'(commit_r[v][c].ncells));
       end
     end
   end
 
-  // Release up to two TLPs a cycle, the first two wanting queues from the rotating pointer
+  // Form the room left after this cycle both with and without the release, then select
   always_comb begin
-    int                budget;
-    logic [QUEUES-1:0] rotated;
-    logic [QUEUES-1:0] first_rot;
-    logic [QUEUES-1:0] second_rot;
-    logic [QUEUES-1:0] chosen_rot;
-    logic [QUEUES-1:0] first_q;
-    logic [QUEUES-1:0] second_q;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ROOM_W-1:0] kept;
+        logic [ROOM_W-1:0] spent;
+        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
+        spent           = kept - ROOM_W'(commit_r[v][c].ncells);
+        room_next[v][c] = release_q[v*NUM_CLASSES+c] ? spent : kept;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          room_left_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      room_left_r <= room_next;
+    end
+  end
+
+  // Release the commits of the queues that the two lanes read, where they have room. The
+  // lanes were given their queues a cycle ahead, so that the RAM read addresses come from
+  // registers and not from the release decision.
+  always_comb begin
+    int budget;
     budget = int'(i_copy_free);
     for (int j = 0; j < RELEASES; j++) begin
       if (pop_r[j].valid) begin
         budget = budget - 1;
+      end
+    end
+    lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
+    lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}};
+    release_q   = lane_sel[0] | lane_sel[1];
+
+    // Gather each lane's TLP as an AND-OR over the queues, whose selects are exclusive
+    rel_ptr_nxt = rel_ptr_r;
+    for (int j = 0; j < RELEASES; j++) begin
+      pop_nxt[j]    = '0;
+      lane_slot[j]  = '0;
+      lane_plane[j] = '0;
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      logic [VC_W-1:0] v;
+      logic [     1:0] c;
+      pop_t            entry;
+      v            = VC_W'(q / NUM_CLASSES);
+      c            = 2'(q % NUM_CLASSES);
+      entry.valid  = 1'b1;
+      entry.src    = commit_r[v][c].src;
+      entry.vc     = v;
+      entry.kind   = commit_r[v][c].kind;
+      entry.plane  = commit_r[v][c].plane;
+      entry.slot   = commit_r[v][c].slot;
+      entry.seq    = commit_r[v][c].seq;
+      entry.ncells = commit_r[v][c].ncells;
+      for (int j = 0; j < RELEASES; j++) begin
+        pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
+        lane_slot[j] = lane_slot[j] | (commit_r[v][c].slot & {SLOT_W{lane_q_r[j][q]}});
+        lane_plane[j] = lane_plane[j] | (commit_r[v][c].plane & {PLANE_IDX_W{lane_q_r[j][q]}});
+      end
+      if (lane_sel[1][q] && (lane_sel[0] == '0)) begin
+        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
+      end
+      if (lane_sel[0][q]) begin
+        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
+      end
+    end
+  end
+
+  // Commit the next choice of a queue that is empty or releasing, and count room in flight
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic                   released;
+        logic [      IDX_W-1:0] src;
+        logic [     KIND_W-1:0] kind;
+        logic [PLANE_IDX_W-1:0] plane;
+        src              = queue_src[v][c];
+        kind             = cand[src][v][c].kind;
+        plane            = cand[src][v][c].plane;
+        released         = release_q[v*NUM_CLASSES+c];
+        queue_take[v][c] = (!commit_r[v][c].valid || released) && queue_any[v][c];
+        commit_nxt[v][c] = commit_r[v][c];
+        if (!commit_r[v][c].valid || released) begin
+          commit_nxt[v][c].valid  = queue_any[v][c];
+          commit_nxt[v][c].src    = src;
+          commit_nxt[v][c].kind   = kind;
+          commit_nxt[v][c].plane  = plane;
+          commit_nxt[v][c].slot   = cand_slot[src][v][c];
+          commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
+          commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
+        end
+        inflight_nxt[v][c] = inflight_r[v][c] - ROOM_W'(i_tx_sent[v][c]);
+        if (released) begin
+          inflight_nxt[v][c] = inflight_nxt[v][c] + ROOM_W'(commit_r[v][c].ncells);
+        end
+      end
+    end
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        early_advance[s][v] = queue_take[v][CLS_P] && (queue_src[v][CLS_P] == IDX_W'(s)) &&
+                              (cand[s][v][CLS_P].kind == KIND_W'(KIND_EARLY));
+      end
+    end
+  end
+
+  // Give the lanes the first two queues from the pointer that will hold a commit with room. The
+  // size of a new commit is known too late here, so a new commit counts if any room is left,
+  // and a lane given a queue that turns out too full releases nothing for a cycle.
+  always_comb begin
+    logic [QUEUES-1:0] likely;
+    logic [QUEUES-1:0] rotated;
+    logic [QUEUES-1:0] first_rot;
+    logic [QUEUES-1:0] second_rot;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic                keep;
+        logic [NCELLS_W-1:0] need;
+        keep = commit_r[v][c].valid && !release_q[v*NUM_CLASSES+c];
+        need = keep ? commit_r[v][c].ncells : NCELLS_W'(1);
+        likely[v*NUM_CLASSES+c] = commit_nxt[v][c].valid && !room_next[v][c][ROOM_W-1] &&
+                                  (room_next[v][c] >= ROOM_W'(need));
       end
     end
 
@@ -566,79 +734,33 @@ module ins_reseq_order
     rotated = '0;
     for (int o = 0; o < QUEUES; o++) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (((int'(rel_ptr_r) + o) % QUEUES) == q) begin
-          rotated[o] = want[q];
+        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
+          rotated[o] = likely[q];
         end
       end
     end
     first_rot  = rotated & (~rotated + 1'b1);
     second_rot = (rotated & ~first_rot) & (~(rotated & ~first_rot) + 1'b1);
-    chosen_rot = ((budget >= 1) ? first_rot : '0) | ((budget >= 2) ? second_rot : '0);
-    first_q    = '0;
-    second_q   = '0;
-    release_q  = '0;
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_q_nxt[j] = '0;
+    end
     for (int o = 0; o < QUEUES; o++) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (((int'(rel_ptr_r) + o) % QUEUES) == q) begin
-          release_q[q] = chosen_rot[o];
-          first_q[q]   = first_rot[o];
-          second_q[q]  = second_rot[o];
+        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
+          lane_q_nxt[0][q] = first_rot[o];
+          lane_q_nxt[1][q] = second_rot[o];
         end
-      end
-    end
-
-    rel_ptr_nxt = rel_ptr_r;
-    for (int j = 0; j < RELEASES; j++) begin
-      pop_nxt[j] = '0;
-    end
-    for (int q = 0; q < QUEUES; q++) begin
-      logic [VC_W-1:0] v;
-      logic [     1:0] c;
-      v = VC_W'(q / NUM_CLASSES);
-      c = 2'(q % NUM_CLASSES);
-      for (int j = 0; j < RELEASES; j++) begin
-        if (release_q[q] && ((j == 0) ? first_q[q] : second_q[q])) begin
-          pop_nxt[j].valid  = 1'b1;
-          pop_nxt[j].src    = winner[v][c].src;
-          pop_nxt[j].vc     = v;
-          pop_nxt[j].kind   = winner[v][c].kind;
-          pop_nxt[j].plane  = winner[v][c].plane;
-          pop_nxt[j].slot   = winner_slot[v][c];
-          pop_nxt[j].seq    = winner_head[v][c].seq;
-          pop_nxt[j].ncells = winner_head[v][c].ncells;
-        end
-      end
-      if (release_q[q] && first_q[q]) begin
-        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
       end
     end
   end
 
-  // Update choices, room and the early rotation
-  always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        early_advance[s][v] = release_q[v*NUM_CLASSES+int'(CLS_P)] &&
-                              (winner[v][CLS_P].src == IDX_W'(s)) &&
-                              (winner[v][CLS_P].kind == KIND_W'(KIND_EARLY));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_q_r[j] <= '0;
       end
-    end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic released;
-        released = release_q[v*NUM_CLASSES+c];
-        queue_advance[v][c] = !commit_r[v][c].valid && queue_any[v][c];
-        commit_nxt[v][c]    = commit_r[v][c];
-        if (released) begin
-          commit_nxt[v][c].valid = 1'b0;
-        end else if (!commit_r[v][c].valid && queue_any[v][c]) begin
-          commit_nxt[v][c] = winner[v][c];
-        end
-        inflight_nxt[v][c] = inflight_r[v][c] - ROOM_W'(i_tx_sent[v][c]);
-        if (released) begin
-          inflight_nxt[v][c] = inflight_nxt[v][c] + ROOM_W'(winner_head[v][c].ncells);
-        end
-      end
+    end else begin
+      lane_q_r <= lane_q_nxt;
     end
   end
 
@@ -684,8 +806,8 @@ module ins_reseq_order
         front_idle = frontier_r[s][v] + SEQ_W'(steps_idle);
         front_rel = frontier_r[s][v] + SEQ_W'(steps_rel);
 
-        in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (winner[v][CLS_P].src == IDX_W'(s)) &&
-                   (winner[v][CLS_P].kind == KIND_W'(CLS_P));
+        in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (commit_r[v][CLS_P].src == IDX_W'(s)) &&
+                   (commit_r[v][CLS_P].kind == KIND_W'(CLS_P));
         window_nxt[s][v] = window_r[s][v] & ~(in_order ? clear_rel : clear_idle);
         for (int j = 0; j < RELEASES; j++) begin
           if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
@@ -708,7 +830,7 @@ module ins_reseq_order
           logic [SEQ_W-1:0] seq_inc;
           logic [SEQ_W-1:0] met_idle;
           logic [SEQ_W-1:0] met_rel;
-          stepped  = release_q[v*NUM_CLASSES+c] && (winner[v][c].src == IDX_W'(s));
+          stepped  = release_q[v*NUM_CLASSES+c] && (commit_r[v][c].src == IDX_W'(s));
           seq_inc  = class_seq_r[s][v][c] + 1'b1;
           met_idle = met_upto_r[s][v][c];
           met_rel  = met_upto_r[s][v][c];

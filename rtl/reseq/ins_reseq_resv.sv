@@ -68,8 +68,8 @@ module ins_reseq_resv
   logic        [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   claim_t                      claim_r         [  NUM_VCS] [NUM_CLASSES];
   claim_t                      claim_nxt       [  NUM_VCS] [NUM_CLASSES];
-  logic        [    IDX_W-1:0] rr_ptr_r;
-  logic        [    IDX_W-1:0] rr_ptr_nxt;
+  logic        [NUM_PORTS-1:0] rr_mask_r;
+  logic        [NUM_PORTS-1:0] rr_mask_nxt;
 
   // Decision signals
   logic        [NUM_PORTS-1:0] held;
@@ -84,6 +84,8 @@ module ins_reseq_resv
   logic        [NUM_PORTS-1:0] floor_grant;
   logic        [NUM_PORTS-1:0] granted_shared;
   logic        [  CLAIM_W-1:0] claim_total;
+  logic        [NUM_PORTS-1:0] pick1_hot;
+  logic        [NUM_PORTS-1:0] pick2_hot;
   logic                        pick1_found;
   logic        [    IDX_W-1:0] pick1;
   logic                        pick2_found;
@@ -103,26 +105,15 @@ module ins_reseq_resv
   logic        [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
   logic        [   POOL_W-1:0] ret_shared;
   logic        [   POOL_W-1:0] ret_shared_r;
+  logic        [   POOL_W-1:0] shared_sum      [        4];
+  logic        [   POOL_W-1:0] class_sum       [  NUM_VCS] [NUM_CLASSES] [          4];
 
   // Answers on their way out
   resv_rsp_t                   rsp_now         [NUM_PORTS];
   resv_rsp_t                   rsp_d_r         [NUM_PORTS];
 
-  // Find the first set bit at or after a start index
-  function automatic logic [IDX_W:0] first_from(input logic [NUM_PORTS-1:0] mask,
-                                                input logic [IDX_W-1:0] start);
-    logic [NUM_PORTS-1:0] rotated;
-    logic [NUM_PORTS-1:0] lowest;
-    logic [    IDX_W-1:0] offset;
-    rotated = (mask >> start) | (mask << (NUM_PORTS - int'(start)));
-    lowest  = rotated & (~rotated + 1'b1);
-    offset  = '0;
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (lowest[o]) begin
-        offset = IDX_W'(o);
-      end
-    end
-    return {rotated != '0, offset + start};
+  function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] mask);
+    return mask & (~mask + 1'b1);
   endfunction
 
   // Cap of the shared cells one (VC, class) may hold
@@ -182,16 +173,25 @@ module ins_reseq_resv
   // space is held for them anyway, and a claimant that keeps failing must not take both
   // tries of every cycle from requests that would fit.
   always_comb begin
-    logic [      IDX_W:0] first;
-    logic [      IDX_W:0] second;
     logic [NUM_PORTS-1:0] rest;
-    first       = first_from(wants_shared, rr_ptr_r);
-    pick1_found = first[IDX_W];
-    pick1       = first[IDX_W-1:0];
-    rest        = wants_shared & ~(NUM_PORTS'(pick1_found) << pick1);
-    second      = first_from(rest, rr_ptr_r);
-    pick2_found = second[IDX_W];
-    pick2       = second[IDX_W-1:0];
+    logic [NUM_PORTS-1:0] ahead;
+    ahead       = wants_shared & rr_mask_r;
+    pick1_hot   = (ahead != '0) ? lowest(ahead) : lowest(wants_shared);
+    rest        = wants_shared & ~pick1_hot;
+    ahead       = rest & rr_mask_r;
+    pick2_hot   = (ahead != '0) ? lowest(ahead) : lowest(rest);
+    pick1_found = pick1_hot != '0;
+    pick2_found = pick2_hot != '0;
+    pick1       = '0;
+    pick2       = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (pick1_hot[i]) begin
+        pick1 = IDX_W'(i);
+      end
+      if (pick2_hot[i]) begin
+        pick2 = IDX_W'(i);
+      end
+    end
   end
 
   // Find every candidate's spare shared space after its own cells, for the pool and for its
@@ -218,24 +218,40 @@ module ins_reseq_resv
     end
   end
 
-  // Fit the first pick, and the second with and without the first granted
+  // Fit the first pick, and the second with and without the first granted. The picks are
+  // one-hot, so that each request's answer is an AND of its own terms.
   always_comb begin
-    logic signed [SPARE_W-1:0] cells1;
-    logic                      same_class;
-    cells1 = SPARE_W'(req_r[pick1].ncells);
-    same_class = (req_r[pick1].vc == req_r[pick2].vc) && (req_r[pick1].cls == req_r[pick2].cls);
-    fit1 = pick1_found && fits_alone[pick1];
-    fit2_alone = fits_alone[pick2];
-    fit2_after = (spare_total[pick2] >= cells1) &&
-                 (same_class ? (spare_class[pick2] >= cells1) : (spare_class[pick2] >= 0));
-    fit2 = pick2_found && (fit1 ? fit2_after : fit2_alone);
+    logic signed [  SPARE_W-1:0] cells1;
+    logic        [     VC_W-1:0] vc1;
+    tlp_class_e                  cls1;
+    logic        [NUM_PORTS-1:0] after;
+    cells1 = '0;
+    vc1    = '0;
+    cls1   = CLS_P;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (pick1_hot[i]) begin
+        cells1 = SPARE_W'(req_r[i].ncells);
+        vc1    = req_r[i].vc;
+        cls1   = req_r[i].cls;
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic same_class;
+      same_class = (req_r[i].vc == vc1) && (req_r[i].cls == cls1);
+      after[i] = (spare_total[i] >= cells1) &&
+                 (same_class ? (spare_class[i] >= cells1) : (spare_class[i] >= 0));
+    end
+    fit1 = |(pick1_hot & fits_alone);
+    fit2_alone = |(pick2_hot & fits_alone);
+    fit2_after = |(pick2_hot & after);
+    fit2 = (pick2_hot != '0) && (fit1 ? fit2_after : fit2_alone);
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       floor_grant[i] = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
-      granted_shared[i] = (fit1 && (pick1 == IDX_W'(i))) || (fit2 && (pick2 == IDX_W'(i)));
+      granted_shared[i] = (fit1 && pick1_hot[i]) || (fit2 && pick2_hot[i]);
       granted[i] = floor_grant[i] || granted_shared[i];
     end
   end
@@ -321,6 +337,33 @@ module ins_reseq_resv
     end
   end
 
+  // Form the pool and class counts for each outcome of the two picks
+  always_comb begin
+    logic [POOL_W-1:0] cells1;
+    logic [POOL_W-1:0] cells2;
+    logic [POOL_W-1:0] base;
+    cells1 = '0;
+    cells2 = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      cells1 = cells1 | (POOL_W'(req_r[i].ncells) & {POOL_W{pick1_hot[i]}});
+      cells2 = cells2 | (POOL_W'(req_r[i].ncells) & {POOL_W{pick2_hot[i]}});
+    end
+    base = shared_used_r - ret_shared_r;
+    shared_sum[0] = base;
+    shared_sum[1] = base + cells1;
+    shared_sum[2] = base + cells2;
+    shared_sum[3] = base + cells1 + cells2;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        base = class_used_r[v][c] - ret_class_r[v][c];
+        class_sum[v][c][0] = base;
+        class_sum[v][c][1] = base + cells1;
+        class_sum[v][c][2] = base + cells2;
+        class_sum[v][c][3] = base + cells1 + cells2;
+      end
+    end
+  end
+
   // Update the accounting
   always_comb begin
     shared_used_nxt = shared_used_r;
@@ -330,7 +373,7 @@ module ins_reseq_resv
     deny_nxt        = deny_r;
     next_grant_nxt  = next_grant_r;
     claim_nxt       = claim_r;
-    rr_ptr_nxt      = rr_ptr_r;
+    rr_mask_nxt     = rr_mask_r;
 
     // Take granted space
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -377,19 +420,16 @@ module ins_reseq_resv
       end
     end
 
-    // Take shared space of the two picks and return space of TLPs that left
-    shared_used_nxt = shared_used_r - ret_shared_r +
-                      (fit1 ? POOL_W'(req_r[pick1].ncells) : '0) +
-                      (fit2 ? POOL_W'(req_r[pick2].ncells) : '0);
+    // Take shared space of the two picks and return space of TLPs that left. Every sum is
+    // formed before the fit is known, which then only selects one.
+    shared_used_nxt = shared_sum[{fit2, fit1}];
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic take1;
         logic take2;
         take1 = fit1 && (req_r[pick1].vc == VC_W'(v)) && (req_r[pick1].cls == tlp_class_e'(c));
         take2 = fit2 && (req_r[pick2].vc == VC_W'(v)) && (req_r[pick2].cls == tlp_class_e'(c));
-        class_used_nxt[v][c] = class_used_r[v][c] - ret_class_r[v][c] +
-                               (take1 ? POOL_W'(req_r[pick1].ncells) : '0) +
-                               (take2 ? POOL_W'(req_r[pick2].ncells) : '0);
+        class_used_nxt[v][c] = class_sum[v][c][{take2, take1}];
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -412,7 +452,7 @@ module ins_reseq_resv
 
     // Rotate the shared-pool priority past the first pick
     if (pick1_found) begin
-      rr_ptr_nxt = (pick1 == IDX_W'(NUM_PORTS - 1)) ? '0 : pick1 + 1'b1;
+      rr_mask_nxt = ~((pick1_hot << 1) - 1'b1);
     end
   end
 
@@ -433,7 +473,7 @@ module ins_reseq_resv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shared_used_r <= '0;
-      rr_ptr_r      <= '0;
+      rr_mask_r     <= '1;
       for (int i = 0; i < NUM_PORTS; i++) begin
         floor_used_r[i] <= '0;
         rsp_d_r[i]      <= '0;
@@ -454,7 +494,7 @@ module ins_reseq_resv
       end
     end else begin
       shared_used_r <= shared_used_nxt;
-      rr_ptr_r      <= rr_ptr_nxt;
+      rr_mask_r     <= rr_mask_nxt;
       floor_used_r  <= floor_used_nxt;
       outstanding_r <= outstanding_nxt;
       deny_r        <= deny_nxt;

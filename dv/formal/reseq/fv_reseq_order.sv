@@ -60,10 +60,11 @@ module fv_reseq_order
   logic       [           1:0] rel_valid;
   logic       [    SLOT_W-1:0] rel_slot   [         2];
   cell_meta_t                  rel_meta   [         2];
-  logic       [           1:0] pick_valid;
   logic       [    SLOT_W-1:0] pick_slot  [         2];
-  logic                        pick_plane [         2];
+  logic       [NUM_PLANES-1:0] comp_met;
+  logic       [          31:0] comp_list  [NUM_PLANES];
   logic                        rel_plane  [         2];
+  logic                        rel_lane   [         2];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
@@ -79,16 +80,17 @@ module fv_reseq_order
       .i_comp_valid(comp_valid),
       .i_comp_slot (comp_slot),
       .i_comp_meta (comp_meta),
+      .i_comp_met  (comp_met),
+      .i_comp_list (comp_list),
       .i_tx_room   (tx_room),
       .i_tx_sent   (tx_sent),
       .i_copy_free (i_copy_open ? 4'd8 : 4'd1),
       .i_next_grant(next_grant),
-      .o_pick_valid(pick_valid),
       .o_pick_slot (pick_slot),
-      .o_pick_plane(pick_plane),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
       .o_rel_plane (rel_plane),
+      .o_rel_lane  (rel_lane),
       .o_rel_meta  (rel_meta),
       .o_next_seq  (next_seq)
   );
@@ -208,7 +210,8 @@ module fv_reseq_order
   // Deliver the head of each plane's queue as a complete TLP
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      record_t rec;
+      record_t             rec;
+      logic    [SEQ_W-1:0] diff;
       rec = slot_r[fifo_slot_r[k][0]];
       comp_valid[k] = rst_n && i_deliver[k] && (fifo_count_r[k] != '0);
       comp_slot[k] = SLOT_W'(fifo_slot_r[k][0]);
@@ -222,6 +225,16 @@ module fv_reseq_order
       comp_meta[k].ro = rec.ro;
       comp_meta[k].ido = rec.ido;
       comp_meta[k].ncells = rec.ncells;
+
+      // Barrier check and list of the arrival, as the reorder buffer forms them
+      diff = next_seq[{1'b0, rec.src}][0][CLS_P] - SEQ_W'(rec.barrier);
+      comp_met[k] = !diff[SEQ_W-1];
+      comp_list[k] = '0;
+      if (rec.cls == 2'(CLS_P) && (rec.ro || (rec.ido && comp_met[k]))) begin
+        comp_list[k][(int'(rec.src)*NUM_VCS)*4+3] = 1'b1;
+      end else begin
+        comp_list[k][(int'(rec.src)*NUM_VCS)*4+int'(rec.cls)] = 1'b1;
+      end
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
