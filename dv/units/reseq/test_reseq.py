@@ -364,8 +364,9 @@ async def test_writers_wait_near_full(dut):
     await env.start()
     env.gap_rate = 0.0
     env.plane_delay = (0, 0)
-    # Completions first, so that no completion waits for the parked writes as its barrier
-    parked = [(1, CPL)] * 10 + [(0, CPL)] * 9 + [(1, P)] * 9
+    # Completions first, so that no completion waits for the parked writes as its barrier. Every
+    # floor and the shared caps of the three parked queues are filled.
+    parked = [(1, CPL)] * 10 + [(0, CPL)] * 10 + [(1, P)] * 9
     all_rooms(env, 0, 0)
     for src in range(env.num_ports):
         for vc, cls in parked:
@@ -432,3 +433,44 @@ async def test_output_not_ready(dut):
     await env.drain(20000, "output not ready")
     dut._log.info("output stalled %d cycles", env.tx_stalls)
     env.finish("output not ready")
+
+
+class NoBankMeeting(Exception):
+    """The stimulus ran clean but no write waited for a bank that a read held."""
+
+
+# Known issue: the stimulus has not yet made a write wait for a bank in this bench. Only that
+# outcome is expected; a lost, doubled or misordered TLP still fails the test.
+@cocotb.test(expect_error=NoBankMeeting)
+async def test_reads_meet_writes_on_bank(dut):
+    """Leave only a few free cells beside a parked buffer and run 1-cell writes on every plane
+    with the output always ready, so that writes find their only free banks being read."""
+    env = make_env(dut, 16)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    parked = [(1, CPL)] * 10 + [(0, CPL)] * 10 + [(1, P)] * 9
+    all_rooms(env, 0, 0)
+    for src in range(env.num_ports):
+        for vc, cls in parked:
+            env.add_tlp(src, vc, cls, 1)
+    await env.run(800)
+    held = sum(env.floor_used) + env.shared_used
+    dut._log.info("parked %d cells behind closed queues", held)
+
+    # Flood posted VC 0 on every plane, the output queue taking cells every cycle
+    env.tx_cap[0][P] = 512
+    env.tx_drain[0][P] = 64
+    env.plane_choice = lambda tlp: tlp.index % env.num_planes
+    for index in range(3000):
+        env.add_tlp(index % env.num_ports, 0, P, 1 + 8 * int(index % 5 == 0))
+    for round_number in range(4):
+        await env.run(250)
+        dut._log.info("round %d: %d released, %d write waits, %d reads lost to writes, fewest "
+                      "free cells %d", round_number, env.released, env.write_waits,
+                      env.reads_lost, env.min_free)
+    all_rooms(env, 128, 16)
+    await env.drain(30000, "reads meet writes")
+    env.finish("reads meet writes")
+    if env.write_waits == 0 or env.reads_lost == 0:
+        raise NoBankMeeting(f"{env.write_waits} write waits, {env.reads_lost} reads lost")
