@@ -72,9 +72,7 @@ async def release_host(h):
     await h.wait_idle()
 
 
-# Known issue: the switch's PME_TO_Ack is sent from its local queue ahead of the posted TLPs
-# still queued for the upstream port. The fix of review case R2-4 is not built yet.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_pme_to_ack_order(dut):
     """Writes and PM_PME held by zero host credits must reach the host before the one PME_TO_Ack (R2-4)."""
     h = Harness(dut)
@@ -110,8 +108,7 @@ async def test_pme_to_ack_order(dut):
     h.finish()
 
 
-# Known issue: as test_pme_to_ack_order, the gathered PME_TO_Ack overtakes queued posted TLPs (R2-4).
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_pme_to_ack_link_down(dut):
     """A downstream port whose link is down is not waited for, and one PME_TO_Ack still follows the writes (R2-4)."""
     h = Harness(dut)
@@ -156,9 +153,7 @@ async def wait_wire(h, pin, value, limit=2000):
     return root_wire(h, pin) == value
 
 
-# Known issue: a downstream link that falls with INTA asserted sends no Deassert_INTA upstream.
-# The fix of review case R2-5 is not built yet.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_intx_link_down(dut):
     """INTA asserted at the host, then the port's link falls: the host must see the wire deasserted (R2-5)."""
     h = Harness(dut)
@@ -176,8 +171,7 @@ async def test_intx_link_down(dut):
     h.finish()
 
 
-# Known issue: as test_intx_link_down (R2-5).
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_intx_link_down_assert_buffered(dut):
     """The Assert_INTA still waits in the ingress buffer when the link falls: the wire must end deasserted (R2-5)."""
     h = Harness(dut)

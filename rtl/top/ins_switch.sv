@@ -289,6 +289,8 @@ module ins_switch
         .o_tx_eop_dw       (o_tx_eop_dw[p]),
         .i_tx_ready        (i_tx_ready[p]),
         .i_link_up         (i_link_up[p]),
+        .i_ports_up        (ports_up),
+        .i_bridge_id       (bridge[p].id),
         .i_fc_ph_limit     (i_tx_fc_ph_limit[p]),
         .i_fc_pd_limit     (i_tx_fc_pd_limit[p]),
         .i_fc_nph_limit    (i_tx_fc_nph_limit[p]),
