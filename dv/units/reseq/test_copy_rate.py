@@ -59,7 +59,7 @@ class OutputQueueEnv(Env):
             word |= value << (queue * DEPTH_W)
         self.dut.tx_room.value = word
 
-        # Send whole TLPs in arrival order at line rate
+        # Send whole TLPs in arrival order, up to a beat a cycle
         self.link_budget = min(self.link_budget + self.link_rate, 4.0)
         while self.tx_tlps and self.link_budget >= 1.0:
             entry = self.tx_tlps[0]
@@ -196,3 +196,28 @@ async def test_copy_rate_spread_sources(dut):
     await env.drain(40000, "spread sources")
     env.finish("spread sources")
     assert rate >= LINE_RATE, f"copy carried {rate:.2f} cells a cycle, line rate needs {LINE_RATE}"
+
+
+@cocotb.test()
+async def test_copy_keeps_descriptors(dut):
+    """Mixed 1-cell and 9-cell writes into an output queue that drains slowly, so that its
+    descriptors run short. The room rule must keep every queue within its 16 descriptors."""
+    env = make_env(dut, 42)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 2)
+    env.link_rate = 0.3
+    egress = env.port_id
+    sources = [src for src in range(env.num_ports) if src != egress]
+    for index in range(1500):
+        env.add_tlp(sources[index % len(sources)], index % 2, P, 1 if index % 4 else 9)
+    most = 0
+    for _ in range(3000):
+        await env.step()
+        most = max(most, max(max(row) for row in env.tx_queue_tlps))
+    dut._log.info("slow output: at most %d TLPs in one output queue, %d released", most,
+                  env.released)
+    env.link_rate = BEAT_CELLS
+    await env.drain(40000, "slow output")
+    env.finish("slow output")
+    assert most >= FLIGHT_TLPS, f"the output queue never held {FLIGHT_TLPS} TLPs ({most})"
