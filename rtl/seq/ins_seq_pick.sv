@@ -26,7 +26,7 @@ module ins_seq_pick
     input logic [NUM_STREAMS-1:0] i_rsp_hit,
     input logic [NUM_STREAMS-1:0] i_next_hit,
 
-    // TLPs of this cycle that may be chosen at once if their stream is idle
+    // TLPs of this cycle that may be sent at once if their stream is idle
     input logic [NUM_SEGS-1:0] i_arrival,
     input logic [STREAM_W-1:0] i_arrival_stream[NUM_SEGS],
     input logic [NUM_SEGS-1:0] i_fast_ok,
@@ -89,7 +89,7 @@ module ins_seq_pick
       can_request[s] = common_ok && (sent_after < (COUNT_W + 1)'(i_count[s])) &&
                        (posted || (sent_after < (COUNT_W + 1)'(i_met_cnt[s])));
 
-      // Nothing left to request, so a TLP arriving now can be chosen at once
+      // Nothing left to request, so a TLP arriving now can be sent at once
       idle_ok[s] = common_ok && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
                    (posted || (i_met_cnt[s] == i_count[s]));
     end
