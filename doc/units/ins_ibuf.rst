@@ -367,18 +367,20 @@ simulator and on Verilator at seed 1. In ``near_full_few_banks`` the fewest
 free cells seen was 260, which is 1,024 less the budget of 764, and no write
 missed its bank.
 
-``reader_supply`` measured the following on both simulators at seed 1, with
-four cells written in every cycle, which is more than the line rate of 2.53
-cells a cycle. Every reader is above the 0.84 cells a cycle that it needs with
-three planes:
+``reader_supply`` measured the following at seed 1, with four cells written
+in every cycle, which is more than the line rate of 2.53 cells a cycle. Every
+reader is above the 0.84 cells a cycle that it needs with three planes:
 
-====== ============ ========== ============ ================
-Reader Reads asked  Reads lost Busy cycles  Cells a cycle
-====== ============ ========== ============ ================
-0      3,790        1,165      2,992        0.877
-1      3,769        1,176      2,988        0.867
-2      3,855        1,323      2,975        0.850
-====== ============ ========== ============ ================
+====== ========= ========= ============ ============ ================
+Reader Simulator Reads     Reads lost   Busy cycles  Cells a cycle
+====== ========= ========= ============ ============ ================
+0      simulator 3,746     1,116        2,992        0.878
+1      simulator 3,820     1,213        2,988        0.872
+2      simulator 3,859     1,320        2,975        0.852
+0      Verilator 3,721     1,114        2,992        0.871
+1      Verilator 3,813     1,217        2,988        0.868
+2      Verilator 3,839     1,312        2,975        0.849
+====== ========= ========= ============ ============ ================
 
 With four prefetch slots instead of five the same test measured 0.816 to
 0.835, below the figure.
