@@ -273,7 +273,7 @@ Free bitmap and counts               1,024        1       flops
 Tag bitmap, link lane bits           1,024 each   1       flops
 Broadcast slot counts                8            5       flops
 Chain FIFO                           32           94      flops
-Prefetch slots, contexts, fetch ahead 4 readers            flops
+Reader slots, contexts, fetch ahead  4 readers            flops
 ==================================== ============ ======= ====================
 
 The free and tag bitmaps and the link lane bits take several writes a cycle,
