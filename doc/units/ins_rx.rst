@@ -315,6 +315,7 @@ Limitations
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
 * The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
+* Broadcasts that follow each other without a gap hold the copy of ``i_ports_up`` for as long as they last. A TLP routed meanwhile to a port whose link went down is forwarded and discarded at that egress instead of being refused here, and a port whose link came up misses those broadcasts. No test covers a link change during a burst of broadcasts.
 * Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.
 
 Verification
