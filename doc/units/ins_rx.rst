@@ -25,7 +25,7 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+4
      - Descriptors on ``o_desc``, at the earliest.
 
-The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings. The copy of ``i_ports_up`` is held while a broadcast is being queued or waits in the descriptor queue, because the broadcast's destination mask is read from it when the descriptor is presented.
 
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
@@ -315,6 +315,7 @@ Limitations
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
 * The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
+* Broadcasts that follow each other without a gap hold the copy of ``i_ports_up`` for as long as they last. A TLP routed meanwhile to a port whose link went down is forwarded and discarded at that egress instead of being refused here, and a port whose link came up misses those broadcasts. No test covers a link change during a burst of broadcasts.
 * Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.
 
 Verification
@@ -355,4 +356,4 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
 
 Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
 
-All eleven tests pass on the simulator and on Verilator (seed 1) at 16 ports. The runs on other seeds and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All eleven tests pass at 16 ports on the simulator with seeds 1 to 3 and on Verilator with seed 1. The runs on seeds 4 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
