@@ -775,6 +775,7 @@ module ins_reseq_order
         logic [      WIN_W-1:0] base;
         int                     steps_idle;
         int                     steps_rel;
+        logic [      SEQ_W-1:0] ahead      [SKIP+1];
         logic [      SEQ_W-1:0] front_idle;
         logic [      SEQ_W-1:0] front_rel;
         logic [WINDOW_BITS-1:0] clear_idle;
@@ -803,8 +804,20 @@ module ins_reseq_order
             clear_rel[base+WIN_W'(j)] = 1'b1;
           end
         end
-        front_idle = frontier_r[s][v] + SEQ_W'(steps_idle);
-        front_rel = frontier_r[s][v] + SEQ_W'(steps_rel);
+        // Add every possible step to the frontier alongside the window lookup, then select
+        for (int j = 0; j <= SKIP; j++) begin
+          ahead[j] = frontier_r[s][v] + SEQ_W'(j);
+        end
+        front_idle = ahead[0];
+        front_rel  = ahead[1];
+        for (int j = 1; j <= SKIP; j++) begin
+          if (steps_idle == j) begin
+            front_idle = ahead[j];
+          end
+          if (steps_rel == j) begin
+            front_rel = ahead[j];
+          end
+        end
 
         in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (commit_r[v][CLS_P].src == IDX_W'(s)) &&
                    (commit_r[v][CLS_P].kind == KIND_W'(CLS_P));
