@@ -165,10 +165,9 @@ async def test_shared_pool_claimant(dut):
     h.finish()
 
 
-# Known issue: the stream reaches 1.74 TLPs a cycle, held back by the posted header credits.
 # It needs four planes and four destinations beside the sender, so it runs at full size only.
 @full_size_only
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_two_tlps_per_cycle(dut):
     """A stream of one-cell writes at two TLPs a cycle on one port (DR-12)."""
     h = Harness(dut)
