@@ -671,64 +671,95 @@ module ins_rx
     end
   end
 
+  // Output registers of the first two places. They are loaded from the next queue state,
+  // so the descriptors, errors, samples and statistics leave from flops without a cycle of
+  // their own, and the header decode stays ahead of them.
+  logic       [   NUM_SEGS-1:0] present_r;
+  logic       [   NUM_SEGS-1:0] err_valid_r;
+  logic       [   NUM_SEGS-1:0] prof_valid_r;
+  logic       [  MAX_PORTS-1:0] dest_mask_r   [NUM_SEGS];
+  tlp_class_e                   cls_r         [NUM_SEGS];
+  logic       [       VC_W-1:0] vc_r          [NUM_SEGS];
+  logic       [   NCELLS_W-1:0] ncells_r      [NUM_SEGS];
+  logic       [TLP_DCRED_W-1:0] data_credits_r[NUM_SEGS];
+  stat_t                        stat_nxt;
+  stat_t                        stat_r;
+
+  // Count the TLPs that will be presented, leaving out the Deassert_INTx messages
+  always_comb begin
+    stat_nxt = '0;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      if ((count_nxt > QUEUE_CNT_W'(l)) && !queue_nxt[l].inject) begin
+        stat_nxt.tlps   = stat_nxt.tlps + 1'b1;
+        stat_nxt.dwords = stat_nxt.dwords + 8'(queue_nxt[l].dwords);
+        stat_nxt.drops  = stat_nxt.drops + 2'(queue_nxt[l].action == ACT_DROP);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r    <= '0;
+      err_valid_r  <= '0;
+      prof_valid_r <= '0;
+      stat_r       <= '0;
+    end else begin
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        present_r[l]    <= (count_nxt > QUEUE_CNT_W'(l));
+        err_valid_r[l]  <= (count_nxt > QUEUE_CNT_W'(l)) && (queue_nxt[l].err != ERR_NONE);
+        prof_valid_r[l] <= (count_nxt > QUEUE_CNT_W'(l)) && (queue_nxt[l].action == ACT_FWD);
+      end
+      stat_r <= stat_nxt;
+    end
+  end
+
+  // Decode the header fields of the next two descriptors. The broadcast mask is read here,
+  // in the cycle a broadcast is queued or moves up, while the link-state copy is held.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      dest_mask_r[l] <= (queue_nxt[l].action == ACT_BCAST) ? bcast_mask : '0;
+      cls_r[l] <= class_of(queue_nxt[l].hdr[30], queue_nxt[l].hdr[28:24]);
+      vc_r[l] <= tc_vc_r[queue_nxt[l].hdr[22:20]];
+      ncells_r[l] <= NCELLS_W'((queue_nxt[l].dwords + TLP_DW_W'(7)) >> 3);
+      data_credits_r[l] <= TLP_DCRED_W'(data_credits_of(
+          queue_nxt[l].hdr[30], queue_nxt[l].hdr[9:0]
+      ));
+    end
+  end
+
   // Present the first two entries with their errors, samples and drop returns
-  logic [NUM_SEGS-1:0] present;
-
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
-    logic       [   RID_W-1:0] rid;
-    logic                      ido;
-    logic       [         8:0] data_credits;
-    logic       [    VC_W-1:0] vc;
-    tlp_class_e                cls;
-    logic       [NCELLS_W-1:0] cells;
-
-    assign present[l]   = (count_r > QUEUE_CNT_W'(l));
-    assign rid          = queue_r[l].hdr[63:48];
-    assign ido          = queue_r[l].hdr[18];
-    assign data_credits = data_credits_of(queue_r[l].hdr[30], queue_r[l].hdr[9:0]);
-    assign vc           = tc_vc_r[queue_r[l].hdr[22:20]];
-    assign cls          = class_of(queue_r[l].hdr[30], queue_r[l].hdr[28:24]);
-    assign cells        = NCELLS_W'((queue_r[l].dwords + TLP_DW_W'(7)) >> 3);
-
     always_comb begin
-      o_desc[l].valid        = present[l];
+      o_desc[l].valid        = present_r[l];
       o_desc[l].action       = queue_r[l].action;
       o_desc[l].egress       = queue_r[l].egress;
-      o_desc[l].dest_mask    = (queue_r[l].action == ACT_BCAST) ? bcast_mask : '0;
-      o_desc[l].vc           = vc;
-      o_desc[l].cls          = cls;
+      o_desc[l].dest_mask    = dest_mask_r[l];
+      o_desc[l].vc           = vc_r[l];
+      o_desc[l].cls          = cls_r[l];
       o_desc[l].ro           = queue_r[l].hdr[13];
-      o_desc[l].ido          = ido;
-      o_desc[l].rid          = rid;
+      o_desc[l].ido          = queue_r[l].hdr[18];
+      o_desc[l].rid          = queue_r[l].hdr[63:48];
       o_desc[l].bucket       = (BUCKET_W'(i_port_id) << GROUP_W) | BUCKET_W'(queue_r[l].bucket);
-      o_desc[l].ncells       = cells;
+      o_desc[l].ncells       = ncells_r[l];
       o_desc[l].dwords       = queue_r[l].dwords;
-      o_desc[l].data_credits = TLP_DCRED_W'(data_credits);
-      o_err[l].valid         = present[l] && (queue_r[l].err != ERR_NONE);
+      o_desc[l].data_credits = data_credits_r[l];
+      o_err[l].valid         = err_valid_r[l];
       o_err[l].kind          = queue_r[l].err;
       o_err[l].hdr           = queue_r[l].hdr;
-      o_prof[l].valid        = present[l] && (queue_r[l].action == ACT_FWD);
+      o_prof[l].valid        = prof_valid_r[l];
       o_prof[l].bucket       = o_desc[l].bucket;
       o_prof[l].bytes        = {queue_r[l].dwords, 2'b00};
     end
 
-    assign drop_valid[l] = present[l] && (queue_r[l].action == ACT_DROP);
-    assign drop_vc[l]    = vc;
-    assign drop_cls[l]   = cls;
-    assign drop_data[l]  = data_credits;
+    // Return the credits of a dropped TLP. The data credits are read from the header again,
+    // because the descriptor field keeps only five bits.
+    assign drop_valid[l] = present_r[l] && (queue_r[l].action == ACT_DROP);
+    assign drop_vc[l]    = vc_r[l];
+    assign drop_cls[l]   = cls_r[l];
+    assign drop_data[l]  = data_credits_of(queue_r[l].hdr[30], queue_r[l].hdr[9:0]);
   end
 
-  // Count received TLPs, leaving out the generated Deassert_INTx messages
-  always_comb begin
-    o_stat = '0;
-    for (int l = 0; l < NUM_SEGS; l++) begin
-      if (present[l] && !queue_r[l].inject) begin
-        o_stat.tlps   = o_stat.tlps + 1'b1;
-        o_stat.dwords = o_stat.dwords + 8'(queue_r[l].dwords);
-        o_stat.drops  = o_stat.drops + 2'(queue_r[l].action == ACT_DROP);
-      end
-    end
-  end
+  assign o_stat = stat_r;
 
 `ifndef SYNTHESIS
   // The descriptor queue never overflows
@@ -742,6 +773,11 @@ module ins_rx
   // No TLP is written past the largest TLP
   a_cells_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cells_r <= 4'd9);
+
+  // The output valid bits follow the queue count
+  a_present_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      present_r == {(count_r > QUEUE_CNT_W'(1)), (count_r > QUEUE_CNT_W'(0))});
 
   // Descriptors are packed from lane 0
   a_desc_packed :
