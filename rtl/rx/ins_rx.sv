@@ -539,9 +539,11 @@ module ins_rx
 
   always_comb begin
     for (int k = 0; k < NUM_ENDS; k++) begin
-      route_action_e        action;
-      err_kind_e            err;
-      logic          [10:0] expected_dwords;
+      route_action_e               action;
+      err_kind_e                   err;
+      logic          [       10:0] expected_dwords;
+      logic          [GROUP_W-1:0] fwd_bucket;
+      logic          [GROUP_W-1:0] own_bucket;
       case (info_src_e'(s2_ctl_r.end_src[k]))
         SRC_OPEN:  end_info[k] = open_info_r;
         SRC_LANE0: end_info[k] = lane_info[0];
@@ -576,8 +578,13 @@ module ins_rx
       end_entry[k].action = action;
       end_entry[k].egress = (action == ACT_FWD) ? end_info[k].egress : i_port_id;
       end_entry[k].dwords = s2_ctl_r.end_dwords[k];
-      end_entry[k].bucket = GROUP_W
-          '(bucket_of(end_entry[k].egress, i_port_id, end_info[k].hdr[18], end_info[k].hdr[63:48]));
+
+      // Form both buckets ahead of the action, which settles late
+      fwd_bucket = GROUP_W
+          '(bucket_of(end_info[k].egress, i_port_id, end_info[k].hdr[18], end_info[k].hdr[63:48]));
+      own_bucket =
+          GROUP_W'(bucket_of(i_port_id, i_port_id, end_info[k].hdr[18], end_info[k].hdr[63:48]));
+      end_entry[k].bucket = (action == ACT_FWD) ? fwd_bucket : own_bucket;
       end_entry[k].inject = s2_ctl_r.inject;
       end_entry[k].err = err;
       end_entry[k].hdr = end_info[k].hdr;
