@@ -25,7 +25,7 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+4
      - Descriptors on ``o_desc``, at the earliest.
 
-The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings. The copy of ``i_ports_up`` is held while a broadcast is being queued or waits in the descriptor queue, because the broadcast's destination mask is read from it when the descriptor is presented.
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings. The copy of ``i_ports_up`` is held while a broadcast is being queued or waits in the descriptor queue, because the broadcast's destination mask is read from it when the descriptor moves into one of the queue's first two places.
 
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
@@ -288,13 +288,13 @@ Ports
      - Cells to the ingress buffer, registered.
    * - ``o_desc``
      - out
-     - Descriptors to the ingress buffer. They come from the queue registers through the header decode and the bucket sum, not from a register of their own.
+     - Descriptors to the ingress buffer, registered.
    * - ``i_credit_ret``
      - in
      - Credits freed by the ingress buffer.
    * - ``o_prof``, ``o_err``, ``o_stat``
      - out
-     - Profiler samples, errors and statistics, with the descriptors and from the same registers.
+     - Profiler samples, errors and statistics, registered, in the cycle of their descriptors.
 
 Reset
 -----
@@ -304,9 +304,9 @@ Reset
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 4,993 flop bits in 22,209 cells and meets the 2.5 ns clock with 218.9 ps of setup slack before layout. The tightest paths run from the credit counters through the credit check into the framing state (``s1_ctl_r``, ``cells_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits). The queue keeps only what the header does not hold, so the requester ID, attributes, class, VC, data credits and cell count are read from the stored header as a descriptor is presented.
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,066 flop bits in 22,030 cells and meets the 2.5 ns clock with 168.6 ps of setup slack before layout. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
 
-Because of that, ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` pass a few gates after the queue registers. In a synthesis run of this version with extra reports on the output ports, the latest of them (``o_stat``, two small sums) arrived 0.93 ns after the clock edge and ``o_desc`` 0.65 ns, where a plain register output arrives at about 0.15 ns. The unit meets its own constraint, which budgets 0.5 ns for the neighbour beyond each output, with over 1 ns to spare, but the neighbour has 0.15 to 0.4 ns less than its own constraint assumes. The whole switch has not been timed with this version.
+The queue keeps only what the header does not hold. The class, VC, cell count, data credits and broadcast mask of the two descriptors to be presented are decoded from the next queue state into output registers, together with the valid bits of ``o_desc``, ``o_err`` and ``o_prof`` and the sums of ``o_stat``. These registers take 73 flop bits after synthesis, and every bit of ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` comes from a flop, apart from the port number in the bucket. In a synthesis run of this version with extra reports on the output ports, the latest of these outputs that starts at a flop arrived 0.21 ns after the clock edge (an ``o_prof`` bucket bit, through an inverter and a buffer), the latest ``o_desc`` bit 0.17 ns and ``o_cell`` 0.10 ns. The port number comes from ``i_port_id``, which is a tie-off in the switch, through a buffer. The whole switch has not been timed with this version.
 
 Limitations
 -----------
