@@ -529,8 +529,8 @@ module ins_rx
   end
 
   // Copy the link states, but hold them while a broadcast is being queued or waits in the
-  // queue, so that its mask, read from this copy when it is presented, stays the one that
-  // decided it
+  // queue. Its mask is read from this copy when it moves into the first two places, and it
+  // must be the one that decided it.
   always_ff @(posedge i_clk) begin
     if (!((bcast_end != '0) || bcast_queued)) begin
       ports_up_r <= i_ports_up;
