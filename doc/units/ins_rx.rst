@@ -356,4 +356,4 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
 
 Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
 
-All eleven tests pass at 16 ports on the simulator with seeds 1 to 3 and on Verilator with seed 1. The runs on seeds 4 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All eleven tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
