@@ -165,8 +165,8 @@ async def test_shared_pool_claimant(dut):
     h.finish()
 
 
-# Known issue: the stream reaches 1.33 TLPs a cycle, because the reorder buffer's two-stage
-# release gives one list a TLP only every third cycle.
+# Known issue: the stream reaches 1.33 TLPs a cycle with the reorder buffer's two-stage
+# release, against 1.90 with the earlier single-stage release.
 # It needs four planes and four destinations beside the sender, so it runs at full size only.
 @full_size_only
 @cocotb.test(expect_fail=True)
