@@ -449,10 +449,11 @@ module ins_tx_sched
     end
   end
 
-  assign pick_drop = pick_intx_drop || pick_pme_drop;
+  // A local pick leaves queue 0's drop flags behind, or its TLP would be dropped with them
+  assign pick_drop = !pick_local && (pick_intx_drop || pick_pme_drop);
   assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
                      vc_pair_room[pick_vc];
-  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !(!pick_local && pick_drop);
+  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !pick_drop;
 
   // Hand the pick to the output stage
   assign intx_code = (pick_head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
