@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Every top-level test that ``make test`` runs passes on the current design, at 4 ports and 2 planes on Verilator and, for five modules, at full size on the simulator. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1
@@ -20,8 +20,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-2
      - Two plane readers of one port meet on one single-port bank, a cell is late on a connection with no gap handling, and the TLP is corrupted.
      - high
-     - Every plane cell carries a valid bit. Each plane reader has a six-slot prefetch buffer and two read ports. A read that loses its bank waits in its slot and is presented again, and a younger read that wins fills its own slot.
-     - Unit: ``test_ibuf.bank_conflicts`` passes on the simulator and on Verilator, with the unit model's checks of every cell. ``test_ibuf.reader_supply`` measures the supply per reader (see DR-17). Top: ``test_all_to_all_line_rate`` (``make perf``) showed no conservation error on the design before the ingress buffer rework. It has not been run on the rebuilt ingress buffer.
+     - Every plane cell carries a valid bit. Each plane reader has a five-slot prefetch buffer and two read ports, which it drives from registers. A read that loses its bank waits in its slot and is presented again, and a younger read that wins fills its own slot.
+     - Unit: ``test_ibuf.bank_conflicts`` passes on the simulator and on Verilator, with the unit model's checks of every cell. ``test_ibuf.reader_supply`` measures the supply per reader (see DR-17). Top: ``test_all_to_all_line_rate`` (``make perf``) showed no conservation error on the design before the ingress buffer rework, and delivered 100.08% with no conservation error after the release copy fix, on a design without the last ingress buffer changes. It has not been run on the current ingress buffer.
    * - DR-3
      - NP credits held at zero while the host keeps writing: the posted frontier runs 2,048 past a read's barrier and a 12-bit compare says "not met" for ever.
      - high
@@ -51,11 +51,11 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A core reset alone leaves the downstream controllers with old credit counts, so they over-send. A link flap with buffered TLPs overstates the space.
      - high
      - ``o_hot_reset`` is driven on every downstream port during core reset, and the credit state restarts at every fall of ``i_link_up`` (see R2-2).
-     - Unit: ``test_rx.link_fall_and_rise``, passes. Top: ``test_resets.test_core_reset_alone`` (core reset with over 100 TLPs in flight, ``o_hot_reset`` on every downstream port in every reset cycle, the initial credit advertisement in the first cycle after release, and two TLPs presented in that cycle and answered), ``test_traffic.test_ingress_link_flap`` and ``test_traffic.test_egress_link_down``. All pass at 4 ports and 2 planes on Verilator (``make test``) and at full size on the simulator (``make perf``).
+     - Unit: ``test_rx.link_fall_and_rise``, passes. Top: ``test_resets.test_core_reset_alone`` (core reset with over 100 TLPs in flight, ``o_hot_reset`` on every downstream port in every reset cycle, the initial credit advertisement in the first cycle after release, and two TLPs presented in that cycle and answered), ``test_traffic.test_ingress_link_flap`` and ``test_traffic.test_egress_link_down``, which now drops the link in strict mode and fails a discarded TLP that still leaves. ``test_corners.test_egress_link_down_in_reorder_buffer`` and ``test_egress_link_down_adaptive`` drop an egress link while writes and reads of several sources on several planes wait for it. All pass at 4 ports and 2 planes on Verilator and at full size on the simulator, on the design before the fixes of R2-4 and R2-5.
    * - DR-9
      - A source floor full of blocked reads, and 1-cell writes from other sources take every freed shared cell, so a 9-cell write is denied for ever.
      - high
-     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Of the two candidates tried in a cycle, the claimant is the first that falls short, in try order.
+     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Of the two candidates tried in a cycle, the claimant is the first that falls short, in try order. The claimant is not served ahead of the two shared-pool picks, and claimants are appointed in pick order rather than round robin over the sources, so this rule alone does not bound the wait of a denied request (see the exit bound in the design specification).
      - Unit: ``test_reseq.test_claimant_keeps_large_write_moving`` passes on both simulators after the reorder buffer rebuild. Top: ``test_shared_pool_claimant`` passes, and has not been run with the rebuilt reorder buffer.
    * - DR-10
      - A TLP with no end marker writes cells into the ingress buffer beyond its credits.
@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle.
-     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.92 a cycle including pipeline fill (``test_reseq.test_latency_and_rate``). Top: ``test_two_tlps_per_cycle`` fails as an expected failure: 1.74 TLPs a cycle against 2 before the rework, 1.76 with the rebuilt sequencing unit, and 1.28 with the rebuilt ingress buffer, whose readers take four cycles from grant to first cell. ``test_read_latency_p99`` (``make perf``) measured p99 270 cycles against 160 before the storage revision, an expected failure, with each plane issuing 3.7 grants a cycle where this traffic needs about 5.3.
+     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.90 a cycle with its two-stage release pipeline, and at 1.83 a cycle with the limit of 12 TLPs in the release copy on the earlier pipeline (``test_reseq.test_latency_and_rate``). The two changes were measured apart, not together. Top: ``test_two_tlps_per_cycle`` measured 1.93 TLPs a cycle against its threshold of 1.9 (2 is the goal) with the rebuilt ingress buffer, full size on the simulator at seed 1, and passes. It measured 1.28 before the reader rework. ``test_read_latency_p99`` (``make perf``) measured p99 270 cycles against 160 before the storage revision, an expected failure, with each plane issuing 3.7 grants a cycle where this traffic needs about 5.3. It has not been run since.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
@@ -81,7 +81,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Four free cells in two banks, four cells to write in one cycle: two are lost.
      - high
      - The ingress buffer writes to the banks with the most free cells and its accounting holds back a proven margin of 206 cells. The reorder buffer and the output queue have writers that wait for a bank, with no margin: cells wait in a skid FIFO per plane output or in the output queue's write skid until a bank with a free cell is free, and the floors and the shared pool add up to the 512 cells.
-     - Unit: ``test_ibuf.near_full`` and ``near_full_few_banks`` (fewest free cells 260, every write found a bank) with the assertions ``a_margin_held`` and ``a_write_finds_bank``, ``test_reseq.test_writers_wait_near_full``, ``test_near_full_banks`` and ``test_paused_plane_connection`` with ``a_reserved_cells_fit``, ``a_one_write_proceeds`` and ``a_skid_head_wait_bounded``, and ``test_cellbuf_wait`` (four tests). All pass on the simulator and on Verilator. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells, with packed placement and with lane-fixed banks), passes. ``test_cellbuf.near_full`` and ``bank_imbalance`` have no reported run since the lane option was added.
+     - Unit: ``test_ibuf.near_full`` and ``near_full_few_banks`` (fewest free cells 260, every write found a bank) with the assertions ``a_margin_held`` and ``a_write_finds_bank``, ``test_reseq.test_writers_wait_near_full``, ``test_near_full_banks`` and ``test_paused_plane_connection`` with ``a_reserved_cells_fit``, ``a_one_write_proceeds`` and ``a_skid_head_wait_bounded``, and ``test_cellbuf_wait`` (four tests). All pass on the simulator and on Verilator. In ``test_writers_wait_near_full`` no write waited for a bank and no read lost its bank, and ``test_reseq.test_reads_meet_writes_on_bank``, which must see both, saw neither (fewest free cells 21) and is an expected failure, so in the reorder buffer the waiting paths are covered only by the waiting cell buffer's own test. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells, with packed placement and with lane-fixed banks), passes. ``test_cellbuf.near_full`` and ``bank_imbalance`` have no reported run since the lane option was added.
    * - DR-15
      - A planner step needs about 2.8 ns, more than one cycle.
      - low
@@ -100,33 +100,33 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - R2-3
      - Two saturating streams on one plane keep an input and an output from ever being free together, so a TLP between them waits for ever.
      - high
-     - A request that waits 63 cycles becomes aged, and one aged pair per plane at a time claims its input and output as each becomes free, chosen round-robin. The bound is stated in the plane specification.
-     - Unit: ``test_plane.review_starvation_case``: the TLP waits at most 73 cycles against a bound of 89. ``test_plane.credit_starvation_case`` repeats it with output 1 returning a credit every third cycle: at most 91 cycles against 125. Both pass on both simulators with the plane credit gate.
+     - A request that waits 63 cycles becomes aged, and aged pairs take claims on their input and output in frames, as described in DR-18. The bound is stated in the design specification (Plane wait bound).
+     - Unit: ``test_plane.review_starvation_case``: the TLP waits at most 74 cycles against a bound of 89. ``test_plane.credit_starvation_case`` repeats it with output 1 returning a credit every third cycle: at most 91 cycles against 125. Both pass on both simulators with the frame claims.
    * - R2-4
      - The switch's own PME_TO_Ack leaves through the local queue ahead of writes and PM_PME messages still queued for the upstream port.
      - high
-     - Still open. The fix is specified but not built: each PME_TO_Ack is forwarded to the upstream port as an ordinary posted TLP in its port's order, and the upstream ``ins_tx`` sends only the last one of a round.
-     - Not yet, because the fix is not built. Planned: a top-level test that holds the upstream posted credits while a downstream port sends writes, PM_PME and PME_TO_Ack, and checks that the acknowledgement leaves last.
+     - Each downstream port's PME_TO_Ack is forwarded by ``ins_rx`` to the upstream port as an ordinary posted TLP, routed like a message to the root complex, so it travels through the ingress buffer, the sequencing unit and the planes behind that port's earlier posted TLPs. ``ins_cfg`` no longer gathers or sends one. The upstream ``ins_tx`` drops each forwarded PME_TO_Ack as it leaves its posted queue and marks its port. When every downstream port whose link is up has answered, or the last one that had not goes down, it sends one PME_TO_Ack from the upstream bridge through its local posted slot.
+     - Unit: ``test_rx.routing_downstream`` and ``routing_upstream`` (forwarding of PME_TO_Ack), ``test_cfg_err.terminated_messages`` (a PME_TO_Ack in a local queue makes no output) and ``test_tx.pme_to_ack_gathered``, which pass on the simulator and on Verilator. Top: ``test_power.test_pme_to_ack_order`` (host posted credits at zero while every downstream port sends writes, a PM_PME and more writes, then PME_Turn_Off and one PME_TO_Ack from each port, and a second round with open credits) and ``test_pme_to_ack_link_down`` (one downstream link down before PME_Turn_Off). Both pass at 4 ports and 2 planes on Verilator. They have not been run at full size with the fix.
    * - R2-5
      - A downstream link goes down while its INTx wire is asserted, and no Deassert is ever sent upstream.
      - medium
-     - Still open. The fix is specified but not built: when a downstream link falls, a Deassert_INTx for each pin is queued behind that port's last received TLP, and the upstream ``ins_tx`` drops those that change nothing.
-     - Not yet, because the fix is not built. Planned: a top-level test that asserts INTA on a port, drops its link, and checks that the collapsed wire is deasserted at the root.
+     - When a downstream port's link falls, ``ins_rx`` makes a Deassert_INTx for each pin after its beat input, where the rule that ignores beats while the link is down does not reach them, and queues them behind the port's last received TLP (after a TLP cut by the fall). They carry the port's bridge ID, take the path of the port's other INTx messages, so they stay behind an Assert that still waits in the ingress buffer, and are charged to the posted header credits at the fall. None are made for a fall during the core reset. The upstream ``ins_tx`` updates the source port's wire with every Deassert and sends one only when the collapsed wire falls.
+     - Unit: ``test_rx.link_down_deasserts``, ``test_rx.upstream_link_down``, ``test_tx.intx_deassert_without_change`` and ``test_tx.intx_link_down_deasserts``, which pass on the simulator and on Verilator. Top: ``test_power.test_intx_link_down`` (the Assert delivered before the fall), ``test_intx_link_down_assert_buffered`` (the Assert held in the ingress buffer behind writes that zero host credits stop) and ``test_intx_link_down_shared_wire`` (two ports on one host pin, one link falls, the pin stays asserted and no Deassert is sent). All three pass at 4 ports and 2 planes on Verilator. They have not been run at full size with the fix.
    * - DR-16
      - A reorder-buffer skid FIFO that deasserts ready while the plane and the ingress reader keep delivering overflows, and a pair matched ahead takes the output before the paused TLP's last cell has crossed, so two TLPs interleave on one output.
      - high
-     - Every plane output has ``PLANE_CREDITS`` (8) credits, one per skid FIFO entry, returned one cycle after a cell leaves the FIFO, with a round trip of 5 cycles. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
-     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Top: the near-full reorder buffer run has not been run.
+     - Every plane output has ``PLANE_CREDITS`` (8) credits, one per skid FIFO entry. A cell that arrives at an empty skid FIFO is offered to the cell buffer in its arrival cycle, and its credit is returned in the next cycle, so the round trip is 4 cycles with free banks. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
+     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_plane.saturated_throughput`` (credits returned at random on every output), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Formal: the claim hold check of ``dv/formal/plane/plane.sby`` runs with the credit gate in place. Top: the near-full reorder buffer run has not been run.
    * - DR-17
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
-     - Each reader issues up to two reads a cycle into a six-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
-     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.855, 0.831 and 0.814 cells a cycle against 0.84 on Verilator at seed 1, so the finding is not closed and the test is an expected failure. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, before the storage revision, expected failures): ``test_all_to_all_plane0_disabled`` measured 68.6% and ``test_all_to_all_plane1_disabled`` 68.93% against 95%, with each remaining plane saturated at about 9.3 cells a cycle. The runs with plane 2 or 3 disabled have not been run.
+     - Each reader issues up to two reads a cycle from registers into a five-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.878, 0.872 and 0.852 cells a cycle on the simulator and 0.871, 0.868 and 0.849 on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, before the storage revision, expected failures): ``test_all_to_all_plane0_disabled`` measured 68.6% and ``test_all_to_all_plane1_disabled`` 68.93% against 95%, with each remaining plane saturated at about 9.3 cells a cycle. These runs have not been repeated on the current design, and the runs with plane 2 or 3 disabled have not been made.
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high
-     - The aging claim: a request waiting 63 cycles is aged, one aged pair per plane holds a claim (round robin), and the claimed input and output are kept for each other. A paused connection stretches the bound by its credit waits: with a credit at least every R cycles, a claim is granted within 2 × N × 9 × R + 3 cycles.
-     - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 73 cycles against 89) and ``test_plane.credit_starvation_case`` (the same case with output 1 returning a credit every third cycle, worst 91 cycles against 125). Both pass on both simulators. Top: the exit-bound checker of every test.
+     - A request waiting 63 cycles is aged. Aged pairs are served in frames: every aged pair joins when the previous frame has emptied, and members take claims one at a time while neither of their ports is claimed, so several claims are held at once. A claimed input and output are offered only to each other. The plane wait at the head of a ready FIFO is at most A + 2F + 2 with F = (2N - 1)D + 3N\ :sup:`2` and D = 2 x N x 9 x R + 3, which is 19,643 cycles at 16 ports with R = 1, against 74,559 with one claim per plane.
+     - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 74 cycles against 89) and ``test_plane.credit_starvation_case`` (worst 91 cycles against 125), both passing on the simulator and on Verilator at 16 ports, and at 4 ports when run by hand. Formal (``make formal``, ``dv/formal/plane/plane.sby``): the claim rules are proved for all depths at 4 ports, and the claim hold bound D is checked to depth 24 at 2 and 4 ports. The frame and wait bounds rest on a written argument that no tool checks. Top: the exit-bound checker of every test, which also times the UR and configuration completions that the switch generates and the gathered PME_TO_Ack.
    * - DR-19
      - A posted 9-cell TLP's last cell waits for a bank in the output queue while a completion released after it is written whole, so the completion is queued first with a posted count that leaves the write out, and the host reads stale data. Two posted TLPs can swap likewise.
      - high
