@@ -71,7 +71,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - ``ins_ram_2p``. Descriptors in two banks by tag parity, metadata in two banks by push lane, links in one bank per plane and push lane, about 370 Kbit a port
    * - ``ins_seq``
      - Links (successor tag, cell count, barrier) and fields (bucket, RO, IDO, dword count, barrier) per tag
-     - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 8 tables of 1,024 x 28 bits and 4 of 1,024 x 29 bits, 348,160 bits a port
+     - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 8 link tables of 1,024 x 28 bits, stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
    * - ``ins_seq``
      - Copy that holds each tag's link, 1,024 bits
      - Flops, because it takes two writes and four reads a cycle at any tags
@@ -79,10 +79,10 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_reseq``
-     - Descriptors (512 x 121 bits) and links (512 x 39 bits)
-     - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and about 650 Kbit per egress
+     - Descriptors (512 x 124 bits) and links (512 x 39 bits)
+     - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and 667,648 bits per egress. Every copy reads in every cycle
    * - ``ins_reseq``
-     - List heads and tails, skid FIFOs (8 x 307 bits per plane)
+     - List heads and tails, skid FIFOs (8 entries per plane)
      - Flops
    * - ``ins_tx``
      - Cells, 512 x 256 bits
@@ -115,18 +115,119 @@ Writers that wait
 
 The reorder buffer and the output queue store cells in ``ins_cellbuf_wait``, eight single-port banks of 64 x 256 bits with no margin held back. Each bank does one access a cycle. A write is offered and held until it is taken, and it goes to the lowest free word of a bank that has a free cell and that no reader asks for in that cycle, one write per bank. Reads go first, except that a write that has waited two cycles is urgent and takes a bank with a free cell ahead of its readers. Urgent writes are served from a lane priority that rotates every cycle, so while the buffer holds a free cell a write is taken within ``WRITES + 2`` cycles. Among readers of one bank the priority rotates every cycle. Free banks are taken fullest last, by counts two cycles old, which is a preference only. Read data follows one cycle after the grant. ``o_free_cells`` is exact in every cycle, and a freed cell can be written again from the next cycle on.
 
-Because a write waits instead of being lost, neither buffer needs a placement margin. In the reorder buffer every cell in a skid FIFO belongs to a granted TLP, so the cells in the buffer plus those in the skids never exceed 512, and the floors and the shared pool add up to all 512 cells. Whenever a skid holds a cell, the buffer has at least as many free cells as all the skids hold. A skid head becomes urgent after two cycles and is taken within one turn of the urgent lanes, so it waits at most five cycles at full size.
+Because a write waits instead of being lost, neither buffer needs a placement margin. In the reorder buffer a cell that reaches an empty skid FIFO is offered to the cell buffer in the cycle it arrives and enters the FIFO only if no bank takes it, and a cell never passes an older cell of its plane. Every cell in a skid FIFO belongs to a granted TLP, so the cells in the buffer plus those in the skids never exceed 512, and the floors and the shared pool add up to all 512 cells. Whenever a skid holds a cell, the buffer has at least as many free cells as all the skids hold. A skid head becomes urgent after two cycles and is taken within one turn of the urgent lanes, so it waits at most five cycles at full size.
 
 In the output queue, taken cells enter an eight-cell skid and leave it in arrival order, each once it and every older cell have been written. A TLP is appended to its queue when its last cell leaves the skid, so it becomes eligible only when all its cells are written, and TLPs reach their queues in release order whatever write waits. An NP or CPL TLP is tagged, when its first cell is taken, with the number of posted TLPs of its VC taken before it, and leaves only after that many posted TLPs of its VC have left. A completion with RO set is exempt, and posted TLPs never wait. The class caps are taken over all 512 cells, and a queue never takes cells that another needs, so a VC or class without link credits cannot block the others.
+
+Release and the output queue
+----------------------------
+
+Release checks room in the output queue. The room counts cells, and the reorder buffer never holds more than ``COPY_FLIGHT_TLPS`` (12) released TLPs whose first cell has not yet reached the output queue. The output queue therefore reports its whole cell room while 12 or more of its 16 descriptors per queue are free, and caps the room at its free descriptors below that, so its descriptor lists never overflow. Release takes two overlapping stages, a commit of the next TLP per (VC, class) queue and the release itself, so a queue can release a TLP every cycle, and one list of the reorder buffer releases at most one TLP every three cycles. The stages are described in the egress reorder buffer document.
+
+On the upstream port the output queue drops each forwarded PME_TO_Ack as it reaches the head of its posted queue, without taking credits or counting it as a drop, and marks its source port as having answered. When every downstream port whose link is up has answered, or the last port that had not answered goes down, it sends one PME_TO_Ack of its own through the local posted slot at the next TLP boundary, on the VC of TC 0, and clears the marks. A fall of the upstream link clears the marks and a pending acknowledgement. Because each forwarded acknowledgement leaves the posted queue only after every earlier posted TLP of its VC, the switch's PME_TO_Ack follows every write and PM_PME message that the downstream ports received before their own PME_TO_Ack (PCI Express Base Specification, PME synchronization in the power management chapter). Assert_INTx and Deassert_INTx messages update a wire per source port and pin as they reach the head of the posted queue, and one is sent only when it changes the collapsed wire, otherwise it is dropped in the same way.
 
 Plane output credits
 --------------------
 
 Every plane output starts with ``PLANE_CREDITS`` (8) credits after reset, one per entry of the reorder buffer's skid FIFO for that plane. The plane spends one credit for each cell that it takes at an input for that output, and an input's ``o_cell_ready`` is high only while its output holds a credit. A connection without credits pauses at the plane input and its cells wait in the ingress buffer. A connection leaves both grant queues only when its last cell is taken, so a pair matched ahead takes over the input or output only then, and two TLPs never interleave on one output.
 
-The credit round trip is 5 cycles when banks are free. A cell taken at the plane input in cycle t is on the plane output in t+2 and written into the skid at the end of that cycle. It is offered to the cell buffer in t+3 and taken there, the reorder buffer pulses the credit in t+4 from a register, and the plane's counter holds it in t+5, when it can be spent again. Five credits keep a connection at one cell a cycle, and the other three cover further register stages on the credit path.
+The credit round trip is 4 cycles when banks are free. A cell taken at the plane input in cycle t is on the plane output in t+2, and the cell buffer takes it in that cycle straight from the plane output while the skid FIFO is empty. The reorder buffer pulses the credit in t+3 from a register, and the plane's counter holds it in t+4, when it can be spent again. Four credits keep a connection at one cell a cycle, and the other four cover further register stages on the credit path.
 
-The plane grants every TLP at the head of its ready FIFO within 63 + N × N × D(R) cycles, with D(R) = 2 × N × 9 × R + 3, where N is the number of ports and R the longest interval between two credit returns of an output whose skid holds a cell. R is one plus the longest wait of a skid cell for a bank. With R = 1 the bound is 74,559 cycles at 16 ports, more than the 20,000 cycles that the interface specification allows a TLP, so that limit is met in every test but not proven. A sequencing-unit stream that was denied space waits 9 to 64 cycles before it retries, and the exit bound must add that wait as well.
+Plane wait bound
+----------------
+
+Each plane matches inputs to outputs with a two-iteration round-robin matcher, pipelined over two stages, and a request is granted two cycles after the plane sees it at the earliest. A request that has waited ``AGE_LIMIT`` (63) cycles is aged, and aged pairs are served in frames in which they take claims on their input and output, several at a time. The matcher, the frames and the argument for the bound are given in the crossbar plane document, sections Matcher and Starvation bound.
+
+The bound uses these terms:
+
+======== ===================================================================================================
+Term     Meaning
+======== ===================================================================================================
+N        Number of ports (16)
+L        Largest TLP in cells (9)
+A        Age limit, 63 cycles
+R        Longest interval between two cells of a connection that has not yet sent its last cell. R is 1 when outputs hold credits and readers leave no gaps. With paused connections it is one plus the longest wait of a skid cell for a bank, plus the longest gap that an ingress reader leaves.
+D        Longest time a claim is held, 2NLR + 3
+F        Longest frame, (2N - 1)D + 3N\ :sup:`2`
+W        Longest wait of a TLP at the head of its ready FIFO, A + 2F + 2
+======== ===================================================================================================
+
+===== ========= ========= ========= =========
+Ports D (R = 1) F (R = 1) W (R = 1) W (R = 3)
+===== ========= ========= ========= =========
+4     75        573       1,211     3,227
+16    291       9,789     19,643    55,355
+===== ========= ========= ========= =========
+
+A TLP with k TLPs ahead of it in its ready FIFO waits at most (k + 1)W, because the age of a pair starts again with each grant. The four planes are independent and a TLP crosses exactly one, so the bound holds per plane, and a disabled plane only removes ports from the matching of the others. The earlier rule of a single claim per plane gave 63 + N\ :sup:`2`\ D, 74,559 cycles at 16 ports with R = 1.
+
+What is proven: the claim rules for all depths at 4 ports (``make formal``, task ``claim`` of ``dv/formal/plane/plane.sby``), and the hold bound D to depth 24 at 2 and 4 ports with TLPs of at most 2 cells and R = 1 (tasks ``hold`` and ``hold4``). At 4 ports that depth follows no claim over its whole bound of 19 cycles. The frame bound F and the wait bound W follow from those properties by the written argument only, and no figure for R at full size has been derived, because the gaps of an ingress reader have no stated bound.
+
+Exit bound
+----------
+
+The interface specification allows every accepted TLP 20,000 cycles to leave, plus the time during which its egress link withholds the credits it needs. The testbench checks that limit on every TLP and on every completion the switch generates. It is not proven, and the bounds derived so far are too large to prove it, for the reasons below.
+
+A TLP leaves its egress within
+
+    T_exit = T_rx + T_resv + T_bind + (K + 1) x W(R) + L x R + T_release + T_copy + T_tx
+
+cycles, plus the time during which its egress link withholds credits.
+
+=========== ==================================================================== ======================================================================
+Term        Meaning                                                              Status
+=========== ==================================================================== ======================================================================
+T_rx        Last beat in to the descriptor in the ingress buffer                 Fixed by the receive pipeline
+T_resv      First reservation request to its grant, retries included             Not bounded with the present reorder buffer (see below)
+T_bind      Grant to the push into the ready FIFO                                Fixed, 3 cycles
+K           TLPs ahead of it in its (ingress, plane, egress) ready FIFO          Limited by the space one ingress can hold reserved at one egress. No figure derived
+W(R)        Plane wait at the head of the ready FIFO                             Argued, partly proven at small size (Plane wait bound)
+L x R       Its own cells through the plane                                      Follows from R, which has no derived figure
+T_release   Last cell written to release, under the release rules and the        Assumed finite in the argument for T_resv. No figure derived
+            output queue's room
+T_copy      Copy into the output queue, bank waits included                      Bounded by the urgent-write rule. No total derived
+T_tx        Output queue to the link while the link returns credits              No figure derived
+=========== ==================================================================== ======================================================================
+
+With R = 1 at 16 ports, W alone is 19,643 cycles, so the 20,000-cycle limit would hold only if every other term, and W times K, fitted in the remaining 357 cycles. That is not the case for K > 0. Keeping a pair aged while its ready FIFO stays non-empty would make the factor about (K + 1)F instead of (K + 1)W, but it is not built.
+
+The wait for a reservation is argued as follows. After a deny, a stream returns to the denied TLP, keeps one request outstanding until its next grant, and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. Let H be the oldest ungranted TLP of a stream, T_rel the longest time from the grant of a TLP at its egress to the return of its cells, and T_try the longest time between two tries of H:
+
+=========== ========== ==============================================================================================================
+Figure      Value      Why
+=========== ========== ==============================================================================================================
+G           32 cycles  Longest retry gap, 8 ticks of 4 cycles
+P           96 cycles  Longest wait of a ready stream for a pick: its egress is chosen within 16 cycles, and the stream within 6 choices of its egress
+T_ans       4 cycles   Request register plus ``RESV_LATENCY`` (3)
+T_try       133 cycles G + P + T_ans + 1
+=========== ========== ==============================================================================================================
+
+The argument needs five conditions on the reorder buffer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Name
+     - Condition
+     - Present design
+   * - C1
+     - Every TLP granted at an egress returns its cells within T_rel of its grant.
+     - Holds by the release rules. T_rel has no derived figure.
+   * - C2
+     - Each source has 16 cells at each egress that only its own grants take.
+     - Holds.
+   * - C3
+     - A request less than 64 past its stream's next number to release is not denied for the window.
+     - Holds.
+   * - C4
+     - No other request takes space that the claimant needs, and the claimant is granted at its first try after that space is free.
+     - Holds in part. The claimant's space is kept, but the two shared-pool picks give the claimant no priority.
+   * - C5
+     - A source denied for shared space that tries at least every T_try becomes the claimant within N - 1 tenures of its (VC, class).
+     - Does not hold. The first pick that falls short becomes the claimant, whatever its source.
+
+With all five, T_resv is at most T_rel + T_try + N(T_rel + T_try), which is 17 T_rel + 2,261 cycles at 16 ports. Because C4 holds only in part and C5 does not, a retry can meet the same pick positions at every try, and the wait for a reservation is not bounded today. Bounding it needs the reorder buffer to serve a claimant whose space is free ahead of the two shared-pool picks and to appoint claimants round robin over the sources denied for shared space. Retries that wait for the space to free, rather than for a timed gap, would also need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. None of this is built.
 
 Internal interfaces
 -------------------
@@ -137,20 +238,26 @@ Internal interfaces
 
    * - Interface
      - Contract
+   * - Receive unit to ingress buffer
+     - A TLP's cells are on ``o_cell`` from 3 cycles after its first beat, and its descriptor follows its last cell by 0 to 8 cycles (4 cycles after the beat for a TLP that ends in its first beat, and 1 cycle after its last cell unless that cell waited in the carry register).
+   * - Receive unit at a downstream link fall
+     - ``ins_rx`` hands the ingress buffer four one-cell Deassert_INTx TLPs, one descriptor each, behind the port's last TLP, in the three cycles after the fall. They are posted TLPs to the upstream port in the VC that TC 0 maps to (``ACT_DROP`` when the upstream link is down), and their credits return like any other TLP's. They were charged to the posted header credits at the fall, so at most four cells more than the posted budget of that VC can be held at once, within the 764 cells that the ingress buffer allows ``ins_rx`` to cover.
+   * - Bridges and generated TLPs
+     - ``ins_cfg`` does not gather or send PME_TO_Ack. A PME_TO_Ack that reaches a local queue is dropped. The upstream ``ins_tx`` gathers the forwarded ones and sends the switch's own (see Release and the output queue).
    * - Plane to reorder buffer
-     - A cell taken at a plane input in cycle t appears on the plane output in t+2. No cell appears that was not taken, and the plane never stalls a cell. The reorder buffer pulses ``o_plane_credit[k]`` for one cycle for each cell of plane k that leaves its skid FIFO, one cycle after the cell leaves. A credit pulse in cycle t raises the plane's counter seen in t+1, with no bypass in the same cycle, and ``o_cell_ready`` depends only on the registered counter and the connection state.
+     - A cell taken at a plane input in cycle t appears on the plane output in t+2. No cell appears that was not taken, and the plane never stalls a cell. A cell that reaches a plane output while its skid FIFO is empty is offered to the cell buffer in the same cycle. The reorder buffer pulses ``o_plane_credit[k]`` for one cycle for each cell of plane k that the cell buffer takes, one cycle after it is taken, whether from the skid FIFO or straight from the plane output. A credit pulse in cycle t raises the plane's counter seen in t+1, with no bypass in the same cycle, and ``o_cell_ready`` depends only on the registered counter and the connection state.
    * - Reorder buffer to output queue
      - The reorder buffer offers up to four cells a cycle, lane 0 first. ``ins_tx`` drives ``o_cell_ready`` from a register. It is low during the core reset and in the first cycle after it, and high whenever the output queue's write skid has room for four cells. In a cycle in which it is high, ``ins_tx`` takes every valid cell offered. In a cycle in which it is low it takes none, and the same cells stay on offer in the next cycle, possibly with more behind them.
    * - Reorder buffer to output queue, order
-     - The cells of one TLP come in order. The first cells of TLPs come in release order, lower lane first within a cycle, and the posted tags are taken from this order. The TLPs of one (VC, class) queue do not interleave their cells, while TLPs of different queues may (``a_queue_contiguous``). A queue is never sent more cells than the room it reported, less the cells sent to it since.
+     - The cells of one TLP come in order. The first cells of TLPs come in release order, lower lane first within a cycle, and the posted tags are taken from this order. The TLPs of one (VC, class) queue do not interleave their cells, while TLPs of different queues may (``a_queue_contiguous``). A queue is never sent more cells than the room it reported, less the cells sent to it since. At most ``COPY_FLIGHT_TLPS`` (12) released TLPs are waiting at any time for their first cell to be handed to the output queue.
    * - Output queue room and depth
-     - ``o_room[vc][cls]`` is the cap of the queue less the cells it holds, skid included, and never more than its free descriptors (16 per queue, counted from a TLP's first cell). ``o_depth[vc]`` includes the cells in the skid.
+     - ``o_room[vc][cls]`` is the cap of the queue less the cells it holds, skid included. While fewer than ``COPY_FLIGHT_TLPS`` (12) of its 16 descriptors are free, it is never more than the free descriptors, which are counted from a TLP's first cell. ``o_depth[vc]`` includes the cells in the skid.
    * - Sequencing unit to ingress buffer
-     - ``ins_seq`` pushes a bound TLP to ``ins_ibuf`` in the cycle in which ``ins_bal`` answers its lookup, on the same lane, and raises ``o_bind_pending`` for that plane in that cycle. An idle TLP reaches the reservation request 2 cycles after its enqueue and the ready push 9 cycles after it.
+     - ``ins_seq`` pushes a bound TLP to ``ins_ibuf`` in the cycle in which ``ins_bal`` answers its lookup, on the same lane, and raises ``o_bind_pending`` for that plane in that cycle. An idle TLP reaches the reservation request 1 cycle after its enqueue and the ready push 7 cycles after it. A TLP that is not sent in its enqueue cycle (its stream has other TLPs to request, two TLPs of its stream arrive in one cycle, or both request lanes or its egress are taken) is chosen from the next cycle on and reaches the request 3 or more cycles after its enqueue. A grant is looked up on ``o_bal_req`` in the cycle after it arrives, and lookups and pushes fill lane 0 first.
    * - Ingress buffer ready lists
-     - A push in cycle t shows on ``o_plane_req`` in t+1. A grant in cycle t that leaves the list non-empty clears the request in t+1, and the next head shows in t+2, because the link is read from RAM. A list therefore shows no request for one cycle after each grant that leaves it non-empty, and at most one grant a cycle is taken from one plane's lists.
+     - A push in cycle t shows on ``o_plane_req`` in t+1. A list keeps its head and the entry behind it in flops, so after a grant the next head shows in the following cycle. While a list holds a TLP its request is low for at most one cycle at a time, which happens when it is granted again before the link behind the new head has been read. A plane's lists make one link read a cycle.
    * - Ingress buffer to plane
-     - A grant is followed by the first cell on ``o_plane_cell`` after at least 4 cycles. ``o_plane_cell`` holds its cell unchanged while ``i_plane_cell_ready`` is low, for any number of cycles, and a cell is taken only in a cycle with ready high. A descriptor reaches ``o_enq`` 3 cycles after it arrives, and ``o_credit_ret`` follows the cycle in which a TLP's last cell leaves (or its local pop) by two cycles.
+     - A grant is followed by the first cell on ``o_plane_cell`` after at least 2 cycles when the reader fetched the TLP's descriptor ahead, and 3 otherwise. ``o_plane_cell`` holds its cell unchanged while ``i_plane_cell_ready`` is low, for any number of cycles, and a cell is taken only in a cycle with ready high. A descriptor reaches ``o_enq`` 3 cycles after it arrives, and ``o_credit_ret`` follows the cycle in which a TLP's last cell leaves (or its local pop) by one cycle.
 
 Units
 -----
