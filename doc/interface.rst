@@ -137,7 +137,7 @@ Flow control
 
 Each port advertises cumulative credits per VC and type on ``o_rx_fc_*``, in the form the controller places in InitFC and UpdateFC DLLPs. Header counters wrap at 256 and data counters at 4096. The credits cover the port's share of the ingress buffer. The budgets per VC and type and the rules for restarting the counts are given in the ingress unit's specification (Flow-control credits) and apply exactly.
 
-The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
+The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. On a downstream or inter-switch port, four posted header credits of the VC that TC 0 maps to are taken at the fall for the Deassert_INTx messages (see Link down on a downstream port), and ``o_fc_hold`` stays high for at least the three cycles after the fall. While ``o_fc_hold`` is high the credit outputs may change and must not be used. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
 
 On the transmit side the switch applies the base specification's credit-limit test to the limits on ``i_tx_fc_*_limit``, per VC and type, and never sends a TLP that the test refuses. A type marked infinite is not checked. The consumed counts clear when ``i_link_up`` rises.
 
@@ -181,16 +181,61 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
      - Forwarded to the upstream port.
    * - Message broadcast from the root complex
      - Forwarded to every downstream port whose link is up.
-   * - Message with local routing, PME_TO_Ack
-     - Consumed. PME_TO_Ack is gathered from every downstream port whose link is up and then sent upstream once.
+   * - Message with local routing
+     - Consumed, except INTx and Type 1 vendor-defined messages, as below.
+   * - PME_TO_Ack (gathered routing) from a downstream port
+     - Forwarded to the upstream port in the port's posted order, unchanged, like a message routed to the root complex. None of the forwarded ones leaves. The upstream port sends exactly one PME_TO_Ack of its own after every downstream port whose link is up has delivered its own (see PME_TO_Ack).
+   * - Message with gathered routing on the upstream port
+     - Unsupported.
    * - INTx message from a downstream port
-     - Forwarded to the upstream port in the port's posted order, swizzled by the source's device number and collapsed as it leaves (a message that does not change the collapsed wire is not sent).
+     - Forwarded to the upstream port in the port's posted order, swizzled by the source's device number and collapsed as it leaves (a message that does not change the collapsed wire is not sent). When a downstream link goes down, every INTx wire of that port is deasserted in the port's posted order (see Link down on a downstream port).
    * - I/O request
      - Unsupported.
    * - Request to a port whose link is down
      - As no route.
 
 An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message with local routing that is not a peer congestion notice is dropped silently (see Congestion notices). The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
+
+PME_TO_Ack
+~~~~~~~~~~
+
+The upstream port drops each forwarded PME_TO_Ack as it reaches the head of the port's posted queue, and marks its source port as having answered. A round ends when every downstream port whose link is up has answered, or when the link of the last port that had not answered goes down. The switch then sends one PME_TO_Ack on the upstream port, at the next TLP boundary, on the VC of TC 0, and a new round starts. A fall of the upstream link ends the round without a message. Because each forwarded acknowledgement leaves the posted queue behind every earlier posted TLP of its VC, the switch's PME_TO_Ack leaves after every posted TLP that each downstream port sent to the upstream port before its own PME_TO_Ack, PM_PME messages included (PCI Express Base Specification, PME synchronization in the power management chapter).
+
+The message is built as the base specification gives it for a switch's upstream port. It takes one posted header credit and no data credit.
+
+============================ =================================================================
+Field                        Value
+============================ =================================================================
+Fmt, Type                    001b (4-dword header, no data), 1 0101b (gathered and routed to the root complex)
+TC, attributes, Length       0
+Requester ID                 the ID of the upstream bridge
+Tag                          0
+Message code                 0001 1011b (PME_TO_Ack)
+Bytes 8 to 15                0
+============================ =================================================================
+
+A downstream port whose link comes up during a round takes part in it, and the round then waits for its acknowledgement, although that port never received the PME_Turn_Off.
+
+Link down on a downstream port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the link of a downstream or inter-switch port goes down, the switch sends a Deassert_INTx for each pin, INTA to INTD, toward the upstream port, behind every TLP that the port received before its link went down. Like the port's other INTx messages they are swizzled and collapsed as they leave the upstream port, and one that does not change the collapsed wire is not sent. A wire that the port held asserted is therefore released, also when the port's Assert_INTx is still waiting in the switch when the link goes down.
+
+The messages are built as the base specification gives them for a switch's downstream port:
+
+============================ =================================================================
+Field                        Value
+============================ =================================================================
+Fmt, Type                    001b, 1 0100b (4-dword header, no data, local routing)
+TC, attributes, TD, EP,      0
+Length
+Requester ID                 the ID of the port's own bridge (its bus is the upstream bridge's
+                             secondary bus, its device number is the port number)
+Tag, bytes 8 to 15           0
+Message code                 0010 0100b to 0010 0111b (Deassert_INTA to Deassert_INTD)
+============================ =================================================================
+
+They are dropped when the upstream port's link is down, and no error is reported. They are not counted in the port's ``RX_TLPS``, ``RX_DWORDS`` or ``RX_DROPS``. A link that goes down while ``i_rst_n`` is low, or that is down when ``i_rst_n`` rises, sends none. The upstream port's collapsed wires are not cleared when the upstream link itself goes down.
 
 Ordering
 --------
@@ -483,7 +528,7 @@ Offset Name           Counts
 
 The words at +0x0C and +0x1C are not defined and answer with ``o_pslverr``.
 
-``RX_TLPS`` counts every TLP received, dropped ones included. ``RX_DROPS`` counts every TLP that the ingress drops: malformed TLPs, receiver overflows, posted requests and completions without a route, and the messages that are dropped silently (a broadcast with no port to go to, and a Type 1 vendor-defined message with local routing on a port that is not inter-switch). A non-posted request that is answered with UR is not counted in ``RX_DROPS``. A TLP that is cut at the ingress, because it overflows its credits, fails a header check, runs past its cell allowance or loses its end, adds eight dwords to ``RX_DWORDS`` for each cell it wrote. A TLP that overflows its credits writes only its header cell, so it adds eight.
+``RX_TLPS`` counts every TLP received, dropped ones included. The Deassert_INTx messages that the switch makes when a downstream link goes down are not counted. ``RX_DROPS`` counts every TLP that the ingress drops: malformed TLPs, receiver overflows, posted requests and completions without a route, and the messages that are dropped silently (a broadcast with no port to go to, and a Type 1 vendor-defined message with local routing on a port that is not inter-switch). A non-posted request that is answered with UR is not counted in ``RX_DROPS``. A TLP that is cut at the ingress, because it overflows its credits, fails a header check, runs past its cell allowance or loses its end, adds eight dwords to ``RX_DWORDS`` for each cell it wrote. A TLP that overflows its credits writes only its header cell, so it adds eight.
 
 Peer notice registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -493,4 +538,4 @@ Port p has ``PEER_NOTICES`` at 0x0100 + 8 Ã— p and ``PEER_LAST`` at 0x0104 + 8 Ã
 Latency and progress
 --------------------
 
-A 64-byte completion through an idle switch leaves its egress within 48 cycles of entering, counted from the first beat in to the first beat out. Every accepted TLP leaves within 20,000 cycles plus the time during which its egress link withholds the credits it needs, provided the management settings are not changed meanwhile. Posted TLPs are never held behind blocked non-posted requests or completions.
+A 64-byte completion through an idle switch leaves its egress within 48 cycles of entering, counted from the first beat in to the first beat out. Every accepted TLP leaves within 20,000 cycles plus the time during which its egress link withholds the credits it needs, provided the management settings are not changed meanwhile. A completion that the switch generates for an accepted request (UR or configuration) leaves within the same bound, counted from the request's last beat in. The design specification, section Exit bound, says which parts of this bound are proven. Posted TLPs are never held behind blocked non-posted requests or completions.
