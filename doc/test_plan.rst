@@ -30,7 +30,7 @@ The controller samples the switch's outputs in the read-only phase of each cycle
 Running the tests
 -----------------
 
-The top-level testbench runs at two sizes. ``make test`` runs every top-level module at 4 ports and 2 planes on Verilator, all from one shared build (``UNIT_ARGS_verilator`` in ``dv/units/top/unit.mk`` passes ``-GNUM_PORTS=4 -GNUM_PLANES=2`` to ``tb_switch``), and ``tb.test_basic``, ``tb.test_traffic``, ``tb.test_errors``, ``tb.test_planes`` and ``tb.test_cong`` at full size on the simulator. ``make perf`` runs ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``, ``tb.test_enum`` and ``tb.test_perf`` at full size on the simulator, which runs the full-size switch at 30 to 80 cycles a second. To run one module by hand:
+The top-level testbench runs at two sizes. ``make test`` runs every top-level module at 4 ports and 2 planes on Verilator, all from one shared build (``UNIT_ARGS_verilator`` in ``dv/units/top/unit.mk`` passes ``-GNUM_PORTS=4 -GNUM_PLANES=2`` to ``tb_switch``), and ``tb.test_basic``, ``tb.test_traffic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_cong`` and ``tb.test_power`` at full size on the simulator. ``make perf`` runs ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``, ``tb.test_enum`` and ``tb.test_perf`` at full size on the simulator, which runs the full-size switch at 30 to 80 cycles a second. To run one module by hand:
 
 .. code-block:: sh
 
@@ -62,13 +62,15 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Posted progress
      - Tests that hold non-posted or completion credits at an egress require the posted traffic to that egress to keep leaving.
    * - Exit bound
-     - Every TLP leaves within 20,000 cycles of its last beat in, plus the cycles in which its egress withheld credits or ready.
+     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld credits or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. A link partner counts as withholding while it holds a credit type, deasserts ready, or has less than one header credit or 16 data credits left of some type. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
+   * - PME_TO_Ack
+     - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP.
    * - Link credits
      - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096.
    * - Watchdog
-     - A test fails when TLPs are outstanding and none leaves for 6,000 cycles, except while a test holds credits on purpose.
+     - A test fails when TLPs are outstanding and none leaves for 6,000 cycles, except while a test holds credits on purpose. A test can drop a link in strict mode, in which every TLP queued for that port is discarded, and one that still leaves is reported as unexpected.
    * - INTx wires
-     - Every INTx message that leaves upstream changes the collapsed wire it names, and at the end each wire equals the OR of its swizzled sources.
+     - Every INTx message that leaves upstream changes the collapsed wire it names, and at the end each wire equals the OR of its swizzled sources. A link fall deasserts every wire of that port.
    * - Framing
      - Transmit beats start TLPs only at segment starts and never end one that was not started.
 
@@ -127,6 +129,15 @@ Features and tests
    * - Link flap with buffered TLPs, egress link down
      - ``test_traffic``
      - ``test_ingress_link_flap``, ``test_egress_link_down``
+   * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
+     - ``test_power``
+     - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
+   * - INTx wire deasserted when a downstream link falls, with the Assert delivered or still in the ingress buffer, and kept asserted by a second port on the same host pin
+     - ``test_power``
+     - ``test_intx_link_down``, ``test_intx_link_down_assert_buffered``, ``test_intx_link_down_shared_wire``
+   * - Egress link down with writes and reads of several sources and planes in its reorder buffer, pinned and adaptive
+     - ``test_corners``
+     - ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - Plane disable and enable under traffic, last plane refused
      - ``test_planes``
      - ``test_plane_disable_under_traffic``, ``test_last_plane_refused``, ``test_disable_every_offset``
@@ -202,7 +213,7 @@ Features and tests
 
 The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
 
-Every row of the architecture's error table is covered: malformed and overflow by ``test_malformed`` and ``test_receiver_overflow``, the unsupported cases and the unexpected completion by ``test_unsupported_requests``, the local vendor message by the same test, poisoned TLPs by ``test_poisoned``, the egress link down by ``test_egress_link_down``, and a route to a port whose link is down by ``test_egress_link_down`` as well.
+Every row of the architecture's error table is covered: malformed and overflow by ``test_malformed`` and ``test_receiver_overflow``, the unsupported cases and the unexpected completion by ``test_unsupported_requests``, the local vendor message by the same test, poisoned TLPs by ``test_poisoned``, the egress link down by ``test_egress_link_down`` and ``test_egress_link_down_in_reorder_buffer``, and a route to a port whose link is down by ``test_egress_link_down`` as well.
 
 Cover points
 ------------
@@ -235,10 +246,12 @@ Cover points
      - ``test_disable_plane_under_spread_hot_domain``
    * - Two errors in one beat on every port in the same cycle
      - ``test_error_log_one_beat_every_port``, ``test_error_log_back_to_back_every_port``
+   * - An egress link that falls with TLPs of several sources in its reorder buffer
+     - ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - Reorder buffer writes that wait for a bank, and output queue cell ready low
      - Unit tests only (see Unit tests): at the top level ``o_cell_ready`` of the output queue was never seen low after the first cycle of a reset
 
-Limits of these tests: the statistics counters cannot be driven to their 32-bit wrap or to saturation at the top level, so the test compares differences modulo 2\ :sup:`32` and leaves wrap and saturation to the management unit's own test. Whether a bucket is really spread over several planes, or a TLP really in flight on a plane that left its row, cannot be seen at the ports, so the corner tests make those cases likely (small windows, hot domains, backpressure) and do not prove that they happened. Error messages and MSI are checked at the root port controller model of the harness, because cocotbext-pcie's root complex takes no messages.
+Limits of these tests: the statistics counters cannot be driven to their 32-bit wrap or to saturation at the top level, so the test compares differences modulo 2\ :sup:`32` and leaves wrap and saturation to the management unit's own test. Whether a bucket is really spread over several planes, or a TLP really in flight on a plane that left its row, cannot be seen at the ports, so the corner tests make those cases likely (small windows, hot domains, backpressure) and do not prove that they happened. Error messages and MSI are checked at the root port controller model of the harness, because cocotbext-pcie's root complex takes no messages. That TLPs are inside the reorder buffer when an egress link falls cannot be seen at the ports either. The test holds every credit of the target and sends to it only from its sources, one per primary plane, until each source stays out of ingress credits. Such a source holds target TLPs in its ingress buffer, and the reservation rules refuse a stream head only for a full floor or a full window of 64, so each source has TLPs in the target's reorder buffer. In adaptive mode the hot domain may also be spread, which the ports do not show.
 
 Coverage
 --------
@@ -265,12 +278,12 @@ Total                         907 / 912      239 / 241
                               (99.5%)        (99.2%)
 ============================= ============== ==============
 
-These figures come from ``make coverage COVERAGE_UNITS="bal rx"`` with seed 1, that is from the balancer and receive unit tests alone. No figure for the whole design exists yet. The points not reached are a saturating add in the planner that never saturates (``ins_bal_plan.sv``, line 74), the default arms of two cases over a three-code source selector (``ins_rx.sv``, lines 462 and 506) and of the class decode (``ins_rx_lane.sv``, lines 468 to 470), and the false arm of the allowance limit in ``ins_rx_lane.sv`` (line 169). The cover points above are not collected by any tool, so ``make coverage`` does not check them.
+These figures come from ``make coverage COVERAGE_UNITS="bal rx"`` with seed 1, that is from the balancer and receive unit tests alone, and the receive unit's figures and line numbers are those of the receive unit before its Deassert_INTx and PME_TO_Ack changes. ``make coverage`` has not been run since. No figure for the whole design exists yet. The points not reached are a saturating add in the planner that never saturates (``ins_bal_plan.sv``, line 74), the default arms of two cases over a three-code source selector (``ins_rx.sv``, lines 462 and 506) and of the class decode (``ins_rx_lane.sv``, lines 468 to 470), and the false arm of the allowance limit in ``ins_rx_lane.sv`` (line 169). The cover points above are not collected by any tool, so ``make coverage`` does not check them.
 
 Unit tests
 ----------
 
-Each unit test runs under ``make test`` on the simulator and on Verilator. The tests below were added or rebuilt with the storage revision, the plane credit gate, the congestion notices and the two-lane error log. The other unit tests are described in the unit documents.
+Each unit test runs under ``make test`` on the simulator and on Verilator. You run the tests of one module with ``make build/test/UNIT/sim/MODULE.ok``, or ``verilator`` in place of ``sim``, where MODULE is the part of the test name before the dot and UNIT the folder under ``dv/units`` that holds it (``make build/test/reseq/sim/test_copy_rate.ok``, for example). The proofs run under ``make formal``, and one proof alone with ``make build/formal/NAME.ok`` (``make build/formal/plane.ok``, for example). The tests below were added or rebuilt with the storage revision, the plane credit gate, the congestion notices, the two-lane error log, the release copy fix, the plane's frame claims and the fixes of the PME_TO_Ack order and of INTx at a downstream link fall. The other unit tests are described in the unit documents.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +315,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. The t
      - The credit budget of 764 cells filled, then only TLPs held wholly in one bank granted (banks 0, 5 and 11 in turn) while four cells are written a cycle. The free count never falls below 206 and every write finds a bank.
    * - ``test_ibuf.reader_supply``
      - ``ins_ibuf``
-     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. Expected failure.
+     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.849 to 0.878.
    * - ``test_ibuf.credit_pause``
      - ``ins_ibuf``
      - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.
@@ -321,6 +334,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. The t
    * - ``test_seq.test_two_a_cycle``
      - ``ins_seq``
      - Two enqueues, two requests and two binds a cycle on one port (2.00 binds a cycle over 600 cycles).
+   * - ``test_seq.test_idle_timing``
+     - ``ins_seq``
+     - 48 lone TLPs of all three classes and 1 to 9 cells, each to its own idle stream, 12 cycles apart, every request granted. Each is requested in the cycle after its enqueue and pushed 7 cycles after it.
    * - ``test_seq.test_posted_not_held``
      - ``ins_seq``
      - Posted streams drain while non-posted and completion streams are denied, with retry back-off.
@@ -333,9 +349,27 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. The t
    * - ``test_plane.review_starvation_case``, ``credit_starvation_case``
      - ``ins_plane``
      - The aging claim at nine phase offsets (bound 89 cycles), and the same with one output returning a credit every third cycle (bound 125).
+   * - ``test_plane.saturated_throughput``
+     - ``ins_plane``
+     - Sixteen inputs with 9-cell TLPs to random outputs, 2, 4 and 8 TLPs queued per input, credits returned with a chance of 0.85 to 1 per output. Prints the cells a cycle of the plane and the share of inputs and outputs idle while a request waits, against the 10.5 and 12.8 cells a cycle that four and three planes need. Fails only below 0.4 cells a cycle per output.
+   * - ``dv/formal/plane/plane.sby``, task ``claim``
+     - ``ins_plane``
+     - Claim rules, proved for all depths (PDR) at 4 ports with an age limit of 3, free requests and grants.
+   * - ``dv/formal/plane/plane.sby``, tasks ``hold`` and ``hold4``
+     - ``ins_plane``
+     - The whole plane with TLPs of 1 or 2 cells, a reader without gaps and credits returned at once. Every claim is granted within 2 x N x 2 + 3 cycles, grants respect claims, and the reader's queue matches the plane's. Bounded, depth 24, at 2 and 4 ports.
    * - ``test_reseq.test_writers_wait_near_full``
      - ``ins_reseq``
-     - About 440 cells parked behind closed output queues while 9-cell writes run through the rest of the buffer and the output queue takes cells in bursts. No cell lost or written twice.
+     - Every floor and the shared caps of three closed queues parked (10 completions on VC 1, 10 on VC 0 and 9 posted writes on VC 1 per source), then 9-cell posted writes on VC 0 with the output queue taking cells in bursts. The buffer must come within 16 free cells, and no cell may be lost or written twice. In this run no write waits for a bank and no read loses its bank.
+   * - ``test_reseq.test_reads_meet_writes_on_bank``
+     - ``ins_reseq``
+     - The buffer parked the same way, then posted VC 0 flooded with 1- and 9-cell writes on all four planes, the output always ready. It must see a write wait for a bank and a read lose its bank to a waiting write. Expected failure: no such meeting occurs (fewest free cells 21). A lost, doubled or misordered TLP or a design assertion still fails it.
+   * - ``test_copy_rate.test_copy_rate_pinned_sources``, ``test_copy_rate_spread_sources``
+     - ``ins_reseq``
+     - 15 sources send 9-cell posted writes over four planes, on pinned planes and on random planes, into a model of the output queue's room (caps, 16 descriptors per queue, the 12-TLP rule) and a transmitter of one beat a cycle. The copy must carry at least 2.53 cells a cycle over 1,500 cycles after 300 of warm-up, and the model's descriptor count never exceeds 16.
+   * - ``test_copy_rate.test_copy_keeps_descriptors``
+     - ``ins_reseq``
+     - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches its 16 descriptors. No queue is ever given more than 16 TLPs.
    * - ``test_reseq.test_paused_plane_connection``
      - ``ins_reseq``
      - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
@@ -348,6 +382,30 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. The t
    * - ``test_tx.bank_waits_mixed_traffic``
      - ``ins_tx``
      - Random classes, VCs and sizes, held writes, slow credits and 40% backpressure, drained and checked by the model.
+   * - ``test_tx.intx_deassert_without_change``
+     - ``ins_tx``
+     - On the upstream port, ports 3 and 7 (pin A) and port 2 (pin B) share INTD. Deasserts for a pin never asserted, already deasserted, or for a wire another port holds are dropped. Exactly Assert_INTD and then Deassert_INTD leave, and no drop is counted.
+   * - ``test_tx.intx_link_down_deasserts``
+     - ``ins_tx``
+     - Port 6 holds pins A and C (INTC, INTA), port 2 holds pin A (INTC). Port 6 sends ten writes under throttled posted credits, then a Deassert for each of its four pins, as ``ins_rx`` queues them at a link fall. Only Deassert_INTA leaves, after every write. Port 2's later Deassert then lowers INTC.
+   * - ``test_tx.pme_to_ack_gathered``
+     - ``ins_tx``
+     - Upstream port, downstream ports 1, 2 and 5 up. Each sends writes, a PM_PME and its PME_TO_Ack under throttled posted credits. Exactly one PME_TO_Ack leaves, last, with the upstream bridge's requester ID and the fields of the interface specification. In a second round port 5 does not answer, and nothing is sent until its link goes down, then exactly one more. No drop is counted.
+   * - ``test_tx.pme_to_ack_passes_downstream``
+     - ``ins_tx``
+     - On a port that is not upstream, PME_TO_Ack messages pass unchanged.
+   * - ``test_rx.link_down_deasserts``
+     - ``ins_rx``
+     - On a downstream port, an Assert_INTx kept in the buffer (credits held) behind a write, then a TLP cut by the link going down. The four Deassert_INTx follow the cut TLP in pin order, forwarded to the upstream port with the bridge's ID. The same with every posted header credit in use at the fall (the messages still go, the free count reaches -4 and the hold lasts until their credits come back), with the upstream link down (dropped, no error, credits returned by the unit), and with a link that falls inside a core reset (nothing made after it). Every cell, descriptor and credit output is checked by the unit's model.
+   * - ``test_rx.upstream_link_down``
+     - ``ins_rx``
+     - A fall of the upstream port's own link makes no Deassert_INTx.
+   * - ``test_rx.routing_upstream``, ``routing_downstream``
+     - ``ins_rx``
+     - Among their routing cases, PME_TO_Ack forwarded from a downstream port to the upstream port, no route when the upstream link is down, and no route on the upstream port. ``routing_upstream`` measures the 64-byte completion through the idle unit at 3 cycles to the first cell and 4 to the descriptor.
+   * - ``test_cfg_err.terminated_messages``
+     - ``ins_cfg``
+     - PME_TO_Ack from every port, some links down, is consumed and makes no output.
    * - ``test_cong.notice_contents``
      - ``ins_cong``
      - Requester ID of the sending bridge, destination, vendor ID, level and hold of every notice, with the cycle model of every test.
@@ -399,7 +457,7 @@ Review findings
      - ``test_intx_collapse``
    * - DR-8
      - Credits not re-based on core reset or link retrain
-     - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down``
+     - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down`` (strict mode), ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - DR-9
      - Shared pool starves a large request
      - ``test_shared_pool_claimant``
@@ -423,21 +481,27 @@ Review findings
      - ``test_hot_domain_adaptive``, which prints the first cycle at which the hot domain runs above 90% over 256 cycles. The balancer's table is not visible at the ports, so this stands in for the cycle at which the hot row is full.
    * - DR-16
      - A paused plane connection overflows a skid FIFO or interleaves two TLPs
-     - Unit tests ``test_plane.credit_pause``, ``test_reseq.test_paused_plane_connection`` and ``test_ibuf.credit_pause``. The top-level run with near-full reorder buffers does not exist yet.
+     - Unit tests ``test_plane.credit_pause``, ``test_plane.saturated_throughput``, ``test_reseq.test_paused_plane_connection`` and ``test_ibuf.credit_pause``, and the claim hold check of ``plane.sby`` with the credit gate in place. The top-level run with near-full reorder buffers does not exist yet.
    * - DR-17
      - Bank losses starve plane readers with one plane disabled
      - ``test_all_to_all_plane0_disabled`` to ``plane3``, and ``test_ibuf.reader_supply``
    * - DR-18
      - Out-of-phase streams starve a request in the matcher
-     - ``test_plane.review_starvation_case`` and ``credit_starvation_case``, and the exit-bound checker
+     - ``test_plane.review_starvation_case`` and ``credit_starvation_case``, the claim proofs of ``plane.sby``, and the exit-bound checker
    * - DR-19
      - A waiting write in the output queue reorders TLPs
      - ``test_tx.bank_waits_keep_release_order``
+   * - R2-4
+     - The switch's PME_TO_Ack overtakes posted TLPs queued for the upstream port
+     - ``test_power.test_pme_to_ack_order``, ``test_pme_to_ack_link_down``, and the unit tests ``test_tx.pme_to_ack_gathered``, ``test_rx.routing_downstream`` and ``test_cfg_err.terminated_messages``
+   * - R2-5
+     - No Deassert_INTx after a downstream link falls with a wire asserted
+     - ``test_power.test_intx_link_down``, ``test_intx_link_down_assert_buffered``, ``test_intx_link_down_shared_wire``, and the unit tests ``test_rx.link_down_deasserts`` and ``test_tx.intx_link_down_deasserts``
 
 Status
 ------
 
-The results below were taken with seed 1. ``make test`` was run on a clean clone of the current design and passed every one of its 44 runs: every unit test on both simulators, every top-level module at 4 ports and 2 planes on Verilator, and five modules at full size on the simulator. The full-size runs of the other modules were made on the design before the storage revision.
+The results below were taken with seed 1. ``make test`` passed every one of its 44 runs on a clean clone of the design before the release copy fix, the ingress reader rework, the sequencing and reorder buffer timing changes, the plane's frame claims and the fixes of R2-4 and R2-5. It has not been run as a whole on the current design, whose changes were each tested on their own with the unit tests of the changed unit and some top-level modules, as the rows say. The full-size runs of ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events`` and ``tb.test_enum`` were made on the design before the storage revision.
 
 .. list-table::
    :header-rows: 1
@@ -448,16 +512,22 @@ The results below were taken with seed 1. ``make test`` was run on a clean clone
      - Note
    * - 4 ports, 2 planes, Verilator: every top-level module
      - pass
-     - Current design, in ``make test``. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
+     - Design before the last changes, in ``make test``, and again with the PME_TO_Ack and INTx checkers before their fixes. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
+   * - ``tb.test_power``, 4 ports, 2 planes, Verilator
+     - 5 of 5 pass
+     - Current design, with the fixes of R2-4 and R2-5. Not run at full size with the fixes
+   * - ``tb.test_basic``, 4 ports, 2 planes, Verilator
+     - 8 of 8 pass
+     - Idle 64-byte completion between 45 and 48 cycles against 48, measured with each change of the last round on its own. Not measured on the current design
    * - ``tb.test_basic``, full size
      - 8 of 8 pass
-     - Current design. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1), the target, with no margin left
+     - Design before the last changes. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1)
    * - ``tb.test_traffic``, full size
      - 10 of 10 pass
-     - Current design. ``test_two_tlps_per_cycle`` is an expected failure
+     - Design before the last changes, and with the strict link fall
    * - ``tb.test_traffic.test_two_tlps_per_cycle``, full size
-     - fail (expected)
-     - 1.28 TLPs a cycle against 2 on the current design, 1.74 before the revision
+     - pass
+     - 1.93 TLPs a cycle against 1.9 with the reworked ingress readers, 1.28 before them
    * - ``tb.test_planes``, ``tb.test_errors``, full size
      - 4 of 4 and 8 of 8 pass
      - Current design, with both error log tests expected to pass
@@ -482,15 +552,16 @@ The results below were taken with seed 1. ``make test`` was run on a clean clone
 
 The bounded proofs were timed one after another with SymbiYosys, each writing its work folder under ``build/formal/``, on a loaded machine.
 
-================================ ======= ======================== ======== =========
-Proof                            Depth   Engine                   Outcome  Wall time
-================================ ======= ======================== ======== =========
-``dv/formal/bal/bal.sby``        12      abc bmc3                 pass     297 s
-``dv/formal/reseq/reseq.sby``    8       abc bmc3                 pass     54 s
-``dv/units/cellbuf/cellbuf.sby`` 16      smtbmc bitwuzla          pass     724 s
-================================ ======= ======================== ======== =========
+================================ ============ ======================== ======== =========
+Proof                            Depth        Engine                   Outcome  Wall time
+================================ ============ ======================== ======== =========
+``dv/formal/bal/bal.sby``        12           abc bmc3                 pass     297 s
+``dv/formal/reseq/reseq.sby``    8            abc bmc3                 pass     54 s
+``dv/units/cellbuf/cellbuf.sby`` 16           smtbmc bitwuzla          pass     724 s
+``dv/formal/plane/plane.sby``    all, 24      PDR, bmc                 pass     about 25 s
+================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. ``make formal`` runs all three, each as its own make job, so ``make -j3 formal`` runs them side by side.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the release pipeline's two new inputs driven from its own model and passes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 
@@ -499,13 +570,17 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` fails because a stream of one-cell writes spread over four planes reaches 1.28 to 1.76 TLPs a cycle, depending on the units in place. With the rebuilt ingress buffer a reader starts a TLP four cycles after its grant, and a ready list shows no request for one cycle after a grant that leaves it non-empty, so a stream of one-cell TLPs reaches at most one TLP every two cycles per plane. A stream pinned to one plane cannot exceed one TLP a cycle, because a plane connection carries one cell a cycle.
-* ``test_ibuf.reader_supply`` fails because two of three readers stay below 0.84 cells a cycle (0.831 and 0.814) with four writes every cycle.
-* The measurement runs of ``test_perf`` miss their targets (see the performance report). The all-to-all runs are capped by a plane carrying about 9.3 cells a cycle of 9-cell TLPs, the hot-domain runs by the reorder buffer admitting two 9-cell TLPs of one stream, and the read latency (p99 270 cycles against 160) by a plane starting 3.7 TLPs a cycle where 5.3 are needed. The runs with plane 2 or 3 disabled have not been made.
-* ``test_completion_latency`` passes at exactly 48 cycles with the rebuilt output queue and with the rebuilt ingress buffer, each run with the rest of the design as before, so the idle completion has no margin left against the target.
+* ``test_two_tlps_per_cycle`` passes with little margin, 1.93 TLPs a cycle against 1.9. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes. One list of the reorder buffer releases one TLP every three cycles, so a stream pinned to one plane is limited to that rate at its egress.
+* ``test_reseq.test_reads_meet_writes_on_bank`` is an expected failure, because the reorder buffer's bench never makes a write wait for a bank or a read lose its bank to a write (fewest free cells 21).
+* The measurement runs of ``test_perf`` miss their targets or have not been repeated (see the performance report). ``test_all_to_all_line_rate`` delivered 100.08% after the release copy fix but is still marked as an expected failure, so the simulator reports it as failed until the mark is removed. The hot domain over a 50% background reached 58.0% to 59.4% of line rate from the second window on, against 90%, and the cause of the reservation denies behind it has not been isolated. The read latency (p99 270 cycles against 160) and the runs with a plane disabled were measured before the storage revision, and the runs with plane 2 or 3 disabled have not been made.
+* The idle 64-byte completion measured between 45 and 48 cycles against 48 at 4 ports with each change of the last round on its own, and the reorder buffer's release pipeline alone gave 48. It has not been measured on the current design.
+* The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
+* ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
+* A downstream link that changes state while broadcasts follow each other without a gap is seen late by the receive unit's routing, and no test covers it.
+* A downstream port whose link comes up during a PME_TO_Ack round joins the round, and no test covers a link that falls in the middle of a round after the other ports answered.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, so the top-level tests do not exercise its low periods, and the reorder buffer's unit test brought the buffer to 13 free cells without a write waiting for a bank. The waiting and urgent paths are covered by the waiting cell buffer's own test.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.
 * The output queue's DR-19 test was not run against a design with the fault, so it is not shown to catch it.
-* ``make coverage`` and ``make formal`` are not part of CI, and ``make formal`` does not run the cell buffer proof.
+* ``make coverage`` and ``make formal`` are not part of CI.
 * On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. The run script therefore fails every run whose log shows one.
