@@ -6,7 +6,9 @@ reorder buffer releases, keeps them in an output queue until the link partner
 has credits for them, and packs whole TLPs into 1024-bit beats for the port's
 controller. It also sends the TLPs that the switch itself generates, collapses
 INTx messages on the upstream port, and discards everything queued for a link
-that goes down. There is one instance per port.
+that goes down. On the upstream port it gathers the downstream ports'
+PME_TO_Ack messages and sends the switch's own. There is one instance per
+port.
 
 The unit is split into modules in ``rtl/tx``, one per file:
 
@@ -17,7 +19,8 @@ Module             Contents
 ``ins_tx_write``   Cell ready, write skid, posted tags, room and depth
 ``ins_tx_queues``  The six class queues, header facts and posted counts
 ``ins_tx_queue``   One class queue: address ring, descriptors, ordering walk
-``ins_tx_sched``   Local TLPs, credit gate, INTx collapse and the pick
+``ins_tx_sched``   Local TLPs, credit gate, INTx collapse, PME_TO_Ack
+                   gathering and the pick
 ``ins_tx_out``     Read window, packing, output register and UR entries
 ``ins_tx_pkg``     Shared types, listed before the modules
 ================== ==========================================================
@@ -32,13 +35,13 @@ waited two cycles for. Every one of the 512 cells can therefore be used.
 
 The cells are split into six queues, one per VC and class, each with a cap:
 
-========== ========== ====================== ===========
+========== =========== ====================== ===========
 Class      Cap (cells) Address ring (entries) Descriptors
-========== ========== ====================== ===========
-Posted     128        128                    16
-Non-posted 64         64                     16
-Completion 64         64                     16
-========== ========== ====================== ===========
+========== =========== ====================== ===========
+Posted     128         128                    16
+Non-posted 64          64                     16
+Completion 64          64                     16
+========== =========== ====================== ===========
 
 The caps of both VCs add up to the 512 cells of the store, so a queue never
 takes cells that another needs, and a class or VC without link credits cannot
@@ -46,8 +49,13 @@ block the others. The caps are fixed because the reorder buffer counts the
 cells it has released but not yet delivered for each queue separately. A
 shared pool could therefore be promised to two queues at once.
 
-``o_room[vc][cls]`` is the cap less the cells that the queue holds, and never
-more than the free descriptors, counted from the first cell of each TLP. A
+``o_room[vc][cls]`` is the cap less the cells that the queue holds. While
+fewer than ``COPY_FLIGHT_TLPS`` (12) of the queue's 16 descriptors are free, it
+is never more than the free descriptors, counted from the first cell of each
+TLP. The reorder buffer never holds more than 12 released TLPs whose first
+cell it has not handed over, so the descriptor list cannot overflow while 12
+or more descriptors are free, and below that each such TLP has a cell inside
+the room (``a_tlps_kept``). A
 cell counts from the cycle it is taken on ``i_cell``, including the time it
 waits in the write skid, until the cycle its data is read out of the store.
 The reorder buffer must never send a queue more cells than the room it saw
@@ -85,8 +93,13 @@ completion.
 Each queue keeps the addresses of its cells in a ring and one descriptor per
 TLP. Both sit in RAM wrappers, four banks by position so that four cells or
 four TLPs can be appended and four read in a cycle. The descriptor holds the
-source port, the RO bit, the cell and dword counts, the data credits taken
-from the header, the posted tag described under ordering, and the INTx fields.
+RO bit, the cell and dword counts, the data credits taken from the header and
+the posted tag described under ordering. The posted and non-posted queues also
+hold the source port, and only the posted queues hold the INTx and PME_TO_Ack
+fields. Each queue keeps its head and the TLP behind it in registers, loaded
+from the descriptor RAM, from the last cycle's write or from a write in the
+same cycle, so a TLP that arrives in an empty queue can leave in the next
+cycle.
 
 Picking TLPs
 ------------
@@ -109,8 +122,10 @@ Within the VC, the ready classes are served round robin, so a posted TLP never
 waits for non-posted or completion credits.
 
 A second TLP of the same queue goes in the same cycle when it is ready too,
-the credits cover both, the VC's turn has two TLPs left, and neither TLP is an
-INTx message on the upstream port. This gives two TLPs a cycle for small TLPs.
+each of the two needs at most half of the data credits left, two header
+credits are left, the VC's turn has two TLPs left, and neither TLP is an INTx
+message or a PME_TO_Ack. This gives two TLPs a cycle for small TLPs. When data
+credits are short, the two TLPs leave as singles.
 
 Ordering between classes
 ------------------------
@@ -149,9 +164,19 @@ or
 with N = 8 for headers and 12 for data, as in the base specification. The
 consumed counts are charged when the TLP is picked. Every rising edge of
 ``i_link_up`` clears them, and the limits in force then are the new ones. A
-pair is checked and charged as one TLP with two headers and the sum of the
-data credits. Local TLPs are charged to the VC of traffic class 0
-(``i_cfg.tc_vc[0]``).
+pair is charged as one TLP with two headers and the sum of the data credits.
+Local TLPs are charged to the VC of traffic class 0 (``i_cfg.tc_vc[0]``).
+
+The scheduler keeps, per VC and class, the limit less the consumed count in a
+register, formed a cycle ahead from the arriving limits, so the credit test of
+a head is made from registers only. A pick does not add its charge at once. It
+loads the charge into a register, which is added to the consumed count and
+taken off the balance in the next cycle, and the test of the next pick adds
+the held charge to its own need. Three counts take a pick's pops one cycle
+late: the stale count of each queue, which subtracts them at the start of the
+next cycle so that the discard rule stays exact, the TLP count behind
+``o_room``, and the count of posted TLPs that have left per VC. The last two
+can only hold room back, or hold an NP or CPL TLP back, for one more cycle.
 
 INTx on the upstream port
 -------------------------
@@ -168,9 +193,31 @@ The wire of the source port and pin is set or cleared. The upstream pin is
 the OR of every wire that swizzles to it. If that OR changes, the message is
 sent with its message code rewritten to the upstream pin (Assert_INTA is
 0x20, Deassert_INTA is 0x24). If it does not change, the message is dropped
-without taking credits and without counting as a drop. The wires are cleared
-only by the core reset. A message discarded after a link fall does not change
-them. On every other port INTx messages leave unchanged.
+without taking credits and without counting as a drop. A Deassert for a pin
+that the port never asserted or already deasserted, or for an upstream pin
+that another port still holds, is therefore dropped, and the Deassert that
+leaves the upstream pin with no holder is sent. The four Deassert_INTx that
+``ins_rx`` queues when a downstream link goes down are handled the same way.
+The wires are cleared only by the core reset. A message discarded after a
+link fall does not change them. On every other port INTx messages leave
+unchanged.
+
+PME_TO_Ack on the upstream port
+-------------------------------
+
+On the upstream port, every PME_TO_Ack in a posted queue is dropped when it is
+picked, without taking credits and without counting as a drop, and its source
+port is marked as having answered. The downstream set is every port other than
+``i_cfg.upstream_port``, so inter-switch ports take part. A round ends when
+every downstream port whose bit of ``i_ports_up`` is set has answered. The
+unit then loads one PME_TO_Ack into its local posted slot, with
+``i_bridge_id`` as requester ID, sends it at the next TLP boundary on the VC of
+TC 0 and clears the marks. A port whose link goes down leaves the round and
+its mark is cleared, and if it was the last port that had not answered, its
+link fall ends the round. A fall of the upstream link clears the marks and a
+pending acknowledgement. The message fields are given in the interface
+specification, section PME_TO_Ack. On every other port PME_TO_Ack messages
+leave unchanged.
 
 Output stage
 ------------
@@ -202,8 +249,8 @@ output stage or in the output register is discarded, and so is every TLP
 whose last cell is taken while the link is down. Cells are still taken and
 room is still reported, so the reorder buffer keeps draining. A TLP that had
 already started on the link is cut there. Every discarded non-posted request
-is queued for ``o_ur`` with its source port and its first cell, so that
-``ins_cfg`` completes it with UR. When the four-entry UR queue is full,
+is queued for ``o_ur`` with its source port and its 4-dword header, so that
+``ins_cfg`` completes it with UR. When the two-entry UR queue is full,
 discarding stops until it drains. Local TLPs offered while the link is down
 are accepted and dropped. Every discarded TLP counts as one drop in
 ``o_stat``, except INTx messages dropped by collapse.
@@ -236,10 +283,15 @@ Port                    Dir   Description
 ``o_tx_*``              out   Beat to the controller, valid/ready with
                               ``i_tx_ready``
 ``i_link_up``           in    Data link layer up
+``i_ports_up``          in    DL_Up of every port, bit p for port p. Read only
+                              on the upstream port, for PME_TO_Ack gathering
+``i_bridge_id``         in    Requester ID of this port's own bridge, used for
+                              the switch's PME_TO_Ack on the upstream port
 ``i_fc_*_limit[vc]``    in    Partner's credit limits, 8-bit header, 12-bit data
 ``i_fc_*_inf``          in    Infinite credits per VC and type
 ``o_ur``                out   Discarded NP request for UR, valid/ready with
-                              ``i_ur_ready``
+                              ``i_ur_ready``. The data carries the request's
+                              4-dword header in bits 127:0 and zeros above
 ``o_depth[vc]``         out   Cells held per VC
 ``o_stat``              out   TLPs, dwords and drops of the previous cycle
 ======================= ===== ===================================================
@@ -304,38 +356,56 @@ wires and the collapse in queue order. After a link fall it checks that every
 TLP not sent was discarded, that the UR entries are exactly the discarded
 requests, and that the drop count matches.
 
-============================== ============================================================
-Test                           What it covers
-============================== ============================================================
-``mixed_traffic``              Random classes, VCs and sizes, slow credits, 40%
-                               backpressure, a reset in mid-traffic and traffic in the
-                               first cycle after it
-``packing_two_per_beat``       One-cell TLPs behind backpressure, two starts to a beat
-``credit_throttle_per_type``   Without NP header credits only reads stop. A posted data
-                               limit lets exactly five 16-dword writes through
-``infinite_credits``           Zero limits with infinite flags, then one finite type
-``write_burst_then_read``      Sixteen 256-byte writes, a read and a completion, with
-                               posted credits returned one at a time
-``np_starved_posted_flood``    NP credits at zero while 4,200 posted TLPs pass, then every
-                               read leaves
-``ro_completion_passes``       A completion with RO passes writes stuck on credits, one
-                               without RO does not
-``intx_collapse_upstream``     Two ports on one upstream pin, one behind a write burst, and
-                               300 random messages and writes
-``intx_passes_downstream``     INTx messages leave unchanged on another port
-``local_priority``             Local TLPs pass a queued backlog, and wait for credits
-``vc_weights``                 Weights 3 and 1 give VC0 75% of the TLPs
-``link_down_and_up``           A fall with full queues, arrivals and a local TLP while
-                               down, UR backpressure, a rise with new credits, and a one-
-                               cycle flap
-``throughput``                 Rates below
-``bank_waits_keep_release_order`` 9-cell posted writes and 1-cell completions of one
-                               domain, with 40% of new writes held back per lane and bursts
-                               of 2 to 7 cycles with every lane held, so that
-                               ``o_cell_ready`` goes low often
-``bank_waits_mixed_traffic``   Random traffic on both VCs with writes held back, slow
-                               credits and backpressure
-============================== ============================================================
+================================= ============================================================
+Test                              What it covers
+================================= ============================================================
+``mixed_traffic``                 Random classes, VCs and sizes, slow credits, 40%
+                                  backpressure, a reset in mid-traffic and traffic in the
+                                  first cycle after it
+``packing_two_per_beat``          One-cell TLPs behind backpressure, two starts to a beat
+``credit_throttle_per_type``      Without NP header credits only reads stop. A posted data
+                                  limit lets exactly five 16-dword writes through
+``infinite_credits``              Zero limits with infinite flags, then one finite type
+``write_burst_then_read``         Sixteen 256-byte writes, a read and a completion, with
+                                  posted credits returned one at a time
+``np_starved_posted_flood``       NP credits at zero while 4,200 posted TLPs pass, then every
+                                  read leaves
+``ro_completion_passes``          A completion with RO passes writes stuck on credits, one
+                                  without RO does not
+``intx_collapse_upstream``        Two ports on one upstream pin, one behind a write burst, and
+                                  300 random messages and writes
+``intx_passes_downstream``        INTx messages leave unchanged on another port
+``local_priority``                Local TLPs pass a queued backlog, and wait for credits
+``vc_weights``                    Weights 3 and 1 give VC0 75% of the TLPs
+``link_down_and_up``              A fall with full queues, arrivals and a local TLP while
+                                  down, UR backpressure, a rise with new credits, and a one-
+                                  cycle flap
+``throughput``                    Rates below
+``bank_waits_keep_release_order`` 9-cell posted writes and 1-cell completions of one domain,
+                                  with 40% of new writes held back per lane and bursts of 2 to
+                                  7 cycles with every lane held, so that ``o_cell_ready`` goes
+                                  low often
+``bank_waits_mixed_traffic``      Random traffic on both VCs with writes held back, slow
+                                  credits and backpressure
+``intx_deassert_without_change``  On the upstream port, ports 3 and 7 (pin A) and port 2 (pin
+                                  B) share INTD. Deasserts for a pin never asserted, already
+                                  deasserted, or for a wire another port holds are dropped.
+                                  Exactly Assert_INTD and then Deassert_INTD leave, and no
+                                  drop is counted
+``intx_link_down_deasserts``      Port 6 holds pins A and C, port 2 pin A. Port 6 sends ten
+                                  writes under throttled posted credits, then a Deassert for
+                                  each of its four pins, as ``ins_rx`` queues them at a link
+                                  fall. Only Deassert_INTA leaves, after every write, and port
+                                  2's later Deassert lowers INTC
+``pme_to_ack_gathered``           Downstream ports 1, 2 and 5 up, each sending writes, a
+                                  PM_PME and its PME_TO_Ack under throttled posted credits.
+                                  Exactly one PME_TO_Ack leaves, last, with the upstream
+                                  bridge's ID. In a second round port 5 does not answer, and
+                                  exactly one more leaves when its link goes down. No drop is
+                                  counted
+``pme_to_ack_passes_downstream``  PME_TO_Ack messages leave unchanged on a port that is not
+                                  upstream
+================================= ============================================================
 
 Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
 open credits and no backpressure:
@@ -356,6 +426,13 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
+* A downstream port whose link comes up during a PME_TO_Ack round joins the
+  round, and the round then waits for its acknowledgement, although that port
+  never received the PME_Turn_Off.
+* The unit holds 19,696 flop bits against the goal of 12,000
+  (``make synth-unit UNIT=ins_tx``). The address rings and descriptors would
+  have to move into tables large enough for the macros, and the output window
+  data into a RAM.
 * The caps are fixed at design time, so a VC that carries no traffic keeps
   its cells unused.
 * The address rings, descriptor lists and tag copies are below the size at
