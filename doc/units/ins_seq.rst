@@ -7,6 +7,29 @@ reorder-buffer space at the egress in sequence order, and binds each reserved
 TLP to a plane before handing it to the ready FIFOs of ``ins_ibuf``. A stream
 is (egress, VC, class) of this ingress, and a domain is (egress, VC).
 
+The unit is split into modules in ``rtl/seq``, one per file:
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``ins_seq``         Enqueue decode, numbering, barriers, link writes, the
+                    per-stream list and request state, sends, fast arrivals
+``ins_seq_pick``    Registered request choice (two picks a cycle) and the
+                    choice of arrivals sent at once
+``ins_seq_met``     Met pointers of NP and CPL streams and their link reads
+``ins_seq_flight``  Requests in flight on two lanes, ``o_resv_req``, answer
+                    matching and hand-off to binding
+``ins_seq_bind``    Field table, plane lookups and ready pushes
+``ins_seq_table``   Tag table with a copy per write lane, registered writes,
+                    copy lookup and same-cycle bypass
+``ins_seq_rr``      Two round-robin picks (lowest at or above a pointer,
+                    highest below it) by priority trees
+=================== ==========================================================
+
+The types ``seq_ptr_t`` (lane and tag of a list entry) and ``seq_link_t``
+(link table entry) are in ``ins_pkg``, because several of these modules share
+them.
+
 Ports
 -----
 
@@ -108,24 +131,30 @@ per read port.
        whether it is exempt from the barrier (28 bits)
      - The tag of the stream's tail, when a TLP is appended behind it
      - Two request pointers and two met pointers a cycle
-     - 2 copies x 4 reads, 1,024 x 28
+     - 2 copies x 4 reads, 1,024 x 28, stored 47 bits wide
    * - Fields
      - Bucket, RO, IDO, dword count and stored barrier (``seq_info_t``, 29 bits)
      - The TLP's own tag, at enqueue
      - Two binds a cycle
      - 2 copies x 2 reads, 1,024 x 29
 
-A link is written into the copy of the lane of the TLP appended, and the tail
-can have come in on either lane, so the copy that holds a tag's link is known
-only from a 1,024-bit flop table (``link_copy_r``) written with every link.
-Every link read reads both copies and takes the one that this table named.
+Writes into both tables are registered and land one cycle after the
+enqueue, and each read replica has its own write register. A link is written
+into the copy of the lane of the TLP appended, and the tail can have come in
+on either lane, so the copy that holds a tag's link is known only from a
+1,024-bit flop table written with every link. Every link read reads both
+copies, looks this table up in the cycle of the read data from the registered
+read address, and takes the copy that it names. A read in the cycle of a write
+to its address takes the write data. Links are stored 47 bits wide so that the
+wrapper maps them onto 128-word macros, 8 per copy and replica instead of 32.
 A link is written only while the tail is still queued, so a granted tag, which
 ``ins_ibuf`` can free and reuse, is never linked.
 
 Flops hold the state per stream (tail, count of queued TLPs, requests sent and
 stale, retry and retry gap, next sequence number, request pointer with its cell
 count, and for NP and CPL streams the met pointer with its barrier), the
-posted count and ID barriers per domain, and the pipelines.
+posted count and ID barriers per domain, and the pipelines. Class 3 streams
+are never used and have no flops.
 
 Met pointers
 ------------
@@ -154,14 +183,23 @@ four of its requests will be outstanding after the send, its met pointer has
 passed that TLP (NP and CPL), it is not in its retry gap, and, if it was
 denied and has had no grant since, none of its requests is outstanding. This
 choice uses flops only. Each egress picks one of its streams round robin, and
-two egresses are then chosen from opposite ends of a round-robin pointer. A
-TLP that arrives in this cycle at a stream with nothing else to request takes
-a slot that the picks leave free, on another egress, so an idle stream is
-chosen in its enqueue cycle. If both slots are taken, it is chosen from the
-next cycle on like any queued TLP. The choice is registered, and in the next
-cycle the two requests are formed from the request pointers and registered
-onto ``o_resv_req``. The round-robin pointers are taken past the choice held
-in the register, so the pointer update stays off the choice path.
+two egresses are then chosen from opposite ends of a round-robin pointer. The
+picks are priority trees. The choice is registered, together with a one-hot
+copy of it, and in the next cycle the two requests are formed from the
+request pointers and sent. The round-robin pointers are taken past the choice
+held in the register, so the pointer update stays off the choice path.
+
+A TLP that arrives alone at a stream with nothing else to request, and is met
+on arrival, is sent in its enqueue cycle, on a request lane and to an egress
+that the registered choice leaves free. Every other TLP is queued and chosen
+from the next cycle on: one whose stream has other TLPs to request, two TLPs
+of one stream in one cycle, and an arrival whose egress or both lanes are
+taken. Such an arrival does not fill a free slot of the choice in its enqueue
+cycle, which keeps the late enqueue off the choice path.
+
+Requests in flight are held on two lanes, one per send, and the reservation
+request ports are decoded from the lane registers. Matching an answer takes
+the stream and lane decode from registers one cycle ahead.
 
 Sending a request reads the link of the TLP sent, and the request pointer takes
 the next TLP a cycle later. A stream chosen again in that cycle takes the
@@ -188,19 +226,26 @@ denies; a grant among them is an assertion failure.
 
 A denied stream waits before it requests again, so that streams without space
 do not take the request slots of streams that have it. The wait is counted in
-ticks of ``GAP_TICK`` (8) cycles: 2 ticks after a first deny, then 4 and 8
-ticks after each further deny with no grant between them, so between 9 and 64
-cycles. Until its next grant the stream keeps at most one request outstanding,
-which is the retry.
+ticks of ``GAP_TICK`` (4) cycles: 2 ticks after a first deny, then 4 and 8
+ticks after each further deny with no grant between them, so between 5 and 32
+cycles. Each stream counts on its own phase of the tick (the stream index
+mod 4), which spreads the retries of one port over the tick. Until its next
+grant the stream keeps at most one request outstanding, which is the retry.
+The answer does not say why a request was denied, nor when space frees, so
+the gap is a timed guess. The design specification (Exit bound) gives the
+wait for a reservation and the conditions on the reorder buffer that it
+needs.
 
 Binding
 -------
 
-Up to two grants arrive a cycle. The lowest granting egress goes to lane 0 and
-the highest to lane 1, and both read their fields from the field table. The
-lookup leaves on ``o_bal_req`` a cycle later, lane 0 first, and the TLP is
-pushed to ``o_ready`` with the plane of the answer in the cycle of the answer.
-The grants of one stream are pushed to every plane in sequence order.
+Up to two grants arrive a cycle, each on the lane of its request. The fields
+of a TLP are read from the field table one cycle before its answer, from the
+lane in flight, so a grant is looked up on ``o_bal_req`` in the cycle after
+the answer. A grant keeps its lane, and moves to lane 0 if lane 0 has no
+grant, so lookups and pushes fill lane 0 first. The TLP is pushed to
+``o_ready`` with the plane of the answer in the cycle of the answer. The
+grants of one stream are pushed to every plane in sequence order.
 
 Timing
 ------
@@ -210,19 +255,21 @@ Timing
 
    * - Step
      - Cycles
-   * - Enqueue to request on ``o_resv_req``, idle stream
-     - 2
+   * - Enqueue to request on ``o_resv_req``, lone arrival at an idle stream, met, lane and egress free
+     - 1
+   * - Enqueue to request on ``o_resv_req``, any other TLP
+     - 3 or more
    * - Request to answer
      - 3 (``RESV_LATENCY``)
    * - Answer to lookup on ``o_bal_req``
-     - 2
+     - 1
    * - Lookup to answer
      - 2 (``BAL_LATENCY``)
    * - Lookup answer to push on ``o_ready``
      - 0
 
 A TLP of any class on an idle port, whose domain has no posted TLP waiting, is
-therefore pushed 9 cycles after its enqueue. One stream reaches one request a
+therefore pushed 7 cycles after its enqueue. One stream reaches one request a
 cycle, and the unit makes two requests and two binds a cycle.
 
 Reset
@@ -243,8 +290,11 @@ grant arrives while stale answers are due, that the two chosen requests go to
 different egresses, that the two met-pointer reads are for different streams,
 that at most two grants arrive in a cycle, that the request and met counts stay
 within the list, that no more than four requests of a stream are outstanding,
-that binds arrive lane 0 first, that lookup answers arrive exactly when due and
-name a plane that exists, and that every RAM address is in range.
+that lookups fill lane 0 first, that lookup answers arrive exactly when due and
+name a plane that exists, that the two flight lanes hold requests to
+different egresses, that the one-hot choice matches the registered choice,
+that the two write lanes of a table never write one address in one cycle, and
+that every RAM address is in range.
 
 Verification
 ------------
@@ -284,28 +334,49 @@ every TLP is pushed exactly once.
    * - ``test_two_a_cycle``
      - One-cell writes to four egresses, enqueued two a cycle, leave as two
        requests and two binds a cycle (at least 1.95 a cycle over 600 cycles)
+   * - ``test_idle_timing``
+     - 48 lone TLPs of all three classes and 1 to 9 cells, each to its own idle
+       stream, 12 cycles apart, every request granted. Each is requested in the
+       cycle after its enqueue and pushed 7 cycles after it
 
-All eight pass on both simulators at 4 ports, and on Verilator at 16 ports
+All nine pass on both simulators at 4 ports, and on Verilator at 16 ports
 and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the test
-command by hand.
+command by hand. The first 16-port run of ``test_idle_timing`` found a TLP of
+stream 0 on lane 0 taken for two TLPs of one stream, because the check
+compared with lane 1's stream without its valid bit. That fault is fixed.
 
 Synthesis
 ---------
 
-The unit alone at 16 ports and 4 planes, with the RAM wrapper as a black box,
-meets 2.5 ns at the slow corner with 82 ps to spare and 15,731 flop bits. The
-paths closest to the clock are the two choices: streams to the request choice
-register, and met pointers to the met choice register. Both are within about
-0.1 ns of the clock, and their slack moves by that much from one run to the
-next.
+The unit alone at 16 ports and 4 planes (``make synth-unit UNIT=ins_seq``)
+misses 2.5 ns at the slow corner by 19 ps with the RAM macros mapped, with
+14,007 flop bits, and by 6 ps with the RAM wrapper as a black box
+(``SYNTH_BLACKBOX=ins_ram_2p``), with 13,975. The mapped path is the link walk
+of a stream chosen in two cycles running: the link read of the first send
+gives the pointer of the second, whose link is read in the same cycle. That
+is a RAM read followed by another RAM read in one cycle, which the timing
+budget rules out. It needs a structural change, either each stream's list
+split in two by sequence parity, so that each list advances every other
+cycle, or one request of a stream every other cycle. The black-box path is the
+enqueue into the per-stream count, which starts at the unit constraints'
+input delay. A one-line change of the RTL moved the worst slack by up to about
+0.2 ns.
 
 Limitations
 -----------
 
 The link copy flops are a table with an entry per tag outside the RAM wrapper.
 They take two writes and four reads a cycle at any tags, which no one-write
-wrapper can serve. The two copies and their replicas are 12 RAMs of about
-1,024 x 28 bits a port. The timing figure does not include the RAM macros'
-own clock-to-output and setup times, because the wrapper is a black box in the
-unit's synthesis. The fake egress does not model the floor, the shared pool or
-the claimant, only their effect as random denies.
+wrapper can serve. The two copies and their replicas are 12 RAMs a port, and
+every read port is used every cycle. The fake egress does not model the floor,
+the shared pool or the claimant, only their effect as random denies.
+
+The unit holds 14,007 flop bits against the goal of 9,000. The rest is state
+per stream and per domain. Reaching the goal would need the ID barriers,
+tails and sequence numbers in RAM, which needs one more enqueue stage, or a
+narrower ID barrier, which changes the barrier values that the model checks.
+
+The wait from a stream's first request to its grant is not bounded with the
+present reorder buffer, because claimants get no priority in the shared-pool
+picks and are appointed in pick order. The effect of the shorter retry gaps on
+the deny share of the all-to-all run has not been measured.
