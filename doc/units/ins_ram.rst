@@ -218,15 +218,22 @@ Timing and size
 ~~~~~~~~~~~~~~~
 
 The choice of banks is made in the cycle of the request, without a pipeline
-stage. No array is searched in sequence: each bank's free bitmap feeds a tree
-priority encoder, and the banks for all lanes are chosen in parallel with
-thermometer counts over the eight banks. Three registers keep the placement
+stage. No array is searched in sequence. Each bank keeps the two lowest free
+cells of its next bitmap in registers (``lowest_r`` and ``second_r``), found by
+a tree priority encoder a cycle ahead, so the write address needs no search:
+it is ``second_r`` if the cell written in the last cycle was ``lowest_r``, and
+``lowest_r`` otherwise (``a_first_free_lowest``). The banks for all lanes are
+chosen in parallel with thermometer counts over the eight banks. Three registers keep the placement
 short. A flag per bank says whether it has a free cell, so no wide OR sits in
 front of the choice. The bit of a cell that was written is cleared in the
 next cycle from a registered index, so the placement does not drive the
 bitmap flops. The free count takes the previous cycle's writes off at the
 output, so no adder follows the placement.
 
-At the default parameters the buffer holds 759 flop bits (512 of them the free
-bitmaps) and eight ``fakeram7_64x256`` macros, and meets 2.5 ns at the slow
-corner. You can repeat the run with ``make synth-unit UNIT=ins_cellbuf_wait``.
+At the default parameters the buffer holds eight ``fakeram7_64x256`` macros
+and 838 flop bits, of which 512 are the free bitmaps and 96 the two lowest free
+cells of each bank, counted in the netlist of the reorder buffer
+(``make synth-unit UNIT=ins_reseq``). The figure of 2.5 ns met at the slow
+corner was measured by ``make synth-unit UNIT=ins_cellbuf_wait`` before the
+two registers were added, and that run has not been repeated. In the reorder
+buffer's netlist no endpoint of the buffer is among its 3,000 worst.
