@@ -109,7 +109,8 @@ Output credits
 Every output has a credit counter that starts at ``PLANE_CREDITS`` (8) after
 reset, one credit per entry of the skid FIFO in the reorder buffer behind it.
 A cell taken for the output spends a credit, and ``i_out_credit[e]`` returns
-one when a cell leaves that FIFO. The counter is registered, so a credit
+one when the reorder buffer's cell buffer takes a cell of that output, from the
+FIFO or straight from ``o_cell`` while the FIFO is empty. The counter is registered, so a credit
 returned in cycle t can be spent in cycle t+1.
 
 ``o_cell_ready[i]`` is high only while input ``i`` is connected and the
@@ -121,8 +122,8 @@ pair matched ahead takes over the input or the output only after that cell,
 and two TLPs never interleave on one output. The plane itself never holds a
 cell back.
 
-The round trip of one credit is four cycles when the skid FIFO passes a cell
-on in the cycle after it arrives: the cell is taken in cycle t, is on
+The round trip of one credit is four cycles when the reorder buffer takes a
+cell in the cycle it arrives: the cell is taken in cycle t, is on
 ``o_cell`` in t+2, the credit returns in t+3 and is spent again in t+4.
 Eight credits therefore cover the round trip of the skid FIFO's own register
 stages as well, and a connection that is never short of credits runs at one
