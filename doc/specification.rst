@@ -79,10 +79,10 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_reseq``
-     - Descriptors (512 x 124 bits) and links (512 x 39 bits)
-     - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and 667,648 bits per egress. Every copy reads in every cycle
+     - Descriptors (512 x 121 bits) and links (512 x 39 bits)
+     - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and 655,360 bits per egress. Every copy reads in every cycle
    * - ``ins_reseq``
-     - List heads and tails, skid FIFOs (8 entries per plane)
+     - List heads and tails, skid FIFOs (8 x 307 bits per plane)
      - Flops
    * - ``ins_tx``
      - Cells, 512 x 256 bits
