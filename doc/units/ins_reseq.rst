@@ -55,11 +55,11 @@ Plane credits    ``PLANE_CREDITS``        8      8     Credits per plane
                                                        output, and skid depth
 ================ ======================== ====== ===== =======================
 
-``PLANE_CREDITS`` covers the credit round trip of five cycles: a cell taken at
-a plane input in cycle ``t`` reaches ``i_cell`` in ``t+2`` and the skid in
-``t+3``, where it can be written. Its credit is driven in ``t+4`` and can be
-spent again in ``t+5``. Three more credits leave room for further registers in
-the plane's credit path.
+``PLANE_CREDITS`` covers the credit round trip of four cycles: a cell taken
+at a plane input in cycle ``t`` reaches ``i_cell`` in ``t+2`` and, while its
+skid is empty, is written in that cycle. Its credit is driven in ``t+3`` and
+can be spent again in ``t+4``. The other four credits leave room for further
+registers in the plane's credit path.
 
 Ports
 -----
@@ -155,35 +155,60 @@ Arrival
 -------
 
 Each plane output feeds a skid FIFO of ``PLANE_CREDITS`` cells. The plane
-sends a cell only against a credit, and the skid returns the credit one cycle
-after the cell leaves it, so the skid can never overflow. Every skid head is
-offered to the cell buffer in every cycle. The buffer takes it, or leaves it
-waiting, and gives the cell's address with the take. A taken cell is freed
-from its skid in the same cycle.
+sends a cell only against a credit, and the credit is returned one cycle after
+the cell buffer takes the cell, so the skid can never overflow. While the FIFO
+is empty, an arriving cell bypasses it and is offered to the cell buffer in
+the cycle it arrives. It enters the FIFO only if the buffer does not take it
+in that cycle, and from then on the FIFO head is offered in every cycle. A
+cell never passes an older cell of the same plane. The buffer takes the
+offered cell, or leaves it waiting, and gives the cell's address with the
+take.
 
 The unit collects the addresses of each plane's TLP as its cells are taken,
 and calls the TLP by the address of its first cell (its slot). When the last
-cell is taken the TLP is complete, and in the next cycle two things happen.
-Its descriptor, which holds the addresses of its other cells and its
-metadata, is written at its slot in the descriptor RAM of its plane. And it
-joins one list:
+cell is offered, two facts about the TLP are found in that cycle and
+registered with its completion:
+
+* whether its posted barrier is met, compared with the posted frontier of its
+  source and VC as registered at the start of that cycle, and
+* the list that it joins, one-hot over (source, VC, kind).
+
+The frontier used is one cycle older than the one that the lists see. A
+frontier only moves forward, so the older one can only report a barrier as
+unmet for one cycle longer. An IDO write whose barrier is met only by the
+newer frontier joins its in-order list instead of the early list, which the
+ordering rules allow. When the last cell is taken the TLP is complete, and in
+the next cycle its descriptor, which holds the addresses of its other cells
+and its metadata, is written at its slot in the descriptor RAMs of its plane,
+and it joins its list:
 
 =========== ================================================================
 List        TLPs
 =========== ================================================================
 Posted      Posted TLPs that must wait for ``F``
-Early       Posted TLPs that may leave on arrival
+Early       Posted TLPs with RO set, or with IDO set and a met ID barrier
 NP          Non-posted requests
 CPL         Completions
 =========== ================================================================
 
 There is one list of each kind per source, VC and plane, in arrival order. A
 plane delivers the TLPs of one stream in sequence order, so the next TLP of a
-stream is always at the head of one of its lists. A posted TLP joins the early
-list if it has RO set, or if it has IDO set and ``F`` has reached its ID
-barrier at arrival. The list heads (slot, number, barrier, RO, met, size) are
-registers. The rest of each list is a chain of links in the link RAM of its
-plane: the link of a TLP holds the slot and head fields of the TLP after it.
+stream is always at the head of one of its lists. The list heads (slot,
+number, barrier, RO, met, size) are registers. The rest of each list is a
+chain of links in the link RAMs of its plane: the link of a TLP holds the slot
+and head fields of the TLP after it.
+
+When a TLP joins a list that is not empty, its link is written at the list's
+tail, also when that tail is released alone in the same cycle. That link is
+never read, because the released slot is not popped again before it is freed
+and reused, and every later occupant of the slot has its link written when a
+successor joins its list. The link is written into the link RAMs one cycle
+after the append, from registers, and the write is kept for one more cycle. A
+pop reads the link RAM in the cycle of its release and uses the data in the
+next cycle. A link written in either of those two cycles is not yet in the
+RAM's read data, so the pop takes it from the two write registers, the newer
+first. Both address compares are made in the cycle of the release and
+registered, so the cycle that uses the link only selects.
 
 Bank placement and progress
 ---------------------------
@@ -208,8 +233,8 @@ takes the bank with the most free cells. So the buffer never spends more than
 two cycles in a row with writes waiting, free cells and nothing written
 (``a_one_write_proceeds``), and no wait can depend on another in a cycle.
 
-A paused plane connection gets its cells through within a bound. A skid head
-waits two cycles to become urgent and then at most one turn of the urgent
+A paused plane connection gets its cells through within a bound. A cell that
+waits for a bank, in the skid or on the bypass, waits two cycles to become urgent and then at most one turn of the urgent
 lanes, ``NUM_PLANES`` cycles, before it is taken. It waits no more than five
 cycles at full size (``a_skid_head_wait_bounded``). Its credit is back at the
 plane in the next cycle, so a connection that has run out of credits sends
@@ -227,10 +252,10 @@ Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
                                            banks of 64
                                            (macros)
 Descriptors       512 x 121 bits per plane ``ins_ram_2p``,   1 write, 1 read
-                                           one per plane and
+                                           one per plane and  in every cycle
                                            release lane
 Links             512 x 39 bits per plane  ``ins_ram_2p``,   1 write, 1 read
-                                           one per plane and
+                                           one per plane and  in every cycle
                                            release lane
 List heads, tails 512 lists                registers         all heads each
                                                              cycle
@@ -241,9 +266,10 @@ A plane completes at most one TLP a cycle, so each descriptor and link RAM has
 one writer. Two TLPs can be released in one cycle from the same plane, so
 each is kept twice, one copy read by each release lane. The RAMs are indexed
 by slot, so each plane's tables have room for all 512 slots although the four
-together never hold more than 512 TLPs. Nothing follows more than one link in
-a cycle. A link that is written in the cycle of its read is taken from a
-register of the last write of its plane.
+together never hold more than 512 TLPs. Every copy reads in every cycle, at
+the address of its release lane, and the data is used only for a lane that
+released. Read enables were left out because they fanned out from the release
+decision to every macro. Nothing follows more than one link in a cycle.
 
 Release rules
 -------------
@@ -318,29 +344,67 @@ Release arbitration
 
 Each ``ins_tx`` queue (VC, class) has an arbiter. Each source offers its
 eligible head for that queue: for posted, the in-order head if there is one,
-otherwise an early head chosen round-robin over the planes. The arbiter picks
-a source round-robin and then holds that choice until the queue has room for
-the whole TLP, so a large TLP cannot be starved by small ones. Room is
-``i_tx_room`` less the cells released to that queue and not yet taken. The
-room check is made for every source's offer in parallel with the arbiter.
+otherwise an early head chosen round-robin over the planes. Release takes two
+stages, which overlap, so a queue can release a TLP in every cycle:
 
-Up to two queues release a TLP in a cycle, the first two that want to from a
-pointer that rotates past the first, and only while the copy queue has space.
-A queue releases at most one TLP a cycle. The choice reads the link and the
-descriptor of each released TLP in the same cycle. In the next cycle the TLP
-leaves its list, the next head is loaded from the link, and the TLP goes to
-the copy queue with its descriptor.
+========= ====== ==============================================================
+Stage     Cycle  Work
+========= ====== ==============================================================
+Commit    t      Per queue, choose the next TLP round-robin among the eligible
+                 heads and register it as the queue's commit, with its slot,
+                 number and cell count. Give the two release lanes the first
+                 two queues, from the release pointer, that will hold a commit
+                 with room in t+1.
+Release   t+1    Each lane reads the link and descriptor at its queue's
+                 committed slot, and releases that TLP if its queue has room
+                 and the copy queue has an entry. The release pointer moves
+                 past the queue of the first lane that released.
+========= ====== ==============================================================
+
+A queue takes a new commit when it has none or when its commit is released in
+that cycle. While a stream's commit may leave in the current cycle, the commit
+stage looks for that stream's next number one further on, so that its
+following TLP can be committed at once, and leaves the committed early list
+out of that cycle's choice. If the commit is not released, the new choice is
+discarded and the commit is kept, so a queue holds its choice until it has
+room for the whole TLP, and a large TLP cannot be starved by small ones.
+
+The lanes are given their queues a cycle ahead, so that the RAM read
+addresses come from registers. A queue keeping its commit gets a lane if the
+room left after the current cycle fits the committed TLP, which is exactly the
+condition it is released on. A queue taking a new commit gets a lane if any
+room is left, because the new TLP's size is known too late in the cycle. A
+lane whose queue turns out to be too full, or finds no copy-queue entry,
+releases nothing. Both lanes report their releases to the copy in lane order,
+and when only lane 1 releases, its TLP goes out on lane 0 with its descriptor
+from lane 1's RAM copies.
+
+Room is ``i_tx_room`` of the previous cycle less the cells released to that
+queue and not yet taken, and less the cells released in the current cycle.
+The room in ``ins_tx`` only grows except through the cells handed to it, so
+this never overstates it. A list gives a TLP every three cycles, because the
+successor of a popped head is known only when its link read returns: pop in
+t, new head registered in t+2, committed in t+2 and released in t+3. A stream
+whose TLPs alternate between lists gives two TLPs in three cycles.
 
 Copy to ins_tx
 --------------
 
-The copy queue holds up to eight released TLPs with their descriptors. Each
+The copy queue holds up to eight released TLPs with their descriptors. The
+copy counts the TLPs released whose first cell it has not yet handed to
+``ins_tx``, and offers the release stage the lesser of its free queue entries
+and ``COPY_FLIGHT_TLPS`` (12) less that count, from a register. At most 12
+released TLPs are therefore ever waiting for their first cell, which is the
+rule under which ``ins_tx`` reports its whole cell room (see ``ins_tx``,
+Output queue). Each
 cycle the cells of its two oldest TLPs are laid out in order, up to four, and
 appended to a window of 32 cells. A TLP released into an empty queue is laid
 out in the cycle of its release. The address of each cell comes from the
 descriptor, so no link is followed. For each of the eight banks the oldest
 unread cell of the window in that bank is found, and the four oldest of these
-are chosen, one per read port, so no two reads meet on a bank. The chosen
+are chosen, one per read port, so no two reads meet on a bank. The age split
+at the window head and the head entries of the four output lanes are kept in
+registers. The chosen
 reads are issued from registers in the next cycle. A read that loses its
 bank to a waiting write frees its cell for another choice a cycle later. The
 oldest cells whose data has arrived, up to four and in order, are offered to
@@ -370,35 +434,41 @@ accepted.
 Assertions
 ----------
 
-=============================== ============================================
-Label                           Property
-=============================== ============================================
-``a_floor_limit``               A source floor never exceeds 16 cells
-``a_shared_limit``              The shared pool never exceeds its size
-``a_class_cap``                 No (VC, class) exceeds its cap
-``a_window_limit``              A stream never has more than 64 outstanding
-``a_two_shared_grants``         At most two shared grants a cycle
-``a_two_releases``              At most two releases a cycle
-``a_room_kept``                 Cells in flight to a queue stay bounded
-``a_commit_stays_eligible``     A held choice stays eligible until released
-``a_slot_free_on_arrival``      A completed TLP's slot is not in use
-``a_cell_for_this_port``        Every cell is addressed to this egress
-``a_skid_never_overflows``      No cell arrives at a full skid
-``a_taken_only_offered``        The buffer takes only offered writes
-``a_cell_written_once``         A write never lands on a cell in use
-``a_one_address_per_write``     Two writes of a cycle get different cells
-``a_free_only_held``            Only cells in use are freed
-``a_reserved_cells_fit``        Free cells cover every cell in the skids
-``a_one_write_proceeds``        Writes never wait more than two cycles in a
-                                row with free cells and nothing written
-``a_skid_head_wait_bounded``    A skid head is written within five cycles
-``a_read_data_follows_grant``   Read data arrives one cycle after each grant
-``a_read_lands_in_window``      Read data goes to a waiting window entry
-``a_offer_held_while_not_ready`` Cells on offer stay while ``ins_tx`` is not
-                                ready
-``a_queue_no_overflow``         The copy queue never overflows
-``a_window_no_overflow``        The cell window never overflows
-=============================== ============================================
+================================ ==================================================
+Label                            Property
+================================ ==================================================
+``a_floor_limit``                A source floor never exceeds 16 cells
+``a_shared_limit``               The shared pool never exceeds its size
+``a_class_cap``                  No (VC, class) exceeds its cap
+``a_window_limit``               A stream never has more than 64 outstanding
+``a_two_shared_grants``          At most two shared grants a cycle
+``a_two_releases``               At most two releases a cycle
+``a_room_kept``                  Cells in flight to a queue stay bounded
+``a_commit_stays_eligible``      A held choice stays eligible until released
+``a_slot_free_on_arrival``       A completed TLP's slot is not in use
+``a_cell_for_this_port``         Every cell is addressed to this egress
+``a_skid_never_overflows``       No cell arrives at a full skid
+``a_taken_only_offered``         The buffer takes only offered writes
+``a_cell_written_once``          A write never lands on a cell in use
+``a_one_address_per_write``      Two writes of a cycle get different cells
+``a_free_only_held``             Only cells in use are freed
+``a_reserved_cells_fit``         Free cells cover every cell in the skids
+``a_one_write_proceeds``         Writes never wait more than two cycles in a row
+                                 with free cells and nothing written
+``a_skid_head_wait_bounded``     A skid head is written within five cycles
+``a_read_data_follows_grant``    Read data arrives one cycle after each grant
+``a_read_lands_in_window``       Read data goes to a waiting window entry
+``a_offer_held_while_not_ready`` Cells on offer stay while ``ins_tx`` is not ready
+``a_queue_no_overflow``          The copy queue never overflows
+``a_window_no_overflow``         The cell window never overflows
+``a_first_free_lowest``          The cell buffer writes a bank's lowest free cell
+``a_head_lane_matches``          The registered head lanes of the copy window match
+                                 the window
+``a_from_head_matches``          The registered age split of the copy window
+                                 matches the window
+``a_flight_kept``                At most ``COPY_FLIGHT_TLPS`` released TLPs wait
+                                 for their first cell
+================================ ==================================================
 
 Verification
 ------------
@@ -420,66 +490,84 @@ than cells were sent. Each test also fails if the simulation log shows a
 failed design assertion, among them those of Bank placement and progress and
 the ones that no cell is written twice or freed while not in use.
 
-========================================== ====================================
-Test                                       What it covers
-========================================== ====================================
-``test_latency_and_rate``                  Idle latency, and release rate when
-                                           a full buffer drains
-``test_random_traffic``                    1,500 random TLPs from every source,
-                                           all classes, RO and IDO, tightening
-                                           room
-``test_out_of_order_planes``               Long uneven plane delays and gaps
-``test_ro_passes_stuck_write``             A write held on a stalled plane
-                                           while RO writes pass and the window
-                                           stops at 64
-``test_ido_passes_stuck_write``            The same with IDO writes of seven
-                                           other ID classes
-``test_barrier_latched_far_behind``        Three reads held by a full NP queue
-                                           while ``F`` runs 3,100 past, two of
-                                           them not at their list head
-``test_barrier_of_read_held_on_plane``     A read granted with no posted write
-                                           outstanding waits on a stalled
-                                           plane while ``F`` runs 2,200 past
-                                           its barrier, then must leave
-``test_sequence_wrap``                     4,400 posted and 2,200 completions
-                                           of one domain over every plane
-``test_near_full_banks``                   Every floor and the shared pool
-                                           filled, then released in bursts
-                                           while planes deliver
-``test_reservation_rules``                 Floor, shared pool, cap, claimant
-                                           and deny-retry answers checked one
-                                           by one
-``test_large_tlp_not_starved``             9-cell writes among 1-cell writes
-                                           into a 12-cell queue
-``test_claimant_keeps_large_write_moving`` A source floor full of held reads
-                                           while 1-cell writes flood the pool
-``test_reset_mid_traffic``                 Reset with TLPs in every stage, then
-                                           new traffic from the first cycle
-                                           after
-``test_writers_wait_near_full``            About 440 cells parked behind closed
-                                           queues while 9-cell writes run
-                                           through the rest, with the output
-                                           queue taking cells in bursts
-``test_paused_plane_connection``           Plane 0 gets no credit back for 300
-                                           cycles in the middle of its TLPs,
-                                           then credits return late on two
-                                           planes
-``test_output_not_ready``                  Random traffic while ``ins_tx``
-                                           takes cells in half the cycles
-========================================== ====================================
+================================================== ==================================================
+Test                                               What it covers
+================================================== ==================================================
+``test_latency_and_rate``                          Idle latency, and release rate when a full buffer
+                                                   drains
+``test_random_traffic``                            1,500 random TLPs from every source, all classes,
+                                                   RO and IDO, tightening room
+``test_out_of_order_planes``                       Long uneven plane delays and gaps
+``test_ro_passes_stuck_write``                     A write held on a stalled plane while RO writes
+                                                   pass and the window stops at 64
+``test_ido_passes_stuck_write``                    The same with IDO writes of seven other ID classes
+``test_barrier_latched_far_behind``                Three reads held by a full NP queue while ``F``
+                                                   runs 3,100 past, two of them not at their list
+                                                   head
+``test_barrier_of_read_held_on_plane``             A read granted with no posted write outstanding
+                                                   waits on a stalled plane while ``F`` runs 2,200
+                                                   past its barrier, then must leave
+``test_sequence_wrap``                             4,400 posted and 2,200 completions of one domain
+                                                   over every plane
+``test_near_full_banks``                           Every floor and the shared pool filled, then
+                                                   released in bursts while planes deliver
+``test_reservation_rules``                         Floor, shared pool, cap, claimant and deny-retry
+                                                   answers checked one by one
+``test_large_tlp_not_starved``                     9-cell writes among 1-cell writes into a 12-cell
+                                                   queue
+``test_claimant_keeps_large_write_moving``         A source floor full of held reads while 1-cell
+                                                   writes flood the pool
+``test_reset_mid_traffic``                         Reset with TLPs in every stage, then new traffic
+                                                   from the first cycle after
+``test_writers_wait_near_full``                    Every floor and the shared caps of three closed
+                                                   queues parked, then 9-cell posted writes on VC 0
+                                                   with the output queue taking cells in bursts. The
+                                                   buffer must come within 16 free cells
+``test_paused_plane_connection``                   Plane 0 gets no credit back for 300 cycles in the
+                                                   middle of its TLPs, then credits return late on
+                                                   two planes
+``test_output_not_ready``                          Random traffic while ``ins_tx`` takes cells in
+                                                   half the cycles
+``test_reads_meet_writes_on_bank``                 The buffer parked the same way, then posted VC 0
+                                                   flooded with 1- and 9-cell writes on all four
+                                                   planes, the output always ready. It must see a
+                                                   write wait for a bank and a read lose its bank to
+                                                   a waiting write. Expected failure
+``test_copy_rate.test_copy_rate_pinned_sources``,  15 sources send 9-cell posted writes over four
+``test_copy_rate_spread_sources``                  planes, pinned and at random, into a model of the
+                                                   output queue's room with its 16 descriptors per
+                                                   queue and the 12-TLP rule. The copy must carry at
+                                                   least 2.53 cells a cycle
+``test_copy_rate.test_copy_keeps_descriptors``     Mixed 1- and 9-cell writes from 15 sources into an
+                                                   output queue model that drains 0.3 cells a cycle.
+                                                   No queue is given more than 16 TLPs
+================================================== ==================================================
 
-All sixteen pass on the simulator and on Verilator at seed 1
-(``make build/test/reseq/sim/test_reseq.ok`` and
-``make build/test/reseq/verilator/test_reseq.ok``). The 4-port, 2-plane run
-of the tests was not repeated after the rebuild.
+Every test of ``test_reseq`` except ``test_reads_meet_writes_on_bank``, and
+the three tests of ``test_copy_rate``, pass on the simulator and on Verilator
+at seed 1 (``make build/test/reseq/sim/test_reseq.ok``,
+``make build/test/reseq/sim/test_copy_rate.ok``, and the same with
+``verilator``). They were run with the release pipeline and with the copy
+limit each on its own, not on the two together. The 4-port, 2-plane run of the
+tests was not repeated after the rebuild.
 
-``test_writers_wait_near_full`` brings the buffer to 13 free cells at its
-fullest, but no write waited for a bank in that run, because the buffer
-places writes on the banks with the most free cells and these stay spread
-over all eight banks. The waiting and urgent paths of the cell buffer are
-covered by its own unit test, and the assertions of Bank placement and
-progress held in every run here, but this testbench does not yet show a
-write waiting at full size.
+``test_writers_wait_near_full`` brings the buffer within 16 free cells, but no
+write waited for a bank and no read lost its bank in that run, because the
+buffer places writes on the banks with the most free cells and these stay
+spread over all eight banks. ``test_reads_meet_writes_on_bank`` floods the
+parked buffer to force that meeting and still sees none (fewest free cells
+21). It is an expected failure that raises ``NoBankMeeting``, and a lost,
+doubled or misordered TLP or a design assertion still fails it. The waiting
+and urgent paths of the cell buffer are covered by its own unit test, and the
+assertions of Bank placement and progress held in every run here, but this
+testbench does not show a write waiting at full size.
+
+``test_copy_rate`` models the output queue as the interface between the two
+units states it, rather than running ``ins_tx``. Before the 12-TLP rule it
+measured 1.23 cells a cycle with pinned planes and 1.25 with random planes,
+which matched the top-level figure, and with the rule it measures 3.33 and
+3.32. With its threshold set to 2 instead of 12 in a copy of the test,
+``test_copy_keeps_descriptors`` failed as it should.
 
 The deliberate test bugs of the earlier design were not run again on this
 one.
@@ -510,66 +598,87 @@ Property                     Meaning
 
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
-assertions for simulation. The proof instance includes the link RAMs of the
+assertions for simulation. The harness drives the two arrival inputs of
+``ins_reseq_order``, the barrier result and the one-hot list of each arriving
+TLP, from its own model, with the frontier of the current cycle. The proof instance includes the link RAMs of the
 lists (8 entries each) and the early head compares. The proof is bounded at
 depth 8: two cycles of reset and six cycles of operation. That is enough for
 up to three TLPs to be released, and for a TLP to be released after a later
 TLP of its stream has arrived on the other plane, but not for both of them.
-It passes in 115 seconds on the shared machine (``make formal``). Deeper
+It passes with the release pipeline (``make build/formal/reseq.ok``). Deeper
 bounds were not run on this design, so the bound is short.
 ``a_release_in_time`` cannot be reached within that depth and is checked in
 simulation only. The proof covers ``ins_reseq_order`` alone, not the skid
 FIFOs, the cell buffer or the copy.
 
 The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``,
-uses 12-bit sequence numbers and releases 11,716 TLPs in 20,000 cycles. It
-passes on the simulator at seed 1, and at seed 2 with ``-D PROGRESS`` (11,695
-TLPs).
+uses 12-bit sequence numbers. With the release pipeline it released 11,619
+TLPs with no failed check on the simulator at seed 1. It has not been run
+since the frontier steps were added beside the window lookup.
 
 Measured figures
 ----------------
 
-From ``test_latency_and_rate`` at seed 1 (``make test``):
+From ``test_latency_and_rate`` at seed 1
+(``make build/test/reseq/verilator/test_reseq.ok``):
 
 ========================================== ========== ======================
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.92 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.90 a     2 TLPs a cycle
                                            cycle
-Copy rate, 9-cell TLPs, full buffer        3.35 cells 4 cells a cycle
-                                           a cycle
-Throughput, 9-cell writes on all planes    3.62 cells Line rate 2.53 cells a
-                                           a cycle    cycle
+One list                                   1 TLP in   by the release
+                                           3 cycles   pipeline
+One stream alternating between lists       2 TLPs in  by the release
+                                           3 cycles   pipeline
 ========================================== ========== ======================
 
-The release and copy rates include filling and emptying the pipeline: 378
-TLPs left in 197 cycles, which is two a cycle after the first eight cycles.
+The release rate includes filling and emptying the pipeline. With the copy
+limit on the earlier release stage, the same test measured 1.83 TLPs a cycle,
+a drain of held 9-cell writes at 3.14 cells a cycle and the 9-cell stream from
+every source at 3.58 cells a cycle out. ``test_copy_rate`` measures the copy
+at 3.33 cells a cycle against the 2.53 of line rate.
 
 Known limitations
 -----------------
 
-* Timing is not met. Synthesis of the unit alone at 16 ports and 4 planes at
-  the slow corner, with the descriptor and link RAMs left as black boxes,
-  misses 2.5 ns by 0.85 ns (352,537 cells). The worst path lies inside the
-  cell buffer, from its free-cell maps to a bank's address. The worst in the
-  unit's own logic, 0.73 ns over, is the append of an arriving TLP to its
-  list (its early or in-order kind, the list match and the tail that its link
-  is written at). The release decision and the shared-pool decision of the
-  reservations follow. Each needs a pipeline stage. The run is made with
-  ``SYNTH_TOP=ins_reseq SYNTH_BLACKBOX=ins_ram_2p`` and the synthesis script,
-  outside ``make``. Runs of nearly the same logic differed by up to 0.2 ns.
-* Flops: the same run counts 54,308 registers, far above the 15,000 aimed at
-  and nearly the 60,000 that the receive, ingress, sequencing, reorder and
-  transmit units may have together. The order part has 27,729 (list heads
-  10,880, list head and tail pointers 9,216, the early-release windows
-  2,048), the copy 11,361 (the 32-cell window holds 8,192 bits of data), the
-  skid FIFOs 9,864 and the reservations 3,730.
+* Timing is not met. ``make synth-unit UNIT=ins_reseq`` at 16 ports and 4
+  planes, slow corner, misses 2.5 ns by 285.7 ps with 55,328 flop bits and
+  338,084 cells with the release pipeline. The copy changes, synthesized
+  without the release pipeline and with the two-port RAMs as black boxes
+  (``SYNTH_BLACKBOX=ins_ram_2p``), gave -285.0 ps and 54,698 flop bits. The
+  two together have not been synthesized. The failing groups, worst first,
+  are the shared-pool decision of the reservations (from ``claim_r`` through
+  the claimed cells, the pool left and the fit of the second pick, up to
+  286 ps), the copy's read choice (up to 237 ps), the frontier and window
+  update (141 ps), the commit stage (109 ps), the return of the copy's cells
+  to the pools (42 ps) and the pop into the list heads (22 ps).
+* Flops: about 55,000 flop bits against the goal of 22,000. The list heads,
+  tails and cached head fields stay in flops because the commit stage looks at
+  every list head in parallel. The copy's 32-cell window holds 8,192 bits of
+  data, and a 16-cell window carried only 2.47 cells a cycle in
+  ``test_copy_rate``.
 * The descriptor and link RAMs are kept per plane, each with room for all 512
-  slots, and twice, once per release lane: 16 RAMs and about 650 Kbit per
-  egress. Indexing descriptors by the bank of the last cell, which four
-  completions of one cycle never share, would need one copy.
+  slots, and twice, once per release lane: 16 RAMs and 655,360 bits per
+  egress, all read in every cycle. Indexing descriptors by the bank of the
+  last cell, which four completions of one cycle never share, would need one
+  copy.
+* One list releases at most one TLP every three cycles. A stream whose TLPs
+  all cross one plane, as in pinned mode, is limited to that rate.
+* With the skid bypass the credit round trip is 4 cycles, so
+  ``PLANE_CREDITS`` could drop to 4 or 5 and the skid FIFOs (9,864 flop bits)
+  shrink. The constant is shared with ``ins_plane`` and was left at 8.
+* The skid bypass puts a plane's cell valid into the cell buffer's write
+  placement in the cycle the cell arrives. That path is timed only with the
+  unit constraints, not at the top level.
+* In ``test_large_tlp_not_starved`` the worst grant-to-release time of a
+  9-cell write is 196 cycles with the release pipeline, against 188 before and
+  199 allowed. The difference was not analysed.
+* The claimant of the shared pool is not served ahead of the two shared-pool
+  picks, and claimants are appointed in pick order, so the wait of a denied
+  request is not bounded (see the design specification, Exit bound).
 * A posted head whose number ``F`` reaches by a move of two or more becomes
   eligible a cycle late.
 * An IDO write passes only if ``F`` has reached its ID barrier when it
