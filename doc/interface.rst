@@ -227,8 +227,7 @@ The messages are built as the base specification gives them for a switch's downs
 Field                        Value
 ============================ =================================================================
 Fmt, Type                    001b, 1 0100b (4-dword header, no data, local routing)
-TC, attributes, TD, EP,      0
-Length
+TC, Attr, TD, EP, Length     0
 Requester ID                 the ID of the port's own bridge (its bus is the upstream bridge's
                              secondary bus, its device number is the port number)
 Tag, bytes 8 to 15           0
