@@ -125,7 +125,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high
-     - A request waiting 63 cycles is aged. Aged pairs are served in frames: every aged pair joins when the previous frame has emptied, and members take claims one at a time while neither of their ports is claimed, so several claims are held at once. A claimed input and output are offered only to each other. The plane wait at the head of a ready FIFO is at most A + 2F + 2 with F = (2N - 1)D + 3N\ :sup:`2` and D = 2 x N x 9 x R + 3, which is 19,643 cycles at 16 ports with R = 1, against 74,559 with one claim per plane.
+     - A request waiting 63 cycles is aged. Aged pairs are served in frames: every aged pair joins when the previous frame has emptied, and members take claims one at a time while neither of their ports is claimed, so several claims are held at once. A claimed input and output are offered only to each other. The plane wait at the head of a ready FIFO is at most 63 + 2F + 2 with F = (2N - 1)D + 3N\ :sup:`2` and D = 2 x N x 9 x R + 3, which is 19,643 cycles at 16 ports with R = 1, against 74,559 with one claim per plane.
      - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 74 cycles against 89) and ``test_plane.credit_starvation_case`` (worst 91 cycles against 125), both passing on the simulator and on Verilator at 16 ports, and at 4 ports when run by hand. Formal (``make formal``, ``dv/formal/plane/plane.sby``): the claim rules are proved for all depths at 4 ports, and the claim hold bound D is checked to depth 24 at 2 and 4 ports. The frame and wait bounds rest on a written argument that no tool checks. Top: the exit-bound checker of every test, which also times the UR and configuration completions that the switch generates and the gathered PME_TO_Ack.
    * - DR-19
      - A posted 9-cell TLP's last cell waits for a bank in the output queue while a completion released after it is written whole, so the completion is queued first with a posted count that leaves the write out, and the host reads stale data. Two posted TLPs can swap likewise.
