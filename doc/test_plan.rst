@@ -515,10 +515,10 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Design before the last changes, in ``make test``, and again with the PME_TO_Ack and INTx checkers before their fixes. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
    * - ``tb.test_power``, 4 ports, 2 planes, Verilator
      - 5 of 5 pass
-     - Current design, with the fixes of R2-4 and R2-5. Not run at full size with the fixes
+     - Current design, with the fixes of R2-4 and R2-5 (``make build/test/top/verilator/tb.test_power.ok``). Not run at full size with the fixes
    * - ``tb.test_basic``, 4 ports, 2 planes, Verilator
      - 8 of 8 pass
-     - Idle 64-byte completion between 45 and 48 cycles against 48, measured with each of the latest changes on its own. Not measured on the current design
+     - Current design (``make build/test/top/verilator/tb.test_basic.ok``). Idle 64-byte completion 42 cycles (segment 0) and 44 (segment 1) against 48
    * - ``tb.test_basic``, full size
      - 8 of 8 pass
      - Design before the last changes. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1)
@@ -573,7 +573,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * ``test_two_tlps_per_cycle`` passes with little margin, 1.93 TLPs a cycle against 1.9. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes. One list of the reorder buffer releases one TLP every three cycles, so a stream pinned to one plane is limited to that rate at its egress.
 * ``test_reseq.test_reads_meet_writes_on_bank`` is an expected failure, because the reorder buffer's bench never makes a write wait for a bank or a read lose its bank to a write (fewest free cells 21).
 * The measurement runs of ``test_perf`` miss their targets or have not been repeated (see the performance report). ``test_all_to_all_line_rate`` delivered 100.08% after the release copy fix but is still marked as an expected failure, so the simulator reports it as failed until the mark is removed. The hot domain over a 50% background reached 58.0% to 59.4% of line rate from the second window on, against 90%, and the cause of the reservation denies behind it has not been isolated. The read latency (p99 270 cycles against 160) and the runs with a plane disabled were measured before the storage revision, and the runs with plane 2 or 3 disabled have not been made.
-* The idle 64-byte completion measured between 45 and 48 cycles against 48 at 4 ports with each of the latest changes on its own, and the reorder buffer's release pipeline alone gave 48. It has not been measured on the current design.
+* The idle 64-byte completion has not been measured at full size on the current design. At 4 ports it takes 42 and 44 cycles against 48.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
 * A downstream link that changes state while broadcasts follow each other without a gap is seen late by the receive unit's routing, and no test covers it.
