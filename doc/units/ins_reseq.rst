@@ -74,7 +74,7 @@ Port                  Dir    Meaning
 ``i_cell[k]``         in     Cells of plane ``k``, one TLP at a time, each sent
                              against a credit
 ``o_plane_credit[k]`` out    One credit to plane ``k`` for each of its cells
-                             that left the skid FIFO, registered
+                             that the cell buffer took, registered
 ``i_tx_room``         in     Free cells of each ``ins_tx`` (VC, class) queue,
                              counting every cell received up to the cycle
                              before
