@@ -74,8 +74,7 @@ async def all_to_all(dut, disabled_plane=None, adaptive=False, stagger=False, wi
     return h, fraction
 
 
-# Known issue: about 81% of the offered load is delivered against the 97% target.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_line_rate(dut):
     """All-to-all 256-byte posted writes at line rate on every port, all planes enabled."""
     h, fraction = await all_to_all(dut)
@@ -91,7 +90,7 @@ async def one_plane_disabled(dut, plane):
     h.finish()
 
 
-# Known issue: 68.58% of the offered load is delivered with plane 0 disabled, against 95%.
+# Known issue: 92.93% of the offered load is delivered with plane 0 disabled, against 95%.
 @cocotb.test(expect_fail=True)
 async def test_all_to_all_plane0_disabled(dut):
     await one_plane_disabled(dut, 0)
@@ -194,7 +193,7 @@ async def hot_domain(dut, adaptive):
     return h, shares, first_fast[0]
 
 
-# Known issue: the hot domain runs at about 17% of line rate in every window, against 90%.
+# Known issue: the hot domain runs at 69.8% to 71.2% of line rate from the second window on, against 90%.
 @cocotb.test(expect_fail=True)
 async def test_hot_domain_adaptive(dut):
     """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""
@@ -216,7 +215,7 @@ async def test_hot_domain_pinned(dut):
     h.finish()
 
 
-# Known issue: p99 is 270 cycles against 160, and the switch accepts about two thirds of the offered reads.
+# Known issue: p99 is 230 cycles against 160.
 @cocotb.test(expect_fail=True)
 async def test_read_latency_p99(dut):
     """64-byte reads at 70% uniform load in adaptive mode, p99 latency against 160 cycles (DR-12)."""
