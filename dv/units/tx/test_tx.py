@@ -617,3 +617,76 @@ async def pme_to_ack_passes_downstream(dut):
     await h.drain()
     assert len(h.sent) == 8 and not h.pme_sent
     h.finish()
+
+
+@cocotb.test()
+async def local_beside_dropped_message(dut):
+    """Local TLPs picked while the VC0 posted head is a message dropped silently each leave once."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.open_credits()
+    uid = 1
+    local_uid = 6000
+
+    async def flood(messages, what):
+        """Offer 40 local TLPs together with the messages, and wait for every local one."""
+        nonlocal local_uid
+
+        # Keep both local inputs busy. Local TLPs go ahead of the queues, so the messages wait at
+        # the head of the VC0 posted queue while local TLPs are picked.
+        offered = []
+        for _ in range(20):
+            for which, cls in (("cfg", CPL), ("cong", P)):
+                h.push_local(which, build_local(local_uid, cls, 0))
+                offered.append(local_uid)
+                local_uid += 1
+        for tlp in messages:
+            h.push(tlp)
+
+        # Count the local TLPs that leave while VC0 still holds the messages
+        first = h.cycle
+        beside = 0
+        while any(u not in h.sent_uids for u in offered):
+            out = len(h.local_sent_at)
+            await h.step()
+            if len(h.local_sent_at) > out and int(dut.o_depth.value) & 0x3FF:
+                beside += 1
+            if h.cycle - first >= 400:
+                missing = [u for u in offered if u not in h.sent_uids]
+                raise AssertionError(f"watchdog: {len(missing)} local TLPs beside {what} never "
+                                     f"left, {h.drops} drops counted: {missing[:8]}")
+        dut._log.info("%s: 40 local TLPs out in %d cycles, %d of them while VC0 held cells",
+                      what, h.cycle - first, beside)
+        assert beside > 0, f"no local TLP left while {what} were queued"
+        assert h.drops == 0, f"{h.drops} drops counted beside {what}"
+
+    # Deasserts of wires never raised, then one that raises INTD and one that lowers it
+    messages = []
+    for i in range(16):
+        messages.append(build_intx(uid, 0, 1 + i % 8, i % 4, False))
+        uid += 1
+    messages.append(build_intx(uid, 0, 3, 0, True))
+    messages.append(build_intx(uid + 1, 0, 3, 0, False))
+    uid += 2
+    await flood(messages, "no-op Deasserts")
+    await h.drain()
+    dut._log.info("INTx codes out: %s", [hex(c) for c in h.intx_out])
+    assert h.intx_out == [INTX_ASSERT + 3, INTX_DEASSERT + 3], \
+        f"INTx codes out {[hex(c) for c in h.intx_out]}"
+    assert h.drops == 0, "dropped INTx messages must not count as drops"
+
+    # Forwarded PME_TO_Acks of ports 1 to 14, then port 15's ends the round
+    messages = []
+    for src in range(1, 15):
+        messages.append(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
+    await flood(messages, "forwarded PME_TO_Acks")
+    await h.drain()
+    await h.run(20)
+    assert not h.pme_sent, "PME_TO_Ack sent before port 15 answered"
+    h.push(build_message(uid, 0, 15, MSG_GATHER, PME_TO_ACK))
+    await h.drain()
+    await h.run(20)
+    dut._log.info("PME_TO_Ack sent after %s", h.pme_sent)
+    assert h.pme_sent == [(len(h.sent), 15)], f"PME_TO_Ack rounds {h.pme_sent}, want one after 15"
+    assert h.drops == 0, "dropped PME_TO_Ack messages must not count as drops"
+    h.finish()
