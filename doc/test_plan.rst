@@ -394,6 +394,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_tx.pme_to_ack_passes_downstream``
      - ``ins_tx``
      - On a port that is not upstream, PME_TO_Ack messages pass unchanged.
+   * - ``test_tx.local_beside_dropped_message``
+     - ``ins_tx``
+     - On the upstream port, 40 local TLPs are offered while the head of the VC0 posted queue is a Deassert that changes nothing, and then a forwarded PME_TO_Ack, both of which are dropped silently. Every local TLP must leave once and unaltered with no drop counted, the INTx messages that change the wire leave, and one PME_TO_Ack leaves last once every downstream port has answered.
    * - ``test_rx.link_down_deasserts``
      - ``ins_rx``
      - On a downstream port, an Assert_INTx kept in the buffer (credits held) behind a write, then a TLP cut by the link going down. The four Deassert_INTx follow the cut TLP in pin order, forwarded to the upstream port with the bridge's ID. The same with every posted header credit in use at the fall (the messages still go, the free count reaches -4 and the hold lasts until their credits come back), with the upstream link down (dropped, no error, credits returned by the unit), and with a link that falls inside a core reset (nothing made after it). Every cell, descriptor and credit output is checked by the unit's model.

@@ -405,6 +405,10 @@ Test                              What it covers
                                   counted
 ``pme_to_ack_passes_downstream``  PME_TO_Ack messages leave unchanged on a port that is not
                                   upstream
+``local_beside_dropped_message``  Local TLPs offered while the VC0 posted head is a no-op
+                                  Deassert or a forwarded PME_TO_Ack, which are dropped
+                                  silently. Every local TLP leaves once and no drop is
+                                  counted
 ================================= ============================================================
 
 Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
