@@ -56,148 +56,104 @@ Unit results
 ------------
 
 Each unit was synthesized alone at full size (16 ports, 4 planes), slow
-corner, 2.5 ns. Where the command names ``SYNTH_BLACKBOX=ins_ram_2p``, the
-two-port RAM wrappers were left as black boxes, so their bits are not counted
-and the macros' own clock-to-output and setup times are not in the slack.
-Those runs used the synthesis script directly, as
-``SYNTH_TOP=<module> SYNTH_BLACKBOX=ins_ram_2p`` with it, because the wrapper
-then built two-port tables from flops. The other runs used
-``make synth-unit UNIT=<module>`` with ``SYNTH_THREADS`` of 1 or 2.
+corner, 2.5 ns, with ``make synth-unit UNIT=<module> SYNTH_THREADS=2`` (1
+for ``ins_cfg`` and ``ins_cellbuf_wait``) at commit 8a2ecad, with the RAM
+macros in place. ``ins_bal`` and ``ins_cong`` have not changed since their
+recorded runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 13 25 10 10 10 12 20
+   :widths: 18 10 12 10 14 36
 
    * - Unit
-     - Command
      - Commit
      - Cells
      - Flop bits
      - Worst slack
-     - With layout effects
+     - Worst endpoint
    * - ``ins_rx``
-     - ``make synth-unit UNIT=ins_rx``
-     - 558a8a4
-     - 28,705
-     - 7,691
-     - +232.3 ps
-     - met, +49 ps
+     - 8a2ecad
+     - 22,030
+     - 5,066
+     - +168.6 ps
+     - ``s1_ctl_r``, from the beat register into the framing state
+   * - ``ins_ibuf``
+     - 8a2ecad
+     - 216,351
+     - 34,331
+     - -150.9 ps
+     - ``u_enq.u_pending.front_count_r``, and a plane grant into a reader's ``unissued_r``
+   * - ``ins_seq``
+     - 8a2ecad
+     - 103,499
+     - 14,007
+     - -19.2 ps
+     - A stream's link read address (``u_link.g_find.raddr_r``) from the link data read in the same cycle
+   * - ``ins_reseq``
+     - 8a2ecad
+     - 344,328
+     - 55,590
+     - -276.3 ps
+     - ``u_resv.shared_used_r`` and ``class_used_r``, from the claim registers through the shared-pool picks
+   * - ``ins_tx``
+     - 8a2ecad
+     - 116,670
+     - 19,792
+     - +101.7 ps
+     - ``u_sched.vc_served_r``, from the credit balances
+   * - ``ins_plane``
+     - 8a2ecad
+     - 97,543
+     - 14,962
+     - +180.1 ps
+     - ``u_match.first_match_r``, from the grant map through the early eligibility
+   * - ``ins_cfg``
+     - 8a2ecad
+     - 59,080
+     - 11,632
+     - +225.1 ps
+     - ``u_out.post_data_r``, from the MSI pending flags
+   * - ``ins_cellbuf_wait``
+     - 8a2ecad
+     - 17,800
+     - 855
+     - +155.5 ps
+     - The output ``o_wr_addr``, from ``i_rd_addr``
    * - ``ins_bal``
-     - ``make synth-unit UNIT=ins_bal``
      - not recorded
      - 110,458
      - 22,970
      - +25.7 ps
-     - not recorded
-   * - ``ins_ibuf``
-     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
-     - 42323c1
-     - 154,597
-     - 19,585
-     - -221.8 ps
-     - met, +38 ps
-   * - ``ins_seq``
-     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
-     - ee7204d
-     - 104,274
-     - 15,731
-     - +82.0 ps
-     - met, +7 ps
-   * - ``ins_seq`` with macros
-     - ``make synth-unit UNIT=ins_seq``
-     - ee7204d on the macro wrappers
-     - 110,272
-     - 15,771
-     - -120.2 ps
-     - met, +20 ps
-   * - ``ins_reseq``
-     - script, ``SYNTH_BLACKBOX=ins_ram_2p``
-     - 9d70f89
-     - 352,537
-     - 54,308
-     - -853.5 ps
-     - not recorded
-   * - ``ins_tx``
-     - ``make synth-unit UNIT=ins_tx``
-     - 8c1a2cd
-     - 118,984
-     - 20,598
-     - -139.8 ps
-     - met, +3 ps
-   * - ``ins_plane``
-     - ``make synth-unit UNIT=ins_plane``
-     - ff78f9e (RTL)
-     - 89,756
-     - 12,973
-     - -124.7 ps
-     - met, +69 ps
+     - 
    * - ``ins_cong``
-     - ``make synth-unit UNIT=ins_cong``
      - 441bd95
      - 13,099
      - 2,139
      - +582.3 ps
-     - met, +657 ps
-   * - ``ins_cfg``
-     - ``make synth-unit UNIT=ins_cfg``
-     - 441bd95
-     - 59,020
-     - 11,650
-     - +363.4 ps
-     - met, +143 ps
-   * - ``ins_cellbuf_wait``
-     - ``make synth-unit UNIT=ins_cellbuf_wait``
-     - 558a8a4
-     - 15,780
-     - 759
-     - +147.1 ps
-     - met, +186 ps
+     - 
 
-``ins_cellbuf_wait`` also holds 8 ``fakeram7_64x256`` macros, and its worst
-path is the output ``o_wr_addr``, with +418.8 ps on the paths into its own
-cells. The ``ins_seq`` run with macros tiles its 12 tables onto
-``fakeregfile_32x46`` macros. The flop bits of the black-box runs of
-``ins_ibuf`` and ``ins_reseq`` are the script's register count.
-
-Five units miss 2.5 ns before layout:
-
-============= ========= =====================================================
-Unit          Miss      Worst path
-============= ========= =====================================================
-``ins_reseq`` 853.5 ps  Inside its cell buffer, from the free-cell maps to a
-                        bank macro's address. The worst in the reorder
-                        buffer's own logic, 727.5 ps over, is the append of
-                        an arriving TLP to its list (``u_order.frontier_r``
-                        to ``u_order.link_wr_r``), followed by the release
-                        decision and the shared-pool decision. Each needs a
-                        pipeline stage.
-``ins_ibuf``  221.8 ps  A reader's oldest prefetch slot, through the choice of
-                        the two oldest waiting slots and the read address,
-                        into the cell buffer's read arbitration over nine
-                        readers and a bank macro's address.
-``ins_tx``    139.8 ps  A class queue's head descriptor bypass, the credit
-                        check, the VC and class pick and the consumed-credit
-                        register, all in one cycle.
-``ins_plane`` 124.7 ps  A request input (with the constraints' 500 ps input
-                        delay) through the eligibility logic into the
-                        matcher's second grant-and-accept round. All 50 worst
-                        endpoints are in the matcher's decision register.
-``ins_seq``   120.2 ps  With the RAM macros in place, on its request and met
-                        choice paths. With the two-port RAMs as black boxes
-                        the same RTL meets the clock by 82.0 ps.
-============= ========= =====================================================
-
-The other four meet the clock by the estimate with layout effects, which
-was not recorded for ``ins_reseq``. The run-to-run spread on similar RTL is tens of picoseconds for
-``ins_tx`` and about 0.15 ns for ``ins_seq``'s choice paths.
+Three units miss 2.5 ns before layout. ``ins_reseq`` misses by 276.3 ps on
+its shared-pool decision, where the cells claimed for a waiting source feed
+the space left in the pool, the fit of the second pick and the grant. Its
+posted frontier with the early window and the commit stage of the release
+come next, each by about 0.1 ns. The two-stage release took the unit from
+-1,730 ps with the macros mapped. ``ins_ibuf`` misses by 150.9 ps, on the
+pending queue's front count and on a plane grant into the reader's issue
+registers. ``ins_seq`` misses by 19.2 ps with its macros mapped. Its link
+read address depends on link data read in the same cycle when one stream is
+chosen two cycles running, which the list split by sequence parity would
+remove. ``ins_tx`` meets by 101.7 ps, which is close to the spread of about
+0.18 ns seen between runs of nearly the same RTL.
 
 The receive, ingress, sequencing, reorder and transmit units may hold 60,000
-flop bits a port together. Their figures above add up to 117,913
-(``ins_rx`` 7,691, ``ins_ibuf`` 19,585, ``ins_seq`` 15,731, ``ins_reseq``
-54,308, ``ins_tx`` 20,598), nearly twice the budget. The reorder buffer alone
-takes 54,308: list heads and pointers 20,096, the copy part 11,361 (of which
-the 32-cell window holds 8,192 bits of data), the skid FIFOs 9,864 and the
-reservations 3,730.
+flop bits a port together. Their figures above add up to 128,786, more than
+twice the budget. The ingress buffer's figure is higher than the 19,585 of
+the earlier run because that run left the two-port RAM wrappers as black
+boxes, which hid the local queues' four 128 x 26 tables, each under the
+wrapper's 4 kbit threshold and so built from flops (about 13,300 bits). The
+reorder buffer keeps its list heads, tails and cached head fields in flops,
+because the commit stage looks at every list head in the same cycle, and its
+copy window holds 8,192 bits of data.
 
 The whole switch
 ----------------
@@ -323,16 +279,12 @@ or after placement (``PNR_STAGE=place``).
 Known issues
 ------------
 
-Every unit's own figure leaves out what the black boxes hide. The two-port
-tables of the ingress buffer (about 370 Kbit a port), the sequencing unit
-(348,160 bits a port) and the reorder buffer (16 RAMs, about 650 Kbit per
-egress) were black boxes in those runs, so neither their macros' area nor
-their timing is in the figures, and the whole switch has not been
-synthesized with them tiled.
-
-The sequencing unit keeps its per-tag tables in two-port RAMs and reads a
-link only for the streams it has chosen, so it no longer dominates the gate
-count.
+The unit runs above tile the two-port tables onto register-file macros, so
+the macros' timing is in the figures, but their area has not been added up.
+The tables are large: about 370 Kbit a port in the ingress buffer, 385 Kbit
+of link tables in the sequencing unit and about 655 Kbit per egress in the
+reorder buffer, which keeps its descriptors and links per plane and per
+release lane. The whole switch has not been synthesized with them tiled.
 
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
