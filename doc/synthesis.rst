@@ -195,11 +195,11 @@ Unit         Cells   Flop bits  Slack     Proof  Time (synthesis,
                                 (ps)             proof, whole recipe)
 ============ ======= ========== ========= ====== =====================
 ``ins_bal``  110,418 22,970     +12.2     equal  43 s, 158 s, 203 s
-``ins_rx``   28,705  7,691      +232.3    equal  14 s, 56 s, 71 s
+``ins_rx``   22,030  5,066      +168.6    equal  37 s, 87 s, 124 s
 ============ ======= ========== ========= ====== =====================
 
-These are runs of ``make equiv UNIT=ins_bal SYNTH_THREADS=1`` and
-``make equiv UNIT=ins_rx SYNTH_THREADS=1``, run side by side on a loaded
+These are runs of ``make equiv UNIT=ins_bal SYNTH_THREADS=1`` and, at
+commit 8a2ecad, ``make equiv UNIT=ins_rx SYNTH_THREADS=1``, each on a loaded
 machine. The proofs are made with registers free, from any power-up state,
 so they do not pair registers one to one, and they check no clock crossing
 (the design has one clock). ``SYNTH_SAME_POLARITY=1`` costs ``ins_bal`` about
