@@ -195,7 +195,7 @@ Unit         Cells   Flop bits  Slack     Proof  Time (synthesis,
                                 (ps)             proof, whole recipe)
 ============ ======= ========== ========= ====== =====================
 ``ins_bal``  110,418 22,970     +12.2     equal  43 s, 158 s, 203 s
-``ins_rx``   22,030  5,066      +168.6    equal  37 s, 87 s, 124 s
+``ins_rx``   22,030  5,066      +168.6    equal  37 s, 87 s, not taken
 ============ ======= ========== ========= ====== =====================
 
 These are runs of ``make equiv UNIT=ins_bal SYNTH_THREADS=1`` and, at
