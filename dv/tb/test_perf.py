@@ -106,8 +106,7 @@ async def test_all_to_all_adaptive(dut):
     h.finish()
 
 
-# Known issue: 86.98% of the offered load is delivered against 97%.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_staggered(dut):
     """The same load with each port starting its rotation of destinations at its own offset, over 8,000 cycles.
 
