@@ -17,6 +17,9 @@ BANKS = 8
 NP_CELLS = 2
 SHARED = 256
 PLANE_CREDITS = 8
+
+# Longest test, about 7,500 cycles, with room to spare
+CYCLE_LIMIT = 100_000
 NUM_VCS = 2
 NUM_CLASSES = 3
 LANES = 4
@@ -326,6 +329,9 @@ class Env:
     async def step(self, requests=True):
         await FallingEdge(self.dut.clk)
         self.cycle += 1
+        if self.cycle > CYCLE_LIMIT:
+            self.error(f"test still running after {CYCLE_LIMIT} cycles (watchdog)")
+            raise AssertionError(f"cycle watchdog: {CYCLE_LIMIT} cycles")
         self._read_responses()
         self._check_depth_sample()
         room = self._room_now()

@@ -25,7 +25,7 @@ Insular-PCIeSW is a 16-port PCI Express 5.0 transaction-layer switch in SystemVe
 - Store-and-forward ingress buffers of 32 KB in sixteen banks, with descriptors that hold the address of every cell, virtual output queues, sequence numbers per stream, reservations in a 16 KB reorder buffer per egress, and release in PCIe switch order including Relaxed Ordering and ID-Based Ordering.
 - Four crossbar planes with an iterative round-robin matcher, an aging claim that bounds every wait, and credit-based flow control on every plane output. Planes can be disabled under traffic (drain, then disable).
 - A balancer with a 256-bucket mapping table, pinned and adaptive modes per VC, a profiler and a greedy planner.
-- Reorder buffers and 16 KB output queues whose writers wait for a free bank instead of holding back a margin, the link-credit gate, weighted round-robin between VCs, and INTx collapse on the upstream port.
+- Reorder buffers and 16 KB output queues whose writers wait for a free bank instead of holding back a margin, the link-credit gate, weighted round-robin between VCs, INTx collapse and PME_TO_Ack gathering on the upstream port, and a Deassert_INTx for every pin behind the last TLP of a downstream port whose link goes down.
 - Congestion thresholds per egress and VC, plane flags, congestion notices as Type 1 vendor-defined messages from the sending bridge's own requester ID, and termination of notices from peer switches.
 - APB4 registers with statistics, an error log that logs or counts every error, and interrupts. The register header is `sw/ins_regs.h`.
 - Every table with an entry per cell, TLP, tag or slot sits behind the RAM wrappers, which map arrays over 4 kbit onto the ASAP7 macros.
@@ -37,9 +37,9 @@ The ports, registers and behaviour at the boundary are specified in `doc/interfa
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and the 4-port, 2-plane build |
-| `make test` | Every unit test on the simulator and on Verilator; every top-level module at 4 ports and 2 planes on Verilator, and five of them at full size on the simulator |
+| `make test` | Every unit test on the simulator and on Verilator; every top-level module at 4 ports and 2 planes on Verilator, and six of them at full size on the simulator |
 | `make elab` | Elaboration check of the whole design: no latch, loop, undriven or multiply driven net |
-| `make formal` | Bounded proofs at small sizes (balancer table, release order, cell buffer placement) |
+| `make formal` | Proofs at small sizes (balancer table, release order, cell buffer placement, plane claim rules and claim hold) |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/table.csv`, each run against its test |
 | `make coverage` | Line and branch coverage over the Verilator runs, against 90% |
 | `make perf` | The long top-level measurement runs and the full-size runs of the other modules, outside CI |
@@ -55,45 +55,41 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1. Each names the make target that measured it.
+Figures against the requirements' targets, seed 1. Each names the make target that measured it. The `make perf` runs were made at commit {PERF_COMMIT} and the unit syntheses at {SYN_COMMIT}.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 47 cycles (segment 0), 48 (segment 1), at full size and at 4 ports | 48 | `make test` (`test_completion_latency`) |
-| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
-| 1-cell writes from one port spread over the planes | 1.28 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
-| All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 48.82% | 97% | `make perf` (`test_all_to_all_line_rate`) |
-| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 49.3% to 49.5% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
-| Line and branch coverage over the Verilator runs | 98.7% of lines, 91.3% of branches | 90% | `make coverage` |
-| `ins_bal` alone, full size | +25.7 ps setup slack, 22,970 flop bits | 2.5 ns | `make synth-unit UNIT=ins_bal` |
-| `ins_rx` alone, 16 ports | +232 ps, 7,691 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` |
-| `ins_cong`, `ins_cfg` alone | +582 ps and +363 ps | 2.5 ns | `make synth-unit` |
-| `ins_seq` alone, RAMs as black boxes | +82 ps, 15,731 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` with `SYNTH_BLACKBOX=ins_ram_2p` |
-| `ins_plane` alone | -125 ps, 12,973 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` |
-| `ins_tx` alone | -140 ps, 20,598 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` |
-| `ins_ibuf` alone, RAMs as black boxes | -222 ps, 19,585 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` with `SYNTH_BLACKBOX=ins_ram_2p` |
-| `ins_reseq` alone, RAMs as black boxes | -854 ps, 54,308 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` with `SYNTH_BLACKBOX=ins_ram_2p` |
+| 64-byte completion through an idle switch, first beat in to first beat out | {LAT} | 48 | `make test` (`test_completion_latency`) |
+| First congestion notice after the depth crossing | {CONG} | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
+| 1-cell writes from one port spread over the planes | {TWO} TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
+| All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% | 97% | `make perf` (`test_all_to_all_line_rate`) |
+{PLANE_ROWS}
+| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | {HOT} of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
+| The same, pinned mode | {HOT_PINNED} of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
+| 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 230 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) |
+| Line and branch coverage over the Verilator runs | {COV} | 90% | `make coverage` |
+{SYN_ROWS}
 
-The slack figures are the synthesis tool's estimate before layout, with ideal clocks and 500 ps of input and output delay on the unit's ports. `doc/synthesis.rst` gives the commit and the worst path of each.
+The slack figures are the synthesis tool's estimate before layout, with ideal clocks and 500 ps of input and output delay on the unit's ports, with the RAM macros in place. `doc/synthesis.rst` gives the worst path of each.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- Timing is not met in four units: `ins_reseq` misses 2.5 ns by 0.85 ns (the append of an arriving TLP to its list, the release decision and the shared-pool decision each need a pipeline stage), `ins_ibuf` by 0.22 ns (a reader's choice of its prefetch slots into the cell buffer's bank arbitration), `ins_tx` by 0.14 ns (a queue head through the credit check and the VC and class pick) and `ins_plane` by 0.12 ns (a request input through eligibility into the matcher's second round). `ins_seq` meets with its RAMs left as black boxes, but missed by 28 to 120 ps in trial runs with the macros mapped.
-- The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold about 118,000 flop bits a port against 60,000, most of them in the reorder buffer's list heads, pointers, copy window and skid FIFOs (54,308).
-- The two-port tables are large: about 650 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 348 kbit in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
-- The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Unit synthesis, unit equivalence (`ins_bal`, `ins_rx`) and a unit netlist simulation (`ins_bal`) have.
-- 1-cell TLPs from one port reach 1.28 TLPs a cycle against 2, down from 1.74 before the ingress buffer rework (`test_two_tlps_per_cycle`, expected failure). A plane reader takes four cycles to start a TLP and a ready list shows no request for a cycle after each grant, so one plane carries at most one 1-cell TLP every two cycles.
-- The idle completion latency is exactly at its 48-cycle limit, so any cycle added on that path fails `test_completion_latency`.
-- A plane reader of the ingress buffer supplies 0.81 to 0.86 cells a cycle with three planes and four writes every cycle, against 0.84 (`test_ibuf.reader_supply`, expected failure).
-- Throughput targets are missed (figures above). The all-to-all run delivered 80.6% before the storage rework and 48.8% now. In the all-to-all and hot-domain runs on the current design the reorder buffer's release copy moves only 1.1 to 1.3 cells a cycle per egress into the output queue, against the 2.53 that line rate needs, while the output queue stays nearly empty and the link never runs short of credits. Its unit test copies 3.35 cells a cycle for one source, and the cause at the top level has not been isolated (`doc/performance.rst`).
-- Not measured on the current design: the all-to-all runs with a plane disabled (68.6% and 68.9% before the rework, against 95%), the pinned hot domain, and the p99 latency of 64-byte reads at 70% load (270 cycles before the rework, against 160).
-- The exit bound of 20,000 cycles that the specification states is checked in every test but not proven. The plane's proven worst-case wait at 16 ports is 74,559 cycles, and the sequencing unit's retry back-off adds up to 64 cycles after each deny.
-- The switch's PME_TO_Ack can overtake writes and PM_PME messages still queued for the upstream port, and a downstream link that goes down with INTx asserted never deasserts the wire. The fixes are specified in `doc/design_review.rst` but not built.
-- `ins_seq.sv` holds about 1,000 lines and is not yet split into modules of under 600 lines of logic.
-- `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected, and branch coverage (91.3%) is only just above its target.
-- The top-level tests at full size on the simulator run in `make test` for five modules only (basic, traffic, errors, planes, congestion). The other modules run at full size in `make perf` and at 4 ports in `make test`.
+- Timing is not met in three units alone at full size (figures above, `make synth-unit`): `ins_reseq` misses 2.5 ns by {RESEQ_SLACK} (the shared-pool decision from the claimed cells to the grant, the posted frontier and early window, and the commit stage of the release), `ins_ibuf` by {IBUF_SLACK} (a grant into the reader's issue registers, and the pending queue's front into the descriptor write address) and `ins_seq` by {SEQ_SLACK} with its RAM macros mapped (a stream chosen two cycles running reads its next link from link data that arrives in the same cycle, which needs the stream's list split by sequence parity or a request every other cycle). `ins_tx` meets with {TX_SLACK}, which is within the spread between runs of nearly the same RTL (about 0.18 ns).
+- The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold {FLOPS_PORT} flop bits a port against 60,000. The largest parts are the reorder buffer's list heads, tails and cached head fields (the release's commit stage looks at every list head), its copy window and skid FIFOs, the ingress buffer's local queues (four 128 x 26 tables under the wrapper's 4 kbit threshold, so built from flops), and the output unit's class-queue rings and output window. The plane units add 14,962 flop bits each.
+- The two-port tables are large: about 655 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 385 kbit of link tables in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
+- The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Unit outputs that feed other units are registered, except where the unit documents say otherwise, but paths between units have not been timed.
+- 1-cell TLPs from one port reach 1.33 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). With the ingress buffer's reworked readers and the reorder buffer's earlier single-stage release the same test reached 1.90. The two-stage release pipeline that brought the reorder buffer close to 2.5 ns costs the rest, and it was kept for its timing. `test_reseq.test_latency_and_rate` drains 1-cell TLPs from a full reorder buffer at 1.83 TLPs a cycle, because the copy holds at most 12 released TLPs before their first cell reaches the output queue.
+- Throughput targets that are missed, measured at commit {PERF_COMMIT} with `make perf` (figures in `doc/performance.rst`): the all-to-all run with one plane disabled delivers {PLANE_DIS} against 95%, the hot domain reaches {HOT} of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
+- The exit bound of 20,000 cycles is checked on every TLP in every test but not proven. The plane's wait at the head of a ready FIFO is argued to be at most 19,643 cycles at 16 ports (the claim rules are proven at 4 ports, the claim hold only to depth 24), a TLP with K TLPs ahead of it can wait (K + 1) times that, and the wait for a reservation is not bounded with the present reorder buffer, because its two shared-pool picks give a claimant no priority (`doc/specification.rst`, Exit bound).
+- The reorder buffer's own testbench has no run in which a write waits for a bank or a read loses its bank to a write (`test_reseq.test_reads_meet_writes_on_bank`, expected failure). Bank meetings are covered by the cell buffer's testbench only. The worst wait of a 9-cell TLP in `test_reseq.test_large_tlp_not_starved` is 196 cycles against the test's 199.
+- A downstream port whose link comes up during a PME_TO_Ack round joins the round, and the round waits for its acknowledgement although the port never received the PME_Turn_Off. The upstream port's INTx wire state is not cleared when the upstream link falls. No test covers a downstream link falling in the middle of a round after the others have answered.
+- The receive unit holds its copy of the link states while a broadcast is queued, so back-to-back broadcasts delay a link change for as long as they last. A TLP routed meanwhile to a port whose link just fell is discarded at that egress (a request is completed with UR) instead of refused at the ingress. No test covers a link change during a broadcast burst. Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin.
+- The release copy's rate tests model the output queue rather than running `ins_tx`. The top-level runs cover the real pair, through the output unit's descriptor assertion.
+- The exit-bound checker counts cycles in which the link partner lacks one header credit or 16 data credits as withheld, which widens the bound of every TLP to a port whose partner runs near its credit limit. Error messages, MSI writes and congestion notices are not timed against it, because no accepted TLP starts them.
+- `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected.
+- The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. Three rows whose lines the storage rework removed left the table, and three were drawn in their place.
-- CI takes longer than its aim of half an hour: `.ci/run` took 37 minutes on a clean clone on 8 cores, of which lint, test, elab and the test bugs took about 19, the proofs about 8 and coverage about 11. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, {MUT_KILLED} are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker on the current RTL (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. The row whose line the release pipeline removed (M29) left the table, and M35 was drawn in its place.
+- CI takes longer than its aim of half an hour: `.ci/run` took {CI_MIN} minutes on a clean clone on 8 cores. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
