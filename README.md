@@ -55,20 +55,27 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1. Each names the make target that measured it. The `make perf` runs were made at commit {PERF_COMMIT} and the unit syntheses at {SYN_COMMIT}.
+Figures against the requirements' targets, seed 1. Each names the make target that measured it. The `make perf` runs were made at commit 96ab8d3 and the unit syntheses at 8a2ecad.
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | 64-byte completion through an idle switch, first beat in to first beat out | {LAT} | 48 | `make test` (`test_completion_latency`) |
-| First congestion notice after the depth crossing | {CONG} | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
+| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
 | 1-cell writes from one port spread over the planes | {TWO} TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% | 97% | `make perf` (`test_all_to_all_line_rate`) |
 {PLANE_ROWS}
-| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | {HOT} of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
-| The same, pinned mode | {HOT_PINNED} of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
+| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
+| The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 230 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) |
 | Line and branch coverage over the Verilator runs | {COV} | 90% | `make coverage` |
-{SYN_ROWS}
+| `ins_rx` alone, full size | +168.6 ps setup slack, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` |
+| `ins_ibuf` alone | -150.9 ps, 34,331 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` |
+| `ins_seq` alone | -19.2 ps, 14,007 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` |
+| `ins_reseq` alone | -276.3 ps, 55,590 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` |
+| `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` |
+| `ins_plane` alone | +180.1 ps, 14,962 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` |
+| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` |
+| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` |
 
 The slack figures are the synthesis tool's estimate before layout, with ideal clocks and 500 ps of input and output delay on the unit's ports, with the RAM macros in place. `doc/synthesis.rst` gives the worst path of each.
 
@@ -76,12 +83,12 @@ The slack figures are the synthesis tool's estimate before layout, with ideal cl
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- Timing is not met in three units alone at full size (figures above, `make synth-unit`): `ins_reseq` misses 2.5 ns by {RESEQ_SLACK} (the shared-pool decision from the claimed cells to the grant, the posted frontier and early window, and the commit stage of the release), `ins_ibuf` by {IBUF_SLACK} (a grant into the reader's issue registers, and the pending queue's front into the descriptor write address) and `ins_seq` by {SEQ_SLACK} with its RAM macros mapped (a stream chosen two cycles running reads its next link from link data that arrives in the same cycle, which needs the stream's list split by sequence parity or a request every other cycle). `ins_tx` meets with {TX_SLACK}, which is within the spread between runs of nearly the same RTL (about 0.18 ns).
-- The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold {FLOPS_PORT} flop bits a port against 60,000. The largest parts are the reorder buffer's list heads, tails and cached head fields (the release's commit stage looks at every list head), its copy window and skid FIFOs, the ingress buffer's local queues (four 128 x 26 tables under the wrapper's 4 kbit threshold, so built from flops), and the output unit's class-queue rings and output window. The plane units add 14,962 flop bits each.
+- Timing is not met in three units alone at full size (figures above, `make synth-unit`): `ins_reseq` misses 2.5 ns by 276 ps (the shared-pool decision from the claimed cells to the grant, the posted frontier and early window, and the commit stage of the release), `ins_ibuf` by 151 ps (a grant into the reader's issue registers, and the pending queue's front into the descriptor write address) and `ins_seq` by 19 ps with its RAM macros mapped (a stream chosen two cycles running reads its next link from link data that arrives in the same cycle, which needs the stream's list split by sequence parity or a request every other cycle). `ins_tx` meets with +102 ps, which is within the spread between runs of nearly the same RTL (about 0.18 ns).
+- The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold 128,786 flop bits a port against 60,000. The largest parts are the reorder buffer's list heads, tails and cached head fields (the release's commit stage looks at every list head), its copy window and skid FIFOs, the ingress buffer's local queues (four 128 x 26 tables under the wrapper's 4 kbit threshold, so built from flops), and the output unit's class-queue rings and output window. The plane units add 14,962 flop bits each.
 - The two-port tables are large: about 655 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 385 kbit of link tables in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
 - The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Unit outputs that feed other units are registered, except where the unit documents say otherwise, but paths between units have not been timed.
 - 1-cell TLPs from one port reach 1.33 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). With the ingress buffer's reworked readers and the reorder buffer's earlier single-stage release the same test reached 1.90. The two-stage release pipeline that brought the reorder buffer close to 2.5 ns costs the rest, and it was kept for its timing. `test_reseq.test_latency_and_rate` drains 1-cell TLPs from a full reorder buffer at 1.83 TLPs a cycle, because the copy holds at most 12 released TLPs before their first cell reaches the output queue.
-- Throughput targets that are missed, measured at commit {PERF_COMMIT} with `make perf` (figures in `doc/performance.rst`): the all-to-all run with one plane disabled delivers {PLANE_DIS} against 95%, the hot domain reaches {HOT} of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
+- Throughput targets that are missed, measured at commit 96ab8d3 with `make perf` (figures in `doc/performance.rst`): the all-to-all run with one plane disabled delivers {PLANE_DIS} against 95%, the hot domain reaches 69.8% to 71.2% of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
 - The exit bound of 20,000 cycles is checked on every TLP in every test but not proven. The plane's wait at the head of a ready FIFO is argued to be at most 19,643 cycles at 16 ports (the claim rules are proven at 4 ports, the claim hold only to depth 24), a TLP with K TLPs ahead of it can wait (K + 1) times that, and the wait for a reservation is not bounded with the present reorder buffer, because its two shared-pool picks give a claimant no priority (`doc/specification.rst`, Exit bound).
 - The reorder buffer's own testbench has no run in which a write waits for a bank or a read loses its bank to a write (`test_reseq.test_reads_meet_writes_on_bank`, expected failure). Bank meetings are covered by the cell buffer's testbench only. The worst wait of a 9-cell TLP in `test_reseq.test_large_tlp_not_starved` is 196 cycles against the test's 199.
 - A downstream port whose link comes up during a PME_TO_Ack round joins the round, and the round waits for its acknowledgement although the port never received the PME_Turn_Off. The upstream port's INTx wire state is not cleared when the upstream link falls. No test covers a downstream link falling in the middle of a round after the others have answered.
