@@ -66,12 +66,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - With primaries ``(ingress + h) mod 3`` one plane port carries 6 of 15 flows when a plane is disabled, more than its capacity.
      - high
      - ``h = (egress - ingress - 1) mod NUM_PORTS`` and primary ``enabled[h mod n]``, which splits every port's flows 5/5/5.
-     - Top: ``test_all_to_all_plane0_disabled`` and ``plane1_disabled`` (make perf) measured 68.6% and 68.93% against 95%, listed known issues. The runs with planes 2 and 3 disabled were not run.
+     - Top: ``test_all_to_all_plane0_disabled`` to ``plane3_disabled`` (make perf, current design at commit 96ab8d3) measured 92.93%, 93.07%, 92.80% and 92.85% against 95%, listed known issues. The three remaining planes carry about 12.5 cells a cycle each, against 12.8.
    * - DR-12
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle.
-     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.90 a cycle with its two-stage release pipeline, and at 1.83 a cycle with the limit of 12 TLPs in the release copy on the earlier pipeline (``test_reseq.test_latency_and_rate``). The two changes were measured apart, not together. Top: ``test_two_tlps_per_cycle`` measured 1.93 TLPs a cycle against its threshold of 1.9 (2 is the goal) with the rebuilt ingress buffer, full size on the simulator at seed 1, and passes. It measured 1.28 before the reader rework. ``test_read_latency_p99`` (``make perf``) measured p99 270 cycles against 160 before the storage revision, an expected failure, with each plane issuing 3.7 grants a cycle where this traffic needs about 5.3. It has not been run since.
+     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.90 a cycle with its two-stage release pipeline, and at 1.83 a cycle with the limit of 12 TLPs in the release copy on the earlier pipeline (``test_reseq.test_latency_and_rate``). The two changes were measured apart, not together. Top: ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.93 TLPs a cycle against its threshold of 1.9 (2 is the goal) with the rebuilt ingress buffer and the earlier release, and 1.33 on the merged design with the two-stage release, where it is an expected failure. ``test_read_latency_p99`` (``make perf``, commit 96ab8d3) measured p99 230 cycles (p50 58) against 160, an expected failure.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
@@ -121,7 +121,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
      - Each reader issues up to two reads a cycle from registers into a five-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
-     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.878, 0.872 and 0.852 cells a cycle on the simulator and 0.871, 0.868 and 0.849 on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, before the storage revision, expected failures): ``test_all_to_all_plane0_disabled`` measured 68.6% and ``test_all_to_all_plane1_disabled`` 68.93% against 95%, with each remaining plane saturated at about 9.3 cells a cycle. These runs have not been repeated on the current design, and the runs with plane 2 or 3 disabled have not been made.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.878, 0.872 and 0.852 cells a cycle on the simulator and 0.871, 0.868 and 0.849 on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, commit 96ab8d3, expected failures): the all-to-all runs with plane 0, 1, 2 or 3 disabled measured 92.93%, 93.07%, 92.80% and 92.85% against 95%. With plane 0 disabled every ingress has a ready TLP in every cycle, no reservation is denied, and the three remaining planes carry 12.5 cells a cycle each against 12.8, so the planes are the limit, not the readers.
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high

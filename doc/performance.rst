@@ -3,22 +3,79 @@ Performance
 
 The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
 
-Every figure on this page was measured with seed 1 on the RTL before the storage revision, at commit 83212bf, except the run with plane 0 disabled, which was made on an earlier commit of that design. That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits. Except for the two runs of the next section, none has been repeated on the current design, so the figures describe where that design lost throughput, not what the current one delivers.
+The next section gives the figures of the current design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
 
 Runs on the current design
 --------------------------
 
-Two runs were repeated on the current design, with the storage revision, the waiting writers and the plane output credits in place. Both miss their targets.
+The runs below were made on the current design at commit 96ab8d3, with seed 1. The later commits change the output unit's handling of a local TLP beside a dropped message, the receive unit's output registers and the documents, not the paths these runs exercise, but the runs were not repeated on them.
 
-======================================== ============================== ========= ============================================
-Run                                      Measured                       Target    Make target
-======================================== ============================== ========= ============================================
-All-to-all 256-byte writes, pinned       48.82% of offered load         97%       ``make perf`` (``test_all_to_all_line_rate``)
-Hot domain over 50% background, adaptive 49.3% to 49.5% of line rate    90%       ``make perf`` (``test_hot_domain_adaptive``)
-                                         from the second window on
-======================================== ============================== ========= ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 10 20
 
-The all-to-all figure is lower than the 80.61% of the design before the revision, and the hot domain higher than its 17%. In both runs the stage report puts the loss in the reorder buffer's release copy. Every egress copies only 1.1 to 1.3 cells a cycle to its output queue, against the 2.53 that line rate needs, while the reorder buffer holds 120 to 140 cells of the egress on average and releases none in about a third of the cycles. The output queue is nearly empty (about 11 cells) and always has room, the link partner never runs short of credits, and the transmit side is idle in about 60% of cycles with cells queued, because no whole TLP has arrived yet. In the all-to-all run 45% of reservation answers are denies, and the ingress buffers hold most of their posted credits, which is the back-pressure of the slow copy. The planes carry 4 to 5.4 cells a cycle each, well below their capacity. The copy's own unit test reaches 3.35 cells a cycle for one source, so the loss at the top level comes from how the copy meets traffic of many sources, which has not been isolated yet.
+   * - Run
+     - Measured
+     - Target
+     - Make target
+   * - All-to-all 256-byte writes at line rate, pinned
+     - 100.09% of offered load
+     - 97%
+     - ``make perf`` (``test_all_to_all_line_rate``)
+   * - The same, adaptive
+     - 100.10%
+     - 97%
+     - ``make perf`` (``test_all_to_all_adaptive``)
+   * - The same, destinations staggered, 8,000 cycles
+     - 100.06%
+     - 97%
+     - ``make perf`` (``test_all_to_all_staggered``)
+   * - The same as the first, plane 0, 1, 2 or 3 disabled
+     - 92.93%, 93.07%, 92.80%, 92.85%
+     - 95%
+     - ``make perf`` (``test_all_to_all_plane0_disabled`` to ``plane3``)
+   * - Hot domain over a 50% background, adaptive, from the second window on
+     - 69.8% to 71.2% of line rate
+     - 90%
+     - ``make perf`` (``test_hot_domain_adaptive``)
+   * - The same, pinned
+     - 37.8% to 39.1% of line rate
+     - printed
+     - ``make perf`` (``test_hot_domain_pinned``)
+   * - 64-byte reads at 70% load, p99 latency
+     - 230 cycles (p50 58)
+     - 160
+     - ``make perf`` (``test_read_latency_p99``)
+   * - 64-byte completion through an idle switch
+     - 42 cycles (segment 0), 44 (segment 1), full size, at commit 8a2ecad
+     - 48
+     - ``make test`` (``test_completion_latency``)
+
+The all-to-all figure was 48.82% on the design before the fix described next, and the hot domain reached 49.3% to 49.5% of line rate.
+
+Release copy and output queue room
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On that design every egress copied only 1.1 to 1.3 cells a cycle into its output queue, against the 2.53 that line rate needs. The copy itself was not slow. The output queue reported its room as its free cells, but never more than its free descriptors (16 per queue), so with one or two TLPs queued the room was 14 or 15 cells although over 100 cells were free. The reorder buffer releases a TLP only when the room less the cells it has released and not yet handed over covers it, so only one 9-cell TLP was ever in the copy, and each took about seven cycles from release to its last cell. The room at the port never fell below 9 cells, so the stage report did not show it, and the copy's old unit test drove the room at 512 cells, so it never met the cap.
+
+Now the reorder buffer never holds more than 12 released TLPs whose first cell has not reached the output queue (``COPY_FLIGHT_TLPS``), and the output queue reports its whole cell room while 12 or more of its descriptors are free. ``test_copy_rate`` (``make test``) reproduces the old limit at the unit level with a model of the output queue. It measured 1.23 cells a cycle before the fix and measures 3.33 after it.
+
+All-to-all
+~~~~~~~~~~
+
+In ``test_all_to_all_line_rate`` every egress now copies 2.51 to 2.55 cells a cycle, no reservation is denied, the reorder buffer holds 38 to 41 cells per egress on average (at most 67 to 74) and the output queue 30 to 33. Planes 0 to 2 carry 10.8 cells a cycle each and plane 3, which pinned primaries give three of every port's fifteen destinations, 8.1. No request waits 63 cycles for the plane, and the transmitters send a beat in 71% to 73% of cycles. The senders found the ingress out of posted credits in 24.4% of port cycles.
+
+With plane 0 disabled (``test_all_to_all_plane0_disabled``) the three other planes carry 12.5 cells a cycle each, against the 12.8 that 95% needs. 82% of their inputs carry a cell and 15% to 17% are idle while a request waits, and the aging claim is active on planes 1 to 3 in 5%, 9% and 13% of cycles. No reservation is denied, every egress copies 2.34 to 2.37 cells a cycle, and the ingress holds 184 of its 192 posted credits, so the planes are the limit. The plane's own test (``test_plane.saturated_throughput``, ``make test``) measures 13.3 cells a cycle with eight TLPs queued per input and 12.6 with four.
+
+Hot domain
+~~~~~~~~~~
+
+In ``test_hot_domain_adaptive`` the hot domain reached 48.6%, 69.8%, 70.8%, 70.7%, 70.7% and 71.2% of line rate in the six profiler windows. The release copy is no longer the limit: the hot egress copies 1.71 cells a cycle and its output queue always has room. 709 of the hot stream's 1,375 sampled reservation answers are denies, while the reorder buffer of the hot egress holds 24 cells on average and at most 43, and the hot ingress holds 186 of its 192 posted credits. The planes carry 3.6 to 5.0 cells a cycle and no request waits more than 32 cycles. One stream may hold its 16-cell floor and the posted cap of the shared pool at one egress, so the denies point at the time from a grant to the release of its cells, which has not been measured yet.
+
+64-byte reads
+~~~~~~~~~~~~~
+
+In ``test_read_latency_p99`` the switch delivered 155,614 TLPs in the 10,000-cycle window with 1,165 still inside at its end, at p50 58 cycles and p99 230 against 160. 0.7% of reservation answers were denies, nearly all for reads.
 
 Running a measurement
 ---------------------
@@ -70,8 +127,8 @@ Every run prints a stage report per window (2,000 cycles for the all-to-all runs
 
 The report grew while the runs were made. ``test_all_to_all_line_rate`` ran without the request-age, ingress-credit and ready-TLP lines, ``test_hot_domain_adaptive`` without the ingress-credit and ready-TLP lines, and ``test_hot_domain_pinned`` without the ready-TLP line. The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
 
-Results
--------
+Results before the storage revision
+-----------------------------------
 
 ==================================================== ====================== ======== ======================================
 Run                                                  Measured               Target   Make target

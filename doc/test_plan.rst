@@ -573,10 +573,10 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` passes with little margin, 1.93 TLPs a cycle against 1.9. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes. One list of the reorder buffer releases one TLP every three cycles, so a stream pinned to one plane is limited to that rate at its egress.
+* ``test_two_tlps_per_cycle`` is an expected failure at 1.33 TLPs a cycle on the merged design. With the earlier single-stage release of the reorder buffer it measured 1.93 against its threshold of 1.9. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes. One list of the reorder buffer releases one TLP every three cycles.
 * ``test_reseq.test_reads_meet_writes_on_bank`` is an expected failure, because the reorder buffer's bench never makes a write wait for a bank or a read lose its bank to a write (fewest free cells 21).
-* The measurement runs of ``test_perf`` miss their targets or have not been repeated (see the performance report). ``test_all_to_all_line_rate`` delivered 100.08% after the release copy fix but is still marked as an expected failure, so the simulator reports it as failed until the mark is removed. The hot domain over a 50% background reached 58.0% to 59.4% of line rate from the second window on, against 90%, and the cause of the reservation denies behind it has not been isolated. The read latency (p99 270 cycles against 160) and the runs with a plane disabled were measured before the storage revision, and the runs with plane 2 or 3 disabled have not been made.
-* The idle 64-byte completion has not been measured at full size on the current design. At 4 ports it takes 42 and 44 cycles against 48.
+* Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%, the cause of the reservation denies behind it not isolated) and the p99 read latency (230 cycles against 160).
+* The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, so a few cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
 * A downstream link that changes state while broadcasts follow each other without a gap is seen late by the receive unit's routing, and no test covers it.
@@ -585,5 +585,4 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.
 * The output queue's DR-19 test was not run against a design with the fault, so it is not shown to catch it.
-* ``make coverage`` and ``make formal`` are not part of CI.
 * On the simulator, a failed assertion in the design is printed to the log but does not fail the cocotb test. The run script therefore fails every run whose log shows one.

@@ -63,7 +63,9 @@ Figures against the requirements' targets, seed 1. Each names the make target th
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
 | 1-cell writes from one port spread over the planes | {TWO} TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% | 97% | `make perf` (`test_all_to_all_line_rate`) |
-{PLANE_ROWS}
+| The same, adaptive mode | 100.10% | 97% | `make perf` (`test_all_to_all_adaptive`) |
+| The same, each port starting at its own destination, 8,000 cycles | 100.06% | 97% | `make perf` (`test_all_to_all_staggered`) |
+| The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) |
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
 | The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 230 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) |
@@ -88,7 +90,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The two-port tables are large: about 655 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 385 kbit of link tables in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
 - The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Unit outputs that feed other units are registered, except where the unit documents say otherwise, but paths between units have not been timed.
 - 1-cell TLPs from one port reach 1.33 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). With the ingress buffer's reworked readers and the reorder buffer's earlier single-stage release the same test reached 1.90. The two-stage release pipeline that brought the reorder buffer close to 2.5 ns costs the rest, and it was kept for its timing. `test_reseq.test_latency_and_rate` drains 1-cell TLPs from a full reorder buffer at 1.83 TLPs a cycle, because the copy holds at most 12 released TLPs before their first cell reaches the output queue.
-- Throughput targets that are missed, measured at commit 96ab8d3 with `make perf` (figures in `doc/performance.rst`): the all-to-all run with one plane disabled delivers {PLANE_DIS} against 95%, the hot domain reaches 69.8% to 71.2% of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
+- Throughput targets that are missed, measured at commit 96ab8d3 with `make perf` (figures in `doc/performance.rst`): the all-to-all runs with one plane disabled deliver 92.80% to 93.07% against 95%, the hot domain reaches 69.8% to 71.2% of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
 - The exit bound of 20,000 cycles is checked on every TLP in every test but not proven. The plane's wait at the head of a ready FIFO is argued to be at most 19,643 cycles at 16 ports (the claim rules are proven at 4 ports, the claim hold only to depth 24), a TLP with K TLPs ahead of it can wait (K + 1) times that, and the wait for a reservation is not bounded with the present reorder buffer, because its two shared-pool picks give a claimant no priority (`doc/specification.rst`, Exit bound).
 - The reorder buffer's own testbench has no run in which a write waits for a bank or a read loses its bank to a write (`test_reseq.test_reads_meet_writes_on_bank`, expected failure). Bank meetings are covered by the cell buffer's testbench only. The worst wait of a 9-cell TLP in `test_reseq.test_large_tlp_not_starved` is 196 cycles against the test's 199.
 - A downstream port whose link comes up during a PME_TO_Ack round joins the round, and the round waits for its acknowledgement although the port never received the PME_Turn_Off. The upstream port's INTx wire state is not cleared when the upstream link falls. No test covers a downstream link falling in the middle of a round after the others have answered.
