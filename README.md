@@ -59,9 +59,9 @@ Figures against the requirements' targets, seed 1. Each names the make target th
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | {LAT} | 48 | `make test` (`test_completion_latency`) |
+| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0), 44 (segment 1), at full size and at 4 ports | 48 | `make test` (`test_completion_latency`) |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
-| 1-cell writes from one port spread over the planes | {TWO} TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
+| 1-cell writes from one port spread over the planes | 1.33 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% | 97% | `make perf` (`test_all_to_all_line_rate`) |
 | The same, adaptive mode | 100.10% | 97% | `make perf` (`test_all_to_all_adaptive`) |
 | The same, each port starting at its own destination, 8,000 cycles | 100.06% | 97% | `make perf` (`test_all_to_all_staggered`) |
@@ -88,7 +88,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - Timing is not met in three units alone at full size (figures above, `make synth-unit`): `ins_reseq` misses 2.5 ns by 276 ps (the shared-pool decision from the claimed cells to the grant, the posted frontier and early window, and the commit stage of the release), `ins_ibuf` by 151 ps (a grant into the reader's issue registers, and the pending queue's front into the descriptor write address) and `ins_seq` by 19 ps with its RAM macros mapped (a stream chosen two cycles running reads its next link from link data that arrives in the same cycle, which needs the stream's list split by sequence parity or a request every other cycle). `ins_tx` meets with +102 ps, which is within the spread between runs of nearly the same RTL (about 0.18 ns).
 - The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold 128,786 flop bits a port against 60,000. The largest parts are the reorder buffer's list heads, tails and cached head fields (the release's commit stage looks at every list head), its copy window and skid FIFOs, the ingress buffer's local queues (four 128 x 26 tables under the wrapper's 4 kbit threshold, so built from flops), and the output unit's class-queue rings and output window. The plane units add 14,962 flop bits each.
 - The two-port tables are large: about 655 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 385 kbit of link tables in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
-- The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Unit outputs that feed other units are registered, except where the unit documents say otherwise, but paths between units have not been timed.
+- The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Paths between units have not been timed.
 - 1-cell TLPs from one port reach 1.33 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). With the ingress buffer's reworked readers and the reorder buffer's earlier single-stage release the same test reached 1.90. The two-stage release pipeline that brought the reorder buffer close to 2.5 ns costs the rest, and it was kept for its timing. `test_reseq.test_latency_and_rate` drains 1-cell TLPs from a full reorder buffer at 1.83 TLPs a cycle, because the copy holds at most 12 released TLPs before their first cell reaches the output queue.
 - Throughput targets that are missed, measured at commit 96ab8d3 with `make perf` (figures in `doc/performance.rst`): the all-to-all runs with one plane disabled deliver 92.80% to 93.07% against 95%, the hot domain reaches 69.8% to 71.2% of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
 - The exit bound of 20,000 cycles is checked on every TLP in every test but not proven. The plane's wait at the head of a ready FIFO is argued to be at most 19,643 cycles at 16 ports (the claim rules are proven at 4 ports, the claim hold only to depth 24), a TLP with K TLPs ahead of it can wait (K + 1) times that, and the wait for a reservation is not bounded with the present reorder buffer, because its two shared-pool picks give a claimant no priority (`doc/specification.rst`, Exit bound).
@@ -100,5 +100,5 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, {MUT_KILLED} are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker on the current RTL (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. The row whose line the release pipeline removed (M29) left the table, and M35 was drawn in its place.
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker on the current RTL (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. The row whose line the release pipeline removed (M29) left the table, and M35 was drawn in its place.
 - CI takes longer than its aim of half an hour: `.ci/run` took {CI_MIN} minutes on a clean clone on 8 cores. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
