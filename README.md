@@ -69,7 +69,7 @@ Figures against the requirements' targets, seed 1. Each names the make target th
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
 | The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 230 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) |
-| Line and branch coverage over the Verilator runs | {COV} | 90% | `make coverage` |
+| Line and branch coverage over the Verilator runs | 98.6% of lines, 91.8% of branches | 90% | `make coverage` |
 | `ins_rx` alone, full size | +168.6 ps setup slack, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` |
 | `ins_ibuf` alone | -150.9 ps, 34,331 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` |
 | `ins_seq` alone | -19.2 ps, 14,007 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` |
@@ -101,4 +101,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker on the current RTL (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. The row whose line the release pipeline removed (M29) left the table, and M35 was drawn in its place.
-- CI takes longer than its aim of half an hour: `.ci/run` took {CI_MIN} minutes on a clean clone on 8 cores. The full-size top-level tests on the simulator and the Verilator build of the top level are the longest parts of `make test`.
+- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone on 8 cores while measurement runs and syntheses shared the machine (37 minutes on the previous design on a quieter machine). The full-size top-level tests on the simulator, the Verilator build of the top level and the test bug M35, whose tests run to the reorder buffer testbench's cycle watchdog with the design's assertions failing, are the longest parts.
