@@ -4,10 +4,14 @@
 A mutant is killed when its test fails, the testbench's cycle watchdog
 included. A mutant whose copy does not build, or whose line no longer
 holds the old text, is reported as such and is neither killed nor a
-survivor. Usage: run.py [--units a,b] [--jobs N]
+survivor. The test column names a unit folder, optionally followed by a
+colon and a test filter (as in dv/units/reseq:test_random_traffic), in
+which case only the matching tests of that unit run.
+Usage: run.py [--units a,b] [--jobs N]
 """
 import argparse
 import csv
+import os
 import shutil
 import subprocess
 import sys
@@ -51,8 +55,12 @@ def run_one(row):
     target.write_text("".join(lines))
     unit = row["unit"]
     markers = [f"build/test/{unit}/sim/{run}.ok" for run in unit_runs(unit)]
+    environment = dict(os.environ)
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if ":" in row["test"]:
+        environment["COCOTB_TEST_FILTER"] = row["test"].split(":", 1)[1]
     result = subprocess.run(["make", "--no-print-directory", "-C", str(copy)] + markers,
-                            capture_output=True, text=True)
+                            capture_output=True, text=True, env=environment)
     log = result.stdout + result.stderr
     (copy / "mutant.log").write_text(log)
     if "FAIL" in log:
