@@ -200,6 +200,42 @@ async def test_two_tlps_per_cycle(dut):
     h.finish()
 
 
+# The reorder buffers hold the first few hundred TLPs, so the ingress side runs at its own
+# rate before the egress release can hold it back.
+@full_size_only
+@cocotb.test()
+async def test_two_tlps_per_cycle_ingress(dut):
+    """One-cell writes enqueued, looked up and bound at two TLPs a cycle on one port (DR-12)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.wait_idle()
+    source = 3
+    ready = dut.g_port[source].u_seq.o_ready
+    pushed_at = []
+
+    def count_pushes(cycle):
+        for lane in range(len(ready)):
+            if str(ready[lane].value)[0] == "1":
+                pushed_at.append(cycle)
+
+    count = 300
+    destinations = [5, 6, 7, 8]
+    h.cycle_hooks.append(count_pushes)
+    for i in range(count):
+        h.write(source, destinations[i % 4], (4 * i) % 0x10000, 4, tag=i % 256)
+    await h.wait_idle()
+    h.cycle_hooks.clear()
+    window = pushed_at[20:220]
+    rate = (len(window) - 1) / max(1, window[-1] - window[0]) if len(window) > 1 else 0.0
+    h.log.info("one-cell writes: %d bound to planes, ingress rate %.2f TLPs a cycle over TLPs 20 to 220 (target 2)",
+               len(pushed_at), rate)
+    h.check(len(pushed_at) == count, f"{len(pushed_at)} of {count} TLPs bound to a plane")
+    h.check(rate >= 1.9, f"ingress side ran at {rate:.2f} TLPs a cycle, below 2")
+    h.finish()
+
+
 @cocotb.test()
 async def test_core_reset_mid_traffic(dut):
     """A core reset alone under traffic, and a TLP in the first cycle after it (DR-8)."""
