@@ -212,7 +212,7 @@ async def test_two_tlps_per_cycle_ingress(dut):
     await h.configure()
     await h.wait_idle()
     source = 3
-    ready = dut.g_port[source].u_seq.o_ready
+    ready = dut.u_switch.g_port[source].u_seq.o_ready
     pushed_at = []
 
     def count_pushes(cycle):
