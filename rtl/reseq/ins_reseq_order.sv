@@ -188,6 +188,8 @@ module ins_reseq_order
   logic     [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_two     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_two_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] at_next       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -197,6 +199,15 @@ module ins_reseq_order
   logic     [ NUM_PLANES-1:0] offer_nxt     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [ NUM_PLANES-1:0] offer_r       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [     QUEUES-1:0] release_q;
+
+  // Successor of a lone release, committed straight from its link
+  logic                       chain_r       [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_nxt     [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_lane_r  [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_lane_nxt[   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_ok      [   NUM_VCS] [NUM_CLASSES];
+  logic     [   RELEASES-1:0] pop_single;
+  logic     [   RELEASES-1:0] pop_follows;
 
   // Barrier met when the frontier is not behind it
   function automatic logic reached(input logic [SEQ_W-1:0] frontier,
@@ -423,6 +434,7 @@ module ins_reseq_order
           for (int k = 0; k < NUM_PLANES; k++) begin
             match_now[s][v][kd][k]   = (head_nxt[s][v][kd][k].seq == next);
             match_after[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next + 1'b1);
+            match_two[s][v][kd][k]   = (head_nxt[s][v][kd][k].seq == next + SEQ_W'(2));
           end
         end
       end
@@ -436,6 +448,7 @@ module ins_reseq_order
           for (int kd = 0; kd < NUM_CLASSES; kd++) begin
             match_now_r[s][v][kd]   <= '0;
             match_after_r[s][v][kd] <= '0;
+            match_two_r[s][v][kd]   <= '0;
             moved_r[s][v][kd]       <= 2'd0;
           end
           for (int kd = 0; kd < KINDS; kd++) begin
@@ -446,6 +459,7 @@ module ins_reseq_order
     end else begin
       match_now_r   <= match_now;
       match_after_r <= match_after;
+      match_two_r   <= match_two;
       moved_r       <= moved;
       offer_r       <= offer_nxt;
     end
@@ -464,7 +478,9 @@ module ins_reseq_order
               at_next[s][v][kd][k] =
                   (match_now_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
                   (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
-              at_after[s][v][kd][k] = match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0);
+              at_after[s][v][kd][k] =
+                  (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
+                  (match_two_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
             end
           end
         end
@@ -674,21 +690,62 @@ module ins_reseq_order
     end
   end
 
-  // Commit the next choice of a queue that is empty or releasing, and count room in flight
+  // Find which lone releases have a successor that can be committed from its link. The
+  // successor must be eligible as it stands, because it skips the eligibility stage: the next
+  // number of its stream, and for NP and CPL with its barrier met or exempt.
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      pop_single[j] = list_head_r[pop_r[j].src][pop_r[j].vc][pop_r[j].kind][pop_r[j].plane] ==
+                      list_tail_r[pop_r[j].src][pop_r[j].vc][pop_r[j].kind][pop_r[j].plane];
+      case (pop_r[j].kind)
+        KIND_W'(KIND_EARLY): pop_follows[j] = 1'b1;
+        KIND_W'(CLS_P): pop_follows[j] = pop_head[j].seq == pop_r[j].seq + 1'b1;
+        KIND_W'(CLS_NP):
+        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) && pop_head[j].met;
+        default:
+        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) &&
+                         (pop_head[j].met || pop_head[j].ro);
+      endcase
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic lane;
+        lane = chain_lane_r[v][c];
+        chain_ok[v][c] = chain_r[v][c] && !pop_single[lane] && pop_follows[lane];
+      end
+    end
+  end
+
+  // Commit the next choice of a queue that is empty or releasing, and count room in flight. A
+  // queue that releases with no other choice takes the successor of that TLP in the next cycle,
+  // straight from its link, so that one list can release every second cycle.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic                   released;
+        logic                   lane;
         logic [      IDX_W-1:0] src;
         logic [     KIND_W-1:0] kind;
         logic [PLANE_IDX_W-1:0] plane;
-        src              = queue_src[v][c];
-        kind             = cand[src][v][c].kind;
-        plane            = cand[src][v][c].plane;
-        released         = release_q[v*NUM_CLASSES+c];
-        queue_take[v][c] = (!commit_r[v][c].valid || released) && queue_any[v][c];
-        commit_nxt[v][c] = commit_r[v][c];
-        if (!commit_r[v][c].valid || released) begin
+        src                  = queue_src[v][c];
+        kind                 = cand[src][v][c].kind;
+        plane                = cand[src][v][c].plane;
+        released             = release_q[v*NUM_CLASSES+c];
+        lane                 = chain_lane_r[v][c];
+        queue_take[v][c]     = (!commit_r[v][c].valid || released) && queue_any[v][c] &&
+                               !chain_ok[v][c];
+        chain_nxt[v][c]      = released && !queue_any[v][c];
+        chain_lane_nxt[v][c] = lane_sel[1][v*NUM_CLASSES+c];
+        commit_nxt[v][c]     = commit_r[v][c];
+        if (chain_ok[v][c]) begin
+          commit_nxt[v][c].valid  = 1'b1;
+          commit_nxt[v][c].src    = pop_r[lane].src;
+          commit_nxt[v][c].kind   = pop_r[lane].kind;
+          commit_nxt[v][c].plane  = pop_r[lane].plane;
+          commit_nxt[v][c].slot   = pop_next[lane];
+          commit_nxt[v][c].seq    = pop_head[lane].seq;
+          commit_nxt[v][c].ncells = pop_head[lane].ncells;
+        end else if (!commit_r[v][c].valid || released) begin
           commit_nxt[v][c].valid  = queue_any[v][c];
           commit_nxt[v][c].src    = src;
           commit_nxt[v][c].kind   = kind;
@@ -725,8 +782,8 @@ module ins_reseq_order
         logic [NCELLS_W-1:0] need;
         keep = commit_r[v][c].valid && !release_q[v*NUM_CLASSES+c];
         need = keep ? commit_r[v][c].ncells : NCELLS_W'(1);
-        likely[v*NUM_CLASSES+c] = commit_nxt[v][c].valid && !room_next[v][c][ROOM_W-1] &&
-                                  (room_next[v][c] >= ROOM_W'(need));
+        likely[v*NUM_CLASSES+c] = (keep || queue_any[v][c] || chain_r[v][c]) &&
+                                  !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
       end
     end
 
@@ -885,8 +942,10 @@ module ins_reseq_order
       end
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          commit_r[v][c]   <= '0;
-          inflight_r[v][c] <= '0;
+          commit_r[v][c]     <= '0;
+          inflight_r[v][c]   <= '0;
+          chain_r[v][c]      <= 1'b0;
+          chain_lane_r[v][c] <= 1'b0;
         end
       end
       for (int s = 0; s < NUM_PORTS; s++) begin
@@ -909,6 +968,8 @@ module ins_reseq_order
       pop_r        <= pop_nxt;
       commit_r     <= commit_nxt;
       inflight_r   <= inflight_nxt;
+      chain_r      <= chain_nxt;
+      chain_lane_r <= chain_lane_nxt;
       frontier_r   <= frontier_nxt;
       window_r     <= window_nxt;
       class_seq_r  <= class_seq_nxt;

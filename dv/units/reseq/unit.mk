@@ -1,2 +1,3 @@
 UNIT_TOP := tb_reseq
-UNIT_TESTS := test_reseq test_copy_rate
+UNIT_TESTS := test_reseq test_copy_rate test_reseq_order
+UNIT_SPLIT := 1
