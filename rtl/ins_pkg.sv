@@ -367,4 +367,13 @@ package ins_pkg;
     return rid[2:0] ^ rid[5:3] ^ rid[8:6] ^ rid[11:9] ^ rid[14:12] ^ {2'b00, rid[15]};
   endfunction
 
+  // Head fields of a reorder-buffer list entry
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    logic [SEQ_W-1:0]    barrier;
+    logic                ro;
+    logic                met;
+    logic [NCELLS_W-1:0] ncells;
+  } reseq_head_t;
+
 endpackage

@@ -51,20 +51,11 @@ module ins_reseq_order
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int WIN_W = $clog2(RESV_WINDOW);
   localparam int ROOM_W = DEPTH_W + 2;
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int Q_W = $clog2(QUEUES);
-  localparam int SKIP = 4;
-  localparam int WINDOW_BITS = RESV_WINDOW;
 
-  typedef struct packed {
-    logic [SEQ_W-1:0]    seq;
-    logic [SEQ_W-1:0]    barrier;
-    logic                ro;
-    logic                met;
-    logic [NCELLS_W-1:0] ncells;
-  } head_t;
+  typedef reseq_head_t head_t;
 
   typedef struct packed {
     logic                   valid;
@@ -94,52 +85,29 @@ module ins_reseq_order
     logic [NCELLS_W-1:0]    ncells;
   } pop_t;
 
-  // Link from a list entry to the next, with the next entry's head fields
-  typedef struct packed {
-    logic [SLOT_W-1:0] next;
-    head_t             head;
-  } link_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] addr;
-    link_t             link;
-  } link_wr_t;
-
   // Lists of complete TLPs per source, VC, kind and plane
-  logic     [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic     [     SLOT_W-1:0] list_head_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic     [     SLOT_W-1:0] list_tail_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  logic     [     SLOT_W-1:0] list_tail_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   head_t                      head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   head_t                      head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  // Only the next state of the valid bits is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // List links in RAM, one copy per plane and release lane
-  link_t                      link_rdata    [NUM_PLANES] [   RELEASES];
-  link_wr_t                   link_wr_r     [NUM_PLANES];
-  link_wr_t                   link_old_r    [NUM_PLANES];
-  logic     [   RELEASES-1:0] newer_hit_r;
-  logic     [   RELEASES-1:0] older_hit_r;
-
-  // Posted frontier, early-release window and class order
+  // Posted frontier and class order
   logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
-  logic     [      SEQ_W-1:0] frontier_nxt  [ NUM_PORTS] [    NUM_VCS];
-  logic     [RESV_WINDOW-1:0] window_r      [ NUM_PORTS] [    NUM_VCS];
-  logic     [RESV_WINDOW-1:0] window_nxt    [ NUM_PORTS] [    NUM_VCS];
   logic     [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] class_seq_nxt [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-
-  // Barrier checkpoint per source and VC. A 12-bit barrier compare reads "not met" once F has
-  // run 2,048 past it, so every TLP granted before a checkpoint is marked met when F reaches
-  // the posted grant count taken with it.
-  logic     [      SEQ_W-1:0] cp_posted_r   [ NUM_PORTS] [    NUM_VCS];
-  logic     [      SEQ_W-1:0] cp_posted_nxt [ NUM_PORTS] [    NUM_VCS];
-  logic     [      SEQ_W-1:0] cp_seq_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] cp_seq_nxt    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [      SEQ_W-1:0] met_upto_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] met_upto_nxt  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                       step_posted   [ NUM_PORTS] [    NUM_VCS];
+  logic                       step_class    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [   RELEASES-1:0] early_pop;
+  logic     [      IDX_W-1:0] pop_src       [  RELEASES];
+  logic     [       VC_W-1:0] pop_vc        [  RELEASES];
+  logic     [     KIND_W-1:0] pop_kind      [  RELEASES];
+  logic     [PLANE_IDX_W-1:0] pop_plane     [  RELEASES];
+  logic     [      SEQ_W-1:0] pop_seq       [  RELEASES];
+  logic     [   RELEASES-1:0] pop_valid;
 
   // Arbitration state
   commit_t                    commit_r      [   NUM_VCS] [NUM_CLASSES];
@@ -159,14 +127,12 @@ module ins_reseq_order
   pop_t                       pop_nxt       [  RELEASES];
 
   // Arrivals
-  logic     [ NUM_PLANES-1:0] comp_met;
   head_t                      comp_head     [NUM_PLANES];
-  logic     [ NUM_PLANES-1:0] link_valid;
-  logic     [     SLOT_W-1:0] link_addr     [NUM_PLANES];
 
   // Pops
   logic     [     SLOT_W-1:0] pop_next      [  RELEASES];
   head_t                      pop_head      [  RELEASES];
+  logic     [   RELEASES-1:0] pop_single;
 
   // Eligibility and candidates
   logic     [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -186,9 +152,9 @@ module ins_reseq_order
   // Head numbers compared a cycle ahead, and how far each next number moved since
   logic     [ NUM_PLANES-1:0] match_now     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic     [ NUM_PLANES-1:0] match_two     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_two     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [ NUM_PLANES-1:0] match_two_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
@@ -206,16 +172,7 @@ module ins_reseq_order
   logic                       chain_lane_r  [   NUM_VCS] [NUM_CLASSES];
   logic                       chain_lane_nxt[   NUM_VCS] [NUM_CLASSES];
   logic                       chain_ok      [   NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] pop_single;
   logic     [   RELEASES-1:0] pop_follows;
-
-  // Barrier met when the frontier is not behind it
-  function automatic logic reached(input logic [SEQ_W-1:0] frontier,
-                                   input logic [SEQ_W-1:0] barrier);
-    logic [SEQ_W-1:0] diff;
-    diff = frontier - barrier;
-    return !diff[SEQ_W-1];
-  endfunction
 
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
     logic [PLANE_IDX_W-1:0] idx;
@@ -235,84 +192,93 @@ module ins_reseq_order
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      meta = i_comp_meta[k];
-      comp_met[k] = i_comp_met[k];
-      comp_head[k].seq = meta.seq;
+      meta                = i_comp_meta[k];
+      comp_head[k].seq     = meta.seq;
       comp_head[k].barrier = meta.barrier;
-      comp_head[k].ro = meta.ro;
-      comp_head[k].ncells = meta.ncells;
-      comp_head[k].met = comp_met[k];
+      comp_head[k].ro      = meta.ro;
+      comp_head[k].ncells  = meta.ncells;
+      comp_head[k].met     = i_comp_met[k];
     end
   end
 
-  // Read the links of the TLPs chosen for release, one RAM copy per plane and lane. Every copy
-  // reads every cycle, because a read enable from the release choice would fan out to all.
-  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_plane
-    for (genvar j = 0; j < RELEASES; j++) begin : g_link_lane
-      ins_ram_2p #(
-          .DEPTH(SLOTS),
-          .WIDTH($bits(link_t))
-      ) u_link (
-          .i_clk  (i_clk),
-          .i_re   (1'b1),
-          .i_raddr(lane_slot[j]),
-          .o_rdata(link_rdata[k][j]),
-          .i_we   (link_wr_r[k].valid),
-          .i_waddr(link_wr_r[k].addr),
-          .i_wdata(link_wr_r[k].link)
-      );
-    end
-  end
-
-  // Write each link a cycle after the append, from registers, and keep it one more cycle. A
-  // pop reads the RAM a cycle before it uses the data, so a link written in the cycle of the
-  // read or in the cycle of the use is taken from these registers instead.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid  <= 1'b0;
-        link_old_r[k].valid <= 1'b0;
-      end
-    end else begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid <= link_valid[k];
-        link_wr_r[k].addr  <= link_addr[k];
-        link_wr_r[k].link  <= {i_comp_slot[k], comp_head[k]};
-        link_old_r[k]      <= link_wr_r[k];
-      end
-    end
-  end
-
-  // Compare each lane's read with the two writes it can miss, in the cycle of the read, so
-  // that the cycle that uses the link only selects
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      newer_hit_r <= '0;
-      older_hit_r <= '0;
-    end else begin
-      for (int j = 0; j < RELEASES; j++) begin
-        newer_hit_r[j] <= link_valid[lane_plane[j]] && (link_addr[lane_plane[j]] == lane_slot[j]);
-        older_hit_r[j] <= link_wr_r[lane_plane[j]].valid &&
-                          (link_wr_r[lane_plane[j]].addr == lane_slot[j]);
-      end
-    end
-  end
-
-  // Look up the successors of the TLPs being popped
+  // Split the pops into fields
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      link_t link;
-      link = link_rdata[pop_r[j].plane][j];
-      if (newer_hit_r[j]) begin
-        link = link_wr_r[pop_r[j].plane].link;
-      end else if (older_hit_r[j]) begin
-        link = link_old_r[pop_r[j].plane].link;
-      end
-      pop_next[j] = link.next;
-      pop_head[j] = link.head;
+      pop_valid[j]   = pop_r[j].valid;
+      pop_src[j]     = pop_r[j].src;
+      pop_vc[j]      = pop_r[j].vc;
+      pop_kind[j]    = pop_r[j].kind;
+      pop_plane[j]   = pop_r[j].plane;
+      pop_seq[j]     = pop_r[j].seq;
+      early_pop[j]   = pop_r[j].valid && (pop_r[j].kind == KIND_W'(KIND_EARLY));
       o_pick_slot[j] = lane_slot[j];
     end
   end
+
+  ins_reseq_lists #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES),
+      .RELEASES  (RELEASES),
+      .SLOTS     (SLOTS)
+  ) u_lists (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_comp_valid(i_comp_valid),
+      .i_comp_slot (i_comp_slot),
+      .i_comp_head (comp_head),
+      .i_comp_list (i_comp_list),
+      .i_read_slot (lane_slot),
+      .i_read_plane(lane_plane),
+      .i_pop_valid (pop_valid),
+      .i_pop_src   (pop_src),
+      .i_pop_vc    (pop_vc),
+      .i_pop_kind  (pop_kind),
+      .i_pop_plane (pop_plane),
+      .i_frontier  (frontier_r),
+      .o_valid     (list_valid_r),
+      .o_valid_nxt (list_valid_nxt),
+      .o_head_slot (list_head_r),
+      .o_head      (head_r),
+      .o_head_nxt  (head_nxt),
+      .o_pop_next  (pop_next),
+      .o_pop_head  (pop_head),
+      .o_pop_single(pop_single)
+  );
+
+  // Step the next numbers of the streams that release in order
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        step_posted[s][v] = release_q[v*NUM_CLASSES+int'(CLS_P)] &&
+                            (commit_r[v][CLS_P].src == IDX_W'(s)) &&
+                            (commit_r[v][CLS_P].kind == KIND_W'(CLS_P));
+        step_class[s][v][CLS_P] = 1'b0;
+        for (int c = 1; c < NUM_CLASSES; c++) begin
+          step_class[s][v][c] = release_q[v*NUM_CLASSES+c] && (commit_r[v][c].src == IDX_W'(s));
+        end
+      end
+    end
+  end
+
+  ins_reseq_front #(
+      .NUM_PORTS(NUM_PORTS),
+      .RELEASES (RELEASES)
+  ) u_front (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_step_posted(step_posted),
+      .i_step_class (step_class),
+      .i_early_valid(early_pop),
+      .i_early_src  (pop_src),
+      .i_early_vc   (pop_vc),
+      .i_early_seq  (pop_seq),
+      .i_next_grant (i_next_grant),
+      .o_frontier   (frontier_r),
+      .o_class_seq  (class_seq_r),
+      .o_met_upto   (met_upto_r),
+      .o_moved      (moved),
+      .o_next_seq   (o_next_seq)
+  );
 
   // Report the releases in lane order, moving a lone release of lane 1 to output lane 0
   always_comb begin
@@ -337,76 +303,7 @@ module ins_reseq_order
     end
   end
 
-  // Pop and append list entries
-  always_comb begin
-    list_valid_nxt = list_valid_r;
-    list_head_nxt  = list_head_r;
-    list_tail_nxt  = list_tail_r;
-    head_nxt       = head_r;
-    link_valid     = '0;
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      link_addr[k] = '0;
-    end
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int kd = 0; kd < KINDS; kd++) begin
-          for (int k = 0; k < NUM_PLANES; k++) begin
-            logic  pop;
-            logic  append;
-            logic  linked;
-            logic  single;
-            logic  port;
-            head_t arriving;
-            pop  = 1'b0;
-            port = 1'b0;
-            for (int j = 0; j < RELEASES; j++) begin
-              if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
-                  (pop_r[j].kind == KIND_W'(kd)) && (pop_r[j].plane == PLANE_IDX_W'(k))) begin
-                pop  = 1'b1;
-                port = 1'(j);
-              end
-            end
-            append   = i_comp_valid[k] && i_comp_list[k][(s*NUM_VCS+v)*KINDS+kd];
-            single   = (list_head_r[s][v][kd][k] == list_tail_r[s][v][kd][k]);
-            arriving = comp_head[k];
-
-            // Latch barriers met at the head
-            if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
-              if (reached(frontier_r[s][v], head_r[s][v][kd][k].barrier)) begin
-                head_nxt[s][v][kd][k].met = 1'b1;
-              end
-            end
-
-            if (pop) begin
-              if (single) begin
-                list_valid_nxt[s][v][kd][k] = 1'b0;
-              end else begin
-                list_head_nxt[s][v][kd][k] = pop_next[port];
-                head_nxt[s][v][kd][k]      = pop_head[port];
-              end
-            end
-
-            // Link from the tail of any list that was not empty. A tail leaving alone this
-            // cycle gets a link that is never read, which keeps the pops off the write path.
-            if (append) begin
-              list_tail_nxt[s][v][kd][k] = i_comp_slot[k];
-              if (!list_valid_r[s][v][kd][k] || (pop && single)) begin
-                list_valid_nxt[s][v][kd][k] = 1'b1;
-                list_head_nxt[s][v][kd][k]  = i_comp_slot[k];
-                head_nxt[s][v][kd][k]       = arriving;
-              end
-            end
-            linked = append && list_valid_r[s][v][kd][k];
-            link_valid[k] = link_valid[k] | linked;
-            link_addr[k] = link_addr[k] | (list_tail_r[s][v][kd][k] & {SLOT_W{linked}});
-          end
-        end
-      end
-    end
-  end
-
-
-  // Compare each next head's number with the next number to release and the one after it,
+  // Compare each next head's number with the next number to release and the two after it,
   // a cycle ahead. The release decision then only says how far the number moved: a head
   // is at the next number if it matched with no step or matched the one after with one
   // step. A posted frontier that moves two or more finds its head a cycle later. A list
@@ -695,8 +592,6 @@ module ins_reseq_order
   // number of its stream, and for NP and CPL with its barrier met or exempt.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      pop_single[j] = list_head_r[pop_r[j].src][pop_r[j].vc][pop_r[j].kind][pop_r[j].plane] ==
-                      list_tail_r[pop_r[j].src][pop_r[j].vc][pop_r[j].kind][pop_r[j].plane];
       case (pop_r[j].kind)
         KIND_W'(KIND_EARLY): pop_follows[j] = 1'b1;
         KIND_W'(CLS_P): pop_follows[j] = pop_head[j].seq == pop_r[j].seq + 1'b1;
@@ -821,118 +716,6 @@ module ins_reseq_order
     end
   end
 
-  // Advance the frontier over released posted TLPs. Both outcomes are prepared from
-  // registers, and the release decision, which comes late in the cycle, only selects.
-  always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        logic                   closed;
-        logic                   in_order;
-        logic [       SKIP-1:0] done;
-        logic [      WIN_W-1:0] base;
-        int                     steps_idle;
-        int                     steps_rel;
-        logic [      SEQ_W-1:0] ahead      [SKIP+1];
-        logic [      SEQ_W-1:0] front_idle;
-        logic [      SEQ_W-1:0] front_rel;
-        logic [WINDOW_BITS-1:0] clear_idle;
-        logic [WINDOW_BITS-1:0] clear_rel;
-        base = frontier_r[s][v][WIN_W-1:0];
-        for (int j = 0; j < SKIP; j++) begin
-          done[j] = window_r[s][v][base+WIN_W'(j)];
-        end
-        steps_idle = 0;
-        steps_rel  = 1;
-        for (int j = 0; j < SKIP; j++) begin
-          if (done[j] && steps_idle == j) begin
-            steps_idle = j + 1;
-          end
-          if (j > 0 && done[j] && steps_rel == j) begin
-            steps_rel = j + 1;
-          end
-        end
-        clear_idle = '0;
-        clear_rel  = '0;
-        for (int j = 0; j < SKIP; j++) begin
-          if (j < steps_idle) begin
-            clear_idle[base+WIN_W'(j)] = 1'b1;
-          end
-          if (j < steps_rel) begin
-            clear_rel[base+WIN_W'(j)] = 1'b1;
-          end
-        end
-        // Add every possible step to the frontier alongside the window lookup, then select
-        for (int j = 0; j <= SKIP; j++) begin
-          ahead[j] = frontier_r[s][v] + SEQ_W'(j);
-        end
-        front_idle = ahead[0];
-        front_rel  = ahead[1];
-        for (int j = 1; j <= SKIP; j++) begin
-          if (steps_idle == j) begin
-            front_idle = ahead[j];
-          end
-          if (steps_rel == j) begin
-            front_rel = ahead[j];
-          end
-        end
-
-        in_order = release_q[v*NUM_CLASSES+int'(CLS_P)] && (commit_r[v][CLS_P].src == IDX_W'(s)) &&
-                   (commit_r[v][CLS_P].kind == KIND_W'(CLS_P));
-        window_nxt[s][v] = window_r[s][v] & ~(in_order ? clear_rel : clear_idle);
-        for (int j = 0; j < RELEASES; j++) begin
-          if (pop_r[j].valid && (pop_r[j].src == IDX_W'(s)) && (pop_r[j].vc == VC_W'(v)) &&
-              (pop_r[j].kind == KIND_W'(KIND_EARLY))) begin
-            window_nxt[s][v][pop_r[j].seq[WIN_W-1:0]] = 1'b1;
-          end
-        end
-        frontier_nxt[s][v] = in_order ? front_rel : front_idle;
-        moved[s][v][CLS_P] = in_order ? ((steps_rel == 1) ? 2'd1 : 2'd2) :
-                             ((steps_idle == 0) ? 2'd0 : ((steps_idle == 1) ? 2'd1 : 2'd2));
-
-        // Step non-posted and completion order
-        closed = reached(frontier_r[s][v], cp_posted_r[s][v]);
-        cp_posted_nxt[s][v] = closed ? i_next_grant[s][v][CLS_P] : cp_posted_r[s][v];
-        cp_seq_nxt[s][v] = cp_seq_r[s][v];
-        class_seq_nxt[s][v] = class_seq_r[s][v];
-        met_upto_nxt[s][v] = met_upto_r[s][v];
-        for (int c = 1; c < NUM_CLASSES; c++) begin
-          logic             stepped;
-          logic [SEQ_W-1:0] seq_inc;
-          logic [SEQ_W-1:0] met_idle;
-          logic [SEQ_W-1:0] met_rel;
-          stepped  = release_q[v*NUM_CLASSES+c] && (commit_r[v][c].src == IDX_W'(s));
-          seq_inc  = class_seq_r[s][v][c] + 1'b1;
-          met_idle = met_upto_r[s][v][c];
-          met_rel  = met_upto_r[s][v][c];
-
-          // Close the checkpoint once F has reached it, and take a new one
-          if (closed) begin
-            cp_seq_nxt[s][v][c] = i_next_grant[s][v][c];
-            met_idle = reached(cp_seq_r[s][v][c], class_seq_r[s][v][c]) ? cp_seq_r[s][v][c] :
-                class_seq_r[s][v][c];
-            met_rel = reached(cp_seq_r[s][v][c], seq_inc) ? cp_seq_r[s][v][c] : seq_inc;
-          end else if (met_upto_r[s][v][c] == class_seq_r[s][v][c]) begin
-            met_rel = seq_inc;
-          end
-          class_seq_nxt[s][v][c] = stepped ? seq_inc : class_seq_r[s][v][c];
-          moved[s][v][c] = stepped ? 2'd1 : 2'd0;
-          met_upto_nxt[s][v][c] = stepped ? met_rel : met_idle;
-        end
-      end
-    end
-  end
-
-  // Report the next sequence number per stream
-  always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        o_next_seq[s][v][CLS_P]   = frontier_r[s][v];
-        o_next_seq[s][v][CLS_NP]  = class_seq_r[s][v][CLS_NP];
-        o_next_seq[s][v][CLS_CPL] = class_seq_r[s][v][CLS_CPL];
-      end
-    end
-  end
-
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -948,21 +731,6 @@ module ins_reseq_order
           chain_lane_r[v][c] <= 1'b0;
         end
       end
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          frontier_r[s][v] <= '0;
-          cp_posted_r[s][v] <= '0;
-          window_r[s][v] <= '0;
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            class_seq_r[s][v][c] <= '0;
-            cp_seq_r[s][v][c]    <= '0;
-            met_upto_r[s][v][c]  <= '0;
-          end
-          for (int kd = 0; kd < KINDS; kd++) begin
-            list_valid_r[s][v][kd] <= '0;
-          end
-        end
-      end
     end else begin
       rel_ptr_r    <= rel_ptr_nxt;
       pop_r        <= pop_nxt;
@@ -970,21 +738,7 @@ module ins_reseq_order
       inflight_r   <= inflight_nxt;
       chain_r      <= chain_nxt;
       chain_lane_r <= chain_lane_nxt;
-      frontier_r   <= frontier_nxt;
-      window_r     <= window_nxt;
-      class_seq_r  <= class_seq_nxt;
-      cp_posted_r  <= cp_posted_nxt;
-      cp_seq_r     <= cp_seq_nxt;
-      met_upto_r   <= met_upto_nxt;
-      list_valid_r <= list_valid_nxt;
     end
-  end
-
-  // List pointers and cached heads are qualified by the valid bits
-  always_ff @(posedge i_clk) begin
-    list_head_r <= list_head_nxt;
-    list_tail_r <= list_tail_nxt;
-    head_r      <= head_nxt;
   end
 
 `ifndef SYNTHESIS
