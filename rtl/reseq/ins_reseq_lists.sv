@@ -74,9 +74,8 @@ module ins_reseq_lists
   // List links in RAM, one copy per plane and release lane
   link_t                        link_rdata   [NUM_PLANES][RELEASES];
   link_wr_t                     link_wr_r    [NUM_PLANES];
-  link_wr_t                     link_old_r   [NUM_PLANES];
-  logic        [  RELEASES-1:0] newer_hit_r;
-  logic        [  RELEASES-1:0] older_hit_r;
+  link_t                        bypass_r     [  RELEASES];
+  logic        [  RELEASES-1:0] bypass_hit_r;
   logic        [NUM_PLANES-1:0] link_valid;
   logic        [    SLOT_W-1:0] link_addr    [NUM_PLANES];
 
@@ -107,37 +106,37 @@ module ins_reseq_lists
     end
   end
 
-  // Write each link a cycle after the append, from registers, and keep it one more cycle. A
-  // pop reads the RAM a cycle before it uses the data, so a link written in the cycle of the
-  // read or in the cycle of the use is taken from these registers instead.
+  // Write each link a cycle after the append, from registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid  <= 1'b0;
-        link_old_r[k].valid <= 1'b0;
+        link_wr_r[k].valid <= 1'b0;
       end
     end else begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         link_wr_r[k].valid <= link_valid[k];
         link_wr_r[k].addr  <= link_addr[k];
         link_wr_r[k].link  <= {i_comp_slot[k], i_comp_head[k]};
-        link_old_r[k]      <= link_wr_r[k];
       end
     end
   end
 
-  // Compare each lane's read with the two writes it can miss, in the cycle of the read, so
-  // that the cycle that uses the link only selects
+  // Capture a link that the read misses, in the cycle of the read. The RAM does not yet hold
+  // the write being made or the one being decided in that cycle, so either is taken here, and
+  // the cycle that uses the link only selects.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      newer_hit_r <= '0;
-      older_hit_r <= '0;
+      bypass_hit_r <= '0;
     end else begin
       for (int j = 0; j < RELEASES; j++) begin
-        newer_hit_r[j] <= link_valid[i_read_plane[j]] &&
-                          (link_addr[i_read_plane[j]] == i_read_slot[j]);
-        older_hit_r[j] <= link_wr_r[i_read_plane[j]].valid &&
-                          (link_wr_r[i_read_plane[j]].addr == i_read_slot[j]);
+        logic newer;
+        logic older;
+        newer = link_valid[i_read_plane[j]] && (link_addr[i_read_plane[j]] == i_read_slot[j]);
+        older = link_wr_r[i_read_plane[j]].valid &&
+                (link_wr_r[i_read_plane[j]].addr == i_read_slot[j]);
+        bypass_hit_r[j] <= newer || older;
+        bypass_r[j] <= newer ? {i_comp_slot[i_read_plane[j]], i_comp_head[i_read_plane[j]]} :
+            link_wr_r[i_read_plane[j]].link;
       end
     end
   end
@@ -146,12 +145,7 @@ module ins_reseq_lists
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       link_t link;
-      link = link_rdata[i_pop_plane[j]][j];
-      if (newer_hit_r[j]) begin
-        link = link_wr_r[i_pop_plane[j]].link;
-      end else if (older_hit_r[j]) begin
-        link = link_old_r[i_pop_plane[j]].link;
-      end
+      link = bypass_hit_r[j] ? bypass_r[j] : link_rdata[i_pop_plane[j]][j];
       o_pop_next[j]   = link.next;
       o_pop_head[j]   = link.head;
       o_pop_single[j] = list_head_r[i_pop_src[j]][i_pop_vc[j]][i_pop_kind[j]][i_pop_plane[j]] ==

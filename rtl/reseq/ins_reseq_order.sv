@@ -72,6 +72,7 @@ module ins_reseq_order
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
+    logic                   chained;
   } commit_t;
 
   typedef struct packed {
@@ -171,7 +172,10 @@ module ins_reseq_order
   logic                       chain_nxt     [   NUM_VCS] [NUM_CLASSES];
   logic                       chain_lane_r  [   NUM_VCS] [NUM_CLASSES];
   logic                       chain_lane_nxt[   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_ok      [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_take    [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_check_r [   NUM_VCS] [NUM_CLASSES];
+  logic                       chain_check_nxt[  NUM_VCS] [NUM_CLASSES];
+  logic                       commit_good   [   NUM_VCS] [NUM_CLASSES];
   logic     [   RELEASES-1:0] pop_follows;
 
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
@@ -397,7 +401,7 @@ module ins_reseq_order
           covered = 1'b0;
           covered_after = 1'b0;
           if (kd < NUM_CLASSES) begin
-            follows = commit_r[v][kd].valid && (commit_r[v][kd].src == IDX_W'(s)) &&
+            follows = commit_good[v][kd] && (commit_r[v][kd].src == IDX_W'(s)) &&
                       (commit_r[v][kd].kind == KIND_W'(kd));
           end
           if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
@@ -426,7 +430,7 @@ module ins_reseq_order
             endcase
 
             // Leave out the committed early list, which may be popped this cycle
-            held = (kd == KIND_EARLY) && commit_r[v][CLS_P].valid &&
+            held = (kd == KIND_EARLY) && commit_good[v][CLS_P] &&
                    (commit_r[v][CLS_P].src == IDX_W'(s)) &&
                    (commit_r[v][CLS_P].kind == KIND_W'(KIND_EARLY)) &&
                    (commit_r[v][CLS_P].plane == PLANE_IDX_W'(k));
@@ -506,7 +510,7 @@ module ins_reseq_order
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        want[v*NUM_CLASSES+c] = commit_r[v][c].valid && !room_left_r[v][c][ROOM_W-1] &&
+        want[v*NUM_CLASSES+c] = commit_good[v][c] && !room_left_r[v][c][ROOM_W-1] &&
                                 (room_left_r[v][c] >= ROOM_W'(commit_r[v][c].ncells));
       end
     end
@@ -587,9 +591,10 @@ module ins_reseq_order
     end
   end
 
-  // Find which lone releases have a successor that can be committed from its link. The
-  // successor must be eligible as it stands, because it skips the eligibility stage: the next
-  // number of its stream, and for NP and CPL with its barrier met or exempt.
+  // Commit the successor of a lone release straight from its link, and check it in the next
+  // cycle. It skips the eligibility stage, so it counts only as the next number of its stream
+  // and, for NP and CPL, with its barrier met or exempt. A commit that fails the check is
+  // dropped and the queue chooses again, as if it had none.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       case (pop_r[j].kind)
@@ -606,7 +611,9 @@ module ins_reseq_order
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic lane;
         lane = chain_lane_r[v][c];
-        chain_ok[v][c] = chain_r[v][c] && !pop_single[lane] && pop_follows[lane];
+        chain_take[v][c] = chain_r[v][c] && !pop_single[lane];
+        chain_check_nxt[v][c] = chain_take[v][c] ? pop_follows[lane] : chain_check_r[v][c];
+        commit_good[v][c] = commit_r[v][c].valid && (!commit_r[v][c].chained || chain_check_r[v][c]);
       end
     end
   end
@@ -627,21 +634,23 @@ module ins_reseq_order
         plane                = cand[src][v][c].plane;
         released             = release_q[v*NUM_CLASSES+c];
         lane                 = chain_lane_r[v][c];
-        queue_take[v][c]     = (!commit_r[v][c].valid || released) && queue_any[v][c] &&
-                               !chain_ok[v][c];
+        queue_take[v][c]     = (!commit_good[v][c] || released) && queue_any[v][c] &&
+                               !chain_take[v][c];
         chain_nxt[v][c]      = released && !queue_any[v][c];
         chain_lane_nxt[v][c] = lane_sel[1][v*NUM_CLASSES+c];
         commit_nxt[v][c]     = commit_r[v][c];
-        if (chain_ok[v][c]) begin
-          commit_nxt[v][c].valid  = 1'b1;
+        if (chain_take[v][c]) begin
+          commit_nxt[v][c].valid   = 1'b1;
+          commit_nxt[v][c].chained = 1'b1;
           commit_nxt[v][c].src    = pop_r[lane].src;
           commit_nxt[v][c].kind   = pop_r[lane].kind;
           commit_nxt[v][c].plane  = pop_r[lane].plane;
           commit_nxt[v][c].slot   = pop_next[lane];
           commit_nxt[v][c].seq    = pop_head[lane].seq;
           commit_nxt[v][c].ncells = pop_head[lane].ncells;
-        end else if (!commit_r[v][c].valid || released) begin
-          commit_nxt[v][c].valid  = queue_any[v][c];
+        end else if (!commit_good[v][c] || released) begin
+          commit_nxt[v][c].valid   = queue_any[v][c];
+          commit_nxt[v][c].chained = 1'b0;
           commit_nxt[v][c].src    = src;
           commit_nxt[v][c].kind   = kind;
           commit_nxt[v][c].plane  = plane;
@@ -675,7 +684,7 @@ module ins_reseq_order
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic                keep;
         logic [NCELLS_W-1:0] need;
-        keep = commit_r[v][c].valid && !release_q[v*NUM_CLASSES+c];
+        keep = commit_good[v][c] && !release_q[v*NUM_CLASSES+c];
         need = keep ? commit_r[v][c].ncells : NCELLS_W'(1);
         likely[v*NUM_CLASSES+c] = (keep || queue_any[v][c] || chain_r[v][c]) &&
                                   !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
@@ -727,8 +736,9 @@ module ins_reseq_order
         for (int c = 0; c < NUM_CLASSES; c++) begin
           commit_r[v][c]     <= '0;
           inflight_r[v][c]   <= '0;
-          chain_r[v][c]      <= 1'b0;
-          chain_lane_r[v][c] <= 1'b0;
+          chain_r[v][c]       <= 1'b0;
+          chain_lane_r[v][c]  <= 1'b0;
+          chain_check_r[v][c] <= 1'b0;
         end
       end
     end else begin
@@ -738,6 +748,7 @@ module ins_reseq_order
       inflight_r   <= inflight_nxt;
       chain_r      <= chain_nxt;
       chain_lane_r <= chain_lane_nxt;
+      chain_check_r <= chain_check_nxt;
     end
   end
 
@@ -749,7 +760,7 @@ module ins_reseq_order
         inflight_r[v][c] <= ROOM_W'(TXQ_CELLS + MAX_TLP_CELLS));
       a_commit_stays_eligible :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        commit_r[v][c].valid |->
+        commit_good[v][c] |->
         eligible[commit_r[v][c].src][v][commit_r[v][c].kind][commit_r[v][c].plane]);
     end
   end
