@@ -121,7 +121,7 @@ module ins_reseq
   // Between the parts
   logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
   logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
-  logic         [        SLOT_W-1:0] pick_slot     [      RELEASES];
+  logic         [        SLOT_W-1:0] pick_slot     [    NUM_PLANES] [RELEASES];
   logic         [      RELEASES-1:0] rel_valid;
   logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
   logic         [   PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
@@ -313,7 +313,7 @@ module ins_reseq
       ) u_desc (
           .i_clk  (i_clk),
           .i_re   (1'b1),
-          .i_raddr(pick_slot[j]),
+          .i_raddr(pick_slot[k][j]),
           .o_rdata(desc_rdata[k][j]),
           .i_we   (comp_valid_r[k]),
           .i_waddr(comp_slot_r[k]),

@@ -25,7 +25,8 @@ module ins_reseq_front
     // Next numbers to release, and how far each moves this cycle (2 stands for two or more)
     output logic [SEQ_W-1:0] o_frontier [NUM_PORTS][NUM_VCS],
     output logic [SEQ_W-1:0] o_class_seq[NUM_PORTS][NUM_VCS][NUM_CLASSES],
-    output logic [SEQ_W-1:0] o_met_upto [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+    output logic             o_covered  [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+    output logic             o_covered_after[NUM_PORTS][NUM_VCS][NUM_CLASSES],
     output logic [      1:0] o_moved    [NUM_PORTS][NUM_VCS][NUM_CLASSES],
     output logic [SEQ_W-1:0] o_next_seq [NUM_PORTS][NUM_VCS][NUM_CLASSES]
 );
@@ -50,6 +51,13 @@ module ins_reseq_front
   logic [      SEQ_W-1:0] cp_seq_nxt   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
   logic [      SEQ_W-1:0] met_upto_r   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
   logic [      SEQ_W-1:0] met_upto_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+
+  // Barriers of the next two numbers known met, registered so that the commit stage reads
+  // them without a compare
+  logic                   covered_r    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic                   covered_nxt  [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic                   after_r      [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic                   after_nxt    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
 
   // Barrier met when the frontier is not behind it
   function automatic logic reached(input logic [SEQ_W-1:0] frontier,
@@ -134,6 +142,8 @@ module ins_reseq_front
         cp_seq_nxt[s][v] = cp_seq_r[s][v];
         class_seq_nxt[s][v] = class_seq_r[s][v];
         met_upto_nxt[s][v] = met_upto_r[s][v];
+        covered_nxt[s][v][CLS_P] = 1'b0;
+        after_nxt[s][v][CLS_P] = 1'b0;
         for (int c = 1; c < NUM_CLASSES; c++) begin
           logic             stepped;
           logic [SEQ_W-1:0] seq_inc;
@@ -156,6 +166,11 @@ module ins_reseq_front
           class_seq_nxt[s][v][c] = stepped ? seq_inc : class_seq_r[s][v][c];
           o_moved[s][v][c] = stepped ? 2'd1 : 2'd0;
           met_upto_nxt[s][v][c] = stepped ? met_rel : met_idle;
+
+          // Compare both outcomes with the next number and the one after it, then select
+          covered_nxt[s][v][c] = stepped ? (met_rel != seq_inc) : (met_idle != class_seq_r[s][v][c]);
+          after_nxt[s][v][c] = stepped ? ((met_rel != seq_inc) && (met_rel != seq_inc + 1'b1)) :
+              ((met_idle != class_seq_r[s][v][c]) && (met_idle != seq_inc));
         end
       end
     end
@@ -167,7 +182,8 @@ module ins_reseq_front
       for (int v = 0; v < NUM_VCS; v++) begin
         o_frontier[s][v]          = frontier_r[s][v];
         o_class_seq[s][v]         = class_seq_r[s][v];
-        o_met_upto[s][v]          = met_upto_r[s][v];
+        o_covered[s][v]           = covered_r[s][v];
+        o_covered_after[s][v]     = after_r[s][v];
         o_next_seq[s][v][CLS_P]   = frontier_r[s][v];
         o_next_seq[s][v][CLS_NP]  = class_seq_r[s][v][CLS_NP];
         o_next_seq[s][v][CLS_CPL] = class_seq_r[s][v][CLS_CPL];
@@ -186,6 +202,8 @@ module ins_reseq_front
             class_seq_r[s][v][c] <= '0;
             cp_seq_r[s][v][c]    <= '0;
             met_upto_r[s][v][c]  <= '0;
+            covered_r[s][v][c]   <= 1'b0;
+            after_r[s][v][c]     <= 1'b0;
           end
         end
       end
@@ -196,6 +214,8 @@ module ins_reseq_front
       cp_posted_r <= cp_posted_nxt;
       cp_seq_r    <= cp_seq_nxt;
       met_upto_r  <= met_upto_nxt;
+      covered_r   <= covered_nxt;
+      after_r     <= after_nxt;
     end
   end
 

@@ -22,7 +22,8 @@ module ins_reseq_lists
     input reseq_head_t                  i_comp_head [NUM_PLANES],
     input logic        [     LISTS-1:0] i_comp_list [NUM_PLANES],
 
-    // Link reads of the release lanes, one cycle ahead of their pops
+    // Link reads of the release lanes, one cycle ahead of their pops, per RAM copy and merged
+    input logic [     SLOT_W-1:0] i_read_addr [NUM_PLANES][RELEASES],
     input logic [     SLOT_W-1:0] i_read_slot [RELEASES],
     input logic [PLANE_IDX_W-1:0] i_read_plane[RELEASES],
 
@@ -97,7 +98,7 @@ module ins_reseq_lists
       ) u_link (
           .i_clk  (i_clk),
           .i_re   (1'b1),
-          .i_raddr(i_read_slot[j]),
+          .i_raddr(i_read_addr[k][j]),
           .o_rdata(link_rdata[k][j]),
           .i_we   (link_wr_r[k].valid),
           .i_waddr(link_wr_r[k].addr),

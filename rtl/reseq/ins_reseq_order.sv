@@ -30,8 +30,8 @@ module ins_reseq_order
     // Free entries of the copy queue
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
-    // Slots of the TLPs chosen for release, a cycle ahead of the release
-    output logic [SLOT_W-1:0] o_pick_slot[RELEASES],
+    // Slots of the TLPs chosen for release, a cycle ahead of the release, per plane
+    output logic [SLOT_W-1:0] o_pick_slot[NUM_PLANES][RELEASES],
 
     // Released TLPs
     output logic       [   RELEASES-1:0] o_rel_valid,
@@ -99,7 +99,8 @@ module ins_reseq_order
   // Posted frontier and class order
   logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
   logic     [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] met_upto_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                       covered_r     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                       after_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic                       step_posted   [ NUM_PORTS] [    NUM_VCS];
   logic                       step_class    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic     [   RELEASES-1:0] early_pop;
@@ -122,6 +123,9 @@ module ins_reseq_order
   logic     [     QUEUES-1:0] lane_sel      [  RELEASES];
   logic     [     SLOT_W-1:0] lane_slot     [  RELEASES];
   logic     [PLANE_IDX_W-1:0] lane_plane    [  RELEASES];
+  logic     [     SLOT_W-1:0] lane_slot_nxt [  RELEASES];
+  logic     [PLANE_IDX_W-1:0] lane_plane_nxt[  RELEASES];
+  logic     [     SLOT_W-1:0] read_addr_r   [NUM_PLANES] [   RELEASES];
   logic     [        Q_W-1:0] rel_ptr_r;
   logic     [        Q_W-1:0] rel_ptr_nxt;
   pop_t                       pop_r         [  RELEASES];
@@ -215,7 +219,6 @@ module ins_reseq_order
       pop_plane[j]   = pop_r[j].plane;
       pop_seq[j]     = pop_r[j].seq;
       early_pop[j]   = pop_r[j].valid && (pop_r[j].kind == KIND_W'(KIND_EARLY));
-      o_pick_slot[j] = lane_slot[j];
     end
   end
 
@@ -231,6 +234,7 @@ module ins_reseq_order
       .i_comp_slot (i_comp_slot),
       .i_comp_head (comp_head),
       .i_comp_list (i_comp_list),
+      .i_read_addr (read_addr_r),
       .i_read_slot (lane_slot),
       .i_read_plane(lane_plane),
       .i_pop_valid (pop_valid),
@@ -279,7 +283,8 @@ module ins_reseq_order
       .i_next_grant (i_next_grant),
       .o_frontier   (frontier_r),
       .o_class_seq  (class_seq_r),
-      .o_met_upto   (met_upto_r),
+      .o_covered    (covered_r),
+      .o_covered_after(after_r),
       .o_moved      (moved),
       .o_next_seq   (o_next_seq)
   );
@@ -405,8 +410,8 @@ module ins_reseq_order
                       (commit_r[v][kd].kind == KIND_W'(kd));
           end
           if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
-            covered = met_upto_r[s][v][kd] != class_seq_r[s][v][kd];
-            covered_after = covered && (met_upto_r[s][v][kd] != class_seq_r[s][v][kd] + 1'b1);
+            covered = covered_r[s][v][kd];
+            covered_after = after_r[s][v][kd];
           end
           for (int k = 0; k < NUM_PLANES; k++) begin
             logic ok;
@@ -559,9 +564,7 @@ module ins_reseq_order
     // Gather each lane's TLP as an AND-OR over the queues, whose selects are exclusive
     rel_ptr_nxt = rel_ptr_r;
     for (int j = 0; j < RELEASES; j++) begin
-      pop_nxt[j]    = '0;
-      lane_slot[j]  = '0;
-      lane_plane[j] = '0;
+      pop_nxt[j] = '0;
     end
     for (int q = 0; q < QUEUES; q++) begin
       logic [VC_W-1:0] v;
@@ -579,8 +582,6 @@ module ins_reseq_order
       entry.ncells = commit_r[v][c].ncells;
       for (int j = 0; j < RELEASES; j++) begin
         pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
-        lane_slot[j] = lane_slot[j] | (commit_r[v][c].slot & {SLOT_W{lane_q_r[j][q]}});
-        lane_plane[j] = lane_plane[j] | (commit_r[v][c].plane & {PLANE_IDX_W{lane_q_r[j][q]}});
       end
       if (lane_sel[1][q] && (lane_sel[0] == '0)) begin
         rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
@@ -724,6 +725,44 @@ module ins_reseq_order
       lane_q_r <= lane_q_nxt;
     end
   end
+
+  // Register each lane's read address from the next commits. Every RAM copy gets its own
+  // address, held at zero unless its plane is read, to split the load of the address over
+  // the copies.
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_slot_nxt[j]  = '0;
+      lane_plane_nxt[j] = '0;
+      for (int q = 0; q < QUEUES; q++) begin
+        lane_slot_nxt[j] = lane_slot_nxt[j] |
+            (commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES].slot & {SLOT_W{lane_q_nxt[j][q]}});
+        lane_plane_nxt[j] = lane_plane_nxt[j] |
+            (commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES].plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_slot[j]  <= '0;
+        lane_plane[j] <= '0;
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_r[k][j] <= '0;
+        end
+      end
+    end else begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_slot[j]  <= lane_slot_nxt[j];
+        lane_plane[j] <= lane_plane_nxt[j];
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_r[k][j] <= (lane_plane_nxt[j] == PLANE_IDX_W'(k)) ? lane_slot_nxt[j] : '0;
+        end
+      end
+    end
+  end
+
+  assign o_pick_slot = read_addr_r;
 
   // Register control state
   always_ff @(posedge i_clk) begin

@@ -60,7 +60,7 @@ module fv_reseq_order
   logic       [           1:0] rel_valid;
   logic       [    SLOT_W-1:0] rel_slot   [         2];
   cell_meta_t                  rel_meta   [         2];
-  logic       [    SLOT_W-1:0] pick_slot  [         2];
+  logic       [    SLOT_W-1:0] pick_slot  [NUM_PLANES][2];
   logic       [NUM_PLANES-1:0] comp_met;
   logic       [          31:0] comp_list  [NUM_PLANES];
   logic                        rel_plane  [         2];
