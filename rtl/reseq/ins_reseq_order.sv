@@ -126,6 +126,7 @@ module ins_reseq_order
   logic     [     SLOT_W-1:0] lane_slot_nxt [  RELEASES];
   logic     [PLANE_IDX_W-1:0] lane_plane_nxt[  RELEASES];
   logic     [     SLOT_W-1:0] read_addr_r   [NUM_PLANES] [   RELEASES];
+  logic     [     SLOT_W-1:0] read_addr_nxt [NUM_PLANES] [   RELEASES];
   logic     [        Q_W-1:0] rel_ptr_r;
   logic     [        Q_W-1:0] rel_ptr_nxt;
   pop_t                       pop_r         [  RELEASES];
@@ -659,9 +660,17 @@ module ins_reseq_order
           commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
           commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
         end
-        inflight_nxt[v][c] = inflight_r[v][c] - ROOM_W'(i_tx_sent[v][c]);
-        if (released) begin
-          inflight_nxt[v][c] = inflight_nxt[v][c] + ROOM_W'(commit_r[v][c].ncells);
+
+        // Prepare the count for every number of cells handed over, which comes late
+        inflight_nxt[v][c] = '0;
+        for (int n = 0; n < 2 ** SENT_W; n++) begin
+          logic [ROOM_W-1:0] less_idle;
+          logic [ROOM_W-1:0] less_rel;
+          less_idle = inflight_r[v][c] - ROOM_W'(n);
+          less_rel  = inflight_r[v][c] + ROOM_W'(commit_r[v][c].ncells) - ROOM_W'(n);
+          if (i_tx_sent[v][c] == SENT_W'(n)) begin
+            inflight_nxt[v][c] = released ? less_rel : less_idle;
+          end
         end
       end
     end
@@ -733,11 +742,21 @@ module ins_reseq_order
     for (int j = 0; j < RELEASES; j++) begin
       lane_slot_nxt[j]  = '0;
       lane_plane_nxt[j] = '0;
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        read_addr_nxt[k][j] = '0;
+      end
       for (int q = 0; q < QUEUES; q++) begin
-        lane_slot_nxt[j] = lane_slot_nxt[j] |
-            (commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES].slot & {SLOT_W{lane_q_nxt[j][q]}});
-        lane_plane_nxt[j] = lane_plane_nxt[j] |
-            (commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES].plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
+        // Only the slot and plane are used
+        /* verilator lint_off UNUSEDSIGNAL */
+        commit_t next;
+        /* verilator lint_on UNUSEDSIGNAL */
+        next = commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES];
+        lane_slot_nxt[j] = lane_slot_nxt[j] | (next.slot & {SLOT_W{lane_q_nxt[j][q]}});
+        lane_plane_nxt[j] = lane_plane_nxt[j] | (next.plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_nxt[k][j] = read_addr_nxt[k][j] |
+              (next.slot & {SLOT_W{lane_q_nxt[j][q] && (next.plane == PLANE_IDX_W'(k))}});
+        end
       end
     end
   end
@@ -756,7 +775,7 @@ module ins_reseq_order
         lane_slot[j]  <= lane_slot_nxt[j];
         lane_plane[j] <= lane_plane_nxt[j];
         for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_r[k][j] <= (lane_plane_nxt[j] == PLANE_IDX_W'(k)) ? lane_slot_nxt[j] : '0;
+          read_addr_r[k][j] <= read_addr_nxt[k][j];
         end
       end
     end
