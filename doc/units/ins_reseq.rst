@@ -25,8 +25,9 @@ Module              Contents
                     assembly, slot descriptors, depth and sampling, and the
                     connections between the parts
 ``ins_reseq_resv``  Reservation accounting and the grant or deny decision
-``ins_reseq_order`` Per-plane lists and their links, frontier, release rules
-                    and the release arbiter
+``ins_reseq_order`` Release rules, the commit stage and the release lanes
+``ins_reseq_lists`` Per-plane lists, their heads and their links
+``ins_reseq_front`` Posted frontier, early-release window and class order
 ``ins_reseq_copy``  Copy queue, cell window, buffer reads, frees and the
                     cells to ``ins_tx``
 =================== =========================================================
@@ -369,8 +370,18 @@ out of that cycle's choice. If the commit is not released, the new choice is
 discarded and the commit is kept, so a queue holds its choice until it has
 room for the whole TLP, and a large TLP cannot be starved by small ones.
 
-The lanes are given their queues a cycle ahead, so that the RAM read
-addresses come from registers. A queue keeping its commit gets a lane if the
+A queue that releases its commit while no other TLP is eligible takes the
+successor of that TLP in its list in the next cycle, straight from the link
+that the release read, and releases it in the cycle after. Such a commit
+skips the eligibility stage, so it is checked a cycle after it is taken: it
+must carry the next number of its stream and, for NP and CPL, a barrier met
+at arrival or a completion with RO set. A commit that fails the check is
+dropped and the queue chooses again in that cycle.
+
+The lanes are given their queues a cycle ahead, and every RAM copy gets its
+own read address register, held at zero unless its plane is read, so that the
+read addresses come from registers and the load of an address is split over
+the copies. A queue keeping its commit gets a lane if the
 room left after the current cycle fits the committed TLP, which is exactly the
 condition it is released on. A queue taking a new commit gets a lane if any
 room is left, because the new TLP's size is known too late in the cycle. A
@@ -382,10 +393,15 @@ from lane 1's RAM copies.
 Room is ``i_tx_room`` of the previous cycle less the cells released to that
 queue and not yet taken, and less the cells released in the current cycle.
 The room in ``ins_tx`` only grows except through the cells handed to it, so
-this never overstates it. A list gives a TLP every three cycles, because the
-successor of a popped head is known only when its link read returns: pop in
-t, new head registered in t+2, committed in t+2 and released in t+3. A stream
-whose TLPs alternate between lists gives two TLPs in three cycles.
+this never overstates it.
+
+A list gives a TLP every second cycle: release in t, successor committed from
+its link in t+1 and released in t+2. The commit stage compares every head
+with the next number of its stream and the two after it, a cycle ahead, so a
+stream whose consecutive TLPs sit in different lists gives a TLP every cycle.
+``make build/test/reseq/sim/test_reseq_order.ok`` measures 0.50 TLPs a cycle
+for 1-cell writes of one stream on one plane and 1.00 for the same stream
+spread over four planes.
 
 Copy to ins_tx
 --------------
@@ -665,8 +681,12 @@ Known limitations
   egress, all read in every cycle. Indexing descriptors by the bank of the
   last cell, which four completions of one cycle never share, would need one
   copy.
-* One list releases at most one TLP every three cycles. A stream whose TLPs
+* One list releases at most one TLP every second cycle. A stream whose TLPs
   all cross one plane, as in pinned mode, is limited to that rate.
+* A chained commit of an NP or CPL TLP whose barrier was not met at arrival
+  fails its check even when the barrier is covered, and the queue then
+  chooses through the eligibility stage a cycle later. A lane given to a
+  chained commit that fails its check releases nothing in that cycle.
 * With the skid bypass the credit round trip is 4 cycles, so
   ``PLANE_CREDITS`` could drop to 4 or 5 and the skid FIFOs (9,864 flop bits)
   shrink. The constant is shared with ``ins_plane`` and was left at 8.
