@@ -29,6 +29,7 @@ rtl/seq/ins_seq.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
+rtl/reseq/ins_reseq_elig.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv
 rtl/reseq/ins_reseq.sv

@@ -155,21 +155,17 @@ module ins_reseq_order
   logic                       queue_take    [   NUM_VCS] [NUM_CLASSES];
   logic     [     QUEUES-1:0] want;
 
-  // Head numbers compared a cycle ahead, and how far each next number moved since
-  logic     [ NUM_PLANES-1:0] match_now     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_after   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_two     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_now_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_after_r [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] match_two_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  // Eligibility inputs
   logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [            1:0] moved_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [ NUM_PLANES-1:0] at_next       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [ NUM_PLANES-1:0] at_after      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic     [   RELEASES-1:0] next_pop_valid;
+  logic     [      IDX_W-1:0] next_pop_src  [  RELEASES];
+  logic     [       VC_W-1:0] next_pop_vc   [  RELEASES];
+  logic     [     KIND_W-1:0] next_pop_kind [  RELEASES];
+  logic     [PLANE_IDX_W-1:0] next_pop_plane[  RELEASES];
+  logic     [      IDX_W-1:0] commit_src    [   NUM_VCS] [NUM_CLASSES];
+  logic     [     KIND_W-1:0] commit_kind   [   NUM_VCS] [NUM_CLASSES];
+  logic     [PLANE_IDX_W-1:0] commit_plane  [   NUM_VCS] [NUM_CLASSES];
 
-  // Lists with a head next cycle that is not being popped
-  logic     [ NUM_PLANES-1:0] offer_nxt     [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [ NUM_PLANES-1:0] offer_r       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic     [     QUEUES-1:0] release_q;
 
   // Successor of a lone release, committed straight from its link
@@ -313,140 +309,51 @@ module ins_reseq_order
     end
   end
 
-  // Compare each next head's number with the next number to release and the two after it,
-  // a cycle ahead. The release decision then only says how far the number moved: a head
-  // is at the next number if it matched with no step or matched the one after with one
-  // step. A posted frontier that moves two or more finds its head a cycle later. A list
-  // that is popped next cycle is left out here, so its old head is not offered twice.
+  // Pops decided this cycle, split into fields
   always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int kd = 0; kd < KINDS; kd++) begin
-          for (int k = 0; k < NUM_PLANES; k++) begin
-            logic popped;
-            popped = 1'b0;
-            for (int j = 0; j < RELEASES; j++) begin
-              if (pop_nxt[j].valid && (pop_nxt[j].src == IDX_W'(s)) &&
-                  (pop_nxt[j].vc == VC_W'(v)) && (pop_nxt[j].kind == KIND_W'(kd)) &&
-                  (pop_nxt[j].plane == PLANE_IDX_W'(k))) begin
-                popped = 1'b1;
-              end
-            end
-            offer_nxt[s][v][kd][k] = list_valid_nxt[s][v][kd][k] && !popped;
-          end
-        end
-        for (int kd = 0; kd < NUM_CLASSES; kd++) begin
-          logic [SEQ_W-1:0] next;
-          next = (kd == int'(CLS_P)) ? frontier_r[s][v] : class_seq_r[s][v][kd];
-          for (int k = 0; k < NUM_PLANES; k++) begin
-            match_now[s][v][kd][k]   = (head_nxt[s][v][kd][k].seq == next);
-            match_after[s][v][kd][k] = (head_nxt[s][v][kd][k].seq == next + 1'b1);
-            match_two[s][v][kd][k]   = (head_nxt[s][v][kd][k].seq == next + SEQ_W'(2));
-          end
-        end
+    for (int j = 0; j < RELEASES; j++) begin
+      next_pop_valid[j] = pop_nxt[j].valid;
+      next_pop_src[j]   = pop_nxt[j].src;
+      next_pop_vc[j]    = pop_nxt[j].vc;
+      next_pop_kind[j]  = pop_nxt[j].kind;
+      next_pop_plane[j] = pop_nxt[j].plane;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        commit_src[v][c]   = commit_r[v][c].src;
+        commit_kind[v][c]  = commit_r[v][c].kind;
+        commit_plane[v][c] = commit_r[v][c].plane;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          for (int kd = 0; kd < NUM_CLASSES; kd++) begin
-            match_now_r[s][v][kd]   <= '0;
-            match_after_r[s][v][kd] <= '0;
-            match_two_r[s][v][kd]   <= '0;
-            moved_r[s][v][kd]       <= 2'd0;
-          end
-          for (int kd = 0; kd < KINDS; kd++) begin
-            offer_r[s][v][kd] <= '0;
-          end
-        end
-      end
-    end else begin
-      match_now_r   <= match_now;
-      match_after_r <= match_after;
-      match_two_r   <= match_two;
-      moved_r       <= moved;
-      offer_r       <= offer_nxt;
-    end
-  end
-
-  // A stream whose committed TLP may leave this cycle is looked at one number further on, so
-  // that its next TLP can be committed while the current one is released
-  always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int kd = 0; kd < KINDS; kd++) begin
-          for (int k = 0; k < NUM_PLANES; k++) begin
-            at_next[s][v][kd][k]  = 1'b1;
-            at_after[s][v][kd][k] = 1'b1;
-            if (kd < NUM_CLASSES) begin
-              at_next[s][v][kd][k] =
-                  (match_now_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
-                  (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
-              at_after[s][v][kd][k] =
-                  (match_after_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd0)) ||
-                  (match_two_r[s][v][kd][k] && (moved_r[s][v][kd] == 2'd1));
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Find eligible list heads, as they stand and for the next commit
-  always_comb begin
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int kd = 0; kd < KINDS; kd++) begin
-          logic follows;
-          logic covered;
-          logic covered_after;
-          follows = 1'b0;
-          covered = 1'b0;
-          covered_after = 1'b0;
-          if (kd < NUM_CLASSES) begin
-            follows = commit_good[v][kd] && (commit_r[v][kd].src == IDX_W'(s)) &&
-                      (commit_r[v][kd].kind == KIND_W'(kd));
-          end
-          if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
-            covered = covered_r[s][v][kd];
-            covered_after = after_r[s][v][kd];
-          end
-          for (int k = 0; k < NUM_PLANES; k++) begin
-            logic ok;
-            logic ok_next;
-            logic exempt;
-            logic held;
-            exempt = head_r[s][v][kd][k].met || ((kd == int'(CLS_CPL)) && head_r[s][v][kd][k].ro);
-            case (kd)
-              int'(CLS_P): begin
-                ok      = at_next[s][v][kd][k];
-                ok_next = follows ? at_after[s][v][kd][k] : at_next[s][v][kd][k];
-              end
-              int'(CLS_NP), int'(CLS_CPL): begin
-                ok = at_next[s][v][kd][k] && (exempt || covered);
-                ok_next = follows ? (at_after[s][v][kd][k] && (exempt || covered_after)) : ok;
-              end
-              default: begin
-                ok      = 1'b1;
-                ok_next = 1'b1;
-              end
-            endcase
-
-            // Leave out the committed early list, which may be popped this cycle
-            held = (kd == KIND_EARLY) && commit_good[v][CLS_P] &&
-                   (commit_r[v][CLS_P].src == IDX_W'(s)) &&
-                   (commit_r[v][CLS_P].kind == KIND_W'(KIND_EARLY)) &&
-                   (commit_r[v][CLS_P].plane == PLANE_IDX_W'(k));
-            eligible[s][v][kd][k] = offer_r[s][v][kd][k] && ok;
-            eligible_next[s][v][kd][k] = offer_r[s][v][kd][k] && ok_next && !held;
-          end
-        end
-      end
-    end
-  end
+  ins_reseq_elig #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES),
+      .RELEASES  (RELEASES)
+  ) u_elig (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid_nxt    (list_valid_nxt),
+      .i_head         (head_r),
+      .i_head_nxt     (head_nxt),
+      .i_pop_valid    (next_pop_valid),
+      .i_pop_src      (next_pop_src),
+      .i_pop_vc       (next_pop_vc),
+      .i_pop_kind     (next_pop_kind),
+      .i_pop_plane    (next_pop_plane),
+      .i_frontier     (frontier_r),
+      .i_class_seq    (class_seq_r),
+      .i_moved        (moved),
+      .i_covered      (covered_r),
+      .i_covered_after(after_r),
+      .i_commit_good  (commit_good),
+      .i_commit_src   (commit_src),
+      .i_commit_kind  (commit_kind),
+      .i_commit_plane (commit_plane),
+      .o_eligible     (eligible),
+      .o_eligible_next(eligible_next)
+  );
 
   // Rotate among the early lists of each source
   for (genvar s = 0; s < NUM_PORTS; s++) begin : g_early_src

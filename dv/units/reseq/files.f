@@ -7,6 +7,7 @@ rtl/common/ins_cellbuf_wait.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
+rtl/reseq/ins_reseq_elig.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv
 rtl/reseq/ins_reseq.sv
