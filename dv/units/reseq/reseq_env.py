@@ -6,7 +6,7 @@ import random
 import re
 
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 SEQ_MOD = 4096
 WINDOW = 64
@@ -15,6 +15,7 @@ CELLS = 512
 BANK_DEPTH = 64
 BANKS = 8
 NP_CELLS = 2
+SLOT_W = 9
 SHARED = 256
 PLANE_CREDITS = 8
 
@@ -199,6 +200,7 @@ class Env:
         self.tx_ready_burst = None
         self.credit_delay = [(0, 0)] * num_planes
         self.credit_hold = [0] * num_planes
+        self.send_period = None
         self.request_log = []
         self.expect_rsp = {}
         self.assertions_at_start = self.design_assertions()
@@ -224,6 +226,9 @@ class Env:
         self.write_waits = 0
         self.reads_lost = 0
         self.min_free = CELLS
+        self.meetings = 0
+        self.held_cells = {}
+        self.bank_held = [0] * BANKS
         self.tx_held = [[0] * NUM_CLASSES for _ in range(NUM_VCS)]
         self.rx_tlp = None
         self.released_posted = collections.defaultdict(set)
@@ -336,9 +341,6 @@ class Env:
         self._check_depth_sample()
         room = self._room_now()
         self._read_credits()
-        self.write_waits += bin(read_int(self.dut.write_wait)).count("1")
-        self.reads_lost += bin(read_int(self.dut.read_lost)).count("1")
-        self.min_free = min(self.min_free, read_int(self.dut.free_cells))
         ready = self.rng.random() < self.tx_ready_rate
         if self.tx_ready_burst is not None:
             low, high = self.tx_ready_burst
@@ -353,9 +355,72 @@ class Env:
         self.dut.resv_req.value = req_word
         self.dut.cells.value = self._drive_planes()
 
+        # Read the probes once this cycle's inputs have settled, because an arriving cell can
+        # be written in its arrival cycle
+        await ReadOnly()
+        waits = bin(read_int(self.dut.write_wait)).count("1")
+        lost = bin(read_int(self.dut.read_lost)).count("1")
+        self.write_waits += waits
+        self.reads_lost += lost
+        if waits and lost:
+            self.meetings += 1
+        self._track_cells()
+        self.min_free = min(self.min_free, read_int(self.dut.free_cells))
+
+        # Leave the read-only phase well before the rising edge, so that callers can drive
+        await Timer(1, unit="ps")
+
     async def run(self, cycles, requests=True):
         for _ in range(cycles):
             await self.step(requests)
+
+    async def park_in_half_the_banks(self, limit=3000):
+        """Fill every source floor with 1-cell NP reads on VC 1, and the shared caps of the
+        completion queues and of posted VC 1 and VC 0 with 1-cell TLPs, behind closed output
+        queues. The floor TLPs and the others are sent in alternate batches of one cell per
+        plane, four cycles apart, so that the placement (most free cells first) puts the floors
+        in one half of the banks and the rest in the other half. Posted VC 0 is the queue that
+        the test opens afterwards, so its cells and all free cells are then in that half."""
+        self.plane_stall = [CYCLE_LIMIT] * self.num_planes
+        floors = []
+        for src in range(self.num_ports):
+            for _ in range(FLOOR):
+                floors.append(self.add_tlp(src, 1, NP, 1))
+        await self._run_until(lambda: all(t.granted_at is not None for t in floors), limit, "floors")
+        rest = []
+        for vc, cls in ((1, CPL), (0, CPL), (1, P), (0, P)):
+            for index in range(self.cap):
+                rest.append(self.add_tlp(index % self.num_ports, vc, cls, 1))
+        await self._run_until(lambda: all(t.granted_at is not None for t in rest), limit, "caps")
+
+        # Send floor and other TLPs in alternate batches, each stream in order on its plane
+        queued = sorted((t for q in self.plane_queue for _, t in q),
+                        key=lambda t: (t.granted_at, t.src))
+        lower = [t for t in queued if t.vc == 1 and t.cls == NP]
+        upper = [t for t in queued if not (t.vc == 1 and t.cls == NP)]
+        self.plane_queue = [collections.deque() for _ in range(self.num_planes)]
+        for index in range(max(len(lower), len(upper))):
+            for group in (lower, upper):
+                if index < len(group):
+                    tlp = group[index]
+                    tlp.plane = index % self.num_planes
+                    self.plane_queue[tlp.plane].append((0, tlp))
+        self.send_period = 4
+        self.plane_stall = [0] * self.num_planes
+        await self._run_until(lambda: not any(self.plane_queue) and not any(self.plane_cur),
+                              limit, "batches")
+        self.send_period = None
+        await self.run(8)
+        self.log.info("parked %d cells, cells held per bank %s", len(self.held_cells),
+                      self.bank_held)
+
+    async def _run_until(self, condition, limit, label):
+        start = self.cycle
+        while not condition():
+            if self.cycle - start > limit:
+                self.error(f"{label}: not reached after {limit} cycles (watchdog)")
+                raise AssertionError(f"{label}: not reached after {limit} cycles")
+            await self.step()
 
     async def drain(self, limit, label):
         start = self.cycle
@@ -368,7 +433,33 @@ class Env:
             await self.step()
         self.log.info("%s: drained in %d cycles, %d TLPs released", label,
                       self.cycle - start, self.released)
+        free = read_int(self.dut.free_cells)
+        if self.held_cells or free != CELLS:
+            self.error(f"{label}: {len(self.held_cells)} cells still held and {free} free after "
+                       f"the drain, expected none held and {CELLS} free")
         return True
+
+    def _track_cells(self):
+        """Keep the testbench's own map of held cells from the write and free probes."""
+        written = read_int(self.dut.cell_written)
+        written_addr = read_int(self.dut.cell_written_addr)
+        for plane in range(self.num_planes):
+            if field(written, plane, 1):
+                addr = field(written_addr, plane * SLOT_W, SLOT_W)
+                if addr in self.held_cells:
+                    self.error(f"cell {addr} written again while it holds the cell of cycle "
+                               f"{self.held_cells[addr]}")
+                self.held_cells[addr] = self.cycle
+                self.bank_held[addr // BANK_DEPTH] += 1
+        freed = read_int(self.dut.cell_freed)
+        freed_addr = read_int(self.dut.cell_freed_addr)
+        for lane in range(LANES):
+            if field(freed, lane, 1):
+                addr = field(freed_addr, lane * SLOT_W, SLOT_W)
+                if self.held_cells.pop(addr, None) is None:
+                    self.error(f"cell {addr} freed but not held")
+                else:
+                    self.bank_held[addr // BANK_DEPTH] -= 1
 
     def done(self):
         for stream in self.streams.values():
@@ -535,6 +626,8 @@ class Env:
         counts = [0, 0]
         sample = None
         for plane in range(self.num_planes):
+            if self.send_period and self.cycle % self.send_period:
+                continue
             if self.plane_cur[plane] is None:
                 queue = self.plane_queue[plane]
                 if queue and queue[0][0] <= self.cycle and self.cycle >= self.plane_stall[plane]:

@@ -18,6 +18,10 @@ module tb_reseq
     output logic [                  NUM_PLANES-1:0] write_wait,
     output logic [              CELLS_PER_BEAT-1:0] read_lost,
     output logic [                             9:0] free_cells,
+    output logic [                  NUM_PLANES-1:0] cell_written,
+    output logic [NUM_PLANES*$clog2(RESEQ_CELLS)-1:0] cell_written_addr,
+    output logic [              CELLS_PER_BEAT-1:0] cell_freed,
+    output logic [CELLS_PER_BEAT*$clog2(RESEQ_CELLS)-1:0] cell_freed_addr,
     output logic [             NUM_VCS*DEPTH_W-1:0] depth,
     output logic [        $bits(cong_sample_t)-1:0] sample
 );
@@ -25,6 +29,7 @@ module tb_reseq
   localparam int REQ_W = $bits(resv_req_t);
   localparam int RSP_W = $bits(resv_rsp_t);
   localparam int CELL_T = $bits(cell_t);
+  localparam int SLOT_W = $clog2(RESEQ_CELLS);
 
   resv_req_t                  req_in     [     NUM_PORTS];
   resv_rsp_t                  rsp_out    [     NUM_PORTS];
@@ -57,6 +62,16 @@ module tb_reseq
   assign write_wait = u_dut.wr_valid & ~u_dut.wr_taken;
   assign read_lost = u_dut.rd_valid & ~u_dut.rd_grant;
   assign free_cells = u_dut.free_cells;
+
+  // Show every cell written and freed, for the testbench's own cell accounting
+  assign cell_written = u_dut.wr_taken;
+  assign cell_freed = u_dut.free_valid;
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_written
+    assign cell_written_addr[k*SLOT_W+:SLOT_W] = u_dut.wr_addr[k];
+  end
+  for (genvar j = 0; j < CELLS_PER_BEAT; j++) begin : g_freed
+    assign cell_freed_addr[j*SLOT_W+:SLOT_W] = u_dut.free_addr[j];
+  end
 
   ins_reseq #(
       .NUM_PORTS (NUM_PORTS),

@@ -358,20 +358,14 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_writers_wait_near_full(dut):
-    """Park most of the buffer behind closed queues, then run a full-rate flow through the rest,
-    so that the few free cells lie in the banks being read and writes wait for them."""
+    """Park most of the buffer behind closed queues, the floors in one half of the banks, then
+    run a full-rate flow through the other half, so that writes wait for the few free cells."""
     env = make_env(dut, 13)
     await env.start()
     env.gap_rate = 0.0
     env.plane_delay = (0, 0)
-    # Completions first, so that no completion waits for the parked writes as its barrier. Every
-    # floor and the shared caps of the three parked queues are filled.
-    parked = [(1, CPL)] * 10 + [(0, CPL)] * 10 + [(1, P)] * 9
     all_rooms(env, 0, 0)
-    for src in range(env.num_ports):
-        for vc, cls in parked:
-            env.add_tlp(src, vc, cls, 1)
-    await env.run(800)
+    await env.park_in_half_the_banks()
     held = sum(env.floor_used) + env.shared_used
     dut._log.info("parked %d cells behind closed queues", held)
     assert held >= 430, f"only {held} cells parked"
@@ -381,6 +375,7 @@ async def test_writers_wait_near_full(dut):
     env.tx_cap[0][P] = 512
     env.tx_drain[0][P] = 64
     env.tx_ready_burst = (24, 24)
+    pauses = env.pauses
     for index in range(1500):
         env.add_tlp(index % env.num_ports, 0, P, 9)
     for round_number in range(6):
@@ -393,8 +388,10 @@ async def test_writers_wait_near_full(dut):
     all_rooms(env, 128, 16)
     await env.drain(20000, "writers wait")
     dut._log.info("fewest free cells %d, writes waited %d plane-cycles, %d reads lost their "
-                  "bank to a waiting write", env.min_free, env.write_waits, env.reads_lost)
+                  "bank to a waiting write, planes paused %d plane-cycles", env.min_free,
+                  env.write_waits, env.reads_lost, env.pauses - pauses)
     assert env.min_free <= 16, f"buffer never came near full ({env.min_free} cells free)"
+    assert env.write_waits > 0, "no write waited for a bank"
     env.finish("writers wait")
 
 
@@ -443,18 +440,15 @@ class NoBankMeeting(Exception):
 # outcome is expected; a lost, doubled or misordered TLP still fails the test.
 @cocotb.test(expect_error=NoBankMeeting)
 async def test_reads_meet_writes_on_bank(dut):
-    """Leave only a few free cells beside a parked buffer and run 1-cell writes on every plane
-    with the output always ready, so that writes find their only free banks being read."""
+    """Park the floors in one half of the banks and three shared caps in the other, then run
+    1-cell and 9-cell writes on every plane through that half with the output always ready,
+    so that the copy reads the banks that the planes write."""
     env = make_env(dut, 16)
     await env.start()
     env.gap_rate = 0.0
     env.plane_delay = (0, 0)
-    parked = [(1, CPL)] * 10 + [(0, CPL)] * 10 + [(1, P)] * 9
     all_rooms(env, 0, 0)
-    for src in range(env.num_ports):
-        for vc, cls in parked:
-            env.add_tlp(src, vc, cls, 1)
-    await env.run(800)
+    await env.park_in_half_the_banks()
     held = sum(env.floor_used) + env.shared_used
     dut._log.info("parked %d cells behind closed queues", held)
 
@@ -462,15 +456,19 @@ async def test_reads_meet_writes_on_bank(dut):
     env.tx_cap[0][P] = 512
     env.tx_drain[0][P] = 64
     env.plane_choice = lambda tlp: tlp.index % env.num_planes
-    for index in range(3000):
+    pauses = env.pauses
+    for index in range(2000):
         env.add_tlp(index % env.num_ports, 0, P, 1 + 8 * int(index % 5 == 0))
     for round_number in range(4):
         await env.run(250)
-        dut._log.info("round %d: %d released, %d write waits, %d reads lost to writes, fewest "
-                      "free cells %d", round_number, env.released, env.write_waits,
-                      env.reads_lost, env.min_free)
+        dut._log.info("round %d: %d released, %d write waits, %d reads lost to writes, %d "
+                      "cycles with both, fewest free cells %d", round_number, env.released,
+                      env.write_waits, env.reads_lost, env.meetings, env.min_free)
     all_rooms(env, 128, 16)
     await env.drain(30000, "reads meet writes")
+    dut._log.info("writes waited %d plane-cycles, %d reads lost their bank to a waiting write, "
+                  "%d cycles with both, planes paused %d plane-cycles", env.write_waits,
+                  env.reads_lost, env.meetings, env.pauses - pauses)
     env.finish("reads meet writes")
     if env.write_waits == 0 or env.reads_lost == 0:
         raise NoBankMeeting(f"{env.write_waits} write waits, {env.reads_lost} reads lost")
