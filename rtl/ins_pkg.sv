@@ -68,8 +68,8 @@ package ins_pkg;
   localparam int PLANE_GRANTS = 2;
   localparam int DRAIN_HOLD = 4;
   localparam int WAIT_W = 5;
-  localparam int PLANE_CREDITS = 8;
-  localparam int PLANE_CREDIT_W = 4;
+  localparam int PLANE_CREDITS = 5;
+  localparam int PLANE_CREDIT_W = $clog2(PLANE_CREDITS + 1);
 
   // Registers
   localparam int APB_ADDR_W = 16;

@@ -12,7 +12,7 @@ META_W = 49
 CELL_BITS = 3 + META_W + CELL_DATA_W
 PLANE_GRANTS = 2
 # Credits per output, one per entry of the reorder buffer's skid FIFO
-PLANE_CREDITS = 8
+PLANE_CREDITS = 5
 MAX_TLP_CELLS = 9
 
 # Fixed latency from a taken input cell to the output, in cycles

@@ -17,7 +17,7 @@ BANKS = 8
 NP_CELLS = 2
 SLOT_W = 9
 SHARED = 256
-PLANE_CREDITS = 8
+PLANE_CREDITS = 5
 
 # Longest test, about 7,500 cycles, with room to spare
 CYCLE_LIMIT = 100_000
