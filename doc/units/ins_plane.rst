@@ -106,7 +106,7 @@ in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
 Output credits
 --------------
 
-Every output has a credit counter that starts at ``PLANE_CREDITS`` (8) after
+Every output has a credit counter that starts at ``PLANE_CREDITS`` (5) after
 reset, one credit per entry of the skid FIFO in the reorder buffer behind it.
 A cell taken for the output spends a credit, and ``i_out_credit[e]`` returns
 one when the reorder buffer's cell buffer takes a cell of that output, from the
@@ -231,7 +231,7 @@ Name                 Value  Meaning
 ``PLANE_GRANTS``     2      Granted TLPs per input not yet finished
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
-``PLANE_CREDITS``    8      Credits per output after reset
+``PLANE_CREDITS``    5      Credits per output after reset
 Grant latency        2      Cycles from a visible request to the earliest grant
 Cell latency         2      Cycles from a taken input cell to ``o_cell``
 ==================== ====== =================================================

@@ -51,15 +51,15 @@ NP class cap     largest NP TLP           2      2     Shared cells per VC for
                                                        NP
 Window           64                       64     64    Sequence numbers past
                                                        the next release
-Plane credits    ``PLANE_CREDITS``        8      8     Credits per plane
+Plane credits    ``PLANE_CREDITS``        5      5     Credits per plane
                                                        output, and skid depth
 ================ ======================== ====== ===== =======================
 
 ``PLANE_CREDITS`` covers the credit round trip of four cycles: a cell taken
 at a plane input in cycle ``t`` reaches ``i_cell`` in ``t+2`` and, while its
 skid is empty, is written in that cycle. Its credit is driven in ``t+3`` and
-can be spent again in ``t+4``. The other four credits leave room for further
-registers in the plane's credit path.
+can be spent again in ``t+4``. The fifth credit lets a cell wait one cycle
+for a bank without a gap on the plane connection.
 
 Ports
 -----
@@ -238,8 +238,8 @@ waits for a bank, in the skid or on the bypass, waits two cycles to become urgen
 lanes, ``NUM_PLANES`` cycles, before it is taken. It waits no more than five
 cycles at full size (``a_skid_head_wait_bounded``). Its credit is back at the
 plane in the next cycle, so a connection that has run out of credits sends
-its next cell within seven cycles, and a skid full of eight cells drains
-within 48 cycles. The plane's own wait for a connection is bounded by its
+its next cell within seven cycles, and a skid full of five cells drains
+within 30 cycles. The plane's own wait for a connection is bounded by its
 aging claim.
 
 Storage
@@ -402,9 +402,12 @@ appended to a window of 32 cells. A TLP released into an empty queue is laid
 out in the cycle of its release. The address of each cell comes from the
 descriptor, so no link is followed. For each of the eight banks the oldest
 unread cell of the window in that bank is found, and the four oldest of these
-are chosen, one per read port, so no two reads meet on a bank. The age split
-at the window head and the head entries of the four output lanes are kept in
-registers. The chosen
+are chosen, one per read port, so no two reads meet on a bank. Per bank, the
+unread cells at or past the window head are placed below all unread cells in
+a vector of 64 bits, and its lowest set bit is the oldest cell. Its place in
+that vector is the cell's age, and the eight banks are ranked by it. The age
+split at the window head and the head entries of the four output lanes are
+kept in registers. The chosen
 reads are issued from registers in the next cycle. A read that loses its
 bank to a waiting write frees its cell for another choice a cycle later. The
 oldest cells whose data has arrived, up to four and in order, are offered to
@@ -519,10 +522,13 @@ Test                                               What it covers
                                                    writes flood the pool
 ``test_reset_mid_traffic``                         Reset with TLPs in every stage, then new traffic
                                                    from the first cycle after
-``test_writers_wait_near_full``                    Every floor and the shared caps of three closed
-                                                   queues parked, then 9-cell posted writes on VC 0
-                                                   with the output queue taking cells in bursts. The
-                                                   buffer must come within 16 free cells
+``test_writers_wait_near_full``                    Every floor and the shared caps of four closed
+                                                   queues parked in alternate batches, so that the
+                                                   floors fill one half of the banks, then 9-cell
+                                                   posted writes on VC 0 with the output queue
+                                                   taking cells in bursts. The buffer must come
+                                                   within 16 free cells and a write must wait for
+                                                   a bank
 ``test_paused_plane_connection``                   Plane 0 gets no credit back for 300 cycles in the
                                                    middle of its TLPs, then credits return late on
                                                    two planes
@@ -532,7 +538,7 @@ Test                                               What it covers
                                                    flooded with 1- and 9-cell writes on all four
                                                    planes, the output always ready. It must see a
                                                    write wait for a bank and a read lose its bank to
-                                                   a waiting write. Expected failure
+                                                   a waiting write. Marked as an expected failure
 ``test_copy_rate.test_copy_rate_pinned_sources``,  15 sources send 9-cell posted writes over four
 ``test_copy_rate_spread_sources``                  planes, pinned and at random, into a model of the
                                                    output queue's room with its 16 descriptors per
@@ -551,16 +557,31 @@ at seed 1 (``make build/test/reseq/sim/test_reseq.ok``,
 limit each on its own, not on the two together. The 4-port, 2-plane run of the
 tests was not repeated after the rebuild.
 
-``test_writers_wait_near_full`` brings the buffer within 16 free cells, but no
-write waited for a bank and no read lost its bank in that run, because the
-buffer places writes on the banks with the most free cells and these stay
-spread over all eight banks. ``test_reads_meet_writes_on_bank`` floods the
-parked buffer to force that meeting and still sees none (fewest free cells
-21). It is an expected failure that raises ``NoBankMeeting``, and a lost,
-doubled or misordered TLP or a design assertion still fails it. The waiting
-and urgent paths of the cell buffer are covered by its own unit test, and the
-assertions of Bank placement and progress held in every run here, but this
-testbench does not show a write waiting at full size.
+The buffer places writes on the banks with the most free cells, so parked
+cells spread evenly over the eight banks and the free cells stay spread too.
+Both near-full tests therefore park the buffer in a fixed pattern. Every source
+floor is filled with 1-cell reads on VC 1, and the shared caps of the
+completion queues and of posted VC 1 and VC 0 with 1-cell TLPs, 508 cells in
+all. These are sent in alternate batches of one cell per plane, four cycles
+apart, so that the placement sees the counts of the last batch. The floors
+then fill one half of the banks, and all free cells and the cells of posted
+VC 0 lie in the other half. When posted VC 0 is opened, the copy reads the
+same four banks that the planes write.
+
+At seed 1 on Verilator, ``test_writers_wait_near_full`` came within 4 free
+cells, writes waited 351 plane-cycles and 90 reads lost their bank to a
+waiting write. ``test_reads_meet_writes_on_bank`` saw 637 plane-cycles of
+waiting writes, 134 reads lost to a waiting write, 79 cycles with both, and
+165 plane-cycles in which a plane connection paused for want of a credit. It
+no longer raises ``NoBankMeeting``, so the simulator reports it as failed
+until its expected-failure marker is removed.
+
+The testbench keeps its own map of held cells from two probes of the
+harness, the cells written by the cell buffer and the cells freed by the copy.
+A cell written while held, or freed while not held, is an error, and after
+every drain no cell may be held and the buffer must report 512 free cells.
+These checks run in every test of the bench, beside the design assertions
+``a_cell_written_once`` and ``a_free_only_held``.
 
 ``test_copy_rate`` models the output queue as the interface between the two
 units states it, rather than running ``ins_tx``. Before the 12-TLP rule it
@@ -667,9 +688,6 @@ Known limitations
   copy.
 * One list releases at most one TLP every three cycles. A stream whose TLPs
   all cross one plane, as in pinned mode, is limited to that rate.
-* With the skid bypass the credit round trip is 4 cycles, so
-  ``PLANE_CREDITS`` could drop to 4 or 5 and the skid FIFOs (9,864 flop bits)
-  shrink. The constant is shared with ``ins_plane`` and was left at 8.
 * The skid bypass puts a plane's cell valid into the cell buffer's write
   placement in the cycle the cell arrives. That path is timed only with the
   unit constraints, not at the top level.
