@@ -65,84 +65,84 @@ module ins_reseq_copy
   } cell_info_t;
 
   // Queue of released TLPs
-  entry_t                     entry_r        [   DEPTH];
-  logic       [    PTR_W-1:0] rd_ptr_r;
-  logic       [    PTR_W-1:0] rd_ptr_nxt;
-  logic       [    PTR_W-1:0] wr_ptr_r;
-  logic       [    PTR_W-1:0] wr_ptr_nxt;
-  logic       [    CNT_W-1:0] count_r;
-  logic       [    CNT_W-1:0] count_nxt;
+  entry_t                       entry_r        [   DEPTH];
+  logic       [      PTR_W-1:0] rd_ptr_r;
+  logic       [      PTR_W-1:0] rd_ptr_nxt;
+  logic       [      PTR_W-1:0] wr_ptr_r;
+  logic       [      PTR_W-1:0] wr_ptr_nxt;
+  logic       [      CNT_W-1:0] count_r;
+  logic       [      CNT_W-1:0] count_nxt;
 
   // Progress through the oldest TLP
-  logic       [ NCELLS_W-1:0] index_r;
-  logic       [ NCELLS_W-1:0] index_nxt;
+  logic       [   NCELLS_W-1:0] index_r;
+  logic       [   NCELLS_W-1:0] index_nxt;
 
   // Cells laid out this cycle
-  entry_t                     arriving       [RELEASES];
-  entry_t                     head0;
-  entry_t                     head1;
-  logic                       have0;
-  logic                       have1;
-  logic       [    LANES-1:0] lane_valid;
-  cell_info_t                 lane_info      [   LANES];
-  int                         remain;
-  int                         size1;
-  int                         taken;
-  logic                       pop_head;
-  logic                       pop_next;
+  entry_t                       arriving       [RELEASES];
+  entry_t                       head0;
+  entry_t                       head1;
+  logic                         have0;
+  logic                         have1;
+  logic       [      LANES-1:0] lane_valid;
+  cell_info_t                   lane_info      [   LANES];
+  int                           remain;
+  int                           size1;
+  int                           taken;
+  logic                         pop_head;
+  logic                         pop_next;
 
   // Window of cells in release order
-  cell_info_t                 win_info_r     [  WINDOW];
-  logic       [   CELL_W-1:0] win_data_r     [  WINDOW];
-  logic       [   WINDOW-1:0] win_have_r;
-  logic       [   WINDOW-1:0] win_have_nxt;
-  logic       [   WINDOW-1:0] win_busy_r;
-  logic       [   WINDOW-1:0] win_busy_nxt;
-  logic       [    WIN_W-1:0] win_head_r;
-  logic       [    WIN_W-1:0] win_head_nxt;
-  logic       [WIN_CNT_W-1:0] win_count_r;
-  logic       [WIN_CNT_W-1:0] win_count_nxt;
+  cell_info_t                   win_info_r     [  WINDOW];
+  logic       [     CELL_W-1:0] win_data_r     [  WINDOW];
+  logic       [     WINDOW-1:0] win_have_r;
+  logic       [     WINDOW-1:0] win_have_nxt;
+  logic       [     WINDOW-1:0] win_busy_r;
+  logic       [     WINDOW-1:0] win_busy_nxt;
+  logic       [      WIN_W-1:0] win_head_r;
+  logic       [      WIN_W-1:0] win_head_nxt;
+  logic       [  WIN_CNT_W-1:0] win_count_r;
+  logic       [  WIN_CNT_W-1:0] win_count_nxt;
 
   // Read choice per bank
-  logic       [   WINDOW-1:0] unread_r;
-  logic       [   WINDOW-1:0] unread_nxt;
-  logic       [   WINDOW-1:0] from_head_r;
-  logic       [   WINDOW-1:0] from_head_nxt;
-  logic       [   WINDOW-1:0] chosen;
+  logic       [     WINDOW-1:0] unread_r;
+  logic       [     WINDOW-1:0] unread_nxt;
+  logic       [     WINDOW-1:0] from_head_r;
+  logic       [     WINDOW-1:0] from_head_nxt;
+  logic       [     WINDOW-1:0] chosen;
 
   // Entries at the head, one-hot per lane, and what they hold
-  logic       [   WINDOW-1:0] head_lane_r    [   LANES];
-  logic       [   WINDOW-1:0] head_lane_nxt  [   LANES];
-  logic       [    LANES-1:0] head_have;
-  cell_info_t                 head_info      [   LANES];
-  logic       [   CELL_W-1:0] head_data      [   LANES];
-  logic       [   WINDOW-1:0] bank_pick      [   BANKS];
-  logic       [    BANKS-1:0] bank_any;
-  logic       [      WIN_W:0] bank_key       [   BANKS];
-  logic       [ LOW_W-1:0] bank_low       [   BANKS];
+  logic       [     WINDOW-1:0] head_lane_r    [   LANES];
+  logic       [     WINDOW-1:0] head_lane_nxt  [   LANES];
+  logic       [      LANES-1:0] head_have;
+  cell_info_t                   head_info      [   LANES];
+  logic       [     CELL_W-1:0] head_data      [   LANES];
+  logic       [     WINDOW-1:0] bank_pick      [   BANKS];
+  logic       [      BANKS-1:0] bank_any;
+  logic       [        WIN_W:0] bank_key       [   BANKS];
+  logic       [      LOW_W-1:0] bank_low       [   BANKS];
   logic       [BANK_RANK_W-1:0] bank_rank      [   BANKS];
-  logic       [    LANES-1:0] choose;
-  logic       [    WIN_W-1:0] choose_slot    [   LANES];
-  logic       [   SLOT_W-1:0] choose_addr    [   LANES];
-  logic       [    LANES-1:0] issue_r;
-  logic       [    WIN_W-1:0] issue_slot_r   [   LANES];
-  logic       [   SLOT_W-1:0] issue_addr_r   [   LANES];
-  logic       [    LANES-1:0] lost_r;
-  logic       [    WIN_W-1:0] lost_slot_r    [   LANES];
-  logic       [    LANES-1:0] port_used;
-  logic       [    WIN_W-1:0] port_slot      [   LANES];
-  logic       [    LANES-1:0] grant_r;
-  logic       [    WIN_W-1:0] grant_slot_r   [   LANES];
+  logic       [      LANES-1:0] choose;
+  logic       [      WIN_W-1:0] choose_slot    [   LANES];
+  logic       [     SLOT_W-1:0] choose_addr    [   LANES];
+  logic       [      LANES-1:0] issue_r;
+  logic       [      WIN_W-1:0] issue_slot_r   [   LANES];
+  logic       [     SLOT_W-1:0] issue_addr_r   [   LANES];
+  logic       [      LANES-1:0] lost_r;
+  logic       [      WIN_W-1:0] lost_slot_r    [   LANES];
+  logic       [      LANES-1:0] port_used;
+  logic       [      WIN_W-1:0] port_slot      [   LANES];
+  logic       [      LANES-1:0] grant_r;
+  logic       [      WIN_W-1:0] grant_slot_r   [   LANES];
 
   // Cells leaving this cycle
-  int                         offered;
-  int                         sending;
+  int                           offered;
+  int                           sending;
 
   // TLPs released whose first cell has not been handed over
-  logic       [ FLIGHT_W-1:0] flight_r;
-  logic       [ FLIGHT_W-1:0] flight_nxt;
-  logic       [    LANES-1:0] first_sent;
-  logic       [    CNT_W-1:0] free_entries_r;
+  logic       [   FLIGHT_W-1:0] flight_r;
+  logic       [   FLIGHT_W-1:0] flight_nxt;
+  logic       [      LANES-1:0] first_sent;
+  logic       [      CNT_W-1:0] free_entries_r;
 
   // Address of cell i of a queued TLP
   function automatic logic [SLOT_W-1:0] cell_addr(input logic [SLOT_W-1:0] slot,
@@ -254,11 +254,10 @@ module ins_reseq_copy
   // vector is the age key.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [WINDOW-1:0] in_bank;
+      logic [  WINDOW-1:0] in_bank;
       logic [2*WINDOW-1:0] first;
       for (int i = 0; i < WINDOW; i++) begin
-        in_bank[i] = unread_r[i] &&
-            (win_info_r[i].addr[SLOT_W-1-:BANK_W] == BANK_W'(unsigned'(b)));
+        in_bank[i] = unread_r[i] && (win_info_r[i].addr[SLOT_W-1-:BANK_W] == BANK_W'(unsigned'(b)));
       end
       first        = lowest_one({in_bank, in_bank & from_head_r});
       bank_pick[b] = first[WINDOW-1:0] | first[2*WINDOW-1:WINDOW];
@@ -577,9 +576,9 @@ module ins_reseq_copy
       from_head_r == ~((WINDOW'(1) << win_head_r) - 1'b1));
   // Check the lanes against the oldest unread cell of every bank found over every pair of
   // window entries, and its rank taken over every entry
-  logic [WINDOW-1:0] older     [WINDOW];
+  logic [WINDOW-1:0] older      [WINDOW];
   logic [WINDOW-1:0] bank_first;
-  int                first_rank[WINDOW];
+  int                first_rank [WINDOW];
 
   always_comb begin
     for (int j = 0; j < WINDOW; j++) begin
@@ -617,8 +616,9 @@ module ins_reseq_copy
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         choose[p] |-> (bank_first[choose_slot[p]] && (first_rank[choose_slot[p]] == p)));
     a_lane_empty_only_past_candidates :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !choose[p] |-> ($countones(bank_first) <= p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !choose[p] |-> ($countones(
+        bank_first
+    ) <= p));
   end
   for (genvar i = 0; i < WINDOW; i++) begin : g_chk_chosen
     a_chosen_oldest_four :

@@ -6,24 +6,24 @@ module tb_reseq
     parameter int NUM_PLANES = MAX_PLANES,
     parameter int PORT_ID    = NUM_PORTS - 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic [ NUM_PORTS*$bits(resv_req_t)-1:0] resv_req,
-    output logic [ NUM_PORTS*$bits(resv_rsp_t)-1:0] resv_rsp,
-    input  logic [    NUM_PLANES*$bits(cell_t)-1:0] cells,
-    input  logic [ NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] tx_room,
-    output logic [CELLS_PER_BEAT*$bits(cell_t)-1:0] tx_cells,
-    input  logic                                    tx_ready,
-    output logic [                  NUM_PLANES-1:0] plane_credit,
-    output logic [                  NUM_PLANES-1:0] write_wait,
-    output logic [              CELLS_PER_BEAT-1:0] read_lost,
-    output logic [                             9:0] free_cells,
-    output logic [                  NUM_PLANES-1:0] cell_written,
-    output logic [NUM_PLANES*$clog2(RESEQ_CELLS)-1:0] cell_written_addr,
-    output logic [              CELLS_PER_BEAT-1:0] cell_freed,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic [       NUM_PORTS*$bits(resv_req_t)-1:0] resv_req,
+    output logic [       NUM_PORTS*$bits(resv_rsp_t)-1:0] resv_rsp,
+    input  logic [          NUM_PLANES*$bits(cell_t)-1:0] cells,
+    input  logic [       NUM_VCS*NUM_CLASSES*DEPTH_W-1:0] tx_room,
+    output logic [      CELLS_PER_BEAT*$bits(cell_t)-1:0] tx_cells,
+    input  logic                                          tx_ready,
+    output logic [                        NUM_PLANES-1:0] plane_credit,
+    output logic [                        NUM_PLANES-1:0] write_wait,
+    output logic [                    CELLS_PER_BEAT-1:0] read_lost,
+    output logic [                                   9:0] free_cells,
+    output logic [                        NUM_PLANES-1:0] cell_written,
+    output logic [    NUM_PLANES*$clog2(RESEQ_CELLS)-1:0] cell_written_addr,
+    output logic [                    CELLS_PER_BEAT-1:0] cell_freed,
     output logic [CELLS_PER_BEAT*$clog2(RESEQ_CELLS)-1:0] cell_freed_addr,
-    output logic [             NUM_VCS*DEPTH_W-1:0] depth,
-    output logic [        $bits(cong_sample_t)-1:0] sample
+    output logic [                   NUM_VCS*DEPTH_W-1:0] depth,
+    output logic [              $bits(cong_sample_t)-1:0] sample
 );
 
   localparam int REQ_W = $bits(resv_req_t);
