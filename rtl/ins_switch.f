@@ -12,6 +12,7 @@ rtl/rx/ins_rx_pack.sv
 rtl/rx/ins_rx.sv
 rtl/ibuf/ins_ibuf_fifo2.sv
 rtl/ibuf/ins_ibuf_rfifo.sv
+rtl/ibuf/ins_ibuf_pair_fifo.sv
 rtl/ibuf/ins_ibuf_list.sv
 rtl/ibuf/ins_ibuf_write.sv
 rtl/ibuf/ins_ibuf_enq.sv

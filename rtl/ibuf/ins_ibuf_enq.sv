@@ -43,10 +43,11 @@ module ins_ibuf_enq
   localparam int PEND_CNT_W = 4;
   localparam int PEND_TOTAL_W = $clog2(PENDING_DEPTH + 9);
 
+  // The broadcast flag and mask lead, because the queue keeps them in head registers
   typedef struct packed {
     logic                   bcast;
-    logic [PORT_W-1:0]      egress;
     logic [MAX_PORTS-1:0]   dest_mask;
+    logic [PORT_W-1:0]      egress;
     logic [VC_W-1:0]        vc;
     tlp_class_e             cls;
     logic                   ro;
@@ -60,6 +61,7 @@ module ins_ibuf_enq
   } pending_t;
 
   localparam int PEND_W = $bits(pending_t);
+  localparam int CTL_W = 1 + MAX_PORTS;
 
   // Pending TLPs in arrival order
   logic      [           1:0] pend_push;
@@ -68,6 +70,9 @@ module ins_ibuf_enq
   logic      [           1:0] pend_pop_count;
   logic      [PEND_CNT_W-1:0] pend_count;
   pending_t                   head                [       2];
+  logic      [     CTL_W-1:0] head_ctl            [       2];
+  logic      [           1:0] head_bcast;
+  logic      [ MAX_PORTS-1:0] head_mask;
 
   // Fan-out of the head broadcast
   logic                       fan_active_r;
@@ -128,7 +133,8 @@ module ins_ibuf_enq
 
   ins_ibuf_rfifo #(
       .WIDTH(PEND_W),
-      .DEPTH(PENDING_DEPTH)
+      .DEPTH(PENDING_DEPTH),
+      .CTL_W(CTL_W)
   ) u_pending (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -137,11 +143,15 @@ module ins_ibuf_enq
       .i_pop_count(pend_pop_count),
       .o_data     (pend_out),
       .o_count    (pend_count),
-      .o_total    (pend_total)
+      .o_total    (pend_total),
+      .o_ctl      (head_ctl)
   );
 
-  assign head[0] = pending_t'(pend_out[0]);
-  assign head[1] = pending_t'(pend_out[1]);
+  assign head[0]       = pending_t'(pend_out[0]);
+  assign head[1]       = pending_t'(pend_out[1]);
+  assign head_bcast[0] = head_ctl[0][CTL_W-1];
+  assign head_bcast[1] = head_ctl[1][CTL_W-1];
+  assign head_mask     = head_ctl[0][MAX_PORTS-1:0];
 
   // Find the lowest set bit with a tree of muxes
   function automatic logic [DESC_TAG_W-2:0] lowest_set(input logic [TAGS/2-1:0] vec);
@@ -218,7 +228,7 @@ module ins_ibuf_enq
 
   // Pick the next destination of a broadcast
   always_comb begin
-    fan_mask = fan_active_r ? fan_mask_r : head[0].dest_mask;
+    fan_mask = fan_active_r ? fan_mask_r : head_mask;
     fan_mask = fan_mask & MAX_PORTS'((64'(1) << NUM_PORTS) - 1);
     fan_pick = fan_mask & (~fan_mask + 1'b1);
     fan_dest = '0;
@@ -266,9 +276,9 @@ module ins_ibuf_enq
     enq_nxt[0].tag = tag_low;
     enq_nxt[1].tag = tag_high;
 
-    if ((pend_count != '0) && tag_any && (!head[0].bcast || fan_active_r || (slot_free != '0))) begin
+    if ((pend_count != '0) && tag_any && (!head_bcast[0] || fan_active_r || (slot_free != '0))) begin
       take[0] = 1'b1;
-      if (!head[0].bcast) begin
+      if (!head_bcast[0]) begin
         pend_pop_count = 2'd1;
       end else begin
         enq_nxt[0].egress = fan_dest;
@@ -285,7 +295,7 @@ module ins_ibuf_enq
     end
 
     // A second forwarded TLP follows only a finished head
-    if (take[0] && (pend_pop_count == 2'd1) && (int'(pend_count) >= 2) && !head[1].bcast && tag_two) begin
+    if (take[0] && (pend_pop_count == 2'd1) && (int'(pend_count) >= 2) && !head_bcast[1] && tag_two) begin
       take[1]        = 1'b1;
       pend_pop_count = 2'd2;
     end
@@ -343,7 +353,7 @@ module ins_ibuf_enq
   always_comb begin
     for (int p = 0; p < NUM_SEGS; p++) begin
       o_desc_we[p]     = take[p];
-      o_desc_tag[p]    = enq_nxt[p].tag;
+      o_desc_tag[p]    = (p == 0) ? tag_low : tag_high;
       o_desc[p].cells  = head[p].cells;
       o_desc[p].dcred  = head[p].dcred;
       o_desc[p].bcast  = head[p].bcast;

@@ -56,9 +56,7 @@ module ins_ibuf_local
   // Queues in RAM
   logic         [        1:0] push        [QUEUES];
   logic         [ENTRY_W-1:0] push_entry  [     2];
-  logic         [ENTRY_W-1:0] queue_out   [QUEUES] [2];
-  logic         [        3:0] queue_count [QUEUES];
-  logic         [        1:0] queue_pop   [QUEUES];
+  logic         [ENTRY_W-1:0] queue_out   [QUEUES];
   local_entry_t               queue_head  [QUEUES];
   logic         [QUEUES-1:0]  list_valid;
   logic         [ADDR_W-1:0]  list_head   [QUEUES];
@@ -89,28 +87,24 @@ module ins_ibuf_local
     assign push[1][p]       = i_push[p] && i_push_np[p];
   end
 
+  // Store a cycle's pushes as one word, so each queue needs one RAM write a cycle and its
+  // table is large enough for a macro
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
-    // The total count is only needed by the assertions inside the queue
-    /* verilator lint_off PINCONNECTEMPTY */
-    ins_ibuf_rfifo #(
+    ins_ibuf_pair_fifo #(
         .WIDTH(ENTRY_W),
         .DEPTH(DEPTH)
     ) u_queue (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (push[q]),
-        .i_data     (push_entry),
-        .i_pop_count(queue_pop[q]),
-        .o_data     (queue_out[q]),
-        .o_count    (queue_count[q]),
-        .o_total    ()
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (push[q]),
+        .i_data (push_entry),
+        .i_pop  (list_pop_r[q]),
+        .o_valid(list_valid[q]),
+        .o_data (queue_out[q])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
-    assign queue_head[q] = local_entry_t'(queue_out[q][0]);
-    assign list_valid[q] = (queue_count[q] != '0);
+    assign queue_head[q] = local_entry_t'(queue_out[q]);
     assign list_head[q]  = queue_head[q].id;
-    assign queue_pop[q]  = 2'(list_pop_r[q]);
   end
 
   // Load a head's first cell, posted queue first

@@ -148,10 +148,13 @@ module ins_ibuf_reader
   logic     [CELL_IDX_W-1:0] alloc_index_r;
   logic                      alloc_ready;
   logic                      alloc_arrive;
-  logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] alloc_cells;
-  logic                      alloc_bcast;
   logic     [           1:0] alloc_count;
   logic                      alloc_done;
+  logic                      alloc_bcast;
+  logic     [           1:0] source_count  [       2];
+  logic     [           1:0] source_done;
+  logic                      source_bcast  [       2];
+  logic     [    ADDR_W-1:0] source_addr   [       2] [2];
   logic     [   COUNT_W-1:0] alloc_room;
 
   // Prefetch slots, filled in any order and sent in order
@@ -161,20 +164,23 @@ module ins_ibuf_reader
   logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
   logic                      slot_bcast_r   [PREFETCH];
   logic     [    ADDR_W-1:0] alloc_addr     [       2];
+  logic     [SLOT_IDX_W-1:0] issue;
+  logic     [   COUNT_W-1:0] unissued;
   logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
   logic     [SLOT_IDX_W-1:0] slot_head_r;
   logic     [SLOT_IDX_W-1:0] slot_tail_r;
   logic     [   COUNT_W-1:0] slot_count_r;
   request_t                  request_r      [       2];
   request_t                  request_nxt    [       2];
-  request_t                  outcome_request[       4] [2];
-  logic     [   COUNT_W-1:0] outcome_unissued[      4];
-  logic     [SLOT_IDX_W-1:0] outcome_issue  [       4];
-  logic     [SLOT_IDX_W-1:0] issue_r;
-  logic     [   COUNT_W-1:0] unissued_r;
-  logic     [   COUNT_W-1:0] unissued_nxt;
-  logic     [SLOT_IDX_W-1:0] issue_nxt;
+  request_t                  outcome_request[       2] [4][2];
+  logic     [   COUNT_W-1:0] outcome_unissued[      2] [4];
+  logic     [SLOT_IDX_W-1:0] outcome_issue  [       2] [4];
+  logic     [SLOT_IDX_W-1:0] issue_option_r [       4];
+  logic     [   COUNT_W-1:0] unissued_option_r[     4];
+  logic     [SLOT_IDX_W-1:0] issue_option   [       4];
+  logic     [   COUNT_W-1:0] unissued_option[       4];
   logic     [           1:0] read_won;
+  logic     [           1:0] read_won_r;
   logic     [           1:0] flight_r;
   logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
 
@@ -277,118 +283,142 @@ module ins_ibuf_reader
   end
 
   // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives,
-  // or in the grant cycle from a fetch ahead. A grant takes the allocation context whenever
-  // that context is free, so the grant-cycle case leaves out the context retired in the same
-  // cycle, to keep the cell ready input off this path.
+  // or in the grant cycle from a fetch ahead. Both sources are worked out in full and the
+  // late grant only selects one. A grant takes the allocation context whenever that context
+  // is free, so its cells start at index zero, and the grant-cycle case leaves out the
+  // context retired in the same cycle to keep the cell ready input off this path.
   always_comb begin
     logic [CELL_IDX_W-1:0] left;
     logic                  room_one;
     logic                  room_two;
-    alloc_arrive   = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
-    alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
-    if (alloc_at_grant) begin
-      alloc_cells = ahead_desc.cells;
-      alloc_bcast = ahead_desc.bcast;
-    end else if (ctx_r[alloc_ctx_r].desc_ok) begin
-      alloc_cells = ctx_r[alloc_ctx_r].desc.cells;
-      alloc_bcast = ctx_r[alloc_ctx_r].desc.bcast;
+    logic                  ready;
+    logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
+    room_one   = (slot_count_r < COUNT_W'(PREFETCH));
+    room_two   = (slot_count_r < COUNT_W'(PREFETCH - 1));
+    alloc_room = COUNT_W'(PREFETCH) - slot_count_r;
+
+    // Granted context whose descriptor is held or arriving
+    alloc_arrive = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
+    ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
+            (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive);
+    if (ctx_r[alloc_ctx_r].desc_ok) begin
+      cells           = ctx_r[alloc_ctx_r].desc.cells;
+      source_bcast[0] = ctx_r[alloc_ctx_r].desc.bcast;
     end else begin
-      alloc_cells = i_desc.cells;
-      alloc_bcast = i_desc.bcast;
+      cells           = i_desc.cells;
+      source_bcast[0] = i_desc.bcast;
     end
-    alloc_ready  = alloc_at_grant || (ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
-                   (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive));
-    alloc_total  = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
-    left         = alloc_total - alloc_index_r;
-    room_one     = (slot_count_r < COUNT_W'(PREFETCH));
-    room_two     = (slot_count_r < COUNT_W'(PREFETCH - 1));
-    alloc_room   = COUNT_W'(PREFETCH) - slot_count_r;
-    alloc_count  = '0;
-    if (alloc_ready) begin
+    left            = ctx_r[alloc_ctx_r].ncells - alloc_index_r;
+    source_count[0] = '0;
+    if (ready) begin
       if (room_two && (left != CELL_IDX_W'(1))) begin
-        alloc_count = 2'd2;
+        source_count[0] = 2'd2;
       end else if (room_one) begin
-        alloc_count = 2'd1;
+        source_count[0] = 2'd1;
       end
     end
-    alloc_done = alloc_ready && (CELL_IDX_W'(alloc_count) == left);
+    source_done[0] = ready && (CELL_IDX_W'(source_count[0]) == left);
+    for (int n = 0; n < 2; n++) begin
+      source_addr[0][n] = cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+    end
+
+    // Grant of this cycle with its descriptor fetched ahead
+    source_bcast[1] = ahead_desc.bcast;
+    source_count[1] = '0;
+    if (room_two && (i_grant_cells != CELL_IDX_W'(1))) begin
+      source_count[1] = 2'd2;
+    end else if (room_one) begin
+      source_count[1] = 2'd1;
+    end
+    source_done[1] = (CELL_IDX_W'(source_count[1]) == i_grant_cells);
+    for (int n = 0; n < 2; n++) begin
+      source_addr[1][n] = ahead_desc.cells[n];
+    end
+
+    // Select the source
+    alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
+    alloc_ready    = alloc_at_grant || ready;
+    alloc_total    = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
+    alloc_count    = source_count[alloc_at_grant];
+    alloc_done     = source_done[alloc_at_grant] && alloc_ready;
+    alloc_bcast    = source_bcast[alloc_at_grant];
+    alloc_addr     = source_addr[alloc_at_grant];
   end
 
-  // Addresses of the cells allocated this cycle
+  // The issue pointer and count are kept for every outcome of last cycle's bank arbitration,
+  // and last cycle's read grants select one here, which keeps the late grants off their adders
   always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      alloc_addr[n] = alloc_cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      issue_option[outcome]    = issue_option_r[outcome];
+      unissued_option[outcome] = unissued_option_r[outcome];
     end
+    issue    = issue_option[read_won_r];
+    unissued = unissued_option[read_won_r];
   end
 
   // Choose next cycle's reads: the ungranted ones, then slots not yet presented, oldest
-  // first. The requests are registered so that the bank arbitration starts from flops.
+  // first. The requests are registered so that the bank arbitration starts from flops. Every
+  // allocation source and every outcome of the bank arbitration is worked out, and the late
+  // grants only select one.
   always_comb begin
-    request_t candidate[4];
-    int       kept;
+    request_t held[2];
     int       offered;
-    int       taken;
     for (int p = 0; p < 2; p++) begin
       read_won[p] = request_r[p].valid && i_rd_grant[p];
     end
-    for (int outcome = 0; outcome < 4; outcome++) begin
-      outcome_request[outcome][0] = '0;
-      outcome_request[outcome][1] = '0;
-      outcome_unissued[outcome]   = '0;
-      outcome_issue[outcome]      = '0;
-    end
-    for (int n = 0; n < 4; n++) begin
-      candidate[n] = '0;
-    end
-    offered = 0;
     for (int n = 0; n < 2; n++) begin
-      if (int'(unissued_r) > n) begin
-        candidate[offered].valid = 1'b1;
-        candidate[offered].slot  = slot_at(issue_r, (SLOT_IDX_W + 1)'(n));
-        candidate[offered].bcast = slot_bcast_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
-        candidate[offered].addr  = slot_addr_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
-        offered = offered + 1;
+      held[n] = '0;
+      if (int'(unissued) > n) begin
+        held[n].valid = 1'b1;
+        held[n].slot  = slot_at(issue, (SLOT_IDX_W + 1)'(n));
+        held[n].bcast = slot_bcast_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
+        held[n].addr  = slot_addr_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
       end
     end
-    for (int n = 0; n < 2; n++) begin
-      if (n < int'(alloc_count)) begin
-        candidate[offered].valid = 1'b1;
-        candidate[offered].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
-        candidate[offered].bcast = alloc_bcast;
-        candidate[offered].addr  = alloc_addr[n];
-        offered = offered + 1;
-      end
-    end
-
-    // Work out the next requests for every outcome of this cycle's bank arbitration, and
-    // let the late read grants only select one
-    for (int outcome = 0; outcome < 4; outcome++) begin
-      request_t next[2];
-      next[0] = '0;
-      next[1] = '0;
-      kept = 0;
-      for (int p = 0; p < 2; p++) begin
-        if (request_r[p].valid && !outcome[p]) begin
-          next[kept] = request_r[p];
-          kept = kept + 1;
-        end
-      end
-      taken = 0;
+    offered = (int'(unissued) > 2) ? 2 : int'(unissued);
+    for (int src = 0; src < 2; src++) begin
+      request_t candidate[4];
       for (int n = 0; n < 4; n++) begin
-        if (candidate[n].valid && (kept + taken < 2)) begin
-          next[kept+taken] = candidate[n];
-          taken = taken + 1;
+        candidate[n] = '0;
+      end
+      candidate[0] = held[0];
+      candidate[1] = held[1];
+      for (int n = 0; n < 2; n++) begin
+        if (n < int'(source_count[src])) begin
+          candidate[offered+n].valid = 1'b1;
+          candidate[offered+n].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
+          candidate[offered+n].bcast = source_bcast[src];
+          candidate[offered+n].addr  = source_addr[src][n];
         end
       end
-      outcome_request[outcome][0] = next[0];
-      outcome_request[outcome][1] = next[1];
-      outcome_unissued[outcome]   = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(taken);
-      outcome_issue[outcome]      = slot_at(issue_r, (SLOT_IDX_W + 1)'(taken));
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        request_t next[2];
+        int       kept;
+        int       taken;
+        next[0] = '0;
+        next[1] = '0;
+        kept    = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (request_r[p].valid && !outcome[p]) begin
+            next[kept] = request_r[p];
+            kept = kept + 1;
+          end
+        end
+        taken = 0;
+        for (int n = 0; n < 4; n++) begin
+          if (candidate[n].valid && (kept + taken < 2)) begin
+            next[kept+taken] = candidate[n];
+            taken = taken + 1;
+          end
+        end
+        outcome_request[src][outcome][0] = next[0];
+        outcome_request[src][outcome][1] = next[1];
+        outcome_unissued[src][outcome]   = unissued + COUNT_W'(source_count[src]) - COUNT_W'(taken);
+        outcome_issue[src][outcome]      = slot_at(issue, (SLOT_IDX_W + 1)'(taken));
+      end
     end
-    request_nxt[0] = outcome_request[read_won][0];
-    request_nxt[1] = outcome_request[read_won][1];
-    unissued_nxt   = outcome_unissued[read_won];
-    issue_nxt      = outcome_issue[read_won];
+    request_nxt[0] = outcome_request[alloc_at_grant][read_won][0];
+    request_nxt[1] = outcome_request[alloc_at_grant][read_won][1];
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request_r[p].valid;
       o_rd_addr[p]  = request_r[p].addr;
@@ -560,8 +590,11 @@ module ins_ibuf_reader
       slot_tail_r  <= '0;
       slot_count_r <= '0;
       flight_r     <= '0;
-      issue_r      <= '0;
-      unissued_r   <= '0;
+      read_won_r   <= '0;
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        issue_option_r[outcome]    <= '0;
+        unissued_option_r[outcome] <= '0;
+      end
       request_r[0] <= '0;
       request_r[1] <= '0;
     end else begin
@@ -585,8 +618,11 @@ module ins_ibuf_reader
       slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
       slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
       flight_r     <= read_won;
-      issue_r      <= issue_nxt;
-      unissued_r   <= unissued_nxt;
+      read_won_r   <= read_won;
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        issue_option_r[outcome]    <= outcome_issue[alloc_at_grant][outcome];
+        unissued_option_r[outcome] <= outcome_unissued[alloc_at_grant][outcome];
+      end
       request_r[0] <= request_nxt[0];
       request_r[1] <= request_nxt[1];
     end
@@ -671,7 +707,10 @@ module ins_ibuf_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_match |-> (ahead_tag_r == i_grant_tag));
   a_unissued_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued_r) <= int'(slot_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued) <= int'(slot_count_r));
+  a_grant_index_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ctx_r[alloc_ctx_r].valid |-> (alloc_index_r == '0));
   a_request_waits0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     request_r[0].valid |-> (slot_state_r[request_r[0].slot] == SLOT_WAIT));

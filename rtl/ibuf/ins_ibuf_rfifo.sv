@@ -2,6 +2,7 @@
 module ins_ibuf_rfifo #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = 256,
+    parameter  int CTL_W = 1,
     localparam int FRONT = 8,
     localparam int PTR_W = $clog2(DEPTH),
     localparam int CNT_W = $clog2(DEPTH + FRONT + 1),
@@ -15,7 +16,8 @@ module ins_ibuf_rfifo #(
     input  logic [            1:0] i_pop_count,
     output logic [      WIDTH-1:0] o_data     [2],
     output logic [FRONT_CNT_W-1:0] o_count,
-    output logic [      CNT_W-1:0] o_total
+    output logic [      CNT_W-1:0] o_total,
+    output logic [      CTL_W-1:0] o_ctl      [2]
 );
 
   localparam int BANK_DEPTH = DEPTH / 2;
@@ -45,6 +47,10 @@ module ins_ibuf_rfifo #(
   logic                   flight_first_r;
   logic [      WIDTH-1:0] arrive        [    2];
   logic [            1:0] arrive_valid;
+
+  // Top bits of the two head entries, kept in registers
+  logic [      CTL_W-1:0] ctl_r         [    2];
+  logic [      CTL_W-1:0] ctl_nxt       [    2];
 
   // Route pushes: straight to the front while nothing waits in RAM. The room leaves out
   // this cycle's pops, which keeps the reader's grant path off the RAM address.
@@ -142,6 +148,44 @@ module ins_ibuf_rfifo #(
                       FRONT_CNT_W'(to_front[1]);
   end
 
+  // Work out next cycle's head bits for every pop count, so that the pop only selects one.
+  // The consumer's decision then starts from registers instead of the front's read mux.
+  always_comb begin
+    logic [CTL_W-1:0] fresh [4];
+    logic [CTL_W-1:0] window[4];
+    int               added;
+    added = 0;
+    for (int n = 0; n < 4; n++) begin
+      fresh[n] = '0;
+    end
+    for (int a = 0; a < 2; a++) begin
+      if (arrive_valid[a]) begin
+        fresh[added] = arrive[a][WIDTH-1-:CTL_W];
+        added = added + 1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (to_front[p]) begin
+        fresh[added] = i_data[p][WIDTH-1-:CTL_W];
+        added = added + 1;
+      end
+    end
+    for (int j = 0; j < 4; j++) begin
+      if (j < int'(front_count_r)) begin
+        window[j] = front_r[front_rd_r+FRONT_W'(j)][WIDTH-1-:CTL_W];
+      end else begin
+        window[j] = fresh[2'(j-int'(front_count_r))];
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      ctl_nxt[h] = window[2'(int'(i_pop_count)+h)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctl_r <= ctl_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     logic [FRONT_W-1:0] at;
     at = front_rd_r + FRONT_W'(front_count_r);
@@ -182,6 +226,7 @@ module ins_ibuf_rfifo #(
   assign o_data[0] = front_r[front_rd_r];
   assign o_data[1] = front_r[front_rd_r+1'b1];
   assign o_count   = front_count_r;
+  assign o_ctl     = ctl_r;
   assign o_total   = CNT_W'(front_count_r) + CNT_W'(flight_r[0]) + CNT_W'(flight_r[1]) + ram_count_r;
 
 `ifndef SYNTHESIS
@@ -193,6 +238,12 @@ module ins_ibuf_rfifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_pop_count) <= int'(front_count_r));
   a_front_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(front_count_nxt) <= FRONT);
+  a_ctl_head0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (front_count_r != '0) |-> (ctl_r[0] == o_data[0][WIDTH-1-:CTL_W]));
+  a_ctl_head1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(front_count_r) >= 2) |-> (ctl_r[1] == o_data[1][WIDTH-1-:CTL_W]));
 `endif
 
 endmodule

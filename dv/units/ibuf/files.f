@@ -5,6 +5,7 @@ rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf.sv
 rtl/ibuf/ins_ibuf_fifo2.sv
 rtl/ibuf/ins_ibuf_rfifo.sv
+rtl/ibuf/ins_ibuf_pair_fifo.sv
 rtl/ibuf/ins_ibuf_list.sv
 rtl/ibuf/ins_ibuf_write.sv
 rtl/ibuf/ins_ibuf_enq.sv
