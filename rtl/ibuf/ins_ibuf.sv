@@ -106,6 +106,8 @@ module ins_ibuf
   logic        [      NUM_SEGS-1:0]                           meta_re;
   logic        [    DESC_TAG_W-1:0]                           meta_raddr      [      NUM_SEGS];
   logic        [   PLANE_IDX_W-1:0]                           desc_winner     [      NUM_SEGS];
+  logic        [    NUM_PLANES-1:0]                           desc_pick       [      NUM_SEGS];
+  logic        [    NUM_PLANES-1:0]                           meta_pick       [      NUM_SEGS];
   logic        [   PLANE_IDX_W-1:0]                           meta_winner     [      NUM_SEGS];
 
   // Grants and readers
@@ -236,16 +238,20 @@ module ins_ibuf
   endfunction
 
   // Pick one fetch per bank, rotating priority among the readers. Fetches for granted TLPs
-  // go first, and fetches ahead take a bank that none of them wants.
-  function automatic logic [PLANE_IDX_W-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
-                                                          input logic [PLANE_IDX_W-1:0] prio);
-    logic [PLANE_IDX_W-1:0] pick;
-    pick = prio;
-    for (int step = NUM_PLANES - 1; step >= 0; step--) begin
+  // go first, and fetches ahead take a bank that none of them wants. Both picks are one-hot
+  // and made side by side, so the address mux follows them directly.
+  function automatic logic [NUM_PLANES-1:0] rotate_pick(input logic [NUM_PLANES-1:0] req,
+                                                         input logic [PLANE_IDX_W-1:0] prio);
+    logic [NUM_PLANES-1:0] pick;
+    logic                  found;
+    pick  = '0;
+    found = 1'b0;
+    for (int step = 0; step < NUM_PLANES; step++) begin
       logic [PLANE_IDX_W-1:0] cand;
       cand = next_plane(prio, step);
-      if (req[cand]) begin
-        pick = cand;
+      if (!found && req[cand]) begin
+        pick[cand] = 1'b1;
+        found      = 1'b1;
       end
     end
     return pick;
@@ -253,32 +259,44 @@ module ins_ibuf
 
   always_comb begin
     for (int b = 0; b < NUM_SEGS; b++) begin
-      logic [NUM_PLANES-1:0] want_desc;
-      logic [NUM_PLANES-1:0] want_meta;
+      logic [NUM_PLANES-1:0] first_desc;
+      logic [NUM_PLANES-1:0] first_meta;
+      logic [NUM_PLANES-1:0] any_desc;
+      logic [NUM_PLANES-1:0] any_meta;
+      logic [NUM_PLANES-1:0] pick_desc;
+      logic [NUM_PLANES-1:0] pick_meta;
       for (int k = 0; k < NUM_PLANES; k++) begin
-        want_desc[k] = desc_req[k] && !desc_ahead[k] && (int'(desc_req_tag[k][0]) == b);
-        want_meta[k] = meta_req[k] && !meta_ahead[k] && (int'(meta_req_lane[k]) == b);
+        any_desc[k]   = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
+        any_meta[k]   = meta_req[k] && (int'(meta_req_lane[k]) == b);
+        first_desc[k] = any_desc[k] && !desc_ahead[k];
+        first_meta[k] = any_meta[k] && !meta_ahead[k];
       end
-      if (want_desc == '0) begin
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          want_desc[k] = desc_req[k] && (int'(desc_req_tag[k][0]) == b);
+      pick_desc = (first_desc != '0) ? rotate_pick(first_desc, desc_prio_r[b]) :
+                                       rotate_pick(any_desc, desc_prio_r[b]);
+      pick_meta = (first_meta != '0) ? rotate_pick(first_meta, meta_prio_r[b]) :
+                                       rotate_pick(any_meta, meta_prio_r[b]);
+      desc_pick[b]  = pick_desc;
+      meta_pick[b]  = pick_meta;
+      desc_re[b]    = (any_desc != '0);
+      meta_re[b]    = (any_meta != '0);
+      desc_raddr[b] = '0;
+      meta_raddr[b] = '0;
+      desc_winner[b] = '0;
+      meta_winner[b] = '0;
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (pick_desc[k]) begin
+          desc_raddr[b]  = desc_raddr[b] | desc_req_tag[k][DESC_TAG_W-1:1];
+          desc_winner[b] = desc_winner[b] | PLANE_IDX_W'(k);
+        end
+        if (pick_meta[k]) begin
+          meta_raddr[b]  = meta_raddr[b] | meta_req_tag[k];
+          meta_winner[b] = meta_winner[b] | PLANE_IDX_W'(k);
         end
       end
-      if (want_meta == '0) begin
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          want_meta[k] = meta_req[k] && (int'(meta_req_lane[k]) == b);
-        end
-      end
-      desc_winner[b] = rotate_pick(want_desc, desc_prio_r[b]);
-      meta_winner[b] = rotate_pick(want_meta, meta_prio_r[b]);
-      desc_re[b]     = (want_desc != '0);
-      meta_re[b]     = (want_meta != '0);
-      desc_raddr[b]  = desc_req_tag[desc_winner[b]][DESC_TAG_W-1:1];
-      meta_raddr[b]  = meta_req_tag[meta_winner[b]];
     end
     for (int k = 0; k < NUM_PLANES; k++) begin
-      desc_grant[k] = desc_req[k] && (desc_winner[desc_req_tag[k][0]] == PLANE_IDX_W'(k));
-      meta_grant[k] = meta_req[k] && (meta_winner[meta_req_lane[k]] == PLANE_IDX_W'(k));
+      desc_grant[k] = desc_pick[desc_req_tag[k][0]][k];
+      meta_grant[k] = meta_pick[meta_req_lane[k]][k];
     end
   end
 

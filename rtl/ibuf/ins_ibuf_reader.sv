@@ -262,9 +262,10 @@ module ins_ibuf_reader
 
     // Follow the head of the list granted last, once nothing of the old target is arriving.
     // A grant cycle fetches nothing ahead, which keeps the late grant out of the fetch
-    // arbitration.
+    // arbitration. The target is compared by list, not by tag, to keep the list's head mux
+    // off this path. That is exact for the same reason as the grant match below.
     ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
-                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag));
+                      (!ahead_valid_r || (ahead_dst_r != i_spec_dst));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
     ahead_desc_want = !i_grant && (ahead_retarget ||
@@ -706,6 +707,9 @@ module ins_ibuf_reader
   a_ahead_same_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_match |-> (ahead_tag_r == i_grant_tag));
+  a_ahead_same_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_spec_valid && ahead_valid_r && (ahead_dst_r == i_spec_dst)) |-> (ahead_tag_r == i_spec_tag));
   a_unissued_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued) <= int'(slot_count_r));
   a_grant_index_zero :

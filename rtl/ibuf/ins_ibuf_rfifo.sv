@@ -151,34 +151,31 @@ module ins_ibuf_rfifo #(
   // Work out next cycle's head bits for every pop count, so that the pop only selects one.
   // The consumer's decision then starts from registers instead of the front's read mux.
   always_comb begin
+    logic [CTL_W-1:0] pushed[2];
     logic [CTL_W-1:0] fresh [4];
     logic [CTL_W-1:0] window[4];
-    int               added;
-    added = 0;
+    int               arrivals;
+    arrivals  = int'(arrive_valid[0]) + int'(arrive_valid[1]);
+    pushed[0] = to_front[0] ? i_data[0][WIDTH-1-:CTL_W] : i_data[1][WIDTH-1-:CTL_W];
+    pushed[1] = i_data[1][WIDTH-1-:CTL_W];
     for (int n = 0; n < 4; n++) begin
-      fresh[n] = '0;
-    end
-    for (int a = 0; a < 2; a++) begin
-      if (arrive_valid[a]) begin
-        fresh[added] = arrive[a][WIDTH-1-:CTL_W];
-        added = added + 1;
-      end
-    end
-    for (int p = 0; p < 2; p++) begin
-      if (to_front[p]) begin
-        fresh[added] = i_data[p][WIDTH-1-:CTL_W];
-        added = added + 1;
+      if (n < arrivals) begin
+        fresh[n] = arrive[n%2][WIDTH-1-:CTL_W];
+      end else if (n - arrivals < 2) begin
+        fresh[n] = pushed[(n-arrivals)%2];
+      end else begin
+        fresh[n] = '0;
       end
     end
     for (int j = 0; j < 4; j++) begin
       if (j < int'(front_count_r)) begin
         window[j] = front_r[front_rd_r+FRONT_W'(j)][WIDTH-1-:CTL_W];
       end else begin
-        window[j] = fresh[2'(j-int'(front_count_r))];
+        window[j] = fresh[(j-int'(front_count_r))%4];
       end
     end
     for (int h = 0; h < 2; h++) begin
-      ctl_nxt[h] = window[2'(int'(i_pop_count)+h)];
+      ctl_nxt[h] = window[(int'(i_pop_count)+h)%4];
     end
   end
 

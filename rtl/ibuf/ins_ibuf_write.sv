@@ -42,6 +42,16 @@ module ins_ibuf_write
   logic     [CELLS_PER_BEAT-1:0] seen_last_r;
   logic     [     ADDR_W-1:0] seen_addr_r     [CELLS_PER_BEAT];
 
+  // Place of each lane's cell
+  localparam int POS_W = 4;
+  logic     [          POS_W-1:0] lane_pos        [CELLS_PER_BEAT];
+  logic     [CELLS_PER_BEAT-1:0] lane_cont;
+  logic     [          1:0] lane_ends       [CELLS_PER_BEAT];
+  logic     [          2:0] lane_group      [CELLS_PER_BEAT];
+  logic     [          2:0] open_group;
+  logic     [CELLS_PER_BEAT-1:0] lane_closed;
+  logic     [CELLS_PER_BEAT-1:0] lane_open;
+
   // TLP being written
   logic                       open_r;
   logic                       open_nxt;
@@ -84,38 +94,116 @@ module ins_ibuf_write
     end
   end
 
-  // Collect cell addresses and close chains, lane by lane
+  // Work out each lane's place from the registered flags alone: its position in its TLP,
+  // whether that TLP was open before this beat, and which chain it closes, if any. A first
+  // cell without a last before it starts a new group, and the older cells are dropped as
+  // the builder always did.
   always_comb begin
-    logic have_prev;
-    int   pushes;
-    have_prev   = open_r;
-    build_nxt   = build_r;
-    pushes      = 0;
-    chain_done  = '0;
-    chain_in[0] = '0;
-    chain_in[1] = '0;
+    int   run;
+    int   ends;
+    int   group;
+    logic cont;
+    logic fresh;
+    run   = int'(build_r.count);
+    cont  = open_r;
+    ends  = 0;
+    group = 0;
+    fresh = 1'b0;
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      lane_pos[w]   = '0;
+      lane_cont[w]  = 1'b0;
+      lane_ends[w]  = 2'(ends);
+      lane_group[w] = 3'(group);
       if (seen_valid_r[w]) begin
         if (seen_first_r[w]) begin
-          build_nxt = '0;
-        end
-        if (int'(build_nxt.count) < MAX_TLP_CELLS) begin
-          build_nxt.cells[build_nxt.count] = seen_addr_r[w];
-          build_nxt.count                  = build_nxt.count + 1'b1;
-        end
-        have_prev = 1'b1;
-        if (seen_last_r[w]) begin
-          if (pushes < 2) begin
-            chain_done[pushes] = 1'b1;
-            chain_in[pushes]   = build_nxt;
+          run  = 0;
+          cont = 1'b0;
+          if (!fresh) begin
+            group = group + 1;
           end
-          pushes    = pushes + 1;
-          build_nxt = '0;
-          have_prev = 1'b0;
+        end
+        fresh         = 1'b0;
+        lane_pos[w]   = POS_W'(run);
+        lane_cont[w]  = cont;
+        lane_group[w] = 3'(group);
+        run = run + 1;
+        if (seen_last_r[w]) begin
+          run   = 0;
+          cont  = 1'b0;
+          ends  = ends + 1;
+          group = group + 1;
+          fresh = 1'b1;
         end
       end
     end
-    open_nxt = have_prev;
+    open_group = 3'(group);
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      lane_closed[w] = 1'b0;
+      for (int x = w; x < CELLS_PER_BEAT; x++) begin
+        if (seen_valid_r[x] && seen_last_r[x] && (lane_group[x] == lane_group[w])) begin
+          lane_closed[w] = 1'b1;
+        end
+      end
+      lane_open[w] = seen_valid_r[w] && (lane_group[w] == open_group);
+    end
+  end
+
+  // Close up to two chains and carry the open one, each cell address picked by position
+  always_comb begin
+    logic [1:0] closed_cont;
+    logic       open_cont;
+    chain_done  = '0;
+    closed_cont = '0;
+    open_cont   = open_r;
+    chain_in[0] = '0;
+    chain_in[1] = '0;
+    build_nxt   = '0;
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      if (seen_valid_r[w] && lane_closed[w] && (lane_ends[w] < 2'd2)) begin
+        if (seen_last_r[w]) begin
+          chain_done[lane_ends[w][0]] = 1'b1;
+        end
+        if (lane_cont[w]) begin
+          closed_cont[lane_ends[w][0]] = 1'b1;
+        end
+      end
+      if (seen_valid_r[w] && (seen_first_r[w] || seen_last_r[w])) begin
+        open_cont = 1'b0;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      chain_t chain;
+      chain = closed_cont[k] ? build_r : '0;
+      for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+        if (seen_valid_r[w] && lane_closed[w] && (lane_ends[w] == 2'(k))) begin
+          if (int'(lane_pos[w]) < MAX_TLP_CELLS) begin
+            chain.cells[lane_pos[w]] = seen_addr_r[w];
+          end
+          if (seen_last_r[w]) begin
+            chain.count = (int'(lane_pos[w]) < MAX_TLP_CELLS) ? COUNT_W'(lane_pos[w] + 1'b1) :
+                          COUNT_W'(MAX_TLP_CELLS);
+          end
+        end
+      end
+      chain_in[k] = chain;
+    end
+    build_nxt = open_cont ? build_r : '0;
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      if (lane_open[w]) begin
+        if (int'(lane_pos[w]) < MAX_TLP_CELLS) begin
+          build_nxt.cells[lane_pos[w]] = seen_addr_r[w];
+          build_nxt.count              = COUNT_W'(lane_pos[w] + 1'b1);
+        end else begin
+          build_nxt.count = COUNT_W'(MAX_TLP_CELLS);
+        end
+      end
+    end
+    open_nxt = open_r;
+    for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+      if (seen_valid_r[w]) begin
+        open_nxt = !seen_last_r[w];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
