@@ -76,43 +76,43 @@ module ins_ibuf_rfifo #(
     end
   end
 
-  // Write spilled entries to consecutive slots, one per bank
+  // Write spilled entries to consecutive slots, one per bank. Each bank's write and read
+  // address follows from the pointers alone, so the late routing decision only reaches the
+  // enables and the write data.
   always_comb begin
-    logic [PTR_W-1:0] slot;
-    bank_we = '0;
+    logic [PTR_W-1:0] next_wr;
+    logic [PTR_W-1:0] next_rd;
+    logic [WIDTH-1:0] first_data;
+    int               spilled;
+    next_wr    = ram_wr_r + 1'b1;
+    next_rd    = ram_rd_r + 1'b1;
+    first_data = to_ram[0] ? i_data[0] : i_data[1];
+    spilled    = int'(to_ram[0]) + int'(to_ram[1]);
     for (int b = 0; b < 2; b++) begin
-      bank_waddr[b] = '0;
-      bank_wdata[b] = i_data[0];
-    end
-    slot = ram_wr_r;
-    for (int p = 0; p < 2; p++) begin
-      if (to_ram[p]) begin
-        bank_we[slot[0]]    = 1'b1;
-        bank_waddr[slot[0]] = slot[PTR_W-1:1];
-        bank_wdata[slot[0]] = i_data[p];
-        slot = slot + 1'b1;
+      if (int'(ram_wr_r[0]) == b) begin
+        bank_waddr[b] = ram_wr_r[PTR_W-1:1];
+        bank_wdata[b] = first_data;
+        bank_we[b]    = (spilled >= 1);
+      end else begin
+        bank_waddr[b] = next_wr[PTR_W-1:1];
+        bank_wdata[b] = i_data[1];
+        bank_we[b]    = (spilled == 2);
       end
+      bank_raddr[b] = (int'(ram_rd_r[0]) == b) ? ram_rd_r[PTR_W-1:1] : next_rd[PTR_W-1:1];
     end
   end
 
   // Fetch up to two entries from RAM into the room left in the front
   always_comb begin
     int room;
-    logic [PTR_W-1:0] slot;
     room = FRONT - int'(front_count_r) - int'(flight_r[0]) - int'(flight_r[1]) -
            int'(to_front[0]) - int'(to_front[1]);
     fetch   = '0;
     bank_re = '0;
-    for (int b = 0; b < 2; b++) begin
-      bank_raddr[b] = '0;
-    end
-    slot = ram_rd_r;
     for (int f = 0; f < 2; f++) begin
       if ((int'(ram_count_r) > f) && (room > f)) begin
-        fetch[f]            = 1'b1;
-        bank_re[slot[0]]    = 1'b1;
-        bank_raddr[slot[0]] = slot[PTR_W-1:1];
-        slot = slot + 1'b1;
+        fetch[f] = 1'b1;
+        bank_re[ram_rd_r[0]^f[0]] = 1'b1;
       end
     end
   end
