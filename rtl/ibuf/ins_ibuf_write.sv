@@ -2,7 +2,7 @@
 module ins_ibuf_write
   import ins_pkg::*;
 #(
-    parameter  int CHAIN_DEPTH = 32,
+    parameter  int CHAIN_DEPTH = 24,
     localparam int ADDR_W      = IBUF_ADDR_W,
     localparam int PAIR_FREES  = NUM_SEGS * MAX_TLP_CELLS
 ) (
@@ -42,13 +42,16 @@ module ins_ibuf_write
   logic     [CELLS_PER_BEAT-1:0] seen_last_r;
   logic     [     ADDR_W-1:0] seen_addr_r     [CELLS_PER_BEAT];
 
-  // Place of each lane's cell
+  // Place of each lane's cell, decoded as the cells are written
   localparam int POS_W = 4;
+  logic     [          POS_W-1:0] lane_pos_nxt    [CELLS_PER_BEAT];
+  logic     [CELLS_PER_BEAT-1:0] lane_cont_nxt;
+  logic     [          1:0] lane_ends_nxt   [CELLS_PER_BEAT];
+  logic     [CELLS_PER_BEAT-1:0] lane_closed_nxt;
+  logic     [CELLS_PER_BEAT-1:0] lane_open_nxt;
   logic     [          POS_W-1:0] lane_pos        [CELLS_PER_BEAT];
   logic     [CELLS_PER_BEAT-1:0] lane_cont;
   logic     [          1:0] lane_ends       [CELLS_PER_BEAT];
-  logic     [          2:0] lane_group      [CELLS_PER_BEAT];
-  logic     [          2:0] open_group;
   logic     [CELLS_PER_BEAT-1:0] lane_closed;
   logic     [CELLS_PER_BEAT-1:0] lane_open;
 
@@ -94,40 +97,43 @@ module ins_ibuf_write
     end
   end
 
-  // Work out each lane's place from the registered flags alone: its position in its TLP,
-  // whether that TLP was open before this beat, and which chain it closes, if any. A first
-  // cell without a last before it starts a new group, and the older cells are dropped as
-  // the builder always did.
+  // Work out each lane's place as the cells are written, from their flags and the TLP left
+  // open by the beat before: its position in its TLP, whether that TLP was open before the
+  // beat, and which chain it closes, if any. The chains are then closed next cycle by
+  // address muxes alone, because the addresses arrive late. A first cell without a last
+  // before it starts a new group, and the older cells are dropped.
   always_comb begin
-    int   run;
-    int   ends;
-    int   group;
-    logic cont;
-    logic fresh;
-    run   = int'(build_r.count);
-    cont  = open_r;
+    logic [2:0] lane_group[CELLS_PER_BEAT];
+    logic [2:0] open_group;
+    int         run;
+    int         ends;
+    int         group;
+    logic       cont;
+    logic       fresh;
+    run   = int'(build_nxt.count);
+    cont  = open_nxt;
     ends  = 0;
     group = 0;
     fresh = 1'b0;
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      lane_pos[w]   = '0;
-      lane_cont[w]  = 1'b0;
-      lane_ends[w]  = 2'(ends);
-      lane_group[w] = 3'(group);
-      if (seen_valid_r[w]) begin
-        if (seen_first_r[w]) begin
+      lane_pos_nxt[w]  = '0;
+      lane_cont_nxt[w] = 1'b0;
+      lane_ends_nxt[w] = 2'(ends);
+      lane_group[w]    = 3'(group);
+      if (i_cell[w].valid) begin
+        if (i_cell[w].first) begin
           run  = 0;
           cont = 1'b0;
           if (!fresh) begin
             group = group + 1;
           end
         end
-        fresh         = 1'b0;
-        lane_pos[w]   = POS_W'(run);
-        lane_cont[w]  = cont;
-        lane_group[w] = 3'(group);
+        fresh            = 1'b0;
+        lane_pos_nxt[w]  = POS_W'(run);
+        lane_cont_nxt[w] = cont;
+        lane_group[w]    = 3'(group);
         run = run + 1;
-        if (seen_last_r[w]) begin
+        if (i_cell[w].last) begin
           run   = 0;
           cont  = 1'b0;
           ends  = ends + 1;
@@ -138,13 +144,31 @@ module ins_ibuf_write
     end
     open_group = 3'(group);
     for (int w = 0; w < CELLS_PER_BEAT; w++) begin
-      lane_closed[w] = 1'b0;
+      lane_closed_nxt[w] = 1'b0;
       for (int x = w; x < CELLS_PER_BEAT; x++) begin
-        if (seen_valid_r[x] && seen_last_r[x] && (lane_group[x] == lane_group[w])) begin
-          lane_closed[w] = 1'b1;
+        if (i_cell[x].valid && i_cell[x].last && (lane_group[x] == lane_group[w])) begin
+          lane_closed_nxt[w] = 1'b1;
         end
       end
-      lane_open[w] = seen_valid_r[w] && (lane_group[w] == open_group);
+      lane_open_nxt[w] = i_cell[w].valid && (lane_group[w] == open_group);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < CELLS_PER_BEAT; w++) begin
+        lane_pos[w]  <= '0;
+        lane_ends[w] <= '0;
+      end
+      lane_cont   <= '0;
+      lane_closed <= '0;
+      lane_open   <= '0;
+    end else begin
+      lane_pos    <= lane_pos_nxt;
+      lane_ends   <= lane_ends_nxt;
+      lane_cont   <= lane_cont_nxt;
+      lane_closed <= lane_closed_nxt;
+      lane_open   <= lane_open_nxt;
     end
   end
 
