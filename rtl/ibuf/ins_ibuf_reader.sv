@@ -111,7 +111,6 @@ module ins_ibuf_reader
   logic                      desc_slot;
   logic                      meta_slot;
   logic                      desc_at_grant;
-  logic                      meta_at_grant;
   logic                      desc_back_r;
   logic                      desc_back_slot_r;
   logic                      meta_back_r;
@@ -223,13 +222,11 @@ module ins_ibuf_reader
 
   assign drain_busy = (drain_left_r != '0);
 
-  // Place a grant in the free context
+  // Place a grant in the free context. A grant finds both contexts valid only when the head
+  // retires in the same cycle, and then takes the head's place, so the choice needs no
+  // retire and the cell ready input stays off the context writes.
   always_comb begin
-    if (ctx_retire) begin
-      new_slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
-    end else begin
-      new_slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
-    end
+    new_slot = (ctx_r[ctx_head_r].valid && !ctx_r[!ctx_head_r].valid) ? !ctx_head_r : ctx_head_r;
   end
 
   // Use what was fetched ahead when the grant takes the same list, including data arriving
@@ -243,7 +240,10 @@ module ins_ibuf_reader
     ahead_meta_hit = ahead_match && (ahead_meta_ok_r || meta_back_ahead_r);
   end
 
-  // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
+  // Ask for the oldest missing descriptor and metadata, else for the descriptor of this
+  // cycle's grant. Metadata is first needed with the first cell, so a grant's metadata is
+  // asked for from its context in the next cycle, which keeps the grant out of that bank's
+  // arbitration.
   always_comb begin
     logic [CTX-1:0] need_desc;
     logic [CTX-1:0] need_meta;
@@ -256,9 +256,8 @@ module ins_ibuf_reader
     desc_slot     = need_desc[ctx_head_r] ? ctx_head_r : other;
     meta_slot     = need_meta[ctx_head_r] ? ctx_head_r : other;
     desc_at_grant = (need_desc == '0) && i_grant && !ahead_desc_hit;
-    meta_at_grant = (need_meta == '0) && i_grant && !ahead_meta_hit;
     desc_need     = need_desc[desc_slot] || desc_at_grant;
-    meta_need     = need_meta[meta_slot] || meta_at_grant;
+    meta_need     = need_meta[meta_slot];
 
     // Follow the head of the list granted last, once nothing of the old target is arriving.
     // A grant cycle fetches nothing ahead, which keeps the late grant out of the fetch
@@ -279,8 +278,8 @@ module ins_ibuf_reader
     o_desc_tag   = desc_at_grant ? i_grant_tag : (desc_need ? ctx_r[desc_slot].tag : ahead_tag);
     o_meta_req   = meta_need || ahead_meta_want;
     o_meta_ahead = !meta_need;
-    o_meta_tag   = meta_at_grant ? i_grant_tag : (meta_need ? ctx_r[meta_slot].tag : ahead_tag);
-    o_meta_lane  = meta_at_grant ? i_grant_lane : (meta_need ? ctx_r[meta_slot].lane : ahead_lane);
+    o_meta_tag   = meta_need ? ctx_r[meta_slot].tag : ahead_tag;
+    o_meta_lane  = meta_need ? ctx_r[meta_slot].lane : ahead_lane;
   end
 
   // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives,
@@ -495,11 +494,11 @@ module ins_ibuf_reader
       desc_back_r      <= o_desc_req && i_desc_grant;
       desc_back_slot_r <= desc_at_grant ? new_slot : desc_slot;
       meta_back_r      <= o_meta_req && i_meta_grant;
-      meta_back_slot_r <= meta_at_grant ? new_slot : meta_slot;
+      meta_back_slot_r <= meta_slot;
       if (desc_need && i_desc_grant && !desc_at_grant) begin
         ctx_r[desc_slot].desc_fly <= 1'b1;
       end
-      if (meta_need && i_meta_grant && !meta_at_grant) begin
+      if (meta_need && i_meta_grant) begin
         ctx_r[meta_slot].meta_fly <= 1'b1;
       end
 
@@ -527,7 +526,7 @@ module ins_ibuf_reader
         ctx_r[new_slot].desc_ok  <= ahead_desc_hit;
         ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
         ctx_r[new_slot].meta_ok  <= ahead_meta_hit;
-        ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
+        ctx_r[new_slot].meta_fly <= 1'b0;
         ctx_r[new_slot].placed   <= alloc_at_grant && alloc_done;
         if (ahead_desc_hit) begin
           ctx_r[new_slot].desc <= ahead_desc;
@@ -692,6 +691,9 @@ module ins_ibuf_reader
   assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
 
 `ifndef SYNTHESIS
+  a_head_valid_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ctx_r[ctx_head_r].valid |-> !ctx_r[!ctx_head_r].valid);
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
