@@ -73,6 +73,9 @@ module ins_ibuf_reader
   localparam int CELL_IDX_W = NCELLS_W;
   localparam int CTX = PLANE_GRANTS;
   localparam int COUNT_W = $clog2(PREFETCH + 1);
+  localparam int SOURCES = CTX + 1;
+  localparam int GRANT_SOURCE = CTX;
+  localparam int SOURCE_W = $clog2(SOURCES);
 
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
@@ -146,14 +149,15 @@ module ins_ibuf_reader
   logic                      alloc_ctx_r;
   logic     [CELL_IDX_W-1:0] alloc_index_r;
   logic                      alloc_ready;
-  logic                      alloc_arrive;
   logic     [           1:0] alloc_count;
   logic                      alloc_done;
   logic                      alloc_bcast;
-  logic     [           1:0] source_count  [       2];
-  logic     [           1:0] source_done;
-  logic                      source_bcast  [       2];
-  logic     [    ADDR_W-1:0] source_addr   [       2] [2];
+  logic     [           1:0] source_count  [SOURCES];
+  logic     [   SOURCES-1:0] source_done;
+  logic     [   SOURCES-1:0] source_ready;
+  logic                      source_bcast  [SOURCES];
+  logic     [    ADDR_W-1:0] source_addr   [SOURCES] [2];
+  logic     [SOURCE_W-1:0]   alloc_source;
   logic     [   COUNT_W-1:0] alloc_room;
 
   // Prefetch slots, filled in any order and sent in order
@@ -171,9 +175,9 @@ module ins_ibuf_reader
   logic     [   COUNT_W-1:0] slot_count_r;
   request_t                  request_r      [       2];
   request_t                  request_nxt    [       2];
-  request_t                  outcome_request[       2] [4][2];
-  logic     [   COUNT_W-1:0] outcome_unissued[      2] [4];
-  logic     [SLOT_IDX_W-1:0] outcome_issue  [       2] [4];
+  request_t                  outcome_request[SOURCES] [4][2];
+  logic     [   COUNT_W-1:0] outcome_unissued[SOURCES] [4];
+  logic     [SLOT_IDX_W-1:0] outcome_issue  [SOURCES] [4];
   logic     [SLOT_IDX_W-1:0] issue_option_r [       4];
   logic     [   COUNT_W-1:0] unissued_option_r[     4];
   logic     [SLOT_IDX_W-1:0] issue_option   [       4];
@@ -273,9 +277,11 @@ module ins_ibuf_reader
                       (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
 
     // Fetches for granted TLPs go first, fetches ahead take what is left
+    // A grant that hits its fetch ahead asks for nothing, so the grant alone can steer the
+    // tag and the priority, and only the request bit waits for the match
     o_desc_req   = desc_need || ahead_desc_want;
-    o_desc_ahead = !desc_need;
-    o_desc_tag   = desc_at_grant ? i_grant_tag : (desc_need ? ctx_r[desc_slot].tag : ahead_tag);
+    o_desc_ahead = !need_desc[desc_slot] && !i_grant;
+    o_desc_tag   = need_desc[desc_slot] ? ctx_r[desc_slot].tag : (i_grant ? i_grant_tag : ahead_tag);
     o_meta_req   = meta_need || ahead_meta_want;
     o_meta_ahead = !meta_need;
     o_meta_tag   = meta_need ? ctx_r[meta_slot].tag : ahead_tag;
@@ -283,66 +289,70 @@ module ins_ibuf_reader
   end
 
   // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives,
-  // or in the grant cycle from a fetch ahead. Both sources are worked out in full and the
-  // late grant only selects one. A grant takes the allocation context whenever that context
-  // is free, so its cells start at index zero, and the grant-cycle case leaves out the
-  // context retired in the same cycle to keep the cell ready input off this path.
+  // or in the grant cycle from a fetch ahead. Each context and the grant are worked out as a
+  // source of their own, and the allocation context and the late grant only select one. A
+  // grant takes the allocation context whenever that context is free, so its cells start at
+  // index zero, and the grant-cycle case leaves out the context retired in the same cycle to
+  // keep the cell ready input off this path.
   always_comb begin
-    logic [CELL_IDX_W-1:0] left;
-    logic                  room_one;
-    logic                  room_two;
-    logic                  ready;
-    logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
+    logic room_one;
+    logic room_two;
     room_one   = (slot_count_r < COUNT_W'(PREFETCH));
     room_two   = (slot_count_r < COUNT_W'(PREFETCH - 1));
     alloc_room = COUNT_W'(PREFETCH) - slot_count_r;
 
-    // Granted context whose descriptor is held or arriving
-    alloc_arrive = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
-    ready = ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
-            (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive);
-    if (ctx_r[alloc_ctx_r].desc_ok) begin
-      cells           = ctx_r[alloc_ctx_r].desc.cells;
-      source_bcast[0] = ctx_r[alloc_ctx_r].desc.bcast;
-    end else begin
-      cells           = i_desc.cells;
-      source_bcast[0] = i_desc.bcast;
-    end
-    left            = ctx_r[alloc_ctx_r].ncells - alloc_index_r;
-    source_count[0] = '0;
-    if (ready) begin
-      if (room_two && (left != CELL_IDX_W'(1))) begin
-        source_count[0] = 2'd2;
-      end else if (room_one) begin
-        source_count[0] = 2'd1;
+    // Granted contexts whose descriptor is held or arriving
+    for (int c = 0; c < CTX; c++) begin
+      logic [CELL_IDX_W-1:0] left;
+      logic                  arrive;
+      logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
+      arrive          = desc_back_r && !desc_back_ahead_r && (int'(desc_back_slot_r) == c);
+      source_ready[c] = ctx_r[c].valid && !ctx_r[c].placed && (ctx_r[c].desc_ok || arrive);
+      if (ctx_r[c].desc_ok) begin
+        cells           = ctx_r[c].desc.cells;
+        source_bcast[c] = ctx_r[c].desc.bcast;
+      end else begin
+        cells           = i_desc.cells;
+        source_bcast[c] = i_desc.bcast;
       end
-    end
-    source_done[0] = ready && (CELL_IDX_W'(source_count[0]) == left);
-    for (int n = 0; n < 2; n++) begin
-      source_addr[0][n] = cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+      left            = ctx_r[c].ncells - alloc_index_r;
+      source_count[c] = '0;
+      if (source_ready[c]) begin
+        if (room_two && (left != CELL_IDX_W'(1))) begin
+          source_count[c] = 2'd2;
+        end else if (room_one) begin
+          source_count[c] = 2'd1;
+        end
+      end
+      source_done[c] = source_ready[c] && (CELL_IDX_W'(source_count[c]) == left);
+      for (int n = 0; n < 2; n++) begin
+        source_addr[c][n] = cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+      end
     end
 
     // Grant of this cycle with its descriptor fetched ahead
-    source_bcast[1] = ahead_desc.bcast;
-    source_count[1] = '0;
+    source_ready[GRANT_SOURCE] = 1'b1;
+    source_bcast[GRANT_SOURCE] = ahead_desc.bcast;
+    source_count[GRANT_SOURCE] = '0;
     if (room_two && (i_grant_cells != CELL_IDX_W'(1))) begin
-      source_count[1] = 2'd2;
+      source_count[GRANT_SOURCE] = 2'd2;
     end else if (room_one) begin
-      source_count[1] = 2'd1;
+      source_count[GRANT_SOURCE] = 2'd1;
     end
-    source_done[1] = (CELL_IDX_W'(source_count[1]) == i_grant_cells);
+    source_done[GRANT_SOURCE] = (CELL_IDX_W'(source_count[GRANT_SOURCE]) == i_grant_cells);
     for (int n = 0; n < 2; n++) begin
-      source_addr[1][n] = ahead_desc.cells[n];
+      source_addr[GRANT_SOURCE][n] = ahead_desc.cells[n];
     end
 
     // Select the source
     alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
-    alloc_ready    = alloc_at_grant || ready;
+    alloc_source   = alloc_at_grant ? SOURCE_W'(GRANT_SOURCE) : SOURCE_W'(alloc_ctx_r);
+    alloc_ready    = source_ready[alloc_source];
     alloc_total    = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
-    alloc_count    = source_count[alloc_at_grant];
-    alloc_done     = source_done[alloc_at_grant] && alloc_ready;
-    alloc_bcast    = source_bcast[alloc_at_grant];
-    alloc_addr     = source_addr[alloc_at_grant];
+    alloc_count    = source_count[alloc_source];
+    alloc_done     = source_done[alloc_source];
+    alloc_bcast    = source_bcast[alloc_source];
+    alloc_addr     = source_addr[alloc_source];
   end
 
   // The issue pointer and count are kept for every outcome of last cycle's bank arbitration,
@@ -376,7 +386,7 @@ module ins_ibuf_reader
       end
     end
     offered = (int'(unissued) > 2) ? 2 : int'(unissued);
-    for (int src = 0; src < 2; src++) begin
+    for (int src = 0; src < SOURCES; src++) begin
       request_t candidate[4];
       for (int n = 0; n < 4; n++) begin
         candidate[n] = '0;
@@ -417,8 +427,8 @@ module ins_ibuf_reader
         outcome_issue[src][outcome]      = slot_at(issue, (SLOT_IDX_W + 1)'(taken));
       end
     end
-    request_nxt[0] = outcome_request[alloc_at_grant][read_won][0];
-    request_nxt[1] = outcome_request[alloc_at_grant][read_won][1];
+    request_nxt[0] = outcome_request[alloc_source][read_won][0];
+    request_nxt[1] = outcome_request[alloc_source][read_won][1];
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request_r[p].valid;
       o_rd_addr[p]  = request_r[p].addr;
@@ -620,8 +630,8 @@ module ins_ibuf_reader
       flight_r     <= read_won;
       read_won_r   <= read_won;
       for (int outcome = 0; outcome < 4; outcome++) begin
-        issue_option_r[outcome]    <= outcome_issue[alloc_at_grant][outcome];
-        unissued_option_r[outcome] <= outcome_unissued[alloc_at_grant][outcome];
+        issue_option_r[outcome]    <= outcome_issue[alloc_source][outcome];
+        unissued_option_r[outcome] <= outcome_unissued[alloc_source][outcome];
       end
       request_r[0] <= request_nxt[0];
       request_r[1] <= request_nxt[1];
