@@ -32,10 +32,11 @@ module ins_ibuf_pair_fifo #(
   logic  [FRONT_CNT_W-1:0] front_count_r;
   logic  [FRONT_CNT_W-1:0] front_count_nxt;
 
-  // RAM part, counted in words
-  logic  [      PTR_W-1:0] ram_wr_r;
-  logic  [      PTR_W-1:0] ram_rd_r;
-  logic  [      CNT_W-1:0] ram_count_r;
+  // RAM part, counted in words. The pointers carry a wrap bit, so the count is their
+  // difference and no adder waits for this cycle's push.
+  logic  [        PTR_W:0] ram_wr_r;
+  logic  [        PTR_W:0] ram_rd_r;
+  logic  [      CNT_W-1:0] ram_count;
   logic                    flight_r;
   logic                    fetch;
   logic  [            1:0] to_ram;
@@ -54,7 +55,7 @@ module ins_ibuf_pair_fifo #(
     logic spill;
     room     = FRONT - int'(front_count_r) - (flight_r ? 2 : 0);
     used     = 0;
-    spill    = (ram_count_r != '0) || flight_r;
+    spill    = (ram_count != '0) || flight_r;
     to_ram   = '0;
     to_front = '0;
     for (int p = 0; p < 2; p++) begin
@@ -82,7 +83,7 @@ module ins_ibuf_pair_fifo #(
     int room;
     room  = FRONT - int'(front_count_r) - (flight_r ? 2 : 0) - int'(to_front[0]) -
             int'(to_front[1]);
-    fetch = (ram_count_r != '0) && (room >= 2);
+    fetch = (ram_count != '0) && (room >= 2);
   end
 
   ins_ram_2p #(
@@ -91,10 +92,10 @@ module ins_ibuf_pair_fifo #(
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (fetch),
-      .i_raddr(ram_rd_r),
+      .i_raddr(ram_rd_r[PTR_W-1:0]),
       .o_rdata(read_data),
       .i_we   (to_ram != '0),
-      .i_waddr(ram_wr_r),
+      .i_waddr(ram_wr_r[PTR_W-1:0]),
       .i_wdata(write_word)
   );
 
@@ -134,27 +135,28 @@ module ins_ibuf_pair_fifo #(
       front_count_r <= '0;
       ram_wr_r      <= '0;
       ram_rd_r      <= '0;
-      ram_count_r   <= '0;
       flight_r      <= 1'b0;
     end else begin
       front_rd_r    <= front_rd_r + FRONT_W'(i_pop);
       front_count_r <= front_count_nxt;
-      ram_wr_r      <= ram_wr_r + PTR_W'(to_ram != '0);
-      ram_rd_r      <= ram_rd_r + PTR_W'(fetch);
-      ram_count_r   <= ram_count_r + CNT_W'(to_ram != '0) - CNT_W'(fetch);
+      ram_wr_r      <= ram_wr_r + (PTR_W + 1)'(to_ram != '0);
+      ram_rd_r      <= ram_rd_r + (PTR_W + 1)'(fetch);
       flight_r      <= fetch;
     end
   end
 
-  assign o_valid = (front_count_r != '0);
-  assign o_data  = front_r[front_rd_r];
+  assign ram_count = CNT_W'(ram_wr_r - ram_rd_r);
+  assign o_valid   = (front_count_r != '0);
+  assign o_data    = front_r[front_rd_r];
 
 `ifndef SYNTHESIS
+  a_depth_power_of_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (DEPTH & (DEPTH - 1)) == 0);
   a_front_power_of_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (FRONT & (FRONT - 1)) == 0);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (to_ram != '0) |-> (int'(ram_count_r) < DEPTH || fetch));
+    (to_ram != '0) |-> (int'(ram_count) < DEPTH || fetch));
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (front_count_r != '0));
   a_front_room :
