@@ -32,11 +32,11 @@ module ins_ibuf_pair_fifo #(
   logic  [FRONT_CNT_W-1:0] front_count_r;
   logic  [FRONT_CNT_W-1:0] front_count_nxt;
 
-  // RAM part, counted in words. The pointers carry a wrap bit, so the count is their
-  // difference and no adder waits for this cycle's push.
+  // RAM part, counted in words. The pointers carry a wrap bit, so the RAM is empty when
+  // they are equal and no counter waits for this cycle's push.
   logic  [        PTR_W:0] ram_wr_r;
   logic  [        PTR_W:0] ram_rd_r;
-  logic  [      CNT_W-1:0] ram_count;
+  logic                    ram_empty;
   logic                    flight_r;
   logic                    fetch;
   logic  [            1:0] to_ram;
@@ -55,7 +55,7 @@ module ins_ibuf_pair_fifo #(
     logic spill;
     room     = FRONT - int'(front_count_r) - (flight_r ? 2 : 0);
     used     = 0;
-    spill    = (ram_count != '0) || flight_r;
+    spill    = !ram_empty || flight_r;
     to_ram   = '0;
     to_front = '0;
     for (int p = 0; p < 2; p++) begin
@@ -83,7 +83,7 @@ module ins_ibuf_pair_fifo #(
     int room;
     room  = FRONT - int'(front_count_r) - (flight_r ? 2 : 0) - int'(to_front[0]) -
             int'(to_front[1]);
-    fetch = (ram_count != '0) && (room >= 2);
+    fetch = !ram_empty && (room >= 2);
   end
 
   ins_ram_2p #(
@@ -145,7 +145,7 @@ module ins_ibuf_pair_fifo #(
     end
   end
 
-  assign ram_count = CNT_W'(ram_wr_r - ram_rd_r);
+  assign ram_empty = (ram_wr_r == ram_rd_r);
   assign o_valid   = (front_count_r != '0);
   assign o_data    = front_r[front_rd_r];
 
@@ -156,7 +156,7 @@ module ins_ibuf_pair_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (FRONT & (FRONT - 1)) == 0);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (to_ram != '0) |-> (int'(ram_count) < DEPTH || fetch));
+    (to_ram != '0) |-> (int'(CNT_W'(ram_wr_r - ram_rd_r)) < DEPTH || fetch));
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (front_count_r != '0));
   a_front_room :

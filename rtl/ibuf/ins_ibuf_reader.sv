@@ -660,13 +660,15 @@ module ins_ibuf_reader
   assign o_copy_done    = ctx_retire && out_ctx.desc.bcast;
   assign o_copy_slot    = out_ctx.desc.slot;
 
-  // Free a broadcast TLP one cell a cycle after its last copy
+  // Free a broadcast TLP one cell a cycle after its last copy. No copy finishes while a
+  // drain is busy, so every finished copy loads the drain registers and only the count waits
+  // for the verdict on the last copy, which arrives late.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_left_r <= '0;
       drain_pos_r  <= '0;
-    end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.ncells);
+    end else if (o_copy_done) begin
+      drain_left_r <= i_copy_last ? (CELL_IDX_W + 1)'(out_ctx.ncells) : '0;
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -675,7 +677,7 @@ module ins_ibuf_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_copy_done && i_copy_last) begin
+    if (o_copy_done) begin
       drain_cells_r <= out_ctx.desc.cells;
       drain_vc_r    <= out_ctx.meta.vc;
       drain_cls_r   <= out_ctx.meta.cls;
@@ -701,6 +703,8 @@ module ins_ibuf_reader
   assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
 
 `ifndef SYNTHESIS
+  a_no_copy_while_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_done |-> !drain_busy);
   a_head_valid_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ctx_r[ctx_head_r].valid |-> !ctx_r[!ctx_head_r].valid);

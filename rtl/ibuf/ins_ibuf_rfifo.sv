@@ -30,9 +30,9 @@ module ins_ibuf_rfifo #(
   logic [FRONT_CNT_W-1:0] front_count_nxt;
 
   // RAM part
-  logic [        PTR_W:0] ram_wr_r;
-  logic [        PTR_W:0] ram_rd_r;
-  logic [      CNT_W-1:0] ram_count;
+  logic [      PTR_W-1:0] ram_wr_r;
+  logic [      PTR_W-1:0] ram_rd_r;
+  logic [      CNT_W-1:0] ram_count_r;
   logic [      CNT_W-1:0] ram_count_nxt;
   logic [            1:0] flight_r;
   logic [            1:0] fetch;
@@ -60,7 +60,7 @@ module ins_ibuf_rfifo #(
     logic spill;
     room  = FRONT - int'(front_count_r) - int'(flight_r[0]) - int'(flight_r[1]);
     used  = 0;
-    spill = (ram_count != '0) || (flight_r != '0);
+    spill = (ram_count_r != '0) || (flight_r != '0);
     to_ram   = '0;
     to_front = '0;
     for (int p = 0; p < 2; p++) begin
@@ -80,8 +80,8 @@ module ins_ibuf_rfifo #(
   // address follows from the pointers alone, so the late routing decision only reaches the
   // enables and the write data.
   always_comb begin
-    logic [PTR_W:0] next_wr;
-    logic [PTR_W:0] next_rd;
+    logic [PTR_W-1:0] next_wr;
+    logic [PTR_W-1:0] next_rd;
     logic [WIDTH-1:0] first_data;
     int               spilled;
     next_wr    = ram_wr_r + 1'b1;
@@ -110,7 +110,7 @@ module ins_ibuf_rfifo #(
     fetch   = '0;
     bank_re = '0;
     for (int f = 0; f < 2; f++) begin
-      if ((int'(ram_count) > f) && (room > f)) begin
+      if ((int'(ram_count_r) > f) && (room > f)) begin
         fetch[f] = 1'b1;
         bank_re[ram_rd_r[0]^f[0]] = 1'b1;
       end
@@ -141,7 +141,7 @@ module ins_ibuf_rfifo #(
 
   // Append arrivals, then bypassed pushes, behind the front
   always_comb begin
-    ram_count_nxt   = ram_count + CNT_W'(to_ram[0]) + CNT_W'(to_ram[1]) - CNT_W'(fetch[0]) -
+    ram_count_nxt   = ram_count_r + CNT_W'(to_ram[0]) + CNT_W'(to_ram[1]) - CNT_W'(fetch[0]) -
                       CNT_W'(fetch[1]);
     front_count_nxt = front_count_r - FRONT_CNT_W'(i_pop_count) + FRONT_CNT_W'(arrive_valid[0]) +
                       FRONT_CNT_W'(arrive_valid[1]) + FRONT_CNT_W'(to_front[0]) +
@@ -206,13 +206,15 @@ module ins_ibuf_rfifo #(
       front_count_r  <= '0;
       ram_wr_r       <= '0;
       ram_rd_r       <= '0;
+      ram_count_r    <= '0;
       flight_r       <= '0;
       flight_first_r <= 1'b0;
     end else begin
       front_rd_r     <= front_rd_r + FRONT_W'(i_pop_count);
       front_count_r  <= front_count_nxt;
-      ram_wr_r       <= ram_wr_r + (PTR_W + 1)'(to_ram[0]) + (PTR_W + 1)'(to_ram[1]);
-      ram_rd_r       <= ram_rd_r + (PTR_W + 1)'(fetch[0]) + (PTR_W + 1)'(fetch[1]);
+      ram_wr_r       <= ram_wr_r + PTR_W'(to_ram[0]) + PTR_W'(to_ram[1]);
+      ram_rd_r       <= ram_rd_r + PTR_W'(fetch[0]) + PTR_W'(fetch[1]);
+      ram_count_r    <= ram_count_nxt;
       flight_r       <= fetch;
       flight_first_r <= ram_rd_r[0];
     end
@@ -222,8 +224,7 @@ module ins_ibuf_rfifo #(
   assign o_data[1] = front_r[front_rd_r+1'b1];
   assign o_count   = front_count_r;
   assign o_ctl     = ctl_r;
-  assign ram_count = CNT_W'(ram_wr_r - ram_rd_r);
-  assign o_total   = CNT_W'(front_count_r) + CNT_W'(flight_r[0]) + CNT_W'(flight_r[1]) + ram_count;
+  assign o_total   = CNT_W'(front_count_r) + CNT_W'(flight_r[0]) + CNT_W'(flight_r[1]) + ram_count_r;
 
 `ifndef SYNTHESIS
   a_depth_even :
