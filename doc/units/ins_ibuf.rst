@@ -58,7 +58,7 @@ nine, so no reader follows a link from cell to cell. A TLP passes through
 these stages:
 
 #. The cell addresses of the TLP being written are collected, and the list
-   goes into a chain FIFO of 32 entries after its last cell is written.
+   goes into a chain FIFO of 24 entries after its last cell is written.
 #. The descriptor is paired with the list, and the TLP is dropped, placed on
    a local queue, or queued for enqueue.
 #. Each copy to be forwarded gets a tag, its descriptor is written to the
@@ -101,8 +101,12 @@ Writes and pairing
 Cells never stall. Lane ``w`` is written at the address that the cell buffer
 allocates in the same cycle, and the address is added to the list of the TLP
 being written. The list is built a cycle after the cells are written, from
-registered lane flags and addresses. Chains wait in the chain FIFO at most nine
-cycles for their descriptors, at two a cycle, so the FIFO cannot overflow.
+registered addresses. The lane flags are decoded in the write cycle into each
+cell's position in its TLP and the chain it closes, so the next cycle only
+selects addresses, because the addresses arrive late from the cell buffer. A
+descriptor follows its last cell by at most eight cycles and pairs a cycle
+later, and any k cycles in a row end at most 2k + 1 TLPs, so at most 21 chains
+wait at once and the FIFO of 24 cannot overflow.
 Descriptors are registered once inside the buffer, and a chain finished in the
 pairing cycle is taken straight from the builder, so every descriptor finds its
 chain. Descriptors pair with chains in order, two a
@@ -125,7 +129,10 @@ Enqueue and tags
 
 Forwarded and broadcast TLPs wait in a pending queue of 256 entries, in
 descriptor order, with their cell lists. The queue is held in two RAM banks
-by slot parity behind a front of eight entries in flops. Each cycle, lane 0
+by slot parity behind a front of eight entries in flops. The broadcast flag
+and destination mask of the two oldest entries are also kept in registers,
+worked out a cycle ahead for every pop count, so that the enqueue decision
+starts from flops. The bank addresses follow from the queue pointers alone. Each cycle, lane 0
 takes the head. A forwarded TLP is enqueued whole. A broadcast TLP is enqueued
 once per destination in its ``dest_mask``, in ascending port order, one
 destination a cycle, and leaves the queue with its last copy. Lane 1 takes the
@@ -185,7 +192,10 @@ and from the bank of its push lane. Each of the four banks serves one reader a
 cycle with a rotating priority, fetches for granted TLPs first. A reader asks
 for the grant of the cycle directly when nothing older is missing, so the data
 of an uncontested fetch arrives in the cycle after the grant, and a reader
-that loses asks again.
+that loses asks again. The metadata is first needed with the first cell, so a
+granted TLP whose metadata was not fetched ahead asks for it from its context
+in the cycle after the grant. This keeps the grant out of the metadata banks'
+arbitration and leaves the first cell's timing unchanged.
 
 Each reader also fetches ahead the descriptor and the metadata of the head of
 the list its plane granted last. These fetches take only banks that no fetch
@@ -229,7 +239,11 @@ Local queues
 ------------
 
 The posted and the non-posted local queue hold the first-cell address and the
-record of each TLP, in RAM as the pending queue is. When a queue's head
+record of each TLP. Each queue keeps a front of four entries in flops and a
+RAM of 256 words behind it. A word holds the one or two entries pushed into
+the queue in one cycle, so a queue needs one RAM write a cycle and its table
+is large enough for a macro. Since every word holds at least one entry, a
+queue holds at least 256 TLPs, which the bound of 256 admitted TLPs covers. When a queue's head
 register is empty, the buffer reads the first cell of the next TLP through the
 local read lane (the posted queue first) and shows it on ``o_local_p`` or
 ``o_local_np``. A pop in a cycle with the head valid frees the first cell and
@@ -268,11 +282,11 @@ Descriptors (cells, credits, slot)   2 x 512      99      ``ins_ram_2p``, 2
 Metadata pushed by ``ins_seq``       2 x 1,024    49      ``ins_ram_2p``, 2
 Ready-list links                     8 x 1,024    15      ``ins_ram_2p``, 8
 Pending queue                        2 x 128      143     ``ins_ram_2p``, 2
-Local queues                         2 x 2 x 128  26      ``ins_ram_2p``, 4
+Local queues                         2 x 256      53      ``ins_ram_2p``, 2
 Free bitmap and counts               1,024        1       flops
 Tag bitmap, link lane bits           1,024 each   1       flops
 Broadcast slot counts                8            5       flops
-Chain FIFO                           32           94      flops
+Chain FIFO                           24           94      flops
 Reader slots, contexts, fetch ahead  4 readers            flops
 ==================================== ============ ======= ====================
 
@@ -309,6 +323,13 @@ a_desc_lane_parity          Lane 0 writes even tags, lane 1 odd ones
 a_slot_free_on_start        A broadcast takes a slot with no copies left
 a_copy_count_live           A finished broadcast copy has a count to decrement
 a_one_load, a_load_data     One local load at a time, and its data returns
+a_ctl_head0/1               The pending queue's head registers match its
+                            front
+a_ahead_same_head           A fetch ahead of the list shown as target names
+                            that list's head
+a_head_valid_first          A reader's older context is valid whenever the
+                            younger one is
+a_grant_index_zero          A free allocation context starts at cell zero
 =========================== ==================================================
 
 The cell buffer's own assertions, among them every write finding a bank and
@@ -374,9 +395,9 @@ reader is above the 0.84 cells a cycle that it needs with three planes:
 ====== ========= ========= ============ ============ ================
 Reader Simulator Reads     Reads lost   Busy cycles  Cells a cycle
 ====== ========= ========= ============ ============ ================
-0      simulator 3,746     1,116        2,992        0.878
-1      simulator 3,820     1,213        2,988        0.872
-2      simulator 3,859     1,320        2,975        0.852
+0      simulator 3,765     1,138        2,992        0.877
+1      simulator 3,824     1,199        2,988        0.878
+2      simulator 3,838     1,316        2,975        0.847
 0      Verilator 3,721     1,114        2,992        0.871
 1      Verilator 3,813     1,217        2,988        0.868
 2      Verilator 3,839     1,312        2,975        0.849
@@ -402,6 +423,7 @@ Known limitations
   the grant instead of two. With two granted TLPs per plane input, a plane
   then carries one-cell TLPs of one port at less than one every two cycles.
 * The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
-* The local queues' RAM banks of 128 x 26 bits are below the size at which the
-  RAM wrapper uses a macro, so they are built of flops (about 13,300 bits).
+* The unit holds about 20,000 flop bits, against a goal of 12,000. The largest
+  groups are the readers' prefetch slots (5,120), the chain FIFO (2,256), the
+  ready lists' heads, followers and tails (2,560) and the readers' contexts.
 * The test runs at one port number and at 16 ports and 4 planes only.
