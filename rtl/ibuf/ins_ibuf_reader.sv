@@ -263,11 +263,12 @@ module ins_ibuf_reader
     desc_need     = need_desc[desc_slot] || desc_at_grant;
     meta_need     = need_meta[meta_slot];
 
-    // Follow the head of the list granted last, once nothing of the old target is arriving.
-    // A grant cycle fetches nothing ahead, which keeps the late grant out of the fetch
-    // arbitration. The target is compared by list, not by tag, to keep the list's head mux
-    // off this path. That is exact for the same reason as the grant match below.
-    ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
+    // Follow the head of the list granted last. A grant cycle fetches nothing ahead, which
+    // keeps the late grant out of the fetch arbitration. The target is compared by list, not
+    // by tag, to keep the list's head mux off this path. That is exact for the same reason
+    // as the grant match below. Data of the old target that arrives in a retarget cycle is
+    // dropped there, and the new target's fetch answers only in the next cycle.
+    ahead_retarget  = i_spec_valid && !i_grant &&
                       (!ahead_valid_r || (ahead_dst_r != i_spec_dst));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
