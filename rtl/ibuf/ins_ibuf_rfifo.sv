@@ -80,12 +80,12 @@ module ins_ibuf_rfifo #(
   // address follows from the pointers alone, so the late routing decision only reaches the
   // enables and the write data.
   always_comb begin
-    logic [PTR_W-1:0] next_wr;
-    logic [PTR_W-1:0] next_rd;
+    logic [PTR_W-2:0] next_wr;
+    logic [PTR_W-2:0] next_rd;
     logic [WIDTH-1:0] first_data;
     int               spilled;
-    next_wr    = ram_wr_r + 1'b1;
-    next_rd    = ram_rd_r + 1'b1;
+    next_wr    = ram_wr_r[PTR_W-1:1] + (PTR_W - 1)'(ram_wr_r[0]);
+    next_rd    = ram_rd_r[PTR_W-1:1] + (PTR_W - 1)'(ram_rd_r[0]);
     first_data = to_ram[0] ? i_data[0] : i_data[1];
     spilled    = int'(to_ram[0]) + int'(to_ram[1]);
     for (int b = 0; b < 2; b++) begin
@@ -94,11 +94,11 @@ module ins_ibuf_rfifo #(
         bank_wdata[b] = first_data;
         bank_we[b]    = (spilled >= 1);
       end else begin
-        bank_waddr[b] = next_wr[PTR_W-1:1];
+        bank_waddr[b] = next_wr;
         bank_wdata[b] = i_data[1];
         bank_we[b]    = (spilled == 2);
       end
-      bank_raddr[b] = (int'(ram_rd_r[0]) == b) ? ram_rd_r[PTR_W-1:1] : next_rd[PTR_W-1:1];
+      bank_raddr[b] = (int'(ram_rd_r[0]) == b) ? ram_rd_r[PTR_W-1:1] : next_rd;
     end
   end
 
