@@ -398,9 +398,9 @@ Reader Simulator Reads     Reads lost   Busy cycles  Cells a cycle
 0      simulator 3,765     1,138        2,992        0.877
 1      simulator 3,824     1,199        2,988        0.878
 2      simulator 3,838     1,316        2,975        0.847
-0      Verilator 3,721     1,114        2,992        0.871
-1      Verilator 3,813     1,217        2,988        0.868
-2      Verilator 3,839     1,312        2,975        0.849
+0      Verilator 3,765     1,138        2,992        0.877
+1      Verilator 3,824     1,199        2,988        0.878
+2      Verilator 3,838     1,316        2,975        0.847
 ====== ========= ========= ============ ============ ================
 
 With four prefetch slots instead of five the same test measured 0.816 to
@@ -423,7 +423,9 @@ Known limitations
   the grant instead of two. With two granted TLPs per plane input, a plane
   then carries one-cell TLPs of one port at less than one every two cycles.
 * The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
-* The unit holds about 20,000 flop bits, against a goal of 12,000. The largest
-  groups are the readers' prefetch slots (5,120), the chain FIFO (2,256), the
-  ready lists' heads, followers and tails (2,560) and the readers' contexts.
+* The unit holds 20,058 flop bits (``make synth-unit UNIT=ins_ibuf``) of the
+  60,000 a port that ``ins_rx``, ``ins_ibuf``, ``ins_seq``, ``ins_reseq`` and
+  ``ins_tx`` share. The largest groups are the readers' prefetch slots (5,120),
+  the ready lists' heads, next entries and tails (2,560), the chain FIFO
+  (2,256) and the readers' contexts (1,352).
 * The test runs at one port number and at 16 ports and 4 planes only.
