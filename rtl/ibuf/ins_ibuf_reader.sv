@@ -73,6 +73,9 @@ module ins_ibuf_reader
   localparam int CELL_IDX_W = NCELLS_W;
   localparam int CTX = PLANE_GRANTS;
   localparam int COUNT_W = $clog2(PREFETCH + 1);
+  localparam int SOURCES = CTX + 1;
+  localparam int GRANT_SOURCE = CTX;
+  localparam int SOURCE_W = $clog2(SOURCES);
 
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
@@ -111,7 +114,6 @@ module ins_ibuf_reader
   logic                      desc_slot;
   logic                      meta_slot;
   logic                      desc_at_grant;
-  logic                      meta_at_grant;
   logic                      desc_back_r;
   logic                      desc_back_slot_r;
   logic                      meta_back_r;
@@ -147,11 +149,15 @@ module ins_ibuf_reader
   logic                      alloc_ctx_r;
   logic     [CELL_IDX_W-1:0] alloc_index_r;
   logic                      alloc_ready;
-  logic                      alloc_arrive;
-  logic     [MAX_TLP_CELLS-1:0][ADDR_W-1:0] alloc_cells;
-  logic                      alloc_bcast;
   logic     [           1:0] alloc_count;
   logic                      alloc_done;
+  logic                      alloc_bcast;
+  logic     [           1:0] source_count  [SOURCES];
+  logic     [   SOURCES-1:0] source_done;
+  logic     [   SOURCES-1:0] source_ready;
+  logic                      source_bcast  [SOURCES];
+  logic     [    ADDR_W-1:0] source_addr   [SOURCES] [2];
+  logic     [SOURCE_W-1:0]   alloc_source;
   logic     [   COUNT_W-1:0] alloc_room;
 
   // Prefetch slots, filled in any order and sent in order
@@ -161,20 +167,23 @@ module ins_ibuf_reader
   logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
   logic                      slot_bcast_r   [PREFETCH];
   logic     [    ADDR_W-1:0] alloc_addr     [       2];
+  logic     [SLOT_IDX_W-1:0] issue;
+  logic     [   COUNT_W-1:0] unissued;
   logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
   logic     [SLOT_IDX_W-1:0] slot_head_r;
   logic     [SLOT_IDX_W-1:0] slot_tail_r;
   logic     [   COUNT_W-1:0] slot_count_r;
   request_t                  request_r      [       2];
   request_t                  request_nxt    [       2];
-  request_t                  outcome_request[       4] [2];
-  logic     [   COUNT_W-1:0] outcome_unissued[      4];
-  logic     [SLOT_IDX_W-1:0] outcome_issue  [       4];
-  logic     [SLOT_IDX_W-1:0] issue_r;
-  logic     [   COUNT_W-1:0] unissued_r;
-  logic     [   COUNT_W-1:0] unissued_nxt;
-  logic     [SLOT_IDX_W-1:0] issue_nxt;
+  request_t                  outcome_request[SOURCES] [4][2];
+  logic     [   COUNT_W-1:0] outcome_unissued[SOURCES] [4];
+  logic     [SLOT_IDX_W-1:0] outcome_issue  [SOURCES] [4];
+  logic     [SLOT_IDX_W-1:0] issue_option_r [       4];
+  logic     [   COUNT_W-1:0] unissued_option_r[     4];
+  logic     [SLOT_IDX_W-1:0] issue_option   [       4];
+  logic     [   COUNT_W-1:0] unissued_option[       4];
   logic     [           1:0] read_won;
+  logic     [           1:0] read_won_r;
   logic     [           1:0] flight_r;
   logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
 
@@ -217,13 +226,11 @@ module ins_ibuf_reader
 
   assign drain_busy = (drain_left_r != '0);
 
-  // Place a grant in the free context
+  // Place a grant in the free context. A grant finds both contexts valid only when the head
+  // retires in the same cycle, and then takes the head's place, so the choice needs no
+  // retire and the cell ready input stays off the context writes.
   always_comb begin
-    if (ctx_retire) begin
-      new_slot = ctx_r[!ctx_head_r].valid ? ctx_head_r : !ctx_head_r;
-    end else begin
-      new_slot = ctx_r[ctx_head_r].valid ? !ctx_head_r : ctx_head_r;
-    end
+    new_slot = (ctx_r[ctx_head_r].valid && !ctx_r[!ctx_head_r].valid) ? !ctx_head_r : ctx_head_r;
   end
 
   // Use what was fetched ahead when the grant takes the same list, including data arriving
@@ -237,7 +244,10 @@ module ins_ibuf_reader
     ahead_meta_hit = ahead_match && (ahead_meta_ok_r || meta_back_ahead_r);
   end
 
-  // Ask for the oldest missing descriptor and metadata, else for the grant of this cycle
+  // Ask for the oldest missing descriptor and metadata, else for the descriptor of this
+  // cycle's grant. Metadata is first needed with the first cell, so a grant's metadata is
+  // asked for from its context in the next cycle, which keeps the grant out of that bank's
+  // arbitration.
   always_comb begin
     logic [CTX-1:0] need_desc;
     logic [CTX-1:0] need_meta;
@@ -250,15 +260,16 @@ module ins_ibuf_reader
     desc_slot     = need_desc[ctx_head_r] ? ctx_head_r : other;
     meta_slot     = need_meta[ctx_head_r] ? ctx_head_r : other;
     desc_at_grant = (need_desc == '0) && i_grant && !ahead_desc_hit;
-    meta_at_grant = (need_meta == '0) && i_grant && !ahead_meta_hit;
     desc_need     = need_desc[desc_slot] || desc_at_grant;
-    meta_need     = need_meta[meta_slot] || meta_at_grant;
+    meta_need     = need_meta[meta_slot];
 
-    // Follow the head of the list granted last, once nothing of the old target is arriving.
-    // A grant cycle fetches nothing ahead, which keeps the late grant out of the fetch
-    // arbitration.
-    ahead_retarget  = i_spec_valid && !i_grant && !desc_back_ahead_r && !meta_back_ahead_r &&
-                      (!ahead_valid_r || (ahead_tag_r != i_spec_tag));
+    // Follow the head of the list granted last. A grant cycle fetches nothing ahead, which
+    // keeps the late grant out of the fetch arbitration. The target is compared by list, not
+    // by tag, to keep the list's head mux off this path. That is exact for the same reason
+    // as the grant match below. Data of the old target that arrives in a retarget cycle is
+    // dropped there, and the new target's fetch answers only in the next cycle.
+    ahead_retarget  = i_spec_valid && !i_grant &&
+                      (!ahead_valid_r || (ahead_dst_r != i_spec_dst));
     ahead_tag       = ahead_retarget ? i_spec_tag : ahead_tag_r;
     ahead_lane      = ahead_retarget ? i_spec_lane : ahead_lane_r;
     ahead_desc_want = !i_grant && (ahead_retarget ||
@@ -267,128 +278,158 @@ module ins_ibuf_reader
                       (ahead_valid_r && !ahead_meta_ok_r && !meta_back_ahead_r));
 
     // Fetches for granted TLPs go first, fetches ahead take what is left
+    // A grant that hits its fetch ahead asks for nothing, so the grant alone can steer the
+    // tag and the priority, and only the request bit waits for the match
     o_desc_req   = desc_need || ahead_desc_want;
-    o_desc_ahead = !desc_need;
-    o_desc_tag   = desc_at_grant ? i_grant_tag : (desc_need ? ctx_r[desc_slot].tag : ahead_tag);
+    o_desc_ahead = !need_desc[desc_slot] && !i_grant;
+    o_desc_tag   = need_desc[desc_slot] ? ctx_r[desc_slot].tag : (i_grant ? i_grant_tag : ahead_tag);
     o_meta_req   = meta_need || ahead_meta_want;
     o_meta_ahead = !meta_need;
-    o_meta_tag   = meta_at_grant ? i_grant_tag : (meta_need ? ctx_r[meta_slot].tag : ahead_tag);
-    o_meta_lane  = meta_at_grant ? i_grant_lane : (meta_need ? ctx_r[meta_slot].lane : ahead_lane);
+    o_meta_tag   = meta_need ? ctx_r[meta_slot].tag : ahead_tag;
+    o_meta_lane  = meta_need ? ctx_r[meta_slot].lane : ahead_lane;
   end
 
   // Allocate up to two cells of one TLP into free slots, from the descriptor as it arrives,
-  // or in the grant cycle from a fetch ahead. A grant takes the allocation context whenever
-  // that context is free, so the grant-cycle case leaves out the context retired in the same
-  // cycle, to keep the cell ready input off this path.
+  // or in the grant cycle from a fetch ahead. Each context and the grant are worked out as a
+  // source of their own, and the allocation context and the late grant only select one. A
+  // grant takes the allocation context whenever that context is free, so its cells start at
+  // index zero, and the grant-cycle case leaves out the context retired in the same cycle to
+  // keep the cell ready input off this path.
   always_comb begin
-    logic [CELL_IDX_W-1:0] left;
-    logic                  room_one;
-    logic                  room_two;
-    alloc_arrive   = desc_back_r && !desc_back_ahead_r && (desc_back_slot_r == alloc_ctx_r);
-    alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
-    if (alloc_at_grant) begin
-      alloc_cells = ahead_desc.cells;
-      alloc_bcast = ahead_desc.bcast;
-    end else if (ctx_r[alloc_ctx_r].desc_ok) begin
-      alloc_cells = ctx_r[alloc_ctx_r].desc.cells;
-      alloc_bcast = ctx_r[alloc_ctx_r].desc.bcast;
-    end else begin
-      alloc_cells = i_desc.cells;
-      alloc_bcast = i_desc.bcast;
-    end
-    alloc_ready  = alloc_at_grant || (ctx_r[alloc_ctx_r].valid && !ctx_r[alloc_ctx_r].placed &&
-                   (ctx_r[alloc_ctx_r].desc_ok || alloc_arrive));
-    alloc_total  = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
-    left         = alloc_total - alloc_index_r;
-    room_one     = (slot_count_r < COUNT_W'(PREFETCH));
-    room_two     = (slot_count_r < COUNT_W'(PREFETCH - 1));
-    alloc_room   = COUNT_W'(PREFETCH) - slot_count_r;
-    alloc_count  = '0;
-    if (alloc_ready) begin
-      if (room_two && (left != CELL_IDX_W'(1))) begin
-        alloc_count = 2'd2;
-      end else if (room_one) begin
-        alloc_count = 2'd1;
+    logic room_one;
+    logic room_two;
+    room_one   = (slot_count_r < COUNT_W'(PREFETCH));
+    room_two   = (slot_count_r < COUNT_W'(PREFETCH - 1));
+    alloc_room = COUNT_W'(PREFETCH) - slot_count_r;
+
+    // Granted contexts whose descriptor is held or arriving
+    for (int c = 0; c < CTX; c++) begin
+      logic [CELL_IDX_W-1:0] left;
+      logic                  arrive;
+      logic [MAX_TLP_CELLS-1:0][ADDR_W-1:0] cells;
+      arrive          = desc_back_r && !desc_back_ahead_r && (int'(desc_back_slot_r) == c);
+      source_ready[c] = ctx_r[c].valid && !ctx_r[c].placed && (ctx_r[c].desc_ok || arrive);
+      if (ctx_r[c].desc_ok) begin
+        cells           = ctx_r[c].desc.cells;
+        source_bcast[c] = ctx_r[c].desc.bcast;
+      end else begin
+        cells           = i_desc.cells;
+        source_bcast[c] = i_desc.bcast;
+      end
+      left            = ctx_r[c].ncells - alloc_index_r;
+      source_count[c] = '0;
+      if (source_ready[c]) begin
+        if (room_two && (left != CELL_IDX_W'(1))) begin
+          source_count[c] = 2'd2;
+        end else if (room_one) begin
+          source_count[c] = 2'd1;
+        end
+      end
+      source_done[c] = source_ready[c] && (CELL_IDX_W'(source_count[c]) == left);
+      for (int n = 0; n < 2; n++) begin
+        source_addr[c][n] = cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
       end
     end
-    alloc_done = alloc_ready && (CELL_IDX_W'(alloc_count) == left);
+
+    // Grant of this cycle with its descriptor fetched ahead
+    source_ready[GRANT_SOURCE] = 1'b1;
+    source_bcast[GRANT_SOURCE] = ahead_desc.bcast;
+    source_count[GRANT_SOURCE] = '0;
+    if (room_two && (i_grant_cells != CELL_IDX_W'(1))) begin
+      source_count[GRANT_SOURCE] = 2'd2;
+    end else if (room_one) begin
+      source_count[GRANT_SOURCE] = 2'd1;
+    end
+    source_done[GRANT_SOURCE] = (CELL_IDX_W'(source_count[GRANT_SOURCE]) == i_grant_cells);
+    for (int n = 0; n < 2; n++) begin
+      source_addr[GRANT_SOURCE][n] = ahead_desc.cells[n];
+    end
+
+    // Select the source
+    alloc_at_grant = ahead_desc_hit && !ctx_r[alloc_ctx_r].valid;
+    alloc_source   = alloc_at_grant ? SOURCE_W'(GRANT_SOURCE) : SOURCE_W'(alloc_ctx_r);
+    alloc_ready    = source_ready[alloc_source];
+    alloc_total    = alloc_at_grant ? i_grant_cells : ctx_r[alloc_ctx_r].ncells;
+    alloc_count    = source_count[alloc_source];
+    alloc_done     = source_done[alloc_source];
+    alloc_bcast    = source_bcast[alloc_source];
+    alloc_addr     = source_addr[alloc_source];
   end
 
-  // Addresses of the cells allocated this cycle
+  // The issue pointer and count are kept for every outcome of last cycle's bank arbitration,
+  // and last cycle's read grants select one here, which keeps the late grants off their adders
   always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      alloc_addr[n] = alloc_cells[cell_slot(alloc_index_r + CELL_IDX_W'(n))];
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      issue_option[outcome]    = issue_option_r[outcome];
+      unissued_option[outcome] = unissued_option_r[outcome];
     end
+    issue    = issue_option[read_won_r];
+    unissued = unissued_option[read_won_r];
   end
 
   // Choose next cycle's reads: the ungranted ones, then slots not yet presented, oldest
-  // first. The requests are registered so that the bank arbitration starts from flops.
+  // first. The requests are registered so that the bank arbitration starts from flops. Every
+  // allocation source and every outcome of the bank arbitration is worked out, and the late
+  // grants only select one.
   always_comb begin
-    request_t candidate[4];
-    int       kept;
+    request_t held[2];
     int       offered;
-    int       taken;
     for (int p = 0; p < 2; p++) begin
       read_won[p] = request_r[p].valid && i_rd_grant[p];
     end
-    for (int outcome = 0; outcome < 4; outcome++) begin
-      outcome_request[outcome][0] = '0;
-      outcome_request[outcome][1] = '0;
-      outcome_unissued[outcome]   = '0;
-      outcome_issue[outcome]      = '0;
-    end
-    for (int n = 0; n < 4; n++) begin
-      candidate[n] = '0;
-    end
-    offered = 0;
     for (int n = 0; n < 2; n++) begin
-      if (int'(unissued_r) > n) begin
-        candidate[offered].valid = 1'b1;
-        candidate[offered].slot  = slot_at(issue_r, (SLOT_IDX_W + 1)'(n));
-        candidate[offered].bcast = slot_bcast_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
-        candidate[offered].addr  = slot_addr_r[slot_at(issue_r, (SLOT_IDX_W + 1)'(n))];
-        offered = offered + 1;
+      held[n] = '0;
+      if (int'(unissued) > n) begin
+        held[n].valid = 1'b1;
+        held[n].slot  = slot_at(issue, (SLOT_IDX_W + 1)'(n));
+        held[n].bcast = slot_bcast_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
+        held[n].addr  = slot_addr_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
       end
     end
-    for (int n = 0; n < 2; n++) begin
-      if (n < int'(alloc_count)) begin
-        candidate[offered].valid = 1'b1;
-        candidate[offered].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
-        candidate[offered].bcast = alloc_bcast;
-        candidate[offered].addr  = alloc_addr[n];
-        offered = offered + 1;
-      end
-    end
-
-    // Work out the next requests for every outcome of this cycle's bank arbitration, and
-    // let the late read grants only select one
-    for (int outcome = 0; outcome < 4; outcome++) begin
-      request_t next[2];
-      next[0] = '0;
-      next[1] = '0;
-      kept = 0;
-      for (int p = 0; p < 2; p++) begin
-        if (request_r[p].valid && !outcome[p]) begin
-          next[kept] = request_r[p];
-          kept = kept + 1;
-        end
-      end
-      taken = 0;
+    offered = (int'(unissued) > 2) ? 2 : int'(unissued);
+    for (int src = 0; src < SOURCES; src++) begin
+      request_t candidate[4];
       for (int n = 0; n < 4; n++) begin
-        if (candidate[n].valid && (kept + taken < 2)) begin
-          next[kept+taken] = candidate[n];
-          taken = taken + 1;
+        candidate[n] = '0;
+      end
+      candidate[0] = held[0];
+      candidate[1] = held[1];
+      for (int n = 0; n < 2; n++) begin
+        if (n < int'(source_count[src])) begin
+          candidate[offered+n].valid = 1'b1;
+          candidate[offered+n].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
+          candidate[offered+n].bcast = source_bcast[src];
+          candidate[offered+n].addr  = source_addr[src][n];
         end
       end
-      outcome_request[outcome][0] = next[0];
-      outcome_request[outcome][1] = next[1];
-      outcome_unissued[outcome]   = unissued_r + COUNT_W'(alloc_count) - COUNT_W'(taken);
-      outcome_issue[outcome]      = slot_at(issue_r, (SLOT_IDX_W + 1)'(taken));
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        request_t next[2];
+        int       kept;
+        int       taken;
+        next[0] = '0;
+        next[1] = '0;
+        kept    = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (request_r[p].valid && !outcome[p]) begin
+            next[kept] = request_r[p];
+            kept = kept + 1;
+          end
+        end
+        taken = 0;
+        for (int n = 0; n < 4; n++) begin
+          if (candidate[n].valid && (kept + taken < 2)) begin
+            next[kept+taken] = candidate[n];
+            taken = taken + 1;
+          end
+        end
+        outcome_request[src][outcome][0] = next[0];
+        outcome_request[src][outcome][1] = next[1];
+        outcome_unissued[src][outcome]   = unissued + COUNT_W'(source_count[src]) - COUNT_W'(taken);
+        outcome_issue[src][outcome]      = slot_at(issue, (SLOT_IDX_W + 1)'(taken));
+      end
     end
-    request_nxt[0] = outcome_request[read_won][0];
-    request_nxt[1] = outcome_request[read_won][1];
-    unissued_nxt   = outcome_unissued[read_won];
-    issue_nxt      = outcome_issue[read_won];
+    request_nxt[0] = outcome_request[alloc_source][read_won][0];
+    request_nxt[1] = outcome_request[alloc_source][read_won][1];
     for (int p = 0; p < 2; p++) begin
       o_rd_valid[p] = request_r[p].valid;
       o_rd_addr[p]  = request_r[p].addr;
@@ -464,11 +505,11 @@ module ins_ibuf_reader
       desc_back_r      <= o_desc_req && i_desc_grant;
       desc_back_slot_r <= desc_at_grant ? new_slot : desc_slot;
       meta_back_r      <= o_meta_req && i_meta_grant;
-      meta_back_slot_r <= meta_at_grant ? new_slot : meta_slot;
+      meta_back_slot_r <= meta_slot;
       if (desc_need && i_desc_grant && !desc_at_grant) begin
         ctx_r[desc_slot].desc_fly <= 1'b1;
       end
-      if (meta_need && i_meta_grant && !meta_at_grant) begin
+      if (meta_need && i_meta_grant) begin
         ctx_r[meta_slot].meta_fly <= 1'b1;
       end
 
@@ -496,7 +537,7 @@ module ins_ibuf_reader
         ctx_r[new_slot].desc_ok  <= ahead_desc_hit;
         ctx_r[new_slot].desc_fly <= desc_at_grant && i_desc_grant;
         ctx_r[new_slot].meta_ok  <= ahead_meta_hit;
-        ctx_r[new_slot].meta_fly <= meta_at_grant && i_meta_grant;
+        ctx_r[new_slot].meta_fly <= 1'b0;
         ctx_r[new_slot].placed   <= alloc_at_grant && alloc_done;
         if (ahead_desc_hit) begin
           ctx_r[new_slot].desc <= ahead_desc;
@@ -560,8 +601,11 @@ module ins_ibuf_reader
       slot_tail_r  <= '0;
       slot_count_r <= '0;
       flight_r     <= '0;
-      issue_r      <= '0;
-      unissued_r   <= '0;
+      read_won_r   <= '0;
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        issue_option_r[outcome]    <= '0;
+        unissued_option_r[outcome] <= '0;
+      end
       request_r[0] <= '0;
       request_r[1] <= '0;
     end else begin
@@ -585,8 +629,11 @@ module ins_ibuf_reader
       slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
       slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
       flight_r     <= read_won;
-      issue_r      <= issue_nxt;
-      unissued_r   <= unissued_nxt;
+      read_won_r   <= read_won;
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        issue_option_r[outcome]    <= outcome_issue[alloc_source][outcome];
+        unissued_option_r[outcome] <= outcome_unissued[alloc_source][outcome];
+      end
       request_r[0] <= request_nxt[0];
       request_r[1] <= request_nxt[1];
     end
@@ -614,13 +661,15 @@ module ins_ibuf_reader
   assign o_copy_done    = ctx_retire && out_ctx.desc.bcast;
   assign o_copy_slot    = out_ctx.desc.slot;
 
-  // Free a broadcast TLP one cell a cycle after its last copy
+  // Free a broadcast TLP one cell a cycle after its last copy. No copy finishes while a
+  // drain is busy, so every finished copy loads the drain registers and only the count waits
+  // for the verdict on the last copy, which arrives late.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_left_r <= '0;
       drain_pos_r  <= '0;
-    end else if (o_copy_done && i_copy_last) begin
-      drain_left_r <= (CELL_IDX_W + 1)'(out_ctx.ncells);
+    end else if (o_copy_done) begin
+      drain_left_r <= i_copy_last ? (CELL_IDX_W + 1)'(out_ctx.ncells) : '0;
       drain_pos_r  <= '0;
     end else if (drain_busy) begin
       drain_left_r <= drain_left_r - 1'b1;
@@ -629,7 +678,7 @@ module ins_ibuf_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_copy_done && i_copy_last) begin
+    if (o_copy_done) begin
       drain_cells_r <= out_ctx.desc.cells;
       drain_vc_r    <= out_ctx.meta.vc;
       drain_cls_r   <= out_ctx.meta.cls;
@@ -655,6 +704,11 @@ module ins_ibuf_reader
   assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
 
 `ifndef SYNTHESIS
+  a_no_copy_while_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_done |-> !drain_busy);
+  a_head_valid_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ctx_r[ctx_head_r].valid |-> !ctx_r[!ctx_head_r].valid);
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant |-> (!(ctx_r[0].valid && ctx_r[1].valid) || ctx_retire));
@@ -670,8 +724,14 @@ module ins_ibuf_reader
   a_ahead_same_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_match |-> (ahead_tag_r == i_grant_tag));
+  a_ahead_same_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_spec_valid && ahead_valid_r && (ahead_dst_r == i_spec_dst)) |-> (ahead_tag_r == i_spec_tag));
   a_unissued_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued_r) <= int'(slot_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued) <= int'(slot_count_r));
+  a_grant_index_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ctx_r[alloc_ctx_r].valid |-> (alloc_index_r == '0));
   a_request_waits0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     request_r[0].valid |-> (slot_state_r[request_r[0].slot] == SLOT_WAIT));
