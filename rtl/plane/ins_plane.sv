@@ -59,6 +59,8 @@ module ins_plane
   logic  [    IDX_W-1:0] out_head_after   [NUM_PORTS];
   logic  [NUM_PORTS-1:0] out_some_after;
   logic  [NUM_PORTS-1:0] sending;
+  logic                  claims_held;
+  logic  [NUM_PORTS-1:0] swap;
   logic  [PLANE_CREDIT_W-1:0] credit_r[NUM_PORTS];
   logic  [PLANE_CREDIT_W-1:0] credit_nxt[NUM_PORTS];
   logic  [NUM_PORTS-1:0] has_credit;
@@ -125,13 +127,32 @@ module ins_plane
     end
   end
 
+  // Serve the second TLP of an output first when only its input waits for this output. No swap
+  // is made while a claim is held, so that the hold bound of a claim stays as it was.
+  always_comb begin
+    claims_held = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      claims_held = claims_held || (claim_mask[i] != '1);
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      logic [IDX_W-1:0] first_src;
+      logic [IDX_W-1:0] second_src;
+      first_src  = out_slot_r[e][0].port;
+      second_src = out_slot_r[e][1].port;
+      swap[e] = !claims_held && (out_count_r[e] == COUNT_W'(SLOTS)) && !out_connected[e] &&
+                (in_count_r[second_src] != '0) && (in_slot_r[second_src][0].port == IDX_W'(e)) &&
+                !((in_count_r[first_src] != '0) && (in_slot_r[first_src][0].port == IDX_W'(e)));
+    end
+  end
+
   // A grant changes a connection only where both queues are empty once this cycle's TLPs
-  // have finished, so the heads after the finishes decide the rest without the grants
+  // have finished, so the heads after the finishes and swaps decide the rest without the grants
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       in_head_after[p]   = finish[p] ? in_slot_r[p][1].port : in_slot_r[p][0].port;
       in_some_after[p]   = (in_count_r[p] > COUNT_W'(finish[p]));
-      out_head_after[p]  = out_finish[p] ? out_slot_r[p][1].port : out_slot_r[p][0].port;
+      out_head_after[p]  = (out_finish[p] || swap[p]) ? out_slot_r[p][1].port :
+                                                        out_slot_r[p][0].port;
       out_some_after[p]  = (out_count_r[p] > COUNT_W'(out_finish[p]));
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -366,6 +387,11 @@ module ins_plane
       out_slot_nxt[e]  = out_slot_r[e];
       out_count_nxt[e] = out_count_r[e];
       out_left_nxt[e]  = out_take[e] ? out_left_r[e] - 1'b1 : out_left_r[e];
+      if (swap[e]) begin
+        out_slot_nxt[e][0] = out_slot_r[e][1];
+        out_slot_nxt[e][1] = out_slot_r[e][0];
+        out_left_nxt[e]    = out_slot_r[e][1].ncells;
+      end
       if (out_finish[e]) begin
         out_slot_nxt[e][0] = out_slot_r[e][1];
         out_count_nxt[e]   = out_count_r[e] - 1'b1;
@@ -499,6 +525,9 @@ module ins_plane
     a_credit_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_credit[p] && !out_take[p] |-> credit_r[p] < PLANE_CREDIT_W'(PLANE_CREDITS));
+    a_swap_unstarted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      swap[p] |-> !out_take[p] && out_left_r[p] == out_slot_r[p][0].ncells);
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_count_r[p] <= COUNT_W'(SLOTS) && out_count_r[p] <= COUNT_W'(SLOTS));

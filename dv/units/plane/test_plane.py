@@ -428,3 +428,33 @@ async def saturated_throughput(dut):
                           "meets" if total >= PLANE_NEED_THREE else "misses", PLANE_NEED_THREE)
         assert total > 0.4 * bench.ports, f"plane carried only {total:.2f} cells a cycle"
         await bench.drain()
+
+
+# Grants a cycle that one plane must issue for the 64-byte read run, 1.3 TLPs a cycle per port
+# spread over four planes
+PLANE_NEED_SMALL = 5.3
+
+
+@cocotb.test()
+async def small_tlp_throughput(dut):
+    """Sixteen inputs with 1- and 3-cell TLPs to random outputs, output credits returned at random."""
+    bench = await start(dut, 14)
+    bench.credit_prob = [bench.rng.uniform(0.85, 1.0) for _ in range(bench.ports)]
+    traffic = keep_queued(4, lambda b, s: b.rng.randrange(b.ports), lambda b: b.rng.choice((1, 3)))
+    await bench.run(300, traffic)
+    bench.start_window()
+    counts = list(bench.grants_by_input)
+    swaps, cycles = 0, 2000
+    for _ in range(cycles):
+        await bench.step(traffic)
+        swaps += bin(int(dut.u_dut.swap.value)).count("1")
+    grants = sum(a - b for a, b in zip(bench.grants_by_input, counts)) / cycles
+    total = sum(bench.window_cells) / bench.window_cycles
+    dut._log.info("small TLPs, 4 queued per input: %.2f grants and %.2f cells a cycle on the plane, "
+                  "%d outputs served out of grant order", grants, total, swaps)
+    if bench.ports == 16:
+        dut._log.info("small TLPs: %s the %.1f grants a cycle of the 64-byte read run",
+                      "meets" if grants >= PLANE_NEED_SMALL else "misses", PLANE_NEED_SMALL)
+    assert grants > 0.2 * bench.ports, f"plane issued only {grants:.2f} grants a cycle"
+    assert swaps > 0, "no output was served out of grant order, the case was not reached"
+    await bench.drain()
