@@ -54,10 +54,13 @@ module ins_plane
   logic  [NUM_PORTS-1:0] connected;
   logic  [NUM_PORTS-1:0] connected_nxt;
   logic  [NUM_PORTS-1:0] out_connected_nxt;
-  logic  [    IDX_W-1:0] in_head_after    [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_some_after;
-  logic  [    IDX_W-1:0] out_head_after   [NUM_PORTS];
   logic  [NUM_PORTS-1:0] out_some_after;
+  logic  [NUM_PORTS-1:0] in_head_now      [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] in_head_next     [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] out_head_now     [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] out_head_next    [NUM_PORTS];
+  logic  [NUM_PORTS-1:0] pair_after       [NUM_PORTS];
   logic  [NUM_PORTS-1:0] sending;
   logic                  claims_held;
   logic  [NUM_PORTS-1:0] swap;
@@ -145,30 +148,50 @@ module ins_plane
     end
   end
 
-  // A grant changes a connection only where both queues are empty once this cycle's TLPs
-  // have finished, so the heads after the finishes and swaps decide the rest without the grants
+  // Decode the head of every queue with and without a finish, from registers only
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      in_head_after[p]   = finish[p] ? in_slot_r[p][1].port : in_slot_r[p][0].port;
-      in_some_after[p]   = (in_count_r[p] > COUNT_W'(finish[p]));
-      out_head_after[p]  = (out_finish[p] || swap[p]) ? out_slot_r[p][1].port :
-                                                        out_slot_r[p][0].port;
-      out_some_after[p]  = (out_count_r[p] > COUNT_W'(out_finish[p]));
+      logic [IDX_W-1:0] out_first;
+      out_first = swap[p] ? out_slot_r[p][1].port : out_slot_r[p][0].port;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        in_head_now[p][q]   = (in_count_r[p] != '0) && (in_slot_r[p][0].port == IDX_W'(q));
+        in_head_next[p][q]  = (in_count_r[p] == COUNT_W'(SLOTS)) &&
+                              (in_slot_r[p][1].port == IDX_W'(q));
+        out_head_now[p][q]  = (out_count_r[p] != '0) && (out_first == IDX_W'(q));
+        out_head_next[p][q] = (out_count_r[p] == COUNT_W'(SLOTS)) &&
+                              (out_slot_r[p][1].port == IDX_W'(q));
+      end
+    end
+  end
+
+  // A grant changes a connection only where both queues are empty once this cycle's TLPs
+  // have finished, so the heads after the finishes and swaps decide the rest without the
+  // grants. The finishes select between decoded heads late, because the cells arrive late.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_some_after[p]  = (in_count_r[p] > COUNT_W'(finish[p]));
+      out_some_after[p] = (out_count_r[p] > COUNT_W'(out_finish[p]));
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      connected_nxt[i] = (in_some_after[i] && out_some_after[in_head_after[i]] &&
-                          (out_head_after[in_head_after[i]] == IDX_W'(i))) ||
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        pair_after[i][e] = (finish[i] ? in_head_next[i][e] : in_head_now[i][e]) &&
+                           (out_finish[e] ? out_head_next[e][i] : out_head_now[e][i]);
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      connected_nxt[i] = (pair_after[i] != '0) ||
                          (o_grant[i] && !in_some_after[i] && !out_some_after[grant_idx[i]]);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic joined;
+      logic paired;
       joined = 1'b0;
+      paired = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         joined = joined || (o_grant[i] && chosen[i][e] && !in_some_after[i]);
+        paired = paired || pair_after[i][e];
       end
-      out_connected_nxt[e] = (out_some_after[e] && in_some_after[out_head_after[e]] &&
-                              (in_head_after[out_head_after[e]] == IDX_W'(e))) ||
-                             (joined && !out_some_after[e]);
+      out_connected_nxt[e] = paired || (joined && !out_some_after[e]);
     end
   end
 
