@@ -37,17 +37,27 @@ Granted TLPs
 
 Every input keeps a queue of at most ``PLANE_GRANTS`` (2) granted TLPs that
 have not yet delivered their last cell, and every output a queue of at most two
-TLPs assigned to it. Both queues are in grant order. Input ``i`` is connected to
-output ``e`` when the oldest TLP of ``i`` goes to ``e`` and is also the oldest
-TLP of ``e``. Only then is ``o_cell_ready[i]`` high. The TLP leaves both queues
-with the cell that has ``last`` set, and the next TLP of either port can be
-connected in the following cycle.
+TLPs assigned to it. An input queue is in grant order, because the ingress
+reader streams its TLPs in that order. Input ``i`` is connected to output ``e``
+when the oldest TLP of ``i`` goes to ``e`` and is also the head TLP of ``e``.
+Only then is ``o_cell_ready[i]`` high. The TLP leaves both queues with the cell
+that has ``last`` set, and the next TLP of either port can be connected in the
+following cycle.
+
+An output queue is in grant order too, except for one swap. When an output
+holds two TLPs, its head is not connected, the input of the second TLP is
+waiting for this output and the input of the head is not, the two change
+places and the second TLP is connected in the next cycle. A head that is not
+connected has sent no cell, so a swap never splits a TLP, and two TLPs of one
+input never change places. No swap is made while a claim is held (see the wait
+bound below).
 
 A grant appends its TLP to the queue of its input and of its output in the
 same cycle, and a cycle has at most one grant per input and per output. The
-queues are therefore all ordered by grant time. A loop of ports each waiting on
-the next would need some TLP to be granted before itself, so the plane cannot
-deadlock.
+plane cannot deadlock. The oldest unfinished TLP heads its input queue. At its
+output it is either the head, and so connected, or it waits behind a TLP that a
+swap moved ahead. That TLP heads its own input, because it was swapped only
+while its input waited for this output, so it is connected.
 
 A port is eligible for a new TLP when its queue is empty, or holds one TLP with
 at most ``LOOKAHEAD`` (5) cells left. The count includes the decision being
@@ -172,11 +182,12 @@ Term         Meaning
 ``W``        Longest wait at the head of a ready FIFO, ``A + 2 × F + 2``
 ============ ==================================================================
 
-A claim taken in cycle c is granted by c + D. At most two TLPs per input are
-granted and unfinished at c, so at most 2N in the plane. Both grant queues of a
-port are in grant order, so the oldest unfinished TLP heads both of its queues,
-is connected, and delivers a cell at least every R cycles. Every TLP granted
-before c has therefore finished by c + 2NLR. The claimed ports take no other
+A claim first held in cycle c is granted by c + D. At most two TLPs per input
+are granted and unfinished at c, so at most 2N in the plane. No output swaps
+from c on, and a TLP that a swap moved ahead earlier was granted before c. So
+the oldest of these TLPs that has not finished is either connected, or waits
+behind one of them that is connected, and one of them delivers a cell at least
+every R cycles. Every TLP granted before c has therefore finished by c + 2NLR. The claimed ports take no other
 TLP meanwhile, so they are then empty and eligible, the claimed pair is the only
 candidate of both, and its grant is issued within three more cycles.
 
@@ -279,6 +290,9 @@ Test                       What it checks
                            per input, credits returned with a chance of 0.85 to 1 per output;
                            prints cells a cycle on the plane and the share of ports idle while a
                            request waits for them
+``small_tlp_throughput``   Sixteen inputs with 1- and 3-cell TLPs to random outputs, 4 queued per
+                           input, random credits; prints grants and cells a cycle and the number of
+                           swaps, and compares with the 5.3 grants a cycle of the 64-byte read run
 ========================== =========================================================================
 
 Figures measured by ``make test`` on the simulator and on Verilator (seed 1):
@@ -292,6 +306,7 @@ Uniform outputs, every input saturated, 9 cells 0.90 cells per cycle per output
 Saturated, 2 TLPs queued per input, 9 cells     10.90 cells per cycle on the plane
 Saturated, 4 TLPs queued per input, 9 cells     12.59 cells per cycle on the plane
 Saturated, 8 TLPs queued per input, 9 cells     13.28 cells per cycle on the plane
+1- and 3-cell TLPs, 4 queued per input          4.90 grants and 9.75 cells per cycle
 Review case, worst wait                         74 cycles
 Review case, credits every third cycle, worst   91 cycles
 Sixteen inputs on one output, longest wait      117 cycles
