@@ -2,16 +2,17 @@
 # Usage: gatesyn tools/synth.tcl OUT_DIR [NAME=VALUE ..]
 # Environment: SYNTH_TOP (default ins_switch), SYNTH_BLACKBOX, SYNTH_THREADS, SYNTH_EFFORT,
 #   SYNTH_STAGES (folder for the inner stages that guide eqcheck), SYNTH_SAME_POLARITY (1 keeps
-#   every register at the polarity of its source)
+#   every register at the polarity of its source), SYNTH_KEEP (modules built once and instanced)
 set out_dir [lindex $argv 0]
 set params [lrange $argv 1 end]
 set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "ins_switch"}]
 set boxes [expr {[info exists ::env(SYNTH_BLACKBOX)] ? $::env(SYNTH_BLACKBOX) : ""}]
+set keep [expr {[info exists ::env(SYNTH_KEEP)] ? $::env(SYNTH_KEEP) : ""}]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 file mkdir $out_dir
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
-puts "synth: $top in $out_dir, parameters {$params}, black boxes {$boxes}"
+puts "synth: $top in $out_dir, parameters {$params}, black boxes {$boxes}, built once {$keep}"
 
 # Read the slow-corner RVT cells, then every macro the RAM wrappers can choose
 set cell_libs [list \
@@ -63,6 +64,11 @@ set_memory_limit 65536
 if {[info exists ::env(SYNTH_SAME_POLARITY)] && $::env(SYNTH_SAME_POLARITY) eq "1"} {
   set_design_rules -same_polarity
 }
+# Build each kept module once and instance it in every place, with nothing optimised across
+# its ports, so that sixteen ports cost one unit build each and the whole is still timed
+if {$keep ne ""} {
+  set_keep_hierarchy -ports {*}$keep
+}
 link_design $top
 read_sdc syn/ins_switch.sdc
 puts "synth: design linked, building"
@@ -74,6 +80,7 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
 }
 synthesize {*}$build_args
 report_results
+report_results > $out_dir/results.rpt
 write_netlist $out_dir/$top.v
 puts "synth: netlist written"
 
@@ -83,31 +90,93 @@ report_checks -path_count 20 > $out_dir/paths.rpt
 report_design_area > $out_dir/area.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+stat > $out_dir/modules.rpt
+puts "synth: reports written"
 
 # Unit instance groups: the switch's units, or the unit on its own
 set units {
-  ins_rx    g_port*.u_rx.*
-  ins_ibuf  g_port*.u_ibuf.*
-  ins_seq   g_port*.u_seq.*
-  ins_reseq g_port*.u_reseq.*
-  ins_tx    g_port*.u_tx.*
-  ins_plane g_plane*.u_plane.*
-  ins_bal   u_bal.*
-  ins_cfg   u_cfg.*
-  ins_cong  u_cong.*
-  ins_mgmt  u_mgmt.*
+  ins_rx    g_port*.u_rx
+  ins_ibuf  g_port*.u_ibuf
+  ins_seq   g_port*.u_seq
+  ins_reseq g_port*.u_reseq
+  ins_tx    g_port*.u_tx
+  ins_plane g_plane*.u_plane
+  ins_bal   u_bal
+  ins_cfg   u_cfg
+  ins_cong  u_cong
+  ins_mgmt  u_mgmt
 }
 if {$top ne "ins_switch"} {
-  set units [list $top *]
+  set units [list $top ""]
 }
 
-# Sort the flops into the groups, leaving the macros out
-set flops {}
-foreach cell [all_registers -edge_triggered -cells] {
-  if {![string match "fake*" [get_property $cell ref_name]]} {
-    lappend flops [get_full_name $cell]
+# Read the cells of each module from the module report
+proc module_cells {file} {
+  set handle [open $file]
+  set counts {}
+  set module ""
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^=== (\S+) ===} $line -> module]} {
+      set module [string trimleft $module "\\"]
+    } elseif {$module ne "" && [regexp {^\s*([0-9]+)\s+[0-9.]+\s+cells$} $line -> count]} {
+      dict set counts $module $count
+      set module ""
+    }
   }
+  close $handle
+  return $counts
 }
+set module_counts [module_cells $out_dir/modules.rpt]
+
+# Name the group and instance of a register, by its kept instance or by pattern
+set separator [expr {$keep ne "" ? "/" : "."}]
+set instance_groups [dict create]
+proc register_group {name} {
+  global units separator keep instance_groups
+  if {$keep ne ""} {
+    set instance [lindex [split $name /] 0]
+    if {[dict exists $instance_groups $instance]} {
+      return [dict get $instance_groups $instance]
+    }
+  }
+  set group [list top top]
+  foreach {unit prefix} $units {
+    if {$prefix eq ""} {
+      return [list $unit $unit]
+    }
+    if {$keep ne ""} {
+      if {[string match $prefix $instance]} {
+        set group [list $unit $instance]
+        break
+      }
+    } elseif {[string match $prefix$separator* $name]} {
+      set depth [llength [split $prefix .]]
+      return [list $unit [join [lrange [split $name .] 0 [expr {$depth - 1}]] .]]
+    }
+  }
+  if {$keep ne ""} {
+    dict set instance_groups $instance $group
+  }
+  return $group
+}
+
+# Sort registers and macros into the groups, counting flop bits but no macros
+set group_ends [dict create]
+set group_bits [dict create]
+set group_copies [dict create]
+set macro_count 0
+foreach cell [all_registers -edge_triggered -cells] {
+  set name [get_full_name $cell]
+  lassign [register_group $name] unit instance
+  dict lappend group_ends $unit $name
+  if {[string match "fake*" [get_property $cell ref_name]]} {
+    incr macro_count
+  } else {
+    dict incr group_bits $unit
+  }
+  dict set group_copies $unit $instance 1
+}
+puts "synth: registers sorted into groups, $macro_count macros"
 
 # Read the slack of the first endpoint from a report in end format
 proc report_slack {file} {
@@ -115,41 +184,70 @@ proc report_slack {file} {
   set text [read $handle]
   close $handle
   if {![regexp {slack (-?[0-9.]+)} $text -> slack]} {
-    error "no slack in $file"
+    return ""
   }
-  return $slack
+  return [format %.1f $slack]
 }
 
-# Report flop bits and the worst path into each group
+# Report flop bits a copy, the worst path into each group and the worst path that starts in
+# another group; a group without such paths says none
 set summary $out_dir/units.rpt
 close [open $summary w]
-foreach {unit pattern} $units {
+foreach {unit prefix} $units {
   if {$unit in $boxes} {
     puts "synth: $unit is a black box, no figures"
     continue
   }
-  set ends [get_cells -quiet $pattern]
-  if {[llength $ends] == 0} {
-    error "no cells match $pattern for $unit"
+  if {![dict exists $group_ends $unit]} {
+    error "no registers match $prefix for $unit"
   }
-  set bits 0
-  foreach flop $flops {
-    if {[string match $pattern $flop]} {
-      incr bits
-    }
-  }
+  set ends [dict get $group_ends $unit]
+  set copies [dict size [dict get $group_copies $unit]]
+  set bits [expr {[dict exists $group_bits $unit] ? [dict get $group_bits $unit] : 0}]
   report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
   report_checks -to $ends -path_count 1 -format end > $out_dir/end_$unit.rpt
   set slack [report_slack $out_dir/end_$unit.rpt]
-  set line "unit $unit: flop bits $bits, worst slack [format %.1f $slack] ps"
+  if {$slack eq ""} {
+    error "no slack in $out_dir/end_$unit.rpt"
+  }
+  set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps"
+  if {$keep ne ""} {
+    set starts {}
+    dict for {other names} $group_ends {
+      if {$other ne $unit} {
+        lappend starts {*}$names
+      }
+    }
+    report_checks -from $starts -to $ends -path_count 1 > $out_dir/between_$unit.rpt
+    report_checks -from $starts -to $ends -path_count 1 -format end > $out_dir/between_end_$unit.rpt
+    unset starts
+    set between [report_slack $out_dir/between_end_$unit.rpt]
+    if {$between eq ""} {
+      set between none
+    } else {
+      append between " ps"
+    }
+    set cells [expr {[dict exists $module_counts $unit] ? [dict get $module_counts $unit] : "unknown"}]
+    append line ", copies $copies, cells $cells a copy, from other units $between"
+  }
   puts "synth: $line"
   set handle [open $summary a]
   puts $handle $line
   close $handle
 }
 
-# Totals
-set total "total: cells [llength [get_cells *]], flop bits [llength $flops],\
+# Totals, with the cell count of the results
+set handle [open $out_dir/results.rpt]
+set results [read $handle]
+close $handle
+if {![regexp -line {^cells ([0-9]+)} $results -> cell_total]} {
+  error "no cell count in $out_dir/results.rpt"
+}
+set total_bits 0
+dict for {unit bits} $group_bits {
+  incr total_bits $bits
+}
+set total "total: cells $cell_total, flop bits $total_bits,\
   worst slack [format %.1f [worst_slack -max]] ps, slow corner"
 puts "synth: $total"
 set handle [open $summary a]

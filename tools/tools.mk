@@ -17,6 +17,10 @@ SYNTH_DIR       = $(BUILD)/synth
 SYNTH_UNIT_DIR  = $(BUILD)/synth_unit/$(UNIT)
 SYNTH_UNITS     = ins_rx ins_ibuf ins_seq ins_reseq ins_tx ins_plane ins_bal ins_cfg ins_cong ins_mgmt
 
+# The whole switch builds each unit module once and instances it, which keeps sixteen ports
+# within one machine's memory; set SYNTH_KEEP empty for a flat build
+SYNTH_KEEP     ?= $(SYNTH_UNITS)
+
 # Fail unless the log in $(1) holds the results, a line for each group in $(2) and the totals
 define synth_check
 	@for key in cells registers area "worst slack" "total negative slack"; do \
@@ -37,7 +41,7 @@ endef
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: full size, slow corner, log in $(SYNTH_DIR)/synth.log"
-	set -o pipefail; $(SYNTH_CMD) $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	set -o pipefail; SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_CMD) $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	$(call synth_check,$(SYNTH_DIR),$(filter-out $(SYNTH_BLACKBOX),$(SYNTH_UNITS)))
 
 synth-unit:
