@@ -1,15 +1,18 @@
-# Layout of ins_switch at 4 ports and 2 planes
+# Layout at 4 ports and 2 planes
 SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 IP_ROOT  := $(abspath $(SYN_DIR)/..)
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = ins_switch
-export DESIGN_NICKNAME    = ins_switch
+# Lay out the whole switch or one unit as the top
+PNR_TOP                  ?= ins_switch
+export DESIGN_NAME        = $(PNR_TOP)
+export DESIGN_NICKNAME    = $(PNR_TOP)
 
 # Design sources and size
 export VERILOG_FILES      = $(addprefix $(IP_ROOT)/,$(shell grep -v '^\s*$$' $(IP_ROOT)/rtl/ins_switch.f))
 export VERILOG_DEFINES    = -DSYNTHESIS -DINS_RAM_MACROS
-export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_PLANES 2
+PLANE_MODULES             = ins_switch ins_ibuf ins_seq ins_reseq ins_bal ins_cong ins_mgmt
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 $(if $(filter $(PNR_TOP),$(PLANE_MODULES)),NUM_PLANES 2)
 export SDC_FILE           = $(SYN_DIR)/ins_switch.sdc
 
 # Every macro the RAM wrappers can choose
