@@ -51,26 +51,40 @@ synth-unit:
 	set -o pipefail; SYNTH_TOP=$(UNIT) $(SYNTH_CMD) $(SYNTH_UNIT_DIR) 2>&1 | tee $(SYNTH_UNIT_DIR)/synth.log
 	$(call synth_check,$(SYNTH_UNIT_DIR),$(UNIT))
 
-# Layout at the size that syn/config.mk gives, on the stock flow
+# Layout at the size that syn/config.mk gives, on the stock flow, one top at a time. The
+# whole switch at that size is far past what one layout run takes, so make pnr lays out
+# each unit in PNR_UNITS as its own top, from the same config and SDC.
 BUILD          ?= build
-PNR_DIR         = $(BUILD)/synth/pnr
+PNR_DIR         = $(BUILD)/pnr
 PNR_STAGE      ?= finish
-PNR_PARAMS     := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/config.mk | \
-                    awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}')
+PNR_CORES      ?= 2
+PNR_UNITS      ?= $(SYNTH_UNITS)
+PNR_SOURCES     = syn/config.mk syn/ins_switch.sdc tools/synth.tcl rtl/ins_switch.f $(shell cat rtl/ins_switch.f)
 
-PNR_NETLIST     = $(PNR_DIR)/netlist/ins_switch.v
-
-$(PNR_NETLIST): syn/config.mk tools/synth.tcl rtl/ins_switch.f $(shell cat rtl/ins_switch.f)
-	@mkdir -p $(dir $@)
-	@echo "pnr: synthesis at $(PNR_PARAMS)"
-	set -o pipefail; $(SYNTH_CMD) $(dir $@) $(PNR_PARAMS) 2>&1 | tee $(PNR_DIR)/synth.log
+# Parameters of a top at the layout size, as NAME=VALUE words
+pnr_params = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.mk PNR_TOP=$(1) \
+               --eval 'pnr-params: ; @echo $$(VERILOG_TOP_PARAMS)' pnr-params | \
+               awk '{for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1)}')
 
 .PHONY: pnr
-pnr: $(PNR_NETLIST)
-	@echo "pnr: flow up to $(PNR_STAGE) on the router, logs in $(PNR_DIR)/logs"
-	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/flow.log
+.SECONDARY: $(foreach top,ins_switch $(SYNTH_UNITS),$(PNR_DIR)/$(top)/netlist.ok)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesize one top at the layout size
+$(PNR_DIR)/%/netlist.ok: $(PNR_SOURCES)
+	@mkdir -p $(PNR_DIR)/$*/netlist
+	@echo "pnr: $* synthesis at $(call pnr_params,$*)"
+	set -o pipefail; SYNTH_TOP=$* $(SYNTH_CMD) $(PNR_DIR)/$*/netlist $(call pnr_params,$*) 2>&1 | \
+	  tee $(PNR_DIR)/$*/netlist/synth.log
+	$(call synth_check,$(PNR_DIR)/$*/netlist,$*)
+	@touch $@
+
+# Run the flow on the netlist up to PNR_STAGE
+pnr-%: $(PNR_DIR)/%/netlist.ok
+	@echo "pnr: $* through $(PNR_STAGE) on the router, logs in $(PNR_DIR)/$*/logs"
+	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_TOP=$* \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/netlist/$*.v $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$*/flow.log
 
 # Equivalence of one unit, synthesized alone at full size, with its RTL
 EQUIV_DIR       = $(BUILD)/equiv/$(UNIT)
