@@ -20,6 +20,7 @@ SYNTH_UNITS     = ins_rx ins_ibuf ins_seq ins_reseq ins_tx ins_plane ins_bal ins
 # The whole switch builds each unit module once and instances it, which keeps sixteen ports
 # within one machine's memory; set SYNTH_KEEP empty for a flat build
 SYNTH_KEEP     ?= $(SYNTH_UNITS)
+SYNTH_PARAMS   ?=
 
 # Fail unless the log in $(1) holds the results, a line for each group in $(2) and the totals
 define synth_check
@@ -40,8 +41,8 @@ endef
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@echo "synth: full size, slow corner, log in $(SYNTH_DIR)/synth.log"
-	set -o pipefail; SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_CMD) $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@echo "synth: $(or $(SYNTH_PARAMS),full size), slow corner, log in $(SYNTH_DIR)/synth.log"
+	set -o pipefail; SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_CMD) $(SYNTH_DIR) $(SYNTH_PARAMS) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	$(call synth_check,$(SYNTH_DIR),$(filter-out $(SYNTH_BLACKBOX),$(SYNTH_UNITS)))
 
 synth-unit:
