@@ -160,21 +160,36 @@ proc register_group {name} {
   return $group
 }
 
-# Sort registers and macros into the groups, counting flop bits but no macros
+# Sort registers and macros into the groups, counting flop bits but no macros. With kept
+# modules, also take each group's worst setup slack from the register pins, because a
+# report_checks limited to one group retimes the whole design and takes minutes at full size.
 set group_ends [dict create]
 set group_bits [dict create]
 set group_copies [dict create]
+set group_slack [dict create]
+set group_worst [dict create]
 set macro_count 0
 foreach cell [all_registers -edge_triggered -cells] {
   set name [get_full_name $cell]
   lassign [register_group $name] unit instance
-  dict lappend group_ends $unit $name
   if {[string match "fake*" [get_property $cell ref_name]]} {
     incr macro_count
   } else {
     dict incr group_bits $unit
   }
   dict set group_copies $unit $instance 1
+  if {$keep eq ""} {
+    dict lappend group_ends $unit $name
+    continue
+  }
+  dict set group_ends $unit 1
+  foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+    set slack [get_property $pin slack_max]
+    if {$slack < 1e29 && (![dict exists $group_slack $unit] || $slack < [dict get $group_slack $unit])} {
+      dict set group_slack $unit $slack
+      dict set group_worst $unit [get_full_name $pin]
+    }
+  }
 }
 puts "synth: registers sorted into groups, $macro_count macros"
 
@@ -189,10 +204,47 @@ proc report_slack {file} {
   return [format %.1f $slack]
 }
 
-# Report flop bits a copy, the worst path into each group and the worst path that starts in
-# another group; a group without such paths says none
+# List every failing endpoint with its start point, and count those whose path starts at a
+# top-level port or in another unit instance
+set failing [dict create]
+set failing_port [dict create]
+set failing_between [dict create]
+set worst_between [dict create]
+if {$keep ne ""} {
+  report_checks -slack_max 0 -path_count 10000000 -format end > $out_dir/failing.rpt
+  set handle [open $out_dir/failing.rpt]
+  while {[gets $handle line] >= 0} {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+      continue
+    }
+    lassign [register_group $end] end_unit end_instance
+    if {[string first / $start] < 0} {
+      set start_instance port
+    } else {
+      lassign [register_group $start] start_unit start_instance
+    }
+    dict incr failing $end_unit
+    if {$start_instance eq "port"} {
+      dict incr failing_port $end_unit
+    } elseif {$start_instance ne $end_instance} {
+      dict incr failing_between $end_unit
+      if {![dict exists $worst_between $end_unit] || $slack < [dict get $worst_between $end_unit]} {
+        dict set worst_between $end_unit $slack
+        dict set worst_between_path $end_unit $line
+      }
+    }
+  }
+  close $handle
+  puts "synth: failing endpoints listed in $out_dir/failing.rpt"
+}
+
+# Report flop bits a copy and the worst path into each group. With kept modules, also the
+# copies, the cells a copy, the failing endpoints and those whose path starts at a port or
+# in another unit.
 set summary $out_dir/units.rpt
 close [open $summary w]
+set between_report $out_dir/between.rpt
+close [open $between_report w]
 foreach {unit prefix} $units {
   if {$unit in $boxes} {
     puts "synth: $unit is a black box, no figures"
@@ -201,34 +253,38 @@ foreach {unit prefix} $units {
   if {![dict exists $group_ends $unit]} {
     error "no registers match $prefix for $unit"
   }
-  set ends [dict get $group_ends $unit]
   set copies [dict size [dict get $group_copies $unit]]
   set bits [expr {[dict exists $group_bits $unit] ? [dict get $group_bits $unit] : 0}]
-  report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
-  report_checks -to $ends -path_count 1 -format end > $out_dir/end_$unit.rpt
-  set slack [report_slack $out_dir/end_$unit.rpt]
-  if {$slack eq ""} {
-    error "no slack in $out_dir/end_$unit.rpt"
-  }
-  set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps"
-  if {$keep ne ""} {
-    set starts {}
-    dict for {other names} $group_ends {
-      if {$other ne $unit} {
-        lappend starts {*}$names
-      }
+  if {$keep eq ""} {
+    set ends [dict get $group_ends $unit]
+    report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
+    report_checks -to $ends -path_count 1 -format end > $out_dir/end_$unit.rpt
+    set slack [report_slack $out_dir/end_$unit.rpt]
+    if {$slack eq ""} {
+      error "no slack in $out_dir/end_$unit.rpt"
     }
-    report_checks -from $starts -to $ends -path_count 1 > $out_dir/between_$unit.rpt
-    report_checks -from $starts -to $ends -path_count 1 -format end > $out_dir/between_end_$unit.rpt
-    unset starts
-    set between [report_slack $out_dir/between_end_$unit.rpt]
-    if {$between eq ""} {
-      set between none
-    } else {
-      append between " ps"
+    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps"
+  } else {
+    if {![dict exists $group_slack $unit]} {
+      error "no timed register pin in $unit"
     }
+    set slack [format %.1f [dict get $group_slack $unit]]
     set cells [expr {[dict exists $module_counts $unit] ? [dict get $module_counts $unit] : "unknown"}]
-    append line ", copies $copies, cells $cells a copy, from other units $between"
+    set fails [expr {[dict exists $failing $unit] ? [dict get $failing $unit] : 0}]
+    set fails_port [expr {[dict exists $failing_port $unit] ? [dict get $failing_port $unit] : 0}]
+    set fails_between [expr {[dict exists $failing_between $unit] ? [dict get $failing_between $unit] : 0}]
+    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps,\
+      copies $copies, cells $cells a copy, failing ends $fails, of which from a port\
+      $fails_port and from another unit $fails_between"
+    if {[dict exists $worst_between $unit]} {
+      append line ", worst of these [format %.1f [dict get $worst_between $unit]] ps"
+      set handle [open $between_report a]
+      puts $handle "$unit: [dict get $worst_between_path $unit]"
+      close $handle
+    }
+    set handle [open $out_dir/end_$unit.rpt w]
+    puts $handle "Endpoint [dict get $group_worst $unit], slack $slack"
+    close $handle
   }
   puts "synth: $line"
   set handle [open $summary a]
