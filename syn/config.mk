@@ -34,3 +34,6 @@ export CORE_UTILIZATION   = 30
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
+
+# Pins on every track, because a unit as top has thousands of ports on a small die
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
