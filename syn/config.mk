@@ -35,5 +35,8 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
 
+# Hold repair with more buffers after the clock tree
+export POST_CTS_TCL       = $(SYN_DIR)/post_cts.tcl
+
 # Pins on every track, because a unit as top has thousands of ports on a small die
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
