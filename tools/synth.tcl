@@ -64,7 +64,8 @@ set_memory_limit 65536
 if {[info exists ::env(SYNTH_SAME_POLARITY)] && $::env(SYNTH_SAME_POLARITY) eq "1"} {
   set_design_rules -same_polarity
 }
-# Build each kept module once and instance it in every place, with nothing optimised across
+
+# Build each kept module once and instance it in every place, with nothing optimized across
 # its ports, so that sixteen ports cost one unit build each and the whole is still timed
 if {$keep ne ""} {
   set_keep_hierarchy -ports {*}$keep
@@ -162,7 +163,7 @@ proc register_group {name} {
 
 # Sort registers and macros into the groups, counting flop bits but no macros. With kept
 # modules, also take each group's worst setup slack from the register pins, because a
-# report_checks limited to one group retimes the whole design and takes minutes at full size.
+# report_checks limited to one group took about three minutes at full size.
 set group_ends [dict create]
 set group_bits [dict create]
 set group_copies [dict create]
