@@ -89,22 +89,25 @@ test:
 	@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_OKS) || true
 	@python3 dv/summary.py $(UNIT_OKS)
 
-# Line and branch coverage over every Verilator run of the tests, built apart with
-# coverage on. COVERAGE_UNITS narrows the runs, and then only their own files count.
+# Every Verilator run of the tests counts lines, branches and the cover points of
+# dv/tb/tb_cover.sv, so coverage merges the counts that make test left under
+# build/test. COVERAGE_UNITS narrows the runs, and then only their own files count.
 COVERAGE_UNITS  ?= $(UNITS)
 COVERAGE_JOBS   ?= $(shell nproc)
 COVERAGE_TARGET := 90
 COVERAGE_BUILD  := $(BUILD)/coverage
-COVERAGE_OPTS   := --coverage-line
-COVERAGE_OKS     = $(patsubst $(BUILD)/%,$(COVERAGE_BUILD)/%,$(foreach u,$(COVERAGE_UNITS),$($(u)_verilator_OKS)))
+COVERAGE_OPTS   := --coverage-line --coverage-user
+COVERAGE_OKS     = $(foreach u,$(COVERAGE_UNITS),$($(u)_verilator_OKS))
 COVERAGE_LISTS   = $(foreach u,$(COVERAGE_UNITS),$(if $($(u)_verilator_OKS),dv/units/$(u)/files.f))
 COVERAGE_SCOPE   = $(if $(filter-out $(COVERAGE_UNITS),$(UNITS)),,$(RTL_F))
+export VERILATOR_EXTRA = $(COVERAGE_OPTS)
 
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_BUILD)
 	@test -n "$(COVERAGE_OKS)" || { echo "coverage: no Verilator run in $(COVERAGE_UNITS)"; exit 1; }
-	@VERILATOR_EXTRA="$(COVERAGE_OPTS)" $(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) \
-	  BUILD=$(COVERAGE_BUILD) $(COVERAGE_OKS) || true
+	@python3 dv/coverage_runs.py $(COVERAGE_OKS)
+	@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) $(COVERAGE_OKS) || true
 	@python3 dv/summary.py $(COVERAGE_OKS)
 	@for ok in $(COVERAGE_OKS); do \
 	  test -s $${ok%.ok}/coverage.dat || { echo "coverage: no $${ok%.ok}/coverage.dat"; exit 1; }; \
@@ -113,7 +116,9 @@ coverage:
 	verilator_coverage --write-info $(COVERAGE_BUILD)/coverage.info $(COVERAGE_BUILD)/coverage.dat
 	@set -o pipefail; python3 dv/coverage_report.py --info $(COVERAGE_BUILD)/coverage.info \
 	  --exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET) \
-	  --compiled $(COVERAGE_LISTS) --scope $(COVERAGE_SCOPE) | tee $(COVERAGE_BUILD)/report.txt
+	  --compiled $(COVERAGE_LISTS) --scope $(COVERAGE_SCOPE) \
+	  $(if $(filter top,$(COVERAGE_UNITS)),--points $(COVERAGE_BUILD)/coverage.dat --waivers dv/cover_waivers.txt) \
+	  | tee $(COVERAGE_BUILD)/report.txt
 
 # Long measurement runs, outside CI
 perf:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from merged lcov data, against the target."""
+"""Line and branch coverage of the RTL and the cover points, against their targets."""
 import argparse
 import os
 import re
@@ -64,6 +64,66 @@ def read_info(path):
     return records
 
 
+def read_points(path):
+    """Return {label: hits} of the cover points in a Verilator coverage file."""
+    points = {}
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if line.startswith("#") or not line:
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                sys.exit(f"coverage: {path}:{number}: unexpected line '{line}'")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            if fields.get("t") == "user":
+                label = fields.get("o", "")
+                points[label] = points.get(label, 0) + int(match.group(2))
+    return points
+
+
+def read_waivers(path):
+    """Return {label: reason} for the cover points that need not be reached."""
+    waivers = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            match = re.fullmatch(r"(\w+)\s+(\S.*)", line)
+            if not match:
+                sys.exit(f"coverage: {path}:{number}: want 'label reason', got '{line}'")
+            waivers[match.group(1)] = match.group(2)
+    return waivers
+
+
+def report_points(points, waivers):
+    """Print every cover point with its count; return True when one fails."""
+    failed = False
+    if not points:
+        print("coverage: no cover point was counted")
+        return True
+    width = max(len(label) for label in points)
+    print(f"{'cover point':<{width}}  {'count':>9}")
+    for label in sorted(points):
+        count = points[label]
+        if count > 0:
+            verdict = "reached"
+        elif label in waivers:
+            verdict = f"not reached, waived ({waivers[label]})"
+        else:
+            verdict = "NOT REACHED"
+            failed = True
+        print(f"{label:<{width}}  {count:>9}  {verdict}")
+    for label in waivers:
+        if label not in points:
+            print(f"coverage: waiver for {label} names no cover point")
+            failed = True
+    reached = sum(1 for count in points.values() if count > 0)
+    print(f"coverage: {reached} of {len(points)} cover points reached, {len(waivers)} waived")
+    return failed
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -77,6 +137,8 @@ def main():
                         help="file lists of the builds that ran")
     parser.add_argument("--scope", nargs="*", default=[],
                         help="file lists whose RTL must be measured")
+    parser.add_argument("--points", help="merged coverage file holding the cover points")
+    parser.add_argument("--waivers", help="cover points that need not be reached, with reasons")
     args = parser.parse_args()
 
     # Gather the RTL in scope and what the runs compiled
@@ -146,6 +208,11 @@ def main():
         verdict = "met" if value >= args.target else "missed"
         print(f"coverage: {label} {value:.1f}%, target {args.target:.0f}%, {verdict}")
         failed |= value < args.target
+
+    # List the cover points
+    if args.points:
+        failed |= report_points(read_points(args.points),
+                                read_waivers(args.waivers) if args.waivers else {})
     sys.exit(1 if failed else 0)
 
 

@@ -58,6 +58,7 @@ class Scoreboard:
         self.routes = collections.Counter()
         self.port_routes = collections.Counter()
         self.intercept = None
+        self.cover = None
         self.delivered = collections.Counter()
         self.delivered_bytes = collections.Counter()
         self.generated = []
@@ -256,6 +257,9 @@ class Scoreboard:
         for earlier in domain:
             if earlier is entry:
                 break
+            if not earlier.done and self.cover and h.cls == T.CLS_P and earlier.header.cls == T.CLS_P \
+                    and (h.ro or h.ido):
+                self.cover("ro_overtakes" if h.ro else "ido_overtakes")
             if not earlier.done and not earlier.optional and not may_pass(h, earlier.header):
                 self.fail(f"cycle {cycle}: ordering violation from port {entry.ingress} to "
                           f"{entry.egress} VC{entry.vc}: {T.describe(entry.raw)} passed "

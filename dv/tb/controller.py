@@ -138,6 +138,8 @@ class PortController:
                     continue
                 if (self.partner_limit[t][vc] - self.partner_received[t][vc]) % (1 << bits) < need:
                     starved = True
+                    if self.hold[t]:
+                        self.harness.cover(f"egress_{t}_held")
         self.starved = starved
 
     def send(self, raw, vc=None, **options):
@@ -282,11 +284,15 @@ class PortController:
             return None
         hdr, dat = type_names(item.cls)
         vc = item.vc
-        if not item.ignore_credits:
-            if not (may_send(self.limits[hdr][vc], self.consumed[hdr][vc], 1, 8)
-                    and may_send(self.limits[dat][vc], self.consumed[dat][vc], item.data_credits, 12)):
-                self.blocked = (hdr, dat, vc)
-                return None
+        header_room = may_send(self.limits[hdr][vc], self.consumed[hdr][vc], 1, 8)
+        data_room = may_send(self.limits[dat][vc], self.consumed[dat][vc], item.data_credits, 12)
+        if not header_room:
+            self.harness.cover(f"ingress_{hdr}_vc{vc}_exhausted")
+        if not data_room:
+            self.harness.cover(f"ingress_{dat}_vc{vc}_exhausted")
+        if not item.ignore_credits and not (header_room and data_room):
+            self.blocked = (hdr, dat, vc)
+            return None
         self.blocked = None
         self.consumed[hdr][vc] = (self.consumed[hdr][vc] + 1) % 256
         self.consumed[dat][vc] = (self.consumed[dat][vc] + item.data_credits) % 4096

@@ -44,6 +44,12 @@ REG_ERRLOG_HDR3 = R.reg("ERRLOG_HDR", 3)
 REG_STATS = R.reg("STATS", 0)
 FULL_PORTS = 16
 
+# Cover points that only the testbench sees, in the bit order of python_hit in dv/tb/tb_cover.sv
+PYTHON_POINTS = tuple(f"ingress_{t}_vc{vc}_exhausted" for vc in range(2)
+                      for t in ("ph", "pd", "nph", "npd", "cplh", "cpld")) + \
+    tuple(f"egress_{t}_held" for t in ("ph", "pd", "nph", "npd", "cplh", "cpld")) + \
+    ("ro_overtakes", "ido_overtakes", "core_reset_tlps_inside", "mgmt_reset_tlps_inside")
+
 
 class TestFailure(AssertionError):
     pass
@@ -101,6 +107,14 @@ class Harness:
         self._loop = None
         self.pending_release = False
         self.watchdog_tripped = False
+        self.cover_pending = 0
+        self.cover_driven = 0
+        self.cover_handle = None
+        try:
+            self.cover_handle = dut.u_switch.u_cover.python_hit
+        except AttributeError:
+            self.log.warning("no cover point module bound into the switch, testbench cover points not counted")
+        self.scoreboard.cover = self.cover
 
     # Failures
     def fail(self, text):
@@ -112,9 +126,21 @@ class Harness:
         if not condition:
             self.fail(text)
 
+    # Cover points
+    def cover(self, name):
+        self.cover_pending |= 1 << PYTHON_POINTS.index(name)
+
+    def _drive_cover(self):
+        if self.cover_handle is not None and self.cover_pending != self.cover_driven:
+            self.cover_handle.value = self.cover_pending
+            self.cover_driven = self.cover_pending
+        self.cover_pending = 0
+
     # Start-up
     async def start(self, links=True):
         dut = self.dut
+        if self.cover_handle is not None:
+            self.cover_handle.value = 0
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
         dut.i_rst_n.value = 0
         dut.i_mgmt_rst_n.value = 0
@@ -164,6 +190,7 @@ class Harness:
                 controller.drive(cycle)
             for hook in list(self.cycle_hooks):
                 hook(cycle)
+            self._drive_cover()
             await ReadOnly()
             for controller in self.controllers:
                 controller.sample(cycle)
@@ -222,6 +249,7 @@ class Harness:
         the core is in reset, before the remaining cycles.
         """
         self.log.info("core reset for %d cycles", cycles)
+        self._cover_reset("core_reset_tlps_inside")
         self.dut.i_rst_n.value = 0
         up = self.model.upstream
         for controller in self.controllers:
@@ -253,6 +281,12 @@ class Harness:
         while self.pending_release:
             await RisingEdge(self.dut.i_clk)
 
+    def _cover_reset(self, name):
+        inside = self.scoreboard.outstanding()
+        if inside > (500 if self.num_ports >= FULL_PORTS else 100):
+            self.log.info("reset with %d TLPs inside the switch", inside)
+            self.cover(name)
+
     def _release_core(self, cycle):
         self.pending_release = False
         self.dut.i_rst_n.value = 1
@@ -265,6 +299,7 @@ class Harness:
 
     async def mgmt_reset(self, cycles=8):
         self.log.info("management reset for %d cycles", cycles)
+        self._cover_reset("mgmt_reset_tlps_inside")
         self.dut.i_mgmt_rst_n.value = 0
         await self.cycles(cycles)
         self.dut.i_mgmt_rst_n.value = 1
