@@ -328,6 +328,9 @@ class Scoreboard:
             if key[0] == port:
                 self.intx_sources[key] = False
         self.pme_records.pop(port, None)
+        if port == self.model.upstream:
+            self.pme_records.clear()
+            self.pme_rounds.clear()
         self._pme_round_check(self.now)
 
     def core_reset(self):

@@ -323,3 +323,104 @@ async def test_error_log_back_to_back_every_port(dut):
     h = await configured(dut)
     await errors_everywhere(h, beats=3)
     h.finish()
+
+
+# The specification gives no latency for a link change to reach routing, so a broadcast that
+# starts within this many cycles of a change may reach the port or not
+LINK_CHANGE_ALLOWANCE = 32
+
+
+async def broadcast_burst(h, cycles, items, tag=0, on_sent=None):
+    """Keep the host sending broadcasts back to back for a number of cycles."""
+    host = h.controllers[h.model.upstream]
+    end = h.cycle + cycles
+    count = 0
+    while h.cycle < end:
+        while len(host.queue) < 8:
+            raw = T.message(T.MSG_VENDOR_0, T.ROUTE_BCAST, H.HOST_RID, tag=(tag + count) % 256,
+                            vendor_id=0x1AB4, extra=count)
+            items.append(host.send(raw, on_sent=on_sent))
+            count += 1
+        await h.cycles(4)
+    return count
+
+
+@cocotb.test()
+async def test_link_down_during_broadcasts(dut):
+    """A downstream link falls while broadcasts follow each other: requests to it are refused at the ingress."""
+    h = await configured(dut)
+    up = h.model.upstream
+    port = h.downstream(-1)
+    items = []
+    burst = cocotb.start_soon(broadcast_burst(h, 1200, items))
+    await h.cycles(300)
+    h.controllers[port].drop_link()
+    fall = h.cycle
+    await h.cycles(200)
+
+    # A write and a read to the port whose link is down, between broadcasts
+    h.controllers[up].send(T.mem_write(h.window(port) + 0x80, bytes(32), H.HOST_RID, tag=0x61))
+    h.controllers[up].send(T.mem_read(h.window(port) + 0x80, 4, H.HOST_RID, tag=0x62))
+    h.log.info("link of port %d fell at cycle %d during the broadcasts; write and read to it at cycle %d",
+               port, fall, h.cycle)
+    await burst
+    await h.wait_idle()
+    await h.cycles(40)
+    entries = await error_log(h)
+    refused = [e for e in entries if e[0] == up and e[1] == KIND_UR]
+    h.check(len(refused) == 2, f"error log holds {entries}, expected two UR entries on port {up} "
+            f"for the write and the read to port {port}, whose link was down")
+    h.log.info("%d broadcasts sent, %d UR entries logged on port %d", len(items), len(refused), up)
+    h.finish()
+
+
+# Expected failure: the receive unit keeps its copy of the link states while a broadcast is
+# queued, so the broadcasts that follow a rise miss the port
+@cocotb.test(expect_fail=True)
+async def test_link_up_during_broadcasts(dut):
+    """A downstream link comes up while broadcasts follow each other: the later ones reach it."""
+    h = await configured(dut)
+    up = h.model.upstream
+    port = h.downstream(-1)
+    h.controllers[port].drop_link()
+    await h.cycles(200)
+    before = h.controllers[port].received_tlps
+    items = []
+    rise = []
+
+    # A broadcast that starts just after the rise may still be routed with the link down
+    def near_rise(item, cycle):
+        if rise and item.first_cycle - rise[0] < LINK_CHANGE_ALLOWANCE:
+            for entry in item.entries:
+                if entry.egress == port:
+                    entry.optional = True
+
+    burst = cocotb.start_soon(broadcast_burst(h, 1200, items, on_sent=near_rise))
+    await h.cycles(300)
+    await h.start_links([port])
+    rise.append(h.cycle - 2)
+    for item in items:
+        if item.first_cycle >= rise[0]:
+            near_rise(item, item.first_cycle)
+
+    # One that starts just before it may already be routed with the link up
+    for item in items:
+        if item.route is not None and rise[0] - LINK_CHANGE_ALLOWANCE <= item.first_cycle < rise[0] \
+                and port not in item.route.mask:
+            entry = h.scoreboard._expect(up, port, T.parse(item.raw), item.raw, item.first_cycle, "fwd")
+            entry.optional = True
+            entry.accept = item.first_cycle
+            entry.withheld = h.controllers[port].withheld
+    await burst
+    await h.wait_idle()
+    later = [i for i in items if i.first_cycle >= rise[0] + LINK_CHANGE_ALLOWANCE]
+    h.log.info("link of port %d up at cycle %d during the broadcasts: %d broadcasts sent, %d after the "
+               "allowance, %d TLPs received by the port", port, rise[0], len(items), len(later),
+               h.controllers[port].received_tlps - before)
+
+    # Show how long after the rise broadcasts still missed the port
+    missed = [i for i in later if any(e.egress == port and not e.done for e in i.entries)]
+    if missed:
+        h.log.info("%d broadcasts that started %d to %d cycles after the rise never reached port %d",
+                   len(missed), missed[0].first_cycle - rise[0], missed[-1].first_cycle - rise[0], port)
+    h.finish()

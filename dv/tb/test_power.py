@@ -237,3 +237,157 @@ async def test_intx_link_down_shared_wire(dut):
     h.check(root_wire(h, pin), f"host pin {pin} deasserted while port {second} still asserts it")
     h.log.info("link of port %d down, host pin %d still asserted by port %d", first, pin, second)
     h.finish()
+
+
+def answer_turn_off_except(h, silent):
+    """Answer PME_Turn_Off from every downstream port but those in silent, which the test answers itself."""
+    answered = []
+    for port in h.model.downstream_ports():
+        controller = h.controllers[port]
+
+        def receive(raw, cycle, port=port):
+            header = T.parse(raw)
+            if header.kind == "msg" and header.msg_code == T.MSG_PME_TURN_OFF:
+                answered.append((port, cycle))
+                if port not in silent:
+                    h.controllers[port].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(port), tag=0x5A))
+        controller.on_receive = receive
+    return answered
+
+
+async def wait_acks(h, count, limit=3000):
+    for _ in range(limit // 10):
+        if h.scoreboard.pme_acks >= count:
+            break
+        await h.cycles(10)
+    return h.scoreboard.pme_acks
+
+
+@cocotb.test()
+async def test_pme_to_ack_link_down_after_answers(dut):
+    """Every other port has answered, then the last port's link falls: the round ends with one PME_TO_Ack."""
+    h = Harness(dut)
+    up = h.model.upstream
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    ports = h.model.downstream_ports()
+    last = ports[-1]
+    answered = answer_turn_off_except(h, {last})
+
+    # Writes to the host ahead of the answers, then the round
+    for port in ports:
+        posted_to_host(h, port, 4, 0x20)
+    h.controllers[up].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, 0, tag=0x11))
+    for _ in range(200):
+        if len(answered) >= len(ports):
+            break
+        await h.cycles(10)
+    await h.wait_idle()
+    await h.cycles(300)
+    h.check(h.scoreboard.pme_acks == 0,
+            f"PME_TO_Ack reached the host before port {last} answered or went down")
+    h.log.info("ports %s answered, port %d silent, %d PME_TO_Ack at the host; dropping its link",
+               [p for p in ports if p != last], last, h.scoreboard.pme_acks)
+
+    # The fall of the last awaited link ends the round
+    h.controllers[last].drop_link()
+    acks = await wait_acks(h, 1)
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(h.scoreboard.pme_acks == 1, f"{h.scoreboard.pme_acks} PME_TO_Ack after the link of port {last} fell, expected 1")
+    h.log.info("link of port %d down: %d PME_TO_Ack at the host", last, acks)
+
+    # The next round leaves the port whose link is down out
+    answered = answer_turn_off_except(h, set())
+    await turn_off_round(h, answered, [p for p in ports if p != last], "second round")
+    await wait_acks(h, 2)
+    await h.wait_idle()
+    h.check(h.scoreboard.pme_acks == 2, f"{h.scoreboard.pme_acks} PME_TO_Ack after two rounds, expected 2")
+    h.finish()
+
+
+@cocotb.test()
+async def test_pme_to_ack_link_up_during_round(dut):
+    """A link that comes up during a round joins it, and the round waits for that port's answer."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    ports = h.model.downstream_ports()
+    late, slow = ports[-1], ports[0]
+    h.controllers[late].drop_link()
+    await h.cycles(200)
+    answered = answer_turn_off_except(h, {slow, late})
+
+    # Start the round with one port down and one port slow to answer
+    up = h.model.upstream
+    h.controllers[up].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, 0, tag=0x11))
+    for _ in range(200):
+        if len(answered) >= len(ports) - 1:
+            break
+        await h.cycles(10)
+    h.check(late not in [p for p, _ in answered], f"port {late} received PME_Turn_Off while its link was down")
+    await h.start_links([late])
+    await h.cycles(200)
+    h.log.info("link of port %d up during the round; port %d answers now", late, slow)
+    h.controllers[slow].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(slow), tag=0x5A))
+    await h.wait_idle()
+    await h.cycles(300)
+    h.check(h.scoreboard.pme_acks == 0,
+            f"PME_TO_Ack reached the host before port {late}, up during the round, answered")
+
+    # The joined port answers and the round ends
+    h.controllers[late].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(late), tag=0x5A))
+    acks = await wait_acks(h, 1)
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(h.scoreboard.pme_acks == 1, f"{h.scoreboard.pme_acks} PME_TO_Ack after port {late} answered, expected 1")
+    h.log.info("port %d joined the round and answered: %d PME_TO_Ack at the host", late, acks)
+    h.finish()
+
+
+@cocotb.test()
+async def test_intx_upstream_link_flap(dut):
+    """The upstream link falls and rises while INTA is asserted: the wire state is kept across the flap."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    up = h.model.upstream
+    ports = h.model.downstream_ports()
+    pairs = [(a, b) for a in ports for b in ports if a < b and (b - a) % 4 == 0]
+    first, second = pairs[0] if pairs else (ports[0], ports[1])
+    pin = h.model.intx_upstream_pin(first, 0)
+    second_pin = (pin - second) % 4
+    h.controllers[first].send(T.intx(True, 0, h.port_id(first)))
+    h.check(await wait_wire(h, pin, True), f"Assert_INTA of port {first} did not reach the host")
+    sent = h.controllers[up].received_tlps
+
+    # Flap the upstream link with the wire asserted
+    h.log.info("port %d holds host pin %d; upstream link falls and rises", first, pin)
+    h.controllers[up].drop_link()
+    await h.cycles(300)
+    await h.start_links([up])
+    await h.cycles(200)
+
+    # A second source on the same pin changes nothing, because the wire stayed asserted
+    h.controllers[second].send(T.intx(True, second_pin, h.port_id(second)))
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(h.controllers[up].received_tlps == sent,
+            f"{h.controllers[up].received_tlps - sent} TLPs reached the host after the flap, expected none")
+
+    # Both sources deassert, and only the last one is sent
+    h.controllers[first].send(T.intx(False, 0, h.port_id(first)))
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(root_wire(h, pin), f"host pin {pin} deasserted while port {second} still asserts it")
+    h.controllers[second].send(T.intx(False, second_pin, h.port_id(second)))
+    h.check(await wait_wire(h, pin, False), f"host pin {pin} not deasserted after both sources deasserted")
+    h.log.info("after the flap: pin %d kept by port %d, deasserted once both ports released it", pin, second)
+
+    # A new Assert is sent again
+    h.controllers[first].send(T.intx(True, 0, h.port_id(first)))
+    h.check(await wait_wire(h, pin, True), f"Assert_INTA of port {first} did not reach the host after the flap")
+    h.finish()
