@@ -115,12 +115,13 @@ module tb_cover
     for (int d = 1; d < 4; d++) bound_r[d] <= bound_r[d-1];
   end
 
-  // Arrivals and releases per egress and source at each reorder buffer
-  int unsigned arrived_at [NUM_PORTS][NUM_PORTS][NUM_VCS][NUM_PLANES];
-  int held [NUM_PORTS][NUM_PORTS];
-  logic [NUM_PORTS-1:0] link_fell_several;
+  // Arrivals and releases per source at each reorder buffer
+  logic [NUM_PORTS-1:0]  link_fell_several;
+  logic [NUM_PLANES-1:0] spread_at [NUM_PORTS];
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_reseq
+    int unsigned arrived_at [NUM_PORTS][NUM_VCS][NUM_PLANES];
+    int held [NUM_PORTS];
     int change [NUM_PORTS];
     int sources;
 
@@ -139,38 +140,20 @@ module tb_cover
         end
       end
       sources = 0;
-      for (int s = 0; s < NUM_PORTS; s++) sources += int'(held[e][s] > 0);
+      for (int s = 0; s < NUM_PORTS; s++) sources += int'(held[s] > 0);
     end
 
-    // Start again from zero while the link is down, because the fall discards the buffer
-    always_ff @(posedge i_clk) begin
+    // Find a domain that arrived over a falling plane and another plane
+    always_comb begin
+      spread_at[e] = '0;
       for (int k = 0; k < NUM_PLANES; k++) begin
-        if (g_port[e].u_reseq.i_cell[k].valid && g_port[e].u_reseq.i_cell[k].first) begin
-          arrived_at[e][g_port[e].u_reseq.i_cell[k].meta.src][g_port[e].u_reseq.i_cell[k].meta.vc][k] <= cycle;
-        end
-      end
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        held[e][s] <= !i_rst_n || !i_link_up[e] ? 0 : held[e][s] + change[s];
-      end
-    end
-
-    assign link_fell_several[e] = i_rst_n && !i_link_up[e] && sources >= 2;
-  end
-
-  // A plane whose enable falls while some domain arrived over it and another plane
-  logic [NUM_PLANES-1:0] spread;
-
-  always_comb begin
-    spread = '0;
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      if (disabled[k]) begin
-        for (int e = 0; e < NUM_PORTS; e++) begin
+        if (disabled[k]) begin
           for (int s = 0; s < NUM_PORTS; s++) begin
             for (int v = 0; v < NUM_VCS; v++) begin
               for (int j = 0; j < NUM_PLANES; j++) begin
-                if (j != k && cycle - arrived_at[e][s][v][k] < SPREAD_WINDOW &&
-                    cycle - arrived_at[e][s][v][j] < SPREAD_WINDOW) begin
-                  spread[k] = 1'b1;
+                if (j != k && cycle - arrived_at[s][v][k] < SPREAD_WINDOW &&
+                    cycle - arrived_at[s][v][j] < SPREAD_WINDOW) begin
+                  spread_at[e][k] = 1'b1;
                 end
               end
             end
@@ -178,16 +161,35 @@ module tb_cover
         end
       end
     end
-  end
 
-  initial begin
-    for (int e = 0; e < NUM_PORTS; e++) begin
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          for (int k = 0; k < NUM_PLANES; k++) arrived_at[e][s][v][k] = -SPREAD_WINDOW;
+    // Stamp arrivals, and age every stamp out in reset. The counts start again from zero
+    // while the link is down, because the fall discards the buffer.
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        if (g_port[e].u_reseq.i_cell[k].valid && g_port[e].u_reseq.i_cell[k].first) begin
+          arrived_at[g_port[e].u_reseq.i_cell[k].meta.src][g_port[e].u_reseq.i_cell[k].meta.vc][k] <= cycle;
         end
       end
+      if (!i_rst_n) begin
+        for (int s = 0; s < NUM_PORTS; s++) begin
+          for (int v = 0; v < NUM_VCS; v++) begin
+            for (int k = 0; k < NUM_PLANES; k++) arrived_at[s][v][k] <= cycle - SPREAD_WINDOW;
+          end
+        end
+      end
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        held[s] <= !i_rst_n || !i_link_up[e] ? 0 : held[s] + change[s];
+      end
     end
+
+    assign link_fell_several[e] = i_rst_n && !i_link_up[e] && sources >= 2;
+  end
+
+  logic [NUM_PLANES-1:0] spread;
+
+  always_comb begin
+    spread = '0;
+    for (int e = 0; e < NUM_PORTS; e++) spread |= spread_at[e];
   end
 
   // Writes that wait and a low cell ready inside every port
@@ -200,26 +202,30 @@ module tb_cover
     assign tx_cell_ready_low[e] = !g_port[e].u_tx.o_cell_ready;
   end
 
+  // Skip the first cycles, in which the harness has not yet driven the resets
+  logic started;
   logic settled;
+
+  assign started = cycle > 16;
 
   always_ff @(posedge i_clk) settled <= i_rst_n;
 
   // Cover points seen at the ports and unit ports
-  rx_two_starts_in_beat:      cover property (@(posedge i_clk) i_rst_n && |two_starts);
-  rx_start_in_segment1:       cover property (@(posedge i_clk) i_rst_n && |segment1_start);
-  rx_idle_beat_inside_tlp:    cover property (@(posedge i_clk) |idle_inside);
-  seq_number_wrap:            cover property (@(posedge i_clk) i_rst_n && |seq_wrap);
-  plane_disable_bind_offset0: cover property (@(posedge i_clk) i_rst_n && |(disabled & bound));
-  plane_disable_bind_offset1: cover property (@(posedge i_clk) i_rst_n && |(disabled & bound_r[0]));
-  plane_disable_bind_offset2: cover property (@(posedge i_clk) i_rst_n && |(disabled & bound_r[1]));
-  plane_disable_bind_offset3: cover property (@(posedge i_clk) i_rst_n && |(disabled & bound_r[2]));
-  core_reset_under_traffic:   cover property (@(posedge i_clk) $fell(i_rst_n) && traffic);
-  mgmt_reset_under_traffic:   cover property (@(posedge i_clk) $fell(i_mgmt_rst_n) && traffic);
-  plane_disabled_spread:      cover property (@(posedge i_clk) i_rst_n && |spread);
-  two_errors_every_port:      cover property (@(posedge i_clk) i_rst_n && &two_errors);
-  link_down_several_sources:  cover property (@(posedge i_clk) |link_fell_several);
-  reseq_write_waits_for_bank: cover property (@(posedge i_clk) settled && i_rst_n && |reseq_write_waits);
-  output_queue_ready_low:     cover property (@(posedge i_clk) settled && i_rst_n && |tx_cell_ready_low);
+  rx_two_starts_in_beat:      cover property (@(posedge i_clk) started && i_rst_n && |two_starts);
+  rx_start_in_segment1:       cover property (@(posedge i_clk) started && i_rst_n && |segment1_start);
+  rx_idle_beat_inside_tlp:    cover property (@(posedge i_clk) started && |idle_inside);
+  seq_number_wrap:            cover property (@(posedge i_clk) started && i_rst_n && |seq_wrap);
+  plane_disable_bind_offset0: cover property (@(posedge i_clk) started && i_rst_n && |(disabled & bound));
+  plane_disable_bind_offset1: cover property (@(posedge i_clk) started && i_rst_n && |(disabled & bound_r[0]));
+  plane_disable_bind_offset2: cover property (@(posedge i_clk) started && i_rst_n && |(disabled & bound_r[1]));
+  plane_disable_bind_offset3: cover property (@(posedge i_clk) started && i_rst_n && |(disabled & bound_r[2]));
+  core_reset_under_traffic:   cover property (@(posedge i_clk) started && $fell(i_rst_n) && traffic);
+  mgmt_reset_under_traffic:   cover property (@(posedge i_clk) started && $fell(i_mgmt_rst_n) && traffic);
+  plane_disabled_spread:      cover property (@(posedge i_clk) started && i_rst_n && |spread);
+  two_errors_every_port:      cover property (@(posedge i_clk) started && i_rst_n && &two_errors);
+  link_down_several_sources:  cover property (@(posedge i_clk) started && |link_fell_several);
+  reseq_write_waits_for_bank: cover property (@(posedge i_clk) started && settled && i_rst_n && |reseq_write_waits);
+  output_queue_ready_low:     cover property (@(posedge i_clk) started && settled && i_rst_n && |tx_cell_ready_low);
 
   // Cover points seen by the cocotb testbench
   ingress_ph_vc0_exhausted:   cover property (@(posedge i_clk) python_hit[0]);
