@@ -109,6 +109,7 @@ class Harness:
         self.watchdog_tripped = False
         self.cover_pending = 0
         self.cover_driven = 0
+        self.mgmt_level = 0
         self.cover_handle = None
         try:
             self.cover_handle = dut.u_switch.u_cover.python_hit
@@ -194,6 +195,12 @@ class Harness:
             await ReadOnly()
             for controller in self.controllers:
                 controller.sample(cycle)
+
+            # Count a management reset however the test drives it
+            mgmt = value_of(self.dut.i_mgmt_rst_n)
+            if self.mgmt_level and not mgmt:
+                self._cover_reset("mgmt_reset_tlps_inside")
+            self.mgmt_level = mgmt
 
             # Watchdog over outstanding work, every 64 cycles to keep the loop fast
             if cycle % 64:
@@ -299,7 +306,6 @@ class Harness:
 
     async def mgmt_reset(self, cycles=8):
         self.log.info("management reset for %d cycles", cycles)
-        self._cover_reset("mgmt_reset_tlps_inside")
         self.dut.i_mgmt_rst_n.value = 0
         await self.cycles(cycles)
         self.dut.i_mgmt_rst_n.value = 1
