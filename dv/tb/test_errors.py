@@ -374,8 +374,8 @@ async def test_link_down_during_broadcasts(dut):
     h.finish()
 
 
-# Expected failure: the receive unit keeps its copy of the link states while a broadcast is
-# queued, so the broadcasts that follow a rise miss the port
+# Known issue: the broadcasts of about 76 cycles after the rise miss the port at 4 ports, because
+# the receive unit keeps its copy of the link states while a broadcast is queued.
 @cocotb.test(expect_fail=True)
 async def test_link_up_during_broadcasts(dut):
     """A downstream link comes up while broadcasts follow each other: the later ones reach it."""
