@@ -436,9 +436,7 @@ class NoBankMeeting(Exception):
     """The stimulus ran clean but no write waited for a bank that a read held."""
 
 
-# Known issue: the stimulus has not yet made a write wait for a bank in this bench. Only that
-# outcome is expected; a lost, doubled or misordered TLP still fails the test.
-@cocotb.test(expect_error=NoBankMeeting)
+@cocotb.test()
 async def test_reads_meet_writes_on_bank(dut):
     """Park the floors in one half of the banks and three shared caps in the other, then run
     1-cell and 9-cell writes on every plane through that half with the output always ready,
