@@ -81,6 +81,7 @@ module ins_seq
   seq_t                          id_bar_r       [NUM_DOMAINS] [1 << RID_HASH_W];
 
   // Enqueue decode
+  voq_desc_t                     enq_r          [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] enq_valid;
   stream_t                       enq_stream     [   NUM_SEGS];
   domain_t                       enq_domain     [   NUM_SEGS];
@@ -149,17 +150,28 @@ module ins_seq
   seq_ptr_t                      info_ptr       [      PICKS];
   ready_push_t                   bind_tlp       [      PICKS];
 
-  // Decode the enqueues of this cycle
+  // Register the enqueues, which keeps the ingress buffer's late outputs off the stream state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        enq_r[l].valid <= 1'b0;
+      end
+    end else begin
+      enq_r <= i_enq;
+    end
+  end
+
+  // Decode the registered enqueues
   always_comb begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_valid[l]  = i_enq[l].valid && (2'(i_enq[l].cls) != 2'd3);
-      enq_stream[l] = stream_of(i_enq[l].egress, i_enq[l].vc, i_enq[l].cls);
+      enq_valid[l]  = enq_r[l].valid && (2'(enq_r[l].cls) != 2'd3);
+      enq_stream[l] = stream_of(enq_r[l].egress, enq_r[l].vc, enq_r[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
-      enq_ptr[l]    = '{lane: 1'(l), tag: i_enq[l].tag};
-      enq_tag[l]    = i_enq[l].tag;
+      enq_ptr[l]    = '{lane: 1'(l), tag: enq_r[l].tag};
+      enq_tag[l]    = enq_r[l].tag;
     end
     same_stream = enq_valid[0] && enq_valid[1] && (enq_stream[0] == enq_stream[1]);
-    same_domain_p = enq_valid[0] && (i_enq[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
+    same_domain_p = enq_valid[0] && (enq_r[0].cls == CLS_P) && (enq_domain[0] == enq_domain[1]);
 
     // Number the TLPs of each stream in arrival order
     enq_seq[0] = next_seq_r[enq_stream[0]];
@@ -167,18 +179,18 @@ module ins_seq
 
     // Take the posted count for NP and CPL, the last matching posted TLP for IDO
     for (int l = 0; l < NUM_SEGS; l++) begin
-      enq_free[l] = (i_enq[l].cls == CLS_CPL) && i_enq[l].ro;
-      if (i_enq[l].cls == CLS_P) begin
-        enq_bar[l] = i_enq[l].ido ? id_bar_r[enq_domain[l]][i_enq[l].rid_hash] : '0;
+      enq_free[l] = (enq_r[l].cls == CLS_CPL) && enq_r[l].ro;
+      if (enq_r[l].cls == CLS_P) begin
+        enq_bar[l] = enq_r[l].ido ? id_bar_r[enq_domain[l]][enq_r[l].rid_hash] : '0;
       end else begin
-        enq_bar[l] = next_seq_r[stream_of(i_enq[l].egress, i_enq[l].vc, CLS_P)];
+        enq_bar[l] = next_seq_r[stream_of(enq_r[l].egress, enq_r[l].vc, CLS_P)];
       end
     end
-    if (same_domain_p && i_enq[1].cls == CLS_P && i_enq[1].ido &&
-        i_enq[0].rid_hash == i_enq[1].rid_hash) begin
+    if (same_domain_p && enq_r[1].cls == CLS_P && enq_r[1].ido &&
+        enq_r[0].rid_hash == enq_r[1].rid_hash) begin
       enq_bar[1] = enq_seq[0] + 1'b1;
     end
-    if (same_domain_p && i_enq[1].cls != CLS_P) begin
+    if (same_domain_p && enq_r[1].cls != CLS_P) begin
       enq_bar[1] = enq_bar[1] + 1'b1;
     end
 
@@ -186,16 +198,16 @@ module ins_seq
     link_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
     link_waddr[0] = tail_r[enq_stream[0]].tag;
     link_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
-    link_waddr[1] = same_stream ? i_enq[0].tag : tail_r[enq_stream[1]].tag;
+    link_waddr[1] = same_stream ? enq_r[0].tag : tail_r[enq_stream[1]].tag;
     for (int l = 0; l < NUM_SEGS; l++) begin
       link_wdata[l] = LINK_RAM_W'(seq_link_t
-'{ptr: enq_ptr[l], ncells: i_enq[l].ncells, barrier: enq_bar[l], free: enq_free[l]}
+'{ptr: enq_ptr[l], ncells: enq_r[l].ncells, barrier: enq_bar[l], free: enq_free[l]}
       );
       enq_info[l] = '{
-          bucket: i_enq[l].bucket,
-          ro: i_enq[l].ro,
-          ido: i_enq[l].ido,
-          dwords: i_enq[l].dwords,
+          bucket: enq_r[l].bucket,
+          ro: enq_r[l].ro,
+          ido: enq_r[l].ido,
+          dwords: enq_r[l].dwords,
           barrier: enq_bar[l]
       };
     end
@@ -209,7 +221,7 @@ module ins_seq
     end
     for (int l = 0; l < NUM_SEGS; l++) begin
       enq_met_ok[l] = enq_free[l] || (posted_clear[enq_domain[l]] && !(l == 1 && same_domain_p));
-      arrival[l] = enq_valid[l] && ((i_enq[l].cls == CLS_P) || enq_met_ok[l]) &&
+      arrival[l] = enq_valid[l] && ((enq_r[l].cls == CLS_P) || enq_met_ok[l]) &&
                    !(l == 1 && same_stream);
     end
   end
@@ -259,8 +271,8 @@ module ins_seq
       end
     end else begin
       for (int l = 0; l < NUM_SEGS; l++) begin
-        if (enq_valid[l] && i_enq[l].cls == CLS_P) begin
-          id_bar_r[enq_domain[l]][i_enq[l].rid_hash] <= enq_seq[l] + 1'b1;
+        if (enq_valid[l] && enq_r[l].cls == CLS_P) begin
+          id_bar_r[enq_domain[l]][enq_r[l].rid_hash] <= enq_seq[l] + 1'b1;
         end
       end
     end
@@ -393,7 +405,7 @@ module ins_seq
         lane_stream[fast_lane[l]]  = enq_stream[l];
         lane_ptr[fast_lane[l]]     = enq_ptr[l];
         lane_linked[fast_lane[l]]  = 1'b0;
-        lane_ncells[fast_lane[l]]  = i_enq[l].ncells;
+        lane_ncells[fast_lane[l]]  = enq_r[l].ncells;
         lane_seq[fast_lane[l]]     = enq_seq[l];
         lane_retry[fast_lane[l]]   = 1'b0;
         lane_restamp[fast_lane[l]] = granted_p_r[enq_domain[l]];
@@ -495,7 +507,7 @@ module ins_seq
           lane0 = enq_valid[0] && enq_stream[0] == stream_t'(s);
           enq_n = 2'(lane0) + 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
           first_ptr = lane0 ? enq_ptr[0] : enq_ptr[1];
-          first_ncells = lane0 ? i_enq[0].ncells : i_enq[1].ncells;
+          first_ncells = lane0 ? enq_r[0].ncells : enq_r[1].ncells;
           count_less = count_r[s] - 1'b1;
           count_more = count_r[s] + 1'b1;
           count_more2 = count_r[s] + COUNT_W'(2);
@@ -605,7 +617,7 @@ module ins_seq
 `ifndef SYNTHESIS
   a_enqueue_class_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_enq[0].valid && 2'(i_enq[0].cls) == 2'd3) && !(i_enq[1].valid && 2'(i_enq[1].cls) == 2'd3));
+    !(enq_r[0].valid && 2'(enq_r[0].cls) == 2'd3) && !(enq_r[1].valid && 2'(enq_r[1].cls) == 2'd3));
   a_two_binds_at_most :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(rsp_grant) <= NUM_SEGS);
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream

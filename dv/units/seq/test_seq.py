@@ -158,7 +158,7 @@ async def test_two_a_cycle(dut):
 
 @cocotb.test()
 async def test_idle_timing(dut):
-    """A lone TLP at an idle stream is requested in the next cycle and pushed 7 cycles after its enqueue."""
+    """A lone TLP at an idle stream is requested 2 cycles and pushed 8 cycles after its enqueue."""
     bench = await start(dut, 9)
     classes = [CLS_P, CLS_NP, CLS_CPL]
     for i in range(48):
@@ -171,5 +171,5 @@ async def test_idle_timing(dut):
     pushes = sorted({p for _, p in bench.timings})
     dut._log.info("enqueue to request %s cycles, enqueue to push %s cycles", requests, pushes)
     assert bench.bound == bench.enqueued == 48
-    assert requests == [1], f"enqueue to request {requests}, expected 1"
-    assert pushes == [7], f"enqueue to push {pushes}, expected 7"
+    assert requests == [2], f"enqueue to request {requests}, expected 2"
+    assert pushes == [8], f"enqueue to push {pushes}, expected 8"
