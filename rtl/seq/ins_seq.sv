@@ -36,12 +36,11 @@ module ins_seq
   localparam int OUT_W = 3;
   localparam int GAP_TICK = 4;
   localparam int TICK_W = $clog2(GAP_TICK);
-  localparam int MAX_BACKOFF = 2;
+  localparam int MAX_BACKOFF = 3;
   localparam int BACKOFF_W = 2;
-  localparam int GAP_W = MAX_BACKOFF + 2;
+  localparam int GAP_W = MAX_BACKOFF + 1;
   localparam int PICKS = 2;
   localparam int LINK_W = $bits(seq_link_t);
-  localparam int LINK_READS = 2 * PICKS;
 
   // Store links 47 bits wide, which the RAM wrapper tiles onto 128-word macros. At 28 bits it
   // picks 32-word macros, and a read address then fans out to 64 macro pins in one cycle.
@@ -60,8 +59,9 @@ module ins_seq
     return domain_t'(stream >> 2);
   endfunction
 
-  // Per-stream state
-  seq_ptr_t                      tail_r         [NUM_STREAMS];
+  // Per-stream state. Tails and request pointers are kept per list, a list per parity of the
+  // sequence number.
+  logic        [ DESC_TAG_W-1:0] tail_r         [NUM_STREAMS] [2];
   logic        [    COUNT_W-1:0] count_r        [NUM_STREAMS];
   logic        [      OUT_W-1:0] sent_r         [NUM_STREAMS];
   logic        [      OUT_W-1:0] stale_r        [NUM_STREAMS];
@@ -72,8 +72,9 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] waiting;
   logic        [     TICK_W-1:0] tick_r;
   seq_t                          next_seq_r     [NUM_STREAMS];
-  seq_ptr_t                      req_ptr_r      [NUM_STREAMS];
-  logic        [   NCELLS_W-1:0] req_ncells_r   [NUM_STREAMS];
+  seq_ptr_t                      req_ptr_r      [NUM_STREAMS] [2];
+  logic        [   NCELLS_W-1:0] req_ncells_r   [NUM_STREAMS] [2];
+  logic        [NUM_STREAMS-1:0] req_par_r;
   logic        [    COUNT_W-1:0] met_cnt        [NUM_STREAMS];
 
   // Per-domain state
@@ -91,8 +92,11 @@ module ins_seq
   logic        [   NUM_SEGS-1:0] enq_free;
   logic                          same_stream;
   logic                          same_domain_p;
-  logic        [   NUM_SEGS-1:0] link_we;
-  logic        [ DESC_TAG_W-1:0] link_waddr     [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] enq_par;
+  logic        [   NUM_SEGS-1:0] order_we;
+  logic        [ DESC_TAG_W-1:0] order_waddr    [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] skip_we;
+  logic        [ DESC_TAG_W-1:0] skip_waddr     [   NUM_SEGS];
   logic        [ LINK_RAM_W-1:0] link_wdata     [   NUM_SEGS];
   seq_info_t                     enq_info       [   NUM_SEGS];
   logic        [ DESC_TAG_W-1:0] enq_tag        [   NUM_SEGS];
@@ -100,33 +104,36 @@ module ins_seq
   logic        [   NUM_SEGS-1:0] enq_met_ok;
   logic        [   NUM_SEGS-1:0] arrival;
 
-  // Link reads: ports 0 and 1 advance request pointers, 2 and 3 met pointers
-  logic        [ LINK_READS-1:0] link_re;
-  logic        [ LINK_READS-1:0] link_rcopy;
-  logic        [ DESC_TAG_W-1:0] link_raddr     [ LINK_READS];
-  logic        [ LINK_RAM_W-1:0] link_rdata     [ LINK_READS];
-  seq_link_t                     link_rd        [ LINK_READS];
+  // Link reads: the in-order links for met pointers, the links two ahead for requests
   logic        [      PICKS-1:0] met_re;
   seq_ptr_t                      met_rptr       [      PICKS];
+  logic        [ DESC_TAG_W-1:0] met_raddr      [      PICKS];
+  logic        [ LINK_RAM_W-1:0] met_rdata      [      PICKS];
   seq_link_t                     met_link       [      PICKS];
+  logic        [      PICKS-1:0] skip_re;
+  logic        [ DESC_TAG_W-1:0] skip_raddr     [      PICKS];
+  logic        [ LINK_RAM_W-1:0] skip_rdata     [      PICKS];
+  seq_link_t                     link_rd        [      PICKS];
   logic        [      PICKS-1:0] req_rd_valid_r;
   stream_t                       req_rd_stream_r[      PICKS];
+  logic        [      PICKS-1:0] req_rd_par_r;
 
   // Choice, send and answers
   logic        [      PICKS-1:0] choice_valid_r;
   stream_t                       choice_stream_r[      PICKS];
+  logic        [NUM_STREAMS-1:0] choice_hot_r   [      PICKS];
+  seq_ptr_t                      turn_ptr       [NUM_STREAMS];
+  logic        [   NCELLS_W-1:0] turn_ncells    [NUM_STREAMS];
+  logic        [NUM_STREAMS-1:0] turn_skip;
   logic        [      PICKS-1:0] send;
-  logic        [      PICKS-1:0] send_next;
+  logic        [      PICKS-1:0] send_skip;
+  logic        [      PICKS-1:0] send_par;
   seq_ptr_t                      send_ptr       [      PICKS];
   logic        [   NCELLS_W-1:0] send_ncells    [      PICKS];
   seq_t                          send_seq       [      PICKS];
   logic        [      PICKS-1:0] send_retry;
   seq_t                          send_restamp   [      PICKS];
   logic        [NUM_STREAMS-1:0] picked;
-  logic        [      PICKS-1:0] send_linked;
-  logic        [      PICKS-1:0] send_port;
-  seq_ptr_t                      state_ptr      [      PICKS];
-  seq_ptr_t                      req_link_ptr   [      PICKS];
   logic        [   NUM_SEGS-1:0] fast_ok;
   logic        [   NUM_SEGS-1:0] fast;
   logic        [   NUM_SEGS-1:0] fast_lane;
@@ -137,7 +144,7 @@ module ins_seq
   logic        [   NCELLS_W-1:0] lane_ncells    [      PICKS];
   seq_t                          lane_seq       [      PICKS];
   logic        [      PICKS-1:0] lane_retry;
-  logic        [      PICKS-1:0] lane_linked;
+  logic        [      PICKS-1:0] lane_par;
   seq_t                          lane_restamp   [      PICKS];
   logic        [NUM_STREAMS-1:0] rsp_hit;
   logic        [NUM_STREAMS-1:0] rsp_grant;
@@ -146,6 +153,10 @@ module ins_seq
   logic        [  NUM_PORTS-1:0] last_lane;
   seq_ptr_t                      last_ptr       [      PICKS];
   logic        [   NCELLS_W-1:0] last_ncells    [      PICKS];
+  logic        [      PICKS-1:0] last_par;
+  logic        [      PICKS-1:0] after_valid;
+  seq_ptr_t                      after_ptr      [      PICKS];
+  logic        [   NCELLS_W-1:0] after_ncells   [      PICKS];
   logic        [      PICKS-1:0] info_re;
   seq_ptr_t                      info_ptr       [      PICKS];
   ready_push_t                   bind_tlp       [      PICKS];
@@ -194,11 +205,19 @@ module ins_seq
       enq_bar[1] = enq_bar[1] + 1'b1;
     end
 
-    // Link each TLP behind the tail of its stream while that tail is queued
-    link_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
-    link_waddr[0] = tail_r[enq_stream[0]].tag;
-    link_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
-    link_waddr[1] = same_stream ? enq_r[0].tag : tail_r[enq_stream[1]].tag;
+    // Link each TLP behind the TLP before it and behind the TLP two before it, the tail of
+    // its own parity list, while that TLP is still queued
+    enq_par[0]     = next_seq_r[enq_stream[0]][0];
+    enq_par[1]     = next_seq_r[enq_stream[1]][0] ^ same_stream;
+    order_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
+    order_waddr[0] = tail_r[enq_stream[0]][!enq_par[0]];
+    order_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
+    order_waddr[1] = same_stream ? enq_r[0].tag : tail_r[enq_stream[1]][!enq_par[1]];
+    skip_we[0]     = enq_valid[0] && (count_r[enq_stream[0]] > COUNT_W'(1));
+    skip_waddr[0]  = tail_r[enq_stream[0]][enq_par[0]];
+    skip_we[1]     = enq_valid[1] && (same_stream ? (count_r[enq_stream[1]] != '0) :
+                                                    (count_r[enq_stream[1]] > COUNT_W'(1)));
+    skip_waddr[1]  = tail_r[enq_stream[1]][enq_par[1]];
     for (int l = 0; l < NUM_SEGS; l++) begin
       link_wdata[l] = LINK_RAM_W'(seq_link_t
 '{ptr: enq_ptr[l], ncells: enq_r[l].ncells, barrier: enq_bar[l], free: enq_free[l]}
@@ -226,38 +245,53 @@ module ins_seq
     end
   end
 
-  // Links, a copy per enqueue lane, replicated per read port. The table finds the copy that
-  // holds each tag's link, because the tail can have come in on either lane.
+  // Links, a copy per enqueue lane, replicated per read port. Each table finds the copy that
+  // holds a tag's link, because the TLP linked behind it can have come in on either lane.
+  // Requests walk the lists two ahead, one list per parity, so that a stream chosen in two
+  // cycles running never reads a link whose address is the data of the read before.
   ins_seq_table #(
       .WIDTH    (LINK_RAM_W),
-      .NUM_READS(LINK_READS),
+      .NUM_READS(PICKS),
       .TAG_W    (DESC_TAG_W),
       .FIND_COPY(1'b1),
       .BYPASS   (1'b1)
-  ) u_link (
+  ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (link_we),
-      .i_waddr(link_waddr),
+      .i_we   (order_we),
+      .i_waddr(order_waddr),
       .i_wdata(link_wdata),
-      .i_re   (link_re),
-      .i_rcopy(link_rcopy),
-      .i_raddr(link_raddr),
-      .o_rdata(link_rdata)
+      .i_re   (met_re),
+      .i_rcopy('0),
+      .i_raddr(met_raddr),
+      .o_rdata(met_rdata)
+  );
+
+  ins_seq_table #(
+      .WIDTH    (LINK_RAM_W),
+      .NUM_READS(PICKS),
+      .TAG_W    (DESC_TAG_W),
+      .FIND_COPY(1'b1),
+      .BYPASS   (1'b1)
+  ) u_skip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (skip_we),
+      .i_waddr(skip_waddr),
+      .i_wdata(link_wdata),
+      .i_re   (skip_re),
+      .i_rcopy('0),
+      .i_raddr(skip_raddr),
+      .o_rdata(skip_rdata)
   );
 
   always_comb begin
     for (int j = 0; j < PICKS; j++) begin
-      link_re[j]          = send[j] && send_next[j];
-      link_raddr[j]       = send_ptr[j].tag;
-      link_rcopy[j]       = 1'b0;
-      link_re[PICKS+j]    = met_re[j];
-      link_raddr[PICKS+j] = met_rptr[j].tag;
-      link_rcopy[PICKS+j] = 1'b0;
-      met_link[j]         = seq_link_t'(link_rdata[PICKS+j][LINK_W-1:0]);
-    end
-    for (int r = 0; r < LINK_READS; r++) begin
-      link_rd[r] = seq_link_t'(link_rdata[r][LINK_W-1:0]);
+      skip_re[j]    = send[j] && send_skip[j];
+      skip_raddr[j] = send_ptr[j].tag;
+      link_rd[j]    = seq_link_t'(skip_rdata[j][LINK_W-1:0]);
+      met_raddr[j]  = met_rptr[j].tag;
+      met_link[j]   = seq_link_t'(met_rdata[j][LINK_W-1:0]);
     end
   end
 
@@ -344,43 +378,43 @@ module ins_seq
       .o_fast          (fast),
       .o_fast_lane     (fast_lane),
       .o_choice_valid  (choice_valid_r),
-      .o_choice_stream (choice_stream_r)
+      .o_choice_stream (choice_stream_r),
+      .o_choice_hot    (choice_hot_r)
   );
 
-  // Send the chosen requests, taking a pointer that arrives this cycle from the link table
+  // Send the chosen requests from the request pointer of the list whose turn it is, and read
+  // the link two ahead if the stream holds that TLP. The pointer is taken through the one-hot
+  // choice, because it drives the read address of every link macro.
   always_comb begin
-    picked = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      turn_ptr[s]    = req_ptr_r[s][req_par_r[s]];
+      turn_ncells[s] = req_ncells_r[s][req_par_r[s]];
+      turn_skip[s]   = (COUNT_W'(sent_r[s]) + COUNT_W'(2)) < count_r[s];
+    end
+  end
+
+  always_comb begin
     for (int k = 0; k < PICKS; k++) begin
       stream_t s;
       s = choice_stream_r[k];
       send[k] = choice_valid_r[k] && !waiting[s] && !rsp_deny[s];
-      send_ptr[k] = req_ptr_r[s];
-      send_ncells[k] = req_ncells_r[s];
-      state_ptr[k] = req_ptr_r[s];
-      send_linked[k] = 1'b0;
-      send_port[k] = 1'b0;
-      for (int j = 0; j < PICKS; j++) begin
-        if (req_rd_valid_r[j] && req_rd_stream_r[j] == s) begin
-          send_ptr[k]    = link_rd[j].ptr;
-          send_ncells[k] = link_rd[j].ncells;
-          send_linked[k] = 1'b1;
-          send_port[k]   = 1'(j);
-        end
+      send_par[k] = req_par_r[s];
+      send_ptr[k] = '0;
+      send_ncells[k] = '0;
+      send_skip[k] = 1'b0;
+      for (int t = 0; t < NUM_STREAMS; t++) begin
+        send_ptr[k]    = send_ptr[k] | (turn_ptr[t] & {$bits(seq_ptr_t){choice_hot_r[k][t]}});
+        send_ncells[k] = send_ncells[k] | (turn_ncells[t] & {NCELLS_W{choice_hot_r[k][t]}});
+        send_skip[k]   = send_skip[k] | (turn_skip[t] && choice_hot_r[k][t]);
       end
-      send_next[k]    = (COUNT_W'(sent_r[s]) + 1'b1) < count_r[s];
       send_seq[k]     = next_seq_r[s] - seq_t'(count_r[s]) + seq_t'(sent_r[s]);
       send_retry[k]   = retry_r[s] && (sent_r[s] == '0);
       send_restamp[k] = granted_p_r[domain_of(s)];
     end
 
-    // Decode the sends per stream from the choice register, not from the muxed send bits
+    // Decode the sends per stream from the one-hot choice, not from the muxed send bits
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      for (int k = 0; k < PICKS; k++) begin
-        if (choice_valid_r[k] && choice_stream_r[k] == stream_t'(s) && !waiting[s] &&
-            !rsp_deny[s]) begin
-          picked[s] = 1'b1;
-        end
-      end
+      picked[s] = (choice_hot_r[0][s] || choice_hot_r[1][s]) && !waiting[s] && !rsp_deny[s];
     end
   end
 
@@ -390,12 +424,11 @@ module ins_seq
     for (int k = 0; k < PICKS; k++) begin
       lane_send[k]    = send[k];
       lane_stream[k]  = choice_stream_r[k];
-      lane_ptr[k]     = state_ptr[k];
-      req_link_ptr[k] = link_rd[k].ptr;
+      lane_ptr[k]     = send_ptr[k];
       lane_ncells[k]  = send_ncells[k];
       lane_seq[k]     = send_seq[k];
       lane_retry[k]   = send_retry[k];
-      lane_linked[k]  = send_linked[k];
+      lane_par[k]     = send_par[k];
       lane_restamp[k] = send_restamp[k];
     end
     for (int l = 0; l < NUM_SEGS; l++) begin
@@ -404,7 +437,7 @@ module ins_seq
         lane_send[fast_lane[l]]    = 1'b1;
         lane_stream[fast_lane[l]]  = enq_stream[l];
         lane_ptr[fast_lane[l]]     = enq_ptr[l];
-        lane_linked[fast_lane[l]]  = 1'b0;
+        lane_par[fast_lane[l]]     = enq_par[l];
         lane_ncells[fast_lane[l]]  = enq_r[l].ncells;
         lane_seq[fast_lane[l]]     = enq_seq[l];
         lane_retry[fast_lane[l]]   = 1'b0;
@@ -418,8 +451,9 @@ module ins_seq
       req_rd_valid_r <= '0;
     end else begin
       for (int k = 0; k < PICKS; k++) begin
-        req_rd_valid_r[k]  <= send[k] && send_next[k];
+        req_rd_valid_r[k]  <= skip_re[k];
         req_rd_stream_r[k] <= choice_stream_r[k];
+        req_rd_par_r[k]    <= send_par[k];
       end
     end
   end
@@ -434,9 +468,7 @@ module ins_seq
       .i_send        (lane_send),
       .i_send_stream (lane_stream),
       .i_send_ptr    (lane_ptr),
-      .i_send_linked (lane_linked),
-      .i_send_port   (send_port),
-      .i_link_ptr    (req_link_ptr),
+      .i_send_par    (lane_par),
       .i_send_ncells (lane_ncells),
       .i_send_seq    (lane_seq),
       .i_send_retry  (lane_retry),
@@ -451,6 +483,10 @@ module ins_seq
       .o_last_lane   (last_lane),
       .o_last_ptr    (last_ptr),
       .o_last_ncells (last_ncells),
+      .o_last_par    (last_par),
+      .o_after_valid (after_valid),
+      .o_after_ptr   (after_ptr),
+      .o_after_ncells(after_ncells),
       .o_info_re     (info_re),
       .o_info_ptr    (info_ptr),
       .o_bind        (bind_tlp)
@@ -470,7 +506,8 @@ module ins_seq
   // Update every stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_r <= '0;
+      probe_r   <= '0;
+      req_par_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         count_r[s]    <= '0;
         sent_r[s]     <= '0;
@@ -480,9 +517,11 @@ module ins_seq
         gap_r[s]      <= '0;
         next_seq_r[s] <= '0;
         if (s % 4 == 3) begin
-          tail_r[s]       <= '0;
-          req_ptr_r[s]    <= '0;
-          req_ncells_r[s] <= '0;
+          for (int q = 0; q < 2; q++) begin
+            tail_r[s][q]       <= '0;
+            req_ptr_r[s][q]    <= '0;
+            req_ncells_r[s][q] <= '0;
+          end
         end
       end
     end else begin
@@ -491,47 +530,76 @@ module ins_seq
         if (s % 4 != 3) begin
           logic     [          1:0] enq_n;
           logic                     lane0;
-          seq_ptr_t                 first_ptr;
-          logic     [ NCELLS_W-1:0] first_ncells;
+          logic                     lane1;
+          logic                     par;
+          logic     [          1:0] arrival_par;
+          logic     [  COUNT_W-1:0] unrequested;
+          logic                     ahead_none;
+          logic                     ahead_few;
+          logic     [          1:0] load;
           logic     [  COUNT_W-1:0] count_less;
           logic     [  COUNT_W-1:0] count_more;
           logic     [  COUNT_W-1:0] count_more2;
-          logic                     send_next_s;
-          logic                     req_hit;
-          seq_ptr_t                 req_hit_ptr;
-          logic     [ NCELLS_W-1:0] req_hit_ncells;
-          seq_ptr_t                 back_ptr;
-          logic     [ NCELLS_W-1:0] back_ncells;
+          logic     [          1:0] req_hit;
+          seq_ptr_t                 req_hit_ptr    [2];
+          logic     [ NCELLS_W-1:0] req_hit_ncells [2];
+          logic                     back_lane;
+          logic                     back_par;
           logic     [BACKOFF_W-1:0] backoff;
 
           lane0 = enq_valid[0] && enq_stream[0] == stream_t'(s);
-          enq_n = 2'(lane0) + 2'(enq_valid[1] && enq_stream[1] == stream_t'(s));
-          first_ptr = lane0 ? enq_ptr[0] : enq_ptr[1];
-          first_ncells = lane0 ? enq_r[0].ncells : enq_r[1].ncells;
+          lane1 = enq_valid[1] && enq_stream[1] == stream_t'(s);
+          enq_n = 2'(lane0) + 2'(lane1);
+          par = next_seq_r[s][0];
+          arrival_par[0] = par;
+          arrival_par[1] = par ^ lane0;
           count_less = count_r[s] - 1'b1;
           count_more = count_r[s] + 1'b1;
           count_more2 = count_r[s] + COUNT_W'(2);
-          send_next_s = (COUNT_W'(sent_r[s]) + 1'b1) < count_r[s];
 
-          req_hit = 1'b0;
-          req_hit_ptr = link_rd[0].ptr;
-          req_hit_ncells = link_rd[0].ncells;
-          back_ptr = last_lane[s/SUBS] ? last_ptr[1] : last_ptr[0];
-          back_ncells = last_lane[s/SUBS] ? last_ncells[1] : last_ncells[0];
-          for (int j = 0; j < PICKS; j++) begin
-            if (s % 4 != 3 && req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s)) begin
-              req_hit        = 1'b1;
-              req_hit_ptr    = link_rd[j].ptr;
-              req_hit_ncells = link_rd[j].ncells;
+          // Find arrivals that become the first unrequested TLP of their list. Sends of this
+          // cycle are counted, except after a deny, which makes every queued TLP unrequested.
+          unrequested = count_r[s] - COUNT_W'(sent_r[s]);
+          if (rsp_deny[s]) begin
+            ahead_none = 1'b0;
+            ahead_few  = count_r[s] == COUNT_W'(1);
+          end else if (picked[s]) begin
+            ahead_none = unrequested == COUNT_W'(1);
+            ahead_few  = unrequested < COUNT_W'(3);
+          end else begin
+            ahead_none = unrequested == '0;
+            ahead_few  = unrequested < COUNT_W'(2);
+          end
+          load[0] = lane0 && ahead_few && (rsp_deny[s] || !fast[0]);
+          load[1] = lane1 && (lane0 ? ahead_none : ahead_few) && (rsp_deny[s] || !fast[1]);
+
+          // Take the links read a cycle ago
+          req_hit = '0;
+          for (int q = 0; q < 2; q++) begin
+            req_hit_ptr[q]    = link_rd[0].ptr;
+            req_hit_ncells[q] = link_rd[0].ncells;
+            for (int j = 0; j < PICKS; j++) begin
+              if (req_rd_valid_r[j] && req_rd_stream_r[j] == stream_t'(s) &&
+                  req_rd_par_r[j] == 1'(q)) begin
+                req_hit[q]        = 1'b1;
+                req_hit_ptr[q]    = link_rd[j].ptr;
+                req_hit_ncells[q] = link_rd[j].ncells;
+              end
             end
           end
 
-          // Append to the list
+          // Append to the lists
           if (enq_n != 2'd0) begin
             next_seq_r[s] <= next_seq_r[s] + seq_t'(enq_n);
-            tail_r[s] <= (enq_n == 2'd2) ? enq_ptr[1] : first_ptr;
           end
-          // Select the new count from sums of flops, because the enqueue and the grant come late
+          if (lane0) begin
+            tail_r[s][arrival_par[0]] <= enq_r[0].tag;
+          end
+          if (lane1) begin
+            tail_r[s][arrival_par[1]] <= enq_r[1].tag;
+          end
+
+          // Select the new count from sums of flops, because the grant comes late
           case ({
             enq_n, rsp_grant[s]
           })
@@ -543,9 +611,10 @@ module ins_seq
             default: count_r[s] <= count_more;
           endcase
 
-          // Hold a denied stream back for 2 ticks, twice as long after each deny in a row up
-          // to 8 ticks (5 to 32 cycles), so that retries of streams without space do not take
-          // the request slots of streams that have it
+          // Retry at once after a first deny. Hold a stream denied again before its next grant
+          // back for 2 ticks, twice as long after each further deny up to 8 ticks (5 to 32
+          // cycles), so that retries of streams without space do not take the request slots of
+          // streams that have it.
           backoff = '0;
           if (probe_r[s]) begin
             backoff = (backoff_r[s] == BACKOFF_W'(MAX_BACKOFF)) ? backoff_r[s] : backoff_r[s] + 1'b1;
@@ -557,18 +626,31 @@ module ins_seq
             probe_r[s] <= 1'b0;
           end
           if (rsp_deny[s]) begin
-            gap_r[s] <= GAP_W'(2) << backoff;
+            gap_r[s] <= (backoff == '0) ? '0 : GAP_W'(1) << backoff;
           end else if (tick_r == TICK_W'(s) && gap_r[s] != '0) begin
             gap_r[s] <= gap_r[s] - 1'b1;
           end
 
-          // Go back to the denied TLP, or advance the request pointer
+          // Go back to the denied TLP and the TLP after it, or advance the request pointers
+          back_lane = last_lane[s/SUBS];
+          back_par  = last_par[back_lane];
           if (rsp_deny[s]) begin
-            stale_r[s]      <= sent_r[s] - 1'b1 + OUT_W'(fast_pick[s]);
-            sent_r[s]       <= '0;
-            retry_r[s]      <= 1'b1;
-            req_ptr_r[s]    <= back_ptr;
-            req_ncells_r[s] <= back_ncells;
+            stale_r[s] <= sent_r[s] - 1'b1 + OUT_W'(fast_pick[s]);
+            sent_r[s] <= '0;
+            retry_r[s] <= 1'b1;
+            req_par_r[s] <= back_par;
+            req_ptr_r[s][back_par] <= last_ptr[back_lane];
+            req_ncells_r[s][back_par] <= last_ncells[back_lane];
+            if (after_valid[back_lane]) begin
+              req_ptr_r[s][!back_par]    <= after_ptr[back_lane];
+              req_ncells_r[s][!back_par] <= after_ncells[back_lane];
+            end else if (load[0]) begin
+              req_ptr_r[s][!back_par]    <= enq_ptr[0];
+              req_ncells_r[s][!back_par] <= enq_r[0].ncells;
+            end else if (load[1]) begin
+              req_ptr_r[s][!back_par]    <= enq_ptr[1];
+              req_ncells_r[s][!back_par] <= enq_r[1].ncells;
+            end
           end else begin
             sent_r[s] <= sent_r[s] + OUT_W'(picked[s]) + OUT_W'(fast_pick[s]) -
                 OUT_W'(rsp_grant[s]);
@@ -576,19 +658,20 @@ module ins_seq
               stale_r[s] <= stale_r[s] - 1'b1;
             end
             if (picked[s] || fast_pick[s]) begin
-              retry_r[s] <= 1'b0;
+              retry_r[s]   <= 1'b0;
+              req_par_r[s] <= !req_par_r[s];
             end
-            if (picked[s] && !send_next_s) begin
-              if (enq_n != 2'd0) begin
-                req_ptr_r[s]    <= first_ptr;
-                req_ncells_r[s] <= first_ncells;
+            for (int q = 0; q < 2; q++) begin
+              if (req_hit[q]) begin
+                req_ptr_r[s][q]    <= req_hit_ptr[q];
+                req_ncells_r[s][q] <= req_hit_ncells[q];
+              end else if (load[0] && arrival_par[0] == 1'(q)) begin
+                req_ptr_r[s][q]    <= enq_ptr[0];
+                req_ncells_r[s][q] <= enq_r[0].ncells;
+              end else if (load[1] && arrival_par[1] == 1'(q)) begin
+                req_ptr_r[s][q]    <= enq_ptr[1];
+                req_ncells_r[s][q] <= enq_r[1].ncells;
               end
-            end else if (req_hit) begin
-              req_ptr_r[s]    <= req_hit_ptr;
-              req_ncells_r[s] <= req_hit_ncells;
-            end else if (!picked[s] && COUNT_W'(sent_r[s]) == count_r[s] && enq_n != 2'd0) begin
-              req_ptr_r[s]    <= first_ptr;
-              req_ncells_r[s] <= first_ncells;
             end
           end
         end

@@ -19,9 +19,7 @@ module ins_seq_flight
     input logic     [   PICKS-1:0] i_send,
     input logic     [STREAM_W-1:0] i_send_stream [PICKS],
     input seq_ptr_t                i_send_ptr    [PICKS],
-    input logic     [   PICKS-1:0] i_send_linked,
-    input logic     [   PICKS-1:0] i_send_port,
-    input seq_ptr_t                i_link_ptr    [PICKS],
+    input logic     [   PICKS-1:0] i_send_par,
     input logic     [NCELLS_W-1:0] i_send_ncells [PICKS],
     input logic     [   SEQ_W-1:0] i_send_seq    [PICKS],
     input logic     [   PICKS-1:0] i_send_retry,
@@ -38,10 +36,15 @@ module ins_seq_flight
     output logic [NUM_STREAMS-1:0] o_rsp_deny,
     output logic [NUM_STREAMS-1:0] o_next_hit,
 
-    // The request answered on each lane, for the go-back after a deny
+    // The request answered on each lane and the next request of its stream still in flight,
+    // for the go-back after a deny
     output logic     [NUM_PORTS-1:0] o_last_lane,
-    output seq_ptr_t                 o_last_ptr   [PICKS],
-    output logic     [ NCELLS_W-1:0] o_last_ncells[PICKS],
+    output seq_ptr_t                 o_last_ptr    [PICKS],
+    output logic     [ NCELLS_W-1:0] o_last_ncells [PICKS],
+    output logic     [    PICKS-1:0] o_last_par,
+    output logic     [    PICKS-1:0] o_after_valid,
+    output seq_ptr_t                 o_after_ptr   [PICKS],
+    output logic     [ NCELLS_W-1:0] o_after_ncells[PICKS],
 
     // Field reads for binding, a cycle ahead of the answer, and the granted TLPs
     output logic        [PICKS-1:0] o_info_re,
@@ -57,6 +60,7 @@ module ins_seq_flight
     logic                valid;
     logic [STREAM_W-1:0] stream;
     seq_ptr_t            ptr;
+    logic                par;
     logic [NCELLS_W-1:0] ncells;
     logic [SEQ_W-1:0]    restamp;
   } flight_t;
@@ -64,9 +68,6 @@ module ins_seq_flight
   flight_t               flight_r    [STAGES] [PICKS];
   logic      [SEQ_W-1:0] req_seq_r   [ PICKS];
   logic      [PICKS-1:0] req_retry_r;
-  logic      [PICKS-1:0] linked_r;
-  logic      [PICKS-1:0] port_r;
-  seq_ptr_t              link_ptr_r  [ PICKS];
   logic      [PICKS-1:0] lane_live;
   logic      [PICKS-1:0] lane_grant;
   resv_rsp_t             lane_rsp    [ PICKS];
@@ -88,20 +89,13 @@ module ins_seq_flight
         flight_r[0][k].valid   <= i_send[k];
         flight_r[0][k].stream  <= i_send_stream[k];
         flight_r[0][k].ptr     <= i_send_ptr[k];
+        flight_r[0][k].par     <= i_send_par[k];
         flight_r[0][k].ncells  <= i_send_ncells[k];
         flight_r[0][k].restamp <= i_send_restamp[k];
         req_seq_r[k]           <= i_send_seq[k];
         req_retry_r[k]         <= i_send_retry[k];
-        linked_r[k]            <= i_send_linked[k];
-        port_r[k]              <= i_send_port[k];
-        link_ptr_r[k]          <= i_link_ptr[k];
         for (int t = 1; t < STAGES; t++) begin
           flight_r[t][k] <= flight_r[t-1][k];
-        end
-
-        // Take a pointer that came from the link table a cycle late, off the read path
-        if (linked_r[k]) begin
-          flight_r[1][k].ptr <= link_ptr_r[port_r[k]];
         end
       end
     end
@@ -124,21 +118,20 @@ module ins_seq_flight
     end
   end
 
-  // Decode the streams and lanes due next cycle, so that matching an answer takes flops
-  always_comb begin
-    o_next_hit = '0;
-    for (int k = 0; k < PICKS; k++) begin
-      if (flight_r[LAST-1][k].valid) begin
-        o_next_hit[flight_r[LAST-1][k].stream] = 1'b1;
-      end
-    end
-  end
-
+  // Decode the streams due in two cycles and the lanes due next cycle, so that the choice and
+  // the matching of an answer take flops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      o_next_hit  <= '0;
       o_rsp_hit   <= '0;
       o_last_lane <= '0;
     end else begin
+      o_next_hit <= '0;
+      for (int k = 0; k < PICKS; k++) begin
+        if (flight_r[LAST-2][k].valid) begin
+          o_next_hit[flight_r[LAST-2][k].stream] <= 1'b1;
+        end
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         o_rsp_hit[s] <= o_next_hit[s] && (s % 4 != 3);
       end
@@ -170,6 +163,26 @@ module ins_seq_flight
       lane_grant[k] = lane_live[k] && lane_rsp[k].grant;
       o_last_ptr[k] = flight_r[LAST][k].ptr;
       o_last_ncells[k] = flight_r[LAST][k].ncells;
+      o_last_par[k] = flight_r[LAST][k].par;
+    end
+  end
+
+  // Find the request sent next after each answered one in its stream. Requests of a stream are
+  // sent in order, one a cycle at most, so it is the oldest one of the stream still in flight.
+  always_comb begin
+    for (int k = 0; k < PICKS; k++) begin
+      o_after_valid[k]  = 1'b0;
+      o_after_ptr[k]    = flight_r[0][0].ptr;
+      o_after_ncells[k] = flight_r[0][0].ncells;
+      for (int t = 0; t < LAST; t++) begin
+        for (int j = 0; j < PICKS; j++) begin
+          if (flight_r[t][j].valid && flight_r[t][j].stream == flight_r[LAST][k].stream) begin
+            o_after_valid[k]  = 1'b1;
+            o_after_ptr[k]    = flight_r[t][j].ptr;
+            o_after_ncells[k] = flight_r[t][j].ncells;
+          end
+        end
+      end
     end
   end
 

@@ -35,14 +35,14 @@ module ins_seq_pick
     output logic [NUM_SEGS-1:0] o_fast,
     output logic [NUM_SEGS-1:0] o_fast_lane,
 
-    // Registered choice
-    output logic [   PICKS-1:0] o_choice_valid,
-    output logic [STREAM_W-1:0] o_choice_stream[PICKS]
+    // Registered choice, as an index and one-hot
+    output logic [      PICKS-1:0] o_choice_valid,
+    output logic [   STREAM_W-1:0] o_choice_stream[PICKS],
+    output logic [NUM_STREAMS-1:0] o_choice_hot   [PICKS]
 );
 
   logic [NUM_STREAMS-1:0] pending_send;
-  logic [NUM_STREAMS-1:0] pending_r;
-  logic [NUM_STREAMS-1:0] pending_nxt;
+  logic [NUM_STREAMS-1:0] hot_nxt      [PICKS];
   logic [NUM_STREAMS-1:0] can_request;
   logic [NUM_STREAMS-1:0] idle_ok;
   logic [   NUM_SEGS-1:0] arrival;
@@ -63,7 +63,7 @@ module ins_seq_pick
   endfunction
 
   // The choice held in the register, one bit per stream
-  assign pending_send = pending_r;
+  assign pending_send = o_choice_hot[0] | o_choice_hot[1];
 
   // Streams that may be chosen now and send next cycle
   always_comb begin
@@ -72,6 +72,7 @@ module ins_seq_pick
       logic [  OUT_W:0] outstanding;
       logic             posted;
       logic             common_ok;
+      logic             probe_wait;
       posted = (s % 4 == int'(CLS_P));
       sent_after = (COUNT_W + 1)'(i_sent[s]) + (COUNT_W + 1)'(pending_send[s]);
 
@@ -81,16 +82,21 @@ module ins_seq_pick
                     (OUT_W + 1)'(i_next_hit[s]);
 
       // After a deny, keep one request outstanding until a grant comes back, so that a
-      // stream denied again and again does not fill the request slots with stale requests
+      // stream denied again and again does not fill the request slots with stale requests.
+      // The next request may be chosen in the cycle before that answer, because it is sent
+      // only if the answer is a grant: a deny starts a retry gap, which drops the send.
       common_ok = (s % 4 != 3) && (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
-                  !i_waiting[s] && !(i_probe[s] && sent_after != '0);
+                  !i_waiting[s];
+      probe_wait = i_probe[s] && (sent_after != '0);
 
       // A queued TLP not yet requested
-      can_request[s] = common_ok && (sent_after < (COUNT_W + 1)'(i_count[s])) &&
+      can_request[s] = common_ok && !(probe_wait && !(i_next_hit[s] && i_stale[s] == '0 &&
+                                                      sent_after == (COUNT_W + 1)'(1))) &&
+                       (sent_after < (COUNT_W + 1)'(i_count[s])) &&
                        (posted || (sent_after < (COUNT_W + 1)'(i_met_cnt[s])));
 
       // Nothing left to request, so a TLP arriving now can be sent at once
-      idle_ok[s] = common_ok && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
+      idle_ok[s] = common_ok && !probe_wait && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
                    (posted || (i_met_cnt[s] == i_count[s]));
     end
 
@@ -199,19 +205,14 @@ module ins_seq_pick
     choice_stream[1] = STREAM_W'({egress_second, sub_pick[egress_second]});
     choice_valid[0]  = egress_any;
     choice_valid[1]  = egress_any && (egress_second != egress_first);
-    pending_nxt      = '0;
-    if (choice_valid[0]) begin
-      pending_nxt = first_hot;
-    end
-    if (choice_valid[1]) begin
-      pending_nxt = pending_nxt | second_hot;
-    end
+    hot_nxt[0]       = choice_valid[0] ? first_hot : '0;
+    hot_nxt[1]       = choice_valid[1] ? second_hot : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_choice_valid <= '0;
-      pending_r      <= '0;
+      o_choice_hot   <= '{default: '0};
       egress_ptr_r   <= '0;
       for (int e = 0; e < NUM_PORTS; e++) begin
         sub_ptr_r[e] <= '0;
@@ -219,7 +220,7 @@ module ins_seq_pick
     end else begin
       o_choice_valid  <= choice_valid;
       o_choice_stream <= choice_stream;
-      pending_r       <= pending_nxt;
+      o_choice_hot    <= hot_nxt;
 
       // Keep the pointers past the registered choice
       egress_ptr_r    <= egress_ptr;
@@ -230,13 +231,12 @@ module ins_seq_pick
   end
 
 `ifndef SYNTHESIS
-  a_pending_matches_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      pending_r
-  ) == $countones(
-      o_choice_valid
-  ) && (!o_choice_valid[0] || pending_r[o_choice_stream[0]]) &&
-      (!o_choice_valid[1] || pending_r[o_choice_stream[1]]));
+  for (genvar k = 0; k < PICKS; k++) begin : g_hot
+    a_hot_matches_choice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_choice_valid[k] ? (o_choice_hot[k] == (NUM_STREAMS'(1) << o_choice_stream[k])) :
+                           (o_choice_hot[k] == '0)));
+  end
   a_picks_distinct_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_choice_valid[0] && o_choice_valid[1]) |->

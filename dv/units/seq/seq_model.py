@@ -89,6 +89,8 @@ class SeqBench:
         self.deny_classes = set()
         self.release_prob = 1.0
         self.plane_choice = None
+        # Denies forced on given requests: (egress, vc, class, seq) -> denies still to give
+        self.forced_denies = {}
         self.clear()
 
     def clear(self):
@@ -112,6 +114,8 @@ class SeqBench:
         self.double_requests = 0
         self.last_bound_seq = {}
         self.timings = []
+        self.answer_log = []
+        self.request_log = []
         self._answers_now = [None, None]
         self._ready_now = []
 
@@ -265,6 +269,7 @@ class SeqBench:
             self.requests += 1
             t = self._find(e, r["vc"], r["cls"], r["seq"])
             t.setdefault("request_cycle", self.cycle)
+            self.request_log.append((self.cycle, (e, r["vc"], r["cls"]), r["seq"], r["retry"]))
             assert r["ncells"] == t["ncells"], f"request cell count {r['ncells']} for {t}"
             domain = (e, r["vc"])
             if r["cls"] != CLS_P and not (r["cls"] == CLS_CPL and t["ro"]):
@@ -274,7 +279,10 @@ class SeqBench:
                     f"cycle {self.cycle}: class {r['cls']} seq {r['seq']} requested with "
                     f"{granted} of {t['posted_before']} earlier posted TLPs granted")
                 t["restamp"] = self._grants_before(domain, self.cycle - 2) % SEQ_MOD
-            self.rsp_due[self.cycle + RESV_LATENCY][e] = self._decide(e, r, t)
+            answer = self._decide(e, r, t)
+            self.rsp_due[self.cycle + RESV_LATENCY][e] = answer
+            self.answer_log.append((self.cycle + RESV_LATENCY, (e, r["vc"], r["cls"]), r["seq"],
+                                    answer["grant"]))
 
     def _decide(self, e, r, t):
         state = self._egress(e, r["vc"], r["cls"])
@@ -291,8 +299,11 @@ class SeqBench:
             f"egress {e} stream ({r['vc']},{r['cls']}): request seq {r['seq']}, "
             f"expected {state['next_grant'] % SEQ_MOD}")
         oldest = state["unreleased"][0] if state["unreleased"] else state["next_grant"]
+        forced = (e, r["vc"], r["cls"], r["seq"])
         deny = (state["next_grant"] - oldest >= WINDOW or r["cls"] in self.deny_classes
-                or self.rng.random() < self.deny_prob)
+                or self.rng.random() < self.deny_prob or self.forced_denies.get(forced, 0) > 0)
+        if self.forced_denies.get(forced, 0) > 0:
+            self.forced_denies[forced] -= 1
         if deny:
             state["denied"] = r["seq"]
             self.denies += 1

@@ -173,3 +173,46 @@ async def test_idle_timing(dut):
     assert bench.bound == bench.enqueued == 48
     assert requests == [2], f"enqueue to request {requests}, expected 2"
     assert pushes == [8], f"enqueue to push {pushes}, expected 8"
+
+
+async def deny_stall(bench, seq, denies):
+    """Deny one request of a backlogged posted stream `denies` times in a row and measure the stall."""
+    stream = (1, 0, CLS_P)
+    bench.forced_denies[stream + (seq,)] = denies
+    for _ in range(300):
+        bench.queue(bench.new_tlp(egress=1, vc=0, cls=CLS_P, ro=0, ido=0, ncells=1))
+    await bench.run(400)
+    await bench.drain(200)
+    bench.summary()
+    assert bench.bound == bench.enqueued
+    deny_cycles = [c for c, key, s, grant in bench.answer_log if key == stream and s == seq and not grant]
+    retry_cycles = [c for c, key, s, retry in bench.request_log if key == stream and s == seq and retry]
+    grant_cycle = next(c for c, key, s, grant in bench.answer_log if key == stream and s == seq and grant)
+    before = next(c for c, key, s, grant in bench.answer_log if key == stream and s == seq - 1 and grant)
+    after = next(c for c, key, s, grant in bench.answer_log if key == stream and s == seq + 1 and grant)
+    gaps = [r - d for d, r in zip(deny_cycles, retry_cycles)]
+    bench.log.info("%d deny(s) of seq %d: retries requested %s cycles after each deny answer; grants of "
+                   "seq %d, %d and %d at cycles %d, %d and %d, so the stream lost %d cycles of grants",
+                   denies, seq, gaps, seq - 1, seq, seq + 1, before, grant_cycle, after,
+                   after - before - 2)
+    return gaps, after - before - 2
+
+
+@cocotb.test()
+async def test_deny_stall(dut):
+    """One deny of a backlogged stream: the retry follows the deny answer within 3 cycles."""
+    bench = await start(dut, 10)
+    gaps, lost = await deny_stall(bench, 100, 1)
+    assert len(gaps) == 1 and gaps[0] <= 3, f"retry {gaps} cycles after the deny answer, expected 3 at most"
+    assert lost <= 9, f"one deny cost {lost} cycles of grants, expected at most 9"
+
+
+@cocotb.test()
+async def test_deny_backoff(dut):
+    """Denies in a row back off: retries within 3 cycles, then after 2 and 4 ticks of 4 cycles plus 3."""
+    bench = await start(dut, 11)
+    gaps, _ = await deny_stall(bench, 100, 3)
+    assert len(gaps) == 3, f"{len(gaps)} retries for 3 denies"
+    assert gaps[0] <= 3, f"first retry {gaps[0]} cycles after the deny answer, expected 3 at most"
+    assert 3 + 5 <= gaps[1] <= 3 + 8, f"second retry {gaps[1]} cycles after the deny, expected 8 to 11"
+    assert 3 + 13 <= gaps[2] <= 3 + 16, f"third retry {gaps[2]} cycles after the deny, expected 16 to 19"
