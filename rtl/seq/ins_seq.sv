@@ -67,6 +67,7 @@ module ins_seq
   logic        [      OUT_W-1:0] stale_r        [NUM_STREAMS];
   logic                          retry_r        [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] probe_r;
+  logic        [NUM_STREAMS-1:0] single;
   logic        [  BACKOFF_W-1:0] backoff_r      [NUM_STREAMS];
   logic        [      GAP_W-1:0] gap_r          [NUM_STREAMS];
   logic        [NUM_STREAMS-1:0] waiting;
@@ -353,9 +354,12 @@ module ins_seq
   // pointer update off the late arrival path.
   assign fast_ok = {1'b1, !same_stream};
 
+  // Keep one request outstanding only once a retry has been denied as well, so that the
+  // requests sent right behind a first retry cost request slots only when space is short
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       waiting[s] = gap_r[s] != '0;
+      single[s]  = probe_r[s] && (backoff_r[s] != '0);
     end
   end
 
@@ -369,7 +373,7 @@ module ins_seq
       .i_sent          (sent_r),
       .i_stale         (stale_r),
       .i_waiting       (waiting),
-      .i_probe         (probe_r),
+      .i_single        (single),
       .i_rsp_hit       (rsp_hit),
       .i_next_hit      (next_hit),
       .i_arrival       (arrival),
@@ -559,6 +563,9 @@ module ins_seq
 
           // Find arrivals that become the first unrequested TLP of their list. Sends of this
           // cycle are counted, except after a deny, which makes every queued TLP unrequested.
+          // An arrival sent at once is loaded as well, which keeps the late send decision off
+          // the pointers. Its list is then empty, and the next TLP of that list replaces it
+          // when it arrives, before the pointer is used again.
           unrequested = count_r[s] - COUNT_W'(sent_r[s]);
           if (rsp_deny[s]) begin
             ahead_none = 1'b0;
@@ -570,8 +577,8 @@ module ins_seq
             ahead_none = unrequested == '0;
             ahead_few  = unrequested < COUNT_W'(2);
           end
-          load[0] = lane0 && ahead_few && (rsp_deny[s] || !fast[0]);
-          load[1] = lane1 && (lane0 ? ahead_none : ahead_few) && (rsp_deny[s] || !fast[1]);
+          load[0] = lane0 && ahead_few;
+          load[1] = lane1 && (lane0 ? ahead_none : ahead_few);
 
           // Take the links read a cycle ago
           req_hit = '0;

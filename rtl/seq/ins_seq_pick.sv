@@ -22,7 +22,7 @@ module ins_seq_pick
     input logic [      OUT_W-1:0] i_sent    [NUM_STREAMS],
     input logic [      OUT_W-1:0] i_stale   [NUM_STREAMS],
     input logic [NUM_STREAMS-1:0] i_waiting,
-    input logic [NUM_STREAMS-1:0] i_probe,
+    input logic [NUM_STREAMS-1:0] i_single,
     input logic [NUM_STREAMS-1:0] i_rsp_hit,
     input logic [NUM_STREAMS-1:0] i_next_hit,
 
@@ -72,7 +72,7 @@ module ins_seq_pick
       logic [  OUT_W:0] outstanding;
       logic             posted;
       logic             common_ok;
-      logic             probe_wait;
+      logic             single_wait;
       posted = (s % 4 == int'(CLS_P));
       sent_after = (COUNT_W + 1)'(i_sent[s]) + (COUNT_W + 1)'(pending_send[s]);
 
@@ -81,22 +81,22 @@ module ins_seq_pick
                     (OUT_W + 1)'(pending_send[s]) - (OUT_W + 1)'(i_rsp_hit[s]) -
                     (OUT_W + 1)'(i_next_hit[s]);
 
-      // After a deny, keep one request outstanding until a grant comes back, so that a
-      // stream denied again and again does not fill the request slots with stale requests.
+      // Once a retry has been denied, keep one request outstanding until a grant comes back, so
+      // that a stream denied again and again does not fill the request slots with stale requests.
       // The next request may be chosen in the cycle before that answer, because it is sent
       // only if the answer is a grant: a deny starts a retry gap, which drops the send.
       common_ok = (s % 4 != 3) && (outstanding < (OUT_W + 1)'(MAX_OUTSTANDING)) &&
                   !i_waiting[s];
-      probe_wait = i_probe[s] && (sent_after != '0);
+      single_wait = i_single[s] && (sent_after != '0);
 
       // A queued TLP not yet requested
-      can_request[s] = common_ok && !(probe_wait && !(i_next_hit[s] && i_stale[s] == '0 &&
+      can_request[s] = common_ok && !(single_wait && !(i_next_hit[s] && i_stale[s] == '0 &&
                                                       sent_after == (COUNT_W + 1)'(1))) &&
                        (sent_after < (COUNT_W + 1)'(i_count[s])) &&
                        (posted || (sent_after < (COUNT_W + 1)'(i_met_cnt[s])));
 
       // Nothing left to request, so a TLP arriving now can be sent at once
-      idle_ok[s] = common_ok && !probe_wait && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
+      idle_ok[s] = common_ok && !single_wait && (sent_after == (COUNT_W + 1)'(i_count[s])) &&
                    (posted || (i_met_cnt[s] == i_count[s]));
     end
 

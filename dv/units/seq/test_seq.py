@@ -204,7 +204,7 @@ async def test_deny_stall(dut):
     bench = await start(dut, 10)
     gaps, lost = await deny_stall(bench, 100, 1)
     assert len(gaps) == 1 and gaps[0] <= 3, f"retry {gaps} cycles after the deny answer, expected 3 at most"
-    assert lost <= 9, f"one deny cost {lost} cycles of grants, expected at most 9"
+    assert lost <= 6, f"one deny cost {lost} cycles of grants, expected at most 6"
 
 
 @cocotb.test()
