@@ -12,8 +12,9 @@ The unit is split into modules in ``rtl/seq``, one per file:
 =================== ==========================================================
 Module              Contents
 =================== ==========================================================
-``ins_seq``         Enqueue decode, numbering, barriers, link writes, the
-                    per-stream list and request state, sends, fast arrivals
+``ins_seq``         Enqueue register and decode, numbering, barriers, link
+                    writes, the per-stream list and request state, sends,
+                    fast arrivals
 ``ins_seq_pick``    Registered request choice (two picks a cycle) and the
                     choice of arrivals sent at once
 ``ins_seq_met``     Met pointers of NP and CPL streams and their link reads
@@ -51,7 +52,8 @@ Ports
    * - ``i_enq[2]``
      - in
      - ``voq_desc_t``
-     - TLPs to queue, lane 0 first, accepted without backpressure
+     - TLPs to queue, lane 0 first, accepted without backpressure and
+       registered before they are decoded
    * - ``o_resv_req[NUM_PORTS]``
      - out
      - ``resv_req_t``
@@ -81,10 +83,13 @@ Ports
 Queues and numbering
 --------------------
 
-Every enqueued TLP is appended to the linked list of its stream. The list
-holds the TLPs that have not been granted yet, in arrival order. A list entry
-is named by its tag and by the enqueue lane it arrived on, because each lane
-writes its own copy of the tables (see Storage).
+The enqueues are registered at the input, and every TLP is decoded in the
+cycle after it is presented. Every enqueued TLP is appended to the linked
+lists of its stream. The stream keeps the TLPs that have not been granted yet
+in two ways: one list in arrival order, which the met pointers walk, and two
+lists by the parity of the sequence number, which the requests walk. A list
+entry is named by its tag and by the enqueue lane it arrived on, because each
+lane writes its own copy of the tables (see Storage).
 
 At enqueue a TLP takes the next 12-bit sequence number of its stream. Two
 TLPs of one stream in one cycle take consecutive numbers, lane 0 first. The
@@ -126,33 +131,39 @@ per read port.
      - Written at
      - Read by
      - RAMs
-   * - Link
+   * - Links in order (``u_order``)
      - The next TLP of the stream: its tag and lane, cell count, barrier and
        whether it is exempt from the barrier (28 bits)
-     - The tag of the stream's tail, when a TLP is appended behind it
-     - Two request pointers and two met pointers a cycle
-     - 2 copies x 4 reads, 1,024 x 28, stored 47 bits wide
+     - The tag of the TLP before it, when a TLP is appended
+     - Two met pointers a cycle
+     - 2 copies x 2 reads, 1,024 x 28, stored 47 bits wide
+   * - Links two ahead (``u_skip``)
+     - The TLP two numbers later in the stream, same fields
+     - The tag of the TLP two before it, the tail of its parity list
+     - Two request pointers a cycle
+     - 2 copies x 2 reads, 1,024 x 28, stored 47 bits wide
    * - Fields
      - Bucket, RO, IDO, dword count and stored barrier (``seq_info_t``, 29 bits)
      - The TLP's own tag, at enqueue
      - Two binds a cycle
      - 2 copies x 2 reads, 1,024 x 29
 
-Writes into both tables are registered and land one cycle after the
-enqueue, and each read replica has its own write register. A link is written
-into the copy of the lane of the TLP appended, and the tail can have come in
-on either lane, so the copy that holds a tag's link is known only from a
-1,024-bit flop table written with every link. Every link read reads both
+Writes into every table are registered and land one cycle after the
+decode, and each read replica has its own write register. A link is written
+into the copy of the lane of the TLP appended, and the TLP it is linked behind
+can have come in on either lane, so the copy that holds a tag's link is known
+only from a 1,024-bit flop table per link table, written with every link. Every link read reads both
 copies, looks this table up in the cycle of the read data from the registered
 read address, and takes the copy that it names. A read in the cycle of a write
 to its address takes the write data. Links are stored 47 bits wide so that the
 wrapper maps them onto 128-word macros, 8 per copy and replica instead of 32.
-A link is written only while the tail is still queued, so a granted tag, which
-``ins_ibuf`` can free and reuse, is never linked.
+A link is written only while the TLP it goes behind is still queued, so a
+granted tag, which ``ins_ibuf`` can free and reuse, is never linked.
 
-Flops hold the state per stream (tail, count of queued TLPs, requests sent and
-stale, retry and retry gap, next sequence number, request pointer with its cell
-count, and for NP and CPL streams the met pointer with its barrier), the
+Flops hold the state per stream (the tail of each parity list, count of queued
+TLPs, requests sent and stale, retry and retry gap, next sequence number, the
+request pointer of each parity list with its cell count and the parity whose
+turn it is, and for NP and CPL streams the met pointer with its barrier), the
 posted count and ID barriers per domain, and the pipelines. Class 3 streams
 are never used and have no flops.
 
@@ -185,8 +196,10 @@ denied and has had no grant since, none of its requests is outstanding. This
 choice uses flops only. Each egress picks one of its streams round robin, and
 two egresses are then chosen from opposite ends of a round-robin pointer. The
 picks are priority trees. The choice is registered, together with a one-hot
-copy of it, and in the next cycle the two requests are formed from the
-request pointers and sent. The round-robin pointers are taken past the choice
+copy of each pick, and in the next cycle the two requests are formed from the
+request pointers and sent. The request pointer, which drives the read
+address of every macro of the two-ahead link table, is selected through the
+one-hot copy. The round-robin pointers are taken past the choice
 held in the register, so the pointer update stays off the choice path.
 
 A TLP that arrives alone at a stream with nothing else to request, and is met
@@ -201,11 +214,16 @@ Requests in flight are held on two lanes, one per send, and the reservation
 request ports are decoded from the lane registers. Matching an answer takes
 the stream and lane decode from registers one cycle ahead.
 
-Sending a request reads the link of the TLP sent, and the request pointer takes
-the next TLP a cycle later. A stream chosen again in that cycle takes the
-pointer straight from the RAM output, so one stream can send a request every
-cycle. A request pointer that reaches the end of its list takes the next TLP
-from the enqueue.
+A stream sends its TLPs in order, so its sends alternate between its two
+parity lists, and each list keeps a request pointer to its first TLP not yet
+requested. Sending a TLP reads its link two ahead if the stream holds that
+TLP, and the pointer of that list takes it from the RAM output a cycle later,
+a cycle before the list's next turn. One stream can therefore send a request
+every cycle, and no link read takes its address from the data of another read
+in the same cycle. An arrival that is one of the first two TLPs not yet
+requested is loaded into the pointer of its list. An arrival sent at once is
+loaded as well, which keeps the late send decision off the pointers. Its list
+is then empty, and the next TLP of that list replaces it when it arrives.
 
 At request an NP or CPL TLP, other than a CPL with RO, has its barrier
 restamped with the domain's granted posted count. The restamped value travels
@@ -220,19 +238,24 @@ An answer is matched with its request by its egress and arrival time. A grant
 adds one to the granted posted count for a posted TLP and sends the TLP to
 binding with ``meta.seq`` and ``meta.pool`` from the answer. A deny makes every
 later request of the stream that is still outstanding stale, and moves the
-request pointer back to the denied TLP, whose tag and cell count the request
-carried. The next request of the stream carries ``retry``. Stale answers must be
-denies; a grant among them is an assertion failure.
+request pointers back to the denied TLP and the TLP after it. The denied
+request carried its own tag and cell count. The TLP after it is the oldest
+request of the stream still in flight, or, if none is, the request pointer of
+its list already holds it. The next request of the stream carries ``retry``.
+Stale answers must be denies; a grant among them is an assertion failure.
 
-A denied stream waits before it requests again, so that streams without space
-do not take the request slots of streams that have it. The wait is counted in
-ticks of ``GAP_TICK`` (4) cycles: 2 ticks after a first deny, then 4 and 8
-ticks after each further deny with no grant between them, so between 5 and 32
+A stream retries at once after a first deny, and the TLPs behind the retry are
+requested right after it, one a cycle. If the retry is denied as well, the
+stream waits before it requests again, so that streams without space do not
+take the request slots of streams that have it. The wait is counted in ticks
+of ``GAP_TICK`` (4) cycles: 2 ticks after the second deny with no grant
+between them, then 4 and 8 ticks after each further deny, so between 5 and 32
 cycles. Each stream counts on its own phase of the tick (the stream index
-mod 4), which spreads the retries of one port over the tick. Until its next
-grant the stream keeps at most one request outstanding, which is the retry.
-The answer does not say why a request was denied, nor when space frees, so
-the gap is a timed guess. The design specification (Exit bound) gives the
+mod 4), which spreads the retries of one port over the tick. From the second
+deny until its next grant the stream keeps at most one request outstanding.
+Its next request may be chosen in the cycle before that answer is due,
+because it is sent only if the answer is a grant. The answer does not say why
+a request was denied, nor when space frees, so the gap is a timed guess. The design specification (Exit bound) gives the
 wait for a reservation and the conditions on the reorder buffer that it
 needs.
 
@@ -256,9 +279,11 @@ Timing
    * - Step
      - Cycles
    * - Enqueue to request on ``o_resv_req``, lone arrival at an idle stream, met, lane and egress free
-     - 1
+     - 2
    * - Enqueue to request on ``o_resv_req``, any other TLP
-     - 3 or more
+     - 4 or more
+   * - Deny answer to the retry on ``o_resv_req``, first deny, stream and egress chosen at once
+     - 2 or 3
    * - Request to answer
      - 3 (``RESV_LATENCY``)
    * - Answer to lookup on ``o_bal_req``
@@ -269,14 +294,14 @@ Timing
      - 0
 
 A TLP of any class on an idle port, whose domain has no posted TLP waiting, is
-therefore pushed 7 cycles after its enqueue. One stream reaches one request a
+therefore pushed 8 cycles after its enqueue. One stream reaches one request a
 cycle, and the unit makes two requests and two binds a cycle.
 
 Reset
 -----
 
-``i_rst_n`` clears every count, pointer state, barrier register and pipeline
-valid bit. Tables and the link copy flops are not reset. No request, lookup or
+``i_rst_n`` clears every count, pointer state, barrier register, the enqueue
+register's valid bits and every pipeline valid bit. Tables and the link copy flops are not reset. No request, lookup or
 push is made while reset is asserted, and an enqueue in the first cycle after
 reset is accepted.
 
@@ -292,7 +317,7 @@ that at most two grants arrive in a cycle, that the request and met counts stay
 within the list, that no more than four requests of a stream are outstanding,
 that lookups fill lane 0 first, that lookup answers arrive exactly when due and
 name a plane that exists, that the two flight lanes hold requests to
-different egresses, that the one-hot choice matches the registered choice,
+different egresses, that each one-hot pick matches the registered choice,
 that the two write lanes of a table never write one address in one cycle, and
 that every RAM address is in range.
 
@@ -336,47 +361,53 @@ every TLP is pushed exactly once.
        requests and two binds a cycle (at least 1.95 a cycle over 600 cycles)
    * - ``test_idle_timing``
      - 48 lone TLPs of all three classes and 1 to 9 cells, each to its own idle
-       stream, 12 cycles apart, every request granted. Each is requested in the
-       cycle after its enqueue and pushed 7 cycles after it
+       stream, 12 cycles apart, every request granted. Each is requested 2
+       cycles after its enqueue and pushed 8 cycles after it
+   * - ``test_deny_stall``
+     - A posted stream of 300 one-cell TLPs with one request denied once. The
+       retry follows the deny answer within 3 cycles, and the stream loses at
+       most 6 cycles of grants
+   * - ``test_deny_backoff``
+     - The same request denied three times in a row. The retries follow the
+       deny answers after at most 3 cycles, then 8 to 11 and 16 to 19 cycles
 
-All nine pass on both simulators at 4 ports, and on Verilator at 16 ports
-and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the test
-command by hand. The first 16-port run of ``test_idle_timing`` found a TLP of
-stream 0 on lane 0 taken for two TLPs of one stream, because the check
-compared with lane 1's stream without its valid bit. That fault is fixed.
+The tests print the retry delays and the cycles of grants lost. At the commit
+that added them one deny cost 5 cycles of grants, with the retry 2 cycles
+after the deny answer, and three denies in a row cost 41 cycles.
 
 Synthesis
 ---------
 
 The unit alone at 16 ports and 4 planes (``make synth-unit UNIT=ins_seq``)
-misses 2.5 ns at the slow corner by 19 ps with the RAM macros mapped, with
-14,007 flop bits, and by 6 ps with the RAM wrapper as a black box
-(``SYNTH_BLACKBOX=ins_ram_2p``), with 13,975. The mapped path is the link walk
-of a stream chosen in two cycles running: the link read of the first send
-gives the pointer of the second, whose link is read in the same cycle. That
-is a RAM read followed by another RAM read in one cycle, which the timing
-budget rules out. It needs a structural change, either each stream's list
-split in two by sequence parity, so that each list advances every other
-cycle, or one request of a stream every other cycle. The black-box path is the
-enqueue into the per-stream count, which starts at the unit constraints'
-input delay. A one-line change of the RTL moved the worst slack by up to about
-0.2 ns.
+meets 2.5 ns at the slow corner with 174 ps of slack, with the RAM macros
+mapped, 17,893 flop bits and 132,635 cells. The worst paths run from the
+flight registers through the search for the request after a denied one into
+the request pointers, and from the enqueue register through the ID barriers.
+Registering the enqueues took the unit constraints' input delay off the
+stream state, and the two parity lists took the link walk of a stream chosen
+in two cycles running off the link read address. A one-line change of the
+RTL moved the worst slack by up to about 0.25 ns during this work, so the
+figure holds only for the RTL it was measured on.
 
 Limitations
 -----------
 
-The link copy flops are a table with an entry per tag outside the RAM wrapper.
-They take two writes and four reads a cycle at any tags, which no one-write
-wrapper can serve. The two copies and their replicas are 12 RAMs a port, and
-every read port is used every cycle. The fake egress does not model the floor,
-the shared pool or the claimant, only their effect as random denies.
+The link copy flops are a table with an entry per tag outside the RAM wrapper,
+one per link table. Each takes two writes and two reads a cycle at any tags,
+which no one-write wrapper can serve. The two link tables, their copies and
+replicas are 8 RAMs a port, the field table 4 more, and every read port is used
+every cycle. The fake egress does not model the floor, the shared pool or the
+claimant, only their effect as random and forced denies.
 
-The unit holds 14,007 flop bits against the goal of 9,000. The rest is state
-per stream and per domain. Reaching the goal would need the ID barriers,
-tails and sequence numbers in RAM, which needs one more enqueue stage, or a
-narrower ID barrier, which changes the barrier values that the model checks.
+The unit holds 17,893 flop bits against the goal of 9,000. The parity lists
+added a second tail and a second request pointer per stream and a second
+1,024-bit copy table, about 3,900 bits in all. Of the rest, the ID barriers
+(3,072 bits), tails, request pointers, sequence numbers, counts and met
+pointers are state per stream and per domain, and the two copy tables
+(2,048 bits) are the only state per tag.
 
 The wait from a stream's first request to its grant is not bounded with the
 present reorder buffer, because claimants get no priority in the shared-pool
-picks and are appointed in pick order. The effect of the shorter retry gaps on
-the deny share of the all-to-all run has not been measured.
+picks and are appointed in pick order. The effect of the retry at once and of
+the requests sent behind it on the hot-domain and all-to-all runs has not
+been measured.
