@@ -186,8 +186,10 @@ module ins_seq_met
             met_free_r[s] <= link.free;
           end else if (met_now == i_count[s] && enq_n != 2'd0) begin
             // Stop at the first new TLP that was not met on arrival. The load is harmless when
-            // all were met, because the pointer then waits at the end of its list.
-            if (!lane0 || (enq_n == 2'd2 && i_enq_met_ok[0])) begin
+            // all were met, because the pointer then waits at the end of its list. Lane 0's TLP
+            // counts as met only if the pointer already waited at the end, not if it reaches
+            // the end in this cycle.
+            if (!lane0 || (enq_n == 2'd2 && enq_met_n[s] != 2'd0)) begin
               met_ptr_r[s]  <= i_enq_ptr[1];
               met_bar_r[s]  <= i_enq_bar[1];
               met_free_r[s] <= i_enq_free[1];
