@@ -375,6 +375,15 @@ The tests print the retry delays and the cycles of grants lost. At the commit
 that added them one deny cost 5 cycles of grants, with the retry 2 cycles
 after the deny answer, and three denies in a row cost 41 cycles.
 
+All eleven pass on both simulators at 4 ports, and on Verilator at 16 ports
+and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the test
+command by hand. A run on the simulator, whose unwritten RAM words read as
+unknown, found a met pointer that reached the end of its list in the cycle in
+which two TLPs of its stream arrived. It loaded lane 1's TLP when lane 0's was
+met on arrival by the posted count but not counted as met, and then read a
+link that was never written. Verilator read that word as a known value, and no
+test failed there. That fault is fixed.
+
 Synthesis
 ---------
 
