@@ -388,15 +388,15 @@ Synthesis
 ---------
 
 The unit alone at 16 ports and 4 planes (``make synth-unit UNIT=ins_seq``)
-meets 2.5 ns at the slow corner with 174 ps of slack, with the RAM macros
-mapped, 17,893 flop bits and 132,635 cells. The worst paths run from the
-flight registers through the search for the request after a denied one into
-the request pointers, and from the enqueue register through the ID barriers.
+meets 2.5 ns at the slow corner with 210 ps of slack, with the RAM macros
+mapped, 17,893 flop bits and 132,341 cells. The worst paths run from the
+answered flight registers through the go-back into the request pointers.
 Registering the enqueues took the unit constraints' input delay off the
 stream state, and the two parity lists took the link walk of a stream chosen
 in two cycles running off the link read address. A one-line change of the
-RTL moved the worst slack by up to about 0.25 ns during this work, so the
-figure holds only for the RTL it was measured on.
+RTL moved the worst slack by up to about 0.25 ns during this work (174 ps
+before the met pointer fix, 210 ps after it), so the figure holds only for the
+RTL it was measured on.
 
 Limitations
 -----------
