@@ -109,28 +109,39 @@ cycle. Each request is checked in this order:
    class.
 3. If the TLP fits in the rest of its source's floor, it is granted from the
    floor (``pool`` 0).
-4. Otherwise it is a shared candidate. At most two candidates a cycle are
+4. If the source is the claimant of the stream's (VC, class), it is granted
+   from the shared pool (``pool`` 1) as soon as the cells held for it are
+   free, that is, while the class's free space is not negative.
+5. Otherwise it is a shared candidate. At most two candidates a cycle are
    tried, round-robin from the source after the last first pick. A candidate
-   is granted from the shared pool (``pool`` 1) if the pool and its (VC,
-   class) cap both have room for it after the cells held for claimants.
-   Candidates that are not tried are denied. Claimants get no priority among
-   the candidates. Their space is held for them, and a claimant that cannot
-   fit yet must not take every try from requests of other classes that would
-   fit.
+   is granted from the shared pool if its (VC, class) has free space for it.
+   Candidates that are not tried are denied.
 
-Every deny of step 2, 3 or 4 sets the stream's deny state to the denied
+Every deny of step 2 to 5 sets the stream's deny state to the denied
 sequence number. A grant clears it. The ingress must drop its later
 outstanding requests of the stream and repeat the denied one with ``retry``
 set, so the grants of a stream are always in sequence order.
 
-The claimant rule keeps small TLPs from starving a large one. The first
-candidate of a (VC, class) that is tried and does not fit becomes that class's
-claimant (the first pick before the second when both fall short), recorded as
-source, sequence number and cell count. While a claimant is recorded, every
-other shared grant must leave room for the cells of all claimants in the pool
-and for its own class's claimant under the cap. The
-claimant itself is checked without its own reservation. The claimant is
-cleared when its request is granted, from either pool.
+The free space of a (VC, class) is its cap, less the cells granted from the
+shared pool and not yet returned, less the cells held for its claimant. The
+caps add up to no more than the shared pool, so a grant that fits its cap
+always fits the pool, and only the cap is checked.
+
+The claimant rule keeps small TLPs from starving a large one. A source whose
+shared candidate is denied, tried or not, joins the waiting set of that
+(VC, class). While a (VC, class) has no claimant, the next waiting source
+round-robin from the last one appointed becomes its claimant. The cells of
+the TLP it was denied, recorded when it joined the waiting set, are held from
+its appointment on, so the free space can go negative until earlier grants
+return. No other request can
+take them, because every other shared grant must leave the free space at
+zero or more. The claimant is served ahead of the two candidates and does not
+take one of their tries. Its first request that the floor or the held cells
+can take retires it, and cells held for a TLP granted from the floor go back
+to the free space. The appointment is made from registers, so a source granted in
+the cycle of its appointment holds a claim it no longer needs. Such a claim is
+retired in the next cycle. A source leaves the waiting set when it is
+appointed or granted in that (VC, class).
 
 The caps are chosen so that every (VC, class) can always get room for its
 largest TLP, whatever the other five hold. Each class may be blocked for ever
@@ -143,8 +154,9 @@ With ``S`` shared cells, an NP cap of 2 (the largest NP TLP is 2 cells) and a
 cells can only be granted from its source's floor.
 
 Space goes back to the pool that the grant named when the last cell of the
-TLP has been taken by ``ins_tx`` and freed, not at release. The sums are
-registered, so decisions see the space two cycles after the last cell leaves.
+TLP has been taken by ``ins_tx`` and freed, not at release. The returns are
+registered as they arrive and summed per pool in the next cycle, so decisions
+see the space two cycles after the last cell leaves.
 Floors and shared pool add up to exactly the 512 cells of the buffer (see
 Bank placement and progress).
 
@@ -441,7 +453,10 @@ Label                            Property
 ``a_shared_limit``               The shared pool never exceeds its size
 ``a_class_cap``                  No (VC, class) exceeds its cap
 ``a_window_limit``               A stream never has more than 64 outstanding
-``a_two_shared_grants``          At most two shared grants a cycle
+``a_two_picks``                  At most two shared candidates granted a cycle
+``a_caps_fit_pool``              The caps add up to no more than the shared pool
+``a_one_claimant``               A (VC, class) has at most one claimant
+``a_claimant_not_waiting``       A claimant is not in its waiting set
 ``a_two_releases``               At most two releases a cycle
 ``a_room_kept``                  Cells in flight to a queue stay bounded
 ``a_commit_stays_eligible``      A held choice stays eligible until released
@@ -676,9 +691,6 @@ Known limitations
 * In ``test_large_tlp_not_starved`` the worst grant-to-release time of a
   9-cell write is 196 cycles with the release pipeline, against 188 before and
   199 allowed. The difference was not analysed.
-* The claimant of the shared pool is not served ahead of the two shared-pool
-  picks, and claimants are appointed in pick order, so the wait of a denied
-  request is not bounded (see the design specification, Exit bound).
 * A posted head whose number ``F`` reaches by a move of two or more becomes
   eligible a cycle late.
 * An IDO write passes only if ``F`` has reached its ID barrier when it

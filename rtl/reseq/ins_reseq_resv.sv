@@ -10,8 +10,7 @@ module ins_reseq_resv
     parameter  int RELEASES     = 2,
     localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
     localparam int POOL_W       = $clog2(RESEQ_CELLS + 1),
-    localparam int OUT_W        = $clog2(RESV_WINDOW + 1),
-    localparam int CLAIM_W      = $clog2(NUM_VCS * NUM_CLASSES * MAX_TLP_CELLS + 1)
+    localparam int OUT_W        = $clog2(RESV_WINDOW + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,14 +35,17 @@ module ins_reseq_resv
 );
 
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int SPARE_W = POOL_W + 2;
+  localparam int KINDS = NUM_VCS * NUM_CLASSES;
+  localparam int FREE_W = POOL_W + 1;
+  localparam int SIZES = 1 << NCELLS_W;
+  localparam int TAKEN_W = NCELLS_W + 1;
 
+  // A returned TLP, its pool decoded on arrival
   typedef struct packed {
-    logic                valid;
-    logic [IDX_W-1:0]    src;
-    logic [SEQ_W-1:0]    seq;
-    logic [NCELLS_W-1:0] ncells;
-  } claim_t;
+    logic [NUM_PORTS-1:0] floor;
+    logic [KINDS-1:0]     kind;
+    logic [NCELLS_W-1:0]  ncells;
+  } ret_t;
 
   typedef struct packed {
     logic             valid;
@@ -51,127 +53,173 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t                   req_r           [NUM_PORTS];
+  resv_req_t                   req_r            [NUM_PORTS];
+  logic        [    KINDS-1:0] kind_r           [NUM_PORTS];
+  logic        [    SIZES-1:0] size_r           [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] beyond_r;
+  logic        [NUM_PORTS-1:0] large_r;
 
-  // Accounting state
-  logic        [  FLOOR_W-1:0] floor_used_r    [NUM_PORTS];
-  logic        [  FLOOR_W-1:0] floor_used_nxt  [NUM_PORTS];
-  logic        [   POOL_W-1:0] shared_used_r;
-  logic        [   POOL_W-1:0] shared_used_nxt;
-  logic        [   POOL_W-1:0] class_used_r    [  NUM_VCS] [NUM_CLASSES];
-  logic        [   POOL_W-1:0] class_used_nxt  [  NUM_VCS] [NUM_CLASSES];
-  logic        [    OUT_W-1:0] outstanding_r   [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic        [    OUT_W-1:0] outstanding_nxt [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                       deny_r          [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  deny_t                       deny_nxt        [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic        [    SEQ_W-1:0] next_grant_r    [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic        [    SEQ_W-1:0] next_grant_nxt  [NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  claim_t                      claim_r         [  NUM_VCS] [NUM_CLASSES];
-  claim_t                      claim_nxt       [  NUM_VCS] [NUM_CLASSES];
+  // Accounting state. Free space per (VC, class) is the cap less the cells granted and the
+  // cells held for its claimant, so it goes negative while a claimant waits. The last
+  // cycle's picks are still in taken_r.
+  logic        [  FLOOR_W-1:0] floor_used_r     [NUM_PORTS];
+  logic        [  FLOOR_W-1:0] floor_used_nxt   [NUM_PORTS];
+  logic signed [   FREE_W-1:0] free_r           [    KINDS];
+  logic signed [   FREE_W-1:0] free_nxt         [    KINDS];
+  logic signed [   FREE_W-1:0] free_now         [    KINDS];
+  logic        [  TAKEN_W-1:0] taken_r          [    KINDS];
+  logic        [  TAKEN_W-1:0] taken_nxt        [    KINDS];
+  logic        [  TAKEN_W-1:0] cells12;
+  logic        [    OUT_W-1:0] outstanding_r    [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_nxt  [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_r           [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
+  deny_t                       deny_nxt         [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_r     [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_nxt   [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
   logic        [NUM_PORTS-1:0] rr_mask_r;
   logic        [NUM_PORTS-1:0] rr_mask_nxt;
+
+  // Claimant per (VC, class), one-hot over sources, and the sources waiting to become one
+  logic        [NUM_PORTS-1:0] claim_r          [    KINDS];
+  logic        [NUM_PORTS-1:0] claim_nxt        [    KINDS];
+  logic        [    KINDS-1:0] claim_stale_r;
+  logic        [    KINDS-1:0] claim_stale_nxt;
+  logic        [NUM_PORTS-1:0] waiting_r        [    KINDS];
+  logic        [NUM_PORTS-1:0] waiting_nxt      [    KINDS];
+  logic        [ NCELLS_W-1:0] waiting_cells_r  [    KINDS] [NUM_PORTS];
+  logic        [ NCELLS_W-1:0] waiting_cells_nxt[    KINDS] [NUM_PORTS];
+  logic        [ NCELLS_W-1:0] claim_cells_r    [    KINDS];
+  logic        [ NCELLS_W-1:0] claim_cells_nxt  [    KINDS];
+  logic        [ NCELLS_W-1:0] appoint_cells    [    KINDS];
+  logic        [NUM_PORTS-1:0] appoint_mask_r   [    KINDS];
+  logic        [NUM_PORTS-1:0] appoint_mask_nxt [    KINDS];
+  logic        [NUM_PORTS-1:0] appoint_hot      [    KINDS];
+  logic        [    KINDS-1:0] appoint;
+  logic        [    KINDS-1:0] retire;
+  logic        [NUM_PORTS-1:0] claimant_kind    [    KINDS];
 
   // Decision signals
   logic        [NUM_PORTS-1:0] held;
   logic        [NUM_PORTS-1:0] held_r;
   logic        [NUM_PORTS-1:0] held_nxt;
-  logic        [NUM_PORTS-1:0] outside;
-  logic        [NUM_PORTS-1:0] beyond_r;
+  logic        [NUM_PORTS-1:0] live;
   logic        [NUM_PORTS-1:0] floor_fit;
-  logic        [NUM_PORTS-1:0] wants_shared;
   logic        [NUM_PORTS-1:0] is_claimant;
+  logic        [NUM_PORTS-1:0] claim_grant;
+  logic        [NUM_PORTS-1:0] wants_shared;
   logic        [NUM_PORTS-1:0] granted;
   logic        [NUM_PORTS-1:0] floor_grant;
+  logic        [NUM_PORTS-1:0] pick_grant;
   logic        [NUM_PORTS-1:0] granted_shared;
-  logic        [  CLAIM_W-1:0] claim_total;
+  logic        [NUM_PORTS-1:0] denied_shared;
   logic        [NUM_PORTS-1:0] pick1_hot;
   logic        [NUM_PORTS-1:0] pick2_hot;
   logic                        pick1_found;
-  logic        [    IDX_W-1:0] pick1;
-  logic                        pick2_found;
-  logic        [    IDX_W-1:0] pick2;
+  logic        [    KINDS-1:0] kind1;
+  logic        [    KINDS-1:0] kind2;
+  logic        [ NCELLS_W-1:0] cells1;
+  logic        [ NCELLS_W-1:0] cells2;
   logic                        fit1;
   logic                        fit2;
-  logic                        fit2_after;
-  logic                        fit2_alone;
-  logic signed [  SPARE_W-1:0] spare_total     [NUM_PORTS];
-  logic signed [  SPARE_W-1:0] spare_class     [NUM_PORTS];
+  logic signed [   FREE_W-1:0] spare            [NUM_PORTS];
   logic        [NUM_PORTS-1:0] fits_alone;
+  logic        [NUM_PORTS-1:0] fits_after;
+  logic        [    SIZES-1:0] spare_ge         [NUM_PORTS];
 
-  // Space returned, applied a cycle after the TLP left
-  logic        [  FLOOR_W+1:0] ret_floor       [NUM_PORTS];
-  logic        [  FLOOR_W+1:0] ret_floor_r     [NUM_PORTS];
-  logic        [   POOL_W-1:0] ret_class       [  NUM_VCS] [NUM_CLASSES];
-  logic        [   POOL_W-1:0] ret_class_r     [  NUM_VCS] [NUM_CLASSES];
-  logic        [   POOL_W-1:0] ret_shared;
-  logic        [   POOL_W-1:0] ret_shared_r;
-  logic        [   POOL_W-1:0] shared_sum      [        4];
-  logic        [   POOL_W-1:0] class_sum       [  NUM_VCS] [NUM_CLASSES] [          4];
+  // Space returned, registered as it arrives and summed in the cycle that applies it
+  ret_t                        ret_r            [  RETURNS];
+  logic        [  FLOOR_W+1:0] ret_floor        [NUM_PORTS];
+  logic        [   FREE_W-1:0] ret_kind         [    KINDS];
 
   // Answers on their way out
-  resv_rsp_t                   rsp_now         [NUM_PORTS];
-  resv_rsp_t                   rsp_d_r         [NUM_PORTS];
+  resv_rsp_t                   rsp_now          [NUM_PORTS];
+  resv_rsp_t                   rsp_d_r          [NUM_PORTS];
 
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] mask);
     return mask & (~mask + 1'b1);
   endfunction
 
-  // Cap of the shared cells one (VC, class) may hold
-  function automatic logic [POOL_W-1:0] cap_of(input tlp_class_e cls);
-    return (cls == CLS_NP) ? POOL_W'(NP_CAP) : POOL_W'(DATA_CAP);
+  function automatic int kind_of(input logic [VC_W-1:0] vc, input tlp_class_e cls);
+    return int'(vc) * NUM_CLASSES + int'(cls);
   endfunction
 
+  function automatic bit kind_np(input int k);
+    return (k % NUM_CLASSES) == int'(CLS_NP);
+  endfunction
+
+  function automatic logic signed [FREE_W-1:0] cap_of(input int k);
+    return kind_np(k) ? FREE_W'(NP_CAP) : FREE_W'(DATA_CAP);
+  endfunction
 
   // Register the requests, with the window check made on arrival. The next number to
   // release is then a cycle old, which can only deny more, never grant past the window.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        req_r[i] <= '0;
+        req_r[i]  <= '0;
+        kind_r[i] <= '0;
+        size_r[i] <= '0;
       end
       beyond_r <= '0;
+      large_r  <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         logic [SEQ_W-1:0] ahead;
         ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
         req_r[i] <= i_resv_req[i];
+        kind_r[i] <= KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
+        size_r[i] <= SIZES'(1) << i_resv_req[i].ncells;
         beyond_r[i] <= (ahead >= SEQ_W'(RESV_WINDOW));
+        large_r[i] <= i_resv_req[i].ncells >
+                      NCELLS_W'((i_resv_req[i].cls == CLS_NP) ? NP_CAP : DATA_CAP);
       end
     end
   end
 
-  // Sum the cells held back for claimants
+  // Take off the cells of the last cycle's picks
   always_comb begin
-    claim_total = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (claim_r[v][c].valid) begin
-          claim_total = claim_total + CLAIM_W'(claim_r[v][c].ncells);
-        end
-      end
+    for (int k = 0; k < KINDS; k++) begin
+      free_now[k] = free_r[k] - signed'(FREE_W'(taken_r[k]));
     end
   end
 
-  // Check every request on its own
+  // Check every request on its own against its floor and the free space of its class
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic       [VC_W-1:0] vc;
-      tlp_class_e            cls;
-      vc = req_r[i].vc;
-      cls = req_r[i].cls;
+      logic signed [  FREE_W-1:0] free;
+      logic        [   SIZES-1:0] floor_room;
+      logic        [NCELLS_W-1:0] held_cells;
+      logic                       claimed;
       held[i] = req_r[i].valid && held_r[i];
-      outside[i] = req_r[i].valid && !held[i] && beyond_r[i];
-      floor_fit[i] = ((FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(req_r[i].ncells)) <=
-                     (FLOOR_W + 1)'(RESEQ_FLOOR);
-      wants_shared[i] = req_r[i].valid && !held[i] && !outside[i] && !floor_fit[i];
-      is_claimant[i] = claim_r[vc][cls].valid && (claim_r[vc][cls].src == IDX_W'(i)) &&
-                       (claim_r[vc][cls].seq == req_r[i].seq);
+      live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
+      for (int m = 0; m < SIZES; m++) begin
+        floor_room[m] = (FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(m) <=
+                        (FLOOR_W + 1)'(RESEQ_FLOOR);
+      end
+      floor_fit[i] = (size_r[i] & floor_room) != '0;
+      free = '0;
+      held_cells = '0;
+      claimed = 1'b0;
+      for (int k = 0; k < KINDS; k++) begin
+        free = free | (free_now[k] & {FREE_W{kind_r[i][k]}});
+        held_cells = held_cells | (claim_cells_r[k] & {NCELLS_W{kind_r[i][k]}});
+        claimed = claimed | (kind_r[i][k] && claim_r[k][i]);
+      end
+      spare[i] = free - FREE_W'(req_r[i].ncells);
+      fits_alone[i] = !spare[i][FREE_W-1];
+      for (int m = 0; m < SIZES; m++) begin
+        spare_ge[i][m] = spare[i] >= signed'(FREE_W'(m));
+      end
+      is_claimant[i] = live[i] && claimed;
+
+      // A claimant takes the cells held for it, ahead of the two picks
+      claim_grant[i] = is_claimant[i] && !floor_fit[i] && !free[FREE_W-1] &&
+                       (req_r[i].ncells <= held_cells);
+      wants_shared[i] = live[i] && !floor_fit[i] && !claimed;
     end
   end
 
-  // Pick up to two shared-pool candidates round-robin. Claimants get no priority here: their
-  // space is held for them anyway, and a claimant that keeps failing must not take both
-  // tries of every cycle from requests that would fit.
+  // Pick up to two other shared-pool candidates round-robin
   always_comb begin
     logic [NUM_PORTS-1:0] rest;
     logic [NUM_PORTS-1:0] ahead;
@@ -181,78 +229,40 @@ module ins_reseq_resv
     ahead       = rest & rr_mask_r;
     pick2_hot   = (ahead != '0) ? lowest(ahead) : lowest(rest);
     pick1_found = pick1_hot != '0;
-    pick2_found = pick2_hot != '0;
-    pick1       = '0;
-    pick2       = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (pick1_hot[i]) begin
-        pick1 = IDX_W'(i);
-      end
-      if (pick2_hot[i]) begin
-        pick2 = IDX_W'(i);
-      end
-    end
   end
 
-  // Find every candidate's spare shared space after its own cells, for the pool and for its
-  // class, before the picks are known
+  // Fit the first pick, and the second with and without the first granted. The picks and
+  // the first pick's size are one-hot, so that each answer is an AND-OR of its own terms.
   always_comb begin
-    logic signed [SPARE_W-1:0] pool_left;
-    pool_left = SPARE_W'(SHARED_CELLS) - SPARE_W'(shared_used_r) - SPARE_W'(claim_total);
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic       [VC_W-1:0] vc;
-      tlp_class_e            cls;
-      vc = req_r[i].vc;
-      cls = req_r[i].cls;
-      spare_total[i] = pool_left - SPARE_W'(req_r[i].ncells);
-      spare_class[i] = SPARE_W'(cap_of(cls)) - SPARE_W'(class_used_r[vc][cls]) -
-          SPARE_W'(req_r[i].ncells);
-      if (claim_r[vc][cls].valid) begin
-        if (is_claimant[i]) begin
-          spare_total[i] = spare_total[i] + SPARE_W'(claim_r[vc][cls].ncells);
-        end else begin
-          spare_class[i] = spare_class[i] - SPARE_W'(claim_r[vc][cls].ncells);
-        end
-      end
-      fits_alone[i] = (spare_total[i] >= 0) && (spare_class[i] >= 0);
-    end
-  end
-
-  // Fit the first pick, and the second with and without the first granted. The picks are
-  // one-hot, so that each request's answer is an AND of its own terms.
-  always_comb begin
-    logic signed [  SPARE_W-1:0] cells1;
-    logic        [     VC_W-1:0] vc1;
-    tlp_class_e                  cls1;
-    logic        [NUM_PORTS-1:0] after;
+    logic [SIZES-1:0] size1;
     cells1 = '0;
-    vc1    = '0;
-    cls1   = CLS_P;
+    cells2 = '0;
+    kind1  = '0;
+    kind2  = '0;
+    size1  = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (pick1_hot[i]) begin
-        cells1 = SPARE_W'(req_r[i].ncells);
-        vc1    = req_r[i].vc;
-        cls1   = req_r[i].cls;
-      end
+      cells1 = cells1 | (req_r[i].ncells & {NCELLS_W{pick1_hot[i]}});
+      cells2 = cells2 | (req_r[i].ncells & {NCELLS_W{pick2_hot[i]}});
+      kind1  = kind1 | (kind_r[i] & {KINDS{pick1_hot[i]}});
+      kind2  = kind2 | (kind_r[i] & {KINDS{pick2_hot[i]}});
+      size1  = size1 | (size_r[i] & {SIZES{pick1_hot[i]}});
     end
+    cells12 = TAKEN_W'(cells1) + TAKEN_W'(cells2);
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic same_class;
-      same_class = (req_r[i].vc == vc1) && (req_r[i].cls == cls1);
-      after[i] = (spare_total[i] >= cells1) &&
-                 (same_class ? (spare_class[i] >= cells1) : (spare_class[i] >= 0));
+      fits_after[i] = ((kind_r[i] & kind1) != '0) ? ((spare_ge[i] & size1) != '0) : fits_alone[i];
     end
     fit1 = |(pick1_hot & fits_alone);
-    fit2_alone = |(pick2_hot & fits_alone);
-    fit2_after = |(pick2_hot & after);
-    fit2 = (pick2_hot != '0) && (fit1 ? fit2_after : fit2_alone);
+    fit2 = fit1 ? |(pick2_hot & fits_after) : |(pick2_hot & fits_alone);
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      floor_grant[i] = req_r[i].valid && !held[i] && !outside[i] && floor_fit[i];
-      granted_shared[i] = (fit1 && pick1_hot[i]) || (fit2 && pick2_hot[i]);
+      floor_grant[i] = live[i] && floor_fit[i];
+      pick_grant[i] = (fit1 && pick1_hot[i]) || (fit2 && pick2_hot[i]);
+      granted_shared[i] = claim_grant[i] || pick_grant[i];
       granted[i] = floor_grant[i] || granted_shared[i];
+      denied_shared[i] = wants_shared[i] && !pick_grant[i] && !large_r[i];
     end
   end
 
@@ -290,89 +300,128 @@ module ins_reseq_resv
     end
   end
 
-  // Sum the space of TLPs that left, per pool
+  // Register the space of TLPs that left, then sum it per pool
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < RETURNS; r++) begin
+        ret_r[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < RETURNS; r++) begin
+        ret_r[r].floor  <= '0;
+        ret_r[r].kind   <= '0;
+        ret_r[r].ncells <= i_ret_meta[r].ncells;
+        if (i_ret_valid[r] && i_ret_meta[r].pool) begin
+          ret_r[r].kind <= KINDS'(1) << kind_of(i_ret_meta[r].vc, i_ret_meta[r].cls);
+        end
+        if (i_ret_valid[r] && !i_ret_meta[r].pool) begin
+          ret_r[r].floor <= NUM_PORTS'(1) << i_ret_meta[r].src[IDX_W-1:0];
+        end
+      end
+    end
+  end
+
   always_comb begin
-    ret_shared = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       ret_floor[i] = '0;
     end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        ret_class[v][c] = '0;
-      end
+    for (int k = 0; k < KINDS; k++) begin
+      ret_kind[k] = '0;
     end
     for (int r = 0; r < RETURNS; r++) begin
-      // Only the accounting fields of the metadata are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      cell_meta_t meta;
-      /* verilator lint_on UNUSEDSIGNAL */
-      meta = i_ret_meta[r];
-      if (i_ret_valid[r]) begin
-        if (meta.pool) begin
-          ret_shared = ret_shared + POOL_W'(meta.ncells);
-          ret_class[meta.vc][meta.cls] = ret_class[meta.vc][meta.cls] + POOL_W'(meta.ncells);
-        end else begin
-          ret_floor[meta.src[IDX_W-1:0]] = ret_floor[meta.src[IDX_W-1:0]] +
-                                           (FLOOR_W + 2)'(meta.ncells);
-        end
+      for (int k = 0; k < KINDS; k++) begin
+        ret_kind[k] = ret_kind[k] + (FREE_W'(ret_r[r].ncells) & {FREE_W{ret_r[r].kind[k]}});
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_shared_r <= '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        ret_floor_r[i] <= '0;
+        ret_floor[i] = ret_floor[i] +
+                       ((FLOOR_W + 2)'(ret_r[r].ncells) & {(FLOOR_W + 2){ret_r[r].floor[i]}});
       end
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          ret_class_r[v][c] <= '0;
-        end
-      end
-    end else begin
-      ret_shared_r <= ret_shared;
-      ret_floor_r  <= ret_floor;
-      ret_class_r  <= ret_class;
     end
   end
 
-  // Form the pool and class counts for each outcome of the two picks
+  // Appoint claimants round-robin over the sources denied for shared space. The choice is
+  // made from registers only, so a source granted in the same cycle can still be appointed.
+  // Such a claim is marked stale and retired in the next cycle, because that source may
+  // never ask again.
   always_comb begin
-    logic [POOL_W-1:0] cells1;
-    logic [POOL_W-1:0] cells2;
-    logic [POOL_W-1:0] base;
-    cells1 = '0;
-    cells2 = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      cells1 = cells1 | (POOL_W'(req_r[i].ncells) & {POOL_W{pick1_hot[i]}});
-      cells2 = cells2 | (POOL_W'(req_r[i].ncells) & {POOL_W{pick2_hot[i]}});
-    end
-    base = shared_used_r - ret_shared_r;
-    shared_sum[0] = base;
-    shared_sum[1] = base + cells1;
-    shared_sum[2] = base + cells2;
-    shared_sum[3] = base + cells1 + cells2;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        base = class_used_r[v][c] - ret_class_r[v][c];
-        class_sum[v][c][0] = base;
-        class_sum[v][c][1] = base + cells1;
-        class_sum[v][c][2] = base + cells2;
-        class_sum[v][c][3] = base + cells1 + cells2;
+    for (int k = 0; k < KINDS; k++) begin
+      logic [NUM_PORTS-1:0] ahead;
+      logic [NUM_PORTS-1:0] granted_kind;
+      ahead = waiting_r[k] & appoint_mask_r[k];
+      appoint_hot[k] = (claim_r[k] != '0) ?
+          '0 : (ahead != '0) ? lowest(ahead) : lowest(waiting_r[k]);
+      appoint[k] = appoint_hot[k] != '0;
+      appoint_cells[k] = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        appoint_cells[k] = appoint_cells[k] | (waiting_cells_r[k][i] & {NCELLS_W{appoint_hot[k][i]}});
       end
+      claim_cells_nxt[k] = appoint[k] ? appoint_cells[k] : claim_cells_r[k];
+      granted_kind = '0;
+      claimant_kind[k] = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        granted_kind[i] = granted[i] && kind_r[i][k];
+        claimant_kind[k][i] = is_claimant[i] && kind_r[i][k];
+      end
+      retire[k] = claim_stale_r[k] ||
+                  ((claim_r[k] & claimant_kind[k] & (floor_fit | claim_grant)) != '0);
+      claim_nxt[k] = retire[k] ? '0 : (claim_r[k] | appoint_hot[k]);
+      claim_stale_nxt[k] = (appoint_hot[k] & granted_kind) != '0;
+      appoint_mask_nxt[k] = appoint[k] ? ~((appoint_hot[k] << 1) - 1'b1) : appoint_mask_r[k];
+      waiting_nxt[k] = 0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        waiting_cells_nxt[k][i] = (denied_shared[i] && kind_r[i][k]) ? req_r[i].ncells :
+                                  waiting_cells_r[k][i];
+        waiting_nxt[k][i] = (waiting_r[k][i] || (denied_shared[i] && kind_r[i][k])) &&
+                            !appoint_hot[k][i] && !granted_kind[i];
+      end
+    end
+  end
+
+  // Update the free space of each class. The cells of this cycle's two picks are kept in a
+  // register of their own and taken off in the next cycle, beside the request checks, so
+  // that no adder follows the fit.
+  always_comb begin
+    for (int k = 0; k < KINDS; k++) begin
+      logic signed [  FREE_W-1:0] held_back;
+      logic        [NCELLS_W-1:0] claimant_cells;
+      logic                       take1;
+      logic                       take2;
+      claimant_cells = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        claimant_cells = claimant_cells |
+                         (req_r[i].ncells & {NCELLS_W{claimant_kind[k][i] && claim_grant[i]}});
+      end
+
+      // Give back the claim's cells at retirement, less the cells its grant takes
+      held_back = '0;
+      if (retire[k]) begin
+        held_back = FREE_W'(claim_cells_r[k]) - FREE_W'(claimant_cells);
+      end
+      if (appoint[k]) begin
+        held_back = held_back - FREE_W'(appoint_cells[k]);
+      end
+      free_nxt[k] = free_now[k] + signed'(ret_kind[k]) + held_back;
+
+      // Select the cells the picks take
+      take1 = fit1 && kind1[k];
+      take2 = fit2 && kind2[k];
+      case ({
+        take2, take1
+      })
+        2'b01:   taken_nxt[k] = TAKEN_W'(cells1);
+        2'b10:   taken_nxt[k] = TAKEN_W'(cells2);
+        2'b11:   taken_nxt[k] = cells12;
+        default: taken_nxt[k] = '0;
+      endcase
     end
   end
 
   // Update the accounting
   always_comb begin
-    shared_used_nxt = shared_used_r;
-    class_used_nxt  = class_used_r;
     floor_used_nxt  = floor_used_r;
     outstanding_nxt = outstanding_r;
     deny_nxt        = deny_r;
     next_grant_nxt  = next_grant_r;
-    claim_nxt       = claim_r;
     rr_mask_nxt     = rr_mask_r;
 
     // Take granted space
@@ -391,49 +440,8 @@ module ins_reseq_resv
         deny_nxt[i][req.vc][req.cls].seq   = req.seq;
       end
     end
-
-    // Retire a claimant once granted, and appoint the first pick of a class that did not fit.
-    // Only the two picks can fall short, so the first that did, in pick order, is appointed.
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic short1;
-        logic short2;
-        short1 = pick1_found && !fit1 && (req_r[pick1].vc == VC_W'(v)) &&
-                 (req_r[pick1].cls == tlp_class_e'(c));
-        short2 = pick2_found && !fit2 && (req_r[pick2].vc == VC_W'(v)) &&
-                 (req_r[pick2].cls == tlp_class_e'(c));
-        if (claim_r[v][c].valid) begin
-          if (granted[claim_r[v][c].src] && is_claimant[claim_r[v][c].src]) begin
-            claim_nxt[v][c].valid = 1'b0;
-          end
-        end else if (short1) begin
-          claim_nxt[v][c].valid  = 1'b1;
-          claim_nxt[v][c].src    = pick1;
-          claim_nxt[v][c].seq    = req_r[pick1].seq;
-          claim_nxt[v][c].ncells = req_r[pick1].ncells;
-        end else if (short2) begin
-          claim_nxt[v][c].valid  = 1'b1;
-          claim_nxt[v][c].src    = pick2;
-          claim_nxt[v][c].seq    = req_r[pick2].seq;
-          claim_nxt[v][c].ncells = req_r[pick2].ncells;
-        end
-      end
-    end
-
-    // Take shared space of the two picks and return space of TLPs that left. Every sum is
-    // formed before the fit is known, which then only selects one.
-    shared_used_nxt = shared_sum[{fit2, fit1}];
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic take1;
-        logic take2;
-        take1 = fit1 && (req_r[pick1].vc == VC_W'(v)) && (req_r[pick1].cls == tlp_class_e'(c));
-        take2 = fit2 && (req_r[pick2].vc == VC_W'(v)) && (req_r[pick2].cls == tlp_class_e'(c));
-        class_used_nxt[v][c] = class_sum[v][c][{take2, take1}];
-      end
-    end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      floor_used_nxt[i] = floor_used_r[i] - FLOOR_W'(ret_floor_r[i]) +
+      floor_used_nxt[i] = floor_used_r[i] - FLOOR_W'(ret_floor[i]) +
                           (floor_grant[i] ? FLOOR_W'(req_r[i].ncells) : '0);
     end
 
@@ -472,8 +480,8 @@ module ins_reseq_resv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shared_used_r <= '0;
       rr_mask_r     <= '1;
+      claim_stale_r <= '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         floor_used_r[i] <= '0;
         rsp_d_r[i]      <= '0;
@@ -486,27 +494,49 @@ module ins_reseq_resv
           end
         end
       end
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          class_used_r[v][c] <= '0;
-          claim_r[v][c]      <= '0;
+      for (int k = 0; k < KINDS; k++) begin
+        free_r[k]        <= cap_of(k);
+        taken_r[k]       <= '0;
+        claim_r[k]       <= '0;
+        waiting_r[k]     <= '0;
+        claim_cells_r[k] <= '0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          waiting_cells_r[k][i] <= '0;
         end
+        appoint_mask_r[k] <= '1;
       end
     end else begin
-      shared_used_r <= shared_used_nxt;
-      rr_mask_r     <= rr_mask_nxt;
-      floor_used_r  <= floor_used_nxt;
-      outstanding_r <= outstanding_nxt;
-      deny_r        <= deny_nxt;
-      next_grant_r  <= next_grant_nxt;
-      class_used_r  <= class_used_nxt;
-      claim_r       <= claim_nxt;
-      rsp_d_r       <= rsp_now;
-      o_resv_rsp    <= rsp_d_r;
+      rr_mask_r       <= rr_mask_nxt;
+      floor_used_r    <= floor_used_nxt;
+      outstanding_r   <= outstanding_nxt;
+      deny_r          <= deny_nxt;
+      next_grant_r    <= next_grant_nxt;
+      free_r          <= free_nxt;
+      taken_r         <= taken_nxt;
+      claim_r         <= claim_nxt;
+      claim_stale_r   <= claim_stale_nxt;
+      waiting_r       <= waiting_nxt;
+      waiting_cells_r <= waiting_cells_nxt;
+      claim_cells_r   <= claim_cells_nxt;
+      appoint_mask_r  <= appoint_mask_nxt;
+      rsp_d_r         <= rsp_now;
+      o_resv_rsp      <= rsp_d_r;
     end
   end
 
 `ifndef SYNTHESIS
+  // Cells granted per class, rebuilt from the free space and the claim
+  int used_kind  [KINDS];
+  int used_total;
+  always_comb begin
+    used_total = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      used_kind[k] = int'(cap_of(k)) - int'(free_now[k]) -
+          ((claim_r[k] != '0) ? int'(claim_cells_r[k]) : 0);
+      used_total = used_total + used_kind[k];
+    end
+  end
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_chk
     a_floor_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -519,18 +549,24 @@ module ins_reseq_resv
       end
     end
   end
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_cap
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
-      a_class_cap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) class_used_r[v][c] <= cap_of(
-          tlp_class_e'(c)
-      ));
-    end
+  for (genvar k = 0; k < KINDS; k++) begin : g_kind
+    a_class_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      used_kind[k] >= 0 && used_kind[k] <= int'(cap_of(
+        k
+    )));
+    a_one_claimant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_r[k]));
+    a_claimant_not_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r[k] & waiting_r[k]) == '0);
   end
+  a_caps_fit_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    2 * (NUM_CLASSES - 1) * DATA_CAP + 2 * NP_CAP <= SHARED_CELLS);
   a_shared_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_used_r <= POOL_W'(SHARED_CELLS));
-  a_two_shared_grants :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(granted_shared) <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total <= SHARED_CELLS);
+  a_two_picks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pick_grant) <= 2);
 `endif
 
 endmodule

@@ -1,2 +1,2 @@
 UNIT_TOP := tb_reseq
-UNIT_TESTS := test_reseq test_copy_rate
+UNIT_TESTS := test_reseq test_copy_rate test_reseq_resv
