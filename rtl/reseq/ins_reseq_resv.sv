@@ -9,7 +9,6 @@ module ins_reseq_resv
     parameter  int RETURNS      = 4,
     parameter  int RELEASES     = 2,
     localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
-    localparam int POOL_W       = $clog2(RESEQ_CELLS + 1),
     localparam int OUT_W        = $clog2(RESV_WINDOW + 1)
 ) (
     input logic i_clk,
@@ -36,9 +35,14 @@ module ins_reseq_resv
 
   localparam int IDX_W = $clog2(NUM_PORTS);
   localparam int KINDS = NUM_VCS * NUM_CLASSES;
-  localparam int FREE_W = POOL_W + 1;
   localparam int SIZES = 1 << NCELLS_W;
   localparam int TAKEN_W = NCELLS_W + 1;
+  localparam int FITS_W = 2 * SIZES - 1;
+  localparam int THERMO_W = FITS_W + 2 * SIZES - 2;
+
+  // Free space runs from minus a claim to the cap, and is compared with up to THERMO_W
+  localparam int CAP_MAX = (DATA_CAP > NP_CAP) ? DATA_CAP : NP_CAP;
+  localparam int FREE_W = $clog2(CAP_MAX + THERMO_W + 1) + 1;
 
   // A returned TLP, its pool decoded on arrival
   typedef struct packed {
@@ -67,6 +71,9 @@ module ins_reseq_resv
   logic signed [   FREE_W-1:0] free_r           [    KINDS];
   logic signed [   FREE_W-1:0] free_nxt         [    KINDS];
   logic signed [   FREE_W-1:0] free_now         [    KINDS];
+  logic        [ THERMO_W-1:0] free_ge_r        [    KINDS];
+  logic        [ THERMO_W-1:0] free_ge_nxt      [    KINDS];
+  logic        [   FITS_W-1:0] free_ge          [    KINDS];
   logic        [  TAKEN_W-1:0] taken_r          [    KINDS];
   logic        [  TAKEN_W-1:0] taken_nxt        [    KINDS];
   logic        [  TAKEN_W-1:0] cells12;
@@ -121,7 +128,6 @@ module ins_reseq_resv
   logic        [ NCELLS_W-1:0] cells2;
   logic                        fit1;
   logic                        fit2;
-  logic signed [   FREE_W-1:0] spare            [NUM_PORTS];
   logic        [NUM_PORTS-1:0] fits_alone;
   logic        [NUM_PORTS-1:0] fits_after;
   logic        [    SIZES-1:0] spare_ge         [NUM_PORTS];
@@ -176,20 +182,28 @@ module ins_reseq_resv
     end
   end
 
-  // Take off the cells of the last cycle's picks
+  // Take off the cells of the last cycle's picks. The checks only ask whether the free space
+  // covers a few cells, so they read a registered vector of free_r >= j shifted by the cells
+  // taken, and the subtraction itself only feeds the update.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
       free_now[k] = free_r[k] - signed'(FREE_W'(taken_r[k]));
+      free_ge[k] = FITS_W'(free_ge_r[k] >> taken_r[k]);
+      free_ge_nxt[k] = '0;
+      for (int j = 0; j < THERMO_W; j++) begin
+        free_ge_nxt[k][j] = free_nxt[k] >= signed'(FREE_W'(j));
+      end
     end
   end
 
   // Check every request on its own against its floor and the free space of its class
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic signed [  FREE_W-1:0] free;
-      logic        [   SIZES-1:0] floor_room;
-      logic        [NCELLS_W-1:0] held_cells;
-      logic                       claimed;
+      logic [  FITS_W-1:0] free;
+      logic [   SIZES-1:0] row;
+      logic [   SIZES-1:0] floor_room;
+      logic [NCELLS_W-1:0] held_cells;
+      logic                claimed;
       held[i] = req_r[i].valid && held_r[i];
       live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
       for (int m = 0; m < SIZES; m++) begin
@@ -201,20 +215,18 @@ module ins_reseq_resv
       held_cells = '0;
       claimed = 1'b0;
       for (int k = 0; k < KINDS; k++) begin
-        free = free | (free_now[k] & {FREE_W{kind_r[i][k]}});
+        free = free | (free_ge[k] & {FITS_W{kind_r[i][k]}});
         held_cells = held_cells | (claim_cells_r[k] & {NCELLS_W{kind_r[i][k]}});
-        claimed = claimed | (kind_r[i][k] && claim_r[k][i]);
+        claimed = claimed | (kind_r[i][k] && claim_r[k][i] && !claim_stale_r[k]);
       end
-      spare[i] = free - FREE_W'(req_r[i].ncells);
-      fits_alone[i] = !spare[i][FREE_W-1];
-      for (int m = 0; m < SIZES; m++) begin
-        spare_ge[i][m] = spare[i] >= signed'(FREE_W'(m));
-      end
+      row = SIZES'(free >> req_r[i].ncells);
+      fits_alone[i] = row[0];
+      spare_ge[i] = row;
       is_claimant[i] = live[i] && claimed;
 
       // A claimant takes the cells held for it, ahead of the two picks
-      claim_grant[i] = is_claimant[i] && !floor_fit[i] && !free[FREE_W-1] &&
-                       (req_r[i].ncells <= held_cells);
+      claim_grant[i] = is_claimant[i] && !floor_fit[i] && free[0] &&
+                       (req_r[i].ncells == held_cells);
       wants_shared[i] = live[i] && !floor_fit[i] && !claimed;
     end
   end
@@ -342,7 +354,7 @@ module ins_reseq_resv
   // Appoint claimants round-robin over the sources denied for shared space. The choice is
   // made from registers only, so a source granted in the same cycle can still be appointed.
   // Such a claim is marked stale and retired in the next cycle, because that source may
-  // never ask again.
+  // never ask again. A request of a stale claimant is checked as an ordinary candidate.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
       logic [NUM_PORTS-1:0] ahead;
@@ -382,20 +394,17 @@ module ins_reseq_resv
   // that no adder follows the fit.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      logic signed [  FREE_W-1:0] held_back;
-      logic        [NCELLS_W-1:0] claimant_cells;
-      logic                       take1;
-      logic                       take2;
-      claimant_cells = '0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        claimant_cells = claimant_cells |
-                         (req_r[i].ncells & {NCELLS_W{claimant_kind[k][i] && claim_grant[i]}});
-      end
+      logic signed [FREE_W-1:0] held_back;
+      logic                     unused_claim;
+      logic                     take1;
+      logic                     take2;
 
-      // Give back the claim's cells at retirement, less the cells its grant takes
+      // Give back the cells of a claim that its grant does not take. A claimant is granted
+      // shared space only for exactly the cells held, so that grant gives nothing back.
+      unused_claim = claim_stale_r[k] || ((claim_r[k] & claimant_kind[k] & floor_fit) != '0);
       held_back = '0;
-      if (retire[k]) begin
-        held_back = FREE_W'(claim_cells_r[k]) - FREE_W'(claimant_cells);
+      if (unused_claim) begin
+        held_back = FREE_W'(claim_cells_r[k]);
       end
       if (appoint[k]) begin
         held_back = held_back - FREE_W'(appoint_cells[k]);
@@ -495,7 +504,10 @@ module ins_reseq_resv
         end
       end
       for (int k = 0; k < KINDS; k++) begin
-        free_r[k]        <= cap_of(k);
+        free_r[k] <= cap_of(k);
+        for (int j = 0; j < THERMO_W; j++) begin
+          free_ge_r[k][j] <= cap_of(k) >= signed'(FREE_W'(j));
+        end
         taken_r[k]       <= '0;
         claim_r[k]       <= '0;
         waiting_r[k]     <= '0;
@@ -512,6 +524,7 @@ module ins_reseq_resv
       deny_r          <= deny_nxt;
       next_grant_r    <= next_grant_nxt;
       free_r          <= free_nxt;
+      free_ge_r       <= free_ge_nxt;
       taken_r         <= taken_nxt;
       claim_r         <= claim_nxt;
       claim_stale_r   <= claim_stale_nxt;
