@@ -140,7 +140,9 @@ take one of their tries. Its first request that the floor or the held cells
 can take retires it, and cells held for a TLP granted from the floor go back
 to the free space. The appointment is made from registers, so a source granted in
 the cycle of its appointment holds a claim it no longer needs. Such a claim is
-retired in the next cycle. A source leaves the waiting set when it is
+retired in the next cycle, and a request of its source in that cycle is
+checked as an ordinary candidate. A claimant is granted from its held cells
+only for exactly the cells of the TLP it was denied. A source leaves the waiting set when it is
 appointed or granted in that (VC, class).
 
 The caps are chosen so that every (VC, class) can always get room for its
@@ -556,6 +558,11 @@ Test                                               What it covers
 ``test_copy_rate.test_copy_keeps_descriptors``     Mixed 1- and 9-cell writes from 15 sources into an
                                                    output queue model that drains 0.3 cells a cycle.
                                                    No queue is given more than 16 TLPs
+``test_reseq_resv.test_large_write_wait_bounded``  Source 0's floor full of held reads, then its 40
+                                                   9-cell writes against 300 1-cell writes from each
+                                                   other source. Every write must be granted within
+                                                   (N + 1)(T_rel + T_try) + 2N - 1 cycles of its
+                                                   first request, with T_rel and T_try measured
 ================================================== ==================================================
 
 Every test of ``test_reseq`` except ``test_reads_meet_writes_on_bank``, and
@@ -669,7 +676,11 @@ Known limitations
   the claimed cells, the pool left and the fit of the second pick, up to
   286 ps), the copy's read choice (up to 237 ps), the frontier and window
   update (141 ps), the commit stage (109 ps), the return of the copy's cells
-  to the pools (42 ps) and the pop into the list heads (22 ps).
+  to the pools (42 ps) and the pop into the list heads (22 ps). With the
+  reservation checks on registered space vectors, the reservation paths miss
+  by up to 100 ps (``taken_r`` through the vector shift, the fit of the second
+  pick and the grant into ``deny_r`` and ``next_grant_r``), and the return of
+  the copy's cells is no longer among the failing paths.
 * Flops: about 55,000 flop bits against the goal of 22,000. The list heads,
   tails and cached head fields stay in flops because the commit stage looks at
   every list head in parallel. The copy's 32-cell window holds 8,192 bits of
