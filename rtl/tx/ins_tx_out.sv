@@ -341,7 +341,7 @@ module ins_tx_out
       end
     end else if (a_ok && !flush && !(a_ur && ur_full)) begin
       take_a = 1'b1;
-      take_b = b_ok && b_discard && !(a_ur && b_ur);
+      take_b = b_ok && b_discard && !(b_ur && (a_ur || ur_full));
     end
 
     pop_count = '0;
