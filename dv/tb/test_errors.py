@@ -374,17 +374,7 @@ async def test_link_down_during_broadcasts(dut):
     h.finish()
 
 
-def below_full_size():
-    try:
-        return len(cocotb.top.i_rx_valid) < H.FULL_PORTS
-    except AttributeError:
-        return False
-
-
-# Known issue at 4 ports: the broadcasts of about 76 cycles after the rise miss the port, because
-# the receive unit keeps its copy of the link states while a broadcast is queued. At full size
-# the same test passes, so it is marked below sixteen ports only.
-@cocotb.test(expect_fail=below_full_size())
+@cocotb.test()
 async def test_link_up_during_broadcasts(dut):
     """A downstream link comes up while broadcasts follow each other: the later ones reach it."""
     h = await configured(dut)
