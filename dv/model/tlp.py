@@ -158,6 +158,17 @@ def mem_read(address, length, rid, tag=0, tc=0, ro=False, ido=False):
     return bytes(tlp.pack())
 
 
+def fetch_add(address, operand, rid, tag=0, tc=0):
+    """FetchAdd AtomicOp request, with a 4- or 8-byte operand."""
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.FETCH_ADD_64 if address >> 32 else TlpType.FETCH_ADD
+    tlp.requester_id = PcieId.from_int(rid)
+    tlp.tag = tag
+    tlp.tc = tc
+    tlp.set_addr_be_data(address, bytes(operand))
+    return bytes(tlp.pack())
+
+
 def io_read(address, rid, tag=0):
     tlp = Tlp()
     tlp.fmt_type = TlpType.IO_READ

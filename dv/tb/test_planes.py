@@ -81,9 +81,13 @@ async def test_disable_every_offset(dut):
     h.attach_agents()
     await h.configure()
 
-    # Port 1 to 2 lands on plane (2 - 1 - 1) mod NUM_PORTS = 0 in pinned mode
+    # Port 1 to 2 lands on plane (2 - 1 - 1) mod NUM_PORTS = 0 in pinned mode. At 4 ports the
+    # lookups of the two writes come 16 and 17 cycles after they are queued and the enable
+    # falls about 5 cycles after the wait, so the sweep runs until the fall is several cycles
+    # past both lookups.
     source, target, plane = 1, 2, 0
-    for offset in range(12):
+    offsets = 24
+    for offset in range(offsets):
         h.write(source, target, 0x40 * offset, 64, tag=offset)
         h.write(source, target, 0x40 * offset + 0x1000, 32, tag=0x40 + offset)
         await h.cycles(offset)
@@ -93,7 +97,7 @@ async def test_disable_every_offset(dut):
         await h.wait_idle()
         await h.reg_write(H.REG_PLANE_ENABLE, h.all_planes)
         await h.reg_write(H.REG_EVENT_STATUS, 0xFFFFFFFF)
-    h.log.info("disable at offsets 0 to 11 across a bind: nothing lost")
+    h.log.info("disable at offsets 0 to %d across a bind: nothing lost", offsets - 1)
     h.finish()
 
 

@@ -1,10 +1,14 @@
 # Traffic, flow control, resets and links
 
+import struct
+
 import cocotb
 
 from model import tlp as T
+from model.credits import field_bits, may_send
 from tb import harness as H
 from tb.harness import Harness, full_size_only
+from tb.controller import value_of
 from tb import regs as R
 from tb.traffic import TrafficGenerator
 
@@ -109,6 +113,87 @@ async def test_np_credits_zero_posted_flood(dut):
     h.controllers[target].grant("nph", 0, 16)
     h.controllers[target].grant("npd", 0, 16)
     await h.wait_idle()
+    h.finish()
+
+
+def out_of(controller, ctype, vc):
+    """True while the TLP at the head of a port's queue lacks credits of one type and VC."""
+    if controller.blocked is None or not controller.queue or controller.queue[0].vc != vc:
+        return False
+    need = 1 if ctype.endswith("h") else controller.queue[0].data_credits
+    return not may_send(controller.limits[ctype][vc], controller.consumed[ctype][vc], need, field_bits(ctype))
+
+
+async def wait_out_of(h, port, ctype, vc, limit=2000):
+    """Wait until a port stays out of one credit type for 200 cycles."""
+    controller = h.controllers[port]
+    steady = 0
+    for _ in range(limit // 10):
+        await h.cycles(10)
+        steady = steady + 1 if out_of(controller, ctype, vc) else 0
+        if steady >= 20:
+            return True
+    return False
+
+
+@cocotb.test()
+async def test_vc1_credits_exhausted(dut):
+    """Each VC1 header type and the VC1 non-posted data run out at an ingress behind a held egress."""
+    h = Harness(dut)
+    source, target = h.pick_ports(0, 1)
+
+    # Give the target two header and 16 data credits of each type, so that a held type
+    # stops its egress at once
+    h.controllers[target].throttle(headers=2, data=16)
+    await start_two_vcs(h)
+
+    def tc_of(i):
+        return 1 + 2 * (i % 4)
+
+    def writes(count):
+        for i in range(count):
+            h.write(source, target, 4 * i, 4, tag=i % 256, tc=tc_of(i))
+
+    def reads(count):
+        for i in range(count):
+            h.read(source, target, 0x1000 + 4 * i, 4, tag=i, tc=tc_of(i))
+
+    def atomics(count):
+        for i in range(count):
+            raw = T.fetch_add(h.address_of(target, 0x2000 + 4 * i), struct.pack("<L", i + 1),
+                              h.port_id(source), tag=i, tc=tc_of(i))
+            h.controllers[source].send(raw)
+
+    # Read from the target, so that the source's responder sends the completions
+    def reads_back(count):
+        for i in range(count):
+            h.read(target, source, 0x3000 + 4 * i, 4, tag=i, tc=tc_of(i))
+
+    # Hold types at the target until the source runs out of one of them on VC1. At 4 ports
+    # it ran out after 120 writes, 52 reads, 44 atomics and 111 completions.
+    controller = h.controllers[source]
+    steps = (
+        ("posted headers", writes, 160, ("ph", "pd"), "ph"),
+        ("non-posted headers", reads, 80, ("nph", "npd"), "nph"),
+        ("non-posted data", atomics, 70, ("nph", "npd"), "npd"),
+        ("completion headers", reads_back, 150, ("cplh", "cpld"), "cplh"),
+    )
+    for name, send, count, held, ctype in steps:
+        h.controllers[target].set_hold(held, True)
+        sent_before = controller.sent_tlps
+        send(count)
+        stalled = await wait_out_of(h, source, ctype, 1)
+        h.check(stalled, f"{name}: port {source} never stayed out of VC1 {ctype} credits")
+        if stalled:
+            h.log.info("%s: port %d out of VC1 %s credits after %d TLPs, %d still queued",
+                       name, source, ctype, controller.sent_tlps - sent_before, len(controller.queue))
+
+            # The VC0 budget of the same type is separate and still free
+            free = (value_of(controller.fc_out[ctype][0]) - controller.consumed[ctype][0]) % (1 << field_bits(ctype))
+            h.check(free > 0, f"{name}: VC0 {ctype} credits of port {source} used up with VC1's")
+        h.controllers[target].set_hold(held, False)
+        await h.wait_idle()
+        h.log.info("%s: released, %d TLPs delivered so far", name, sum(h.scoreboard.delivered.values()))
     h.finish()
 
 
