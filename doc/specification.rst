@@ -37,7 +37,7 @@ Largest TLP                 4-dword header, 256 bytes and digest, 9 cells
 Ingress buffer              1024 cells per port in 16 banks of 64, 206 cells held back as placement margin
 Reorder buffer              512 cells per egress in 8 banks, 16-cell floor per source, 256 cells shared, writers wait, no placement margin
 Output queue                512 cells per egress in 8 banks, 128 posted, 64 non-posted and 64 completion cells per VC, writers wait, no placement margin
-Plane output credits        8 per plane output (``PLANE_CREDITS``)
+Plane output credits        5 per plane output (``PLANE_CREDITS``)
 Buckets                     256, a group of 256 / NUM_PORTS per ingress
 Sequence numbers            12 bits per stream, wrapping
 =========================== ========================================================================
@@ -69,12 +69,15 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
    * - ``ins_ibuf``
      - Descriptors with the address of every cell, metadata from ``ins_seq``, ready-list links, pending queue, local queues
      - ``ins_ram_2p``. Descriptors in two banks by tag parity, metadata in two banks by push lane, links in one bank per plane and push lane, about 370 Kbit a port
+   * - ``ins_ibuf``
+     - Local queues, posted and non-posted
+     - One ``ins_ram_2p`` of 256 x 53 bits per queue, two ``fakeregfile_128x64`` each. A word holds the one or two entries pushed into the queue in one cycle, so a queue takes one write a cycle and still holds at least 256 TLPs. The four oldest entries are kept in flops
    * - ``ins_seq``
      - Links (successor tag, cell count, barrier) and fields (bucket, RO, IDO, dword count, barrier) per tag
-     - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 8 link tables of 1,024 x 28 bits, stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
+     - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 4 tables of links in order and 4 tables of links two ahead, each 1,024 x 28 bits stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
    * - ``ins_seq``
-     - Copy that holds each tag's link, 1,024 bits
-     - Flops, because it takes two writes and four reads a cycle at any tags
+     - Copy that holds each tag's link, 1,024 bits per link table, two tables
+     - Flops, because each takes two writes and two reads a cycle at any tags
    * - ``ins_reseq``
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
@@ -82,7 +85,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Descriptors (512 x 121 bits) and links (512 x 39 bits)
      - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and 655,360 bits per egress. Every copy reads in every cycle
    * - ``ins_reseq``
-     - List heads and tails, skid FIFOs (8 x 307 bits per plane)
+     - List heads and tails, skid FIFOs (5 entries of 310 bits per plane)
      - Flops
    * - ``ins_tx``
      - Cells, 512 x 256 bits
@@ -97,7 +100,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Error log, 16 x 135 bits
      - Flops, because it takes two writes a cycle
 
-No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle.
+No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
 
 Bank placement in the ingress buffer
 ------------------------------------
@@ -119,24 +122,53 @@ Because a write waits instead of being lost, neither buffer needs a placement ma
 
 In the output queue, taken cells enter an eight-cell skid and leave it in arrival order, each once it and every older cell have been written. A TLP is appended to its queue when its last cell leaves the skid, so it becomes eligible only when all its cells are written, and TLPs reach their queues in release order whatever write waits. An NP or CPL TLP is tagged, when its first cell is taken, with the number of posted TLPs of its VC taken before it, and leaves only after that many posted TLPs of its VC have left. A completion with RO set is exempt, and posted TLPs never wait. The class caps are taken over all 512 cells, and a queue never takes cells that another needs, so a VC or class without link credits cannot block the others.
 
+Reservations
+------------
+
+Every request asks its egress for the cells of one TLP, and the answer comes three cycles after the request. A grant comes from the source's floor if it fits. Otherwise, if the source is the claimant of the stream's (VC, class), it is granted from the shared pool as soon as the cells held for it are free. Otherwise it is a shared candidate, and at most two candidates are tried a cycle, round robin over the sources. A candidate is granted if its (VC, class) has free space for it after the cells held for the claimant. The caps add up to no more than the shared pool, so a grant within its cap always fits the pool.
+
+Every source whose shared candidate is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant, and the cells of the TLP it was denied are held for it from then on. No other request can take them. The claimant is served ahead of the two candidates and does not use one of their tries. It is retired by its first request that the floor or its held cells can take, and its held cells are granted only for exactly the TLP it was denied. A source appointed in the cycle in which it is granted holds a claim for one cycle only, and its request in that next cycle is checked as an ordinary candidate.
+
+After a first deny (the stream had a grant since its last deny), the sequencing unit returns to the denied TLP at once and requests it again with the retry flag, and the TLPs behind it follow one a cycle, as before the deny. The retry reaches the egress 2 or 3 cycles after the deny answer. If the retry, or a later request before the next grant, is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. A stream with one request outstanding may choose its next request in the cycle before that answer is due, and the request is dropped if the answer is a deny. The gap is not part of the reservation protocol.
+
+The sequencing unit walks the requests of each stream on two lists, one per parity of the sequence number. Every TLP is linked behind the TLP two numbers before it, and each stream keeps a tail and a request pointer per parity. Sending TLP r reads the link that gives r + 2, and the pointer of that list takes it a cycle before the list's next turn, so a stream still sends one request a cycle. Go-back after a deny restores both lists, the denied TLP from its own request and the TLP after it from the oldest request of the stream still in flight, or from the pointer of its list when none is.
+
 Release and the output queue
 ----------------------------
 
-Release checks room in the output queue. The room counts cells, and the reorder buffer never holds more than ``COPY_FLIGHT_TLPS`` (12) released TLPs whose first cell has not yet reached the output queue. The output queue therefore reports its whole cell room while 12 or more of its 16 descriptors per queue are free, and caps the room at its free descriptors below that, so its descriptor lists never overflow. Release takes two overlapping stages, a commit of the next TLP per (VC, class) queue and the release itself, so a queue can release a TLP every cycle, and one list of the reorder buffer releases at most one TLP every three cycles. The stages are described in the egress reorder buffer document.
+Release checks room in the output queue. The room counts cells, and the reorder buffer never holds more than ``COPY_FLIGHT_TLPS`` (12) released TLPs whose first cell has not yet reached the output queue. The output queue therefore reports its whole cell room while 12 or more of its 16 descriptors per queue are free, and caps the room at its free descriptors below that, so its descriptor lists never overflow. Release takes two overlapping stages, a commit of the next TLP per (VC, class) queue and the release itself, so a queue can release a TLP every cycle. The stages are described in the egress reorder buffer document.
+
+A queue that releases its commit while no other TLP of that queue is eligible takes the successor of the released TLP in its list in the next cycle, straight from the link that the release read, and can release it in the cycle after. This chained commit skips the eligibility stage, so it is checked a cycle after it is taken. It must carry the next number of its stream and, for NP and CPL, a barrier met at arrival or RO set on a completion. A commit that fails the check is dropped, and the queue chooses through the eligibility stage in that cycle. The commit stage compares every list head with the next number of its stream and with the two numbers after it, a cycle ahead. While a commit may leave, the stream's next TLP is therefore found in any other list, whether the number moved by one in the last cycle or not. One list therefore releases a TLP every second cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Stream
+     - Release rate
+     - Measured by
+   * - One stream, 1-cell writes, one plane (one list)
+     - 0.50 TLPs a cycle
+     - ``test_reseq_order.test_one_list_rate``
+   * - One stream, 1-cell writes, spread over four planes
+     - 1.00 TLPs a cycle
+     - ``test_reseq_order.test_four_plane_rate``
 
 On the upstream port the output queue drops each forwarded PME_TO_Ack as it reaches the head of its posted queue, without taking credits or counting it as a drop, and marks its source port as having answered. When every downstream port whose link is up has answered, or the last port that had not answered goes down, it sends one PME_TO_Ack of its own through the local posted slot at the next TLP boundary, on the VC of TC 0, and clears the marks. A fall of the upstream link clears the marks and a pending acknowledgement. Because each forwarded acknowledgement leaves the posted queue only after every earlier posted TLP of its VC, the switch's PME_TO_Ack follows every write and PM_PME message that the downstream ports received before their own PME_TO_Ack (PCI Express Base Specification, PME synchronization in the power management chapter). Assert_INTx and Deassert_INTx messages update a wire per source port and pin as they reach the head of the posted queue, and one is sent only when it changes the collapsed wire, otherwise it is dropped in the same way.
 
 Plane output credits
 --------------------
 
-Every plane output starts with ``PLANE_CREDITS`` (8) credits after reset, one per entry of the reorder buffer's skid FIFO for that plane. The plane spends one credit for each cell that it takes at an input for that output, and an input's ``o_cell_ready`` is high only while its output holds a credit. A connection without credits pauses at the plane input and its cells wait in the ingress buffer. A connection leaves both grant queues only when its last cell is taken, so a pair matched ahead takes over the input or output only then, and two TLPs never interleave on one output.
+Every plane output starts with ``PLANE_CREDITS`` (5) credits after reset, one per entry of the reorder buffer's skid FIFO for that plane. The plane spends one credit for each cell that it takes at an input for that output, and an input's ``o_cell_ready`` is high only while its output holds a credit. A connection without credits pauses at the plane input and its cells wait in the ingress buffer. A connection leaves both grant queues only when its last cell is taken, so a pair matched ahead takes over the input or output only then, and two TLPs never interleave on one output.
 
-The credit round trip is 4 cycles when banks are free. A cell taken at the plane input in cycle t is on the plane output in t+2, and the cell buffer takes it in that cycle straight from the plane output while the skid FIFO is empty. The reorder buffer pulses the credit in t+3 from a register, and the plane's counter holds it in t+4, when it can be spent again. Four credits keep a connection at one cell a cycle, and the other four cover further register stages on the credit path.
+The credit round trip is 4 cycles when banks are free. A cell taken at the plane input in cycle t is on the plane output in t+2, and the cell buffer takes it in that cycle straight from the plane output while the skid FIFO is empty. The reorder buffer pulses the credit in t+3 from a register, and the plane's counter holds it in t+4, when it can be spent again. Four credits therefore carry a cell a cycle, and the fifth lets a cell wait one cycle for a bank without a gap on the connection.
 
 Plane wait bound
 ----------------
 
 Each plane matches inputs to outputs with a two-iteration round-robin matcher, pipelined over two stages, and a request is granted two cycles after the plane sees it at the earliest. A request that has waited ``AGE_LIMIT`` (63) cycles is aged, and aged pairs are served in frames in which they take claims on their input and output, several at a time. The matcher, the frames and the argument for the bound are given in the crossbar plane document, sections Matcher and Starvation bound.
+
+A connection lasts a whole TLP. An input takes its TLPs in grant order, because the ingress reader streams them in that order. An output holds at most two granted TLPs. It takes them in grant order, except that when its older TLP has not started, its input is busy with another TLP, and the input of the younger TLP waits for this output, the output takes the younger one first. The swap is made from registers and the connection starts in the next cycle. A TLP that has sent a cell is never overtaken, and no swap is made while any claim of the plane is held.
 
 The bound uses these terms:
 
@@ -161,6 +193,8 @@ Ports D (R = 1) F (R = 1) W (R = 1) W (R = 3)
 
 A TLP with k TLPs ahead of it in its ready FIFO waits at most (k + 1)W, because the age of a pair starts again with each grant. The four planes are independent and a TLP crosses exactly one, so the bound holds per plane, and a disabled plane only removes ports from the matching of the others. The earlier rule of a single claim per plane gave 63 + N\ :sup:`2`\ D, 74,559 cycles at 16 ports with R = 1.
 
+The output swap leaves the bound unchanged. Let c be the first cycle in which a claim is held. A TLP that a swap put ahead of an older one before c was granted before c. So at every cycle after c, the oldest TLP granted before c and not yet finished is either connected, or waits behind one such TLP, which is connected because its input waits for this output. In both cases a TLP granted before c sends a cell at least every R cycles. At most 2N TLPs of at most L cells were granted before c, so all of them have left by c + 2NLR, as before, and D, F and W keep the values above. This argument is written only. The bounded hold proofs pass with the swap in the design.
+
 What is proven: the claim rules for all depths at 4 ports (``make formal``, task ``claim`` of ``dv/formal/plane/plane.sby``), and the hold bound D to depth 24 at 2 and 4 ports with TLPs of at most 2 cells and R = 1 (tasks ``hold`` and ``hold4``). At 4 ports that depth follows no claim over its whole bound of 19 cycles. The frame bound F and the wait bound W follow from those properties by the written argument only, and no figure for R at full size has been derived, because the gaps of an ingress reader have no stated bound.
 
 Exit bound
@@ -178,7 +212,7 @@ cycles, plus the time during which its egress link withholds credits.
 Term        Meaning                                                              Status
 =========== ==================================================================== ======================================================================
 T_rx        Last beat in to the descriptor in the ingress buffer                 Fixed by the receive pipeline
-T_resv      First reservation request to its grant, retries included             Not bounded with the present reorder buffer (see below)
+T_resv      First reservation request to its grant, retries included             (N + 1)(T_rel + T_try) + 2N - 1, given C1 to C5 (see below)
 T_bind      Grant to the push into the ready FIFO                                Fixed, 3 cycles
 K           TLPs ahead of it in its (ingress, plane, egress) ready FIFO          Limited by the space one ingress can hold reserved at one egress. No figure derived
 W(R)        Plane wait at the head of the ready FIFO                             Argued, partly proven at small size (Plane wait bound)
@@ -191,7 +225,7 @@ T_tx        Output queue to the link while the link returns credits             
 
 With R = 1 at 16 ports, W alone is 19,643 cycles, so the 20,000-cycle limit would hold only if every other term, and W times K, fitted in the remaining 357 cycles. That is not the case for K > 0. Keeping a pair aged while its ready FIFO stays non-empty would make the factor about (K + 1)F instead of (K + 1)W, but it is not built.
 
-The wait for a reservation is argued as follows. After a deny, a stream returns to the denied TLP, keeps one request outstanding until its next grant, and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. Let H be the oldest ungranted TLP of a stream, T_rel the longest time from the grant of a TLP at its egress to the return of its cells, and T_try the longest time between two tries of H:
+The wait for a reservation is argued as follows. After a deny, a stream returns to the denied TLP and requests it again at once, with the TLPs behind it. If that retry is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. Let H be the oldest ungranted TLP of a stream, T_rel the longest time from the grant of a TLP at its egress to the return of its cells, and T_try the longest time between two tries of H:
 
 =========== ========== ==============================================================================================================
 Figure      Value      Why
@@ -222,12 +256,23 @@ The argument needs five conditions on the reorder buffer:
      - Holds.
    * - C4
      - No other request takes space that the claimant needs, and the claimant is granted at its first try after that space is free.
-     - Holds in part. The claimant's space is kept, but the two shared-pool picks give the claimant no priority.
+     - Holds. The claimant's cells are taken off its class's free space at its appointment, every other shared grant must leave that free space at zero or more, and the claimant is granted at its first request after the free space is no longer negative, ahead of the two shared-pool picks.
    * - C5
      - A source denied for shared space that tries at least every T_try becomes the claimant within N - 1 tenures of its (VC, class).
-     - Does not hold. The first pick that falls short becomes the claimant, whatever its source.
+     - Holds. Claimants of a (VC, class) are appointed round robin over the sources denied shared space in it, which stay in the waiting set until appointed or granted.
 
-With all five, T_resv is at most T_rel + T_try + N(T_rel + T_try), which is 17 T_rel + 2,261 cycles at 16 ports. Because C4 holds only in part and C5 does not, a retry can meet the same pick positions at every try, and the wait for a reservation is not bounded today. Bounding it needs the reorder buffer to serve a claimant whose space is free ahead of the two shared-pool picks and to appoint claimants round robin over the sources denied for shared space. Retries that wait for the space to free, rather than for a timed gap, would also need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. None of this is built.
+Let H be the oldest ungranted TLP of stream S (source s, VC v, class c), first requested at t0, and let a tenure be the time from a claimant's appointment to its retirement.
+
+1. By C1 and C3, every earlier TLP of S has returned its space by t0 + T_rel, so no try of H after that is a window deny. A deny puts the deny state of S on H, and the next try is the retry of H, so every later try of H is checked for space. Within one more T_try, H is granted or its shared candidate is denied, and s joins the waiting set of (v, c).
+2. A tenure lasts at most T_rel + T_try. At the appointment the free space of (v, c) is the cap less the grants made before it and less the claim. While it is negative no other request of (v, c) is granted shared space, and every grant made before the appointment returns its space within T_rel (C1), after which the free space is the cap less the claim, at least zero. The claimant then tries within T_try and is granted (C4). A claim whose source was granted in the cycle of its appointment is retired in the next cycle.
+3. The next claimant is appointed in the cycle after a retirement, from registers, so tenures follow each other with one cycle between them, plus one cycle for a stale claim.
+4. When s joins the waiting set, the round-robin pointer is past the current claimant, so at most N - 1 tenures end before s is appointed. s then holds the claim until H is granted, at most T_rel + T_try.
+
+Adding the steps gives
+
+    T_resv <= (T_rel + T_try) + (N - 1)(T_rel + T_try + 2) + 1 + (T_rel + T_try) = (N + 1)(T_rel + T_try) + 2N - 1
+
+which is 17 T_rel + 2,292 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is, and T_rel (C1) has no derived figure. ``test_reseq_resv.test_large_write_wait_bounded`` checks a measured worst wait against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
 
 Internal interfaces
 -------------------
@@ -253,7 +298,7 @@ Internal interfaces
    * - Output queue room and depth
      - ``o_room[vc][cls]`` is the cap of the queue less the cells it holds, skid included. While fewer than ``COPY_FLIGHT_TLPS`` (12) of its 16 descriptors are free, it is never more than the free descriptors, which are counted from a TLP's first cell. ``o_depth[vc]`` includes the cells in the skid.
    * - Sequencing unit to ingress buffer
-     - ``ins_seq`` pushes a bound TLP to ``ins_ibuf`` in the cycle in which ``ins_bal`` answers its lookup, on the same lane, and raises ``o_bind_pending`` for that plane in that cycle. An idle TLP reaches the reservation request 1 cycle after its enqueue and the ready push 7 cycles after it. A TLP that is not sent in its enqueue cycle (its stream has other TLPs to request, two TLPs of its stream arrive in one cycle, or both request lanes or its egress are taken) is chosen from the next cycle on and reaches the request 3 or more cycles after its enqueue. A grant is looked up on ``o_bal_req`` in the cycle after it arrives, and lookups and pushes fill lane 0 first.
+     - ``ins_seq`` pushes a bound TLP to ``ins_ibuf`` in the cycle in which ``ins_bal`` answers its lookup, on the same lane, and raises ``o_bind_pending`` for that plane in that cycle. Every TLP is decoded one cycle after its enqueue, from a register. An idle TLP reaches the reservation request 2 cycles after its enqueue and the ready push 8 cycles after it. A TLP that is not sent in the cycle after its enqueue (its stream has other TLPs to request, two TLPs of its stream arrive in one cycle, or both request lanes or its egress are taken) is chosen from the next cycle on and reaches the request 4 or more cycles after its enqueue. A grant is looked up on ``o_bal_req`` in the cycle after it arrives, and lookups and pushes fill lane 0 first.
    * - Ingress buffer ready lists
      - A push in cycle t shows on ``o_plane_req`` in t+1. A list keeps its head and the entry behind it in flops, so after a grant the next head shows in the following cycle. While a list holds a TLP its request is low for at most one cycle at a time, which happens when it is granted again before the link behind the new head has been read. A plane's lists make one link read a cycle.
    * - Ingress buffer to plane
