@@ -55,8 +55,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-9
      - A source floor full of blocked reads, and 1-cell writes from other sources take every freed shared cell, so a 9-cell write is denied for ever.
      - high
-     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Of the two candidates tried in a cycle, the claimant is the first that falls short, in try order. The claimant is not served ahead of the two shared-pool picks, and claimants are appointed in pick order rather than round robin over the sources, so this rule alone does not bound the wait of a denied request (see the exit bound in the design specification).
-     - Unit: ``test_reseq.test_claimant_keeps_large_write_moving`` passes on both simulators after the reorder buffer rebuild. Top: ``test_shared_pool_claimant`` passes, and has not been run with the rebuilt reorder buffer.
+     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Every source denied shared space joins a waiting set of its (VC, class), and claimants are appointed from it round robin. The claimant is served ahead of the two shared-pool picks and outside them, and is granted only for exactly the TLP it was denied. With these rules the wait for a reservation is at most (N + 1)(T_rel + T_try) + 2N - 1 cycles (design specification, Exit bound).
+     - Unit: ``test_reseq.test_claimant_keeps_large_write_moving`` passes on both simulators after the reorder buffer rebuild. ``test_reseq_resv.test_large_write_wait_bounded`` (source 0's floor full of held reads, 40 nine-cell writes from it against fifteen sources of 1-cell writes) granted every large write, with a worst wait of 561 cycles against the bound of 7,290 computed from the same run (T_rel 416, T_try 11), on both simulators at seed 1. It was not run on the design before the round-robin claimant, so it is not shown to catch the old fault. Top: ``test_shared_pool_claimant`` passes, and has not been run with the rebuilt reorder buffer.
    * - DR-10
      - A TLP with no end marker writes cells into the ingress buffer beyond its credits.
      - medium
@@ -70,8 +70,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-12
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
-     - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle.
-     - Unit: ``test_plane.one_cell_tlps`` passes. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` binds 4,396 TLPs of one stream in about 4,400 cycles. The reorder buffer alone releases 1-cell TLPs at 1.90 a cycle with its two-stage release pipeline, and at 1.83 a cycle with the limit of 12 TLPs in the release copy on the earlier pipeline (``test_reseq.test_latency_and_rate``). The two changes were measured apart, not together. Top: ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.93 TLPs a cycle against its threshold of 1.9 (2 is the goal) with the rebuilt ingress buffer and the earlier release, and 1.33 on the merged design with the two-stage release, where it is an expected failure. ``test_read_latency_p99`` (``make perf``, commit 96ab8d3) measured p99 230 cycles (p50 58) against 160, an expected failure.
+     - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle. A list of the reorder buffer takes the successor of a released TLP straight from its link (chained commit), so one list releases a TLP every second cycle. An output that holds two granted TLPs takes the younger first when only its input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput``.
+     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle_ingress`` (full size) counts the sequencing unit's ready pushes for one-cell writes from one port over four destinations and must reach 1.9 TLPs a cycle. It measured 1.93 on the design before the chained commit and the parity lists, and has not been run on the current design. ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.90 TLPs a cycle at the egress with the chained commit, before the parity lists joined it, and remains an expected failure against 2. ``test_read_latency_p99`` (``make perf``) measured p99 222 cycles (p50 58) against 160 with the output swap, before the other changes of the current design, an expected failure.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
@@ -81,7 +81,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Four free cells in two banks, four cells to write in one cycle: two are lost.
      - high
      - The ingress buffer writes to the banks with the most free cells and its accounting holds back a proven margin of 206 cells. The reorder buffer and the output queue have writers that wait for a bank, with no margin: cells wait in a skid FIFO per plane output or in the output queue's write skid until a bank with a free cell is free, and the floors and the shared pool add up to the 512 cells.
-     - Unit: ``test_ibuf.near_full`` and ``near_full_few_banks`` (fewest free cells 260, every write found a bank) with the assertions ``a_margin_held`` and ``a_write_finds_bank``, ``test_reseq.test_writers_wait_near_full``, ``test_near_full_banks`` and ``test_paused_plane_connection`` with ``a_reserved_cells_fit``, ``a_one_write_proceeds`` and ``a_skid_head_wait_bounded``, and ``test_cellbuf_wait`` (four tests). All pass on the simulator and on Verilator. In ``test_writers_wait_near_full`` no write waited for a bank and no read lost its bank, and ``test_reseq.test_reads_meet_writes_on_bank``, which must see both, saw neither (fewest free cells 21) and is an expected failure, so in the reorder buffer the waiting paths are covered only by the waiting cell buffer's own test. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells, with packed placement and with lane-fixed banks), passes. ``test_cellbuf.near_full`` and ``bank_imbalance`` have no reported run since the lane option was added.
+     - Unit: ``test_ibuf.near_full`` and ``near_full_few_banks`` (fewest free cells 260, every write found a bank) with the assertions ``a_margin_held`` and ``a_write_finds_bank``, ``test_reseq.test_writers_wait_near_full``, ``test_near_full_banks`` and ``test_paused_plane_connection`` with ``a_reserved_cells_fit``, ``a_one_write_proceeds`` and ``a_skid_head_wait_bounded``, and ``test_cellbuf_wait`` (four tests). All pass on the simulator and on Verilator. The two near-full reorder buffer tests park 508 cells so that the floors fill one half of the banks and the other cells the other half. ``test_writers_wait_near_full`` then saw writes wait for 351 plane-cycles and reads lose their bank 90 times, and ``test_reseq.test_reads_meet_writes_on_bank`` saw 637 write waits and 134 lost reads, with 4 free cells at the fewest, at seed 1. The testbench keeps its own map of held cells and fails a cell written while held or freed while not held. Bounded proof of the cell buffer placement (``dv/units/cellbuf/cellbuf.sby``, depth 16 at 4 banks of 4 cells, with packed placement and with lane-fixed banks), passes. ``test_cellbuf.near_full`` and ``bank_imbalance`` have no reported run since the lane option was added.
    * - DR-15
      - A planner step needs about 2.8 ns, more than one cycle.
      - low
@@ -115,18 +115,18 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-16
      - A reorder-buffer skid FIFO that deasserts ready while the plane and the ingress reader keep delivering overflows, and a pair matched ahead takes the output before the paused TLP's last cell has crossed, so two TLPs interleave on one output.
      - high
-     - Every plane output has ``PLANE_CREDITS`` (8) credits, one per skid FIFO entry. A cell that arrives at an empty skid FIFO is offered to the cell buffer in its arrival cycle, and its credit is returned in the next cycle, so the round trip is 4 cycles with free banks. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
-     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells), ``test_plane.saturated_throughput`` (credits returned at random on every output), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators. Formal: the claim hold check of ``dv/formal/plane/plane.sby`` runs with the credit gate in place. Top: the near-full reorder buffer run has not been run.
+     - Every plane output has ``PLANE_CREDITS`` (5) credits, one per skid FIFO entry. A cell that arrives at an empty skid FIFO is offered to the cell buffer in its arrival cycle, and its credit is returned in the next cycle, so the round trip is 4 cycles with free banks. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
+     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past its size), ``test_plane.saturated_throughput`` (credits returned at random on every output), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators with five credits. ``test_reseq.test_reads_meet_writes_on_bank`` shows plane connections pausing for 165 plane-cycles while writes wait for a bank. Formal: the claim hold check of ``dv/formal/plane/plane.sby`` runs with the credit gate in place. Top: the throughput runs of ``make perf`` have not been repeated with five credits.
    * - DR-17
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
      - Each reader issues up to two reads a cycle from registers into a five-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
-     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.878, 0.872 and 0.852 cells a cycle on the simulator and 0.871, 0.868 and 0.849 on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, commit 96ab8d3, expected failures): the all-to-all runs with plane 0, 1, 2 or 3 disabled measured 92.93%, 93.07%, 92.80% and 92.85% against 95%. With plane 0 disabled every ingress has a ready TLP in every cycle, no reservation is denied, and the three remaining planes carry 12.5 cells a cycle each against 12.8, so the planes are the limit, not the readers.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.877, 0.878 and 0.847 cells a cycle on the simulator and on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, commit 96ab8d3, expected failures): the all-to-all runs with plane 0, 1, 2 or 3 disabled measured 92.93%, 93.07%, 92.80% and 92.85% against 95%. With plane 0 disabled the three remaining planes carry 12.44 to 12.60 cells a cycle each against 12.8. Only 13.3 to 15.2 of the 16 inputs of a plane request at all, and an ingress shows about 1.2 non-empty ready FIFOs a plane. The plane's own bench, with one TLP always queued at every input in the same destination order, carries 13.60 cells a cycle, so the loss follows the number of requests that the ingress shows a plane more than the matcher. These runs were made on the ingress buffer before its last timing changes, and the all-to-all runs have not been repeated since.
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high
-     - A request waiting 63 cycles is aged. Aged pairs are served in frames: every aged pair joins when the previous frame has emptied, and members take claims one at a time while neither of their ports is claimed, so several claims are held at once. A claimed input and output are offered only to each other. The plane wait at the head of a ready FIFO is at most 63 + 2F + 2 with F = (2N - 1)D + 3N\ :sup:`2` and D = 2 x N x 9 x R + 3, which is 19,643 cycles at 16 ports with R = 1, against 74,559 with one claim per plane.
-     - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 74 cycles against 89) and ``test_plane.credit_starvation_case`` (worst 91 cycles against 125), both passing on the simulator and on Verilator at 16 ports, and at 4 ports when run by hand. Formal (``make formal``, ``dv/formal/plane/plane.sby``): the claim rules are proved for all depths at 4 ports, and the claim hold bound D is checked to depth 24 at 2 and 4 ports. The frame and wait bounds rest on a written argument that no tool checks. Top: the exit-bound checker of every test, which also times the UR and configuration completions that the switch generates and the gathered PME_TO_Ack.
+     - A request waiting 63 cycles is aged. Aged pairs are served in frames: every aged pair joins when the previous frame has emptied, and members take claims one at a time while neither of their ports is claimed, so several claims are held at once. A claimed input and output are offered only to each other. The plane wait at the head of a ready FIFO is at most 63 + 2F + 2 with F = (2N - 1)D + 3N\ :sup:`2` and D = 2 x N x 9 x R + 3, which is 19,643 cycles at 16 ports with R = 1, against 74,559 with one claim per plane. An output may take its younger granted TLP first, but never while a claim is held, which leaves the bound unchanged (design specification, Plane wait bound).
+     - Unit: ``test_plane.review_starvation_case`` (nine phase offsets, worst 74 cycles against 89) and ``test_plane.credit_starvation_case`` (worst 91 cycles against 125), both passing on the simulator and on Verilator at 16 ports, and at 4 ports when run by hand. Formal (``make formal``, ``dv/formal/plane/plane.sby``): the claim rules are proved for all depths at 4 ports, and the claim hold bound D is checked to depth 24 at 2 and 4 ports. The claim, hold and hold4 tasks pass with the output swap in the design. The frame and wait bounds, and the argument that the swap keeps them, are written only and no tool checks them. Top: the exit-bound checker of every test, which also times the UR and configuration completions that the switch generates and the gathered PME_TO_Ack.
    * - DR-19
      - A posted 9-cell TLP's last cell waits for a bank in the output queue while a completion released after it is written whole, so the completion is queued first with a posted count that leaves the write out, and the host reads stale data. Two posted TLPs can swap likewise.
      - high
