@@ -64,7 +64,7 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Exit bound
      - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld credits or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. A link partner counts as withholding while it holds a credit type, deasserts ready, or has less than one header credit or 16 data credits left of some type. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
    * - PME_TO_Ack
-     - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP.
+     - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link clears the records and every closed round whose PME_TO_Ack has not arrived.
    * - Link credits
      - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096.
    * - Watchdog
@@ -120,9 +120,9 @@ Features and tests
    * - Fan-in at a full output queue, shared pool claimant
      - ``test_traffic``
      - ``test_fan_in_mixed_sizes``, ``test_shared_pool_claimant``
-   * - Two TLPs a cycle on one port
+   * - Two TLPs a cycle on one port, at the egress and at the sequencing unit's ready pushes
      - ``test_traffic``
-     - ``test_two_tlps_per_cycle``
+     - ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress``
    * - Core reset under traffic, TLP in the first cycle after
      - ``test_traffic``
      - ``test_core_reset_mid_traffic``
@@ -132,6 +132,12 @@ Features and tests
    * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
      - ``test_power``
      - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
+   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up during a round and is waited for
+     - ``test_power``
+     - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
+   * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
+     - ``test_power``
+     - ``test_intx_upstream_link_flap``
    * - INTx wire deasserted when a downstream link falls, with the Assert delivered or still in the ingress buffer, and kept asserted by a second port on the same host pin
      - ``test_power``
      - ``test_intx_link_down``, ``test_intx_link_down_assert_buffered``, ``test_intx_link_down_shared_wire``
@@ -144,6 +150,9 @@ Features and tests
    * - Adaptive spreading with RO and IDO overtaking
      - ``test_planes``
      - ``test_adaptive_ro_window``
+   * - A downstream link that falls or comes up while broadcasts follow each other without a gap, requests to it refused at the ingress and logged
+     - ``test_errors``
+     - ``test_link_down_during_broadcasts``, ``test_link_up_during_broadcasts``
    * - Malformed TLPs and receiver overflow
      - ``test_errors``
      - ``test_malformed``, ``test_receiver_overflow``
@@ -211,6 +220,8 @@ Features and tests
      - ``test_perf`` (long)
      - ``test_read_latency_p99``
 
+``test_two_tlps_per_cycle_ingress`` runs at full size only. One port sends one-cell writes to four destinations, and the test counts the sequencing unit's ready pushes (TLPs bound to a plane) over TLPs 20 to 220 of 300. It must reach 1.9 TLPs a cycle.
+
 The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
 
 Every row of the architecture's error table is covered: malformed and overflow by ``test_malformed`` and ``test_receiver_overflow``, the unsupported cases and the unexpected completion by ``test_unsupported_requests``, the local vendor message by the same test, poisoned TLPs by ``test_poisoned``, the egress link down by ``test_egress_link_down`` and ``test_egress_link_down_in_reorder_buffer``, and a route to a port whose link is down by ``test_egress_link_down`` as well.
@@ -218,67 +229,71 @@ Every row of the architecture's error table is covered: malformed and overflow b
 Cover points
 ------------
 
+Each cover point is a concurrent ``cover property`` in ``dv/tb/tb_cover.sv``, a module that the testbench binds into ``ins_switch``. It reads the switch's ports and the ports of its units only. Points that only the testbench sees are counted by the controller model, the scoreboard and the harness, which pulse one bit of the module's ``python_hit`` vector for a cycle at each hit, and a cover property counts that bit. A point that the top-level tests cannot reach is listed in ``dv/cover_waivers.txt`` with its reason, and in the table below. The last column names the top-level modules whose runs counted the point at seed 1.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 30 30 40
 
    * - Cover point
+     - Properties
      - Reached by
    * - Two TLP starts in one beat, and a TLP starting in segment 1
-     - Every test with small TLPs, ``test_two_tlps_per_cycle``, ``test_completion_latency``
-   * - Idle beat in the middle of a TLP
-     - ``test_random_mixed`` (gap chance 0.1 on some ports)
-   * - Each credit type of each VC exhausted at the ingress
-     - ``test_receiver_overflow``, ``test_random_mixed``
-   * - Each credit type held at an egress
-     - ``test_posted_credits_throttled``, ``test_np_credits_zero_posted_flood``, ``test_egress_link_down``
-   * - Sequence numbers wrapping in a stream (over 4,096 TLPs)
-     - ``test_np_credits_zero_posted_flood``
-   * - RO and IDO TLPs overtaking on different planes
-     - ``test_adaptive_ro_window``
-   * - Plane disabled at each cycle offset across a bind
-     - ``test_disable_every_offset``
-   * - Core reset and management reset under traffic
-     - ``test_core_reset_mid_traffic``, ``test_mgmt_reset_mid_traffic``, ``test_core_reset_alone``, ``test_mgmt_reset_alone``
+     - ``rx_two_starts_in_beat``, ``rx_start_in_segment1``
+     - Every module
+   * - Idle beat in the middle of a TLP, followed by a beat that continues it
+     - ``rx_idle_beat_inside_tlp``
+     - ``test_corners``, ``test_errors``, ``test_resets``, ``test_traffic``
+   * - Each credit type of each VC exhausted at the ingress: a TLP held back for lack of the type, or sent past it by an overflow test
+     - ``ingress_<type>_vc<vc>_exhausted``, twelve
+     - Every type of VC0, and posted data and completion data of VC1. Not reached: posted, non-posted and completion headers and non-posted data of VC1
+   * - Each credit type held at an egress, with less than one header or 16 data credits of it left
+     - ``egress_<type>_held``, six
+     - Posted and non-posted types (``test_corners``, ``test_cong``, ``test_traffic`` and others). Not reached: completion headers and data
+   * - Sequence numbers wrapping in a stream: a reservation request with sequence number 4,095
+     - ``seq_number_wrap``
+     - ``test_corners``, ``test_traffic``
+   * - RO and IDO TLPs overtaking: a posted RO or IDO TLP leaving ahead of an earlier posted TLP of its domain (the planes are not seen)
+     - ``ro_overtakes``, ``ido_overtakes``
+     - ``test_corners``, ``test_planes``, ``test_resets``, ``test_traffic``
+   * - Plane disabled 0 to 3 cycles after a lookup answered with that plane
+     - ``plane_disable_bind_offset0`` to ``3``
+     - Offsets 0 and 3 in ``test_planes``. Not reached: offsets 1 and 2
+   * - Core reset and management reset with TLPs in the last cycle before
+     - ``core_reset_under_traffic``, ``mgmt_reset_under_traffic``
+     - ``test_resets``, ``test_traffic``, ``test_basic``
    * - Reset with TLPs inside the switch (over 500 at 16 ports, over 100 at 4)
-     - ``test_core_reset_alone``, ``test_mgmt_reset_alone``
-   * - A plane disabled while a hot domain is spread over it
-     - ``test_disable_plane_under_spread_hot_domain``
+     - ``core_reset_tlps_inside``, ``mgmt_reset_tlps_inside``
+     - ``test_resets``, ``test_traffic``
+   * - A plane disabled while a domain arrived at one reorder buffer over it and over another plane in the last 512 cycles
+     - ``plane_disabled_spread``
+     - ``test_corners``, ``test_planes``
    * - Two errors in one beat on every port in the same cycle
-     - ``test_error_log_one_beat_every_port``, ``test_error_log_back_to_back_every_port``
-   * - An egress link that falls with TLPs of several sources in its reorder buffer
-     - ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
+     - ``two_errors_every_port``
+     - ``test_errors``
+   * - An egress link that falls with first cells of two or more sources in its reorder buffer that have not left it
+     - ``link_down_several_sources``
+     - ``test_corners``, ``test_stats``, ``test_traffic``
    * - Reorder buffer writes that wait for a bank, and output queue cell ready low
-     - Unit tests only (see Unit tests): at the top level ``o_cell_ready`` of the output queue was never seen low after the first cycle of a reset
+     - ``reseq_write_waits_for_bank``, ``output_queue_ready_low``
+     - Waived, left to the unit tests: no top-level run makes a reorder buffer write wait for a bank, and the output queue's cell ready was never seen low after the first cycle of a reset
+
+The points measure what the ports show, which can be less than the case they name. An RO or IDO overtake is counted when the TLP leaves, and the plane each TLP crossed is not known. A spread domain is any (source, egress, VC) whose first cells reached one reorder buffer over the falling plane and over another plane within 512 cycles. The TLPs of a source in a reorder buffer are counted from their first cell in to their first cell out, and the counts start again at each link fall. The plane offsets compare the enables that the management unit drives with the planes that the balancer answered, not the bind inside the sequencing unit.
 
 Limits of these tests: the statistics counters cannot be driven to their 32-bit wrap or to saturation at the top level, so the test compares differences modulo 2\ :sup:`32` and leaves wrap and saturation to the management unit's own test. Whether a bucket is really spread over several planes, or a TLP really in flight on a plane that left its row, cannot be seen at the ports, so the corner tests make those cases likely (small windows, hot domains, backpressure) and do not prove that they happened. Error messages and MSI are checked at the root port controller model of the harness, because cocotbext-pcie's root complex takes no messages. That TLPs are inside the reorder buffer when an egress link falls cannot be seen at the ports either. The test holds every credit of the target and sends to it only from its sources, one per primary plane, until each source stays out of ingress credits. Such a source holds target TLPs in its ingress buffer, and the reservation rules refuse a stream head only for a full floor or a full window of 64, so each source has TLPs in the target's reorder buffer. In adaptive mode the hot domain may also be spread, which the ports do not show.
 
 Coverage
 --------
 
-Line and branch coverage is measured on Verilator, because the simulator counts neither. You run it with ``make coverage``. The target builds every Verilator test of ``make test`` again with ``--coverage-line``, in a build of its own under ``build/verilator`` (the build is keyed by its options) and with its results under ``build/coverage/``. It then merges the counts of all runs with ``verilator_coverage`` and prints, for every RTL file, the lines and the branches that were reached. A branch is an arm of an ``if``, a ``case`` or a conditional operator. Toggle coverage is not collected.
+Line and branch coverage and the cover points are measured on Verilator, because the simulator counts none of them. Every Verilator build of ``make test``, of each unit and of the top, is made with ``--coverage-line --coverage-user`` (``COVERAGE_OPTS`` in the Makefile), so each Verilator run writes ``coverage.dat`` beside its log under ``build/test``. You run the check with ``make coverage``. It reuses the runs that ``make test`` left and runs only the Verilator tests whose results are missing, or whose ``coverage.dat`` is missing or older than a source file in their unit's file list, so after ``make test`` it runs nothing. A change to a test's Python files alone does not make its run stale. It merges the counts of all runs with ``verilator_coverage`` and prints, for every RTL file, the lines and the branches that were reached, and then every cover point with its count. A branch is an arm of an ``if``, a ``case`` or a conditional operator. Toggle coverage is not collected.
 
-The target is 90% of the lines and 90% of the branches of the RTL, in total. The target fails when a test fails, when a run leaves no coverage file, when an RTL file of ``rtl/ins_switch.f`` was not compiled by any Verilator run, or when either total is below 90%. ``COVERAGE_UNITS`` narrows the runs to some unit tests (as in ``COVERAGE_UNITS="bal rx"``), and then only the RTL files of those tests are counted.
+The target is 90% of the lines and 90% of the branches of the RTL, in total, and every cover point reached. The target fails when a test fails, when a run leaves no coverage file, when an RTL file of ``rtl/ins_switch.f`` was not compiled by any Verilator run, when either total is below 90%, or when a cover point is not reached and is not listed in ``dv/cover_waivers.txt`` with its reason. A waiver that names no point also fails. ``COVERAGE_UNITS`` narrows the runs to some unit tests (as in ``COVERAGE_UNITS="bal rx"``), and then only the RTL files of those tests are counted, and the cover points only when ``top`` is among them.
 
 Lines and branches that no test can reach are excluded in ``dv/coverage_exclusions.txt``, one range a line with its reason. The file is empty. An exclusion that matches no point of a measured file fails the target.
 
-============================= ============== ==============
-File                          Lines          Branches
-============================= ============== ==============
-``rtl/ins_pkg.sv``            2 / 2          none
-``rtl/bal/ins_bal_state.sv``  60 / 60        18 / 18
-``rtl/bal/ins_bal_table.sv``  119 / 119      37 / 37
-``rtl/bal/ins_bal_plan.sv``   88 / 88        29 / 30
-``rtl/bal/ins_bal.sv``        6 / 6          none
-``rtl/rx/ins_rx_lane.sv``     228 / 231      56 / 57
-``rtl/rx/ins_rx_credit.sv``   69 / 69        18 / 18
-``rtl/rx/ins_rx_pack.sv``     68 / 68        9 / 9
-``rtl/rx/ins_rx.sv``          267 / 269      72 / 72
-Total                         907 / 912      239 / 241
-                              (99.5%)        (99.2%)
-============================= ============== ==============
+Coverage costs run time. The Verilator model of ``tb.test_basic`` ran its tests in 43.7 s with coverage and the cover module against 37.1 s without (18% more), and ``test_rx`` in 3.57 s against 3.07 s (16%), both at seed 1 on a shared machine. The top-level Verilator build took about 20 minutes with coverage against about 12 without, on a loaded machine, so the build cost is not measured cleanly. ``make mutants`` builds its copies with the same options.
 
-These figures come from ``make coverage COVERAGE_UNITS="bal rx"`` with seed 1, that is from the balancer and receive unit tests alone, and the receive unit's figures and line numbers are those of the receive unit before its Deassert_INTx and PME_TO_Ack changes. ``make coverage`` has not been run since. No figure for the whole design exists yet. The points not reached are a saturating add in the planner that never saturates (``ins_bal_plan.sv``, line 74), the default arms of two cases over a three-code source selector (``ins_rx.sv``, lines 462 and 506) and of the class decode (``ins_rx_lane.sv``, lines 468 to 470), and the false arm of the allowance limit in ``ins_rx_lane.sv`` (line 169). The cover points above are not collected by any tool, so ``make coverage`` does not check them.
+``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 27 of the 37 cover points, with 2 waived and 8 not reached, so the target fails. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists, because ``make coverage`` has not been run over all units since coverage moved into the test runs.
 
 Unit tests
 ----------
@@ -315,7 +330,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - The credit budget of 764 cells filled, then only TLPs held wholly in one bank granted (banks 0, 5 and 11 in turn) while four cells are written a cycle. The free count never falls below 206 and every write finds a bank.
    * - ``test_ibuf.reader_supply``
      - ``ins_ibuf``
-     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.849 to 0.878.
+     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.847 to 0.878.
    * - ``test_ibuf.credit_pause``
      - ``ins_ibuf``
      - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.
@@ -324,10 +339,16 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - Bounded proof of the placement margin, depth 16, 4 banks of 4 cells, 2 writes, with packed placement (task ``packed``) and with write lanes fixed to their ranked banks (task ``lanes``).
    * - ``test_seq.test_sequence_wrap``
      - ``ins_seq``
-     - One stream at one request a cycle through the registered choice, past the 12-bit wrap (4,396 TLPs in 4,400 cycles).
+     - One stream at one request a cycle on its two parity lists, past the 12-bit wrap (4,396 TLPs in 4,400 cycles).
    * - ``test_seq.test_go_back``
      - ``ins_seq``
-     - Go-back after a deny restores the request pointer from the request's own tag. Retry back-off with one request outstanding.
+     - Go-back after a deny restores both request lists from the request's own tag and the next request in flight. Retry at once, then back-off with one request outstanding.
+   * - ``test_seq.test_deny_stall``
+     - ``ins_seq``
+     - A posted stream of 300 one-cell TLPs with one request denied once. The retry follows the deny answer within 3 cycles and the stream loses at most 6 cycles of grants.
+   * - ``test_seq.test_deny_backoff``
+     - ``ins_seq``
+     - The same request denied three times in a row. The retries follow the deny answers after at most 3, then 8 to 11 and 16 to 19 cycles.
    * - ``test_seq.test_met_pointer_walk``
      - ``ins_seq``
      - The met pointer walks stored links while posted grants are held.
@@ -336,22 +357,25 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - Two enqueues, two requests and two binds a cycle on one port (2.00 binds a cycle over 600 cycles).
    * - ``test_seq.test_idle_timing``
      - ``ins_seq``
-     - 48 lone TLPs of all three classes and 1 to 9 cells, each to its own idle stream, 12 cycles apart, every request granted. Each is requested in the cycle after its enqueue and pushed 7 cycles after it.
+     - 48 lone TLPs of all three classes and 1 to 9 cells, each to its own idle stream, 12 cycles apart, every request granted. Each is requested 2 cycles after its enqueue and pushed 8 cycles after it.
    * - ``test_seq.test_posted_not_held``
      - ``ins_seq``
      - Posted streams drain while non-posted and completion streams are denied, with retry back-off.
    * - Every ``test_seq`` test
      - ``ins_seq``
-     - The scoreboard checks the push in the cycle of the lookup answer and ``o_bind_pending`` in that cycle.
+     - The scoreboard checks the push in the cycle of the lookup answer and ``o_bind_pending`` in that cycle. The model takes forced denies per request and logs every request and answer with its cycle.
    * - ``test_plane.credit_pause``
      - ``ins_plane``
-     - Credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles. Fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past 8 cells.
+     - Credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles. Fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past its 5 cells.
    * - ``test_plane.review_starvation_case``, ``credit_starvation_case``
      - ``ins_plane``
      - The aging claim at nine phase offsets (bound 89 cycles), and the same with one output returning a credit every third cycle (bound 125).
    * - ``test_plane.saturated_throughput``
      - ``ins_plane``
      - Sixteen inputs with 9-cell TLPs to random outputs, 2, 4 and 8 TLPs queued per input, credits returned with a chance of 0.85 to 1 per output. Prints the cells a cycle of the plane and the share of inputs and outputs idle while a request waits, against the 10.5 and 12.8 cells a cycle that four and three planes need. Fails only below 0.4 cells a cycle per output.
+   * - ``test_plane.small_tlp_throughput``
+     - ``ins_plane``
+     - Sixteen inputs with 1- and 3-cell TLPs to random outputs, 4 queued per input, credits returned with a chance of 0.85 to 1 per output. Prints grants and cells a cycle and the number of outputs served out of grant order, against the 5.3 grants a cycle that the 64-byte read run needs. Fails below 0.2 grants a cycle per input, or if no output was served out of grant order. The assertion ``a_swap_unstarted`` (an output swaps only a head that has sent no cell) runs in every plane test.
    * - ``dv/formal/plane/plane.sby``, task ``claim``
      - ``ins_plane``
      - Claim rules, proved for all depths (PDR) at 4 ports with an age limit of 3, free requests and grants.
@@ -360,16 +384,25 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - The whole plane with TLPs of 1 or 2 cells, a reader without gaps and credits returned at once. Every claim is granted within 2 x N x 2 + 3 cycles, grants respect claims, and the reader's queue matches the plane's. Bounded, depth 24, at 2 and 4 ports.
    * - ``test_reseq.test_writers_wait_near_full``
      - ``ins_reseq``
-     - Every floor and the shared caps of three closed queues parked (10 completions on VC 1, 10 on VC 0 and 9 posted writes on VC 1 per source), then 9-cell posted writes on VC 0 with the output queue taking cells in bursts. The buffer must come within 16 free cells, and no cell may be lost or written twice. In this run no write waits for a bank and no read loses its bank.
+     - Every source floor is filled with 1-cell reads on VC 1, and the shared caps of CPL VC 1, CPL VC 0, P VC 1 and P VC 0 with 1-cell TLPs, 508 cells, sent in alternate batches of one cell per plane so that the floors fill one half of the banks. Then 9-cell posted writes on VC 0 run with the output queue taking cells in bursts. The buffer must come within 16 free cells, a write must wait for a bank, and no cell may be lost or written twice.
    * - ``test_reseq.test_reads_meet_writes_on_bank``
      - ``ins_reseq``
-     - The buffer parked the same way, then posted VC 0 flooded with 1- and 9-cell writes on all four planes, the output always ready. It must see a write wait for a bank and a read lose its bank to a waiting write. Expected failure: no such meeting occurs (fewest free cells 21). A lost, doubled or misordered TLP or a design assertion still fails it.
+     - The buffer parked the same way, then posted VC 0 flooded with 1- and 9-cell writes on all four planes, the output always ready. It must see a write wait for a bank and a read lose its bank to a waiting write (637 waits and 134 lost reads at seed 1). A lost, doubled or misordered TLP or a design assertion fails it.
    * - ``test_copy_rate.test_copy_rate_pinned_sources``, ``test_copy_rate_spread_sources``
      - ``ins_reseq``
      - 15 sources send 9-cell posted writes over four planes, on pinned planes and on random planes, into a model of the output queue's room (caps, 16 descriptors per queue, the 12-TLP rule) and a transmitter of one beat a cycle. The copy must carry at least 2.53 cells a cycle over 1,500 cycles after 300 of warm-up, and the model's descriptor count never exceeds 16.
    * - ``test_copy_rate.test_copy_keeps_descriptors``
      - ``ins_reseq``
      - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches its 16 descriptors. No queue is ever given more than 16 TLPs.
+   * - ``test_reseq_order.test_one_list_rate``
+     - ``ins_reseq``
+     - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 0.50 TLPs a cycle. The same stream on VC 1 with room open is then reported.
+   * - ``test_reseq_order.test_four_plane_rate``
+     - ``ins_reseq``
+     - The same stream spread over four planes in turn must reach 1.00 TLP a cycle, the most one output queue takes.
+   * - ``test_reseq_resv.test_large_write_wait_bounded``
+     - ``ins_reseq``
+     - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within (N + 1)(T_rel + T_try) + 2N - 1, with T_rel and T_try measured in the same run (design specification, Exit bound).
    * - ``test_reseq.test_paused_plane_connection``
      - ``ins_reseq``
      - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
@@ -425,7 +458,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - ``ins_cfg``
      - Errors on every port in four cycles in a row, each logged or counted.
 
-The assertions of the reorder buffer (``a_reserved_cells_fit``, ``a_one_write_proceeds``, ``a_skid_head_wait_bounded``, ``a_cell_written_once``, ``a_free_only_held`` and ``a_skid_never_overflows``), of the output queue (``a_queue_contiguous`` among them) and of the waiting cell buffer (held offers, writes to free cells only, no read or free of a free cell, distinct banks and the wait bound) run in every test of their units.
+The assertions of the reorder buffer (``a_reserved_cells_fit``, ``a_one_write_proceeds``, ``a_skid_head_wait_bounded``, ``a_cell_written_once``, ``a_free_only_held`` and ``a_skid_never_overflows``), of the output queue (``a_queue_contiguous`` among them) and of the waiting cell buffer (held offers, writes to free cells only, no read or free of a free cell, distinct banks and the wait bound) run in every test of their units. The reorder buffer's testbench also keeps its own map of held cells from probes of every cell written and freed. A cell written while held or freed while not held fails the test, and after every drain no cell may be held and 512 cells must be free. Each reorder buffer test module has its own make target (``make build/test/reseq/sim/test_reseq_order.ok``, for example), and every reorder buffer test has a cycle watchdog. The release-order proof reads the split release modules (``ins_reseq_lists``, ``ins_reseq_front`` and ``ins_reseq_elig``), and the assertion ``a_step_not_marked`` of ``ins_reseq_front`` fails an in-order posted release whose frontier number is marked released early.
 
 Review findings
 ---------------
@@ -463,7 +496,7 @@ Review findings
      - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down`` (strict mode), ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - DR-9
      - Shared pool starves a large request
-     - ``test_shared_pool_claimant``
+     - ``test_shared_pool_claimant``, and the unit tests ``test_reseq.test_claimant_keeps_large_write_moving`` and ``test_reseq_resv.test_large_write_wait_bounded``
    * - DR-10
      - An overlong TLP runs past its credits
      - ``test_malformed`` (overlong, missing end)
@@ -472,19 +505,19 @@ Review findings
      - ``test_all_to_all_plane0_disabled`` to ``plane3``
    * - DR-12
      - One TLP a cycle caps small-TLP traffic
-     - ``test_two_tlps_per_cycle``, ``test_read_latency_p99``
+     - ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress``, ``test_read_latency_p99``, and the unit tests ``test_plane.small_tlp_throughput`` and ``test_reseq_order.test_one_list_rate``
    * - DR-13
      - The hot egress was oversubscribed by the background
      - ``test_hot_domain_adaptive`` (background on every port but the hot ingress, to every port but the hot egress)
    * - DR-14
      - Bank writes are not guaranteed by credit counts
-     - The ingress buffer: unit tests and the formal property of the cell buffer. The reorder buffer and output queue: writes wait, checked by the assertions of their unit tests (``test_writers_wait_near_full``, ``test_near_full_banks``) and by the waiting cell buffer's own test. Not this testbench.
+     - The ingress buffer: unit tests and the formal property of the cell buffer. The reorder buffer and output queue: writes wait, checked by the assertions of their unit tests (``test_writers_wait_near_full``, ``test_reads_meet_writes_on_bank``, ``test_near_full_banks``) and by the waiting cell buffer's own test. Not this testbench.
    * - DR-15
      - Planner step timing
      - ``test_hot_domain_adaptive``, which prints the first cycle at which the hot domain runs above 90% over 256 cycles. The balancer's table is not visible at the ports, so this stands in for the cycle at which the hot row is full.
    * - DR-16
      - A paused plane connection overflows a skid FIFO or interleaves two TLPs
-     - Unit tests ``test_plane.credit_pause``, ``test_plane.saturated_throughput``, ``test_reseq.test_paused_plane_connection`` and ``test_ibuf.credit_pause``, and the claim hold check of ``plane.sby`` with the credit gate in place. The top-level run with near-full reorder buffers does not exist yet.
+     - Unit tests ``test_plane.credit_pause``, ``test_plane.saturated_throughput``, ``test_reseq.test_paused_plane_connection`` and ``test_ibuf.credit_pause``, ``test_reseq.test_reads_meet_writes_on_bank`` (plane connections paused while writes wait), and the claim hold check of ``plane.sby`` with the credit gate in place. The top-level run with near-full reorder buffers does not exist yet.
    * - DR-17
      - Bank losses starve plane readers with one plane disabled
      - ``test_all_to_all_plane0_disabled`` to ``plane3``, and ``test_ibuf.reader_supply``
@@ -504,7 +537,7 @@ Review findings
 Status
 ------
 
-The results below were taken with seed 1. ``make test`` passed every one of its 44 runs on a clean clone of the design before the release copy fix, the ingress reader rework, the sequencing and reorder buffer timing changes, the plane's frame claims and the fixes of R2-4 and R2-5. It has not been run as a whole on the current design, whose changes were each tested on their own with the unit tests of the changed unit and some top-level modules, as the rows say. The full-size runs of ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events`` and ``tb.test_enum`` were made on the design before the storage revision.
+The results below were taken with seed 1. ``make test`` passed every one of its 44 runs on a clean clone of the design before the release copy fix, the ingress reader rework, the sequencing and reorder buffer timing changes, the plane's frame claims and the fixes of R2-4 and R2-5. It has not been run as a whole on the current design, whose changes were each tested on their own with the unit tests of the changed unit and some top-level modules, as the rows say. The full-size runs of ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events`` and ``tb.test_enum`` were made on the design before the storage revision. The last changes (reservations, chained commit, sequencing parity lists and retry, plane output swap, ingress local queues, five plane credits, and the new cover module and tests) were each run with the tests of their own unit and some top-level modules before they were joined. The joined design has not yet been run as a whole, and the rows below say which design each figure comes from.
 
 .. list-table::
    :header-rows: 1
@@ -529,11 +562,20 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - 10 of 10 pass
      - Design before the last changes, and with the strict link fall
    * - ``tb.test_traffic.test_two_tlps_per_cycle``, full size
-     - pass
-     - 1.93 TLPs a cycle against 1.9 with the reworked ingress readers, 1.28 before them
+     - fail (expected)
+     - 1.90 TLPs a cycle with the chained commit of the reorder buffer, against 2. 1.33 with the two-stage release before it, and 1.34 with the sequencing unit's parity lists alone
    * - ``tb.test_planes``, ``tb.test_errors``, full size
      - 4 of 4 and 8 of 8 pass
      - Current design, with both error log tests expected to pass
+   * - ``tb.test_power``, 4 ports and full size
+     - 8 of 8 pass
+     - With the new PME_TO_Ack and upstream INTx tests, before the last unit changes were joined
+   * - ``tb.test_errors``, 4 ports
+     - pass, one expected failure
+     - ``test_link_up_during_broadcasts`` fails as expected at 4 ports (23 broadcasts that started 32 to 76 cycles after the link rose never reached the port) and passes at full size
+   * - ``tb.test_corners``, 4 ports, 2 planes, Verilator
+     - 5 of 5 pass
+     - With the sequencing unit's parity lists and retry. With the round-robin claimant alone, ``test_egress_link_down_in_reorder_buffer`` stopped on an assertion of the output unit's UR FIFO, whose fault has since been fixed in the output stage
    * - ``tb.test_resets``, full size
      - 2 of 2 pass
      - Design before the revision. Resets with over 500 TLPs in flight
@@ -573,15 +615,18 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` is an expected failure at 1.33 TLPs a cycle on the merged design. With the earlier single-stage release of the reorder buffer it measured 1.93 against its threshold of 1.9. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes. One list of the reorder buffer releases one TLP every three cycles.
-* ``test_reseq.test_reads_meet_writes_on_bank`` is an expected failure, because the reorder buffer's bench never makes a write wait for a bank or a read lose its bank to a write (fewest free cells 21).
-* Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%, the cause of the reservation denies behind it not isolated) and the p99 read latency (230 cycles against 160).
+* ``test_two_tlps_per_cycle`` is an expected failure. With the chained commit it measured 1.90 TLPs a cycle against 2, and it has not been run on the joined design. One list of the reorder buffer releases a TLP every second cycle. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
+* ``test_errors.test_link_up_during_broadcasts`` is an expected failure at 4 ports (it passes at full size), because a downstream link that comes up during back-to-back broadcasts misses the broadcasts of about the next 76 cycles at 4 ports. The interface specification gives no latency for a link change to reach routing, and the test allows 32 cycles. Whether the full-size burst kept a broadcast queued at every moment was not checked.
+* Eight cover points are not reached at the top level (see Cover points), so ``make coverage`` fails.
+* Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
 * The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, so a few cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* A downstream link that changes state while broadcasts follow each other without a gap is seen late by the receive unit's routing, and no test covers it.
-* A downstream port whose link comes up during a PME_TO_Ack round joins the round, and no test covers a link that falls in the middle of a round after the other ports answered.
-* At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, so the top-level tests do not exercise its low periods, and the reorder buffer's unit test brought the buffer to 13 free cells without a write waiting for a bank. The waiting and urgent paths are covered by the waiting cell buffer's own test.
+* ``test_power.test_pme_to_ack_link_up_during_round`` passes and checks the specified rule that a port whose link comes up during a round is waited for. That port never received PME_Turn_Off, so a real link partner would never answer and the round would hang.
+* ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
+* At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
+* The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
+* The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.
 * The output queue's DR-19 test was not run against a design with the fault, so it is not shown to catch it.
