@@ -8,7 +8,7 @@ The next section gives the figures of the current design. The Results section fu
 Runs on the current design
 --------------------------
 
-The runs below were made on the current design at commit 96ab8d3, with seed 1. The later commits change the output unit's handling of a local TLP beside a dropped message, the receive unit's output registers and the documents, not the paths these runs exercise, but the runs were not repeated on them.
+The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-domain run was repeated at 65be07e with the round-robin claimant, and the read run at 4cf1ce2 with the plane's output swap. The later changes (the chained commit of the release, the sequencing unit's parity lists and immediate retry, five plane credits, the ingress buffer's local queues in RAM) have not been measured by ``make perf``, alone or joined, so the figures below are not those of the current design.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +35,7 @@ The runs below were made on the current design at commit 96ab8d3, with seed 1. T
      - 95%
      - ``make perf`` (``test_all_to_all_plane0_disabled`` to ``plane3``)
    * - Hot domain over a 50% background, adaptive, from the second window on
-     - 69.8% to 71.2% of line rate
+     - 69.8% to 71.2% of line rate, at 96ab8d3 and again at 65be07e
      - 90%
      - ``make perf`` (``test_hot_domain_adaptive``)
    * - The same, pinned
@@ -43,11 +43,11 @@ The runs below were made on the current design at commit 96ab8d3, with seed 1. T
      - printed
      - ``make perf`` (``test_hot_domain_pinned``)
    * - 64-byte reads at 70% load, p99 latency
-     - 230 cycles (p50 58)
+     - 222 cycles (p50 58) at 4cf1ce2, 230 (p50 58) at 96ab8d3
      - 160
      - ``make perf`` (``test_read_latency_p99``)
    * - 64-byte completion through an idle switch
-     - 42 cycles (segment 0), 44 (segment 1), full size, at commit 8a2ecad
+     - 42 cycles (segment 0), 44 (segment 1), full size, at 95d8cca. 43 and 45 at e117059, with the sequencing unit's enqueue register
      - 48
      - ``make test`` (``test_completion_latency``)
 
@@ -65,17 +65,54 @@ All-to-all
 
 In ``test_all_to_all_line_rate`` every egress now copies 2.51 to 2.55 cells a cycle, no reservation is denied, the reorder buffer holds 38 to 41 cells per egress on average (at most 67 to 74) and the output queue 30 to 33. Planes 0 to 2 carry 10.8 cells a cycle each and plane 3, which pinned primaries give three of every port's fifteen destinations, 8.1. No request waits 63 cycles for the plane, and the transmitters send a beat in 71% to 73% of cycles. The senders found the ingress out of posted credits in 24.4% of port cycles.
 
-With plane 0 disabled (``test_all_to_all_plane0_disabled``) the three other planes carry 12.5 cells a cycle each, against the 12.8 that 95% needs. 82% of their inputs carry a cell and 15% to 17% are idle while a request waits, and the aging claim is active on planes 1 to 3 in 5%, 9% and 13% of cycles. No reservation is denied, every egress copies 2.34 to 2.37 cells a cycle, and the ingress holds 184 of its 192 posted credits, so the planes are the limit. The plane's own test (``test_plane.saturated_throughput``, ``make test``) measures 13.3 cells a cycle with eight TLPs queued per input and 12.6 with four.
+With plane 0 disabled (``test_all_to_all_plane0_disabled``) the three other planes carry 12.44 to 12.60 cells a cycle each, against the 12.8 that 95% needs. A run at de9b4a9, stopped after window 5 of 10, shows where the cycles go. 81% to 83% of plane inputs carry a cell, 16% to 18% are idle with a request, and outputs are idle while requested in 17% to 20% of cycles. Only 13.3 to 15.2 of the 16 inputs of a plane request at all, and an ingress shows 3.3 to 3.8 non-empty ready FIFOs over the three planes, about 1.2 a plane. In the plane's own bench the same destination order with one TLP always queued at every input gives 13.60 cells a cycle, and with each new TLP appearing 6 to 18 cycles after a slot frees it gives 12.78 with 12.8 inputs requesting. The ingress therefore shows a plane too few requests, and the matcher is not the main loss. What is left in the plane is the phase of TLP ends. With 9-cell TLPs to random outputs and 4 queued per input, 46% of grants pair a port that is already empty with a port 4 cells from its end, which then idles for those cycles. Matching ahead by end phase, priority for ports near their end, and a second TLP for an output whose head waits each changed the bench throughput by less than the spread of about 0.15 cells a cycle between runs. The aging claim costs little. With the age limit raised so that no claim was taken, the bench gave the same throughput at 4 TLPs queued (12.43 against 12.44). The plane's output swap never acts on 9-cell traffic, and the all-to-all runs were not repeated with it.
 
 Hot domain
 ~~~~~~~~~~
 
-In ``test_hot_domain_adaptive`` the hot domain reached 48.6%, 69.8%, 70.8%, 70.7%, 70.7% and 71.2% of line rate in the six profiler windows. The release copy is no longer the limit: the hot egress copies 1.71 cells a cycle and its output queue always has room. 709 of the hot stream's 1,375 sampled reservation answers are denies, while the reorder buffer of the hot egress holds 24 cells on average and at most 43, and the hot ingress holds 186 of its 192 posted credits. The planes carry 3.6 to 5.0 cells a cycle and no request waits more than 32 cycles. One stream may hold its 16-cell floor and the posted cap of the shared pool at one egress, so the denies point at the time from a grant to the release of its cells, which has not been measured yet.
+In ``test_hot_domain_adaptive`` the hot domain reached 48.6%, 69.8%, 70.8%, 70.7%, 70.7% and 71.2% of line rate in the six profiler windows, the same at 96ab8d3 and at 65be07e. The round-robin claimant does not change it, because the hot stream is the only source at its egress and so is its own claimant. The release copy is not the limit: the hot egress copies 1.71 cells a cycle and its output queue always has room. 709 of the hot stream's 1,375 sampled reservation answers are denies. The planes carry 3.6 to 5.0 cells a cycle and no request waits more than 32 cycles.
+
+Temporary probes in the reorder buffer, not kept in the repository, counted every answer at the hot egress from cycle 4,096 to 15,184 of a run at de9b4a9 (the run command of Running a measurement, ``COCOTB_TEST_FILTER=test_hot_domain_adaptive``). Egress 2 carries only the hot stream, 256-byte writes of 9 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Requests at egress 2
+     - 4,445
+   * - Grants
+     - 2,214 (277 from the floor, 1,937 shared)
+   * - Denies for the posted VC0 cap (free space short of 9 cells)
+     - 553
+   * - Denies of requests behind an earlier deny (deny state)
+     - 1,678
+   * - Denies for the floor, pool, window, claimant or not picked
+     - none
+   * - Space the stream can hold
+     - 72 cells: one TLP in its 16-cell floor, seven under the cap of 63
+   * - Grant to first cell, last cell, release and return of the space
+     - 11.2, 19.4, 23.7 and 31.7 cycles (mean, return at least 29)
+   * - Space held, time average
+     - 56.8 of 72 cells, all 72 held in 16% of cycles
+   * - Deny decision to the retry at the egress
+     - 11 cycles in 542 of 553 denies, at most 14
+   * - Granted retry to the next new request at the egress
+     - 6 cycles in all 553
+
+Every deny that is not a deny-state deny is a cap deny. The accounting holds a TLP's 9 cells from its grant to the return of its space, 31.7 cycles, while the buffer itself holds them for only the last 12 or so. If the stream reserved every returned cell at once, it could turn its 8 TLPs over at 8 / 31.7 = 0.252 TLPs a cycle, 89.8% of line rate. It holds 56.8 cells on average instead, 0.199 TLPs a cycle or the 71% measured, because each cap deny stops the stream for about 17 cycles at the egress: 11 to the retry, then 6 more because only the retry is outstanding until its grant returns to the ingress.
+
+The sequencing unit now retries a first deny at once and sends the TLPs behind it right after. In its unit test a single deny costs the stream 5 cycles of grants instead of about 15, and at the egress the deny-to-retry time should drop from 11 cycles to about 5 and the 6 cycles after a granted retry to 1. The hot-domain run has not been repeated with this change, so its effect on the 71% is not measured.
+
+Even with no loss to retries the stream would only just reach 90%, because one stream can hold 72 cells at one egress. The data class cap of 63 is a static quarter of the 256 shared cells, and the four data caps and two NP caps add up to exactly the pool. Sharing the pool dynamically would let a busy class take what the others do not use and still keep, for every class, room for its largest TLP G (9 cells, or 2 for NP) whatever the others hold. One rule that does this charges each (VC, class) at least G and grants n cells to class c only while S - Σ max(held, G) ≥ max(0, n - max(0, G\ :sub:`c` - held\ :sub:`c`)), where held counts a class's shared grants and its claim and S is the shared pool. It is not built, because it changes the specification's cap rule and the reference model's cap check and adds a six-term sum to the decision, which would need a register stage.
 
 64-byte reads
 ~~~~~~~~~~~~~
 
-In ``test_read_latency_p99`` the switch delivered 155,614 TLPs in the 10,000-cycle window with 1,165 still inside at its end, at p50 58 cycles and p99 230 against 160. 0.7% of reservation answers were denies, nearly all for reads.
+In ``test_read_latency_p99`` at 4cf1ce2, with the plane's output swap, the switch delivered 159,537 TLPs in the 10,000-cycle window with 1,157 still inside at its end, at p50 58 cycles and p99 222 against 160. At 96ab8d3 it delivered 155,614 at p99 230. Planes 0 to 2 carried 8.0 to 8.2 cells and 4.1 to 4.4 grants a cycle, against 7.7 to 8.0 cells and 4.0 to 4.3 grants before the swap.
+
+The p99 is set by the wait for a plane grant. In every window 15.6 to 15.9 of the 16 inputs of planes 0 to 2 hold a request, and an ingress shows about 9.5 non-empty ready FIFOs over the four planes. The planes issue 4.1 to 4.4 grants a cycle against the 5.3 that the traffic needs, 48% of outputs sit idle while requested, and requests wait 63 cycles or more in 6% to 13% of cycles. Reservations are denied in 1% of answers, the reorder buffers hold 15 to 17 cells, and the output queues never lack room. The swap lets an output take its younger granted TLP first when only that TLP's input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput`` (``make test``). 27% of input cycles still wait for an output busy with another TLP, because the ingress reader streams granted TLPs in grant order. A third granted TLP per input, or reading out of order at the input, would need a change to the ingress reader that is not built.
 
 Running a measurement
 ---------------------
