@@ -41,64 +41,76 @@ The ports, registers and behaviour at the boundary are specified in `doc/interfa
 | `make elab` | Elaboration check of the whole design: no latch, loop, undriven or multiply driven net |
 | `make formal` | Proofs at small sizes (balancer table, release order, cell buffer placement, plane claim rules and claim hold) |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/table.csv`, each run against its test |
-| `make coverage` | Line and branch coverage over the Verilator runs, against 90% |
+| `make coverage` | Line, branch and cover point counts that the Verilator runs of `make test` leave, against 90% and every cover point reached or waived |
 | `make perf` | The long top-level measurement runs and the full-size runs of the other modules, outside CI |
 | `make synth-unit UNIT=<module>` | Synthesis of one unit alone at full size, slow corner, with flop bits and worst slack |
-| `make synth` | Synthesis of the whole full-size design |
+| `make synth` | Synthesis and timing of the whole full-size design, each unit built once and instanced |
 | `make equiv UNIT=<module>` | Equivalence of one unit's netlist with its RTL |
 | `make mutant-equiv ID=<row>` | Equivalence proof of one surviving test bug |
 | `make netlist-sim UNIT=<module> TEST=<unit>` | A unit test on that unit's netlist, started from X |
-| `make pnr` | Synthesis and layout at 4 ports and 2 planes under the OpenROAD flow scripts |
+| `make pnr` | Synthesis and layout at 4 ports and 2 planes under the OpenROAD flow scripts, each unit as its own top (`make pnr-<module>` for one) |
 | `make model` | Murphi models of the reservation and release protocol |
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`. The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1. Each names the make target that measured it. The `make perf` runs were made at commit 96ab8d3 and the unit syntheses at 8a2ecad.
+Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. The design was changed in several units at once after these runs (reservations, release, sequencing, plane, ingress local queues and plane credits), and each change was measured on a commit that holds it alone, so no figure below is of the joined design.
 
-| Figure | Measured | Target | Make target |
-| --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0), 44 (segment 1), at full size and at 4 ports | 48 | `make test` (`test_completion_latency`) |
-| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) |
-| 1-cell writes from one port spread over the planes | 1.33 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) |
-| All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% | 97% | `make perf` (`test_all_to_all_line_rate`) |
-| The same, adaptive mode | 100.10% | 97% | `make perf` (`test_all_to_all_adaptive`) |
-| The same, each port starting at its own destination, 8,000 cycles | 100.06% | 97% | `make perf` (`test_all_to_all_staggered`) |
-| The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) |
-| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) |
-| The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) |
-| 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 230 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) |
-| Line and branch coverage over the Verilator runs | 98.6% of lines, 91.8% of branches | 90% | `make coverage` |
-| `ins_rx` alone, full size | +168.6 ps setup slack, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` |
-| `ins_ibuf` alone | -150.9 ps, 34,331 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` |
-| `ins_seq` alone | -19.2 ps, 14,007 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` |
-| `ins_reseq` alone | -276.3 ps, 55,590 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` |
-| `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` |
-| `ins_plane` alone | +180.1 ps, 14,962 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` |
-| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` |
-| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` |
+| Figure | Measured | Target | Make target | Commit |
+| --- | --- | --- | --- | --- |
+| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0), 44 (segment 1); 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca; e117059 |
+| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
+| 1-cell writes from one port over four planes, at the egress | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 41c2114 |
+| The same, bound to planes at the sequencing unit | 1.93 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | de9b4a9 |
+| All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
+| The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
+| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 65be07e |
+| The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 96ab8d3 |
+| 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
+| Line and branch coverage, top-level modules at 4 ports | 97.7% of lines, 90.8% of branches, 27 of 37 cover points reached and 2 waived | 90%, every point | `make coverage COVERAGE_UNITS=top` | 3b26834 |
+| Whole switch at full size, each unit built once | 13,473,159 cells, 2,164,334 flop bits, -301.3 ps setup slack | 2.5 ns | `make synth` | 9f12eb0 |
+| Whole switch at 4 ports and 2 planes | 2,074,976 cells, 357,190 flop bits, -300.9 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 9f12eb0 |
+| Layout at 4 ports of `ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
+| `ins_rx` alone, full size | +168.6 ps, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` | 8a2ecad |
+| `ins_ibuf` alone | -19.2 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | 95d8cca |
+| `ins_seq` alone | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
+| `ins_reseq` alone | -131.3 ps, 56,883 flop bits; -172.2 ps, 56,988; -387.1 ps, 51,901 | 2.5 ns | `make synth-unit UNIT=ins_reseq` | 65be07e; 91d780f; c8b9223 |
+| `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | 8a2ecad |
+| `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` | 16d6889 |
+| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad; c8b9223 |
+| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` | not recorded; 441bd95 |
 
-The slack figures are the synthesis tool's estimate before layout, with ideal clocks and 500 ps of input and output delay on the unit's ports, with the RAM macros in place. `doc/synthesis.rst` gives the worst path of each.
+The slack figures are the synthesis tool's estimate before layout, with ideal clocks, 500 ps of input and output delay on a unit's ports and the RAM macros in place. `make synth` times the whole switch, paths between units included. `doc/synthesis.rst` gives the worst path of each, and `doc/performance.rst` the runs.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- Timing is not met in three units alone at full size (figures above, `make synth-unit`): `ins_reseq` misses 2.5 ns by 276 ps (the shared-pool decision from the claimed cells to the grant, the posted frontier and early window, and the commit stage of the release), `ins_ibuf` by 151 ps (a grant into the reader's issue registers, and the pending queue's front into the descriptor write address) and `ins_seq` by 19 ps with its RAM macros mapped (a stream chosen two cycles running reads its next link from link data that arrives in the same cycle, which needs the stream's list split by sequence parity or a request every other cycle). `ins_tx` meets with +102 ps, which is within the spread between runs of nearly the same RTL (about 0.18 ns).
-- The flop budget is exceeded: `ins_rx`, `ins_ibuf`, `ins_seq`, `ins_reseq` and `ins_tx` hold 128,786 flop bits a port against 60,000. The largest parts are the reorder buffer's list heads, tails and cached head fields (the release's commit stage looks at every list head), its copy window and skid FIFOs, the ingress buffer's local queues (four 128 x 26 tables under the wrapper's 4 kbit threshold, so built from flops), and the output unit's class-queue rings and output window. The plane units add 14,962 flop bits each.
-- The two-port tables are large: about 655 kbit a port in the reorder buffer (descriptors and links kept per plane and per release lane), 370 kbit in the ingress buffer and 385 kbit of link tables in the sequencing unit. The wrapper tiles them onto register-file macros, but their area has not been estimated.
-- The whole switch has not been synthesized at full size since the storage rework, so there is no whole-design timing, cell count or flop count, and `make pnr`, the equivalence check of a routed netlist and the netlist simulation of the switch have not been run. Paths between units have not been timed.
-- 1-cell TLPs from one port reach 1.33 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). With the ingress buffer's reworked readers and the reorder buffer's earlier single-stage release the same test reached 1.90. The two-stage release pipeline that brought the reorder buffer close to 2.5 ns costs the rest, and it was kept for its timing. `test_reseq.test_latency_and_rate` drains 1-cell TLPs from a full reorder buffer at 1.83 TLPs a cycle, because the copy holds at most 12 released TLPs before their first cell reaches the output queue.
-- Throughput targets that are missed, measured at commit 96ab8d3 with `make perf` (figures in `doc/performance.rst`): the all-to-all runs with one plane disabled deliver 92.80% to 93.07% against 95%, the hot domain reaches 69.8% to 71.2% of line rate against 90%, and 64-byte reads at 70% load see a p99 latency of 230 cycles against 160. In the hot-domain run the release copy is no longer the limit, and about half of the hot stream's sampled reservation answers are denies while the reorder buffer of its egress holds 24 cells on average and at most 43, for a reason not yet isolated. With plane 0 disabled the three other planes carry 12.5 cells a cycle each against the 12.8 that 95% needs, with 15% to 17% of their inputs idle while a request waits.
-- The exit bound of 20,000 cycles is checked on every TLP in every test but not proven. The plane's wait at the head of a ready FIFO is argued to be at most 19,643 cycles at 16 ports (the claim rules are proven at 4 ports, the claim hold only to depth 24), a TLP with K TLPs ahead of it can wait (K + 1) times that, and the wait for a reservation is not bounded with the present reorder buffer, because its two shared-pool picks give a claimant no priority (`doc/specification.rst`, Exit bound).
-- The reorder buffer's own testbench has no run in which a write waits for a bank or a read loses its bank to a write (`test_reseq.test_reads_meet_writes_on_bank`, expected failure). Bank meetings are covered by the cell buffer's testbench only. The worst wait of a 9-cell TLP in `test_reseq.test_large_tlp_not_starved` is 196 cycles against the test's 199.
-- A downstream port whose link comes up during a PME_TO_Ack round joins the round, and the round waits for its acknowledgement although the port never received the PME_Turn_Off. The upstream port's INTx wire state is not cleared when the upstream link falls. No test covers a downstream link falling in the middle of a round after the others have answered.
-- The receive unit holds its copy of the link states while a broadcast is queued, so back-to-back broadcasts delay a link change for as long as they last. A TLP routed meanwhile to a port whose link just fell is discarded at that egress (a request is completed with UR) instead of refused at the ingress. No test covers a link change during a broadcast burst. Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin.
+- No figure has been measured on the joined design, because the changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were each measured alone. `make test`, `make perf` and the syntheses still have to run on it.
+- `ins_reseq` misses 2.5 ns alone (-131.3 to -387.1 ps in three runs of its separate changes), on the reservation decision from the picks' cell register through the free-space shift and the second fit, the copy's read choice and the release's RAM read addresses. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
+- `ins_ibuf` misses 2.5 ns alone by 19.2 ps inside the cell buffer's bank address. Its best run met by +46.1 ps, short of the margin that run-to-run spread needs.
+- The whole switch misses 2.5 ns by 301 ps in `make synth`, on the reorder buffer's shared-pool decision (-301.3 ps) and two paths between units, a plane's grant into the ingress buffer's issue registers (-188.5 ps) and a reader's slot head into the plane (-176.0 ps). Each unit meets its 500 ps port budget alone, so one side needs a register. The run predates the last unit changes.
+- The synchronous core reset misses by up to 208.4 ps from `i_rst_n`, because it reaches about 2.1 million flop bits in one cycle. A registered reset tree in `ins_switch` is not built.
+- The flop budget is exceeded: `ins_rx` 5,066, `ins_ibuf` 20,058, `ins_seq` 17,893, `ins_reseq` 51,901 to 56,988 and `ins_tx` 19,792 flop bits, 114,710 to 119,797 a port against 60,000. The reorder buffer's list heads and cached head fields (about 20,000 bits) and copy window (about 11,500) are read whole every cycle, and `ins_seq` gained a second request list per stream. Each plane adds 15,026.
+- The two-port tables are large (about 655 kbit a port in the reorder buffer, 370 kbit in the ingress buffer, 385 kbit in the sequencing unit), and their macro area has not been added up.
+- Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports), because the other units are too large or congested for the runs made so far. `ins_seq` stopped after global routing with 468 tracks of overflow, `ins_bal`, `ins_tx`, `ins_reseq` and `ins_ibuf` were not run, no routed netlist was checked for equivalence, no top-level test ran on a netlist, and `ins_cfg` meets hold by only 0.1 ps.
+- One list of the reorder buffer releases a TLP every second cycle, so a one-cell stream over four planes measures 1.90 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). Releasing every cycle needs the entry after the successor at hand as well.
+- A chained commit of an NP or CPL TLP whose barrier was not met at arrival fails its check, and a lane given to a failed chained commit releases nothing that cycle. This likely explains the 1.83 TLPs a cycle of `test_reseq.test_latency_and_rate`.
+- The hot domain reaches 71% of line rate against 90%. Each cap deny stalls the stream about 17 cycles, and the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return. The sequencing unit's faster retry has not been measured at the top level, and dynamic sharing of the pool is not built.
+- With one plane disabled the switch delivers 92.80% to 93.07% against 95%, because the ingress shows each plane about 1.2 ready TLPs and only 13.3 to 15.2 of 16 inputs request. The output swap and five plane credits were not run at the top level.
+- The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
+- The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
+- A downstream link that comes up while broadcasts follow each other misses about 76 cycles of broadcasts at 4 ports (`test_errors.test_link_up_during_broadcasts`, expected failure below 16 ports), because the receive unit holds its copy of the link states while a broadcast is queued. The specification gives no latency for a link change to reach routing.
+- `make coverage` fails, because eight cover points are not reached at the top level (completion credits held at an egress, four VC1 credit types exhausted at the ingress, two plane-disable offsets).
+- A downstream port whose link comes up during a PME_TO_Ack round joins it, and the round hangs because that port never received PME_Turn_Off (`test_pme_to_ack_link_up_during_round` checks the specified behaviour).
+- The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
+- Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin, because the receive unit does not track the pins.
+- The round-robin claimant and its wait bound are covered by the reorder buffer's testbench only, because no proof covers the reservation accounting.
+- `ins_reseq_order.sv` holds 655 lines of logic, over the 600 at which a module is split.
 - The release copy's rate tests model the output queue rather than running `ins_tx`. The top-level runs cover the real pair, through the output unit's descriptor assertion.
-- The exit-bound checker counts cycles in which the link partner lacks one header credit or 16 data credits as withheld, which widens the bound of every TLP to a port whose partner runs near its credit limit. Error messages, MSI writes and congestion notices are not timed against it, because no accepted TLP starts them.
-- `make coverage` counts Verilator's lines and branches only. The test plan's cover points are not collected.
+- The exit-bound checker counts cycles in which the link partner lacks one header credit or 16 data credits as withheld, which widens the bound of every TLP to a port whose partner runs near its credit limit.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker on the current RTL (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. The row whose line the release pipeline removed (M29) left the table, and M35 was drawn in its place.
-- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone on 8 cores while measurement runs and syntheses shared the machine (37 minutes on the previous design on a quieter machine). The full-size top-level tests on the simulator, the Verilator build of the top level and the test bug M35, whose tests run to the reorder buffer testbench's cycle watchdog with the design's assertions failing, are the longest parts.
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
+- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone while other runs shared the machine. The full-size top-level tests on the simulator and the Verilator build of the top level, which takes about 20 minutes with coverage on, are the longest parts. `make coverage` now reuses the runs of `make test` instead of building again.
