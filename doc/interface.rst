@@ -194,6 +194,8 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Request to a port whose link is down
      - As no route.
 
+A change of ``i_link_up`` reaches routing after a delay that this specification does not bound. While broadcasts from the upstream port follow each other without a gap, the link states used for routing are held, so a broadcast in that time does not reach a port whose link has just come up, and a TLP routed to a port whose link has just gone down is discarded at that port (a request receives UR) instead of being refused as no route.
+
 An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message with local routing that is not a peer congestion notice is dropped silently (see Congestion notices). The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
 
 PME_TO_Ack
