@@ -415,8 +415,9 @@ added a second tail and a second request pointer per stream and a second
 pointers are state per stream and per domain, and the two copy tables
 (2,048 bits) are the only state per tag.
 
-The wait from a stream's first request to its grant is not bounded with the
-present reorder buffer, because claimants get no priority in the shared-pool
-picks and are appointed in pick order. The effect of the retry at once and of
+The wait from a stream's first request to its grant is bounded by the
+reorder buffer's claimant rules only given a figure for the time from a grant
+to the return of its space, which has none (design specification, Exit
+bound). The effect of the retry at once and of
 the requests sent behind it on the hot-domain and all-to-all runs has not
 been measured.
