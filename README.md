@@ -62,7 +62,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0), 44 (segment 1); 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca; e117059 |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
 | 1-cell writes from one port over four planes, at the egress | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 41c2114 |
-| The same, bound to planes at the sequencing unit | 1.93 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | de9b4a9 |
+| The same, bound to planes at the sequencing unit | 1.93 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | 5040f11 |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
 | The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 65be07e |
