@@ -59,7 +59,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0), 44 (segment 1); 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca; e117059 |
+| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0) and 44 (segment 1), or 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca, e117059 |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
 | 1-cell writes from one port over four planes, at the egress | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 41c2114 |
 | The same, bound to planes at the sequencing unit | 1.93 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | 5040f11 |
@@ -75,11 +75,11 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | `ins_rx` alone, full size | +168.6 ps, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` | 8a2ecad |
 | `ins_ibuf` alone | -19.2 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | 95d8cca |
 | `ins_seq` alone | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
-| `ins_reseq` alone | -131.3 ps, 56,883 flop bits; -172.2 ps, 56,988; -387.1 ps, 51,901 | 2.5 ns | `make synth-unit UNIT=ins_reseq` | 65be07e; 91d780f; c8b9223 |
+| `ins_reseq` alone | -131.3 ps and 56,883 flop bits, -172.2 ps and 56,988, -387.1 ps and 51,901 | 2.5 ns | `make synth-unit UNIT=ins_reseq` | 65be07e, 91d780f, c8b9223 |
 | `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | 8a2ecad |
 | `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` | 16d6889 |
-| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad; c8b9223 |
-| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` | not recorded; 441bd95 |
+| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, c8b9223 |
+| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` | not recorded, 441bd95 |
 
 The slack figures are the synthesis tool's estimate before layout, with ideal clocks, 500 ps of input and output delay on a unit's ports and the RAM macros in place. `make synth` times the whole switch, paths between units included. `doc/synthesis.rst` gives the worst path of each, and `doc/performance.rst` the runs.
 
