@@ -129,7 +129,7 @@ Every request asks its egress for the cells of one TLP, and the answer comes thr
 
 Every source whose shared candidate is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant, and the cells of the TLP it was denied are held for it from then on. No other request can take them. The claimant is served ahead of the two candidates and does not use one of their tries. It is retired by its first request that the floor or its held cells can take, and its held cells are granted only for exactly the TLP it was denied. A source appointed in the cycle in which it is granted holds a claim for one cycle only, and its request in that next cycle is checked as an ordinary candidate.
 
-After a first deny (the stream had a grant since its last deny), the sequencing unit returns to the denied TLP at once and requests it again with the retry flag, and the TLPs behind it follow one a cycle, as before the deny. The retry reaches the egress 2 or 3 cycles after the deny answer. If the retry, or a later request before the next grant, is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. A stream with one request outstanding may choose its next request in the cycle before that answer is due, and the request is dropped if the answer is a deny. The gap is not part of the reservation protocol.
+After a first deny (the stream had a grant since its last deny), the sequencing unit returns to the denied TLP at once and requests it again with the retry flag, and the TLPs behind it follow one a cycle, as before the deny. The retry leaves the sequencing unit (``o_resv_req``) 2 or 3 cycles after the deny answer arrives. If the retry, or a later request before the next grant, is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. A stream with one request outstanding may choose its next request in the cycle before that answer is due. It is sent in the cycle of the answer and dropped if the answer is a deny. The gap is not part of the reservation protocol.
 
 The sequencing unit walks the requests of each stream on two lists, one per parity of the sequence number. Every TLP is linked behind the TLP two numbers before it, and each stream keeps a tail and a request pointer per parity. Sending TLP r reads the link that gives r + 2, and the pointer of that list takes it a cycle before the list's next turn, so a stream still sends one request a cycle. Go-back after a deny restores both lists, the denied TLP from its own request and the TLP after it from the oldest request of the stream still in flight, or from the pointer of its list when none is.
 
