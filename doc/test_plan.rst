@@ -619,7 +619,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * ``test_errors.test_link_up_during_broadcasts`` is an expected failure at 4 ports (it passes at full size), because a downstream link that comes up during back-to-back broadcasts misses the broadcasts of about the next 76 cycles at 4 ports. The interface specification gives no latency for a link change to reach routing, and the test allows 32 cycles. Whether the full-size burst kept a broadcast queued at every moment was not checked.
 * Eight cover points are not reached at the top level (see Cover points), so ``make coverage`` fails.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
-* The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, so a few cycles of margin remain.
+* The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, and 43 and 45 with the sequencing unit's enqueue register, so a few cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
 * ``test_power.test_pme_to_ack_link_up_during_round`` passes and checks the specified rule that a port whose link comes up during a round is waited for. That port never received PME_Turn_Off, so a real link partner would never answer and the round would hang.
