@@ -153,6 +153,9 @@ Features and tests
    * - A downstream link that falls or comes up while broadcasts follow each other without a gap, requests to it refused at the ingress and logged
      - ``test_errors``
      - ``test_link_down_during_broadcasts``, ``test_link_up_during_broadcasts``
+   * - Each VC1 header type and the VC1 non-posted data run out at an ingress behind a held egress, with the VC0 credits of the same type still free, and completion credits held at an egress
+     - ``test_traffic``
+     - ``test_vc1_credits_exhausted``
    * - Malformed TLPs and receiver overflow
      - ``test_errors``
      - ``test_malformed``, ``test_receiver_overflow``
@@ -246,10 +249,10 @@ Each cover point is a concurrent ``cover property`` in ``dv/tb/tb_cover.sv``, a 
      - ``test_corners``, ``test_errors``, ``test_resets``, ``test_traffic``
    * - Each credit type of each VC exhausted at the ingress: a TLP held back for lack of the type, or sent past it by an overflow test
      - ``ingress_<type>_vc<vc>_exhausted``, twelve
-     - Every type of VC0, and posted data and completion data of VC1. Not reached: posted, non-posted and completion headers and non-posted data of VC1
+     - Every type of both VCs (``test_receiver_overflow``, ``test_random_mixed``, ``test_vc1_credits_exhausted``)
    * - Each credit type held at an egress, with less than one header or 16 data credits of it left
      - ``egress_<type>_held``, six
-     - Posted and non-posted types (``test_corners``, ``test_cong``, ``test_traffic`` and others). Not reached: completion headers and data
+     - Every type (``test_corners``, ``test_cong``, ``test_traffic`` and others, completion headers and data by ``test_vc1_credits_exhausted``)
    * - Sequence numbers wrapping in a stream: a reservation request with sequence number 4,095
      - ``seq_number_wrap``
      - ``test_corners``, ``test_traffic``
@@ -258,7 +261,7 @@ Each cover point is a concurrent ``cover property`` in ``dv/tb/tb_cover.sv``, a 
      - ``test_corners``, ``test_planes``, ``test_resets``, ``test_traffic``
    * - Plane disabled 0 to 3 cycles after a lookup answered with that plane
      - ``plane_disable_bind_offset0`` to ``3``
-     - Offsets 0 and 3 in ``test_planes``. Not reached: offsets 1 and 2
+     - Offsets 0 to 3 in ``test_planes`` (``test_disable_every_offset``, 24 offsets, the fall passing both lookups at 4 ports)
    * - Core reset and management reset with TLPs in the last cycle before
      - ``core_reset_under_traffic``, ``mgmt_reset_under_traffic``
      - ``test_resets``, ``test_traffic``, ``test_basic``
@@ -293,7 +296,7 @@ Lines and branches that no test can reach are excluded in ``dv/coverage_exclusio
 
 Coverage costs run time. The Verilator model of ``tb.test_basic`` ran its tests in 43.7 s with coverage and the cover module against 37.1 s without (18% more), and ``test_rx`` in 3.57 s against 3.07 s (16%), both at seed 1 on a shared machine. The top-level Verilator build took about 20 minutes with coverage against about 12 without, on a loaded machine, so the build cost is not measured cleanly. ``make mutants`` builds its copies with the same options.
 
-``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 27 of the 37 cover points, with 2 waived and 8 not reached, so the target fails. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists, because ``make coverage`` has not been run over all units since coverage moved into the test runs.
+``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 35 of the 37 cover points, with the other 2 waived, so the target passes. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists, because ``make coverage`` has not been run over all units since coverage moved into the test runs.
 
 Unit tests
 ----------
@@ -617,7 +620,8 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure. With the chained commit it measured 1.90 TLPs a cycle against 2, and it has not been run on the joined design. One list of the reorder buffer releases a TLP every second cycle. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_errors.test_link_up_during_broadcasts`` is an expected failure at 4 ports (it passes at full size), because a downstream link that comes up during back-to-back broadcasts misses the broadcasts of about the next 76 cycles at 4 ports. The interface specification gives no latency for a link change to reach routing, and the test allows 32 cycles. Whether the full-size burst kept a broadcast queued at every moment was not checked.
-* Eight cover points are not reached at the top level (see Cover points), so ``make coverage`` fails.
+* The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
+* The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
 * The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, and 43 and 45 with the sequencing unit's enqueue register, so a few cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
