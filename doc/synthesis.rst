@@ -84,8 +84,9 @@ place, at the commit given in the table. The last changes to the ingress
 buffer, the sequencing unit, the reorder buffer and the plane were each
 synthesized on a commit that holds that unit's own change only, before the
 changes were joined. The reorder buffer has three such figures, one for each
-of its changes. None of these figures is of the current design, which has
-not been synthesized unit by unit. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
+of its changes, and a fourth of the joined design at d383551 (the RTL of the
+current design). Apart from that row, no figure is of the current design,
+whose other units have not been synthesized since the changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
 ``ins_bal`` and ``ins_cong`` did not change, and keep their earlier runs.
 
 .. list-table::
@@ -116,6 +117,12 @@ not been synthesized unit by unit. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - 17,893
      - +209.8 ps
      - The answered flight register through the go-back into ``req_ptr_r``
+   * - ``ins_reseq``, joined design
+     - d383551
+     - 354,091
+     - 54,591
+     - -49.5 ps
+     - not recorded
    * - ``ins_reseq``, reservation change
      - 65be07e
      - 343,847
@@ -171,7 +178,9 @@ not been synthesized unit by unit. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - +582.3 ps
      -
 
-Two units miss 2.5 ns alone. The reorder buffer's reservation part misses by
+Two units miss 2.5 ns alone. The joined reorder buffer misses by 49.5 ps
+(``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2``). On its separate
+changes, the reservation part missed by
 about 100 ps on a path from the register of the picks' cells (``taken_r``,
 fan-out 35) through the shift of the free-space vector, the fit of the second
 pick and the grant into the deny state. The release part misses by 12 ps at
@@ -187,9 +196,8 @@ the margin is not robust. ``ins_plane`` meets by 107.3 ps, less than the
 touch.
 
 The receive, ingress, sequencing, reorder and transmit units may hold 60,000
-flop bits a port together. With the figures above they hold between 114,710
-and 119,797, depending on which reorder buffer figure is taken, about twice
-the budget. The ingress buffer fell from 34,331 to 20,058, because each local
+flop bits a port together. With the figures above, and the joined reorder
+buffer's 54,591, they hold 117,400, about twice the budget. The ingress buffer fell from 34,331 to 20,058, because each local
 queue now sits in one two-port RAM of 256 x 53 bits on register-file macros
 instead of four 128 x 26 tables built from flops. Five plane credits took
 3,689 bits off the reorder buffer's skid FIFOs (55,590 with eight). The

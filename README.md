@@ -55,7 +55,7 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. The design was changed in several units at once after these runs (reservations, release, sequencing, plane, ingress local queues and plane credits), and each change was measured on a commit that holds it alone, so no figure below is of the joined design.
+Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. The design was changed in several units at once after these runs (reservations, release, sequencing, plane, ingress local queues and plane credits), and each change was measured on a commit that holds it alone, so no figure below is of the joined design except the reorder buffer's synthesis.
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -75,7 +75,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | `ins_rx` alone, full size | +168.6 ps, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` | 8a2ecad |
 | `ins_ibuf` alone | -19.2 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | 95d8cca |
 | `ins_seq` alone | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
-| `ins_reseq` alone | -131.3 ps and 56,883 flop bits, -172.2 ps and 56,988, -387.1 ps and 51,901 | 2.5 ns | `make synth-unit UNIT=ins_reseq` | 65be07e, 91d780f, c8b9223 |
+| `ins_reseq` alone, joined design | -49.5 ps, 54,591 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` | d383551 |
 | `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | 8a2ecad |
 | `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` | 16d6889 |
 | `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, c8b9223 |
@@ -87,12 +87,12 @@ The slack figures are the synthesis tool's estimate before layout, with ideal cl
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- No figure has been measured on the joined design, because the changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were each measured alone. `make test`, `make perf` and the syntheses still have to run on it.
-- `ins_reseq` misses 2.5 ns alone (-131.3 to -387.1 ps in three runs of its separate changes), on the reservation decision from the picks' cell register through the free-space shift and the second fit, the copy's read choice and the release's RAM read addresses. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
+- Only the reorder buffer's synthesis has been run on the joined design, because the changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were each measured alone. `make test`, `make perf` and the other syntheses still have to run on it.
+- `ins_reseq` misses 2.5 ns alone by 49.5 ps on the joined design (-131.3 to -387.1 ps in runs of its separate changes), where the reservation decision from the picks' cell register through the free-space shift, the copy's read choice and the release's RAM read addresses each missed. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
 - `ins_ibuf` misses 2.5 ns alone by 19.2 ps inside the cell buffer's bank address. Its best run met by +46.1 ps, short of the margin that run-to-run spread needs.
 - The whole switch misses 2.5 ns by 301 ps in `make synth`, on the reorder buffer's shared-pool decision (-301.3 ps) and two paths between units, a plane's grant into the ingress buffer's issue registers (-188.5 ps) and a reader's slot head into the plane (-176.0 ps). Each unit meets its 500 ps port budget alone, so one side needs a register. The run predates the last unit changes.
 - The synchronous core reset misses by up to 208.4 ps from `i_rst_n`, because it reaches about 2.1 million flop bits in one cycle. A registered reset tree in `ins_switch` is not built.
-- The flop budget is exceeded: `ins_rx` 5,066, `ins_ibuf` 20,058, `ins_seq` 17,893, `ins_reseq` 51,901 to 56,988 and `ins_tx` 19,792 flop bits, 114,710 to 119,797 a port against 60,000. The reorder buffer's list heads and cached head fields (about 20,000 bits) and copy window (about 11,500) are read whole every cycle, and `ins_seq` gained a second request list per stream. Each plane adds 15,026.
+- The flop budget is exceeded: `ins_rx` 5,066, `ins_ibuf` 20,058, `ins_seq` 17,893, `ins_reseq` 54,591 and `ins_tx` 19,792 flop bits, 117,400 a port against 60,000. The reorder buffer's list heads and cached head fields (about 20,000 bits) and copy window (about 11,500) are read whole every cycle, and `ins_seq` gained a second request list per stream. Each plane adds 15,026.
 - The two-port tables are large (about 655 kbit a port in the reorder buffer, 370 kbit in the ingress buffer, 385 kbit in the sequencing unit), and their macro area has not been added up.
 - Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports), because the other units are too large or congested for the runs made so far. `ins_seq` stopped after global routing with 468 tracks of overflow, `ins_bal`, `ins_tx`, `ins_reseq` and `ins_ibuf` were not run, no routed netlist was checked for equivalence, no top-level test ran on a netlist, and `ins_cfg` meets hold by only 0.1 ps.
 - One list of the reorder buffer releases a TLP every second cycle, so a one-cell stream over four planes measures 1.90 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). Releasing every cycle needs the entry after the successor at hand as well.
