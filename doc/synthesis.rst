@@ -179,15 +179,15 @@ whose other units have not been synthesized since the changes were joined. ``ins
      -
 
 Two units miss 2.5 ns alone. The joined reorder buffer misses by 49.5 ps
-(``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2``). On its separate
-changes, the reservation part missed by
-about 100 ps on a path from the register of the picks' cells (``taken_r``,
-fan-out 35) through the shift of the free-space vector, the fit of the second
-pick and the grant into the deny state. The release part misses by 12 ps at
-its registered RAM read addresses, and the copy's read choice by up to
-105 ps. The worst slack of the whole unit moves by up to 0.2 ns between runs
-on paths that a change did not touch, so the three reorder buffer figures
-differ by more than their changes explain. The ingress buffer's last run
+(``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2``), and its worst path was
+not recorded. In the runs of its separate changes, the reservation part
+missed by about 100 ps on a path from the register of the picks' cells
+(``taken_r``, fan-out 35) through the shift of the free-space vector, the fit
+of the second pick and the grant into the deny state, the release part by
+12 ps at its registered RAM read addresses, and the copy's read choice by up
+to 105 ps. The worst slack of the whole unit moves by up to 0.2 ns between
+runs on paths that a change did not touch, so these figures differ by more
+than the changes explain. The ingress buffer's last run
 missed by 19.2 ps inside the cell buffer, and its own paths met by an amount
 the report does not show. ``ins_seq`` now meets with 209.8 ps, but a
 one-line change moved it by 35 ps and earlier versions by up to 250 ps, so
