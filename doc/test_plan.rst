@@ -296,7 +296,7 @@ Lines and branches that no test can reach are excluded in ``dv/coverage_exclusio
 
 Coverage costs run time. The Verilator model of ``tb.test_basic`` ran its tests in 43.7 s with coverage and the cover module against 37.1 s without (18% more), and ``test_rx`` in 3.57 s against 3.07 s (16%), both at seed 1 on a shared machine. The top-level Verilator build took about 20 minutes with coverage against about 12 without, on a loaded machine, so the build cost is not measured cleanly. ``make mutants`` builds its copies with the same options.
 
-``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 35 of the 37 cover points, with the other 2 waived, so the target passes. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists, because ``make coverage`` has not been run over all units since coverage moved into the test runs.
+``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 35 of the 37 cover points, with the other 2 waived, so the target passes. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists since coverage moved into the test runs. Before that, in a run of the whole CI on a clean clone at commit d949d7c, ``make coverage`` over every unit and top-level run reached 98.6% of the lines and 91.8% of the branches, without cover points.
 
 Unit tests
 ----------

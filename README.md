@@ -68,6 +68,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 65be07e |
 | The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 96ab8d3 |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
+| Line and branch coverage over every unit and top-level run | 98.6% of lines, 91.8% of branches (cover points not yet collected) | 90% | `make coverage` | d949d7c |
 | Line and branch coverage, top-level modules at 4 ports | 97.7% of lines, 90.8% of branches, 35 of 37 cover points reached and 2 waived | 90%, every point | `make coverage COVERAGE_UNITS=top` | e627c4d |
 | Whole switch at full size, each unit built once | 13,473,159 cells, 2,164,334 flop bits, -301.3 ps setup slack | 2.5 ns | `make synth` | 9f12eb0 |
 | Whole switch at 4 ports and 2 planes | 2,074,976 cells, 357,190 flop bits, -300.9 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 9f12eb0 |
@@ -102,7 +103,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
 - The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
 - A downstream link that comes up while broadcasts follow each other misses about 76 cycles of broadcasts at 4 ports (`test_errors.test_link_up_during_broadcasts`, expected failure below 16 ports), because the receive unit holds its copy of the link states while a broadcast is queued. The specification gives no latency for a link change to reach routing.
-- `make coverage` has been run on the top-level modules only, not over every unit, because the unit runs with coverage were not repeated. Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
+- `make coverage` with cover points has been run on the top-level modules only, not over every unit, because the unit runs with coverage were not repeated. Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - A downstream port whose link comes up during a PME_TO_Ack round joins it, and the round hangs because that port never received PME_Turn_Off (`test_pme_to_ack_link_up_during_round` checks the specified behaviour).
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
 - Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin, because the receive unit does not track the pins.
@@ -113,4 +114,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
-- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone while other runs shared the machine. The full-size top-level tests on the simulator and the Verilator build of the top level, which takes about 20 minutes with coverage on, are the longest parts. `make coverage` now reuses the runs of `make test` instead of building again.
+- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone at d949d7c while other runs shared the machine. The full-size top-level tests on the simulator and the Verilator build of the top level, which takes about 20 minutes with coverage on, are the longest parts. `make coverage` now reuses the runs of `make test` instead of building again.
