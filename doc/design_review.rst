@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle. A list of the reorder buffer takes the successor of a released TLP straight from its link (chained commit), so one list releases a TLP every second cycle. An output that holds two granted TLPs takes the younger first when only its input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput``.
-     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle_ingress`` (full size) counts the sequencing unit's ready pushes for one-cell writes from one port over four destinations and must reach 1.9 TLPs a cycle. It measured 1.93 on the design before the chained commit and the parity lists, and has not been run on the current design. ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.90 TLPs a cycle at the egress with the chained commit, before the parity lists joined it, and remains an expected failure against 2. ``test_read_latency_p99`` (``make perf``) measured p99 222 cycles (p50 58) against 160 with the output swap, before the other changes of the current design, an expected failure.
+     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle_ingress`` (full size) counts the sequencing unit's ready pushes for one-cell writes from one port over four destinations and must reach 1.9 TLPs a cycle. It measured 1.93 on the design before the chained commit and the parity lists, and 1.90 on the current design, where it is an expected failure. ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.90 TLPs a cycle at the egress with the chained commit alone and 1.81 on the current design, an expected failure against 2. ``test_read_latency_p99`` (``make perf``) measured p99 222 cycles (p50 58) against 160 with the output swap, before the other changes of the current design, an expected failure.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high

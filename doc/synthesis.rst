@@ -84,9 +84,9 @@ place, at the commit given in the table. The last changes to the ingress
 buffer, the sequencing unit, the reorder buffer and the plane were each
 synthesized on a commit that holds that unit's own change only, before the
 changes were joined. The reorder buffer has three such figures, one for each
-of its changes, and a fourth of the joined design at d383551 (the RTL of the
-current design). Apart from that row, no figure is of the current design,
-whose other units have not been synthesized since the changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
+of its changes. The rows marked current design were run at d383551, the RTL
+of the current design. The other units have not been synthesized since the
+changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
 ``ins_bal`` and ``ins_cong`` did not change, and keep their earlier runs.
 
 .. list-table::
@@ -105,6 +105,12 @@ whose other units have not been synthesized since the changes were joined. ``ins
      - 5,066
      - +168.6 ps
      - ``s1_ctl_r``, from the beat register into the framing state
+   * - ``ins_ibuf``, current design
+     - d383551
+     - 165,631
+     - 20,058
+     - -1.7 ps
+     - ``i_cell``, with the 500 ps input delay, through the cell buffer's write placement to a bank macro's address
    * - ``ins_ibuf``
      - 95d8cca
      - 165,557
@@ -117,7 +123,7 @@ whose other units have not been synthesized since the changes were joined. ``ins
      - 17,893
      - +209.8 ps
      - The answered flight register through the go-back into ``req_ptr_r``
-   * - ``ins_reseq``, joined design
+   * - ``ins_reseq``, current design
      - d383551
      - 354,091
      - 54,591
@@ -141,6 +147,12 @@ whose other units have not been synthesized since the changes were joined. ``ins
      - 51,901
      - -387.1 ps
      - ``u_order.window_r`` from ``u_order.frontier_r``. Copy choice paths up to -105 ps
+   * - ``ins_tx``, current design
+     - d383551
+     - not recorded
+     - 19,792
+     - +45.7 ps
+     - not recorded
    * - ``ins_tx``
      - 8a2ecad
      - 116,670
@@ -187,9 +199,11 @@ of the second pick and the grant into the deny state, the release part by
 12 ps at its registered RAM read addresses, and the copy's read choice by up
 to 105 ps. The worst slack of the whole unit moves by up to 0.2 ns between
 runs on paths that a change did not touch, so these figures differ by more
-than the changes explain. The ingress buffer's last run
-missed by 19.2 ps inside the cell buffer, and its own paths met by an amount
-the report does not show. ``ins_seq`` now meets with 209.8 ps, but a
+than the changes explain. The ingress buffer misses by 1.7 ps on the current
+design, from its cell input through the cell buffer's write placement, as it
+missed by 19.2 ps inside the cell buffer before, and its best run of the same
+changes met by +46.1 ps. ``ins_tx`` meets by 45.7 ps on the current design,
+against 101.7 ps in its earlier run of the same RTL. ``ins_seq`` now meets with 209.8 ps, but a
 one-line change moved it by 35 ps and earlier versions by up to 250 ps, so
 the margin is not robust. ``ins_plane`` meets by 107.3 ps, less than the
 180.1 ps of its earlier run, on a matcher path that its last change did not

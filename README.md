@@ -55,14 +55,14 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. The design was changed in several units at once after these runs (reservations, release, sequencing, plane, ingress local queues and plane credits), and each change was measured on a commit that holds it alone, so no figure below is of the joined design except the reorder buffer's synthesis.
+Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. Figures at d383551 are of the current design. The others were measured before the last changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were joined, each change on a commit that holds it alone.
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
 | 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0) and 44 (segment 1), or 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca, e117059 |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
-| 1-cell writes from one port over four planes, at the egress | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 41c2114 |
-| The same, bound to planes at the sequencing unit | 1.93 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | 5040f11 |
+| 1-cell writes from one port over four planes, at the egress | 1.81 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | d383551 |
+| The same, bound to planes at the sequencing unit | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | d383551 |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
 | The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 65be07e |
@@ -74,10 +74,10 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | Whole switch at 4 ports and 2 planes | 2,074,976 cells, 357,190 flop bits, -300.9 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 9f12eb0 |
 | Layout at 4 ports of `ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
 | `ins_rx` alone, full size | +168.6 ps, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` | 8a2ecad |
-| `ins_ibuf` alone | -19.2 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | 95d8cca |
+| `ins_ibuf` alone | -1.7 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | d383551 |
 | `ins_seq` alone | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
-| `ins_reseq` alone, joined design | -49.5 ps, 54,591 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` | d383551 |
-| `ins_tx` alone | +101.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | 8a2ecad |
+| `ins_reseq` alone | -49.5 ps, 54,591 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` | d383551 |
+| `ins_tx` alone | +45.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | d383551 |
 | `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` | 16d6889 |
 | `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, c8b9223 |
 | `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` | not recorded, 441bd95 |
@@ -88,21 +88,22 @@ The slack figures are the synthesis tool's estimate before layout, with ideal cl
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- Only the reorder buffer's synthesis has been run on the joined design, because the changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were each measured alone. `make test`, `make perf` and the other syntheses still have to run on it.
-- `ins_reseq` misses 2.5 ns alone by 49.5 ps on the joined design (-131.3 to -387.1 ps in runs of its separate changes), where the reservation decision from the picks' cell register through the free-space shift, the copy's read choice and the release's RAM read addresses each missed. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
-- `ins_ibuf` misses 2.5 ns alone by 19.2 ps inside the cell buffer's bank address. Its best run met by +46.1 ps, short of the margin that run-to-run spread needs.
+- `make perf`, `make synth` and the unit syntheses of `ins_rx`, `ins_seq`, `ins_plane`, `ins_cfg`, `ins_bal` and `ins_cong` have not been run on the current design, because its last changes were each measured alone. `make test` ran on it with 50 of 52 runs passing, and the two failing tests are now expected failures or passing, as the lines below say.
+- `ins_reseq` misses 2.5 ns alone by 49.5 ps (-131.3 to -387.1 ps in runs of its separate changes), where the reservation decision from the picks' cell register through the free-space shift, the copy's read choice and the release's RAM read addresses each missed. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
+- `ins_ibuf` misses 2.5 ns alone by 1.7 ps, from the `i_cell` input with its 500 ps input delay through the cell buffer's write placement to a bank address. Runs of nearly the same RTL spread over more than 150 ps.
 - The whole switch misses 2.5 ns by 301 ps in `make synth`, on the reorder buffer's shared-pool decision (-301.3 ps) and two paths between units, a plane's grant into the ingress buffer's issue registers (-188.5 ps) and a reader's slot head into the plane (-176.0 ps). Each unit meets its 500 ps port budget alone, so one side needs a register. The run predates the last unit changes.
 - The synchronous core reset misses by up to 208.4 ps from `i_rst_n`, because it reaches about 2.1 million flop bits in one cycle. A registered reset tree in `ins_switch` is not built.
 - The flop budget is exceeded: `ins_rx` 5,066, `ins_ibuf` 20,058, `ins_seq` 17,893, `ins_reseq` 54,591 and `ins_tx` 19,792 flop bits, 117,400 a port against 60,000. The reorder buffer's list heads and cached head fields (about 20,000 bits) and copy window (about 11,500) are read whole every cycle, and `ins_seq` gained a second request list per stream. Each plane adds 15,026.
 - The two-port tables are large (about 655 kbit a port in the reorder buffer, 370 kbit in the ingress buffer, 385 kbit in the sequencing unit), and their macro area has not been added up.
 - Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports), because the other units are too large or congested for the runs made so far. `ins_seq` stopped after global routing with 468 tracks of overflow, `ins_bal`, `ins_tx`, `ins_reseq` and `ins_ibuf` were not run, no routed netlist was checked for equivalence, no top-level test ran on a netlist, and `ins_cfg` meets hold by only 0.1 ps.
-- One list of the reorder buffer releases a TLP every second cycle, so a one-cell stream over four planes measures 1.90 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). Releasing every cycle needs the entry after the successor at hand as well.
+- A one-cell stream over four planes leaves at 1.81 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure), because one list of the reorder buffer releases a TLP every second cycle and the ingress side binds only 1.90. Releasing every cycle needs the entry after the successor at hand as well.
+- The sequencing unit binds one-cell writes at 1.90 TLPs a cycle against the 1.9 that `test_two_tlps_per_cycle_ingress` requires (expected failure), where 1.93 was measured before its input register and parity lists were added. Where the cycles go is not yet known.
 - A chained commit of an NP or CPL TLP whose barrier was not met at arrival fails its check, and a lane given to a failed chained commit releases nothing that cycle. This likely explains the 1.83 TLPs a cycle of `test_reseq.test_latency_and_rate`.
 - The hot domain reaches 71% of line rate against 90%. Each cap deny stalls the stream about 17 cycles, and the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return. The sequencing unit's faster retry has not been measured at the top level, and dynamic sharing of the pool is not built.
 - With one plane disabled the switch delivers 92.80% to 93.07% against 95%, because the ingress shows each plane about 1.2 ready TLPs and only 13.3 to 15.2 of 16 inputs request. The output swap and five plane credits were not run at the top level.
 - The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
 - The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
-- A downstream link that comes up while broadcasts follow each other misses about 76 cycles of broadcasts at 4 ports (`test_errors.test_link_up_during_broadcasts`, expected failure below 16 ports), because the receive unit holds its copy of the link states while a broadcast is queued. The specification gives no latency for a link change to reach routing.
+- The receive unit holds its copy of the link states while a broadcast is queued, so a link change during back-to-back broadcasts reaches routing late, and the specification gives no bound for it. `test_errors.test_link_up_during_broadcasts` missed about 76 cycles of broadcasts at 4 ports before the last changes, and passes on the current design because its stimulus no longer shows the delay.
 - `make coverage` with cover points has been run on the top-level modules only, not over every unit, because the unit runs with coverage were not repeated. Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - A downstream port whose link comes up during a PME_TO_Ack round joins it, and the round hangs because that port never received PME_Turn_Off (`test_pme_to_ack_link_up_during_round` checks the specified behaviour).
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
