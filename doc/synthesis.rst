@@ -203,7 +203,8 @@ than the changes explain. The ingress buffer misses by 1.7 ps on the current
 design, from its cell input through the cell buffer's write placement, as it
 missed by 19.2 ps inside the cell buffer before, and its best run of the same
 changes met by +46.1 ps. ``ins_tx`` meets by 45.7 ps on the current design,
-against 101.7 ps in its earlier run of the same RTL. ``ins_seq`` now meets with 209.8 ps, but a
+against 101.7 ps in its earlier run, before the fix of its output stage's
+UR queue. ``ins_seq`` now meets with 209.8 ps, but a
 one-line change moved it by 35 ps and earlier versions by up to 250 ps, so
 the margin is not robust. ``ins_plane`` meets by 107.3 ps, less than the
 180.1 ps of its earlier run, on a matcher path that its last change did not

@@ -114,5 +114,5 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The exit-bound checker counts cycles in which the link partner lacks one header credit or 16 data credits as withheld, which widens the bound of every TLP to a port whose partner runs near its credit limit.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`, M23 again on the current design), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
 - CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone at d949d7c while other runs shared the machine. The full-size top-level tests on the simulator and the Verilator build of the top level, which takes about 20 minutes with coverage on, are the longest parts. `make coverage` now reuses the runs of `make test` instead of building again.
