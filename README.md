@@ -97,7 +97,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The two-port tables are large (about 655 kbit a port in the reorder buffer, 370 kbit in the ingress buffer, 385 kbit in the sequencing unit), and their macro area has not been added up.
 - Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports), because the other units are too large or congested for the runs made so far. `ins_seq` stopped after global routing with 468 tracks of overflow, `ins_bal`, `ins_tx`, `ins_reseq` and `ins_ibuf` were not run, no routed netlist was checked for equivalence, no top-level test ran on a netlist, and `ins_cfg` meets hold by only 0.1 ps.
 - A one-cell stream over four planes leaves at 1.81 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure), because one list of the reorder buffer releases a TLP every second cycle and the ingress side binds only 1.90. Releasing every cycle needs the entry after the successor at hand as well.
-- The sequencing unit binds one-cell writes at 1.90 TLPs a cycle against the 1.9 that `test_two_tlps_per_cycle_ingress` requires (expected failure), where 1.93 was measured before its input register and parity lists were added. The sender waited 11 cycles for ingress credits in that run, and where the rest goes is not yet known.
+- The sequencing unit binds one-cell writes at 1.90 TLPs a cycle against the 1.9 that `test_two_tlps_per_cycle_ingress` requires (expected failure), where 1.93 was measured before its input register and parity lists were added. The sender waited 11 cycles for ingress credits in that run, more than the shortfall of about 5 cycles, but whether those waits cause it is not yet known.
 - A chained commit of an NP or CPL TLP whose barrier was not met at arrival fails its check, and a lane given to a failed chained commit releases nothing that cycle. This likely explains the 1.83 TLPs a cycle of `test_reseq.test_latency_and_rate`.
 - The hot domain reaches 71% of line rate against 90%. Each cap deny stalls the stream about 17 cycles, and the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return. The sequencing unit's faster retry has not been measured at the top level, and dynamic sharing of the pool is not built.
 - With one plane disabled the switch delivers 92.80% to 93.07% against 95%, because the ingress shows each plane about 1.2 ready TLPs and only 13.3 to 15.2 of 16 inputs request. The output swap and five plane credits were not run at the top level.
