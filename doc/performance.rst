@@ -35,7 +35,7 @@ The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-do
      - 95%
      - ``make perf`` (``test_all_to_all_plane0_disabled`` to ``plane3``)
    * - Hot domain over a 50% background, adaptive, from the second window on
-     - 69.8% to 71.2% of line rate, at 96ab8d3 and again at 65be07e
+     - 75.7% to 77.6% of line rate at 415568f (current design), 69.8% to 71.2% at 96ab8d3 and at 65be07e
      - 90%
      - ``make perf`` (``test_hot_domain_adaptive``)
    * - The same, pinned
@@ -103,7 +103,7 @@ Temporary probes in the reorder buffer, not kept in the repository, counted ever
 
 Every deny that is not a deny-state deny is a cap deny. The accounting holds a TLP's 9 cells from its grant to the return of its space, 31.7 cycles, while the buffer itself holds them for only the last 12 or so. If the stream reserved every returned cell at once, it could turn its 8 TLPs over at 8 / 31.7 = 0.252 TLPs a cycle, 89.8% of line rate. It holds 56.8 cells on average instead, 0.199 TLPs a cycle or the 71% measured, because each cap deny stops the stream for about 17 cycles at the egress: 11 to the retry, then 6 more because only the retry is outstanding until its grant returns to the ingress.
 
-The sequencing unit now retries a first deny at once and sends the TLPs behind it right after. In its unit test a single deny costs the stream 5 cycles of grants instead of about 15, and at the egress the deny-to-retry time should drop from 11 cycles to about 5 and the 6 cycles after a granted retry to 1. The hot-domain run has not been repeated with this change, so its effect on the 71% is not measured.
+The sequencing unit now retries a first deny at once and sends the TLPs behind it right after. In its unit test a single deny costs the stream 5 cycles of grants instead of about 15, and at the egress the deny-to-retry time should drop from 11 cycles to about 5 and the 6 cycles after a granted retry to 1. On the current design (415568f) the hot domain reached 50.7%, 75.7%, 77.6%, 77.4%, 76.9% and 76.4% of line rate in the six windows, with 1,360 denies in 2,017 sampled answers of the hot stream, all at egress 2, and the retry is the change on that path.
 
 Even with no loss to retries the stream would only just reach 90%, because one stream can hold 72 cells at one egress. The data class cap of 63 is a static quarter of the 256 shared cells, and the four data caps and two NP caps add up to exactly the pool. Sharing the pool dynamically would let a busy class take what the others do not use and still keep, for every class, room for its largest TLP G (9 cells, or 2 for NP) whatever the others hold. One rule that does this charges each (VC, class) at least G and grants n cells to class c only while S - Σ max(held, G) ≥ max(0, n - max(0, G\ :sub:`c` - held\ :sub:`c`)), where held counts a class's shared grants and its claim and S is the shared pool. It is not built, because it changes the specification's cap rule and the reference model's cap check and adds a six-term sum to the decision, which would need a register stage.
 

@@ -65,7 +65,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | The same, bound to planes at the sequencing unit | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | d383551 |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
 | The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
-| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 69.8% to 71.2% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 65be07e |
+| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 75.7% to 77.6% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 415568f |
 | The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 96ab8d3 |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
 | Line and branch coverage over every unit and top-level run | 98.6% of lines, 91.8% of branches (cover points not yet collected) | 90% | `make coverage` | d949d7c |
@@ -99,7 +99,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - A one-cell stream over four planes leaves at 1.81 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure), because one list of the reorder buffer releases a TLP every second cycle and the ingress side binds only 1.90. Releasing every cycle needs the entry after the successor at hand as well.
 - The sequencing unit binds one-cell writes at 1.90 TLPs a cycle against the 1.9 that `test_two_tlps_per_cycle_ingress` requires (expected failure), where 1.93 was measured before its input register and parity lists were added. The sender waited 11 cycles for ingress credits in that run, more than the shortfall of about 5 cycles, but whether those waits cause it is not yet known.
 - A chained commit of an NP or CPL TLP whose barrier was not met at arrival fails its check, and a lane given to a failed chained commit releases nothing that cycle. This likely explains the 1.83 TLPs a cycle of `test_reseq.test_latency_and_rate`.
-- The hot domain reaches 71% of line rate against 90%. Each cap deny stalls the stream about 17 cycles, and the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return. The sequencing unit's faster retry has not been measured at the top level, and dynamic sharing of the pool is not built.
+- The hot domain reaches 75.7% to 77.6% of line rate against 90% (71% before the sequencing unit's immediate retry). Its denies are all at its egress, where the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return, and dynamic sharing of the pool is not built.
 - With one plane disabled the switch delivers 92.80% to 93.07% against 95%, because the ingress shows each plane about 1.2 ready TLPs and only 13.3 to 15.2 of 16 inputs request. The output swap and five plane credits were not run at the top level.
 - The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
 - The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
