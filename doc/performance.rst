@@ -8,7 +8,7 @@ The next section gives the figures of the current design. The Results section fu
 Runs on the current design
 --------------------------
 
-The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-domain run was repeated at 65be07e with the round-robin claimant, and the read run at 4cf1ce2 with the plane's output swap. The later changes (the chained commit of the release, the sequencing unit's parity lists and immediate retry, five plane credits, the ingress buffer's local queues in RAM) have not been measured by ``make perf``, alone or joined, so the figures below are not those of the current design.
+The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-domain run was repeated at 65be07e with the round-robin claimant, and the read run at 4cf1ce2 with the plane's output swap. The later changes (the chained commit of the release, the sequencing unit's parity lists and immediate retry, five plane credits, the ingress buffer's local queues in RAM) have not been measured by ``make perf``, alone or joined, except the hot-domain run at 415568f, so the other figures below are not those of the current design.
 
 .. list-table::
    :header-rows: 1
