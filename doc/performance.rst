@@ -47,7 +47,7 @@ The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-do
      - 160
      - ``make perf`` (``test_read_latency_p99``)
    * - 64-byte completion through an idle switch
-     - 42 cycles (segment 0), 44 (segment 1), full size, at 95d8cca. 43 and 45 at e117059, with the sequencing unit's enqueue register
+     - 43 cycles (segment 0), 45 (segment 1), full size, at 415568f
      - 48
      - ``make test`` (``test_completion_latency``)
 

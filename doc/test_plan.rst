@@ -296,7 +296,7 @@ Lines and branches that no test can reach are excluded in ``dv/coverage_exclusio
 
 Coverage costs run time. The Verilator model of ``tb.test_basic`` ran its tests in 43.7 s with coverage and the cover module against 37.1 s without (18% more), and ``test_rx`` in 3.57 s against 3.07 s (16%), both at seed 1 on a shared machine. The top-level Verilator build took about 20 minutes with coverage against about 12 without, on a loaded machine, so the build cost is not measured cleanly. ``make mutants`` builds its copies with the same options.
 
-``make coverage COVERAGE_UNITS=top`` with seed 1, that is from the ten top-level modules at 4 ports alone, reached 6,453 of 6,608 lines (97.7%) and 2,465 of 2,714 branches (90.8%) of the RTL, and 35 of the 37 cover points, with the other 2 waived, so the target passes. ``make coverage COVERAGE_UNITS=rx`` reached 98.3% of the lines and 97.7% of the branches of the receive unit. No figure with every unit test exists since coverage moved into the test runs. Before that, in a run of the whole CI on a clean clone at commit d949d7c, ``make coverage`` over every unit and top-level run reached 98.6% of the lines and 91.8% of the branches, without cover points.
+``make coverage`` with seed 1 at commit 415568f, over every unit and top-level run of ``make test`` (28 Verilator runs, reused from the tests), reached 6,941 of 7,036 lines (98.6%) and 9,533 of 10,352 branches (92.1%) of the RTL, and 35 of the 37 cover points, with the other 2 waived, so the target passes. The ten top-level modules at 4 ports alone (``make coverage COVERAGE_UNITS=top``) reached 97.7% of the lines and 90.8% of the branches.
 
 Unit tests
 ----------
@@ -627,7 +627,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
-* The idle 64-byte completion takes 42 and 44 cycles against 48 at full size, and 43 and 45 with the sequencing unit's enqueue register, so a few cycles of margin remain.
+* The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
 * ``test_power.test_pme_to_ack_link_up_during_round`` passes and checks the specified rule that a port whose link comes up during a round is waited for. That port never received PME_Turn_Off, so a real link partner would never answer and the round would hang.

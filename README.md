@@ -55,11 +55,11 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. Figures at d383551 are of the current design. The others were measured before the last changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were joined, each change on a commit that holds it alone.
+Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. Figures at d383551 and 415568f are of the current design. The others were measured before the last changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were joined, each change on a commit that holds it alone.
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 42 cycles (segment 0) and 44 (segment 1), or 43 and 45 with the sequencing unit's enqueue register | 48 | `make test` (`test_completion_latency`, full size) | 95d8cca, e117059 |
+| 64-byte completion through an idle switch, first beat in to first beat out | 43 cycles (segment 0) and 45 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 415568f |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
 | 1-cell writes from one port over four planes, at the egress | 1.81 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | d383551 |
 | The same, bound to planes at the sequencing unit | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | d383551 |
@@ -68,8 +68,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 75.7% to 77.6% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 415568f |
 | The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 96ab8d3 |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
-| Line and branch coverage over every unit and top-level run | 98.6% of lines, 91.8% of branches (cover points not yet collected) | 90% | `make coverage` | d949d7c |
-| Line and branch coverage, top-level modules at 4 ports | 97.7% of lines, 90.8% of branches, 35 of 37 cover points reached and 2 waived | 90%, every point | `make coverage COVERAGE_UNITS=top` | e627c4d |
+| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.6% of lines, 92.1% of branches, 35 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 415568f |
 | Whole switch at full size, each unit built once | 13,473,159 cells, 2,164,334 flop bits, -301.3 ps setup slack | 2.5 ns | `make synth` | 9f12eb0 |
 | Whole switch at 4 ports and 2 planes | 2,074,976 cells, 357,190 flop bits, -300.9 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 9f12eb0 |
 | Layout at 4 ports of `ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
@@ -88,7 +87,7 @@ The slack figures are the synthesis tool's estimate before layout, with ideal cl
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- `make perf`, `make synth` and the unit syntheses of `ins_rx`, `ins_seq`, `ins_plane`, `ins_cfg`, `ins_bal` and `ins_cong` have not been run on the current design, because its last changes were each measured alone. `make test` ran on it with 50 of 52 runs passing, and the two failing tests are now expected failures or passing, as the lines below say.
+- `make perf` (but for the adaptive hot-domain run), `make synth` and the unit syntheses of `ins_rx`, `ins_seq`, `ins_plane`, `ins_cfg`, `ins_bal` and `ins_cong` have not been run on the current design, because its last changes were each measured alone. `make test`, `make mutants`, `make formal` and `make coverage` pass on it (the CI rehearsal at 415568f).
 - `ins_reseq` misses 2.5 ns alone by 49.5 ps (-131.3 to -387.1 ps in runs of its separate changes), where the reservation decision from the picks' cell register through the free-space shift, the copy's read choice and the release's RAM read addresses each missed. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
 - `ins_ibuf` misses 2.5 ns alone by 1.7 ps, from the `i_cell` input with its 500 ps input delay through the cell buffer's write placement to a bank address. Runs of nearly the same RTL spread over more than 150 ps.
 - The whole switch misses 2.5 ns by 301 ps in `make synth`, on the reorder buffer's shared-pool decision (-301.3 ps) and two paths between units, a plane's grant into the ingress buffer's issue registers (-188.5 ps) and a reader's slot head into the plane (-176.0 ps). Each unit meets its 500 ps port budget alone, so one side needs a register. The run predates the last unit changes.
@@ -104,7 +103,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
 - The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
 - The receive unit holds its copy of the link states while a broadcast is queued, so a link change during back-to-back broadcasts reaches routing late, and the specification gives no bound for it. `test_errors.test_link_up_during_broadcasts` missed about 76 cycles of broadcasts at 4 ports before the last changes, and passes on the current design because its stimulus no longer shows the delay.
-- `make coverage` with cover points has been run on the top-level modules only, not over every unit, because the unit runs with coverage were not repeated. Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
+- Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - A downstream port whose link comes up during a PME_TO_Ack round joins it, and the round hangs because that port never received PME_Turn_Off (`test_pme_to_ack_link_up_during_round` checks the specified behaviour).
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
 - Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin, because the receive unit does not track the pins.
@@ -115,4 +114,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`, M23 again on the current design), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
-- CI takes longer than its aim of half an hour: `.ci/run` took 58 minutes in a rehearsal on a clean clone at d949d7c while other runs shared the machine. The full-size top-level tests on the simulator and the Verilator build of the top level, which takes about 20 minutes with coverage on, are the longest parts. `make coverage` now reuses the runs of `make test` instead of building again.
+- CI takes about its aim of half an hour, not the ten minutes aimed at for lint, test and elab: `.ci/run` took 32 minutes in a rehearsal on a clean clone with an empty home folder at 415568f, of which `make test` took about 25. The full-size top-level tests on the simulator and the Verilator build of the top level with coverage on are the longest parts.
