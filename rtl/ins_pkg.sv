@@ -41,7 +41,8 @@ package ins_pkg;
   localparam int IBUF_ADDR_W = 10;
   localparam int IBUF_BANKS = 16;
   localparam int IBUF_BCAST_SLOTS = 8;
-  localparam int DESC_TAG_W = 10;
+  localparam int IBUF_TAGS = 1024;
+  localparam int DESC_TAG_W = $clog2(IBUF_TAGS);
 
   // Ordering
   localparam int SEQ_W = 12;
@@ -70,6 +71,9 @@ package ins_pkg;
   localparam int WAIT_W = 5;
   localparam int PLANE_CREDITS = 5;
   localparam int PLANE_CREDIT_W = $clog2(PLANE_CREDITS + 1);
+
+  // Core reset tree: edges after the first that samples i_rst_n high before a beat is taken
+  localparam int RST_TREE_CYCLES = 4;
 
   // Registers
   localparam int APB_ADDR_W = 16;
