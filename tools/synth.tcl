@@ -11,6 +11,7 @@ set keep [expr {[info exists ::env(SYNTH_KEEP)] ? $::env(SYNTH_KEEP) : ""}]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 file mkdir $out_dir
+file delete $out_dir/units.rpt
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 puts "synth: $top in $out_dir, parameters {$params}, black boxes {$boxes}, built once {$keep}"
 
@@ -161,11 +162,20 @@ proc register_group {name} {
   return $group
 }
 
-# Sort registers and macros into the groups, counting flop bits but no macros. With kept
-# modules, also take each group's worst setup slack from the register pins, because a
+# Words and width of a RAM macro, from its name
+proc macro_shape {ref} {
+  if {![regexp {^fake[a-z0-9]*_([0-9]+)x([0-9]+)$} $ref -> words width]} {
+    error "RAM macro $ref has no words x width in its name"
+  }
+  return [list $words $width]
+}
+
+# Sort registers and macros into the groups, counting flop bits, and macros by kind. With
+# kept modules, also take each group's worst setup slack from the register pins, because a
 # report_checks limited to one group took about three minutes at full size.
 set group_ends [dict create]
 set group_bits [dict create]
+set group_macros [dict create]
 set group_copies [dict create]
 set group_slack [dict create]
 set group_worst [dict create]
@@ -173,8 +183,11 @@ set macro_count 0
 foreach cell [all_registers -edge_triggered -cells] {
   set name [get_full_name $cell]
   lassign [register_group $name] unit instance
-  if {[string match "fake*" [get_property $cell ref_name]]} {
+  set ref [get_property $cell ref_name]
+  if {[string match "fake*" $ref]} {
+    macro_shape $ref
     incr macro_count
+    dict incr group_macros "$unit,$ref"
   } else {
     dict incr group_bits $unit
   }
@@ -239,6 +252,43 @@ if {$keep ne ""} {
   puts "synth: failing endpoints listed in $out_dir/failing.rpt"
 }
 
+# Count the RAM macros of one group by kind, or of every group with the group "*"
+proc macro_kinds {unit} {
+  global group_macros
+  set kinds [dict create]
+  dict for {key count} $group_macros {
+    lassign [split $key ,] group ref
+    if {[string match $unit $group]} {
+      dict incr kinds $ref $count
+    }
+  }
+  return $kinds
+}
+
+# Describe the RAM macros of a kind count dictionary, divided by the copies, as
+# "RAM macros N (kind count, ..), RAM bits B"
+proc macro_figures {kinds copies} {
+  set total 0
+  set bits 0
+  set parts {}
+  foreach ref [lsort [dict keys $kinds]] {
+    set count [dict get $kinds $ref]
+    if {$count % $copies != 0} {
+      error "$count $ref macros do not divide into $copies copies"
+    }
+    set count [expr {$count / $copies}]
+    lassign [macro_shape $ref] words width
+    incr total $count
+    incr bits [expr {$count * $words * $width}]
+    lappend parts "$ref $count"
+  }
+  set text "RAM macros $total"
+  if {$parts ne ""} {
+    append text " ([join $parts {, }])"
+  }
+  return "$text, RAM bits $bits"
+}
+
 # Report flop bits a copy and the worst path into each group. With kept modules, also the
 # copies, the cells a copy, the failing endpoints and those whose path starts at a port or
 # in another unit.
@@ -256,6 +306,7 @@ foreach {unit prefix} $units {
   }
   set copies [dict size [dict get $group_copies $unit]]
   set bits [expr {[dict exists $group_bits $unit] ? [dict get $group_bits $unit] : 0}]
+  set rams [macro_figures [macro_kinds $unit] $copies]
   if {$keep eq ""} {
     set ends [dict get $group_ends $unit]
     report_checks -to $ends -path_count 1 > $out_dir/path_$unit.rpt
@@ -264,7 +315,7 @@ foreach {unit prefix} $units {
     if {$slack eq ""} {
       error "no slack in $out_dir/end_$unit.rpt"
     }
-    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps"
+    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps, $rams"
   } else {
     if {![dict exists $group_slack $unit]} {
       error "no timed register pin in $unit"
@@ -274,7 +325,7 @@ foreach {unit prefix} $units {
     set fails [expr {[dict exists $failing $unit] ? [dict get $failing $unit] : 0}]
     set fails_port [expr {[dict exists $failing_port $unit] ? [dict get $failing_port $unit] : 0}]
     set fails_between [expr {[dict exists $failing_between $unit] ? [dict get $failing_between $unit] : 0}]
-    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps,\
+    set line "unit $unit: flop bits [expr {$bits / $copies}], worst slack $slack ps, $rams,\
       copies $copies, cells $cells a copy, failing ends $fails, of which from a port\
       $fails_port and from another unit $fails_between"
     if {[dict exists $worst_between $unit]} {
@@ -305,7 +356,7 @@ dict for {unit bits} $group_bits {
   incr total_bits $bits
 }
 set total "total: cells $cell_total, flop bits $total_bits,\
-  worst slack [format %.1f [worst_slack -max]] ps, slow corner"
+  worst slack [format %.1f [worst_slack -max]] ps, [macro_figures [macro_kinds *] 1], slow corner"
 puts "synth: $total"
 set handle [open $summary a]
 puts $handle $total

@@ -22,17 +22,21 @@ SYNTH_UNITS     = ins_rx ins_ibuf ins_seq ins_reseq ins_tx ins_plane ins_bal ins
 SYNTH_KEEP     ?= $(SYNTH_UNITS)
 SYNTH_PARAMS   ?=
 
-# Fail unless the log in $(1) holds the results, a line for each group in $(2) and the totals
+# RAM macro count, macros by kind and RAM bits on a report line
+synth_rams      = RAM macros [0-9]+( \([a-z0-9_]+ [0-9]+(, [a-z0-9_]+ [0-9]+)*\))?, RAM bits [0-9]+
+
+# Fail unless the log in $(1) holds the results, and units.rpt a line for each group in $(2)
+# and the totals
 define synth_check
 	@for key in cells registers area "worst slack" "total negative slack"; do \
 	  grep -q "^$$key " $(1)/synth.log || { echo "synth: no '$$key' line in $(1)/synth.log"; exit 1; }; \
 	done
 	@for unit in $(2); do \
-	  grep -q "^synth: unit $$unit: flop bits [0-9]*, worst slack -*[0-9.]* ps" $(1)/synth.log || \
-	    { echo "synth: no figures for $$unit in $(1)/synth.log"; exit 1; }; \
+	  grep -Eq "^unit $$unit: flop bits [0-9]+, worst slack -?[0-9.]+ ps, $(synth_rams)" $(1)/units.rpt || \
+	    { echo "synth: no figures for $$unit in $(1)/units.rpt"; exit 1; }; \
 	done
-	@grep -q "^synth: total: cells [0-9]*, flop bits [0-9]*, *worst slack -*[0-9.]* ps" $(1)/synth.log || \
-	  { echo "synth: no totals in $(1)/synth.log"; exit 1; }
+	@grep -Eq "^total: cells [0-9]+, flop bits [0-9]+, +worst slack -?[0-9.]+ ps, $(synth_rams)" $(1)/units.rpt || \
+	  { echo "synth: no totals in $(1)/units.rpt"; exit 1; }
 	@grep -q "^synth: done" $(1)/synth.log || { echo "synth: the run did not finish"; exit 1; }
 	@grep -E "^synth: (unit|total)" $(1)/synth.log
 endef
