@@ -33,8 +33,8 @@ slow corner and write their files to ``build/synth/`` or
 File                 Contents
 ==================== ==========================================================
 ``synth.log``        Full log, ending in cells, registers, area and slack, a
-                     line per unit with its flop bits and worst slack, and the
-                     totals
+                     line per unit with its flop bits, worst slack, RAM macros
+                     and RAM bits, and the totals
 ``ins_switch.v``     Gate-level netlist with the RAM macros as instances
 ``paths.rpt``        The 20 worst setup paths in full
 ``endpoints.rpt``    The 50 worst endpoints, one line each
@@ -51,13 +51,18 @@ File                 Contents
 ``drv.rpt``          Slew, capacitance and fan-out violations
 ==================== ==========================================================
 
-Both targets fail when the log lacks a result line, a unit's line or the
-totals. In ``make synth`` a timing report limited to the cells of one unit
-took about three minutes at full size, so the worst slack of each unit is
+A unit's line gives its RAM macros by kind (``fakeram7_64x256 8``), their
+sum, and the RAM bits, which are the words times the width of each macro,
+added over its macros. The total line gives the same figures for the whole
+design. Both targets fail when the log lacks a result line, or ``units.rpt``
+lacks a unit's line or the totals with these figures.
+
+In ``make synth`` a timing report limited to the cells of one unit took
+about three minutes at full size, so the worst slack of each unit is
 read from the slack of its register and macro input pins instead, and paths
-into the switch's output ports appear only in the total line. The flop bits
-of a unit in that log are those of one copy, so that you can compare them
-with the budget a port. The line also gives the copies, the cells a copy,
+into the switch's output ports appear only in the total line. The flop bits,
+RAM macros and RAM bits of a unit in that log are those of one copy, so that
+you can compare them with the budget a port. The line also gives the copies, the cells a copy,
 the failing endpoints of all copies, and how many of them have their worst
 path start at a top-level port or in another unit. An endpoint whose worst
 path lies inside its unit counts as inside even when a path from another
