@@ -344,6 +344,29 @@ foreach {unit prefix} $units {
   close $handle
 }
 
+# Reset paths of the switch, from the pin and from the registers of the reset tree
+if {$top eq "ins_switch"} {
+  set tree [concat [get_cells -quiet rst_*] [get_cells -quiet *_rst_n_r*]]
+  if {[llength $tree] == 0} {
+    error "no reset tree registers (rst_*, *_rst_n_r) in $top"
+  }
+  report_checks -from [get_ports i_rst_n] -path_count 5 > $out_dir/reset_pin.rpt
+  report_checks -from [get_ports i_rst_n] -path_count 1 -format end > $out_dir/reset_pin_end.rpt
+  report_checks -from $tree -path_count 20 > $out_dir/reset_tree.rpt
+  report_checks -from $tree -path_count 1 -format end > $out_dir/reset_tree_end.rpt
+  set pin_slack [report_slack $out_dir/reset_pin_end.rpt]
+  set tree_slack [report_slack $out_dir/reset_tree_end.rpt]
+  if {$pin_slack eq "" || $tree_slack eq ""} {
+    error "no reset path slack in $out_dir/reset_pin_end.rpt or $out_dir/reset_tree_end.rpt"
+  }
+  set line "reset: from i_rst_n worst slack $pin_slack ps, from the tree's [llength $tree]\
+    registers worst slack $tree_slack ps"
+  puts "synth: $line"
+  set handle [open $summary a]
+  puts $handle $line
+  close $handle
+}
+
 # Totals, with the cell count of the results
 set handle [open $out_dir/results.rpt]
 set results [read $handle]

@@ -48,6 +48,9 @@ synth:
 	@echo "synth: $(or $(SYNTH_PARAMS),full size), slow corner, log in $(SYNTH_DIR)/synth.log"
 	set -o pipefail; SYNTH_KEEP="$(SYNTH_KEEP)" $(SYNTH_CMD) $(SYNTH_DIR) $(SYNTH_PARAMS) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	$(call synth_check,$(SYNTH_DIR),$(filter-out $(SYNTH_BLACKBOX),$(SYNTH_UNITS)))
+	@grep -Eq "^reset: from i_rst_n worst slack -?[0-9.]+ ps, from the tree's [0-9]+ registers worst slack -?[0-9.]+ ps" \
+	  $(SYNTH_DIR)/units.rpt || { echo "synth: no reset path line in $(SYNTH_DIR)/units.rpt"; exit 1; }
+	@grep "^reset: " $(SYNTH_DIR)/units.rpt
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module, as in UNIT=ins_rx"; exit 1; }
