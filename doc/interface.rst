@@ -144,15 +144,31 @@ On the transmit side the switch applies the base specification's credit-limit te
 Resets
 ------
 
-``i_rst_n`` resets the switch core, which is everything except the management registers, statistics and error log. It is the PCIe conventional reset, and you should drive it from the fundamental reset and from the upstream controller's hot reset. While it is low:
+``i_rst_n`` resets the switch core, which is everything except the management registers, statistics and error log. It is the PCIe conventional reset, and you should drive it from the fundamental reset and from the upstream controller's hot reset. The core leaves reset 4 cycles after the pin rises (``RST_TREE_CYCLES`` in the package), because the reset reaches the units through a registered tree.
 
-* ``o_tx_valid`` is low on every port, receive beats are ignored and nothing is counted,
+Let edge e be the first rising edge of ``i_clk`` that samples ``i_rst_n`` high after it was low. The core is held from the first edge that samples ``i_rst_n`` low through edge e+4. While it is held:
+
+* ``o_tx_valid`` is low on every port, ``i_tx_ready`` is not looked at, and receive beats are ignored,
+* nothing is counted in the statistics or in ``PEER_NOTICES``,
 * ``o_hot_reset`` is high on every port whose active role is downstream or inter-switch, so that every link and its controller's flow-control state start again with the core,
 * APB accesses still complete.
 
-The credit outputs carry the initial advertisement from the first cycle after ``i_rst_n`` rises, and a TLP may arrive in that cycle. Port roles and the TC-to-VC map are latched from the management registers while ``i_rst_n`` is low and take effect when it rises.
+The table gives the port behaviour around the release.
 
-``i_mgmt_rst_n`` resets the management registers, statistics and error log alone. While it is low, ``o_pready`` is low and no APB transfer completes. The core keeps running and takes the register defaults as they appear. Every run-time setting can change under traffic, so this is safe. The latched port roles and TC-to-VC map are not affected. An APB access may start in the first cycle after ``i_mgmt_rst_n`` rises.
+=================== ================ ============== ================================== =================================
+Edge                Receive beat     ``o_tx_valid`` ``o_hot_reset`` (downstream and    Credit outputs
+                                                    inter-switch roles)
+=================== ================ ============== ================================== =================================
+``i_rst_n`` low     ignored          low            high                               not valid
+e to e+4            ignored          low            high                               not valid
+e+5                 taken            low            low                                initial advertisement
+=================== ================ ============== ================================== =================================
+
+A column gives the value that the edge samples. The credit outputs carry the initial advertisement in the cycle that ends at edge e+5, so a TLP that starts at e+5 finds its credits counted from that advertisement. A reset that is shorter than the tree still resets every unit, for as many cycles as the pin was low.
+
+The active port roles and TC-to-VC map take the values that ``ROLE`` and ``TC_VC`` hold at edge e+4, and keep them until the next core reset. They follow ``ROLE`` and ``TC_VC`` from the second edge that samples ``i_rst_n`` low, so at the first one ``o_hot_reset`` follows the roles of the previous reset.
+
+``i_mgmt_rst_n`` resets the management registers, statistics and error log alone, with no delay. While it is low, ``o_pready`` is low and no APB transfer completes. The core keeps running and takes the register defaults as they appear. Every run-time setting can change under traffic, so this is safe. The latched port roles and TC-to-VC map are not affected. An APB access may start in the first cycle after ``i_mgmt_rst_n`` rises.
 
 Routing
 -------

@@ -274,6 +274,33 @@ Adding the steps gives
 
 which is 17 T_rel + 2,292 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is, and T_rel (C1) has no derived figure. ``test_reseq_resv.test_large_write_wait_bounded`` checks a measured worst wait against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
 
+Reset
+-----
+
+The core reset pin ``i_rst_n`` is registered once in ``ins_switch`` and fans out from there through a registered tree. The first level has a register for each port's column of five units, one for each plane and one for the shared units. Below it every unit instance has a chain of its own, ``RST_TREE_CYCLES`` - 1 registers long, whose last register drives the unit's ``i_rst_n``. Every path from the pin to a unit holds ``RST_TREE_CYCLES`` + 1 registers, so all units leave reset together. If edge e is the first edge that samples the pin high, every unit is still reset at edge e + ``RST_TREE_CYCLES`` and runs from the edge after. A unit's synchronous reset starts at a register and has a whole cycle to reach its flops, however many there are. The tree's registers carry the ``keep`` attribute, so that synthesis does not join the copies of one level and each can be placed beside the unit it drives.
+
+Every register of the tree also takes the pin, so the whole tree clears at the first edge that samples the pin low, and every unit is in reset from the next edge on. The pin reaches only these registers and the port gates below, a few hundred loads at full size. Only the release is delayed, so that no reset path from the pin limits the clock.
+
+``ins_switch`` holds the core at its ports from the first edge that samples the pin low until the last unit has left reset. A delay line of ``RST_TREE_CYCLES`` + 1 registers beside the tree gives the release, and the core is held while the pin or any register of that line is low. While it is held:
+
+============================================ ========================================================
+Signal                                       Value
+============================================ ========================================================
+``i_rx_valid`` into ``ins_rx``               low, so no beat enters
+``o_tx_valid``                               low
+``i_tx_ready`` into ``ins_tx``               low, so no beat counts as sent while it is hidden
+``o_hot_reset`` on downstream and            high
+inter-switch ports
+Statistics and peer notice events into       zero, so nothing is counted
+``ins_mgmt``
+============================================ ========================================================
+
+The units run for one cycle behind these gates before their reset arrives, and what they do in it is discarded by the reset. The paths from the pin to ``o_tx_valid`` and ``o_hot_reset`` run from an input to an output through two gates, within the input and output delays of the constraints. The management reset ``i_mgmt_rst_n`` drives ``ins_mgmt`` directly, because ``o_pready`` must be low from the first edge that samples it low.
+
+The registers that drive the units' resets start low in simulation, and have no initial value in synthesis. In silicon their power-up state lasts only until the first edge that samples the pin low, but the units' concurrent assertions are enabled by their reset inputs and would check the random start state at that first edge.
+
+Concurrent assertions in ``ins_switch`` check that every unit is reset at the edge after the pin is seen low and runs from edge e + ``RST_TREE_CYCLES`` + 1, and check the port values around the release that the interface specification gives (Resets).
+
 Internal interfaces
 -------------------
 

@@ -148,11 +148,103 @@ module ins_switch
   err_log_t                      err_log;
   logic                          event_msi;
 
-  // Gather per-port link signals
+  // Core reset tree, indexed by unit
+  localparam int RST_MID_STAGES = RST_TREE_CYCLES - 2;
+  localparam int RST_RX = 0;
+  localparam int RST_IBUF = 1;
+  localparam int RST_SEQ = 2;
+  localparam int RST_RESEQ = 3;
+  localparam int RST_TX = 4;
+  localparam int PORT_UNITS = 5;
+  localparam int RST_BAL = 0;
+  localparam int RST_CFG = 1;
+  localparam int RST_CONG = 2;
+  localparam int RST_MGMT = 3;
+  localparam int SHARED_UNITS = 4;
+
+  logic [ RST_TREE_CYCLES:0] rst_spine_r;
+  logic [     NUM_PORTS-1:0] rst_port_r;
+  logic [    NUM_PLANES-1:0] rst_plane_r;
+  logic                      rst_shared_r;
+  logic [RST_MID_STAGES-1:0] rst_port_mid_r  [   NUM_PORTS] [PORT_UNITS];
+  logic [RST_MID_STAGES-1:0] rst_plane_mid_r [  NUM_PLANES];
+  logic [RST_MID_STAGES-1:0] rst_shared_mid_r[SHARED_UNITS];
+  logic                      core_held;
+
+  // Start the unit resets low in simulation only. In silicon the first edge that samples the
+  // pin low clears the whole tree, but the units' checks, which their reset enables, would
+  // otherwise see the tree's power-up state at that first edge.
+`ifdef SYNTHESIS
+  logic                    port_rst_n_r   [NUM_PORTS][PORT_UNITS];
+  logic [  NUM_PLANES-1:0] plane_rst_n_r;
+  logic [SHARED_UNITS-1:0] shared_rst_n_r;
+`else
+  /* verilator lint_off PROCASSINIT */
+  logic                    port_rst_n_r        [NUM_PORTS][PORT_UNITS] = '{default: '0};
+  logic [  NUM_PLANES-1:0] plane_rst_n_r = '0;
+  logic [SHARED_UNITS-1:0] shared_rst_n_r = '0;
+  /* verilator lint_on PROCASSINIT */
+`endif
+
+  // Port signals gated while the core is held
+  logic                  rx_valid       [NUM_PORTS];
+  logic                  tx_valid       [NUM_PORTS];
+  logic                  tx_ready       [NUM_PORTS];
+  stat_t                 rx_stat_counted[NUM_PORTS];
+  stat_t                 tx_stat_counted[NUM_PORTS];
+  logic  [NUM_PORTS-1:0] notice_counted;
+
+  if (RST_TREE_CYCLES < 3) begin : g_tree_too_short
+    $error("the reset tree needs at least three stages below its first register");
+  end
+
+  // Register the reset pin, fan it out to a region, then through a chain to each unit. Every
+  // path has the same depth, so all units leave reset at the same edge. Every stage also
+  // takes the pin, so the whole tree clears at the first edge that samples it low.
+  always_ff @(posedge i_clk) begin
+    rst_spine_r <= {rst_spine_r[RST_TREE_CYCLES-1:0], 1'b1} & {(RST_TREE_CYCLES + 1) {i_rst_n}};
+  end
+
+  // Keep each copy apart from its equals, so that one can be placed beside every unit
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    rst_port_r   <= {NUM_PORTS{rst_spine_r[0] && i_rst_n}};
+    rst_plane_r  <= {NUM_PLANES{rst_spine_r[0] && i_rst_n}};
+    rst_shared_r <= rst_spine_r[0] && i_rst_n;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int u = 0; u < PORT_UNITS; u++) begin
+        rst_port_mid_r[p][u] <= RST_MID_STAGES'({rst_port_mid_r[p][u], rst_port_r[p]}) &
+            {RST_MID_STAGES{i_rst_n}};
+        port_rst_n_r[p][u] <= rst_port_mid_r[p][u][RST_MID_STAGES-1] && i_rst_n;
+      end
+    end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      rst_plane_mid_r[k] <= RST_MID_STAGES'({rst_plane_mid_r[k], rst_plane_r[k]}) &
+          {RST_MID_STAGES{i_rst_n}};
+      plane_rst_n_r[k] <= rst_plane_mid_r[k][RST_MID_STAGES-1] && i_rst_n;
+    end
+    for (int u = 0; u < SHARED_UNITS; u++) begin
+      rst_shared_mid_r[u] <= RST_MID_STAGES'({rst_shared_mid_r[u], rst_shared_r}) &
+          {RST_MID_STAGES{i_rst_n}};
+      shared_rst_n_r[u] <= rst_shared_mid_r[u][RST_MID_STAGES-1] && i_rst_n;
+    end
+  end
+
+  // Hold the core at its ports from the first edge that samples the pin low until the last
+  // stage releases. The pin takes part directly, so outputs and beats are cut in that cycle.
+  assign core_held = !i_rst_n || !(&rst_spine_r);
+
+  // Gather per-port link signals, and cut the ports while the core is held
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link
-    assign ports_up[p]       = i_link_up[p];
-    assign o_link_disable[p] = link_disable[p];
-    assign o_hot_reset[p]    = hot_reset[p];
+    assign ports_up[p]        = i_link_up[p];
+    assign o_link_disable[p]  = link_disable[p];
+    assign o_hot_reset[p]     = hot_reset[p] || (core_held && mgmt_cfg.role[p] != ROLE_UP);
+    assign rx_valid[p]        = i_rx_valid[p] && !core_held;
+    assign o_tx_valid[p]      = tx_valid[p] && !core_held;
+    assign tx_ready[p]        = i_tx_ready[p] && !core_held;
+    assign rx_stat_counted[p] = core_held ? '0 : rx_stat[p];
+    assign tx_stat_counted[p] = core_held ? '0 : tx_stat[p];
+    assign notice_counted[p]  = notice_event[p] && !core_held;
   end
 
   // Transpose reservations between ingress and egress views
@@ -183,9 +275,9 @@ module ins_switch
         .NUM_PORTS(NUM_PORTS)
     ) u_rx (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (port_rst_n_r[p][RST_RX]),
         .i_port_id   (PORT_W'(p)),
-        .i_rx_valid  (i_rx_valid[p]),
+        .i_rx_valid  (rx_valid[p]),
         .i_rx_data   (i_rx_data[p]),
         .i_rx_sop    (i_rx_sop[p]),
         .i_rx_eop    (i_rx_eop[p]),
@@ -214,7 +306,7 @@ module ins_switch
         .NUM_PLANES(NUM_PLANES)
     ) u_ibuf (
         .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
+        .i_rst_n           (port_rst_n_r[p][RST_IBUF]),
         .i_port_id         (PORT_W'(p)),
         .i_cell            (rx_cell[p]),
         .i_desc            (rx_desc[p]),
@@ -239,7 +331,7 @@ module ins_switch
         .NUM_PLANES(NUM_PLANES)
     ) u_seq (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (port_rst_n_r[p][RST_SEQ]),
         .i_port_id     (PORT_W'(p)),
         .i_enq         (enq[p]),
         .o_resv_req    (resv_req[p]),
@@ -254,25 +346,25 @@ module ins_switch
         .NUM_PORTS (NUM_PORTS),
         .NUM_PLANES(NUM_PLANES)
     ) u_reseq (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_port_id (PORT_W'(p)),
-        .i_resv_req(resv_req_eg[p]),
-        .o_resv_rsp(resv_rsp_eg[p]),
-        .i_cell    (eg_cell[p]),
-        .o_plane_credit(eg_credit[p]),
-        .i_tx_room (tx_room[p]),
-        .o_tx_cell (tx_cell[p]),
+        .i_clk          (i_clk),
+        .i_rst_n        (port_rst_n_r[p][RST_RESEQ]),
+        .i_port_id      (PORT_W'(p)),
+        .i_resv_req     (resv_req_eg[p]),
+        .o_resv_rsp     (resv_rsp_eg[p]),
+        .i_cell         (eg_cell[p]),
+        .o_plane_credit (eg_credit[p]),
+        .i_tx_room      (tx_room[p]),
+        .o_tx_cell      (tx_cell[p]),
         .i_tx_cell_ready(tx_cell_ready[p]),
-        .o_depth   (reseq_depth[p]),
-        .o_sample  (sample[p])
+        .o_depth        (reseq_depth[p]),
+        .o_sample       (sample[p])
     );
 
     ins_tx #(
         .NUM_PORTS(NUM_PORTS)
     ) u_tx (
         .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
+        .i_rst_n           (port_rst_n_r[p][RST_TX]),
         .i_port_id         (PORT_W'(p)),
         .i_cfg             (mgmt_cfg),
         .i_cell            (tx_cell[p]),
@@ -282,12 +374,12 @@ module ins_switch
         .o_local_cfg_ready (cfg_tlp_ready[p]),
         .i_local_cong      (cong_tlp[p]),
         .o_local_cong_ready(cong_tlp_ready[p]),
-        .o_tx_valid        (o_tx_valid[p]),
+        .o_tx_valid        (tx_valid[p]),
         .o_tx_data         (o_tx_data[p]),
         .o_tx_sop          (o_tx_sop[p]),
         .o_tx_eop          (o_tx_eop[p]),
         .o_tx_eop_dw       (o_tx_eop_dw[p]),
-        .i_tx_ready        (i_tx_ready[p]),
+        .i_tx_ready        (tx_ready[p]),
         .i_link_up         (i_link_up[p]),
         .i_ports_up        (ports_up),
         .i_bridge_id       (bridge[p].id),
@@ -316,7 +408,7 @@ module ins_switch
         .NUM_PORTS(NUM_PORTS)
     ) u_plane (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (plane_rst_n_r[k]),
         .i_enable    (plane_enable[k]),
         .i_req       (pl_req[k]),
         .i_req_cells (pl_req_cells[k]),
@@ -337,7 +429,7 @@ module ins_switch
       .NUM_PLANES(NUM_PLANES)
   ) u_bal (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (shared_rst_n_r[RST_BAL]),
       .i_cfg                  (mgmt_cfg),
       .i_req                  (bal_req),
       .o_rsp                  (bal_rsp),
@@ -356,7 +448,7 @@ module ins_switch
       .NUM_PORTS(NUM_PORTS)
   ) u_cfg (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (shared_rst_n_r[RST_CFG]),
       .i_cfg            (mgmt_cfg),
       .i_link_up        (ports_up),
       .i_link_speed     (i_link_speed),
@@ -383,7 +475,7 @@ module ins_switch
       .NUM_PLANES(NUM_PLANES)
   ) u_cong (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (shared_rst_n_r[RST_CONG]),
       .i_cfg            (mgmt_cfg),
       .i_bridge         (bridge),
       .i_reseq_depth    (reseq_depth),
@@ -402,7 +494,7 @@ module ins_switch
       .NUM_PLANES(NUM_PLANES)
   ) u_mgmt (
       .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_rst_n                (shared_rst_n_r[RST_MGMT]),
       .i_mgmt_rst_n           (i_mgmt_rst_n),
       .i_psel                 (i_psel),
       .i_penable              (i_penable),
@@ -419,11 +511,55 @@ module ins_switch
       .i_plane_state          (plane_state),
       .i_plane_disabled_event (plane_disabled_event),
       .i_disable_refused_event(disable_refused_event),
-      .i_notice_event         (notice_event),
+      .i_notice_event         (notice_counted),
       .i_notice               (notice),
       .i_err_log              (err_log),
-      .i_rx_stat              (rx_stat),
-      .i_tx_stat              (tx_stat)
+      .i_rx_stat              (rx_stat_counted),
+      .i_tx_stat              (tx_stat_counted)
   );
+
+`ifndef SYNTHESIS
+  // Every unit enters reset at the edge after the pin is seen low, and leaves it
+  // RST_TREE_CYCLES edges after the first edge that samples the pin high
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_rst_check
+    for (genvar u = 0; u < PORT_UNITS; u++) begin : g_unit
+      a_port_unit_rst_enter :
+      assert property (@(posedge i_clk) !i_rst_n |=> !port_rst_n_r[p][u] [* RST_TREE_CYCLES + 1]);
+      a_port_unit_rst_leave :
+      assert property (@(posedge i_clk) i_rst_n [* RST_TREE_CYCLES + 1] |=> port_rst_n_r[p][u]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane_rst_check
+    a_plane_rst_enter :
+    assert property (@(posedge i_clk) !i_rst_n |=> !plane_rst_n_r[k] [* RST_TREE_CYCLES + 1]);
+    a_plane_rst_leave :
+    assert property (@(posedge i_clk) i_rst_n [* RST_TREE_CYCLES + 1] |=> plane_rst_n_r[k]);
+  end
+
+  for (genvar u = 0; u < SHARED_UNITS; u++) begin : g_shared_rst_check
+    a_shared_rst_enter :
+    assert property (@(posedge i_clk) !i_rst_n |=> !shared_rst_n_r[u] [* RST_TREE_CYCLES + 1]);
+    a_shared_rst_leave :
+    assert property (@(posedge i_clk) i_rst_n [* RST_TREE_CYCLES + 1] |=> shared_rst_n_r[u]);
+  end
+
+  // Port behaviour from the pin's fall until the tree releases
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_held_check
+    a_tx_quiet_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_valid[p]);
+    a_tx_quiet_at_release :
+    assert property (@(posedge i_clk)
+        !i_rst_n ##1 i_rst_n [* 1:RST_TREE_CYCLES + 2] |-> !o_tx_valid[p]);
+    a_hot_reset_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |-> o_hot_reset[p] || mgmt_cfg.role[p] == ROLE_UP);
+    a_hot_reset_at_release :
+    assert property (@(posedge i_clk)
+        !i_rst_n ##1 i_rst_n [* 1:RST_TREE_CYCLES + 1] |-> o_hot_reset[p] || mgmt_cfg.role[p] == ROLE_UP);
+    a_hot_reset_released :
+    assert property (@(posedge i_clk)
+        !i_rst_n ##1 i_rst_n [* RST_TREE_CYCLES + 2] |-> !o_hot_reset[p]);
+  end
+`endif
 
 endmodule
