@@ -47,6 +47,9 @@ File                 Contents
 ``between.rpt``      The worst failing path of each unit that starts in another
                      unit (``make synth`` only)
 ``end_<unit>.rpt``   The worst endpoint of each unit
+``reset_pin.rpt``    The worst paths from ``i_rst_n`` (``make synth`` only)
+``reset_tree.rpt``   The worst paths from the registers of the reset tree
+                     (``make synth`` only)
 ``area.rpt``         Cell count and area by cell
 ``drv.rpt``          Slew, capacitance and fan-out violations
 ==================== ==========================================================
@@ -55,7 +58,9 @@ A unit's line gives its RAM macros by kind (``fakeram7_64x256 8``), their
 sum, and the RAM bits, which are the words times the width of each macro,
 added over its macros. The total line gives the same figures for the whole
 design. Both targets fail when the log lacks a result line, or ``units.rpt``
-lacks a unit's line or the totals with these figures.
+lacks a unit's line or the totals with these figures. ``make synth`` also
+fails without the line that gives the worst slack of the paths from
+``i_rst_n`` and of those from the reset tree's registers.
 
 In ``make synth`` a timing report limited to the cells of one unit took
 about three minutes at full size, so the worst slack of each unit is
