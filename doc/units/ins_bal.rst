@@ -185,13 +185,53 @@ bucket at line rate has every plane in its row 33 cycles after the window end.
 planes when the parameters are passed to the simulator (``-GNUM_PORTS=4
 -GNUM_PLANES=2``), which was run on Verilator.
 
-The bounded proof in ``dv/formal/bal`` (``sby -f bal.sby``) runs at 4 ports and
-2 planes, over the plane states and the table with any sequence of planner
-writes and any downstream behaviour that shows a bound TLP in a pending bind,
-a ready FIFO or a busy plane. It proves to the depth given in ``bal.sby`` that
-an answer never names a plane that is not ACTIVE, and that a DISABLED plane
-holds no bound TLP and has its enable low. The depth is 12 cycles from reset,
-which covers a lookup, a disable, the drain and a return to service. The
-profiler and planner are not part of the proof, and the proof is bounded, not
-complete. A run takes about eight minutes on two cores, most of it in building
-the model of the 256-row table.
+The proof in ``dv/formal/bal`` (``make build/formal/bal.ok``) runs at 4 ports
+and 2 planes over the plane states and the table, with any sequence of planner
+writes and window clears, any lookups from each ingress's own group, and any
+downstream behaviour that shows a bound TLP in a pending bind, a ready FIFO or
+a busy plane. It runs in prove mode and is complete: the property-directed
+engine proved all 34 assertions, with no depth bound, in 4 minutes 11 seconds
+on one core. It proves the following.
+
+=============================== ===============================================================
+Property                        What holds
+=============================== ===============================================================
+Row fill                        The fill count of a row is 1 after reset and after every
+                                window clear, and grows by one for each plan write that names
+                                the row while it has room. No other write changes it, so a
+                                cycle changes at most one pair of the table.
+Row entries                     Every attached entry below the fill count is the plane of the
+                                write that filled its position, until the next clear.
+Round robin                     Each row's pointer, and every adaptive answer, follow the
+                                lookup rules above, lane 1 continuing from lane 0 on a shared
+                                row, and at least one entry of a looked-up row is usable.
+Primaries                       Every pinned answer, and entry 0 of every adaptive search, is
+                                ``enabled[h mod n]`` over the planes that accept in the cycle
+                                of the choice.
+Accepting set                   The accepting planes are the ACTIVE planes less those whose
+                                enable is clear, save the one kept by a refusal, and never
+                                none.
+Answers                         An answer names a plane that is ACTIVE in the cycle it is given.
+Drain                           A plane becomes DISABLED only after ``DRAIN_HOLD`` cycles in a
+                                row with no answer for it on ``o_rsp``, no pending bind, empty
+                                ready FIFOs and an idle plane. A DISABLED plane holds no bound
+                                TLP and has its enable low.
+=============================== ===============================================================
+
+The table properties are proved for one row that the proof chooses freely and
+keeps, so they hold for every row. A reference of that row, written from the
+rules above, is compared with the table's own fill count, entries and pointer
+in every cycle, which is what makes the induction close. The profiler and
+planner are not part of the proof, so it does not show that the planner writes
+the next accepting plane after a row's last one. With the answers on
+``o_rsp`` taken out of the drain condition, a bounded run of 14 cycles still
+passes, because lookups stop choosing a plane in the cycle before it becomes
+DRAINING, so that term is redundant in this design. Three faults put into
+copies of the RTL and of the reference were each found by a bounded run within
+3 cycles of reset: a pointer that does not advance, a primary taken from the
+wrong bit of ``h``, and a drain without the hold.
+
+The same reference and checks run as concurrent assertions in the
+simulator, bound into ``ins_bal_table`` (every row) and ``ins_bal_state`` by
+``dv/formal/bal/ins_bal_bind.sv``, which ``dv/units/bal/files.f`` lists, so the
+unit tests check them at 16 ports and four planes.

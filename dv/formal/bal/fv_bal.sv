@@ -20,7 +20,10 @@ module fv_bal
     input logic                i_wr_valid,
     input logic [BUCKET_W-1:0] i_wr_bucket,
     input logic [ PLANE_W-1:0] i_wr_plane,
-    input logic [BUCKET_W-1:0] i_rd_bucket
+    input logic [BUCKET_W-1:0] i_rd_bucket,
+
+    // The row whose contents and answers are checked, any row but the same in every cycle
+    input logic [BUCKET_W-1:0] i_watch
 );
 
   localparam int FILL_W = $clog2(NUM_PLANES + 1);
@@ -90,6 +93,50 @@ module fv_bal
       .i_rd_bucket (i_rd_bucket),
       .o_rd_fill   (rd_fill),
       .o_rd_last   (rd_last)
+  );
+
+  localparam int HOLD_W = $clog2(DRAIN_HOLD + 1);
+
+  logic         [  BUCKET_W-1:0] watch_r;
+  logic         [NUM_PLANES-1:0] inflight_seen;
+  logic         [NUM_PLANES-1:0] quiet;
+  logic         [    HOLD_W-1:0] quiet_run_r    [NUM_PLANES];
+  plane_state_e                  state_prev_r   [NUM_PLANES];
+  logic         [NUM_PLANES-1:0] active;
+  logic         [NUM_PLANES-1:0] stop;
+  logic         [NUM_PLANES-1:0] keep;
+  logic         [NUM_PLANES-1:0] accept_expected;
+
+  // Check one row, chosen freely at the start
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+  end
+
+  always_comb begin
+    if (!first_r) begin
+      assume (i_watch == watch_r);
+    end
+  end
+
+  ins_bal_row_check #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_row_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_row      (i_watch),
+      .i_adaptive (adaptive_r),
+      .i_accept   (accept_nxt),
+      .i_congested(i_congested),
+      .i_req      (u_table.req_r),
+      .i_choice   (u_table.rsp_nxt),
+      .i_clear    (i_clear),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_bucket(i_wr_bucket),
+      .i_wr_plane (i_wr_plane),
+      .i_fill     (u_table.fill_r[i_watch]),
+      .i_entry    (u_table.entry_r[i_watch]),
+      .i_ptr      (u_table.ptr_r[i_watch])
   );
 
   // Start in reset
@@ -167,6 +214,60 @@ module fv_bal
           assert (!plane_enable[k]);
         end
       end
+    end
+  end
+
+  // Count the cycles in a row in which each plane is quiet, from the ports alone
+  always_comb begin
+    inflight_seen = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < NUM_SEGS; l++) begin
+        if (rsp[p][l].valid) begin
+          inflight_seen[rsp[p][l].plane[0]] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      quiet[k] = !inflight_seen[k] && i_plane_idle[k];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        quiet[k] = quiet[k] && !i_bind_pending[p][k] && i_ready_empty[p][k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      state_prev_r[k] <= plane_state[k];
+      if (!i_rst_n || !quiet[k]) begin
+        quiet_run_r[k] <= '0;
+      end else if (quiet_run_r[k] != HOLD_W'(DRAIN_HOLD)) begin
+        quiet_run_r[k] <= quiet_run_r[k] + 1'b1;
+      end
+    end
+  end
+
+  // Planes that accept lookups follow the states and the registered enables
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      active[k] = (plane_state[k] == PLANE_ACTIVE);
+    end
+    stop            = active & ~enable_r;
+    keep            = ((active & ~stop) == '0) ? (stop & (~stop + 1'b1)) : '0;
+    accept_expected = active & ~(stop & ~keep);
+  end
+
+  // A plane is disabled only after DRAIN_HOLD quiet cycles, binds in the lookup pipeline
+  // included, and the accepting set is what the states allow
+  always_comb begin
+    if (i_rst_n && !first_r) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        assert (plane_state[k] inside {PLANE_ACTIVE, PLANE_DRAINING, PLANE_DISABLED});
+        if (state_prev_r[k] == PLANE_DRAINING && plane_state[k] == PLANE_DISABLED) begin
+          assert (quiet_run_r[k] == HOLD_W'(DRAIN_HOLD));
+        end
+      end
+      assert (accept_nxt == accept_expected);
+      assert (accept_nxt != '0);
     end
   end
 
