@@ -164,7 +164,7 @@ e to e+4            ignored          low            high                        
 e+5                 taken            low            low                                initial advertisement
 =================== ================ ============== ================================== =================================
 
-A column gives the value that the edge samples. The credit outputs carry the initial advertisement in the cycle that ends at edge e+5, so a TLP that starts at e+5 finds its credits counted from that advertisement. A reset that is shorter than the tree still resets every unit, for as many cycles as the pin was low.
+A column gives the value that the edge samples. The credit outputs carry the initial advertisement in the cycle that ends at edge e+5, so a TLP that starts at e+5 finds its credits counted from that advertisement. Every unit is reset from the edge after the first one that samples ``i_rst_n`` low through edge e+4, so a reset of one cycle is enough.
 
 The active port roles and TC-to-VC map take the values that ``ROLE`` and ``TC_VC`` hold at edge e+4, and keep them until the next core reset. They follow ``ROLE`` and ``TC_VC`` from the second edge that samples ``i_rst_n`` low, so at the first one ``o_hot_reset`` follows the roles of the previous reset.
 
