@@ -51,9 +51,15 @@ module ins_bal_table_check
   // Answers leave two cycles after the request, on planes that accepted when chosen
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar l = 0; l < NUM_SEGS; l++) begin : g_lane
+      logic [PLANE_W-1:0] chosen_r;
+
+      always_ff @(posedge i_clk) begin
+        chosen_r <= i_choice[p][l].plane;
+      end
+
       a_answer_latency :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_req[p][l].valid |=> i_rsp[p][l].valid && i_rsp[p][l].plane == $past(i_choice[p][l].plane));
+          i_req[p][l].valid |=> i_rsp[p][l].valid && i_rsp[p][l].plane == chosen_r);
       a_answer_accepted :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_req[p][l].valid |-> i_accept[i_choice[p][l].plane[SEL_W-1:0]]);
