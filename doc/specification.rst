@@ -279,7 +279,7 @@ Reset
 
 The core reset pin ``i_rst_n`` is registered once in ``ins_switch`` and fans out from there through a registered tree. The first level has a register for each port's column of five units, one for each plane and one for the shared units. Below it every unit instance has a chain of its own, ``RST_TREE_CYCLES`` - 1 registers long, whose last register drives the unit's ``i_rst_n``. Every path from the pin to a unit holds ``RST_TREE_CYCLES`` + 1 registers, so all units leave reset together. If edge e is the first edge that samples the pin high, every unit is still reset at edge e + ``RST_TREE_CYCLES`` and runs from the edge after. A unit's synchronous reset starts at a register and has a whole cycle to reach its flops, however many there are. The tree's registers carry the ``keep`` attribute, so that synthesis does not join the copies of one level and each can be placed beside the unit it drives.
 
-Every register of the tree also takes the pin, so the whole tree clears at the first edge that samples the pin low, and every unit is in reset from the next edge on. The pin reaches only these registers and the port gates below, a few hundred loads at full size. Only the release is delayed, so that no reset path from the pin limits the clock.
+Every register of the tree also takes the pin, so the whole tree clears at the first edge that samples the pin low, and every unit is in reset from the next edge on. The pin reaches only these registers, a few hundred at full size, and the gates below, whose outputs enter ``ins_rx``, ``ins_tx`` and ``ins_mgmt`` like any port input. Only the release is delayed, and no reset path from the pin limits the clock.
 
 ``ins_switch`` holds the core at its ports from the first edge that samples the pin low until the last unit has left reset. A delay line of ``RST_TREE_CYCLES`` + 1 registers beside the tree gives the release, and the core is held while the pin or any register of that line is low. While it is held:
 
@@ -297,9 +297,9 @@ Statistics and peer notice events into       zero, so nothing is counted
 
 The units run for one cycle behind these gates before their reset arrives, and what they do in it is discarded by the reset. The paths from the pin to ``o_tx_valid`` and ``o_hot_reset`` run from an input to an output through two gates, within the input and output delays of the constraints. The management reset ``i_mgmt_rst_n`` drives ``ins_mgmt`` directly, because ``o_pready`` must be low from the first edge that samples it low.
 
-The registers that drive the units' resets start low in simulation, and have no initial value in synthesis. In silicon their power-up state lasts only until the first edge that samples the pin low, but the units' concurrent assertions are enabled by their reset inputs and would check the random start state at that first edge.
+The tree's registers start low in simulation, and have no initial value in synthesis. In silicon their power-up state lasts only until the first edge that samples the pin low, but the units' concurrent assertions are enabled by their reset inputs and would check a random start state at that first edge.
 
-Concurrent assertions in ``ins_switch`` check that every unit is reset at the edge after the pin is seen low and runs from edge e + ``RST_TREE_CYCLES`` + 1, and check the port values around the release that the interface specification gives (Resets).
+Concurrent assertions in ``ins_switch`` check that the delay line shifts the pin and clears on a low pin, that every unit's reset equals its last register, and the port values while the core is held and at the first edge after the release. They compare registers with registers, so a testbench that changes the pin at a clock edge can't make them disagree with the design.
 
 Internal interfaces
 -------------------
