@@ -218,13 +218,14 @@ class SwitchModel:
     def _route_id(self, ingress, h, raw, completion):
         target = h.target_id
         no_route = Route("unexpected" if completion else "ur", reason="no route for ID")
-        bus, device = target >> 8, (target >> 3) & 0x1F
-        primary, internal, last = self.bridges[self.upstream].buses
-        if bus == primary and device == 0:
-            return Route("local", reason="upstream bridge")
+        bus = target >> 8
+        _, internal, last = self.bridges[self.upstream].buses
+
+        # The upstream bridge answers to its captured bus number, a downstream bridge to device
+        # d of the internal bus, both at function 0 only
+        if self.port_of_bridge_id(target) is not None:
+            return Route("local", reason="one of the switch's bridges")
         if internal and bus == internal:
-            if device < self.num_ports and device != self.upstream:
-                return Route("local", reason="downstream bridge")
             return no_route
         if not (internal <= bus <= last):
             if ingress == self.upstream or not self._usable(self.upstream, ingress):

@@ -48,10 +48,11 @@ class Scoreboard:
     def __init__(self, model, log, withheld=None, exit_bound=EXIT_BOUND):
         self.model = model
         self.log = log
-        self.withheld = withheld or (lambda port: 0)
+        self.withheld = withheld or (lambda port, vc, cls: 0)
         self.exit_bound = exit_bound
         self.uids = itertools.count()
         self.pending = collections.defaultdict(lambda: collections.defaultdict(collections.deque))
+        self.queues = collections.defaultdict(dict)
         self.domains = collections.defaultdict(list)
         self.switch_cpl = {}
         self.errors = []
@@ -64,6 +65,7 @@ class Scoreboard:
         self.generated = []
         self.latencies = []
         self.lost_in_reset = 0
+        self.ignored_in_reset = 0
         self.last_progress = 0
         self.intx_sources = {}
         self.intx_root = {}
@@ -110,12 +112,24 @@ class Scoreboard:
         """Mark the cycle of a TLP's last beat in."""
         for entry in entries:
             entry.accept = cycle
-            entry.withheld = self.withheld(entry.egress)
+            entry.withheld = self.withheld(entry.egress, entry.vc, entry.header.cls)
+
+    def head(self, egress, vc, cls):
+        """The oldest TLP still expected at an egress in one VC and class, which stands for the
+        head of that output queue when the exit bound counts withheld credits."""
+        for entry in self.queues[(egress, vc, cls)].values():
+            if not entry.optional:
+                return entry
+        return None
+
+    def _unqueue(self, entry):
+        self.queues[(entry.egress, entry.vc, entry.header.cls)].pop(entry.uid, None)
 
     def _expect(self, ingress, egress, h, raw, cycle, kind):
         entry = Entry(next(self.uids), ingress, egress, self.model.vc_of(h.tc), h, raw, cycle, kind)
         entry.optional = kind == "intx"
         self.pending[egress][raw].append(entry)
+        self.queues[(egress, entry.vc, h.cls)][entry.uid] = entry
         self.domains[(ingress, egress, entry.vc)].append(entry)
         return entry
 
@@ -139,11 +153,13 @@ class Scoreboard:
 
         The bound grows by extra and by the cycles in which port withholds credits from now on.
         """
-        self.switch_cpl[(port, h.rid, h.tag)] = (kind, cycle, extra, self.withheld(port))
+        vc = self.model.vc_of(h.tc)
+        self.switch_cpl[(port, h.rid, h.tag)] = (kind, cycle, extra, (vc, self.withheld(port, vc, T.CLS_CPL)))
 
     def withdraw(self, entries):
         """Expect these TLPs to be dropped after all, for example on receiver overflow."""
         for entry in entries:
+            self._unqueue(entry)
             queue = self.pending[entry.egress].get(entry.raw)
             if queue and entry in queue:
                 queue.remove(entry)
@@ -152,6 +168,18 @@ class Scoreboard:
             domain = self.domains[(entry.ingress, entry.egress, entry.vc)]
             if entry in domain:
                 domain.remove(entry)
+
+    def ignored(self, ingress, raw, route, entries):
+        """A TLP that the core ignored because a beat of it arrived while the core was in reset."""
+        self.ignored_in_reset += 1
+        self.unsend(ingress, raw, route, entries)
+
+    def unsend(self, ingress, raw, route, entries):
+        """Forget every expectation that sending a TLP raised."""
+        self.withdraw(entries)
+        h = T.parse(raw)
+        if route is not None and h.cls == T.CLS_NP and route.action in ("ur", "local"):
+            self.switch_cpl.pop((ingress, h.rid, h.tag), None)
 
     # INTx wire tracking
     def _intx_source(self, ingress, h):
@@ -190,7 +218,8 @@ class Scoreboard:
             return
         ahead = [e for entries in self.pme_records.values() for e in entries]
         up = self.model.upstream
-        self.pme_rounds.append(PmeRound(ahead, sorted(self.pme_records), cycle, self.withheld(up)))
+        self.pme_rounds.append(PmeRound(ahead, sorted(self.pme_records), cycle,
+                                        self.withheld(up, self.model.vc_of(0), T.CLS_P)))
         self.log.info("PME_TO_Ack round closed at cycle %d by ports %s, %d posted TLPs ahead",
                       cycle, sorted(self.pme_records), len(ahead))
         self.pme_records.clear()
@@ -210,7 +239,7 @@ class Scoreboard:
             if not entry.done and not entry.optional:
                 self.fail(f"cycle {cycle}: PME_TO_Ack passed {T.describe(entry.raw)} from port "
                           f"{entry.ingress}, which was ahead of that port's ack")
-        allowed = self.exit_bound + self.withheld(egress) - round_.withheld
+        allowed = self.exit_bound + self.withheld(egress, self.model.vc_of(0), T.CLS_P) - round_.withheld
         self._exit_check(cycle - round_.cycle, allowed, lambda: "PME_TO_Ack (timed from its round's last ack)")
 
     # Traffic out of the switch
@@ -236,10 +265,10 @@ class Scoreboard:
             return
         key = (egress, h.target_id, h.tag) if h.kind == "cpl" else None
         if key and key in self.switch_cpl:
-            expected, accept, extra, snapshot = self.switch_cpl.pop(key)
+            expected, accept, extra, (vc, snapshot) = self.switch_cpl.pop(key)
             if expected == "ur" and h.cpl_status != CPL_UR:
                 self.fail(f"port {egress}: completion for tag {h.tag} has status {h.cpl_status}, expected UR")
-            allowed = self.exit_bound + extra + self.withheld(egress) - snapshot
+            allowed = self.exit_bound + extra + self.withheld(egress, vc, T.CLS_CPL) - snapshot
             self._exit_check(cycle - accept, allowed, lambda: f"port {egress}: {expected} completion for tag {h.tag}")
             self.latencies.append((egress, egress, 0, cycle - accept))
             self.generated.append((egress, cycle, T.describe(raw)))
@@ -265,8 +294,9 @@ class Scoreboard:
                           f"{entry.egress} VC{entry.vc}: {T.describe(entry.raw)} passed "
                           f"{T.describe(earlier.raw)}")
         domain.remove(entry)
+        self._unqueue(entry)
         latency = cycle - entry.first_in
-        allowed = self.exit_bound + self.withheld(entry.egress) - entry.withheld
+        allowed = self.exit_bound + self.withheld(entry.egress, entry.vc, h.cls) - entry.withheld
         self._exit_check(cycle - entry.accept, allowed,
                          lambda: f"port {entry.ingress} to {entry.egress}: {T.describe(entry.raw)}")
         self.latencies.append((entry.ingress, entry.egress, h.length * 4, latency))
@@ -304,7 +334,6 @@ class Scoreboard:
         With strict set, a discarded TLP that still leaves later is reported as unexpected.
         The port's INTx wires read as deasserted, and an open PME_TO_Ack round stops waiting for it.
         """
-        withheld = self.withheld(port)
         for raw in list(self.pending[port]):
             queue = self.pending[port][raw]
             for entry in list(queue):
@@ -312,6 +341,7 @@ class Scoreboard:
                     continue
                 if strict:
                     queue.remove(entry)
+                    self._unqueue(entry)
                     domain = self.domains[(entry.ingress, entry.egress, entry.vc)]
                     if entry in domain:
                         domain.remove(entry)
@@ -320,8 +350,9 @@ class Scoreboard:
                 if entry.header.cls == T.CLS_NP:
                     key = (entry.ingress, entry.header.rid, entry.header.tag)
                     if key not in self.switch_cpl:
-                        self.switch_cpl[key] = ("ur", entry.accept, withheld - entry.withheld,
-                                                self.withheld(entry.ingress))
+                        extra = self.withheld(port, entry.vc, T.CLS_NP) - entry.withheld
+                        self.switch_cpl[key] = ("ur", entry.accept, extra,
+                                                (entry.vc, self.withheld(entry.ingress, entry.vc, T.CLS_CPL)))
             if not queue:
                 del self.pending[port][raw]
         for key in self.intx_sources:
@@ -338,6 +369,7 @@ class Scoreboard:
         count = sum(len(q) for bucket in self.pending.values() for q in bucket.values())
         self.lost_in_reset += count
         self.pending.clear()
+        self.queues.clear()
         self.domains.clear()
         self.switch_cpl.clear()
         self.pme_records.clear()

@@ -22,7 +22,7 @@ def value_of(handle):
 
 class Item:
     __slots__ = ("raw", "vc", "cls", "data_credits", "segments", "ignore_credits", "drop_end",
-                 "entries", "route", "first_cycle", "on_sent")
+                 "entries", "route", "first_cycle", "on_sent", "in_reset")
 
     def __init__(self, raw, vc, ignore_credits=False, drop_end=False, on_sent=None):
         h = T.parse(raw)
@@ -37,6 +37,7 @@ class Item:
         self.route = None
         self.first_cycle = 0
         self.on_sent = on_sent
+        self.in_reset = False
 
 
 class PortController:
@@ -79,6 +80,10 @@ class PortController:
         self.driven_valid = 0
         self.sent_tlps = 0
         self.sent_bytes = 0
+        self.paused = False
+        self.follow_hot_reset = False
+        self.hot_reset_seen = False
+        self.hot_reset_count = 0
         self.rng = random.Random(harness.seed * 131 + port)
 
         # Receiving side, acting as the link partner
@@ -92,7 +97,7 @@ class PortController:
         self.release_delay = 4
         self.ready_chance = 1.0
         self.ready = 1
-        self.withheld = 0
+        self.withheld = [[0, 0, 0], [0, 0, 0]]
         self.starved = False
         self.received_tlps = 0
         self.received_bytes = 0
@@ -128,7 +133,7 @@ class PortController:
         self._update_starved()
 
     def _update_starved(self):
-        """Note whether some type lacks the credits of a largest TLP, which withholds them from the switch."""
+        """Note whether some type lacks the credits of a largest TLP, the only case in which a TLP can wait for credits."""
         starved = False
         for t in TYPES:
             bits = field_bits(t)
@@ -170,7 +175,7 @@ class PortController:
             await RisingEdge(clk)
         for _ in range(20000):
             await ReadOnly()
-            if value_of(self.harness.dut.i_rst_n) and not value_of(self.fc_hold) \
+            if self.harness.core_running(self.harness.cycle) and not value_of(self.fc_hold) \
                     and not value_of(self.hot_reset):
                 break
             await RisingEdge(clk)
@@ -207,6 +212,8 @@ class PortController:
 
     # Per-cycle drive, after the rising edge
     def drive(self, cycle):
+        if self.hot_reset_seen and (self.link_up or self.pending_up):
+            self._hot_reset_down(cycle)
         if self.pending_up:
             self._raise_link()
         if self.rate is not None:
@@ -245,9 +252,74 @@ class PortController:
         if ready != self.ready:
             self.tx_ready.value = ready
             self.ready = ready
-        if not ready or self.starved or any(self.hold.values()):
-            self.withheld += 1
+        self._count_withheld(ready)
         return changed
+
+    def _count_withheld(self, ready):
+        """Count the cycles in which the TLP at the head of each output queue lacks link credits.
+
+        The head is the oldest TLP that the scoreboard still expects at this port in that VC and
+        class. Non-posted requests and completions also wait for the posted TLPs ahead of them,
+        so they count the cycles in which the posted head of their VC is withheld as well.
+        """
+        if not ready:
+            for counts in self.withheld:
+                for cls in range(3):
+                    counts[cls] += 1
+            return
+        if not self.starved:
+            return
+        head = self.harness.scoreboard.head
+        for vc in range(2):
+            counts = self.withheld[vc]
+            posted = False
+            for cls in range(3):
+                entry = head(self.port, vc, cls)
+                if entry is None or not self._lacks(entry, vc, cls):
+                    continue
+                counts[cls] += 1
+                if cls == 0:
+                    posted = True
+            if posted:
+                counts[1] += 1
+                counts[2] += 1
+
+    def _lacks(self, entry, vc, cls):
+        hdr, dat = type_names(cls)
+        for ctype, need in ((hdr, 1), (dat, entry.header.data_credits)):
+            if not need or self.partner_infinite[ctype] >> vc & 1:
+                continue
+            bits = field_bits(ctype)
+            if (self.partner_limit[ctype][vc] - self.partner_received[ctype][vc]) % (1 << bits) < need:
+                return True
+        return False
+
+    def _hot_reset_down(self, cycle):
+        """Take the link down on a hot reset, as a peer switch's port does, and keep what was not sent.
+
+        A TLP cut by the fall is sent again in full once the link is back.
+        """
+        self.hot_reset_seen = False
+        self.hot_reset_count += 1
+        if self.current is not None:
+            item = self.current
+            self.harness.scoreboard.unsend(self.port, item.raw, item.route, item.entries)
+            item.in_reset = False
+            item.entries = []
+            self.queue.appendleft(item)
+            self.current = None
+        self.pending_up = False
+        self.link_up_in.value = 0
+        self.link_up = False
+        self.blocked = None
+        self.harness.model.link_up[self.port] = False
+        self.reassembler.reset()
+        for releases in self.releases:
+            releases.clear()
+        self.log.info("port %d: hot reset seen at cycle %d, link down, %d TLPs kept", self.port, cycle,
+                      len(self.queue))
+        import cocotb
+        cocotb.start_soon(self.start_link())
 
     def _next_beat(self, cycle):
         if self.gap_chance and self.rng.random() < self.gap_chance:
@@ -261,6 +333,8 @@ class PortController:
                     break
                 sop |= 1 << seg
             item = self.current
+            if self.harness.core_ignores(cycle):
+                item.in_reset = True
             data |= item.segments[self.current_index] << (SEG_BITS * seg)
             used = True
             self.current_index += 1
@@ -269,6 +343,8 @@ class PortController:
                     eop |= 1 << seg
                     eop_dw |= last_dword(item.raw) << (4 * seg)
                 self.current = None
+                if item.in_reset:
+                    self.harness.scoreboard.ignored(self.port, item.raw, item.route, item.entries)
                 self.harness.scoreboard.accepted(item.entries, cycle)
                 self.sent_tlps += 1
                 self.sent_bytes += len(item.raw)
@@ -277,7 +353,7 @@ class PortController:
         return (data, sop, eop, eop_dw) if used else None
 
     def _start(self, cycle):
-        if not self.queue:
+        if not self.queue or self.paused:
             return None
         item = self.queue[0]
         if self.rate is not None and self.tokens < 0:
@@ -308,6 +384,8 @@ class PortController:
 
     # Per-cycle sample, in the read-only phase
     def sample(self, cycle):
+        if self.follow_hot_reset and (self.link_up or self.pending_up) and value_of(self.hot_reset):
+            self.hot_reset_seen = True
         if self.resample:
             self.resample -= 1
             for t in TYPES:

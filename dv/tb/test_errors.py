@@ -408,7 +408,7 @@ async def test_link_up_during_broadcasts(dut):
             entry = h.scoreboard._expect(up, port, T.parse(item.raw), item.raw, item.first_cycle, "fwd")
             entry.optional = True
             entry.accept = item.first_cycle
-            entry.withheld = h.controllers[port].withheld
+            entry.withheld = h.controllers[port].withheld[entry.vc][entry.header.cls]
     await burst
     await h.wait_idle()
     later = [i for i in items if i.first_cycle >= rise[0] + LINK_CHANGE_ALLOWANCE]
