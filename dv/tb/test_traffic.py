@@ -169,16 +169,21 @@ async def test_vc1_credits_exhausted(dut):
         for i in range(count):
             h.read(target, source, 0x3000 + 4 * i, 4, tag=i, tc=tc_of(i))
 
-    # Hold types at the target until the source runs out of one of them on VC1. At 4 ports
-    # it ran out after 120 writes, 52 reads, 44 atomics and 111 completions.
+    # Hold types at the target until the source runs out of one of them on VC1. Each step sends
+    # the VC1 credits that the ingress advertises of that type and a margin for the TLPs that
+    # the queues behind it take. At 4 ports it ran out after 120 writes, 52 reads, 44 atomics
+    # and 111 completions against advertisements of 38, 16, 8 and 29.
     controller = h.controllers[source]
     steps = (
-        ("posted headers", writes, 160, ("ph", "pd"), "ph"),
-        ("non-posted headers", reads, 80, ("nph", "npd"), "nph"),
-        ("non-posted data", atomics, 70, ("nph", "npd"), "npd"),
-        ("completion headers", reads_back, 150, ("cplh", "cpld"), "cplh"),
+        ("posted headers", writes, 122, ("ph", "pd"), "ph"),
+        ("non-posted headers", reads, 64, ("nph", "npd"), "nph"),
+        ("non-posted data", atomics, 62, ("nph", "npd"), "npd"),
+        ("completion headers", reads_back, 121, ("cplh", "cpld"), "cplh"),
     )
-    for name, send, count, held, ctype in steps:
+    for name, send, margin, held, ctype in steps:
+        advertised = (value_of(controller.fc_out[ctype][1]) - controller.consumed[ctype][1]) % (1 << field_bits(ctype))
+        count = advertised + margin
+        h.log.info("%s: %d VC1 %s credits free, sending %d", name, advertised, ctype, count)
         h.controllers[target].set_hold(held, True)
         sent_before = controller.sent_tlps
         send(count)
@@ -247,6 +252,136 @@ async def test_shared_pool_claimant(dut):
     h.controllers[target].grant("nph", 0, 32)
     h.controllers[target].grant("npd", 0, 32)
     await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
+async def test_broadcast_every_posted_credit(dut):
+    """Broadcasts from the root that use every posted header credit of the upstream port: each copy once, in order (DR-21)."""
+    h = Harness(dut)
+    up = h.model.upstream
+    downstream = h.model.downstream_ports()
+    for port in downstream:
+        h.controllers[port].throttle(headers=2, data=64)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+
+    # One link is down, so the copies go to the other downstream ports only
+    gone = downstream[-1]
+    h.controllers[gone].drop_link()
+    await h.cycles(200)
+    receivers = [p for p in downstream if p != gone]
+
+    # Hold the receivers' posted credits so that every copy stays inside the switch
+    for port in receivers:
+        h.controllers[port].set_hold(("ph", "pd"), True)
+    host = h.controllers[up]
+    vc = h.model.vc_of(0)
+    free = (value_of(host.fc_out["ph"][vc]) - host.consumed["ph"][vc]) % 256
+    h.log.info("upstream port advertises %d free posted header credits on VC%d, broadcasts to ports %s",
+               free, vc, receivers)
+
+    # Broadcast without a gap until the host stays out of posted header credits, which leaves
+    # every credit it was given held by a broadcast inside the switch
+    items = []
+    h.watchdog_paused = True
+    steady = 0
+    for _ in range(1000):
+        while len(host.queue) < 4:
+            i = len(items)
+            raw = T.message(T.MSG_VENDOR_0, T.ROUTE_BCAST, H.HOST_RID, tag=i % 256, vendor_id=0x1AB4, extra=i)
+            items.append(host.send(raw))
+        await h.cycles(10)
+        steady = steady + 1 if host.blocked is not None and host.blocked[0] == "ph" else 0
+        if steady >= 20:
+            break
+    count = len(items)
+    entered = sum(1 for item in items if item.entries)
+    h.check(steady >= 20, "the host never stayed out of posted header credits")
+    h.log.info("%d broadcasts sent, %d inside the switch with %d copies, host out of posted header credits",
+               count, entered, sum(len(item.entries) for item in items))
+    h.check(all(len(item.entries) == len(receivers) for item in items if item.entries),
+            f"the model expected copies for other than the {len(receivers)} ports whose links are up")
+    h.check(entered >= free, f"only {entered} broadcasts entered against {free} credits")
+
+    # Release the receivers: every port whose link is up takes each broadcast once, in order
+    for port in receivers:
+        h.controllers[port].set_hold(("ph", "pd"), False)
+    h.watchdog_paused = False
+    await h.wait_idle()
+    for port in receivers:
+        copies = sum(1 for item in items for entry in item.entries if entry.egress == port and entry.done)
+        h.check(copies == count, f"port {port} received {copies} of {count} broadcasts")
+    h.log.info("%d broadcasts, each delivered once to ports %s", count, receivers)
+    h.finish()
+
+
+@cocotb.test()
+async def test_np_held_reads_from_many_ports_posted_flood(dut):
+    """Reads from up to six ports held by zero non-posted credits, and writes flooding from a port whose floor holds reads (DR-20)."""
+    h = Harness(dut)
+    target = h.downstream(2)
+    partner = h.controllers[target]
+    partner.partner_init["nph"] = 0
+    partner.partner_init["npd"] = 0
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    sources = [p for p in range(h.num_ports) if p != target][:6]
+    flood = sources[0]
+
+    # One-cell reads from every source until each stays out of non-posted credits, so that the
+    # output queue, the floors and the shared pool hold all the reads they take
+    reads = {source: 0 for source in sources}
+    h.watchdog_paused = True
+    steady = 0
+    for _ in range(400):
+        for source in sources:
+            while len(h.controllers[source].queue) < 2 and reads[source] < 250:
+                h.read(source, target, 0x40 * reads[source], 4, tag=reads[source])
+                reads[source] += 1
+        await h.cycles(10)
+        waiting = all(h.controllers[s].blocked is not None and h.controllers[s].blocked[0] == "nph"
+                      for s in sources)
+        steady = steady + 1 if waiting else 0
+        if steady >= 20:
+            break
+    h.check(steady >= 20, "the sources never stayed out of non-posted credits behind the held reads")
+
+    # The controller model sends in order, so the reads it could not send are taken back
+    for source in sources:
+        reads[source] -= len(h.controllers[source].queue)
+        h.controllers[source].queue.clear()
+    h.log.info("reads held at port %d: %s, every source out of non-posted header credits", target, reads)
+
+    # 256-byte writes from the port whose floor is full of reads must all leave
+    writes = 300
+    for i in range(writes):
+        h.write(flood, target, 0x4000 + 0x100 * (i % 128), 256, tag=i % 256)
+    start = h.cycle
+    delivered = 0
+    while h.cycle - start < 20000:
+        await h.cycles(200)
+        delivered = sum(1 for ingress, egress, length, _ in h.scoreboard.latencies
+                        if ingress == flood and egress == target and length == 256)
+        if delivered == writes:
+            break
+    h.log.info("%d of %d writes from port %d delivered in %d cycles while the reads were held",
+               delivered, writes, flood, h.cycle - start)
+    h.check(delivered == writes, "posted writes held behind blocked reads in the reorder buffer")
+
+    # Credits return and every read completes
+    before = {source: h.scoreboard.delivered[source] for source in sources}
+    h.watchdog_paused = False
+    total = sum(reads.values())
+    partner.grant("nph", 0, 64)
+    partner.grant("npd", 0, 16)
+    await h.wait_idle()
+    for source in sources:
+        completions = h.scoreboard.delivered[source] - before[source]
+        h.check(completions == reads[source], f"port {source} received {completions} of {reads[source]} completions")
+    h.log.info("credits returned: %d reads completed", total)
     h.finish()
 
 
