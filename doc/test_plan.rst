@@ -25,7 +25,9 @@ The harness ``dv/tb/tb_switch.sv`` instantiates ``ins_switch`` with its paramete
    * - ``dv/model/``
      - The reference model: TLP fields and builders (``tlp.py``), credit arithmetic (``credits.py``), bridge registers snooped from configuration writes and the routing and error rules (``routing.py``), the ordering rules (``ordering.py``) and the scoreboard (``scoreboard.py``).
 
-The controller samples the switch's outputs in the read-only phase of each cycle and drives its inputs just after the rising edge, so both simulators see the same cycle-exact stimulus. A link is raised, and the core reset released, in the drive step itself, which lets a test place a beat in exactly the first cycle after either event.
+The controller samples the switch's outputs in the read-only phase of each cycle and drives its inputs just after the rising edge, so both simulators see the same cycle-exact stimulus. A link is raised, and the core reset asserted and released, in the drive step itself, which lets a test place a beat in exactly the first cycle after either event. The core takes beats from ``RST_TREE_CYCLES`` + 1 edges after the first edge at which ``i_rst_n`` is sampled high (edge e + 5), so the harness sends the first TLPs after a core reset at that edge, and the controllers sample InitFC from it on. A TLP any of whose beats the core samples in reset, or at edges e to e + 4, is ignored by the core, so the scoreboard withdraws what it expected of it and counts it as ignored in reset. TLPs accepted before a core reset and not yet delivered are lost inside the core and counted as such.
+
+A controller can act as the port of a peer switch on an inter-switch link. It then follows ``o_hot_reset`` as a real link does: it takes its link down when it sees the hot reset, keeps every TLP it has not finished sending (a TLP cut by the fall is sent again in full), and starts flow control again once ``o_hot_reset`` and ``o_fc_hold`` are low.
 
 Running the tests
 -----------------
@@ -62,7 +64,7 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Posted progress
      - Tests that hold non-posted or completion credits at an egress require the posted traffic to that egress to keep leaving.
    * - Exit bound
-     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld credits or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. A link partner counts as withholding while it holds a credit type, deasserts ready, or has less than one header credit or 16 data credits left of some type. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
+     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld the credits it needs or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld from it. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. The withheld cycles are counted per egress, VC and class. A cycle counts when the egress deasserts ready, or when the link partner lacks the header or data credits of the TLP at the head of that output queue, which the model takes to be the oldest TLP it still expects at that egress in that VC and class. Non-posted requests and completions also count the cycles in which the posted head of their VC is withheld, because they leave only after the posted TLPs queued before them. A credit type that is held but still covers the head TLP withholds nothing. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
    * - PME_TO_Ack
      - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link clears the records and every closed round whose PME_TO_Ack has not arrived.
    * - Link credits
@@ -73,6 +75,8 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
      - Every INTx message that leaves upstream changes the collapsed wire it names, and at the end each wire equals the OR of its swizzled sources. A link fall deasserts every wire of that port.
    * - Framing
      - Transmit beats start TLPs only at segment starts and never end one that was not started.
+   * - Reset outputs
+     - In the reset tests, at every edge at which ``i_rst_n`` is sampled low, ``o_hot_reset`` is high on every downstream and inter-switch port and low on the upstream port, and ``o_tx_valid`` is low on every port. ``test_release_every_role`` checks ``o_hot_reset`` in the same way at edges e to e + 4, and ``o_tx_valid`` is low there in every test. At edge e + 5 ``o_tx_valid`` is still low, ``o_hot_reset`` is low on every port and stays low for 16 more edges, and every credit output carries the advertisement that the port made when the core first left reset. During a management reset ``o_pready`` and ``o_irq`` are low and ``o_hot_reset`` stays low.
 
 Features and tests
 ------------------
@@ -126,6 +130,12 @@ Features and tests
    * - Core reset under traffic, TLP in the first cycle after
      - ``test_traffic``
      - ``test_core_reset_mid_traffic``
+   * - Broadcasts from the root that use every posted header credit the upstream port advertises, with the receivers' posted credits held and one downstream link down: each port whose link is up receives every broadcast once and in order
+     - ``test_traffic``
+     - ``test_broadcast_every_posted_credit``
+   * - Non-posted credits held at zero at one egress, one-cell reads to it from up to six ports until each is out of non-posted credits, then 300 writes of 256 bytes from a port whose floor holds reads: every write delivered while the reads wait, every read completed when credits return
+     - ``test_traffic``
+     - ``test_np_held_reads_from_many_ports_posted_flood``
    * - Link flap with buffered TLPs, egress link down
      - ``test_traffic``
      - ``test_ingress_link_flap``, ``test_egress_link_down``
@@ -171,10 +181,16 @@ Features and tests
    * - Two unsupported writes in one beat on every port in the same cycle, and the same for three beats back to back: every error logged or counted in ``ERRLOG_OVERFLOW``, every entry matching an error sent
      - ``test_errors``
      - ``test_error_log_one_beat_every_port``, ``test_error_log_back_to_back_every_port``
-   * - Core reset alone under traffic on both VCs: ``o_hot_reset`` on every downstream port and ``o_tx_valid`` low in every reset cycle, beats ignored and nothing counted, the initial credit advertisement and a configuration write and read in the first cycle after release, settings kept, 300 TLPs after links return
+   * - Core reset alone under traffic on both VCs: the reset outputs edge by edge, beats in reset and at edges e to e + 4 ignored and nothing counted, the initial credit advertisement and a configuration write and read at edge e + 5, settings kept, 300 TLPs after links return
      - ``test_resets``
      - ``test_core_reset_alone``
-   * - Management reset alone, twice, under traffic with adaptive policy, a plane disabled and an event pending: ``o_pready`` and ``o_irq`` low, a read started before it completes, a write in the release cycle completes with one wait state, defaults restored, ``TC_VC_ACTIVE`` kept, no TLP lost
+   * - Core reset under traffic with an upstream, a downstream and an inter-switch port whose links stay up: the reset outputs edge by edge, a one-beat request on each of the three ports at every edge from e to e + 4, none answered or counted, and a request on each at edge e + 5, answered as the model predicts and counted once
+     - ``test_resets``
+     - ``test_release_every_role``
+   * - Core reset with an inter-switch port under traffic in both directions, its peer taking the link down on ``o_hot_reset``, keeping its backlog and starting flow control again: no receiver overflow, no error logged, nothing lost or duplicated after the restart, the TLPs in flight at the reset counted as lost inside the core or ignored in reset
+     - ``test_resets``
+     - ``test_core_reset_inter_switch_peer``
+   * - Management reset alone, twice, under traffic with adaptive policy, a plane disabled and an event pending: ``o_pready`` and ``o_irq`` low, ``o_hot_reset`` low and TLPs leaving during the reset, a read started before it completes, a write in the release cycle completes with one wait state, defaults restored, ``TC_VC_ACTIVE`` kept, no TLP lost
      - ``test_resets``
      - ``test_mgmt_reset_alone``
    * - All six counters of every port after random TLPs, errors, local requests and messages, a receiver overflow, an egress link down with queued TLPs, the link returning, and a clear
@@ -496,7 +512,7 @@ Review findings
      - ``test_intx_collapse``
    * - DR-8
      - Credits not re-based on core reset or link retrain
-     - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down`` (strict mode), ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
+     - ``test_core_reset_alone``, ``test_release_every_role``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down`` (strict mode), ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - DR-9
      - Shared pool starves a large request
      - ``test_shared_pool_claimant``, and the unit tests ``test_reseq.test_claimant_keeps_large_write_moving`` and ``test_reseq_resv.test_large_write_wait_bounded``
@@ -530,6 +546,15 @@ Review findings
    * - DR-19
      - A waiting write in the output queue reorders TLPs
      - ``test_tx.bank_waits_keep_release_order``
+   * - DR-20
+     - Dynamic sharing holds posted writes behind blocked reads
+     - ``test_np_held_reads_from_many_ports_posted_flood``. ``test_np_credits_zero_posted_flood`` holds reads from the host alone and does not fill a floor with them
+   * - DR-21
+     - Broadcast copies need more tags than the header credits
+     - ``test_broadcast_every_posted_credit``
+   * - DR-23
+     - Inter-switch ports keep their credit state across a core reset
+     - ``test_core_reset_inter_switch_peer``, and ``o_hot_reset`` on the inter-switch port edge by edge in ``test_release_every_role``
    * - R2-4
      - The switch's PME_TO_Ack overtakes posted TLPs queued for the upstream port
      - ``test_power.test_pme_to_ack_order``, ``test_pme_to_ack_link_down``, and the unit tests ``test_tx.pme_to_ack_gathered``, ``test_rx.routing_downstream`` and ``test_cfg_err.terminated_messages``
@@ -549,6 +574,12 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - Run
      - Result
      - Note
+   * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
+     - 63 of 63 pass
+     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` is an expected failure (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
+   * - ``test_broadcast_every_posted_credit`` and ``test_np_held_reads_from_many_ports_posted_flood``, full size, simulator
+     - 2 of 2 pass
+     - Current design. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
    * - 4 ports, 2 planes, Verilator: every top-level module
      - pass
      - Design before the last changes, in ``make test``, and again with the PME_TO_Ack and INTx checkers before their fixes. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
@@ -623,7 +654,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure at 1.81 TLPs a cycle against 2 on the current design (1.90 with the chained commit alone). One list of the reorder buffer releases a TLP every second cycle. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
-* ``test_errors.test_link_up_during_broadcasts`` passes on the current design, although the receive unit still holds its link states while a broadcast is queued. Before the last changes it missed the broadcasts of about the next 76 cycles at 4 ports. The interface specification gives no bound for a link change to reach routing, and the test allows 32 cycles, so its stimulus no longer shows the delay. Whether a burst kept a broadcast queued at every moment was not checked.
+* ``test_errors.test_link_up_during_broadcasts`` follows the interface specification's rule that routing keeps its link states while broadcasts follow each other without a gap. The burst goes on for 300 cycles after the link rises, then stops for 100 cycles, and only broadcasts that start 32 cycles or more after the gap must reach the port. The specification gives no bound for a link change to reach routing, so the 32 cycles are the test's own allowance. On the current design at 4 ports, no broadcast of the 400 cycles between the rise and the end of the gap reached the port, and every one after the allowance did.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
@@ -635,6 +666,9 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
 * The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
+* ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
+* The exit-bound checker cannot see the head of an output queue. It takes the oldest TLP that the model still expects at that egress in the same VC and class, which can differ from the switch's head when TLPs of several ingress ports meet. A cycle in which the real head lacks credits and the model's does not is then not counted as withheld.
+* The peer of ``test_core_reset_inter_switch_peer`` holds its backlog after the restart until the bridges are configured again, so its first TLPs after the reset do not enter at edge e + 5. ``test_release_every_role`` sends one there on an inter-switch port whose link stays up.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.
 * The output queue's DR-19 test was not run against a design with the fault, so it is not shown to catch it.
