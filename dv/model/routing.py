@@ -282,6 +282,8 @@ class SwitchModel:
             if not mask:
                 return Route("silent", reason="broadcast with no port up")
             return Route("bcast", mask=mask, raw=raw)
+        if h.msg_route == T.ROUTE_GATHER and up:
+            return Route("ur", reason="gathered message on the upstream port")
         if h.msg_route == T.ROUTE_LOCAL and h.msg_code == T.MSG_VENDOR_1:
             if self.roles[ingress] == ROLE_ISW:
                 return Route("local", reason="peer notice")

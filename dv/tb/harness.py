@@ -105,6 +105,7 @@ class Harness:
         self.reset_from = 0
         self.ready_cycle = NEVER
         self.pending_assert = False
+        self.pending_clear = False
         self.kept_links = ()
         self.watchdog_limit = WATCHDOG_CYCLES
         self.watchdog_paused = False
@@ -196,6 +197,8 @@ class Harness:
             await RisingEdge(clk)
             self.cycle += 1
             cycle = self.cycle
+            if self.pending_clear and not self.pending_assert:
+                self._clear_for_reset(cycle)
             if self.pending_assert:
                 self._assert_core(cycle)
             if self.pending_release:
@@ -284,27 +287,13 @@ class Harness:
         """
         self.log.info("core reset for %d cycles", cycles)
         self._cover_reset("core_reset_tlps_inside")
-        self.pending_assert = True
-        while self.pending_assert:
-            await RisingEdge(self.dut.i_clk)
         up = self.model.upstream
         kept = {up, *keep_links}
         self.kept_links = tuple(kept)
-        for controller in self.controllers:
-            if controller.follow_hot_reset:
-                continue
-            controller.queue.clear()
-            controller.current = None
-            controller.link_up = False
-            controller.blocked = None
-            controller.reassembler.reset()
-            for releases in controller.releases:
-                releases.clear()
-            if controller.port not in kept:
-                controller.link_up_in.value = 0
-                self.model.link_up[controller.port] = False
-        self.scoreboard.core_reset()
-        self.waiting.clear()
+        self.pending_assert = True
+        self.pending_clear = True
+        while self.pending_clear:
+            await RisingEdge(self.dut.i_clk)
         if during is not None:
             await during()
         await self.cycles(cycles)
@@ -336,6 +325,30 @@ class Harness:
         self.dut.i_rst_n.value = 0
         self.reset_from = cycle
         self.ready_cycle = NEVER
+
+    def _clear_for_reset(self, cycle):
+        """Forget what the core held, once the beats that left before the reset have been taken.
+
+        This runs in the cycle after i_rst_n is driven low, so a beat that the switch still
+        presents at the first edge in reset counts as delivered here, and only the reset
+        monitors report it.
+        """
+        self.pending_clear = False
+        for controller in self.controllers:
+            if controller.follow_hot_reset:
+                continue
+            controller.queue.clear()
+            controller.current = None
+            controller.link_up = False
+            controller.blocked = None
+            controller.reassembler.reset()
+            for releases in controller.releases:
+                releases.clear()
+            if controller.port not in self.kept_links:
+                controller.link_up_in.value = 0
+                self.model.link_up[controller.port] = False
+        self.scoreboard.core_reset()
+        self.waiting.clear()
 
     def _release_core(self, cycle):
         self.pending_release = False

@@ -158,6 +158,31 @@ async def test_unsupported_requests(dut):
 
 
 @cocotb.test()
+async def test_gathered_from_root(dut):
+    """A message with gathered routing from the root is unsupported, dropped and logged."""
+    h = await configured(dut)
+    up = h.model.upstream
+    h.controllers[up].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, H.HOST_RID, tag=0x31))
+    await expect_logged(h, up, KIND_UR, "gathered message from the root")
+    await h.wait_idle()
+    h.finish()
+
+
+# Known issue: the switch consumes a completion to any function of a downstream bridge's device
+# without an error, while only function 0 is a bridge and the internal bus holds nothing else.
+@cocotb.test(expect_fail=True)
+async def test_completion_to_missing_bridge_function(dut):
+    """A completion to function 1 of a downstream bridge has no route and is logged as unexpected."""
+    h = await configured(dut)
+    port, other = h.downstream(0), h.downstream(1)
+    target = H.INTERNAL_BUS << 8 | other << 3 | 1
+    h.controllers[port].send(T.completion(target, h.port_id(port), 0x32, bytes(4)))
+    await expect_logged(h, port, KIND_UNEXPECTED_CPL, "completion to function 1 of a downstream bridge")
+    await h.wait_idle()
+    h.finish()
+
+
+@cocotb.test()
 async def test_poisoned(dut):
     """A poisoned TLP is forwarded unchanged and logged."""
     h = await configured(dut)
