@@ -172,6 +172,9 @@ Features and tests
    * - No route, I/O, configuration on a downstream port, forwarding disabled, unexpected completion, local vendor message
      - ``test_errors``
      - ``test_unsupported_requests``
+   * - A message with gathered routing from the root, and a completion to function 1 of a downstream bridge, both unsupported and logged
+     - ``test_errors``
+     - ``test_gathered_from_root``, ``test_completion_to_missing_bridge_function``
    * - Poisoned TLP, error log overflow
      - ``test_errors``
      - ``test_poisoned``, ``test_error_log_overflow``
@@ -575,8 +578,14 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Result
      - Note
    * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
-     - 63 of 63 pass
-     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` is an expected failure (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
+     - 65 of 65 pass
+     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` are expected failures (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
+   * - ``tb.test_resets``, full size, simulator
+     - 4 of 4 pass
+     - Current design (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
+   * - ``tb.test_traffic``, full size, simulator
+     - 14 of 14 pass, run fails
+     - Current design (``make build/test/top/sim/tb.test_traffic.ok``). The output unit's assertion ``a_tlps_kept`` fails on port 0 during ``test_fan_in_mixed_sizes`` (see Known issues)
    * - ``test_broadcast_every_posted_credit`` and ``test_np_held_reads_from_many_ports_posted_flood``, full size, simulator
      - 2 of 2 pass
      - Current design. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
@@ -667,6 +676,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
 * The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
 * ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
+* ``test_errors.test_completion_to_missing_bridge_function`` is an expected failure on the current design. A completion from a downstream port to function 1 of another downstream bridge's device is consumed without an error, while the interface specification makes only function 0 a bridge, so it has no route and must be reported as an unexpected completion.
 * The exit-bound checker cannot see the head of an output queue. It takes the oldest TLP that the model still expects at that egress in the same VC and class, which can differ from the switch's head when TLPs of several ingress ports meet. A cycle in which the real head lacks credits and the model's does not is then not counted as withheld.
 * The peer of ``test_core_reset_inter_switch_peer`` holds its backlog after the restart until the bridges are configured again, so its first TLPs after the reset do not enter at edge e + 5. ``test_release_every_role`` sends one there on an inter-switch port whose link stays up.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
