@@ -583,8 +583,8 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - ``tb.test_resets``, full size, simulator
      - 4 of 4 pass
      - Current design (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
-   * - ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, full size, simulator
-     - 8 of 8, 12 of 12, 4 of 4 and 8 of 8 pass
+   * - ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, ``tb.test_cong``, full size, simulator
+     - 8 of 8, 12 of 12, 4 of 4, 8 of 8 and 10 of 10 pass
      - Current design, with the reset tree timing in the harness (``make build/test/top/sim/<module>.ok``). ``test_completion_to_missing_bridge_function`` is an expected failure
    * - ``tb.test_resets`` and the two new tests of ``tb.test_traffic``, 4 ports, seed 2
      - 4 of 4 and 2 of 2 pass
