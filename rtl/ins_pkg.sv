@@ -41,7 +41,7 @@ package ins_pkg;
   localparam int IBUF_ADDR_W = 10;
   localparam int IBUF_BANKS = 16;
   localparam int IBUF_BCAST_SLOTS = 8;
-  localparam int IBUF_TAGS = 1024;
+  localparam int IBUF_TAGS = 384;
   localparam int DESC_TAG_W = $clog2(IBUF_TAGS);
 
   // Ordering

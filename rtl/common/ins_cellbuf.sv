@@ -56,6 +56,7 @@ module ins_cellbuf
   logic [     COUNT_W-1:0] total_free_nxt;
   logic [      BANK_W-1:0] order_r        [WRITES];
   logic [      BANK_W-1:0] order_nxt      [WRITES];
+  logic [      WRITES-1:0] lane_hit_r     [ BANKS];
 
   // Per-bank allocation
   logic [     INDEX_W-1:0] first_free     [ BANKS];
@@ -67,7 +68,8 @@ module ins_cellbuf
   // Read arbitration
   logic [      READ_W-1:0] read_prio_r;
   logic [      BANK_W-1:0] read_bank      [ READS];
-  logic [       BANKS-1:0] bank_read;
+  logic [       BANKS-1:0] bank_wanted;
+  logic [       READS-1:0] read_win;
   logic [      READ_W-1:0] bank_reader    [ BANKS];
   logic [       READS-1:0] read_grant;
   logic [       READS-1:0] read_done_r;
@@ -125,13 +127,19 @@ module ins_cellbuf
     end
   end
 
-  // Mark written banks
+  // Mark written banks. With LANE_BANKS set, each bank's lane comes from a register, so a
+  // write valid reaches the bank ports through one AND-OR and no bank arbitration.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_written[b] = 1'b0;
       bank_lane[b]    = '0;
       for (int w = 0; w < WRITES; w++) begin
-        if (i_wr_valid[w] && (write_bank[w] == BANK_W'(unsigned'(b)))) begin
+        if (LANE_BANKS) begin
+          if (lane_hit_r[b][w]) begin
+            bank_written[b] = bank_written[b] | i_wr_valid[w];
+            bank_lane[b]    = bank_lane[b] | SLOT_W'(unsigned'(w));
+          end
+        end else if (i_wr_valid[w] && (write_bank[w] == BANK_W'(unsigned'(b)))) begin
           bank_written[b] = 1'b1;
           bank_lane[b]    = SLOT_W'(unsigned'(w));
         end
@@ -139,7 +147,8 @@ module ins_cellbuf
     end
   end
 
-  // Grant reads on banks left idle, rotating priority among readers
+  // Pick one reader per bank, rotating priority, before the writes are known. A write then
+  // takes its bank and the read on it loses, which keeps the write valids off the address mux.
   always_comb begin
     for (int r = 0; r < READS; r++) begin
       read_bank[r] = i_rd_addr[r][ADDR_W-1:INDEX_W];
@@ -147,36 +156,36 @@ module ins_cellbuf
     for (int r = 0; r < READS; r++) begin
       int my_rank;
       my_rank = (r >= int'(read_prio_r)) ? r - int'(read_prio_r) : r - int'(read_prio_r) + READS;
-      read_grant[r] = i_rd_valid[r] && !bank_written[read_bank[r]];
+      read_win[r] = i_rd_valid[r];
       for (int q = 0; q < READS; q++) begin
         int other_rank;
         other_rank = (q >= int'(read_prio_r)) ? q - int'(read_prio_r) : q - int'(read_prio_r) + READS;
         if ((q != r) && i_rd_valid[q] && (read_bank[q] == read_bank[r]) && (other_rank < my_rank)) begin
-          read_grant[r] = 1'b0;
+          read_win[r] = 1'b0;
         end
       end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_wanted[b] = 1'b0;
+      bank_reader[b] = '0;
+      for (int r = 0; r < READS; r++) begin
+        if (read_win[r] && (read_bank[r] == BANK_W'(unsigned'(b)))) begin
+          bank_wanted[b] = 1'b1;
+          bank_reader[b] = READ_W'(unsigned'(r));
+        end
+      end
+    end
+    for (int r = 0; r < READS; r++) begin
+      read_grant[r] = read_win[r] && !bank_written[read_bank[r]];
     end
   end
 
   assign o_rd_grant = read_grant;
 
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_read[b]   = 1'b0;
-      bank_reader[b] = '0;
-      for (int r = 0; r < READS; r++) begin
-        if (read_grant[r] && (read_bank[r] == BANK_W'(unsigned'(b)))) begin
-          bank_read[b]   = 1'b1;
-          bank_reader[b] = READ_W'(unsigned'(r));
-        end
-      end
-    end
-  end
-
   // Drive the banks
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      ram_ce[b]    = bank_written[b] || bank_read[b];
+      ram_ce[b]    = bank_written[b] || bank_wanted[b];
       ram_addr[b]  = bank_written[b] ? first_free[b] : i_rd_addr[bank_reader[b]][INDEX_W-1:0];
       ram_wdata[b] = i_wr_data[bank_lane[b]];
     end
@@ -269,6 +278,11 @@ module ins_cellbuf
       for (int s = 0; s < WRITES; s++) begin
         order_r[s] <= BANK_W'(unsigned'(s));
       end
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < WRITES; w++) begin
+          lane_hit_r[b][w] <= (b == w);
+        end
+      end
       total_free_r <= COUNT_W'(BANKS * BANK_DEPTH);
       read_prio_r  <= '0;
       read_done_r  <= '0;
@@ -276,6 +290,11 @@ module ins_cellbuf
       free_map_r   <= free_map_nxt;
       bank_free_r  <= bank_free_nxt;
       order_r      <= order_nxt;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < WRITES; w++) begin
+          lane_hit_r[b][w] <= (order_nxt[w] == BANK_W'(unsigned'(b)));
+        end
+      end
       total_free_r <= total_free_nxt;
       read_prio_r  <= (read_prio_r == READ_W'(unsigned'(READS - 1))) ? '0 : read_prio_r + 1'b1;
       read_done_r  <= read_grant;
@@ -304,6 +323,14 @@ module ins_cellbuf
     for (genvar t = s + 1; t < WRITES; t++) begin : g_pair
       a_order_distinct :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) order_r[s] != order_r[t]);
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_lane_checks
+    for (genvar w = 0; w < WRITES; w++) begin : g_lane
+      a_lane_hit_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_hit_r[b][w] == (order_r[w] == BANK_W'(unsigned'(b))));
     end
   end
 

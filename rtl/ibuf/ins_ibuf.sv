@@ -43,7 +43,7 @@ module ins_ibuf
   localparam int COPIES_W = $clog2(MAX_PORTS + 1);
   localparam int CREDIT_EVENTS = 2 * NUM_PLANES + 2;
   localparam int SUM_LEAVES = 1 << $clog2(CREDIT_EVENTS);
-  localparam int TAGS = 1 << DESC_TAG_W;
+  localparam int TAGS = IBUF_TAGS;
   localparam int DESC_W = $bits(ibuf_desc_t);
   localparam int META_W = $bits(cell_meta_t);
   localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
@@ -75,6 +75,9 @@ module ins_ibuf
 
   // Descriptors and broadcast slots
   logic        [      NUM_SEGS-1:0]                           desc_we;
+  logic        [      NUM_SEGS-1:0]                           bank_we;
+  logic        [    DESC_TAG_W-2:0]                           bank_waddr      [      NUM_SEGS];
+  ibuf_desc_t                                                 bank_wdata      [      NUM_SEGS];
   logic        [    DESC_TAG_W-1:0]                           desc_tag        [      NUM_SEGS];
   ibuf_desc_t                                                 desc_wdata      [      NUM_SEGS];
   logic        [        DESC_W-1:0]                           desc_rdata      [      NUM_SEGS];
@@ -325,6 +328,22 @@ module ins_ibuf
     end
   end
 
+  // Route each descriptor write to the bank of its tag's parity
+  always_comb begin
+    for (int b = 0; b < NUM_SEGS; b++) begin
+      bank_we[b]    = 1'b0;
+      bank_waddr[b] = '0;
+      bank_wdata[b] = desc_wdata[0];
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        if (desc_we[p] && (int'(desc_tag[p][0]) == b)) begin
+          bank_we[b]    = 1'b1;
+          bank_waddr[b] = desc_tag[p][DESC_TAG_W-1:1];
+          bank_wdata[b] = desc_wdata[p];
+        end
+      end
+    end
+  end
+
   // Descriptor banks by tag parity, metadata banks by push lane
   for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store
     ins_ram_2p #(
@@ -335,9 +354,9 @@ module ins_ibuf
         .i_re   (desc_re[b]),
         .i_raddr(desc_raddr[b]),
         .o_rdata(desc_rdata[b]),
-        .i_we   (desc_we[b]),
-        .i_waddr(desc_tag[b][DESC_TAG_W-1:1]),
-        .i_wdata(desc_wdata[b])
+        .i_we   (bank_we[b]),
+        .i_waddr(bank_waddr[b]),
+        .i_wdata(bank_wdata[b])
     );
 
     ins_ram_2p #(
@@ -601,11 +620,11 @@ module ins_ibuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       copy_done[k] |-> (slot_count_r[copy_slot[k]] != '0));
   end
-  for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store_checks
-    a_desc_lane_parity :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      desc_we[b] |-> (int'(desc_tag[b][0]) == b));
-  end
+  a_desc_banks_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (desc_we[0] && desc_we[1]) |-> (desc_tag[0][0] != desc_tag[1][0]));
+  a_desc_lane1_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_we[1] |-> desc_tag[1][0]);
   a_slot_free_on_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     copies_we |-> (slot_count_r[copies_slot] == '0));

@@ -6,7 +6,7 @@ module ins_ibuf_enq
     parameter  int NUM_PLANES    = MAX_PLANES,
     parameter  int PENDING_DEPTH = 256,
     localparam int ADDR_W        = IBUF_ADDR_W,
-    localparam int TAGS          = 1 << DESC_TAG_W,
+    localparam int TAGS          = IBUF_TAGS,
     localparam int COPIES_W      = $clog2(MAX_PORTS + 1)
 ) (
     input logic              i_clk,
@@ -21,7 +21,7 @@ module ins_ibuf_enq
     // Enqueue to ins_seq
     output voq_desc_t o_enq[NUM_SEGS],
 
-    // Descriptor writes, lane 0 to even tags and lane 1 to odd ones
+    // Descriptor writes, the two of a cycle to tags of different parity
     output logic       [  NUM_SEGS-1:0] o_desc_we,
     output logic       [DESC_TAG_W-1:0] o_desc_tag[NUM_SEGS],
     output ibuf_desc_t                  o_desc    [NUM_SEGS],
@@ -153,16 +153,18 @@ module ins_ibuf_enq
   assign head_bcast[1] = head_ctl[1][CTL_W-1];
   assign head_mask     = head_ctl[0][MAX_PORTS-1:0];
 
-  // Find the lowest set bit with a tree of muxes
-  function automatic logic [DESC_TAG_W-2:0] lowest_set(input logic [TAGS/2-1:0] vec);
-    logic [  TAGS/2-1:0] any;
-    logic [DESC_TAG_W-2:0] index[TAGS/2];
+  // Find the lowest set bit with a tree of muxes, over a power-of-two span
+  localparam int SPAN = 1 << (DESC_TAG_W - 1);
+
+  function automatic logic [DESC_TAG_W-2:0] lowest_set(input logic [SPAN-1:0] vec);
+    logic [    SPAN-1:0] any;
+    logic [DESC_TAG_W-2:0] index[SPAN];
     any = vec;
-    for (int i = 0; i < TAGS / 2; i++) begin
+    for (int i = 0; i < SPAN; i++) begin
       index[i] = '0;
     end
     for (int level = 0; level < DESC_TAG_W - 1; level++) begin
-      for (int n = 0; n < (TAGS >> (level + 2)); n++) begin
+      for (int n = 0; n < (SPAN >> (level + 1)); n++) begin
         if (any[2*n]) begin
           index[n] = index[2*n];
         end else begin
@@ -178,8 +180,10 @@ module ins_ibuf_enq
   // Pick an even and an odd candidate tag a cycle ahead, leaving out the current ones.
   // Tags freed this cycle are seen next cycle, which keeps the read path off the search.
   always_comb begin
-    logic [TAGS/2-1:0] even_avail;
-    logic [TAGS/2-1:0] odd_avail;
+    logic [SPAN-1:0] even_avail;
+    logic [SPAN-1:0] odd_avail;
+    even_avail = '0;
+    odd_avail  = '0;
     for (int t = 0; t < TAGS / 2; t++) begin
       even_avail[t] = tag_free_r[2*t];
       odd_avail[t]  = tag_free_r[2*t+1];
@@ -210,9 +214,11 @@ module ins_ibuf_enq
     end
   end
 
-  assign tag_low  = cand_low_r;
+  // Lane 0 takes an even tag, or an odd one when no even tag is free, and lane 1 then waits.
+  // The descriptor writes of a cycle thus always go to different banks.
+  assign tag_low  = cand_low_valid_r ? cand_low_r : cand_high_r;
   assign tag_high = cand_high_r;
-  assign tag_any  = cand_low_valid_r;
+  assign tag_any  = cand_low_valid_r || cand_high_valid_r;
   assign tag_two  = cand_low_valid_r && cand_high_valid_r;
 
   // Lowest free broadcast slot
@@ -365,6 +371,10 @@ module ins_ibuf_enq
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(pend_total) + int'(i_valid[0]) + int'(i_valid[1]) <= PENDING_DEPTH);
+  // The tag space covers every TLP that credits admit and every broadcast copy
+  a_tag_for_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((pend_count != '0) && (!head_bcast[0] || fan_active_r || (slot_free != '0))) |-> tag_any);
   a_tag_low_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take[0] |-> tag_free_r[tag_low]);
   a_tag_high_free :

@@ -4,7 +4,7 @@ module ins_ibuf_ready
 #(
     parameter  int NUM_PORTS  = MAX_PORTS,
     parameter  int NUM_PLANES = MAX_PLANES,
-    localparam int TAGS       = 1 << DESC_TAG_W
+    localparam int TAGS       = IBUF_TAGS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -199,7 +199,7 @@ module ins_ibuf_ready
           end else begin
             lane_waddr_r[k][p][q] <= '0;
           end
-          if (lane_we_r[k][p][q]) begin
+          if (lane_we_r[k][p][q] && (q * (1 << QUARTER_W) < TAGS)) begin
             link_lane_r[q*(1<<QUARTER_W)+int'(lane_waddr_r[k][p][q])] <= 1'(p);
           end
         end

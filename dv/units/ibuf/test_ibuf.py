@@ -20,6 +20,8 @@ MARGIN = (CELLS_PER_BEAT - 1) * BANK_DEPTH + BANKS - CELLS_PER_BEAT + 2
 DROP_SLACK = NUM_SEGS * MAX_TLP_CELLS * 3
 BUDGET = BANKS * BANK_DEPTH - MARGIN - DROP_SLACK
 TLP_BUDGET = 256
+IBUF_TAGS = 384
+TAG_W = 9
 DROP_HOLD = 4
 BCAST_HOLD = 12
 DESC_DELAY = 8
@@ -33,11 +35,11 @@ RX_DESC = [("valid", 1), ("action", 3), ("egress", 4), ("dest_mask", 16), ("vc",
            ("ro", 1), ("ido", 1), ("rid", 16), ("bucket", 8), ("ncells", 4), ("dwords", 7),
            ("data_credits", 5)]
 CREDIT = [("hdr", 3), ("data", 7)]
-VOQ = [("valid", 1), ("tag", 10), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
+VOQ = [("valid", 1), ("tag", TAG_W), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
        ("rid_hash", 3), ("bucket", 8), ("ncells", 4), ("dwords", 7)]
 META = [("src", 4), ("dst", 4), ("vc", 1), ("cls", 2), ("seq", 12), ("barrier", 12), ("ro", 1),
         ("ido", 1), ("pool", 1), ("ncells", 4), ("dwords", 7)]
-READY = [("valid", 1), ("tag", 10), ("plane", 2), ("meta", 49)]
+READY = [("valid", 1), ("tag", TAG_W), ("plane", 2), ("meta", 49)]
 CELL = [("valid", 1), ("first", 1), ("last", 1), ("meta", 49), ("data", 256)]
 LOCAL = [("valid", 1), ("cls", 2), ("ur", 1), ("dwords", 7), ("data", 256)]
 
@@ -279,7 +281,10 @@ class Env:
             for name, value in expect.items():
                 assert enq[name] == value, f"enqueue of TLP {tlp.index}: {name} {enq[name]}, expected {value}"
             assert enq["tag"] not in self.live_tags, f"tag {enq['tag']} reused while live"
+            assert enq["tag"] < IBUF_TAGS, f"tag {enq['tag']} outside the tag space"
+            assert lane == 0 or enq["tag"] % 2 == 1, f"lane 1 enqueued even tag {enq['tag']}"
             self.live_tags[enq["tag"]] = (tlp, egress)
+            self.stats["max_live_tags"] = max(self.stats.get("max_live_tags", 0), len(self.live_tags))
             self.seq_pending.append((enq["tag"], tlp, egress, self.cycle))
             self.stats["copies"] += 1
 
