@@ -128,6 +128,7 @@ module ins_rx
   logic [NUM_PORTS-1:0] mem_en_r;
   logic [NUM_PORTS-1:0] bus_master_en_r;
   logic [NUM_PORTS-1:0] ports_up_r;
+  logic [NUM_PORTS-1:0] ports_up_prev_r;
 
   always_ff @(posedge i_clk) begin
     own_port_r   <= i_port_id;
@@ -516,8 +517,7 @@ module ins_rx
   tlp_info_t                    end_info     [NUM_ENDS];
   queue_entry_t                 end_entry    [NUM_ENDS];
   logic         [MAX_PORTS-1:0] bcast_mask;
-  logic         [ NUM_ENDS-1:0] bcast_end;
-  logic                         bcast_queued;
+  logic         [MAX_PORTS-1:0] bcast_mask_prev;
 
   assign lane_info[0].overflow = s2_ctl_r.overflow[0];
   assign lane_info[1].overflow = s2_ctl_r.overflow[1];
@@ -526,15 +526,15 @@ module ins_rx
   always_comb begin
     bcast_mask = '0;
     bcast_mask[NUM_PORTS-1:0] = ports_up_r & ~(NUM_PORTS'(1) << up_port_r[IDX_W-1:0]);
+    bcast_mask_prev = '0;
+    bcast_mask_prev[NUM_PORTS-1:0] = ports_up_prev_r & ~(NUM_PORTS'(1) << up_port_r[IDX_W-1:0]);
   end
 
-  // Copy the link states, but hold them while a broadcast is being queued or waits in the
-  // queue. Its mask is read from this copy when it moves into the first two places, and it
-  // must be the one that decided it.
+  // Copy the link states every cycle, and keep last cycle's copy. A broadcast that waited a
+  // cycle in the third place takes its mask from the older copy, the one that decided it.
   always_ff @(posedge i_clk) begin
-    if (!((bcast_end != '0) || bcast_queued)) begin
-      ports_up_r <= i_ports_up;
-    end
+    ports_up_r      <= i_ports_up;
+    ports_up_prev_r <= ports_up_r;
   end
 
   always_comb begin
@@ -574,7 +574,6 @@ module ins_rx
         err    = end_info[k].route_err;
       end
 
-      bcast_end[k] = s2_ctl_r.end_valid[k] && (action == ACT_BCAST);
       end_entry[k].action = action;
       end_entry[k].egress = (action == ACT_FWD) ? end_info[k].egress : i_port_id;
       end_entry[k].dwords = s2_ctl_r.end_dwords[k];
@@ -655,15 +654,6 @@ module ins_rx
     count_nxt = QUEUE_CNT_W'(fill);
   end
 
-  always_comb begin
-    bcast_queued = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((count_r > QUEUE_CNT_W'(i)) && (queue_r[i].action == ACT_BCAST)) begin
-        bcast_queued = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -720,11 +710,17 @@ module ins_rx
     end
   end
 
-  // Decode the header fields of the next two descriptors. The broadcast mask is read here,
-  // in the cycle a broadcast is queued or moves up, while the link-state copy is held.
+  // Decode the header fields of the next two descriptors. A broadcast that ends this cycle
+  // takes the mask of this cycle's link states, one kept from the last cycle the older mask.
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_SEGS; l++) begin
-      dest_mask_r[l] <= (queue_nxt[l].action == ACT_BCAST) ? bcast_mask : '0;
+      if (queue_nxt[l].action != ACT_BCAST) begin
+        dest_mask_r[l] <= '0;
+      end else if (QUEUE_CNT_W'(unsigned'(l)) < kept) begin
+        dest_mask_r[l] <= bcast_mask_prev;
+      end else begin
+        dest_mask_r[l] <= bcast_mask;
+      end
       cls_r[l] <= class_of(queue_nxt[l].hdr[30], queue_nxt[l].hdr[28:24]);
       vc_r[l] <= tc_vc_r[queue_nxt[l].hdr[22:20]];
       ncells_r[l] <= NCELLS_W'((queue_nxt[l].dwords + TLP_DW_W'(7)) >> 3);

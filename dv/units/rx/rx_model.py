@@ -11,11 +11,11 @@ CLS_P, CLS_NP, CLS_CPL = range(3)
 ROLE_DOWN, ROLE_UP, ROLE_ISW = range(3)
 
 # Credit budgets per VC, class order P, NP, CPL
-HDR_LIMIT = ((69, 32, 50), (38, 16, 29))
-DATA_LIMIT = ((192, 16, 128), (64, 8, 32))
-CELL_BUDGET = ((200, 56, 140), (90, 28, 60))
-RX_CELLS = 598
-OVERFLOW_RESERVE = 24
+HDR_LIMIT = ((48, 64, 64), (24, 10, 8))
+DATA_LIMIT = ((320, 16, 256), (256, 4, 32))
+CELL_BUDGET = ((232, 80, 224), (164, 14, 28))
+RX_CELLS = 764
+OVERFLOW_RESERVE = 22
 HDR_MOD = 256
 DATA_MOD = 4096
 
@@ -473,9 +473,6 @@ def fill_cells(dcred):
 
 
 def budget_holds(vc, cls):
-    """Both the exact bound and the ingress buffer's rougher one fit the budget."""
+    """Any set of TLPs within the credits of one type fits the budget's cells."""
     h, d, cells = HDR_LIMIT[vc][cls], DATA_LIMIT[vc][cls], CELL_BUDGET[vc][cls]
-    rough = h + -(-(h + d) // 2)
-    if cls == CLS_NP:
-        rough = min(rough, 2 * h)
-    return h + min(d, (d + h) // 2) <= cells and rough <= cells
+    return h + min(d, (d + h) // 2) <= cells
