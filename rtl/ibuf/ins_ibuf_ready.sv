@@ -51,8 +51,11 @@ module ins_ibuf_ready
   logic [QUARTER_W-1:0]              lane_waddr_r  [NUM_PLANES] [NUM_SEGS] [QUARTERS];
   logic [    LINK_W-1:0]             pend_data_r   [  NUM_SEGS];
   logic [DESC_TAG_W-1:0]             read_addr_r   [NUM_PLANES];
-  logic [NUM_PLANES-1:0]             forward_r;
-  logic [    LINK_W-1:0]             forward_data_r[NUM_PLANES];
+  logic [  NUM_SEGS-1:0]             landed_we_r   [NUM_PLANES];
+  logic [DESC_TAG_W-1:0]             landed_waddr_r[NUM_PLANES] [NUM_SEGS];
+  logic [    LINK_W-1:0]             landed_data_r [  NUM_SEGS];
+  logic [NUM_PLANES-1:0]             forward;
+  logic [    LINK_W-1:0]             forward_data  [NUM_PLANES];
   logic [    PORT_W-1:0]             last_dst_r    [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_id       [NUM_PLANES];
   logic [     AUX_W-1:0]             link_aux      [NUM_PLANES];
@@ -156,8 +159,21 @@ module ins_ibuf_ready
       );
     end
 
-    // Take the link from the bank its lane wrote, or from a write still pending at the read
-    assign {link_id[k], link_aux[k]} = forward_r[k] ? forward_data_r[k] :
+    // Take the link from the bank its lane wrote, or from a write that was still held in
+    // the read cycle. The match is made a cycle after the read, from registers alone, so the
+    // late grant only reaches the read address.
+    always_comb begin
+      forward[k]      = 1'b0;
+      forward_data[k] = landed_data_r[0];
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        if (landed_we_r[k][p] && (landed_waddr_r[k][p] == read_addr_r[k])) begin
+          forward[k]      = 1'b1;
+          forward_data[k] = landed_data_r[p];
+        end
+      end
+    end
+
+    assign {link_id[k], link_aux[k]} = forward[k] ? forward_data[k] :
                                        link_rdata[k][link_lane_r[read_addr_r[k]]];
   end
 
@@ -207,17 +223,24 @@ module ins_ibuf_ready
     end
   end
 
+  // Keep the held writes of the read cycle for the match in the next one
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        landed_we_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        landed_we_r[k] <= pend_we_r[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    landed_data_r <= pend_data_r;
     for (int k = 0; k < NUM_PLANES; k++) begin
       read_addr_r[k]    <= link_raddr[k];
-      forward_r[k]      <= 1'b0;
-      forward_data_r[k] <= pend_data_r[0];
-      for (int p = 0; p < NUM_SEGS; p++) begin
-        if (pend_we_r[k][p] && (pend_waddr_r[k][p] == link_raddr[k])) begin
-          forward_r[k]      <= 1'b1;
-          forward_data_r[k] <= pend_data_r[p];
-        end
-      end
+      landed_waddr_r[k] <= pend_waddr_r[k];
     end
   end
 

@@ -22,6 +22,12 @@ BUDGET = BANKS * BANK_DEPTH - MARGIN - DROP_SLACK
 TLP_BUDGET = 256
 IBUF_TAGS = 384
 TAG_W = 9
+BCAST_SLOTS = 8
+TAG_LAG = 2 * NUM_PLANES + NUM_SEGS
+
+# Header credits per VC, class order P, NP, CPL (Flow-control credits of the receive unit)
+HDR_CREDITS = ((48, 64, 64), (24, 10, 8))
+DEASSERTS = 4
 DROP_HOLD = 4
 BCAST_HOLD = 12
 DESC_DELAY = 8
@@ -126,6 +132,12 @@ class Tlp:
         self.dcred = rng.randrange(17)
         self.egress = rng.choice([e for e in range(NUM_PORTS) if e != PORT_ID])
         self.dest_mask = 0
+        if action == ACT_BCAST and profile.get("bcast_all"):
+            self.dest_mask = ((1 << NUM_PORTS) - 1) & ~(1 << PORT_ID)
+            self.ncells = 1
+            self.dwords = 4
+            self.cells = self.cells[:1]
+            self.dcred = 0
         if action == ACT_BCAST:
             while self.dest_mask == 0:
                 for e in range(NUM_PORTS):
@@ -201,10 +213,13 @@ class Env:
             if self.current is None:
                 if firsts == 2 or not self.profile.get("rx_on", True):
                     break
+                if self.stats.get("made", 0) >= self.profile.get("max_tlps", 1 << 30):
+                    break
                 tlp = Tlp(self.rng, self.pick_action(), self.profile)
                 if (self.cells_in_use() + tlp.ncells > BUDGET
                         or len(self.in_use) >= TLP_BUDGET):
                     break
+                self.stats["made"] = self.stats.get("made", 0) + 1
                 self.current, self.current_pos = tlp, 0
                 self.in_use.append(tlp)
                 firsts += 1
@@ -701,6 +716,29 @@ async def broadcast_flood(dut):
     dut._log.info("highest pending count %d of 256", highest)
     assert highest > 64, "the flood never built a backlog"
     await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def broadcast_burst(dut):
+    """Back-to-back broadcasts to every other port, one for every posted header credit."""
+    need = sum(map(sum, HDR_CREDITS)) + DEASSERTS + BCAST_SLOTS * (NUM_PORTS - 2) + TAG_LAG
+    dut._log.info("tag space %d, needed %d", IBUF_TAGS, need)
+    assert need <= IBUF_TAGS, "the tag space does not cover the credits and broadcast copies"
+    burst = HDR_CREDITS[0][CLS_P] + HDR_CREDITS[1][CLS_P]
+    env = await start(dut, 1010, profile(
+        actions={ACT_BCAST: 100}, bcast_all=True, rate=[4], grant=0.0, cell_ready=1.0,
+        desc_rate=1.0, max_tlps=burst))
+    await env.run(200)
+    env.log("burst held")
+    assert env.stats["tlps"] == burst, "the burst did not reach the buffer"
+    copies = BCAST_SLOTS * (NUM_PORTS - 1)
+    assert env.stats["copies"] == copies, f"{env.stats['copies']} copies enqueued, {copies} slots hold"
+    env.profile.update(grant=1.0)
+    await env.drain()
+    env.log("burst drained")
+    assert env.stats["copies"] == burst * (NUM_PORTS - 1), "a broadcast copy is missing"
+    assert env.stats["max_live_tags"] <= IBUF_TAGS - TAG_LAG
     check_assertions()
 
 

@@ -498,9 +498,11 @@ async def hold_minimum(env, mps_bytes):
     """Fill the posted data credits, drop the link and return them one by one."""
     minimum = mps_bytes // 16
     env.hold_returns = True
-    for i in range(16):
+    # One-credit writes first, as many as one full write takes, so that the header
+    # credits last until the data credits are used up
+    for i in range(minimum):
         env.send(f"4-byte write {i}", m.mem_wr(0x4000_0000, 1))
-    for i in range((m.DATA_LIMIT[0][m.CLS_P] - 16) // minimum):
+    for i in range((m.DATA_LIMIT[0][m.CLS_P] - minimum) // minimum):
         env.send(f"{mps_bytes}-byte write {i}", m.mem_wr(0x4000_0000, mps_bytes // 4))
     await env.run(100)
     assert not env.queue and env.free(0, m.CLS_P, 1) == 0
