@@ -109,7 +109,7 @@ The ingress buffer writes every cell in the cycle it arrives, so its writes cann
 
 Let W = 4 writes a cycle, D = 64 cells a bank and B = 16 banks. The ranking used in cycle t is computed from the free counts at the start of cycle t-1. Suppose at least M = (W-1)D + B - W + 2 = 206 cells are free at the start of every cycle. In that ranking, fewer than W banks with two or more free cells would hold at most (W-1)D + (B-W+1) = 205 cells, so the W banks ranked first each have at least two. A bank takes at most one write in cycle t-1, and frees only add cells, so each of them still has a free cell in cycle t, whatever order cells were freed in. The (W-1)D term cannot be avoided, because a caller that frees only cells of W-1 banks can push every free cell into them.
 
-The buffer therefore holds back 206 cells, and 818 remain for credits and for the cells of dropped TLPs. Dropped TLPs are freed up to three cycles after their descriptor, two a cycle and nine cells each, which is 54 cells, so ``ins_rx`` may cover at most 764 cells with its credits. Its present budget of 598 cells stays within that.
+The buffer therefore holds back 206 cells, and 818 remain for credits and for the cells of dropped TLPs. Dropped TLPs are freed up to three cycles after their descriptor, two a cycle and nine cells each, which is 54 cells, so ``ins_rx`` may cover at most 764 cells with its credits, and its credits cover exactly that (Receive unit specification, Flow-control credits).
 
 The argument is checked by the assertions ``a_margin_held`` and ``a_write_finds_bank`` of ``ins_cellbuf`` in every ingress buffer test, by a bounded proof of depth 16 at 4 banks of 4 cells and 2 writes (M = 8 of 16 cells), once with packed placement and once with write lanes fixed to their ranked banks, and by ``test_ibuf.near_full_few_banks``.
 

@@ -337,6 +337,12 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_ibuf.credit_pause``
      - ``ins_ibuf``
      - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.
+   * - ``test_ibuf.broadcast_burst``
+     - ``ins_ibuf``
+     - 72 one-cell broadcasts to every other port back to back, one for each posted header credit of both VCs, with the planes stopped. Exactly the 120 copies that the eight broadcast slots hold are enqueued, the rest wait at the head of the pending queue, and after the planes start every copy is enqueued in arrival order and destination order and delivered once, and every credit returns. It also checks that the tag space covers the header credits, the Deassert_INTx messages and the broadcast copies.
+   * - ``test_ibuf.held_link_reads``
+     - ``ins_ibuf``
+     - One-cell TLPs granted at full rate on two planes, so that ready-list links are read in the cycle after their write is held. Counts the links taken from the held write, which must be more than zero, and checks every cell.
    * - ``dv/units/cellbuf/cellbuf.sby``
      - ``ins_cellbuf``
      - Bounded proof of the placement margin, depth 16, 4 banks of 4 cells, 2 writes, with packed placement (task ``packed``) and with write lanes fixed to their ranked banks (task ``lanes``).

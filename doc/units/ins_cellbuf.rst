@@ -50,7 +50,9 @@ Writes never stall. The n-th valid write lane of a cycle, counted from lane 0,
 goes to the bank ranked n-th by free count, ties going to the lower bank
 number. With ``LANE_BANKS`` set, lane ``w`` goes to the bank ranked ``w``
 whether or not the lanes before it are valid, so that ``o_wr_addr`` depends on
-registers only. The margin below holds in both modes, because every one of
+registers only. Each bank then also keeps the lane that is to write it in a
+register, so a lane's valid bit reaches the bank's enable and address select
+through one gate and no ranking. The margin below holds in both modes, because every one of
 the ``WRITES`` ranked banks has a free cell. The ranking is registered: the ranking used in cycle t is computed
 from the counts at the start of cycle t-1. Within the chosen bank the lowest
 free index is taken. The ranking names ``WRITES`` distinct banks, so a bank
@@ -61,6 +63,9 @@ Reads
 
 A bank serves one access a cycle. A read is granted when its bank is not
 written in that cycle and no reader of higher priority asks for the same bank.
+The reader of each bank is chosen first, from the read requests alone, and a
+write then takes the bank from it, so the write valids never pass through the
+read arbitration on their way to the bank address.
 Reader priority rotates by one position every cycle, starting with reader 0 in
 the first cycle after reset, so every reader is first in line once every
 ``READS`` cycles. A read that is not granted is not queued. The caller must
@@ -128,6 +133,7 @@ Label              Property
 ================== ==========================================================
 a_write_finds_bank A valid write lane is given a bank with a free cell
 a_order_distinct   The ranking names distinct banks
+a_lane_hit_order   Each bank's registered write lane matches the ranking
 a_margin_held      ``o_free_cells`` is at least ``MARGIN``
 a_free_is_used     A freed cell is in use
 a_free_once        Two free lanes never carry the same address

@@ -22,26 +22,19 @@ cycle. This holds whatever order cells are freed in, and the cell buffer's
 specification shows that the (W - 1) D term cannot be avoided. The margin
 leaves 1,024 - 206 = 818 cells that credits and dropped TLPs may occupy.
 
-A TLP with ``d`` data credits occupies at most ``1 + ceil(d/2)`` cells. The
-largest TLP of each class occupies:
-
-========= ===== ==============================================================
-Class     Cells Largest TLP
-========= ===== ==============================================================
-Posted    9     4-DW header, 256-byte payload and digest (69 DW)
-NP        2     AtomicOp CAS with a 32-byte operand, 4-DW header and digest
-CPL       9     3-DW header, 256-byte payload and digest (68 DW)
-========= ===== ==============================================================
-
-With ``H`` header and ``D`` data credits of one type, those TLPs occupy at most
-``H + ceil((H + D) / 2)`` cells, and at most ``2H`` for NP. The sum over the
-six types and two VCs must not exceed 764. The present ``ins_rx`` budget of
-598 cells is within it.
+A TLP with ``d`` data credits occupies at most ``ceil(d/2) + 1`` cells (a
+4-DW header and a digest around the payload, eight dwords a cell). With ``H``
+header and ``D`` data credits of one type, those TLPs occupy at most
+``H + min(D, floor((D + H) / 2))`` cells. The sum over the six types and two
+VCs, plus the header cells of TLPs that overflow their credits, must not
+exceed 764. The ``ins_rx`` budgets use all 764 (Receive unit specification,
+Flow-control credits).
 
 ``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
-credits of all six types and both VCs and any TLP it writes beyond its
-credits. The pending queue (see Enqueue and tags) holds 256 TLPs and has no
-backpressure, so this bound is what keeps it from overflowing.
+credits of all six types and both VCs, the Deassert_INTx messages of a link
+fall and any TLP it writes beyond its credits. The pending queue (see Enqueue
+and tags) holds 256 TLPs and has no backpressure, so this bound is what keeps
+it from overflowing. The present credits admit at most 218 + 4 + 22 = 244.
 
 Design
 ------
@@ -139,11 +132,35 @@ destination a cycle, and leaves the queue with its last copy. Lane 1 takes the
 next TLP only if lane 0 finished its TLP in that cycle and the next one is
 forwarded.
 
-Every copy gets a tag from a free bitmap of 1,024 tags. Lane 0 always takes an
-even tag and lane 1 an odd one, each the lowest free tag of its parity found a
-cycle ahead, so that the two descriptor writes of a cycle go to different
-banks. Without a candidate, enqueue waits. A tag stays allocated until the
-last cell of its copy has been read.
+Every copy gets a tag from a free bitmap of ``IBUF_TAGS`` = 384 tags. A TLP
+takes a tag only when it is enqueued to ``ins_seq``. Dropped, local and UR
+TLPs take none, and neither does a TLP that overflows its credits. Lane 0
+takes an even tag and lane 1 an odd one, each the lowest free tag of its
+parity found a cycle ahead, so that the two descriptor writes of a cycle go to
+different banks. When no even tag is free, lane 0 takes the odd one and lane 1
+waits a cycle, so the two tags enqueued in one cycle always differ in parity,
+but lane 0 can carry an odd tag. A tag stays allocated until the last cell of
+its copy has been read.
+
+The tag space covers everything that can hold a tag at once, so no TLP ever
+waits for one:
+
+========================================= =====
+Holder                                    Tags
+========================================= =====
+Header credits of all types and VCs       218
+Deassert_INTx messages of a link fall     4
+Broadcast copies beyond the header credit 112
+each broadcast TLP holds, 8 slots x 14
+Tags freed but not yet offered (four      10
+readers over two cycles, two candidates)
+Total                                     344
+========================================= =====
+
+A broadcast TLP therefore waits at the head of the pending queue only for a
+broadcast slot. ``a_tag_for_head`` checks that the head never finds no tag,
+and ``test_ibuf.broadcast_burst`` fills every slot with broadcasts to every
+other port. If the header credits grow, the table must still fit 384.
 
 For a forwarded TLP, ``bucket`` is the one from ``ins_rx``. A broadcast copy
 gets the bucket of its own destination, computed as the balancer defines it
@@ -174,7 +191,10 @@ consecutive cycles can hide its request for one cycle.
 Link writes are held for one cycle before they reach the banks and the lane
 bits, because their addresses fan out to every tag. A link is never read in
 the cycle it is written, so the only write that can still be pending at a read
-is forwarded from the holding register.
+is the held one. The held writes of the read cycle are kept for one more cycle
+and matched against the registered read address when the data returns, which
+keeps the late grant off the comparison, and a match takes the held link
+instead of the old word.
 
 ``o_plane_req[k][e]`` is the list's head valid bit and
 ``o_plane_req_cells[k][e]`` the head's cell count. Both are registers. A push
@@ -319,7 +339,11 @@ a_link_read_after_write     No link is read in the cycle it is written
 a_fetch_wanted              A list reads a link only when it needs one
 a_ahead_same_tag            A grant that uses a fetch ahead names its tag
 a_request_waits0/1          A registered read names a waiting slot
-a_desc_lane_parity          Lane 0 writes even tags, lane 1 odd ones
+a_desc_banks_differ         The two descriptor writes of a cycle go to
+                            different banks
+a_desc_lane1_odd            Lane 1 writes odd tags
+a_tag_for_head              The head of the pending queue never waits for a
+                            tag
 a_slot_free_on_start        A broadcast takes a slot with no copies left
 a_copy_count_live           A finished broadcast copy has a count to decrement
 a_one_load, a_load_data     One local load at a time, and its data returns

@@ -25,7 +25,9 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+4
      - Descriptors on ``o_desc``, at the earliest.
 
-The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings. The copy of ``i_ports_up`` is held while a broadcast is being queued or waits in the descriptor queue, because the broadcast's destination mask is read from it when the descriptor moves into one of the queue's first two places.
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
+
+The copy of ``i_ports_up`` is taken in every cycle, whatever traffic is passing, so a link change reaches routing within one cycle. A change of ``i_ports_up`` in cycle c is used by every routing decision made from cycle c+1 on, and every TLP whose header beat is presented in cycle c or later is routed with it, broadcasts included. A broadcast takes its destination mask from the link states of the cycle in which its end is resolved (t+3 of its last beat), the same states that decide whether it is dropped. A broadcast that waits a cycle in the third place of the descriptor queue takes the copy of that cycle, which is kept for one more cycle.
 
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
@@ -163,9 +165,9 @@ Flow-control credits
 Credit budgets
 ~~~~~~~~~~~~~~
 
-The ingress buffer lets the receive unit cover at most 598 of its 1024 cells with credits (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 598 cells, 24 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 8 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 22 of these cells exist at once. The other 574 cells are split into fixed budgets per VC and class.
+The receive unit covers all 764 cells that the ingress buffer allows (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 764 cells, 22 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 8 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 22 of these cells exist at once. The other 742 cells are split into fixed budgets per VC and class.
 
-Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the exact condition is ``H + min(D, floor((D + H) / 2)) <= cells``. The budgets also meet the ingress buffer's rougher bound ``H + ceil((H + D) / 2)`` (``2H`` for NP when that is smaller).
+Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the condition is ``H + min(D, floor((D + H) / 2)) <= cells``.
 
 .. list-table::
    :header-rows: 1
@@ -178,34 +180,36 @@ Each budget is translated into header credits H and data credits D such that any
      - Data credits
    * - 0
      - P
-     - 200
-     - 69
-     - 192
+     - 232
+     - 48
+     - 320
    * - 0
      - NP
-     - 56
-     - 32
+     - 80
+     - 64
      - 16
    * - 0
      - CPL
-     - 140
-     - 50
-     - 128
+     - 224
+     - 64
+     - 256
    * - 1
      - P
-     - 90
-     - 38
-     - 64
+     - 164
+     - 24
+     - 256
    * - 1
      - NP
-     - 28
-     - 16
-     - 8
+     - 14
+     - 10
+     - 4
    * - 1
      - CPL
-     - 60
-     - 29
+     - 28
+     - 8
      - 32
+
+Each posted class holds at least 4 KB of payload, which is what line rate (78.75 bytes a cycle) brings in over the 50 cycles that a TLP spends in the buffer, 16 TLPs of 256 bytes. VC 0 also has the headers for 64-byte writes at line rate over those cycles (0.89 TLPs a cycle). The non-posted and completion budgets of VC 0 each hold 64 TLPs, which covers 64-byte reads and their completions at 1.3 TLPs a cycle for 49 cycles. The header credits of all six types add up to 218. With the four Deassert_INTx messages of a link fall and the 22 overflowing TLPs, at most 244 TLPs are admitted at once, within the ingress buffer's bound of 256, and the ingress tag space is sized from the same total (Ingress buffer specification, Enqueue and tags).
 
 A posted TLP never waits for NP or CPL space and one VC never waits for the other, because the budgets do not overlap.
 
@@ -315,7 +319,7 @@ Limitations
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
 * The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
-* Broadcasts that follow each other without a gap hold the copy of ``i_ports_up`` for as long as they last. A TLP routed meanwhile to a port whose link went down is forwarded and discarded at that egress instead of being refused here, and a port whose link came up misses those broadcasts. No test covers a link change during a burst of broadcasts.
+* A TLP routed before a link change reaches the egress as routed. A TLP forwarded to a port whose link then goes down is discarded at that egress, and a broadcast resolved before a link comes up does not reach that port.
 * Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.
 
 Verification

@@ -57,6 +57,7 @@ module ins_cellbuf
   logic [      BANK_W-1:0] order_r        [WRITES];
   logic [      BANK_W-1:0] order_nxt      [WRITES];
   logic [      WRITES-1:0] lane_hit_r     [ BANKS];
+  logic [      WRITES-1:0] lane_hit_nxt   [ BANKS];
 
   // Per-bank allocation
   logic [     INDEX_W-1:0] first_free     [ BANKS];
@@ -262,7 +263,8 @@ module ins_cellbuf
     for (int s = 0; s < WRITES; s++) begin
       order_nxt[s] = '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (rank[b] == (BANK_W + 1)'(unsigned'(s))) begin
+        lane_hit_nxt[b][s] = (rank[b] == (BANK_W + 1)'(unsigned'(s)));
+        if (lane_hit_nxt[b][s]) begin
           order_nxt[s] = BANK_W'(unsigned'(b));
         end
       end
@@ -290,11 +292,7 @@ module ins_cellbuf
       free_map_r   <= free_map_nxt;
       bank_free_r  <= bank_free_nxt;
       order_r      <= order_nxt;
-      for (int b = 0; b < BANKS; b++) begin
-        for (int w = 0; w < WRITES; w++) begin
-          lane_hit_r[b][w] <= (order_nxt[w] == BANK_W'(unsigned'(b)));
-        end
-      end
+      lane_hit_r   <= lane_hit_nxt;
       total_free_r <= total_free_nxt;
       read_prio_r  <= (read_prio_r == READ_W'(unsigned'(READS - 1))) ? '0 : read_prio_r + 1'b1;
       read_done_r  <= read_grant;

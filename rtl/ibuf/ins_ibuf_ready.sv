@@ -35,6 +35,11 @@ module ins_ibuf_ready
 
   localparam int AUX_W = NCELLS_W + 1;
   localparam int LINK_W = DESC_TAG_W + AUX_W;
+
+  // Links are stored 47 bits wide, so that the RAM wrapper lays each bank on three 128-word
+  // macros instead of twelve 32-word ones. The read address, which follows the late grant,
+  // then drives a quarter of the macro pins.
+  localparam int LINK_RAM_W = 47;
   localparam int QUARTERS = 4;
   localparam int QUARTER_W = DESC_TAG_W - 2;
 
@@ -44,7 +49,7 @@ module ins_ibuf_ready
   logic [DESC_TAG_W-1:0]             link_waddr    [NUM_PLANES] [NUM_SEGS];
   logic                              link_re       [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_raddr    [NUM_PLANES];
-  logic [    LINK_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
+  logic [LINK_RAM_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
   logic [  NUM_SEGS-1:0]             pend_we_r     [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             pend_waddr_r  [NUM_PLANES] [NUM_SEGS];
   logic [  QUARTERS-1:0]             lane_we_r     [NUM_PLANES] [NUM_SEGS];
@@ -147,7 +152,7 @@ module ins_ibuf_ready
     for (genvar p = 0; p < NUM_SEGS; p++) begin : g_lane
       ins_ram_2p #(
           .DEPTH(TAGS),
-          .WIDTH(LINK_W)
+          .WIDTH(LINK_RAM_W)
       ) u_links (
           .i_clk  (i_clk),
           .i_re   (link_re[k]),
@@ -155,7 +160,7 @@ module ins_ibuf_ready
           .o_rdata(link_rdata[k][p]),
           .i_we   (pend_we_r[k][p]),
           .i_waddr(pend_waddr_r[k][p]),
-          .i_wdata(pend_data_r[p])
+          .i_wdata(LINK_RAM_W'(pend_data_r[p]))
       );
     end
 
@@ -174,7 +179,7 @@ module ins_ibuf_ready
     end
 
     assign {link_id[k], link_aux[k]} = forward[k] ? forward_data[k] :
-                                       link_rdata[k][link_lane_r[read_addr_r[k]]];
+                                       LINK_W'(link_rdata[k][link_lane_r[read_addr_r[k]]]);
   end
 
   // Hold link writes for a cycle before they reach the banks and the lane bits, because

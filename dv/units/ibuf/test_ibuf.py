@@ -720,6 +720,22 @@ async def broadcast_flood(dut):
 
 
 @cocotb.test()
+async def held_link_reads(dut):
+    """One-cell TLPs granted at full rate, so that links are read the cycle after their write is held."""
+    env = await start(dut, 1111, profile(rate=[2, 3, 4], grant=1.0, cell_ready=1.0, long=0.0,
+                                         actions={ACT_FWD: 100}, planes=2))
+    forwarded = 0
+    for _ in range(1500):
+        await env.step()
+        forwarded += bin(int(dut.u_dut.u_ready.forward.value)).count("1")
+    env.log("held link reads")
+    dut._log.info("links taken from a held write: %d", forwarded)
+    assert forwarded > 0, "no link was read while its write was held"
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
 async def broadcast_burst(dut):
     """Back-to-back broadcasts to every other port, one for every posted header credit."""
     need = sum(map(sum, HDR_CREDITS)) + DEASSERTS + BCAST_SLOTS * (NUM_PORTS - 2) + TAG_LAG
