@@ -294,21 +294,48 @@ per-tag records are not reset, because nothing reads them before writing them.
 Storage
 -------
 
-==================================== ============ ======= ====================
-Store                                Entries      Bits    Held in
-==================================== ============ ======= ====================
-Cells                                16 x 64      256     ``ins_ram_sp``, 16
-Descriptors (cells, credits, slot)   2 x 512      99      ``ins_ram_2p``, 2
-Metadata pushed by ``ins_seq``       2 x 1,024    49      ``ins_ram_2p``, 2
-Ready-list links                     8 x 1,024    15      ``ins_ram_2p``, 8
-Pending queue                        2 x 128      143     ``ins_ram_2p``, 2
-Local queues                         2 x 256      53      ``ins_ram_2p``, 2
-Free bitmap and counts               1,024        1       flops
-Tag bitmap, link lane bits           1,024 each   1       flops
-Broadcast slot counts                8            5       flops
-Chain FIFO                           24           94      flops
-Reader slots, contexts, fetch ahead  4 readers            flops
-==================================== ============ ======= ====================
+Every table is behind ``ins_ram_sp`` or ``ins_ram_2p``. The macros and bits
+below are what the wrappers lay down at full size, counted from the netlist of
+``make synth-unit UNIT=ins_ibuf``. Accesses are the most a cycle.
+
+================================ =========== ===== ================ ======= ======== ===================
+Table                            Entries     Bits  Banks            Macros  Laid     Accesses
+================================ =========== ===== ================ ======= ======== ===================
+Cells                            16 x 64     256   per cell bank    16 of   262,144  4 writes, 9 reads
+                                                                    64x256
+Descriptors (cells, credits,     2 x 192     99    tag parity       12 of   49,152   2 writes (one a
+slot)                                                               64x64            bank), 2 reads
+Metadata pushed by ``ins_seq``   2 x 384     49    push lane, each  6 of    49,152   2 writes, 2 reads
+                                                   for every tag    128x64
+Ready-list links                 8 x 384     14,   plane and push   24 of   196,608  2 writes and 1 read
+                                             laid  lane, each for   128x64           a plane
+                                             47    every tag
+Pending queue                    2 x 128     143   slot parity      32 of   47,104   2 writes, 2 reads
+                                                                    32x46
+Local queues, a word holds the   2 x 256     53    one per queue    4 of    32,768   1 write, 1 read a
+entries of one cycle                                                128x64           queue
+================================ =========== ===== ================ ======= ======== ===================
+
+The tables outside the cell banks hold 182,400 bits in 78 macros, 374,784
+bits laid. The links are stored 47 bits wide so that each bank takes three
+128-word macros instead of twelve 32-word ones, which also lightens the load
+on the link read address.
+
+Flops hold the rest:
+
+==================================== ============== =========================
+Store                                Flop bits      Accesses
+==================================== ============== =========================
+Cell free bitmaps and counts         1,024 and 112  4 allocations, 32 frees
+Tag bitmap                           384            2 allocations, 4 frees
+Link lane bits                       384            2 writes a plane
+Ready-list heads, next entries,      2,640
+tails
+Chain FIFO, 24 x 94                  2,256          2 pushes, 2 pops
+Pending queue front, 8 x 143         1,144          2 pushes, 2 pops
+Local queue heads                    512 data
+Registered frees                     352
+==================================== ============== =========================
 
 The free and tag bitmaps and the link lane bits take several writes a cycle,
 which no RAM port gives, so they stay in flops. Nothing reads more than one
@@ -401,14 +428,24 @@ Test                     What it drives
                          needs with three planes
 ``credit_pause``         Random traffic with each plane's cell ready held low
                          for 20 to 200 cycles at random
+``held_link_reads``      One-cell TLPs granted at full rate on two planes, so
+                         that links are read in the cycle after their write is
+                         held. It counts the links taken from the held write
+                         (11 at seed 1) and fails if there are none
+``broadcast_burst``      72 one-cell broadcasts to every other port, one per
+                         posted header credit of both VCs, with the planes
+                         stopped until the eight slots hold 120 copies, then a
+                         drain. Every copy must be enqueued in order and
+                         delivered once, and the tag space must cover the
+                         credits and copies
 ======================== ======================================================
 
 Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
 simulator log reports a failed design assertion. The model accepts a request
 that is low for one cycle at a time while its list holds a TLP, and checks
-that a shown request always names the list's head. All nine pass on the
-simulator and on Verilator at seed 1. In ``near_full_few_banks`` the fewest
+that a shown request always names the list's head. All eleven pass on the
+simulator at seed 1. In ``near_full_few_banks`` the fewest
 free cells seen was 260, which is 1,024 less the budget of 764, and no write
 missed its bank.
 
@@ -440,16 +477,19 @@ Grant to first cell on ``o_plane_cell``       2       2, after a fetch ahead
 Known limitations
 -----------------
 
+* The storage is over the architecture's budgets for the unit outside its
+  reader (7,000 flop bits, 30 macros of which 16 are the cell banks, 80 kbit
+  outside the cell banks). ``make synth-unit UNIT=ins_ibuf`` counts about
+  10,300 flop bits outside the readers, 94 macros and 374,784 laid bits
+  outside the cell banks. The metadata and the links are kept in one bank per
+  push lane, each sized for every tag, because ``ins_seq`` pushes two TLPs a
+  cycle with tags of any parity and a bank by tag parity could then take two
+  writes a cycle without bound. The pending queue keeps whole cell lists,
+  because a tag is taken only at enqueue and the descriptor is written then.
 * Each broadcast holds the TLPs behind it for one cycle per destination.
   Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
 * A grant that finds no fetch ahead for its TLP starts it three cycles after
   the grant instead of two. With two granted TLPs per plane input, a plane
   then carries one-cell TLPs of one port at less than one every two cycles.
-* The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
-* The unit holds 20,058 flop bits (``make synth-unit UNIT=ins_ibuf``) of the
-  60,000 a port that ``ins_rx``, ``ins_ibuf``, ``ins_seq``, ``ins_reseq`` and
-  ``ins_tx`` share. The largest groups are the readers' prefetch slots (5,120),
-  the ready lists' heads, next entries and tails (2,560), the chain FIFO
-  (2,256) and the readers' contexts (1,352).
 * The test runs at one port number and at 16 ports and 4 planes only.

@@ -2,6 +2,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import Timer
 
 import rx_model as m
 from rx_env import RxEnv
@@ -654,3 +655,31 @@ async def upstream_link_down(dut):
     await env.drain()
     env.check_totals()
     env.log.info("upstream link fall: no Deassert_INTx")
+
+
+@cocotb.test()
+async def link_change_in_broadcasts(dut):
+    """Links fall and rise while broadcasts arrive back to back, and routing follows within a cycle."""
+    cfg = m.standard_cfg(UP, UP)
+    env = await new_env(dut, cfg, seed=41)
+    for i in range(600):
+        env.send(f"broadcast {i}", m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF))
+    await env.run(20)
+    masks = set()
+    for port in (5, 9, 5, 2, 9, 2):
+        # Change the link states right after a sample, so the unit copies them at the next
+        # edge, and every broadcast whose last cell the model sees from then on takes them
+        state = env.cfg.ports_up ^ (1 << port)
+        await Timer(1, unit="ps")
+        dut.i_ports_up.value = state
+        env.cfg.ports_up = state
+        await env.step()
+        env.log.info("cycle %d: link of port %d %s", env.cycle, port,
+                     "up" if state >> port & 1 else "down")
+        await env.run(17)
+        masks.add(state)
+    assert env.queue, "the broadcasts ran out before the last link change"
+    await env.drain()
+    env.check_totals()
+    env.log.info("link changes under broadcasts: %d TLPs checked, %d link states", env.stats["tlps"],
+                 len(masks))
