@@ -51,7 +51,7 @@ nine, so no reader follows a link from cell to cell. A TLP passes through
 these stages:
 
 #. The cell addresses of the TLP being written are collected, and the list
-   goes into a chain FIFO of 24 entries after its last cell is written.
+   goes into a chain FIFO of 12 entries after its last cell is written.
 #. The descriptor is paired with the list, and the TLP is dropped, placed on
    a local queue, or queued for enqueue.
 #. Each copy to be forwarded gets a tag, its descriptor is written to the
@@ -97,9 +97,9 @@ being written. The list is built a cycle after the cells are written, from
 registered addresses. The lane flags are decoded in the write cycle into each
 cell's position in its TLP and the chain it closes, so the next cycle only
 selects addresses, because the addresses arrive late from the cell buffer. A
-descriptor follows its last cell by at most eight cycles and pairs a cycle
-later, and any k cycles in a row end at most 2k + 1 TLPs, so at most 21 chains
-wait at once and the FIFO of 24 cannot overflow.
+descriptor follows its last cell by at most two cycles and pairs a cycle
+later, and any k cycles in a row end at most 2k + 1 TLPs, so at most 9 chains
+wait at once and the FIFO of 12 cannot overflow.
 Descriptors are registered once inside the buffer, and a chain finished in the
 pairing cycle is taken straight from the builder, so every descriptor finds its
 chain. Descriptors pair with chains in order, two a
@@ -331,7 +331,7 @@ Tag bitmap                           384            2 allocations, 4 frees
 Link lane bits                       384            2 writes a plane
 Ready-list heads, next entries,      2,640
 tails
-Chain FIFO, 24 x 94                  2,256          2 pushes, 2 pops
+Chain FIFO, 12 x 94                  1,128          2 pushes, 2 pops
 Pending queue front, 8 x 143         1,144          2 pushes, 2 pops
 Local queue heads                    512 data
 Registered frees                     352
@@ -391,7 +391,7 @@ Verification
 
 The unit test in ``dv/units/ibuf`` runs at 16 ports and 4 planes. Its Python
 model plays ``ins_rx`` (TLPs of one to nine cells, at most two starts and two
-ends a cycle, descriptors zero to eight cycles late, the credit budget above),
+ends a cycle, descriptors zero to two cycles late, the credit budget above),
 ``ins_seq`` (every enqueue checked field by field against the descriptor,
 pushes in random order to random planes), four planes (random grants of
 non-empty lists with at most two open grants, random or paused ready) and

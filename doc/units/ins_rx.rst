@@ -36,7 +36,7 @@ Cells
 
 Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound.
 
-A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through a queue of three places. Both of its first two places are presented in every cycle and leave in that cycle. Any k cycles in a row end at most 2k + 1 TLPs, because every end but one needs a start, so three places are enough, and an assertion checks it.
+A descriptor is never presented before its TLP's ``last`` cell and at most two cycles after it. A TLP's end is resolved in the cycle its last cell is packed (t+3), the descriptor leaves the queue one or two cycles later, and the last cell leaves at t+3 or, from the carry register, at t+4. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through a queue of three places. Both of its first two places are presented in every cycle and leave in that cycle. Any k cycles in a row end at most 2k + 1 TLPs, because every end but one needs a start, so three places are enough, and an assertion checks it.
 
 Checks
 ------
@@ -165,7 +165,7 @@ Flow-control credits
 Credit budgets
 ~~~~~~~~~~~~~~
 
-The receive unit covers all 764 cells that the ingress buffer allows (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 764 cells, 22 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 8 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 22 of these cells exist at once. The other 742 cells are split into fixed budgets per VC and class.
+The receive unit covers all 764 cells that the ingress buffer allows (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 764 cells, 22 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 2 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 10 of these cells exist at once. The reserve of 22 would also cover a descriptor delay of eight cycles. The other 742 cells are split into fixed budgets per VC and class.
 
 Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the condition is ``H + min(D, floor((D + H) / 2)) <= cells``.
 
@@ -355,9 +355,11 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
      - On a downstream port, an Assert_INTx held in the buffer behind a write, then a TLP cut by the link and the four Deassert_INTx after it in pin order. The same with every posted header credit in use at the fall, the messages forwarded and the hold lasting until their credits return. The same with the upstream link down, the messages dropped without an error. A link that falls inside a core reset, with no messages after it.
    * - ``upstream_link_down``
      - A fall of the upstream port's own link makes no messages.
+   * - ``link_change_in_broadcasts``
+     - 600 one-cell broadcasts from the root back to back while the links of ports 5, 9 and 2 fall and rise six times, 18 cycles apart. The model takes each change in the cycle after it is presented, and every destination mask must match it. The version that held the link states during broadcasts fails this test.
 
 ``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 3 cycles after its beat and its descriptor 4 cycles after it.
 
 Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
 
-All eleven tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All twelve tests pass at 16 ports on the simulator with seed 1. The runs on other seeds and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.

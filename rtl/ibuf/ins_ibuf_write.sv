@@ -2,7 +2,7 @@
 module ins_ibuf_write
   import ins_pkg::*;
 #(
-    parameter  int CHAIN_DEPTH = 24,
+    parameter  int CHAIN_DEPTH = 12,
     localparam int ADDR_W      = IBUF_ADDR_W,
     localparam int PAIR_FREES  = NUM_SEGS * MAX_TLP_CELLS
 ) (

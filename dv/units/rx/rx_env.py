@@ -13,7 +13,7 @@ DESC_W = 69
 PROF_W = 18
 ERR_W = 132
 RET_W = 10
-MAX_DESC_DELAY = 8
+MAX_DESC_DELAY = 2
 
 
 def resolved(handle):
@@ -369,6 +369,7 @@ class RxEnv:
             exp = self.expect_of(f)
             last = self.last_cell_cycle.pop(id(f), None)
             assert last is not None, f"cycle {cyc}: {f.name} descriptor before its last cell"
+            self.stats["max_desc_delay"] = max(self.stats.get("max_desc_delay", 0), cyc - last)
             assert last <= cyc <= last + MAX_DESC_DELAY, \
                 f"cycle {cyc}: {f.name} descriptor {cyc - last} cycles after its last cell"
             want = {"action": exp.action, "egress": exp.egress, "dest_mask": exp.mask,
@@ -505,5 +506,7 @@ class RxEnv:
         assert not self.frames and self.open_stream is None
 
     def check_totals(self):
+        self.log.info("longest wait from last cell to descriptor: %d cycles",
+                      self.stats.get("max_desc_delay", 0))
         assert self.stat_sum == self.desc_count, \
             f"statistics {self.stat_sum}, descriptors {self.desc_count}"
