@@ -344,17 +344,18 @@ module ins_ibuf
     end
   end
 
-  // Descriptor banks by tag parity, metadata banks by push lane
+  // Descriptor banks by tag parity, metadata banks by push lane. The tables are not a power
+  // of two deep, so no access is made in reset, when the requests may still be unknown.
   for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store
     ins_ram_2p #(
         .DEPTH(TAGS / 2),
         .WIDTH(DESC_W)
     ) u_desc (
         .i_clk  (i_clk),
-        .i_re   (desc_re[b]),
+        .i_re   (desc_re[b] && i_rst_n),
         .i_raddr(desc_raddr[b]),
         .o_rdata(desc_rdata[b]),
-        .i_we   (bank_we[b]),
+        .i_we   (bank_we[b] && i_rst_n),
         .i_waddr(bank_waddr[b]),
         .i_wdata(bank_wdata[b])
     );
@@ -364,10 +365,10 @@ module ins_ibuf
         .WIDTH(META_W)
     ) u_meta (
         .i_clk  (i_clk),
-        .i_re   (meta_re[b]),
+        .i_re   (meta_re[b] && i_rst_n),
         .i_raddr(meta_raddr[b]),
         .o_rdata(meta_rdata[b]),
-        .i_we   (i_ready[b].valid),
+        .i_we   (i_ready[b].valid && i_rst_n),
         .i_waddr(i_ready[b].tag),
         .i_wdata(i_ready[b].meta)
     );
