@@ -67,11 +67,23 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Cells, 1,024 x 256 bits
      - 16 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_ibuf``
-     - Descriptors with the address of every cell, metadata from ``ins_seq``, ready-list links, pending queue, local queues
-     - ``ins_ram_2p``. Descriptors in two banks by tag parity, metadata in two banks by push lane, links in one bank per plane and push lane, about 370 Kbit a port
+     - Descriptors with the address of every cell, 384 tags x 99 bits
+     - ``ins_ram_2p`` in two banks by tag parity, six ``fakeregfile_64x64`` each. The two enqueue lanes always write different banks
+   * - ``ins_ibuf``
+     - Metadata from ``ins_seq``, 384 tags x 49 bits
+     - ``ins_ram_2p``, one bank per push lane, each for every tag, three ``fakeregfile_128x64`` each
+   * - ``ins_ibuf``
+     - Ready-list links, 384 tags x 14 bits
+     - ``ins_ram_2p``, one bank per plane and push lane, each for every tag, stored 47 bits wide on three ``fakeregfile_128x64`` each (24 macros)
+   * - ``ins_ibuf``
+     - Pending queue, 256 x 143 bits with the cell lists
+     - ``ins_ram_2p`` in two banks by slot parity, sixteen ``fakeregfile_32x46`` each, eight entries in flops
    * - ``ins_ibuf``
      - Local queues, posted and non-posted
      - One ``ins_ram_2p`` of 256 x 53 bits per queue, two ``fakeregfile_128x64`` each. A word holds the one or two entries pushed into the queue in one cycle, so a queue takes one write a cycle and still holds at least 256 TLPs. The four oldest entries are kept in flops
+   * - ``ins_ibuf``
+     - Free bitmaps of the cells (1,024) and of the tags (384), link lane bits (384), list heads, chain FIFO (12 x 94)
+     - Flops. Outside the cell banks the unit lays 374,784 bits in 78 macros, over the architecture's budget of 80 kbit and 14 macros (Ingress buffer specification, Known limitations)
    * - ``ins_seq``
      - Links (successor tag, cell count, barrier) and fields (bucket, RO, IDO, dword count, barrier) per tag
      - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 4 tables of links in order and 4 tables of links two ahead, each 1,024 x 28 bits stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
@@ -100,7 +112,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Error log, 16 x 135 bits
      - Flops, because it takes two writes a cycle
 
-No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
+No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. A link write is held a cycle before it reaches its bank, and a link read in that cycle takes the held word. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
 
 Bank placement in the ingress buffer
 ------------------------------------
