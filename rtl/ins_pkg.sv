@@ -44,6 +44,18 @@ package ins_pkg;
   localparam int IBUF_TAGS = 384;
   localparam int DESC_TAG_W = $clog2(IBUF_TAGS);
 
+  // A tag past the tag space has its second bit cleared, which keeps an address that is still
+  // unknown in reset inside the per-tag tables. Tags in the space pass unchanged when the
+  // space is a power of two or three times one, as 384 is.
+  function automatic logic [DESC_TAG_W-1:0] ibuf_tag_fold(input logic [DESC_TAG_W-1:0] tag);
+    logic [DESC_TAG_W-1:0] folded;
+    folded = tag;
+    if ((IBUF_TAGS != (1 << DESC_TAG_W)) && tag[DESC_TAG_W-1]) begin
+      folded[DESC_TAG_W-2] = 1'b0;
+    end
+    return folded;
+  endfunction
+
   // Ordering
   localparam int SEQ_W = 12;
   localparam int RESV_WINDOW = 64;

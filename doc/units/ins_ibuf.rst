@@ -290,9 +290,10 @@ Reset
 cell, descriptor, push or grant is taken, and every valid output is low. A TLP
 can be written in the first cycle after reset. RAM contents, link stores and
 per-tag records are not reset, because nothing reads them before writing them.
-The descriptor, metadata and link tables are not a power of two deep, so they
-take no read or write while ``i_rst_n`` is low, when the registers that address
-them may still hold any value.
+The descriptor, metadata and link tables are not a power of two deep. Their
+addresses have the second tag bit cleared when the top one is set, which
+changes no tag in the space and keeps an address that is still unknown in
+reset inside the table.
 
 Storage
 -------

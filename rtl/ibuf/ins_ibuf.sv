@@ -288,11 +288,11 @@ module ins_ibuf
       meta_winner[b] = '0;
       for (int k = 0; k < NUM_PLANES; k++) begin
         if (pick_desc[k]) begin
-          desc_raddr[b]  = desc_raddr[b] | desc_req_tag[k][DESC_TAG_W-1:1];
+          desc_raddr[b]  = desc_raddr[b] | (DESC_TAG_W - 1)'(ibuf_tag_fold(desc_req_tag[k]) >> 1);
           desc_winner[b] = desc_winner[b] | PLANE_IDX_W'(k);
         end
         if (pick_meta[k]) begin
-          meta_raddr[b]  = meta_raddr[b] | meta_req_tag[k];
+          meta_raddr[b]  = meta_raddr[b] | ibuf_tag_fold(meta_req_tag[k]);
           meta_winner[b] = meta_winner[b] | PLANE_IDX_W'(k);
         end
       end
@@ -337,25 +337,24 @@ module ins_ibuf
       for (int p = 0; p < NUM_SEGS; p++) begin
         if (desc_we[p] && (int'(desc_tag[p][0]) == b)) begin
           bank_we[b]    = 1'b1;
-          bank_waddr[b] = desc_tag[p][DESC_TAG_W-1:1];
+          bank_waddr[b] = (DESC_TAG_W - 1)'(ibuf_tag_fold(desc_tag[p]) >> 1);
           bank_wdata[b] = desc_wdata[p];
         end
       end
     end
   end
 
-  // Descriptor banks by tag parity, metadata banks by push lane. The tables are not a power
-  // of two deep, so no access is made in reset, when the requests may still be unknown.
+  // Descriptor banks by tag parity, metadata banks by push lane
   for (genvar b = 0; b < NUM_SEGS; b++) begin : g_store
     ins_ram_2p #(
         .DEPTH(TAGS / 2),
         .WIDTH(DESC_W)
     ) u_desc (
         .i_clk  (i_clk),
-        .i_re   (desc_re[b] && i_rst_n),
+        .i_re   (desc_re[b]),
         .i_raddr(desc_raddr[b]),
         .o_rdata(desc_rdata[b]),
-        .i_we   (bank_we[b] && i_rst_n),
+        .i_we   (bank_we[b]),
         .i_waddr(bank_waddr[b]),
         .i_wdata(bank_wdata[b])
     );
@@ -365,11 +364,11 @@ module ins_ibuf
         .WIDTH(META_W)
     ) u_meta (
         .i_clk  (i_clk),
-        .i_re   (meta_re[b] && i_rst_n),
+        .i_re   (meta_re[b]),
         .i_raddr(meta_raddr[b]),
         .o_rdata(meta_rdata[b]),
-        .i_we   (i_ready[b].valid && i_rst_n),
-        .i_waddr(i_ready[b].tag),
+        .i_we   (i_ready[b].valid),
+        .i_waddr(ibuf_tag_fold(i_ready[b].tag)),
         .i_wdata(i_ready[b].meta)
     );
   end

@@ -149,18 +149,17 @@ module ins_ibuf_ready
       end
     end
 
-    // No access in reset, because the table is not a power of two deep
     for (genvar p = 0; p < NUM_SEGS; p++) begin : g_lane
       ins_ram_2p #(
           .DEPTH(TAGS),
           .WIDTH(LINK_RAM_W)
       ) u_links (
           .i_clk  (i_clk),
-          .i_re   (link_re[k] && i_rst_n),
-          .i_raddr(link_raddr[k]),
+          .i_re   (link_re[k]),
+          .i_raddr(ibuf_tag_fold(link_raddr[k])),
           .o_rdata(link_rdata[k][p]),
-          .i_we   (pend_we_r[k][p] && i_rst_n),
-          .i_waddr(pend_waddr_r[k][p]),
+          .i_we   (pend_we_r[k][p]),
+          .i_waddr(ibuf_tag_fold(pend_waddr_r[k][p])),
           .i_wdata(LINK_RAM_W'(pend_data_r[p]))
       );
     end
