@@ -445,6 +445,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_rx.upstream_link_down``
      - ``ins_rx``
      - A fall of the upstream port's own link makes no Deassert_INTx.
+   * - ``test_rx.link_change_in_broadcasts``
+     - ``ins_rx``
+     - Links of three downstream ports fall and rise six times while 600 broadcasts arrive back to back. Every destination mask follows the link states within the bound of the receive unit's specification. The version that held the link states while broadcasts were queued fails it.
    * - ``test_rx.routing_upstream``, ``routing_downstream``
      - ``ins_rx``
      - Among their routing cases, PME_TO_Ack forwarded from a downstream port to the upstream port, no route when the upstream link is down, and no route on the upstream port. ``routing_upstream`` measures the 64-byte completion through the idle unit at 3 cycles to the first cell and 4 to the descriptor.
