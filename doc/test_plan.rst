@@ -340,6 +340,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_ibuf.broadcast_burst``
      - ``ins_ibuf``
      - 72 one-cell broadcasts to every other port back to back, one for each posted header credit of both VCs, with the planes stopped. Exactly the 120 copies that the eight broadcast slots hold are enqueued, the rest wait at the head of the pending queue, and after the planes start every copy is enqueued in arrival order and destination order and delivered once, and every credit returns. It also checks that the tag space covers the header credits, the Deassert_INTx messages and the broadcast copies.
+   * - ``test_ibuf.tags_near_full``
+     - ``ins_ibuf``
+     - With the planes stopped, 248 short TLPs and then eight broadcasts to every other port fill the bound of 256 TLPs, so 368 of the 384 tags are held at once and lane 0 has to take odd tags. No enqueue finds no tag (``a_tag_for_head``), the two descriptor writes of a cycle always go to different banks, and every copy is delivered after the drain.
    * - ``test_ibuf.held_link_reads``
      - ``ins_ibuf``
      - One-cell TLPs granted at full rate on two planes, so that ready-list links are read in the cycle after their write is held. Counts the links taken from the held write, which must be more than zero, and checks every cell.

@@ -436,6 +436,11 @@ Test                     What it drives
                          that links are read in the cycle after their write is
                          held. It counts the links taken from the held write
                          (11 at seed 1) and fails if there are none
+``tags_near_full``       The planes stopped while 248 short forwarded TLPs and
+                         then eight broadcasts to every other port reach the
+                         bound of 256 TLPs. All 368 copies hold tags at once,
+                         16 short of 384, and lane 0 falls back to odd tags
+                         (52 times at seed 1), then a drain
 ``broadcast_burst``      72 one-cell broadcasts to every other port, one per
                          posted header credit of both VCs, with the planes
                          stopped until the eight slots hold 120 copies, then a
@@ -448,7 +453,7 @@ Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
 simulator log reports a failed design assertion. The model accepts a request
 that is low for one cycle at a time while its list holds a TLP, and checks
-that a shown request always names the list's head. All eleven pass on the
+that a shown request always names the list's head. All twelve pass on the
 simulator at seed 1. In ``near_full_few_banks`` the fewest
 free cells seen was 260, which is 1,024 less the budget of 764, and no write
 missed its bank.

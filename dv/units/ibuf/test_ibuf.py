@@ -300,6 +300,8 @@ class Env:
             assert lane == 0 or enq["tag"] % 2 == 1, f"lane 1 enqueued even tag {enq['tag']}"
             self.live_tags[enq["tag"]] = (tlp, egress)
             self.stats["max_live_tags"] = max(self.stats.get("max_live_tags", 0), len(self.live_tags))
+            if lane == 0 and enq["tag"] % 2:
+                self.stats["lane0_odd"] = self.stats.get("lane0_odd", 0) + 1
             self.seq_pending.append((enq["tag"], tlp, egress, self.cycle))
             self.stats["copies"] += 1
 
@@ -731,6 +733,26 @@ async def held_link_reads(dut):
     env.log("held link reads")
     dut._log.info("links taken from a held write: %d", forwarded)
     assert forwarded > 0, "no link was read while its write was held"
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def tags_near_full(dut):
+    """The planes stop while short TLPs and then eight broadcasts fill the TLP bound, so tags run low."""
+    env = await start(dut, 1212, profile(
+        actions={ACT_FWD: 100}, bcast_all=True, rate=[4], long=0.0, grant=0.0, desc_rate=1.0,
+        local_pop=0.0, max_tlps=TLP_BUDGET - BCAST_SLOTS))
+    await env.run(300)
+    env.profile.update(actions={ACT_BCAST: 100}, max_tlps=TLP_BUDGET)
+    await env.run(200)
+    env.log("tags held")
+    live = env.stats["max_live_tags"]
+    dut._log.info("most tags held %d of %d, lane 0 took an odd tag %d times", live, IBUF_TAGS,
+                  env.stats.get("lane0_odd", 0))
+    assert live == TLP_BUDGET + BCAST_SLOTS * (NUM_PORTS - 2), "the tags were not all taken"
+    assert env.stats.get("lane0_odd", 0) > 0, "lane 0 never had to take an odd tag"
+    env.profile.update(grant=1.0)
     await env.drain()
     check_assertions()
 
