@@ -179,7 +179,10 @@ free cell, that the writes of one cycle use distinct banks, and that
 ``lanes`` (``LANE_BANKS`` set), with their work folders under
 ``build/formal``. The ``packed``
 task passes as a bounded proof of depth 16, which took 6 to 21 minutes, and
-the ``lanes`` task passes at the same depth in about 4 minutes. With the assumed
+the ``lanes`` task passes at the same depth. With each bank's write lane taken
+from a register, the ``lanes`` task was run again and passed in about 15
+minutes on a loaded machine. The ``packed`` task was not run again, because
+that change leaves packed placement alone. With the assumed
 margin lowered to (W-1)D - 1 = 3 in a copy of the harness, the same run finds
 a write without a free cell at step 8. An unbounded attempt with PDR did not
 converge within five minutes and is not part of the project.
