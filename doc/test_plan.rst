@@ -333,7 +333,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - The credit budget of 764 cells filled, then only TLPs held wholly in one bank granted (banks 0, 5 and 11 in turn) while four cells are written a cycle. The free count never falls below 206 and every write finds a bank.
    * - ``test_ibuf.reader_supply``
      - ``ins_ibuf``
-     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.847 to 0.878.
+     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.864 to 0.868.
    * - ``test_ibuf.credit_pause``
      - ``ins_ibuf``
      - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.

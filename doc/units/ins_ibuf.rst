@@ -435,7 +435,7 @@ Test                     What it drives
 ``held_link_reads``      One-cell TLPs granted at full rate on two planes, so
                          that links are read in the cycle after their write is
                          held. It counts the links taken from the held write
-                         (11 at seed 1) and fails if there are none
+                         (9 at seed 1) and fails if there are none
 ``tags_near_full``       The planes stopped while 248 short forwarded TLPs and
                          then eight broadcasts to every other port reach the
                          bound of 256 TLPs. All 368 copies hold tags at once,
@@ -454,7 +454,7 @@ Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 simulator log reports a failed design assertion. The model accepts a request
 that is low for one cycle at a time while its list holds a TLP, and checks
 that a shown request always names the list's head. All twelve pass on the
-simulator at seed 1. In ``near_full_few_banks`` the fewest
+simulator and on Verilator at seed 1. In ``near_full_few_banks`` the fewest
 free cells seen was 260, which is 1,024 less the budget of 764, and no write
 missed its bank.
 
@@ -465,15 +465,17 @@ reader is above the 0.84 cells a cycle that it needs with three planes:
 ====== ========= ========= ============ ============ ================
 Reader Simulator Reads     Reads lost   Busy cycles  Cells a cycle
 ====== ========= ========= ============ ============ ================
-0      simulator 3,765     1,138        2,992        0.877
-1      simulator 3,824     1,199        2,988        0.878
-2      simulator 3,838     1,316        2,975        0.847
-0      Verilator 3,765     1,138        2,992        0.877
-1      Verilator 3,824     1,199        2,988        0.878
-2      Verilator 3,838     1,316        2,975        0.847
+0      simulator 3,537     1,002        2,932        0.864
+1      simulator 3,787     1,185        2,993        0.868
+2      simulator 3,925     1,338        2,986        0.866
+0      Verilator 3,537     1,002        2,932        0.864
+1      Verilator 3,787     1,185        2,993        0.868
+2      Verilator 3,925     1,338        2,986        0.866
 ====== ========= ========= ============ ============ ================
 
-With four prefetch slots instead of five the same test measured 0.816 to
+These figures were measured with descriptors at most two cycles late. An
+earlier version, with descriptors up to eight cycles late, measured 0.847 to
+0.878. With four prefetch slots instead of five the same test measured 0.816 to
 0.835, below the figure.
 
 ============================================ ======= ===========================
