@@ -321,7 +321,12 @@ entries of one cycle                                                128x64      
 ================================ =========== ===== ================ ======= ======== ===================
 
 The tables outside the cell banks hold 182,400 bits in 78 macros, 374,784
-bits laid. The links are stored 47 bits wide so that each bank takes three
+bits laid. Synthesized alone at full size (``make synth-unit UNIT=ins_ibuf``),
+the unit meets the 2.5 ns clock with 122.0 ps of setup slack, with 17,418 flop
+bits, of which the four plane readers hold 8,240. The write lanes reach the
+cell banks through one gate from ``i_cell``, and the path that limited the
+unit before, from ``i_cell`` through the write placement to a bank address,
+is gone. The links are stored 47 bits wide so that each bank takes three
 128-word macros instead of twelve 32-word ones, which also lightens the load
 on the link read address.
 
@@ -490,9 +495,9 @@ Known limitations
 
 * The storage is over the architecture's budgets for the unit outside its
   reader (7,000 flop bits, 30 macros of which 16 are the cell banks, 80 kbit
-  outside the cell banks). ``make synth-unit UNIT=ins_ibuf`` counts about
-  10,300 flop bits outside the readers, 94 macros and 374,784 laid bits
-  outside the cell banks. The metadata and the links are kept in one bank per
+  outside the cell banks). ``make synth-unit UNIT=ins_ibuf`` counts 9,178
+  flop bits outside the readers (17,418 with them), 94 macros and 374,784
+  laid bits outside the cell banks. The metadata and the links are kept in one bank per
   push lane, each sized for every tag, because ``ins_seq`` pushes two TLPs a
   cycle with tags of any parity and a bank by tag parity could then take two
   writes a cycle without bound. The pending queue keeps whole cell lists,
