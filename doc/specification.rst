@@ -67,11 +67,23 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Cells, 1,024 x 256 bits
      - 16 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_ibuf``
-     - Descriptors with the address of every cell, metadata from ``ins_seq``, ready-list links, pending queue, local queues
-     - ``ins_ram_2p``. Descriptors in two banks by tag parity, metadata in two banks by push lane, links in one bank per plane and push lane, about 370 Kbit a port
+     - Descriptors with the address of every cell, 384 tags x 99 bits
+     - ``ins_ram_2p`` in two banks by tag parity, six ``fakeregfile_64x64`` each. The two enqueue lanes always write different banks
+   * - ``ins_ibuf``
+     - Metadata from ``ins_seq``, 384 tags x 49 bits
+     - ``ins_ram_2p``, one bank per push lane, each for every tag, three ``fakeregfile_128x64`` each
+   * - ``ins_ibuf``
+     - Ready-list links, 384 tags x 14 bits
+     - ``ins_ram_2p``, one bank per plane and push lane, each for every tag, stored 47 bits wide on three ``fakeregfile_128x64`` each (24 macros)
+   * - ``ins_ibuf``
+     - Pending queue, 256 x 143 bits with the cell lists
+     - ``ins_ram_2p`` in two banks by slot parity, sixteen ``fakeregfile_32x46`` each, eight entries in flops
    * - ``ins_ibuf``
      - Local queues, posted and non-posted
      - One ``ins_ram_2p`` of 256 x 53 bits per queue, two ``fakeregfile_128x64`` each. A word holds the one or two entries pushed into the queue in one cycle, so a queue takes one write a cycle and still holds at least 256 TLPs. The four oldest entries are kept in flops
+   * - ``ins_ibuf``
+     - Free bitmaps of the cells (1,024) and of the tags (384), link lane bits (384), list heads, chain FIFO (12 x 94)
+     - Flops. Outside the cell banks the unit lays 374,784 bits in 78 macros, over the architecture's budget of 80 kbit and 14 macros (Ingress buffer specification, Known limitations)
    * - ``ins_seq``
      - Links (successor tag, cell count, barrier) and fields (bucket, RO, IDO, dword count, barrier) per tag
      - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 4 tables of links in order and 4 tables of links two ahead, each 1,024 x 28 bits stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
@@ -100,7 +112,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Error log, 16 x 135 bits
      - Flops, because it takes two writes a cycle
 
-No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
+No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. A link write is held a cycle before it reaches its bank, and a link read in that cycle takes the held word. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
 
 Bank placement in the ingress buffer
 ------------------------------------
@@ -109,7 +121,7 @@ The ingress buffer writes every cell in the cycle it arrives, so its writes cann
 
 Let W = 4 writes a cycle, D = 64 cells a bank and B = 16 banks. The ranking used in cycle t is computed from the free counts at the start of cycle t-1. Suppose at least M = (W-1)D + B - W + 2 = 206 cells are free at the start of every cycle. In that ranking, fewer than W banks with two or more free cells would hold at most (W-1)D + (B-W+1) = 205 cells, so the W banks ranked first each have at least two. A bank takes at most one write in cycle t-1, and frees only add cells, so each of them still has a free cell in cycle t, whatever order cells were freed in. The (W-1)D term cannot be avoided, because a caller that frees only cells of W-1 banks can push every free cell into them.
 
-The buffer therefore holds back 206 cells, and 818 remain for credits and for the cells of dropped TLPs. Dropped TLPs are freed up to three cycles after their descriptor, two a cycle and nine cells each, which is 54 cells, so ``ins_rx`` may cover at most 764 cells with its credits. Its present budget of 598 cells stays within that.
+The buffer therefore holds back 206 cells, and 818 remain for credits and for the cells of dropped TLPs. Dropped TLPs are freed up to three cycles after their descriptor, two a cycle and nine cells each, which is 54 cells, so ``ins_rx`` may cover at most 764 cells with its credits, and its credits cover exactly that (Receive unit specification, Flow-control credits).
 
 The argument is checked by the assertions ``a_margin_held`` and ``a_write_finds_bank`` of ``ins_cellbuf`` in every ingress buffer test, by a bounded proof of depth 16 at 4 banks of 4 cells and 2 writes (M = 8 of 16 cells), once with packed placement and once with write lanes fixed to their ranked banks, and by ``test_ibuf.near_full_few_banks``.
 

@@ -352,10 +352,19 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - The credit budget of 764 cells filled, then only TLPs held wholly in one bank granted (banks 0, 5 and 11 in turn) while four cells are written a cycle. The free count never falls below 206 and every write finds a bank.
    * - ``test_ibuf.reader_supply``
      - ``ins_ibuf``
-     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.847 to 0.878.
+     - Three planes at full rate and four writes every cycle. Prints reads asked, lost and the supply of each reader against 0.84 cells a cycle. The readers supply 0.864 to 0.868.
    * - ``test_ibuf.credit_pause``
      - ``ins_ibuf``
      - Cell ready held low for 20 to 200 cycles at random. No cell lost, duplicated or reordered.
+   * - ``test_ibuf.broadcast_burst``
+     - ``ins_ibuf``
+     - 72 one-cell broadcasts to every other port back to back, one for each posted header credit of both VCs, with the planes stopped. Exactly the 120 copies that the eight broadcast slots hold are enqueued, the rest wait at the head of the pending queue, and after the planes start every copy is enqueued in arrival order and destination order and delivered once, and every credit returns. It also checks that the tag space covers the header credits, the Deassert_INTx messages and the broadcast copies.
+   * - ``test_ibuf.tags_near_full``
+     - ``ins_ibuf``
+     - With the planes stopped, 248 short TLPs and then eight broadcasts to every other port fill the bound of 256 TLPs, so 368 of the 384 tags are held at once and lane 0 has to take odd tags. No enqueue finds no tag (``a_tag_for_head``), the two descriptor writes of a cycle always go to different banks, and every copy is delivered after the drain.
+   * - ``test_ibuf.held_link_reads``
+     - ``ins_ibuf``
+     - One-cell TLPs granted at full rate on two planes, so that ready-list links are read in the cycle after their write is held. Counts the links taken from the held write, which must be more than zero, and checks every cell.
    * - ``dv/units/cellbuf/cellbuf.sby``
      - ``ins_cellbuf``
      - Bounded proof of the placement margin, depth 16, 4 banks of 4 cells, 2 writes, with packed placement (task ``packed``) and with write lanes fixed to their ranked banks (task ``lanes``).
@@ -458,6 +467,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_rx.upstream_link_down``
      - ``ins_rx``
      - A fall of the upstream port's own link makes no Deassert_INTx.
+   * - ``test_rx.link_change_in_broadcasts``
+     - ``ins_rx``
+     - Links of three downstream ports fall and rise six times while 600 broadcasts arrive back to back. Every destination mask follows the link states within the bound of the receive unit's specification. The version that held the link states while broadcasts were queued fails it.
    * - ``test_rx.routing_upstream``, ``routing_downstream``
      - ``ins_rx``
      - Among their routing cases, PME_TO_Ack forwarded from a downstream port to the upstream port, no route when the upstream link is down, and no route on the upstream port. ``routing_upstream`` measures the 64-byte completion through the idle unit at 3 cycles to the first cell and 4 to the descriptor.

@@ -22,26 +22,19 @@ cycle. This holds whatever order cells are freed in, and the cell buffer's
 specification shows that the (W - 1) D term cannot be avoided. The margin
 leaves 1,024 - 206 = 818 cells that credits and dropped TLPs may occupy.
 
-A TLP with ``d`` data credits occupies at most ``1 + ceil(d/2)`` cells. The
-largest TLP of each class occupies:
-
-========= ===== ==============================================================
-Class     Cells Largest TLP
-========= ===== ==============================================================
-Posted    9     4-DW header, 256-byte payload and digest (69 DW)
-NP        2     AtomicOp CAS with a 32-byte operand, 4-DW header and digest
-CPL       9     3-DW header, 256-byte payload and digest (68 DW)
-========= ===== ==============================================================
-
-With ``H`` header and ``D`` data credits of one type, those TLPs occupy at most
-``H + ceil((H + D) / 2)`` cells, and at most ``2H`` for NP. The sum over the
-six types and two VCs must not exceed 764. The present ``ins_rx`` budget of
-598 cells is within it.
+A TLP with ``d`` data credits occupies at most ``ceil(d/2) + 1`` cells (a
+4-DW header and a digest around the payload, eight dwords a cell). With ``H``
+header and ``D`` data credits of one type, those TLPs occupy at most
+``H + min(D, floor((D + H) / 2))`` cells. The sum over the six types and two
+VCs, plus the header cells of TLPs that overflow their credits, must not
+exceed 764. The ``ins_rx`` budgets use all 764 (Receive unit specification,
+Flow-control credits).
 
 ``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
-credits of all six types and both VCs and any TLP it writes beyond its
-credits. The pending queue (see Enqueue and tags) holds 256 TLPs and has no
-backpressure, so this bound is what keeps it from overflowing.
+credits of all six types and both VCs, the Deassert_INTx messages of a link
+fall and any TLP it writes beyond its credits. The pending queue (see Enqueue
+and tags) holds 256 TLPs and has no backpressure, so this bound is what keeps
+it from overflowing. The present credits admit at most 218 + 4 + 22 = 244.
 
 Design
 ------
@@ -58,7 +51,7 @@ nine, so no reader follows a link from cell to cell. A TLP passes through
 these stages:
 
 #. The cell addresses of the TLP being written are collected, and the list
-   goes into a chain FIFO of 24 entries after its last cell is written.
+   goes into a chain FIFO of 12 entries after its last cell is written.
 #. The descriptor is paired with the list, and the TLP is dropped, placed on
    a local queue, or queued for enqueue.
 #. Each copy to be forwarded gets a tag, its descriptor is written to the
@@ -104,9 +97,9 @@ being written. The list is built a cycle after the cells are written, from
 registered addresses. The lane flags are decoded in the write cycle into each
 cell's position in its TLP and the chain it closes, so the next cycle only
 selects addresses, because the addresses arrive late from the cell buffer. A
-descriptor follows its last cell by at most eight cycles and pairs a cycle
-later, and any k cycles in a row end at most 2k + 1 TLPs, so at most 21 chains
-wait at once and the FIFO of 24 cannot overflow.
+descriptor follows its last cell by at most two cycles and pairs a cycle
+later, and any k cycles in a row end at most 2k + 1 TLPs, so at most 9 chains
+wait at once and the FIFO of 12 cannot overflow.
 Descriptors are registered once inside the buffer, and a chain finished in the
 pairing cycle is taken straight from the builder, so every descriptor finds its
 chain. Descriptors pair with chains in order, two a
@@ -139,11 +132,35 @@ destination a cycle, and leaves the queue with its last copy. Lane 1 takes the
 next TLP only if lane 0 finished its TLP in that cycle and the next one is
 forwarded.
 
-Every copy gets a tag from a free bitmap of 1,024 tags. Lane 0 always takes an
-even tag and lane 1 an odd one, each the lowest free tag of its parity found a
-cycle ahead, so that the two descriptor writes of a cycle go to different
-banks. Without a candidate, enqueue waits. A tag stays allocated until the
-last cell of its copy has been read.
+Every copy gets a tag from a free bitmap of ``IBUF_TAGS`` = 384 tags. A TLP
+takes a tag only when it is enqueued to ``ins_seq``. Dropped, local and UR
+TLPs take none, and neither does a TLP that overflows its credits. Lane 0
+takes an even tag and lane 1 an odd one, each the lowest free tag of its
+parity found a cycle ahead, so that the two descriptor writes of a cycle go to
+different banks. When no even tag is free, lane 0 takes the odd one and lane 1
+waits a cycle, so the two tags enqueued in one cycle always differ in parity,
+but lane 0 can carry an odd tag. A tag stays allocated until the last cell of
+its copy has been read.
+
+The tag space covers everything that can hold a tag at once, so no TLP ever
+waits for one:
+
+========================================= =====
+Holder                                    Tags
+========================================= =====
+Header credits of all types and VCs       218
+Deassert_INTx messages of a link fall     4
+Broadcast copies beyond the header credit 112
+each broadcast TLP holds, 8 slots x 14
+Tags freed but not yet offered (four      10
+readers over two cycles, two candidates)
+Total                                     344
+========================================= =====
+
+A broadcast TLP therefore waits at the head of the pending queue only for a
+broadcast slot. ``a_tag_for_head`` checks that the head never finds no tag,
+and ``test_ibuf.broadcast_burst`` fills every slot with broadcasts to every
+other port. If the header credits grow, the table must still fit 384.
 
 For a forwarded TLP, ``bucket`` is the one from ``ins_rx``. A broadcast copy
 gets the bucket of its own destination, computed as the balancer defines it
@@ -174,7 +191,10 @@ consecutive cycles can hide its request for one cycle.
 Link writes are held for one cycle before they reach the banks and the lane
 bits, because their addresses fan out to every tag. A link is never read in
 the cycle it is written, so the only write that can still be pending at a read
-is forwarded from the holding register.
+is the held one. The held writes of the read cycle are kept for one more cycle
+and matched against the registered read address when the data returns, which
+keeps the late grant off the comparison, and a match takes the held link
+instead of the old word.
 
 ``o_plane_req[k][e]`` is the list's head valid bit and
 ``o_plane_req_cells[k][e]`` the head's cell count. Both are registers. A push
@@ -270,25 +290,61 @@ Reset
 cell, descriptor, push or grant is taken, and every valid output is low. A TLP
 can be written in the first cycle after reset. RAM contents, link stores and
 per-tag records are not reset, because nothing reads them before writing them.
+The descriptor, metadata and link tables are not a power of two deep. Their
+addresses have the second tag bit cleared when the top one is set, which
+changes no tag in the space and keeps an address that is still unknown in
+reset inside the table.
 
 Storage
 -------
 
-==================================== ============ ======= ====================
-Store                                Entries      Bits    Held in
-==================================== ============ ======= ====================
-Cells                                16 x 64      256     ``ins_ram_sp``, 16
-Descriptors (cells, credits, slot)   2 x 512      99      ``ins_ram_2p``, 2
-Metadata pushed by ``ins_seq``       2 x 1,024    49      ``ins_ram_2p``, 2
-Ready-list links                     8 x 1,024    15      ``ins_ram_2p``, 8
-Pending queue                        2 x 128      143     ``ins_ram_2p``, 2
-Local queues                         2 x 256      53      ``ins_ram_2p``, 2
-Free bitmap and counts               1,024        1       flops
-Tag bitmap, link lane bits           1,024 each   1       flops
-Broadcast slot counts                8            5       flops
-Chain FIFO                           24           94      flops
-Reader slots, contexts, fetch ahead  4 readers            flops
-==================================== ============ ======= ====================
+Every table is behind ``ins_ram_sp`` or ``ins_ram_2p``. The macros and bits
+below are what the wrappers lay down at full size, counted from the netlist of
+``make synth-unit UNIT=ins_ibuf``. Accesses are the most a cycle.
+
+================================ =========== ===== ================ ======= ======== ===================
+Table                            Entries     Bits  Banks            Macros  Laid     Accesses
+================================ =========== ===== ================ ======= ======== ===================
+Cells                            16 x 64     256   per cell bank    16 of   262,144  4 writes, 9 reads
+                                                                    64x256
+Descriptors (cells, credits,     2 x 192     99    tag parity       12 of   49,152   2 writes (one a
+slot)                                                               64x64            bank), 2 reads
+Metadata pushed by ``ins_seq``   2 x 384     49    push lane, each  6 of    49,152   2 writes, 2 reads
+                                                   for every tag    128x64
+Ready-list links                 8 x 384     14,   plane and push   24 of   196,608  2 writes and 1 read
+                                             laid  lane, each for   128x64           a plane
+                                             47    every tag
+Pending queue                    2 x 128     143   slot parity      32 of   47,104   2 writes, 2 reads
+                                                                    32x46
+Local queues, a word holds the   2 x 256     53    one per queue    4 of    32,768   1 write, 1 read a
+entries of one cycle                                                128x64           queue
+================================ =========== ===== ================ ======= ======== ===================
+
+The tables outside the cell banks hold 182,400 bits in 78 macros, 374,784
+bits laid. Synthesized alone at full size (``make synth-unit UNIT=ins_ibuf``),
+the unit meets the 2.5 ns clock with 122.0 ps of setup slack, with 17,418 flop
+bits, of which the four plane readers hold 8,240. The write lanes reach the
+cell banks through one gate from ``i_cell``, and the path that limited the
+unit before, from ``i_cell`` through the write placement to a bank address,
+is gone. The links are stored 47 bits wide so that each bank takes three
+128-word macros instead of twelve 32-word ones, which also lightens the load
+on the link read address.
+
+Flops hold the rest:
+
+==================================== ============== =========================
+Store                                Flop bits      Accesses
+==================================== ============== =========================
+Cell free bitmaps and counts         1,024 and 112  4 allocations, 32 frees
+Tag bitmap                           384            2 allocations, 4 frees
+Link lane bits                       384            2 writes a plane
+Ready-list heads, next entries,      2,640
+tails
+Chain FIFO, 12 x 94                  1,128          2 pushes, 2 pops
+Pending queue front, 8 x 143         1,144          2 pushes, 2 pops
+Local queue heads                    512 data
+Registered frees                     352
+==================================== ============== =========================
 
 The free and tag bitmaps and the link lane bits take several writes a cycle,
 which no RAM port gives, so they stay in flops. Nothing reads more than one
@@ -319,7 +375,11 @@ a_link_read_after_write     No link is read in the cycle it is written
 a_fetch_wanted              A list reads a link only when it needs one
 a_ahead_same_tag            A grant that uses a fetch ahead names its tag
 a_request_waits0/1          A registered read names a waiting slot
-a_desc_lane_parity          Lane 0 writes even tags, lane 1 odd ones
+a_desc_banks_differ         The two descriptor writes of a cycle go to
+                            different banks
+a_desc_lane1_odd            Lane 1 writes odd tags
+a_tag_for_head              The head of the pending queue never waits for a
+                            tag
 a_slot_free_on_start        A broadcast takes a slot with no copies left
 a_copy_count_live           A finished broadcast copy has a count to decrement
 a_one_load, a_load_data     One local load at a time, and its data returns
@@ -340,7 +400,7 @@ Verification
 
 The unit test in ``dv/units/ibuf`` runs at 16 ports and 4 planes. Its Python
 model plays ``ins_rx`` (TLPs of one to nine cells, at most two starts and two
-ends a cycle, descriptors zero to eight cycles late, the credit budget above),
+ends a cycle, descriptors zero to two cycles late, the credit budget above),
 ``ins_seq`` (every enqueue checked field by field against the descriptor,
 pushes in random order to random planes), four planes (random grants of
 non-empty lists with at most two open grants, random or paused ready) and
@@ -377,13 +437,28 @@ Test                     What it drives
                          needs with three planes
 ``credit_pause``         Random traffic with each plane's cell ready held low
                          for 20 to 200 cycles at random
+``held_link_reads``      One-cell TLPs granted at full rate on two planes, so
+                         that links are read in the cycle after their write is
+                         held. It counts the links taken from the held write
+                         (9 at seed 1) and fails if there are none
+``tags_near_full``       The planes stopped while 248 short forwarded TLPs and
+                         then eight broadcasts to every other port reach the
+                         bound of 256 TLPs. All 368 copies hold tags at once,
+                         16 short of 384, and lane 0 falls back to odd tags
+                         (52 times at seed 1), then a drain
+``broadcast_burst``      72 one-cell broadcasts to every other port, one per
+                         posted header credit of both VCs, with the planes
+                         stopped until the eight slots hold 120 copies, then a
+                         drain. Every copy must be enqueued in order and
+                         delivered once, and the tag space must cover the
+                         credits and copies
 ======================== ======================================================
 
 Run them with ``make build/test/ibuf/sim/test_ibuf.ok`` and
 ``make build/test/ibuf/verilator/test_ibuf.ok``. Each test also fails if the
 simulator log reports a failed design assertion. The model accepts a request
 that is low for one cycle at a time while its list holds a TLP, and checks
-that a shown request always names the list's head. All nine pass on the
+that a shown request always names the list's head. All twelve pass on the
 simulator and on Verilator at seed 1. In ``near_full_few_banks`` the fewest
 free cells seen was 260, which is 1,024 less the budget of 764, and no write
 missed its bank.
@@ -395,15 +470,17 @@ reader is above the 0.84 cells a cycle that it needs with three planes:
 ====== ========= ========= ============ ============ ================
 Reader Simulator Reads     Reads lost   Busy cycles  Cells a cycle
 ====== ========= ========= ============ ============ ================
-0      simulator 3,765     1,138        2,992        0.877
-1      simulator 3,824     1,199        2,988        0.878
-2      simulator 3,838     1,316        2,975        0.847
-0      Verilator 3,765     1,138        2,992        0.877
-1      Verilator 3,824     1,199        2,988        0.878
-2      Verilator 3,838     1,316        2,975        0.847
+0      simulator 3,537     1,002        2,932        0.864
+1      simulator 3,787     1,185        2,993        0.868
+2      simulator 3,925     1,338        2,986        0.866
+0      Verilator 3,537     1,002        2,932        0.864
+1      Verilator 3,787     1,185        2,993        0.868
+2      Verilator 3,925     1,338        2,986        0.866
 ====== ========= ========= ============ ============ ================
 
-With four prefetch slots instead of five the same test measured 0.816 to
+These figures were measured with descriptors at most two cycles late. An
+earlier version, with descriptors up to eight cycles late, measured 0.847 to
+0.878. With four prefetch slots instead of five the same test measured 0.816 to
 0.835, below the figure.
 
 ============================================ ======= ===========================
@@ -416,16 +493,19 @@ Grant to first cell on ``o_plane_cell``       2       2, after a fetch ahead
 Known limitations
 -----------------
 
+* The storage is over the architecture's budgets for the unit outside its
+  reader (7,000 flop bits, 30 macros of which 16 are the cell banks, 80 kbit
+  outside the cell banks). ``make synth-unit UNIT=ins_ibuf`` counts 9,178
+  flop bits outside the readers (17,418 with them), 94 macros and 374,784
+  laid bits outside the cell banks. The metadata and the links are kept in one bank per
+  push lane, each sized for every tag, because ``ins_seq`` pushes two TLPs a
+  cycle with tags of any parity and a bank by tag parity could then take two
+  writes a cycle without bound. The pending queue keeps whole cell lists,
+  because a tag is taken only at enqueue and the descriptor is written then.
 * Each broadcast holds the TLPs behind it for one cycle per destination.
   Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
 * A grant that finds no fetch ahead for its TLP starts it three cycles after
   the grant instead of two. With two granted TLPs per plane input, a plane
   then carries one-cell TLPs of one port at less than one every two cycles.
-* The ``ins_ram_2p`` stores add about 370 kbit of two-port RAM a port.
-* The unit holds 20,058 flop bits (``make synth-unit UNIT=ins_ibuf``) of the
-  60,000 a port that ``ins_rx``, ``ins_ibuf``, ``ins_seq``, ``ins_reseq`` and
-  ``ins_tx`` share. The largest groups are the readers' prefetch slots (5,120),
-  the ready lists' heads, next entries and tails (2,560), the chain FIFO
-  (2,256) and the readers' contexts (1,352).
 * The test runs at one port number and at 16 ports and 4 planes only.

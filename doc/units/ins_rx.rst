@@ -25,7 +25,9 @@ A beat passes through four stages. You can rely on the cycle counts below, count
    * - t+4
      - Descriptors on ``o_desc``, at the earliest.
 
-The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings. The copy of ``i_ports_up`` is held while a broadcast is being queued or waits in the descriptor queue, because the broadcast's destination mask is read from it when the descriptor moves into one of the queue's first two places.
+The unit copies the settings it routes by (port roles, upstream port, TC-to-VC map, Max_Payload_Size, the enables and ``i_ports_up``) into registers every cycle, so a change takes effect one cycle later than the bridge windows, bus numbers and bridge IDs, which are used directly. These copies are not reset, and a TLP in the first cycle after reset is routed with the real settings.
+
+The copy of ``i_ports_up`` is taken in every cycle, whatever traffic is passing, so a link change reaches routing within one cycle. A change of ``i_ports_up`` in cycle c is used by every routing decision made from cycle c+1 on, and every TLP whose header beat is presented in cycle c or later is routed with it, broadcasts included. A broadcast takes its destination mask from the link states of the cycle in which its end is resolved (t+3 of its last beat), the same states that decide whether it is dropped. A broadcast that waits a cycle in the third place of the descriptor queue takes the copy of that cycle, which is kept for one more cycle.
 
 Two TLPs can start and two can end in one beat. Both header lanes are complete, so two TLPs a cycle are decoded and delivered at any mix of sizes.
 
@@ -34,7 +36,7 @@ Cells
 
 Within a valid beat, a segment without a start that follows a TLP that has not ended belongs to that TLP, whether or not the link partner meant it to. A TLP's cells are written in order on ``o_cell``, packed from lane 0. The first cell carries ``first``, the cell at the TLP's end or cut point carries ``last``. A TLP that is still open at the end of a beat keeps its newest cell back until the next valid beat shows whether the TLP goes on. The held cell is then written with the next beat's cells, with ``last`` set when the TLP turned out to have no end. Because of this a beat can bring five cells and three TLP ends. At most four cells and two ``last`` cells leave in one cycle, oldest first, and the rest waits in a two-cell carry register. A waiting cell always leaves in the next cycle, unless it is the held cell. Two carry cells are enough in every case that the testbench produced, and an assertion checks the bound.
 
-A descriptor is never presented before its TLP's ``last`` cell and at most eight cycles after it. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through a queue of three places. Both of its first two places are presented in every cycle and leave in that cycle. Any k cycles in a row end at most 2k + 1 TLPs, because every end but one needs a start, so three places are enough, and an assertion checks it.
+A descriptor is never presented before its TLP's ``last`` cell and at most two cycles after it. A TLP's end is resolved in the cycle its last cell is packed (t+3), the descriptor leaves the queue one or two cycles later, and the last cell leaves at t+3 or, from the carry register, at t+4. Descriptors leave in the order of the TLPs' first cells, at most two a cycle. One beat can end three TLPs (an open TLP that lost its end, plus two short ones), so descriptors pass through a queue of three places. Both of its first two places are presented in every cycle and leave in that cycle. Any k cycles in a row end at most 2k + 1 TLPs, because every end but one needs a start, so three places are enough, and an assertion checks it.
 
 Checks
 ------
@@ -163,9 +165,9 @@ Flow-control credits
 Credit budgets
 ~~~~~~~~~~~~~~
 
-The ingress buffer lets the receive unit cover at most 598 of its 1024 cells with credits (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 598 cells, 24 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 8 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 22 of these cells exist at once. The other 574 cells are split into fixed budgets per VC and class.
+The receive unit covers all 764 cells that the ingress buffer allows (Ingress buffer specification, Credit budget for ins_rx). The rest of the buffer is its bank-placement margin and the slack for dropped TLPs whose credits return before their cells are freed. Of the 764 cells, 22 are kept for the header cells of TLPs that overflow their credits. Such a cell is covered by no credit. Its descriptor follows within 2 cycles and the buffer frees it at most 2 cycles later, and at most two TLPs start per cycle, so no more than 10 of these cells exist at once. The reserve of 22 would also cover a descriptor delay of eight cycles. The other 742 cells are split into fixed budgets per VC and class.
 
-Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the exact condition is ``H + min(D, floor((D + H) / 2)) <= cells``. The budgets also meet the ingress buffer's rougher bound ``H + ceil((H + D) / 2)`` (``2H`` for NP when that is smaller).
+Each budget is translated into header credits H and data credits D such that any set of TLPs within the credits fits in the budget's cells. A TLP with d data credits fills at most ``ceil(d/2) + 1`` cells, so the condition is ``H + min(D, floor((D + H) / 2)) <= cells``.
 
 .. list-table::
    :header-rows: 1
@@ -178,34 +180,36 @@ Each budget is translated into header credits H and data credits D such that any
      - Data credits
    * - 0
      - P
-     - 200
-     - 69
-     - 192
+     - 232
+     - 48
+     - 320
    * - 0
      - NP
-     - 56
-     - 32
+     - 80
+     - 64
      - 16
    * - 0
      - CPL
-     - 140
-     - 50
-     - 128
+     - 224
+     - 64
+     - 256
    * - 1
      - P
-     - 90
-     - 38
-     - 64
+     - 164
+     - 24
+     - 256
    * - 1
      - NP
-     - 28
-     - 16
-     - 8
+     - 14
+     - 10
+     - 4
    * - 1
      - CPL
-     - 60
-     - 29
+     - 28
+     - 8
      - 32
+
+Each posted class holds at least 4 KB of payload, which is what line rate (78.75 bytes a cycle) brings in over the 50 cycles that a TLP spends in the buffer, 16 TLPs of 256 bytes. VC 0 also has the headers for 64-byte writes at line rate over those cycles (0.89 TLPs a cycle). The non-posted and completion budgets of VC 0 each hold 64 TLPs, which covers 64-byte reads and their completions at 1.3 TLPs a cycle for 49 cycles. The header credits of all six types add up to 218. With the four Deassert_INTx messages of a link fall and the 22 overflowing TLPs, at most 244 TLPs are admitted at once, within the ingress buffer's bound of 256, and the ingress tag space is sized from the same total (Ingress buffer specification, Enqueue and tags).
 
 A posted TLP never waits for NP or CPL space and one VC never waits for the other, because the budgets do not overlap.
 
@@ -304,7 +308,7 @@ Reset
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,066 flop bits in 22,030 cells and meets the 2.5 ns clock with 168.6 ps of setup slack before layout. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,082 flop bits in 21,954 cells and meets the 2.5 ns clock with 125.3 ps of setup slack before layout. That is over the architecture's budget of 4,500 flop bits for the unit. The 16 bits of the link-state copy of the cycle before were added for the broadcast masks. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
 
 The queue keeps only what the header does not hold. The class, VC, cell count, data credits and broadcast mask of the two descriptors to be presented are decoded from the next queue state into output registers, together with the valid bits of ``o_desc``, ``o_err`` and ``o_prof`` and the sums of ``o_stat``. These registers take 73 flop bits after synthesis, and every bit of ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` comes from a flop, apart from the port number in the bucket. In a synthesis run of this version with extra reports on the output ports, the latest of these outputs that starts at a flop arrived 0.21 ns after the clock edge (an ``o_prof`` bucket bit, through an inverter and a buffer), the latest ``o_desc`` bit 0.17 ns and ``o_cell`` 0.10 ns. The port number comes from ``i_port_id``, which is a tie-off in the switch, through a buffer. The whole switch has not been timed with this version.
 
@@ -315,7 +319,7 @@ Limitations
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
 * Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
 * The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
-* Broadcasts that follow each other without a gap hold the copy of ``i_ports_up`` for as long as they last. A TLP routed meanwhile to a port whose link went down is forwarded and discarded at that egress instead of being refused here, and a port whose link came up misses those broadcasts. No test covers a link change during a burst of broadcasts.
+* A TLP routed before a link change reaches the egress as routed. A TLP forwarded to a port whose link then goes down is discarded at that egress, and a broadcast resolved before a link comes up does not reach that port.
 * Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.
 
 Verification
@@ -351,9 +355,11 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
      - On a downstream port, an Assert_INTx held in the buffer behind a write, then a TLP cut by the link and the four Deassert_INTx after it in pin order. The same with every posted header credit in use at the fall, the messages forwarded and the hold lasting until their credits return. The same with the upstream link down, the messages dropped without an error. A link that falls inside a core reset, with no messages after it.
    * - ``upstream_link_down``
      - A fall of the upstream port's own link makes no messages.
+   * - ``link_change_in_broadcasts``
+     - 600 one-cell broadcasts from the root back to back while the links of ports 5, 9 and 2 fall and rise six times, 18 cycles apart. The model takes each change in the cycle after it is presented, and every destination mask must match it. The version that held the link states during broadcasts fails this test.
 
 ``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 3 cycles after its beat and its descriptor 4 cycles after it.
 
 Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
 
-All eleven tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All twelve tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.

@@ -20,9 +20,17 @@ MARGIN = (CELLS_PER_BEAT - 1) * BANK_DEPTH + BANKS - CELLS_PER_BEAT + 2
 DROP_SLACK = NUM_SEGS * MAX_TLP_CELLS * 3
 BUDGET = BANKS * BANK_DEPTH - MARGIN - DROP_SLACK
 TLP_BUDGET = 256
+IBUF_TAGS = 384
+TAG_W = 9
+BCAST_SLOTS = 8
+TAG_LAG = 2 * NUM_PLANES + NUM_SEGS
+
+# Header credits per VC, class order P, NP, CPL (Flow-control credits of the receive unit)
+HDR_CREDITS = ((48, 64, 64), (24, 10, 8))
+DEASSERTS = 4
 DROP_HOLD = 4
 BCAST_HOLD = 12
-DESC_DELAY = 8
+DESC_DELAY = 2
 PLANE_GRANTS = 2
 
 ACT_FWD, ACT_BCAST, ACT_LOCAL, ACT_UR, ACT_DROP = range(5)
@@ -33,11 +41,11 @@ RX_DESC = [("valid", 1), ("action", 3), ("egress", 4), ("dest_mask", 16), ("vc",
            ("ro", 1), ("ido", 1), ("rid", 16), ("bucket", 8), ("ncells", 4), ("dwords", 7),
            ("data_credits", 5)]
 CREDIT = [("hdr", 3), ("data", 7)]
-VOQ = [("valid", 1), ("tag", 10), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
+VOQ = [("valid", 1), ("tag", TAG_W), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
        ("rid_hash", 3), ("bucket", 8), ("ncells", 4), ("dwords", 7)]
 META = [("src", 4), ("dst", 4), ("vc", 1), ("cls", 2), ("seq", 12), ("barrier", 12), ("ro", 1),
         ("ido", 1), ("pool", 1), ("ncells", 4), ("dwords", 7)]
-READY = [("valid", 1), ("tag", 10), ("plane", 2), ("meta", 49)]
+READY = [("valid", 1), ("tag", TAG_W), ("plane", 2), ("meta", 49)]
 CELL = [("valid", 1), ("first", 1), ("last", 1), ("meta", 49), ("data", 256)]
 LOCAL = [("valid", 1), ("cls", 2), ("ur", 1), ("dwords", 7), ("data", 256)]
 
@@ -124,6 +132,12 @@ class Tlp:
         self.dcred = rng.randrange(17)
         self.egress = rng.choice([e for e in range(NUM_PORTS) if e != PORT_ID])
         self.dest_mask = 0
+        if action == ACT_BCAST and profile.get("bcast_all"):
+            self.dest_mask = ((1 << NUM_PORTS) - 1) & ~(1 << PORT_ID)
+            self.ncells = 1
+            self.dwords = 4
+            self.cells = self.cells[:1]
+            self.dcred = 0
         if action == ACT_BCAST:
             while self.dest_mask == 0:
                 for e in range(NUM_PORTS):
@@ -199,10 +213,13 @@ class Env:
             if self.current is None:
                 if firsts == 2 or not self.profile.get("rx_on", True):
                     break
+                if self.stats.get("made", 0) >= self.profile.get("max_tlps", 1 << 30):
+                    break
                 tlp = Tlp(self.rng, self.pick_action(), self.profile)
                 if (self.cells_in_use() + tlp.ncells > BUDGET
                         or len(self.in_use) >= TLP_BUDGET):
                     break
+                self.stats["made"] = self.stats.get("made", 0) + 1
                 self.current, self.current_pos = tlp, 0
                 self.in_use.append(tlp)
                 firsts += 1
@@ -279,7 +296,12 @@ class Env:
             for name, value in expect.items():
                 assert enq[name] == value, f"enqueue of TLP {tlp.index}: {name} {enq[name]}, expected {value}"
             assert enq["tag"] not in self.live_tags, f"tag {enq['tag']} reused while live"
+            assert enq["tag"] < IBUF_TAGS, f"tag {enq['tag']} outside the tag space"
+            assert lane == 0 or enq["tag"] % 2 == 1, f"lane 1 enqueued even tag {enq['tag']}"
             self.live_tags[enq["tag"]] = (tlp, egress)
+            self.stats["max_live_tags"] = max(self.stats.get("max_live_tags", 0), len(self.live_tags))
+            if lane == 0 and enq["tag"] % 2:
+                self.stats["lane0_odd"] = self.stats.get("lane0_odd", 0) + 1
             self.seq_pending.append((enq["tag"], tlp, egress, self.cycle))
             self.stats["copies"] += 1
 
@@ -696,6 +718,65 @@ async def broadcast_flood(dut):
     dut._log.info("highest pending count %d of 256", highest)
     assert highest > 64, "the flood never built a backlog"
     await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def held_link_reads(dut):
+    """One-cell TLPs granted at full rate, so that links are read the cycle after their write is held."""
+    env = await start(dut, 1111, profile(rate=[2, 3, 4], grant=1.0, cell_ready=1.0, long=0.0,
+                                         actions={ACT_FWD: 100}, planes=2))
+    forwarded = 0
+    for _ in range(1500):
+        await env.step()
+        forwarded += bin(int(dut.u_dut.u_ready.forward.value)).count("1")
+    env.log("held link reads")
+    dut._log.info("links taken from a held write: %d", forwarded)
+    assert forwarded > 0, "no link was read while its write was held"
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def tags_near_full(dut):
+    """The planes stop while short TLPs and then eight broadcasts fill the TLP bound, so tags run low."""
+    env = await start(dut, 1212, profile(
+        actions={ACT_FWD: 100}, bcast_all=True, rate=[4], long=0.0, grant=0.0, desc_rate=1.0,
+        local_pop=0.0, max_tlps=TLP_BUDGET - BCAST_SLOTS))
+    await env.run(300)
+    env.profile.update(actions={ACT_BCAST: 100}, max_tlps=TLP_BUDGET)
+    await env.run(200)
+    env.log("tags held")
+    live = env.stats["max_live_tags"]
+    dut._log.info("most tags held %d of %d, lane 0 took an odd tag %d times", live, IBUF_TAGS,
+                  env.stats.get("lane0_odd", 0))
+    assert live == TLP_BUDGET + BCAST_SLOTS * (NUM_PORTS - 2), "the tags were not all taken"
+    assert env.stats.get("lane0_odd", 0) > 0, "lane 0 never had to take an odd tag"
+    env.profile.update(grant=1.0)
+    await env.drain()
+    check_assertions()
+
+
+@cocotb.test()
+async def broadcast_burst(dut):
+    """Back-to-back broadcasts to every other port, one for every posted header credit."""
+    need = sum(map(sum, HDR_CREDITS)) + DEASSERTS + BCAST_SLOTS * (NUM_PORTS - 2) + TAG_LAG
+    dut._log.info("tag space %d, needed %d", IBUF_TAGS, need)
+    assert need <= IBUF_TAGS, "the tag space does not cover the credits and broadcast copies"
+    burst = HDR_CREDITS[0][CLS_P] + HDR_CREDITS[1][CLS_P]
+    env = await start(dut, 1010, profile(
+        actions={ACT_BCAST: 100}, bcast_all=True, rate=[4], grant=0.0, cell_ready=1.0,
+        desc_rate=1.0, max_tlps=burst))
+    await env.run(200)
+    env.log("burst held")
+    assert env.stats["tlps"] == burst, "the burst did not reach the buffer"
+    copies = BCAST_SLOTS * (NUM_PORTS - 1)
+    assert env.stats["copies"] == copies, f"{env.stats['copies']} copies enqueued, {copies} slots hold"
+    env.profile.update(grant=1.0)
+    await env.drain()
+    env.log("burst drained")
+    assert env.stats["copies"] == burst * (NUM_PORTS - 1), "a broadcast copy is missing"
+    assert env.stats["max_live_tags"] <= IBUF_TAGS - TAG_LAG
     check_assertions()
 
 
