@@ -121,7 +121,10 @@ Waiting cell buffer
 no margin back: a write that finds no bank waits until one is free, which
 suits writers that can stall (the plane outputs into the reorder buffer, and
 the release copy into the output queue). An address is ``{bank, index}``, with
-the bank in the upper ``$clog2(BANKS)`` bits.
+the bank in the upper ``$clog2(BANKS)`` bits. The free bitmaps, the lowest
+free cells, the bank order and the free count are kept in
+``ins_cellbuf_wait_free``, and the placement, the read grants and the banks in
+``ins_cellbuf_wait``.
 
 .. list-table:: Parameters
    :header-rows: 1
