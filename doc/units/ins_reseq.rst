@@ -432,7 +432,8 @@ appended to a window of 32 cells. A TLP released into an empty queue is laid
 out in the cycle of its release. The address of each cell comes from the
 descriptor, so no link is followed. For each of the eight banks the oldest
 unread cell of the window in that bank is found, and the four oldest of these
-are chosen, one per read port, so no two reads meet on a bank. Per bank, the
+are chosen, one per read port, so no two reads meet on a bank. This choice is
+made in ``ins_reseq_copy_pick``. Per bank, the
 unread cells at or past the window head are placed below all unread cells in
 a vector of 64 bits, and its lowest set bit is the oldest cell. Its place in
 that vector is the cell's age, and the eight banks are ranked by it. The age

@@ -44,11 +44,8 @@ module ins_reseq_copy
 
   localparam int LANES = CELLS_PER_BEAT;
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int BANK_W = $clog2(BANKS);
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
-  localparam int LOW_W = SLOT_W - BANK_W;
-  localparam int BANK_RANK_W = $clog2(BANKS);
   localparam int FLIGHT_W = $clog2(FLIGHT + 1);
 
   typedef struct packed {
@@ -109,6 +106,7 @@ module ins_reseq_copy
   logic       [     WINDOW-1:0] from_head_r;
   logic       [     WINDOW-1:0] from_head_nxt;
   logic       [     WINDOW-1:0] chosen;
+  logic       [     SLOT_W-1:0] win_addr       [  WINDOW];
 
   // Entries at the head, one-hot per lane, and what they hold
   logic       [     WINDOW-1:0] head_lane_r    [   LANES];
@@ -116,11 +114,6 @@ module ins_reseq_copy
   logic       [      LANES-1:0] head_have;
   cell_info_t                   head_info      [   LANES];
   logic       [     CELL_W-1:0] head_data      [   LANES];
-  logic       [     WINDOW-1:0] bank_pick      [   BANKS];
-  logic       [      BANKS-1:0] bank_any;
-  logic       [        WIN_W:0] bank_key       [   BANKS];
-  logic       [      LOW_W-1:0] bank_low       [   BANKS];
-  logic       [BANK_RANK_W-1:0] bank_rank      [   BANKS];
   logic       [      LANES-1:0] choose;
   logic       [      WIN_W-1:0] choose_slot    [   LANES];
   logic       [     SLOT_W-1:0] choose_addr    [   LANES];
@@ -156,18 +149,6 @@ module ins_reseq_copy
       end
     end
     return addr;
-  endfunction
-
-  // Keep the lowest set bit of two window lengths, with a prefix OR of log depth
-  function automatic logic [2*WINDOW-1:0] lowest_one(input logic [2*WINDOW-1:0] vec);
-    logic [2*WINDOW-1:0] below;
-    below = vec << 1;
-    for (int level = 0; level <= WIN_W; level++) begin
-      for (int i = 2 * WINDOW - 1; i >= (1 << level); i--) begin
-        below[i] = below[i] | below[i-(1<<level)];
-      end
-    end
-    return vec & ~below;
   endfunction
 
   // Line up the queued TLPs and, behind them, the ones released this cycle, so that a
@@ -248,64 +229,27 @@ module ins_reseq_copy
     end
   end
 
-  // Find the oldest unread entry of every bank. Entries from the head to the end of the ring
-  // come before the ones that wrapped, so the entries past the head are put below all
-  // entries in a vector of two window lengths and its lowest bit wins. Its place in that
-  // vector is the age key.
+  // Choose the reads
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      logic [  WINDOW-1:0] in_bank;
-      logic [2*WINDOW-1:0] first;
-      for (int i = 0; i < WINDOW; i++) begin
-        in_bank[i] = unread_r[i] && (win_info_r[i].addr[SLOT_W-1-:BANK_W] == BANK_W'(unsigned'(b)));
-      end
-      first        = lowest_one({in_bank, in_bank & from_head_r});
-      bank_pick[b] = first[WINDOW-1:0] | first[2*WINDOW-1:WINDOW];
-      bank_any[b]  = (in_bank != '0);
-      bank_key[b]  = '0;
-      bank_low[b]  = '0;
-      for (int k = 0; k < 2 * WINDOW; k++) begin
-        if (first[k]) begin
-          bank_key[b] = bank_key[b] | (WIN_W + 1)'(unsigned'(k));
-        end
-      end
-      for (int i = 0; i < WINDOW; i++) begin
-        if (bank_pick[b][i]) begin
-          bank_low[b] = bank_low[b] | win_info_r[i].addr[SLOT_W-BANK_W-1:0];
-        end
-      end
+    for (int i = 0; i < WINDOW; i++) begin
+      win_addr[i] = win_info_r[i].addr;
     end
   end
 
-  // Rank the candidates by age over the banks, and give the four oldest the read lanes
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_rank[b] = '0;
-      for (int c = 0; c < BANKS; c++) begin
-        if ((c != b) && bank_any[c] && (bank_key[c] < bank_key[b])) begin
-          bank_rank[b] = bank_rank[b] + 1'b1;
-        end
-      end
-    end
-    chosen = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (bank_rank[b] < BANK_RANK_W'(LANES)) begin
-        chosen = chosen | bank_pick[b];
-      end
-    end
-    for (int p = 0; p < LANES; p++) begin
-      choose[p]      = 1'b0;
-      choose_slot[p] = '0;
-      choose_addr[p] = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        if (bank_any[b] && (bank_rank[b] == BANK_RANK_W'(p))) begin
-          choose[p]      = 1'b1;
-          choose_slot[p] = choose_slot[p] | bank_key[b][WIN_W-1:0];
-          choose_addr[p] = choose_addr[p] | {BANK_W'(unsigned'(b)), bank_low[b]};
-        end
-      end
-    end
-  end
+  ins_reseq_copy_pick #(
+      .BANKS (BANKS),
+      .WINDOW(WINDOW)
+  ) u_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_unread     (unread_r),
+      .i_from_head  (from_head_r),
+      .i_addr       (win_addr),
+      .o_chosen     (chosen),
+      .o_choose     (choose),
+      .o_choose_slot(choose_slot),
+      .o_choose_addr(choose_addr)
+  );
 
   // Issue the chosen reads from registers in the next cycle. A chosen entry counts as busy
   // from its choice. A read that loses its bank frees its entry a cycle later, so that the
@@ -574,57 +518,6 @@ module ins_reseq_copy
   a_from_head_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       from_head_r == ~((WINDOW'(1) << win_head_r) - 1'b1));
-  // Check the lanes against the oldest unread cell of every bank found over every pair of
-  // window entries, and its rank taken over every entry
-  logic [WINDOW-1:0] older      [WINDOW];
-  logic [WINDOW-1:0] bank_first;
-  int                first_rank [WINDOW];
-
-  always_comb begin
-    for (int j = 0; j < WINDOW; j++) begin
-      for (int i = 0; i < WINDOW; i++) begin
-        if (j < i) begin
-          older[j][i] = from_head_r[j] || !from_head_r[i];
-        end else if (j > i) begin
-          older[j][i] = from_head_r[j] && !from_head_r[i];
-        end else begin
-          older[j][i] = 1'b0;
-        end
-      end
-    end
-    for (int i = 0; i < WINDOW; i++) begin
-      logic blocked;
-      blocked = 1'b0;
-      for (int j = 0; j < WINDOW; j++) begin
-        if (unread_r[j] && older[j][i] &&
-            (win_info_r[j].addr[SLOT_W-1-:BANK_W] == win_info_r[i].addr[SLOT_W-1-:BANK_W])) begin
-          blocked = 1'b1;
-        end
-      end
-      bank_first[i] = unread_r[i] && !blocked;
-    end
-    for (int i = 0; i < WINDOW; i++) begin
-      first_rank[i] = 0;
-      for (int j = 0; j < WINDOW; j++) begin
-        first_rank[i] = first_rank[i] + int'(bank_first[j] && older[j][i]);
-      end
-    end
-  end
-
-  for (genvar p = 0; p < LANES; p++) begin : g_chk_choice
-    a_lane_takes_its_rank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        choose[p] |-> (bank_first[choose_slot[p]] && (first_rank[choose_slot[p]] == p)));
-    a_lane_empty_only_past_candidates :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !choose[p] |-> ($countones(
-        bank_first
-    ) <= p));
-  end
-  for (genvar i = 0; i < WINDOW; i++) begin : g_chk_chosen
-    a_chosen_oldest_four :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chosen[i] == (bank_first[i] && (first_rank[i] < LANES)));
-  end
   a_flight_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r) <= FLIGHT);
   a_window_no_overflow :
