@@ -201,7 +201,7 @@ An unsupported non-posted request receives a completion with status UR from the 
 PME_TO_Ack
 ~~~~~~~~~~
 
-The upstream port drops each forwarded PME_TO_Ack as it reaches the head of the port's posted queue, and marks its source port as having answered. A round ends when every downstream port whose link is up has answered, or when the link of the last port that had not answered goes down. The switch then sends one PME_TO_Ack on the upstream port, at the next TLP boundary, on the VC of TC 0, and a new round starts. A fall of the upstream link ends the round without a message. Because each forwarded acknowledgement leaves the posted queue behind every earlier posted TLP of its VC, the switch's PME_TO_Ack leaves after every posted TLP that each downstream port sent to the upstream port before its own PME_TO_Ack, PM_PME messages included (PCI Express Base Specification, PME synchronization in the power management chapter).
+The upstream port drops each forwarded PME_TO_Ack as it reaches the head of the port's posted queue, and marks its source port as having answered. The first acknowledgement taken opens a round, and its members are the downstream ports whose link is up in that cycle. A round ends when every member whose link is still up has answered, or when the link of the last member that had not answered goes down. The switch then sends one PME_TO_Ack on the upstream port, at the next TLP boundary, on the VC of TC 0, and a new round starts. A fall of the upstream link ends the round without a message. Because each forwarded acknowledgement leaves the posted queue behind every earlier posted TLP of its VC, the switch's PME_TO_Ack leaves after every posted TLP that each downstream port sent to the upstream port before its own PME_TO_Ack, PM_PME messages included (PCI Express Base Specification, PME synchronization in the power management chapter).
 
 The message is built as the base specification gives it for a switch's upstream port. It takes one posted header credit and no data credit.
 
@@ -216,7 +216,7 @@ Message code                 0001 1011b (PME_TO_Ack)
 Bytes 8 to 15                0
 ============================ =================================================================
 
-A downstream port whose link comes up during a round takes part in it, and the round then waits for its acknowledgement, although that port never received the PME_Turn_Off.
+A downstream port whose link comes up during a round is not a member of it, because it never received the PME_Turn_Off, and the round ends without its acknowledgement. A member whose link goes down leaves the round and does not rejoin it when its link comes back. A PME_TO_Ack from a port that is not a member is dropped and not counted. If every member's link goes down before the round ends, the round ends without a message. The upstream port does not see the PME_Turn_Off itself, so a port whose link comes up after the PME_Turn_Off was broadcast but before the first acknowledgement is taken is a member, and the round waits for it.
 
 Link down on a downstream port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

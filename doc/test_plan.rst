@@ -132,7 +132,7 @@ Features and tests
    * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
      - ``test_power``
      - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
-   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up during a round and is waited for
+   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up during a round, which is not a member of it
      - ``test_power``
      - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
    * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
@@ -427,6 +427,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_tx.pme_to_ack_gathered``
      - ``ins_tx``
      - Upstream port, downstream ports 1, 2 and 5 up. Each sends writes, a PM_PME and its PME_TO_Ack under throttled posted credits. Exactly one PME_TO_Ack leaves, last, with the upstream bridge's requester ID and the fields of the interface specification. In a second round port 5 does not answer, and nothing is sent until its link goes down, then exactly one more. No drop is counted.
+   * - ``test_tx.pme_to_ack_link_up_during_round``
+     - ``ins_tx``
+     - Upstream port, downstream ports 1 and 2 up. Port 1 opens a round, then the links of ports 6 and 9 come up and port 9 answers. Nothing leaves until port 2 answers, and then exactly one PME_TO_Ack. In the next round ports 1 and 6 answer, port 9's link falls and comes back before it answers, and port 2's answer ends the round.
    * - ``test_tx.pme_to_ack_passes_downstream``
      - ``ins_tx``
      - On a port that is not upstream, PME_TO_Ack messages pass unchanged.
@@ -630,7 +633,8 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* ``test_power.test_pme_to_ack_link_up_during_round`` passes and checks the specified rule that a port whose link comes up during a round is waited for. That port never received PME_Turn_Off, so a real link partner would never answer and the round would hang.
+* ``test_power.test_pme_to_ack_link_up_during_round`` and the scoreboard's PME_TO_Ack check still follow the earlier rule, in which a port whose link comes up during a round is waited for. The interface specification and the output queue now leave that port out of the round, so the test fails at its check that no PME_TO_Ack reaches the host before the late port answers. The unit test ``test_tx.pme_to_ack_link_up_during_round`` checks the current rule.
+* The upstream output queue does not see the PME_Turn_Off, so a round's members are fixed when its first acknowledgement is taken. A port whose link comes up between the PME_Turn_Off and that acknowledgement is a member, and the round waits for it. No test covers that case.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.

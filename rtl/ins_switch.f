@@ -5,6 +5,7 @@ rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
 rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf.sv
+rtl/common/ins_cellbuf_wait_free.sv
 rtl/common/ins_cellbuf_wait.sv
 rtl/rx/ins_rx_lane.sv
 rtl/rx/ins_rx_credit.sv
@@ -32,11 +33,13 @@ rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
 rtl/reseq/ins_reseq_elig.sv
 rtl/reseq/ins_reseq_order.sv
+rtl/reseq/ins_reseq_copy_pick.sv
 rtl/reseq/ins_reseq_copy.sv
 rtl/reseq/ins_reseq.sv
 rtl/tx/ins_tx_write.sv
 rtl/tx/ins_tx_queue.sv
 rtl/tx/ins_tx_queues.sv
+rtl/tx/ins_tx_msg.sv
 rtl/tx/ins_tx_sched.sv
 rtl/tx/ins_tx_out.sv
 rtl/tx/ins_tx.sv

@@ -19,8 +19,8 @@ Module             Contents
 ``ins_tx_write``   Cell ready, write skid, posted tags, room and depth
 ``ins_tx_queues``  The six class queues, header facts and posted counts
 ``ins_tx_queue``   One class queue: address ring, descriptors, ordering walk
-``ins_tx_sched``   Local TLPs, credit gate, INTx collapse, PME_TO_Ack
-                   gathering and the pick
+``ins_tx_sched``   Local TLPs, credit gate and the pick
+``ins_tx_msg``     INTx wires and collapse, PME_TO_Ack rounds
 ``ins_tx_out``     Read window, packing, output register and UR entries
 ``ins_tx_pkg``     Shared types, listed before the modules
 ================== ==========================================================
@@ -208,13 +208,16 @@ PME_TO_Ack on the upstream port
 On the upstream port, every PME_TO_Ack in a posted queue is dropped when it is
 picked, without taking credits and without counting as a drop, and its source
 port is marked as having answered. The downstream set is every port other than
-``i_cfg.upstream_port``, so inter-switch ports take part. A round ends when
-every downstream port whose bit of ``i_ports_up`` is set has answered. The
-unit then loads one PME_TO_Ack into its local posted slot, with
+``i_cfg.upstream_port``, so inter-switch ports take part. The first answer
+taken opens a round, and the downstream ports whose bit of ``i_ports_up`` is
+set in that cycle become its members. A member whose link goes down leaves the
+round for good, and a port whose link comes up later is not a member, so its
+answer is ignored and the round does not wait for it. A round ends when every
+remaining member has answered. The unit then loads one PME_TO_Ack into its local posted slot, with
 ``i_bridge_id`` as requester ID, sends it at the next TLP boundary on the VC of
-TC 0 and clears the marks. A port whose link goes down leaves the round and
-its mark is cleared, and if it was the last port that had not answered, its
-link fall ends the round. A fall of the upstream link clears the marks and a
+TC 0 and clears the marks. If the member that falls was the last one that had
+not answered, its link fall ends the round. A round whose members have all gone
+down ends without a message. A fall of the upstream link clears the marks and a
 pending acknowledgement. The message fields are given in the interface
 specification, section PME_TO_Ack. On every other port PME_TO_Ack messages
 leave unchanged.

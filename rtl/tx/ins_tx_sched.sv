@@ -59,8 +59,6 @@ module ins_tx_sched
     input  logic                 i_job_ready
 );
 
-  localparam int INTX_PINS = 4;
-  localparam int SOURCE_W = $clog2(NUM_PORTS);
   localparam int CHARGE_W = TLP_DCRED_W + 1;
 
   // Credits consumed, per VC and class
@@ -134,18 +132,9 @@ module ins_tx_sched
   local_tlp_t                                  local_cong_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // INTx virtual wires per source port and pin
-  logic         [NUM_PORTS*INTX_PINS-1:0]      wire_r;
-  logic         [          INTX_PINS-1:0]      wire_collapsed;
+  // Upstream message state
+  logic                                        queue_take;
   logic         [                    1:0]      intx_out_pin     [   NUM_VCS];
-
-  // PME_TO_Ack rounds
-  logic         [          NUM_PORTS-1:0]      pme_acked_r;
-  logic         [          NUM_PORTS-1:0]      pme_acked;
-  logic                                        pme_taken_r;
-  logic         [             PORT_W-1:0]      pme_src_r;
-  logic                                        pme_round_done;
-  logic                                        pme_owed_r;
   logic                                        pme_load;
   logic         [             CELL_W-1:0]      pme_tlp;
 
@@ -219,50 +208,30 @@ module ins_tx_sched
     end
   end
 
-  // Collapse INTx wires after the swizzle by the source device number
-  function automatic logic [INTX_PINS-1:0] collapse(input logic [NUM_PORTS*INTX_PINS-1:0] wires);
-    logic [INTX_PINS-1:0] pins;
-    pins = '0;
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      for (int n = 0; n < INTX_PINS; n++) begin
-        pins[(n+s)%INTX_PINS] = pins[(n+s)%INTX_PINS] | wires[s*INTX_PINS+n];
-      end
-    end
-    return pins;
-  endfunction
-
-  always_comb begin
-    wire_collapsed = collapse(wire_r);
-    q_intx_drop    = '0;
-    q_intx_change  = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      logic [NUM_PORTS*INTX_PINS-1:0] wires;
-      logic [INTX_PINS-1:0] collapsed_nxt;
-      /* verilator lint_off UNUSEDSIGNAL */
-      tx_desc_t head;
-      /* verilator lint_on UNUSEDSIGNAL */
-      head  = i_head[v*NUM_CLASSES+POSTED];
-      wires = wire_r;
-      if (int'(head.src) < NUM_PORTS) begin
-        wires[{head.src[SOURCE_W-1:0], head.intx_pin}] = head.intx_assert;
-      end
-      collapsed_nxt = collapse(wires);
-      intx_out_pin[v] = head.intx_pin + head.src[1:0];
-      q_intx_change[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
-        (wire_collapsed[intx_out_pin[v]] != collapsed_nxt[intx_out_pin[v]]);
-      q_intx_drop[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] && head.intx &&
-        !q_intx_change[v*NUM_CLASSES+POSTED];
-    end
-  end
-
-  // Drop every forwarded PME_TO_Ack; the round's own one is generated below
-  always_comb begin
-    q_pme_drop = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      q_pme_drop[v*NUM_CLASSES+POSTED] = i_head_valid[v*NUM_CLASSES+POSTED] &&
-                                         i_head[v*NUM_CLASSES+POSTED].pme_ack;
-    end
-  end
+  ins_tx_msg #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_msg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_up     (i_link_up),
+      .i_link_fall   (i_link_fall),
+      .i_ports_up    (i_ports_up),
+      .i_downstream  (i_downstream),
+      .i_bridge_id   (i_bridge_id),
+      .i_head_valid  (i_head_valid),
+      .i_head        (i_head),
+      .o_intx_drop   (q_intx_drop),
+      .o_intx_change (q_intx_change),
+      .o_pme_drop    (q_pme_drop),
+      .o_intx_out_pin(intx_out_pin),
+      .i_take        (queue_take),
+      .i_take_cls    (pick_queue_cls),
+      .i_take_head   (pick_head),
+      .i_take_pme    (pick_pme_drop),
+      .i_slot_busy   (local_cfg_r.valid),
+      .o_pme_load    (pme_load),
+      .o_pme_tlp     (pme_tlp)
+  );
 
   // Decide which heads may leave now
   always_comb begin
@@ -454,6 +423,7 @@ module ins_tx_sched
   assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
                      vc_pair_room[pick_vc];
   assign pick_charge = i_job_ready && pick_valid && !pick_discard && !pick_drop;
+  assign queue_take  = i_job_ready && pick_valid && !pick_local && !pick_discard;
 
   // Hand the pick to the output stage
   assign intx_code = (pick_head.intx_assert ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) +
@@ -600,65 +570,6 @@ module ins_tx_sched
     end
   end
 
-
-  // Record the wire an INTx message leaves with
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wire_r <= '0;
-    end else if (i_job_ready && pick_valid && !pick_local && !pick_discard &&
-                 (pick_queue_cls == CLS_P) && pick_head.intx &&
-                 (int'(pick_head.src) < NUM_PORTS)) begin
-      wire_r[{pick_head.src[SOURCE_W-1:0], pick_head.intx_pin}] <= pick_head.intx_assert;
-    end
-  end
-
-  // Note each forwarded PME_TO_Ack as it leaves the queue, a cycle late
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pme_taken_r <= 1'b0;
-      pme_src_r   <= '0;
-    end else begin
-      pme_taken_r <= i_job_ready && pick_valid && !pick_local && !pick_discard && pick_pme_drop;
-      pme_src_r   <= pick_head.src;
-    end
-  end
-
-  // A round ends when every downstream port whose link is up has acknowledged. A port
-  // whose link goes down leaves the round, and can end it.
-  always_comb begin
-    pme_acked = pme_acked_r;
-    if (pme_taken_r && (int'(pme_src_r) < NUM_PORTS)) begin
-      pme_acked[pme_src_r[SOURCE_W-1:0]] = 1'b1;
-    end
-    pme_acked      = pme_acked & i_ports_up & i_downstream;
-    pme_round_done = (pme_acked != '0) && ((i_ports_up & i_downstream & ~pme_acked) == '0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_link_fall) begin
-      pme_acked_r <= '0;
-      pme_owed_r  <= 1'b0;
-    end else begin
-      pme_acked_r <= pme_round_done ? '0 : pme_acked;
-      if (pme_round_done) begin
-        pme_owed_r <= 1'b1;
-      end else if (pme_load) begin
-        pme_owed_r <= 1'b0;
-      end
-    end
-  end
-
-  // Send the round's PME_TO_Ack from the upstream bridge through the local slot
-  assign pme_load = pme_owed_r && !local_cfg_r.valid && i_link_up;
-  assign pme_tlp  = CELL_W'({
-    64'h0,
-    i_bridge_id,
-    8'h00,
-    MSG_PME_TO_ACK,
-    3'b001,
-    TYPE_MSG_GATHER,
-    24'h0
-  });
 
 `ifndef SYNTHESIS
   a_pair_from_queue :

@@ -608,6 +608,60 @@ async def pme_to_ack_gathered(dut):
 
 
 @cocotb.test()
+async def pme_to_ack_link_up_during_round(dut):
+    """A port whose link comes up during a round is not a member: the round ends without it."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.ports_up = (1 << 0) | (1 << 1) | (1 << 2)
+    h.open_credits()
+    await h.run(10)
+    uid = 1
+
+    # Port 1 opens the round, then ports 6 and 9 come up and port 9 answers anyway
+    h.push(build_message(uid, 0, 1, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(10)
+    h.ports_up |= (1 << 6) | (1 << 9)
+    await h.run(10)
+    h.push(build_message(uid, 0, 9, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(50)
+    assert not h.pme_sent, "the round ended before port 2, a member, answered"
+
+    # Port 2, the last member, answers and ends the round without ports 6 and 9
+    h.push(build(uid, 0, P, 2, 8, rng=h.rng))
+    uid += 1
+    h.push(build_message(uid, 0, 2, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(50)
+    dut._log.info("round 1 with ports 6 and 9 up late: PME_TO_Ack sent after %s", h.pme_sent)
+    assert len(h.pme_sent) == 1, f"{len(h.pme_sent)} PME_TO_Ack sent, the round waited for a late port"
+
+    # Round 2 counts every port up. Port 9 falls and comes back before answering, so it has
+    # left the round, and port 2's answer ends it.
+    for src in (1, 6):
+        h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
+    await h.drain()
+    await h.run(20)
+    h.ports_up &= ~(1 << 9)
+    await h.run(5)
+    h.ports_up |= 1 << 9
+    await h.run(50)
+    assert len(h.pme_sent) == 1, "round 2 ended before port 2 answered"
+    h.push(build_message(uid, 0, 2, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(50)
+    dut._log.info("round 2 after port 9 fell and came back: PME_TO_Ack sent after %s", h.pme_sent)
+    assert len(h.pme_sent) == 2, "port 9 rejoined round 2 after its link came back"
+    assert h.drops == 0
+    h.finish()
+
+
+@cocotb.test()
 async def pme_to_ack_passes_downstream(dut):
     """On a port that is not upstream, PME_TO_Ack messages are not gathered."""
     h = await start(dut, port_id=4, upstream=0)
