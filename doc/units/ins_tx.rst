@@ -433,13 +433,14 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* A downstream port whose link comes up during a PME_TO_Ack round joins the
-  round, and the round then waits for its acknowledgement, although that port
-  never received the PME_Turn_Off.
-* The unit holds 19,696 flop bits against the goal of 12,000
-  (``make synth-unit UNIT=ins_tx``). The address rings and descriptors would
-  have to move into tables large enough for the macros, and the output window
-  data into a RAM.
+* The members of a PME_TO_Ack round are fixed when its first acknowledgement
+  is taken, because this unit does not see the PME_Turn_Off. A port whose link
+  comes up after the PME_Turn_Off but before that acknowledgement is a member,
+  and the round waits for it.
+* The unit holds 19,809 flop bits against its budget of 10,000, and meets
+  2.5 ns with 192.8 ps to spare (``make synth-unit UNIT=ins_tx``). The address
+  rings and descriptors would have to move into tables large enough for the
+  macros, and the output window and write skid would have to shrink.
 * The caps are fixed at design time, so a VC that carries no traffic keeps
   its cells unused.
 * The address rings, descriptor lists and tag copies are below the size at

@@ -45,19 +45,19 @@ module ins_tx_msg
 
   // INTx virtual wires per source port and pin
   logic [NUM_PORTS*INTX_PINS-1:0] wire_r;
-  logic [        INTX_PINS-1:0] wire_collapsed;
+  logic [          INTX_PINS-1:0] wire_collapsed;
 
   // PME_TO_Ack rounds
-  logic [        NUM_PORTS-1:0] pme_acked_r;
-  logic [        NUM_PORTS-1:0] pme_acked;
-  logic [        NUM_PORTS-1:0] pme_members_r;
-  logic [        NUM_PORTS-1:0] pme_members;
-  logic                         pme_open_r;
-  logic                         pme_open;
-  logic                         pme_taken_r;
-  logic [           PORT_W-1:0] pme_src_r;
-  logic                         pme_round_done;
-  logic                         pme_owed_r;
+  logic [          NUM_PORTS-1:0] pme_acked_r;
+  logic [          NUM_PORTS-1:0] pme_acked;
+  logic [          NUM_PORTS-1:0] pme_members_r;
+  logic [          NUM_PORTS-1:0] pme_members;
+  logic                           pme_open_r;
+  logic                           pme_open;
+  logic                           pme_taken_r;
+  logic [             PORT_W-1:0] pme_src_r;
+  logic                           pme_round_done;
+  logic                           pme_owed_r;
 
   // Collapse INTx wires after the swizzle by the source device number
   function automatic logic [INTX_PINS-1:0] collapse(input logic [NUM_PORTS*INTX_PINS-1:0] wires);
@@ -160,7 +160,7 @@ module ins_tx_msg
 
   // Send the round's PME_TO_Ack from the upstream bridge through the local slot
   assign o_pme_load = pme_owed_r && !i_slot_busy && i_link_up;
-  assign o_pme_tlp  = CELL_W'({
+  assign o_pme_tlp = CELL_W'({
     64'h0,
     i_bridge_id,
     8'h00,
