@@ -234,9 +234,11 @@ bitmap flops. The free count takes the previous cycle's writes off at the
 output, so no adder follows the placement.
 
 At the default parameters the buffer holds eight ``fakeram7_64x256`` macros
-and 838 flop bits, of which 512 are the free bitmaps and 96 the two lowest free
-cells of each bank, counted in the netlist of the reorder buffer
-(``make synth-unit UNIT=ins_reseq``). The figure of 2.5 ns met at the slow
-corner was measured by ``make synth-unit UNIT=ins_cellbuf_wait`` before the
-two registers were added, and that run has not been repeated. In the reorder
+and 838 flop bits in the netlist of the reorder buffer
+(``make synth-unit UNIT=ins_reseq``), of which 512 are the free bitmaps and 96
+the two lowest free cells of each bank. Alone
+(``make synth-unit UNIT=ins_cellbuf_wait``) it holds 855 flop bits and meets
+2.5 ns at the slow corner, with 292.3 ps to spare between registers and
+155.5 ps on the path from a read address to a write address, which passes
+through the unit within the port budgets. In the reorder
 buffer's netlist no endpoint of the buffer is among its 3,000 worst.
