@@ -96,11 +96,11 @@ module ins_cellbuf_wait #(
     seen = '0;
     seen[0] = 1'b1;
     pick = '0;
-    for (int p = 0; p < BANKS; p++) begin
+    for (int place = 0; place < BANKS; place++) begin
       for (int n = 0; n < WRITES; n++) begin
-        pick[n][p] = mask[p] && seen[n] && !seen[n+1];
+        pick[n][place] = mask[place] && seen[n] && !seen[n+1];
       end
-      if (mask[p]) begin
+      if (mask[place]) begin
         seen = {seen[WRITES-1:0], 1'b1};
       end
     end
