@@ -460,17 +460,9 @@ module ins_reseq_copy
       o_free_addr[j]     = head_info[j].addr;
       o_done_valid[j]    = send && head_info[j].last;
       o_done_meta[j]     = head_info[j].meta;
-    end
-
-    // Count the cells sent per VC and class
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        for (int j = 0; j < LANES; j++) begin
-          if ((j < sending) && (head_info[j].meta.vc == VC_W'(v)) &&
-              (head_info[j].meta.cls == tlp_class_e'(c))) begin
-            o_sent[v][c] = o_sent[v][c] + 1'b1;
-          end
-        end
+      if (send) begin
+        o_sent[head_info[j].meta.vc][head_info[j].meta.cls] =
+            o_sent[head_info[j].meta.vc][head_info[j].meta.cls] + 1'b1;
       end
     end
   end
