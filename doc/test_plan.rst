@@ -633,7 +633,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* ``test_power.test_pme_to_ack_link_up_during_round`` and the scoreboard's PME_TO_Ack check still follow the earlier rule, in which a port whose link comes up during a round is waited for. The test passes at 4 ports on Verilator, because the late port's link comes up a few cycles after the PME_Turn_Off, before the first acknowledgement reaches the upstream output queue, so under the current rule too that port is a member and the round waits for it. The unit test ``test_tx.pme_to_ack_link_up_during_round`` checks a link that comes up after the round has opened.
+* ``test_power.test_pme_to_ack_link_up_during_round`` and the scoreboard's PME_TO_Ack check still follow the earlier rule, in which a port whose link comes up during a round is waited for. The test passes at 4 ports on Verilator and at full size on the simulator, because the late port's link comes up a few cycles after the PME_Turn_Off, before the first acknowledgement reaches the upstream output queue, so under the current rule too that port is a member and the round waits for it. The unit test ``test_tx.pme_to_ack_link_up_during_round`` checks a link that comes up after the round has opened.
 * The upstream output queue does not see the PME_Turn_Off, so a round's members are fixed when its first acknowledgement is taken. A port whose link comes up between the PME_Turn_Off and that acknowledgement is a member, and the round waits for an answer that its link partner never sends.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
