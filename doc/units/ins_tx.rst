@@ -19,8 +19,8 @@ Module             Contents
 ``ins_tx_write``   Cell ready, write skid, posted tags, room and depth
 ``ins_tx_queues``  The six class queues, header facts and posted counts
 ``ins_tx_queue``   One class queue: address ring, descriptors, ordering walk
-``ins_tx_sched``   Local TLPs, credit gate, INTx collapse, PME_TO_Ack
-                   gathering and the pick
+``ins_tx_sched``   Local TLPs, credit gate and the pick
+``ins_tx_msg``     INTx wires and collapse, PME_TO_Ack rounds
 ``ins_tx_out``     Read window, packing, output register and UR entries
 ``ins_tx_pkg``     Shared types, listed before the modules
 ================== ==========================================================
@@ -208,13 +208,16 @@ PME_TO_Ack on the upstream port
 On the upstream port, every PME_TO_Ack in a posted queue is dropped when it is
 picked, without taking credits and without counting as a drop, and its source
 port is marked as having answered. The downstream set is every port other than
-``i_cfg.upstream_port``, so inter-switch ports take part. A round ends when
-every downstream port whose bit of ``i_ports_up`` is set has answered. The
-unit then loads one PME_TO_Ack into its local posted slot, with
+``i_cfg.upstream_port``, so inter-switch ports take part. The first answer
+taken opens a round, and the downstream ports whose bit of ``i_ports_up`` is
+set in that cycle become its members. A member whose link goes down leaves the
+round for good, and a port whose link comes up later is not a member, so its
+answer is ignored and the round does not wait for it. A round ends when every
+remaining member has answered. The unit then loads one PME_TO_Ack into its local posted slot, with
 ``i_bridge_id`` as requester ID, sends it at the next TLP boundary on the VC of
-TC 0 and clears the marks. A port whose link goes down leaves the round and
-its mark is cleared, and if it was the last port that had not answered, its
-link fall ends the round. A fall of the upstream link clears the marks and a
+TC 0 and clears the marks. If the member that falls was the last one that had
+not answered, its link fall ends the round. A round whose members have all gone
+down ends without a message. A fall of the upstream link clears the marks and a
 pending acknowledgement. The message fields are given in the interface
 specification, section PME_TO_Ack. On every other port PME_TO_Ack messages
 leave unchanged.
@@ -430,13 +433,14 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* A downstream port whose link comes up during a PME_TO_Ack round joins the
-  round, and the round then waits for its acknowledgement, although that port
-  never received the PME_Turn_Off.
-* The unit holds 19,696 flop bits against the goal of 12,000
-  (``make synth-unit UNIT=ins_tx``). The address rings and descriptors would
-  have to move into tables large enough for the macros, and the output window
-  data into a RAM.
+* The members of a PME_TO_Ack round are fixed when its first acknowledgement
+  is taken, because this unit does not see the PME_Turn_Off. A port whose link
+  comes up after the PME_Turn_Off but before that acknowledgement is a member,
+  and the round waits for it.
+* The unit holds 19,809 flop bits against its budget of 10,000, and meets
+  2.5 ns with 192.8 ps to spare (``make synth-unit UNIT=ins_tx``). The address
+  rings and descriptors would have to move into tables large enough for the
+  macros, and the output window and write skid would have to shrink.
 * The caps are fixed at design time, so a VC that carries no traffic keeps
   its cells unused.
 * The address rings, descriptor lists and tag copies are below the size at
