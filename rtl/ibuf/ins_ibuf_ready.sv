@@ -4,7 +4,7 @@ module ins_ibuf_ready
 #(
     parameter  int NUM_PORTS  = MAX_PORTS,
     parameter  int NUM_PLANES = MAX_PLANES,
-    localparam int TAGS       = 1 << DESC_TAG_W
+    localparam int TAGS       = IBUF_TAGS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,6 +35,11 @@ module ins_ibuf_ready
 
   localparam int AUX_W = NCELLS_W + 1;
   localparam int LINK_W = DESC_TAG_W + AUX_W;
+
+  // Links are stored 47 bits wide, so that the RAM wrapper lays each bank on three 128-word
+  // macros instead of twelve 32-word ones. The read address, which follows the late grant,
+  // then drives a quarter of the macro pins.
+  localparam int LINK_RAM_W = 47;
   localparam int QUARTERS = 4;
   localparam int QUARTER_W = DESC_TAG_W - 2;
 
@@ -44,15 +49,18 @@ module ins_ibuf_ready
   logic [DESC_TAG_W-1:0]             link_waddr    [NUM_PLANES] [NUM_SEGS];
   logic                              link_re       [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_raddr    [NUM_PLANES];
-  logic [    LINK_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
+  logic [LINK_RAM_W-1:0]             link_rdata    [NUM_PLANES] [NUM_SEGS];
   logic [  NUM_SEGS-1:0]             pend_we_r     [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             pend_waddr_r  [NUM_PLANES] [NUM_SEGS];
   logic [  QUARTERS-1:0]             lane_we_r     [NUM_PLANES] [NUM_SEGS];
   logic [QUARTER_W-1:0]              lane_waddr_r  [NUM_PLANES] [NUM_SEGS] [QUARTERS];
   logic [    LINK_W-1:0]             pend_data_r   [  NUM_SEGS];
   logic [DESC_TAG_W-1:0]             read_addr_r   [NUM_PLANES];
-  logic [NUM_PLANES-1:0]             forward_r;
-  logic [    LINK_W-1:0]             forward_data_r[NUM_PLANES];
+  logic [  NUM_SEGS-1:0]             landed_we_r   [NUM_PLANES];
+  logic [DESC_TAG_W-1:0]             landed_waddr_r[NUM_PLANES] [NUM_SEGS];
+  logic [    LINK_W-1:0]             landed_data_r [  NUM_SEGS];
+  logic [NUM_PLANES-1:0]             forward;
+  logic [    LINK_W-1:0]             forward_data  [NUM_PLANES];
   logic [    PORT_W-1:0]             last_dst_r    [NUM_PLANES];
   logic [DESC_TAG_W-1:0]             link_id       [NUM_PLANES];
   logic [     AUX_W-1:0]             link_aux      [NUM_PLANES];
@@ -144,21 +152,34 @@ module ins_ibuf_ready
     for (genvar p = 0; p < NUM_SEGS; p++) begin : g_lane
       ins_ram_2p #(
           .DEPTH(TAGS),
-          .WIDTH(LINK_W)
+          .WIDTH(LINK_RAM_W)
       ) u_links (
           .i_clk  (i_clk),
           .i_re   (link_re[k]),
-          .i_raddr(link_raddr[k]),
+          .i_raddr(ibuf_tag_fold(link_raddr[k])),
           .o_rdata(link_rdata[k][p]),
           .i_we   (pend_we_r[k][p]),
-          .i_waddr(pend_waddr_r[k][p]),
-          .i_wdata(pend_data_r[p])
+          .i_waddr(ibuf_tag_fold(pend_waddr_r[k][p])),
+          .i_wdata(LINK_RAM_W'(pend_data_r[p]))
       );
     end
 
-    // Take the link from the bank its lane wrote, or from a write still pending at the read
-    assign {link_id[k], link_aux[k]} = forward_r[k] ? forward_data_r[k] :
-                                       link_rdata[k][link_lane_r[read_addr_r[k]]];
+    // Take the link from the bank its lane wrote, or from a write that was still held in
+    // the read cycle. The match is made a cycle after the read, from registers alone, so the
+    // late grant only reaches the read address.
+    always_comb begin
+      forward[k]      = 1'b0;
+      forward_data[k] = landed_data_r[0];
+      for (int p = 0; p < NUM_SEGS; p++) begin
+        if (landed_we_r[k][p] && (landed_waddr_r[k][p] == read_addr_r[k])) begin
+          forward[k]      = 1'b1;
+          forward_data[k] = landed_data_r[p];
+        end
+      end
+    end
+
+    assign {link_id[k], link_aux[k]} = forward[k] ? forward_data[k] :
+                                       LINK_W'(link_rdata[k][link_lane_r[read_addr_r[k]]]);
   end
 
   // Hold link writes for a cycle before they reach the banks and the lane bits, because
@@ -199,7 +220,7 @@ module ins_ibuf_ready
           end else begin
             lane_waddr_r[k][p][q] <= '0;
           end
-          if (lane_we_r[k][p][q]) begin
+          if (lane_we_r[k][p][q] && (q * (1 << QUARTER_W) < TAGS)) begin
             link_lane_r[q*(1<<QUARTER_W)+int'(lane_waddr_r[k][p][q])] <= 1'(p);
           end
         end
@@ -207,17 +228,24 @@ module ins_ibuf_ready
     end
   end
 
+  // Keep the held writes of the read cycle for the match in the next one
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        landed_we_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        landed_we_r[k] <= pend_we_r[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    landed_data_r <= pend_data_r;
     for (int k = 0; k < NUM_PLANES; k++) begin
       read_addr_r[k]    <= link_raddr[k];
-      forward_r[k]      <= 1'b0;
-      forward_data_r[k] <= pend_data_r[0];
-      for (int p = 0; p < NUM_SEGS; p++) begin
-        if (pend_we_r[k][p] && (pend_waddr_r[k][p] == link_raddr[k])) begin
-          forward_r[k]      <= 1'b1;
-          forward_data_r[k] <= pend_data_r[p];
-        end
-      end
+      landed_waddr_r[k] <= pend_waddr_r[k];
     end
   end
 
