@@ -41,7 +41,11 @@ module ins_rx
     // Profiler, errors and statistics
     output prof_t   o_prof[NUM_SEGS],
     output rx_err_t o_err [NUM_SEGS],
-    output stat_t   o_stat
+    output stat_t   o_stat,
+
+    // PME_Turn_Off broadcast from the root complex, for PME_TO_Ack gathering
+    output logic                 o_pme_turn_off,
+    output logic [NUM_PORTS-1:0] o_pme_turn_off_mask
 );
 
   localparam int NUM_ENDS = NUM_SEGS + 1;
@@ -49,6 +53,7 @@ module ins_rx
   localparam int INJECT_BEATS = 2;
   localparam logic [31:0] DEASSERT_DW0 = 32'h3400_0000;
   localparam logic [7:0] CODE_DEASSERT_INTA = 8'h24;
+  localparam logic [7:0] CODE_PME_TURN_OFF = 8'h19;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int GROUP = NUM_BUCKETS / NUM_PORTS;
   localparam int GROUP_W = $clog2(GROUP);
@@ -730,6 +735,44 @@ module ins_rx
     end
   end
 
+  // Report a PME_Turn_Off broadcast in the cycle its descriptor is presented, with the mask
+  // that its copies take. Two in one beat share the link states, so their masks are joined.
+  logic                 pme_turn_off_nxt;
+  logic [NUM_PORTS-1:0] pme_turn_off_mask_nxt;
+  logic                 pme_turn_off_r;
+  logic [NUM_PORTS-1:0] pme_turn_off_mask_r;
+
+  always_comb begin
+    pme_turn_off_nxt      = 1'b0;
+    pme_turn_off_mask_nxt = '0;
+    for (int l = 0; l < NUM_SEGS; l++) begin
+      if ((count_nxt > QUEUE_CNT_W'(l)) && (queue_nxt[l].action == ACT_BCAST) &&
+          (queue_nxt[l].hdr[39:32] == CODE_PME_TURN_OFF)) begin
+        pme_turn_off_nxt = 1'b1;
+        if (QUEUE_CNT_W'(unsigned'(l)) < kept) begin
+          pme_turn_off_mask_nxt = pme_turn_off_mask_nxt | bcast_mask_prev[NUM_PORTS-1:0];
+        end else begin
+          pme_turn_off_mask_nxt = pme_turn_off_mask_nxt | bcast_mask[NUM_PORTS-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pme_turn_off_r <= 1'b0;
+    end else begin
+      pme_turn_off_r <= pme_turn_off_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pme_turn_off_mask_r <= pme_turn_off_mask_nxt;
+  end
+
+  assign o_pme_turn_off      = pme_turn_off_r;
+  assign o_pme_turn_off_mask = pme_turn_off_mask_r;
+
   // Present the first two entries with their errors, samples and drop returns
   for (genvar l = 0; l < NUM_SEGS; l++) begin : g_out
     always_comb begin
@@ -781,6 +824,12 @@ module ins_rx
   a_present_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       present_r == {(count_r > QUEUE_CNT_W'(1)), (count_r > QUEUE_CNT_W'(0))});
+
+  // A PME_Turn_Off is reported with the broadcast that carries it
+  a_pme_turn_off_bcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pme_turn_off |-> (o_desc[0].valid && (o_desc[0].action == ACT_BCAST)) ||
+                         (o_desc[1].valid && (o_desc[1].action == ACT_BCAST)));
 
   // Descriptors are packed from lane 0
   a_desc_packed :

@@ -74,6 +74,12 @@ module ins_switch
   logic         [ NUM_PORTS-1:0] link_disable;
   logic         [ NUM_PORTS-1:0] hot_reset;
 
+  // PME_Turn_Off broadcasts, per port and from the upstream port
+  logic         [ NUM_PORTS-1:0] rx_pme_turn_off;
+  logic         [ NUM_PORTS-1:0] rx_pme_turn_off_mask  [ NUM_PORTS];
+  logic                          pme_turn_off;
+  logic         [ NUM_PORTS-1:0] pme_turn_off_mask;
+
   // Ingress side
   rx_cell_t                      rx_cell               [ NUM_PORTS] [CELLS_PER_BEAT];
   rx_desc_t                      rx_desc               [ NUM_PORTS] [      NUM_SEGS];
@@ -276,36 +282,50 @@ module ins_switch
     end
   end
 
+  // Select the PME_Turn_Off report of the upstream port. Both ends are registered.
+  always_comb begin
+    pme_turn_off      = 1'b0;
+    pme_turn_off_mask = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (mgmt_cfg.upstream_port == PORT_W'(p)) begin
+        pme_turn_off      = rx_pme_turn_off[p];
+        pme_turn_off_mask = rx_pme_turn_off_mask[p];
+      end
+    end
+  end
+
   // Per-port units
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     ins_rx #(
         .NUM_PORTS(NUM_PORTS)
     ) u_rx (
-        .i_clk       (i_clk),
-        .i_rst_n     (port_rst_n_r[p][RST_RX]),
-        .i_port_id   (PORT_W'(p)),
-        .i_rx_valid  (rx_valid[p]),
-        .i_rx_data   (i_rx_data[p]),
-        .i_rx_sop    (i_rx_sop[p]),
-        .i_rx_eop    (i_rx_eop[p]),
-        .i_rx_eop_dw (i_rx_eop_dw[p]),
-        .i_link_up   (i_link_up[p]),
-        .o_rx_fc_ph  (o_rx_fc_ph[p]),
-        .o_rx_fc_pd  (o_rx_fc_pd[p]),
-        .o_rx_fc_nph (o_rx_fc_nph[p]),
-        .o_rx_fc_npd (o_rx_fc_npd[p]),
-        .o_rx_fc_cplh(o_rx_fc_cplh[p]),
-        .o_rx_fc_cpld(o_rx_fc_cpld[p]),
-        .o_fc_hold   (o_fc_hold[p]),
-        .i_bridge    (bridge),
-        .i_cfg       (mgmt_cfg),
-        .i_ports_up  (ports_up),
-        .o_cell      (rx_cell[p]),
-        .o_desc      (rx_desc[p]),
-        .i_credit_ret(credit_ret[p]),
-        .o_prof      (prof[p]),
-        .o_err       (rx_err[p]),
-        .o_stat      (rx_stat[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (port_rst_n_r[p][RST_RX]),
+        .i_port_id          (PORT_W'(p)),
+        .i_rx_valid         (rx_valid[p]),
+        .i_rx_data          (i_rx_data[p]),
+        .i_rx_sop           (i_rx_sop[p]),
+        .i_rx_eop           (i_rx_eop[p]),
+        .i_rx_eop_dw        (i_rx_eop_dw[p]),
+        .i_link_up          (i_link_up[p]),
+        .o_rx_fc_ph         (o_rx_fc_ph[p]),
+        .o_rx_fc_pd         (o_rx_fc_pd[p]),
+        .o_rx_fc_nph        (o_rx_fc_nph[p]),
+        .o_rx_fc_npd        (o_rx_fc_npd[p]),
+        .o_rx_fc_cplh       (o_rx_fc_cplh[p]),
+        .o_rx_fc_cpld       (o_rx_fc_cpld[p]),
+        .o_fc_hold          (o_fc_hold[p]),
+        .i_bridge           (bridge),
+        .i_cfg              (mgmt_cfg),
+        .i_ports_up         (ports_up),
+        .o_cell             (rx_cell[p]),
+        .o_desc             (rx_desc[p]),
+        .i_credit_ret       (credit_ret[p]),
+        .o_prof             (prof[p]),
+        .o_err              (rx_err[p]),
+        .o_stat             (rx_stat[p]),
+        .o_pme_turn_off     (rx_pme_turn_off[p]),
+        .o_pme_turn_off_mask(rx_pme_turn_off_mask[p])
     );
 
     ins_ibuf #(
@@ -370,42 +390,44 @@ module ins_switch
     ins_tx #(
         .NUM_PORTS(NUM_PORTS)
     ) u_tx (
-        .i_clk             (i_clk),
-        .i_rst_n           (port_rst_n_r[p][RST_TX]),
-        .i_port_id         (PORT_W'(p)),
-        .i_cfg             (mgmt_cfg),
-        .i_cell            (tx_cell[p]),
-        .o_cell_ready      (tx_cell_ready[p]),
-        .o_room            (tx_room[p]),
-        .i_local_cfg       (cfg_tlp[p]),
-        .o_local_cfg_ready (cfg_tlp_ready[p]),
-        .i_local_cong      (cong_tlp[p]),
-        .o_local_cong_ready(cong_tlp_ready[p]),
-        .o_tx_valid        (tx_valid[p]),
-        .o_tx_data         (o_tx_data[p]),
-        .o_tx_sop          (o_tx_sop[p]),
-        .o_tx_eop          (o_tx_eop[p]),
-        .o_tx_eop_dw       (o_tx_eop_dw[p]),
-        .i_tx_ready        (tx_ready[p]),
-        .i_link_up         (i_link_up[p]),
-        .i_ports_up        (ports_up),
-        .i_bridge_id       (bridge[p].id),
-        .i_fc_ph_limit     (i_tx_fc_ph_limit[p]),
-        .i_fc_pd_limit     (i_tx_fc_pd_limit[p]),
-        .i_fc_nph_limit    (i_tx_fc_nph_limit[p]),
-        .i_fc_npd_limit    (i_tx_fc_npd_limit[p]),
-        .i_fc_cplh_limit   (i_tx_fc_cplh_limit[p]),
-        .i_fc_cpld_limit   (i_tx_fc_cpld_limit[p]),
-        .i_fc_ph_inf       (i_tx_fc_ph_infinite[p]),
-        .i_fc_pd_inf       (i_tx_fc_pd_infinite[p]),
-        .i_fc_nph_inf      (i_tx_fc_nph_infinite[p]),
-        .i_fc_npd_inf      (i_tx_fc_npd_infinite[p]),
-        .i_fc_cplh_inf     (i_tx_fc_cplh_infinite[p]),
-        .i_fc_cpld_inf     (i_tx_fc_cpld_infinite[p]),
-        .o_ur              (tx_ur[p]),
-        .i_ur_ready        (tx_ur_ready[p]),
-        .o_depth           (tx_depth[p]),
-        .o_stat            (tx_stat[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (port_rst_n_r[p][RST_TX]),
+        .i_port_id          (PORT_W'(p)),
+        .i_cfg              (mgmt_cfg),
+        .i_cell             (tx_cell[p]),
+        .o_cell_ready       (tx_cell_ready[p]),
+        .o_room             (tx_room[p]),
+        .i_local_cfg        (cfg_tlp[p]),
+        .o_local_cfg_ready  (cfg_tlp_ready[p]),
+        .i_local_cong       (cong_tlp[p]),
+        .o_local_cong_ready (cong_tlp_ready[p]),
+        .o_tx_valid         (tx_valid[p]),
+        .o_tx_data          (o_tx_data[p]),
+        .o_tx_sop           (o_tx_sop[p]),
+        .o_tx_eop           (o_tx_eop[p]),
+        .o_tx_eop_dw        (o_tx_eop_dw[p]),
+        .i_tx_ready         (tx_ready[p]),
+        .i_link_up          (i_link_up[p]),
+        .i_ports_up         (ports_up),
+        .i_bridge_id        (bridge[p].id),
+        .i_pme_turn_off     (pme_turn_off),
+        .i_pme_turn_off_mask(pme_turn_off_mask),
+        .i_fc_ph_limit      (i_tx_fc_ph_limit[p]),
+        .i_fc_pd_limit      (i_tx_fc_pd_limit[p]),
+        .i_fc_nph_limit     (i_tx_fc_nph_limit[p]),
+        .i_fc_npd_limit     (i_tx_fc_npd_limit[p]),
+        .i_fc_cplh_limit    (i_tx_fc_cplh_limit[p]),
+        .i_fc_cpld_limit    (i_tx_fc_cpld_limit[p]),
+        .i_fc_ph_inf        (i_tx_fc_ph_infinite[p]),
+        .i_fc_pd_inf        (i_tx_fc_pd_infinite[p]),
+        .i_fc_nph_inf       (i_tx_fc_nph_infinite[p]),
+        .i_fc_npd_inf       (i_tx_fc_npd_infinite[p]),
+        .i_fc_cplh_inf      (i_tx_fc_cplh_infinite[p]),
+        .i_fc_cpld_inf      (i_tx_fc_cpld_infinite[p]),
+        .o_ur               (tx_ur[p]),
+        .i_ur_ready         (tx_ur_ready[p]),
+        .o_depth            (tx_depth[p]),
+        .o_stat             (tx_stat[p])
     );
   end
 

@@ -37,6 +37,10 @@ module ins_tx
     input logic [NUM_PORTS-1:0] i_ports_up,
     input logic [    RID_W-1:0] i_bridge_id,
 
+    // PME_Turn_Off broadcast on the upstream port, with the ports its copies go to
+    input logic                 i_pme_turn_off,
+    input logic [NUM_PORTS-1:0] i_pme_turn_off_mask,
+
     // Link partner credit limits
     input logic [ HDR_CRED_W-1:0] i_fc_ph_limit  [NUM_VCS],
     input logic [DATA_CRED_W-1:0] i_fc_pd_limit  [NUM_VCS],
@@ -76,6 +80,8 @@ module ins_tx
   logic         [ NUM_PORTS-1:0]          ports_up_r;
   logic         [ NUM_PORTS-1:0]          downstream_r;
   logic         [     RID_W-1:0]          bridge_id_r;
+  logic                                   pme_turn_off_r;
+  logic         [ NUM_PORTS-1:0]          pme_turn_off_mask_r;
 
   // Link partner infinite credits, registered
   logic         [   NUM_VCS-1:0]          fc_ph_inf_r;
@@ -155,6 +161,19 @@ module ins_tx
         downstream_r[p] <= (i_cfg.upstream_port != PORT_W'(p));
       end
     end
+  end
+
+  // Register the PME_Turn_Off report. Only the upstream port gathers PME_TO_Ack.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pme_turn_off_r <= 1'b0;
+    end else begin
+      pme_turn_off_r <= i_pme_turn_off && upstream;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pme_turn_off_mask_r <= i_pme_turn_off_mask;
   end
 
   // Register the partner's infinite flags. The limits are taken into the scheduler's
@@ -246,46 +265,48 @@ module ins_tx
   ins_tx_sched #(
       .NUM_PORTS(NUM_PORTS)
   ) u_sched (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_local_vc        (local_vc),
-      .i_vc_weight       (vc_weight_r),
-      .i_port_id         (i_port_id),
-      .i_link_up         (link_up_r),
-      .i_link_rise       (link_rise),
-      .i_link_fall       (link_fall),
-      .i_ports_up        (ports_up_r),
-      .i_downstream      (downstream_r),
-      .i_bridge_id       (bridge_id_r),
-      .i_head_valid      (head_valid),
-      .i_head            (head),
-      .i_head_met        (head_met),
-      .i_head_stale      (head_stale),
-      .i_second_valid    (second_valid),
-      .i_second          (second),
-      .i_second_met      (second_met),
-      .o_desc_pops       (desc_pops),
-      .i_local_cfg       (i_local_cfg),
-      .o_local_cfg_ready (o_local_cfg_ready),
-      .i_local_cong      (i_local_cong),
-      .o_local_cong_ready(o_local_cong_ready),
-      .o_local_dropped   (local_dropped),
-      .i_fc_ph_limit     (i_fc_ph_limit),
-      .i_fc_pd_limit     (i_fc_pd_limit),
-      .i_fc_nph_limit    (i_fc_nph_limit),
-      .i_fc_npd_limit    (i_fc_npd_limit),
-      .i_fc_cplh_limit   (i_fc_cplh_limit),
-      .i_fc_cpld_limit   (i_fc_cpld_limit),
-      .i_fc_ph_inf       (fc_ph_inf_r),
-      .i_fc_pd_inf       (fc_pd_inf_r),
-      .i_fc_nph_inf      (fc_nph_inf_r),
-      .i_fc_npd_inf      (fc_npd_inf_r),
-      .i_fc_cplh_inf     (fc_cplh_inf_r),
-      .i_fc_cpld_inf     (fc_cpld_inf_r),
-      .o_job_valid       (job_valid),
-      .o_job             (job),
-      .o_job_data        (job_data),
-      .i_job_ready       (job_ready)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_local_vc         (local_vc),
+      .i_vc_weight        (vc_weight_r),
+      .i_port_id          (i_port_id),
+      .i_link_up          (link_up_r),
+      .i_link_rise        (link_rise),
+      .i_link_fall        (link_fall),
+      .i_ports_up         (ports_up_r),
+      .i_downstream       (downstream_r),
+      .i_bridge_id        (bridge_id_r),
+      .i_pme_turn_off     (pme_turn_off_r),
+      .i_pme_turn_off_mask(pme_turn_off_mask_r),
+      .i_head_valid       (head_valid),
+      .i_head             (head),
+      .i_head_met         (head_met),
+      .i_head_stale       (head_stale),
+      .i_second_valid     (second_valid),
+      .i_second           (second),
+      .i_second_met       (second_met),
+      .o_desc_pops        (desc_pops),
+      .i_local_cfg        (i_local_cfg),
+      .o_local_cfg_ready  (o_local_cfg_ready),
+      .i_local_cong       (i_local_cong),
+      .o_local_cong_ready (o_local_cong_ready),
+      .o_local_dropped    (local_dropped),
+      .i_fc_ph_limit      (i_fc_ph_limit),
+      .i_fc_pd_limit      (i_fc_pd_limit),
+      .i_fc_nph_limit     (i_fc_nph_limit),
+      .i_fc_npd_limit     (i_fc_npd_limit),
+      .i_fc_cplh_limit    (i_fc_cplh_limit),
+      .i_fc_cpld_limit    (i_fc_cpld_limit),
+      .i_fc_ph_inf        (fc_ph_inf_r),
+      .i_fc_pd_inf        (fc_pd_inf_r),
+      .i_fc_nph_inf       (fc_nph_inf_r),
+      .i_fc_npd_inf       (fc_npd_inf_r),
+      .i_fc_cplh_inf      (fc_cplh_inf_r),
+      .i_fc_cpld_inf      (fc_cpld_inf_r),
+      .o_job_valid        (job_valid),
+      .o_job              (job),
+      .o_job_data         (job_data),
+      .i_job_ready        (job_ready)
   );
 
   ins_tx_out u_out (

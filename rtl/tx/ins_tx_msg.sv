@@ -15,6 +15,10 @@ module ins_tx_msg
     input logic [NUM_PORTS-1:0] i_downstream,
     input logic [    RID_W-1:0] i_bridge_id,
 
+    // PME_Turn_Off broadcast on the upstream port, registered
+    input logic                 i_pme_turn_off,
+    input logic [NUM_PORTS-1:0] i_pme_turn_off_mask,
+
     // Posted queue heads
     input logic     [NUM_QUEUES-1:0] i_head_valid,
     input tx_desc_t                  i_head      [NUM_QUEUES],
@@ -125,17 +129,23 @@ module ins_tx_msg
     end
   end
 
-  // Fix the members of a round when its first acknowledgement is taken: the downstream
-  // ports whose link is up then. A link that comes up later never received the
-  // PME_Turn_Off, so it stays out of the round, and a port whose link goes down leaves it.
+  // Open a round on a PME_Turn_Off, with the ports its copies went to whose link is still up.
+  // A second one while a round is open adds its ports to that round, and the answers already
+  // taken stand, so the round ends with one acknowledgement for both. A port whose link comes
+  // up later never received the PME_Turn_Off and is not a member, and a member whose link
+  // goes down leaves the round.
   always_comb begin
-    pme_members = (pme_open_r ? pme_members_r : '1) & i_ports_up & i_downstream;
+    pme_members = pme_open_r ? pme_members_r : '0;
+    if (i_pme_turn_off) begin
+      pme_members = pme_members | i_pme_turn_off_mask;
+    end
+    pme_members = pme_members & i_ports_up & i_downstream;
     pme_acked   = pme_acked_r;
     if (pme_taken_r && (int'(pme_src_r) < NUM_PORTS)) begin
       pme_acked[pme_src_r[SOURCE_W-1:0]] = 1'b1;
     end
     pme_acked      = pme_acked & pme_members;
-    pme_open       = pme_open_r || (pme_acked != '0);
+    pme_open       = pme_open_r || i_pme_turn_off;
     pme_round_done = pme_open && (pme_acked != '0) && ((pme_members & ~pme_acked) == '0);
   end
 
@@ -171,6 +181,10 @@ module ins_tx_msg
   });
 
 `ifndef SYNTHESIS
+  a_round_opens_on_turn_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!pme_open_r && !i_pme_turn_off) |=> !pme_open_r);
+
   a_acked_members :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pme_open_r |-> ((pme_acked_r & ~pme_members_r) == '0));

@@ -20,6 +20,8 @@ module ins_tx_sched
     input logic [NUM_PORTS-1:0] i_ports_up,
     input logic [NUM_PORTS-1:0] i_downstream,
     input logic [    RID_W-1:0] i_bridge_id,
+    input logic                 i_pme_turn_off,
+    input logic [NUM_PORTS-1:0] i_pme_turn_off_mask,
 
     // Queue heads
     input  logic     [NUM_QUEUES-1:0] i_head_valid,
@@ -211,26 +213,28 @@ module ins_tx_sched
   ins_tx_msg #(
       .NUM_PORTS(NUM_PORTS)
   ) u_msg (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_link_up     (i_link_up),
-      .i_link_fall   (i_link_fall),
-      .i_ports_up    (i_ports_up),
-      .i_downstream  (i_downstream),
-      .i_bridge_id   (i_bridge_id),
-      .i_head_valid  (i_head_valid),
-      .i_head        (i_head),
-      .o_intx_drop   (q_intx_drop),
-      .o_intx_change (q_intx_change),
-      .o_pme_drop    (q_pme_drop),
-      .o_intx_out_pin(intx_out_pin),
-      .i_take        (queue_take),
-      .i_take_cls    (pick_queue_cls),
-      .i_take_head   (pick_head),
-      .i_take_pme    (pick_pme_drop),
-      .i_slot_busy   (local_cfg_r.valid),
-      .o_pme_load    (pme_load),
-      .o_pme_tlp     (pme_tlp)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_link_up          (i_link_up),
+      .i_link_fall        (i_link_fall),
+      .i_ports_up         (i_ports_up),
+      .i_downstream       (i_downstream),
+      .i_bridge_id        (i_bridge_id),
+      .i_pme_turn_off     (i_pme_turn_off),
+      .i_pme_turn_off_mask(i_pme_turn_off_mask),
+      .i_head_valid       (i_head_valid),
+      .i_head             (i_head),
+      .o_intx_drop        (q_intx_drop),
+      .o_intx_change      (q_intx_change),
+      .o_pme_drop         (q_pme_drop),
+      .o_intx_out_pin     (intx_out_pin),
+      .i_take             (queue_take),
+      .i_take_cls         (pick_queue_cls),
+      .i_take_head        (pick_head),
+      .i_take_pme         (pick_pme_drop),
+      .i_slot_busy        (local_cfg_r.valid),
+      .o_pme_load         (pme_load),
+      .o_pme_tlp          (pme_tlp)
   );
 
   // Decide which heads may leave now

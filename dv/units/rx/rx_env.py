@@ -75,7 +75,7 @@ class RxEnv:
         self.check_credits = True
         self.queue = deque()
         self.stats = {"double_starts": 0, "tlps": 0, "cells": 0, "errors": 0, "overflows": 0,
-                      "lost_end_seg0": 0, "lost_end_seg1": 0}
+                      "lost_end_seg0": 0, "lost_end_seg1": 0, "turn_offs": 0}
         self.hold_seen = False
         self.cfg_pending = False
         self.reset_model()
@@ -354,6 +354,7 @@ class RxEnv:
         errs = resolved(d.o_err)
         profs = resolved(d.o_prof)
         self.drops_now = []
+        turn_off_mask = None
         for lane in range(2):
             ds = unpack_desc(bits(descs, lane * DESC_W, DESC_W))
             er = bits(errs, lane * ERR_W, ERR_W)
@@ -397,6 +398,9 @@ class RxEnv:
                 self.desc_count[0] += 1
                 self.desc_count[1] += exp.dwords
                 self.desc_count[2] += int(exp.action == m.ACT_DROP)
+            if exp.action == m.ACT_BCAST and (f.words[1] & 0xFF) == m.CODE_PME_TURN_OFF:
+                turn_off_mask = (turn_off_mask or 0) | exp.mask
+                self.stats["turn_off_tlps"] = self.stats.get("turn_off_tlps", 0) + 1
             if exp.action == m.ACT_DROP:
                 self.drops_now.append((exp.vc, exp.cls, exp.data_credits))
             else:
@@ -404,6 +408,15 @@ class RxEnv:
             if self.log_each:
                 self.log.info("cycle %d: %s %s err %d cells %d", cyc, f.name,
                               m.ACT_NAMES[exp.action], exp.err, len(exp.cells))
+        # A forwarded PME_Turn_Off is reported with its descriptor, with the mask of its copies
+        pulse = int(d.o_pme_turn_off.value)
+        assert pulse == int(turn_off_mask is not None), \
+            f"cycle {cyc}: PME_Turn_Off report {pulse}, model mask {turn_off_mask}"
+        if pulse:
+            got = resolved(d.o_pme_turn_off_mask)
+            assert got == turn_off_mask, \
+                f"cycle {cyc}: PME_Turn_Off mask {got:#06x}, expected {turn_off_mask:#06x}"
+            self.stats["turn_offs"] += 1
         st = resolved(d.o_stat)
         self.stat_sum[0] += st >> 10
         self.stat_sum[1] += bits(st, 2, 8)

@@ -23,7 +23,9 @@ module tb_rx
     output logic      [              NUM_SEGS*$bits(rx_desc_t)-1:0] o_desc,
     output logic      [                 NUM_SEGS*$bits(prof_t)-1:0] o_prof,
     output logic      [               NUM_SEGS*$bits(rx_err_t)-1:0] o_err,
-    output stat_t                                                   o_stat
+    output stat_t                                                   o_stat,
+    output logic                                                    o_pme_turn_off,
+    output logic      [                              NUM_PORTS-1:0] o_pme_turn_off_mask
 );
 
   bridge_cfg_t                                 bridge    [     NUM_PORTS];
@@ -78,31 +80,33 @@ module tb_rx
   ins_rx #(
       .NUM_PORTS(NUM_PORTS)
   ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_port_id   (i_port_id),
-      .i_rx_valid  (i_rx_valid),
-      .i_rx_data   (i_rx_data),
-      .i_rx_sop    (i_rx_sop),
-      .i_rx_eop    (i_rx_eop),
-      .i_rx_eop_dw (eop_dw),
-      .i_link_up   (i_link_up),
-      .o_rx_fc_ph  (fc_ph),
-      .o_rx_fc_pd  (fc_pd),
-      .o_rx_fc_nph (fc_nph),
-      .o_rx_fc_npd (fc_npd),
-      .o_rx_fc_cplh(fc_cplh),
-      .o_rx_fc_cpld(fc_cpld),
-      .o_fc_hold   (o_fc_hold),
-      .i_bridge    (bridge),
-      .i_cfg       (i_cfg),
-      .i_ports_up  (i_ports_up),
-      .o_cell      (cells),
-      .o_desc      (desc),
-      .i_credit_ret(credit_ret),
-      .o_prof      (prof),
-      .o_err       (err),
-      .o_stat      (o_stat)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_port_id          (i_port_id),
+      .i_rx_valid         (i_rx_valid),
+      .i_rx_data          (i_rx_data),
+      .i_rx_sop           (i_rx_sop),
+      .i_rx_eop           (i_rx_eop),
+      .i_rx_eop_dw        (eop_dw),
+      .i_link_up          (i_link_up),
+      .o_rx_fc_ph         (fc_ph),
+      .o_rx_fc_pd         (fc_pd),
+      .o_rx_fc_nph        (fc_nph),
+      .o_rx_fc_npd        (fc_npd),
+      .o_rx_fc_cplh       (fc_cplh),
+      .o_rx_fc_cpld       (fc_cpld),
+      .o_fc_hold          (o_fc_hold),
+      .i_bridge           (bridge),
+      .i_cfg              (i_cfg),
+      .i_ports_up         (i_ports_up),
+      .o_cell             (cells),
+      .o_desc             (desc),
+      .i_credit_ret       (credit_ret),
+      .o_prof             (prof),
+      .o_err              (err),
+      .o_stat             (o_stat),
+      .o_pme_turn_off     (o_pme_turn_off),
+      .o_pme_turn_off_mask(o_pme_turn_off_mask)
   );
 
 endmodule

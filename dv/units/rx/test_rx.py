@@ -683,3 +683,36 @@ async def link_change_in_broadcasts(dut):
     env.check_totals()
     env.log.info("link changes under broadcasts: %d TLPs checked, %d link states", env.stats["tlps"],
                  len(masks))
+
+
+@cocotb.test()
+async def pme_turn_off_report(dut):
+    """Each forwarded PME_Turn_Off is reported with its descriptor and the mask of its copies."""
+    cfg = m.standard_cfg(UP, UP)
+    cfg.ports_up = (1 << UP) | (1 << 1) | (1 << 3) | (1 << 6) | (1 << 12)
+    env = await new_env(dut, cfg, seed=43)
+    B, D, N, MAL = m.ACT_BCAST, m.ACT_DROP, m.ERR_NONE, m.ERR_MALFORMED
+    turn_off = m.msg(m.MR_BCAST, m.CODE_PME_TURN_OFF)
+    await run_table(env, [
+        ("pme turn-off", turn_off, B, N),
+        ("other broadcast", m.msg(m.MR_BCAST, 0x40), B, N),
+        ("pme turn-off, first of a pair", turn_off, B, N),
+        ("pme turn-off, second of a pair", turn_off, B, N),
+        ("pme turn-off with a stray dword", turn_off + [7], D, MAL),
+    ])
+    env.log.info("four links up: %d PME_Turn_Off reports for %d broadcasts",
+                 env.stats["turn_offs"], env.stats["turn_off_tlps"])
+    assert env.stats["turn_off_tlps"] == 3 and env.stats["turn_offs"] >= 2
+
+    # Other link states, and none down below
+    cfg2 = m.standard_cfg(UP, UP)
+    cfg2.ports_up = (1 << UP) | (1 << 15) | (1 << 2)
+    await change_cfg(env, cfg2)
+    await run_table(env, [("pme turn-off to ports 2 and 15", turn_off, B, N)])
+    cfg3 = m.standard_cfg(UP, UP)
+    cfg3.ports_up = 1 << UP
+    await change_cfg(env, cfg3)
+    await run_table(env, [("pme turn-off with every downstream link down", turn_off, D, N)])
+    env.log.info("PME_Turn_Off reports: %d for %d broadcasts", env.stats["turn_offs"],
+                 env.stats["turn_off_tlps"])
+    assert env.stats["turn_off_tlps"] == 4

@@ -573,6 +573,8 @@ async def pme_to_ack_gathered(dut):
             hh.set_limit(0, 0, hh.limit[0][0] + 1)
 
     h.hooks = [trickle]
+    h.turn_off((1 << 1) | (1 << 2) | (1 << 5))
+    await h.run(2)
     uid = 1
     for src in (5, 1, 2):
         for _ in range(4):
@@ -591,6 +593,8 @@ async def pme_to_ack_gathered(dut):
     # Second round: port 5 never answers until its link goes down
     h.hooks = []
     h.open_credits()
+    h.turn_off((1 << 1) | (1 << 2) | (1 << 5))
+    await h.run(2)
     for src in (1, 2):
         h.push(build(uid, 0, P, src, 4, rng=h.rng))
         uid += 1
@@ -609,24 +613,26 @@ async def pme_to_ack_gathered(dut):
 
 @cocotb.test()
 async def pme_to_ack_link_up_during_round(dut):
-    """A port whose link comes up during a round is not a member: the round ends without it."""
+    """A port whose link comes up after the PME_Turn_Off is not a member: the round ends without it."""
     h = await start(dut, port_id=0, upstream=0)
     h.ports_up = (1 << 0) | (1 << 1) | (1 << 2)
     h.open_credits()
     await h.run(10)
     uid = 1
 
-    # Port 1 opens the round, then ports 6 and 9 come up and port 9 answers anyway
-    h.push(build_message(uid, 0, 1, MSG_GATHER, PME_TO_ACK))
-    uid += 1
-    await h.drain()
-    await h.run(10)
+    # The PME_Turn_Off reaches ports 1 and 2, then ports 6 and 9 come up before any answer
+    h.turn_off((1 << 1) | (1 << 2))
+    await h.run(3)
     h.ports_up |= (1 << 6) | (1 << 9)
     await h.run(10)
-    h.push(build_message(uid, 0, 9, MSG_GATHER, PME_TO_ACK))
-    uid += 1
+
+    # Port 9 answers anyway and port 1 answers, which end nothing
+    for src in (9, 1):
+        h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
     await h.drain()
     await h.run(50)
+    dut._log.info("round 1 after ports 9 and 1 answered: PME_TO_Ack sent after %s", h.pme_sent)
     assert not h.pme_sent, "the round ended before port 2, a member, answered"
 
     # Port 2, the last member, answers and ends the round without ports 6 and 9
@@ -638,9 +644,12 @@ async def pme_to_ack_link_up_during_round(dut):
     await h.run(50)
     dut._log.info("round 1 with ports 6 and 9 up late: PME_TO_Ack sent after %s", h.pme_sent)
     assert len(h.pme_sent) == 1, f"{len(h.pme_sent)} PME_TO_Ack sent, the round waited for a late port"
+    assert h.pme_sent[0] == (len(h.sent), 3), "PME_TO_Ack did not leave after port 2's answer"
 
-    # Round 2 counts every port up. Port 9 falls and comes back before answering, so it has
+    # Round 2 reaches every port up. Port 9 falls and comes back before answering, so it has
     # left the round, and port 2's answer ends it.
+    h.turn_off((1 << 1) | (1 << 2) | (1 << 6) | (1 << 9))
+    await h.run(3)
     for src in (1, 6):
         h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
         uid += 1
@@ -662,10 +671,62 @@ async def pme_to_ack_link_up_during_round(dut):
 
 
 @cocotb.test()
+async def pme_turn_off_joins_open_round(dut):
+    """A second PME_Turn_Off joins the open round, and answers outside a round send nothing."""
+    h = await start(dut, port_id=0, upstream=0)
+    h.ports_up = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 3)
+    h.open_credits()
+    await h.run(10)
+    uid = 1
+
+    # An answer with no PME_Turn_Off before it opens no round
+    h.push(build_message(uid, 0, 1, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(30)
+    assert not h.pme_sent, "an answer outside a round sent a PME_TO_Ack"
+
+    # The first PME_Turn_Off reaches ports 1 and 2, and port 1 answers
+    h.turn_off((1 << 1) | (1 << 2))
+    await h.run(3)
+    h.push(build_message(uid, 0, 1, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(20)
+
+    # The second reaches ports 1, 2 and 3. Port 1's answer stands, and 2 and 3 are awaited.
+    h.turn_off((1 << 1) | (1 << 2) | (1 << 3))
+    await h.run(3)
+    h.push(build_message(uid, 0, 2, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(30)
+    assert not h.pme_sent, "the joined round ended before port 3 answered"
+    h.push(build_message(uid, 0, 3, MSG_GATHER, PME_TO_ACK))
+    uid += 1
+    await h.drain()
+    await h.run(30)
+    dut._log.info("joined round: PME_TO_Ack sent after %s", h.pme_sent)
+    assert h.pme_sent == [(len(h.sent), 4)], f"PME_TO_Ack rounds {h.pme_sent}, want one after 4"
+
+    # Late second answers of ports 1 and 2 come after the round and are ignored
+    for src in (1, 2):
+        h.push(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))
+        uid += 1
+    await h.drain()
+    await h.run(30)
+    assert len(h.pme_sent) == 1, "an answer after the round ended sent a PME_TO_Ack"
+    assert h.drops == 0
+    h.finish()
+
+
+@cocotb.test()
 async def pme_to_ack_passes_downstream(dut):
     """On a port that is not upstream, PME_TO_Ack messages are not gathered."""
     h = await start(dut, port_id=4, upstream=0)
     h.open_credits()
+    h.turn_off(0xFFFE)
+    await h.run(2)
     for i in range(1, 9):
         h.push(build_message(i, 0, 0, MSG_GATHER, PME_TO_ACK))
     await h.drain()
@@ -729,6 +790,8 @@ async def local_beside_dropped_message(dut):
     assert h.drops == 0, "dropped INTx messages must not count as drops"
 
     # Forwarded PME_TO_Acks of ports 1 to 14, then port 15's ends the round
+    h.turn_off(0xFFFE)
+    await h.run(2)
     messages = []
     for src in range(1, 15):
         messages.append(build_message(uid, 0, src, MSG_GATHER, PME_TO_ACK))

@@ -188,6 +188,7 @@ class Harness:
         self.intx_out = []
         self.pme_sent = []
         self.pme_dropped = 0
+        self.turn_off_mask = None
 
     # Settings and credits
     def set_limit(self, vc, kind, value):
@@ -237,6 +238,8 @@ class Harness:
         dut.i_link_up.value = 1 if self.link_up else 0
         dut.i_ports_up.value = self.ports_up
         dut.i_bridge_id.value = self.bridge_id
+        dut.i_pme_turn_off.value = 0
+        dut.i_pme_turn_off_mask.value = 0
         self.drive_limits()
 
     def drive_limits(self):
@@ -258,6 +261,10 @@ class Harness:
         dut.i_inf.value = inf
 
     # Traffic
+    def turn_off(self, mask):
+        """Report a PME_Turn_Off broadcast to the ports in mask for one cycle, at the next step."""
+        self.turn_off_mask = mask
+
     def push(self, tlp):
         """Queue a TLP in the reorder-buffer model, behind the posted TLPs of its VC."""
         self.expected[tlp.uid] = tlp
@@ -516,6 +523,9 @@ class Harness:
         dut.i_link_up.value = 1 if self.link_up else 0
         dut.i_ports_up.value = self.ports_up
         dut.i_bridge_id.value = self.bridge_id
+        dut.i_pme_turn_off.value = int(self.turn_off_mask is not None)
+        dut.i_pme_turn_off_mask.value = self.turn_off_mask or 0
+        self.turn_off_mask = None
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
         self.drive_limits()
         if int(dut.o_cell_ready.value):
