@@ -200,7 +200,7 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Message with local routing
      - Consumed, except INTx and Type 1 vendor-defined messages, as below.
    * - PME_TO_Ack (gathered routing) from a downstream port
-     - Forwarded to the upstream port in the port's posted order, unchanged, like a message routed to the root complex. None of the forwarded ones leaves. The upstream port sends exactly one PME_TO_Ack of its own after every downstream port whose link is up has delivered its own (see PME_TO_Ack).
+     - Forwarded to the upstream port in the port's posted order, unchanged, like a message routed to the root complex. None of the forwarded ones leaves. The upstream port sends exactly one PME_TO_Ack of its own after every member of the round has delivered its own (see PME_TO_Ack).
    * - Message with gathered routing on the upstream port
      - Unsupported.
    * - INTx message from a downstream port
@@ -217,7 +217,7 @@ An unsupported non-posted request receives a completion with status UR from the 
 PME_TO_Ack
 ~~~~~~~~~~
 
-The upstream port drops each forwarded PME_TO_Ack as it reaches the head of the port's posted queue, and marks its source port as having answered. The first acknowledgement taken opens a round, and its members are the downstream ports whose link is up in that cycle. A round ends when every member whose link is still up has answered, or when the link of the last member that had not answered goes down. The switch then sends one PME_TO_Ack on the upstream port, at the next TLP boundary, on the VC of TC 0, and a new round starts. A fall of the upstream link ends the round without a message. Because each forwarded acknowledgement leaves the posted queue behind every earlier posted TLP of its VC, the switch's PME_TO_Ack leaves after every posted TLP that each downstream port sent to the upstream port before its own PME_TO_Ack, PM_PME messages included (PCI Express Base Specification, PME synchronization in the power management chapter).
+The upstream port gathers the PME_TO_Ack messages of the downstream ports in rounds. A round opens when the upstream port receives a PME_Turn_Off and broadcasts it. Its members are the downstream ports that the broadcast is sent to, which are the downstream ports whose link is up as it is routed (see Routing). The upstream port drops each forwarded PME_TO_Ack as it reaches the head of the port's posted queue, and marks its source port as having answered. A round ends when every member whose link is still up has answered, or when the link of the last member that had not answered goes down. The switch then sends one PME_TO_Ack on the upstream port, at the next TLP boundary, on the VC of TC 0. A fall of the upstream link ends the round without a message. Because each forwarded acknowledgement leaves the posted queue behind every earlier posted TLP of its VC, the switch's PME_TO_Ack leaves after every posted TLP that each downstream port sent to the upstream port before its own PME_TO_Ack, PM_PME messages included (PCI Express Base Specification, PME synchronization in the power management chapter).
 
 The message is built as the base specification gives it for a switch's upstream port. It takes one posted header credit and no data credit.
 
@@ -232,7 +232,9 @@ Message code                 0001 1011b (PME_TO_Ack)
 Bytes 8 to 15                0
 ============================ =================================================================
 
-A downstream port whose link comes up during a round is not a member of it, because it never received the PME_Turn_Off, and the round ends without its acknowledgement. A member whose link goes down leaves the round and does not rejoin it when its link comes back. A PME_TO_Ack from a port that is not a member is dropped and not counted. If every member's link goes down before the round ends, the round ends without a message. The upstream port does not see the PME_Turn_Off itself, so a port whose link comes up after the PME_Turn_Off was broadcast but before the first acknowledgement is taken is a member, and the round waits for it.
+A downstream port whose link comes up after the PME_Turn_Off was routed is not a member, because it never received the PME_Turn_Off, and the round ends without its acknowledgement. This holds also when its link comes up before any member has answered. A member whose link goes down leaves the round and does not rejoin it when its link comes back. A PME_TO_Ack from a port that is not a member, or one that arrives while no round is open, is dropped and not counted. If every member's link goes down before the round ends, the round ends without a message. A PME_Turn_Off that finds no downstream link up is dropped (see Routing), opens no round and is not answered.
+
+A PME_Turn_Off that is broadcast while a round is open joins that round. The ports it is sent to become members too, the answers already taken still count, and the round ends with one PME_TO_Ack for both. A second PME_TO_Ack from a port in the same round changes nothing. One that arrives after the round has ended is dropped, or counted in the next round if a further PME_Turn_Off has been broadcast by then.
 
 Link down on a downstream port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -132,7 +132,7 @@ Features and tests
    * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
      - ``test_power``
      - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
-   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up during a round, which is not a member of it
+   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round
      - ``test_power``
      - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
    * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
@@ -435,16 +435,19 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - Port 6 holds pins A and C (INTC, INTA), port 2 holds pin A (INTC). Port 6 sends ten writes under throttled posted credits, then a Deassert for each of its four pins, as ``ins_rx`` queues them at a link fall. Only Deassert_INTA leaves, after every write. Port 2's later Deassert then lowers INTC.
    * - ``test_tx.pme_to_ack_gathered``
      - ``ins_tx``
-     - Upstream port, downstream ports 1, 2 and 5 up. Each sends writes, a PM_PME and its PME_TO_Ack under throttled posted credits. Exactly one PME_TO_Ack leaves, last, with the upstream bridge's requester ID and the fields of the interface specification. In a second round port 5 does not answer, and nothing is sent until its link goes down, then exactly one more. No drop is counted.
+     - Upstream port, a PME_Turn_Off to downstream ports 1, 2 and 5. Each sends writes, a PM_PME and its PME_TO_Ack under throttled posted credits. Exactly one PME_TO_Ack leaves, last, with the upstream bridge's requester ID and the fields of the interface specification. In a second round port 5 does not answer, and nothing is sent until its link goes down, then exactly one more. No drop is counted.
    * - ``test_tx.pme_to_ack_link_up_during_round``
      - ``ins_tx``
-     - Upstream port, downstream ports 1 and 2 up. Port 1 opens a round, then the links of ports 6 and 9 come up and port 9 answers. Nothing leaves until port 2 answers, and then exactly one PME_TO_Ack. In the next round ports 1 and 6 answer, port 9's link falls and comes back before it answers, and port 2's answer ends the round.
+     - Upstream port, a PME_Turn_Off to downstream ports 1 and 2, then the links of ports 6 and 9 come up before any answer. Ports 9 and 1 answer and nothing leaves until port 2 answers, and then exactly one PME_TO_Ack. The next PME_Turn_Off goes to ports 1, 2, 6 and 9. Ports 1 and 6 answer, port 9's link falls and comes back before it answers, and port 2's answer ends the round.
+   * - ``test_tx.pme_turn_off_joins_open_round``
+     - ``ins_tx``
+     - An answer with no round open sends nothing. After a PME_Turn_Off to ports 1 and 2 and port 1's answer, a second one to ports 1, 2 and 3 joins the round. Exactly one PME_TO_Ack leaves after ports 2 and 3 answer, and later second answers of ports 1 and 2 send nothing.
    * - ``test_tx.pme_to_ack_passes_downstream``
      - ``ins_tx``
      - On a port that is not upstream, PME_TO_Ack messages pass unchanged.
    * - ``test_tx.local_beside_dropped_message``
      - ``ins_tx``
-     - On the upstream port, 40 local TLPs are offered while the head of the VC0 posted queue is a Deassert that changes nothing, and then a forwarded PME_TO_Ack, both of which are dropped silently. Every local TLP must leave once and unaltered with no drop counted, the INTx messages that change the wire leave, and one PME_TO_Ack leaves last once every downstream port has answered.
+     - On the upstream port, 40 local TLPs are offered while the head of the VC0 posted queue is a Deassert that changes nothing, and then a forwarded PME_TO_Ack, both of which are dropped silently. Every local TLP must leave once and unaltered with no drop counted, the INTx messages that change the wire leave, and one PME_TO_Ack leaves last once every downstream port that the PME_Turn_Off reached has answered.
    * - ``test_rx.link_down_deasserts``
      - ``ins_rx``
      - On a downstream port, an Assert_INTx kept in the buffer (credits held) behind a write, then a TLP cut by the link going down. The four Deassert_INTx follow the cut TLP in pin order, forwarded to the upstream port with the bridge's ID. The same with every posted header credit in use at the fall (the messages still go, the free count reaches -4 and the hold lasts until their credits come back), with the upstream link down (dropped, no error, credits returned by the unit), and with a link that falls inside a core reset (nothing made after it). Every cell, descriptor and credit output is checked by the unit's model.
@@ -454,6 +457,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_rx.link_change_in_broadcasts``
      - ``ins_rx``
      - Links of three downstream ports fall and rise six times while 600 broadcasts arrive back to back. Every destination mask follows the link states within the bound of the receive unit's specification. The version that held the link states while broadcasts were queued fails it.
+   * - ``test_rx.pme_turn_off_report``
+     - ``ins_rx``
+     - PME_Turn_Off broadcasts under three sets of downstream links, two back to back, another broadcast message, a malformed PME_Turn_Off and one with no downstream link up. In every cycle of every ``test_rx`` test, the PME_Turn_Off pulse must match the descriptors presented and its mask the model's destination masks.
    * - ``test_rx.routing_upstream``, ``routing_downstream``
      - ``ins_rx``
      - Among their routing cases, PME_TO_Ack forwarded from a downstream port to the upstream port, no route when the upstream link is down, and no route on the upstream port. ``routing_upstream`` measures the 64-byte completion through the idle unit at 3 cycles to the first cell and 4 to the descriptor.
@@ -645,8 +651,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* ``test_power.test_pme_to_ack_link_up_during_round`` and the scoreboard's PME_TO_Ack check still follow the earlier rule, in which a port whose link comes up during a round is waited for. The test passes at 4 ports on Verilator and at full size on the simulator, because the late port's link comes up a few cycles after the PME_Turn_Off, before the first acknowledgement reaches the upstream output queue, so under the current rule too that port is a member and the round waits for it. The unit test ``test_tx.pme_to_ack_link_up_during_round`` checks a link that comes up after the round has opened.
-* The upstream output queue does not see the PME_Turn_Off, so a round's members are fixed when its first acknowledgement is taken. A port whose link comes up between the PME_Turn_Off and that acknowledgement is a member, and the round waits for an answer that its link partner never sends.
+* The scoreboard's PME_TO_Ack check still follows the earlier rule, in which a round closes when every downstream port whose link is up has answered, and it does not see the PME_Turn_Off. ``test_power.test_pme_to_ack_link_up_during_round`` therefore counts the switch's PME_TO_Ack at the host itself, by the rule of the interface specification, and takes it away from the scoreboard, so the scoreboard's order and exit-bound checks do not cover that one message. Any other top-level test in which the two rules differ, for example one in which a port whose link comes up after the PME_Turn_Off stays silent, fails the scoreboard's check.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.

@@ -299,6 +299,14 @@ Ports
    * - ``o_prof``, ``o_err``, ``o_stat``
      - out
      - Profiler samples, errors and statistics, registered, in the cycle of their descriptors.
+   * - ``o_pme_turn_off``
+     - out
+     - High for one cycle with the descriptor of a PME_Turn_Off broadcast (``ACT_BCAST``, message code 0x19), registered.
+   * - ``o_pme_turn_off_mask``
+     - out
+     - Destination mask of that broadcast, bit p for port p, registered. Valid only with ``o_pme_turn_off``.
+
+The switch takes ``o_pme_turn_off`` and ``o_pme_turn_off_mask`` from the upstream port's unit and hands them to every ``ins_tx``, where the upstream one opens a PME_TO_Ack round with them. Only the upstream port routes a broadcast from the root, so the outputs of the other units stay low. If both descriptors of a cycle are PME_Turn_Off broadcasts, one pulse is given with the union of their masks. A PME_Turn_Off that is dropped, because it is malformed or no downstream link is up, raises no pulse.
 
 Reset
 -----
@@ -357,9 +365,11 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
      - A fall of the upstream port's own link makes no messages.
    * - ``link_change_in_broadcasts``
      - 600 one-cell broadcasts from the root back to back while the links of ports 5, 9 and 2 fall and rise six times, 18 cycles apart. The model takes each change in the cycle after it is presented, and every destination mask must match it. The version that held the link states during broadcasts fails this test.
+   * - ``pme_turn_off_report``
+     - PME_Turn_Off broadcasts under three sets of downstream links, another broadcast message, two PME_Turn_Off messages back to back (given as one pulse), one with a stray dword and one with no downstream link up, which raise no pulse.
 
 ``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 3 cycles after its beat and its descriptor 4 cycles after it.
 
-Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
+Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them. In every cycle of every test, ``o_pme_turn_off`` must be high exactly when a presented descriptor is a forwarded PME_Turn_Off, and ``o_pme_turn_off_mask`` must then equal the union of the model's masks.
 
-All twelve tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All thirteen tests pass at 16 ports on the simulator and on Verilator with seed 1. The twelve earlier ones passed with seeds 1 to 5 on the simulator before the PME_Turn_Off outputs were added. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.

@@ -208,19 +208,34 @@ PME_TO_Ack on the upstream port
 On the upstream port, every PME_TO_Ack in a posted queue is dropped when it is
 picked, without taking credits and without counting as a drop, and its source
 port is marked as having answered. The downstream set is every port other than
-``i_cfg.upstream_port``, so inter-switch ports take part. The first answer
-taken opens a round, and the downstream ports whose bit of ``i_ports_up`` is
-set in that cycle become its members. A member whose link goes down leaves the
-round for good, and a port whose link comes up later is not a member, so its
-answer is ignored and the round does not wait for it. A round ends when every
-remaining member has answered. The unit then loads one PME_TO_Ack into its local posted slot, with
-``i_bridge_id`` as requester ID, sends it at the next TLP boundary on the VC of
-TC 0 and clears the marks. If the member that falls was the last one that had
-not answered, its link fall ends the round. A round whose members have all gone
-down ends without a message. A fall of the upstream link clears the marks and a
-pending acknowledgement. The message fields are given in the interface
-specification, section PME_TO_Ack. On every other port PME_TO_Ack messages
-leave unchanged.
+``i_cfg.upstream_port``, so inter-switch ports take part.
+
+A round opens on ``i_pme_turn_off``, which the upstream port's ``ins_rx``
+raises for one cycle when it presents the descriptor of a PME_Turn_Off
+broadcast. The unit registers the pulse and ``i_pme_turn_off_mask``, and in
+the next cycle the ports of the mask that are downstream and whose bit of
+``i_ports_up`` is set become the members. The copies of the broadcast pass
+through the ingress buffer, a plane, the reorder buffer and a downstream
+output queue before a link partner can answer, so the round is open long
+before its first answer arrives. Membership needs only the mask, not the
+copies. On every port that is not upstream the pulse is ignored.
+
+A member whose link goes down leaves the round for good. A port whose link
+comes up after the PME_Turn_Off is not a member, so its answer is ignored and
+the round does not wait for it. An answer taken while no round is open is
+ignored too. A round ends when every remaining member has answered. The unit
+then loads one PME_TO_Ack into its local posted slot, with ``i_bridge_id`` as
+requester ID, sends it at the next TLP boundary on the VC of TC 0 and clears
+the marks. If the member that falls was the last one that had not answered,
+its link fall ends the round. A round whose members have all gone down ends
+without a message, and a pulse whose mask holds no member opens no round.
+
+A pulse while a round is open adds the ports of its mask to the members and
+keeps the marks, so one PME_TO_Ack answers both broadcasts. A pulse in the
+cycle in which a round ends joins that round in the same way. A fall of the
+upstream link clears the marks, the members and a pending acknowledgement.
+The message fields are given in the interface specification, section
+PME_TO_Ack. On every other port PME_TO_Ack messages leave unchanged.
 
 Output stage
 ------------
@@ -290,6 +305,11 @@ Port                    Dir   Description
                               on the upstream port, for PME_TO_Ack gathering
 ``i_bridge_id``         in    Requester ID of this port's own bridge, used for
                               the switch's PME_TO_Ack on the upstream port
+``i_pme_turn_off``      in    One-cycle pulse from the upstream port's ``ins_rx``
+                              for each PME_Turn_Off broadcast. Read only on
+                              the upstream port, registered
+``i_pme_turn_off_mask`` in    Ports that the broadcast is sent to, bit p for
+                              port p, valid with ``i_pme_turn_off``, registered
 ``i_fc_*_limit[vc]``    in    Partner's credit limits, 8-bit header, 12-bit data
 ``i_fc_*_inf``          in    Infinite credits per VC and type
 ``o_ur``                out   Discarded NP request for UR, valid/ready with
@@ -337,6 +357,7 @@ a_desc_no_overflow   A queue's descriptor list never overflows
 a_met_in_queue       Marked descriptors are queued descriptors
 a_walk_position      The walk position is the head plus the marked count
 a_stale_in_queue     Descriptors marked for discard are queued
+a_round_on_turn_off  A PME_TO_Ack round opens only on ``i_pme_turn_off``
 ==================== =================================================
 
 Verification
@@ -359,60 +380,70 @@ wires and the collapse in queue order. After a link fall it checks that every
 TLP not sent was discarded, that the UR entries are exactly the discarded
 requests, and that the drop count matches.
 
-================================= ============================================================
-Test                              What it covers
-================================= ============================================================
-``mixed_traffic``                 Random classes, VCs and sizes, slow credits, 40%
-                                  backpressure, a reset in mid-traffic and traffic in the
-                                  first cycle after it
-``packing_two_per_beat``          One-cell TLPs behind backpressure, two starts to a beat
-``credit_throttle_per_type``      Without NP header credits only reads stop. A posted data
-                                  limit lets exactly five 16-dword writes through
-``infinite_credits``              Zero limits with infinite flags, then one finite type
-``write_burst_then_read``         Sixteen 256-byte writes, a read and a completion, with
-                                  posted credits returned one at a time
-``np_starved_posted_flood``       NP credits at zero while 4,200 posted TLPs pass, then every
-                                  read leaves
-``ro_completion_passes``          A completion with RO passes writes stuck on credits, one
-                                  without RO does not
-``intx_collapse_upstream``        Two ports on one upstream pin, one behind a write burst, and
-                                  300 random messages and writes
-``intx_passes_downstream``        INTx messages leave unchanged on another port
-``local_priority``                Local TLPs pass a queued backlog, and wait for credits
-``vc_weights``                    Weights 3 and 1 give VC0 75% of the TLPs
-``link_down_and_up``              A fall with full queues, arrivals and a local TLP while
-                                  down, UR backpressure, a rise with new credits, and a one-
-                                  cycle flap
-``throughput``                    Rates below
-``bank_waits_keep_release_order`` 9-cell posted writes and 1-cell completions of one domain,
-                                  with 40% of new writes held back per lane and bursts of 2 to
-                                  7 cycles with every lane held, so that ``o_cell_ready`` goes
-                                  low often
-``bank_waits_mixed_traffic``      Random traffic on both VCs with writes held back, slow
-                                  credits and backpressure
-``intx_deassert_without_change``  On the upstream port, ports 3 and 7 (pin A) and port 2 (pin
-                                  B) share INTD. Deasserts for a pin never asserted, already
-                                  deasserted, or for a wire another port holds are dropped.
-                                  Exactly Assert_INTD and then Deassert_INTD leave, and no
-                                  drop is counted
-``intx_link_down_deasserts``      Port 6 holds pins A and C, port 2 pin A. Port 6 sends ten
-                                  writes under throttled posted credits, then a Deassert for
-                                  each of its four pins, as ``ins_rx`` queues them at a link
-                                  fall. Only Deassert_INTA leaves, after every write, and port
-                                  2's later Deassert lowers INTC
-``pme_to_ack_gathered``           Downstream ports 1, 2 and 5 up, each sending writes, a
-                                  PM_PME and its PME_TO_Ack under throttled posted credits.
-                                  Exactly one PME_TO_Ack leaves, last, with the upstream
-                                  bridge's ID. In a second round port 5 does not answer, and
-                                  exactly one more leaves when its link goes down. No drop is
-                                  counted
-``pme_to_ack_passes_downstream``  PME_TO_Ack messages leave unchanged on a port that is not
-                                  upstream
-``local_beside_dropped_message``  Local TLPs offered while the VC0 posted head is a no-op
-                                  Deassert or a forwarded PME_TO_Ack, which are dropped
-                                  silently. Every local TLP leaves once and no drop is
-                                  counted
-================================= ============================================================
+===================================== ============================================================
+Test                                  What it covers
+===================================== ============================================================
+``mixed_traffic``                     Random classes, VCs and sizes, slow credits, 40%
+                                      backpressure, a reset in mid-traffic and traffic in the
+                                      first cycle after it
+``packing_two_per_beat``              One-cell TLPs behind backpressure, two starts to a beat
+``credit_throttle_per_type``          Without NP header credits only reads stop. A posted data
+                                      limit lets exactly five 16-dword writes through
+``infinite_credits``                  Zero limits with infinite flags, then one finite type
+``write_burst_then_read``             Sixteen 256-byte writes, a read and a completion, with
+                                      posted credits returned one at a time
+``np_starved_posted_flood``           NP credits at zero while 4,200 posted TLPs pass, then every
+                                      read leaves
+``ro_completion_passes``              A completion with RO passes writes stuck on credits, one
+                                      without RO does not
+``intx_collapse_upstream``            Two ports on one upstream pin, one behind a write burst, and
+                                      300 random messages and writes
+``intx_passes_downstream``            INTx messages leave unchanged on another port
+``local_priority``                    Local TLPs pass a queued backlog, and wait for credits
+``vc_weights``                        Weights 3 and 1 give VC0 75% of the TLPs
+``link_down_and_up``                  A fall with full queues, arrivals and a local TLP while
+                                      down, UR backpressure, a rise with new credits, and a one-
+                                      cycle flap
+``throughput``                        Rates below
+``bank_waits_keep_release_order``     9-cell posted writes and 1-cell completions of one domain,
+                                      with 40% of new writes held back per lane and bursts of 2 to
+                                      7 cycles with every lane held, so that ``o_cell_ready`` goes
+                                      low often
+``bank_waits_mixed_traffic``          Random traffic on both VCs with writes held back, slow
+                                      credits and backpressure
+``intx_deassert_without_change``      On the upstream port, ports 3 and 7 (pin A) and port 2 (pin
+                                      B) share INTD. Deasserts for a pin never asserted, already
+                                      deasserted, or for a wire another port holds are dropped.
+                                      Exactly Assert_INTD and then Deassert_INTD leave, and no
+                                      drop is counted
+``intx_link_down_deasserts``          Port 6 holds pins A and C, port 2 pin A. Port 6 sends ten
+                                      writes under throttled posted credits, then a Deassert for
+                                      each of its four pins, as ``ins_rx`` queues them at a link
+                                      fall. Only Deassert_INTA leaves, after every write, and port
+                                      2's later Deassert lowers INTC
+``pme_to_ack_gathered``               A PME_Turn_Off to downstream ports 1, 2 and 5, each sending
+                                      writes, a PM_PME and its PME_TO_Ack under throttled posted
+                                      credits. Exactly one PME_TO_Ack leaves, last, with the
+                                      upstream bridge's ID. In a second round port 5 does not
+                                      answer, and exactly one more leaves when its link goes down.
+                                      No drop is counted
+``pme_to_ack_link_up_during_round``   A PME_Turn_Off to ports 1 and 2, then the links of ports 6
+                                      and 9 come up before any answer. Answers of ports 9 and 1
+                                      end nothing, and port 2's answer ends the round with exactly
+                                      one PME_TO_Ack. In the next round port 9's link falls and
+                                      comes back before it answers, and port 2's answer ends it
+``pme_turn_off_joins_open_round``     An answer with no round open sends nothing. After a
+                                      PME_Turn_Off to ports 1 and 2 and port 1's answer, a second
+                                      one to ports 1, 2 and 3 joins the round. Exactly one
+                                      PME_TO_Ack leaves after ports 2 and 3 answer, and later
+                                      second answers of ports 1 and 2 send nothing
+``pme_to_ack_passes_downstream``      PME_TO_Ack messages leave unchanged on a port that is not
+                                      upstream
+``local_beside_dropped_message``      Local TLPs offered while the VC0 posted head is a no-op
+                                      Deassert or a forwarded PME_TO_Ack, which are dropped
+                                      silently. Every local TLP leaves once and no drop is
+                                      counted
+===================================== ============================================================
 
 Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
 open credits and no backpressure:
@@ -433,10 +464,6 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The members of a PME_TO_Ack round are fixed when its first acknowledgement
-  is taken, because this unit does not see the PME_Turn_Off. A port whose link
-  comes up after the PME_Turn_Off but before that acknowledgement is a member,
-  and the round waits for it.
 * The unit holds 19,809 flop bits against its budget of 10,000, and meets
   2.5 ns with 192.8 ps to spare (``make synth-unit UNIT=ins_tx``). The address
   rings and descriptors would have to move into tables large enough for the

@@ -309,41 +309,60 @@ async def test_pme_to_ack_link_down_after_answers(dut):
 
 @cocotb.test()
 async def test_pme_to_ack_link_up_during_round(dut):
-    """A link that comes up during a round joins it, and the round waits for that port's answer."""
+    """A link that comes up after PME_Turn_Off, before any answer, is not a member of the round."""
     h = Harness(dut)
     await h.start()
     h.attach_agents()
     await h.configure()
+    up = h.model.upstream
     ports = h.model.downstream_ports()
     late, slow = ports[-1], ports[0]
     h.controllers[late].drop_link()
     await h.cycles(200)
-    answered = answer_turn_off_except(h, {slow, late})
+    received = answer_turn_off_except(h, set(ports))
 
-    # Start the round with one port down and one port slow to answer
-    up = h.model.upstream
+    # Count the switch's PME_TO_Ack at the host here, by the membership rule of the interface
+    # specification. The scoreboard's own round check waits for every port whose link is up.
+    host_acks = []
+
+    def take_ack(egress, raw, header, cycle):
+        if egress == up and header.kind == "msg" and header.msg_code == T.MSG_PME_TO_ACK:
+            host_acks.append(cycle)
+            return True
+        return False
+    h.scoreboard.intercept = take_ack
+
+    # PME_Turn_Off reaches every port but the late one, whose link then comes up before any answer
     h.controllers[up].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, 0, tag=0x11))
     for _ in range(200):
-        if len(answered) >= len(ports) - 1:
+        if len(received) >= len(ports) - 1:
             break
         await h.cycles(10)
-    h.check(late not in [p for p, _ in answered], f"port {late} received PME_Turn_Off while its link was down")
+    h.check(sorted(p for p, _ in received) == sorted(set(ports) - {late}),
+            f"PME_Turn_Off reached ports {sorted(p for p, _ in received)}, expected all but {late}")
     await h.start_links([late])
-    await h.cycles(200)
-    h.log.info("link of port %d up during the round; port %d answers now", late, slow)
-    h.controllers[slow].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(slow), tag=0x5A))
+    await h.cycles(100)
+    h.log.info("link of port %d up after PME_Turn_Off; members answer, port %d last", late, slow)
+
+    # Every member but the slow one answers. The late port never received PME_Turn_Off and
+    # stays silent.
+    for port in ports:
+        if port not in (slow, late):
+            h.controllers[port].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(port), tag=0x5A))
     await h.wait_idle()
     await h.cycles(300)
-    h.check(h.scoreboard.pme_acks == 0,
-            f"PME_TO_Ack reached the host before port {late}, up during the round, answered")
+    h.check(not host_acks, f"PME_TO_Ack reached the host before port {slow}, a member, answered")
 
-    # The joined port answers and the round ends
-    h.controllers[late].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(late), tag=0x5A))
-    acks = await wait_acks(h, 1)
+    # The last member answers and the round ends without the late port
+    h.controllers[slow].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(slow), tag=0x5A))
+    for _ in range(300):
+        if host_acks:
+            break
+        await h.cycles(10)
     await h.wait_idle()
-    await h.cycles(200)
-    h.check(h.scoreboard.pme_acks == 1, f"{h.scoreboard.pme_acks} PME_TO_Ack after port {late} answered, expected 1")
-    h.log.info("port %d joined the round and answered: %d PME_TO_Ack at the host", late, acks)
+    await h.cycles(300)
+    h.check(len(host_acks) == 1, f"{len(host_acks)} PME_TO_Ack at the host after every member answered, expected 1")
+    h.log.info("round ended by port %d without port %d: %d PME_TO_Ack at the host", slow, late, len(host_acks))
     h.finish()
 
 

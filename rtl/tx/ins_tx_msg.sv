@@ -181,7 +181,7 @@ module ins_tx_msg
   });
 
 `ifndef SYNTHESIS
-  a_round_opens_on_turn_off :
+  a_round_on_turn_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!pme_open_r && !i_pme_turn_off) |=> !pme_open_r);
 
