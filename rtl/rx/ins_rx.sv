@@ -736,7 +736,7 @@ module ins_rx
   end
 
   // Report a PME_Turn_Off broadcast in the cycle its descriptor is presented, with the mask
-  // that its copies take. Two in one beat share the link states, so their masks are joined.
+  // that its copies take. Two in one cycle give one pulse with the union of their masks.
   logic                 pme_turn_off_nxt;
   logic [NUM_PORTS-1:0] pme_turn_off_mask_nxt;
   logic                 pme_turn_off_r;
