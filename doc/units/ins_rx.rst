@@ -316,7 +316,7 @@ Reset
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,082 flop bits in 21,954 cells and meets the 2.5 ns clock with 125.3 ps of setup slack before layout. That is over the architecture's budget of 4,500 flop bits for the unit. The 16 bits of the link-state copy of the cycle before were added for the broadcast masks. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,099 flop bits in 21,914 cells and meets the 2.5 ns clock with 168.8 ps of setup slack before layout. That is over the architecture's budget of 4,500 flop bits for the unit. The 16 bits of the link-state copy of the cycle before were added for the broadcast masks, and 17 bits for the PME_Turn_Off report, whose mask register has 235.3 ps of slack. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
 
 The queue keeps only what the header does not hold. The class, VC, cell count, data credits and broadcast mask of the two descriptors to be presented are decoded from the next queue state into output registers, together with the valid bits of ``o_desc``, ``o_err`` and ``o_prof`` and the sums of ``o_stat``. These registers take 73 flop bits after synthesis, and every bit of ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` comes from a flop, apart from the port number in the bucket. In a synthesis run of this version with extra reports on the output ports, the latest of these outputs that starts at a flop arrived 0.21 ns after the clock edge (an ``o_prof`` bucket bit, through an inverter and a buffer), the latest ``o_desc`` bit 0.17 ns and ``o_cell`` 0.10 ns. The port number comes from ``i_port_id``, which is a tie-off in the switch, through a buffer. The whole switch has not been timed with this version.
 

@@ -464,8 +464,10 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The unit holds 19,809 flop bits against its budget of 10,000, and meets
-  2.5 ns with 192.8 ps to spare (``make synth-unit UNIT=ins_tx``). The address
+* The unit holds 19,826 flop bits against its budget of 10,000, and meets
+  2.5 ns with 41.3 ps to spare (``make synth-unit UNIT=ins_tx``), on a path
+  in the cell store writer. The PME_Turn_Off report adds 17 of the flop
+  bits. The address
   rings and descriptors would have to move into tables large enough for the
   macros, and the output window and write skid would have to shrink.
 * The caps are fixed at design time, so a VC that carries no traffic keeps
