@@ -372,4 +372,4 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
 
 Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them. In every cycle of every test, ``o_pme_turn_off`` must be high exactly when a presented descriptor is a forwarded PME_Turn_Off, and ``o_pme_turn_off_mask`` must then equal the union of the model's masks.
 
-All thirteen tests pass at 16 ports on the simulator and on Verilator with seed 1. The twelve earlier ones passed with seeds 1 to 5 on the simulator before the PME_Turn_Off outputs were added. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All thirteen tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
