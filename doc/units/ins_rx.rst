@@ -299,6 +299,14 @@ Ports
    * - ``o_prof``, ``o_err``, ``o_stat``
      - out
      - Profiler samples, errors and statistics, registered, in the cycle of their descriptors.
+   * - ``o_pme_turn_off``
+     - out
+     - High for one cycle with the descriptor of a PME_Turn_Off broadcast (``ACT_BCAST``, message code 0x19), registered.
+   * - ``o_pme_turn_off_mask``
+     - out
+     - Destination mask of that broadcast, bit p for port p, registered. Valid only with ``o_pme_turn_off``.
+
+The switch takes ``o_pme_turn_off`` and ``o_pme_turn_off_mask`` from the upstream port's unit and hands them to every ``ins_tx``, where the upstream one opens a PME_TO_Ack round with them. Only the upstream port routes a broadcast from the root, so the outputs of the other units stay low. If both descriptors of a cycle are PME_Turn_Off broadcasts, one pulse is given with the union of their masks. A PME_Turn_Off that is dropped, because it is malformed or no downstream link is up, raises no pulse.
 
 Reset
 -----
@@ -308,7 +316,7 @@ Reset
 Size and timing
 ---------------
 
-Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,082 flop bits in 21,954 cells and meets the 2.5 ns clock with 125.3 ps of setup slack before layout. That is over the architecture's budget of 4,500 flop bits for the unit. The 16 bits of the link-state copy of the cycle before were added for the broadcast masks. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
+Synthesized alone at 16 ports for the slow corner (``make synth-unit UNIT=ins_rx``), the unit holds 5,099 flop bits in 21,914 cells and meets the 2.5 ns clock with 168.8 ps of setup slack before layout. That is over the architecture's budget of 4,500 flop bits for the unit. The 16 bits of the link-state copy of the cycle before were added for the broadcast masks, and 17 bits for the PME_Turn_Off report, whose mask register has 235.3 ps of slack. The tightest paths run from the header bits of the beat register through the header lanes into the framing state (``s1_ctl_r``). Most of the flops are the beat register and the beat copy of the first routing stage (2,048 bits), the four output cells and the two carry cells (1,556 bits), the descriptor queue (3 x 150 bits) and the open TLP's route and header (140 bits).
 
 The queue keeps only what the header does not hold. The class, VC, cell count, data credits and broadcast mask of the two descriptors to be presented are decoded from the next queue state into output registers, together with the valid bits of ``o_desc``, ``o_err`` and ``o_prof`` and the sums of ``o_stat``. These registers take 73 flop bits after synthesis, and every bit of ``o_desc``, ``o_err``, ``o_prof`` and ``o_stat`` comes from a flop, apart from the port number in the bucket. In a synthesis run of this version with extra reports on the output ports, the latest of these outputs that starts at a flop arrived 0.21 ns after the clock edge (an ``o_prof`` bucket bit, through an inverter and a buffer), the latest ``o_desc`` bit 0.17 ns and ``o_cell`` 0.10 ns. The port number comes from ``i_port_id``, which is a tie-off in the switch, through a buffer. The whole switch has not been timed with this version.
 
@@ -357,9 +365,11 @@ The unit has its own testbench (``dv/units/rx``). A harness flattens the ports, 
      - A fall of the upstream port's own link makes no messages.
    * - ``link_change_in_broadcasts``
      - 600 one-cell broadcasts from the root back to back while the links of ports 5, 9 and 2 fall and rise six times, 18 cycles apart. The model takes each change in the cycle after it is presented, and every destination mask must match it. The version that held the link states during broadcasts fails this test.
+   * - ``pme_turn_off_report``
+     - PME_Turn_Off broadcasts under three sets of downstream links, another broadcast message, two PME_Turn_Off messages back to back (given as one pulse), one with a stray dword and one with no downstream link up, which raise no pulse.
 
 ``routing_upstream`` also measures a 64-byte completion through the idle unit. Its first cell is on ``o_cell`` 3 cycles after its beat and its descriptor 4 cycles after it.
 
-Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them.
+Every link fall of a downstream port in these tests expects the four messages, and the credit model charges them. In every cycle of every test, ``o_pme_turn_off`` must be high exactly when a presented descriptor is a forwarded PME_Turn_Off, and ``o_pme_turn_off_mask`` must then equal the union of the model's masks.
 
-All twelve tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
+All thirteen tests pass at 16 ports on the simulator with seeds 1 to 5 and on Verilator with seed 1. At seed 1 on the simulator a descriptor followed its last cell by at most one cycle in every test. The runs on seeds 6 to 12 and the hand run at 4 ports that earlier versions of this unit passed have not been repeated for the current design. At 4 ports the unit is linted.
