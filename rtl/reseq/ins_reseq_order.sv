@@ -72,7 +72,6 @@ module ins_reseq_order
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
-    logic                   chained;
   } commit_t;
 
   typedef struct packed {
@@ -168,16 +167,22 @@ module ins_reseq_order
 
   logic     [     QUEUES-1:0] release_q;
 
-  // Successor of a lone release, committed straight from its link
-  logic                       chain_r       [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_nxt     [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_lane_r  [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_lane_nxt[   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_take    [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_check_r [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_check_nxt[  NUM_VCS] [NUM_CLASSES];
-  logic                       commit_good   [   NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] pop_follows;
+  // Successor of a lone release, released straight from its link
+  logic     [   RELEASES-1:0] chain_arm_r;
+  logic     [   RELEASES-1:0] chain_arm_nxt;
+  logic     [   RELEASES-1:0] chain_ok;
+  logic     [   RELEASES-1:0] chain_go;
+  logic     [   RELEASES-1:0] chain_lane;
+  logic     [   RELEASES-1:0] chain_placed;
+  logic     [   RELEASES-1:0] lane_chain;
+  logic                       lane_from    [  RELEASES];
+  logic     [     QUEUES-1:0] chain_q;
+  logic     [     QUEUES-1:0] rel_any;
+  logic     [   NCELLS_W-1:0] rel_ncells   [   NUM_VCS] [NUM_CLASSES];
+  logic                       commit_good  [   NUM_VCS] [NUM_CLASSES];
+  logic     [     SLOT_W-1:0] read_addr    [NUM_PLANES] [   RELEASES];
+  logic     [     SLOT_W-1:0] read_slot    [  RELEASES];
+  logic     [PLANE_IDX_W-1:0] read_plane   [  RELEASES];
 
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
     logic [PLANE_IDX_W-1:0] idx;
@@ -231,9 +236,9 @@ module ins_reseq_order
       .i_comp_slot (i_comp_slot),
       .i_comp_head (comp_head),
       .i_comp_list (i_comp_list),
-      .i_read_addr (read_addr_r),
-      .i_read_slot (lane_slot),
-      .i_read_plane(lane_plane),
+      .i_read_addr (read_addr),
+      .i_read_slot (read_slot),
+      .i_read_plane(read_plane),
       .i_pop_valid (pop_valid),
       .i_pop_src   (pop_src),
       .i_pop_vc    (pop_vc),
@@ -250,7 +255,7 @@ module ins_reseq_order
       .o_pop_single(pop_single)
   );
 
-  // Step the next numbers of the streams that release in order
+  // Step the next numbers of the streams that release in order, from a commit or a chain
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -260,6 +265,18 @@ module ins_reseq_order
         step_class[s][v][CLS_P] = 1'b0;
         for (int c = 1; c < NUM_CLASSES; c++) begin
           step_class[s][v][c] = release_q[v*NUM_CLASSES+c] && (commit_r[v][c].src == IDX_W'(s));
+        end
+        for (int i = 0; i < RELEASES; i++) begin
+          if (chain_go[i] && (pop_r[i].src == IDX_W'(s)) && (pop_r[i].vc == VC_W'(v))) begin
+            if (pop_r[i].kind == KIND_W'(CLS_P)) begin
+              step_posted[s][v] = 1'b1;
+            end
+            for (int c = 1; c < NUM_CLASSES; c++) begin
+              if (pop_r[i].kind == KIND_W'(c)) begin
+                step_class[s][v][c] = 1'b1;
+              end
+            end
+          end
         end
       end
     end
@@ -417,48 +434,59 @@ module ins_reseq_order
     end
   end
 
-  // Release committed TLPs whose queue has room for them. The room is taken a cycle old, less
-  // the cells released since, which keeps the output queue's input off this path. Room only
-  // grows apart from the cells handed over, so the old figure never overstates it.
+  // Release committed TLPs whose queue has room. The room is taken a cycle old, less the cells
+  // released since, which keeps the output queue's input off this path. Room only grows apart
+  // from the cells handed over, so the old figure never overstates it.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        commit_good[v][c] = commit_r[v][c].valid;
         want[v*NUM_CLASSES+c] = commit_good[v][c] && !room_left_r[v][c][ROOM_W-1] &&
                                 (room_left_r[v][c] >= ROOM_W'(commit_r[v][c].ncells));
       end
     end
   end
 
-  // Form the room left after this cycle both with and without the release, then select
+  // Check the successor of each lone release of the last cycle, read from its link. It goes
+  // out in this cycle if it is its stream's next number, its barrier is met and its queue has
+  // room. The queue holds no commit then, because a chain is armed only where the queue had no
+  // other choice.
   always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic [ROOM_W-1:0] kept;
-        logic [ROOM_W-1:0] spent;
-        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
-        spent           = kept - ROOM_W'(commit_r[v][c].ncells);
-        room_next[v][c] = release_q[v*NUM_CLASSES+c] ? spent : kept;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          room_left_r[v][c] <= '0;
-        end
-      end
-    end else begin
-      room_left_r <= room_next;
+    for (int i = 0; i < RELEASES; i++) begin
+      logic [IDX_W-1:0] src;
+      logic [ VC_W-1:0] vc;
+      logic [      1:0] cls;
+      logic             next_seq;
+      logic             barrier_met;
+      logic             room_ok;
+      logic [SEQ_W-1:0] diff;
+      src = pop_r[i].src;
+      vc = pop_r[i].vc;
+      cls = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_r[i].kind);
+      diff = frontier_r[src][vc] - pop_head[i].barrier;
+      next_seq = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ||
+                 (pop_head[i].seq == pop_r[i].seq + 1'b1);
+      case (pop_r[i].kind)
+        KIND_W'(CLS_NP):
+        barrier_met = pop_head[i].met || covered_r[src][vc][CLS_NP] || !diff[SEQ_W-1];
+        KIND_W'(CLS_CPL):
+        barrier_met = pop_head[i].met || pop_head[i].ro || covered_r[src][vc][CLS_CPL] ||
+                      !diff[SEQ_W-1];
+        default: barrier_met = 1'b1;
+      endcase
+      room_ok = !room_left_r[vc][cls][ROOM_W-1] &&
+                (room_left_r[vc][cls] >= ROOM_W'(pop_head[i].ncells));
+      chain_ok[i] = pop_r[i].valid && chain_arm_r[i] && !pop_single[i] && next_seq &&
+                    barrier_met && room_ok;
     end
   end
 
   // Release the commits of the queues that the two lanes read, where they have room. The
   // lanes were given their queues a cycle ahead, so that the RAM read addresses come from
-  // registers and not from the release decision.
+  // registers and not from the release decision. A chain takes a lane that releases no commit.
   always_comb begin
-    int budget;
+    int                  budget;
+    logic [RELEASES-1:0] free;
     budget = int'(i_copy_free);
     for (int j = 0; j < RELEASES; j++) begin
       if (pop_r[j].valid) begin
@@ -468,6 +496,32 @@ module ins_reseq_order
     lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
     lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}};
     release_q   = lane_sel[0] | lane_sel[1];
+    for (int j = 0; j < RELEASES; j++) begin
+      free[j] = (lane_sel[j] == '0);
+      if (!free[j]) begin
+        budget = budget - 1;
+      end
+    end
+
+    // Place the armed chains on free lanes, chain 0 first. The place does not wait for the
+    // check, so that the read address comes straight from the link.
+    chain_placed[0] = pop_r[0].valid && chain_arm_r[0] && (free != '0);
+    chain_lane[0]   = !free[0];
+    chain_placed[1] = pop_r[1].valid && chain_arm_r[1] &&
+                      (chain_placed[0] ? (free == '1) : (free != '0));
+    chain_lane[1]   = chain_placed[0] ? !chain_lane[0] : !free[0];
+    chain_go[0]     = chain_placed[0] && chain_ok[0] && (budget >= 1);
+    chain_go[1]     = chain_placed[1] && chain_ok[1] && (budget >= (chain_go[0] ? 2 : 1));
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_chain[j] = 1'b0;
+      lane_from[j]  = 1'b0;
+      for (int i = 0; i < RELEASES; i++) begin
+        if (chain_placed[i] && (chain_lane[i] == 1'(j))) begin
+          lane_chain[j] = 1'b1;
+          lane_from[j]  = 1'(i);
+        end
+      end
+    end
 
     // Gather each lane's TLP as an AND-OR over the queues, whose selects are exclusive
     rel_ptr_nxt = rel_ptr_r;
@@ -498,68 +552,97 @@ module ins_reseq_order
         rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
       end
     end
+
+    // Add the chains, on lanes that no commit uses
+    chain_q = '0;
+    for (int i = 0; i < RELEASES; i++) begin
+      pop_t            entry;
+      logic [Q_W-1:0] q;
+      entry        = pop_r[i];
+      entry.slot   = pop_next[i];
+      entry.seq    = pop_head[i].seq;
+      entry.ncells = pop_head[i].ncells;
+      q = Q_W'(int'(pop_r[i].vc) * NUM_CLASSES +
+          ((pop_r[i].kind == KIND_W'(KIND_EARLY)) ? int'(CLS_P) : int'(pop_r[i].kind)));
+      if (chain_go[i]) begin
+        pop_nxt[chain_lane[i]] = entry;
+        chain_q[q] = 1'b1;
+      end
+    end
+    rel_any = release_q | chain_q;
   end
 
-  // Commit the successor of a lone release straight from its link, and check it in the next
-  // cycle. It skips the eligibility stage, so it counts only as the next number of its stream
-  // and, for NP and CPL, with its barrier met or exempt. A commit that fails the check is
-  // dropped and the queue chooses again, as if it had none.
+  // Present a chain's successor to the RAM copies of its lane whether or not its check
+  // passes, so that the read of its link and descriptor starts in this cycle
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      case (pop_r[j].kind)
-        KIND_W'(KIND_EARLY): pop_follows[j] = 1'b1;
-        KIND_W'(CLS_P): pop_follows[j] = pop_head[j].seq == pop_r[j].seq + 1'b1;
-        KIND_W'(CLS_NP):
-        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) && pop_head[j].met;
-        default:
-        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) &&
-                         (pop_head[j].met || pop_head[j].ro);
-      endcase
-    end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic lane;
-        lane = chain_lane_r[v][c];
-        chain_take[v][c] = chain_r[v][c] && !pop_single[lane];
-        chain_check_nxt[v][c] = chain_take[v][c] ? pop_follows[lane] : chain_check_r[v][c];
-        commit_good[v][c] = commit_r[v][c].valid && (!commit_r[v][c].chained || chain_check_r[v][c]);
+      read_slot[j]  = lane_slot[j];
+      read_plane[j] = lane_plane[j];
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        read_addr[k][j] = read_addr_r[k][j];
+      end
+      if (lane_chain[j]) begin
+        read_slot[j]  = pop_next[lane_from[j]];
+        read_plane[j] = pop_r[lane_from[j]].plane;
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr[k][j] = (pop_r[lane_from[j]].plane == PLANE_IDX_W'(k)) ?
+              pop_next[lane_from[j]] : '0;
+        end
       end
     end
   end
 
+  // Form the room left after this cycle both with and without a release, then select
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ROOM_W-1:0] kept;
+        logic [ROOM_W-1:0] spent;
+        rel_ncells[v][c] = commit_r[v][c].ncells;
+        for (int i = 0; i < RELEASES; i++) begin
+          if (chain_go[i] && (pop_r[i].vc == VC_W'(v)) &&
+              ((pop_r[i].kind == KIND_W'(c)) ||
+               ((c == int'(CLS_P)) && (pop_r[i].kind == KIND_W'(KIND_EARLY))))) begin
+            rel_ncells[v][c] = pop_head[i].ncells;
+          end
+        end
+        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
+        spent           = kept - ROOM_W'(rel_ncells[v][c]);
+        room_next[v][c] = rel_any[v*NUM_CLASSES+c] ? spent : kept;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          room_left_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      room_left_r <= room_next;
+    end
+  end
+
   // Commit the next choice of a queue that is empty or releasing, and count room in flight. A
-  // queue that releases with no other choice takes the successor of that TLP in the next cycle,
-  // straight from its link, so that one list can release every second cycle.
+  // release whose queue takes no new commit arms a chain, which offers the successor of that
+  // TLP in the next cycle straight from its link, so that one list can release every cycle.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic                   released;
-        logic                   lane;
         logic [      IDX_W-1:0] src;
         logic [     KIND_W-1:0] kind;
         logic [PLANE_IDX_W-1:0] plane;
-        src                  = queue_src[v][c];
-        kind                 = cand[src][v][c].kind;
-        plane                = cand[src][v][c].plane;
-        released             = release_q[v*NUM_CLASSES+c];
-        lane                 = chain_lane_r[v][c];
-        queue_take[v][c]     = (!commit_good[v][c] || released) && queue_any[v][c] &&
-                               !chain_take[v][c];
-        chain_nxt[v][c]      = released && !queue_any[v][c];
-        chain_lane_nxt[v][c] = lane_sel[1][v*NUM_CLASSES+c];
-        commit_nxt[v][c]     = commit_r[v][c];
-        if (chain_take[v][c]) begin
-          commit_nxt[v][c].valid   = 1'b1;
-          commit_nxt[v][c].chained = 1'b1;
-          commit_nxt[v][c].src    = pop_r[lane].src;
-          commit_nxt[v][c].kind   = pop_r[lane].kind;
-          commit_nxt[v][c].plane  = pop_r[lane].plane;
-          commit_nxt[v][c].slot   = pop_next[lane];
-          commit_nxt[v][c].seq    = pop_head[lane].seq;
-          commit_nxt[v][c].ncells = pop_head[lane].ncells;
-        end else if (!commit_good[v][c] || released) begin
-          commit_nxt[v][c].valid   = queue_any[v][c];
-          commit_nxt[v][c].chained = 1'b0;
+        src              = queue_src[v][c];
+        kind             = cand[src][v][c].kind;
+        plane            = cand[src][v][c].plane;
+        released         = rel_any[v*NUM_CLASSES+c];
+        queue_take[v][c] = (!commit_good[v][c] || released) && queue_any[v][c];
+        commit_nxt[v][c] = commit_r[v][c];
+        if (!commit_good[v][c] || released) begin
+          commit_nxt[v][c].valid  = queue_any[v][c];
           commit_nxt[v][c].src    = src;
           commit_nxt[v][c].kind   = kind;
           commit_nxt[v][c].plane  = plane;
@@ -574,7 +657,7 @@ module ins_reseq_order
           logic [ROOM_W-1:0] less_idle;
           logic [ROOM_W-1:0] less_rel;
           less_idle = inflight_r[v][c] - ROOM_W'(n);
-          less_rel  = inflight_r[v][c] + ROOM_W'(commit_r[v][c].ncells) - ROOM_W'(n);
+          less_rel  = inflight_r[v][c] + ROOM_W'(rel_ncells[v][c]) - ROOM_W'(n);
           if (i_tx_sent[v][c] == SENT_W'(n)) begin
             inflight_nxt[v][c] = released ? less_rel : less_idle;
           end
@@ -587,11 +670,18 @@ module ins_reseq_order
                               (cand[s][v][CLS_P].kind == KIND_W'(KIND_EARLY));
       end
     end
+
+    // Arm a chain behind every release whose queue takes no new commit
+    for (int j = 0; j < RELEASES; j++) begin
+      logic [1:0] cls;
+      cls = (pop_nxt[j].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_nxt[j].kind);
+      chain_arm_nxt[j] = pop_nxt[j].valid && !queue_any[pop_nxt[j].vc][cls];
+    end
   end
 
   // Give the lanes the first two queues from the pointer that will hold a commit with room. The
   // size of a new commit is known too late here, so a new commit counts if any room is left,
-  // and a lane given a queue that turns out too full releases nothing for a cycle.
+  // and a lane given a queue that turns out too full is left to a chain.
   always_comb begin
     logic [QUEUES-1:0] likely;
     logic [QUEUES-1:0] rotated;
@@ -603,7 +693,7 @@ module ins_reseq_order
         logic [NCELLS_W-1:0] need;
         keep = commit_good[v][c] && !release_q[v*NUM_CLASSES+c];
         need = keep ? commit_r[v][c].ncells : NCELLS_W'(1);
-        likely[v*NUM_CLASSES+c] = (keep || queue_any[v][c] || chain_r[v][c]) &&
+        likely[v*NUM_CLASSES+c] = (keep || queue_any[v][c]) &&
                                   !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
       end
     end
@@ -688,12 +778,13 @@ module ins_reseq_order
     end
   end
 
-  assign o_pick_slot = read_addr_r;
+  assign o_pick_slot = read_addr;
 
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_ptr_r <= '0;
+      rel_ptr_r   <= '0;
+      chain_arm_r <= '0;
       for (int j = 0; j < RELEASES; j++) begin
         pop_r[j] <= '0;
       end
@@ -701,9 +792,6 @@ module ins_reseq_order
         for (int c = 0; c < NUM_CLASSES; c++) begin
           commit_r[v][c]     <= '0;
           inflight_r[v][c]   <= '0;
-          chain_r[v][c]       <= 1'b0;
-          chain_lane_r[v][c]  <= 1'b0;
-          chain_check_r[v][c] <= 1'b0;
         end
       end
     end else begin
@@ -711,9 +799,7 @@ module ins_reseq_order
       pop_r        <= pop_nxt;
       commit_r     <= commit_nxt;
       inflight_r   <= inflight_nxt;
-      chain_r      <= chain_nxt;
-      chain_lane_r <= chain_lane_nxt;
-      chain_check_r <= chain_check_nxt;
+      chain_arm_r  <= chain_arm_nxt;
     end
   end
 
@@ -755,7 +841,16 @@ module ins_reseq_order
       i_comp_valid[k] |-> !slot_valid_r[i_comp_slot[k]]);
   end
   a_two_releases :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(release_q) <= RELEASES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(release_q) + $countones(chain_go) <= RELEASES);
+  a_one_release_per_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_q & chain_q) == '0);
+  for (genvar i = 0; i < RELEASES; i++) begin : g_chk_chain
+    a_chain_on_empty_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_go[i] |-> !commit_r[pop_r[i].vc][(pop_r[i].kind == KIND_W'(KIND_EARLY)) ?
+          int'(CLS_P) : int'(pop_r[i].kind)].valid);
+  end
 `endif
 
 endmodule

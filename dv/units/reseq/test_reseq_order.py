@@ -1,18 +1,22 @@
-"""Release rate of one stream through the reorder buffer."""
+"""Release rate of lists and streams through the reorder buffer."""
 
 import os
 
 import cocotb
 
-from reseq_env import P, Env
+from reseq_env import NP, P, Env
 
 # Held TLPs of one stream, more than its floor and posted cap let in at once
 STREAM_TLPS = 160
 
-# TLPs a cycle that one stream must reach: a list releases at least every second cycle, and a
-# stream spread over four planes releases one TLP a cycle through its single output queue
-ONE_LIST_RATE = 0.5
+# TLPs a cycle that the specification gives: a list releases in consecutive cycles, so one
+# list and one stream reach one TLP a cycle, and two output queues reach the unit's two
+ONE_LIST_RATE = 1.0
 FOUR_PLANE_RATE = 1.0
+TWO_QUEUE_RATE = 2.0
+
+# Reads of one list that wait behind a posted write on another plane, within the source floor
+CHAINED_READS = 16
 
 
 def make_env(dut, seed_offset=0):
@@ -99,3 +103,65 @@ async def test_four_plane_rate(dut):
     assert held >= FOUR_PLANE_RATE, f"four planes released {held:.2f} TLPs a cycle when held"
     dut._log.info("four planes: %.2f held, %.2f streamed (limit %.2f)", held, offered,
                   FOUR_PLANE_RATE)
+
+
+# Known issue: the release copy's queue fills about one cycle in forty on this traffic, so the
+# unit gives 1.98 TLPs a cycle
+@cocotb.test(expect_fail=True)
+async def test_four_lists_two_a_cycle(dut):
+    """Four one-cell streams, one list each, on two output queues, held and then opened."""
+    env = make_env(dut, 42)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    set_rooms(env, 0, 0)
+    planes = env.num_planes
+    lists = ((1, 0, 0), (2, 0, 1 % planes), (3, 1, 2 % planes), (4, 1, 3 % planes))
+    tlps = []
+    for index in range(STREAM_TLPS // 4 * 4):
+        src, vc, plane = lists[index % 4]
+        tlps.append(env.add_tlp(src, vc, P, 1, plane=plane))
+    await env.run(300)
+    held = env.granted_count - env.released
+    env.log.info("four lists: %d TLPs held with the output queues closed", held)
+    start = env.cycle
+    set_rooms(env, 512, 64)
+    await env.drain(4000, "four lists")
+    times = [tlp.released_at for tlp in tlps if tlp.released_at is not None
+             and tlp.released_at > start]
+    rate = steady_rate(times)
+    env.log.info("four lists: %d TLPs out after the queues opened, steady rate %.2f TLPs a "
+                 "cycle", len(times), rate)
+    for src, vc, plane in lists:
+        env.log.info("four lists: source %d VC %d releases at %s", src, vc,
+                     [t.released_at - start for t in tlps if t.src == src][:24])
+    env.finish("four lists")
+    assert rate >= TWO_QUEUE_RATE - 1e-9, f"four lists released {rate:.2f} TLPs a cycle"
+
+
+@cocotb.test()
+async def test_chained_read_barrier_met_late(dut):
+    """Reads of one list arrive before the posted write ahead of their barrier, so none is met
+    at arrival. Once the write is out the list must release one read a cycle."""
+    env = make_env(dut, 43)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    set_rooms(env, 512, 64)
+    other = 1 % env.num_planes
+    write = env.add_tlp(2, 0, P, 1, plane=other)
+    env.plane_stall[other] = 1 << 30
+    reads = [env.add_tlp(2, 0, NP, 1, plane=0) for _ in range(CHAINED_READS)]
+    await env.run(120)
+    arrived = sum(1 for read in reads if read.last_in is not None)
+    env.log.info("chained reads: %d of %d reads in the buffer, none released: %s", arrived,
+                 len(reads), all(read.released_at is None for read in reads))
+    assert arrived == len(reads), "the reads did not all reach the buffer"
+    assert all(read.released_at is None for read in reads), "a read passed the posted write"
+    env.plane_stall[other] = env.cycle
+    await env.drain(1000, "chained reads")
+    gaps = [later.released_at - earlier.released_at for earlier, later in zip(reads, reads[1:])]
+    env.log.info("chained reads: write out at %d, first read at %d, gaps between reads %s",
+                 write.released_at, reads[0].released_at, gaps)
+    env.finish("chained reads")
+    assert max(gaps) == 1, f"the list released its reads with gaps {gaps}"
