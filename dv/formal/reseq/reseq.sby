@@ -10,7 +10,7 @@ multiclock off
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_ram_2p.sv ins_reseq_lists.sv ins_reseq_front.sv ins_reseq_elig.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
+read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_ram_2p.sv ins_reseq_lists.sv ins_reseq_front.sv ins_reseq_elig.sv ins_reseq_lanes.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
 prep -top fv_reseq_order
 
 [files]
@@ -20,5 +20,6 @@ prep -top fv_reseq_order
 ../../../rtl/reseq/ins_reseq_lists.sv
 ../../../rtl/reseq/ins_reseq_front.sv
 ../../../rtl/reseq/ins_reseq_elig.sv
+../../../rtl/reseq/ins_reseq_lanes.sv
 ../../../rtl/reseq/ins_reseq_order.sv
 fv_reseq_order.sv

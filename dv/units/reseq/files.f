@@ -8,6 +8,7 @@ rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
 rtl/reseq/ins_reseq_elig.sv
+rtl/reseq/ins_reseq_lanes.sv
 rtl/reseq/ins_reseq_order.sv
 rtl/reseq/ins_reseq_copy.sv
 rtl/reseq/ins_reseq.sv

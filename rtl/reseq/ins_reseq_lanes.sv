@@ -1,0 +1,535 @@
+// Release lanes
+module ins_reseq_lanes
+  import ins_pkg::*;
+#(
+    parameter  int NUM_PORTS   = MAX_PORTS,
+    parameter  int NUM_PLANES  = MAX_PLANES,
+    parameter  int RELEASES    = 2,
+    parameter  int COPY_DEPTH  = 8,
+    parameter  int SLOTS       = RESEQ_CELLS,
+    localparam int SLOT_W      = $clog2(SLOTS),
+    localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
+    localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
+    localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1),
+    localparam int IDX_W       = $clog2(NUM_PORTS),
+    localparam int KIND_W      = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Committed choice of every output queue, and the choice it will hold next cycle
+    input logic                   i_commit_valid [NUM_VCS][NUM_CLASSES],
+    input logic [      IDX_W-1:0] i_commit_src   [NUM_VCS][NUM_CLASSES],
+    input logic [     KIND_W-1:0] i_commit_kind  [NUM_VCS][NUM_CLASSES],
+    input logic [PLANE_IDX_W-1:0] i_commit_plane [NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_commit_slot  [NUM_VCS][NUM_CLASSES],
+    input logic [      SEQ_W-1:0] i_commit_seq   [NUM_VCS][NUM_CLASSES],
+    input logic [   NCELLS_W-1:0] i_commit_ncells[NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_next_slot    [NUM_VCS][NUM_CLASSES],
+    input logic [PLANE_IDX_W-1:0] i_next_plane   [NUM_VCS][NUM_CLASSES],
+    input logic                   i_queue_any    [NUM_VCS][NUM_CLASSES],
+
+    // Output queue room, cells handed over and free entries of the copy queue
+    input logic [   DEPTH_W-1:0] i_tx_room  [NUM_VCS][NUM_CLASSES],
+    input logic [    SENT_W-1:0] i_tx_sent  [NUM_VCS][NUM_CLASSES],
+    input logic [COPY_CNT_W-1:0] i_copy_free,
+
+    // Successors of the last cycle's releases, from their links
+    input logic        [  SLOT_W-1:0] i_pop_next  [RELEASES],
+    input reseq_head_t                i_pop_head  [RELEASES],
+    input logic        [RELEASES-1:0] i_pop_single,
+
+    // Posted frontier and barriers known met
+    input logic [SEQ_W-1:0] i_frontier[NUM_PORTS][NUM_VCS],
+    input logic             i_covered [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+
+    // Releases decided this cycle, per output queue
+    output logic              o_released [NUM_VCS][NUM_CLASSES],
+    output logic [ IDX_W-1:0] o_rel_src  [NUM_VCS][NUM_CLASSES],
+    output logic [KIND_W-1:0] o_rel_kind [NUM_VCS][NUM_CLASSES],
+
+    // Releases decided this cycle, per lane
+    output logic [   RELEASES-1:0] o_next_valid,
+    output logic [      IDX_W-1:0] o_next_src  [RELEASES],
+    output logic [       VC_W-1:0] o_next_vc   [RELEASES],
+    output logic [     KIND_W-1:0] o_next_kind [RELEASES],
+    output logic [PLANE_IDX_W-1:0] o_next_plane[RELEASES],
+
+    // Releases of the last cycle, per lane
+    output logic [   RELEASES-1:0] o_pop_valid,
+    output logic [      IDX_W-1:0] o_pop_src   [RELEASES],
+    output logic [       VC_W-1:0] o_pop_vc    [RELEASES],
+    output logic [     KIND_W-1:0] o_pop_kind  [RELEASES],
+    output logic [PLANE_IDX_W-1:0] o_pop_plane [RELEASES],
+    output logic [     SLOT_W-1:0] o_pop_slot  [RELEASES],
+    output logic [      SEQ_W-1:0] o_pop_seq   [RELEASES],
+    output logic [   NCELLS_W-1:0] o_pop_ncells[RELEASES],
+
+    // RAM reads of each lane, per plane copy and merged
+    output logic [     SLOT_W-1:0] o_read_addr [NUM_PLANES][RELEASES],
+    output logic [     SLOT_W-1:0] o_read_slot [RELEASES],
+    output logic [PLANE_IDX_W-1:0] o_read_plane[RELEASES]
+);
+
+  localparam int KIND_EARLY = 3;
+  localparam int ROOM_W = DEPTH_W + 2;
+  localparam int QUEUES = NUM_VCS * NUM_CLASSES;
+  localparam int Q_W = $clog2(QUEUES);
+
+  typedef struct packed {
+    logic                   valid;
+    logic [IDX_W-1:0]       src;
+    logic [VC_W-1:0]        vc;
+    logic [KIND_W-1:0]      kind;
+    logic [PLANE_IDX_W-1:0] plane;
+    logic [SLOT_W-1:0]      slot;
+    logic [SEQ_W-1:0]       seq;
+    logic [NCELLS_W-1:0]    ncells;
+  } pop_t;
+
+  // Room and lanes
+  logic    [  ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
+  logic    [  ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
+  logic    [  ROOM_W-1:0] room_left_r   [   NUM_VCS] [NUM_CLASSES];
+  logic    [  ROOM_W-1:0] room_next     [   NUM_VCS] [NUM_CLASSES];
+  logic    [  QUEUES-1:0] lane_q_r      [  RELEASES];
+  logic    [  QUEUES-1:0] lane_q_nxt    [  RELEASES];
+  logic    [  QUEUES-1:0] lane_sel      [  RELEASES];
+  logic    [  SLOT_W-1:0] lane_slot     [  RELEASES];
+  logic [PLANE_IDX_W-1:0] lane_plane    [  RELEASES];
+  logic    [  SLOT_W-1:0] lane_slot_nxt [  RELEASES];
+  logic [PLANE_IDX_W-1:0] lane_plane_nxt[  RELEASES];
+  logic    [  SLOT_W-1:0] read_addr_r   [NUM_PLANES] [   RELEASES];
+  logic    [  SLOT_W-1:0] read_addr_nxt [NUM_PLANES] [   RELEASES];
+  logic    [     Q_W-1:0] rel_ptr_r;
+  logic    [     Q_W-1:0] rel_ptr_nxt;
+  logic    [  QUEUES-1:0] want;
+  logic    [  QUEUES-1:0] release_q;
+  pop_t                   pop_r         [  RELEASES];
+  pop_t                   pop_nxt       [  RELEASES];
+
+  // Successor of a lone release, released straight from its link
+  logic    [RELEASES-1:0] chain_arm_r;
+  logic    [RELEASES-1:0] chain_arm_nxt;
+  logic    [RELEASES-1:0] chain_ok;
+  logic    [RELEASES-1:0] chain_go;
+  logic    [RELEASES-1:0] chain_lane;
+  logic    [RELEASES-1:0] chain_placed;
+  logic    [RELEASES-1:0] lane_chain;
+  logic                   lane_from     [  RELEASES];
+  logic    [  QUEUES-1:0] chain_q;
+  logic    [  QUEUES-1:0] rel_any;
+  logic  [NCELLS_W-1:0]   rel_ncells    [   NUM_VCS] [NUM_CLASSES];
+  logic    [  SLOT_W-1:0] read_addr     [NUM_PLANES] [   RELEASES];
+  logic    [  SLOT_W-1:0] read_slot     [  RELEASES];
+  logic [PLANE_IDX_W-1:0] read_plane    [  RELEASES];
+
+  // Release committed TLPs whose queue has room. The room is taken a cycle old, less the cells
+  // released since, which keeps the output queue's input off this path. Room only grows apart
+  // from the cells handed over, so the old figure never overstates it.
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        want[v*NUM_CLASSES+c] = i_commit_valid[v][c] && !room_left_r[v][c][ROOM_W-1] &&
+                                (room_left_r[v][c] >= ROOM_W'(i_commit_ncells[v][c]));
+      end
+    end
+  end
+
+  // Check the successor of each lone release of the last cycle, read from its link. It goes
+  // out in this cycle if it is its stream's next number, its barrier is met and its queue has
+  // room. The queue holds no commit then, because a chain is armed only where the queue had no
+  // other choice.
+  always_comb begin
+    for (int i = 0; i < RELEASES; i++) begin
+      logic [IDX_W-1:0] src;
+      logic [ VC_W-1:0] vc;
+      logic [      1:0] cls;
+      logic             next_seq;
+      logic             barrier_met;
+      logic             room_ok;
+      logic [SEQ_W-1:0] diff;
+      src = pop_r[i].src;
+      vc = pop_r[i].vc;
+      cls = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_r[i].kind);
+      diff = i_frontier[src][vc] - i_pop_head[i].barrier;
+      next_seq = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ||
+                 (i_pop_head[i].seq == pop_r[i].seq + 1'b1);
+      case (pop_r[i].kind)
+        KIND_W'(CLS_NP):
+        barrier_met = i_pop_head[i].met || i_covered[src][vc][CLS_NP] || !diff[SEQ_W-1];
+        KIND_W'(CLS_CPL):
+        barrier_met = i_pop_head[i].met || i_pop_head[i].ro || i_covered[src][vc][CLS_CPL] ||
+                      !diff[SEQ_W-1];
+        default: barrier_met = 1'b1;
+      endcase
+      room_ok = !room_left_r[vc][cls][ROOM_W-1] &&
+                (room_left_r[vc][cls] >= ROOM_W'(i_pop_head[i].ncells));
+      chain_ok[i] = pop_r[i].valid && chain_arm_r[i] && !i_pop_single[i] && next_seq &&
+                    barrier_met && room_ok;
+    end
+  end
+
+  // Release the commits of the queues that the two lanes read, where they have room. The
+  // lanes were given their queues a cycle ahead, so that the RAM read addresses come from
+  // registers and not from the release decision. A chain takes a lane that releases no commit.
+  always_comb begin
+    int                  budget;
+    logic [RELEASES-1:0] free;
+    budget = int'(i_copy_free);
+    for (int j = 0; j < RELEASES; j++) begin
+      if (pop_r[j].valid) begin
+        budget = budget - 1;
+      end
+    end
+    lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
+    lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}};
+    release_q   = lane_sel[0] | lane_sel[1];
+    for (int j = 0; j < RELEASES; j++) begin
+      free[j] = (lane_sel[j] == '0);
+      if (!free[j]) begin
+        budget = budget - 1;
+      end
+    end
+
+    // Place the armed chains on free lanes, chain 0 first. The place does not wait for the
+    // check, so that the read address comes straight from the link.
+    chain_placed[0] = pop_r[0].valid && chain_arm_r[0] && (free != '0);
+    chain_lane[0]   = !free[0];
+    chain_placed[1] = pop_r[1].valid && chain_arm_r[1] &&
+                      (chain_placed[0] ? (free == '1) : (free != '0));
+    chain_lane[1]   = chain_placed[0] ? !chain_lane[0] : !free[0];
+    chain_go[0]     = chain_placed[0] && chain_ok[0] && (budget >= 1);
+    chain_go[1]     = chain_placed[1] && chain_ok[1] && (budget >= (chain_go[0] ? 2 : 1));
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_chain[j] = 1'b0;
+      lane_from[j]  = 1'b0;
+      for (int i = 0; i < RELEASES; i++) begin
+        if (chain_placed[i] && (chain_lane[i] == 1'(j))) begin
+          lane_chain[j] = 1'b1;
+          lane_from[j]  = 1'(i);
+        end
+      end
+    end
+
+    // Gather each lane's TLP as an AND-OR over the queues, whose selects are exclusive
+    rel_ptr_nxt = rel_ptr_r;
+    for (int j = 0; j < RELEASES; j++) begin
+      pop_nxt[j] = '0;
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      logic [VC_W-1:0] v;
+      logic [     1:0] c;
+      pop_t            entry;
+      v            = VC_W'(q / NUM_CLASSES);
+      c            = 2'(q % NUM_CLASSES);
+      entry.valid  = 1'b1;
+      entry.src    = i_commit_src[v][c];
+      entry.vc     = v;
+      entry.kind   = i_commit_kind[v][c];
+      entry.plane  = i_commit_plane[v][c];
+      entry.slot   = i_commit_slot[v][c];
+      entry.seq    = i_commit_seq[v][c];
+      entry.ncells = i_commit_ncells[v][c];
+      for (int j = 0; j < RELEASES; j++) begin
+        pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
+      end
+      if (lane_sel[1][q] && (lane_sel[0] == '0)) begin
+        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
+      end
+      if (lane_sel[0][q]) begin
+        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
+      end
+    end
+
+    // Add the chains, on lanes that no commit uses
+    chain_q = '0;
+    for (int i = 0; i < RELEASES; i++) begin
+      pop_t            entry;
+      logic [Q_W-1:0] q;
+      entry        = pop_r[i];
+      entry.slot   = i_pop_next[i];
+      entry.seq    = i_pop_head[i].seq;
+      entry.ncells = i_pop_head[i].ncells;
+      q = Q_W'(int'(pop_r[i].vc) * NUM_CLASSES +
+          ((pop_r[i].kind == KIND_W'(KIND_EARLY)) ? int'(CLS_P) : int'(pop_r[i].kind)));
+      if (chain_go[i]) begin
+        pop_nxt[chain_lane[i]] = entry;
+        chain_q[q] = 1'b1;
+      end
+    end
+    rel_any = release_q | chain_q;
+  end
+
+  // Present a chain's successor to the RAM copies of its lane whether or not its check
+  // passes, so that the read of its link and descriptor starts in this cycle
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      read_slot[j]  = lane_slot[j];
+      read_plane[j] = lane_plane[j];
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        read_addr[k][j] = read_addr_r[k][j];
+      end
+      if (lane_chain[j]) begin
+        read_slot[j]  = i_pop_next[lane_from[j]];
+        read_plane[j] = pop_r[lane_from[j]].plane;
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr[k][j] = (pop_r[lane_from[j]].plane == PLANE_IDX_W'(k)) ?
+              i_pop_next[lane_from[j]] : '0;
+        end
+      end
+    end
+  end
+
+  // Form the room left after this cycle both with and without a release, then select
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [ROOM_W-1:0] kept;
+        logic [ROOM_W-1:0] spent;
+        rel_ncells[v][c] = i_commit_ncells[v][c];
+        for (int i = 0; i < RELEASES; i++) begin
+          if (chain_go[i] && (pop_r[i].vc == VC_W'(v)) &&
+              ((pop_r[i].kind == KIND_W'(c)) ||
+               ((c == int'(CLS_P)) && (pop_r[i].kind == KIND_W'(KIND_EARLY))))) begin
+            rel_ncells[v][c] = i_pop_head[i].ncells;
+          end
+        end
+        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
+        spent           = kept - ROOM_W'(rel_ncells[v][c]);
+        room_next[v][c] = rel_any[v*NUM_CLASSES+c] ? spent : kept;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          room_left_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      room_left_r <= room_next;
+    end
+  end
+
+  // Count room in flight, preparing the count for every number of cells handed over, which
+  // comes late
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        inflight_nxt[v][c] = '0;
+        for (int n = 0; n < 2 ** SENT_W; n++) begin
+          logic [ROOM_W-1:0] less_idle;
+          logic [ROOM_W-1:0] less_rel;
+          less_idle = inflight_r[v][c] - ROOM_W'(n);
+          less_rel  = inflight_r[v][c] + ROOM_W'(rel_ncells[v][c]) - ROOM_W'(n);
+          if (i_tx_sent[v][c] == SENT_W'(n)) begin
+            inflight_nxt[v][c] = rel_any[v*NUM_CLASSES+c] ? less_rel : less_idle;
+          end
+        end
+      end
+    end
+  end
+
+  // Arm a chain behind every release whose queue takes no new commit. The chain offers the
+  // successor of that TLP in the next cycle straight from its link, so that one list can
+  // release every cycle.
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      logic [1:0] cls;
+      cls = (pop_nxt[j].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_nxt[j].kind);
+      chain_arm_nxt[j] = pop_nxt[j].valid && !i_queue_any[pop_nxt[j].vc][cls];
+    end
+  end
+
+  // Give the lanes the first two queues from the pointer that will hold a commit with room. The
+  // size of a new commit is known too late here, so a new commit counts if any room is left,
+  // and a lane given a queue that turns out too full is left to a chain.
+  always_comb begin
+    logic [QUEUES-1:0] likely;
+    logic [QUEUES-1:0] rotated;
+    logic [QUEUES-1:0] first_rot;
+    logic [QUEUES-1:0] second_rot;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic                keep;
+        logic [NCELLS_W-1:0] need;
+        keep = i_commit_valid[v][c] && !release_q[v*NUM_CLASSES+c];
+        need = keep ? i_commit_ncells[v][c] : NCELLS_W'(1);
+        likely[v*NUM_CLASSES+c] = (keep || i_queue_any[v][c]) &&
+                                  !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
+      end
+    end
+
+    // Rotate so that the pointer's queue is bit 0, then take the lowest two set bits
+    rotated = '0;
+    for (int o = 0; o < QUEUES; o++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
+          rotated[o] = likely[q];
+        end
+      end
+    end
+    first_rot  = rotated & (~rotated + 1'b1);
+    second_rot = (rotated & ~first_rot) & (~(rotated & ~first_rot) + 1'b1);
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_q_nxt[j] = '0;
+    end
+    for (int o = 0; o < QUEUES; o++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
+          lane_q_nxt[0][q] = first_rot[o];
+          lane_q_nxt[1][q] = second_rot[o];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_q_r[j] <= '0;
+      end
+    end else begin
+      lane_q_r <= lane_q_nxt;
+    end
+  end
+
+  // Register each lane's read address from the next commits. Every RAM copy gets its own
+  // address, held at zero unless its plane is read, to split the load of the address over
+  // the copies.
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      lane_slot_nxt[j]  = '0;
+      lane_plane_nxt[j] = '0;
+      for (int k = 0; k < NUM_PLANES; k++) begin
+        read_addr_nxt[k][j] = '0;
+      end
+      for (int q = 0; q < QUEUES; q++) begin
+        logic [     SLOT_W-1:0] next_slot;
+        logic [PLANE_IDX_W-1:0] next_plane;
+        next_slot  = i_next_slot[q/NUM_CLASSES][q%NUM_CLASSES];
+        next_plane = i_next_plane[q/NUM_CLASSES][q%NUM_CLASSES];
+        lane_slot_nxt[j] = lane_slot_nxt[j] | (next_slot & {SLOT_W{lane_q_nxt[j][q]}});
+        lane_plane_nxt[j] = lane_plane_nxt[j] | (next_plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_nxt[k][j] = read_addr_nxt[k][j] |
+              (next_slot & {SLOT_W{lane_q_nxt[j][q] && (next_plane == PLANE_IDX_W'(k))}});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_slot[j]  <= '0;
+        lane_plane[j] <= '0;
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_r[k][j] <= '0;
+        end
+      end
+    end else begin
+      for (int j = 0; j < RELEASES; j++) begin
+        lane_slot[j]  <= lane_slot_nxt[j];
+        lane_plane[j] <= lane_plane_nxt[j];
+        for (int k = 0; k < NUM_PLANES; k++) begin
+          read_addr_r[k][j] <= read_addr_nxt[k][j];
+        end
+      end
+    end
+  end
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_ptr_r   <= '0;
+      chain_arm_r <= '0;
+      for (int j = 0; j < RELEASES; j++) begin
+        pop_r[j] <= '0;
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          inflight_r[v][c] <= '0;
+        end
+      end
+    end else begin
+      rel_ptr_r   <= rel_ptr_nxt;
+      chain_arm_r <= chain_arm_nxt;
+      pop_r       <= pop_nxt;
+      inflight_r  <= inflight_nxt;
+    end
+  end
+
+  // Report the releases per queue, from a commit or a chain
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        o_released[v][c] = rel_any[v*NUM_CLASSES+c];
+        o_rel_src[v][c]  = i_commit_src[v][c];
+        o_rel_kind[v][c] = i_commit_kind[v][c];
+        for (int i = 0; i < RELEASES; i++) begin
+          if (chain_go[i] && (pop_r[i].vc == VC_W'(v)) &&
+              ((pop_r[i].kind == KIND_W'(c)) ||
+               ((c == int'(CLS_P)) && (pop_r[i].kind == KIND_W'(KIND_EARLY))))) begin
+            o_rel_src[v][c]  = pop_r[i].src;
+            o_rel_kind[v][c] = pop_r[i].kind;
+          end
+        end
+      end
+    end
+  end
+
+  // Report the releases per lane
+  always_comb begin
+    for (int j = 0; j < RELEASES; j++) begin
+      o_next_valid[j] = pop_nxt[j].valid;
+      o_next_src[j]   = pop_nxt[j].src;
+      o_next_vc[j]    = pop_nxt[j].vc;
+      o_next_kind[j]  = pop_nxt[j].kind;
+      o_next_plane[j] = pop_nxt[j].plane;
+      o_pop_valid[j]  = pop_r[j].valid;
+      o_pop_src[j]    = pop_r[j].src;
+      o_pop_vc[j]     = pop_r[j].vc;
+      o_pop_kind[j]   = pop_r[j].kind;
+      o_pop_plane[j]  = pop_r[j].plane;
+      o_pop_slot[j]   = pop_r[j].slot;
+      o_pop_seq[j]    = pop_r[j].seq;
+      o_pop_ncells[j] = pop_r[j].ncells;
+    end
+  end
+
+  assign o_read_addr  = read_addr;
+  assign o_read_slot  = read_slot;
+  assign o_read_plane = read_plane;
+
+`ifndef SYNTHESIS
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
+      a_room_kept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        inflight_r[v][c] <= ROOM_W'(TXQ_CELLS + MAX_TLP_CELLS));
+    end
+  end
+  for (genvar i = 0; i < RELEASES; i++) begin : g_chk_chain
+    a_chain_on_empty_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_go[i] |-> !i_commit_valid[pop_r[i].vc][(pop_r[i].kind == KIND_W'(KIND_EARLY)) ?
+          int'(CLS_P) : int'(pop_r[i].kind)]);
+    a_chain_on_free_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_go[i] |-> (lane_sel[chain_lane[i]] == '0));
+  end
+  a_two_releases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(release_q) + $countones(chain_go) <= RELEASES);
+  a_one_release_per_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_q & chain_q) == '0);
+  a_chains_on_two_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (chain_placed == '1) |-> (chain_lane[0] != chain_lane[1]));
+`endif
+
+endmodule
