@@ -28,6 +28,8 @@ rtl/seq/ins_seq_flight.sv
 rtl/seq/ins_seq_bind.sv
 rtl/seq/ins_seq.sv
 rtl/reseq/ins_reseq_resv.sv
+rtl/reseq/ins_reseq_ram.sv
+rtl/reseq/ins_reseq_table.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
 rtl/reseq/ins_reseq_elig.sv

@@ -36,7 +36,6 @@ module ins_reseq
   localparam int SENT_W = $clog2(CELLS_PER_BEAT + 1);
   localparam int COPY_CNT_W = $clog2(COPY_DEPTH + 1);
   localparam int FREE_W = $clog2(RESEQ_CELLS + 1);
-  localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int INDEX_W = $clog2(MAX_TLP_CELLS);
   localparam int SKID_CNT_W = $clog2(PLANE_CREDITS + 1);
   localparam int IDX_W = $clog2(NUM_PORTS);
@@ -62,10 +61,14 @@ module ins_reseq
     logic [CELL_W-1:0] data;
   } skid_t;
 
-  // Addresses of a TLP's cells after the first, and its metadata
+  // What the copy needs of a TLP beyond its list fields: the addresses of its first cell and
+  // of the cells after it but the last, whose address is the TLP's slot
   typedef struct packed {
-    logic [MAX_TLP_CELLS-2:0][SLOT_W-1:0] cells;
-    cell_meta_t                           meta;
+    logic [SLOT_W-1:0]                    first;
+    logic [MAX_TLP_CELLS-3:0][SLOT_W-1:0] cells;
+    logic                                 ido;
+    logic                                 pool;
+    logic [TLP_DW_W-1:0]                  dwords;
   } desc_t;
 
   typedef struct packed {
@@ -89,6 +92,8 @@ module ins_reseq
   logic         [    NUM_PLANES-1:0] skid_full;
   logic         [    SKID_CNT_W-1:0] skid_count    [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] credit_r;
+  logic         [    NUM_PLANES-1:0] plane_hold;
+  logic         [    NUM_PLANES-1:0] offered_r;
   arrival_t                          arrival_r     [    NUM_PLANES];
 
   // Buffer ports
@@ -114,18 +119,15 @@ module ins_reseq
   cell_meta_t                        comp_meta_r   [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] comp_met_r;
   desc_t                             comp_desc_r   [    NUM_PLANES];
-
-  // Slot descriptors, one RAM per plane and release lane
-  desc_t                             desc_rdata    [    NUM_PLANES] [       RELEASES];
+  logic         [ $bits(desc_t)-1:0] comp_word     [    NUM_PLANES];
+  logic         [ $bits(desc_t)-1:0] rel_word      [      RELEASES];
 
   // Between the parts
   logic         [         SEQ_W-1:0] next_seq      [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
   logic         [         SEQ_W-1:0] next_grant    [     NUM_PORTS] [        NUM_VCS] [NUM_CLASSES];
-  logic         [        SLOT_W-1:0] pick_slot     [    NUM_PLANES] [RELEASES];
   logic         [      RELEASES-1:0] rel_valid;
   logic         [        SLOT_W-1:0] rel_slot      [      RELEASES];
-  logic         [   PLANE_IDX_W-1:0] rel_plane     [      RELEASES];
-  logic                              rel_lane      [      RELEASES];
+  logic         [        SLOT_W-1:0] rel_first     [      RELEASES];
   cell_meta_t                        rel_meta      [      RELEASES];
   logic         [        SLOT_W-1:0] rel_cells     [      RELEASES] [MAX_TLP_CELLS-1];
   cell_meta_t                        rel_desc_meta [      RELEASES];
@@ -165,7 +167,8 @@ module ins_reseq
       end else begin
         offer[k] = skid_head[k];
       end
-      wr_valid[k]  = !skid_empty[k] || i_cell[k].valid;
+      wr_valid[k]  = (!skid_empty[k] || i_cell[k].valid) &&
+                     !(offer[k].last && plane_hold[k] && !offered_r[k]);
       wr_data[k]   = offer[k].data;
       skid_pop[k]  = wr_taken[k] && !skid_empty[k];
       skid_push[k] = i_cell[k].valid && !(skid_empty[k] && wr_taken[k]);
@@ -213,12 +216,15 @@ module ins_reseq
     comp_list_r <= offer_list;
   end
 
-  // Return a plane credit for every cell that leaves its skid
+  // Return a plane credit for every cell that leaves its skid. Note the offers left waiting,
+  // which stay on offer whatever the hold of their plane.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r <= '0;
+      credit_r  <= '0;
+      offered_r <= '0;
     end else begin
-      credit_r <= wr_taken;
+      credit_r  <= wr_taken;
+      offered_r <= wr_valid & ~wr_taken;
     end
   end
 
@@ -293,43 +299,39 @@ module ins_reseq
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       if (wr_taken[k] && offer[k].last) begin
-        comp_slot_r[k]      <= offer[k].first ? wr_addr[k] : first_addr_r[k];
-        comp_meta_r[k]      <= offer[k].meta;
-        comp_met_r[k]       <= offer_met[k];
-        comp_desc_r[k].meta <= offer[k].meta;
-        for (int i = 1; i < MAX_TLP_CELLS; i++) begin
+        comp_slot_r[k]        <= wr_addr[k];
+        comp_meta_r[k]        <= offer[k].meta;
+        comp_met_r[k]         <= offer_met[k];
+        comp_desc_r[k].first  <= offer[k].first ? wr_addr[k] : first_addr_r[k];
+        comp_desc_r[k].ido    <= offer[k].meta.ido;
+        comp_desc_r[k].pool   <= offer[k].meta.pool;
+        comp_desc_r[k].dwords <= offer[k].meta.dwords;
+        for (int i = 1; i < MAX_TLP_CELLS - 1; i++) begin
           comp_desc_r[k].cells[i-1] <= (index_r[k] == INDEX_W'(i)) ? wr_addr[k] : cells_r[k][i-1];
         end
       end
     end
   end
 
-  // Keep each TLP's descriptor by its slot, read with the release choice
-  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_desc_plane
-    for (genvar j = 0; j < RELEASES; j++) begin : g_desc_lane
-      ins_ram_2p #(
-          .DEPTH(RESEQ_CELLS),
-          .WIDTH($bits(desc_t))
-      ) u_desc (
-          .i_clk  (i_clk),
-          .i_re   (1'b1),
-          .i_raddr(pick_slot[k][j]),
-          .o_rdata(desc_rdata[k][j]),
-          .i_we   (comp_valid_r[k]),
-          .i_waddr(comp_slot_r[k]),
-          .i_wdata(comp_desc_r[k])
-      );
-    end
-  end
-
+  // Give the copy each released TLP's cells and metadata. A TLP is called by its last cell,
+  // whose address ends the list of cells after the first.
   always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      comp_word[k] = comp_desc_r[k];
+    end
     for (int j = 0; j < RELEASES; j++) begin
       desc_t desc;
-      desc = desc_rdata[rel_plane[j]][rel_lane[j]];
-      rel_desc_meta[j] = desc.meta;
-      for (int i = 0; i < MAX_TLP_CELLS - 1; i++) begin
+      desc                    = rel_word[j];
+      rel_first[j]            = desc.first;
+      rel_desc_meta[j]        = rel_meta[j];
+      rel_desc_meta[j].dst    = i_port_id;
+      rel_desc_meta[j].ido    = desc.ido;
+      rel_desc_meta[j].pool   = desc.pool;
+      rel_desc_meta[j].dwords = desc.dwords;
+      for (int i = 0; i < MAX_TLP_CELLS - 2; i++) begin
         rel_cells[j][i] = desc.cells[i];
       end
+      rel_cells[j][MAX_TLP_CELLS-2] = rel_slot[j];
     end
   end
 
@@ -357,7 +359,9 @@ module ins_reseq
       .NUM_PORTS (NUM_PORTS),
       .NUM_PLANES(NUM_PLANES),
       .RELEASES  (RELEASES),
-      .COPY_DEPTH(COPY_DEPTH)
+      .COPY_DEPTH(COPY_DEPTH),
+      .BANKS     (BANKS),
+      .DESC_W    ($bits(desc_t))
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -366,15 +370,15 @@ module ins_reseq
       .i_comp_meta (comp_meta_r),
       .i_comp_met  (comp_met_r),
       .i_comp_list (comp_list_r),
+      .i_comp_desc (comp_word),
+      .o_plane_hold(plane_hold),
       .i_tx_room   (i_tx_room),
       .i_tx_sent   (sent),
       .i_copy_free (copy_free),
-      .o_pick_slot (pick_slot),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
-      .o_rel_plane (rel_plane),
-      .o_rel_lane  (rel_lane),
       .o_rel_meta  (rel_meta),
+      .o_rel_desc  (rel_word),
       .i_next_grant(next_grant),
       .o_next_seq  (next_seq)
   );
@@ -387,7 +391,7 @@ module ins_reseq
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_rel_valid    (rel_valid),
-      .i_rel_slot     (rel_slot),
+      .i_rel_slot     (rel_first),
       .i_rel_cells    (rel_cells),
       .i_rel_meta     (rel_desc_meta),
       .o_free_entries (copy_free),

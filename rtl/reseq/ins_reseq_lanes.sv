@@ -7,6 +7,7 @@ module ins_reseq_lanes
     parameter  int RELEASES    = 2,
     parameter  int COPY_DEPTH  = 8,
     parameter  int SLOTS       = RESEQ_CELLS,
+    parameter  int BANKS       = 8,
     localparam int SLOT_W      = $clog2(SLOTS),
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
@@ -25,8 +26,9 @@ module ins_reseq_lanes
     input logic [     SLOT_W-1:0] i_commit_slot  [NUM_VCS][NUM_CLASSES],
     input logic [      SEQ_W-1:0] i_commit_seq   [NUM_VCS][NUM_CLASSES],
     input logic [   NCELLS_W-1:0] i_commit_ncells[NUM_VCS][NUM_CLASSES],
+    input logic [      SEQ_W-1:0] i_commit_barrier[NUM_VCS][NUM_CLASSES],
+    input logic                   i_commit_ro    [NUM_VCS][NUM_CLASSES],
     input logic [     SLOT_W-1:0] i_next_slot    [NUM_VCS][NUM_CLASSES],
-    input logic [PLANE_IDX_W-1:0] i_next_plane   [NUM_VCS][NUM_CLASSES],
     input logic                   i_queue_any    [NUM_VCS][NUM_CLASSES],
 
     // Output queue room, cells handed over and free entries of the copy queue
@@ -43,8 +45,9 @@ module ins_reseq_lanes
     input logic [SEQ_W-1:0] i_frontier[NUM_PORTS][NUM_VCS],
     input logic             i_covered [NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
-    // Releases decided this cycle, per output queue
+    // Releases decided this cycle, per output queue, and those of commits alone
     output logic              o_released [NUM_VCS][NUM_CLASSES],
+    output logic              o_commit_out[NUM_VCS][NUM_CLASSES],
     output logic [ IDX_W-1:0] o_rel_src  [NUM_VCS][NUM_CLASSES],
     output logic [KIND_W-1:0] o_rel_kind [NUM_VCS][NUM_CLASSES],
 
@@ -64,14 +67,17 @@ module ins_reseq_lanes
     output logic [     SLOT_W-1:0] o_pop_slot  [RELEASES],
     output logic [      SEQ_W-1:0] o_pop_seq   [RELEASES],
     output logic [   NCELLS_W-1:0] o_pop_ncells[RELEASES],
+    output logic [      SEQ_W-1:0] o_pop_barrier[RELEASES],
+    output logic                   o_pop_ro    [RELEASES],
 
-    // RAM reads of each lane, per plane copy and merged
-    output logic [     SLOT_W-1:0] o_read_addr [NUM_PLANES][RELEASES],
-    output logic [     SLOT_W-1:0] o_read_slot [RELEASES],
-    output logic [PLANE_IDX_W-1:0] o_read_plane[RELEASES]
+    // Slot table reads of each lane, and the lane that keeps a bank both read
+    output logic [RELEASES-1:0] o_read_valid,
+    output logic [  SLOT_W-1:0] o_read_slot [RELEASES],
+    output logic                o_read_first
 );
 
   localparam int KIND_EARLY = 3;
+  localparam int BANK_W = $clog2(BANKS);
   localparam int ROOM_W = DEPTH_W + 2;
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int Q_W = $clog2(QUEUES);
@@ -85,6 +91,8 @@ module ins_reseq_lanes
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
+    logic [SEQ_W-1:0]       barrier;
+    logic                   ro;
   } pop_t;
 
   // Room and lanes
@@ -96,11 +104,7 @@ module ins_reseq_lanes
   logic    [  QUEUES-1:0] lane_q_nxt    [  RELEASES];
   logic    [  QUEUES-1:0] lane_sel      [  RELEASES];
   logic    [  SLOT_W-1:0] lane_slot     [  RELEASES];
-  logic [PLANE_IDX_W-1:0] lane_plane    [  RELEASES];
   logic    [  SLOT_W-1:0] lane_slot_nxt [  RELEASES];
-  logic [PLANE_IDX_W-1:0] lane_plane_nxt[  RELEASES];
-  logic    [  SLOT_W-1:0] read_addr_r   [NUM_PLANES] [   RELEASES];
-  logic    [  SLOT_W-1:0] read_addr_nxt [NUM_PLANES] [   RELEASES];
   logic    [     Q_W-1:0] rel_ptr_r;
   logic    [     Q_W-1:0] rel_ptr_nxt;
   logic    [  QUEUES-1:0] want;
@@ -109,20 +113,30 @@ module ins_reseq_lanes
   pop_t                   pop_nxt       [  RELEASES];
 
   // Successor of a lone release, released straight from its link
+  logic    [     Q_W-1:0] chain_queue   [  RELEASES];
   logic    [RELEASES-1:0] chain_arm_r;
   logic    [RELEASES-1:0] chain_arm_nxt;
   logic    [RELEASES-1:0] chain_ok;
   logic    [RELEASES-1:0] chain_go;
   logic    [RELEASES-1:0] chain_lane;
+  logic    [RELEASES-1:0] free_lane;
   logic    [RELEASES-1:0] chain_placed;
+  logic    [RELEASES-1:0] chain_bank_ok;
   logic    [RELEASES-1:0] lane_chain;
   logic                   lane_from     [  RELEASES];
   logic    [  QUEUES-1:0] chain_q;
   logic    [  QUEUES-1:0] rel_any;
   logic  [NCELLS_W-1:0]   rel_ncells    [   NUM_VCS] [NUM_CLASSES];
-  logic    [  SLOT_W-1:0] read_addr     [NUM_PLANES] [   RELEASES];
+  logic    [RELEASES-1:0] read_valid;
   logic    [  SLOT_W-1:0] read_slot     [  RELEASES];
-  logic [PLANE_IDX_W-1:0] read_plane    [  RELEASES];
+  logic                   read_first;
+
+  // Bank of a slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BANK_W-1:0] bank_of(input logic [SLOT_W-1:0] slot);
+    return slot[SLOT_W-1-:BANK_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Release committed TLPs whose queue has room. The room is taken a cycle old, less the cells
   // released since, which keeps the output queue's input off this path. Room only grows apart
@@ -152,6 +166,7 @@ module ins_reseq_lanes
       src = pop_r[i].src;
       vc = pop_r[i].vc;
       cls = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_r[i].kind);
+      chain_queue[i] = Q_W'(int'(vc) * NUM_CLASSES + int'(cls));
       diff = i_frontier[src][vc] - i_pop_head[i].barrier;
       next_seq = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ||
                  (i_pop_head[i].seq == pop_r[i].seq + 1'b1);
@@ -174,33 +189,47 @@ module ins_reseq_lanes
   // lanes were given their queues a cycle ahead, so that the RAM read addresses come from
   // registers and not from the release decision. A chain takes a lane that releases no commit.
   always_comb begin
-    int                  budget;
-    logic [RELEASES-1:0] free;
+    int budget;
     budget = int'(i_copy_free);
     for (int j = 0; j < RELEASES; j++) begin
       if (pop_r[j].valid) begin
         budget = budget - 1;
       end
     end
+    // Lane 1 gives way where both commits are in one bank of the slot table
     lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
-    lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}};
-    release_q   = lane_sel[0] | lane_sel[1];
+    lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}} &
+                  {QUEUES{(lane_sel[0] == '0) || (bank_of(lane_slot[0]) != bank_of(lane_slot[1]))}};
+    release_q = lane_sel[0] | lane_sel[1];
     for (int j = 0; j < RELEASES; j++) begin
-      free[j] = (lane_sel[j] == '0);
-      if (!free[j]) begin
+      free_lane[j] = (lane_sel[j] == '0);
+      if (!free_lane[j]) begin
         budget = budget - 1;
       end
     end
 
-    // Place the armed chains on free lanes, chain 0 first. The place does not wait for the
-    // check, so that the read address comes straight from the link.
-    chain_placed[0] = pop_r[0].valid && chain_arm_r[0] && (free != '0);
-    chain_lane[0]   = !free[0];
+    // Place the armed chains on free_lane lanes, chain 0 first. The place does not wait for the
+    // check, so that the read address comes straight from the link. A chain gives way to a
+    // commit, and chain 1 to chain 0, in a bank of the slot table.
+    chain_placed[0] = pop_r[0].valid && chain_arm_r[0] && (free_lane != '0);
+    chain_lane[0]   = !free_lane[0];
     chain_placed[1] = pop_r[1].valid && chain_arm_r[1] &&
-                      (chain_placed[0] ? (free == '1) : (free != '0));
-    chain_lane[1]   = chain_placed[0] ? !chain_lane[0] : !free[0];
-    chain_go[0]     = chain_placed[0] && chain_ok[0] && (budget >= 1);
-    chain_go[1]     = chain_placed[1] && chain_ok[1] && (budget >= (chain_go[0] ? 2 : 1));
+                      (chain_placed[0] ? (free_lane == '1) : (free_lane != '0));
+    chain_lane[1]   = chain_placed[0] ? !chain_lane[0] : !free_lane[0];
+    for (int i = 0; i < RELEASES; i++) begin
+      chain_bank_ok[i] = 1'b1;
+      for (int j = 0; j < RELEASES; j++) begin
+        if (!free_lane[j] && (bank_of(lane_slot[j]) == bank_of(i_pop_next[i]))) begin
+          chain_bank_ok[i] = 1'b0;
+        end
+      end
+    end
+    if (chain_placed[0] && (bank_of(i_pop_next[0]) == bank_of(i_pop_next[1]))) begin
+      chain_bank_ok[1] = 1'b0;
+    end
+    chain_go[0] = chain_placed[0] && chain_ok[0] && chain_bank_ok[0] && (budget >= 1);
+    chain_go[1] = chain_placed[1] && chain_ok[1] && chain_bank_ok[1] &&
+                  (budget >= (chain_go[0] ? 2 : 1));
     for (int j = 0; j < RELEASES; j++) begin
       lane_chain[j] = 1'b0;
       lane_from[j]  = 1'b0;
@@ -229,8 +258,10 @@ module ins_reseq_lanes
       entry.kind   = i_commit_kind[v][c];
       entry.plane  = i_commit_plane[v][c];
       entry.slot   = i_commit_slot[v][c];
-      entry.seq    = i_commit_seq[v][c];
-      entry.ncells = i_commit_ncells[v][c];
+      entry.seq     = i_commit_seq[v][c];
+      entry.ncells  = i_commit_ncells[v][c];
+      entry.barrier = i_commit_barrier[v][c];
+      entry.ro      = i_commit_ro[v][c];
       for (int j = 0; j < RELEASES; j++) begin
         pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
       end
@@ -245,39 +276,35 @@ module ins_reseq_lanes
     // Add the chains, on lanes that no commit uses
     chain_q = '0;
     for (int i = 0; i < RELEASES; i++) begin
-      pop_t            entry;
-      logic [Q_W-1:0] q;
+      pop_t entry;
       entry        = pop_r[i];
       entry.slot   = i_pop_next[i];
-      entry.seq    = i_pop_head[i].seq;
-      entry.ncells = i_pop_head[i].ncells;
-      q = Q_W'(int'(pop_r[i].vc) * NUM_CLASSES +
-          ((pop_r[i].kind == KIND_W'(KIND_EARLY)) ? int'(CLS_P) : int'(pop_r[i].kind)));
+      entry.seq     = i_pop_head[i].seq;
+      entry.ncells  = i_pop_head[i].ncells;
+      entry.barrier = i_pop_head[i].barrier;
+      entry.ro      = i_pop_head[i].ro;
       if (chain_go[i]) begin
         pop_nxt[chain_lane[i]] = entry;
-        chain_q[q] = 1'b1;
+        chain_q[chain_queue[i]] = 1'b1;
       end
     end
     rel_any = release_q | chain_q;
   end
 
-  // Present a chain's successor to the RAM copies of its lane whether or not its check
-  // passes, so that the read of its link and descriptor starts in this cycle
+  // Read the slot table at each lane's commit, or at a chain's successor whether or not its
+  // check passes, so that the read of its link and descriptor starts in this cycle. A commit
+  // keeps a bank that a chain also reads, and chain 0 keeps it from chain 1.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      read_slot[j]  = lane_slot[j];
-      read_plane[j] = lane_plane[j];
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        read_addr[k][j] = read_addr_r[k][j];
-      end
-      if (lane_chain[j]) begin
-        read_slot[j]  = i_pop_next[lane_from[j]];
-        read_plane[j] = pop_r[lane_from[j]].plane;
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr[k][j] = (pop_r[lane_from[j]].plane == PLANE_IDX_W'(k)) ?
-              i_pop_next[lane_from[j]] : '0;
-        end
-      end
+      read_valid[j] = !free_lane[j] || lane_chain[j];
+      read_slot[j]  = lane_chain[j] ? i_pop_next[lane_from[j]] : lane_slot[j];
+    end
+    if (!free_lane[0]) begin
+      read_first = 1'b0;
+    end else if (!free_lane[1]) begin
+      read_first = 1'b1;
+    end else begin
+      read_first = chain_placed[0] && chain_lane[0];
     end
   end
 
@@ -346,7 +373,9 @@ module ins_reseq_lanes
 
   // Give the lanes the first two queues from the pointer that will hold a commit with room. The
   // size of a new commit is known too late here, so a new commit counts if any room is left,
-  // and a lane given a queue that turns out too full is left to a chain.
+  // and a lane given a queue that turns out too full is left to a chain. The room is compared
+  // for each outcome of this cycle's release, each in one compare from the room input, and the
+  // release only selects.
   always_comb begin
     logic [QUEUES-1:0] likely;
     logic [QUEUES-1:0] rotated;
@@ -354,12 +383,32 @@ module ins_reseq_lanes
     logic [QUEUES-1:0] second_rot;
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic                keep;
-        logic [NCELLS_W-1:0] need;
-        keep = i_commit_valid[v][c] && !release_q[v*NUM_CLASSES+c];
-        need = keep ? i_commit_ncells[v][c] : NCELLS_W'(1);
-        likely[v*NUM_CLASSES+c] = (keep || i_queue_any[v][c]) &&
-                                  !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
+        logic [ROOM_W-1:0] room;
+        logic [ROOM_W-1:0] idle_need;
+        logic [ROOM_W-1:0] commit_need;
+        logic              likely_idle;
+        logic              likely_commit;
+        logic              likely_chain;
+        room = ROOM_W'(i_tx_room[v][c]);
+        idle_need = inflight_r[v][c] +
+            (i_commit_valid[v][c] ? ROOM_W'(i_commit_ncells[v][c]) : ROOM_W'(1));
+        commit_need = inflight_r[v][c] + ROOM_W'(i_commit_ncells[v][c]) + ROOM_W'(1);
+        likely_idle = (i_commit_valid[v][c] || i_queue_any[v][c]) && (room >= idle_need);
+        likely_commit = i_queue_any[v][c] && (room >= commit_need);
+        likely_chain = 1'b0;
+        for (int i = 0; i < RELEASES; i++) begin
+          if (chain_go[i] && (chain_queue[i] == Q_W'(v * NUM_CLASSES + c))) begin
+            likely_chain = i_queue_any[v][c] &&
+                           (room >= inflight_r[v][c] + ROOM_W'(i_pop_head[i].ncells) + ROOM_W'(1));
+          end
+        end
+        if (release_q[v*NUM_CLASSES+c]) begin
+          likely[v*NUM_CLASSES+c] = likely_commit;
+        end else if (chain_q[v*NUM_CLASSES+c]) begin
+          likely[v*NUM_CLASSES+c] = likely_chain;
+        end else begin
+          likely[v*NUM_CLASSES+c] = likely_idle;
+        end
       end
     end
 
@@ -397,27 +446,13 @@ module ins_reseq_lanes
     end
   end
 
-  // Register each lane's read address from the next commits. Every RAM copy gets its own
-  // address, held at zero unless its plane is read, to split the load of the address over
-  // the copies.
+  // Register each lane's read slot from the next commits
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      lane_slot_nxt[j]  = '0;
-      lane_plane_nxt[j] = '0;
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        read_addr_nxt[k][j] = '0;
-      end
+      lane_slot_nxt[j] = '0;
       for (int q = 0; q < QUEUES; q++) begin
-        logic [     SLOT_W-1:0] next_slot;
-        logic [PLANE_IDX_W-1:0] next_plane;
-        next_slot  = i_next_slot[q/NUM_CLASSES][q%NUM_CLASSES];
-        next_plane = i_next_plane[q/NUM_CLASSES][q%NUM_CLASSES];
-        lane_slot_nxt[j] = lane_slot_nxt[j] | (next_slot & {SLOT_W{lane_q_nxt[j][q]}});
-        lane_plane_nxt[j] = lane_plane_nxt[j] | (next_plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_nxt[k][j] = read_addr_nxt[k][j] |
-              (next_slot & {SLOT_W{lane_q_nxt[j][q] && (next_plane == PLANE_IDX_W'(k))}});
-        end
+        lane_slot_nxt[j] = lane_slot_nxt[j] |
+            (i_next_slot[q/NUM_CLASSES][q%NUM_CLASSES] & {SLOT_W{lane_q_nxt[j][q]}});
       end
     end
   end
@@ -425,20 +460,10 @@ module ins_reseq_lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int j = 0; j < RELEASES; j++) begin
-        lane_slot[j]  <= '0;
-        lane_plane[j] <= '0;
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_r[k][j] <= '0;
-        end
+        lane_slot[j] <= '0;
       end
     end else begin
-      for (int j = 0; j < RELEASES; j++) begin
-        lane_slot[j]  <= lane_slot_nxt[j];
-        lane_plane[j] <= lane_plane_nxt[j];
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_r[k][j] <= read_addr_nxt[k][j];
-        end
-      end
+      lane_slot <= lane_slot_nxt;
     end
   end
 
@@ -468,6 +493,7 @@ module ins_reseq_lanes
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         o_released[v][c] = rel_any[v*NUM_CLASSES+c];
+        o_commit_out[v][c] = release_q[v*NUM_CLASSES+c];
         o_rel_src[v][c]  = i_commit_src[v][c];
         o_rel_kind[v][c] = i_commit_kind[v][c];
         for (int i = 0; i < RELEASES; i++) begin
@@ -498,12 +524,14 @@ module ins_reseq_lanes
       o_pop_slot[j]   = pop_r[j].slot;
       o_pop_seq[j]    = pop_r[j].seq;
       o_pop_ncells[j] = pop_r[j].ncells;
+      o_pop_barrier[j] = pop_r[j].barrier;
+      o_pop_ro[j]     = pop_r[j].ro;
     end
   end
 
-  assign o_read_addr  = read_addr;
+  assign o_read_valid = read_valid;
   assign o_read_slot  = read_slot;
-  assign o_read_plane = read_plane;
+  assign o_read_first = read_first;
 
 `ifndef SYNTHESIS
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
@@ -530,6 +558,10 @@ module ins_reseq_lanes
   a_chains_on_two_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (chain_placed == '1) |-> (chain_lane[0] != chain_lane[1]));
+  a_commit_banks_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((lane_sel[0] != '0) && (lane_sel[1] != '0)) |->
+    (bank_of(lane_slot[0]) != bank_of(lane_slot[1])));
 `endif
 
 endmodule

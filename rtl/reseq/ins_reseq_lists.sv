@@ -22,10 +22,8 @@ module ins_reseq_lists
     input reseq_head_t                  i_comp_head [NUM_PLANES],
     input logic        [     LISTS-1:0] i_comp_list [NUM_PLANES],
 
-    // Link reads of the release lanes, one cycle ahead of their pops, per RAM copy and merged
-    input logic [     SLOT_W-1:0] i_read_addr [NUM_PLANES][RELEASES],
-    input logic [     SLOT_W-1:0] i_read_slot [RELEASES],
-    input logic [PLANE_IDX_W-1:0] i_read_plane[RELEASES],
+    // Links of the entries being popped, read a cycle ahead
+    input logic [SLOT_W+$bits(reseq_head_t)-1:0] i_pop_link[RELEASES],
 
     // Pops of the release lanes
     input logic [   RELEASES-1:0] i_pop_valid,
@@ -47,7 +45,12 @@ module ins_reseq_lists
     // Successor of each popped entry, and whether the pop empties its list
     output logic        [  SLOT_W-1:0] o_pop_next  [RELEASES],
     output reseq_head_t                o_pop_head  [RELEASES],
-    output logic        [RELEASES-1:0] o_pop_single
+    output logic        [RELEASES-1:0] o_pop_single,
+
+    // Links to write, at most one per plane
+    output logic [NUM_PLANES-1:0] o_link_valid,
+    output logic [    SLOT_W-1:0] o_link_slot [NUM_PLANES],
+    output logic [SLOT_W+$bits(reseq_head_t)-1:0] o_link_data[NUM_PLANES]
 );
 
   // Link from a list entry to the next, with the next entry's head fields
@@ -56,11 +59,6 @@ module ins_reseq_lists
     reseq_head_t       head;
   } link_t;
 
-  typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] addr;
-    link_t             link;
-  } link_wr_t;
 
   // List pointers and cached head fields per source, VC, kind and plane
   logic        [NUM_PLANES-1:0] list_valid_r [NUM_PORTS][NUM_VCS][KINDS];
@@ -72,11 +70,7 @@ module ins_reseq_lists
   reseq_head_t                  head_r       [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
   reseq_head_t                  head_nxt     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
 
-  // List links in RAM, one copy per plane and release lane
-  link_t                        link_rdata   [NUM_PLANES][RELEASES];
-  link_wr_t                     link_wr_r    [NUM_PLANES];
-  link_t                        bypass_r     [  RELEASES];
-  logic        [  RELEASES-1:0] bypass_hit_r;
+  // Links to write
   logic        [NUM_PLANES-1:0] link_valid;
   logic        [    SLOT_W-1:0] link_addr    [NUM_PLANES];
 
@@ -88,65 +82,11 @@ module ins_reseq_lists
     return !diff[SEQ_W-1];
   endfunction
 
-  // Read the links of the TLPs chosen for release, one RAM copy per plane and lane. Every copy
-  // reads every cycle, because a read enable from the release choice would fan out to all.
-  for (genvar k = 0; k < NUM_PLANES; k++) begin : g_link_plane
-    for (genvar j = 0; j < RELEASES; j++) begin : g_link_lane
-      ins_ram_2p #(
-          .DEPTH(SLOTS),
-          .WIDTH($bits(link_t))
-      ) u_link (
-          .i_clk  (i_clk),
-          .i_re   (1'b1),
-          .i_raddr(i_read_addr[k][j]),
-          .o_rdata(link_rdata[k][j]),
-          .i_we   (link_wr_r[k].valid),
-          .i_waddr(link_wr_r[k].addr),
-          .i_wdata(link_wr_r[k].link)
-      );
-    end
-  end
-
-  // Write each link a cycle after the append, from registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid <= 1'b0;
-      end
-    end else begin
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        link_wr_r[k].valid <= link_valid[k];
-        link_wr_r[k].addr  <= link_addr[k];
-        link_wr_r[k].link  <= {i_comp_slot[k], i_comp_head[k]};
-      end
-    end
-  end
-
-  // Capture a link that the read misses, in the cycle of the read. The RAM does not yet hold
-  // the write being made or the one being decided in that cycle, so either is taken here, and
-  // the cycle that uses the link only selects.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bypass_hit_r <= '0;
-    end else begin
-      for (int j = 0; j < RELEASES; j++) begin
-        logic newer;
-        logic older;
-        newer = link_valid[i_read_plane[j]] && (link_addr[i_read_plane[j]] == i_read_slot[j]);
-        older = link_wr_r[i_read_plane[j]].valid &&
-                (link_wr_r[i_read_plane[j]].addr == i_read_slot[j]);
-        bypass_hit_r[j] <= newer || older;
-        bypass_r[j] <= newer ? {i_comp_slot[i_read_plane[j]], i_comp_head[i_read_plane[j]]} :
-            link_wr_r[i_read_plane[j]].link;
-      end
-    end
-  end
-
   // Look up the successors of the entries being popped
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       link_t link;
-      link = bypass_hit_r[j] ? bypass_r[j] : link_rdata[i_pop_plane[j]][j];
+      link = i_pop_link[j];
       o_pop_next[j]   = link.next;
       o_pop_head[j]   = link.head;
       o_pop_single[j] = list_head_r[i_pop_src[j]][i_pop_vc[j]][i_pop_kind[j]][i_pop_plane[j]] ==
@@ -201,8 +141,8 @@ module ins_reseq_lists
               end
             end
 
-            // Link from the tail of any list that was not empty. A tail leaving alone this
-            // cycle gets a link that is never read, which keeps the pops off the write path.
+            // Link from the tail of any list that was not empty, except a tail leaving alone
+            // this cycle, whose link would be written to a freed slot
             if (append) begin
               list_tail_nxt[s][v][kd][k] = i_comp_slot[k];
               if (!list_valid_r[s][v][kd][k] || (pop && single)) begin
@@ -211,7 +151,7 @@ module ins_reseq_lists
                 head_nxt[s][v][kd][k]       = i_comp_head[k];
               end
             end
-            linked = append && list_valid_r[s][v][kd][k];
+            linked = append && list_valid_r[s][v][kd][k] && !(pop && single);
             link_valid[k] = link_valid[k] | linked;
             link_addr[k] = link_addr[k] | (list_tail_r[s][v][kd][k] & {SLOT_W{linked}});
           end
@@ -239,6 +179,15 @@ module ins_reseq_lists
     list_head_r <= list_head_nxt;
     list_tail_r <= list_tail_nxt;
     head_r      <= head_nxt;
+  end
+
+  // Write each link from the arrival and the tail it follows
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      o_link_valid[k] = link_valid[k];
+      o_link_slot[k]  = link_addr[k];
+      o_link_data[k]  = {i_comp_slot[k], i_comp_head[k]};
+    end
   end
 
   assign o_valid     = list_valid_r;

@@ -7,6 +7,8 @@ module ins_reseq_order
     parameter  int RELEASES    = 2,
     parameter  int COPY_DEPTH  = 8,
     parameter  int SLOTS       = RESEQ_CELLS,
+    parameter  int BANKS       = 8,
+    parameter  int DESC_W      = 81,
     localparam int SLOT_W      = $clog2(SLOTS),
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
@@ -22,6 +24,10 @@ module ins_reseq_order
     input cell_meta_t                  i_comp_meta [NUM_PLANES],
     input logic       [NUM_PLANES-1:0] i_comp_met,
     input logic       [     LISTS-1:0] i_comp_list [NUM_PLANES],
+    input logic       [    DESC_W-1:0] i_comp_desc [NUM_PLANES],
+
+    // Planes whose next TLP must not complete yet
+    output logic [NUM_PLANES-1:0] o_plane_hold,
 
     // Output queue room and cells handed over
     input logic [DEPTH_W-1:0] i_tx_room[NUM_VCS][NUM_CLASSES],
@@ -30,15 +36,11 @@ module ins_reseq_order
     // Free entries of the copy queue
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
-    // Slots of the TLPs chosen for release, a cycle ahead of the release, per plane
-    output logic [SLOT_W-1:0] o_pick_slot[NUM_PLANES][RELEASES],
-
-    // Released TLPs
-    output logic       [   RELEASES-1:0] o_rel_valid,
-    output logic       [     SLOT_W-1:0] o_rel_slot [RELEASES],
-    output logic       [PLANE_IDX_W-1:0] o_rel_plane[RELEASES],
-    output logic                         o_rel_lane [RELEASES],
-    output cell_meta_t                   o_rel_meta [RELEASES],
+    // Released TLPs, with their descriptors
+    output logic       [RELEASES-1:0] o_rel_valid,
+    output logic       [  SLOT_W-1:0] o_rel_slot [RELEASES],
+    output cell_meta_t                o_rel_meta [RELEASES],
+    output logic       [  DESC_W-1:0] o_rel_desc [RELEASES],
 
     // Next sequence number to grant per stream
     input logic [SEQ_W-1:0] i_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
@@ -51,6 +53,7 @@ module ins_reseq_order
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
   localparam int IDX_W = $clog2(NUM_PORTS);
+  localparam int LINK_W = SLOT_W + $bits(reseq_head_t);
 
   typedef reseq_head_t head_t;
 
@@ -69,6 +72,8 @@ module ins_reseq_order
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
+    logic [SEQ_W-1:0]       barrier;
+    logic                   ro;
   } commit_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
@@ -100,11 +105,13 @@ module ins_reseq_order
   logic     [     SLOT_W-1:0] commit_slot   [   NUM_VCS] [NUM_CLASSES];
   logic     [      SEQ_W-1:0] commit_seq    [   NUM_VCS] [NUM_CLASSES];
   logic     [   NCELLS_W-1:0] commit_ncells [   NUM_VCS] [NUM_CLASSES];
+  logic     [      SEQ_W-1:0] commit_barrier[   NUM_VCS] [NUM_CLASSES];
+  logic                       commit_ro     [   NUM_VCS] [NUM_CLASSES];
   logic     [     SLOT_W-1:0] next_slot     [   NUM_VCS] [NUM_CLASSES];
-  logic     [PLANE_IDX_W-1:0] next_plane    [   NUM_VCS] [NUM_CLASSES];
 
   // Releases per queue and per lane
   logic                       released      [   NUM_VCS] [NUM_CLASSES];
+  logic                       commit_out    [   NUM_VCS] [NUM_CLASSES];
   logic     [      IDX_W-1:0] rel_src       [   NUM_VCS] [NUM_CLASSES];
   logic     [     KIND_W-1:0] rel_kind      [   NUM_VCS] [NUM_CLASSES];
   logic     [   RELEASES-1:0] next_pop_valid;
@@ -120,12 +127,19 @@ module ins_reseq_order
   logic     [     SLOT_W-1:0] pop_slot      [  RELEASES];
   logic     [      SEQ_W-1:0] pop_seq       [  RELEASES];
   logic     [   NCELLS_W-1:0] pop_ncells    [  RELEASES];
+  logic     [      SEQ_W-1:0] pop_barrier   [  RELEASES];
+  logic                       pop_ro        [  RELEASES];
   logic     [   RELEASES-1:0] early_pop;
 
-  // RAM reads and the links they return
-  logic     [     SLOT_W-1:0] read_addr     [NUM_PLANES] [   RELEASES];
+  // Slot table reads and the links they return
+  logic     [   RELEASES-1:0] read_valid;
   logic     [     SLOT_W-1:0] read_slot     [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] read_plane    [  RELEASES];
+  logic                       read_first;
+  logic     [     DESC_W-1:0] read_desc     [  RELEASES];
+  logic     [     LINK_W-1:0] read_link     [  RELEASES];
+  logic     [ NUM_PLANES-1:0] link_valid;
+  logic     [     SLOT_W-1:0] link_slot     [NUM_PLANES];
+  logic     [     LINK_W-1:0] link_data     [NUM_PLANES];
   logic     [     SLOT_W-1:0] pop_next      [  RELEASES];
   head_t                      pop_head      [  RELEASES];
   logic     [   RELEASES-1:0] pop_single;
@@ -193,9 +207,7 @@ module ins_reseq_order
       .i_comp_slot (i_comp_slot),
       .i_comp_head (comp_head),
       .i_comp_list (i_comp_list),
-      .i_read_addr (read_addr),
-      .i_read_slot (read_slot),
-      .i_read_plane(read_plane),
+      .i_pop_link  (read_link),
       .i_pop_valid (pop_valid),
       .i_pop_src   (pop_src),
       .i_pop_vc    (pop_vc),
@@ -209,7 +221,36 @@ module ins_reseq_order
       .o_head_nxt  (head_nxt),
       .o_pop_next  (pop_next),
       .o_pop_head  (pop_head),
-      .o_pop_single(pop_single)
+      .o_pop_single(pop_single),
+      .o_link_valid(link_valid),
+      .o_link_slot (link_slot),
+      .o_link_data (link_data)
+  );
+
+  ins_reseq_table #(
+      .NUM_PLANES(NUM_PLANES),
+      .RELEASES  (RELEASES),
+      .SLOTS     (SLOTS),
+      .BANKS     (BANKS),
+      .DESC_W    (DESC_W),
+      .LINK_W    (LINK_W)
+  ) u_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_desc_valid(i_comp_valid),
+      .i_desc_slot (i_comp_slot),
+      .i_desc_data (i_comp_desc),
+      .i_link_valid(link_valid),
+      .i_link_slot (link_slot),
+      .i_link_data (link_data),
+      .i_pop_valid (pop_valid),
+      .i_pop_slot  (pop_slot),
+      .i_read_valid(read_valid),
+      .i_read_slot (read_slot),
+      .i_read_first(read_first),
+      .o_read_desc (read_desc),
+      .o_read_link (read_link),
+      .o_plane_hold(o_plane_hold)
   );
 
   // Step the next numbers of the streams that release in order
@@ -253,9 +294,8 @@ module ins_reseq_order
       logic lane;
       lane = (j == 0) ? !pop_valid[0] : 1'b1;
       o_rel_valid[j] = pop_valid[lane] && ((j == 0) || pop_valid[0]);
-      o_rel_lane[j] = lane;
       o_rel_slot[j] = pop_slot[lane];
-      o_rel_plane[j] = pop_plane[lane];
+      o_rel_desc[j] = read_desc[lane];
       o_rel_meta[j] = '0;
       o_rel_meta[j].src = PORT_W'(pop_src[lane]);
       o_rel_meta[j].vc = pop_vc[lane];
@@ -263,6 +303,8 @@ module ins_reseq_order
           tlp_class_e'(pop_kind[lane]);
       o_rel_meta[j].seq = pop_seq[lane];
       o_rel_meta[j].ncells = pop_ncells[lane];
+      o_rel_meta[j].barrier = pop_barrier[lane];
+      o_rel_meta[j].ro = pop_ro[lane];
     end
   end
 
@@ -362,9 +404,9 @@ module ins_reseq_order
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [IDX_W-1:0] src;
         src              = queue_src[v][c];
-        queue_take[v][c] = (!commit_r[v][c].valid || released[v][c]) && queue_any[v][c];
+        queue_take[v][c] = (!commit_r[v][c].valid || commit_out[v][c]) && queue_any[v][c];
         commit_nxt[v][c] = commit_r[v][c];
-        if (!commit_r[v][c].valid || released[v][c]) begin
+        if (!commit_r[v][c].valid || commit_out[v][c]) begin
           commit_nxt[v][c].valid  = queue_any[v][c];
           commit_nxt[v][c].src    = src;
           commit_nxt[v][c].kind   = cand[src][v][c].kind;
@@ -372,6 +414,8 @@ module ins_reseq_order
           commit_nxt[v][c].slot   = cand_slot[src][v][c];
           commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
           commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
+          commit_nxt[v][c].barrier = cand_head[src][v][c].barrier;
+          commit_nxt[v][c].ro     = cand_head[src][v][c].ro;
         end
         commit_good[v][c]   = commit_r[v][c].valid;
         commit_src[v][c]    = commit_r[v][c].src;
@@ -380,8 +424,9 @@ module ins_reseq_order
         commit_slot[v][c]   = commit_r[v][c].slot;
         commit_seq[v][c]    = commit_r[v][c].seq;
         commit_ncells[v][c] = commit_r[v][c].ncells;
+        commit_barrier[v][c] = commit_r[v][c].barrier;
+        commit_ro[v][c]     = commit_r[v][c].ro;
         next_slot[v][c]     = commit_nxt[v][c].slot;
-        next_plane[v][c]    = commit_nxt[v][c].plane;
       end
     end
     for (int s = 0; s < NUM_PORTS; s++) begin
@@ -397,7 +442,8 @@ module ins_reseq_order
       .NUM_PLANES(NUM_PLANES),
       .RELEASES  (RELEASES),
       .COPY_DEPTH(COPY_DEPTH),
-      .SLOTS     (SLOTS)
+      .SLOTS     (SLOTS),
+      .BANKS     (BANKS)
   ) u_lanes (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -408,8 +454,9 @@ module ins_reseq_order
       .i_commit_slot  (commit_slot),
       .i_commit_seq   (commit_seq),
       .i_commit_ncells(commit_ncells),
+      .i_commit_barrier(commit_barrier),
+      .i_commit_ro    (commit_ro),
       .i_next_slot    (next_slot),
-      .i_next_plane   (next_plane),
       .i_queue_any    (queue_any),
       .i_tx_room      (i_tx_room),
       .i_tx_sent      (i_tx_sent),
@@ -420,6 +467,7 @@ module ins_reseq_order
       .i_frontier     (frontier_r),
       .i_covered      (covered_r),
       .o_released     (released),
+      .o_commit_out   (commit_out),
       .o_rel_src      (rel_src),
       .o_rel_kind     (rel_kind),
       .o_next_valid   (next_pop_valid),
@@ -435,9 +483,11 @@ module ins_reseq_order
       .o_pop_slot     (pop_slot),
       .o_pop_seq      (pop_seq),
       .o_pop_ncells   (pop_ncells),
-      .o_read_addr    (read_addr),
+      .o_pop_barrier  (pop_barrier),
+      .o_pop_ro       (pop_ro),
+      .o_read_valid   (read_valid),
       .o_read_slot    (read_slot),
-      .o_read_plane   (read_plane)
+      .o_read_first   (read_first)
   );
 
   always_ff @(posedge i_clk) begin
@@ -451,8 +501,6 @@ module ins_reseq_order
       commit_r <= commit_nxt;
     end
   end
-
-  assign o_pick_slot = read_addr;
 
 `ifndef SYNTHESIS
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc

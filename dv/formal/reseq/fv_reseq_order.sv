@@ -51,6 +51,17 @@ module fv_reseq_order
     end
   end
 
+  // Room downstream and copy entries, held open for the progress check
+  logic room_open;
+  logic copy_open;
+`ifdef PROGRESS
+  assign room_open = 1'b1;
+  assign copy_open = 1'b1;
+`else
+  assign room_open = i_room_open;
+  assign copy_open = i_copy_open;
+`endif
+
   // Unit under proof
   logic       [NUM_PLANES-1:0] comp_valid;
   logic       [    SLOT_W-1:0] comp_slot  [NUM_PLANES];
@@ -60,11 +71,11 @@ module fv_reseq_order
   logic       [           1:0] rel_valid;
   logic       [    SLOT_W-1:0] rel_slot   [         2];
   cell_meta_t                  rel_meta   [         2];
-  logic       [    SLOT_W-1:0] pick_slot  [NUM_PLANES][2];
+  logic       [NUM_PLANES-1:0] plane_hold;
+  logic       [          80:0] comp_desc  [NUM_PLANES];
+  logic       [          80:0] rel_desc   [         2];
   logic       [NUM_PLANES-1:0] comp_met;
   logic       [          31:0] comp_list  [NUM_PLANES];
-  logic                        rel_plane  [         2];
-  logic                        rel_lane   [         2];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
@@ -82,16 +93,16 @@ module fv_reseq_order
       .i_comp_meta (comp_meta),
       .i_comp_met  (comp_met),
       .i_comp_list (comp_list),
+      .i_comp_desc (comp_desc),
+      .o_plane_hold(plane_hold),
       .i_tx_room   (tx_room),
       .i_tx_sent   (tx_sent),
-      .i_copy_free (i_copy_open ? 4'd8 : 4'd1),
+      .i_copy_free (copy_open ? 4'd8 : 4'd1),
       .i_next_grant(next_grant),
-      .o_pick_slot (pick_slot),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
-      .o_rel_plane (rel_plane),
-      .o_rel_lane  (rel_lane),
       .o_rel_meta  (rel_meta),
+      .o_rel_desc  (rel_desc),
       .o_next_seq  (next_seq)
   );
 
@@ -213,7 +224,8 @@ module fv_reseq_order
       record_t             rec;
       logic    [SEQ_W-1:0] diff;
       rec = slot_r[fifo_slot_r[k][0]];
-      comp_valid[k] = rst_n && i_deliver[k] && (fifo_count_r[k] != '0);
+      comp_valid[k] = rst_n && i_deliver[k] && (fifo_count_r[k] != '0) && !plane_hold[k];
+      comp_desc[k] = '0;
       comp_slot[k] = SLOT_W'(fifo_slot_r[k][0]);
       comp_meta[k] = '0;
       comp_meta[k].src = PORT_W'(rec.src);
@@ -238,7 +250,7 @@ module fv_reseq_order
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        tx_room[v][c] = i_room_open ? DEPTH_W'(64) : '0;
+        tx_room[v][c] = room_open ? DEPTH_W'(64) : '0;
         tx_sent[v][c] = (v == 0) ? sent[c] : '0;
       end
     end
@@ -400,6 +412,9 @@ module fv_reseq_order
           assert (rel_in_order[j]);
         end
       end
+`ifdef PROGRESS
+      assert (!late);
+`endif
     end
   end
 

@@ -5,6 +5,8 @@ rtl/common/ins_ram_sp.sv
 rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf_wait.sv
 rtl/reseq/ins_reseq_resv.sv
+rtl/reseq/ins_reseq_ram.sv
+rtl/reseq/ins_reseq_table.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv
 rtl/reseq/ins_reseq_elig.sv

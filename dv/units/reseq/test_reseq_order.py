@@ -84,9 +84,10 @@ async def test_one_list_rate(dut):
     held = await held_drain(env, "one list, held", [0])
     offered = await streamed(env, "one list, streamed", [0])
     env.finish("one list")
-    assert held >= ONE_LIST_RATE, f"one list released {held:.2f} TLPs a cycle when held"
     dut._log.info("one list: %.2f held, %.2f streamed (limit %.2f)", held, offered,
                   ONE_LIST_RATE)
+    assert held >= ONE_LIST_RATE, f"one list released {held:.2f} TLPs a cycle when held"
+    assert offered >= ONE_LIST_RATE, f"one list released {offered:.2f} TLPs a cycle streamed"
 
 
 @cocotb.test()
@@ -105,8 +106,8 @@ async def test_four_plane_rate(dut):
                   FOUR_PLANE_RATE)
 
 
-# Known issue: the release copy's queue fills about one cycle in forty on this traffic, so the
-# unit gives 1.98 TLPs a cycle
+# Known issue: two releases of a cycle must read different banks of the slot table, and the
+# release copy's queue fills now and then, so the unit gives 1.88 TLPs a cycle
 @cocotb.test(expect_fail=True)
 async def test_four_lists_two_a_cycle(dut):
     """Four one-cell streams, one list each, on two output queues, held and then opened."""
