@@ -166,3 +166,46 @@ async def test_chained_read_barrier_met_late(dut):
                  write.released_at, reads[0].released_at, gaps)
     env.finish("chained reads")
     assert max(gaps) == 1, f"the list released its reads with gaps {gaps}"
+
+
+def read_bits(handle):
+    """Count the set bits of a probe, taking unknown bits as clear."""
+    text = str(handle.value)
+    return text.count("1")
+
+
+@cocotb.test()
+async def test_slot_table_waits(dut):
+    """One one-cell stream pinned to each plane, so that four descriptors and four links a cycle
+    meet on the banks of the slot table. Links must wait for their banks and releases must read
+    words whose writes still wait or land in the cycle of the read."""
+    env = make_env(dut, 44)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    set_rooms(env, 512, 64)
+    table = dut.u_dut.u_order.u_table
+    planes = env.num_planes
+    for index in range(120 * planes):
+        env.add_tlp(1 + index % planes, index % 2, P, 1, plane=index % planes)
+    waits = forwarded = staged = held = 0
+    start = env.cycle
+    while not env.done():
+        await env.step()
+        for plane in range(planes):
+            if int(table.count_r[plane].value) != 0:
+                waits += 1
+        forwarded += read_bits(table.forward_r)
+        staged += read_bits(table.staged_r)
+        held += read_bits(table.o_plane_hold)
+        if env.cycle - start > 6000:
+            env.error(f"slot table: {env.outstanding_text()} after 6000 cycles (watchdog)")
+            break
+    await env.drain(200, "slot table")
+    env.log.info("slot table: %d plane-cycles with links waiting, %d reads of waiting links, "
+                 "%d reads of words written in that cycle, %d plane-cycles held", waits,
+                 forwarded, staged, held)
+    env.finish("slot table")
+    assert waits > 0, "no link waited for its bank"
+    assert forwarded > 0, "no release read a link that was still waiting"
+    assert staged > 0, "no release read a word whose write landed in the cycle of the read"
