@@ -169,8 +169,8 @@ module ins_reseq
       end
       wr_valid[k]  = (!skid_empty[k] || i_cell[k].valid) &&
                      !(offer[k].last && plane_hold[k] && !offered_r[k]);
-      wr_data[k]   = offer[k].data;
-      skid_pop[k]  = wr_taken[k] && !skid_empty[k];
+      wr_data[k] = offer[k].data;
+      skid_pop[k] = wr_taken[k] && !skid_empty[k];
       skid_push[k] = i_cell[k].valid && !(skid_empty[k] && wr_taken[k]);
     end
   end

@@ -19,17 +19,17 @@ module ins_reseq_lanes
     input logic i_rst_n,
 
     // Committed choice of every output queue, and the choice it will hold next cycle
-    input logic                   i_commit_valid [NUM_VCS][NUM_CLASSES],
-    input logic [      IDX_W-1:0] i_commit_src   [NUM_VCS][NUM_CLASSES],
-    input logic [     KIND_W-1:0] i_commit_kind  [NUM_VCS][NUM_CLASSES],
-    input logic [PLANE_IDX_W-1:0] i_commit_plane [NUM_VCS][NUM_CLASSES],
-    input logic [     SLOT_W-1:0] i_commit_slot  [NUM_VCS][NUM_CLASSES],
-    input logic [      SEQ_W-1:0] i_commit_seq   [NUM_VCS][NUM_CLASSES],
-    input logic [   NCELLS_W-1:0] i_commit_ncells[NUM_VCS][NUM_CLASSES],
+    input logic                   i_commit_valid  [NUM_VCS][NUM_CLASSES],
+    input logic [      IDX_W-1:0] i_commit_src    [NUM_VCS][NUM_CLASSES],
+    input logic [     KIND_W-1:0] i_commit_kind   [NUM_VCS][NUM_CLASSES],
+    input logic [PLANE_IDX_W-1:0] i_commit_plane  [NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_commit_slot   [NUM_VCS][NUM_CLASSES],
+    input logic [      SEQ_W-1:0] i_commit_seq    [NUM_VCS][NUM_CLASSES],
+    input logic [   NCELLS_W-1:0] i_commit_ncells [NUM_VCS][NUM_CLASSES],
     input logic [      SEQ_W-1:0] i_commit_barrier[NUM_VCS][NUM_CLASSES],
-    input logic                   i_commit_ro    [NUM_VCS][NUM_CLASSES],
-    input logic [     SLOT_W-1:0] i_next_slot    [NUM_VCS][NUM_CLASSES],
-    input logic                   i_queue_any    [NUM_VCS][NUM_CLASSES],
+    input logic                   i_commit_ro     [NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_next_slot     [NUM_VCS][NUM_CLASSES],
+    input logic                   i_queue_any     [NUM_VCS][NUM_CLASSES],
 
     // Output queue room, cells handed over and free entries of the copy queue
     input logic [   DEPTH_W-1:0] i_tx_room  [NUM_VCS][NUM_CLASSES],
@@ -45,11 +45,9 @@ module ins_reseq_lanes
     input logic [SEQ_W-1:0] i_frontier[NUM_PORTS][NUM_VCS],
     input logic             i_covered [NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
-    // Releases decided this cycle, per output queue, and those of commits alone
-    output logic              o_released [NUM_VCS][NUM_CLASSES],
-    output logic              o_commit_out[NUM_VCS][NUM_CLASSES],
-    output logic [ IDX_W-1:0] o_rel_src  [NUM_VCS][NUM_CLASSES],
-    output logic [KIND_W-1:0] o_rel_kind [NUM_VCS][NUM_CLASSES],
+    // Commits released this cycle, per output queue, and chains released, per last release
+    output logic                o_commit_out[NUM_VCS][NUM_CLASSES],
+    output logic [RELEASES-1:0] o_chain_go,
 
     // Releases decided this cycle, per lane
     output logic [   RELEASES-1:0] o_next_valid,
@@ -60,15 +58,16 @@ module ins_reseq_lanes
 
     // Releases of the last cycle, per lane
     output logic [   RELEASES-1:0] o_pop_valid,
-    output logic [      IDX_W-1:0] o_pop_src   [RELEASES],
-    output logic [       VC_W-1:0] o_pop_vc    [RELEASES],
-    output logic [     KIND_W-1:0] o_pop_kind  [RELEASES],
-    output logic [PLANE_IDX_W-1:0] o_pop_plane [RELEASES],
-    output logic [     SLOT_W-1:0] o_pop_slot  [RELEASES],
-    output logic [      SEQ_W-1:0] o_pop_seq   [RELEASES],
-    output logic [   NCELLS_W-1:0] o_pop_ncells[RELEASES],
+    output logic [      IDX_W-1:0] o_pop_src    [RELEASES],
+    output logic [       VC_W-1:0] o_pop_vc     [RELEASES],
+    output logic [     KIND_W-1:0] o_pop_kind   [RELEASES],
+    output logic [PLANE_IDX_W-1:0] o_pop_plane  [RELEASES],
+    output logic [     SLOT_W-1:0] o_pop_slot   [RELEASES],
+    output logic [      SEQ_W-1:0] o_pop_seq    [RELEASES],
+    output logic [   NCELLS_W-1:0] o_pop_ncells [RELEASES],
     output logic [      SEQ_W-1:0] o_pop_barrier[RELEASES],
-    output logic                   o_pop_ro    [RELEASES],
+    output logic                   o_pop_ro     [RELEASES],
+    output logic                   o_pop_chained[RELEASES],
 
     // Slot table reads of each lane, and the lane that keeps a bank both read
     output logic [RELEASES-1:0] o_read_valid,
@@ -93,43 +92,44 @@ module ins_reseq_lanes
     logic [NCELLS_W-1:0]    ncells;
     logic [SEQ_W-1:0]       barrier;
     logic                   ro;
+    logic                   chained;
   } pop_t;
 
   // Room and lanes
-  logic    [  ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
-  logic    [  ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
-  logic    [  ROOM_W-1:0] room_left_r   [   NUM_VCS] [NUM_CLASSES];
-  logic    [  ROOM_W-1:0] room_next     [   NUM_VCS] [NUM_CLASSES];
-  logic    [  QUEUES-1:0] lane_q_r      [  RELEASES];
-  logic    [  QUEUES-1:0] lane_q_nxt    [  RELEASES];
-  logic    [  QUEUES-1:0] lane_sel      [  RELEASES];
-  logic    [  SLOT_W-1:0] lane_slot     [  RELEASES];
-  logic    [  SLOT_W-1:0] lane_slot_nxt [  RELEASES];
-  logic    [     Q_W-1:0] rel_ptr_r;
-  logic    [     Q_W-1:0] rel_ptr_nxt;
-  logic    [  QUEUES-1:0] want;
-  logic    [  QUEUES-1:0] release_q;
-  pop_t                   pop_r         [  RELEASES];
-  pop_t                   pop_nxt       [  RELEASES];
+  logic [  ROOM_W-1:0] inflight_r    [ NUM_VCS] [NUM_CLASSES];
+  logic [  ROOM_W-1:0] inflight_nxt  [ NUM_VCS] [NUM_CLASSES];
+  logic [  ROOM_W-1:0] room_left_r   [ NUM_VCS] [NUM_CLASSES];
+  logic [  ROOM_W-1:0] room_next     [ NUM_VCS] [NUM_CLASSES];
+  logic [  QUEUES-1:0] lane_q_r      [RELEASES];
+  logic [  QUEUES-1:0] lane_q_nxt    [RELEASES];
+  logic [  QUEUES-1:0] lane_sel      [RELEASES];
+  logic [  SLOT_W-1:0] lane_slot     [RELEASES];
+  logic [  SLOT_W-1:0] lane_slot_nxt [RELEASES];
+  logic [     Q_W-1:0] rel_ptr_r;
+  logic [     Q_W-1:0] rel_ptr_nxt;
+  logic [  QUEUES-1:0] want;
+  logic [  QUEUES-1:0] release_q;
+  pop_t                pop_r         [RELEASES];
+  pop_t                pop_nxt       [RELEASES];
 
   // Successor of a lone release, released straight from its link
-  logic    [     Q_W-1:0] chain_queue   [  RELEASES];
-  logic    [RELEASES-1:0] chain_arm_r;
-  logic    [RELEASES-1:0] chain_arm_nxt;
-  logic    [RELEASES-1:0] chain_ok;
-  logic    [RELEASES-1:0] chain_go;
-  logic    [RELEASES-1:0] chain_lane;
-  logic    [RELEASES-1:0] free_lane;
-  logic    [RELEASES-1:0] chain_placed;
-  logic    [RELEASES-1:0] chain_bank_ok;
-  logic    [RELEASES-1:0] lane_chain;
-  logic                   lane_from     [  RELEASES];
-  logic    [  QUEUES-1:0] chain_q;
-  logic    [  QUEUES-1:0] rel_any;
-  logic  [NCELLS_W-1:0]   rel_ncells    [   NUM_VCS] [NUM_CLASSES];
-  logic    [RELEASES-1:0] read_valid;
-  logic    [  SLOT_W-1:0] read_slot     [  RELEASES];
-  logic                   read_first;
+  logic [     Q_W-1:0] chain_queue   [RELEASES];
+  logic [RELEASES-1:0] chain_arm_r;
+  logic [RELEASES-1:0] chain_arm_nxt;
+  logic [RELEASES-1:0] chain_ok;
+  logic [RELEASES-1:0] chain_go;
+  logic [RELEASES-1:0] chain_lane;
+  logic [RELEASES-1:0] free_lane;
+  logic [RELEASES-1:0] chain_placed;
+  logic [RELEASES-1:0] chain_bank_ok;
+  logic [RELEASES-1:0] lane_chain;
+  logic                lane_from     [RELEASES];
+  logic [  QUEUES-1:0] chain_q;
+  logic [  QUEUES-1:0] rel_any;
+  logic [NCELLS_W-1:0] rel_ncells    [ NUM_VCS] [NUM_CLASSES];
+  logic [RELEASES-1:0] read_valid;
+  logic [  SLOT_W-1:0] read_slot     [RELEASES];
+  logic                read_first;
 
   // Bank of a slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -196,6 +196,7 @@ module ins_reseq_lanes
         budget = budget - 1;
       end
     end
+
     // Lane 1 gives way where both commits are in one bank of the slot table
     lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
     lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}} &
@@ -208,14 +209,14 @@ module ins_reseq_lanes
       end
     end
 
-    // Place the armed chains on free_lane lanes, chain 0 first. The place does not wait for the
+    // Place the armed chains on free lanes, chain 0 first. The place does not wait for the
     // check, so that the read address comes straight from the link. A chain gives way to a
     // commit, and chain 1 to chain 0, in a bank of the slot table.
     chain_placed[0] = pop_r[0].valid && chain_arm_r[0] && (free_lane != '0);
-    chain_lane[0]   = !free_lane[0];
+    chain_lane[0] = !free_lane[0];
     chain_placed[1] = pop_r[1].valid && chain_arm_r[1] &&
                       (chain_placed[0] ? (free_lane == '1) : (free_lane != '0));
-    chain_lane[1]   = chain_placed[0] ? !chain_lane[0] : !free_lane[0];
+    chain_lane[1] = chain_placed[0] ? !chain_lane[0] : !free_lane[0];
     for (int i = 0; i < RELEASES; i++) begin
       chain_bank_ok[i] = 1'b1;
       for (int j = 0; j < RELEASES; j++) begin
@@ -250,18 +251,19 @@ module ins_reseq_lanes
       logic [VC_W-1:0] v;
       logic [     1:0] c;
       pop_t            entry;
-      v            = VC_W'(q / NUM_CLASSES);
-      c            = 2'(q % NUM_CLASSES);
-      entry.valid  = 1'b1;
-      entry.src    = i_commit_src[v][c];
-      entry.vc     = v;
-      entry.kind   = i_commit_kind[v][c];
-      entry.plane  = i_commit_plane[v][c];
-      entry.slot   = i_commit_slot[v][c];
+      v             = VC_W'(q / NUM_CLASSES);
+      c             = 2'(q % NUM_CLASSES);
+      entry.valid   = 1'b1;
+      entry.src     = i_commit_src[v][c];
+      entry.vc      = v;
+      entry.kind    = i_commit_kind[v][c];
+      entry.plane   = i_commit_plane[v][c];
+      entry.slot    = i_commit_slot[v][c];
       entry.seq     = i_commit_seq[v][c];
       entry.ncells  = i_commit_ncells[v][c];
       entry.barrier = i_commit_barrier[v][c];
       entry.ro      = i_commit_ro[v][c];
+      entry.chained = 1'b0;
       for (int j = 0; j < RELEASES; j++) begin
         pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
       end
@@ -277,14 +279,15 @@ module ins_reseq_lanes
     chain_q = '0;
     for (int i = 0; i < RELEASES; i++) begin
       pop_t entry;
-      entry        = pop_r[i];
-      entry.slot   = i_pop_next[i];
+      entry         = pop_r[i];
+      entry.slot    = i_pop_next[i];
       entry.seq     = i_pop_head[i].seq;
       entry.ncells  = i_pop_head[i].ncells;
       entry.barrier = i_pop_head[i].barrier;
       entry.ro      = i_pop_head[i].ro;
+      entry.chained = 1'b1;
       if (chain_go[i]) begin
-        pop_nxt[chain_lane[i]] = entry;
+        pop_nxt[chain_lane[i]]  = entry;
         chain_q[chain_queue[i]] = 1'b1;
       end
     end
@@ -488,44 +491,36 @@ module ins_reseq_lanes
     end
   end
 
-  // Report the releases per queue, from a commit or a chain
+  // Report the commits released per queue
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        o_released[v][c] = rel_any[v*NUM_CLASSES+c];
         o_commit_out[v][c] = release_q[v*NUM_CLASSES+c];
-        o_rel_src[v][c]  = i_commit_src[v][c];
-        o_rel_kind[v][c] = i_commit_kind[v][c];
-        for (int i = 0; i < RELEASES; i++) begin
-          if (chain_go[i] && (pop_r[i].vc == VC_W'(v)) &&
-              ((pop_r[i].kind == KIND_W'(c)) ||
-               ((c == int'(CLS_P)) && (pop_r[i].kind == KIND_W'(KIND_EARLY))))) begin
-            o_rel_src[v][c]  = pop_r[i].src;
-            o_rel_kind[v][c] = pop_r[i].kind;
-          end
-        end
       end
     end
   end
 
+  assign o_chain_go = chain_go;
+
   // Report the releases per lane
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      o_next_valid[j] = pop_nxt[j].valid;
-      o_next_src[j]   = pop_nxt[j].src;
-      o_next_vc[j]    = pop_nxt[j].vc;
-      o_next_kind[j]  = pop_nxt[j].kind;
-      o_next_plane[j] = pop_nxt[j].plane;
-      o_pop_valid[j]  = pop_r[j].valid;
-      o_pop_src[j]    = pop_r[j].src;
-      o_pop_vc[j]     = pop_r[j].vc;
-      o_pop_kind[j]   = pop_r[j].kind;
-      o_pop_plane[j]  = pop_r[j].plane;
-      o_pop_slot[j]   = pop_r[j].slot;
-      o_pop_seq[j]    = pop_r[j].seq;
-      o_pop_ncells[j] = pop_r[j].ncells;
+      o_next_valid[j]  = pop_nxt[j].valid;
+      o_next_src[j]    = pop_nxt[j].src;
+      o_next_vc[j]     = pop_nxt[j].vc;
+      o_next_kind[j]   = pop_nxt[j].kind;
+      o_next_plane[j]  = pop_nxt[j].plane;
+      o_pop_valid[j]   = pop_r[j].valid;
+      o_pop_src[j]     = pop_r[j].src;
+      o_pop_vc[j]      = pop_r[j].vc;
+      o_pop_kind[j]    = pop_r[j].kind;
+      o_pop_plane[j]   = pop_r[j].plane;
+      o_pop_slot[j]    = pop_r[j].slot;
+      o_pop_seq[j]     = pop_r[j].seq;
+      o_pop_ncells[j]  = pop_r[j].ncells;
       o_pop_barrier[j] = pop_r[j].barrier;
-      o_pop_ro[j]     = pop_r[j].ro;
+      o_pop_ro[j]      = pop_r[j].ro;
+      o_pop_chained[j] = pop_r[j].chained;
     end
   end
 
@@ -551,8 +546,11 @@ module ins_reseq_lanes
       chain_go[i] |-> (lane_sel[chain_lane[i]] == '0));
   end
   a_two_releases :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(release_q) + $countones(chain_go) <= RELEASES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      release_q
+  ) + $countones(
+      chain_go
+  ) <= RELEASES);
   a_one_release_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_q & chain_q) == '0);
   a_chains_on_two_lanes :
@@ -561,7 +559,11 @@ module ins_reseq_lanes
   a_commit_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((lane_sel[0] != '0) && (lane_sel[1] != '0)) |->
-    (bank_of(lane_slot[0]) != bank_of(lane_slot[1])));
+    (bank_of(
+      lane_slot[0]
+  ) != bank_of(
+      lane_slot[1]
+  )));
 `endif
 
 endmodule

@@ -36,11 +36,11 @@ module ins_reseq_lists
     input logic [SEQ_W-1:0] i_frontier[NUM_PORTS][NUM_VCS],
 
     // Lists and their heads, as registered and as they will be
-    output logic        [NUM_PLANES-1:0] o_valid     [NUM_PORTS][NUM_VCS][KINDS],
-    output logic        [NUM_PLANES-1:0] o_valid_nxt [NUM_PORTS][NUM_VCS][KINDS],
-    output logic        [    SLOT_W-1:0] o_head_slot [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
-    output reseq_head_t                  o_head      [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
-    output reseq_head_t                  o_head_nxt  [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    output logic        [NUM_PLANES-1:0] o_valid    [NUM_PORTS][NUM_VCS][KINDS],
+    output logic        [NUM_PLANES-1:0] o_valid_nxt[NUM_PORTS][NUM_VCS][KINDS],
+    output logic        [    SLOT_W-1:0] o_head_slot[NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    output reseq_head_t                  o_head     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    output reseq_head_t                  o_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
 
     // Successor of each popped entry, and whether the pop empties its list
     output logic        [  SLOT_W-1:0] o_pop_next  [RELEASES],
@@ -48,9 +48,9 @@ module ins_reseq_lists
     output logic        [RELEASES-1:0] o_pop_single,
 
     // Links to write, at most one per plane
-    output logic [NUM_PLANES-1:0] o_link_valid,
-    output logic [    SLOT_W-1:0] o_link_slot [NUM_PLANES],
-    output logic [SLOT_W+$bits(reseq_head_t)-1:0] o_link_data[NUM_PLANES]
+    output logic [                NUM_PLANES-1:0] o_link_valid,
+    output logic [                    SLOT_W-1:0] o_link_slot [NUM_PLANES],
+    output logic [SLOT_W+$bits(reseq_head_t)-1:0] o_link_data [NUM_PLANES]
 );
 
   // Link from a list entry to the next, with the next entry's head fields
@@ -61,18 +61,18 @@ module ins_reseq_lists
 
 
   // List pointers and cached head fields per source, VC, kind and plane
-  logic        [NUM_PLANES-1:0] list_valid_r [NUM_PORTS][NUM_VCS][KINDS];
-  logic        [NUM_PLANES-1:0] list_valid_nxt[NUM_PORTS][NUM_VCS][KINDS];
-  logic        [    SLOT_W-1:0] list_head_r  [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic        [    SLOT_W-1:0] list_head_nxt[NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic        [    SLOT_W-1:0] list_tail_r  [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic        [    SLOT_W-1:0] list_tail_nxt[NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  reseq_head_t                  head_r       [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  reseq_head_t                  head_nxt     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic        [NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [NUM_VCS][KINDS];
+  logic        [NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [NUM_VCS][KINDS];
+  logic        [    SLOT_W-1:0] list_head_r   [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  logic        [    SLOT_W-1:0] list_head_nxt [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  logic        [    SLOT_W-1:0] list_tail_r   [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  logic        [    SLOT_W-1:0] list_tail_nxt [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  reseq_head_t                  head_r        [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  reseq_head_t                  head_nxt      [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
 
   // Links to write
   logic        [NUM_PLANES-1:0] link_valid;
-  logic        [    SLOT_W-1:0] link_addr    [NUM_PLANES];
+  logic        [    SLOT_W-1:0] link_addr     [NUM_PLANES];
 
   // Barrier met when the frontier is not behind it
   function automatic logic reached(input logic [SEQ_W-1:0] frontier,
@@ -87,8 +87,8 @@ module ins_reseq_lists
     for (int j = 0; j < RELEASES; j++) begin
       link_t link;
       link = i_pop_link[j];
-      o_pop_next[j]   = link.next;
-      o_pop_head[j]   = link.head;
+      o_pop_next[j] = link.next;
+      o_pop_head[j] = link.head;
       o_pop_single[j] = list_head_r[i_pop_src[j]][i_pop_vc[j]][i_pop_kind[j]][i_pop_plane[j]] ==
                         list_tail_r[i_pop_src[j]][i_pop_vc[j]][i_pop_kind[j]][i_pop_plane[j]];
     end

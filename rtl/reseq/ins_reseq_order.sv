@@ -77,89 +77,88 @@ module ins_reseq_order
   } commit_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
-  logic     [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                      head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                      head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic    [ NUM_PLANES-1:0] list_valid_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [     SLOT_W-1:0] list_head_r    [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                     head_r         [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                     head_nxt       [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   // Only the next state of the valid bits is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [ NUM_PLANES-1:0] list_valid_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Posted frontier and class order
-  logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
-  logic     [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       covered_r     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       after_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       step_posted   [ NUM_PORTS] [    NUM_VCS];
-  logic                       step_class    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [      SEQ_W-1:0] frontier_r     [ NUM_PORTS] [    NUM_VCS];
+  logic    [      SEQ_W-1:0] class_seq_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      covered_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      after_r        [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [            1:0] moved          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      step_posted    [ NUM_PORTS] [    NUM_VCS];
+  logic                      step_class     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   // Commits and their fields
-  commit_t                    commit_r      [   NUM_VCS] [NUM_CLASSES];
-  commit_t                    commit_nxt    [   NUM_VCS] [NUM_CLASSES];
-  logic                       commit_good   [   NUM_VCS] [NUM_CLASSES];
-  logic     [      IDX_W-1:0] commit_src    [   NUM_VCS] [NUM_CLASSES];
-  logic     [     KIND_W-1:0] commit_kind   [   NUM_VCS] [NUM_CLASSES];
-  logic     [PLANE_IDX_W-1:0] commit_plane  [   NUM_VCS] [NUM_CLASSES];
-  logic     [     SLOT_W-1:0] commit_slot   [   NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] commit_seq    [   NUM_VCS] [NUM_CLASSES];
-  logic     [   NCELLS_W-1:0] commit_ncells [   NUM_VCS] [NUM_CLASSES];
-  logic     [      SEQ_W-1:0] commit_barrier[   NUM_VCS] [NUM_CLASSES];
-  logic                       commit_ro     [   NUM_VCS] [NUM_CLASSES];
-  logic     [     SLOT_W-1:0] next_slot     [   NUM_VCS] [NUM_CLASSES];
+  commit_t                   commit_r       [   NUM_VCS] [NUM_CLASSES];
+  commit_t                   commit_nxt     [   NUM_VCS] [NUM_CLASSES];
+  logic                      commit_good    [   NUM_VCS] [NUM_CLASSES];
+  logic    [      IDX_W-1:0] commit_src     [   NUM_VCS] [NUM_CLASSES];
+  logic    [     KIND_W-1:0] commit_kind    [   NUM_VCS] [NUM_CLASSES];
+  logic    [PLANE_IDX_W-1:0] commit_plane   [   NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] commit_slot    [   NUM_VCS] [NUM_CLASSES];
+  logic    [      SEQ_W-1:0] commit_seq     [   NUM_VCS] [NUM_CLASSES];
+  logic    [   NCELLS_W-1:0] commit_ncells  [   NUM_VCS] [NUM_CLASSES];
+  logic    [      SEQ_W-1:0] commit_barrier [   NUM_VCS] [NUM_CLASSES];
+  logic                      commit_ro      [   NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] next_slot      [   NUM_VCS] [NUM_CLASSES];
 
   // Releases per queue and per lane
-  logic                       released      [   NUM_VCS] [NUM_CLASSES];
-  logic                       commit_out    [   NUM_VCS] [NUM_CLASSES];
-  logic     [      IDX_W-1:0] rel_src       [   NUM_VCS] [NUM_CLASSES];
-  logic     [     KIND_W-1:0] rel_kind      [   NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] next_pop_valid;
-  logic     [      IDX_W-1:0] next_pop_src  [  RELEASES];
-  logic     [       VC_W-1:0] next_pop_vc   [  RELEASES];
-  logic     [     KIND_W-1:0] next_pop_kind [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] next_pop_plane[  RELEASES];
-  logic     [   RELEASES-1:0] pop_valid;
-  logic     [      IDX_W-1:0] pop_src       [  RELEASES];
-  logic     [       VC_W-1:0] pop_vc        [  RELEASES];
-  logic     [     KIND_W-1:0] pop_kind      [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] pop_plane     [  RELEASES];
-  logic     [     SLOT_W-1:0] pop_slot      [  RELEASES];
-  logic     [      SEQ_W-1:0] pop_seq       [  RELEASES];
-  logic     [   NCELLS_W-1:0] pop_ncells    [  RELEASES];
-  logic     [      SEQ_W-1:0] pop_barrier   [  RELEASES];
-  logic                       pop_ro        [  RELEASES];
-  logic     [   RELEASES-1:0] early_pop;
+  logic                      commit_out     [   NUM_VCS] [NUM_CLASSES];
+  logic    [   RELEASES-1:0] next_pop_valid;
+  logic    [      IDX_W-1:0] next_pop_src   [  RELEASES];
+  logic    [       VC_W-1:0] next_pop_vc    [  RELEASES];
+  logic    [     KIND_W-1:0] next_pop_kind  [  RELEASES];
+  logic    [PLANE_IDX_W-1:0] next_pop_plane [  RELEASES];
+  logic    [   RELEASES-1:0] pop_valid;
+  logic    [      IDX_W-1:0] pop_src        [  RELEASES];
+  logic    [       VC_W-1:0] pop_vc         [  RELEASES];
+  logic    [     KIND_W-1:0] pop_kind       [  RELEASES];
+  logic    [PLANE_IDX_W-1:0] pop_plane      [  RELEASES];
+  logic    [     SLOT_W-1:0] pop_slot       [  RELEASES];
+  logic    [      SEQ_W-1:0] pop_seq        [  RELEASES];
+  logic    [   NCELLS_W-1:0] pop_ncells     [  RELEASES];
+  logic    [      SEQ_W-1:0] pop_barrier    [  RELEASES];
+  logic                      pop_ro         [  RELEASES];
+  logic                      pop_chained    [  RELEASES];
+  logic    [   RELEASES-1:0] chain_go;
+  logic    [   RELEASES-1:0] early_pop;
 
   // Slot table reads and the links they return
-  logic     [   RELEASES-1:0] read_valid;
-  logic     [     SLOT_W-1:0] read_slot     [  RELEASES];
-  logic                       read_first;
-  logic     [     DESC_W-1:0] read_desc     [  RELEASES];
-  logic     [     LINK_W-1:0] read_link     [  RELEASES];
-  logic     [ NUM_PLANES-1:0] link_valid;
-  logic     [     SLOT_W-1:0] link_slot     [NUM_PLANES];
-  logic     [     LINK_W-1:0] link_data     [NUM_PLANES];
-  logic     [     SLOT_W-1:0] pop_next      [  RELEASES];
-  head_t                      pop_head      [  RELEASES];
-  logic     [   RELEASES-1:0] pop_single;
+  logic    [   RELEASES-1:0] read_valid;
+  logic    [     SLOT_W-1:0] read_slot      [  RELEASES];
+  logic                      read_first;
+  logic    [     DESC_W-1:0] read_desc      [  RELEASES];
+  logic    [     LINK_W-1:0] read_link      [  RELEASES];
+  logic    [ NUM_PLANES-1:0] link_valid;
+  logic    [     SLOT_W-1:0] link_slot      [NUM_PLANES];
+  logic    [     LINK_W-1:0] link_data      [NUM_PLANES];
+  logic    [     SLOT_W-1:0] pop_next       [  RELEASES];
+  head_t                     pop_head       [  RELEASES];
+  logic    [   RELEASES-1:0] pop_single;
 
   // Arrivals
-  head_t                      comp_head     [NUM_PLANES];
+  head_t                     comp_head      [NUM_PLANES];
 
   // Eligibility and candidates
-  logic     [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [ NUM_PLANES-1:0] eligible_next [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  head_t                      cand_head     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [     SLOT_W-1:0] cand_slot     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       early_any     [ NUM_PORTS] [    NUM_VCS];
-  logic     [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
-  logic                       early_advance [ NUM_PORTS] [    NUM_VCS];
-  pick_t                      cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
-  logic     [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
-  logic                       queue_any     [   NUM_VCS] [NUM_CLASSES];
-  logic                       queue_take    [   NUM_VCS] [NUM_CLASSES];
+  logic    [ NUM_PLANES-1:0] eligible       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [ NUM_PLANES-1:0] eligible_next  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  head_t                     cand_head      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] cand_slot      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      early_any      [ NUM_PORTS] [    NUM_VCS];
+  logic    [PLANE_IDX_W-1:0] early_plane    [ NUM_PORTS] [    NUM_VCS];
+  logic                      early_advance  [ NUM_PORTS] [    NUM_VCS];
+  pick_t                     cand           [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [  NUM_PORTS-1:0] queue_req      [   NUM_VCS] [NUM_CLASSES];
+  logic    [      IDX_W-1:0] queue_src      [   NUM_VCS] [NUM_CLASSES];
+  logic                      queue_any      [   NUM_VCS] [NUM_CLASSES];
+  logic                      queue_take     [   NUM_VCS] [NUM_CLASSES];
 
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
     logic [PLANE_IDX_W-1:0] idx;
@@ -179,7 +178,7 @@ module ins_reseq_order
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      meta                = i_comp_meta[k];
+      meta                 = i_comp_meta[k];
       comp_head[k].seq     = meta.seq;
       comp_head[k].barrier = meta.barrier;
       comp_head[k].ro      = meta.ro;
@@ -191,7 +190,8 @@ module ins_reseq_order
   // Mark early releases for the posted window
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      early_pop[j] = pop_valid[j] && (pop_kind[j] == KIND_W'(KIND_EARLY));
+      early_pop[j] = pop_valid[j] && ((pop_kind[j] == KIND_W'(KIND_EARLY)) ||
+                                      ((pop_kind[j] == KIND_W'(CLS_P)) && pop_chained[j]));
     end
   end
 
@@ -253,15 +253,23 @@ module ins_reseq_order
       .o_plane_hold(o_plane_hold)
   );
 
-  // Step the next numbers of the streams that release in order
+  // Step the next numbers of the streams that release in order. A chain comes late in the
+  // cycle, so only its enable meets the stream decode here, and a posted TLP released by a
+  // chain is marked in the window like an early release, which the frontier steps over.
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        step_posted[s][v] = released[v][CLS_P] && (rel_src[v][CLS_P] == IDX_W'(s)) &&
-                            (rel_kind[v][CLS_P] == KIND_W'(CLS_P));
+        step_posted[s][v] = commit_out[v][CLS_P] && (commit_src[v][CLS_P] == IDX_W'(s)) &&
+                            (commit_kind[v][CLS_P] == KIND_W'(CLS_P));
         step_class[s][v][CLS_P] = 1'b0;
         for (int c = 1; c < NUM_CLASSES; c++) begin
-          step_class[s][v][c] = released[v][c] && (rel_src[v][c] == IDX_W'(s));
+          step_class[s][v][c] = commit_out[v][c] && (commit_src[v][c] == IDX_W'(s));
+          for (int i = 0; i < RELEASES; i++) begin
+            if (chain_go[i] && (pop_src[i] == IDX_W'(s)) && (pop_vc[i] == VC_W'(v)) &&
+                (pop_kind[i] == KIND_W'(c))) begin
+              step_class[s][v][c] = 1'b1;
+            end
+          end
         end
       end
     end
@@ -271,21 +279,21 @@ module ins_reseq_order
       .NUM_PORTS(NUM_PORTS),
       .RELEASES (RELEASES)
   ) u_front (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_step_posted(step_posted),
-      .i_step_class (step_class),
-      .i_early_valid(early_pop),
-      .i_early_src  (pop_src),
-      .i_early_vc   (pop_vc),
-      .i_early_seq  (pop_seq),
-      .i_next_grant (i_next_grant),
-      .o_frontier   (frontier_r),
-      .o_class_seq  (class_seq_r),
-      .o_covered    (covered_r),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_step_posted  (step_posted),
+      .i_step_class   (step_class),
+      .i_early_valid  (early_pop),
+      .i_early_src    (pop_src),
+      .i_early_vc     (pop_vc),
+      .i_early_seq    (pop_seq),
+      .i_next_grant   (i_next_grant),
+      .o_frontier     (frontier_r),
+      .o_class_seq    (class_seq_r),
+      .o_covered      (covered_r),
       .o_covered_after(after_r),
-      .o_moved      (moved),
-      .o_next_seq   (o_next_seq)
+      .o_moved        (moved),
+      .o_next_seq     (o_next_seq)
   );
 
   // Report the releases in lane order, moving a lone release of lane 1 to output lane 0
@@ -407,26 +415,26 @@ module ins_reseq_order
         queue_take[v][c] = (!commit_r[v][c].valid || commit_out[v][c]) && queue_any[v][c];
         commit_nxt[v][c] = commit_r[v][c];
         if (!commit_r[v][c].valid || commit_out[v][c]) begin
-          commit_nxt[v][c].valid  = queue_any[v][c];
-          commit_nxt[v][c].src    = src;
-          commit_nxt[v][c].kind   = cand[src][v][c].kind;
-          commit_nxt[v][c].plane  = cand[src][v][c].plane;
-          commit_nxt[v][c].slot   = cand_slot[src][v][c];
-          commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
-          commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
+          commit_nxt[v][c].valid   = queue_any[v][c];
+          commit_nxt[v][c].src     = src;
+          commit_nxt[v][c].kind    = cand[src][v][c].kind;
+          commit_nxt[v][c].plane   = cand[src][v][c].plane;
+          commit_nxt[v][c].slot    = cand_slot[src][v][c];
+          commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
+          commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
           commit_nxt[v][c].barrier = cand_head[src][v][c].barrier;
-          commit_nxt[v][c].ro     = cand_head[src][v][c].ro;
+          commit_nxt[v][c].ro      = cand_head[src][v][c].ro;
         end
-        commit_good[v][c]   = commit_r[v][c].valid;
-        commit_src[v][c]    = commit_r[v][c].src;
-        commit_kind[v][c]   = commit_r[v][c].kind;
-        commit_plane[v][c]  = commit_r[v][c].plane;
-        commit_slot[v][c]   = commit_r[v][c].slot;
-        commit_seq[v][c]    = commit_r[v][c].seq;
-        commit_ncells[v][c] = commit_r[v][c].ncells;
+        commit_good[v][c]    = commit_r[v][c].valid;
+        commit_src[v][c]     = commit_r[v][c].src;
+        commit_kind[v][c]    = commit_r[v][c].kind;
+        commit_plane[v][c]   = commit_r[v][c].plane;
+        commit_slot[v][c]    = commit_r[v][c].slot;
+        commit_seq[v][c]     = commit_r[v][c].seq;
+        commit_ncells[v][c]  = commit_r[v][c].ncells;
         commit_barrier[v][c] = commit_r[v][c].barrier;
-        commit_ro[v][c]     = commit_r[v][c].ro;
-        next_slot[v][c]     = commit_nxt[v][c].slot;
+        commit_ro[v][c]      = commit_r[v][c].ro;
+        next_slot[v][c]      = commit_nxt[v][c].slot;
       end
     end
     for (int s = 0; s < NUM_PORTS; s++) begin
@@ -445,49 +453,48 @@ module ins_reseq_order
       .SLOTS     (SLOTS),
       .BANKS     (BANKS)
   ) u_lanes (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_commit_valid (commit_good),
-      .i_commit_src   (commit_src),
-      .i_commit_kind  (commit_kind),
-      .i_commit_plane (commit_plane),
-      .i_commit_slot  (commit_slot),
-      .i_commit_seq   (commit_seq),
-      .i_commit_ncells(commit_ncells),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_commit_valid  (commit_good),
+      .i_commit_src    (commit_src),
+      .i_commit_kind   (commit_kind),
+      .i_commit_plane  (commit_plane),
+      .i_commit_slot   (commit_slot),
+      .i_commit_seq    (commit_seq),
+      .i_commit_ncells (commit_ncells),
       .i_commit_barrier(commit_barrier),
-      .i_commit_ro    (commit_ro),
-      .i_next_slot    (next_slot),
-      .i_queue_any    (queue_any),
-      .i_tx_room      (i_tx_room),
-      .i_tx_sent      (i_tx_sent),
-      .i_copy_free    (i_copy_free),
-      .i_pop_next     (pop_next),
-      .i_pop_head     (pop_head),
-      .i_pop_single   (pop_single),
-      .i_frontier     (frontier_r),
-      .i_covered      (covered_r),
-      .o_released     (released),
-      .o_commit_out   (commit_out),
-      .o_rel_src      (rel_src),
-      .o_rel_kind     (rel_kind),
-      .o_next_valid   (next_pop_valid),
-      .o_next_src     (next_pop_src),
-      .o_next_vc      (next_pop_vc),
-      .o_next_kind    (next_pop_kind),
-      .o_next_plane   (next_pop_plane),
-      .o_pop_valid    (pop_valid),
-      .o_pop_src      (pop_src),
-      .o_pop_vc       (pop_vc),
-      .o_pop_kind     (pop_kind),
-      .o_pop_plane    (pop_plane),
-      .o_pop_slot     (pop_slot),
-      .o_pop_seq      (pop_seq),
-      .o_pop_ncells   (pop_ncells),
-      .o_pop_barrier  (pop_barrier),
-      .o_pop_ro       (pop_ro),
-      .o_read_valid   (read_valid),
-      .o_read_slot    (read_slot),
-      .o_read_first   (read_first)
+      .i_commit_ro     (commit_ro),
+      .i_next_slot     (next_slot),
+      .i_queue_any     (queue_any),
+      .i_tx_room       (i_tx_room),
+      .i_tx_sent       (i_tx_sent),
+      .i_copy_free     (i_copy_free),
+      .i_pop_next      (pop_next),
+      .i_pop_head      (pop_head),
+      .i_pop_single    (pop_single),
+      .i_frontier      (frontier_r),
+      .i_covered       (covered_r),
+      .o_commit_out    (commit_out),
+      .o_chain_go      (chain_go),
+      .o_next_valid    (next_pop_valid),
+      .o_next_src      (next_pop_src),
+      .o_next_vc       (next_pop_vc),
+      .o_next_kind     (next_pop_kind),
+      .o_next_plane    (next_pop_plane),
+      .o_pop_valid     (pop_valid),
+      .o_pop_src       (pop_src),
+      .o_pop_vc        (pop_vc),
+      .o_pop_kind      (pop_kind),
+      .o_pop_plane     (pop_plane),
+      .o_pop_slot      (pop_slot),
+      .o_pop_seq       (pop_seq),
+      .o_pop_ncells    (pop_ncells),
+      .o_pop_barrier   (pop_barrier),
+      .o_pop_ro        (pop_ro),
+      .o_pop_chained   (pop_chained),
+      .o_read_valid    (read_valid),
+      .o_read_slot     (read_slot),
+      .o_read_first    (read_first)
   );
 
   always_ff @(posedge i_clk) begin

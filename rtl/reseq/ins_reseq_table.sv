@@ -63,39 +63,39 @@ module ins_reseq_table
     logic               valid;
     logic               desc;
     logic [INDEX_W-1:0] index;
-    logic [ DATA_W-1:0] data;
+    logic [DATA_W-1:0]  data;
   } stage_t;
 
   // Links as decided, then waiting for their bank, per plane, oldest first
-  pend_t                    link_in_r     [NUM_PLANES];
-  logic  [  NUM_PLANES-1:0] link_in_valid_r;
-  pend_t                    pend_r        [NUM_PLANES] [PEND];
-  logic  [      PEND_W-1:0] count_r       [NUM_PLANES];
-  logic  [             1:0] wait_r        [NUM_PLANES];
-  logic  [ PLANE_IDX_W-1:0] prio_r;
-  logic  [  NUM_PLANES-1:0] link_land;
+  pend_t                    link_in_r       [NUM_PLANES];
+  logic   [ NUM_PLANES-1:0] link_in_valid_r;
+  pend_t                    pend_r          [NUM_PLANES] [PEND];
+  logic   [     PEND_W-1:0] count_r         [NUM_PLANES];
+  logic   [            1:0] wait_r          [NUM_PLANES];
+  logic   [PLANE_IDX_W-1:0] prio_r;
+  logic   [ NUM_PLANES-1:0] link_land;
   logic                     urgent_r;
 
   // Writes of the next cycle, one per bank, from registers
-  stage_t                   stage_nxt     [     BANKS];
-  stage_t                   stage_r       [     BANKS];
+  stage_t                   stage_nxt       [     BANKS];
+  stage_t                   stage_r         [     BANKS];
 
   // Bank ports
-  logic  [       BANKS-1:0] bank_we;
-  logic  [     INDEX_W-1:0] bank_waddr    [     BANKS];
-  logic  [      WORD_W-1:0] bank_wdata    [     BANKS];
-  logic  [      WORD_W-1:0] bank_wmask    [     BANKS];
-  logic  [       BANKS-1:0] bank_re;
-  logic  [     INDEX_W-1:0] bank_raddr    [     BANKS];
-  logic  [      WORD_W-1:0] bank_rdata    [     BANKS];
+  logic   [      BANKS-1:0] bank_we;
+  logic   [    INDEX_W-1:0] bank_waddr      [     BANKS];
+  logic   [     WORD_W-1:0] bank_wdata      [     BANKS];
+  logic   [     WORD_W-1:0] bank_wmask      [     BANKS];
+  logic   [      BANKS-1:0] bank_re;
+  logic   [    INDEX_W-1:0] bank_raddr      [     BANKS];
+  logic   [     WORD_W-1:0] bank_rdata      [     BANKS];
 
   // Reads and what they take from writes not yet in the RAM
-  logic  [      BANK_W-1:0] read_bank_r   [  RELEASES];
-  logic  [    RELEASES-1:0] forward_r;
-  logic  [      LINK_W-1:0] forward_link_r[  RELEASES];
-  logic  [    RELEASES-1:0] staged_r;
-  logic  [    RELEASES-1:0] staged_desc_r;
-  logic  [      DATA_W-1:0] staged_data_r [  RELEASES];
+  logic   [     BANK_W-1:0] read_bank_r     [  RELEASES];
+  logic   [   RELEASES-1:0] forward_r;
+  logic   [     LINK_W-1:0] forward_link_r  [  RELEASES];
+  logic   [   RELEASES-1:0] staged_r;
+  logic   [   RELEASES-1:0] staged_desc_r;
+  logic   [     DATA_W-1:0] staged_data_r   [  RELEASES];
 
   // Bank and index of a slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -134,8 +134,9 @@ module ins_reseq_table
       for (int o = 0; o < NUM_PLANES; o++) begin
         logic [PLANE_IDX_W-1:0] k;
         k = prio_r + PLANE_IDX_W'(o);
-        if (!stage_nxt[b].valid && (count_r[k] != '0) && pend_r[k][0].live &&
-            (bank_of(pend_r[k][0].slot) == BANK_W'(b))) begin
+        if (!stage_nxt[b].valid && (count_r[k] != '0) && pend_r[k][0].live && (bank_of(
+                pend_r[k][0].slot
+            ) == BANK_W'(b))) begin
           link_land[k]       = 1'b1;
           stage_nxt[b].valid = 1'b1;
           stage_nxt[b].index = index_of(pend_r[k][0].slot);
@@ -215,12 +216,12 @@ module ins_reseq_table
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      pend_t             next[PEND];
+      pend_t              next    [PEND];
       // The hold keeps the count below the depth before a push
       /* verilator lint_off UNUSEDSIGNAL */
-      logic [PEND_W-1:0] kept;
+      logic  [PEND_W-1:0] kept;
       /* verilator lint_on UNUSEDSIGNAL */
-      pend_t             arrival;
+      pend_t              arrival;
       kept    = count_r[k] - PEND_W'(link_land[k]);
       arrival = link_in_r[k];
       for (int j = 0; j < RELEASES; j++) begin
@@ -293,9 +294,9 @@ module ins_reseq_table
   // lands at the end of that cycle, and a link still waiting or decided in that cycle
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < RELEASES; j++) begin
-      logic              hit;
-      logic [LINK_W-1:0] link;
-      stage_t            stage;
+      logic                hit;
+      logic   [LINK_W-1:0] link;
+      stage_t              stage;
       hit  = 1'b0;
       link = '0;
       for (int k = 0; k < NUM_PLANES; k++) begin
@@ -319,7 +320,7 @@ module ins_reseq_table
           link = i_link_data[k];
         end
       end
-      stage             = stage_r[bank_of(i_read_slot[j])];
+      stage = stage_r[bank_of(i_read_slot[j])];
       forward_r[j]      <= hit;
       forward_link_r[j] <= link;
       staged_r[j]       <= stage.valid && (stage.index == index_of(i_read_slot[j]));
@@ -356,7 +357,11 @@ module ins_reseq_table
       a_desc_banks_differ :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_desc_valid[k] && i_desc_valid[o]) |->
-        (bank_of(i_desc_slot[k]) != bank_of(i_desc_slot[o])));
+        (bank_of(
+          i_desc_slot[k]
+      ) != bank_of(
+          i_desc_slot[o]
+      )));
     end
   end
 `endif
