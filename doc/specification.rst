@@ -82,10 +82,10 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_reseq``
-     - Descriptors (512 x 121 bits) and links (512 x 39 bits)
-     - ``ins_ram_2p``, one per plane and release lane, 16 RAMs and 655,360 bits per egress. Every copy reads in every cycle
+     - Slot table, 512 x 120 bits: per TLP, the addresses of its first cell and of its other cells but the last (72 bits), IDO, pool and dword count (9 bits), and the link to the next TLP of its list (39 bits). A TLP is called by the address of its last cell
+     - ``ins_reseq_ram``, a two-port wrapper with a write mask, one per cell bank, 64 x 120 bits on two ``fakeregfile_64x64`` each, 16 macros and 65,536 bits per egress, one copy. A bank takes one write and one read a cycle
    * - ``ins_reseq``
-     - List heads and tails, skid FIFOs (5 entries of 310 bits per plane)
+     - List heads and tails, skid FIFOs (5 entries of 310 bits per plane), links waiting for their bank (5 per plane), one staged write per bank
      - Flops
    * - ``ins_tx``
      - Cells, 512 x 256 bits
@@ -100,7 +100,7 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Error log, 16 x 135 bits
      - Flops, because it takes two writes a cycle
 
-No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and the sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
+No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. The reorder buffer's lists keep their heads and tails in flops, and each release lane reads one slot-table word a cycle, which holds the released TLP's cells and the link to its successor. The sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
 
 Bank placement in the ingress buffer
 ------------------------------------

@@ -399,10 +399,19 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches its 16 descriptors. No queue is ever given more than 16 TLPs.
    * - ``test_reseq_order.test_one_list_rate``
      - ``ins_reseq``
-     - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 0.50 TLPs a cycle. The same stream on VC 1 with room open is then reported.
+     - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 1.00 TLP a cycle, because a list releases in consecutive cycles. The same stream on VC 1 with room open is then reported.
    * - ``test_reseq_order.test_four_plane_rate``
      - ``ins_reseq``
      - The same stream spread over four planes in turn must reach 1.00 TLP a cycle, the most one output queue takes.
+   * - ``test_reseq_order.test_four_lists_two_a_cycle``
+     - ``ins_reseq``
+     - Four one-cell posted streams, each on its own plane and so in one list, two on each VC, held with the output queues closed, then released. The rate over the middle half must reach 2.00 TLPs a cycle. Marked as an expected failure at 1.88, because two releases of a cycle must read different banks of the slot table and the copy queue fills now and then.
+   * - ``test_reseq_order.test_slot_table_waits``
+     - ``ins_reseq``
+     - One one-cell posted stream pinned to each plane, 120 TLPs a plane, with room open, so that four descriptors and four links a cycle meet on the banks of the slot table. Links must wait for their banks, some releases must read a link that still waits, and some must read a word whose write lands in the cycle of the read. Every TLP must leave intact and in order.
+   * - ``test_reseq_order.test_chained_read_barrier_met_late``
+     - ``ins_reseq``
+     - A posted write held on plane 1 while 16 reads of the same domain arrive on plane 0, so no read's barrier is met at arrival. No read may leave before the write. Once the write is out, the reads must leave in order one a cycle.
    * - ``test_reseq_resv.test_large_write_wait_bounded``
      - ``ins_reseq``
      - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within (N + 1)(T_rel + T_try) + 2N - 1, with T_rel and T_try measured in the same run (design specification, Exit bound).

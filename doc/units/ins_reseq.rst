@@ -180,9 +180,11 @@ offered cell, or leaves it waiting, and gives the cell's address with the
 take.
 
 The unit collects the addresses of each plane's TLP as its cells are taken,
-and calls the TLP by the address of its first cell (its slot). When the last
-cell is offered, two facts about the TLP are found in that cycle and
-registered with its completion:
+and calls the TLP by the address of its last cell (its slot). The cell buffer
+writes at most one cell per bank in a cycle, so the TLPs that complete in one
+cycle have their slots in different banks. When the last cell is offered, two
+facts about the TLP are found in that cycle and registered with its
+completion:
 
 * whether its posted barrier is met, compared with the posted frontier of its
   source and VC as registered at the start of that cycle, and
@@ -192,10 +194,10 @@ The frontier used is one cycle older than the one that the lists see. A
 frontier only moves forward, so the older one can only report a barrier as
 unmet for one cycle longer. An IDO write whose barrier is met only by the
 newer frontier joins its in-order list instead of the early list, which the
-ordering rules allow. When the last cell is taken the TLP is complete, and in
-the next cycle its descriptor, which holds the addresses of its other cells
-and its metadata, is written at its slot in the descriptor RAMs of its plane,
-and it joins its list:
+ordering rules allow. When the last cell is taken the TLP is complete. In the
+next cycle it joins its list, and its descriptor (the addresses of its first
+cell and of its other cells but the last, IDO, pool and dword count) goes to
+the slot table (see Storage):
 
 =========== ================================================================
 List        TLPs
@@ -209,21 +211,20 @@ CPL         Completions
 There is one list of each kind per source, VC and plane, in arrival order. A
 plane delivers the TLPs of one stream in sequence order, so the next TLP of a
 stream is always at the head of one of its lists. The list heads (slot,
-number, barrier, RO, met, size) are registers. The rest of each list is a
-chain of links in the link RAMs of its plane: the link of a TLP holds the slot
-and head fields of the TLP after it.
+number, barrier, RO, met, size) and tails are registers. The rest of each list
+is a chain of links in the slot table: the link of a TLP holds the slot and
+head fields of the TLP after it.
 
-When a TLP joins a list that is not empty, its link is written at the list's
-tail, also when that tail is released alone in the same cycle. That link is
-never read, because the released slot is not popped again before it is freed
-and reused, and every later occupant of the slot has its link written when a
-successor joins its list. The link is written into the link RAMs one cycle
-after the append, from registers, and the write is kept for one more cycle. A
-pop reads the link RAM in the cycle of its release and uses the data in the
-next cycle. A link written in either of those two cycles is not yet in the
-RAM's read data, so the pop takes it from the two write registers, the newer
-first. Both address compares are made in the cycle of the release and
-registered, so the cycle that uses the link only selects.
+When a TLP joins a list that is not empty, a link is made at the list's tail.
+No link is made when that tail is released alone in the same cycle, because
+the new TLP then becomes the head. The link waits in a register for a cycle
+and then in a queue of its plane until its bank of the slot table is free, and
+a link whose slot is popped while it waits is dropped. A pop reads the slot
+table in the cycle of its release and uses the data in the next cycle. A link
+that is not yet in the RAM at the read, because it was made in that cycle,
+still waits, or is written at the end of that cycle, is taken from where it
+is. The compares are made in the cycle of the read and registered, so the
+cycle that uses the link only selects.
 
 Bank placement and progress
 ---------------------------
@@ -254,8 +255,10 @@ lanes, ``NUM_PLANES`` cycles, before it is taken. It waits no more than five
 cycles at full size (``a_skid_head_wait_bounded``). Its credit is back at the
 plane in the next cycle, so a connection that has run out of credits sends
 its next cell within seven cycles, and a skid full of five cells drains
-within 30 cycles. The plane's own wait for a connection is bounded by its
-aging claim.
+within 30 cycles. A last cell that is held back for the slot table's links
+(see Storage) is not on offer while it is held, and that hold ends within the
+bound of ``a_link_wait_bounded``, so the bound grows by that much for a last
+cell. The plane's own wait for a connection is bounded by its aging claim.
 
 Storage
 -------
@@ -266,25 +269,44 @@ Table             Entries                  Where             Accesses a cycle
 Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
                                            banks of 64
                                            (macros)
-Descriptors       512 x 121 bits per plane ``ins_ram_2p``,   1 write, 1 read
-                                           one per plane and  in every cycle
-                                           release lane
-Links             512 x 39 bits per plane  ``ins_ram_2p``,   1 write, 1 read
-                                           one per plane and  in every cycle
-                                           release lane
+Slot table        512 x 120 bits: 81 of    8 banks of 64     1 write and
+                  descriptor, 39 of link   words, one per    1 read per bank
+                                           cell bank, each
+                                           ``ins_reseq_ram``
+                                           on two 64 x 64
+                                           register-file
+                                           macros
+Link queues       5 links per plane        registers         1 push, 1 write
+Staged writes     1 per bank               registers         1 write
 List heads, tails 512 lists                registers         all heads each
                                                              cycle
-Skid FIFOs        8 x 307 bits per plane   registers         1 push, 1 pop
+Skid FIFOs        5 x 307 bits per plane   registers         1 push, 1 pop
 ================= ======================== ================= =================
 
-A plane completes at most one TLP a cycle, so each descriptor and link RAM has
-one writer. Two TLPs can be released in one cycle from the same plane, so
-each is kept twice, one copy read by each release lane. The RAMs are indexed
-by slot, so each plane's tables have room for all 512 slots although the four
-together never hold more than 512 TLPs. Every copy reads in every cycle, at
-the address of its release lane, and the data is used only for a lane that
-released. Read enables were left out because they fanned out from the release
-decision to every macro. Nothing follows more than one link in a cycle.
+The slot table holds one word per slot. The bank of a slot is the bank of the
+TLP's last cell, which the cell buffer wrote in the cycle before, and the cell
+buffer writes one cell per bank in a cycle. The descriptors of the TLPs that
+complete in one cycle therefore go to different banks and never wait. Each
+bank's write is registered, so the RAM is written one cycle after the write is
+chosen, and a read of the same word in that cycle takes the staged write's
+bits over the RAM's. A descriptor and a link go into different bits of one
+word at different times, so the wrapper writes under a bit mask. The table
+needs 16 macros and 65,536 bits, one copy.
+
+A link goes to the bank of the TLP it follows, which any other write may also
+want. A descriptor takes its bank first, and each plane queues its links, the
+oldest first, from a rotating plane priority. While a plane's queue and its
+link register hold four or more links, the plane's next last cell is not
+offered to the cell buffer, so that the queue of five never overflows. While a
+link has waited two cycles, no plane's next last cell is offered, so that the
+next cycle writes no descriptor and the link takes its bank. A cell already on
+offer stays on offer. A link is written within ``2 + 2 x NUM_PLANES + 2``
+cycles of reaching the head of its queue (``a_link_wait_bounded``).
+
+Each release lane reads one word a cycle, and a bank serves one read. Where
+two lanes want one bank, a commit keeps it from a chain and lane 0's commit
+from lane 1's, and the lane that gives way releases nothing in that cycle.
+Nothing follows more than one link in a cycle.
 
 Release rules
 -------------
@@ -384,38 +406,70 @@ out of that cycle's choice. If the commit is not released, the new choice is
 discarded and the commit is kept, so a queue holds its choice until it has
 room for the whole TLP, and a large TLP cannot be starved by small ones.
 
-A queue that releases its commit while no other TLP is eligible takes the
-successor of that TLP in its list in the next cycle, straight from the link
-that the release read, and releases it in the cycle after. Such a commit
-skips the eligibility stage, so it is checked a cycle after it is taken: it
-must carry the next number of its stream and, for NP and CPL, a barrier met
-at arrival or a completion with RO set. A commit that fails the check is
-dropped and the queue chooses again in that cycle.
-
-The lanes are given their queues a cycle ahead, and every RAM copy gets its
-own read address register, held at zero unless its plane is read, so that the
-read addresses come from registers and the load of an address is split over
-the copies. A queue keeping its commit gets a lane if the
+The lanes are given their queues a cycle ahead, so that the read address of
+a commit comes from a register. A queue keeping its commit gets a lane if the
 room left after the current cycle fits the committed TLP, which is exactly the
 condition it is released on. A queue taking a new commit gets a lane if any
 room is left, because the new TLP's size is known too late in the cycle. A
 lane whose queue turns out to be too full, or finds no copy-queue entry,
-releases nothing. Both lanes report their releases to the copy in lane order,
-and when only lane 1 releases, its TLP goes out on lane 0 with its descriptor
-from lane 1's RAM copies.
+releases no commit and is free for a chain. Lane 1 also releases no commit
+where its commit is in the same bank of the slot table as lane 0's. Both
+lanes report their releases to the copy in lane order, and when only lane 1
+releases, its TLP goes out on lane 0 with the word that lane 1 read. The room
+that decides which queues get a lane is compared for each outcome of the
+cycle's releases, one compare each from ``i_tx_room``, and the releases only
+select.
+
+A release whose queue takes no new commit in the same cycle arms a chain on
+its lane. In the next cycle the link that the release read names the TLP after
+it in its list, and that TLP is released in that cycle, straight from the
+link, if all of the following hold:
+
+* its list held it when the release popped its predecessor,
+* it carries the next number of its stream (any number for the early list),
+* for NP, its barrier was met at arrival, ``F`` has reached it now, or the
+  checkpoint covers the next number, and for CPL the same or RO is set,
+* its queue has room for it, and the copy queue has an entry for it, and
+* a lane releases no commit in that cycle.
+
+A chained posted TLP is marked in the window of early releases in the next
+cycle, as an early release is, and ``F`` steps over it from there, so that
+the chain's decision, which comes late in the cycle, does not drive the
+frontier. ``F`` then lags a chained posted release by two cycles, which only
+delays what waits for ``F``. A chained NP or CPL TLP steps its class number
+at once.
+
+The queue holds no commit while its chain runs, because the chain is armed
+only where the queue took none, so a queue never releases twice in a cycle.
+A chained release arms the next chain in turn, so a list gives a TLP every
+cycle, and a list filled at one TLP a cycle also drains at one a cycle. The
+chain is placed on a free lane before its check is known, and the lane reads
+the slot table at the successor's slot, so that the chain's own link and
+descriptor are read in the cycle of its release. A chain also gives way to a
+commit, and chain 1 to chain 0, in a bank of the slot table. A chain whose check fails
+releases nothing and leaves no state behind. Its TLP is then the head of its
+list, is offered to the commit stage in the next cycle and is chosen there as
+any other head, so a barrier that is met later is seen there. No lane is given
+to a chain ahead of time, so a chain never costs another queue its lane.
+
+A stream whose next TLP is in another of its lists is found by the commit
+stage, which compares every head with the next number of its stream and the
+two after it, a cycle ahead. When a chain ends because the stream's next TLP
+is in another list, that TLP is committed one cycle later, so the stream loses
+one cycle at each such switch.
 
 Room is ``i_tx_room`` of the previous cycle less the cells released to that
 queue and not yet taken, and less the cells released in the current cycle.
 The room in ``ins_tx`` only grows except through the cells handed to it, so
 this never overstates it.
 
-A list gives a TLP every second cycle: release in t, successor committed from
-its link in t+1 and released in t+2. The commit stage compares every head
-with the next number of its stream and the two after it, a cycle ahead, so a
-stream whose consecutive TLPs sit in different lists gives a TLP every cycle.
-``make build/test/reseq/sim/test_reseq_order.ok`` measures 0.50 TLPs a cycle
-for 1-cell writes of one stream on one plane and 1.00 for the same stream
-spread over four planes.
+``make build/test/reseq/sim/test_reseq_order.ok`` measures 1.00 TLPs a cycle
+for 1-cell writes of one stream on one plane, held and streamed, and 1.00 for
+the same stream spread over four planes. Four one-list streams on two posted
+queues drain at 1.88 TLPs a cycle, short of two because two releases of a
+cycle must read different banks of the slot table and the copy queue fills
+now and then (a known limitation). Sixteen reads of one list
+whose barrier is met only after they arrived leave one a cycle.
 
 Copy to ins_tx
 --------------
@@ -458,8 +512,8 @@ Reset
 -----
 
 ``i_rst_n`` clears the accounting, deny states, claimants, lists, frontiers,
-skid FIFOs, returned credits, the copy queue and window, and the cell
-buffer's free lists. TLPs in the buffer are lost, which is the core reset's
+link queues and staged writes of the slot table, skid FIFOs, returned
+credits, the copy queue and window, and the cell buffer's free lists. TLPs in the buffer are lost, which is the core reset's
 meaning for the whole switch. The planes start again with all their credits.
 From the first cycle after reset a request is answered and a cell is
 accepted.
@@ -479,9 +533,20 @@ Label                            Property
 ``a_one_claimant``               A (VC, class) has at most one claimant
 ``a_claimant_not_waiting``       A claimant is not in its waiting set
 ``a_two_releases``               At most two releases a cycle
+``a_one_release_per_queue``      A queue releases at most one TLP a cycle
+``a_chain_on_empty_queue``       A chain releases only on a queue with no commit
+``a_chain_on_free_lane``         A chain releases only on a lane with no commit
+``a_chains_on_two_lanes``        Two chains are placed on different lanes
+``a_commit_banks_differ``        Two commits released in a cycle read different
+                                 banks of the slot table
+``a_desc_banks_differ``          Descriptors of one cycle go to different banks
+``a_link_push_has_room``         A link never arrives at a full queue
+``a_link_wait_bounded``          A waiting link is written within 12 cycles at
+                                 full size
 ``a_room_kept``                  Cells in flight to a queue stay bounded
 ``a_commit_stays_eligible``      A held choice stays eligible until released
 ``a_slot_free_on_arrival``       A completed TLP's slot is not in use
+``a_release_of_held_slot``       Only a slot in use is released
 ``a_cell_for_this_port``         Every cell is addressed to this egress
 ``a_skid_never_overflows``       No cell arrives at a full skid
 ``a_taken_only_offered``         The buffer takes only offered writes
@@ -526,66 +591,77 @@ than cells were sent. Each test also fails if the simulation log shows a
 failed design assertion, among them those of Bank placement and progress and
 the ones that no cell is written twice or freed while not in use.
 
-================================================== ==================================================
-Test                                               What it covers
-================================================== ==================================================
-``test_latency_and_rate``                          Idle latency, and release rate when a full buffer
-                                                   drains
-``test_random_traffic``                            1,500 random TLPs from every source, all classes,
-                                                   RO and IDO, tightening room
-``test_out_of_order_planes``                       Long uneven plane delays and gaps
-``test_ro_passes_stuck_write``                     A write held on a stalled plane while RO writes
-                                                   pass and the window stops at 64
-``test_ido_passes_stuck_write``                    The same with IDO writes of seven other ID classes
-``test_barrier_latched_far_behind``                Three reads held by a full NP queue while ``F``
-                                                   runs 3,100 past, two of them not at their list
-                                                   head
-``test_barrier_of_read_held_on_plane``             A read granted with no posted write outstanding
-                                                   waits on a stalled plane while ``F`` runs 2,200
-                                                   past its barrier, then must leave
-``test_sequence_wrap``                             4,400 posted and 2,200 completions of one domain
-                                                   over every plane
-``test_near_full_banks``                           Every floor and the shared pool filled, then
-                                                   released in bursts while planes deliver
-``test_reservation_rules``                         Floor, shared pool, cap, claimant and deny-retry
-                                                   answers checked one by one
-``test_large_tlp_not_starved``                     9-cell writes among 1-cell writes into a 12-cell
-                                                   queue
-``test_claimant_keeps_large_write_moving``         A source floor full of held reads while 1-cell
-                                                   writes flood the pool
-``test_reset_mid_traffic``                         Reset with TLPs in every stage, then new traffic
-                                                   from the first cycle after
-``test_writers_wait_near_full``                    Every floor and the shared caps of four closed
-                                                   queues parked in alternate batches, so that the
-                                                   floors fill one half of the banks, then 9-cell
-                                                   posted writes on VC 0 with the output queue
-                                                   taking cells in bursts. The buffer must come
-                                                   within 16 free cells and a write must wait for
-                                                   a bank
-``test_paused_plane_connection``                   Plane 0 gets no credit back for 300 cycles in the
-                                                   middle of its TLPs, then credits return late on
-                                                   two planes
-``test_output_not_ready``                          Random traffic while ``ins_tx`` takes cells in
-                                                   half the cycles
-``test_reads_meet_writes_on_bank``                 The buffer parked the same way, then posted VC 0
-                                                   flooded with 1- and 9-cell writes on all four
-                                                   planes, the output always ready. It must see a
-                                                   write wait for a bank and a read lose its bank to
-                                                   a waiting write. Marked as an expected failure
-``test_copy_rate.test_copy_rate_pinned_sources``,  15 sources send 9-cell posted writes over four
-``test_copy_rate_spread_sources``                  planes, pinned and at random, into a model of the
-                                                   output queue's room with its 16 descriptors per
-                                                   queue and the 12-TLP rule. The copy must carry at
-                                                   least 2.53 cells a cycle
-``test_copy_rate.test_copy_keeps_descriptors``     Mixed 1- and 9-cell writes from 15 sources into an
-                                                   output queue model that drains 0.3 cells a cycle.
-                                                   No queue is given more than 16 TLPs
-``test_reseq_resv.test_large_write_wait_bounded``  Source 0's floor full of held reads, then its 40
-                                                   9-cell writes against 300 1-cell writes from each
-                                                   other source. Every write must be granted within
-                                                   (N + 1)(T_rel + T_try) + 2N - 1 cycles of its
-                                                   first request, with T_rel and T_try measured
-================================================== ==================================================
+======================================================== ==================================================
+Test                                                     What it covers
+======================================================== ==================================================
+``test_latency_and_rate``                                Idle latency, and release rate when a full buffer
+                                                         drains
+``test_random_traffic``                                  1,500 random TLPs from every source, all classes,
+                                                         RO and IDO, tightening room
+``test_out_of_order_planes``                             Long uneven plane delays and gaps
+``test_ro_passes_stuck_write``                           A write held on a stalled plane while RO writes
+                                                         pass and the window stops at 64
+``test_ido_passes_stuck_write``                          The same with IDO writes of seven other ID classes
+``test_barrier_latched_far_behind``                      Three reads held by a full NP queue while ``F``
+                                                         runs 3,100 past, two of them not at their list
+                                                         head
+``test_barrier_of_read_held_on_plane``                   A read granted with no posted write outstanding
+                                                         waits on a stalled plane while ``F`` runs 2,200
+                                                         past its barrier, then must leave
+``test_sequence_wrap``                                   4,400 posted and 2,200 completions of one domain
+                                                         over every plane
+``test_near_full_banks``                                 Every floor and the shared pool filled, then
+                                                         released in bursts while planes deliver
+``test_reservation_rules``                               Floor, shared pool, cap, claimant and deny-retry
+                                                         answers checked one by one
+``test_large_tlp_not_starved``                           9-cell writes among 1-cell writes into a 12-cell
+                                                         queue
+``test_claimant_keeps_large_write_moving``               A source floor full of held reads while 1-cell
+                                                         writes flood the pool
+``test_reset_mid_traffic``                               Reset with TLPs in every stage, then new traffic
+                                                         from the first cycle after
+``test_writers_wait_near_full``                          Every floor and the shared caps of four closed
+                                                         queues parked in alternate batches, so that the
+                                                         floors fill one half of the banks, then 9-cell
+                                                         posted writes on VC 0 with the output queue
+                                                         taking cells in bursts. The buffer must come
+                                                         within 16 free cells and a write must wait for
+                                                         a bank
+``test_paused_plane_connection``                         Plane 0 gets no credit back for 300 cycles in the
+                                                         middle of its TLPs, then credits return late on
+                                                         two planes
+``test_output_not_ready``                                Random traffic while ``ins_tx`` takes cells in
+                                                         half the cycles
+``test_reads_meet_writes_on_bank``                       The buffer parked the same way, then posted VC 0
+                                                         flooded with 1- and 9-cell writes on all four
+                                                         planes, the output always ready. It must see a
+                                                         write wait for a bank and a read lose its bank to
+                                                         a waiting write. Marked as an expected failure
+``test_copy_rate.test_copy_rate_pinned_sources``,        15 sources send 9-cell posted writes over four
+``test_copy_rate_spread_sources``                        planes, pinned and at random, into a model of the
+                                                         output queue's room with its 16 descriptors per
+                                                         queue and the 12-TLP rule. The copy must carry at
+                                                         least 2.53 cells a cycle
+``test_copy_rate.test_copy_keeps_descriptors``           Mixed 1- and 9-cell writes from 15 sources into an
+                                                         output queue model that drains 0.3 cells a cycle.
+                                                         No queue is given more than 16 TLPs
+``test_reseq_order.test_one_list_rate``                  One stream of 1-cell writes on one plane, held and
+                                                         then streamed, at 1 TLP a cycle
+``test_reseq_order.test_four_plane_rate``                The same stream over four planes, at 1 TLP a cycle
+``test_reseq_order.test_four_lists_two_a_cycle``         Four one-list streams on two queues, at 2 TLPs a
+                                                         cycle. Marked as an expected failure at 1.88
+``test_reseq_order.test_slot_table_waits``               One one-cell stream pinned to each plane, so
+                                                         that links wait for their banks and releases
+                                                         read words still waiting or written in the
+                                                         cycle of the read
+``test_reseq_order.test_chained_read_barrier_met_late``  16 reads of one list behind a posted write on
+                                                         another plane, one a cycle once the write is out
+``test_reseq_resv.test_large_write_wait_bounded``        Source 0's floor full of held reads, then its 40
+                                                         9-cell writes against 300 1-cell writes from each
+                                                         other source. Every write must be granted within
+                                                         (N + 1)(T_rel + T_try) + 2N - 1 cycles of its
+                                                         first request, with T_rel and T_try measured
+======================================================== ==================================================
 
 Every test of ``test_reseq`` except ``test_reads_meet_writes_on_bank``, and
 the three tests of ``test_copy_rate``, pass on the simulator and on Verilator
@@ -678,62 +754,62 @@ since the frontier steps were added beside the window lookup.
 Measured figures
 ----------------
 
-From ``test_latency_and_rate`` at seed 1
-(``make build/test/reseq/verilator/test_reseq.ok``):
+From ``test_latency_and_rate`` and ``test_reseq_order`` at seed 1
+(``make build/test/reseq/sim/test_reseq.ok`` and
+``make build/test/reseq/sim/test_reseq_order.ok``):
 
 ========================================== ========== ======================
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.90 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.78 a     2 TLPs a cycle
                                            cycle
-One list                                   1 TLP in   by the release
-                                           3 cycles   pipeline
-One stream alternating between lists       2 TLPs in  by the release
-                                           3 cycles   pipeline
+One list, held and streamed                1.00 a     1 TLP a cycle
+                                           cycle
+One stream over four planes                1.00 a     1 TLP a cycle
+                                           cycle
+Four one-list streams on two queues        1.88 a     2 TLPs a cycle
+                                           cycle
 ========================================== ========== ======================
 
-The release rate includes filling and emptying the pipeline. With the copy
-limit on the earlier release stage, the same test measured 1.83 TLPs a cycle,
-a drain of held 9-cell writes at 3.14 cells a cycle and the 9-cell stream from
-every source at 3.58 cells a cycle out. ``test_copy_rate`` measures the copy
-at 3.33 cells a cycle against the 2.53 of line rate.
+From ``make synth-unit UNIT=ins_reseq`` at full size:
+
+========================================== ========== ======================
+Figure                                     Measured   Budget or target
+========================================== ========== ======================
+Worst slack, slow corner                   -166.2 ps  0
+Flop bits, whole unit                      59,748
+Flop bits outside reservations, copy,      36,253     10,000
+skids and cell buffer
+Slot table macros (``fakeregfile_64x64``)  16         16
+Slot table RAM bits                        65,536     90 kbit
+========================================== ========== ======================
+
+The release rate includes filling and emptying the pipeline. With the slot
+table and chained releases, ``make build/test/reseq/sim/test_reseq.ok``
+measured 1.78 TLPs a cycle for the drain of 377 held 1-cell writes, a drain of
+held 9-cell writes at 3.25 cells a cycle and the 9-cell stream from every
+source at 3.65 cells a cycle out. ``test_copy_rate`` measures the copy at 3.33
+cells a cycle against the 2.53 of line rate.
 
 Known limitations
 -----------------
 
 * Timing is not met. ``make synth-unit UNIT=ins_reseq`` at 16 ports and 4
-  planes, slow corner, misses 2.5 ns by 285.7 ps with 55,328 flop bits and
-  338,084 cells with the release pipeline. The copy changes, synthesized
-  without the release pipeline and with the two-port RAMs as black boxes
-  (``SYNTH_BLACKBOX=ins_ram_2p``), gave -285.0 ps and 54,698 flop bits. The
-  two together have not been synthesized. The failing groups, worst first,
-  are the shared-pool decision of the reservations (from ``claim_r`` through
-  the claimed cells, the pool left and the fit of the second pick, up to
-  286 ps), the copy's read choice (up to 237 ps), the frontier and window
-  update (141 ps), the commit stage (109 ps), the return of the copy's cells
-  to the pools (42 ps) and the pop into the list heads (22 ps). With the
-  reservation checks on registered space vectors, the reservation paths miss
-  by up to 100 ps (``taken_r`` through the vector shift, the fit of the second
-  pick and the grant into ``deny_r`` and ``next_grant_r``), and the return of
-  the copy's cells is no longer among the failing paths.
-* Flops: about 55,000 flop bits against the goal of 22,000. The list heads,
-  tails and cached head fields stay in flops because the commit stage looks at
-  every list head in parallel. The copy's 32-cell window holds 8,192 bits of
-  data, and a 16-cell window carried only 2.47 cells a cycle in
-  ``test_copy_rate``.
-* The descriptor and link RAMs are kept per plane, each with room for all 512
-  slots, and twice, once per release lane: 16 RAMs and 655,360 bits per
-  egress, all read in every cycle. Indexing descriptors by the bank of the
-  last cell, which four completions of one cycle never share, would need one
-  copy.
-* One list releases at most one TLP every second cycle. A stream whose TLPs
-  all cross one plane, as in pinned mode, is limited to that rate.
-* A chained commit of an NP or CPL TLP whose barrier was not met at arrival
-  fails its check even when the barrier is covered, and the queue then
-  chooses through the eligibility stage a cycle later. A lane given to a
-  chained commit that fails its check releases nothing in that cycle.
+  planes, slow corner, misses 2.5 ns by 166.2 ps with 59,748 flop bits and
+  388,308 cells. The 50 worst endpoints are all in the reservation part
+  (``taken_r`` into ``next_grant_r`` and ``deny_r``).
+* Flops: 59,748 flop bits in the unit. The lists, frontiers, eligibility,
+  slot table queues, release lanes, arrival and sampling hold 36,253 of them,
+  against a budget of 10,000, and the list heads, tails and
+  cached head fields of the 512 lists (source, VC, kind and plane) alone hold
+  24,832. They stay in flops because the commit stage looks at every list head
+  in parallel. A list per stream rather than per stream and plane would be
+  needed to reach the budget.
+* Two releases of one cycle must read different banks of the slot table, and
+  the copy queue fills now and then, so four one-list streams on two queues
+  drain at 1.88 TLPs a cycle, not 2 (``test_four_lists_two_a_cycle``).
 * The skid bypass puts a plane's cell valid into the cell buffer's write
   placement in the cycle the cell arrives. That path is timed only with the
   unit constraints, not at the top level.
