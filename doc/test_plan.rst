@@ -616,12 +616,12 @@ The bounded proofs were timed one after another with SymbiYosys, each writing it
 Proof                            Depth        Engine                   Outcome  Wall time
 ================================ ============ ======================== ======== =========
 ``dv/formal/bal/bal.sby``        12           abc bmc3                 pass     297 s
-``dv/formal/reseq/reseq.sby``    8            abc bmc3                 pass     54 s
+``dv/formal/reseq/reseq.sby``    9            abc bmc3                 pass     137 s
 ``dv/units/cellbuf/cellbuf.sby`` 16           smtbmc bitwuzla          pass     724 s
 ``dv/formal/plane/plane.sby``    all, 24      PDR, bmc                 pass     about 25 s
 ================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the release pipeline's two new inputs driven from its own model and passes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the slot table and chained releases and passes. Its ninth step takes about 30 seconds and a tenth did not finish in two and a half minutes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 

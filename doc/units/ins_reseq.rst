@@ -733,23 +733,31 @@ Property                     Meaning
 
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
-assertions for simulation. The harness drives the two arrival inputs of
+assertions for simulation. The harness drives the arrival inputs of
 ``ins_reseq_order``, the barrier result and the one-hot list of each arriving
-TLP, from its own model, with the frontier of the current cycle. The proof instance includes the link RAMs of the
-lists (8 entries each) and the early head compares. The proof is bounded at
-depth 8: two cycles of reset and six cycles of operation. That is enough for
-up to three TLPs to be released, and for a TLP to be released after a later
-TLP of its stream has arrived on the other plane, but not for both of them.
-It passes with the release pipeline (``make build/formal/reseq.ok``). Deeper
-bounds were not run on this design, so the bound is short.
-``a_release_in_time`` cannot be reached within that depth and is checked in
-simulation only. The proof covers ``ins_reseq_order`` alone, not the skid
-FIFOs, the cell buffer or the copy.
+TLP, from its own model, with the frontier of the current cycle, and delivers
+no TLP on a plane that the slot table holds back. The proof instance includes
+the slot table with 8 slots, one per bank, so that the descriptors of one
+cycle never share a bank, as at full size, with its link queues, staged
+writes and forwarding, the chains and the early head compares.
 
-The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``,
-uses 12-bit sequence numbers. With the release pipeline it released 11,619
-TLPs with no failed check on the simulator at seed 1. It has not been run
-since the frontier steps were added beside the window lookup.
+The proof is bounded at depth 9: two cycles of reset and seven cycles of
+operation. A TLP created in the first cycle after reset is released four
+cycles after its grant, so the bound covers one TLP's passage from grant to
+release and the releases behind it to the end of the bound, chained ones
+among them. It passes (``make build/formal/reseq.ok``). The induction does
+not close on this harness, whose model counters are not bounded by the
+design, so the proof is not run in prove mode. A bound of 20 did not finish
+step 9 in two and a half minutes, and ``a_release_in_time``, whose 16 cycles
+are beyond any bound that finishes, is checked in simulation only. The proof
+covers ``ins_reseq_order`` alone, not the skid FIFOs, the cell buffer or the
+copy.
+
+The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``
+on the simulator, uses 12-bit sequence numbers. With the slot table and chained releases it released
+11,642 TLPs in 20,000 cycles with no failed assertion at seed 1, 11,629 at
+seed 2 and 11,562 at seed 3, and with ``-D PROGRESS``, which keeps the room
+open and checks ``a_release_in_time``, 11,598 at seed 1.
 
 Measured figures
 ----------------

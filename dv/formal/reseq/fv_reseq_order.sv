@@ -51,17 +51,6 @@ module fv_reseq_order
     end
   end
 
-  // Room downstream and copy entries, held open for the progress check
-  logic room_open;
-  logic copy_open;
-`ifdef PROGRESS
-  assign room_open = 1'b1;
-  assign copy_open = 1'b1;
-`else
-  assign room_open = i_room_open;
-  assign copy_open = i_copy_open;
-`endif
-
   // Unit under proof
   logic       [NUM_PLANES-1:0] comp_valid;
   logic       [    SLOT_W-1:0] comp_slot  [NUM_PLANES];
@@ -97,7 +86,7 @@ module fv_reseq_order
       .o_plane_hold(plane_hold),
       .i_tx_room   (tx_room),
       .i_tx_sent   (tx_sent),
-      .i_copy_free (copy_open ? 4'd8 : 4'd1),
+      .i_copy_free (i_copy_open ? 4'd8 : 4'd1),
       .i_next_grant(next_grant),
       .o_rel_valid (rel_valid),
       .o_rel_slot  (rel_slot),
@@ -250,7 +239,7 @@ module fv_reseq_order
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        tx_room[v][c] = room_open ? DEPTH_W'(64) : '0;
+        tx_room[v][c] = i_room_open ? DEPTH_W'(64) : '0;
         tx_sent[v][c] = (v == 0) ? sent[c] : '0;
       end
     end
@@ -412,9 +401,6 @@ module fv_reseq_order
           assert (rel_in_order[j]);
         end
       end
-`ifdef PROGRESS
-      assert (!late);
-`endif
     end
   end
 

@@ -1,20 +1,13 @@
-[tasks]
-order
-progress
-
 [options]
-order: mode bmc
-order: depth 20
-progress: mode bmc
-progress: depth 24
+mode bmc
+depth 9
 multiclock off
 
 [engines]
 abc bmc3
 
 [script]
-order: read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_ram_2p.sv ins_reseq_ram.sv ins_reseq_table.sv ins_reseq_lists.sv ins_reseq_front.sv ins_reseq_elig.sv ins_reseq_lanes.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
-progress: read_slang -D FORMAL -D SYNTHESIS -D PROGRESS ins_pkg.sv ins_rr_arb.sv ins_ram_2p.sv ins_reseq_ram.sv ins_reseq_table.sv ins_reseq_lists.sv ins_reseq_front.sv ins_reseq_elig.sv ins_reseq_lanes.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
+read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_rr_arb.sv ins_ram_2p.sv ins_reseq_ram.sv ins_reseq_table.sv ins_reseq_lists.sv ins_reseq_front.sv ins_reseq_elig.sv ins_reseq_lanes.sv ins_reseq_order.sv fv_reseq_order.sv --top fv_reseq_order
 prep -top fv_reseq_order
 
 [files]
