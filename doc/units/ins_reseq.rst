@@ -663,13 +663,12 @@ Test                                                     What it covers
                                                          first request, with T_rel and T_try measured
 ======================================================== ==================================================
 
-Every test of ``test_reseq`` except ``test_reads_meet_writes_on_bank``, and
-the three tests of ``test_copy_rate``, pass on the simulator and on Verilator
-at seed 1 (``make build/test/reseq/sim/test_reseq.ok``,
-``make build/test/reseq/sim/test_copy_rate.ok``, and the same with
-``verilator``). They were run with the release pipeline and with the copy
-limit each on its own, not on the two together. The 4-port, 2-plane run of the
-tests was not repeated after the rebuild.
+Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
+``test_reseq_resv`` passes, or fails as expected where it is so marked, on the
+simulator and on Verilator at seed 1 with the slot table and chained releases
+(``make build/test/reseq/sim/test_reseq.ok`` and the other three modules, and
+the same with ``verilator``). The 4-port, 2-plane run of the tests was not
+repeated.
 
 The buffer places writes on the banks with the most free cells, so parked
 cells spread evenly over the eight banks and the free cells stay spread too.
