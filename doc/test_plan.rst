@@ -630,7 +630,7 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` is an expected failure at 1.81 TLPs a cycle against 2 on the current design (1.90 with the chained commit alone). One list of the reorder buffer releases a TLP every second cycle. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
+* ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
 * ``test_errors.test_link_up_during_broadcasts`` passes on the current design, although the receive unit still holds its link states while a broadcast is queued. Before the last changes it missed the broadcasts of about the next 76 cycles at 4 ports. The interface specification gives no bound for a link change to reach routing, and the test allows 32 cycles, so its stimulus no longer shows the delay. Whether a burst kept a broadcast queued at every moment was not checked.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
