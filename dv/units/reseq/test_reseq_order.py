@@ -117,7 +117,7 @@ async def test_four_lists_two_a_cycle(dut):
     env.plane_delay = (0, 0)
     set_rooms(env, 0, 0)
     planes = env.num_planes
-    lists = ((1, 0, 0), (2, 0, 1 % planes), (3, 1, 2 % planes), (4, 1, 3 % planes))
+    lists = ((1, 0, 0), (2, 0, 1 % planes), (1, 1, 2 % planes), (2, 1, 3 % planes))
     tlps = []
     for index in range(STREAM_TLPS // 4 * 4):
         src, vc, plane = lists[index % 4]
