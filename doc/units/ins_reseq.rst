@@ -667,8 +667,11 @@ Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
 ``test_reseq_resv`` passes, or fails as expected where it is so marked, on the
 simulator and on Verilator at seed 1 with the slot table and chained releases
 (``make build/test/reseq/sim/test_reseq.ok`` and the other three modules, and
-the same with ``verilator``). The 4-port, 2-plane run of the tests was not
-repeated.
+the same with ``verilator``). At 4 ports and 2 planes only ``test_reseq_order``
+was run, on the simulator, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
+same parameters for the harness. All its tests pass there but
+``test_four_plane_rate``, which reaches 0.67 TLPs a cycle (0.50 before the
+chained releases, see Known limitations).
 
 The buffer places writes on the banks with the most free cells, so parked
 cells spread evenly over the eight banks and the free cells stay spread too.
@@ -821,6 +824,10 @@ Known limitations
   24,832. They stay in flops because the commit stage looks at every list head
   in parallel. A list per stream rather than per stream and plane would be
   needed to reach the budget.
+* A stream that alternates between two lists, as over two planes, reaches
+  0.67 TLPs a cycle: its list that was popped in the cycle before is left out
+  of the commit stage for one cycle, and its chain finds the stream's number
+  after next. Over four planes it reaches 1.00.
 * Two releases of one cycle must read different banks of the slot table, and
   the copy queue fills now and then, so four one-list streams on two queues
   drain at 1.88 TLPs a cycle, not 2 (``test_four_lists_two_a_cycle``).
