@@ -296,7 +296,9 @@ module ins_reseq_order
       .o_next_seq     (o_next_seq)
   );
 
-  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0
+  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0. A
+  // posted TLP leaves without its barrier, which nothing after the lists reads, so that the
+  // heads of the posted and early lists keep none.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       logic lane;
@@ -311,7 +313,8 @@ module ins_reseq_order
           tlp_class_e'(pop_kind[lane]);
       o_rel_meta[j].seq = pop_seq[lane];
       o_rel_meta[j].ncells = pop_ncells[lane];
-      o_rel_meta[j].barrier = pop_barrier[lane];
+      o_rel_meta[j].barrier = (pop_kind[lane] == KIND_W'(CLS_NP)) ||
+          (pop_kind[lane] == KIND_W'(CLS_CPL)) ? pop_barrier[lane] : '0;
       o_rel_meta[j].ro = pop_ro[lane];
     end
   end
@@ -422,7 +425,7 @@ module ins_reseq_order
           commit_nxt[v][c].slot    = cand_slot[src][v][c];
           commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
           commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
-          commit_nxt[v][c].barrier = cand_head[src][v][c].barrier;
+          commit_nxt[v][c].barrier = (c == int'(CLS_P)) ? '0 : cand_head[src][v][c].barrier;
           commit_nxt[v][c].ro      = cand_head[src][v][c].ro;
         end
         commit_good[v][c]    = commit_r[v][c].valid;
