@@ -125,8 +125,7 @@ module ins_reseq_lanes
   logic [RELEASES-1:0] lane_chain;
   logic                lane_from     [RELEASES];
   logic [  QUEUES-1:0] chain_q;
-  logic [  QUEUES-1:0] rel_any;
-  logic [NCELLS_W-1:0] rel_ncells    [ NUM_VCS] [NUM_CLASSES];
+  logic [NCELLS_W-1:0] chain_cells   [  QUEUES];
   logic [RELEASES-1:0] read_valid;
   logic [  SLOT_W-1:0] read_slot     [RELEASES];
   logic                read_first;
@@ -291,7 +290,6 @@ module ins_reseq_lanes
         chain_q[chain_queue[i]] = 1'b1;
       end
     end
-    rel_any = release_q | chain_q;
   end
 
   // Read the slot table at each lane's commit, or at a chain's successor whether or not its
@@ -311,23 +309,34 @@ module ins_reseq_lanes
     end
   end
 
-  // Form the room left after this cycle both with and without a release, then select
+  // Take the size of the chain that may release on each queue from the registered pops, so
+  // that the chain's decision only selects among sums formed beforehand
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      chain_cells[q] = i_pop_head[0].ncells;
+      if (pop_r[1].valid && (chain_queue[1] == Q_W'(q))) begin
+        chain_cells[q] = i_pop_head[1].ncells;
+      end
+    end
+  end
+
+  // Form the room left after this cycle with no release, a commit or a chain, then select
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic [ROOM_W-1:0] kept;
-        logic [ROOM_W-1:0] spent;
-        rel_ncells[v][c] = i_commit_ncells[v][c];
-        for (int i = 0; i < RELEASES; i++) begin
-          if (chain_go[i] && (pop_r[i].vc == VC_W'(v)) &&
-              ((pop_r[i].kind == KIND_W'(c)) ||
-               ((c == int'(CLS_P)) && (pop_r[i].kind == KIND_W'(KIND_EARLY))))) begin
-            rel_ncells[v][c] = i_pop_head[i].ncells;
-          end
+        logic [ROOM_W-1:0] spent_commit;
+        logic [ROOM_W-1:0] spent_chain;
+        kept = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
+        spent_commit = kept - ROOM_W'(i_commit_ncells[v][c]);
+        spent_chain = kept - ROOM_W'(chain_cells[v*NUM_CLASSES+c]);
+        if (release_q[v*NUM_CLASSES+c]) begin
+          room_next[v][c] = spent_commit;
+        end else if (chain_q[v*NUM_CLASSES+c]) begin
+          room_next[v][c] = spent_chain;
+        end else begin
+          room_next[v][c] = kept;
         end
-        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
-        spent           = kept - ROOM_W'(rel_ncells[v][c]);
-        room_next[v][c] = rel_any[v*NUM_CLASSES+c] ? spent : kept;
       end
     end
   end
@@ -345,19 +354,29 @@ module ins_reseq_lanes
   end
 
   // Count room in flight, preparing the count for every number of cells handed over, which
-  // comes late
+  // comes late, and for no release, a commit or a chain
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        inflight_nxt[v][c] = '0;
+        logic [ROOM_W-1:0] with_idle;
+        logic [ROOM_W-1:0] with_commit;
+        logic [ROOM_W-1:0] with_chain;
+        with_idle   = inflight_r[v][c];
+        with_commit = inflight_r[v][c];
+        with_chain  = inflight_r[v][c];
         for (int n = 0; n < 2 ** SENT_W; n++) begin
-          logic [ROOM_W-1:0] less_idle;
-          logic [ROOM_W-1:0] less_rel;
-          less_idle = inflight_r[v][c] - ROOM_W'(n);
-          less_rel  = inflight_r[v][c] + ROOM_W'(rel_ncells[v][c]) - ROOM_W'(n);
           if (i_tx_sent[v][c] == SENT_W'(n)) begin
-            inflight_nxt[v][c] = rel_any[v*NUM_CLASSES+c] ? less_rel : less_idle;
+            with_idle   = inflight_r[v][c] - ROOM_W'(n);
+            with_commit = inflight_r[v][c] + ROOM_W'(i_commit_ncells[v][c]) - ROOM_W'(n);
+            with_chain  = inflight_r[v][c] + ROOM_W'(chain_cells[v*NUM_CLASSES+c]) - ROOM_W'(n);
           end
+        end
+        if (release_q[v*NUM_CLASSES+c]) begin
+          inflight_nxt[v][c] = with_commit;
+        end else if (chain_q[v*NUM_CLASSES+c]) begin
+          inflight_nxt[v][c] = with_chain;
+        end else begin
+          inflight_nxt[v][c] = with_idle;
         end
       end
     end
