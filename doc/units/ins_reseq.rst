@@ -783,16 +783,16 @@ Four one-list streams on two queues        1.88 a     2 TLPs a cycle
                                            cycle
 ========================================== ========== ======================
 
-From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=1`` at full size, the
+From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at full size, the
 second row with the reservation part and the copy as black boxes:
 
 ========================================== ========== ======================
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
-Worst slack, slow corner                   -58.8 ps   0
+Worst slack, slow corner                   -147.0 ps  0
 Worst slack without reservations and copy  5.8 ps     0
-Flop bits, whole unit                      59,749
-Flop bits outside reservations, copy,      36,254     10,000
+Flop bits, whole unit                      56,649
+Flop bits outside reservations, copy,      33,154     10,000
 skids and cell buffer
 Slot table macros (``fakeregfile_64x64``)  16         16
 Slot table RAM bits                        65,536     90 kbit
@@ -808,20 +808,21 @@ cells a cycle against the 2.53 of line rate.
 Known limitations
 -----------------
 
-* Timing is not met. ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=1`` at 16
-  ports and 4 planes, slow corner, misses 2.5 ns by 58.8 ps with 59,749 flop
-  bits and 379,435 cells. The 50 worst endpoints are all in the reservation
-  part (``taken_r`` into ``next_grant_r`` and ``deny_r``, up to 58.8 ps) and
-  the copy (``win_info_r`` into ``unread_r`` and ``issue_slot_r``, up to
-  45.7 ps). The same design with two threads missed by 166.2 ps, in the
-  reservation part alone. With the reservation part and the copy as black
-  boxes (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest meets
-  2.5 ns with 5.8 ps to spare.
-* Flops: 59,749 flop bits in the unit. The lists, frontiers, eligibility,
-  slot table queues, release lanes, arrival and sampling hold 36,254 of them,
+* Timing is not met. ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at 16
+  ports and 4 planes, slow corner, misses 2.5 ns by 147.0 ps with 56,649 flop
+  bits and 361,007 cells. The 50 worst endpoints are all in the copy
+  (``win_info_r`` and ``head_lane_r`` into ``unread_r``, ``issue_r``,
+  ``issue_slot_r`` and ``issue_addr_r``, up to 147.0 ps) and the reservation
+  part (``taken_r`` into ``deny_r`` and ``next_grant_r``, up to 110.8 ps).
+  With the reservation part and the copy as black boxes
+  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest met 2.5 ns
+  with 5.8 ps to spare, measured before the last change to the room counts,
+  which only shortens paths.
+* Flops: 56,649 flop bits in the unit. The lists, frontiers, eligibility,
+  slot table queues, release lanes, arrival and sampling hold 33,154 of them,
   against a budget of 10,000, and the list heads, tails and
   cached head fields of the 512 lists (source, VC, kind and plane) alone hold
-  24,832. They stay in flops because the commit stage looks at every list head
+  21,760. They stay in flops because the commit stage looks at every list head
   in parallel. A list per stream rather than per stream and plane would be
   needed to reach the budget.
 * A stream that alternates between two lists, as over two planes, reaches
