@@ -816,8 +816,9 @@ Known limitations
   part (``taken_r`` into ``deny_r`` and ``next_grant_r``, up to 110.8 ps).
   With the reservation part and the copy as black boxes
   (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest met 2.5 ns
-  with 5.8 ps to spare, measured before the last change to the room counts,
-  which only shortens paths.
+  with 5.8 ps to spare, measured before the last change to the room counts.
+  That run was not repeated on the final design, so the rest may still miss
+  by less than the 78.2 ps of the 50th worst endpoint.
 * Flops: 56,649 flop bits in the unit. The lists, frontiers, eligibility,
   slot table queues, release lanes, arrival and sampling hold 33,154 of them,
   against a budget of 10,000, and the list heads, tails and
