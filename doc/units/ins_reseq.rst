@@ -832,7 +832,10 @@ Known limitations
   after next. Over four planes it reaches 1.00.
 * Two releases of one cycle must read different banks of the slot table, and
   the copy queue fills now and then, so four one-list streams on two queues
-  drain at 1.88 TLPs a cycle, not 2 (``test_four_lists_two_a_cycle``).
+  drain at 1.88 TLPs a cycle, not 2 (``test_four_lists_two_a_cycle``), and
+  the drain of held 1-cell writes in ``test_latency_and_rate`` gives 1.78,
+  against 1.83 with a copy of each table per plane and lane. The lanes are
+  given their queues without regard to banks.
 * The skid bypass puts a plane's cell valid into the cell buffer's write
   placement in the cycle the cell arrives. That path is timed only with the
   unit constraints, not at the top level.
