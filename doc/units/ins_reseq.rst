@@ -790,7 +790,7 @@ second row with the reservation part and the copy as black boxes:
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Worst slack, slow corner                   -147.0 ps  0
-Worst slack without reservations and copy  5.8 ps     0
+Worst slack without reservations and copy  -22.8 ps   0
 Flop bits, whole unit                      56,649
 Flop bits outside reservations, copy,      33,154     10,000
 skids and cell buffer
@@ -815,10 +815,10 @@ Known limitations
   ``issue_slot_r`` and ``issue_addr_r``, up to 147.0 ps) and the reservation
   part (``taken_r`` into ``deny_r`` and ``next_grant_r``, up to 110.8 ps).
   With the reservation part and the copy as black boxes
-  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest met 2.5 ns
-  with 5.8 ps to spare, measured before the last change to the room counts.
-  That run was not repeated on the final design, so the rest may still miss
-  by less than the 78.2 ps of the 50th worst endpoint.
+  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest misses by
+  22.8 ps, from the release registers through a chain's check and the room
+  select to the lanes' read slots (``lane_slot``). The design before the last
+  change to the room counts met 2.5 ns there with 5.8 ps to spare.
 * Flops: 56,649 flop bits in the unit. The lists, frontiers, eligibility,
   slot table queues, release lanes, arrival and sampling hold 33,154 of them,
   against a budget of 10,000, and the list heads, tails and
