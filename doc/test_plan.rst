@@ -427,10 +427,19 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches its 16 descriptors. No queue is ever given more than 16 TLPs.
    * - ``test_reseq_order.test_one_list_rate``
      - ``ins_reseq``
-     - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 0.50 TLPs a cycle. The same stream on VC 1 with room open is then reported.
+     - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 1.00 TLP a cycle, because a list releases in consecutive cycles. The same stream on VC 1 with room open is then reported.
    * - ``test_reseq_order.test_four_plane_rate``
      - ``ins_reseq``
      - The same stream spread over four planes in turn must reach 1.00 TLP a cycle, the most one output queue takes.
+   * - ``test_reseq_order.test_four_lists_two_a_cycle``
+     - ``ins_reseq``
+     - Four one-cell posted streams, each on its own plane and so in one list, two on each VC, held with the output queues closed, then released. The rate over the middle half must reach 2.00 TLPs a cycle. Marked as an expected failure at 1.88, because two releases of a cycle must read different banks of the slot table and the copy queue fills now and then.
+   * - ``test_reseq_order.test_slot_table_waits``
+     - ``ins_reseq``
+     - One one-cell posted stream pinned to each plane, 120 TLPs a plane, with room open, so that four descriptors and four links a cycle meet on the banks of the slot table. Links must wait for their banks, some releases must read a link that still waits, and some must read a word whose write lands in the cycle of the read. Every TLP must leave intact and in order.
+   * - ``test_reseq_order.test_chained_read_barrier_met_late``
+     - ``ins_reseq``
+     - A posted write held on plane 1 while 16 reads of the same domain arrive on plane 0, so no read's barrier is met at arrival. No read may leave before the write. Once the write is out, the reads must leave in order one a cycle.
    * - ``test_reseq_resv.test_large_write_wait_bounded``
      - ``ins_reseq``
      - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within (N + 1)(T_rel + T_try) + 2N - 1, with T_rel and T_try measured in the same run (design specification, Exit bound).
@@ -674,12 +683,12 @@ The bounded proofs were timed one after another with SymbiYosys, each writing it
 Proof                            Depth        Engine                   Outcome  Wall time
 ================================ ============ ======================== ======== =========
 ``dv/formal/bal/bal.sby``        12           abc bmc3                 pass     297 s
-``dv/formal/reseq/reseq.sby``    8            abc bmc3                 pass     54 s
+``dv/formal/reseq/reseq.sby``    9            abc bmc3                 pass     137 s
 ``dv/units/cellbuf/cellbuf.sby`` 16           smtbmc bitwuzla          pass     724 s
 ``dv/formal/plane/plane.sby``    all, 24      PDR, bmc                 pass     about 25 s
 ================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the release pipeline's two new inputs driven from its own model and passes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the slot table and chained releases and passes. Its ninth step takes about 30 seconds and a tenth did not finish in two and a half minutes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 
@@ -688,7 +697,7 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` is an expected failure at 1.81 TLPs a cycle against 2 on the current design (1.90 with the chained commit alone). One list of the reorder buffer releases a TLP every second cycle. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
+* ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
 * ``test_errors.test_link_up_during_broadcasts`` follows the interface specification's rule that routing keeps its link states while broadcasts follow each other without a gap. The burst goes on for 300 cycles after the link rises, then stops for 100 cycles, and only broadcasts that start 32 cycles or more after the gap must reach the port. The specification gives no bound for a link change to reach routing, so the 32 cycles are the test's own allowance. On the current design at 4 ports, no broadcast of the 400 cycles between the rise and the end of the gap reached the port, and every one after the allowance did.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.

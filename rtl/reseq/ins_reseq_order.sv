@@ -7,6 +7,8 @@ module ins_reseq_order
     parameter  int RELEASES    = 2,
     parameter  int COPY_DEPTH  = 8,
     parameter  int SLOTS       = RESEQ_CELLS,
+    parameter  int BANKS       = 8,
+    parameter  int DESC_W      = 81,
     localparam int SLOT_W      = $clog2(SLOTS),
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
@@ -22,6 +24,10 @@ module ins_reseq_order
     input cell_meta_t                  i_comp_meta [NUM_PLANES],
     input logic       [NUM_PLANES-1:0] i_comp_met,
     input logic       [     LISTS-1:0] i_comp_list [NUM_PLANES],
+    input logic       [    DESC_W-1:0] i_comp_desc [NUM_PLANES],
+
+    // Planes whose next TLP must not complete yet
+    output logic [NUM_PLANES-1:0] o_plane_hold,
 
     // Output queue room and cells handed over
     input logic [DEPTH_W-1:0] i_tx_room[NUM_VCS][NUM_CLASSES],
@@ -30,15 +36,11 @@ module ins_reseq_order
     // Free entries of the copy queue
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
-    // Slots of the TLPs chosen for release, a cycle ahead of the release, per plane
-    output logic [SLOT_W-1:0] o_pick_slot[NUM_PLANES][RELEASES],
-
-    // Released TLPs
-    output logic       [   RELEASES-1:0] o_rel_valid,
-    output logic       [     SLOT_W-1:0] o_rel_slot [RELEASES],
-    output logic       [PLANE_IDX_W-1:0] o_rel_plane[RELEASES],
-    output logic                         o_rel_lane [RELEASES],
-    output cell_meta_t                   o_rel_meta [RELEASES],
+    // Released TLPs, with their descriptors
+    output logic       [RELEASES-1:0] o_rel_valid,
+    output logic       [  SLOT_W-1:0] o_rel_slot [RELEASES],
+    output cell_meta_t                o_rel_meta [RELEASES],
+    output logic       [  DESC_W-1:0] o_rel_desc [RELEASES],
 
     // Next sequence number to grant per stream
     input logic [SEQ_W-1:0] i_next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES],
@@ -51,9 +53,7 @@ module ins_reseq_order
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int ROOM_W = DEPTH_W + 2;
-  localparam int QUEUES = NUM_VCS * NUM_CLASSES;
-  localparam int Q_W = $clog2(QUEUES);
+  localparam int LINK_W = SLOT_W + $bits(reseq_head_t);
 
   typedef reseq_head_t head_t;
 
@@ -72,112 +72,93 @@ module ins_reseq_order
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
-    logic                   chained;
+    logic [SEQ_W-1:0]       barrier;
+    logic                   ro;
   } commit_t;
 
-  typedef struct packed {
-    logic                   valid;
-    logic [IDX_W-1:0]       src;
-    logic [VC_W-1:0]        vc;
-    logic [KIND_W-1:0]      kind;
-    logic [PLANE_IDX_W-1:0] plane;
-    logic [SLOT_W-1:0]      slot;
-    logic [SEQ_W-1:0]       seq;
-    logic [NCELLS_W-1:0]    ncells;
-  } pop_t;
-
   // Lists of complete TLPs per source, VC, kind and plane
-  logic     [ NUM_PLANES-1:0] list_valid_nxt[ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [     SLOT_W-1:0] list_head_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                      head_r        [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                      head_nxt      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic    [ NUM_PLANES-1:0] list_valid_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [     SLOT_W-1:0] list_head_r    [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                     head_r         [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  head_t                     head_nxt       [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   // Only the next state of the valid bits is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [ NUM_PLANES-1:0] list_valid_r  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [ NUM_PLANES-1:0] list_valid_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Posted frontier and class order
-  logic     [      SEQ_W-1:0] frontier_r    [ NUM_PORTS] [    NUM_VCS];
-  logic     [      SEQ_W-1:0] class_seq_r   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       covered_r     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       after_r       [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       step_posted   [ NUM_PORTS] [    NUM_VCS];
-  logic                       step_class    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] early_pop;
-  logic     [      IDX_W-1:0] pop_src       [  RELEASES];
-  logic     [       VC_W-1:0] pop_vc        [  RELEASES];
-  logic     [     KIND_W-1:0] pop_kind      [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] pop_plane     [  RELEASES];
-  logic     [      SEQ_W-1:0] pop_seq       [  RELEASES];
-  logic     [   RELEASES-1:0] pop_valid;
+  logic    [      SEQ_W-1:0] frontier_r     [ NUM_PORTS] [    NUM_VCS];
+  logic    [      SEQ_W-1:0] class_seq_r    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      covered_r      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      after_r        [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [            1:0] moved          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      step_posted    [ NUM_PORTS] [    NUM_VCS];
+  logic                      step_class     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
-  // Arbitration state
-  commit_t                    commit_r      [   NUM_VCS] [NUM_CLASSES];
-  commit_t                    commit_nxt    [   NUM_VCS] [NUM_CLASSES];
-  logic     [     ROOM_W-1:0] inflight_r    [   NUM_VCS] [NUM_CLASSES];
-  logic     [     ROOM_W-1:0] inflight_nxt  [   NUM_VCS] [NUM_CLASSES];
-  logic     [     ROOM_W-1:0] room_left_r   [   NUM_VCS] [NUM_CLASSES];
-  logic     [     ROOM_W-1:0] room_next     [   NUM_VCS] [NUM_CLASSES];
-  logic     [     QUEUES-1:0] lane_q_r      [  RELEASES];
-  logic     [     QUEUES-1:0] lane_q_nxt    [  RELEASES];
-  logic     [     QUEUES-1:0] lane_sel      [  RELEASES];
-  logic     [     SLOT_W-1:0] lane_slot     [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] lane_plane    [  RELEASES];
-  logic     [     SLOT_W-1:0] lane_slot_nxt [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] lane_plane_nxt[  RELEASES];
-  logic     [     SLOT_W-1:0] read_addr_r   [NUM_PLANES] [   RELEASES];
-  logic     [     SLOT_W-1:0] read_addr_nxt [NUM_PLANES] [   RELEASES];
-  logic     [        Q_W-1:0] rel_ptr_r;
-  logic     [        Q_W-1:0] rel_ptr_nxt;
-  pop_t                       pop_r         [  RELEASES];
-  pop_t                       pop_nxt       [  RELEASES];
+  // Commits and their fields
+  commit_t                   commit_r       [   NUM_VCS] [NUM_CLASSES];
+  commit_t                   commit_nxt     [   NUM_VCS] [NUM_CLASSES];
+  logic                      commit_good    [   NUM_VCS] [NUM_CLASSES];
+  logic    [      IDX_W-1:0] commit_src     [   NUM_VCS] [NUM_CLASSES];
+  logic    [     KIND_W-1:0] commit_kind    [   NUM_VCS] [NUM_CLASSES];
+  logic    [PLANE_IDX_W-1:0] commit_plane   [   NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] commit_slot    [   NUM_VCS] [NUM_CLASSES];
+  logic    [      SEQ_W-1:0] commit_seq     [   NUM_VCS] [NUM_CLASSES];
+  logic    [   NCELLS_W-1:0] commit_ncells  [   NUM_VCS] [NUM_CLASSES];
+  logic    [      SEQ_W-1:0] commit_barrier [   NUM_VCS] [NUM_CLASSES];
+  logic                      commit_ro      [   NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] next_slot      [   NUM_VCS] [NUM_CLASSES];
+
+  // Releases per queue and per lane
+  logic                      commit_out     [   NUM_VCS] [NUM_CLASSES];
+  logic    [   RELEASES-1:0] next_pop_valid;
+  logic    [      IDX_W-1:0] next_pop_src   [  RELEASES];
+  logic    [       VC_W-1:0] next_pop_vc    [  RELEASES];
+  logic    [     KIND_W-1:0] next_pop_kind  [  RELEASES];
+  logic    [PLANE_IDX_W-1:0] next_pop_plane [  RELEASES];
+  logic    [   RELEASES-1:0] pop_valid;
+  logic    [      IDX_W-1:0] pop_src        [  RELEASES];
+  logic    [       VC_W-1:0] pop_vc         [  RELEASES];
+  logic    [     KIND_W-1:0] pop_kind       [  RELEASES];
+  logic    [PLANE_IDX_W-1:0] pop_plane      [  RELEASES];
+  logic    [     SLOT_W-1:0] pop_slot       [  RELEASES];
+  logic    [      SEQ_W-1:0] pop_seq        [  RELEASES];
+  logic    [   NCELLS_W-1:0] pop_ncells     [  RELEASES];
+  logic    [      SEQ_W-1:0] pop_barrier    [  RELEASES];
+  logic                      pop_ro         [  RELEASES];
+  logic                      pop_chained    [  RELEASES];
+  logic    [   RELEASES-1:0] chain_go;
+  logic    [   RELEASES-1:0] early_pop;
+
+  // Slot table reads and the links they return
+  logic    [   RELEASES-1:0] read_valid;
+  logic    [     SLOT_W-1:0] read_slot      [  RELEASES];
+  logic                      read_first;
+  logic    [     DESC_W-1:0] read_desc      [  RELEASES];
+  logic    [     LINK_W-1:0] read_link      [  RELEASES];
+  logic    [ NUM_PLANES-1:0] link_valid;
+  logic    [     SLOT_W-1:0] link_slot      [NUM_PLANES];
+  logic    [     LINK_W-1:0] link_data      [NUM_PLANES];
+  logic    [     SLOT_W-1:0] pop_next       [  RELEASES];
+  head_t                     pop_head       [  RELEASES];
+  logic    [   RELEASES-1:0] pop_single;
 
   // Arrivals
-  head_t                      comp_head     [NUM_PLANES];
-
-  // Pops
-  logic     [     SLOT_W-1:0] pop_next      [  RELEASES];
-  head_t                      pop_head      [  RELEASES];
-  logic     [   RELEASES-1:0] pop_single;
+  head_t                     comp_head      [NUM_PLANES];
 
   // Eligibility and candidates
-  logic     [ NUM_PLANES-1:0] eligible      [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  logic     [ NUM_PLANES-1:0] eligible_next [ NUM_PORTS] [    NUM_VCS] [      KINDS];
-  head_t                      cand_head     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [     SLOT_W-1:0] cand_slot     [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic                       early_any     [ NUM_PORTS] [    NUM_VCS];
-  logic     [PLANE_IDX_W-1:0] early_plane   [ NUM_PORTS] [    NUM_VCS];
-  logic                       early_advance [ NUM_PORTS] [    NUM_VCS];
-  pick_t                      cand          [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [  NUM_PORTS-1:0] queue_req     [   NUM_VCS] [NUM_CLASSES];
-  logic     [      IDX_W-1:0] queue_src     [   NUM_VCS] [NUM_CLASSES];
-  logic                       queue_any     [   NUM_VCS] [NUM_CLASSES];
-  logic                       queue_take    [   NUM_VCS] [NUM_CLASSES];
-  logic     [     QUEUES-1:0] want;
-
-  // Eligibility inputs
-  logic     [            1:0] moved         [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] next_pop_valid;
-  logic     [      IDX_W-1:0] next_pop_src  [  RELEASES];
-  logic     [       VC_W-1:0] next_pop_vc   [  RELEASES];
-  logic     [     KIND_W-1:0] next_pop_kind [  RELEASES];
-  logic     [PLANE_IDX_W-1:0] next_pop_plane[  RELEASES];
-  logic     [      IDX_W-1:0] commit_src    [   NUM_VCS] [NUM_CLASSES];
-  logic     [     KIND_W-1:0] commit_kind   [   NUM_VCS] [NUM_CLASSES];
-  logic     [PLANE_IDX_W-1:0] commit_plane  [   NUM_VCS] [NUM_CLASSES];
-
-  logic     [     QUEUES-1:0] release_q;
-
-  // Successor of a lone release, committed straight from its link
-  logic                       chain_r       [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_nxt     [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_lane_r  [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_lane_nxt[   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_take    [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_check_r [   NUM_VCS] [NUM_CLASSES];
-  logic                       chain_check_nxt[  NUM_VCS] [NUM_CLASSES];
-  logic                       commit_good   [   NUM_VCS] [NUM_CLASSES];
-  logic     [   RELEASES-1:0] pop_follows;
+  logic    [ NUM_PLANES-1:0] eligible       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  logic    [ NUM_PLANES-1:0] eligible_next  [ NUM_PORTS] [    NUM_VCS] [      KINDS];
+  head_t                     cand_head      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [     SLOT_W-1:0] cand_slot      [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic                      early_any      [ NUM_PORTS] [    NUM_VCS];
+  logic    [PLANE_IDX_W-1:0] early_plane    [ NUM_PORTS] [    NUM_VCS];
+  logic                      early_advance  [ NUM_PORTS] [    NUM_VCS];
+  pick_t                     cand           [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic    [  NUM_PORTS-1:0] queue_req      [   NUM_VCS] [NUM_CLASSES];
+  logic    [      IDX_W-1:0] queue_src      [   NUM_VCS] [NUM_CLASSES];
+  logic                      queue_any      [   NUM_VCS] [NUM_CLASSES];
+  logic                      queue_take     [   NUM_VCS] [NUM_CLASSES];
 
   function automatic logic [PLANE_IDX_W-1:0] lowest_plane(input logic [NUM_PLANES-1:0] vec);
     logic [PLANE_IDX_W-1:0] idx;
@@ -197,7 +178,7 @@ module ins_reseq_order
       /* verilator lint_off UNUSEDSIGNAL */
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
-      meta                = i_comp_meta[k];
+      meta                 = i_comp_meta[k];
       comp_head[k].seq     = meta.seq;
       comp_head[k].barrier = meta.barrier;
       comp_head[k].ro      = meta.ro;
@@ -206,16 +187,11 @@ module ins_reseq_order
     end
   end
 
-  // Split the pops into fields
+  // Mark early releases for the posted window
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      pop_valid[j]   = pop_r[j].valid;
-      pop_src[j]     = pop_r[j].src;
-      pop_vc[j]      = pop_r[j].vc;
-      pop_kind[j]    = pop_r[j].kind;
-      pop_plane[j]   = pop_r[j].plane;
-      pop_seq[j]     = pop_r[j].seq;
-      early_pop[j]   = pop_r[j].valid && (pop_r[j].kind == KIND_W'(KIND_EARLY));
+      early_pop[j] = pop_valid[j] && ((pop_kind[j] == KIND_W'(KIND_EARLY)) ||
+                                      ((pop_kind[j] == KIND_W'(CLS_P)) && pop_chained[j]));
     end
   end
 
@@ -231,9 +207,7 @@ module ins_reseq_order
       .i_comp_slot (i_comp_slot),
       .i_comp_head (comp_head),
       .i_comp_list (i_comp_list),
-      .i_read_addr (read_addr_r),
-      .i_read_slot (lane_slot),
-      .i_read_plane(lane_plane),
+      .i_pop_link  (read_link),
       .i_pop_valid (pop_valid),
       .i_pop_src   (pop_src),
       .i_pop_vc    (pop_vc),
@@ -247,19 +221,55 @@ module ins_reseq_order
       .o_head_nxt  (head_nxt),
       .o_pop_next  (pop_next),
       .o_pop_head  (pop_head),
-      .o_pop_single(pop_single)
+      .o_pop_single(pop_single),
+      .o_link_valid(link_valid),
+      .o_link_slot (link_slot),
+      .o_link_data (link_data)
   );
 
-  // Step the next numbers of the streams that release in order
+  ins_reseq_table #(
+      .NUM_PLANES(NUM_PLANES),
+      .RELEASES  (RELEASES),
+      .SLOTS     (SLOTS),
+      .BANKS     (BANKS),
+      .DESC_W    (DESC_W),
+      .LINK_W    (LINK_W)
+  ) u_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_desc_valid(i_comp_valid),
+      .i_desc_slot (i_comp_slot),
+      .i_desc_data (i_comp_desc),
+      .i_link_valid(link_valid),
+      .i_link_slot (link_slot),
+      .i_link_data (link_data),
+      .i_pop_valid (pop_valid),
+      .i_pop_slot  (pop_slot),
+      .i_read_valid(read_valid),
+      .i_read_slot (read_slot),
+      .i_read_first(read_first),
+      .o_read_desc (read_desc),
+      .o_read_link (read_link),
+      .o_plane_hold(o_plane_hold)
+  );
+
+  // Step the next numbers of the streams that release in order. A chain comes late in the
+  // cycle, so only its enable meets the stream decode here, and a posted TLP released by a
+  // chain is marked in the window like an early release, which the frontier steps over.
   always_comb begin
     for (int s = 0; s < NUM_PORTS; s++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        step_posted[s][v] = release_q[v*NUM_CLASSES+int'(CLS_P)] &&
-                            (commit_r[v][CLS_P].src == IDX_W'(s)) &&
-                            (commit_r[v][CLS_P].kind == KIND_W'(CLS_P));
+        step_posted[s][v] = commit_out[v][CLS_P] && (commit_src[v][CLS_P] == IDX_W'(s)) &&
+                            (commit_kind[v][CLS_P] == KIND_W'(CLS_P));
         step_class[s][v][CLS_P] = 1'b0;
         for (int c = 1; c < NUM_CLASSES; c++) begin
-          step_class[s][v][c] = release_q[v*NUM_CLASSES+c] && (commit_r[v][c].src == IDX_W'(s));
+          step_class[s][v][c] = commit_out[v][c] && (commit_src[v][c] == IDX_W'(s));
+          for (int i = 0; i < RELEASES; i++) begin
+            if (chain_go[i] && (pop_src[i] == IDX_W'(s)) && (pop_vc[i] == VC_W'(v)) &&
+                (pop_kind[i] == KIND_W'(c))) begin
+              step_class[s][v][c] = 1'b1;
+            end
+          end
         end
       end
     end
@@ -269,61 +279,43 @@ module ins_reseq_order
       .NUM_PORTS(NUM_PORTS),
       .RELEASES (RELEASES)
   ) u_front (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_step_posted(step_posted),
-      .i_step_class (step_class),
-      .i_early_valid(early_pop),
-      .i_early_src  (pop_src),
-      .i_early_vc   (pop_vc),
-      .i_early_seq  (pop_seq),
-      .i_next_grant (i_next_grant),
-      .o_frontier   (frontier_r),
-      .o_class_seq  (class_seq_r),
-      .o_covered    (covered_r),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_step_posted  (step_posted),
+      .i_step_class   (step_class),
+      .i_early_valid  (early_pop),
+      .i_early_src    (pop_src),
+      .i_early_vc     (pop_vc),
+      .i_early_seq    (pop_seq),
+      .i_next_grant   (i_next_grant),
+      .o_frontier     (frontier_r),
+      .o_class_seq    (class_seq_r),
+      .o_covered      (covered_r),
       .o_covered_after(after_r),
-      .o_moved      (moved),
-      .o_next_seq   (o_next_seq)
+      .o_moved        (moved),
+      .o_next_seq     (o_next_seq)
   );
 
-  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0
+  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0. A
+  // posted TLP leaves without its barrier, which nothing after the lists reads, so that the
+  // heads of the posted and early lists keep none.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
-      pop_t pop;
       logic lane;
-      lane = (j == 0) ? !pop_r[0].valid : 1'b1;
-      pop  = pop_r[lane];
-      if (j == 1 && !pop_r[0].valid) begin
-        pop.valid = 1'b0;
-      end
-      o_rel_valid[j] = pop.valid;
-      o_rel_lane[j] = lane;
-      o_rel_slot[j] = pop.slot;
-      o_rel_plane[j] = pop.plane;
+      lane = (j == 0) ? !pop_valid[0] : 1'b1;
+      o_rel_valid[j] = pop_valid[lane] && ((j == 0) || pop_valid[0]);
+      o_rel_slot[j] = pop_slot[lane];
+      o_rel_desc[j] = read_desc[lane];
       o_rel_meta[j] = '0;
-      o_rel_meta[j].src = PORT_W'(pop.src);
-      o_rel_meta[j].vc = pop.vc;
-      o_rel_meta[j].cls = (pop.kind == KIND_W'(KIND_EARLY)) ? CLS_P : tlp_class_e'(pop.kind);
-      o_rel_meta[j].seq = pop.seq;
-      o_rel_meta[j].ncells = pop.ncells;
-    end
-  end
-
-  // Pops decided this cycle, split into fields
-  always_comb begin
-    for (int j = 0; j < RELEASES; j++) begin
-      next_pop_valid[j] = pop_nxt[j].valid;
-      next_pop_src[j]   = pop_nxt[j].src;
-      next_pop_vc[j]    = pop_nxt[j].vc;
-      next_pop_kind[j]  = pop_nxt[j].kind;
-      next_pop_plane[j] = pop_nxt[j].plane;
-    end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        commit_src[v][c]   = commit_r[v][c].src;
-        commit_kind[v][c]  = commit_r[v][c].kind;
-        commit_plane[v][c] = commit_r[v][c].plane;
-      end
+      o_rel_meta[j].src = PORT_W'(pop_src[lane]);
+      o_rel_meta[j].vc = pop_vc[lane];
+      o_rel_meta[j].cls = (pop_kind[lane] == KIND_W'(KIND_EARLY)) ? CLS_P :
+          tlp_class_e'(pop_kind[lane]);
+      o_rel_meta[j].seq = pop_seq[lane];
+      o_rel_meta[j].ncells = pop_ncells[lane];
+      o_rel_meta[j].barrier = (pop_kind[lane] == KIND_W'(CLS_NP)) ||
+          (pop_kind[lane] == KIND_W'(CLS_CPL)) ? pop_barrier[lane] : '0;
+      o_rel_meta[j].ro = pop_ro[lane];
     end
   end
 
@@ -417,168 +409,35 @@ module ins_reseq_order
     end
   end
 
-  // Release committed TLPs whose queue has room for them. The room is taken a cycle old, less
-  // the cells released since, which keeps the output queue's input off this path. Room only
-  // grows apart from the cells handed over, so the old figure never overstates it.
+  // Commit the next choice of a queue that is empty or releasing
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        want[v*NUM_CLASSES+c] = commit_good[v][c] && !room_left_r[v][c][ROOM_W-1] &&
-                                (room_left_r[v][c] >= ROOM_W'(commit_r[v][c].ncells));
-      end
-    end
-  end
-
-  // Form the room left after this cycle both with and without the release, then select
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic [ROOM_W-1:0] kept;
-        logic [ROOM_W-1:0] spent;
-        kept            = ROOM_W'(i_tx_room[v][c]) - inflight_r[v][c];
-        spent           = kept - ROOM_W'(commit_r[v][c].ncells);
-        room_next[v][c] = release_q[v*NUM_CLASSES+c] ? spent : kept;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          room_left_r[v][c] <= '0;
-        end
-      end
-    end else begin
-      room_left_r <= room_next;
-    end
-  end
-
-  // Release the commits of the queues that the two lanes read, where they have room. The
-  // lanes were given their queues a cycle ahead, so that the RAM read addresses come from
-  // registers and not from the release decision.
-  always_comb begin
-    int budget;
-    budget = int'(i_copy_free);
-    for (int j = 0; j < RELEASES; j++) begin
-      if (pop_r[j].valid) begin
-        budget = budget - 1;
-      end
-    end
-    lane_sel[0] = lane_q_r[0] & want & {QUEUES{budget >= 1}};
-    lane_sel[1] = lane_q_r[1] & want & {QUEUES{budget >= ((lane_sel[0] != '0) ? 2 : 1)}};
-    release_q   = lane_sel[0] | lane_sel[1];
-
-    // Gather each lane's TLP as an AND-OR over the queues, whose selects are exclusive
-    rel_ptr_nxt = rel_ptr_r;
-    for (int j = 0; j < RELEASES; j++) begin
-      pop_nxt[j] = '0;
-    end
-    for (int q = 0; q < QUEUES; q++) begin
-      logic [VC_W-1:0] v;
-      logic [     1:0] c;
-      pop_t            entry;
-      v            = VC_W'(q / NUM_CLASSES);
-      c            = 2'(q % NUM_CLASSES);
-      entry.valid  = 1'b1;
-      entry.src    = commit_r[v][c].src;
-      entry.vc     = v;
-      entry.kind   = commit_r[v][c].kind;
-      entry.plane  = commit_r[v][c].plane;
-      entry.slot   = commit_r[v][c].slot;
-      entry.seq    = commit_r[v][c].seq;
-      entry.ncells = commit_r[v][c].ncells;
-      for (int j = 0; j < RELEASES; j++) begin
-        pop_nxt[j] = pop_nxt[j] | (entry & {$bits(pop_t) {lane_sel[j][q]}});
-      end
-      if (lane_sel[1][q] && (lane_sel[0] == '0)) begin
-        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
-      end
-      if (lane_sel[0][q]) begin
-        rel_ptr_nxt = (q == QUEUES - 1) ? '0 : Q_W'(q + 1);
-      end
-    end
-  end
-
-  // Commit the successor of a lone release straight from its link, and check it in the next
-  // cycle. It skips the eligibility stage, so it counts only as the next number of its stream
-  // and, for NP and CPL, with its barrier met or exempt. A commit that fails the check is
-  // dropped and the queue chooses again, as if it had none.
-  always_comb begin
-    for (int j = 0; j < RELEASES; j++) begin
-      case (pop_r[j].kind)
-        KIND_W'(KIND_EARLY): pop_follows[j] = 1'b1;
-        KIND_W'(CLS_P): pop_follows[j] = pop_head[j].seq == pop_r[j].seq + 1'b1;
-        KIND_W'(CLS_NP):
-        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) && pop_head[j].met;
-        default:
-        pop_follows[j] = (pop_head[j].seq == pop_r[j].seq + 1'b1) &&
-                         (pop_head[j].met || pop_head[j].ro);
-      endcase
-    end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic lane;
-        lane = chain_lane_r[v][c];
-        chain_take[v][c] = chain_r[v][c] && !pop_single[lane];
-        chain_check_nxt[v][c] = chain_take[v][c] ? pop_follows[lane] : chain_check_r[v][c];
-        commit_good[v][c] = commit_r[v][c].valid && (!commit_r[v][c].chained || chain_check_r[v][c]);
-      end
-    end
-  end
-
-  // Commit the next choice of a queue that is empty or releasing, and count room in flight. A
-  // queue that releases with no other choice takes the successor of that TLP in the next cycle,
-  // straight from its link, so that one list can release every second cycle.
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic                   released;
-        logic                   lane;
-        logic [      IDX_W-1:0] src;
-        logic [     KIND_W-1:0] kind;
-        logic [PLANE_IDX_W-1:0] plane;
-        src                  = queue_src[v][c];
-        kind                 = cand[src][v][c].kind;
-        plane                = cand[src][v][c].plane;
-        released             = release_q[v*NUM_CLASSES+c];
-        lane                 = chain_lane_r[v][c];
-        queue_take[v][c]     = (!commit_good[v][c] || released) && queue_any[v][c] &&
-                               !chain_take[v][c];
-        chain_nxt[v][c]      = released && !queue_any[v][c];
-        chain_lane_nxt[v][c] = lane_sel[1][v*NUM_CLASSES+c];
-        commit_nxt[v][c]     = commit_r[v][c];
-        if (chain_take[v][c]) begin
-          commit_nxt[v][c].valid   = 1'b1;
-          commit_nxt[v][c].chained = 1'b1;
-          commit_nxt[v][c].src    = pop_r[lane].src;
-          commit_nxt[v][c].kind   = pop_r[lane].kind;
-          commit_nxt[v][c].plane  = pop_r[lane].plane;
-          commit_nxt[v][c].slot   = pop_next[lane];
-          commit_nxt[v][c].seq    = pop_head[lane].seq;
-          commit_nxt[v][c].ncells = pop_head[lane].ncells;
-        end else if (!commit_good[v][c] || released) begin
+        logic [IDX_W-1:0] src;
+        src              = queue_src[v][c];
+        queue_take[v][c] = (!commit_r[v][c].valid || commit_out[v][c]) && queue_any[v][c];
+        commit_nxt[v][c] = commit_r[v][c];
+        if (!commit_r[v][c].valid || commit_out[v][c]) begin
           commit_nxt[v][c].valid   = queue_any[v][c];
-          commit_nxt[v][c].chained = 1'b0;
-          commit_nxt[v][c].src    = src;
-          commit_nxt[v][c].kind   = kind;
-          commit_nxt[v][c].plane  = plane;
-          commit_nxt[v][c].slot   = cand_slot[src][v][c];
-          commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
-          commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
+          commit_nxt[v][c].src     = src;
+          commit_nxt[v][c].kind    = cand[src][v][c].kind;
+          commit_nxt[v][c].plane   = cand[src][v][c].plane;
+          commit_nxt[v][c].slot    = cand_slot[src][v][c];
+          commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
+          commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
+          commit_nxt[v][c].barrier = (c == int'(CLS_P)) ? '0 : cand_head[src][v][c].barrier;
+          commit_nxt[v][c].ro      = cand_head[src][v][c].ro;
         end
-
-        // Prepare the count for every number of cells handed over, which comes late
-        inflight_nxt[v][c] = '0;
-        for (int n = 0; n < 2 ** SENT_W; n++) begin
-          logic [ROOM_W-1:0] less_idle;
-          logic [ROOM_W-1:0] less_rel;
-          less_idle = inflight_r[v][c] - ROOM_W'(n);
-          less_rel  = inflight_r[v][c] + ROOM_W'(commit_r[v][c].ncells) - ROOM_W'(n);
-          if (i_tx_sent[v][c] == SENT_W'(n)) begin
-            inflight_nxt[v][c] = released ? less_rel : less_idle;
-          end
-        end
+        commit_good[v][c]    = commit_r[v][c].valid;
+        commit_src[v][c]     = commit_r[v][c].src;
+        commit_kind[v][c]    = commit_r[v][c].kind;
+        commit_plane[v][c]   = commit_r[v][c].plane;
+        commit_slot[v][c]    = commit_r[v][c].slot;
+        commit_seq[v][c]     = commit_r[v][c].seq;
+        commit_ncells[v][c]  = commit_r[v][c].ncells;
+        commit_barrier[v][c] = commit_r[v][c].barrier;
+        commit_ro[v][c]      = commit_r[v][c].ro;
+        next_slot[v][c]      = commit_nxt[v][c].slot;
       end
     end
     for (int s = 0; s < NUM_PORTS; s++) begin
@@ -589,140 +448,73 @@ module ins_reseq_order
     end
   end
 
-  // Give the lanes the first two queues from the pointer that will hold a commit with room. The
-  // size of a new commit is known too late here, so a new commit counts if any room is left,
-  // and a lane given a queue that turns out too full releases nothing for a cycle.
-  always_comb begin
-    logic [QUEUES-1:0] likely;
-    logic [QUEUES-1:0] rotated;
-    logic [QUEUES-1:0] first_rot;
-    logic [QUEUES-1:0] second_rot;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic                keep;
-        logic [NCELLS_W-1:0] need;
-        keep = commit_good[v][c] && !release_q[v*NUM_CLASSES+c];
-        need = keep ? commit_r[v][c].ncells : NCELLS_W'(1);
-        likely[v*NUM_CLASSES+c] = (keep || queue_any[v][c] || chain_r[v][c]) &&
-                                  !room_next[v][c][ROOM_W-1] && (room_next[v][c] >= ROOM_W'(need));
-      end
-    end
-
-    // Rotate so that the pointer's queue is bit 0, then take the lowest two set bits
-    rotated = '0;
-    for (int o = 0; o < QUEUES; o++) begin
-      for (int q = 0; q < QUEUES; q++) begin
-        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
-          rotated[o] = likely[q];
-        end
-      end
-    end
-    first_rot  = rotated & (~rotated + 1'b1);
-    second_rot = (rotated & ~first_rot) & (~(rotated & ~first_rot) + 1'b1);
-    for (int j = 0; j < RELEASES; j++) begin
-      lane_q_nxt[j] = '0;
-    end
-    for (int o = 0; o < QUEUES; o++) begin
-      for (int q = 0; q < QUEUES; q++) begin
-        if (((int'(rel_ptr_nxt) + o) % QUEUES) == q) begin
-          lane_q_nxt[0][q] = first_rot[o];
-          lane_q_nxt[1][q] = second_rot[o];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int j = 0; j < RELEASES; j++) begin
-        lane_q_r[j] <= '0;
-      end
-    end else begin
-      lane_q_r <= lane_q_nxt;
-    end
-  end
-
-  // Register each lane's read address from the next commits. Every RAM copy gets its own
-  // address, held at zero unless its plane is read, to split the load of the address over
-  // the copies.
-  always_comb begin
-    for (int j = 0; j < RELEASES; j++) begin
-      lane_slot_nxt[j]  = '0;
-      lane_plane_nxt[j] = '0;
-      for (int k = 0; k < NUM_PLANES; k++) begin
-        read_addr_nxt[k][j] = '0;
-      end
-      for (int q = 0; q < QUEUES; q++) begin
-        // Only the slot and plane are used
-        /* verilator lint_off UNUSEDSIGNAL */
-        commit_t next;
-        /* verilator lint_on UNUSEDSIGNAL */
-        next = commit_nxt[q/NUM_CLASSES][q%NUM_CLASSES];
-        lane_slot_nxt[j] = lane_slot_nxt[j] | (next.slot & {SLOT_W{lane_q_nxt[j][q]}});
-        lane_plane_nxt[j] = lane_plane_nxt[j] | (next.plane & {PLANE_IDX_W{lane_q_nxt[j][q]}});
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_nxt[k][j] = read_addr_nxt[k][j] |
-              (next.slot & {SLOT_W{lane_q_nxt[j][q] && (next.plane == PLANE_IDX_W'(k))}});
-        end
-      end
-    end
-  end
+  ins_reseq_lanes #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES),
+      .RELEASES  (RELEASES),
+      .COPY_DEPTH(COPY_DEPTH),
+      .SLOTS     (SLOTS),
+      .BANKS     (BANKS)
+  ) u_lanes (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_commit_valid  (commit_good),
+      .i_commit_src    (commit_src),
+      .i_commit_kind   (commit_kind),
+      .i_commit_plane  (commit_plane),
+      .i_commit_slot   (commit_slot),
+      .i_commit_seq    (commit_seq),
+      .i_commit_ncells (commit_ncells),
+      .i_commit_barrier(commit_barrier),
+      .i_commit_ro     (commit_ro),
+      .i_next_slot     (next_slot),
+      .i_queue_any     (queue_any),
+      .i_tx_room       (i_tx_room),
+      .i_tx_sent       (i_tx_sent),
+      .i_copy_free     (i_copy_free),
+      .i_pop_next      (pop_next),
+      .i_pop_head      (pop_head),
+      .i_pop_single    (pop_single),
+      .i_frontier      (frontier_r),
+      .i_covered       (covered_r),
+      .o_commit_out    (commit_out),
+      .o_chain_go      (chain_go),
+      .o_next_valid    (next_pop_valid),
+      .o_next_src      (next_pop_src),
+      .o_next_vc       (next_pop_vc),
+      .o_next_kind     (next_pop_kind),
+      .o_next_plane    (next_pop_plane),
+      .o_pop_valid     (pop_valid),
+      .o_pop_src       (pop_src),
+      .o_pop_vc        (pop_vc),
+      .o_pop_kind      (pop_kind),
+      .o_pop_plane     (pop_plane),
+      .o_pop_slot      (pop_slot),
+      .o_pop_seq       (pop_seq),
+      .o_pop_ncells    (pop_ncells),
+      .o_pop_barrier   (pop_barrier),
+      .o_pop_ro        (pop_ro),
+      .o_pop_chained   (pop_chained),
+      .o_read_valid    (read_valid),
+      .o_read_slot     (read_slot),
+      .o_read_first    (read_first)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int j = 0; j < RELEASES; j++) begin
-        lane_slot[j]  <= '0;
-        lane_plane[j] <= '0;
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_r[k][j] <= '0;
-        end
-      end
-    end else begin
-      for (int j = 0; j < RELEASES; j++) begin
-        lane_slot[j]  <= lane_slot_nxt[j];
-        lane_plane[j] <= lane_plane_nxt[j];
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          read_addr_r[k][j] <= read_addr_nxt[k][j];
-        end
-      end
-    end
-  end
-
-  assign o_pick_slot = read_addr_r;
-
-  // Register control state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_ptr_r <= '0;
-      for (int j = 0; j < RELEASES; j++) begin
-        pop_r[j] <= '0;
-      end
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          commit_r[v][c]     <= '0;
-          inflight_r[v][c]   <= '0;
-          chain_r[v][c]       <= 1'b0;
-          chain_lane_r[v][c]  <= 1'b0;
-          chain_check_r[v][c] <= 1'b0;
+          commit_r[v][c] <= '0;
         end
       end
     end else begin
-      rel_ptr_r    <= rel_ptr_nxt;
-      pop_r        <= pop_nxt;
-      commit_r     <= commit_nxt;
-      inflight_r   <= inflight_nxt;
-      chain_r      <= chain_nxt;
-      chain_lane_r <= chain_lane_nxt;
-      chain_check_r <= chain_check_nxt;
+      commit_r <= commit_nxt;
     end
   end
 
 `ifndef SYNTHESIS
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_chk_vc
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_chk_cls
-      a_room_kept :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        inflight_r[v][c] <= ROOM_W'(TXQ_CELLS + MAX_TLP_CELLS));
       a_commit_stays_eligible :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         commit_good[v][c] |->
@@ -737,8 +529,8 @@ module ins_reseq_order
       slot_valid_r <= '0;
     end else begin
       for (int j = 0; j < RELEASES; j++) begin
-        if (pop_r[j].valid) begin
-          slot_valid_r[pop_r[j].slot] <= 1'b0;
+        if (pop_valid[j]) begin
+          slot_valid_r[pop_slot[j]] <= 1'b0;
         end
       end
       for (int k = 0; k < NUM_PLANES; k++) begin
@@ -754,8 +546,11 @@ module ins_reseq_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_valid[k] |-> !slot_valid_r[i_comp_slot[k]]);
   end
-  a_two_releases :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(release_q) <= RELEASES);
+  for (genvar j = 0; j < RELEASES; j++) begin : g_chk_lane
+    a_release_of_held_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_valid[j] |-> slot_valid_r[pop_slot[j]]);
+  end
 `endif
 
 endmodule
