@@ -27,6 +27,7 @@ rtl/seq/ins_seq_met.sv
 rtl/seq/ins_seq_flight.sv
 rtl/seq/ins_seq_bind.sv
 rtl/seq/ins_seq.sv
+rtl/reseq/ins_reseq_resv_claim.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv

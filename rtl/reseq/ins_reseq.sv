@@ -48,13 +48,6 @@ module ins_reseq
   localparam int SPARE_CELLS = RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR;
   localparam int SHARED_CELLS = (SPARE_CELLS < RESEQ_SHARED) ? SPARE_CELLS : RESEQ_SHARED;
 
-  // Cap each (VC, class) so that the other five caps leave room for its largest TLP
-  localparam int NP_CELLS = 2;
-  localparam int NP_CAP = NP_CELLS;
-  localparam int DATA_CAP_P = (SHARED_CELLS - 2 * NP_CAP - MAX_TLP_CELLS) / 3;
-  localparam int DATA_CAP_NP = (SHARED_CELLS - NP_CAP - NP_CELLS) / 4;
-  localparam int DATA_CAP = (DATA_CAP_P < DATA_CAP_NP) ? DATA_CAP_P : DATA_CAP_NP;
-
   typedef struct packed {
     logic              first;
     logic              last;
@@ -336,8 +329,6 @@ module ins_reseq
   ins_reseq_resv #(
       .NUM_PORTS   (NUM_PORTS),
       .SHARED_CELLS(SHARED_CELLS),
-      .DATA_CAP    (DATA_CAP),
-      .NP_CAP      (NP_CAP),
       .RETURNS     (CELLS_PER_BEAT),
       .RELEASES    (RELEASES)
   ) u_resv (

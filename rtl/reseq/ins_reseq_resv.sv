@@ -3,10 +3,8 @@ module ins_reseq_resv
   import ins_pkg::*;
 #(
     parameter  int NUM_PORTS    = MAX_PORTS,
-    parameter  int SHARED_CELLS = 67,
-    parameter  int DATA_CAP     = 13,
-    parameter  int NP_CAP       = 2,
-    parameter  int RETURNS      = 4,
+    parameter  int SHARED_CELLS = RESEQ_SHARED,
+    parameter  int RETURNS      = CELLS_PER_BEAT,
     parameter  int RELEASES     = 2,
     localparam int FLOOR_W      = $clog2(RESEQ_FLOOR + 1),
     localparam int OUT_W        = $clog2(RESV_WINDOW + 1)
@@ -36,13 +34,14 @@ module ins_reseq_resv
   localparam int IDX_W = $clog2(NUM_PORTS);
   localparam int KINDS = NUM_VCS * NUM_CLASSES;
   localparam int SIZES = 1 << NCELLS_W;
-  localparam int TAKEN_W = NCELLS_W + 1;
-  localparam int FITS_W = 2 * SIZES - 1;
-  localparam int THERMO_W = FITS_W + 2 * SIZES - 2;
+  localparam int POOL_W = $clog2(SHARED_CELLS + 1);
+  localparam int RET_W = $clog2(RETURNS * SIZES + 1);
 
-  // Free space runs from minus a claim to the cap, and is compared with up to THERMO_W
-  localparam int CAP_MAX = (DATA_CAP > NP_CAP) ? DATA_CAP : NP_CAP;
-  localparam int FREE_W = $clog2(CAP_MAX + THERMO_W + 1) + 1;
+  // A candidate behind the first take needs up to twice that take's cells more room
+  localparam int AFTER_W = 2 * SIZES - 1;
+
+  // Room runs from minus the pool less twice a claim up to the pool
+  localparam int ROOM_W = POOL_W + 2;
 
   // A returned TLP, its pool decoded on arrival
   typedef struct packed {
@@ -57,224 +56,301 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t                   req_r            [NUM_PORTS];
-  logic        [    KINDS-1:0] kind_r           [NUM_PORTS];
-  logic        [    SIZES-1:0] size_r           [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] beyond_r;
-  logic        [NUM_PORTS-1:0] large_r;
+  resv_req_t                          req_r          [NUM_PORTS];
+  logic               [   KINDS-1:0]  kind_r         [NUM_PORTS];
+  logic               [   SIZES-1:0]  size_r         [NUM_PORTS];
+  logic               [ AFTER_W-1:0]  size2_r        [NUM_PORTS];
+  logic               [NUM_PORTS-1:0] floor_fit_r;
+  logic               [NUM_PORTS-1:0] claimed_r;
+  logic               [NCELLS_W-1:0]  ncells         [NUM_PORTS];
+  logic               [NUM_PORTS-1:0] beyond_r;
 
-  // Accounting state. Free space per (VC, class) is the cap less the cells granted and the
-  // cells held for its claimant, so it goes negative while a claimant waits. The last
-  // cycle's picks are still in taken_r.
-  logic        [  FLOOR_W-1:0] floor_used_r     [NUM_PORTS];
-  logic        [  FLOOR_W-1:0] floor_used_nxt   [NUM_PORTS];
-  logic signed [   FREE_W-1:0] free_r           [    KINDS];
-  logic signed [   FREE_W-1:0] free_nxt         [    KINDS];
-  logic signed [   FREE_W-1:0] free_now         [    KINDS];
-  logic        [ THERMO_W-1:0] free_ge_r        [    KINDS];
-  logic        [ THERMO_W-1:0] free_ge_nxt      [    KINDS];
-  logic        [   FITS_W-1:0] free_ge          [    KINDS];
-  logic        [  TAKEN_W-1:0] taken_r          [    KINDS];
-  logic        [  TAKEN_W-1:0] taken_nxt        [    KINDS];
-  logic        [  TAKEN_W-1:0] cells12;
-  logic        [    OUT_W-1:0] outstanding_r    [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  logic        [    OUT_W-1:0] outstanding_nxt  [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  deny_t                       deny_r           [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  deny_t                       deny_nxt         [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  logic        [    SEQ_W-1:0] next_grant_r     [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  logic        [    SEQ_W-1:0] next_grant_nxt   [NUM_PORTS] [  NUM_VCS] [NUM_CLASSES];
-  logic        [NUM_PORTS-1:0] rr_mask_r;
-  logic        [NUM_PORTS-1:0] rr_mask_nxt;
+  // Shared pool. free_r and used_r count cells, and room_r is what the checks read: the free
+  // cells less those held by the (VC, class) and less twice the cells of its open claim.
+  logic               [  FLOOR_W-1:0] floor_used_r   [NUM_PORTS];
+  logic               [  FLOOR_W-1:0] floor_used_nxt [NUM_PORTS];
+  logic               [   POOL_W-1:0] free_r;
+  logic               [   POOL_W-1:0] free_nxt;
+  logic               [   POOL_W-1:0] used_r         [    KINDS];
+  logic               [   POOL_W-1:0] used_nxt       [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_r         [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_nxt       [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_take1     [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_take2     [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_both      [    KINDS];
 
-  // Claimant per (VC, class), one-hot over sources, and the sources waiting to become one
-  logic        [NUM_PORTS-1:0] claim_r          [    KINDS];
-  logic        [NUM_PORTS-1:0] claim_nxt        [    KINDS];
-  logic        [    KINDS-1:0] claim_stale_r;
-  logic        [    KINDS-1:0] claim_stale_nxt;
-  logic        [NUM_PORTS-1:0] waiting_r        [    KINDS];
-  logic        [NUM_PORTS-1:0] waiting_nxt      [    KINDS];
-  logic        [ NCELLS_W-1:0] waiting_cells_r  [    KINDS] [NUM_PORTS];
-  logic        [ NCELLS_W-1:0] waiting_cells_nxt[    KINDS] [NUM_PORTS];
-  logic        [ NCELLS_W-1:0] claim_cells_r    [    KINDS];
-  logic        [ NCELLS_W-1:0] claim_cells_nxt  [    KINDS];
-  logic        [ NCELLS_W-1:0] appoint_cells    [    KINDS];
-  logic        [NUM_PORTS-1:0] appoint_mask_r   [    KINDS];
-  logic        [NUM_PORTS-1:0] appoint_mask_nxt [    KINDS];
-  logic        [NUM_PORTS-1:0] appoint_hot      [    KINDS];
-  logic        [    KINDS-1:0] appoint;
-  logic        [    KINDS-1:0] retire;
-  logic        [NUM_PORTS-1:0] claimant_kind    [    KINDS];
+  // Stream state
+  logic               [    OUT_W-1:0] outstanding_r  [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  logic               [    OUT_W-1:0] outstanding_nxt[NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  deny_t                              deny_r         [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  deny_t                              deny_nxt       [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  logic               [    SEQ_W-1:0] next_grant_r   [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  logic               [    SEQ_W-1:0] next_grant_nxt [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
+  logic               [NUM_PORTS-1:0] rr_mask_r;
+  logic               [NUM_PORTS-1:0] rr_mask_nxt;
+
+  // Claims, from the claim part
+  logic               [NUM_PORTS-1:0] claim          [    KINDS];
+  logic               [NUM_PORTS-1:0] claim_next     [    KINDS];
+  logic               [ NCELLS_W-1:0] claim_cells    [    KINDS];
+  logic               [    KINDS-1:0] claim_open;
+  logic               [    KINDS-1:0] claim_filled;
+  logic               [    KINDS-1:0] claim_stale;
+  logic               [    KINDS-1:0] appoint;
+  logic               [ NCELLS_W-1:0] appoint_cells  [    KINDS];
+  logic               [    KINDS-1:0] retire;
+  logic               [    KINDS-1:0] fill_due;
+  logic               [    KINDS-1:0] fill_hot;
+  logic                               fill;
+  logic               [    KINDS-1:0] claim_used;
+  logic               [    KINDS-1:0] claim_kinds    [NUM_PORTS];
+  logic               [ NCELLS_W-1:0] mine_cells     [NUM_PORTS];
+  logic               [ NCELLS_W-1:0] fill_cells;
+  logic               [    KINDS-1:0] drop_filled;
+  logic               [    KINDS-1:0] drop_unfilled;
 
   // Decision signals
-  logic        [NUM_PORTS-1:0] held;
-  logic        [NUM_PORTS-1:0] held_r;
-  logic        [NUM_PORTS-1:0] held_nxt;
-  logic        [NUM_PORTS-1:0] live;
-  logic        [NUM_PORTS-1:0] floor_fit;
-  logic        [NUM_PORTS-1:0] is_claimant;
-  logic        [NUM_PORTS-1:0] claim_grant;
-  logic        [NUM_PORTS-1:0] wants_shared;
-  logic        [NUM_PORTS-1:0] granted;
-  logic        [NUM_PORTS-1:0] floor_grant;
-  logic        [NUM_PORTS-1:0] pick_grant;
-  logic        [NUM_PORTS-1:0] granted_shared;
-  logic        [NUM_PORTS-1:0] denied_shared;
-  logic        [NUM_PORTS-1:0] pick1_hot;
-  logic        [NUM_PORTS-1:0] pick2_hot;
-  logic                        pick1_found;
-  logic        [    KINDS-1:0] kind1;
-  logic        [    KINDS-1:0] kind2;
-  logic        [ NCELLS_W-1:0] cells1;
-  logic        [ NCELLS_W-1:0] cells2;
-  logic                        fit1;
-  logic                        fit2;
-  logic        [NUM_PORTS-1:0] fits_alone;
-  logic        [NUM_PORTS-1:0] fits_after;
-  logic        [    SIZES-1:0] spare_ge         [NUM_PORTS];
+  logic               [NUM_PORTS-1:0] held;
+  logic               [NUM_PORTS-1:0] held_r;
+  logic               [NUM_PORTS-1:0] held_nxt_req;
+  logic               [NUM_PORTS-1:0] claimant_done;
+  logic               [NUM_PORTS-1:0] live;
+  logic               [NUM_PORTS-1:0] floor_fit;
+  logic               [NUM_PORTS-1:0] is_claimant;
+  logic               [NUM_PORTS-1:0] claim_grant;
+  logic               [NUM_PORTS-1:0] wants_shared;
+  logic               [NUM_PORTS-1:0] granted;
+  logic               [NUM_PORTS-1:0] floor_grant;
+  logic               [NUM_PORTS-1:0] pick_grant;
+  logic               [NUM_PORTS-1:0] granted_shared;
+  logic               [NUM_PORTS-1:0] denied_shared;
+  logic               [NUM_PORTS-1:0] cand1_hot;
+  logic               [NUM_PORTS-1:0] cand2_hot;
+  logic               [NUM_PORTS-1:0] second_hot;
+  logic                               cand1_found;
+  logic               [NUM_PORTS-1:0] fits_alone;
+  logic               [NUM_PORTS-1:0] fits_after;
+  logic               [  AFTER_W-1:0] spare_ge       [NUM_PORTS];
+
+  // The two takes from the pool: the first is a claim fill or the first candidate
+  logic               [   KINDS-1:0]  kind1;
+  logic               [   KINDS-1:0]  kind2;
+  logic               [NCELLS_W-1:0]  cells1;
+  logic               [NCELLS_W-1:0]  cells2;
+  logic                               take1;
+  logic                               take2;
 
   // Space returned, registered as it arrives and summed in the cycle that applies it
-  ret_t                        ret_r            [  RETURNS];
-  logic        [  FLOOR_W+1:0] ret_floor        [NUM_PORTS];
-  logic        [   FREE_W-1:0] ret_kind         [    KINDS];
+  ret_t                               ret_r          [  RETURNS];
+  logic               [  FLOOR_W+1:0] ret_floor      [NUM_PORTS];
+  logic               [    RET_W-1:0] ret_kind       [    KINDS];
+  logic               [    RET_W-1:0] ret_all;
+  logic               [    RET_W-1:0] back_all_r;
+  logic               [    RET_W-1:0] back_kind_r    [    KINDS];
+  logic               [ NCELLS_W-1:0] unkept_r       [    KINDS];
 
   // Answers on their way out
-  resv_rsp_t                   rsp_now          [NUM_PORTS];
-  resv_rsp_t                   rsp_d_r          [NUM_PORTS];
+  resv_rsp_t                          rsp_now        [NUM_PORTS];
+  resv_rsp_t                          rsp_d_r        [NUM_PORTS];
 
+  // Lowest set bit, by a prefix OR rather than a carry chain
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] mask);
-    return mask & (~mask + 1'b1);
+    logic [NUM_PORTS-1:0] below;
+    below = mask << 1;
+    for (int step = 1; step < NUM_PORTS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return mask & ~below;
   endfunction
 
   function automatic int kind_of(input logic [VC_W-1:0] vc, input tlp_class_e cls);
     return int'(vc) * NUM_CLASSES + int'(cls);
   endfunction
 
-  function automatic bit kind_np(input int k);
-    return (k % NUM_CLASSES) == int'(CLS_NP);
-  endfunction
-
-  function automatic logic signed [FREE_W-1:0] cap_of(input int k);
-    return kind_np(k) ? FREE_W'(NP_CAP) : FREE_W'(DATA_CAP);
-  endfunction
-
   // Register the requests, with the window check made on arrival. The next number to
-  // release is then a cycle old, which can only deny more, never grant past the window.
+  // release is then a cycle old, which can only deny more, never grant past the window. The
+  // floor fit and the claimant are found here too, against the floor and the claims that this
+  // cycle's decision leaves, so that the candidates are known early in the deciding cycle. A
+  // claim appointed for a source granted in the same cycle is stale, and the source's next
+  // request is an ordinary candidate.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        req_r[i]  <= '0;
-        kind_r[i] <= '0;
-        size_r[i] <= '0;
+        req_r[i]   <= '0;
+        kind_r[i]  <= '0;
+        size_r[i]  <= '0;
+        size2_r[i] <= '0;
       end
-      beyond_r <= '0;
-      large_r  <= '0;
+      beyond_r    <= '0;
+      floor_fit_r <= '0;
+      claimed_r   <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         logic [SEQ_W-1:0] ahead;
+        logic [KINDS-1:0] kind;
         ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
+        kind = KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
         req_r[i] <= i_resv_req[i];
-        kind_r[i] <= KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
+        kind_r[i] <= kind;
         size_r[i] <= SIZES'(1) << i_resv_req[i].ncells;
+        size2_r[i] <= AFTER_W'(1) << {i_resv_req[i].ncells, 1'b0};
         beyond_r[i] <= (ahead >= SEQ_W'(RESV_WINDOW));
-        large_r[i] <= i_resv_req[i].ncells >
-                      NCELLS_W'((i_resv_req[i].cls == CLS_NP) ? NP_CAP : DATA_CAP);
+        floor_fit_r[i] <= (FLOOR_W + 1)'(floor_used_nxt[i]) + (FLOOR_W + 1)'(i_resv_req[i].ncells) <=
+                          (FLOOR_W + 1)'(RESEQ_FLOOR);
+        claimed_r[i] <= 1'b0;
+        for (int k = 0; k < KINDS; k++) begin
+          if (kind[k] && claim_next[k][i]) begin
+            claimed_r[i] <= 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Take off the cells of the last cycle's picks. The checks only ask whether the free space
-  // covers a few cells, so they read a registered vector of free_r >= j shifted by the cells
-  // taken, and the subtraction itself only feeds the update.
-  always_comb begin
-    for (int k = 0; k < KINDS; k++) begin
-      free_now[k] = free_r[k] - signed'(FREE_W'(taken_r[k]));
-      free_ge[k] = FITS_W'(free_ge_r[k] >> taken_r[k]);
-      free_ge_nxt[k] = '0;
-      for (int j = 0; j < THERMO_W; j++) begin
-        free_ge_nxt[k][j] = free_nxt[k] >= signed'(FREE_W'(j));
-      end
-    end
-  end
-
-  // Check every request on its own against its floor and the free space of its class
+  // Claims seen from each request: the (VC, class) pairs whose live claim its source holds,
+  // and their cells
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [  FITS_W-1:0] free;
-      logic [   SIZES-1:0] row;
-      logic [   SIZES-1:0] floor_room;
-      logic [NCELLS_W-1:0] held_cells;
-      logic                claimed;
-      held[i] = req_r[i].valid && held_r[i];
-      live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
-      for (int m = 0; m < SIZES; m++) begin
-        floor_room[m] = (FLOOR_W + 1)'(floor_used_r[i]) + (FLOOR_W + 1)'(m) <=
-                        (FLOOR_W + 1)'(RESEQ_FLOOR);
-      end
-      floor_fit[i] = (size_r[i] & floor_room) != '0;
-      free = '0;
-      held_cells = '0;
-      claimed = 1'b0;
+      claim_kinds[i] = '0;
       for (int k = 0; k < KINDS; k++) begin
-        free = free | (free_ge[k] & {FITS_W{kind_r[i][k]}});
-        held_cells = held_cells | (claim_cells_r[k] & {NCELLS_W{kind_r[i][k]}});
-        claimed = claimed | (kind_r[i][k] && claim_r[k][i] && !claim_stale_r[k]);
+        claim_kinds[i][k] = kind_r[i][k] && claim[k][i] && !claim_stale[k];
       end
-      row = SIZES'(free >> req_r[i].ncells);
-      fits_alone[i] = row[0];
-      spare_ge[i] = row;
-      is_claimant[i] = live[i] && claimed;
-
-      // A claimant takes the cells held for it, ahead of the two picks
-      claim_grant[i] = is_claimant[i] && !floor_fit[i] && free[0] &&
-                       (req_r[i].ncells == held_cells);
-      wants_shared[i] = live[i] && !floor_fit[i] && !claimed;
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      mine_cells[i] = '0;
+      for (int k = 0; k < KINDS; k++) begin
+        mine_cells[i] = mine_cells[i] | (claim_cells[k] & {NCELLS_W{claim_kinds[i][k]}});
+      end
+    end
+    fill_cells = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      fill_cells = fill_cells | (claim_cells[k] & {NCELLS_W{fill_hot[k]}});
     end
   end
 
-  // Pick up to two other shared-pool candidates round-robin
+  // Check every request on its own against the room of its (VC, class). The room already
+  // leaves out an open claim, so a candidate asks for twice its own cells.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic signed [ROOM_W-1:0] room;
+      logic signed [ROOM_W-1:0] spare;
+      ncells[i] = req_r[i].ncells;
+      held[i] = req_r[i].valid && held_r[i];
+      live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
+      floor_fit[i] = floor_fit_r[i];
+      is_claimant[i] = live[i] && claimed_r[i];
+      room = '0;
+      for (int k = 0; k < KINDS; k++) begin
+        room = room | (room_r[k] & {ROOM_W{kind_r[i][k]}});
+      end
+      spare = room - signed'(ROOM_W'({req_r[i].ncells, 1'b0}));
+      for (int x = 0; x < AFTER_W; x++) begin
+        spare_ge[i][x] = spare >= signed'(ROOM_W'(x));
+      end
+      fits_alone[i] = spare_ge[i][0];
+
+      // A claimant takes the cells filled for it, in this cycle or earlier, and no others
+      claim_grant[i] = is_claimant[i] && !floor_fit[i] &&
+                       ((claim_kinds[i] & (claim_filled | fill_hot)) != '0) &&
+                       (req_r[i].ncells == mine_cells[i]);
+      claimant_done[i] = is_claimant[i] && (floor_fit[i] || claim_grant[i]);
+      wants_shared[i] = live[i] && !floor_fit[i] && !is_claimant[i];
+    end
+  end
+
+  // Pick up to two candidates round-robin
   always_comb begin
     logic [NUM_PORTS-1:0] rest;
     logic [NUM_PORTS-1:0] ahead;
     ahead       = wants_shared & rr_mask_r;
-    pick1_hot   = (ahead != '0) ? lowest(ahead) : lowest(wants_shared);
-    rest        = wants_shared & ~pick1_hot;
+    cand1_hot   = (ahead != '0) ? lowest(ahead) : lowest(wants_shared);
+    rest        = wants_shared & ~cand1_hot;
     ahead       = rest & rr_mask_r;
-    pick2_hot   = (ahead != '0) ? lowest(ahead) : lowest(rest);
-    pick1_found = pick1_hot != '0;
+    cand2_hot   = (ahead != '0) ? lowest(ahead) : lowest(rest);
+    cand1_found = cand1_hot != '0;
   end
 
-  // Fit the first pick, and the second with and without the first granted. The picks and
-  // the first pick's size are one-hot, so that each answer is an AND-OR of its own terms.
+  // Fill a claim once its (VC, class) has room for it, whether or not its claimant asks in
+  // that cycle, so that other requests cannot take that room before the claimant's next try
   always_comb begin
-    logic [SIZES-1:0] size1;
-    cells1 = '0;
-    cells2 = '0;
-    kind1  = '0;
-    kind2  = '0;
-    size1  = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      cells1 = cells1 | (req_r[i].ncells & {NCELLS_W{pick1_hot[i]}});
-      cells2 = cells2 | (req_r[i].ncells & {NCELLS_W{pick2_hot[i]}});
-      kind1  = kind1 | (kind_r[i] & {KINDS{pick1_hot[i]}});
-      kind2  = kind2 | (kind_r[i] & {KINDS{pick2_hot[i]}});
-      size1  = size1 | (size_r[i] & {SIZES{pick1_hot[i]}});
+    for (int k = 0; k < KINDS; k++) begin
+      fill_due[k] = claim_open[k] && !claim_filled[k] && !claim_stale[k] && !room_r[k][ROOM_W-1];
     end
-    cells12 = TAKEN_W'(cells1) + TAKEN_W'(cells2);
+  end
+
+  ins_reseq_resv_claim #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_claim (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_kind         (kind_r),
+      .i_ncells       (ncells),
+      .i_granted      (granted),
+      .i_claimant_done(claimant_done),
+      .i_claim_grant  (claim_grant),
+      .i_denied_shared(denied_shared),
+      .i_fill_due     (fill_due),
+      .o_claim        (claim),
+      .o_claim_cells  (claim_cells),
+      .o_claim_open   (claim_open),
+      .o_claim_filled (claim_filled),
+      .o_claim_stale  (claim_stale),
+      .o_fill_hot     (fill_hot),
+      .o_claim_next   (claim_next),
+      .o_appoint      (appoint),
+      .o_appoint_cells(appoint_cells),
+      .o_retire       (retire),
+      .o_claim_used   (claim_used)
+  );
+
+  // Fit the first take, and the second with and without the first. A fill takes the first of
+  // the two, and the first candidate moves to the second. The picks and the first take's size
+  // are one-hot, so that each answer is an AND-OR of its own terms. A candidate behind a fill
+  // of its own (VC, class) keeps its room, because the fill only moves the claim's cells into
+  // the held cells.
+  always_comb begin
+    logic [NCELLS_W-1:0] cells_cand1;
+    logic [   KINDS-1:0] kind_cand1;
+    logic [ AFTER_W-1:0] step_cand1;
+    logic [ AFTER_W-1:0] step2_cand1;
+    logic [ AFTER_W-1:0] step_same;
+    logic [ AFTER_W-1:0] step_other;
+    fill        = fill_hot != '0;
+    second_hot  = fill ? cand1_hot : cand2_hot;
+    cells_cand1 = '0;
+    kind_cand1  = '0;
+    step_cand1  = '0;
+    step2_cand1 = '0;
+    cells2      = '0;
+    kind2       = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      fits_after[i] = ((kind_r[i] & kind1) != '0) ? ((spare_ge[i] & size1) != '0) : fits_alone[i];
+      cells_cand1 = cells_cand1 | (req_r[i].ncells & {NCELLS_W{cand1_hot[i]}});
+      kind_cand1  = kind_cand1 | (kind_r[i] & {KINDS{cand1_hot[i]}});
+      step_cand1  = step_cand1 | (AFTER_W'(size_r[i]) & {AFTER_W{cand1_hot[i]}});
+      step2_cand1 = step2_cand1 | (size2_r[i] & {AFTER_W{cand1_hot[i]}});
+      cells2      = cells2 | (req_r[i].ncells & {NCELLS_W{second_hot[i]}});
+      kind2       = kind2 | (kind_r[i] & {KINDS{second_hot[i]}});
     end
-    fit1 = |(pick1_hot & fits_alone);
-    fit2 = fit1 ? |(pick2_hot & fits_after) : |(pick2_hot & fits_alone);
+    cells1     = fill ? fill_cells : cells_cand1;
+    kind1      = fill ? fill_hot : kind_cand1;
+    step_other = fill ? AFTER_W'(1) << fill_cells : step_cand1;
+    step_same  = fill ? AFTER_W'(1) : step2_cand1;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      fits_after[i] = ((kind_r[i] & kind1) != '0) ? ((spare_ge[i] & step_same) != '0) :
+                                                     ((spare_ge[i] & step_other) != '0);
+    end
+    take1 = fill || ((cand1_hot & fits_alone) != '0);
+    take2 = take1 ? ((second_hot & fits_after) != '0) : ((second_hot & fits_alone) != '0);
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       floor_grant[i] = live[i] && floor_fit[i];
-      pick_grant[i] = (fit1 && pick1_hot[i]) || (fit2 && pick2_hot[i]);
+      pick_grant[i] = (take1 && !fill && cand1_hot[i]) || (take2 && second_hot[i]);
       granted_shared[i] = claim_grant[i] || pick_grant[i];
       granted[i] = floor_grant[i] || granted_shared[i];
-      denied_shared[i] = wants_shared[i] && !pick_grant[i] && !large_r[i];
+      denied_shared[i] = wants_shared[i] && !pick_grant[i];
     end
   end
 
@@ -297,9 +373,9 @@ module ins_reseq_resv
       same_stream = req_r[i].valid && !held[i] && (req_r[i].vc == req.vc) &&
                     (req_r[i].cls == req.cls);
       if (same_stream) begin
-        held_nxt[i] = req.valid && !granted[i] && denied_held;
+        held_nxt_req[i] = req.valid && !granted[i] && denied_held;
       end else begin
-        held_nxt[i] = req.valid && old_held;
+        held_nxt_req[i] = req.valid && old_held;
       end
     end
   end
@@ -308,7 +384,7 @@ module ins_reseq_resv
     if (!i_rst_n) begin
       held_r <= '0;
     end else begin
-      held_r <= held_nxt;
+      held_r <= held_nxt_req;
     end
   end
 
@@ -340,9 +416,11 @@ module ins_reseq_resv
     for (int k = 0; k < KINDS; k++) begin
       ret_kind[k] = '0;
     end
+    ret_all = '0;
     for (int r = 0; r < RETURNS; r++) begin
+      ret_all = ret_all + (RET_W'(ret_r[r].ncells) & {RET_W{ret_r[r].kind != '0}});
       for (int k = 0; k < KINDS; k++) begin
-        ret_kind[k] = ret_kind[k] + (FREE_W'(ret_r[r].ncells) & {FREE_W{ret_r[r].kind[k]}});
+        ret_kind[k] = ret_kind[k] + (RET_W'(ret_r[r].ncells) & {RET_W{ret_r[r].kind[k]}});
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         ret_floor[i] = ret_floor[i] +
@@ -351,76 +429,95 @@ module ins_reseq_resv
     end
   end
 
-  // Appoint claimants round-robin over the sources denied for shared space. The choice is
-  // made from registers only, so a source granted in the same cycle can still be appointed.
-  // Such a claim is marked stale and retired in the next cycle, because that source may
-  // never ask again. A request of a stale claimant is checked as an ordinary candidate.
+  // Register the space that comes back to the pool: returned TLPs a cycle after they arrive,
+  // and claims that close without their cells being taken. A (VC, class) gets room twice for
+  // its own cells and once for others', because its own count falls as the free count rises.
+  // A claim closed before its fill gives back the room it kept out.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      logic [NUM_PORTS-1:0] ahead;
-      logic [NUM_PORTS-1:0] granted_kind;
-      ahead = waiting_r[k] & appoint_mask_r[k];
-      appoint_hot[k] = (claim_r[k] != '0) ?
-          '0 : (ahead != '0) ? lowest(ahead) : lowest(waiting_r[k]);
-      appoint[k] = appoint_hot[k] != '0;
-      appoint_cells[k] = '0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        appoint_cells[k] = appoint_cells[k] | (waiting_cells_r[k][i] & {NCELLS_W{appoint_hot[k][i]}});
+      drop_filled[k]   = retire[k] && !claim_used[k] && (claim_filled[k] || fill_hot[k]);
+      drop_unfilled[k] = retire[k] && !claim_used[k] && !(claim_filled[k] || fill_hot[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_all_r <= '0;
+      for (int k = 0; k < KINDS; k++) begin
+        back_kind_r[k] <= '0;
+        unkept_r[k]    <= '0;
       end
-      claim_cells_nxt[k] = appoint[k] ? appoint_cells[k] : claim_cells_r[k];
-      granted_kind = '0;
-      claimant_kind[k] = '0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        granted_kind[i] = granted[i] && kind_r[i][k];
-        claimant_kind[k][i] = is_claimant[i] && kind_r[i][k];
+    end else begin
+      logic [RET_W-1:0] back_all;
+      back_all = ret_all;
+      for (int k = 0; k < KINDS; k++) begin
+        back_all = back_all + (drop_filled[k] ? RET_W'(claim_cells[k]) : '0);
       end
-      retire[k] = claim_stale_r[k] ||
-                  ((claim_r[k] & claimant_kind[k] & (floor_fit | claim_grant)) != '0);
-      claim_nxt[k] = retire[k] ? '0 : (claim_r[k] | appoint_hot[k]);
-      claim_stale_nxt[k] = (appoint_hot[k] & granted_kind) != '0;
-      appoint_mask_nxt[k] = appoint[k] ? ~((appoint_hot[k] << 1) - 1'b1) : appoint_mask_r[k];
-      waiting_nxt[k] = 0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        waiting_cells_nxt[k][i] = (denied_shared[i] && kind_r[i][k]) ? req_r[i].ncells :
-                                  waiting_cells_r[k][i];
-        waiting_nxt[k][i] = (waiting_r[k][i] || (denied_shared[i] && kind_r[i][k])) &&
-                            !appoint_hot[k][i] && !granted_kind[i];
+      back_all_r <= back_all;
+      for (int k = 0; k < KINDS; k++) begin
+        back_kind_r[k] <= ret_kind[k] + (drop_filled[k] ? RET_W'(claim_cells[k]) : '0);
+        unkept_r[k]    <= drop_unfilled[k] ? claim_cells[k] : '0;
       end
     end
   end
 
-  // Update the free space of each class. The cells of this cycle's two picks are kept in a
-  // register of their own and taken off in the next cycle, beside the request checks, so
-  // that no adder follows the fit.
+  // Update the pool. Everything but the two takes is summed first, and the takes select one
+  // of four sums at the end of the cycle, so that no adder follows the fit.
   always_comb begin
-    for (int k = 0; k < KINDS; k++) begin
-      logic signed [FREE_W-1:0] held_back;
-      logic                     unused_claim;
-      logic                     take1;
-      logic                     take2;
-
-      // Give back the cells of a claim that its grant does not take. A claimant is granted
-      // shared space only for exactly the cells held, so that grant gives nothing back.
-      unused_claim = claim_stale_r[k] || ((claim_r[k] & claimant_kind[k] & floor_fit) != '0);
-      held_back = '0;
-      if (unused_claim) begin
-        held_back = FREE_W'(claim_cells_r[k]);
-      end
-      if (appoint[k]) begin
-        held_back = held_back - FREE_W'(appoint_cells[k]);
-      end
-      free_nxt[k] = free_now[k] + signed'(ret_kind[k]) + held_back;
-
-      // Select the cells the picks take
-      take1 = fit1 && kind1[k];
-      take2 = fit2 && kind2[k];
+    begin
+      logic [POOL_W-1:0] base;
+      base = free_r + POOL_W'(back_all_r);
       case ({
         take2, take1
       })
-        2'b01:   taken_nxt[k] = TAKEN_W'(cells1);
-        2'b10:   taken_nxt[k] = TAKEN_W'(cells2);
-        2'b11:   taken_nxt[k] = cells12;
-        default: taken_nxt[k] = '0;
+        2'b01:   free_nxt = base - POOL_W'(cells1);
+        2'b10:   free_nxt = base - POOL_W'(cells2);
+        2'b11:   free_nxt = base - POOL_W'(cells1) - POOL_W'(cells2);
+        default: free_nxt = base;
+      endcase
+    end
+    for (int k = 0; k < KINDS; k++) begin
+      logic signed [ROOM_W-1:0] base;
+      logic signed [ROOM_W-1:0] step1;
+      logic signed [ROOM_W-1:0] step2;
+      logic        [POOL_W-1:0] used_base;
+      logic        [POOL_W-1:0] used1;
+      logic        [POOL_W-1:0] used2;
+
+      // An appointment keeps its claim out of the room twice until the fill
+      base = room_r[k] + signed'(ROOM_W'(back_all_r)) + signed'(ROOM_W'(back_kind_r[k])) +
+             signed'(ROOM_W'({unkept_r[k], 1'b0}));
+      if (appoint[k]) begin
+        base = base - signed'(ROOM_W'({appoint_cells[k], 1'b0}));
+      end
+
+      // A take costs its own (VC, class) twice its cells and the others once. A fill costs
+      // its own nothing, because its cells were already kept out.
+      step1 = kind1[k] ? (fill ? '0 : signed'(ROOM_W'({cells1, 1'b0}))) :
+                         signed'(ROOM_W'(cells1));
+      step2 = kind2[k] ? signed'(ROOM_W'({cells2, 1'b0})) : signed'(ROOM_W'(cells2));
+      room_take1[k] = base - step1;
+      room_take2[k] = base - step2;
+      room_both[k]  = room_take1[k] - step2;
+      case ({
+        take2, take1
+      })
+        2'b01:   room_nxt[k] = room_take1[k];
+        2'b10:   room_nxt[k] = room_take2[k];
+        2'b11:   room_nxt[k] = room_both[k];
+        default: room_nxt[k] = base;
+      endcase
+
+      used_base = used_r[k] - POOL_W'(back_kind_r[k]);
+      used1 = kind1[k] ? POOL_W'(cells1) : '0;
+      used2 = kind2[k] ? POOL_W'(cells2) : '0;
+      case ({
+        take2, take1
+      })
+        2'b01:   used_nxt[k] = used_base + used1;
+        2'b10:   used_nxt[k] = used_base + used2;
+        2'b11:   used_nxt[k] = used_base + used1 + used2;
+        default: used_nxt[k] = used_base;
       endcase
     end
   end
@@ -467,9 +564,9 @@ module ins_reseq_resv
       end
     end
 
-    // Rotate the shared-pool priority past the first pick
-    if (pick1_found) begin
-      rr_mask_nxt = ~((pick1_hot << 1) - 1'b1);
+    // Rotate the candidate priority past the first candidate
+    if (cand1_found) begin
+      rr_mask_nxt = ~((cand1_hot << 1) - 1'b1);
     end
   end
 
@@ -489,8 +586,8 @@ module ins_reseq_resv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r     <= '1;
-      claim_stale_r <= '0;
+      rr_mask_r <= '1;
+      free_r    <= POOL_W'(SHARED_CELLS);
       for (int i = 0; i < NUM_PORTS; i++) begin
         floor_used_r[i] <= '0;
         rsp_d_r[i]      <= '0;
@@ -504,49 +601,75 @@ module ins_reseq_resv
         end
       end
       for (int k = 0; k < KINDS; k++) begin
-        free_r[k] <= cap_of(k);
-        for (int j = 0; j < THERMO_W; j++) begin
-          free_ge_r[k][j] <= cap_of(k) >= signed'(FREE_W'(j));
-        end
-        taken_r[k]       <= '0;
-        claim_r[k]       <= '0;
-        waiting_r[k]     <= '0;
-        claim_cells_r[k] <= '0;
-        for (int i = 0; i < NUM_PORTS; i++) begin
-          waiting_cells_r[k][i] <= '0;
-        end
-        appoint_mask_r[k] <= '1;
+        used_r[k] <= '0;
+        room_r[k] <= ROOM_W'(SHARED_CELLS);
       end
     end else begin
       rr_mask_r       <= rr_mask_nxt;
+      free_r          <= free_nxt;
+      used_r          <= used_nxt;
+      room_r          <= room_nxt;
       floor_used_r    <= floor_used_nxt;
       outstanding_r   <= outstanding_nxt;
       deny_r          <= deny_nxt;
       next_grant_r    <= next_grant_nxt;
-      free_r          <= free_nxt;
-      free_ge_r       <= free_ge_nxt;
-      taken_r         <= taken_nxt;
-      claim_r         <= claim_nxt;
-      claim_stale_r   <= claim_stale_nxt;
-      waiting_r       <= waiting_nxt;
-      waiting_cells_r <= waiting_cells_nxt;
-      claim_cells_r   <= claim_cells_nxt;
-      appoint_mask_r  <= appoint_mask_nxt;
       rsp_d_r         <= rsp_now;
       o_resv_rsp      <= rsp_d_r;
     end
   end
 
+`ifdef FORMAL
+  // The buffer returns only cells that it holds: shared cells of TLPs granted to their
+  // (VC, class), less those already on their way back, and floor cells of their source
+  always_comb begin
+    if (i_rst_n) begin
+      for (int k = 0; k < KINDS; k++) begin
+        assume (int'(ret_kind[k]) + int'(back_kind_r[k]) +
+                (claim_filled[k] ? int'(claim_cells[k]) : 0) <= int'(used_r[k]));
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        assume (ret_floor[i] <= (FLOOR_W + 2)'(floor_used_r[i]));
+      end
+    end
+  end
+
+  // The checks below as immediate assertions, for the proof
+  always_ff @(posedge i_clk) begin
+    int used_total;
+    int claim_kept[KINDS];
+    used_total = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      used_total = used_total + int'(used_r[k]);
+      claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ? 2 * int'(claim_cells[k]) : 0) +
+                      2 * int'(unkept_r[k]);
+    end
+    if (i_rst_n) begin
+      assert (used_total + int'(free_r) == SHARED_CELLS);
+      assert (int'(free_r) <= SHARED_CELLS);
+      for (int k = 0; k < KINDS; k++) begin
+        assert (int'(room_r[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+        assert (int'(used_r[k]) >= int'(back_kind_r[k]) +
+                (claim_filled[k] ? int'(claim_cells[k]) : 0));
+        assert (!claim_filled[k] || claim_open[k]);
+        assert (!(claim_filled[k] && claim_stale[k]));
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        assert (floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
+      end
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
-  // Cells granted per class, rebuilt from the free space and the claim
-  int used_kind  [KINDS];
+  // Pool accounting in wide integers
   int used_total;
+  int claim_kept [KINDS];
   always_comb begin
     used_total = 0;
     for (int k = 0; k < KINDS; k++) begin
-      used_kind[k] = int'(cap_of(k)) - int'(free_now[k]) -
-          ((claim_r[k] != '0) ? int'(claim_cells_r[k]) : 0);
-      used_total = used_total + used_kind[k];
+      used_total = used_total + int'(used_r[k]);
+      claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ? 2 * int'(claim_cells[k]) : 0) +
+                      2 * int'(unkept_r[k]);
     end
   end
 
@@ -554,6 +677,9 @@ module ins_reseq_resv
     a_floor_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
+    a_claimant_asks_its_cells :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_claimant[i] && !floor_fit[i] |-> req_r[i].ncells == mine_cells[i]);
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cls
         a_window_limit :
@@ -563,23 +689,21 @@ module ins_reseq_resv
     end
   end
   for (genvar k = 0; k < KINDS; k++) begin : g_kind
-    a_class_cap :
+    a_room_matches_pool :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used_kind[k] >= 0 && used_kind[k] <= int'(cap_of(
-        k
-    )));
-    a_one_claimant :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_r[k]));
-    a_claimant_not_waiting :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r[k] & waiting_r[k]) == '0);
+      int'(room_r[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+    a_filled_claim_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !claim_filled[k] || (used_r[k] >= POOL_W'(claim_cells[k])));
   end
-  a_caps_fit_pool :
+  a_pool_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    2 * (NUM_CLASSES - 1) * DATA_CAP + 2 * NP_CAP <= SHARED_CELLS);
-  a_shared_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_total <= SHARED_CELLS);
-  a_two_picks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pick_grant) <= 2);
+    used_total + int'(free_r) == SHARED_CELLS);
+  a_free_not_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_r) <= SHARED_CELLS);
+  a_two_takes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(pick_grant) + int'(fill) <= 2);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ rtl/common/ins_rr_arb.sv
 rtl/common/ins_ram_sp.sv
 rtl/common/ins_ram_2p.sv
 rtl/common/ins_cellbuf_wait.sv
+rtl/reseq/ins_reseq_resv_claim.sv
 rtl/reseq/ins_reseq_resv.sv
 rtl/reseq/ins_reseq_lists.sv
 rtl/reseq/ins_reseq_front.sv

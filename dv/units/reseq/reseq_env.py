@@ -14,7 +14,6 @@ FLOOR = 16
 CELLS = 512
 BANK_DEPTH = 64
 BANKS = 8
-NP_CELLS = 2
 SLOT_W = 9
 SHARED = 256
 PLANE_CREDITS = 5
@@ -36,12 +35,20 @@ SAMPLE_W = 22
 
 
 def sizes(num_ports):
-    """Shared pool and caps as the specification gives them."""
+    """Shared pool as the specification gives it, and the most that one (VC, class) can hold
+    of it under the dynamic threshold, for every class alike."""
     spare = CELLS - num_ports * FLOOR
     shared = min(spare, SHARED)
-    np_cap = NP_CELLS
-    data_cap = min((shared - 2 * np_cap - 9) // 3, (shared - np_cap - NP_CELLS) // 4)
-    return shared, data_cap, np_cap
+    return shared, shared // 2, shared // 2
+
+
+def threshold_fill(free, ncells):
+    """Cells that one (VC, class) holding none takes from `free` shared cells with TLPs of
+    `ncells`, when nothing is returned: each grant of n needs held + n <= free - n."""
+    held = 0
+    while held + ncells <= free - held - ncells:
+        held += ncells
+    return held
 
 
 def read_int(signal):
@@ -375,9 +382,9 @@ class Env:
             await self.step(requests)
 
     async def park_in_half_the_banks(self, limit=3000):
-        """Fill every source floor with 1-cell NP reads on VC 1, and the shared caps of the
-        completion queues and of posted VC 1 and VC 0 with 1-cell TLPs, behind closed output
-        queues. The floor TLPs and the others are sent in alternate batches of one cell per
+        """Fill every source floor with 1-cell NP reads on VC 1, and the shared pool with 1-cell
+        TLPs of posted VC 0, then the completion queues and posted VC 1, each (VC, class) up
+        to its threshold in turn, behind closed output queues. The floor TLPs and the others are sent in alternate batches of one cell per
         plane, four cycles apart, so that the placement (most free cells first) puts the floors
         in one half of the banks and the rest in the other half. Posted VC 0 is the queue that
         the test opens afterwards, so its cells and all free cells are then in that half."""
@@ -387,11 +394,16 @@ class Env:
             for _ in range(FLOOR):
                 floors.append(self.add_tlp(src, 1, NP, 1))
         await self._run_until(lambda: all(t.granted_at is not None for t in floors), limit, "floors")
+        # Fill the shared pool one (VC, class) after another, each to its threshold
         rest = []
-        for vc, cls in ((1, CPL), (0, CPL), (1, P), (0, P)):
-            for index in range(self.cap):
-                rest.append(self.add_tlp(index % self.num_ports, vc, cls, 1))
-        await self._run_until(lambda: all(t.granted_at is not None for t in rest), limit, "caps")
+        free = self.shared
+        for vc, cls in ((0, P), (1, CPL), (0, CPL), (1, P)):
+            count = threshold_fill(free, 1)
+            free -= count
+            batch = [self.add_tlp(index % self.num_ports, vc, cls, 1) for index in range(count)]
+            await self._run_until(lambda: all(t.granted_at is not None for t in batch), limit,
+                                  f"shared VC {vc} {CLASS_NAMES[cls]}")
+            rest += batch
 
         # Send floor and other TLPs in alternate batches, each stream in order on its plane
         queued = sorted((t for q in self.plane_queue for _, t in q),
@@ -563,9 +575,12 @@ class Env:
             self.class_used[tlp.vc][tlp.cls] += tlp.ncells
             if self.shared_used > self.shared:
                 self.error(f"{tlp}: shared pool overrun ({self.shared_used} cells)")
-            cap = self.np_cap if tlp.cls == NP else self.cap
-            if self.class_used[tlp.vc][tlp.cls] > cap:
-                self.error(f"{tlp}: class cap overrun ({self.class_used[tlp.vc][tlp.cls]})")
+            # A grant leaves its (VC, class) holding no more than the free cells, so never more
+            # than half the pool. The testbench sees grants late and returns early, so it
+            # never counts more than the unit.
+            if self.class_used[tlp.vc][tlp.cls] > self.shared // 2:
+                self.error(f"{tlp}: (VC, class) holds {self.class_used[tlp.vc][tlp.cls]} shared "
+                           f"cells, above half the pool")
         if tlp.cls == P:
             ahead = tlp.index - self.frontier[(tlp.src, tlp.vc)]
         else:
