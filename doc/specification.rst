@@ -125,9 +125,13 @@ In the output queue, taken cells enter an eight-cell skid and leave it in arriva
 Reservations
 ------------
 
-Every request asks its egress for the cells of one TLP, and the answer comes three cycles after the request. A grant comes from the source's floor if it fits. Otherwise, if the source is the claimant of the stream's (VC, class), it is granted from the shared pool as soon as the cells held for it are free. Otherwise it is a shared candidate, and at most two candidates are tried a cycle, round robin over the sources. A candidate is granted if its (VC, class) has free space for it after the cells held for the claimant. The caps add up to no more than the shared pool, so a grant within its cap always fits the pool.
+Every request asks its egress for the cells of one TLP, and the answer comes three cycles after the request. A grant comes from the source's floor if it fits. Otherwise the cells come from the shared pool of S cells (256) under a dynamic threshold per (VC, class): n cells are granted to a (VC, class) that holds h shared cells only if h + n is at most the free shared cells left after the grant. With F free cells that is h + 2n <= F. Each (VC, class) keeps its room, F - h, in one running count, so the check is one add and one compare per candidate. At most two takes from the pool are made a cycle. The candidates are tried round robin over the sources, and the second is checked with the first already taken.
 
-Every source whose shared candidate is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant, and the cells of the TLP it was denied are held for it from then on. No other request can take them. The claimant is served ahead of the two candidates and does not use one of their tries. It is retired by its first request that the floor or its held cells can take, and its held cells are granted only for exactly the TLP it was denied. A source appointed in the cycle in which it is granted holds a claim for one cycle only, and its request in that next cycle is checked as an ordinary candidate.
+A (VC, class) alone can hold half the pool (128 cells), plus the floors of its sources, which is above the 73 cells that 90% of line rate needs over the 32-cycle reservation round trip. When all six (VC, class) pairs ask at the same rate, each stops once it holds about as many cells as are free, so about S/7 (36) cells stay free. A pair that started earlier holds more, and the free count is then lower. A (VC, class) whose TLPs never leave (non-posted credits held at zero) holds at most half the pool, so the other classes and the other VC keep the other half between them.
+
+Every source whose shared request is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant. From its appointment, the cells of the TLP it was denied are kept out of the room of that (VC, class) twice, so any other request of the (VC, class) is granted shared cells only if the claimant's own check still passes after that grant. In the first cycle in which the room covers the claim, the claim is filled: its cells are taken from the pool as the first of that cycle's two takes, whether the claimant asks in that cycle or not, and fills of several (VC, class) pairs are served round robin. The claimant's request is granted from its filled claim, and only for exactly the TLP it was denied, without a take. It is retired by its first request that its floor or its filled claim can take, and a filled claim that its TLP did not use goes back to the pool. A source appointed in the cycle in which it is granted holds a stale claim for one cycle only, which is never filled, and its request in that next cycle is checked as an ordinary candidate. A claim keeps cells out of its own (VC, class) only, so a claimant never holds back another class or VC.
+
+Space goes back to the pool that the grant named (``pool`` in the answer and the cell metadata) when the TLP's last cell has been freed. The shared pool counts it three cycles later and the floor two. The pool is never overcommitted: the shared cells held by the six pairs and their filled claims plus the free cells always equal S, the free count is never negative, and no source holds more than 16 cells of its floor. The assertions ``a_pool_conserved``, ``a_free_not_negative``, ``a_room_matches_pool`` and ``a_floor_limit`` of ``ins_reseq_resv`` check this in every test, and the same properties are proven for all depths at 4 ports (``make build/formal/resv.ok``).
 
 After a first deny (the stream had a grant since its last deny), the sequencing unit returns to the denied TLP at once and requests it again with the retry flag, and the TLPs behind it follow one a cycle, as before the deny. The retry leaves the sequencing unit (``o_resv_req``) 2 or 3 cycles after the deny answer arrives. If the retry, or a later request before the next grant, is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. A stream with one request outstanding may choose its next request in the cycle before that answer is due. It is sent in the cycle of the answer and dropped if the answer is a deny. The gap is not part of the reservation protocol.
 
@@ -212,7 +216,7 @@ cycles, plus the time during which its egress link withholds credits.
 Term        Meaning                                                              Status
 =========== ==================================================================== ======================================================================
 T_rx        Last beat in to the descriptor in the ingress buffer                 Fixed by the receive pipeline
-T_resv      First reservation request to its grant, retries included             (N + 1)(T_rel + T_try) + 2N - 1, given C1 to C5 (see below)
+T_resv      First reservation request to its grant, retries included             T_rel + T_try + N x U + 2N - 1, given C1 to C6 (see below)
 T_bind      Grant to the push into the ready FIFO                                Fixed, 3 cycles
 K           TLPs ahead of it in its (ingress, plane, egress) ready FIFO          Limited by the space one ingress can hold reserved at one egress. No figure derived
 W(R)        Plane wait at the head of the ready FIFO                             Argued, partly proven at small size (Plane wait bound)
@@ -236,7 +240,7 @@ T_ans       4 cycles   Request register plus ``RESV_LATENCY`` (3)
 T_try       133 cycles G + P + T_ans + 1
 =========== ========== ==============================================================================================================
 
-The argument needs five conditions on the reorder buffer:
+The argument needs six conditions on the reorder buffer:
 
 .. list-table::
    :header-rows: 1
@@ -255,24 +259,29 @@ The argument needs five conditions on the reorder buffer:
      - A request less than 64 past its stream's next number to release is not denied for the window.
      - Holds.
    * - C4
-     - No other request takes space that the claimant needs, and the claimant is granted at its first try after that space is free.
-     - Holds. The claimant's cells are taken off its class's free space at its appointment, every other shared grant must leave that free space at zero or more, and the claimant is granted at its first request after the free space is no longer negative, ahead of the two shared-pool picks.
+     - No other request of the claimant's (VC, class) takes room that its claim needs, a filled claim stays filled until its claimant is granted, and the claimant is granted at its first try after the fill.
+     - Holds. The claim is kept out of the room of its (VC, class) twice from the appointment, every other shared grant of that (VC, class) must leave the room at zero or more, which is the claimant's own check, and the fill takes the claim's cells from the pool. A claimant's request is granted from its filled claim without a take.
    * - C5
      - A source denied for shared space that tries at least every T_try becomes the claimant within N - 1 tenures of its (VC, class).
      - Holds. Claimants of a (VC, class) are appointed round robin over the sources denied shared space in it, which stay in the waiting set until appointed or granted.
+   * - C6
+     - An open claim that is not filled finds the room of its (VC, class) covering it at least once in every 2 T_rel cycles.
+     - Holds given C1, by the argument below, which needs S >= 12L. That holds with S = 256 and L = 9.
+
+C6 is argued as follows. Suppose that the claim of (v, c) for n cells is not covered from t to t + 2 T_rel. No shared grant of (v, c) is made in that time, because each needs a room of 2n' or more and would leave the claim covered. By C1 every cell that (v, c) held at t has returned by t + T_rel, and its room is then F - 2n, so F < 2n <= 2L from t + T_rel on. Every take made after t + T_rel leaves its (VC, class) holding no more than the free cells, so fewer than 2L, and a (VC, class) only loses cells between its takes. By t + 2 T_rel every cell taken before t + T_rel has returned, so the other five pairs hold fewer than 5 x 2L cells and F > S - 10L >= 2L, which contradicts F < 2L.
 
 Let H be the oldest ungranted TLP of stream S (source s, VC v, class c), first requested at t0, and let a tenure be the time from a claimant's appointment to its retirement.
 
 1. By C1 and C3, every earlier TLP of S has returned its space by t0 + T_rel, so no try of H after that is a window deny. A deny puts the deny state of S on H, and the next try is the retry of H, so every later try of H is checked for space. Within one more T_try, H is granted or its shared candidate is denied, and s joins the waiting set of (v, c).
-2. A tenure lasts at most T_rel + T_try. At the appointment the free space of (v, c) is the cap less the grants made before it and less the claim. While it is negative no other request of (v, c) is granted shared space, and every grant made before the appointment returns its space within T_rel (C1), after which the free space is the cap less the claim, at least zero. The claimant then tries within T_try and is granted (C4). A claim whose source was granted in the cycle of its appointment is retired in the next cycle.
+2. A claim is filled within 6(2 T_rel + 1) cycles of its appointment. By C6 it is covered at least once in every 2 T_rel cycles, and it is filled in that cycle unless the fill of another (VC, class) is served instead. Fills are served round robin from the last one served, so each such loss is to a different one of the five other pairs, and the sixth time the claim is covered it is filled. The claimant then tries within T_try and is granted (C4). A tenure therefore lasts at most U = 12 T_rel + T_try + 6 cycles. A claim whose source was granted in the cycle of its appointment is retired in the next cycle.
 3. The next claimant is appointed in the cycle after a retirement, from registers, so tenures follow each other with one cycle between them, plus one cycle for a stale claim.
-4. When s joins the waiting set, the round-robin pointer is past the current claimant, so at most N - 1 tenures end before s is appointed. s then holds the claim until H is granted, at most T_rel + T_try.
+4. When s joins the waiting set, the round-robin pointer is past the current claimant, so at most N - 1 tenures end before s is appointed. s then holds the claim until H is granted, at most U.
 
 Adding the steps gives
 
-    T_resv <= (T_rel + T_try) + (N - 1)(T_rel + T_try + 2) + 1 + (T_rel + T_try) = (N + 1)(T_rel + T_try) + 2N - 1
+    T_resv <= (T_rel + T_try) + (N - 1)(U + 2) + 1 + U = T_rel + T_try + N x U + 2N - 1
 
-which is 17 T_rel + 2,292 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is, and T_rel (C1) has no derived figure. ``test_reseq_resv.test_large_write_wait_bounded`` checks a measured worst wait against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
+which is 193 T_rel + 2,388 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is, and T_rel (C1) has no derived figure. The factor of T_rel comes from the case in which other (VC, class) pairs keep the pool nearly full for long. When the pool has room, a claim is filled as soon as its own (VC, class) has returned the cells it held, and a tenure is closer to T_rel + T_try. ``test_reseq_resv.test_large_write_wait_bounded`` and ``test_reseq_resv.test_claimants_among_small_requests`` check measured worst waits against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
 
 Internal interfaces
 -------------------

@@ -403,9 +403,27 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_reseq_order.test_four_plane_rate``
      - ``ins_reseq``
      - The same stream spread over four planes in turn must reach 1.00 TLP a cycle, the most one output queue takes.
+   * - ``test_reseq_resv.test_threshold_rules``
+     - ``ins_reseq``
+     - One source at a time with the output queues closed: a floor of 1-cell writes, then 9-cell posted writes on VC 0, 2-cell reads on VC 0 and 8-cell completions on VC 1, each (VC, class) in turn. Every answer (grant and pool, or deny) must match a model of the dynamic threshold (held + n at most the free cells left after the grant), and the cells held must match it when each (VC, class) stops. The denied posted write must be granted once the queues open.
+   * - ``test_reseq_resv.test_lone_class_holds_half_the_pool``
+     - ``ins_reseq``
+     - Every source sends 1-cell posted writes on VC 0 into a closed queue. The class must fill every floor and then hold exactly half the shared pool (128 cells).
+   * - ``test_reseq_resv.test_six_pools_keep_a_seventh_free``
+     - ``ins_reseq``
+     - Four sources per class send 1-cell TLPs on both VCs into closed queues, so all six (VC, class) pairs ask at the same rate. Every pair must hold shared cells, and at least S / 8 (32) must stay free, against about S / 7 (36) when the pairs grow alike. Seed 1 left 35 free on Verilator.
+   * - ``test_reseq_resv.test_held_reads_leave_room_for_others``
+     - ``ins_reseq``
+     - Non-posted credits held at zero on VC 0 while six sources send 1-cell reads, which fill their floors and half the pool. 9-cell posted writes on VC 0, from a source whose floor is full of reads and from four others, and completions on VC 1 must all be granted and released while the reads stay.
+   * - ``test_reseq_resv.test_claimants_among_small_requests``
+     - ``ins_reseq``
+     - Three sources with floors full of held reads send 9-cell writes while thirteen others flood 1-cell posted writes on VC 0 and completions on VC 1. Every large write must be granted within the reservation wait bound below.
    * - ``test_reseq_resv.test_large_write_wait_bounded``
      - ``ins_reseq``
-     - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within (N + 1)(T_rel + T_try) + 2N - 1, with T_rel and T_try measured in the same run (design specification, Exit bound).
+     - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within T_rel + T_try + N x U + 2N - 1 with U = 12 T_rel + T_try + 6, with T_rel and T_try measured in the same run (design specification, Exit bound).
+   * - ``dv/formal/resv/resv.sby``
+     - ``ins_reseq``
+     - The reservation accounting alone at 4 ports with free requests, frontiers, returns and releases: shared cells held plus free equal the pool, the free count never goes negative, each room matches the pool counts, and no floor exceeds 16 cells.
    * - ``test_reseq.test_paused_plane_connection``
      - ``ins_reseq``
      - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
@@ -499,7 +517,7 @@ Review findings
      - ``test_core_reset_alone``, ``test_core_reset_mid_traffic``, ``test_ingress_link_flap``, ``test_egress_link_down`` (strict mode), ``test_egress_link_down_in_reorder_buffer``, ``test_egress_link_down_adaptive``
    * - DR-9
      - Shared pool starves a large request
-     - ``test_shared_pool_claimant``, and the unit tests ``test_reseq.test_claimant_keeps_large_write_moving`` and ``test_reseq_resv.test_large_write_wait_bounded``
+     - ``test_shared_pool_claimant``, and the unit tests ``test_reseq.test_claimant_keeps_large_write_moving``, ``test_reseq_resv.test_large_write_wait_bounded`` and ``test_reseq_resv.test_claimants_among_small_requests``
    * - DR-10
      - An overlong TLP runs past its credits
      - ``test_malformed`` (overlong, missing end)
@@ -530,6 +548,9 @@ Review findings
    * - DR-19
      - A waiting write in the output queue reorders TLPs
      - ``test_tx.bank_waits_keep_release_order``
+   * - DR-20
+     - Dynamic sharing holds posted writes behind blocked reads
+     - ``test_reseq_resv.test_held_reads_leave_room_for_others``, and the hot-domain runs
    * - R2-4
      - The switch's PME_TO_Ack overtakes posted TLPs queued for the upstream port
      - ``test_power.test_pme_to_ack_order``, ``test_pme_to_ack_link_down``, and the unit tests ``test_tx.pme_to_ack_gathered``, ``test_rx.routing_downstream`` and ``test_cfg_err.terminated_messages``

@@ -46,10 +46,9 @@ Source floor     16 per source            256    64    Cells reserved for the
                                                        sources
 Shared pool      ``min(256, 512 -         256    256   Cells any source may
                  floors)``                             take
-Data class cap   see Reservations         63     63    Shared cells per VC for
-                                                       posted and for CPL
-NP class cap     largest NP TLP           2      2     Shared cells per VC for
-                                                       NP
+Threshold        held + n <= free - n     S / 2  S / 2 Shared cells one
+                 per (VC, class)                       (VC, class) can hold
+                                                       alone
 Window           64                       64     64    Sequence numbers past
                                                        the next release
 Plane credits    ``PLANE_CREDITS``        5      5     Credits per plane
@@ -98,8 +97,10 @@ A request that arrives in cycle ``t`` is registered and decided in cycle
 ``t+1``, and its answer is driven in cycle ``t+3``, echoing the VC, class and
 sequence number. The window check of step 2 is made in cycle ``t`` against the
 next number to release of that cycle, which can only deny more than a check
-in cycle ``t+1``. Requests from all sixteen sources are decided in the same
-cycle. Each request is checked in this order:
+in cycle ``t+1``. The floor fit and whether the source is the claimant of the
+stream's (VC, class) are also found in cycle ``t``, against the floor and the
+claims that the decisions of cycle ``t`` leave. Requests from all sixteen
+sources are decided in the same cycle. Each request is checked in this order:
 
 1. If the stream has a pending deny, the request is denied unless it has the
    retry flag set and repeats the denied sequence number. Such a deny leaves
@@ -111,60 +112,136 @@ cycle. Each request is checked in this order:
 3. If the TLP fits in the rest of its source's floor, it is granted from the
    floor (``pool`` 0).
 4. If the source is the claimant of the stream's (VC, class), it is granted
-   from the shared pool (``pool`` 1) as soon as the cells held for it are
-   free, that is, while the class's free space is not negative.
-5. Otherwise it is a shared candidate. At most two candidates a cycle are
-   tried, round-robin from the source after the last first pick. A candidate
-   is granted from the shared pool if its (VC, class) has free space for it.
-   Candidates that are not tried are denied.
+   from the shared pool (``pool`` 1) once its claim is filled, in that cycle
+   or earlier, and otherwise denied.
+5. Otherwise it is a shared candidate. The first two candidates round-robin
+   from the source after the last first candidate are tried, and the others
+   are denied. A candidate of ``n`` cells is granted from the shared pool if
+   the room of its (VC, class) is at least ``2n`` after the takes before it
+   in that cycle.
 
 Every deny of step 2 to 5 sets the stream's deny state to the denied
 sequence number. A grant clears it. The ingress must drop its later
 outstanding requests of the stream and repeat the denied one with ``retry``
 set, so the grants of a stream are always in sequence order.
 
-The free space of a (VC, class) is its cap, less the cells granted from the
-shared pool and not yet returned, less the cells held for its claimant. The
-caps add up to no more than the shared pool, so a grant that fits its cap
-always fits the pool, and only the cap is checked.
+The shared pool has ``S`` cells. The unit keeps one register per
+(VC, class), its room: the free shared cells, less the shared cells that the
+(VC, class) holds, less twice the cells of its open claim that is not yet
+filled. A grant of ``n`` cells to a (VC, class) holding ``h`` needs
+``h + n`` to be at most the free cells left after the grant, which is a room
+of at least ``2n``. A take of ``n`` cells lowers the room of its own
+(VC, class) by ``2n`` and every other room by ``n``, and a return raises them
+likewise. The room of the first take of a cycle is read from its register,
+and the second take is checked against that room less the first take's
+share, so the two checks are made in parallel and the four possible next
+rooms are summed before the takes are known.
 
-The claimant rule keeps small TLPs from starving a large one. A source whose
-shared candidate is denied, tried or not, joins the waiting set of that
-(VC, class). While a (VC, class) has no claimant, the next waiting source
-round-robin from the last one appointed becomes its claimant. The cells of
-the TLP it was denied, recorded when it joined the waiting set, are held from
-its appointment on, so the free space can go negative until earlier grants
-return. No other request can
-take them, because every other shared grant must leave the free space at
-zero or more. The claimant is served ahead of the two candidates and does not
-take one of their tries. Its first request that the floor or the held cells
-can take retires it, and cells held for a TLP granted from the floor go back
-to the free space. The appointment is made from registers, so a source granted in
-the cycle of its appointment holds a claim it no longer needs. Such a claim is
-retired in the next cycle, and a request of its source in that cycle is
-checked as an ordinary candidate. A claimant is granted from its held cells
-only for exactly the cells of the TLP it was denied. A source leaves the waiting set when it is
-appointed or granted in that (VC, class).
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
 
-The caps are chosen so that every (VC, class) can always get room for its
-largest TLP, whatever the other five hold. Each class may be blocked for ever
-downstream (NP credits held at zero, say) and so keep its cells, and the floor
-does not help, because held reads can fill a source's floor. So for each class
-the other five caps plus that class's largest TLP must fit in the shared pool.
-With ``S`` shared cells, an NP cap of 2 (the largest NP TLP is 2 cells) and a
-9-cell largest posted or completion TLP, the data class cap is
-``min((S - 13) / 3, (S - 4) / 4)``, rounded down. An NP TLP of more than 2
-cells can only be granted from its source's floor.
+   * - Situation
+     - Result
+     - Shared cells
+   * - One (VC, class) asks alone
+     - It takes cells while ``h + n <= S - h - n``
+     - ``S / 2``, 128 with 1-cell TLPs
+   * - All six ask at the same rate
+     - Each stops when it holds about as many cells as are free
+     - About ``S / 7``, 36, stay free
+   * - One (VC, class) never returns its cells
+     - It keeps at most half the pool, and the others share the rest under the same rule
+     - At least ``S / 2`` for the others
+
+A source whose shared candidate is denied, tried or not, joins the waiting
+set of that (VC, class), with the size of the denied TLP. While a
+(VC, class) has no claimant, the next waiting source round-robin from the
+last one appointed becomes its claimant, and its cells are kept out of the
+room twice from then on. Any other request of the (VC, class) then needs its
+own room on top of the claim's, so it can never take what the claimant
+needs. A claim is filled in the first cycle in which the room is not
+negative, whether or not the claimant asks in that cycle: the fill is the
+first of the cycle's two takes, the first candidate moves to the second
+take, and fills of several (VC, class) pairs are served round-robin. The
+filled cells count as held by the (VC, class). The claimant is granted from
+its filled claim, without a take, only for exactly the cells of the TLP it
+was denied. Its first request that the floor or its filled claim can take
+retires it, and a filled claim that the floor made unnecessary goes back to
+the pool. The appointment is made from registers, so a source granted in the
+cycle of its appointment holds a claim it no longer needs. Such a claim is
+stale, is never filled and is retired in the next cycle, and a request of
+its source in that cycle is checked as an ordinary candidate. A source leaves
+the waiting set when it is appointed or granted in that (VC, class).
 
 Space goes back to the pool that the grant named when the last cell of the
 TLP has been taken by ``ins_tx`` and freed, not at release. The returns are
-registered as they arrive and summed per pool in the next cycle, so decisions
-see the space two cycles after the last cell leaves.
-Floors and shared pool add up to exactly the 512 cells of the buffer (see
-Bank placement and progress).
+registered as they arrive. Floor returns are summed and applied in the next
+cycle, so decisions see floor space two cycles after the last cell leaves.
+Shared returns, and the cells of claims given back, are summed into a second
+register, so decisions see shared space three cycles after the last cell
+leaves. Floors and shared pool add up to exactly the 512 cells of the buffer
+(see Bank placement and progress).
 
 The unit also counts outstanding TLPs per stream (granted and not released).
 The window keeps this at 64 or fewer, and an assertion checks it.
+
+=========================== ==================================================
+Assertion                   Meaning
+=========================== ==================================================
+``a_pool_conserved``        Shared cells held by the six pairs plus free cells
+                            equal ``S``
+``a_free_not_negative``     The free count never wraps below zero
+``a_room_matches_pool``     Each room equals free less held less the claim
+                            kept out
+``a_filled_claim_held``     A filled claim's cells are among the held cells
+``a_floor_limit``           No source holds more than 16 floor cells
+``a_two_takes``             At most two takes from the pool a cycle
+``a_window_limit``          At most 64 outstanding TLPs per stream
+``a_one_claimant``          At most one claimant per (VC, class), never in the
+                            waiting set
+=========================== ==================================================
+
+Reservation tests
+~~~~~~~~~~~~~~~~~
+
+The tests of ``test_reseq_resv`` check the answers and the cells held against
+a model of the threshold kept by the testbench, never against the unit's own
+counts:
+
+========================================= ====================================
+Test                                      What it covers
+========================================= ====================================
+``test_threshold_rules``                  Floor, threshold and claimant
+                                          answers one by one, for three
+                                          (VC, class) pairs in turn
+``test_lone_class_holds_half_the_pool``   One class from every source fills
+                                          every floor and exactly half the
+                                          pool
+``test_six_pools_keep_a_seventh_free``    All six pairs at the same rate leave
+                                          at least ``S / 8`` free, about
+                                          ``S / 7`` when they grow alike
+``test_held_reads_leave_room_for_others`` Reads held by zero NP credits fill
+                                          their floors and half the pool, and
+                                          writes on VC 0 and completions on
+                                          VC 1 still pass
+``test_claimants_among_small_requests``   Three claimants of 9-cell writes
+                                          among 1-cell writes and
+                                          completions, within the wait bound
+``test_large_write_wait_bounded``         One claimant of 9-cell writes
+                                          against fifteen sources of 1-cell
+                                          writes, within the wait bound
+========================================= ====================================
+
+Reservation proof
+~~~~~~~~~~~~~~~~~
+
+``dv/formal/resv/resv.sby`` proves ``ins_reseq_resv`` at 4 ports with
+``S`` = 256. The harness drives every request, frontier, return and release
+input freely, except that classes and sizes are legal, and the unit assumes
+that the buffer returns only cells that it holds. The pool, room, filled
+claim and floor assertions above are written a second time as immediate
+assertions for the proof.
 
 Arrival
 -------
@@ -583,8 +660,8 @@ Test                                               What it covers
 ``test_reseq_resv.test_large_write_wait_bounded``  Source 0's floor full of held reads, then its 40
                                                    9-cell writes against 300 1-cell writes from each
                                                    other source. Every write must be granted within
-                                                   (N + 1)(T_rel + T_try) + 2N - 1 cycles of its
-                                                   first request, with T_rel and T_try measured
+                                                   the reservation wait bound of the specification,
+                                                   with T_rel and T_try measured
 ================================================== ==================================================
 
 Every test of ``test_reseq`` except ``test_reads_meet_writes_on_bank``, and

@@ -636,25 +636,47 @@ module ins_reseq_resv
   // The checks below as immediate assertions, for the proof
   always_ff @(posedge i_clk) begin
     int used_total;
+    int back_total;
     int claim_kept[KINDS];
     used_total = 0;
+    back_total = 0;
     for (int k = 0; k < KINDS; k++) begin
       used_total = used_total + int'(used_r[k]);
+      back_total = back_total + int'(back_kind_r[k]);
       claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ? 2 * int'(claim_cells[k]) : 0) +
                       2 * int'(unkept_r[k]);
     end
     if (i_rst_n) begin
       assert (used_total + int'(free_r) == SHARED_CELLS);
+      assert (int'(back_all_r) == back_total);
       assert (int'(free_r) <= SHARED_CELLS);
       for (int k = 0; k < KINDS; k++) begin
         assert (int'(room_r[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
         assert (int'(used_r[k]) >= int'(back_kind_r[k]) +
                 (claim_filled[k] ? int'(claim_cells[k]) : 0));
-        assert (!claim_filled[k] || claim_open[k]);
-        assert (!(claim_filled[k] && claim_stale[k]));
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         assert (floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
+      end
+
+      // Registered request fields agree with each other, which the induction needs
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (req_r[i].valid) begin
+          assert (req_r[i].cls != tlp_class_e'(2'd3));
+          assert (kind_r[i] == KINDS'(1) << kind_of(req_r[i].vc, req_r[i].cls));
+          assert (size_r[i] == SIZES'(1) << req_r[i].ncells);
+          assert (size2_r[i] == AFTER_W'(1) << {req_r[i].ncells, 1'b0});
+          assert (floor_fit_r[i] == ((FLOOR_W + 1)'(floor_used_r[i]) +
+                                     (FLOOR_W + 1)'(req_r[i].ncells) <=
+                                     (FLOOR_W + 1)'(RESEQ_FLOOR)));
+          assert (claimed_r[i] == (claim_kinds[i] != '0));
+        end
+      end
+      for (int r = 0; r < RETURNS; r++) begin
+        assert ((ret_r[r].kind & (ret_r[r].kind - 1'b1)) == '0);
+        assert ((ret_r[r].floor & (ret_r[r].floor - 1'b1)) == '0);
+        assert (ret_r[r].kind == '0 || ret_r[r].floor == '0);
+        assert (ret_r[r].ncells <= NCELLS_W'(MAX_TLP_CELLS));
       end
     end
   end

@@ -153,6 +153,20 @@ module ins_reseq_resv_claim
     end
   end
 
+`ifdef FORMAL
+  // Claim state that the pool proof relies on, as immediate assertions
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int k = 0; k < KINDS; k++) begin
+        assert ((claim_r[k] & (claim_r[k] - 1'b1)) == '0);
+        assert (!stale_r[k] || (claim_r[k] != '0));
+        assert (!filled_r[k] || (claim_r[k] != '0));
+        assert (!(filled_r[k] && stale_r[k]));
+      end
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   for (genvar k = 0; k < KINDS; k++) begin : g_chk
     a_one_claimant :
@@ -161,6 +175,8 @@ module ins_reseq_resv_claim
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r[k] & waiting_r[k]) == '0);
     a_filled_only_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[k] |-> claim_r[k] != '0);
+    a_stale_only_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r[k] |-> claim_r[k] != '0);
     a_stale_never_filled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filled_r[k] && stale_r[k]));
     a_fill_only_due :

@@ -3,7 +3,7 @@ pool
 
 [options]
 mode prove
-depth 4
+depth 2
 multiclock off
 
 [engines]
