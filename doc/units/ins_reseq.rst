@@ -186,6 +186,16 @@ leaves. Floors and shared pool add up to exactly the 512 cells of the buffer
 The unit also counts outstanding TLPs per stream (granted and not released).
 The window keeps this at 64 or fewer, and an assertion checks it.
 
+The decision is timed from registers. The floor fit and the claimant of
+every request are registered with the request, the lowest-bit picks use a
+prefix OR, the fit of the second take selects a registered one-hot of the
+first take's cells, and the room update chooses among sums formed before the
+takes are known. ``make synth-unit UNIT=ins_reseq_resv`` at 16 ports, slow
+corner, meets 2.5 ns with 154.2 ps to spare and 4,765 flop bits. The worst
+path runs from the waiting set of the claims through the appointment into
+the room registers. ``free_r`` and ``used_r``
+are read only by the checks, so synthesis removes them.
+
 =========================== ==================================================
 Assertion                   Meaning
 =========================== ==================================================

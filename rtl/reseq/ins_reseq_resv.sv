@@ -40,8 +40,10 @@ module ins_reseq_resv
   // A candidate behind the first take needs up to twice that take's cells more room
   localparam int AFTER_W = 2 * SIZES - 1;
 
-  // Room runs from minus the pool less twice a claim up to the pool
+  // Room runs from minus the pool less twice a claim up to the pool, and one cycle's takes
+  // cost a room up to twice two TLPs
   localparam int ROOM_W = POOL_W + 2;
+  localparam int TAKEN_W = NCELLS_W + 3;
 
   // A returned TLP, its pool decoded on arrival
   typedef struct packed {
@@ -75,9 +77,9 @@ module ins_reseq_resv
   logic               [   POOL_W-1:0] used_nxt       [    KINDS];
   logic signed        [   ROOM_W-1:0] room_r         [    KINDS];
   logic signed        [   ROOM_W-1:0] room_nxt       [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_take1     [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_take2     [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_both      [    KINDS];
+  logic signed        [   ROOM_W-1:0] room_now       [    KINDS];
+  logic               [  TAKEN_W-1:0] taken_r        [    KINDS];
+  logic               [  TAKEN_W-1:0] taken_nxt      [    KINDS];
 
   // Stream state
   logic               [    OUT_W-1:0] outstanding_r  [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
@@ -172,7 +174,7 @@ module ins_reseq_resv
   // floor fit and the claimant are found here too, against the floor and the claims that this
   // cycle's decision leaves, so that the candidates are known early in the deciding cycle. A
   // claim appointed for a source granted in the same cycle is stale, and the source's next
-  // request is an ordinary candidate.
+  // request is an ordinary candidate, which the deciding cycle finds from the stale flags.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -229,21 +231,27 @@ module ins_reseq_resv
   end
 
   // Check every request on its own against the room of its (VC, class). The room already
-  // leaves out an open claim, so a candidate asks for twice its own cells.
+  // leaves out an open claim, so a candidate asks for twice its own cells, on top of the
+  // last cycle's takes that the room register does not show yet.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic signed [ROOM_W-1:0] room;
-      logic signed [ROOM_W-1:0] spare;
+      logic signed [ ROOM_W-1:0] room;
+      logic signed [ ROOM_W-1:0] spare;
+      logic        [TAKEN_W-1:0] taken;
+      logic        [TAKEN_W-1:0] ask;
       ncells[i] = req_r[i].ncells;
       held[i] = req_r[i].valid && held_r[i];
       live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
       floor_fit[i] = floor_fit_r[i];
-      is_claimant[i] = live[i] && claimed_r[i];
+      is_claimant[i] = live[i] && claimed_r[i] && ((kind_r[i] & claim_stale) == '0);
       room = '0;
+      taken = '0;
       for (int k = 0; k < KINDS; k++) begin
-        room = room | (room_r[k] & {ROOM_W{kind_r[i][k]}});
+        room  = room | (room_r[k] & {ROOM_W{kind_r[i][k]}});
+        taken = taken | (taken_r[k] & {TAKEN_W{kind_r[i][k]}});
       end
-      spare = room - signed'(ROOM_W'({req_r[i].ncells, 1'b0}));
+      ask = taken + TAKEN_W'({req_r[i].ncells, 1'b0});
+      spare = room - signed'(ROOM_W'(ask));
       for (int x = 0; x < AFTER_W; x++) begin
         spare_ge[i][x] = spare >= signed'(ROOM_W'(x));
       end
@@ -270,11 +278,27 @@ module ins_reseq_resv
     cand1_found = cand1_hot != '0;
   end
 
+  // Whether the room covers the claim, room_r at least taken_r, compared on the low bits
+  // alone, because the takes of a cycle cost less than 64
+  function automatic logic room_covers(input logic [ROOM_W-1:0] room,
+                                       input logic [TAKEN_W-2:0] taken);
+    return !room[ROOM_W-1] &&
+           ((room[ROOM_W-2:TAKEN_W-1] != '0) || (room[TAKEN_W-2:0] >= taken));
+  endfunction
+
+  // Take off the last cycle's takes, which wait in a register of their own
+  always_comb begin
+    for (int k = 0; k < KINDS; k++) begin
+      room_now[k] = room_r[k] - signed'(ROOM_W'(taken_r[k]));
+    end
+  end
+
   // Fill a claim once its (VC, class) has room for it, whether or not its claimant asks in
   // that cycle, so that other requests cannot take that room before the claimant's next try
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      fill_due[k] = claim_open[k] && !claim_filled[k] && !claim_stale[k] && !room_r[k][ROOM_W-1];
+      fill_due[k] = claim_open[k] && !claim_filled[k] && !claim_stale[k] &&
+                    room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
     end
   end
 
@@ -477,35 +501,36 @@ module ins_reseq_resv
       endcase
     end
     for (int k = 0; k < KINDS; k++) begin
-      logic signed [ROOM_W-1:0] base;
-      logic signed [ROOM_W-1:0] step1;
-      logic signed [ROOM_W-1:0] step2;
-      logic        [POOL_W-1:0] used_base;
+      logic signed [ ROOM_W-1:0] base;
+      logic        [TAKEN_W-1:0] step1;
+      logic        [TAKEN_W-1:0] step2;
+      logic        [TAKEN_W-1:0] step12;
+      logic        [ POOL_W-1:0] used_base;
       logic        [POOL_W-1:0] used1;
       logic        [POOL_W-1:0] used2;
 
-      // An appointment keeps its claim out of the room twice until the fill
-      base = room_r[k] + signed'(ROOM_W'(back_all_r)) + signed'(ROOM_W'(back_kind_r[k])) +
-             signed'(ROOM_W'({unkept_r[k], 1'b0}));
+      // The last cycle's takes, returns and claims, all from registers. An appointment keeps
+      // its claim out of the room twice until the fill.
+      base = room_r[k] - signed'(ROOM_W'(taken_r[k])) + signed'(ROOM_W'(back_all_r)) +
+             signed'(ROOM_W'(back_kind_r[k])) + signed'(ROOM_W'({unkept_r[k], 1'b0}));
       if (appoint[k]) begin
         base = base - signed'(ROOM_W'({appoint_cells[k], 1'b0}));
       end
+      room_nxt[k] = base;
 
       // A take costs its own (VC, class) twice its cells and the others once. A fill costs
-      // its own nothing, because its cells were already kept out.
-      step1 = kind1[k] ? (fill ? '0 : signed'(ROOM_W'({cells1, 1'b0}))) :
-                         signed'(ROOM_W'(cells1));
-      step2 = kind2[k] ? signed'(ROOM_W'({cells2, 1'b0})) : signed'(ROOM_W'(cells2));
-      room_take1[k] = base - step1;
-      room_take2[k] = base - step2;
-      room_both[k]  = room_take1[k] - step2;
+      // its own nothing, because its cells were already kept out. The cost is registered and
+      // taken off in the next cycle, so that no wide adder follows the fit.
+      step1 = kind1[k] ? (fill ? '0 : TAKEN_W'({cells1, 1'b0})) : TAKEN_W'(cells1);
+      step2 = kind2[k] ? TAKEN_W'({cells2, 1'b0}) : TAKEN_W'(cells2);
+      step12 = step1 + step2;
       case ({
         take2, take1
       })
-        2'b01:   room_nxt[k] = room_take1[k];
-        2'b10:   room_nxt[k] = room_take2[k];
-        2'b11:   room_nxt[k] = room_both[k];
-        default: room_nxt[k] = base;
+        2'b01:   taken_nxt[k] = step1;
+        2'b10:   taken_nxt[k] = step2;
+        2'b11:   taken_nxt[k] = step12;
+        default: taken_nxt[k] = '0;
       endcase
 
       used_base = used_r[k] - POOL_W'(back_kind_r[k]);
@@ -602,13 +627,15 @@ module ins_reseq_resv
       end
       for (int k = 0; k < KINDS; k++) begin
         used_r[k] <= '0;
-        room_r[k] <= ROOM_W'(SHARED_CELLS);
+        room_r[k]  <= ROOM_W'(SHARED_CELLS);
+        taken_r[k] <= '0;
       end
     end else begin
       rr_mask_r       <= rr_mask_nxt;
       free_r          <= free_nxt;
       used_r          <= used_nxt;
       room_r          <= room_nxt;
+      taken_r         <= taken_nxt;
       floor_used_r    <= floor_used_nxt;
       outstanding_r   <= outstanding_nxt;
       deny_r          <= deny_nxt;
@@ -635,9 +662,10 @@ module ins_reseq_resv
 
   // The checks below as immediate assertions, for the proof
   always_ff @(posedge i_clk) begin
-    int used_total;
-    int back_total;
-    int claim_kept[KINDS];
+    int   used_total;
+    int   back_total;
+    int   claim_kept[KINDS];
+    logic claimed;
     used_total = 0;
     back_total = 0;
     for (int k = 0; k < KINDS; k++) begin
@@ -651,7 +679,7 @@ module ins_reseq_resv
       assert (int'(back_all_r) == back_total);
       assert (int'(free_r) <= SHARED_CELLS);
       for (int k = 0; k < KINDS; k++) begin
-        assert (int'(room_r[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+        assert (int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
         assert (int'(used_r[k]) >= int'(back_kind_r[k]) +
                 (claim_filled[k] ? int'(claim_cells[k]) : 0));
       end
@@ -669,7 +697,11 @@ module ins_reseq_resv
           assert (floor_fit_r[i] == ((FLOOR_W + 1)'(floor_used_r[i]) +
                                      (FLOOR_W + 1)'(req_r[i].ncells) <=
                                      (FLOOR_W + 1)'(RESEQ_FLOOR)));
-          assert (claimed_r[i] == (claim_kinds[i] != '0));
+          claimed = 1'b0;
+          for (int k = 0; k < KINDS; k++) begin
+            claimed = claimed | (kind_r[i][k] && claim[k][i]);
+          end
+          assert (claimed_r[i] == claimed);
         end
       end
       for (int r = 0; r < RETURNS; r++) begin
@@ -713,7 +745,7 @@ module ins_reseq_resv
   for (genvar k = 0; k < KINDS; k++) begin : g_kind
     a_room_matches_pool :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(room_r[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+      int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
     a_filled_claim_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !claim_filled[k] || (used_r[k] >= POOL_W'(claim_cells[k])));

@@ -27,7 +27,7 @@ module ins_reseq_resv_claim
     output logic [    KINDS-1:0] o_claim_stale,
     output logic [    KINDS-1:0] o_fill_hot,
 
-    // Live claimant of each (VC, class) from the next cycle on
+    // Claimant of each (VC, class) from the next cycle on, stale or not
     output logic [NUM_PORTS-1:0] o_claim_next[KINDS],
 
     // Changes made this cycle
@@ -115,7 +115,7 @@ module ins_reseq_resv_claim
       o_claim_used[k] = (claim_r[k] & used_kind) != '0;
       claim_nxt[k] = o_retire[k] ? '0 : (claim_r[k] | appoint_hot[k]);
       stale_nxt[k] = (appoint_hot[k] & granted_kind) != '0;
-      o_claim_next[k] = stale_nxt[k] ? '0 : claim_nxt[k];
+      o_claim_next[k] = claim_nxt[k];
       claim_cells_nxt[k] = o_appoint[k] ? o_appoint_cells[k] : claim_cells_r[k];
       filled_nxt[k] = !o_retire[k] && (filled_r[k] || o_fill_hot[k]);
       appoint_mask_nxt[k] = o_appoint[k] ? ~((appoint_hot[k] << 1) - 1'b1) : appoint_mask_r[k];
