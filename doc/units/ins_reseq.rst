@@ -132,10 +132,8 @@ filled. A grant of ``n`` cells to a (VC, class) holding ``h`` needs
 ``h + n`` to be at most the free cells left after the grant, which is a room
 of at least ``2n``. A take of ``n`` cells lowers the room of its own
 (VC, class) by ``2n`` and every other room by ``n``, and a return raises them
-likewise. The room of the first take of a cycle is read from its register,
-and the second take is checked against that room less the first take's
-share, so the two checks are made in parallel and the four possible next
-rooms are summed before the takes are known.
+likewise. The second take of a cycle is checked against the room less the
+first take's share, so the two checks are made in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -188,13 +186,14 @@ The window keeps this at 64 or fewer, and an assertion checks it.
 
 The decision is timed from registers. The floor fit and the claimant of
 every request are registered with the request, the lowest-bit picks use a
-prefix OR, the fit of the second take selects a registered one-hot of the
-first take's cells, and the room update chooses among sums formed before the
-takes are known. ``make synth-unit UNIT=ins_reseq_resv`` at 16 ports, slow
-corner, meets 2.5 ns with 154.2 ps to spare and 4,765 flop bits. The worst
-path runs from the waiting set of the claims through the appointment into
-the room registers. ``free_r`` and ``used_r``
-are read only by the checks, so synthesis removes them.
+prefix OR, and the fit of the second take selects a registered one-hot of the
+first take's cells. The cost of a cycle's takes to each room is registered
+on its own (``taken_r``) and taken off the room in the next cycle, so no wide
+adder follows the fit, and the checks of that next cycle compare the room
+with the registered cost plus the request's own cells. ``make synth-unit
+UNIT=ins_reseq_resv`` at 16 ports, slow corner, meets 2.5 ns with 69.4 ps to
+spare and 4,801 flop bits. ``free_r`` and ``used_r`` are read only by the
+checks, so synthesis removes them.
 
 =========================== ==================================================
 Assertion                   Meaning

@@ -97,7 +97,6 @@ module ins_reseq_resv
   logic               [ NCELLS_W-1:0] claim_cells    [    KINDS];
   logic               [    KINDS-1:0] claim_open;
   logic               [    KINDS-1:0] claim_filled;
-  logic               [    KINDS-1:0] claim_stale;
   logic               [    KINDS-1:0] appoint;
   logic               [ NCELLS_W-1:0] appoint_cells  [    KINDS];
   logic               [    KINDS-1:0] retire;
@@ -172,9 +171,7 @@ module ins_reseq_resv
   // Register the requests, with the window check made on arrival. The next number to
   // release is then a cycle old, which can only deny more, never grant past the window. The
   // floor fit and the claimant are found here too, against the floor and the claims that this
-  // cycle's decision leaves, so that the candidates are known early in the deciding cycle. A
-  // claim appointed for a source granted in the same cycle is stale, and the source's next
-  // request is an ordinary candidate, which the deciding cycle finds from the stale flags.
+  // cycle's decision leaves, so that the candidates are known early in the deciding cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -215,7 +212,7 @@ module ins_reseq_resv
     for (int i = 0; i < NUM_PORTS; i++) begin
       claim_kinds[i] = '0;
       for (int k = 0; k < KINDS; k++) begin
-        claim_kinds[i][k] = kind_r[i][k] && claim[k][i] && !claim_stale[k];
+        claim_kinds[i][k] = kind_r[i][k] && claim[k][i];
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -243,7 +240,7 @@ module ins_reseq_resv
       held[i] = req_r[i].valid && held_r[i];
       live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
       floor_fit[i] = floor_fit_r[i];
-      is_claimant[i] = live[i] && claimed_r[i] && ((kind_r[i] & claim_stale) == '0);
+      is_claimant[i] = live[i] && claimed_r[i];
       room = '0;
       taken = '0;
       for (int k = 0; k < KINDS; k++) begin
@@ -297,7 +294,7 @@ module ins_reseq_resv
   // that cycle, so that other requests cannot take that room before the claimant's next try
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      fill_due[k] = claim_open[k] && !claim_filled[k] && !claim_stale[k] &&
+      fill_due[k] = claim_open[k] && !claim_filled[k] &&
                     room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
     end
   end
@@ -309,6 +306,7 @@ module ins_reseq_resv
       .i_rst_n        (i_rst_n),
       .i_kind         (kind_r),
       .i_ncells       (ncells),
+      .i_live         (live),
       .i_granted      (granted),
       .i_claimant_done(claimant_done),
       .i_claim_grant  (claim_grant),
@@ -318,7 +316,6 @@ module ins_reseq_resv
       .o_claim_cells  (claim_cells),
       .o_claim_open   (claim_open),
       .o_claim_filled (claim_filled),
-      .o_claim_stale  (claim_stale),
       .o_fill_hot     (fill_hot),
       .o_claim_next   (claim_next),
       .o_appoint      (appoint),
@@ -339,7 +336,7 @@ module ins_reseq_resv
     logic [ AFTER_W-1:0] step2_cand1;
     logic [ AFTER_W-1:0] step_same;
     logic [ AFTER_W-1:0] step_other;
-    fill        = fill_hot != '0;
+    fill        = fill_due != '0;
     second_hot  = fill ? cand1_hot : cand2_hot;
     cells_cand1 = '0;
     kind_cand1  = '0;
@@ -680,6 +677,7 @@ module ins_reseq_resv
       assert (int'(free_r) <= SHARED_CELLS);
       for (int k = 0; k < KINDS; k++) begin
         assert (int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+        assert (!taken_r[k][TAKEN_W-1]);
         assert (int'(used_r[k]) >= int'(back_kind_r[k]) +
                 (claim_filled[k] ? int'(claim_cells[k]) : 0));
       end

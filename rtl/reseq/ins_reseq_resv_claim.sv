@@ -11,6 +11,7 @@ module ins_reseq_resv_claim
     // This cycle's requests
     input logic [   KINDS-1:0] i_kind         [NUM_PORTS],
     input logic [NCELLS_W-1:0] i_ncells       [NUM_PORTS],
+    input logic [NUM_PORTS-1:0] i_live,
     input logic [NUM_PORTS-1:0] i_granted,
     input logic [NUM_PORTS-1:0] i_claimant_done,
     input logic [NUM_PORTS-1:0] i_claim_grant,
@@ -24,10 +25,9 @@ module ins_reseq_resv_claim
     output logic [ NCELLS_W-1:0] o_claim_cells[KINDS],
     output logic [    KINDS-1:0] o_claim_open,
     output logic [    KINDS-1:0] o_claim_filled,
-    output logic [    KINDS-1:0] o_claim_stale,
     output logic [    KINDS-1:0] o_fill_hot,
 
-    // Claimant of each (VC, class) from the next cycle on, stale or not
+    // Claimant of each (VC, class) from the next cycle on
     output logic [NUM_PORTS-1:0] o_claim_next[KINDS],
 
     // Changes made this cycle
@@ -43,8 +43,6 @@ module ins_reseq_resv_claim
   logic [ NCELLS_W-1:0] claim_cells_nxt  [KINDS];
   logic [    KINDS-1:0] filled_r;
   logic [    KINDS-1:0] filled_nxt;
-  logic [    KINDS-1:0] stale_r;
-  logic [    KINDS-1:0] stale_nxt;
   logic [NUM_PORTS-1:0] waiting_r        [KINDS];
   logic [NUM_PORTS-1:0] waiting_nxt      [KINDS];
   logic [ NCELLS_W-1:0] waiting_cells_r  [KINDS] [NUM_PORTS];
@@ -52,6 +50,7 @@ module ins_reseq_resv_claim
   logic [NUM_PORTS-1:0] appoint_mask_r   [KINDS];
   logic [NUM_PORTS-1:0] appoint_mask_nxt [KINDS];
   logic [NUM_PORTS-1:0] appoint_hot      [KINDS];
+  logic [NUM_PORTS-1:0] granted_kind     [KINDS];
   logic [    KINDS-1:0] fill_mask_r;
   logic [    KINDS-1:0] fill_mask_nxt;
 
@@ -76,7 +75,6 @@ module ins_reseq_resv_claim
       o_claim_open[k]  = claim_r[k] != '0;
     end
     o_claim_filled = filled_r;
-    o_claim_stale  = stale_r;
   end
 
   // Fill one claim a cycle, round-robin over the (VC, class) pairs that have room for theirs
@@ -88,33 +86,36 @@ module ins_reseq_resv_claim
   end
 
   // Appoint claimants round-robin over the sources denied shared space. The choice is made
-  // from registers only, so a source granted in the same cycle can still be appointed. Such a
-  // claim is marked stale and retired in the next cycle, because that source may never ask
-  // again, and it is never filled.
+  // from registers only. A source whose request of that (VC, class) is being decided in the
+  // same cycle could be granted in it, so its appointment waits a cycle instead. The request
+  // that follows a deny of its stream is never live, so the wait is one cycle.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
       logic [NUM_PORTS-1:0] ahead;
-      logic [NUM_PORTS-1:0] granted_kind;
       logic [NUM_PORTS-1:0] done_kind;
       logic [NUM_PORTS-1:0] used_kind;
       logic [NUM_PORTS-1:0] denied_kind;
+      logic [NUM_PORTS-1:0] live_kind;
+      logic [NUM_PORTS-1:0] next_hot;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        live_kind[i] = i_live[i] && i_kind[i][k];
+      end
       ahead = waiting_r[k] & appoint_mask_r[k];
-      appoint_hot[k] = (claim_r[k] != '0) ?
-          '0 : (ahead != '0) ? lowest(ahead) : lowest(waiting_r[k]);
+      next_hot = (ahead != '0) ? lowest(ahead) : lowest(waiting_r[k]);
+      appoint_hot[k] = ((claim_r[k] != '0) || ((next_hot & live_kind) != '0)) ? '0 : next_hot;
       o_appoint[k] = appoint_hot[k] != '0;
       o_appoint_cells[k] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         o_appoint_cells[k] = o_appoint_cells[k] |
                              (waiting_cells_r[k][i] & {NCELLS_W{appoint_hot[k][i]}});
-        granted_kind[i] = i_granted[i] && i_kind[i][k];
+        granted_kind[k][i] = i_granted[i] && i_kind[i][k];
         done_kind[i] = i_claimant_done[i] && i_kind[i][k];
         used_kind[i] = i_claim_grant[i] && i_kind[i][k];
         denied_kind[i] = i_denied_shared[i] && i_kind[i][k];
       end
-      o_retire[k] = stale_r[k] || ((claim_r[k] & done_kind) != '0);
+      o_retire[k] = (claim_r[k] & done_kind) != '0;
       o_claim_used[k] = (claim_r[k] & used_kind) != '0;
       claim_nxt[k] = o_retire[k] ? '0 : (claim_r[k] | appoint_hot[k]);
-      stale_nxt[k] = (appoint_hot[k] & granted_kind) != '0;
       o_claim_next[k] = claim_nxt[k];
       claim_cells_nxt[k] = o_appoint[k] ? o_appoint_cells[k] : claim_cells_r[k];
       filled_nxt[k] = !o_retire[k] && (filled_r[k] || o_fill_hot[k]);
@@ -122,7 +123,7 @@ module ins_reseq_resv_claim
       for (int i = 0; i < NUM_PORTS; i++) begin
         waiting_cells_nxt[k][i] = denied_kind[i] ? i_ncells[i] : waiting_cells_r[k][i];
         waiting_nxt[k][i] = (waiting_r[k][i] || denied_kind[i]) && !appoint_hot[k][i] &&
-                            !granted_kind[i];
+                            !granted_kind[k][i];
       end
     end
   end
@@ -130,7 +131,6 @@ module ins_reseq_resv_claim
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       filled_r    <= '0;
-      stale_r     <= '0;
       fill_mask_r <= '1;
       for (int k = 0; k < KINDS; k++) begin
         claim_r[k]        <= '0;
@@ -143,7 +143,6 @@ module ins_reseq_resv_claim
       end
     end else begin
       filled_r        <= filled_nxt;
-      stale_r         <= stale_nxt;
       fill_mask_r     <= fill_mask_nxt;
       claim_r         <= claim_nxt;
       claim_cells_r   <= claim_cells_nxt;
@@ -159,9 +158,7 @@ module ins_reseq_resv_claim
     if (i_rst_n) begin
       for (int k = 0; k < KINDS; k++) begin
         assert ((claim_r[k] & (claim_r[k] - 1'b1)) == '0);
-        assert (!stale_r[k] || (claim_r[k] != '0));
         assert (!filled_r[k] || (claim_r[k] != '0));
-        assert (!(filled_r[k] && stale_r[k]));
       end
     end
   end
@@ -175,10 +172,9 @@ module ins_reseq_resv_claim
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r[k] & waiting_r[k]) == '0);
     a_filled_only_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[k] |-> claim_r[k] != '0);
-    a_stale_only_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r[k] |-> claim_r[k] != '0);
-    a_stale_never_filled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filled_r[k] && stale_r[k]));
+    a_appointed_not_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (appoint_hot[k] & granted_kind[k]) == '0);
     a_fill_only_due :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_hot[k] |-> i_fill_due[k]);
   end
