@@ -129,7 +129,7 @@ Every request asks its egress for the cells of one TLP, and the answer comes thr
 
 A (VC, class) alone can hold half the pool (128 cells), plus the floors of its sources, which is above the 73 cells that 90% of line rate needs over the 32-cycle reservation round trip. When all six (VC, class) pairs ask at the same rate, each stops once it holds about as many cells as are free, so about S/7 (36) cells stay free. A pair that started earlier holds more, and the free count is then lower. A (VC, class) whose TLPs never leave (non-posted credits held at zero) holds at most half the pool, so the other classes and the other VC keep the other half between them.
 
-Every source whose shared request is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant. From its appointment, the cells of the TLP it was denied are kept out of the room of that (VC, class) twice, so any other request of the (VC, class) is granted shared cells only if the claimant's own check still passes after that grant. In the first cycle in which the room covers the claim, the claim is filled: its cells are taken from the pool as the first of that cycle's two takes, whether the claimant asks in that cycle or not, and fills of several (VC, class) pairs are served round robin. The claimant's request is granted from its filled claim, and only for exactly the TLP it was denied, without a take. It is retired by its first request that its floor or its filled claim can take, and a filled claim that its TLP did not use goes back to the pool. A source appointed in the cycle in which it is granted holds a stale claim for one cycle only, which is never filled, and its request in that next cycle is checked as an ordinary candidate. A claim keeps cells out of its own (VC, class) only, so a claimant never holds back another class or VC.
+Every source whose shared request is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant. From its appointment, the cells of the TLP it was denied are kept out of the room of that (VC, class) twice, so any other request of the (VC, class) is granted shared cells only if the claimant's own check still passes after that grant. In the first cycle in which the room covers the claim, the claim is filled: its cells are taken from the pool as the first of that cycle's two takes, whether the claimant asks in that cycle or not, and fills of several (VC, class) pairs are served round robin. The claimant's request is granted from its filled claim, and only for exactly the TLP it was denied, without a take. It is retired by its first request that its floor or its filled claim can take, and a filled claim that its TLP did not use goes back to the pool. The appointment is made from registers. A waiting source whose request of that (VC, class) is decided in the same cycle could be granted in it, so its appointment waits a cycle, and a claim therefore always belongs to a source whose denied TLP is still ungranted. A claim keeps cells out of its own (VC, class) only, so a claimant never holds back another class or VC.
 
 Space goes back to the pool that the grant named (``pool`` in the answer and the cell metadata) when the TLP's last cell has been freed. The shared pool counts it three cycles later and the floor two. The pool is never overcommitted: the shared cells held by the six pairs and their filled claims plus the free cells always equal S, the free count is never negative, and no source holds more than 16 cells of its floor. The assertions ``a_pool_conserved``, ``a_free_not_negative``, ``a_room_matches_pool`` and ``a_floor_limit`` of ``ins_reseq_resv`` check this in every test, and the same properties are proven for all depths at 4 ports (``make build/formal/resv.ok``).
 
@@ -273,8 +273,8 @@ C6 is argued as follows. Suppose that the claim of (v, c) for n cells is not cov
 Let H be the oldest ungranted TLP of stream S (source s, VC v, class c), first requested at t0, and let a tenure be the time from a claimant's appointment to its retirement.
 
 1. By C1 and C3, every earlier TLP of S has returned its space by t0 + T_rel, so no try of H after that is a window deny. A deny puts the deny state of S on H, and the next try is the retry of H, so every later try of H is checked for space. Within one more T_try, H is granted or its shared candidate is denied, and s joins the waiting set of (v, c).
-2. A claim is filled within 6(2 T_rel + 1) cycles of its appointment. By C6 it is covered at least once in every 2 T_rel cycles, and it is filled in that cycle unless the fill of another (VC, class) is served instead. Fills are served round robin from the last one served, so each such loss is to a different one of the five other pairs, and the sixth time the claim is covered it is filled. The claimant then tries within T_try and is granted (C4). A tenure therefore lasts at most U = 12 T_rel + T_try + 6 cycles. A claim whose source was granted in the cycle of its appointment is retired in the next cycle.
-3. The next claimant is appointed in the cycle after a retirement, from registers, so tenures follow each other with one cycle between them, plus one cycle for a stale claim.
+2. A claim is filled within 6(2 T_rel + 1) cycles of its appointment. By C6 it is covered at least once in every 2 T_rel cycles, and it is filled in that cycle unless the fill of another (VC, class) is served instead. Fills are served round robin from the last one served, so each such loss is to a different one of the five other pairs, and the sixth time the claim is covered it is filled. The claimant then tries within T_try and is granted (C4). A tenure therefore lasts at most U = 12 T_rel + T_try + 6 cycles.
+3. The next claimant is appointed in the cycle after a retirement, from registers, so tenures follow each other with one cycle between them, plus one cycle when the next source has a request decided in that cycle. A request that follows a deny of its stream is always denied by the deny state, so that wait is never longer.
 4. When s joins the waiting set, the round-robin pointer is past the current claimant, so at most N - 1 tenures end before s is appointed. s then holds the claim until H is granted, at most U.
 
 Adding the steps gives

@@ -166,10 +166,10 @@ filled cells count as held by the (VC, class). The claimant is granted from
 its filled claim, without a take, only for exactly the cells of the TLP it
 was denied. Its first request that the floor or its filled claim can take
 retires it, and a filled claim that the floor made unnecessary goes back to
-the pool. The appointment is made from registers, so a source granted in the
-cycle of its appointment holds a claim it no longer needs. Such a claim is
-stale, is never filled and is retired in the next cycle, and a request of
-its source in that cycle is checked as an ordinary candidate. A source leaves
+the pool. The appointment is made from registers. A waiting source whose request of the
+(VC, class) is decided in the same cycle could be granted in it, so its
+appointment waits a cycle. The request after a deny of its stream meets the
+deny state and is not a candidate, so the wait is one cycle. A source leaves
 the waiting set when it is appointed or granted in that (VC, class).
 
 Space goes back to the pool that the grant named when the last cell of the
@@ -190,9 +190,14 @@ prefix OR, and the fit of the second take selects a registered one-hot of the
 first take's cells. The cost of a cycle's takes to each room is registered
 on its own (``taken_r``) and taken off the room in the next cycle, so no wide
 adder follows the fit, and the checks of that next cycle compare the room
-with the registered cost plus the request's own cells. ``make synth-unit
-UNIT=ins_reseq_resv`` at 16 ports, slow corner, meets 2.5 ns with 69.4 ps to
-spare and 4,801 flop bits. ``free_r`` and ``used_r`` are read only by the
+with the registered cost plus the request's own cells. Space given back is
+summed over the pools from registers. ``make synth-unit
+UNIT=ins_reseq_resv`` at 16 ports, slow corner, meets 2.5 ns with 24.2 ps to
+spare and 4,788 flop bits. The worst path runs from the room registers
+through the check of a candidate and the grant into the deny state. Within
+``make synth-unit UNIT=ins_reseq`` the same kind of path misses by 51.4 ps
+(into ``next_grant_r``), and the reservation part is not the worst part of
+that unit. ``free_r`` and ``used_r`` are read only by the
 checks, so synthesis removes them.
 
 =========================== ==================================================

@@ -145,8 +145,7 @@ module ins_reseq_resv
   ret_t                               ret_r          [  RETURNS];
   logic               [  FLOOR_W+1:0] ret_floor      [NUM_PORTS];
   logic               [    RET_W-1:0] ret_kind       [    KINDS];
-  logic               [    RET_W-1:0] ret_all;
-  logic               [    RET_W-1:0] back_all_r;
+  logic               [  RET_W+2:0]   back_all;
   logic               [    RET_W-1:0] back_kind_r    [    KINDS];
   logic               [ NCELLS_W-1:0] unkept_r       [    KINDS];
 
@@ -437,9 +436,7 @@ module ins_reseq_resv
     for (int k = 0; k < KINDS; k++) begin
       ret_kind[k] = '0;
     end
-    ret_all = '0;
     for (int r = 0; r < RETURNS; r++) begin
-      ret_all = ret_all + (RET_W'(ret_r[r].ncells) & {RET_W{ret_r[r].kind != '0}});
       for (int k = 0; k < KINDS; k++) begin
         ret_kind[k] = ret_kind[k] + (RET_W'(ret_r[r].ncells) & {RET_W{ret_r[r].kind[k]}});
       end
@@ -463,18 +460,11 @@ module ins_reseq_resv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      back_all_r <= '0;
       for (int k = 0; k < KINDS; k++) begin
         back_kind_r[k] <= '0;
         unkept_r[k]    <= '0;
       end
     end else begin
-      logic [RET_W-1:0] back_all;
-      back_all = ret_all;
-      for (int k = 0; k < KINDS; k++) begin
-        back_all = back_all + (drop_filled[k] ? RET_W'(claim_cells[k]) : '0);
-      end
-      back_all_r <= back_all;
       for (int k = 0; k < KINDS; k++) begin
         back_kind_r[k] <= ret_kind[k] + (drop_filled[k] ? RET_W'(claim_cells[k]) : '0);
         unkept_r[k]    <= drop_unfilled[k] ? claim_cells[k] : '0;
@@ -482,12 +472,20 @@ module ins_reseq_resv
     end
   end
 
-  // Update the pool. Everything but the two takes is summed first, and the takes select one
-  // of four sums at the end of the cycle, so that no adder follows the fit.
+  // Sum the space given back over every pool, from registers
+  always_comb begin
+    back_all = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      back_all = back_all + (RET_W + 3)'(back_kind_r[k]);
+    end
+  end
+
+  // Update the pool: the free count and the held counts at once, for the checks, and the
+  // rooms with the takes a cycle late
   always_comb begin
     begin
       logic [POOL_W-1:0] base;
-      base = free_r + POOL_W'(back_all_r);
+      base = free_r + POOL_W'(back_all);
       case ({
         take2, take1
       })
@@ -508,7 +506,7 @@ module ins_reseq_resv
 
       // The last cycle's takes, returns and claims, all from registers. An appointment keeps
       // its claim out of the room twice until the fill.
-      base = room_r[k] - signed'(ROOM_W'(taken_r[k])) + signed'(ROOM_W'(back_all_r)) +
+      base = room_r[k] - signed'(ROOM_W'(taken_r[k])) + signed'(ROOM_W'(back_all)) +
              signed'(ROOM_W'(back_kind_r[k])) + signed'(ROOM_W'({unkept_r[k], 1'b0}));
       if (appoint[k]) begin
         base = base - signed'(ROOM_W'({appoint_cells[k], 1'b0}));
@@ -660,20 +658,16 @@ module ins_reseq_resv
   // The checks below as immediate assertions, for the proof
   always_ff @(posedge i_clk) begin
     int   used_total;
-    int   back_total;
     int   claim_kept[KINDS];
     logic claimed;
     used_total = 0;
-    back_total = 0;
     for (int k = 0; k < KINDS; k++) begin
       used_total = used_total + int'(used_r[k]);
-      back_total = back_total + int'(back_kind_r[k]);
       claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ? 2 * int'(claim_cells[k]) : 0) +
                       2 * int'(unkept_r[k]);
     end
     if (i_rst_n) begin
       assert (used_total + int'(free_r) == SHARED_CELLS);
-      assert (int'(back_all_r) == back_total);
       assert (int'(free_r) <= SHARED_CELLS);
       for (int k = 0; k < KINDS; k++) begin
         assert (int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
