@@ -131,7 +131,7 @@ A (VC, class) alone can hold half the pool (128 cells), plus the floors of its s
 
 Every source whose shared request is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant. From its appointment, the cells of the TLP it was denied are kept out of the room of that (VC, class) twice, so any other request of the (VC, class) is granted shared cells only if the claimant's own check still passes after that grant. In the first cycle in which the room covers the claim, the claim is filled: its cells are taken from the pool as the first of that cycle's two takes, whether the claimant asks in that cycle or not, and fills of several (VC, class) pairs are served round robin. The claimant's request is granted from its filled claim, and only for exactly the TLP it was denied, without a take. It is retired by its first request that its floor or its filled claim can take, and a filled claim that its TLP did not use goes back to the pool. The appointment is made from registers. A waiting source whose request of that (VC, class) is decided in the same cycle could be granted in it, so its appointment waits a cycle, and a claim therefore always belongs to a source whose denied TLP is still ungranted. A claim keeps cells out of its own (VC, class) only, so a claimant never holds back another class or VC.
 
-Space goes back to the pool that the grant named (``pool`` in the answer and the cell metadata) when the TLP's last cell has been freed. The shared pool counts it three cycles later and the floor two. The pool is never overcommitted: the shared cells held by the six pairs and their filled claims plus the free cells always equal S, the free count is never negative, and no source holds more than 16 cells of its floor. The assertions ``a_pool_conserved``, ``a_free_not_negative``, ``a_room_matches_pool`` and ``a_floor_limit`` of ``ins_reseq_resv`` check this in every test, and the same properties are proven for all depths at 4 ports (``make build/formal/resv.ok``).
+Space goes back to the pool that the grant named (``pool`` in the answer and the cell metadata) when the TLP's last cell has been freed. The shared pool counts it three cycles later and the floor two. The pool is never overcommitted: the shared cells held by the six pairs and their filled claims plus the free cells always equal S, the free count is never negative, and no source holds more than 16 cells of its floor. The assertions ``a_pool_conserved``, ``a_free_not_negative``, ``a_room_matches_pool`` and ``a_floor_limit`` of ``ins_reseq_resv`` check this in every test. The same properties, with the invariants that an induction needs, make up a proof job at 4 ports (``make build/formal/resv.ok``), which has not been decided yet (see the test plan).
 
 After a first deny (the stream had a grant since its last deny), the sequencing unit returns to the denied TLP at once and requests it again with the retry flag, and the TLPs behind it follow one a cycle, as before the deny. The retry leaves the sequencing unit (``o_resv_req``) 2 or 3 cycles after the deny answer arrives. If the retry, or a later request before the next grant, is denied as well, the stream keeps one request outstanding until its next grant and retries after a gap of 2, 4 and then 8 ticks of 4 cycles, 5 to 32 cycles, with each stream on its own phase of the tick. A stream with one request outstanding may choose its next request in the cycle before that answer is due. It is sent in the cycle of the answer and dropped if the answer is a deny. The gap is not part of the reservation protocol.
 

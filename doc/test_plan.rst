@@ -423,7 +423,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within T_rel + T_try + N x U + 2N - 1 with U = 12 T_rel + T_try + 6, with T_rel and T_try measured in the same run (design specification, Exit bound).
    * - ``dv/formal/resv/resv.sby``
      - ``ins_reseq``
-     - The reservation accounting alone at 4 ports with free requests, frontiers, returns and releases: shared cells held plus free equal the pool, the free count never goes negative, each room matches the pool counts, and no floor exceeds 16 cells.
+     - The reservation accounting alone at 4 ports with free requests, frontiers, returns and releases: shared cells held plus free equal the pool, the free count never goes negative, each room matches the pool counts, and no floor exceeds 16 cells. Not decided yet (see the proof table).
    * - ``test_reseq.test_paused_plane_connection``
      - ``ins_reseq``
      - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
@@ -631,9 +631,11 @@ Proof                            Depth        Engine                   Outcome  
 ``dv/formal/reseq/reseq.sby``    8            abc bmc3                 pass     54 s
 ``dv/units/cellbuf/cellbuf.sby`` 16           smtbmc bitwuzla          pass     724 s
 ``dv/formal/plane/plane.sby``    all, 24      PDR, bmc                 pass     about 25 s
+``dv/formal/resv/resv.sby``      all          PDR                      open     stopped
+                                                                                after 15 min
 ================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the release pipeline's two new inputs driven from its own model and passes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all four, each as its own make job, so ``make -j4 formal`` runs them side by side.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the release pipeline's two new inputs driven from its own model and passes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all five, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 

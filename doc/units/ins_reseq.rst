@@ -255,7 +255,16 @@ Reservation proof
 input freely, except that classes and sizes are legal, and the unit assumes
 that the buffer returns only cells that it holds. The pool, room, filled
 claim and floor assertions above are written a second time as immediate
-assertions for the proof.
+assertions for the proof, beside invariants that an induction needs (the
+registered request fields agree with each other, a claim is one-hot, and the
+cost of the takes is below 64).
+
+The proof is not decided. With property-directed reachability (the job as
+committed) it proved 68 of its assertion outputs in about 15 minutes and was
+stopped with the others open. k-induction by yices at depths 2 and 4 ran for
+15 minutes without an answer, and bounded checks by yices reached five cycles
+after reset with no counterexample. No run has reached the depth of one
+TLP's passage from grant to return at this size, about 21 cycles.
 
 Arrival
 -------

@@ -3,11 +3,10 @@ pool
 
 [options]
 mode prove
-depth 2
 multiclock off
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_reseq_resv_claim.sv ins_reseq_resv.sv fv_resv.sv --top fv_resv
