@@ -152,7 +152,7 @@ first take's share, so the two checks are made in parallel.
      - It keeps at most half the pool, and the others share the rest under the same rule
      - At least ``S / 2`` for the others
 
-A source whose shared candidate is denied, tried or not, joins the waiting
+The claimants are kept in their own module, ``ins_reseq_resv_claim``. A source whose shared candidate is denied, tried or not, joins the waiting
 set of that (VC, class), with the size of the denied TLP. While a
 (VC, class) has no claimant, the next waiting source round-robin from the
 last one appointed becomes its claimant, and its cells are kept out of the

@@ -58,100 +58,100 @@ module ins_reseq_resv
   } deny_t;
 
   // Registered requests
-  resv_req_t                          req_r          [NUM_PORTS];
-  logic               [   KINDS-1:0]  kind_r         [NUM_PORTS];
-  logic               [   SIZES-1:0]  size_r         [NUM_PORTS];
-  logic               [ AFTER_W-1:0]  size2_r        [NUM_PORTS];
-  logic               [NUM_PORTS-1:0] floor_fit_r;
-  logic               [NUM_PORTS-1:0] claimed_r;
-  logic               [NCELLS_W-1:0]  ncells         [NUM_PORTS];
-  logic               [NUM_PORTS-1:0] beyond_r;
+  resv_req_t                   req_r          [NUM_PORTS];
+  logic        [    KINDS-1:0] kind_r         [NUM_PORTS];
+  logic        [    SIZES-1:0] size_r         [NUM_PORTS];
+  logic        [  AFTER_W-1:0] size2_r        [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] floor_fit_r;
+  logic        [NUM_PORTS-1:0] claimed_r;
+  logic        [ NCELLS_W-1:0] ncells         [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] beyond_r;
 
   // Shared pool. free_r and used_r count cells, and room_r is what the checks read: the free
   // cells less those held by the (VC, class) and less twice the cells of its open claim.
-  logic               [  FLOOR_W-1:0] floor_used_r   [NUM_PORTS];
-  logic               [  FLOOR_W-1:0] floor_used_nxt [NUM_PORTS];
-  logic               [   POOL_W-1:0] free_r;
-  logic               [   POOL_W-1:0] free_nxt;
-  logic               [   POOL_W-1:0] used_r         [    KINDS];
-  logic               [   POOL_W-1:0] used_nxt       [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_r         [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_nxt       [    KINDS];
-  logic signed        [   ROOM_W-1:0] room_now       [    KINDS];
-  logic               [  TAKEN_W-1:0] taken_r        [    KINDS];
-  logic               [  TAKEN_W-1:0] taken_nxt      [    KINDS];
+  logic        [  FLOOR_W-1:0] floor_used_r   [NUM_PORTS];
+  logic        [  FLOOR_W-1:0] floor_used_nxt [NUM_PORTS];
+  logic        [   POOL_W-1:0] free_r;
+  logic        [   POOL_W-1:0] free_nxt;
+  logic        [   POOL_W-1:0] used_r         [    KINDS];
+  logic        [   POOL_W-1:0] used_nxt       [    KINDS];
+  logic signed [   ROOM_W-1:0] room_r         [    KINDS];
+  logic signed [   ROOM_W-1:0] room_nxt       [    KINDS];
+  logic signed [   ROOM_W-1:0] room_now       [    KINDS];
+  logic        [  TAKEN_W-1:0] taken_r        [    KINDS];
+  logic        [  TAKEN_W-1:0] taken_nxt      [    KINDS];
 
   // Stream state
-  logic               [    OUT_W-1:0] outstanding_r  [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  logic               [    OUT_W-1:0] outstanding_nxt[NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  deny_t                              deny_r         [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  deny_t                              deny_nxt       [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  logic               [    SEQ_W-1:0] next_grant_r   [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  logic               [    SEQ_W-1:0] next_grant_nxt [NUM_PORTS] [NUM_VCS] [NUM_CLASSES];
-  logic               [NUM_PORTS-1:0] rr_mask_r;
-  logic               [NUM_PORTS-1:0] rr_mask_nxt;
+  logic        [    OUT_W-1:0] outstanding_r  [NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  logic        [    OUT_W-1:0] outstanding_nxt[NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  deny_t                       deny_r         [NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  deny_t                       deny_nxt       [NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_r   [NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  logic        [    SEQ_W-1:0] next_grant_nxt [NUM_PORTS] [NUM_VCS][NUM_CLASSES];
+  logic        [NUM_PORTS-1:0] rr_mask_r;
+  logic        [NUM_PORTS-1:0] rr_mask_nxt;
 
   // Claims, from the claim part
-  logic               [NUM_PORTS-1:0] claim          [    KINDS];
-  logic               [NUM_PORTS-1:0] claim_next     [    KINDS];
-  logic               [ NCELLS_W-1:0] claim_cells    [    KINDS];
-  logic               [    KINDS-1:0] claim_open;
-  logic               [    KINDS-1:0] claim_filled;
-  logic               [    KINDS-1:0] appoint;
-  logic               [ NCELLS_W-1:0] appoint_cells  [    KINDS];
-  logic               [    KINDS-1:0] retire;
-  logic               [    KINDS-1:0] fill_due;
-  logic               [    KINDS-1:0] fill_hot;
-  logic                               fill;
-  logic               [    KINDS-1:0] claim_used;
-  logic               [    KINDS-1:0] claim_kinds    [NUM_PORTS];
-  logic               [ NCELLS_W-1:0] mine_cells     [NUM_PORTS];
-  logic               [ NCELLS_W-1:0] fill_cells;
-  logic               [    KINDS-1:0] drop_filled;
-  logic               [    KINDS-1:0] drop_unfilled;
+  logic        [NUM_PORTS-1:0] claim          [    KINDS];
+  logic        [NUM_PORTS-1:0] claim_next     [    KINDS];
+  logic        [ NCELLS_W-1:0] claim_cells    [    KINDS];
+  logic        [    KINDS-1:0] claim_open;
+  logic        [    KINDS-1:0] claim_filled;
+  logic        [    KINDS-1:0] appoint;
+  logic        [ NCELLS_W-1:0] appoint_cells  [    KINDS];
+  logic        [    KINDS-1:0] retire;
+  logic        [    KINDS-1:0] fill_due;
+  logic        [    KINDS-1:0] fill_hot;
+  logic                        fill;
+  logic        [    KINDS-1:0] claim_used;
+  logic        [    KINDS-1:0] claim_kinds    [NUM_PORTS];
+  logic        [ NCELLS_W-1:0] mine_cells     [NUM_PORTS];
+  logic        [ NCELLS_W-1:0] fill_cells;
+  logic        [    KINDS-1:0] drop_filled;
+  logic        [    KINDS-1:0] drop_unfilled;
 
   // Decision signals
-  logic               [NUM_PORTS-1:0] held;
-  logic               [NUM_PORTS-1:0] held_r;
-  logic               [NUM_PORTS-1:0] held_nxt_req;
-  logic               [NUM_PORTS-1:0] claimant_done;
-  logic               [NUM_PORTS-1:0] live;
-  logic               [NUM_PORTS-1:0] floor_fit;
-  logic               [NUM_PORTS-1:0] is_claimant;
-  logic               [NUM_PORTS-1:0] claim_grant;
-  logic               [NUM_PORTS-1:0] wants_shared;
-  logic               [NUM_PORTS-1:0] granted;
-  logic               [NUM_PORTS-1:0] floor_grant;
-  logic               [NUM_PORTS-1:0] pick_grant;
-  logic               [NUM_PORTS-1:0] granted_shared;
-  logic               [NUM_PORTS-1:0] denied_shared;
-  logic               [NUM_PORTS-1:0] cand1_hot;
-  logic               [NUM_PORTS-1:0] cand2_hot;
-  logic               [NUM_PORTS-1:0] second_hot;
-  logic                               cand1_found;
-  logic               [NUM_PORTS-1:0] fits_alone;
-  logic               [NUM_PORTS-1:0] fits_after;
-  logic               [  AFTER_W-1:0] spare_ge       [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] held;
+  logic        [NUM_PORTS-1:0] held_r;
+  logic        [NUM_PORTS-1:0] held_nxt_req;
+  logic        [NUM_PORTS-1:0] claimant_done;
+  logic        [NUM_PORTS-1:0] live;
+  logic        [NUM_PORTS-1:0] floor_fit;
+  logic        [NUM_PORTS-1:0] is_claimant;
+  logic        [NUM_PORTS-1:0] claim_grant;
+  logic        [NUM_PORTS-1:0] wants_shared;
+  logic        [NUM_PORTS-1:0] granted;
+  logic        [NUM_PORTS-1:0] floor_grant;
+  logic        [NUM_PORTS-1:0] pick_grant;
+  logic        [NUM_PORTS-1:0] granted_shared;
+  logic        [NUM_PORTS-1:0] denied_shared;
+  logic        [NUM_PORTS-1:0] cand1_hot;
+  logic        [NUM_PORTS-1:0] cand2_hot;
+  logic        [NUM_PORTS-1:0] second_hot;
+  logic                        cand1_found;
+  logic        [NUM_PORTS-1:0] fits_alone;
+  logic        [NUM_PORTS-1:0] fits_after;
+  logic        [  AFTER_W-1:0] spare_ge       [NUM_PORTS];
 
   // The two takes from the pool: the first is a claim fill or the first candidate
-  logic               [   KINDS-1:0]  kind1;
-  logic               [   KINDS-1:0]  kind2;
-  logic               [NCELLS_W-1:0]  cells1;
-  logic               [NCELLS_W-1:0]  cells2;
-  logic                               take1;
-  logic                               take2;
+  logic        [    KINDS-1:0] kind1;
+  logic        [    KINDS-1:0] kind2;
+  logic        [ NCELLS_W-1:0] cells1;
+  logic        [ NCELLS_W-1:0] cells2;
+  logic                        take1;
+  logic                        take2;
 
   // Space returned, registered as it arrives and summed in the cycle that applies it
-  ret_t                               ret_r          [  RETURNS];
-  logic               [  FLOOR_W+1:0] ret_floor      [NUM_PORTS];
-  logic               [    RET_W-1:0] ret_kind       [    KINDS];
-  logic               [  RET_W+2:0]   back_all;
-  logic               [    RET_W-1:0] back_kind_r    [    KINDS];
-  logic               [ NCELLS_W-1:0] unkept_r       [    KINDS];
+  ret_t                        ret_r          [  RETURNS];
+  logic        [  FLOOR_W+1:0] ret_floor      [NUM_PORTS];
+  logic        [    RET_W-1:0] ret_kind       [    KINDS];
+  logic        [    RET_W+2:0] back_all;
+  logic        [    RET_W-1:0] back_kind_r    [    KINDS];
+  logic        [ NCELLS_W-1:0] unkept_r       [    KINDS];
 
   // Answers on their way out
-  resv_rsp_t                          rsp_now        [NUM_PORTS];
-  resv_rsp_t                          rsp_d_r        [NUM_PORTS];
+  resv_rsp_t                   rsp_now        [NUM_PORTS];
+  resv_rsp_t                   rsp_d_r        [NUM_PORTS];
 
   // Lowest set bit, by a prefix OR rather than a carry chain
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] mask);
@@ -187,7 +187,7 @@ module ins_reseq_resv
         logic [SEQ_W-1:0] ahead;
         logic [KINDS-1:0] kind;
         ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
-        kind = KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
+        kind  = KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
         req_r[i] <= i_resv_req[i];
         kind_r[i] <= kind;
         size_r[i] <= SIZES'(1) << i_resv_req[i].ncells;
@@ -246,7 +246,7 @@ module ins_reseq_resv
         room  = room | (room_r[k] & {ROOM_W{kind_r[i][k]}});
         taken = taken | (taken_r[k] & {TAKEN_W{kind_r[i][k]}});
       end
-      ask = taken + TAKEN_W'({req_r[i].ncells, 1'b0});
+      ask   = taken + TAKEN_W'({req_r[i].ncells, 1'b0});
       spare = room - signed'(ROOM_W'(ask));
       for (int x = 0; x < AFTER_W; x++) begin
         spare_ge[i][x] = spare >= signed'(ROOM_W'(x));
@@ -278,8 +278,7 @@ module ins_reseq_resv
   // alone, because the takes of a cycle cost less than 64
   function automatic logic room_covers(input logic [ROOM_W-1:0] room,
                                        input logic [TAKEN_W-2:0] taken);
-    return !room[ROOM_W-1] &&
-           ((room[ROOM_W-2:TAKEN_W-1] != '0) || (room[TAKEN_W-2:0] >= taken));
+    return !room[ROOM_W-1] && ((room[ROOM_W-2:TAKEN_W-1] != '0) || (room[TAKEN_W-2:0] >= taken));
   endfunction
 
   // Take off the last cycle's takes, which wait in a register of their own
@@ -294,7 +293,7 @@ module ins_reseq_resv
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
       fill_due[k] = claim_open[k] && !claim_filled[k] &&
-                    room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
+          room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
     end
   end
 
@@ -501,8 +500,8 @@ module ins_reseq_resv
       logic        [TAKEN_W-1:0] step2;
       logic        [TAKEN_W-1:0] step12;
       logic        [ POOL_W-1:0] used_base;
-      logic        [POOL_W-1:0] used1;
-      logic        [POOL_W-1:0] used2;
+      logic        [ POOL_W-1:0] used1;
+      logic        [ POOL_W-1:0] used2;
 
       // The last cycle's takes, returns and claims, all from registers. An appointment keeps
       // its claim out of the room twice until the fill.
@@ -621,22 +620,22 @@ module ins_reseq_resv
         end
       end
       for (int k = 0; k < KINDS; k++) begin
-        used_r[k] <= '0;
+        used_r[k]  <= '0;
         room_r[k]  <= ROOM_W'(SHARED_CELLS);
         taken_r[k] <= '0;
       end
     end else begin
-      rr_mask_r       <= rr_mask_nxt;
-      free_r          <= free_nxt;
-      used_r          <= used_nxt;
-      room_r          <= room_nxt;
-      taken_r         <= taken_nxt;
-      floor_used_r    <= floor_used_nxt;
-      outstanding_r   <= outstanding_nxt;
-      deny_r          <= deny_nxt;
-      next_grant_r    <= next_grant_nxt;
-      rsp_d_r         <= rsp_now;
-      o_resv_rsp      <= rsp_d_r;
+      rr_mask_r     <= rr_mask_nxt;
+      free_r        <= free_nxt;
+      used_r        <= used_nxt;
+      room_r        <= room_nxt;
+      taken_r       <= taken_nxt;
+      floor_used_r  <= floor_used_nxt;
+      outstanding_r <= outstanding_nxt;
+      deny_r        <= deny_nxt;
+      next_grant_r  <= next_grant_nxt;
+      rsp_d_r       <= rsp_now;
+      o_resv_rsp    <= rsp_d_r;
     end
   end
 
@@ -658,7 +657,7 @@ module ins_reseq_resv
   // The checks below as immediate assertions, for the proof
   always_ff @(posedge i_clk) begin
     int   used_total;
-    int   claim_kept[KINDS];
+    int   claim_kept [KINDS];
     logic claimed;
     used_total = 0;
     for (int k = 0; k < KINDS; k++) begin
@@ -748,8 +747,9 @@ module ins_reseq_resv
   a_free_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_r) <= SHARED_CELLS);
   a_two_takes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(pick_grant) + int'(fill) <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      pick_grant
+  ) + int'(fill) <= 2);
 `endif
 
 endmodule

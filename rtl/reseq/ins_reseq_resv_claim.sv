@@ -9,8 +9,8 @@ module ins_reseq_resv_claim
     input logic i_rst_n,
 
     // This cycle's requests
-    input logic [   KINDS-1:0] i_kind         [NUM_PORTS],
-    input logic [NCELLS_W-1:0] i_ncells       [NUM_PORTS],
+    input logic [    KINDS-1:0] i_kind         [NUM_PORTS],
+    input logic [ NCELLS_W-1:0] i_ncells       [NUM_PORTS],
     input logic [NUM_PORTS-1:0] i_live,
     input logic [NUM_PORTS-1:0] i_granted,
     input logic [NUM_PORTS-1:0] i_claimant_done,
@@ -21,8 +21,8 @@ module ins_reseq_resv_claim
     input logic [KINDS-1:0] i_fill_due,
 
     // Claim state, from registers
-    output logic [NUM_PORTS-1:0] o_claim      [KINDS],
-    output logic [ NCELLS_W-1:0] o_claim_cells[KINDS],
+    output logic [NUM_PORTS-1:0] o_claim       [KINDS],
+    output logic [ NCELLS_W-1:0] o_claim_cells [KINDS],
     output logic [    KINDS-1:0] o_claim_open,
     output logic [    KINDS-1:0] o_claim_filled,
     output logic [    KINDS-1:0] o_fill_hot,

@@ -8,12 +8,12 @@ module fv_resv
     input logic i_clk,
 
     // Free choices of the environment
-    input resv_req_t              i_req      [NUM_PORTS],
-    input logic      [SEQ_W-1:0]  i_next_seq [NUM_PORTS][NUM_VCS][NUM_CLASSES],
-    input logic      [RETURNS-1:0] i_ret_valid,
-    input cell_meta_t             i_ret_meta [RETURNS],
-    input logic      [1:0]        i_rel_valid,
-    input cell_meta_t             i_rel_meta [2]
+    input resv_req_t                i_req      [NUM_PORTS],
+    input logic       [  SEQ_W-1:0] i_next_seq [NUM_PORTS][NUM_VCS][NUM_CLASSES],
+    input logic       [RETURNS-1:0] i_ret_valid,
+    input cell_meta_t               i_ret_meta [  RETURNS],
+    input logic       [        1:0] i_rel_valid,
+    input cell_meta_t               i_rel_meta [        2]
 );
 
   // Reset in the first two cycles
@@ -26,15 +26,15 @@ module fv_resv
     end
   end
 
-  resv_rsp_t              rsp       [NUM_PORTS];
-  logic      [SEQ_W-1:0]  next_grant[NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  resv_rsp_t             rsp       [NUM_PORTS];
+  logic      [SEQ_W-1:0] next_grant[NUM_PORTS] [NUM_VCS][NUM_CLASSES];
 
   ins_reseq_resv #(
-      .NUM_PORTS   (NUM_PORTS),
+      .NUM_PORTS(NUM_PORTS),
       .SHARED_CELLS(RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR < RESEQ_SHARED ?
                     RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR : RESEQ_SHARED),
-      .RETURNS     (RETURNS),
-      .RELEASES    (2)
+      .RETURNS(RETURNS),
+      .RELEASES(2)
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
