@@ -455,6 +455,9 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_tx.local_beside_dropped_message``
      - ``ins_tx``
      - On the upstream port, 40 local TLPs are offered while the head of the VC0 posted queue is a Deassert that changes nothing, and then a forwarded PME_TO_Ack, both of which are dropped silently. Every local TLP must leave once and unaltered with no drop counted, the INTx messages that change the wire leave, and one PME_TO_Ack leaves last once every downstream port has answered.
+   * - ``test_tx.flight_refill_after_room_seen``
+     - ``ins_tx``
+     - 1,200 posted TLPs of 1, 3 and 9 cells on VC 0, from a model of the reorder buffer that keeps up to 12 TLPs in flight, hands cells over 14 cycles after release and releases against the room it saw a cycle before, less the cells it released since. The host takes beats with a chance of 0, 0.25 or 1, chosen every 24 cycles. Every TLP leaves once and unaltered, no design assertion fires (``a_tlps_kept``, ``a_desc_no_overflow``), and a posted queue must have held more than 16 TLPs at least once.
    * - ``test_rx.link_down_deasserts``
      - ``ins_rx``
      - On a downstream port, an Assert_INTx kept in the buffer (credits held) behind a write, then a TLP cut by the link going down. The four Deassert_INTx follow the cut TLP in pin order, forwarded to the upstream port with the bridge's ID. The same with every posted header credit in use at the fall (the messages still go, the free count reaches -4 and the hold lasts until their credits come back), with the upstream link down (dropped, no error, credits returned by the unit), and with a link that falls inside a core reset (nothing made after it). Every cell, descriptor and credit output is checked by the unit's model.

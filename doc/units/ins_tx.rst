@@ -38,9 +38,9 @@ The cells are split into six queues, one per VC and class, each with a cap:
 ========== =========== ====================== ===========
 Class      Cap (cells) Address ring (entries) Descriptors
 ========== =========== ====================== ===========
-Posted     128         128                    16
-Non-posted 64          64                     16
-Completion 64          64                     16
+Posted     128         128                    20
+Non-posted 64          64                     20
+Completion 64          64                     20
 ========== =========== ====================== ===========
 
 The caps of both VCs add up to the 512 cells of the store, so a queue never
@@ -49,13 +49,19 @@ block the others. The caps are fixed because the reorder buffer counts the
 cells it has released but not yet delivered for each queue separately. A
 shared pool could therefore be promised to two queues at once.
 
-``o_room[vc][cls]`` is the cap less the cells that the queue holds. While
-fewer than ``COPY_FLIGHT_TLPS`` (12) of the queue's 16 descriptors are free, it
-is never more than the free descriptors, counted from the first cell of each
-TLP. The reorder buffer never holds more than 12 released TLPs whose first
-cell it has not handed over, so the descriptor list cannot overflow while 12
-or more descriptors are free, and below that each such TLP has a cell inside
-the room (``a_tlps_kept``). A
+``o_room[vc][cls]`` is the cap less the cells that the queue holds. The room
+counts 16 of the queue's 20 descriptors and holds the other four back
+(``TXQ_DESC_MARGIN``). While fewer than ``COPY_FLIGHT_TLPS`` (12) of the 16 are
+free, the room is never more than the free descriptors, counted from the first
+cell of each TLP. Each TLP that the reorder buffer releases against such a room
+has a cell inside it, so the queue then never holds more than 16 TLPs.
+
+With 12 or more free, only the cells bound the room, because the reorder
+buffer never holds more than 12 released TLPs whose first cell it has not
+handed over. It uses the room a cycle after it sees it, however. The first
+cells taken in that cycle (up to four) free flight places that it can refill at
+once while it still sees 12 descriptors free, so the queue can then hold
+4 + 4 + 12 = 20 TLPs. The margin covers them (``a_tlps_kept``). A
 cell counts from the cycle it is taken on ``i_cell``, including the time it
 waits in the write skid, until the cycle its data is read out of the store.
 The reorder buffer must never send a queue more cells than the room it saw
@@ -101,6 +107,11 @@ from the descriptor RAM, from the last cycle's write or from a write in the
 same cycle, so a TLP that arrives in an empty queue can leave in the next
 cycle.
 
+The 20 descriptors take five entries in each of the four banks, so list
+positions wrap at 20 and not at a power of two. The read addresses of a bank
+never reach its three unused codes, which synthesis reports as a possible read
+past the end of the array.
+
 Picking TLPs
 ------------
 
@@ -144,8 +155,8 @@ The comparison cannot alias, however long NP or CPL credits stay at zero. In
 each NP and CPL queue a walk pointer moves over the descriptors in order, one
 a cycle, and marks every descriptor whose earlier posted TLPs have all left.
 A marked descriptor stays marked. When a descriptor is queued, its tag is at
-most the 16 posted descriptors of its queue plus the 8 skid cells ahead of the
-posted TLPs that have left, and the walk reaches it within 16 cycles of its
+most the 20 posted descriptors of its queue plus the 8 skid cells ahead of the
+posted TLPs that have left, and the walk reaches it within 20 cycles of its
 earlier neighbours being marked, so the 10-bit difference stays far below its
 sign bit. The walk reads a copy of the tags and RO bits, kept in its own RAM
 wrappers so that it never competes with the head reads.
@@ -437,8 +448,8 @@ Limitations
   is taken, because this unit does not see the PME_Turn_Off. A port whose link
   comes up after the PME_Turn_Off but before that acknowledgement is a member,
   and the round waits for it.
-* The unit holds 19,809 flop bits against its budget of 10,000, and meets
-  2.5 ns with 192.8 ps to spare (``make synth-unit UNIT=ins_tx``). The address
+* The unit holds 20,409 flop bits against its budget of 10,000, and meets
+  2.5 ns with 142.0 ps to spare (``make synth-unit UNIT=ins_tx``). The address
   rings and descriptors would have to move into tables large enough for the
   macros, and the output window and write skid would have to shrink.
 * The caps are fixed at design time, so a VC that carries no traffic keeps

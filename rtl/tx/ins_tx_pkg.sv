@@ -20,7 +20,12 @@ package ins_tx_pkg;
   localparam int CAP_P = 128;
   localparam int CAP_NP = 64;
   localparam int CAP_CPL = 64;
-  localparam int TXQ_DESC_DEPTH = 16;
+
+  // Descriptors per queue. The room holds back one beat of first cells, because the
+  // reorder buffer sees the room a cycle late and can refill its flight allowance
+  // with the TLPs whose first cells arrive in that cycle.
+  localparam int TXQ_DESC_MARGIN = CELLS_PER_BEAT;
+  localparam int TXQ_DESC_DEPTH = 16 + TXQ_DESC_MARGIN;
   localparam int TXQ_DESC_CNT_W = $clog2(TXQ_DESC_DEPTH + 1);
 
   // INTx message codes

@@ -302,16 +302,17 @@ module ins_tx_write
     end
   end
 
-  // Report the room under each cap, and under the descriptor list. The release copy never
-  // holds more than COPY_FLIGHT_TLPS TLPs, so with that many descriptors free only the cells
-  // bound the room. Below it the room is capped at the free descriptors, which holds for any
-  // mix of TLP sizes.
+  // Report the room under each cap, and under the descriptor list less its margin. The
+  // release copy never holds more than COPY_FLIGHT_TLPS TLPs, so with that many descriptors
+  // free only the cells bound the room. Below it the room is capped at the free descriptors,
+  // which holds for any mix of TLP sizes. The margin covers the first cells taken in the
+  // cycle before the room is used, whose flight places the copy can already refill.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       int cells_left;
       int tlps_left;
       cells_left = cap_of(q % NUM_CLASSES) - int'(used_r[q]);
-      tlps_left  = TXQ_DESC_DEPTH - int'(tlps_r[q]);
+      tlps_left  = TXQ_DESC_DEPTH - TXQ_DESC_MARGIN - int'(tlps_r[q]);
       if ((tlps_left < COPY_FLIGHT_TLPS) && (cells_left > tlps_left)) begin
         cells_left = tlps_left;
       end

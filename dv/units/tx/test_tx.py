@@ -744,3 +744,37 @@ async def local_beside_dropped_message(dut):
     assert h.pme_sent == [(len(h.sent), 15)], f"PME_TO_Ack rounds {h.pme_sent}, want one after 15"
     assert h.drops == 0, "dropped PME_TO_Ack messages must not count as drops"
     h.finish()
+
+
+@cocotb.test()
+async def flight_refill_after_room_seen(dut):
+    """The reorder buffer model keeps 12 TLPs in flight and releases against the room it saw
+    a cycle before, while the host stops and starts. First cells taken in that cycle free
+    flight places that the model refills at once, which must not overflow a descriptor list."""
+    h = await start(dut)
+    h.open_credits()
+    h.copy_flight = 12
+    h.copy_latency = 14
+
+    def host(hh):
+        if hh.cycle % 24 == 0:
+            hh.tx_ready_prob = hh.rng.choice([0.0, 0.25, 1.0])
+
+    h.hooks.append(host)
+    for uid in range(1, 1201):
+        size = h.rng.choice([1, 1, 1, 16, 64])
+        h.push(build(uid, 0, P, h.rng.randrange(16), size, rng=h.rng))
+    peak = 0
+    for _ in range(8000):
+        await h.step()
+        peak = max(peak, int(dut.u_dut.u_write.tlps_r[0].value))
+        if h.idle():
+            break
+    dut._log.info("%d TLPs out in %d cycles, at most %d posted TLPs held", len(h.sent), h.cycle,
+                  peak)
+    h.hooks.remove(host)
+    h.tx_ready_prob = 1.0
+    await h.drain()
+    assert len(h.sent) == 1200
+    assert peak > 16, "the refill after a room seen with 12 descriptors free was never reached"
+    h.finish()

@@ -154,6 +154,8 @@ class Harness:
         self.inf = [[False] * 6 for _ in range(NUM_VCS)]
         self.ports_up = 0xFFFF
         self.bridge_id = 0x0100
+        self.copy_flight = 0
+        self.copy_latency = 6
         self.reset_model()
 
     def reset_model(self):
@@ -161,6 +163,8 @@ class Harness:
         self.posted_pushed = [0] * NUM_VCS
         self.posted_started = [0] * NUM_VCS
         self.inflight = None
+        self.copy_list = deque()
+        self.room_left = None
         self.rr = 0
         self.local_q = {"cfg": deque(), "cong": deque()}
         self.local_cur = {"cfg": None, "cong": None}
@@ -284,8 +288,56 @@ class Harness:
         raw = int(self.dut.o_room.value)
         return [(raw >> (10 * q)) & 0x3FF for q in range(6)]
 
+    def release_copies(self):
+        """Release up to two TLPs as the reorder buffer does, against the room seen a cycle
+        ago less the cells released and not yet handed over, with at most copy_flight TLPs
+        waiting for their first cell."""
+        room = self.room()
+        if self.room_left is None:
+            self.room_left = list(room)
+        waiting = sum(1 for _, idx, _ in self.copy_list if idx == 0)
+        released = 0
+        for k in range(6):
+            q = (self.rr + k) % 6
+            if released == 2 or waiting + released >= self.copy_flight:
+                break
+            if not self.pending[q] or self.room_left[q] < self.pending[q][0].ncells:
+                continue
+            head = self.pending[q][0]
+            if self.posted_started[head.vc] < head.release_after:
+                continue
+            self.pending[q].popleft()
+            self.room_left[q] -= head.ncells
+            if head.cls == P:
+                self.posted_started[head.vc] += 1
+            self.copy_list.append((head, 0, self.cycle + self.copy_latency))
+            released += 1
+            self.rr = (q + 1) % 6
+        unsent = [0] * 6
+        for tlp, idx, _ in self.copy_list:
+            unsent[tlp.queue] += tlp.ncells - idx
+        self.room_left = [room[q] - unsent[q] for q in range(6)]
+
+    def plan_copies(self):
+        """Hand over up to four released cells in release order, two TLP starts at most."""
+        lanes = []
+        starts = 0
+        while self.copy_list and len(lanes) < LANES:
+            tlp, idx, due = self.copy_list[0]
+            if due > self.cycle or (idx == 0 and starts == 2):
+                break
+            starts += int(idx == 0)
+            lanes.append((tlp, idx, tlp.cells()[idx]))
+            if idx + 1 == tlp.ncells:
+                self.copy_list.popleft()
+            else:
+                self.copy_list[0] = (tlp, idx + 1, due)
+        return lanes
+
     def plan_cells(self):
         """Choose up to four cells for this cycle, never past the room."""
+        if self.copy_flight:
+            return self.plan_copies()
         budget = self.room()
         lanes = []
         starts = 0
@@ -518,6 +570,8 @@ class Harness:
         dut.i_bridge_id.value = self.bridge_id
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
         self.drive_limits()
+        if self.copy_flight and drive:
+            self.release_copies()
         if int(dut.o_cell_ready.value):
             self.drive_cells(self.plan_cells() if drive else [])
         else:
@@ -569,7 +623,7 @@ class Harness:
         raise AssertionError(f"watchdog: {what} still waiting after {limit} cycles: {missing}")
 
     def idle(self):
-        if any(self.pending) or self.inflight is not None:
+        if any(self.pending) or self.inflight is not None or self.copy_list:
             return False
         if any(self.local_q.values()) or any(v is not None for v in self.local_cur.values()):
             return False
