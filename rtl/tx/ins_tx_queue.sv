@@ -441,7 +441,7 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) met_count_r <= desc_count_r);
   a_walk_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ORDERED || (walk_ptr == desc_wrap((DESC_PTR_W + 1)'(desc_rd_r) + (DESC_PTR_W + 1)'(met_count_r))));
+    !ORDERED || (walk_ptr == desc_add(desc_rd_r, int'(met_count_r))));
   a_stale_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_now <= desc_count_r);
 `endif
