@@ -125,7 +125,7 @@ module ins_tx_queue
   endfunction
 
   function automatic logic [DESC_PTR_W-1:0] desc_add(input logic [DESC_PTR_W-1:0] position,
-                                                     input int unsigned step);
+                                                     input logic [DESC_PTR_W-1:0] step);
     return desc_wrap((DESC_PTR_W + 1)'(position) + (DESC_PTR_W + 1)'(step));
   endfunction
 
@@ -194,7 +194,7 @@ module ins_tx_queue
       desc_wdata[b] = '0;
       for (int l = 0; l < CELLS_PER_BEAT; l++) begin
         logic [DESC_PTR_W-1:0] position;
-        position = desc_add(desc_wr_r, int'(ones_below(i_desc_push, l)));
+        position = desc_add(desc_wr_r, DESC_PTR_W'(ones_below(i_desc_push, l)));
         if (i_desc_push[l] && (position[DESC_BANK_W-1:0] == DESC_BANK_W'(unsigned'(b)))) begin
           desc_we[b]    = 1'b1;
           desc_waddr[b] = position[DESC_PTR_W-1:DESC_BANK_W];
@@ -211,7 +211,7 @@ module ins_tx_queue
   always_comb begin
     logic [DESC_PTR_W-1:0] rd_after[4];
     for (int k = 0; k < 4; k++) begin
-      rd_after[k] = desc_add(desc_rd_r, k);
+      rd_after[k] = desc_add(desc_rd_r, DESC_PTR_W'(k));
     end
     desc_rd_nxt = rd_after[i_desc_pops];
   end
@@ -220,9 +220,9 @@ module ins_tx_queue
     for (int b = 0; b < DESC_BANKS; b++) begin
       logic [DESC_PTR_W-1:0] ahead;
       logic [DESC_BANK_W-1:0] offset;
-      ahead         = desc_add(desc_rd_r, 2);
+      ahead         = desc_add(desc_rd_r, DESC_PTR_W'(2));
       offset        = DESC_BANK_W'(unsigned'(b)) - ahead[DESC_BANK_W-1:0];
-      desc_raddr[b] = DESC_INDEX_W'(desc_add(ahead, int'(offset)) >> DESC_BANK_W);
+      desc_raddr[b] = DESC_INDEX_W'(desc_add(ahead, DESC_PTR_W'(offset)) >> DESC_BANK_W);
     end
   end
 
@@ -304,7 +304,7 @@ module ins_tx_queue
     if (walk_jump) begin
       walk_ptr_nxt = desc_rd_nxt;
     end else begin
-      walk_ptr_nxt = walk_met ? desc_add(walk_ptr, 1) : walk_ptr;
+      walk_ptr_nxt = walk_met ? desc_add(walk_ptr, DESC_PTR_W'(1)) : walk_ptr;
     end
   end
 
@@ -334,7 +334,7 @@ module ins_tx_queue
       logic [DESC_BANK_W-1:0] offset;
       assign wdata = '{ro: desc_wdata[b].ro, posted_tag: desc_wdata[b].posted_tag};
       assign offset = DESC_BANK_W'(unsigned'(b)) - walk_ptr[DESC_BANK_W-1:0];
-      assign walk_raddr[b] = DESC_INDEX_W'(desc_add(walk_ptr, int'(offset)) >> DESC_BANK_W);
+      assign walk_raddr[b] = DESC_INDEX_W'(desc_add(walk_ptr, DESC_PTR_W'(offset)) >> DESC_BANK_W);
       ins_ram_2p #(
           .DEPTH(DESC_BANK_DEPTH),
           .WIDTH($bits(walk_entry_t))
@@ -417,7 +417,7 @@ module ins_tx_queue
       ring_wr_r    <= ring_wr_r + RING_PTR_W'(ring_pushes);
       ring_rd_r    <= ring_rd_nxt;
       ring_count_r <= ring_count_r + RING_CNT_W'(ring_pushes) - RING_CNT_W'(i_addr_pop);
-      desc_wr_r    <= desc_add(desc_wr_r, int'(desc_pushes));
+      desc_wr_r    <= desc_add(desc_wr_r, DESC_PTR_W'(desc_pushes));
       desc_rd_r    <= desc_rd_nxt;
       desc_count_r <= desc_count_nxt;
       met_count_r  <= met_count_nxt;
@@ -441,7 +441,7 @@ module ins_tx_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) met_count_r <= desc_count_r);
   a_walk_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ORDERED || (walk_ptr == desc_add(desc_rd_r, int'(met_count_r))));
+    !ORDERED || (walk_ptr == desc_add(desc_rd_r, DESC_PTR_W'(met_count_r))));
   a_stale_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_now <= desc_count_r);
 `endif
