@@ -318,7 +318,7 @@ Statistics and peer notice events into       zero, so nothing is counted
 
 The units run for one cycle behind these gates before their reset arrives, and what they do in it is discarded by the reset. The paths from the pin to ``o_tx_valid`` and ``o_hot_reset`` run from an input to an output through two gates, within the input and output delays of the constraints. The management reset ``i_mgmt_rst_n`` drives ``ins_mgmt`` directly, because ``o_pready`` must be low from the first edge that samples it low.
 
-The tree's registers start low in simulation, and have no initial value in synthesis. In silicon their power-up state lasts only until the first edge that samples the pin low, but the units' concurrent assertions are enabled by their reset inputs and would check a random start state at that first edge.
+The tree's registers have no initial value. Their power-up state lasts only until the first edge that samples the pin low, because every stage also takes the pin. The units' concurrent assertions are enabled by their reset inputs, so the top-level testbench turns assertions off until its third clock edge, by which the tree is cleared.
 
 Concurrent assertions in ``ins_switch`` check that the delay line shifts the pin and clears on a low pin, that every unit's reset equals its last register, and the port values while the core is held and at the first edge after the release. They compare registers with registers, so a testbench that changes the pin at a clock edge can't make them disagree with the design.
 

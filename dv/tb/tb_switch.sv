@@ -72,4 +72,12 @@ module tb_switch
     .NUM_PLANES(NUM_PLANES)
   ) u_switch (.*);
 
+  // Hold the checks off until the first edges that sample i_rst_n low have cleared the reset
+  // tree, whose registers start from any value
+  initial begin
+    $assertoff;
+    repeat (3) @(posedge i_clk);
+    $asserton;
+  end
+
 endmodule

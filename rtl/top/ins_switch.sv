@@ -170,10 +170,7 @@ module ins_switch
 
   logic core_held;
 
-  // Start the tree in reset in simulation only. In silicon the first edge that samples the
-  // pin low clears the whole tree, but the units' checks, which their reset enables, would
-  // otherwise see the tree's power-up state at that first edge.
-`ifdef SYNTHESIS
+  // Reset tree stages
   logic [ RST_TREE_CYCLES:0] rst_spine_r;
   logic [     NUM_PORTS-1:0] rst_port_r;
   logic [    NUM_PLANES-1:0] rst_plane_r;
@@ -184,20 +181,6 @@ module ins_switch
   logic                      port_rst_n_r    [   NUM_PORTS] [PORT_UNITS];
   logic [    NUM_PLANES-1:0] plane_rst_n_r;
   logic [  SHARED_UNITS-1:0] shared_rst_n_r;
-`else
-  /* verilator lint_off PROCASSINIT */
-  logic [RST_TREE_CYCLES:0] rst_spine_r = '0;
-  logic [NUM_PORTS-1:0] rst_port_r = '0;
-  logic [NUM_PLANES-1:0] rst_plane_r = '0;
-  logic rst_shared_r = 1'b0;
-  logic [RST_MID_STAGES-1:0] rst_port_mid_r[NUM_PORTS][PORT_UNITS] = '{default: '0};
-  logic [RST_MID_STAGES-1:0] rst_plane_mid_r[NUM_PLANES] = '{default: '0};
-  logic [RST_MID_STAGES-1:0] rst_shared_mid_r[SHARED_UNITS] = '{default: '0};
-  logic port_rst_n_r[NUM_PORTS][PORT_UNITS] = '{default: '0};
-  logic [NUM_PLANES-1:0] plane_rst_n_r = '0;
-  logic [SHARED_UNITS-1:0] shared_rst_n_r = '0;
-  /* verilator lint_on PROCASSINIT */
-`endif
 
   // Port signals gated while the core is held
   logic                  rx_valid       [NUM_PORTS];
