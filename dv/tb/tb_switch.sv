@@ -74,10 +74,17 @@ module tb_switch
 
   // Hold the checks off until the first edges that sample i_rst_n low have cleared the reset
   // tree, whose registers start from any value
-  initial begin
-    $assertoff;
-    repeat (3) @(posedge i_clk);
-    $asserton;
+  logic [1:0] start_edges = '0;
+
+  initial $assertoff;
+
+  always @(posedge i_clk) begin
+    if (start_edges != 2'd3) begin
+      start_edges <= start_edges + 2'd1;
+    end
+    if (start_edges == 2'd2) begin
+      $asserton;
+    end
   end
 
 endmodule
