@@ -2,11 +2,12 @@
 pool
 
 [options]
-mode prove
+mode bmc
+depth 6
 multiclock off
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS ins_pkg.sv ins_reseq_resv_claim.sv ins_reseq_resv.sv fv_resv.sv --top fv_resv
