@@ -210,7 +210,7 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Request to a port whose link is down
      - As no route.
 
-A change of ``i_link_up`` reaches routing after a delay that this specification does not bound. While broadcasts from the upstream port follow each other without a gap, the link states used for routing are held, so a broadcast in that time does not reach a port whose link has just come up, and a TLP routed to a port whose link has just gone down is discarded at that port (a request receives UR) instead of being refused as no route.
+A change of ``i_link_up`` in cycle c is used by every routing decision made from cycle c+1 on, also while broadcasts from the upstream port follow each other without a gap. A broadcast takes its destination mask from the link states of the cycle in which its end is resolved, three cycles after its last beat, so a broadcast that ends just before a link comes up does not reach that port, and a TLP routed to a port whose link then goes down is discarded at that port (a request receives UR).
 
 An unsupported non-posted request receives a completion with status UR from the bridge that received it. An unsupported posted request is dropped. Both are reported as errors. A completion with no route is dropped and reported as an unexpected completion. A Type 1 vendor-defined message with local routing that is not a peer congestion notice is dropped silently (see Congestion notices). The Type 1 to Type 0 rewrite is the only change the switch makes to a forwarded TLP, apart from the INTx swizzle.
 

@@ -437,11 +437,7 @@ async def start_roles(h, roles):
     return initial
 
 
-# Known issues: the core takes beats from edge e on and drops o_hot_reset at e, so the beats of
-# edges e to e+4 are answered and o_hot_reset is low at those edges, until the reset tree lands
-# in the design. o_tx_valid also stays high at the first edge at which i_rst_n is sampled low
-# when a TLP is leaving.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_release_every_role(dut):
     """A TLP on an upstream, a downstream and an inter-switch port at edge e+5 of a core reset, edge by edge."""
     h = Harness(dut)

@@ -14,6 +14,13 @@ from tb.traffic import TrafficGenerator
 
 TC_VC_ODD_ON_VC1 = 0xAA
 
+# Reorder buffer and output queue sizes of the interface specification, per egress
+RESEQ_FLOOR = 16
+RESEQ_SHARED = 256
+TXQ_CAP_P = 128
+TXQ_CAP_NP = 64
+TXQ_CAP_CPL = 64
+
 
 async def start_two_vcs(h):
     """Map odd traffic classes to VC1, latch the map with a core reset and configure."""
@@ -170,15 +177,17 @@ async def test_vc1_credits_exhausted(dut):
             h.read(target, source, 0x3000 + 4 * i, 4, tag=i, tc=tc_of(i))
 
     # Hold types at the target until the source runs out of one of them on VC1. Each step sends
-    # the VC1 credits that the ingress advertises of that type and a margin for the TLPs that
-    # the queues behind it take. At 4 ports it ran out after 120 writes, 52 reads, 44 atomics
-    # and 111 completions against advertisements of 38, 16, 8 and 29.
+    # the VC1 credits that the ingress advertises of that type and a margin for the one-cell
+    # TLPs that the queues behind it can take: the source's floor and half the shared pool of
+    # the reorder buffer, which a lone (VC, class) may hold, the class cap of the output queue,
+    # and the four TLPs that a reservation stream keeps outstanding.
+    ahead = RESEQ_FLOOR + RESEQ_SHARED // 2 + 4
     controller = h.controllers[source]
     steps = (
-        ("posted headers", writes, 122, ("ph", "pd"), "ph"),
-        ("non-posted headers", reads, 64, ("nph", "npd"), "nph"),
-        ("non-posted data", atomics, 62, ("nph", "npd"), "npd"),
-        ("completion headers", reads_back, 121, ("cplh", "cpld"), "cplh"),
+        ("posted headers", writes, ahead + TXQ_CAP_P, ("ph", "pd"), "ph"),
+        ("non-posted headers", reads, ahead + TXQ_CAP_NP, ("nph", "npd"), "nph"),
+        ("non-posted data", atomics, ahead + TXQ_CAP_NP, ("nph", "npd"), "npd"),
+        ("completion headers", reads_back, ahead + TXQ_CAP_CPL, ("cplh", "cpld"), "cplh"),
     )
     for name, send, margin, held, ctype in steps:
         advertised = (value_of(controller.fc_out[ctype][1]) - controller.consumed[ctype][1]) % (1 << field_bits(ctype))
