@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), and a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19). Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19), and a review of the storage budget revision added five (DR-20 to DR-24). Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +55,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-9
      - A source floor full of blocked reads, and 1-cell writes from other sources take every freed shared cell, so a 9-cell write is denied for ever.
      - high
-     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Every source denied shared space joins a waiting set of its (VC, class), and claimants are appointed from it round robin. The claimant is served ahead of the two shared-pool picks and outside them, and is granted only for exactly the TLP it was denied. With these rules the wait for a reservation is at most (N + 1)(T_rel + T_try) + 2N - 1 cycles (design specification, Exit bound).
+     - The first request denied for shared space in a (VC, class) becomes its claimant, and no other request takes the space it needs until it is granted. Every source denied shared space joins a waiting set of its (VC, class), and claimants are appointed from it round robin. The claimant is served ahead of the two shared-pool picks and outside them, and is granted only for exactly the TLP it was denied. With these rules, and the dynamic threshold of DR-20, the wait for a reservation is bounded as the design specification gives it (Exit bound).
      - Unit: ``test_reseq.test_claimant_keeps_large_write_moving`` passes on both simulators after the reorder buffer rebuild. ``test_reseq_resv.test_large_write_wait_bounded`` (source 0's floor full of held reads, 40 nine-cell writes from it against fifteen sources of 1-cell writes) granted every large write, with a worst wait of 561 cycles against the bound of 7,290 computed from the same run (T_rel 416, T_try 11), on both simulators at seed 1. It was not run on the design before the round-robin claimant, so it is not shown to catch the old fault. Top: ``test_shared_pool_claimant`` passes, and has not been run with the rebuilt reorder buffer.
    * - DR-10
      - A TLP with no end marker writes cells into the ingress buffer beyond its credits.
@@ -105,7 +105,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - R2-4
      - The switch's own PME_TO_Ack leaves through the local queue ahead of writes and PM_PME messages still queued for the upstream port.
      - high
-     - Each downstream port's PME_TO_Ack is forwarded by ``ins_rx`` to the upstream port as an ordinary posted TLP, routed like a message to the root complex, so it travels through the ingress buffer, the sequencing unit and the planes behind that port's earlier posted TLPs. ``ins_cfg`` no longer gathers or sends one. The upstream ``ins_tx`` drops each forwarded PME_TO_Ack as it leaves its posted queue and marks its port. When every downstream port whose link is up has answered, or the last one that had not goes down, it sends one PME_TO_Ack from the upstream bridge through its local posted slot.
+     - Each downstream port's PME_TO_Ack is forwarded by ``ins_rx`` to the upstream port as an ordinary posted TLP, routed like a message to the root complex, so it travels through the ingress buffer, the sequencing unit and the planes behind that port's earlier posted TLPs. ``ins_cfg`` no longer gathers or sends one. The upstream ``ins_tx`` drops each forwarded PME_TO_Ack as it leaves its posted queue and marks its port. When every member of the round opened by the PME_Turn_Off has answered, or the last one that had not goes down, it sends one PME_TO_Ack from the upstream bridge through its local posted slot.
      - Unit: ``test_rx.routing_downstream`` and ``routing_upstream`` (forwarding of PME_TO_Ack), ``test_cfg_err.terminated_messages`` (a PME_TO_Ack in a local queue makes no output) and ``test_tx.pme_to_ack_gathered``, which pass on the simulator and on Verilator. Top: ``test_power.test_pme_to_ack_order`` (host posted credits at zero while every downstream port sends writes, a PM_PME and more writes, then PME_Turn_Off and one PME_TO_Ack from each port, and a second round with open credits) and ``test_pme_to_ack_link_down`` (one downstream link down before PME_Turn_Off). Both pass at 4 ports and 2 planes on Verilator. They have not been run at full size with the fix.
    * - R2-5
      - A downstream link goes down while its INTx wire is asserted, and no Deassert is ever sent upstream.
@@ -132,3 +132,28 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - high
      - Cells leave the output queue's write skid in arrival order, each only once it and every older cell are written. A TLP is queued when its last cell leaves the skid, and its posted tag comes from its first cell's arrival, so a TLP is eligible only when all its cells are written and keeps its release order.
      - Unit: ``test_tx.bank_waits_keep_release_order`` (600 TLPs of one domain, 9-cell posted writes and 1-cell completions, store writes held back at random and in bursts of 2 to 7 cycles) and ``test_tx.bank_waits_mixed_traffic``. Both pass on the simulator and on Verilator. The test was not run against a design with the fault, so it is not shown to catch it.
+   * - DR-20
+     - Egress 5 holds its non-posted credits at zero and six ports send it one-cell reads. Under a rule that keeps room only for each other class's largest TLP, the reads fill the floors and the pool, and a 9-cell write from a port whose floor is full of reads is denied for good.
+     - high
+     - The shared pool is granted under a dynamic threshold per (VC, class): n shared cells go to a (VC, class) that holds h only if h + n is at most the free shared cells left after the grant. Each (VC, class) has its own claimant, whose claim is filled as soon as the room covers it. The static class caps are gone.
+     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks S / 8 (32) free cells, not the S / 7 (36) of the architecture, and saw 35 at seed 1. Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 6 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``) reached 86.8% of line rate in its second window and 99.8% to 100.2% after it, against 90% from the second window, an expected failure.
+   * - DR-21
+     - Thirty-two broadcast messages from the root take 480 copies, each with its own queue link, sequence number and reservation, beyond a tag space sized by header credits alone.
+     - high
+     - The ingress tag space is 384. A TLP takes a tag only when it is enqueued, and the tags cover every header credit of the port (218), the four Deassert_INTx messages of a link fall, the copies of the eight broadcasts that the broadcast slots hold (112) and the tags freed but not yet reusable (10), which is 344. A broadcast waits at the head of the pending queue only for a broadcast slot, never for a tag.
+     - Unit: ``test_ibuf.broadcast_burst`` (72 broadcasts, one per posted header credit of both VCs) and ``test_ibuf.tags_near_full``, with the assertion ``a_tag_for_head``. Top: ``test_traffic.test_broadcast_every_posted_credit``.
+   * - DR-22
+     - Releasing a head and its successor in one cycle needs a second level of head fields in flops for every list.
+     - high
+     - Two releases a cycle come from different lists, and a list releases its next TLP in the cycle after its head, straight from the slot-table word that the head's release read (a chain). A chain checks sequence order and the barrier at release, so a read whose barrier was met after its arrival also chains, and no lane is held back for a chain.
+     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size) measured 1.80 against 2, an expected failure.
+   * - DR-23
+     - ``o_hot_reset`` went to downstream-role ports only, so a peer switch on an inter-switch port keeps its credit counts across a core reset and over-sends.
+     - high
+     - ``i_rst_n`` is registered and fanned out through a registered tree of equal depth to every unit, and ``o_hot_reset`` is high on every downstream and inter-switch port while the pin is low and until the tree releases, four cycles after it rises.
+     - Top: ``test_resets.test_core_reset_inter_switch_peer`` and ``test_release_every_role``, which checks ``o_hot_reset``, ``o_tx_valid`` and beats edge by edge around the release on every port role.
+   * - DR-24
+     - A one-cell RO write completes while its descriptor write waits a cycle for its bank, and the release on arrival reads the old word.
+     - medium
+     - The reorder buffer keeps one slot table of TLPs in eight banks, one per cell bank, indexed by a TLP's last cell, so descriptors written in one cycle never meet. Links wait in a short queue per plane, every bank write is staged for one cycle, and a read takes a waiting link or a staged write forward. The ingress buffer's ready-list link writes are held a cycle and a read in that cycle takes the held word.
+     - Unit: ``test_reseq_order.test_slot_table_waits`` and ``test_ibuf.held_link_reads``, on the simulator and on Verilator.

@@ -170,7 +170,7 @@ A queue that releases its commit while no other TLP of that queue is eligible ta
      - 1.00 TLPs a cycle
      - ``test_reseq_order.test_four_plane_rate``
 
-On the upstream port the output queue drops each forwarded PME_TO_Ack as it reaches the head of its posted queue, without taking credits or counting it as a drop, and marks its source port as having answered. When every downstream port whose link is up has answered, or the last port that had not answered goes down, it sends one PME_TO_Ack of its own through the local posted slot at the next TLP boundary, on the VC of TC 0, and clears the marks. A fall of the upstream link clears the marks and a pending acknowledgement. Because each forwarded acknowledgement leaves the posted queue only after every earlier posted TLP of its VC, the switch's PME_TO_Ack follows every write and PM_PME message that the downstream ports received before their own PME_TO_Ack (PCI Express Base Specification, PME synchronization in the power management chapter). Assert_INTx and Deassert_INTx messages update a wire per source port and pin as they reach the head of the posted queue, and one is sent only when it changes the collapsed wire, otherwise it is dropped in the same way.
+On the upstream port the output queue drops each forwarded PME_TO_Ack as it reaches the head of its posted queue, without taking credits or counting it as a drop, and marks its source port as having answered. A round opens when the upstream port receives PME_Turn_Off, and its members are the downstream ports of that broadcast whose links are up (interface specification, power management). When every member has answered, or the last member that had not answered goes down, it sends one PME_TO_Ack of its own through the local posted slot at the next TLP boundary, on the VC of TC 0, and clears the marks. A fall of the upstream link clears the marks and a pending acknowledgement. Because each forwarded acknowledgement leaves the posted queue only after every earlier posted TLP of its VC, the switch's PME_TO_Ack follows every write and PM_PME message that the downstream ports received before their own PME_TO_Ack (PCI Express Base Specification, PME synchronization in the power management chapter). Assert_INTx and Deassert_INTx messages update a wire per source port and pin as they reach the head of the posted queue, and one is sent only when it changes the collapsed wire, otherwise it is dropped in the same way.
 
 Plane output credits
 --------------------
