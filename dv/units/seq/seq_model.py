@@ -10,10 +10,12 @@ SEQ_MOD = 4096
 WINDOW = 64
 RESV_LATENCY = 3
 BAL_LATENCY = 2
-NUM_TAGS = 1024
+# Ingress tags as the package gives them (IBUF_TAGS, DESC_TAG_W)
+NUM_TAGS = 384
+TAG_W = 9
 CLS_P, CLS_NP, CLS_CPL = 0, 1, 2
 
-VOQ_DESC = [("valid", 1), ("tag", 10), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
+VOQ_DESC = [("valid", 1), ("tag", TAG_W), ("egress", 4), ("vc", 1), ("cls", 2), ("ro", 1), ("ido", 1),
             ("rid_hash", 3), ("bucket", 8), ("ncells", 4), ("dwords", 7)]
 RESV_REQ = [("valid", 1), ("vc", 1), ("cls", 2), ("seq", 12), ("ncells", 4), ("retry", 1)]
 RESV_RSP = [("valid", 1), ("grant", 1), ("pool", 1), ("vc", 1), ("cls", 2), ("seq", 12)]
@@ -21,7 +23,7 @@ BAL_REQ = [("valid", 1), ("bucket", 8), ("egress", 4), ("vc", 1)]
 BAL_RSP = [("valid", 1), ("plane", 2)]
 META = [("src", 4), ("dst", 4), ("vc", 1), ("cls", 2), ("seq", 12), ("barrier", 12), ("ro", 1),
         ("ido", 1), ("pool", 1), ("ncells", 4), ("dwords", 7)]
-READY = [("valid", 1), ("tag", 10), ("plane", 2)] + META
+READY = [("valid", 1), ("tag", TAG_W), ("plane", 2)] + META
 
 
 def width(fields):

@@ -1,7 +1,7 @@
 """Sequencing unit tests against a fake egress and a fake balancer."""
 import cocotb
 
-from seq_model import CLS_CPL, CLS_NP, CLS_P, SEQ_MOD, SeqBench
+from seq_model import NUM_TAGS, CLS_CPL, CLS_NP, CLS_P, SEQ_MOD, SeqBench
 
 
 async def start(dut, seed):
@@ -19,8 +19,9 @@ def random_traffic(rate, **fixed):
         for _ in range(2):
             if b.rng.random() < rate and len(b.pending) < 4:
                 tlp = b.new_tlp(**fixed)
-                # Credits keep blocked classes from filling the ingress buffer
-                if tlp["cls"] in b.deny_classes and len(b.tlps) > 600:
+                # Credits keep blocked classes from filling the ingress buffer, here to 600 of
+                # 1,024 tags or the same share of fewer
+                if tlp["cls"] in b.deny_classes and len(b.tlps) > 600 * NUM_TAGS // 1024:
                     tlp = b.new_tlp(cls=CLS_P, **{k: v for k, v in fixed.items() if k != "cls"})
                 b.queue(tlp)
 
