@@ -133,7 +133,13 @@ changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - 17,893
      - +209.8 ps
      - The answered flight register through the go-back into ``req_ptr_r``
-   * - ``ins_reseq``, current design
+   * - ``ins_reseq``, slot table and dynamic pool joined
+     - c7df216
+     - 358,848
+     - 56,379
+     - -65.5 ps
+     - ``u_resv.next_grant_r`` from ``u_resv.taken_r``. RAM: the 8 cell banks and 16 ``fakeregfile_64x64`` (65,536 bits outside the cell banks, against 655,360 before)
+   * - ``ins_reseq``
      - d383551
      - 354,091
      - 54,591

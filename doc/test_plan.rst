@@ -641,8 +641,8 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - 4 of 4 and 2 of 2 pass
      - Current design, ``test_release_every_role`` as an expected failure
    * - ``tb.test_traffic``, full size, simulator
-     - 14 of 14 pass, run fails
-     - Current design (``make build/test/top/sim/tb.test_traffic.ok``). The output unit's assertion ``a_tlps_kept`` fails on port 0 during ``test_fan_in_mixed_sizes`` (see Known issues)
+     - 14 of 14 pass, run failed on ``a_tlps_kept``
+     - Design before the output queue's descriptor margin (``make build/test/top/sim/tb.test_traffic.ok``). With the margin, ``test_fan_in_mixed_sizes`` passes alone at seeds 1 to 3 (see Known issues)
    * - ``test_broadcast_every_posted_credit`` and ``test_np_held_reads_from_many_ports_posted_flood``, full size, simulator
      - 2 of 2 pass
      - Current design. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
@@ -736,7 +736,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
 * ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
 * ``test_errors.test_completion_to_missing_bridge_function`` is an expected failure on the current design. A completion from a downstream port to function 1 of another downstream bridge's device is consumed without an error, while the interface specification makes only function 0 a bridge, so it has no route and must be reported as an unexpected completion.
-* At full size on the simulator with seed 1, the output unit's assertion ``a_tlps_kept`` (at most ``COPY_FLIGHT_TLPS`` released TLPs waiting for their first cell) fails on port 0 at 3,502.5 ns of ``test_fan_in_mixed_sizes``, where every downstream port writes to the host while the host takes a beat in one cycle of four. The test itself passes, and seeds 2 and 3 pass. The testbench before the reset tree timing passed at seeds 1 to 3, and its links came up two cycles earlier, so the fault depends on timing. The run script fails every run whose log shows a design assertion, so ``tb.test_traffic`` on the simulator fails until the output unit is fixed, and it cannot be marked as an expected failure.
+* At full size on the simulator with seed 1, the output unit's assertion ``a_tlps_kept`` failed on port 0 during ``test_fan_in_mixed_sizes``, because a queue could hold more TLPs than its 16 descriptors when the reorder buffer refilled its flight places against a room one cycle old. The output queue now has 20 descriptors a queue and counts 16 in its room. ``test_tx.flight_refill_after_room_seen`` reproduces the case in the unit bench, and ``test_fan_in_mixed_sizes`` passes at seeds 1 to 3 with the fix.
 * The exit-bound checker cannot see the head of an output queue. It takes the oldest TLP that the model still expects at that egress in the same VC and class, which can differ from the switch's head when TLPs of several ingress ports meet. A cycle in which the real head lacks credits and the model's does not is then not counted as withheld.
 * The peer of ``test_core_reset_inter_switch_peer`` holds its backlog after the restart until the bridges are configured again, so its first TLPs after the reset do not enter at edge e + 5. ``test_release_every_role`` sends one there on an inter-switch port whose link stays up.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.

@@ -20,12 +20,12 @@ Insular-PCIeSW is a 16-port PCI Express 5.0 transaction-layer switch in SystemVe
 
 ## Features
 
-- Sixteen ports, each a 1024-bit TLP stream with up to two TLP starts a beat, flow-control credits for two virtual channels, and a run-time role (upstream, downstream or inter-switch).
+- Sixteen ports, each a 1024-bit TLP stream with up to two TLP starts a beat, flow-control credits for two virtual channels, and a run-time role (upstream, downstream or inter-switch). A registered reset tree releases every unit in the same cycle, four cycles after the core reset pin, and holds hot reset on the downstream and inter-switch links until then.
 - One virtual PCI-to-PCI bridge per port with a Type 1 header and the PCI Express and MSI capabilities. Address, ID and implicit routing, Type 1 to Type 0 rewrite, UR completions and error messages.
-- Store-and-forward ingress buffers of 32 KB in sixteen banks, with descriptors that hold the address of every cell, virtual output queues, sequence numbers per stream, reservations in a 16 KB reorder buffer per egress, and release in PCIe switch order including Relaxed Ordering and ID-Based Ordering.
+- Store-and-forward ingress buffers of 32 KB in sixteen banks, with 384 tags that cover every header credit and every broadcast copy, descriptors that hold the address of every cell, virtual output queues, sequence numbers per stream, reservations in a 16 KB reorder buffer per egress with a shared pool under a dynamic threshold per VC and class, and release in PCIe switch order including Relaxed Ordering and ID-Based Ordering. One list of the reorder buffer releases a TLP every cycle.
 - Four crossbar planes with an iterative round-robin matcher, an aging claim that bounds every wait, and credit-based flow control on every plane output. Planes can be disabled under traffic (drain, then disable).
 - A balancer with a 256-bucket mapping table, pinned and adaptive modes per VC, a profiler and a greedy planner.
-- Reorder buffers and 16 KB output queues whose writers wait for a free bank instead of holding back a margin, the link-credit gate, weighted round-robin between VCs, INTx collapse and PME_TO_Ack gathering on the upstream port, and a Deassert_INTx for every pin behind the last TLP of a downstream port whose link goes down.
+- Reorder buffers and 16 KB output queues whose writers wait for a free bank instead of holding back a margin, the link-credit gate, weighted round-robin between VCs, INTx collapse and PME_TO_Ack gathering on the upstream port (rounds opened by PME_Turn_Off), and a Deassert_INTx for every pin behind the last TLP of a downstream port whose link goes down.
 - Congestion thresholds per egress and VC, plane flags, congestion notices as Type 1 vendor-defined messages from the sending bridge's own requester ID, and termination of notices from peer switches.
 - APB4 registers with statistics, an error log that logs or counts every error, and interrupts. The register header is `sw/ins_regs.h`.
 - Every table with an entry per cell, TLP, tag or slot sits behind the RAM wrappers, which map arrays over 4 kbit onto the ASAP7 macros.
@@ -39,7 +39,7 @@ The ports, registers and behaviour at the boundary are specified in `doc/interfa
 | `make lint` | Verilator `-Wall` and slang on the full-size build and the 4-port, 2-plane build |
 | `make test` | Every unit test on the simulator and on Verilator; every top-level module at 4 ports and 2 planes on Verilator, and six of them at full size on the simulator |
 | `make elab` | Elaboration check of the whole design: no latch, loop, undriven or multiply driven net |
-| `make formal` | Proofs at small sizes (balancer table, release order, cell buffer placement, plane claim rules and claim hold) |
+| `make formal` | Proofs at small sizes: balancer table update (unbounded), release order and the reservation pool (bounded), cell buffer placement, plane claim rules and claim hold |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/table.csv`, each run against its test |
 | `make coverage` | Line, branch and cover point counts that the Verilator runs of `make test` leave, against 90% and every cover point reached or waived |
 | `make perf` | The long top-level measurement runs and the full-size runs of the other modules, outside CI |
@@ -55,63 +55,63 @@ The test command is `make test`. CI runs `.ci/run`, which installs the Python pa
 
 ## Measured results
 
-Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. Figures at d383551 and 415568f are of the current design. The others were measured before the last changes to reservations, release, sequencing, the plane, the ingress local queues and the plane credits were joined, each change on a commit that holds it alone.
+Figures against the requirements' targets, seed 1, each with the make target that measured it and the commit it came from. The last changes to the ingress buffer and receive unit, the reservation accounting, the reorder buffer's lists and release, the output unit, and the reset tree were each measured on the commit that holds that change alone, before they were joined. Figures from earlier commits predate those changes.
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 43 cycles (segment 0) and 45 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 415568f |
+| 64-byte completion through an idle switch, first beat in to first beat out | 43 cycles (segment 0) and 45 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 66d70eb |
 | First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
-| 1-cell writes from one port over four planes, at the egress | 1.81 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | d383551 |
+| 1-cell writes from one port over four planes, at the egress | 1.80 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | e44605d |
 | The same, bound to planes at the sequencing unit | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | d383551 |
+| One list of the reorder buffer, 1-cell TLPs of one stream | 1.00 TLP a cycle | 1 | `make test` (`test_reseq_order.test_one_list_rate`) | e44605d |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
 | The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
-| One domain at line rate over a 50% background, adaptive mode, from the second profiler window on | 75.7% to 77.6% of line rate | 90% | `make perf` (`test_hot_domain_adaptive`) | 415568f |
-| The same, pinned mode | 37.8% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 96ab8d3 |
+| One domain at line rate over a 50% background, adaptive mode, per profiler window | 51.0%, 86.8%, 99.8%, 100.2%, 100.0%, 100.0% of line rate | 90% from the second window | `make perf` (`test_hot_domain_adaptive`) | 625a6fb |
+| The same, pinned mode | 38.0% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 625a6fb |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
-| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.6% of lines, 92.1% of branches, 35 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 415568f |
+| Line and branch coverage over every unit and top-level run, and the test plan's cover points | COVERAGE_FIGURE | 90%, every point | `make coverage` | CI_COMMIT |
+| Whole switch at 4 ports and 2 planes, with the reset tree and the units before this revision | 1,909,358 cells, 304,332 flop bits, 2,064 RAM macros, 8,495,104 RAM bits, -278.3 ps; reset paths +425.8 ps from `i_rst_n` and +148.2 ps from the tree | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | bbd2a84 |
 | Whole switch at full size, each unit built once | 13,473,159 cells, 2,164,334 flop bits, -301.3 ps setup slack | 2.5 ns | `make synth` | 9f12eb0 |
-| Whole switch at 4 ports and 2 planes | 2,074,976 cells, 357,190 flop bits, -300.9 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 9f12eb0 |
 | Layout at 4 ports of `ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
-| `ins_rx` alone, full size | +168.6 ps, 5,066 flop bits | 2.5 ns | `make synth-unit UNIT=ins_rx` | 8a2ecad |
-| `ins_ibuf` alone | -1.7 ps, 20,058 flop bits | 2.5 ns | `make synth-unit UNIT=ins_ibuf` | d383551 |
-| `ins_seq` alone | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
-| `ins_reseq` alone | -49.5 ps, 54,591 flop bits | 2.5 ns | `make synth-unit UNIT=ins_reseq` | d383551 |
-| `ins_tx` alone | +45.7 ps, 19,792 flop bits | 2.5 ns | `make synth-unit UNIT=ins_tx` | d383551 |
-| `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns | `make synth-unit UNIT=ins_plane` | 16d6889 |
-| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, c8b9223 |
-| `ins_bal`, `ins_cong` alone, earlier runs | +25.7 ps and +582.3 ps | 2.5 ns | `make synth-unit` | not recorded, 441bd95 |
+| `ins_rx` alone, full size | +168.8 ps, 5,099 flop bits, no RAM macro | 2.5 ns, 4,500 flop bits | `make synth-unit UNIT=ins_rx` | 03de808 |
+| `ins_ibuf` alone | +122.0 ps, 17,418 flop bits, 94 RAM macros (16 cell banks), 182,400 RAM bits used outside the cell banks (374,784 laid) | 2.5 ns, 14,000 flop bits, 30 macros, 80 kbit | `make synth-unit UNIT=ins_ibuf` | 66d70eb |
+| `ins_seq` alone, 1,024 tags | +209.8 ps, 17,893 flop bits | 2.5 ns | `make synth-unit UNIT=ins_seq` | e117059 |
+| `ins_reseq` alone | -65.5 ps, 56,379 flop bits, 24 RAM macros (8 cell banks), 65,536 RAM bits outside the cell banks (655,360 before) | 2.5 ns, 22,000 flop bits | `make synth-unit UNIT=ins_reseq` | c7df216 |
+| `ins_reseq_resv` alone | +24.2 ps, 4,788 flop bits, no RAM macro | 2.5 ns | `make synth-unit UNIT=ins_reseq_resv` | 625a6fb |
+| `ins_tx` alone | +142.0 ps, 20,409 flop bits, 8 RAM macros (the cell banks) | 2.5 ns, 10,000 flop bits | `make synth-unit UNIT=ins_tx` | 885011d |
+| `ins_plane` alone | +107.3 ps, 15,026 flop bits | 2.5 ns, 16,000 flop bits | `make synth-unit UNIT=ins_plane` | 16d6889 |
+| `ins_cfg`, `ins_cellbuf_wait` alone | +225.1 ps and +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, 4b7f10e |
+| `ins_bal`, `ins_cong` alone | +25.7 ps (earlier run, not recorded), +582.3 ps with 2,139 flop bits | 2.5 ns | `make synth-unit` | bbd2a84 for `ins_cong` |
 
-The slack figures are the synthesis tool's estimate before layout, with ideal clocks, 500 ps of input and output delay on a unit's ports and the RAM macros in place. `make synth` times the whole switch, paths between units included. `doc/synthesis.rst` gives the worst path of each, and `doc/performance.rst` the runs.
+The slack figures are the synthesis tool's estimate before layout, with ideal clocks, 500 ps of input and output delay on a unit's ports and the RAM macros in place. The flop and macro budgets above are the per-unit shares of the architecture's per-port budget that this revision works to. `make synth` times the whole switch, paths between units included. `doc/synthesis.rst` gives the worst path of each, and `doc/performance.rst` the runs.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests stay in the suite, marked as expected failures with the same reason.
 
-- `make perf` (but for the adaptive hot-domain run), `make synth` and the unit syntheses of `ins_rx`, `ins_seq`, `ins_plane`, `ins_cfg`, `ins_bal` and `ins_cong` have not been run on the current design, because its last changes were each measured alone. `make test`, `make mutants`, `make formal` and `make coverage` pass on it (the CI rehearsal at 415568f).
-- `ins_reseq` misses 2.5 ns alone by 49.5 ps (-131.3 to -387.1 ps in runs of its separate changes), where the reservation decision from the picks' cell register through the free-space shift, the copy's read choice and the release's RAM read addresses each missed. Its worst slack moves by up to 0.2 ns between runs on paths that a change did not touch.
-- `ins_ibuf` misses 2.5 ns alone by 1.7 ps, from the `i_cell` input with its 500 ps input delay through the cell buffer's write placement to a bank address. Runs of nearly the same RTL spread over more than 150 ps.
-- The whole switch misses 2.5 ns by 301 ps in `make synth`, on the reorder buffer's shared-pool decision (-301.3 ps) and two paths between units, a plane's grant into the ingress buffer's issue registers (-188.5 ps) and a reader's slot head into the plane (-176.0 ps). Each unit meets its 500 ps port budget alone, so one side needs a register. The run predates the last unit changes.
-- The synchronous core reset misses by up to 208.4 ps from `i_rst_n`, because it reaches about 2.1 million flop bits in one cycle. A registered reset tree in `ins_switch` is not built.
-- The flop budget is exceeded: `ins_rx` 5,066, `ins_ibuf` 20,058, `ins_seq` 17,893, `ins_reseq` 54,591 and `ins_tx` 19,792 flop bits, 117,400 a port against 60,000. The reorder buffer's list heads and cached head fields (about 20,000 bits) and copy window (about 11,500) are read whole every cycle, and `ins_seq` gained a second request list per stream. Each plane adds 15,026.
-- The two-port tables are large (about 655 kbit a port in the reorder buffer, 370 kbit in the ingress buffer, 385 kbit in the sequencing unit), and their macro area has not been added up.
-- Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports), because the other units are too large or congested for the runs made so far. `ins_seq` stopped after global routing with 468 tracks of overflow, `ins_bal`, `ins_tx`, `ins_reseq` and `ins_ibuf` were not run, no routed netlist was checked for equivalence, no top-level test ran on a netlist, and `ins_cfg` meets hold by only 0.1 ps.
-- A one-cell stream over four planes leaves at 1.81 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure), because one list of the reorder buffer releases a TLP every second cycle and the ingress side binds only 1.90. Releasing every cycle needs the entry after the successor at hand as well.
-- The sequencing unit binds one-cell writes at 1.90 TLPs a cycle against the 1.9 that `test_two_tlps_per_cycle_ingress` requires (expected failure), where 1.93 was measured before its input register and parity lists were added. The sender waited 11 cycles for ingress credits in that run, more than the shortfall of about 5 cycles, but whether those waits cause it is not yet known.
-- A chained commit of an NP or CPL TLP whose barrier was not met at arrival fails its check, and a lane given to a failed chained commit releases nothing that cycle. This likely explains the 1.83 TLPs a cycle of `test_reseq.test_latency_and_rate`.
-- The hot domain reaches 75.7% to 77.6% of line rate against 90% (71% before the sequencing unit's immediate retry). Its denies are all at its egress, where the static class cap lets one stream hold only 72 cells, 89.8% of line rate at the measured 31.7 cycles from grant to return, and dynamic sharing of the pool is not built.
-- With one plane disabled the switch delivers 92.80% to 93.07% against 95%, because the ingress shows each plane about 1.2 ready TLPs and only 13.3 to 15.2 of 16 inputs request. The output swap and five plane credits were not run at the top level.
-- The p99 of 64-byte reads is 222 cycles against 160, because the planes grant 4.1 to 4.4 TLPs a cycle against the 5.3 needed. An input takes its granted TLPs in order, and reading out of order at the ingress reader is not built.
-- The exit bound of 20,000 cycles is checked on every TLP but not proven. The reservation wait is bounded by (N + 1)(T_rel + T_try) + 2N - 1 only given a release time T_rel, which has no figure, and the plane wait of 19,643 cycles at 16 ports, multiplied by the TLPs ahead in a ready FIFO, already exceeds it (`doc/specification.rst`, Exit bound).
-- The receive unit holds its copy of the link states while a broadcast is queued, so a link change during back-to-back broadcasts reaches routing late, and the specification gives no bound for it. `test_errors.test_link_up_during_broadcasts` missed about 76 cycles of broadcasts at 4 ports before the last changes, and passes on the current design because its stimulus no longer shows the delay.
+- The storage budgets of the architecture are not met. A port holds about 116,000 flop bits against 60,000 (`ins_rx` 5,099, `ins_ibuf` 17,418, `ins_seq` 17,893 at 1,024 tags, `ins_reseq` 56,379, `ins_tx` 20,409). `ins_ibuf` lays 94 RAM macros and uses 182,400 RAM bits outside its cell banks, because its metadata and ready-list links are still one full-size bank per push lane, and its pending queue holds whole cell lists. The reorder buffer's list heads and tails (about 21,800 bits) stay in flops, one list per stream and plane. `ins_tx` keeps its address rings, descriptor lists, output window and write skid in flops. The sequencing unit's tables now have 384 entries with the smaller tag space, but it was not synthesized again.
+- `ins_reseq` misses 2.5 ns alone by 65.5 ps, on the reservation path from the register of the picks' cells (`taken_r`) to the next grant, and has not met the clock in any run since the reservation rework began. `ins_reseq_resv` alone meets with +24.2 ps.
+- `make synth` of the whole switch was not run on this revision. The last full-size run missed by 301 ps, and a 4-port run with the reset tree and the earlier units missed by 278.3 ps inside the reorder buffer, the output unit and the management block (`i_paddr`, -268.1 ps). The two paths between a plane and its ingress reader (-188.5 and -176.0 ps in the last full-size run) have no register on either side yet.
+- Only control state should be reset, but the units still reset many data and metadata registers. The registered reset tree keeps these loads off the pin (reset paths +425.8 ps from `i_rst_n` and +148.2 ps from the tree at 4 ports).
+- The top-level testbench turns assertions off for the first three clock edges of a run, because the reset tree's registers start from any value until the first edge that samples `i_rst_n` low.
+- A sequencing unit with tables banked by tag parity (48 kbit at 384 tags, 15,135 flop bits, +80.5 ps alone) and an ingress enqueue that carries each TLP on the lane of its tag's parity were built, but are not in this revision: joined with the ingress buffer's enqueue, posted writes of one port stopped for good in `tb.test_planes.test_adaptive_ro_window` at 4 ports, while each change alone passed that test. The cause was not found. The same rework replaced the met pointer with a check of the barrier against the queued posted range, which the review table would need to carry.
+- Out-of-order starts at a plane input and registered signals between the planes and the ingress readers were built, but are not in this revision: they limit one input and output pair to a grant every second cycle, lowered the plane's expected rate for one pair in its own test, moved the ingress buffer to -53.4 ps alone, and carried a reader flag in an unused bit of the grant destination instead of a port of its own.
+- One-cell writes from one port over four planes leave at 1.80 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). One list of the reorder buffer now releases a TLP every cycle (`test_reseq_order.test_one_list_rate`, 1.00), so the limit is ahead of the reorder buffer, and where the cycles go was not measured. Four one-list streams on two output queues release 1.88 TLPs a cycle against 2 (`test_reseq_order.test_four_lists_two_a_cycle`, expected failure), because two releases in one cycle must read different banks of the slot table.
+- The sequencing unit binds one-cell writes at INGRESS_RATE TLPs a cycle against 2 (`test_two_tlps_per_cycle_ingress`, expected failure). The sender waits for VC0 posted header credits about once in eleven cycles, because that budget is less than two TLPs a cycle times the credit round trip.
+- The hot domain reaches 86.8% of line rate in the second profiler window against 90%, and 99.8% to 100.2% after it (`test_hot_domain_adaptive`, expected failure, measured with the dynamic pool on a commit without the other changes of this revision). Reservations no longer limit it (0.4% of answers denied). In that window the hot egress's release copy carried 2.22 cells a cycle against the 2.53 that line rate needs.
+- With one plane disabled the switch delivered 92.80% to 93.07% against 95%, and the p99 of 64-byte reads at 70% load was 222 cycles against 160, both on earlier commits. `make perf` was not run on this revision.
+- The exit bound of 20,000 cycles is checked on every TLP but not proven. With the dynamic pool the reservation wait is at most T_rel + T_try + N x U + 2N - 1 cycles with U = 12 T_rel + T_try + 6 (design specification, Exit bound), and the release time T_rel has no figure.
+- The pool proof (`dv/formal/resv/resv.sby`) checks that the shared pool is never overcommitted to a depth of 6 cycles at 4 ports, short of one TLP's passage from grant to release (about 21 cycles). A run to depth 21 reached its eighth step in 15 minutes and was stopped, and prove mode did not decide. The release-order proof (`dv/formal/reseq`) is bounded at depth 9.
+- `test_reseq_resv.test_six_pools_keep_a_seventh_free` checks that S / 8 (32) shared cells stay free with all six (VC, class) pools holding, not the S / 7 (about 36) of the architecture, because the classes do not grow exactly alike (35 at seed 1).
+- A completion to a function other than 0 of one of the switch's bridges is consumed silently instead of being reported as an unexpected completion (`test_errors.test_completion_to_missing_bridge_function`, expected failure), because ID routing matches a bridge by bus and device only.
+- The top-level scoreboard still closes a PME_TO_Ack round when every downstream port whose link is up has answered, so `test_pme_to_ack_link_up_during_round` counts the switch's own PME_TO_Ack itself instead of leaving it to the scoreboard.
+- Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports, on earlier commits). No routed netlist was checked for equivalence, and no top-level test ran on a netlist.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
-- A downstream port whose link comes up during a PME_TO_Ack round joins it, and the round hangs because that port never received PME_Turn_Off (`test_pme_to_ack_link_up_during_round` checks the specified behaviour).
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
 - Every downstream link fall sends four Deassert_INTx messages through the switch, also when the port never asserted a pin, because the receive unit does not track the pins.
-- The round-robin claimant and its wait bound are covered by the reorder buffer's testbench only, because no proof covers the reservation accounting.
-- `ins_reseq_order.sv` holds 655 lines of logic, over the 600 at which a module is split.
-- The release copy's rate tests model the output queue rather than running `ins_tx`. The top-level runs cover the real pair, through the output unit's descriptor assertion.
-- The exit-bound checker counts cycles in which the link partner lacks one header credit or 16 data credits as withheld, which widens the bound of every TLP to a port whose partner runs near its credit limit.
+- The release copy's rate tests model the output queue rather than running `ins_tx`, and their model still has 16 descriptors a queue where the output queue now has 20. The top-level runs cover the real pair.
+- The exit-bound checker takes the head of an output queue to be the oldest expected TLP, which can differ from the switch's own head when several ingress ports meet.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent by the equivalence checker (M23, M24, `make mutant-equiv`, M23 again on the current design), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. M29 left the table with its line, and M35 was drawn in its place.
-- CI takes about its aim of half an hour, not the ten minutes aimed at for lint, test and elab: `.ci/run` took 32 minutes in a rehearsal on a clean clone with an empty home folder at 415568f, of which `make test` took about 25. The full-size top-level tests on the simulator and the Verilator build of the top level with coverage on are the longest parts.
+- MUTANT_LINE
+- CI_LINE
