@@ -59,10 +59,10 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 43 cycles (segment 0) and 45 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 66d70eb |
-| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | before 2262041 |
-| 1-cell writes from one port over four planes, at the egress | 1.80 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | e44605d |
-| The same, bound to planes at the sequencing unit | 1.90 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | d383551 |
+| 64-byte completion through an idle switch, first beat in to first beat out | 43 cycles (segment 0) and 45 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 875c718 |
+| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | 875c718 |
+| 1-cell writes from one port over four planes, at the egress | 1.72 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 875c718 |
+| The same, bound to planes at the sequencing unit | 1.72 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | 875c718 |
 | One list of the reorder buffer, 1-cell TLPs of one stream | 1.00 TLP a cycle | 1 | `make test` (`test_reseq_order.test_one_list_rate`) | e44605d |
 | All-to-all 256-byte posted writes at line rate, delivered over 20,000 cycles after 2,000 of warm-up | 100.09% (adaptive 100.10%, staggered 100.06%) | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 96ab8d3 |
 | The same as the first, plane 0, 1, 2 or 3 disabled | 92.93%, 93.07%, 92.80%, 92.85% | 95% | `make perf` (`test_all_to_all_plane0_disabled` to `plane3`) | 96ab8d3 |
@@ -96,14 +96,15 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level testbench turns assertions off for the first three clock edges of a run, because the reset tree's registers start from any value until the first edge that samples `i_rst_n` low.
 - A sequencing unit with tables banked by tag parity (48 kbit at 384 tags, 15,135 flop bits, +80.5 ps alone) and an ingress enqueue that carries each TLP on the lane of its tag's parity were built, but are not in this revision: joined with the ingress buffer's enqueue, posted writes of one port stopped for good in `tb.test_planes.test_adaptive_ro_window` at 4 ports, while each change alone passed that test. The cause was not found. The same rework replaced the met pointer with a check of the barrier against the queued posted range, which the review table would need to carry.
 - Out-of-order starts at a plane input and registered signals between the planes and the ingress readers were built, but are not in this revision: they limit one input and output pair to a grant every second cycle, lowered the plane's expected rate for one pair in its own test, moved the ingress buffer to -53.4 ps alone, and carried a reader flag in an unused bit of the grant destination instead of a port of its own.
-- One-cell writes from one port over four planes leave at 1.80 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure). One list of the reorder buffer now releases a TLP every cycle (`test_reseq_order.test_one_list_rate`, 1.00), so the limit is ahead of the reorder buffer, and where the cycles go was not measured. Four one-list streams on two output queues release 1.88 TLPs a cycle against 2 (`test_reseq_order.test_four_lists_two_a_cycle`, expected failure), because two releases in one cycle must read different banks of the slot table.
-- The sequencing unit binds one-cell writes at INGRESS_RATE TLPs a cycle against 2 (`test_two_tlps_per_cycle_ingress`, expected failure). The sender waits for VC0 posted header credits about once in eleven cycles, because that budget is less than two TLPs a cycle times the credit round trip.
+- One-cell writes from one port over four planes leave at 1.72 TLPs a cycle against 2 (`test_two_tlps_per_cycle`, expected failure), the same rate at which the sequencing unit binds them (next item). One list of the reorder buffer now releases a TLP every cycle (`test_reseq_order.test_one_list_rate`, 1.00), so the limit is ahead of the reorder buffer. Four one-list streams on two output queues release 1.88 TLPs a cycle against 2 (`test_reseq_order.test_four_lists_two_a_cycle`, expected failure), because two releases in one cycle must read different banks of the slot table.
+- The sequencing unit binds one-cell writes at 1.72 TLPs a cycle against 2 (`test_two_tlps_per_cycle_ingress`, expected failure), down from 1.90 with the earlier credit table. The sender waits for VC0 posted header credits, because that budget (48 header credits, 69 before) is less than two TLPs a cycle times the credit round trip. The new table gives the non-posted class 64 header credits for 64-byte reads, and within the 384 tags the posted budget could rise to about 80 if the completion data budget gives up 48 cells.
 - The hot domain reaches 86.8% of line rate in the second profiler window against 90%, and 99.8% to 100.2% after it (`test_hot_domain_adaptive`, expected failure, measured with the dynamic pool on a commit without the other changes of this revision). Reservations no longer limit it (0.4% of answers denied). In that window the hot egress's release copy carried 2.22 cells a cycle against the 2.53 that line rate needs.
 - With one plane disabled the switch delivered 92.80% to 93.07% against 95%, and the p99 of 64-byte reads at 70% load was 222 cycles against 160, both on earlier commits. `make perf` was not run on this revision.
 - The exit bound of 20,000 cycles is checked on every TLP but not proven. With the dynamic pool the reservation wait is at most T_rel + T_try + N x U + 2N - 1 cycles with U = 12 T_rel + T_try + 6 (design specification, Exit bound), and the release time T_rel has no figure.
 - The pool proof (`dv/formal/resv/resv.sby`) checks that the shared pool is never overcommitted to a depth of 6 cycles at 4 ports, short of one TLP's passage from grant to release (about 21 cycles). A run to depth 21 reached its eighth step in 15 minutes and was stopped, and prove mode did not decide. The release-order proof (`dv/formal/reseq`) is bounded at depth 9.
 - `test_reseq_resv.test_six_pools_keep_a_seventh_free` checks that S / 8 (32) shared cells stay free with all six (VC, class) pools holding, not the S / 7 (about 36) of the architecture, because the classes do not grow exactly alike (35 at seed 1).
 - A completion to a function other than 0 of one of the switch's bridges is consumed silently instead of being reported as an unexpected completion (`test_errors.test_completion_to_missing_bridge_function`, expected failure), because ID routing matches a bridge by bus and device only.
+- At 4 ports, a broadcast reached port 3 of `test_errors.test_link_up_during_broadcasts` 113 cycles after its link came up and matched no expected or optional entry of the model (expected failure below sixteen ports). Whether the model's window for broadcasts routed near the rise is too narrow for the receive unit's rule, or the copy was duplicated, is not yet known. The test passes at full size.
 - The top-level scoreboard still closes a PME_TO_Ack round when every downstream port whose link is up has answered, so `test_pme_to_ack_link_up_during_round` counts the switch's own PME_TO_Ack itself instead of leaving it to the scoreboard.
 - Only five units are laid out (`ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` at 4 ports, on earlier commits). No routed netlist was checked for equivalence, and no top-level test ran on a netlist.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
