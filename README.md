@@ -69,7 +69,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | One domain at line rate over a 50% background, adaptive mode, per profiler window | 51.0%, 86.8%, 99.8%, 100.2%, 100.0%, 100.0% of line rate | 90% from the second window | `make perf` (`test_hot_domain_adaptive`) | 625a6fb |
 | The same, pinned mode | 38.0% to 39.1% of line rate | printed | `make perf` (`test_hot_domain_pinned`) | 625a6fb |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 222 cycles (p50 58) | 160 | `make perf` (`test_read_latency_p99`) | 4cf1ce2 |
-| Line and branch coverage over every unit and top-level run, and the test plan's cover points | COVERAGE_FIGURE | 90%, every point | `make coverage` | CI_COMMIT |
+| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.7% of lines, 92.7% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 875c718 |
 | Whole switch at 4 ports and 2 planes, with the reset tree and the units before this revision | 1,909,358 cells, 304,332 flop bits, 2,064 RAM macros, 8,495,104 RAM bits, -278.3 ps; reset paths +425.8 ps from `i_rst_n` and +148.2 ps from the tree | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | bbd2a84 |
 | Whole switch at full size, each unit built once | 13,473,159 cells, 2,164,334 flop bits, -301.3 ps setup slack | 2.5 ns | `make synth` | 9f12eb0 |
 | Layout at 4 ports of `ins_cong`, `ins_plane`, `ins_mgmt`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
@@ -114,5 +114,5 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The exit-bound checker takes the head of an output queue to be the oldest expected TLP, which can differ from the switch's own head when several ingress ports meet.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- MUTANT_LINE
-- CI_LINE
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), two were proved equivalent on earlier commits (M23, M24, `make mutant-equiv`), and M32 is argued equivalent in `dv/mutants/survivors.csv` but open, because its proof did not finish. No row left the table in this revision, and rows whose statements moved were re-pointed at their new lines.
+- CI takes about half an hour, not the ten minutes aimed at for lint, test and elab. In a rehearsal on a clean clone with an empty home folder at 875c718, lint and test took 22.5 minutes (lint about 7, of which the full-size Verilator lint 6.7), elab 0.3, the deliberate test bugs and proofs 9.5, and coverage reused the test runs. That rehearsal stopped at `make test` on the 4-port broadcast link-up failure, which is now marked, and the later steps were run in the same clone after it.
