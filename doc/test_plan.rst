@@ -64,9 +64,11 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Posted progress
      - Tests that hold non-posted or completion credits at an egress require the posted traffic to that egress to keep leaving.
    * - Exit bound
-     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld the credits it needs or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld from it. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. The withheld cycles are counted per egress, VC and class. A cycle counts when the egress deasserts ready, or when the link partner lacks the header or data credits of the TLP at the head of that output queue, which the model takes to be the oldest TLP it still expects at that egress in that VC and class. Non-posted requests and completions also count the cycles in which the posted head of their VC is withheld, because they leave only after the posted TLPs queued before them. A credit type that is held but still covers the head TLP withholds nothing. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
+     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld the credits it needs or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld from it. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. The withheld cycles are counted per egress, VC and class. A cycle counts when the egress deasserts ready, or when the link partner lacks the header or data credits of a TLP that may be at the head of that output queue. The ports do not show the switch's head, and the order between ingress ports is free, so every TLP that the model still expects at that egress, VC and class and that may leave first is taken as a possible head: the oldest TLP of each ingress port, and in the posted class each later TLP of that ingress that may pass every earlier one still expected (RO, or IDO with a requester ID that no earlier one has). A cycle counts when any of them lacks its credits, so the checker can allow a TLP more cycles than the switch withheld from it, never fewer. Non-posted requests and completions also count the cycles in which the posted head of their VC is withheld, because they leave only after the posted TLPs queued before them. A credit type that is held but still covers the head TLP withholds nothing. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
    * - PME_TO_Ack
-     - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link clears the records and every closed round whose PME_TO_Ack has not arrived.
+     - A PME_Turn_Off that enters the upstream port and is broadcast opens a round, or joins the open one. Its members are the downstream ports that the broadcast is sent to, by the routing rule below. A PME_TO_Ack from a member records the posted TLPs that the same port sent to the upstream port before it and that have not left. One from a port that is not a member, or with no round open, is dropped and not counted, and a second one from a member changes nothing. A member whose link falls leaves the round. The round closes when every member still in it has answered, with one PME_TO_Ack due at the host, or without one when no member is left. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link ends the open round and clears every closed round whose PME_TO_Ack has not arrived.
+   * - Broadcast routing
+     - A broadcast reaches the downstream ports whose link is up in the cycle three cycles after its last beat, as the interface specification's Routing section states. The model routes a broadcast as it starts and, when a link rises, gives that port every broadcast of the last few cycles that ends late enough. One whose last beat is driven in the cycle of the rise or later must reach the port, one that ends four or more cycles before the rise must not, and the three cycles between may go either way, which covers the testbench's choice of edge by one cycle. A PME_Turn_Off in those three cycles makes the port a member only if the port answers it.
    * - Link credits
      - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096.
    * - Watchdog
@@ -127,6 +129,9 @@ Features and tests
    * - Two TLPs a cycle on one port, at the egress and at the sequencing unit's ready pushes
      - ``test_traffic``
      - ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress``
+   * - One-cell writes from one port to one egress in pinned mode, 800 TLPs, at least 0.95 TLPs a cycle over the middle half of the deliveries
+     - ``test_traffic``
+     - ``test_one_egress_one_tlp_per_cycle``
    * - Core reset under traffic, TLP in the first cycle after
      - ``test_traffic``
      - ``test_core_reset_mid_traffic``
@@ -142,7 +147,7 @@ Features and tests
    * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
      - ``test_power``
      - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
-   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round
+   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round and whose answer is not counted
      - ``test_power``
      - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
    * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
@@ -160,7 +165,7 @@ Features and tests
    * - Adaptive spreading with RO and IDO overtaking
      - ``test_planes``
      - ``test_adaptive_ro_window``
-   * - A downstream link that falls or comes up while broadcasts follow each other without a gap, requests to it refused at the ingress and logged
+   * - A downstream link that falls or comes up while broadcasts follow each other without a gap: requests to a port whose link is down refused at the ingress and logged, and every broadcast that starts after the rise reaching the port
      - ``test_errors``
      - ``test_link_down_during_broadcasts``, ``test_link_up_during_broadcasts``
    * - Each VC1 header type and the VC1 non-posted data run out at an ingress behind a held egress, with the VC0 credits of the same type still free, and completion credits held at an egress
@@ -606,6 +611,9 @@ Review findings
    * - DR-21
      - Broadcast copies need more tags than the header credits
      - ``test_broadcast_every_posted_credit``
+   * - DR-22
+     - Two releases from one list are neither needed nor affordable
+     - ``test_one_egress_one_tlp_per_cycle`` (one stream, one egress, one TLP a cycle), ``test_two_tlps_per_cycle`` (one port over four egresses, two TLPs a cycle), and the unit tests ``test_reseq_order.test_one_list_rate`` and ``test_four_lists_two_a_cycle``
    * - DR-23
      - Inter-switch ports keep their credit state across a core reset
      - ``test_core_reset_inter_switch_peer``, and ``o_hot_reset`` on the inter-switch port edge by edge in ``test_release_every_role``

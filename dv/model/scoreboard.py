@@ -11,6 +11,15 @@ from .routing import Route
 EXIT_BOUND = 20000
 CPL_UR = 1
 
+# A broadcast takes its destination mask from the link states of the cycle three cycles after
+# its last beat, and a change of i_link_up in cycle c is used from cycle c + 1 (interface
+# specification, Routing). A broadcast whose last beat is BCAST_RESOLVE - 1 cycles or more
+# before a link rises therefore misses that port, and one that ends later reaches it. The
+# cycles within BCAST_SLACK of that boundary may go either way, which absorbs the testbench's
+# one-cycle choice of which edge drives a beat or a link.
+BCAST_RESOLVE = 3
+BCAST_SLACK = 1
+
 
 class Entry:
     __slots__ = ("uid", "ingress", "egress", "vc", "header", "raw", "first_in", "accept",
@@ -40,6 +49,37 @@ class PmeRound:
         self.ports = ports
         self.cycle = cycle
         self.withheld = withheld
+
+
+class PmeGather:
+    """The open PME_TO_Ack round at the upstream port.
+
+    members are the downstream ports that a PME_Turn_Off of the round was sent to and that have
+    not left it, maybe are ports that the broadcast may or may not have reached because their
+    link rose as it was routed, and records holds, per port that answered, the posted TLPs that
+    the port sent to the upstream port before its answer.
+    """
+    __slots__ = ("members", "maybe", "records", "opened")
+
+    def __init__(self, opened):
+        self.members = set()
+        self.maybe = set()
+        self.records = {}
+        self.opened = opened
+
+
+class Broadcast:
+    """A broadcast whose destination mask may still take a link that rises as it is routed."""
+    __slots__ = ("ingress", "header", "raw", "first", "last", "entries", "pme")
+
+    def __init__(self, ingress, header, raw, first, entries, pme):
+        self.ingress = ingress
+        self.header = header
+        self.raw = raw
+        self.first = first
+        self.last = None
+        self.entries = entries
+        self.pme = pme
 
 
 class Scoreboard:
@@ -72,8 +112,9 @@ class Scoreboard:
         self.max_errors = 20
         self.on_delivery = None
         self.now = 0
-        self.pme_records = {}
+        self.pme_round = None
         self.pme_rounds = collections.deque()
+        self.broadcasts = {}
         self.pme_acks = 0
         self.discarded = collections.Counter()
         self.worst_exit = (0, 0, None)
@@ -100,6 +141,11 @@ class Scoreboard:
         elif route.action == "bcast":
             for port in route.mask:
                 entries.append(self._expect(ingress, port, h, route.raw, cycle, "fwd"))
+        if route.action in ("bcast", "silent") and h.kind == "msg" and h.msg_route == T.ROUTE_BCAST:
+            pme = h.msg_code == T.MSG_PME_TURN_OFF
+            self.broadcasts[id(entries)] = Broadcast(ingress, h, raw, cycle, entries, pme)
+            if pme and route.action == "bcast":
+                self._pme_turn_off(route.mask, cycle)
         elif route.action == "ur" and h.cls == T.CLS_NP:
             self._expect_completion(ingress, h, "ur", cycle)
         elif route.action == "local":
@@ -113,14 +159,39 @@ class Scoreboard:
         for entry in entries:
             entry.accept = cycle
             entry.withheld = self.withheld(entry.egress, entry.vc, entry.header.cls)
+        record = self.broadcasts.get(id(entries))
+        if record is not None:
+            record.last = cycle
+        self._forget_broadcasts(cycle)
 
-    def head(self, egress, vc, cls):
-        """The oldest TLP still expected at an egress in one VC and class, which stands for the
-        head of that output queue when the exit bound counts withheld credits."""
+    def _forget_broadcasts(self, cycle):
+        """Drop the broadcasts whose masks no later link change can reach."""
+        horizon = cycle - BCAST_RESOLVE - BCAST_SLACK - 2
+        for key in [k for k, b in self.broadcasts.items() if b.last is not None and b.last < horizon]:
+            del self.broadcasts[key]
+
+    def head_lacks(self, egress, vc, cls, lacks):
+        """True when a TLP that may be at the head of an output queue lacks its link credits.
+
+        The specification leaves the order free between ingress ports, so the switch's head of
+        an egress, VC and class can be the oldest expected TLP of any ingress, or a later posted
+        TLP of that ingress that may pass every earlier one (RO, or IDO with another requester
+        ID). lacks(entry) says whether the link partner lacks the credits of one TLP.
+        """
+        streams = {}
         for entry in self.queues[(egress, vc, cls)].values():
-            if not entry.optional:
-                return entry
-        return None
+            earlier = streams.get(entry.ingress)
+            if earlier is None:
+                streams[entry.ingress] = {entry.header.order_id}
+                if lacks(entry):
+                    return True
+                continue
+            h = entry.header
+            if cls == T.CLS_P and (h.ro or (h.ido and h.order_id not in earlier)):
+                if lacks(entry):
+                    return True
+            earlier.add(h.order_id)
+        return False
 
     def _unqueue(self, entry):
         self.queues[(entry.egress, entry.vc, entry.header.cls)].pop(entry.uid, None)
@@ -176,6 +247,7 @@ class Scoreboard:
 
     def unsend(self, ingress, raw, route, entries):
         """Forget every expectation that sending a TLP raised."""
+        self.broadcasts.pop(id(entries), None)
         self.withdraw(entries)
         h = T.parse(raw)
         if route is not None and h.cls == T.CLS_NP and route.action in ("ur", "local"):
@@ -201,28 +273,91 @@ class Scoreboard:
         if waited > allowed:
             self.fail(f"{text()} left {waited} cycles after it was accepted, above the bound of {allowed}")
 
+    def link_rose(self, port, cycle):
+        """Give a port whose link rose in this cycle the broadcasts routed after the change.
+
+        The model routed every broadcast that started before this call with the link down. A
+        broadcast that ends late enough must reach the port, and one that ends within the slack
+        of the boundary may.
+        """
+        boundary = cycle - BCAST_RESOLVE + 1
+        for record in list(self.broadcasts.values()):
+            if record.ingress == port or any(e.egress == port for e in record.entries):
+                continue
+            last = record.last if record.last is not None else cycle
+            if last < boundary - BCAST_SLACK:
+                continue
+            optional = last <= boundary + BCAST_SLACK
+            entry = self._expect(record.ingress, port, record.header, record.raw, record.first, "fwd")
+            entry.optional = optional
+            if record.last is not None:
+                entry.accept = record.last
+                entry.withheld = self.withheld(port, entry.vc, entry.header.cls)
+            record.entries.append(entry)
+            if record.pme:
+                self._pme_turn_off([port], cycle, maybe=optional)
+            self.log.info("cycle %d: broadcast %s that ended at cycle %s %s reach port %d, whose link rose",
+                          cycle, T.describe(record.raw), record.last, "may" if optional else "must", port)
+
     # PME_TO_Ack gathering
+    def _pme_turn_off(self, ports, cycle, maybe=False):
+        """Open a round, or join the open one, with the ports a PME_Turn_Off is sent to."""
+        if self.pme_round is None:
+            self.pme_round = PmeGather(cycle)
+            self.log.info("PME_TO_Ack round opened at cycle %d with ports %s", cycle, sorted(ports))
+        gather = self.pme_round
+        for port in ports:
+            if port == self.model.upstream:
+                continue
+            if maybe:
+                if port not in gather.members:
+                    gather.maybe.add(port)
+            else:
+                gather.members.add(port)
+                gather.maybe.discard(port)
+
     def _pme_ack(self, ingress, h, cycle):
+        gather = self.pme_round
+        if gather is None or (ingress not in gather.members and ingress not in gather.maybe):
+            self.log.info("cycle %d: PME_TO_Ack from port %d, which is in no open round, dropped", cycle, ingress)
+            return
+        if ingress in gather.maybe:
+            gather.maybe.discard(ingress)
+            gather.members.add(ingress)
         domain = self.domains[(ingress, self.model.upstream, self.model.vc_of(h.tc))]
         ahead = [e for e in domain if e.header.cls == T.CLS_P and not e.done and not e.optional]
-        self.pme_records[ingress] = ahead
+        gather.records.setdefault(ingress, ahead)
+        self._pme_round_check(cycle)
+
+    def _pme_leave(self, port, cycle):
+        """A member whose link falls leaves the round and does not rejoin it."""
+        gather = self.pme_round
+        if gather is None:
+            return
+        gather.members.discard(port)
+        gather.maybe.discard(port)
+        gather.records.pop(port, None)
         self._pme_round_check(cycle)
 
     def _pme_round_check(self, cycle):
-        """Close the round once every downstream port whose link is up has sent its ack."""
-        if not self.pme_records:
+        """End the round once every member still in it has answered.
+
+        The switch sends its PME_TO_Ack if a member is left, and none if every member has gone.
+        """
+        gather = self.pme_round
+        if gather is None or any(p not in gather.records for p in gather.members):
             return
-        waiting = [p for p in self.model.downstream_ports()
-                   if self.model.link_up[p] and p not in self.pme_records]
-        if waiting:
+        self.pme_round = None
+        if not gather.members:
+            self.log.info("PME_TO_Ack round opened at cycle %d ended at cycle %d with no member left",
+                          gather.opened, cycle)
             return
-        ahead = [e for entries in self.pme_records.values() for e in entries]
+        ahead = [e for port in gather.members for e in gather.records[port]]
         up = self.model.upstream
-        self.pme_rounds.append(PmeRound(ahead, sorted(self.pme_records), cycle,
+        self.pme_rounds.append(PmeRound(ahead, sorted(gather.members), cycle,
                                         self.withheld(up, self.model.vc_of(0), T.CLS_P)))
         self.log.info("PME_TO_Ack round closed at cycle %d by ports %s, %d posted TLPs ahead",
-                      cycle, sorted(self.pme_records), len(ahead))
-        self.pme_records.clear()
+                      cycle, sorted(gather.members), len(ahead))
 
     def _received_pme_ack(self, egress, raw, h, cycle):
         self.pme_acks += 1
@@ -231,8 +366,10 @@ class Scoreboard:
             self.fail(f"cycle {cycle} port {egress}: PME_TO_Ack left a downstream port")
             return
         if not self.pme_rounds:
+            answered = sorted(self.pme_round.records) if self.pme_round else []
+            members = sorted(self.pme_round.members) if self.pme_round else []
             self.fail(f"cycle {cycle}: PME_TO_Ack reached the host with no round closed "
-                      f"(early or duplicated), records from ports {sorted(self.pme_records)}")
+                      f"(early or duplicated), open round members {members}, answered {answered}")
             return
         round_ = self.pme_rounds.popleft()
         for entry in round_.ahead:
@@ -358,11 +495,11 @@ class Scoreboard:
         for key in self.intx_sources:
             if key[0] == port:
                 self.intx_sources[key] = False
-        self.pme_records.pop(port, None)
         if port == self.model.upstream:
-            self.pme_records.clear()
+            self.pme_round = None
             self.pme_rounds.clear()
-        self._pme_round_check(self.now)
+        else:
+            self._pme_leave(port, self.now)
 
     def core_reset(self):
         """Everything inside the core is lost at a core reset."""
@@ -372,8 +509,9 @@ class Scoreboard:
         self.queues.clear()
         self.domains.clear()
         self.switch_cpl.clear()
-        self.pme_records.clear()
+        self.pme_round = None
         self.pme_rounds.clear()
+        self.broadcasts.clear()
         self.intx_sources.clear()
         self.intx_root.clear()
         self.model.upstream_bus = 0

@@ -258,6 +258,8 @@ def describe(raw):
         text += f" id={h.target_id:04x}"
     elif h.kind == "msg":
         text += f" code={h.msg_code:#x} route={h.msg_route}"
+        if h.msg_code in (MSG_VENDOR_0, MSG_VENDOR_1) and len(raw) >= 16:
+            text += f" dw3={int.from_bytes(raw[12:16], 'big'):#x}"
     if h.ro or h.ido:
         text += f" ro={int(h.ro)} ido={int(h.ido)}"
     return text

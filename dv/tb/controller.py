@@ -104,6 +104,7 @@ class PortController:
         self.first_beats = []
         self.on_receive = None
         self.pending_up = False
+        self.rise_cycle = None
         self.resample = 0
         self.beats_while_down = 0
 
@@ -196,6 +197,8 @@ class PortController:
         self.link_up_in.value = 1
         self.link_up = True
         self.harness.model.link_up[self.port] = True
+        self.rise_cycle = self.harness.cycle
+        self.harness.scoreboard.link_rose(self.port, self.harness.cycle)
 
     def drop_link(self, strict=False):
         # The switch cuts a TLP that is open when the link falls, so expect none of it
@@ -258,9 +261,11 @@ class PortController:
     def _count_withheld(self, ready):
         """Count the cycles in which the TLP at the head of each output queue lacks link credits.
 
-        The head is the oldest TLP that the scoreboard still expects at this port in that VC and
-        class. Non-posted requests and completions also wait for the posted TLPs ahead of them,
-        so they count the cycles in which the posted head of their VC is withheld as well.
+        The ports do not show which TLP heads an output queue, and the order between ingress
+        ports is free, so a cycle counts when any TLP that may be at the head lacks its credits
+        (the scoreboard's head_lacks). Non-posted requests and completions also wait for the
+        posted TLPs ahead of them, so they count the cycles in which the posted head of their
+        VC is withheld as well.
         """
         if not ready:
             for counts in self.withheld:
@@ -269,13 +274,14 @@ class PortController:
             return
         if not self.starved:
             return
-        head = self.harness.scoreboard.head
+        head_lacks = self.harness.scoreboard.head_lacks
         for vc in range(2):
             counts = self.withheld[vc]
             posted = False
             for cls in range(3):
-                entry = head(self.port, vc, cls)
-                if entry is None or not self._lacks(entry, vc, cls):
+                if not self._short(vc, cls):
+                    continue
+                if not head_lacks(self.port, vc, cls, lambda entry, vc=vc, cls=cls: self._lacks(entry, vc, cls)):
                     continue
                 counts[cls] += 1
                 if cls == 0:
@@ -283,6 +289,16 @@ class PortController:
             if posted:
                 counts[1] += 1
                 counts[2] += 1
+
+    def _short(self, vc, cls):
+        """True when the partner lacks a header credit, or the data credits of a largest TLP."""
+        hdr, dat = type_names(cls)
+        for ctype, need in ((hdr, 1), (dat, MAX_PAYLOAD_CREDITS)):
+            if self.partner_infinite[ctype] >> vc & 1:
+                continue
+            if (self.partner_limit[ctype][vc] - self.partner_received[ctype][vc]) % (1 << field_bits(ctype)) < need:
+                return True
+        return False
 
     def _lacks(self, entry, vc, cls):
         hdr, dat = type_names(cls)

@@ -350,25 +350,16 @@ async def test_error_log_back_to_back_every_port(dut):
     h.finish()
 
 
-# The specification gives no latency for a link change to reach routing, so a broadcast that
-# starts within this many cycles of a change may reach the port or not
-LINK_CHANGE_ALLOWANCE = 32
-
-# Cycles without a broadcast that end a burst
-BROADCAST_GAP = 100
-
-
-async def broadcast_burst(h, cycles, items, tag=0, on_sent=None, control=None):
-    """Keep the host sending broadcasts back to back for a number of cycles, except while
-    control["pause"] is set."""
+async def broadcast_burst(h, cycles, items, tag=0):
+    """Keep the host sending broadcasts back to back for a number of cycles."""
     host = h.controllers[h.model.upstream]
     end = h.cycle + cycles
     count = 0
     while h.cycle < end:
-        while len(host.queue) < 8 and not (control and control["pause"]):
+        while len(host.queue) < 8:
             raw = T.message(T.MSG_VENDOR_0, T.ROUTE_BCAST, H.HOST_RID, tag=(tag + count) % 256,
                             vendor_id=0x1AB4, extra=count)
-            items.append(host.send(raw, on_sent=on_sent))
+            items.append(host.send(raw))
             count += 1
         await h.cycles(4)
     return count
@@ -410,72 +401,32 @@ def below_full_size():
         return False
 
 
-# Known issue at 4 ports: a broadcast that reached port 3 at cycle 923, after its link came up at
-# cycle 810, matches no expected or optional entry of the model. Whether the model's window for
-# broadcasts routed near the rise is too narrow for the receive unit's rule, or the copy is
-# duplicated, is not yet known. At full size the same test passes, so it is marked below sixteen
-# ports only.
 @cocotb.test(expect_fail=below_full_size())
 async def test_link_up_during_broadcasts(dut):
-    """A downstream link comes up while broadcasts follow each other: those after the next gap reach it."""
+    """A downstream link comes up while broadcasts follow each other: each one routed after the change reaches it."""
     h = await configured(dut)
-    up = h.model.upstream
     port = h.downstream(-1)
-    h.controllers[port].drop_link()
+    controller = h.controllers[port]
+    controller.drop_link()
     await h.cycles(200)
-    before = h.controllers[port].received_tlps
+    before = controller.received_tlps
     items = []
-    rise = []
-    resume = []
-    control = {"pause": False}
 
-    # While the broadcasts follow each other without a gap, routing may keep the old link state,
-    # so a broadcast that starts before the gap has ended, and the allowance after it, may miss
-    # the port
-    def near_rise(item, cycle):
-        if rise and (not resume or item.first_cycle - resume[0] < LINK_CHANGE_ALLOWANCE):
-            for entry in item.entries:
-                if entry.egress == port:
-                    entry.optional = True
-
-    burst = cocotb.start_soon(broadcast_burst(h, 1200, items, on_sent=near_rise, control=control))
+    # The scoreboard gives the port every broadcast whose end is resolved after the rise, and
+    # none resolved before it, with one cycle of slack either way
+    burst = cocotb.start_soon(broadcast_burst(h, 900, items))
     await h.cycles(300)
     await h.start_links([port])
-    rise.append(h.cycle - 2)
-    for item in items:
-        if item.first_cycle >= rise[0]:
-            near_rise(item, item.first_cycle)
-
-    # One that starts just before it may already be routed with the link up
-    for item in items:
-        if item.route is not None and rise[0] - LINK_CHANGE_ALLOWANCE <= item.first_cycle < rise[0] \
-                and port not in item.route.mask:
-            entry = h.scoreboard._expect(up, port, T.parse(item.raw), item.raw, item.first_cycle, "fwd")
-            entry.optional = True
-            entry.accept = item.first_cycle
-            entry.withheld = h.controllers[port].withheld[entry.vc][entry.header.cls]
-
-    # A gap in the burst lets routing take the new link state
-    await h.cycles(300)
-    control["pause"] = True
-    await h.cycles(BROADCAST_GAP)
-    resume.append(h.cycle)
-    control["pause"] = False
+    rise = controller.rise_cycle
     await burst
     await h.wait_idle()
-    later = [i for i in items if i.first_cycle >= resume[0] + LINK_CHANGE_ALLOWANCE]
-    h.log.info("link of port %d up at cycle %d during the broadcasts, a gap of %d cycles up to cycle %d: "
-               "%d broadcasts sent, %d after the gap and the allowance, %d TLPs received by the port",
-               port, rise[0], BROADCAST_GAP, resume[0], len(items), len(later),
-               h.controllers[port].received_tlps - before)
-    h.check(len(later) > 0, "no broadcast sent after the gap")
-    reached = [i for i in items if rise[0] <= i.first_cycle < resume[0]
-               and any(e.egress == port and e.done for e in i.entries)]
-    h.log.info("%d of the broadcasts between the rise and the gap reached port %d", len(reached), port)
-
-    # Show how long after the rise broadcasts still missed the port
-    missed = [i for i in later if any(e.egress == port and not e.done for e in i.entries)]
-    if missed:
-        h.log.info("%d broadcasts that started %d to %d cycles after the rise never reached port %d",
-                   len(missed), missed[0].first_cycle - rise[0], missed[-1].first_cycle - rise[0], port)
+    after = [i for i in items if i.first_cycle >= rise]
+    earlier = [i for i in items if i.first_cycle < rise]
+    h.check(len(after) > 0 and len(earlier) > 0, "no broadcast on one side of the rise")
+    reached = [i for i in after if any(e.egress == port and e.done for e in i.entries)]
+    h.log.info("link of port %d up at cycle %d during the broadcasts: %d sent before the rise and %d after, "
+               "%d of those after reached the port, which received %d TLPs", port, rise, len(earlier),
+               len(after), len(reached), controller.received_tlps - before)
+    h.check(len(reached) == len(after), f"{len(after) - len(reached)} broadcasts that started after the rise "
+            f"did not reach port {port}")
     h.finish()

@@ -429,6 +429,37 @@ async def test_two_tlps_per_cycle(dut):
     h.finish()
 
 
+@cocotb.test()
+async def test_one_egress_one_tlp_per_cycle(dut):
+    """A stream of one-cell writes from one port to one egress at one TLP a cycle (DR-22)."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    await h.wait_idle()
+    source, target = h.pick_ports(0, 1)
+    count = 800
+    delivered_at = []
+    h.scoreboard.on_delivery = lambda entry, cycle: delivered_at.append(cycle) if entry.ingress == source else None
+    sender = h.controllers[source]
+    stalls = [0]
+    h.cycle_hooks.append(lambda cycle: stalls.__setitem__(0, stalls[0] + (sender.blocked is not None)))
+    start = h.cycle
+    for i in range(count):
+        h.write(source, target, (4 * i) % 0x10000, 4, tag=i % 256)
+    await h.wait_idle()
+    h.cycle_hooks.clear()
+    h.scoreboard.on_delivery = None
+    window = delivered_at[count // 4:3 * count // 4]
+    rate = (len(window) - 1) / max(1, window[-1] - window[0]) if len(window) > 1 else 0.0
+    h.log.info("one-cell writes from port %d to port %d: %d in %d cycles, steady egress rate %.2f TLPs a cycle "
+               "(target 1), sender waited for ingress credits in %d cycles", source, target, count,
+               h.cycle - start, rate, stalls[0])
+    h.check(len(delivered_at) == count, f"{len(delivered_at)} of {count} writes delivered")
+    h.check(rate >= 0.95, f"one-egress stream ran at {rate:.2f} TLPs a cycle, below 1")
+    h.finish()
+
+
 # The reorder buffers hold the first few hundred TLPs, so the ingress side runs at its own
 # rate before the egress release can hold it back.
 # Known issue: the ingress side binds 1.90 TLPs a cycle while the sender waits for posted
