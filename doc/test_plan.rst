@@ -730,14 +730,13 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
-* ``test_errors.test_link_up_during_broadcasts`` follows the interface specification's rule that routing keeps its link states while broadcasts follow each other without a gap. The burst goes on for 300 cycles after the link rises, then stops for 100 cycles, and only broadcasts that start 32 cycles or more after the gap must reach the port. The specification gives no bound for a link change to reach routing, so the 32 cycles are the test's own allowance. On the current design at 4 ports, no broadcast of the 400 cycles between the rise and the end of the gap reached the port, and every one after the allowance did.
+* ``test_errors.test_link_up_during_broadcasts`` was an expected failure at 4 ports because a broadcast that ended one cycle before the link rose reached the port and matched nothing in the model. The interface specification routes a broadcast by the link states three cycles after its end, so that copy was correct, and the model's window, which the test had estimated from the cycle at which the link was seen up, was too narrow. The scoreboard now applies the specification's rule itself (Checkers, Broadcast routing), and the test passes at 4 ports with every broadcast that started after the rise delivered to the port.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* The scoreboard's PME_TO_Ack check still follows the earlier rule, in which a round closes when every downstream port whose link is up has answered, and it does not see the PME_Turn_Off. ``test_power.test_pme_to_ack_link_up_during_round`` therefore counts the switch's PME_TO_Ack at the host itself, by the rule of the interface specification, and takes it away from the scoreboard, so the scoreboard's order and exit-bound checks do not cover that one message. Any other top-level test in which the two rules differ, for example one in which a port whose link comes up after the PME_Turn_Off stays silent, fails the scoreboard's check.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
@@ -745,7 +744,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
 * ``test_errors.test_completion_to_missing_bridge_function`` is an expected failure on the current design. A completion from a downstream port to function 1 of another downstream bridge's device is consumed without an error, while the interface specification makes only function 0 a bridge, so it has no route and must be reported as an unexpected completion.
 * At full size on the simulator with seed 1, the output unit's assertion ``a_tlps_kept`` failed on port 0 during ``test_fan_in_mixed_sizes``, because a queue could hold more TLPs than its 16 descriptors when the reorder buffer refilled its flight places against a room one cycle old. The output queue now has 20 descriptors a queue and counts 16 in its room. ``test_tx.flight_refill_after_room_seen`` reproduces the case in the unit bench, and ``test_fan_in_mixed_sizes`` passes at seeds 1 to 3 with the fix.
-* The exit-bound checker cannot see the head of an output queue. It takes the oldest TLP that the model still expects at that egress in the same VC and class, which can differ from the switch's head when TLPs of several ingress ports meet. A cycle in which the real head lacks credits and the model's does not is then not counted as withheld.
+* The exit-bound checker cannot see the head of an output queue, so it counts a cycle as withheld when any TLP that may be at the head lacks its credits (Checkers, Exit bound). A large TLP that lacks data credits behind a head that has them therefore lengthens the allowance of every TLP of that egress, VC and class, and the check is looser than the bound there.
 * The peer of ``test_core_reset_inter_switch_peer`` holds its backlog after the restart until the bridges are configured again, so its first TLPs after the reset do not enter at edge e + 5. ``test_release_every_role`` sends one there on an inter-switch port whose link stays up.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.

@@ -394,14 +394,7 @@ async def test_link_down_during_broadcasts(dut):
     h.finish()
 
 
-def below_full_size():
-    try:
-        return len(cocotb.top.i_rx_valid) < H.FULL_PORTS
-    except AttributeError:
-        return False
-
-
-@cocotb.test(expect_fail=below_full_size())
+@cocotb.test()
 async def test_link_up_during_broadcasts(dut):
     """A downstream link comes up while broadcasts follow each other: each one routed after the change reaches it."""
     h = await configured(dut)
