@@ -150,6 +150,9 @@ Features and tests
    * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round and whose answer is not counted
      - ``test_power``
      - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
+   * - A PME_TO_Ack with no round open, a second PME_Turn_Off that joins the open round after one member answered, one PME_TO_Ack for both, and second answers after the round has ended, which send nothing
+     - ``test_power``
+     - ``test_pme_turn_off_joins_open_round``
    * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
      - ``test_power``
      - ``test_intx_upstream_link_flap``
@@ -636,6 +639,12 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - Run
      - Result
      - Note
+   * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
+     - 9 of 9 (8 with ``test_pme_turn_off_joins_open_round`` run alone), 12 of 12, 13 of 13 and 4 of 4 pass
+     - Design of this revision (``make build/test/top/verilator/<module>.ok``). ``test_completion_to_missing_bridge_function`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_link_up_during_broadcasts`` passes without its marker. ``test_release_every_role`` passes
+   * - ``tb.test_errors.test_link_up_during_broadcasts``, full size, simulator
+     - pass
+     - Design of this revision. 51 broadcasts started after the rise, and all reached the port
    * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
      - 65 of 65 pass
      - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` are expected failures (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
@@ -730,6 +739,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
+* ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. It was not run at full size.
 * ``test_errors.test_link_up_during_broadcasts`` was an expected failure at 4 ports because a broadcast that ended one cycle before the link rose reached the port and matched nothing in the model. The interface specification routes a broadcast by the link states three cycles after its end, so that copy was correct, and the model's window, which the test had estimated from the cycle at which the link was seen up, was too narrow. The scoreboard now applies the specification's rule itself (Checkers, Broadcast routing), and the test passes at 4 ports with every broadcast that started after the rise delivered to the port.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
@@ -741,7 +751,6 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
 * The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
-* ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
 * ``test_errors.test_completion_to_missing_bridge_function`` is an expected failure on the current design. A completion from a downstream port to function 1 of another downstream bridge's device is consumed without an error, while the interface specification makes only function 0 a bridge, so it has no route and must be reported as an unexpected completion.
 * At full size on the simulator with seed 1, the output unit's assertion ``a_tlps_kept`` failed on port 0 during ``test_fan_in_mixed_sizes``, because a queue could hold more TLPs than its 16 descriptors when the reorder buffer refilled its flight places against a room one cycle old. The output queue now has 20 descriptors a queue and counts 16 in its room. ``test_tx.flight_refill_after_room_seen`` reproduces the case in the unit bench, and ``test_fan_in_mixed_sizes`` passes at seeds 1 to 3 with the fix.
 * The exit-bound checker cannot see the head of an output queue, so it counts a cycle as withheld when any TLP that may be at the head lacks its credits (Checkers, Exit bound). A large TLP that lacks data credits behind a head that has them therefore lengthens the allowance of every TLP of that egress, VC and class, and the check is looser than the bound there.

@@ -353,6 +353,61 @@ async def test_pme_to_ack_link_up_during_round(dut):
 
 
 @cocotb.test()
+async def test_pme_turn_off_joins_open_round(dut):
+    """A second PME_Turn_Off joins the open round, which ends with one PME_TO_Ack, and later answers send nothing."""
+    h = Harness(dut)
+    await h.start()
+    h.attach_agents()
+    await h.configure()
+    up = h.model.upstream
+    ports = h.model.downstream_ports()
+    first = ports[0]
+    received = answer_turn_off_except(h, set(ports))
+
+    def answer(port):
+        h.controllers[port].send(T.message(T.MSG_PME_TO_ACK, T.ROUTE_GATHER, h.port_id(port), tag=0x5A))
+
+    # An answer with no round open is dropped
+    answer(first)
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(h.scoreboard.pme_acks == 0, "PME_TO_Ack reached the host for an answer with no round open")
+
+    # The first port answers the first PME_Turn_Off, and a second one joins the round
+    for turn in range(2):
+        start = len(received)
+        h.controllers[up].send(T.message(T.MSG_PME_TURN_OFF, T.ROUTE_BCAST, 0, tag=0x11 + turn))
+        for _ in range(200):
+            if len(received) - start >= len(ports):
+                break
+            await h.cycles(10)
+        h.check(len(received) - start == len(ports), f"PME_Turn_Off {turn} reached {len(received) - start} ports")
+        if turn == 0:
+            answer(first)
+            await h.wait_idle()
+            await h.cycles(200)
+    h.check(h.scoreboard.pme_acks == 0, f"PME_TO_Ack reached the host after port {first} alone answered")
+    h.log.info("two PME_Turn_Off in one round, port %d answered before the second", first)
+
+    # The others answer, and one PME_TO_Ack ends the round for both
+    for port in ports[1:]:
+        answer(port)
+    acks = await wait_acks(h, 1)
+    await h.wait_idle()
+    await h.cycles(200)
+    h.check(acks == 1, f"{acks} PME_TO_Ack after every member answered, expected 1")
+
+    # Second answers after the round has ended are dropped
+    for port in ports[:2]:
+        answer(port)
+    await h.wait_idle()
+    await h.cycles(300)
+    h.check(h.scoreboard.pme_acks == 1, f"{h.scoreboard.pme_acks} PME_TO_Ack after late second answers, expected 1")
+    h.log.info("one PME_TO_Ack for two PME_Turn_Off, none for the answers before and after the round")
+    h.finish()
+
+
+@cocotb.test()
 async def test_intx_upstream_link_flap(dut):
     """The upstream link falls and rises while INTA is asserted: the wire state is kept across the flap."""
     h = Harness(dut)
