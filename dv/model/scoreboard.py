@@ -141,15 +141,15 @@ class Scoreboard:
         elif route.action == "bcast":
             for port in route.mask:
                 entries.append(self._expect(ingress, port, h, route.raw, cycle, "fwd"))
+        elif route.action == "ur" and h.cls == T.CLS_NP:
+            self._expect_completion(ingress, h, "ur", cycle)
+        elif route.action == "local":
+            self._local(ingress, h, raw, cycle)
         if route.action in ("bcast", "silent") and h.kind == "msg" and h.msg_route == T.ROUTE_BCAST:
             pme = h.msg_code == T.MSG_PME_TURN_OFF
             self.broadcasts[id(entries)] = Broadcast(ingress, h, raw, cycle, entries, pme)
             if pme and route.action == "bcast":
                 self._pme_turn_off(route.mask, cycle)
-        elif route.action == "ur" and h.cls == T.CLS_NP:
-            self._expect_completion(ingress, h, "ur", cycle)
-        elif route.action == "local":
-            self._local(ingress, h, raw, cycle)
         if route.action == "intx":
             self._intx_source(ingress, h)
         return route, entries
