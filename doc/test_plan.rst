@@ -640,7 +640,7 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Result
      - Note
    * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
-     - 9 of 9 (8 with ``test_pme_turn_off_joins_open_round`` run alone), 12 of 12, 13 of 13 and 4 of 4 pass
+     - 9 of 9, 12 of 12, 13 of 13 and 4 of 4 pass
      - Design of this revision (``make build/test/top/verilator/<module>.ok``). ``test_completion_to_missing_bridge_function`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_link_up_during_broadcasts`` passes without its marker. ``test_release_every_role`` passes
    * - ``tb.test_errors.test_link_up_during_broadcasts``, full size, simulator
      - pass
