@@ -645,9 +645,9 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - ``tb.test_errors.test_link_up_during_broadcasts``, full size, simulator
      - pass
      - Design of this revision. 51 broadcasts started after the rise, and all reached the port
-   * - ``tb.test_power.test_pme_to_ack_link_up_during_round`` and ``test_pme_turn_off_joins_open_round``, full size, simulator
-     - 2 of 2 pass
-     - Design of this revision
+   * - ``tb.test_power``, full size, simulator
+     - 9 of 9 pass
+     - Design of this revision (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
    * - ``tb.test_traffic.test_one_egress_one_tlp_per_cycle``, full size, simulator
      - fail (expected)
      - Design of this revision. 0.50 TLPs a cycle against 1, as at 4 ports, and 1.00 for two streams pinned to two planes
