@@ -642,15 +642,12 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
      - 9 of 9, 12 of 12, 13 of 13 and 4 of 4 pass
      - Design of this revision (``make build/test/top/verilator/<module>.ok``). ``test_completion_to_missing_bridge_function`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_link_up_during_broadcasts`` passes without its marker. ``test_release_every_role`` passes
-   * - ``tb.test_errors.test_link_up_during_broadcasts``, full size, simulator
-     - pass
-     - Design of this revision. 51 broadcasts started after the rise, and all reached the port
+   * - ``tb.test_errors``, ``tb.test_traffic``, full size, simulator
+     - 12 of 12 and 15 of 15 pass
+     - Design of this revision (``make build/test/top/sim/<module>.ok``). In ``test_link_up_during_broadcasts`` 51 broadcasts started after the rise, and all reached the port. ``test_completion_to_missing_bridge_function``, ``test_two_tlps_per_cycle`` (1.72 TLPs a cycle), ``test_two_tlps_per_cycle_ingress`` (1.72) and ``test_one_egress_one_tlp_per_cycle`` are expected failures. The closest any TLP came to the exit bound was 3,625 cycles of 22,999 allowed, a read held by zero non-posted credits in ``test_np_held_reads_from_many_ports_posted_flood``
    * - ``tb.test_power``, full size, simulator
      - 9 of 9 pass
      - Design of this revision (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
-   * - ``tb.test_traffic.test_one_egress_one_tlp_per_cycle``, full size, simulator
-     - fail (expected)
-     - Design of this revision. 0.50 TLPs a cycle against 1, as at 4 ports, and 1.00 for two streams pinned to two planes
    * - ``tb.test_basic``, ``tb.test_planes``, ``tb.test_corners``, ``tb.test_cong``, ``tb.test_stats``, ``tb.test_events``, 4 ports, 2 planes, Verilator
      - 8 of 8, 4 of 4, 5 of 5, 9 of 9, 1 of 1 and 2 of 2 pass
      - Design of this revision, with the scoreboard changes above
@@ -748,7 +745,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
-* ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. The full-size run on the simulator gave the same figures.
+* ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. The full-size run on the simulator gave the same figures, and 1.00 for two streams pinned to two planes.
 * ``test_errors.test_link_up_during_broadcasts`` was an expected failure at 4 ports because a broadcast that ended one cycle before the link rose reached the port and matched nothing in the model. The interface specification routes a broadcast by the link states three cycles after its end, so that copy was correct, and the model's window, which the test had estimated from the cycle at which the link was seen up, was too narrow. The scoreboard now applies the specification's rule itself (Checkers, Broadcast routing), and the test passes at 4 ports with every broadcast that started after the rise delivered to the port.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
