@@ -88,7 +88,7 @@ The first routing stage compares the TLP's address against every bridge's memory
    * - Memory request on a downstream port
      - Inside the own bridge's windows: no route. Inside another downstream bridge's window: that port. Inside the upstream bridge's windows: no route. Else the upstream port.
    * - Completion, ID-routed message
-     - Target on the upstream bridge (bus ``pri_bus``, device 0) or on a downstream bridge (bus ``sec_bus`` of the upstream bridge, device d of a downstream port d): ``ACT_LOCAL``. Other targets on that secondary bus: no route. Target bus in a downstream bridge's range: that port, or no route if it is the own port. From a downstream port, a target bus outside the upstream bridge's range goes to the upstream port. Anything else has no route.
+     - Target on the upstream bridge (bus ``pri_bus``, device 0, function 0) or on a downstream bridge (bus ``sec_bus`` of the upstream bridge, device d of a downstream port d, function 0): ``ACT_LOCAL``. Other targets on that secondary bus: no route. Target bus in a downstream bridge's range: that port, or no route if it is the own port. From a downstream port, a target bus outside the upstream bridge's range goes to the upstream port. Anything else has no route.
    * - Type 0 configuration request on the upstream port
      - ``ACT_LOCAL``.
    * - Type 1 configuration request on the upstream port
@@ -325,7 +325,7 @@ Limitations
 
 * The ECRC of a digest is forwarded but not checked, and the operand length of an AtomicOp is checked only against Max_Payload_Size.
 * A TLP with a prefix is charged as its first dword decodes, one header credit of the type its Type field names and no data credit. The switch never advertises prefix support, so only a faulty link partner sends one, and its credit counts can then drift.
-* Function numbers are not checked when a configuration request or an ID-routed TLP targets a bridge. The bridges decide.
+* Function numbers of configuration requests to a bridge are not checked here. The bridges answer a function other than 0 with UR.
 * The bound of two carry cells is checked by an assertion in every test, but it has not been proved on the RTL. The same holds for the three places of the descriptor queue.
 * A TLP routed before a link change reaches the egress as routed. A TLP forwarded to a port whose link then goes down is discarded at that egress, and a broadcast resolved before a link comes up does not reach that port.
 * Every link fall of a port that is not the upstream port makes four Deassert_INTx messages, also when the port never asserted a pin. They cost four cells of the ingress buffer and four crossings of a plane, and the upstream ``ins_tx`` drops them.

@@ -168,9 +168,7 @@ async def test_gathered_from_root(dut):
     h.finish()
 
 
-# Known issue: the switch consumes a completion to any function of a downstream bridge's device
-# without an error, while only function 0 is a bridge and the internal bus holds nothing else.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_completion_to_missing_bridge_function(dut):
     """A completion to function 1 of a downstream bridge has no route and is logged as unexpected."""
     h = await configured(dut)

@@ -86,6 +86,7 @@ module ins_rx_lane
   logic [      7:0] msg_code;
   logic [      7:0] bus;
   logic [      4:0] dev;
+  logic             func_zero;
   logic [     43:0] address_mb;
   logic             hdr_bad;
   logic             has_data;
@@ -109,6 +110,7 @@ module ins_rx_lane
   assign dw2        = i_hdr[95:64];
   assign bus        = dw2[31:24];
   assign dev        = dw2[23:19];
+  assign func_zero  = (dw2[18:16] == 3'd0);
   assign has_data   = fmt[1];
   assign length_dw  = (length == '0) ? 11'd1024 : {1'b0, length};
   assign address_mb = fmt[0] ? {dw2, i_hdr[127:116]} : {32'h0, dw2[31:20]};
@@ -185,7 +187,7 @@ module ins_rx_lane
       bus_in_nxt[p] = (bus >= i_bridge[p].sec_bus) && (bus <= i_bridge[p].sub_bus);
       bus_sec_nxt[p] = (bus == i_bridge[p].sec_bus);
     end
-    up_id_nxt = (bus == i_up_pri_bus) && (dev == 5'd0);
+    up_id_nxt = (bus == i_up_pri_bus) && (dev == 5'd0) && func_zero;
   end
 
   always_comb begin
@@ -217,6 +219,7 @@ module ins_rx_lane
   logic        [          2:0] msg_route_r;
   logic        [          7:0] msg_code_r;
   logic        [          4:0] dev_r;
+  logic                        func_zero_r;
   logic                        poisoned_r;
   logic                        hdr_bad_r;
   logic        [    HDR_W-1:0] hdr_r;
@@ -230,6 +233,7 @@ module ins_rx_lane
     msg_route_r <= tlp_type[2:0];
     msg_code_r  <= msg_code;
     dev_r       <= dev;
+    func_zero_r <= func_zero;
     poisoned_r  <= i_hdr[14];
     hdr_bad_r   <= hdr_bad;
     hdr_r       <= i_hdr;
@@ -242,6 +246,7 @@ module ins_rx_lane
   logic [NUM_PORTS-1:0] up_bit;
   logic                 own_is_isw;
   logic                 dev_is_bridge;
+  logic                 id_is_bridge;
 
   assign up_port       = i_up_port;
   assign up_bit        = {{(NUM_PORTS - 1) {1'b0}}, 1'b1} << up_idx;
@@ -249,6 +254,10 @@ module ins_rx_lane
   assign down_ports    = ~up_bit;
   assign own_is_isw    = i_own_is_isw;
   assign dev_is_bridge = (dev_r < 5'(unsigned'(NUM_PORTS))) && (dev_r[PORT_W-1:0] != up_port);
+
+  // Match a bridge ID with function 0 only. Configuration requests to other functions
+  // still go to the bridges, which answer them with UR.
+  assign id_is_bridge  = dev_is_bridge && func_zero_r;
 
   function automatic logic [PORT_W-1:0] lowest(input logic [NUM_PORTS-1:0] hits);
     lowest = '0;
@@ -314,7 +323,7 @@ module ins_rx_lane
 
       // ID routing
       KIND_ID: begin
-        if (up_id_r || (bus_sec_r[up_idx] && dev_is_bridge)) begin
+        if (up_id_r || (bus_sec_r[up_idx] && id_is_bridge)) begin
           action_nxt = ACT_LOCAL;
         end else if (bus_sec_r[up_idx]) begin
           no_route = 1'b1;

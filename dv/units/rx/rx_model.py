@@ -248,7 +248,7 @@ def route(words, cfg, dec):
     is_up = own == up
     typ, fmt = dec.typ, dec.fmt
     downs = [d for d in range(NUM_PORTS) if d != up]
-    bus, dev = w[2] >> 24, (w[2] >> 19) & 0x1F
+    bus, dev, func = w[2] >> 24, (w[2] >> 19) & 0x1F, (w[2] >> 16) & 0x7
     addr = (w[2] << 32 | (w[3] & ~3)) if fmt & 1 else (w[2] & ~3)
     dest, action, mask, rewrite, no_route, fwd = own, ACT_LOCAL, 0, False, False, False
     check_en = False
@@ -273,7 +273,7 @@ def route(words, cfg, dec):
     def id_route():
         nonlocal dest, fwd, no_route, action
         hits = [d for d in downs if br[d].in_range(bus)]
-        if (bus == br[up].pri and dev == 0) or (bus == br[up].sec and dev < NUM_PORTS and dev != up):
+        if func == 0 and ((bus == br[up].pri and dev == 0) or (bus == br[up].sec and dev < NUM_PORTS and dev != up)):
             action = ACT_LOCAL
         elif bus == br[up].sec:
             no_route = True
