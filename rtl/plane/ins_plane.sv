@@ -112,21 +112,30 @@ module ins_plane
   logic                  match_pending;
   logic                  xbar_busy;
 
+  logic  [NUM_PORTS-1:0] last_due;
+  logic  [NUM_PORTS-1:0] out_last_due;
+
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
 
-  // Find connected inputs and outputs, registered from the next queue state
+  // Find connected inputs and outputs, registered from the next queue state. The last cell of a
+  // TLP is known from the plane's own count, which keeps the reader's last flag off the
+  // connection state. The cell valid bit is the only late input here.
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      last_due[p]     = (in_left_r[p] == NCELLS_W'(1));
+      out_last_due[p] = (out_left_r[p] == NCELLS_W'(1));
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_dst[i]  = in_slot_r[i][0].port;
       sending[i] = connected[i] && has_credit[in_dst[i]];
       take[i]    = sending[i] && i_cell[i].valid;
-      finish[i]  = take[i] && i_cell[i].last;
+      finish[i]  = take[i] && last_due[i];
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       out_src[e]    = out_slot_r[e][0].port;
       out_take[e]   = out_connected[e] && has_credit[e] && i_cell[out_src[e]].valid;
-      out_finish[e] = out_take[e] && i_cell[out_src[e]].last;
+      out_finish[e] = out_take[e] && out_last_due[e];
     end
   end
 
@@ -364,7 +373,7 @@ module ins_plane
   // taken since the decision now forbids
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_grant[i] = issue[i] && i_req[i][grant_idx[i]] && claim_mask[i][grant_idx[i]];
+      o_grant[i] = issue[i] && ((decision_map[i] & i_req[i] & claim_mask[i]) != '0);
     end
   end
 

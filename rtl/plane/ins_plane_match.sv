@@ -55,6 +55,7 @@ module ins_plane_match
   logic [NUM_PORTS-1:0] final_match   [NUM_PORTS];
   logic [NUM_PORTS-1:0] grant_r;
   logic [NUM_PORTS-1:0] grant_map_r   [NUM_PORTS];
+  logic [    IDX_W-1:0] grant_dst_r   [NUM_PORTS];
 
   // Keep the lowest set bit, with a log-depth prefix OR instead of an increment, which would
   // be built as a ripple chain across the vector
@@ -204,13 +205,20 @@ module ins_plane_match
     end
   end
 
+  // Encode the destination before the register, so that it leaves the plane from a flop
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      grant_dst_r[i] <= index_of(final_match[i]);
+    end
+  end
+
   always_comb begin
     o_pending = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       o_grant[i]     = i_rst_n && i_enable && grant_r[i];
       o_decision[i]  = grant_r[i];
       o_decision_map[i] = grant_map_r[i];
-      o_grant_dst[i] = PORT_W'(index_of(grant_map_r[i]));
+      o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
       o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
   end
