@@ -127,6 +127,10 @@ module ins_mgmt
   logic                   ready_r;
   logic                   slverr_r;
   logic [ APB_DATA_W-1:0] rdata_r;
+  logic [APB_ADDR_W-1:0]  paddr_r;
+  logic                   pwrite_r;
+  logic [APB_DATA_W-1:0]  pwdata_r;
+  logic [           3:0]  pstrb_r;
   logic                   access;
   logic                   complete;
   logic                   write_en;
@@ -217,11 +221,21 @@ module ins_mgmt
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
+  // Sample the address, direction and write data in every cycle. APB holds them from the
+  // setup phase to the end of the access phase, so the first access cycle decodes the values
+  // of the cycle before, and no decode starts at a port.
+  always_ff @(posedge i_clk) begin
+    paddr_r  <= i_paddr;
+    pwrite_r <= i_pwrite;
+    pwdata_r <= i_pwdata;
+    pstrb_r  <= i_pstrb;
+  end
+
   // Complete every transfer after one wait state
   assign access    = i_psel && i_penable;
   assign complete  = access && ready_r;
-  assign write_en  = complete && i_pwrite && !slverr_r;
-  assign read_done = complete && !i_pwrite && !slverr_r;
+  assign write_en  = complete && pwrite_r && !slverr_r;
+  assign read_done = complete && !pwrite_r && !slverr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_mgmt_rst_n) begin
@@ -233,8 +247,8 @@ module ins_mgmt
       ready_r <= access && !ready_r;
       if (access && !ready_r) begin
         slverr_r    <= !read_hit;
-        rdata_r     <= (i_pwrite || !read_hit) ? '0 : read_data;
-        stat_read_r <= stat_hit && !i_pwrite;
+        rdata_r     <= (pwrite_r || !read_hit) ? '0 : read_data;
+        stat_read_r <= stat_hit && !pwrite_r;
       end
     end
   end
@@ -257,34 +271,34 @@ module ins_mgmt
   // Expand byte strobes
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+      byte_mask[8*b+:8] = {8{pstrb_r[b]}};
     end
   end
 
   // Locate a statistics word
   // Peer notice words sit apart from the statistics blocks, two per port from 0x0100,
   // and are read through the same registered path
-  assign peer_hit  = i_paddr[15:7] == PEER_PAGE;
-  assign stat_port = peer_hit ? i_paddr[6:3] : i_paddr[8:5];
-  assign stat_word = peer_hit ? (i_paddr[2] ? PEER_LAST_WORD : STAT_WORD[PEER_COUNTER]) :
-                                i_paddr[4:2];
+  assign peer_hit  = paddr_r[15:7] == PEER_PAGE;
+  assign stat_port = peer_hit ? paddr_r[6:3] : paddr_r[8:5];
+  assign stat_word = peer_hit ? (paddr_r[2] ? PEER_LAST_WORD : STAT_WORD[PEER_COUNTER]) :
+                                paddr_r[4:2];
 
   // Decode reads
   always_comb begin
     read_data = '0;
     read_hit  = 1'b1;
     stat_hit  = 1'b0;
-    if (i_paddr[1:0] != 2'b00) begin
+    if (paddr_r[1:0] != 2'b00) begin
       read_hit = 1'b0;
-    end else if (i_paddr[15:12] == STATS_PAGE) begin
-      read_hit = (i_paddr[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
+    end else if (paddr_r[15:12] == STATS_PAGE) begin
+      read_hit = (paddr_r[11:9] == 3'b000) && ({1'b0, stat_port} < PORT_COUNT) &&
                  (stat_word != STAT_WORD[PEER_COUNTER]) && (stat_word != PEER_LAST_WORD);
       stat_hit = read_hit;
     end else if (peer_hit) begin
       read_hit = {1'b0, stat_port} < PORT_COUNT;
       stat_hit = read_hit;
     end else begin
-      case (i_paddr)
+      case (paddr_r)
         ADDR_ID:              read_data = ID_VALUE;
         ADDR_VERSION:         read_data = VERSION_VALUE;
         ADDR_CONFIG: begin
@@ -368,7 +382,7 @@ module ins_mgmt
   always_comb begin
     role_wide             = '0;
     role_wide[ROLE_W-1:0] = role_r;
-    role_written          = merge(role_wide, i_pwdata, byte_mask);
+    role_written          = merge(role_wide, pwdata_r, byte_mask);
   end
 
   // Write programmed settings
@@ -391,32 +405,32 @@ module ins_mgmt
       vc_weight_r       <= VC_WEIGHT_RESET;
       event_enable_r    <= '0;
     end else if (write_en) begin
-      case (i_paddr)
+      case (paddr_r)
         ADDR_ROLE: role_r <= role_written[ROLE_W-1:0];
-        ADDR_TC_VC: tc_vc_r <= NUM_TCS'(merge(32'(tc_vc_r), i_pwdata, byte_mask));
+        ADDR_TC_VC: tc_vc_r <= NUM_TCS'(merge(32'(tc_vc_r), pwdata_r, byte_mask));
         ADDR_PLANE_ENABLE:
-        plane_enable_r <= NUM_PLANES'(merge(32'(plane_enable_r), i_pwdata, byte_mask));
-        ADDR_VC_POLICY: vc_policy_r <= NUM_VCS'(merge(32'(vc_policy_r), i_pwdata, byte_mask));
-        ADDR_PROF_WINDOW: prof_window_r <= 16'(merge(32'(prof_window_r), i_pwdata, byte_mask));
-        ADDR_TOLERANCE: tolerance_r <= 8'(merge(32'(tolerance_r), i_pwdata, byte_mask));
-        ADDR_PAIR_LIMIT: pair_limit_r <= 8'(merge(32'(pair_limit_r), i_pwdata, byte_mask));
+        plane_enable_r <= NUM_PLANES'(merge(32'(plane_enable_r), pwdata_r, byte_mask));
+        ADDR_VC_POLICY: vc_policy_r <= NUM_VCS'(merge(32'(vc_policy_r), pwdata_r, byte_mask));
+        ADDR_PROF_WINDOW: prof_window_r <= 16'(merge(32'(prof_window_r), pwdata_r, byte_mask));
+        ADDR_TOLERANCE: tolerance_r <= 8'(merge(32'(tolerance_r), pwdata_r, byte_mask));
+        ADDR_PAIR_LIMIT: pair_limit_r <= 8'(merge(32'(pair_limit_r), pwdata_r, byte_mask));
         ADDR_CONG_THRESHOLD:
-        cong_threshold_r <= DEPTH_W'(merge(32'(cong_threshold_r), i_pwdata, byte_mask));
+        cong_threshold_r <= DEPTH_W'(merge(32'(cong_threshold_r), pwdata_r, byte_mask));
         ADDR_CONG_HYSTERESIS:
-        cong_hysteresis_r <= DEPTH_W'(merge(32'(cong_hysteresis_r), i_pwdata, byte_mask));
+        cong_hysteresis_r <= DEPTH_W'(merge(32'(cong_hysteresis_r), pwdata_r, byte_mask));
         ADDR_FLAG_THRESHOLD:
-        flag_threshold_r <= WAIT_W'(merge(32'(flag_threshold_r), i_pwdata, byte_mask));
+        flag_threshold_r <= WAIT_W'(merge(32'(flag_threshold_r), pwdata_r, byte_mask));
         ADDR_FLAG_HYSTERESIS:
-        flag_hysteresis_r <= WAIT_W'(merge(32'(flag_hysteresis_r), i_pwdata, byte_mask));
+        flag_hysteresis_r <= WAIT_W'(merge(32'(flag_hysteresis_r), pwdata_r, byte_mask));
         ADDR_NOTICE_INTERVAL:
-        notice_interval_r <= 16'(merge(32'(notice_interval_r), i_pwdata, byte_mask));
+        notice_interval_r <= 16'(merge(32'(notice_interval_r), pwdata_r, byte_mask));
         ADDR_NOTICE_GLOBAL:
-        notice_global_r <= 16'(merge(32'(notice_global_r), i_pwdata, byte_mask));
+        notice_global_r <= 16'(merge(32'(notice_global_r), pwdata_r, byte_mask));
         ADDR_NOTICE_VENDOR:
-        notice_vendor_r <= 16'(merge(32'(notice_vendor_r), i_pwdata, byte_mask));
-        ADDR_VC_WEIGHT: vc_weight_r <= 8'(merge(32'(vc_weight_r), i_pwdata, byte_mask));
+        notice_vendor_r <= 16'(merge(32'(notice_vendor_r), pwdata_r, byte_mask));
+        ADDR_VC_WEIGHT: vc_weight_r <= 8'(merge(32'(vc_weight_r), pwdata_r, byte_mask));
         ADDR_EVENT_ENABLE:
-        event_enable_r <= merge(event_enable_r, i_pwdata, byte_mask) & EVENT_MASK;
+        event_enable_r <= merge(event_enable_r, pwdata_r, byte_mask) & EVENT_MASK;
         default: ;
       endcase
     end
@@ -465,8 +479,8 @@ module ins_mgmt
     event_set[EV_OVERFLOW]               = log_lost;
     event_set[EVENT_PEER_LSB+:NUM_PORTS] = i_notice_event;
     event_clear                          = '0;
-    if (write_en && i_paddr == ADDR_EVENT_STATUS) begin
-      event_clear = i_pwdata & byte_mask;
+    if (write_en && paddr_r == ADDR_EVENT_STATUS) begin
+      event_clear = pwdata_r & byte_mask;
     end
   end
 
@@ -489,9 +503,9 @@ module ins_mgmt
 
   // Queue error log entries and count the lost ones
   assign log_pop = !log_empty &&
-                   ((read_done && i_paddr == ADDR_ERRLOG_HDR3) ||
-                    (write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[0]));
-  assign overflow_clear = write_en && i_paddr == ADDR_ERRLOG_CTRL && i_pstrb[0] && i_pwdata[1];
+                   ((read_done && paddr_r == ADDR_ERRLOG_HDR3) ||
+                    (write_en && paddr_r == ADDR_ERRLOG_CTRL && pstrb_r[0] && pwdata_r[0]));
+  assign overflow_clear = write_en && paddr_r == ADDR_ERRLOG_CTRL && pstrb_r[0] && pwdata_r[1];
 
   ins_mgmt_log #(
       .DEPTH     (LOG_DEPTH),
@@ -514,7 +528,7 @@ module ins_mgmt
   );
 
   // Count traffic per port
-  assign stats_clear = write_en && i_paddr == ADDR_STATS_CTRL && i_pstrb[0] && i_pwdata[0];
+  assign stats_clear = write_en && paddr_r == ADDR_STATS_CTRL && pstrb_r[0] && pwdata_r[0];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
     stat_t rx_in_r;
