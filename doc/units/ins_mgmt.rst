@@ -50,7 +50,7 @@ Ports
 Bus timing
 ----------
 
-Every transfer completes in the second cycle of its access phase. The read data and ``o_pslverr`` are registered in the first access cycle, so a read returns the register as it was one cycle before ``o_pready``. A write, a write-1-to-clear and the pop of a read of ``ERRLOG_HDR3`` take effect at the clock edge that ends the transfer. A hardware set of an event bit in that same cycle wins over the clear.
+Every transfer completes in the second cycle of its access phase. ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and ``i_pstrb`` are sampled into flops in every cycle, and the decode runs from those flops. APB holds them from the setup phase to the end of the transfer, so the first access cycle decodes the values of the setup phase, and a transfer held through a management reset decodes those of the last reset cycle. The read data and ``o_pslverr`` are registered in the first access cycle, so a read returns the register as it was one cycle before ``o_pready``. A write, a write-1-to-clear and the pop of a read of ``ERRLOG_HDR3`` take effect at the clock edge that ends the transfer. A hardware set of an event bit in that same cycle wins over the clear.
 
 Settings
 --------
