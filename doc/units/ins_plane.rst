@@ -25,7 +25,7 @@ Port                Dir   Meaning
 ``o_cell[e]``       out   Cells for egress ``e``, ``valid`` low for a gap.
 ``i_out_credit[e]`` in    One credit returned for output ``e``: a cell left the skid FIFO behind it.
 ``o_waiting[e]``    out   Inputs that want output ``e`` and are not connected to it.
-``o_idle``          out   No connection, no granted or matched TLP, no cell inside.
+``o_idle``          out   In the cycle before: no connection, no granted or matched TLP, no cell inside.
 =================== ===== ========================================================
 
 The request ports follow the ingress buffer's rule: ``i_req`` and
@@ -112,6 +112,16 @@ FIFO holds more TLPs, and an input can start a new TLP every cycle.
 
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
+
+Toward the ingress buffers, ``o_grant_dst`` and ``o_cell_ready`` come straight
+from flops. The ready flop is set from the next connection and credit state,
+so it equals the sending test of its cycle. ``o_grant`` is the registered
+decision gated by the request and claim of its pair in the issue cycle, an
+AND-OR of flops. The plane takes the ``last`` flag of a cell from its own count
+of the TLP's cells, and only the cell's ``valid`` bit reaches the connection
+state in the cycle it arrives. Registering that bit too would delay every
+finish by a cycle, and with two reader contexts an input could then start a
+one-cell TLP only in two cycles of three.
 
 Output credits
 --------------
@@ -225,10 +235,13 @@ Status
 TLP for it, and are not connected to it. It is registered twice and so lags the
 requests by two cycles. ``ins_cong`` compares it with the flag threshold.
 
-``o_idle`` is high when no input holds a granted TLP, no match or grant is in
-the matcher pipeline, no grant is issued in the cycle and no cell is in the
-cell registers. The balancer disables a plane only after ``o_idle`` and the
-other drain conditions have held for four cycles.
+``o_idle`` is high when, in the cycle before, no input held a granted TLP, no
+match or grant was in the matcher pipeline, no grant was issued and no cell was
+in the cell registers. It is registered, so it lags by a cycle. New work in a
+plane starts only from a request, which the balancer sees as a ready list that
+is not empty in the same cycle, so the lag never hides work from the drain
+check. The balancer disables a plane only after ``o_idle`` and the other drain
+conditions have held for four cycles.
 
 With ``i_enable`` low the matcher issues nothing and holds its pointers. TLPs
 already granted finish, and the plane becomes idle.

@@ -113,6 +113,10 @@ module ins_plane
   logic                  xbar_busy;
 
   logic  [NUM_PORTS-1:0] last_due;
+  logic  [NUM_PORTS-1:0] has_credit_nxt;
+  logic  [NUM_PORTS-1:0] sending_r;
+  logic                  idle;
+  logic                  idle_r;
   logic  [NUM_PORTS-1:0] out_last_due;
 
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
@@ -218,7 +222,8 @@ module ins_plane
   // in a flop because it reaches both the cell path and eligibility
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
-      credit_nxt[e] = credit_r[e] + PLANE_CREDIT_W'(i_out_credit[e]) - PLANE_CREDIT_W'(out_take[e]);
+      credit_nxt[e]     = credit_r[e] + PLANE_CREDIT_W'(i_out_credit[e]) - PLANE_CREDIT_W'(out_take[e]);
+      has_credit_nxt[e] = (credit_nxt[e] != '0);
     end
   end
 
@@ -231,13 +236,25 @@ module ins_plane
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         credit_r[e]   <= credit_nxt[e];
-        has_credit[e] <= (credit_nxt[e] != '0);
+        has_credit[e] <= has_credit_nxt[e];
       end
     end
   end
 
-  // Pause a connection whose output has no credit, and accept no cell while in reset
-  assign o_cell_ready = i_rst_n ? sending : '0;
+  // Pause a connection whose output has no credit, and accept no cell while in reset. The
+  // ready to the reader comes from a flop of its own, set from the next connection and credit
+  // state, so that it is equal to the sending test of the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sending_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        sending_r[i] <= connected_nxt[i] && has_credit_nxt[in_slot_nxt[i][0].port];
+      end
+    end
+  end
+
+  assign o_cell_ready = i_rst_n ? sending_r : '0;
 
   // Narrow the grant output to a port index
   always_comb begin
@@ -497,13 +514,24 @@ module ins_plane
 
   assign o_waiting = waiting_r;
 
-  // Report idle
+  // Report idle a cycle late from a flop. Work can only start from a request, which the
+  // balancer sees in the ready lists in the same cycle, so the late report never hides it.
   always_comb begin
-    o_idle = !match_pending && !xbar_busy && (o_grant == '0);
+    idle = !match_pending && !xbar_busy && (o_grant == '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_idle = o_idle && (in_count_r[p] == '0);
+      idle = idle && (in_count_r[p] == '0);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= idle;
+    end
+  end
+
+  assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0] in_head_match;
@@ -523,6 +551,8 @@ module ins_plane
     connected == in_head_match && out_connected == out_head_match);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    a_ready_is_sending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_ready[p] == sending[p]);
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[p] |-> i_req[p][grant_idx[p]]);
     a_grant_in_room :

@@ -88,6 +88,7 @@ class PlaneBench:
         self.credits = [PLANE_CREDITS] * n
         self.skid = [0] * n
         self.paused = 0
+        self.busy_before = False
 
     # Traffic
     def push(self, src, dst, ncells):
@@ -231,9 +232,10 @@ class PlaneBench:
                 self.credits[e] += 1
 
         # Idle only with nothing granted and no cell inside
-        busy = any(self.granted) or any(self.expected.values())
-        if busy:
-            assert not idle, f"cycle {t}: idle with TLPs in flight"
+        # The plane reports idle a cycle late, so compare with the cycle before
+        if self.busy_before:
+            assert not idle, f"cycle {t}: idle with TLPs in flight in the cycle before"
+        self.busy_before = any(self.granted) or any(self.expected.values())
 
     def check_output_order(self, e, cell):
         data = cell & ((1 << CELL_DATA_W) - 1)
