@@ -60,6 +60,8 @@ module ins_cong
   } notice_fields_t;
 
   logic           [     SUM_W-1:0] depth_r         [ NUM_PORTS] [NUM_VCS];
+  logic           [   DEPTH_W-1:0] reseq_depth_r   [ NUM_PORTS] [NUM_VCS];
+  logic           [   DEPTH_W-1:0] tx_depth_r      [ NUM_PORTS] [NUM_VCS];
   logic           [   NUM_VCS-1:0] queue_hot_r     [ NUM_PORTS];
   logic           [ NUM_PORTS-1:0] flag_r          [NUM_PLANES];
 
@@ -99,18 +101,23 @@ module ins_cong
   logic           [           3:0] peer_format;
   logic           [INTERVAL_W-1:0] peer_hold;
 
-  // Add the reorder-buffer and output-queue depths
+  // Register both depths as they arrive, because the output queue sums its own counters on
+  // the way out, then add them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          depth_r[e][v] <= '0;
+          reseq_depth_r[e][v] <= '0;
+          tx_depth_r[e][v]    <= '0;
+          depth_r[e][v]       <= '0;
         end
       end
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          depth_r[e][v] <= SUM_W'(i_reseq_depth[e][v]) + SUM_W'(i_tx_depth[e][v]);
+          reseq_depth_r[e][v] <= i_reseq_depth[e][v];
+          tx_depth_r[e][v]    <= i_tx_depth[e][v];
+          depth_r[e][v]       <= SUM_W'(reseq_depth_r[e][v]) + SUM_W'(tx_depth_r[e][v]);
         end
       end
     end

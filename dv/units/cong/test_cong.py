@@ -56,6 +56,7 @@ class CongModel:
 
     def __init__(self):
         self.depth = [[0] * VCS for _ in range(PORTS)]
+        self.depth_in = [[0] * VCS for _ in range(PORTS)]
         self.hot = [[False] * VCS for _ in range(PORTS)]
         self.flag = [[False] * PORTS for _ in range(PLANES)]
         self.sample = [None] * PORTS
@@ -127,7 +128,9 @@ class CongModel:
             for e in range(PORTS):
                 self.flag[k][e] = next_state(self.flag[k][e], waiting[k][e], cfg["flag"],
                                              cfg["flag_hys"])
-        self.depth = [[reseq[e][v] + tx[e][v] for v in range(VCS)] for e in range(PORTS)]
+        # Both depths pass an input register before they are added
+        self.depth = self.depth_in
+        self.depth_in = [[reseq[e][v] + tx[e][v] for v in range(VCS)] for e in range(PORTS)]
         self.sample = list(samples)
         ours = notice is not None and peer_accepted(notice, cfg)
         for p in range(PORTS):
