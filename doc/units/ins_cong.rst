@@ -23,8 +23,10 @@ Queue depth
 -----------
 
 The depth of egress e and VC v is ``i_reseq_depth[e][v] + i_tx_depth[e][v]``,
-the cells held for it in the reorder buffer and in the output queue. It is
-registered, and the queue state follows it one cycle later. A queue becomes
+the cells held for it in the reorder buffer and in the output queue. Both
+inputs are registered as they arrive, because the output queue adds its
+counters on the way out, and their sum is registered again, so the queue state
+follows the inputs two cycles later. A queue becomes
 hot when its depth reaches ``i_cfg.cong_threshold``. It cools when the depth
 plus ``i_cfg.cong_hysteresis`` falls below the threshold, or when the depth
 is zero. A threshold of zero keeps every queue cool. Choose a hysteresis
@@ -51,7 +53,7 @@ port's ``ins_tx`` takes it, and ``ins_tx`` sends it at its next TLP boundary
 as a local posted TLP. The sample is registered, the chosen candidate is registered before the
 rate checks, and the notice is registered at the port, so a notice is ready
 three cycles after its sample reaches the unit when the queue is already hot,
-and four cycles after the depth inputs cross the threshold when requests keep
+and five cycles after the depth inputs cross the threshold when requests keep
 arriving.
 
 The first notice after a crossing leaves within 128 cycles when requests
