@@ -139,11 +139,6 @@ cycle the bit is seen low. A DRAINING plane becomes DISABLED once, for
 - every ``i_ready_empty`` bit for the plane is set,
 - ``i_plane_idle`` for the plane is set.
 
-These conditions are gathered into a flop before they are counted, because the
-ready lists and pending binds arrive from other units without a register, so
-the four cycles are those that end one cycle before the decision. Lookups no
-longer choose a DRAINING plane, so no bind can appear in that cycle.
-
 ``o_plane_disabled_event`` pulses in the first DISABLED cycle. Setting the
 enable bit returns a DRAINING or DISABLED plane to ACTIVE in the next cycle,
 counted from the cycle the bit appears on ``i_cfg``. Lookups choose such a plane

@@ -35,8 +35,6 @@ module ins_bal_state
   logic         [NUM_PLANES-1:0] stop_req;
   logic         [NUM_PLANES-1:0] keep;
   logic         [NUM_PLANES-1:0] quiet;
-  logic         [NUM_PLANES-1:0] quiet_nxt;
-  logic         [NUM_PLANES-1:0] quiet_r;
   logic         [NUM_PLANES-1:0] drained;
   logic         [NUM_PLANES-1:0] refused_r;
   logic         [NUM_PLANES-1:0] refused;
@@ -62,30 +60,13 @@ module ins_bal_state
     refused  = keep;
   end
 
-  // Drain condition per plane. The inputs are gathered into a flop first, because the ready
-  // lists and pending binds arrive from other units without a register. Every input is taken
-  // from the same cycle, and lookups stop choosing a plane as it starts to drain, so the
-  // cycle of delay hides nothing that the hold would have seen.
+  // Drain condition per plane
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      quiet_nxt[k] = !i_inflight[k] && i_plane_idle[k];
+      quiet[k] = !i_inflight[k] && i_plane_idle[k];
       for (int p = 0; p < NUM_PORTS; p++) begin
-        quiet_nxt[k] = quiet_nxt[k] && !i_bind_pending[p][k] && i_ready_empty[p][k];
+        quiet[k] = quiet[k] && !i_bind_pending[p][k] && i_ready_empty[p][k];
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quiet_r <= '0;
-    end else begin
-      quiet_r <= quiet_nxt;
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NUM_PLANES; k++) begin
-      quiet[k]   = quiet_r[k];
       drained[k] = quiet[k] && (hold_r[k] == HOLD_W'(DRAIN_HOLD - 1));
     end
   end

@@ -101,7 +101,6 @@ module fv_bal
   logic         [NUM_PLANES-1:0] inflight_seen;
   logic         [NUM_PLANES-1:0] quiet;
   logic         [    HOLD_W-1:0] quiet_run_r    [NUM_PLANES];
-  logic         [    HOLD_W-1:0] quiet_run_prev_r[NUM_PLANES];
   plane_state_e                  state_prev_r   [NUM_PLANES];
   logic         [NUM_PLANES-1:0] active;
   logic         [NUM_PLANES-1:0] stop;
@@ -239,7 +238,6 @@ module fv_bal
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       state_prev_r[k] <= plane_state[k];
-      quiet_run_prev_r[k] <= i_rst_n ? quiet_run_r[k] : '0;
       if (!i_rst_n || !quiet[k]) begin
         quiet_run_r[k] <= '0;
       end else if (quiet_run_r[k] != HOLD_W'(DRAIN_HOLD)) begin
@@ -264,10 +262,8 @@ module fv_bal
     if (i_rst_n && !first_r) begin
       for (int k = 0; k < NUM_PLANES; k++) begin
         assert (plane_state[k] inside {PLANE_ACTIVE, PLANE_DRAINING, PLANE_DISABLED});
-        // The balancer gathers the drain inputs into a flop, so the quiet cycles end a
-        // cycle before the last one seen here
         if (state_prev_r[k] == PLANE_DRAINING && plane_state[k] == PLANE_DISABLED) begin
-          assert (quiet_run_prev_r[k] == HOLD_W'(DRAIN_HOLD));
+          assert (quiet_run_r[k] == HOLD_W'(DRAIN_HOLD));
         end
       end
       assert (accept_nxt == accept_expected);

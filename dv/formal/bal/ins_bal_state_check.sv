@@ -19,7 +19,6 @@ module ins_bal_state_check
 
   logic         [NUM_PLANES-1:0] quiet;
   logic         [    HOLD_W-1:0] quiet_run_r [NUM_PLANES];
-  logic         [    HOLD_W-1:0] quiet_run_prev_r[NUM_PLANES];
   logic         [NUM_PLANES-1:0] active;
   logic         [NUM_PLANES-1:0] stop;
   logic         [NUM_PLANES-1:0] keep;
@@ -37,7 +36,6 @@ module ins_bal_state_check
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      quiet_run_prev_r[k] <= i_rst_n ? quiet_run_r[k] : '0;
       if (!i_rst_n || !quiet[k]) begin
         quiet_run_r[k] <= '0;
       end else if (quiet_run_r[k] != HOLD_W'(DRAIN_HOLD)) begin
@@ -56,12 +54,11 @@ module ins_bal_state_check
     accept_expected = active & ~(stop & ~keep);
   end
 
-  // The drain inputs pass a flop first, so the quiet cycles end a cycle before the change
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane
     a_drained_before_disable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_state[k] == PLANE_DRAINING ##1 i_state[k] == PLANE_DISABLED |->
-          quiet_run_prev_r[k] == HOLD_W'(DRAIN_HOLD));
+          quiet_run_r[k] == HOLD_W'(DRAIN_HOLD));
     a_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_state[k] inside {PLANE_ACTIVE, PLANE_DRAINING, PLANE_DISABLED});

@@ -75,7 +75,6 @@ class BalBench:
         self.cycle = 0
         self.state = [ACTIVE] * p
         self.hold = [0] * p
-        self.quiet_before = [False] * p
         self.refused = set()
         self.events_disabled = 0
         self.event_refused = 0
@@ -203,13 +202,10 @@ class BalBench:
         new_state = list(self.state)
         disabled_event = 0
         for k in range(self.planes):
-            # The balancer registers the drain inputs, so it acts on those of the cycle before
-            seen = k not in inflight and (idle >> k) & 1
+            quiet = k not in inflight and (idle >> k) & 1
             for p in range(self.ports):
                 bit = p * self.planes + k
-                seen = seen and not (bind >> bit) & 1 and (empty >> bit) & 1
-            quiet = self.quiet_before[k]
-            self.quiet_before[k] = bool(seen)
+                quiet = quiet and not (bind >> bit) & 1 and (empty >> bit) & 1
             # A plane returns to service on the enable as written, a cycle before the others see it
             en = (self.enable >> k) & 1
             if self.state[k] == ACTIVE:
