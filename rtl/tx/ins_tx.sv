@@ -106,6 +106,7 @@ module ins_tx
   logic         [NUM_QUEUES-1:0]          second_valid;
   tx_desc_t                               second        [NUM_QUEUES];
   logic         [NUM_QUEUES-1:0]          second_met;
+  logic         [TXQ_DESC_PTR_W-1:0]      head_place    [NUM_QUEUES];
   logic         [           1:0]          desc_pops     [NUM_QUEUES];
 
   // Output stage
@@ -113,9 +114,10 @@ module ins_tx
   logic                                   job_ready;
   tx_job_t                                job;
   logic         [    CELL_W-1:0]          job_data;
-  logic         [   QUEUE_W-1:0]          fetch_queue;
-  logic         [           2:0]          fetch_count;
-  logic         [TXQ_ADDR_W-1:0]          fetch_addr    [     LANES];
+  logic                                   list_re;
+  logic         [   QUEUE_W-1:0]          list_queue;
+  logic         [TXQ_DESC_PTR_W-1:0]      list_place;
+  tx_list_t                               list          [LIST_BANKS];
   logic         [     LANES-1:0]          rd_valid;
   logic         [TXQ_ADDR_W-1:0]          rd_addr       [     LANES];
   logic         [     LANES-1:0]          rd_grant;
@@ -257,9 +259,11 @@ module ins_tx
       .o_second      (second),
       .o_second_met  (second_met),
       .i_desc_pops   (desc_pops),
-      .i_fetch_queue (fetch_queue),
-      .i_fetch_count (fetch_count),
-      .o_fetch_addr  (fetch_addr)
+      .o_head_place  (head_place),
+      .i_list_re     (list_re),
+      .i_list_queue  (list_queue),
+      .i_list_place  (list_place),
+      .o_list        (list)
   );
 
   ins_tx_sched #(
@@ -269,7 +273,6 @@ module ins_tx
       .i_rst_n            (i_rst_n),
       .i_local_vc         (local_vc),
       .i_vc_weight        (vc_weight_r),
-      .i_port_id          (i_port_id),
       .i_link_up          (link_up_r),
       .i_link_rise        (link_rise),
       .i_link_fall        (link_fall),
@@ -285,6 +288,7 @@ module ins_tx
       .i_second_valid     (second_valid),
       .i_second           (second),
       .i_second_met       (second_met),
+      .i_head_place       (head_place),
       .o_desc_pops        (desc_pops),
       .i_local_cfg        (i_local_cfg),
       .o_local_cfg_ready  (o_local_cfg_ready),
@@ -316,9 +320,10 @@ module ins_tx
       .i_job          (job),
       .i_job_data     (job_data),
       .o_job_ready    (job_ready),
-      .o_fetch_queue  (fetch_queue),
-      .o_fetch_count  (fetch_count),
-      .i_fetch_addr   (fetch_addr),
+      .o_list_re      (list_re),
+      .o_list_queue   (list_queue),
+      .o_list_place   (list_place),
+      .i_list         (list),
       .o_rd_valid     (rd_valid),
       .o_rd_addr      (rd_addr),
       .i_rd_grant     (rd_grant),

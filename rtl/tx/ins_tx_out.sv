@@ -17,10 +17,11 @@ module ins_tx_out
     input  logic    [CELL_W-1:0] i_job_data,
     output logic                 o_job_ready,
 
-    // Cell addresses of the queue being fetched
-    output logic [   QUEUE_W-1:0] o_fetch_queue,
-    output logic [           2:0] o_fetch_count,
-    input  logic [TXQ_ADDR_W-1:0] i_fetch_addr [CELLS_PER_BEAT],
+    // Cell lists of the waiting pick, by bank, a cycle after the read
+    output logic                          o_list_re,
+    output logic     [       QUEUE_W-1:0] o_list_queue,
+    output logic     [TXQ_DESC_PTR_W-1:0] o_list_place,
+    input  tx_list_t                      i_list      [LIST_BANKS],
 
     // Cell buffer reads and frees
     output logic [CELLS_PER_BEAT-1:0] o_rd_valid,
@@ -58,10 +59,23 @@ module ins_tx_out
   localparam int GROUP_W = $clog2(LANES);
   localparam int UR_W = PORT_W + HDR_W;
 
-  // Job being fetched
+  // Pick waiting for its cell lists
+  logic                                     pend_valid_r;
+  logic                                     pend_fresh_r;
+  tx_job_t                                  pend_r;
+  logic     [     CELL_W-1:0]               pend_data_r;
+  logic                                     pend_move;
+
+  // Job being fetched, with the cell lists of its TLPs
   logic                                     job_valid_r;
+  logic                                     job_first_r;
   tx_job_t                                  job_r;
   logic     [     CELL_W-1:0]               job_data_r;
+  tx_list_t                                 list_a_r;
+  tx_list_t                                 list_b_r;
+  tx_list_t                                 list_a;
+  tx_list_t                                 list_b;
+  logic     [ TXQ_ADDR_W-1:0]               fetch_addr     [   LANES];
   logic     [JOB_CELLS_W-1:0]               job_next_r;
   logic     [JOB_CELLS_W-1:0]               job_total;
   logic     [JOB_CELLS_W-1:0]               job_left;
@@ -140,6 +154,64 @@ module ins_tx_out
   logic                                     ur_full;
   logic     [       UR_W-1:0]               ur_head;
 
+  // Hold the pick while its cell lists are read. The read is made in the pick's first
+  // cycle here, because its places were freed at the pick and a full queue can write them
+  // again from that cycle on. The answer holds until the next pick's read, which comes
+  // after this one has moved on and used it.
+  assign pend_move    = pend_valid_r && (!job_valid_r || job_done);
+  assign o_job_ready  = !pend_valid_r || pend_move;
+  assign o_list_re    = pend_fresh_r && !pend_r.local_tlp;
+  assign o_list_queue = pend_r.queue_id;
+  assign o_list_place = pend_r.place;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+      pend_fresh_r <= 1'b0;
+    end else if (o_job_ready) begin
+      pend_valid_r <= i_job_valid;
+      pend_fresh_r <= i_job_valid;
+    end else begin
+      pend_fresh_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_job_ready && i_job_valid) begin
+      pend_r      <= i_job;
+      pend_data_r <= i_job_data;
+      if (i_link_fall) begin
+        pend_r.discard <= 1'b1;
+      end
+    end else if (i_link_fall) begin
+      pend_r.discard <= 1'b1;
+    end
+  end
+
+  // Take the lists from the RAM in the job's first cycle, and from registers after it
+  assign list_a = job_first_r ? i_list[job_r.place[0]] : list_a_r;
+  assign list_b = job_first_r ? i_list[!job_r.place[0]] : list_b_r;
+
+  always_ff @(posedge i_clk) begin
+    if (job_first_r) begin
+      list_a_r <= list_a;
+      list_b_r <= list_b;
+    end
+  end
+
+  // Look up the addresses of the next four cells of the job
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      logic [JOB_CELLS_W-1:0] index;
+      index = job_next_r + JOB_CELLS_W'(unsigned'(c));
+      if (index < JOB_CELLS_W'(job_r.ncells)) begin
+        fetch_addr[c] = list_a.cells[index[NCELLS_W-1:0]];
+      end else begin
+        fetch_addr[c] = list_b.cells[NCELLS_W'(index - JOB_CELLS_W'(job_r.ncells))];
+      end
+    end
+  end
+
   // Fetch up to four cells of the job a cycle
   assign win_free  = WIN_CNT_W'(WINDOW) - win_count_r;
   assign job_total = JOB_CELLS_W'(job_r.ncells) + (job_r.pair ? JOB_CELLS_W'(job_r.ncells_b) : '0);
@@ -155,27 +227,27 @@ module ins_tx_out
     end
   end
 
-  assign job_done      = job_valid_r && (JOB_CELLS_W'(fetch_count) == job_left);
-  assign o_job_ready   = !job_valid_r || job_done;
-  assign o_fetch_queue = job_r.queue_id;
-  assign o_fetch_count = job_r.local_tlp ? 3'd0 : fetch_count;
+  assign job_done = job_valid_r && (JOB_CELLS_W'(fetch_count) == job_left);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
+      job_first_r <= 1'b0;
       job_next_r  <= '0;
-    end else if (o_job_ready) begin
-      job_valid_r <= i_job_valid;
+    end else if (!job_valid_r || job_done) begin
+      job_valid_r <= pend_valid_r;
+      job_first_r <= pend_valid_r && !pend_r.local_tlp;
       job_next_r  <= '0;
     end else begin
-      job_next_r <= job_next_r + JOB_CELLS_W'(fetch_count);
+      job_first_r <= 1'b0;
+      job_next_r  <= job_next_r + JOB_CELLS_W'(fetch_count);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_job_ready && i_job_valid) begin
-      job_r      <= i_job;
-      job_data_r <= i_job_data;
+    if (pend_move) begin
+      job_r      <= pend_r;
+      job_data_r <= pend_data_r;
       if (i_link_fall) begin
         job_r.discard <= 1'b1;
       end
@@ -232,11 +304,11 @@ module ins_tx_out
       // Take a cell being fetched this cycle when the window has none for this reader
       if (!rd_found[l]) begin
         for (int c = LANES - 1; c >= 0; c--) begin
-          if ((c < int'(o_fetch_count)) &&
-              (i_fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
+          if ((c < int'(fetch_count)) && !job_r.local_tlp &&
+              (fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
             rd_found[l] = 1'b1;
             rd_slot[l]  = win_tail_r + WIN_PTR_W'(unsigned'(c));
-            rd_addr[l]  = i_fetch_addr[c];
+            rd_addr[l]  = fetch_addr[c];
           end
         end
       end
@@ -397,14 +469,14 @@ module ins_tx_out
       second = job_r.pair && (index >= JOB_CELLS_W'(job_r.ncells));
       if (c < int'(fetch_count)) begin
         slot_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= '{
-            addr: i_fetch_addr[c],
+            addr: fetch_addr[c],
             queue_id: job_r.queue_id,
             local_tlp: job_r.local_tlp,
             first: (index == '0) || (job_r.pair && (index == JOB_CELLS_W'(job_r.ncells))),
             last: (index + 1'b1 == JOB_CELLS_W'(job_r.ncells)) || (index + 1'b1 == job_total),
-            src: second ? job_r.src_b : job_r.src,
+            src: job_r.local_tlp ? '0 : second ? list_b.src : list_a.src,
             cls: job_r.cls,
-            dwords: second ? job_r.dwords_b : job_r.dwords,
+            dwords: job_r.local_tlp ? job_r.dwords : second ? list_b.dwords : list_a.dwords,
             discard: job_r.discard || i_link_fall,
             silent: job_r.silent,
             edit: job_r.edit,
@@ -552,6 +624,18 @@ module ins_tx_out
   end
 
 `ifndef SYNTHESIS
+  // The lists taken in a job's first cycle are the last ones read
+  logic [QUEUE_W-1:0] read_queue_r;
+  logic [TXQ_DESC_PTR_W-1:0] read_place_r;
+  always_ff @(posedge i_clk) begin
+    if (o_list_re) begin
+      read_queue_r <= o_list_queue;
+      read_place_r <= o_list_place;
+    end
+  end
+  a_list_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_first_r |-> (read_queue_r == job_r.queue_id) && (read_place_r == job_r.place));
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(win_count_r) + 32'(fetch_count)) <= WINDOW);

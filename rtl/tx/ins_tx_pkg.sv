@@ -27,6 +27,12 @@ package ins_tx_pkg;
   localparam int TXQ_DESC_MARGIN = CELLS_PER_BEAT;
   localparam int TXQ_DESC_DEPTH = 16 + TXQ_DESC_MARGIN;
   localparam int TXQ_DESC_CNT_W = $clog2(TXQ_DESC_DEPTH + 1);
+  localparam int TXQ_DESC_PTR_W = $clog2(TXQ_DESC_DEPTH);
+
+  // Cell lists, one per descriptor place, in two banks by the parity of the place
+  localparam int LIST_BANKS = 2;
+  localparam int LIST_BANK_DEPTH = NUM_QUEUES * TXQ_DESC_DEPTH / LIST_BANKS;
+  localparam int LIST_INDEX_W = $clog2(LIST_BANK_DEPTH);
 
   // INTx message codes
   localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
@@ -36,12 +42,11 @@ package ins_tx_pkg;
   localparam logic [4:0] TYPE_MSG_GATHER = 5'b10101;
   localparam logic [7:0] MSG_PME_TO_ACK = 8'h1B;
 
-  // One queued TLP
+  // One queued TLP, the fields that the pick reads
   typedef struct packed {
     logic [PORT_W-1:0]      src;
     logic                   ro;
     logic [NCELLS_W-1:0]    ncells;
-    logic [TLP_DW_W-1:0]    dwords;
     logic [TLP_DCRED_W-1:0] data_credits;
     logic [POST_TAG_W-1:0]  posted_tag;
     logic                   intx;
@@ -49,6 +54,13 @@ package ins_tx_pkg;
     logic                   intx_assert;
     logic                   pme_ack;
   } tx_desc_t;
+
+  // Cell addresses of one queued TLP, and the fields read only after the pick
+  typedef struct packed {
+    logic [PORT_W-1:0]                        src;
+    logic [TLP_DW_W-1:0]                      dwords;
+    logic [MAX_TLP_CELLS-1:0][TXQ_ADDR_W-1:0] cells;
+  } tx_list_t;
 
   // Header facts taken from a TLP's first cell
   typedef struct packed {
@@ -121,17 +133,15 @@ package ins_tx_pkg;
   localparam int JOB_CELLS_W = NCELLS_W + 1;
 
   typedef struct packed {
-    logic                local_tlp;
-    logic [QUEUE_W-1:0]  queue_id;
-    logic [PORT_W-1:0]   src;
-    tlp_class_e          cls;
-    logic [NCELLS_W-1:0] ncells;
-    logic [TLP_DW_W-1:0] dwords;
-    logic                pair;
-    logic [PORT_W-1:0]   src_b;
-    logic [NCELLS_W-1:0] ncells_b;
-    logic [TLP_DW_W-1:0] dwords_b;
-    logic                discard;
+    logic                      local_tlp;
+    logic [QUEUE_W-1:0]        queue_id;
+    logic [TXQ_DESC_PTR_W-1:0] place;
+    tlp_class_e                cls;
+    logic [NCELLS_W-1:0]       ncells;
+    logic [TLP_DW_W-1:0]       dwords;
+    logic                      pair;
+    logic [NCELLS_W-1:0]       ncells_b;
+    logic                      discard;
     logic                silent;
     logic                edit;
     logic [7:0]          code;

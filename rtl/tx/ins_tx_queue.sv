@@ -3,25 +3,20 @@ module ins_tx_queue
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-    parameter int  RING_DEPTH = 128,
     parameter int  DESC_DEPTH = 32,
     parameter bit  ORDERED    = 1'b0,
     parameter bit  RO_EXEMPT  = 1'b0,
-    localparam int RING_PTR_W = $clog2(RING_DEPTH),
-    localparam int RING_CNT_W = $clog2(RING_DEPTH + 1),
     localparam int DESC_PTR_W = $clog2(DESC_DEPTH),
     localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Cell addresses and descriptors, by lane
-    input logic     [CELLS_PER_BEAT-1:0] i_addr_push,
-    input logic     [    TXQ_ADDR_W-1:0] i_addr     [CELLS_PER_BEAT],
+    // Descriptors, by lane
     input logic     [CELLS_PER_BEAT-1:0] i_desc_push,
     input tx_desc_t                      i_desc     [CELLS_PER_BEAT],
 
-    // Head TLP and its next cells
+    // Head TLP and the one behind it
     output logic                      o_head_valid,
     output tx_desc_t                  o_head,
     output logic                      o_head_met,
@@ -30,8 +25,6 @@ module ins_tx_queue
     output tx_desc_t                  o_second,
     output logic                      o_second_met,
     input  logic     [           1:0] i_desc_pops,
-    output logic     [TXQ_ADDR_W-1:0] o_head_addr   [CELLS_PER_BEAT],
-    input  logic     [           2:0] i_addr_pop,
 
     // Posted TLPs of the VC that have left, not read by a posted queue
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,24 +35,11 @@ module ins_tx_queue
     input logic                      i_link_fall,
     input logic [CELLS_PER_BEAT-1:0] i_desc_stale,
 
+    // List places of the head and of the next push
+    output logic [DESC_PTR_W-1:0] o_head_place,
+    output logic [DESC_PTR_W-1:0] o_push_place,
     output logic [DESC_CNT_W-1:0] o_desc_count
 );
-
-  localparam int RING_BANKS = CELLS_PER_BEAT;
-  localparam int RING_BANK_DEPTH = RING_DEPTH / RING_BANKS;
-  localparam int RING_BANK_W = $clog2(RING_BANKS);
-  localparam int RING_INDEX_W = RING_PTR_W - RING_BANK_W;
-
-  logic     [ RING_BANKS-1:0] ring_we;
-  logic     [RING_INDEX_W-1:0] ring_waddr     [RING_BANKS];
-  logic     [TXQ_ADDR_W-1:0] ring_wdata     [RING_BANKS];
-  logic     [RING_INDEX_W-1:0] ring_raddr     [RING_BANKS];
-  logic     [TXQ_ADDR_W-1:0] ring_rdata     [RING_BANKS];
-  logic     [RING_PTR_W-1:0] ring_rd_nxt;
-  logic     [RING_PTR_W-1:0] ring_wr_r;
-  logic     [RING_PTR_W-1:0] ring_rd_r;
-  logic     [RING_CNT_W-1:0] ring_count_r;
-  logic     [           2:0] ring_pushes;
 
   localparam int DESC_BANKS = CELLS_PER_BEAT;
   localparam int DESC_BANK_DEPTH = DESC_DEPTH / DESC_BANKS;
@@ -129,62 +109,8 @@ module ins_tx_queue
     return desc_wrap((DESC_PTR_W + 1)'(position) + (DESC_PTR_W + 1)'(step));
   endfunction
 
-  assign ring_pushes = ones_below(i_addr_push, CELLS_PER_BEAT);
   assign desc_pushes = ones_below(i_desc_push, CELLS_PER_BEAT);
   assign stale_pushes = ones_below(i_desc_push & i_desc_stale, CELLS_PER_BEAT);
-
-  // Append addresses in lane order, four banks by ring position
-  always_comb begin
-    for (int b = 0; b < RING_BANKS; b++) begin
-      ring_we[b]    = 1'b0;
-      ring_waddr[b] = '0;
-      ring_wdata[b] = '0;
-      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-        logic [RING_PTR_W-1:0] position;
-        position = ring_wr_r + RING_PTR_W'(ones_below(i_addr_push, l));
-        if (i_addr_push[l] && (position[RING_BANK_W-1:0] == RING_BANK_W'(unsigned'(b)))) begin
-          ring_we[b]    = 1'b1;
-          ring_waddr[b] = position[RING_PTR_W-1:RING_BANK_W];
-          ring_wdata[b] = i_addr[l];
-        end
-      end
-    end
-  end
-
-  // Read the four positions that head the ring next cycle. A position is fetched at least
-  // two cycles after its push, so the read never needs the data written in its own cycle.
-  assign ring_rd_nxt = ring_rd_r + RING_PTR_W'(i_addr_pop);
-
-  // Form the read addresses for every number of pops, then choose, since the pops come
-  // late from the output stage
-  always_comb begin
-    for (int b = 0; b < RING_BANKS; b++) begin
-      logic [RING_INDEX_W-1:0] raddr_after[2*CELLS_PER_BEAT];
-      for (int k = 0; k < 2 * CELLS_PER_BEAT; k++) begin
-        logic [RING_PTR_W-1:0] start;
-        logic [RING_BANK_W-1:0] offset;
-        start          = ring_rd_r + RING_PTR_W'(k);
-        offset         = RING_BANK_W'(unsigned'(b)) - start[RING_BANK_W-1:0];
-        raddr_after[k] = RING_INDEX_W'((start + RING_PTR_W'(offset)) >> RING_BANK_W);
-      end
-      ring_raddr[b] = raddr_after[i_addr_pop];
-    end
-  end
-
-  for (genvar b = 0; b < RING_BANKS; b++) begin : g_ring_bank
-    ins_ram_2p #(
-        .DEPTH(RING_BANK_DEPTH),
-        .WIDTH(TXQ_ADDR_W)
-    ) u_ring (
-        .i_clk  (i_clk),
-        .i_re   (1'b1),
-        .i_raddr(ring_raddr[b]),
-        .o_rdata(ring_rdata[b]),
-        .i_we   (ring_we[b]),
-        .i_waddr(ring_waddr[b]),
-        .i_wdata(ring_wdata[b])
-    );
-  end
 
   // Append descriptors in lane order, four banks by list position
   always_comb begin
@@ -264,11 +190,6 @@ module ins_tx_queue
     end
   end
 
-  // Present the head
-  for (genvar c = 0; c < CELLS_PER_BEAT; c++) begin : g_head_addr
-    assign o_head_addr[c] = ring_rdata[ring_rd_r[RING_BANK_W-1:0]+RING_BANK_W'(unsigned'(c))];
-  end
-
   // Hold the head and the TLP behind it in registers, so the scheduler starts from flops.
   // Each of the next four positions comes from these, from the read ahead, or from a
   // write in this cycle when the queue is that short.
@@ -295,6 +216,8 @@ module ins_tx_queue
   assign o_second = second_r;
   assign o_head_stale = (stale_now != '0);
   assign o_desc_count = desc_count_r;
+  assign o_head_place = desc_rd_r;
+  assign o_push_place = desc_wr_r;
 
   // Walk the queue marking TLPs whose earlier posted TLPs have left
   // Keep the walk position as a register, equal to the head plus the marked count
@@ -404,9 +327,6 @@ module ins_tx_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_wr_r    <= '0;
-      ring_rd_r    <= '0;
-      ring_count_r <= '0;
       desc_wr_r    <= '0;
       desc_rd_r    <= '0;
       desc_count_r <= '0;
@@ -414,9 +334,6 @@ module ins_tx_queue
       stale_r      <= '0;
       stale_pops_r <= '0;
     end else begin
-      ring_wr_r    <= ring_wr_r + RING_PTR_W'(ring_pushes);
-      ring_rd_r    <= ring_rd_nxt;
-      ring_count_r <= ring_count_r + RING_CNT_W'(ring_pushes) - RING_CNT_W'(i_addr_pop);
       desc_wr_r    <= desc_add(desc_wr_r, DESC_PTR_W'(desc_pushes));
       desc_rd_r    <= desc_rd_nxt;
       desc_count_r <= desc_count_nxt;
@@ -427,11 +344,6 @@ module ins_tx_queue
   end
 
 `ifndef SYNTHESIS
-  a_ring_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(ring_count_r) + 32'(ring_pushes)) <= RING_DEPTH);
-  a_ring_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_addr_pop) <= 32'(ring_count_r));
   a_desc_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(desc_count_r) + 32'(desc_pushes)) <= DESC_DEPTH);

@@ -25,11 +25,18 @@ module ins_tx_queues
     output logic     [NUM_QUEUES-1:0] o_second_met,
     input  logic     [           1:0] i_desc_pops   [NUM_QUEUES],
 
-    // Cell addresses for the output stage
-    input  logic [   QUEUE_W-1:0] i_fetch_queue,
-    input  logic [           2:0] i_fetch_count,
-    output logic [TXQ_ADDR_W-1:0] o_fetch_addr [LANES]
+    // Head places, and cell lists read for the output stage. Bank b answers for the place
+    // of its parity, so a pair reads both banks.
+    output logic     [TXQ_DESC_PTR_W-1:0] o_head_place[NUM_QUEUES],
+    input  logic                          i_list_re,
+    input  logic     [       QUEUE_W-1:0] i_list_queue,
+    input  logic     [TXQ_DESC_PTR_W-1:0] i_list_place,
+    output tx_list_t                      o_list      [LIST_BANKS]
 );
+
+  localparam int STAGE_CELLS = MAX_TLP_CELLS - 1;
+  localparam int QUEUE_PLACES = TXQ_DESC_DEPTH / LIST_BANKS;
+  localparam int LIST_W = $bits(tx_list_t);
 
   // Header facts and posted tag carried from a TLP's first cell
   typedef struct packed {
@@ -45,8 +52,22 @@ module ins_tx_queues
   logic      [     LANES-1:0] lane_stale;
   logic      [     LANES-1:0] addr_push  [NUM_QUEUES];
   logic      [     LANES-1:0] desc_push  [NUM_QUEUES];
-  logic      [           2:0] addr_pop   [NUM_QUEUES];
-  logic      [TXQ_ADDR_W-1:0] head_addr  [NUM_QUEUES] [LANES];
+  logic      [TXQ_DESC_PTR_W-1:0] push_place[NUM_QUEUES];
+
+  // Cells of each queue's open TLP, and the list writes
+  logic      [STAGE_CELLS-1:0][TXQ_ADDR_W-1:0] stage_r    [NUM_QUEUES];
+  logic      [STAGE_CELLS-1:0][TXQ_ADDR_W-1:0] stage_nxt  [NUM_QUEUES];
+  logic      [   NCELLS_W-1:0] stage_count_r[NUM_QUEUES];
+  logic      [   NCELLS_W-1:0] stage_count_nxt[NUM_QUEUES];
+  logic      [     LANES-1:0] lane_list_we;
+  logic      [     LANES-1:0] lane_list_bank;
+  logic      [LIST_INDEX_W-1:0] lane_list_index[LANES];
+  tx_list_t                   lane_list  [LANES];
+  logic      [LIST_BANKS-1:0] list_we;
+  logic      [LIST_INDEX_W-1:0] list_waddr [LIST_BANKS];
+  tx_list_t                   list_wdata [LIST_BANKS];
+  logic      [LIST_INDEX_W-1:0] list_raddr [LIST_BANKS];
+  logic      [     LIST_W-1:0] list_rdata [LIST_BANKS];
   logic      [POST_TAG_W-1:0] posted_left_r[NUM_VCS];
   logic      [           1:0] posted_pops_r[NUM_VCS];
   // The descriptor counts are checked by the queues themselves
@@ -54,8 +75,18 @@ module ins_tx_queues
   logic      [TXQ_DESC_CNT_W-1:0] desc_count [NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic int ring_of(input int cls);
-    return (cls == POSTED) ? CAP_P : (cls == NON_POSTED) ? CAP_NP : CAP_CPL;
+  // Step a list place, which wraps at the descriptor depth
+  function automatic logic [TXQ_DESC_PTR_W-1:0] place_add(input logic [TXQ_DESC_PTR_W-1:0] place,
+                                                          input int step);
+    int sum;
+    sum = int'(place) + step;
+    return TXQ_DESC_PTR_W'((sum >= TXQ_DESC_DEPTH) ? sum - TXQ_DESC_DEPTH : sum);
+  endfunction
+
+  // Row of a queue's place in the bank of its parity, from the place without its parity
+  function automatic logic [LIST_INDEX_W-1:0] list_index(input int queue,
+                                                         input logic [TXQ_DESC_PTR_W-2:0] half);
+    return LIST_INDEX_W'(queue * QUEUE_PLACES + int'(half));
   endfunction
 
   // Carry each first cell's facts to the later cells of its queue
@@ -101,7 +132,6 @@ module ins_tx_queues
           src: meta.src,
           ro: meta.ro,
           ncells: meta.ncells,
-          dwords: meta.dwords,
           data_credits: lane_carry[l].info.data_credits,
           posted_tag: lane_carry[l].posted_tag,
           intx: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.intx,
@@ -126,13 +156,10 @@ module ins_tx_queues
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     localparam int CLS = q % NUM_CLASSES;
     localparam int VC = q / NUM_CLASSES;
-    logic [TXQ_ADDR_W-1:0] ret_addr[LANES];
-    tx_desc_t              queue_desc[LANES];
-    for (genvar l = 0; l < LANES; l++) begin : g_addr
-      assign ret_addr[l] = i_ret[l].addr;
-
-      // Store no message fields outside the posted queue, and no source in the completion
-      // queue, since nothing reads them there
+    tx_desc_t queue_desc[LANES];
+    for (genvar l = 0; l < LANES; l++) begin : g_desc
+      // Store no message fields and no source outside the posted queue, since the pick
+      // reads them only there. The cell list carries the source for the output stage.
       always_comb begin
         queue_desc[l] = lane_desc[l];
         if (CLS != POSTED) begin
@@ -141,21 +168,18 @@ module ins_tx_queues
           queue_desc[l].intx_assert = 1'b0;
           queue_desc[l].pme_ack     = 1'b0;
         end
-        if (CLS == COMPLETION) begin
+        if (CLS != POSTED) begin
           queue_desc[l].src = '0;
         end
       end
     end
     ins_tx_queue #(
-        .RING_DEPTH(ring_of(CLS)),
         .DESC_DEPTH(TXQ_DESC_DEPTH),
         .ORDERED   (CLS != POSTED),
         .RO_EXEMPT (CLS == COMPLETION)
     ) u_queue (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_addr_push   (addr_push[q]),
-        .i_addr        (ret_addr),
         .i_desc_push   (desc_push[q]),
         .i_desc        (queue_desc),
         .o_head_valid  (o_head_valid[q]),
@@ -166,11 +190,11 @@ module ins_tx_queues
         .o_second      (o_second[q]),
         .o_second_met  (o_second_met[q]),
         .i_desc_pops   (i_desc_pops[q]),
-        .o_head_addr   (head_addr[q]),
-        .i_addr_pop    (addr_pop[q]),
         .i_posted_left (posted_left_r[VC]),
         .i_link_fall   (i_link_fall),
         .i_desc_stale  (lane_stale),
+        .o_head_place  (o_head_place[q]),
+        .o_push_place  (push_place[q]),
         .o_desc_count  (desc_count[q])
     );
   end
@@ -191,19 +215,121 @@ module ins_tx_queues
     end
   end
 
-  // Hand out the fetched queue's next cell addresses
+  // Gather each TLP's cell addresses in its queue's stage, and write the whole list with
+  // its last cell. The place of a TLP is its descriptor place, so two TLPs of one queue
+  // pushed together write different banks. The write side retires at most one last
+  // cell a bank in a cycle, so the lanes never meet on a bank.
   always_comb begin
+    logic [1:0] lasts_before[NUM_QUEUES];
+    logic [NCELLS_W-1:0] index;
+    logic [TXQ_DESC_PTR_W-1:0] place;
+    index = '0;
+    place = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      addr_pop[q] = (i_fetch_queue == QUEUE_W'(unsigned'(q))) ? i_fetch_count : 3'd0;
+      stage_nxt[q]       = stage_r[q];
+      stage_count_nxt[q] = stage_count_r[q];
+      lasts_before[q]    = '0;
     end
     for (int l = 0; l < LANES; l++) begin
-      o_fetch_addr[l] = '0;
+      lane_list_we[l]    = 1'b0;
+      lane_list_bank[l]  = 1'b0;
+      lane_list_index[l] = '0;
+      lane_list[l]       = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (i_fetch_queue == QUEUE_W'(unsigned'(q))) begin
-          o_fetch_addr[l] = head_addr[q][l];
+        if (addr_push[q][l]) begin
+          index = i_ret[l].first ? '0 : stage_count_nxt[q];
+          place = place_add(push_place[q], int'(lasts_before[q]));
+          lane_list[l].src    = i_ret[l].meta.src;
+          lane_list[l].dwords = i_ret[l].meta.dwords;
+          for (int c = 0; c < MAX_TLP_CELLS; c++) begin
+            lane_list[l].cells[c] = (c < STAGE_CELLS) && (NCELLS_W'(c) < index) ?
+                                    stage_nxt[q][c] : i_ret[l].addr;
+          end
+          lane_list_we[l]    = i_ret[l].last;
+          lane_list_bank[l]  = place[0];
+          lane_list_index[l] = list_index(q, place[TXQ_DESC_PTR_W-1:1]);
+          if (int'(index) < STAGE_CELLS) begin
+            stage_nxt[q][index] = i_ret[l].addr;
+          end
+          stage_count_nxt[q] = index + 1'b1;
+          if (i_ret[l].last) begin
+            lasts_before[q] = lasts_before[q] + 1'b1;
+          end
         end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        stage_count_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        stage_count_r[q] <= stage_count_nxt[q];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      stage_r[q] <= stage_nxt[q];
+    end
+  end
+
+  // Route each list to the bank of its place
+  always_comb begin
+    for (int b = 0; b < LIST_BANKS; b++) begin
+      list_we[b]    = 1'b0;
+      list_waddr[b] = '0;
+      list_wdata[b] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_list_we[l] && (lane_list_bank[l] == 1'(b))) begin
+          list_we[b]    = 1'b1;
+          list_waddr[b] = lane_list_index[l];
+          list_wdata[b] = lane_list[l];
+        end
+      end
+    end
+  end
+
+  // Read the picked place in its bank and the place after it in the other
+  always_comb begin
+    // The parity of the next place is the other bank's
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TXQ_DESC_PTR_W-1:0] next_place;
+    /* verilator lint_on UNUSEDSIGNAL */
+    next_place = place_add(i_list_place, 1);
+    for (int b = 0; b < LIST_BANKS; b++) begin
+      list_raddr[b] = (i_list_place[0] == 1'(b)) ?
+          list_index(int'(i_list_queue), i_list_place[TXQ_DESC_PTR_W-1:1]) :
+          list_index(int'(i_list_queue), next_place[TXQ_DESC_PTR_W-1:1]);
+    end
+  end
+
+  for (genvar b = 0; b < LIST_BANKS; b++) begin : g_list_bank
+    ins_ram_2p #(
+        .DEPTH(LIST_BANK_DEPTH),
+        .WIDTH(LIST_W)
+    ) u_list (
+        .i_clk  (i_clk),
+        .i_re   (i_list_re),
+        .i_raddr(list_raddr[b]),
+        .o_rdata(list_rdata[b]),
+        .i_we   (list_we[b]),
+        .i_waddr(list_waddr[b]),
+        .i_wdata(list_wdata[b])
+    );
+    assign o_list[b] = tx_list_t'(list_rdata[b]);
+  end
+
+`ifndef SYNTHESIS
+  // The write side spreads last cells over the banks
+  a_list_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($countones(lane_list_we & lane_list_bank) <= 1) &&
+    ($countones(lane_list_we & ~lane_list_bank) <= 1));
+`endif
 
 endmodule

@@ -11,7 +11,6 @@ module ins_tx_sched
     // Settings and link state, registered
     input logic                    i_local_vc,
     input logic [NUM_VCS-1:0][3:0] i_vc_weight,
-    input logic [     PORT_W-1:0] i_port_id,
     input logic                    i_link_up,
     input logic                    i_link_rise,
     input logic                    i_link_fall,
@@ -31,6 +30,7 @@ module ins_tx_sched
     input  logic     [NUM_QUEUES-1:0] i_second_valid,
     input  tx_desc_t                  i_second      [NUM_QUEUES],
     input  logic     [NUM_QUEUES-1:0] i_second_met,
+    input  logic     [TXQ_DESC_PTR_W-1:0] i_head_place[NUM_QUEUES],
     output logic     [           1:0] o_desc_pops   [NUM_QUEUES],
 
     // Switch-generated TLPs
@@ -103,6 +103,7 @@ module ins_tx_sched
   logic         [         NUM_QUEUES-1:0]      q_intx_change;
   logic         [         NUM_QUEUES-1:0]      q_pme_drop;
   logic                                        pick_pme_drop;
+  logic         [     TXQ_DESC_PTR_W-1:0]      pick_place;
   logic                                        pick_drop;
   logic         [            NUM_VCS-1:0]      vc_pair_room;
   logic         [            NUM_VCS-1:0]      vc_turn_over     [2];
@@ -410,8 +411,10 @@ module ins_tx_sched
     pick_intx_drop   = 1'b0;
     pick_intx_change = 1'b0;
     pick_pme_drop    = 1'b0;
+    pick_place       = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (pick_queue == QUEUE_W'(unsigned'(q))) begin
+        pick_place       = i_head_place[q];
         pick_head        = i_head[q];
         pick_second      = i_second[q];
         pick_pair_ok     = q_pair_ok[q];
@@ -437,14 +440,12 @@ module ins_tx_sched
     o_job = '{
         local_tlp: pick_local,
         queue_id: pick_queue,
-        src: pick_head.src,
+        place: pick_place,
         cls: pick_queue_cls,
         ncells: pick_head.ncells,
-        dwords: pick_head.dwords,
+        dwords: '0,
         pair: pick_pair,
-        src_b: pick_second.src,
         ncells_b: pick_second.ncells,
-        dwords_b: pick_second.dwords,
         discard: pick_discard || i_link_fall || pick_drop,
         silent: pick_drop && !pick_discard,
         edit: pick_intx_change && !pick_discard,
@@ -452,7 +453,6 @@ module ins_tx_sched
     };
     o_job_data = '0;
     if (pick_local) begin
-      o_job.src    = i_port_id;
       o_job.ncells = NCELLS_W'(1);
       o_job.pair   = 1'b0;
       o_job.edit   = 1'b0;

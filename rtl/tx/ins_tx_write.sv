@@ -85,6 +85,9 @@ module ins_tx_write
   logic         [     QUEUE_W-1:0]      lane_queue    [     LANES];
 
   // Offers and retirement
+  logic         [  NUM_QUEUES-1:0]      list_parity_r;
+  logic         [  NUM_QUEUES-1:0]      parity_after  [LANES+1];
+  logic         [       LANES-1:0]      list_clash;
   logic         [       PTR_W-1:0]      offer_index   [     LANES];
   logic         [       LANES-1:0]      offer;
   logic         [       LANES-1:0]      done;
@@ -142,6 +145,31 @@ module ins_tx_write
 
   assign o_wr_valid = offer;
 
+  // Find the last cells that would meet an earlier one on a cell list bank. A TLP's list
+  // lands in the bank of its descriptor place's parity, which alternates with every TLP
+  // of its queue, so the parity is followed here per queue from the cells retired.
+  always_comb begin
+    logic [NUM_QUEUES-1:0] parity;
+    logic [LIST_BANKS-1:0] bank_used;
+    parity          = list_parity_r;
+    bank_used       = '0;
+    parity_after[0] = list_parity_r;
+    for (int k = 0; k < LANES; k++) begin
+      logic [PTR_W-1:0] entry;
+      logic [QUEUE_W-1:0] queue;
+      logic bank;
+      entry         = head_r + PTR_W'(unsigned'(k));
+      queue         = QUEUE_W'(skid_meta_r[entry].vc * NUM_CLASSES + skid_meta_r[entry].cls);
+      bank          = parity[queue];
+      list_clash[k] = skid_last_r[entry] && bank_used[bank];
+      if (skid_last_r[entry]) begin
+        bank_used[bank] = 1'b1;
+        parity[queue]   = !parity[queue];
+      end
+      parity_after[k+1] = parity;
+    end
+  end
+
   // Retire the written prefix, taking addresses granted this cycle straight through
   always_comb begin
     logic run;
@@ -150,7 +178,7 @@ module ins_tx_write
     for (int k = 0; k < LANES; k++) begin
       logic [PTR_W-1:0] entry;
       entry = head_r + PTR_W'(unsigned'(k));
-      done[k] = (CNT_W'(unsigned'(k)) < count_r) &&
+      done[k] = (CNT_W'(unsigned'(k)) < count_r) && !list_clash[k] &&
                 (skid_written_r[entry] || (offer[entry[LANE_W-1:0]] && i_wr_taken[entry[LANE_W-1:0]]));
       done_addr[k] = skid_written_r[entry] ? skid_addr_r[entry] : i_wr_addr[entry[LANE_W-1:0]];
       run = run && done[k];
@@ -177,6 +205,7 @@ module ins_tx_write
       tail_pos_r     <= '0;
       ready_r        <= 1'b0;
       skid_written_r <= '0;
+      list_parity_r  <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= '0;
       end
@@ -195,6 +224,7 @@ module ins_tx_write
         end
       end
       skid_written_r <= written;
+      list_parity_r  <= parity_after[retires];
       head_pos_r     <= head_after[retires];
       tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
       ready_r        <= ready_after[retires];
