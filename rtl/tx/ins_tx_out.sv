@@ -3,7 +3,7 @@ module ins_tx_out
   import ins_pkg::*;
   import ins_tx_pkg::*;
 #(
-    parameter int  WINDOW    = 16,
+    parameter int  WINDOW    = 12,
     parameter int  UR_DEPTH  = 2,
     localparam int WIN_PTR_W = $clog2(WINDOW),
     localparam int WIN_CNT_W = $clog2(WINDOW + 1)
@@ -212,6 +212,14 @@ module ins_tx_out
     end
   end
 
+  // Step a window place, which wraps at the window size
+  function automatic logic [WIN_PTR_W-1:0] win_add(input logic [WIN_PTR_W-1:0] place,
+                                                   input int step);
+    int sum;
+    sum = int'(place) + step;
+    return WIN_PTR_W'((sum >= WINDOW) ? sum - WINDOW : sum);
+  endfunction
+
   // Fetch up to four cells of the job a cycle
   assign win_free  = WIN_CNT_W'(WINDOW) - win_count_r;
   assign job_total = JOB_CELLS_W'(job_r.ncells) + (job_r.pair ? JOB_CELLS_W'(job_r.ncells_b) : '0);
@@ -268,7 +276,8 @@ module ins_tx_out
     end
     for (int j = 0; j < WINDOW; j++) begin
       logic [WIN_PTR_W-1:0] age;
-      age = WIN_PTR_W'(unsigned'(j)) - win_head_r;
+      age = (WIN_PTR_W'(unsigned'(j)) >= win_head_r) ? WIN_PTR_W'(unsigned'(j)) - win_head_r :
+                                                       WIN_PTR_W'(j + WINDOW) - win_head_r;
       slot_need[j] = (WIN_CNT_W'(age) < win_count_r) && !slot_fetched_r[j] && !slot_arriving[j] &&
                      !slot_req_r[j];
       slot_late[j] = WIN_PTR_W'(unsigned'(j)) >= win_head_r;
@@ -307,7 +316,7 @@ module ins_tx_out
           if ((c < int'(fetch_count)) && !job_r.local_tlp &&
               (fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
             rd_found[l] = 1'b1;
-            rd_slot[l]  = win_tail_r + WIN_PTR_W'(unsigned'(c));
+            rd_slot[l]  = win_add(win_tail_r, c);
             rd_addr[l]  = fetch_addr[c];
           end
         end
@@ -370,7 +379,7 @@ module ins_tx_out
   // Look at the four oldest cells, taking returning read data straight through
   for (genvar j = 0; j < LANES; j++) begin : g_head
     logic [WIN_PTR_W-1:0] idx;
-    assign idx          = win_head_r + WIN_PTR_W'(unsigned'(j));
+    assign idx          = win_add(win_head_r, j);
     assign head_slot[j] = slot_r[idx];
     always_comb begin
       logic arriving;
@@ -447,16 +456,16 @@ module ins_tx_out
       end
       for (int j = 0; j < LANES; j++) begin
         if (j < int'(pop_count)) begin
-          slot_fetched_r[win_head_r+WIN_PTR_W'(unsigned'(j))] <= 1'b0;
+          slot_fetched_r[win_add(win_head_r, j)] <= 1'b0;
         end
       end
       for (int c = 0; c < LANES; c++) begin
         if (c < int'(fetch_count)) begin
-          slot_fetched_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= job_r.local_tlp;
+          slot_fetched_r[win_add(win_tail_r, c)] <= job_r.local_tlp;
         end
       end
-      win_head_r  <= win_head_r + WIN_PTR_W'(pop_count);
-      win_tail_r  <= win_tail_r + WIN_PTR_W'(fetch_count);
+      win_head_r  <= win_add(win_head_r, int'(pop_count));
+      win_tail_r  <= win_add(win_tail_r, int'(fetch_count));
       win_count_r <= win_count_r + WIN_CNT_W'(fetch_count) - WIN_CNT_W'(pop_count);
     end
   end
@@ -468,7 +477,7 @@ module ins_tx_out
       index  = job_next_r + JOB_CELLS_W'(unsigned'(c));
       second = job_r.pair && (index >= JOB_CELLS_W'(job_r.ncells));
       if (c < int'(fetch_count)) begin
-        slot_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= '{
+        slot_r[win_add(win_tail_r, c)] <= '{
             addr: fetch_addr[c],
             queue_id: job_r.queue_id,
             local_tlp: job_r.local_tlp,
@@ -483,7 +492,7 @@ module ins_tx_out
             code: job_r.code
         };
         if (job_r.local_tlp) begin
-          slot_data_r[win_tail_r+WIN_PTR_W'(unsigned'(c))] <= job_data_r;
+          slot_data_r[win_add(win_tail_r, c)] <= job_data_r;
         end
       end
     end
