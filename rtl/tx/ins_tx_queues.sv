@@ -63,6 +63,12 @@ module ins_tx_queues
   logic      [     LANES-1:0] lane_list_bank;
   logic      [LIST_INDEX_W-1:0] lane_list_index[LANES];
   tx_list_t                   lane_list  [LANES];
+  logic      [LIST_BANKS-1:0] park_valid_r;
+  logic      [LIST_INDEX_W-1:0] park_index_r[LIST_BANKS];
+  tx_list_t                   park_data_r[LIST_BANKS];
+  logic      [LIST_BANKS-1:0] park_nxt;
+  logic      [LIST_INDEX_W-1:0] park_index_nxt[LIST_BANKS];
+  tx_list_t                   park_data_nxt[LIST_BANKS];
   logic      [LIST_BANKS-1:0] list_we;
   logic      [LIST_INDEX_W-1:0] list_waddr [LIST_BANKS];
   tx_list_t                   list_wdata [LIST_BANKS];
@@ -278,19 +284,45 @@ module ins_tx_queues
     end
   end
 
-  // Route each list to the bank of its place
+  // Route each list to the bank of its place. A list parked last cycle goes first, and a
+  // second list for the bank is parked for the next cycle. The pick reads a list two cycles
+  // after its push at the earliest, so a parked list has always landed by then.
   always_comb begin
     for (int b = 0; b < LIST_BANKS; b++) begin
-      list_we[b]    = 1'b0;
-      list_waddr[b] = '0;
-      list_wdata[b] = '0;
+      list_we[b]        = park_valid_r[b];
+      list_waddr[b]     = park_index_r[b];
+      list_wdata[b]     = park_data_r[b];
+      park_nxt[b]       = 1'b0;
+      park_index_nxt[b] = park_index_r[b];
+      park_data_nxt[b]  = park_data_r[b];
       for (int l = 0; l < LANES; l++) begin
         if (lane_list_we[l] && (lane_list_bank[l] == 1'(b))) begin
-          list_we[b]    = 1'b1;
-          list_waddr[b] = lane_list_index[l];
-          list_wdata[b] = lane_list[l];
+          if (!list_we[b]) begin
+            list_we[b]    = 1'b1;
+            list_waddr[b] = lane_list_index[l];
+            list_wdata[b] = lane_list[l];
+          end else begin
+            park_nxt[b]       = 1'b1;
+            park_index_nxt[b] = lane_list_index[l];
+            park_data_nxt[b]  = lane_list[l];
+          end
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= '0;
+    end else begin
+      park_valid_r <= park_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < LIST_BANKS; b++) begin
+      park_index_r[b] <= park_index_nxt[b];
+      park_data_r[b]  <= park_data_nxt[b];
     end
   end
 
@@ -325,11 +357,11 @@ module ins_tx_queues
   end
 
 `ifndef SYNTHESIS
-  // The write side spreads last cells over the banks
-  a_list_one_write :
+  // The write side retires no more lists for a bank than it can write and park
+  a_list_bank_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($countones(lane_list_we & lane_list_bank) <= 1) &&
-    ($countones(lane_list_we & ~lane_list_bank) <= 1));
+    (32'($countones(lane_list_we & lane_list_bank)) + 32'(park_valid_r[1]) <= 2) &&
+    (32'($countones(lane_list_we & ~lane_list_bank)) + 32'(park_valid_r[0]) <= 2));
 `endif
 
 endmodule

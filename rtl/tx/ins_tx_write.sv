@@ -75,6 +75,7 @@ module ins_tx_write
   logic                                 ready_r;
   logic         [   2*LANES-1:0]      ready_after;
   logic         [       CNT_W-1:0]      head_after    [2*LANES];
+  logic         [       CNT_W-1:0]      count_after   [2*LANES];
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -86,7 +87,11 @@ module ins_tx_write
 
   // Offers and retirement
   logic         [  NUM_QUEUES-1:0]      list_parity_r;
-  logic         [  NUM_QUEUES-1:0]      parity_after  [LANES+1];
+  logic         [  NUM_QUEUES-1:0]      list_parity_nxt;
+  logic         [       LANES-1:0]      lane_bank;
+  logic         [  SKID_DEPTH-1:0]      skid_bank_r;
+  logic         [  LIST_BANKS-1:0]      list_park_r;
+  logic         [  LIST_BANKS-1:0]      park_after    [LANES+1];
   logic         [       LANES-1:0]      list_clash;
   logic         [       PTR_W-1:0]      offer_index   [     LANES];
   logic         [       LANES-1:0]      offer;
@@ -106,11 +111,10 @@ module ins_tx_write
   logic         [  NUM_QUEUES-1:0]      open_nxt;
   logic         [       LANES-1:0]      lane_in_order;
 
-  // Keep the positions with a wrap bit and take the count as their difference, so the
-  // late retire count only selects the next head
+  // Keep the count in its own register, formed for every number of retired cells, so that
+  // the late retire count only selects it and the offers start from a register
   assign head_r  = head_pos_r[PTR_W-1:0];
   assign tail_r  = tail_pos_r[PTR_W-1:0];
-  assign count_r = tail_pos_r - head_pos_r;
 
   // Take every valid cell while ready, in lane order
   always_comb begin
@@ -145,28 +149,38 @@ module ins_tx_write
 
   assign o_wr_valid = offer;
 
-  // Find the last cells that would meet an earlier one on a cell list bank. A TLP's list
-  // lands in the bank of its descriptor place's parity, which alternates with every TLP
-  // of its queue, so the parity is followed here per queue from the cells retired.
+  // Give each last cell the cell list bank of its TLP as it arrives. The list lands in the
+  // bank of its descriptor place's parity, which alternates with every TLP of its queue,
+  // and TLPs reach their queues in arrival order.
   always_comb begin
-    logic [NUM_QUEUES-1:0] parity;
+    list_parity_nxt = list_parity_r;
+    for (int l = 0; l < LANES; l++) begin
+      lane_bank[l] = list_parity_nxt[lane_queue[l]];
+      if (accept[l] && i_cell[l].last) begin
+        list_parity_nxt[lane_queue[l]] = !list_parity_nxt[lane_queue[l]];
+      end
+    end
+  end
+
+  // Find the last cells that would find their cell list bank taken. A bank takes one list
+  // a cycle and parks one more for the next cycle, in which the parked one goes first.
+  always_comb begin
     logic [LIST_BANKS-1:0] bank_used;
-    parity          = list_parity_r;
-    bank_used       = '0;
-    parity_after[0] = list_parity_r;
+    logic [LIST_BANKS-1:0] bank_full;
+    bank_used     = list_park_r;
+    bank_full     = '0;
+    park_after[0] = '0;
     for (int k = 0; k < LANES; k++) begin
       logic [PTR_W-1:0] entry;
-      logic [QUEUE_W-1:0] queue;
       logic bank;
       entry         = head_r + PTR_W'(unsigned'(k));
-      queue         = QUEUE_W'(skid_meta_r[entry].vc * NUM_CLASSES + skid_meta_r[entry].cls);
-      bank          = parity[queue];
-      list_clash[k] = skid_last_r[entry] && bank_used[bank];
+      bank          = skid_bank_r[entry];
+      list_clash[k] = skid_last_r[entry] && bank_full[bank];
       if (skid_last_r[entry]) begin
+        bank_full[bank] = bank_used[bank];
         bank_used[bank] = 1'b1;
-        parity[queue]   = !parity[queue];
       end
-      parity_after[k+1] = parity;
+      park_after[k+1] = bank_full;
     end
   end
 
@@ -195,6 +209,7 @@ module ins_tx_write
   always_comb begin
     for (int k = 0; k < 2 * LANES; k++) begin
       head_after[k]  = head_pos_r + CNT_W'(k);
+      count_after[k] = count_r + CNT_W'(pushes) - CNT_W'(k);
       ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
     end
   end
@@ -203,9 +218,11 @@ module ins_tx_write
     if (!i_rst_n) begin
       head_pos_r     <= '0;
       tail_pos_r     <= '0;
+      count_r        <= '0;
       ready_r        <= 1'b0;
       skid_written_r <= '0;
       list_parity_r  <= '0;
+      list_park_r    <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= '0;
       end
@@ -224,8 +241,10 @@ module ins_tx_write
         end
       end
       skid_written_r <= written;
-      list_parity_r  <= parity_after[retires];
+      list_parity_r  <= list_parity_nxt;
+      list_park_r    <= park_after[retires];
       head_pos_r     <= head_after[retires];
+      count_r        <= count_after[retires];
       tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
       ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -247,6 +266,7 @@ module ins_tx_write
         slot               = tail_r + PTR_W'(ones_below(accept, l));
         skid_first_r[slot] <= i_cell[l].first;
         skid_last_r[slot]  <= i_cell[l].last;
+        skid_bank_r[slot]  <= lane_bank[l];
         skid_meta_r[slot]  <= i_cell[l].meta;
         skid_data_r[slot]  <= i_cell[l].data;
         skid_tag_r[slot]   <= lane_tag[l];

@@ -841,3 +841,125 @@ async def flight_refill_after_room_seen(dut):
     assert len(h.sent) == 1200
     assert peak > 16, "the refill after a room seen with 12 descriptors free was never reached"
     h.finish()
+
+
+class ListWatch:
+    """Follow the cell list table: retires held back in the skid because a bank had no room
+    for another list, lists parked for a cycle, the gap from each list write to the first
+    read of that entry, and reads of an entry in the cycle it is written again."""
+
+    def __init__(self, dut):
+        self.write_ = dut.u_dut.u_write
+        self.queues = dut.u_dut.u_queues
+        self.clash_waits = 0
+        self.parked = 0
+        self.parked_then_read = 0
+        self.written = {}
+        self.gaps = []
+        self.read_beside_write = 0
+
+    def sample(self, cycle):
+        """Call in the read-only phase of a cycle, after the harness has driven it."""
+        retires = int(self.write_.retires.value)
+        count = int(self.write_.count_r.value)
+        # Entries past the skid's count hold old data, so read only the bit of the first held
+        clash = str(self.write_.list_clash.value)
+        if retires < count and clash[len(clash) - 1 - retires] == "1":
+            self.clash_waits += 1
+        writes = int(self.queues.list_we.value)
+        parks = int(self.queues.park_valid_r.value)
+        self.parked += bin(parks).count("1")
+        if int(self.queues.i_list_re.value):
+            place = int(self.queues.i_list_place.value)
+            bank = place & 1
+            index = int(self.queues.list_raddr[bank].value)
+            if (writes >> bank) & 1 and int(self.queues.list_waddr[bank].value) == index:
+                self.read_beside_write += 1
+            if (bank, index) in self.written:
+                landed, from_park = self.written.pop((bank, index))
+                self.gaps.append(cycle - landed)
+                if from_park and cycle - landed == 1:
+                    self.parked_then_read += 1
+        for bank in range(2):
+            if (writes >> bank) & 1:
+                self.written[(bank, int(self.queues.list_waddr[bank].value))] = \
+                    (cycle, bool((parks >> bank) & 1))
+
+
+@cocotb.test()
+async def cell_lists_meet_on_a_bank(dut):
+    """Small TLPs of four queues come up to four a cycle, so that last cells of different
+    queues meet on a cell list bank: one list is parked for a cycle, and a third waits in
+    the write skid, while store writes are held back as well. Every TLP leaves unaltered and
+    in order, and lists that waited in the park are read in the cycle after they land."""
+    h = await start(dut)
+    h.open_credits()
+    h.stall_prob = 0.3
+    h.stall_burst = 0.03
+    watch = ListWatch(dut)
+    queues = [(0, P), (0, NP), (1, CPL), (1, P)]
+    total = 1200
+    for uid in range(1, total + 1):
+        vc, cls = h.rng.choice(queues)
+        size = 0 if cls == NP else h.rng.choice([1, 1, 1, 4])
+        h.push(build(uid, vc, cls, h.rng.randrange(16), size, rng=h.rng))
+    while not h.idle():
+        assert h.cycle < 20000, "watchdog: cell list traffic still waiting"
+        await h.step()
+        watch.sample(h.cycle)
+    dut._log.info("%d TLPs out in %d cycles, %d lists parked, %d read in the cycle after they "
+                  "landed, %d retires held for a list bank", len(h.sent), h.cycle, watch.parked,
+                  watch.parked_then_read, watch.clash_waits)
+    assert len(h.sent) == total
+    assert watch.parked > 0, "no list was ever parked"
+    assert watch.clash_waits > 0, "no retire ever waited for a list bank"
+    assert watch.parked_then_read > 0, "no parked list was read in the cycle after it landed"
+    assert min(watch.gaps) >= 1, "a list was read in the cycle it was written"
+    h.finish()
+
+
+@cocotb.test()
+async def cell_lists_near_full(dut):
+    """With posted header credits at zero the model fills the VC0 posted queue past the 16
+    descriptors of the room, using the flight places that first cells free in the cycle the
+    room is used, while store writes are held back. Credits then come back one at a time, so
+    every list place is popped and written again while the queue stays nearly full."""
+    h = await start(dut)
+
+    def top_up(hh):
+        for vc in range(2):
+            for kind in range(6):
+                if (vc, kind) != (0, PH):
+                    hh.grant(vc, kind, 4000)
+
+    h.hooks.append(top_up)
+    h.copy_flight = 12
+    h.copy_latency = 14
+    h.stall_prob = 0.3
+    watch = ListWatch(dut)
+    uid = 1
+    for _ in range(4):
+        h.push(build(uid, 0, P, h.rng.randrange(16), 1, rng=h.rng))
+        uid += 1
+    await h.run(40)
+    for _ in range(396):
+        h.push(build(uid, 0, P, h.rng.randrange(16), h.rng.choice([1, 1, 2]), rng=h.rng))
+        uid += 1
+    peak = 0
+    for _ in range(60):
+        await h.step()
+        watch.sample(h.cycle)
+        peak = max(peak, int(dut.u_dut.u_write.tlps_r[0].value))
+    while not h.idle():
+        assert h.cycle < 20000, "watchdog: near-full queue still waiting"
+        if h.cycle % 2 == 0:
+            h.grant(0, PH, 1)
+        await h.step()
+        watch.sample(h.cycle)
+        peak = max(peak, int(dut.u_dut.u_write.tlps_r[0].value))
+    dut._log.info("%d TLPs out in %d cycles, at most %d posted TLPs held, %d list reads, "
+                  "%d beside a write of their entry", len(h.sent), h.cycle, peak,
+                  len(watch.gaps), watch.read_beside_write)
+    assert len(h.sent) == uid - 1
+    assert peak > 16, "the queue never held more TLPs than the room's 16 descriptors"
+    h.finish()
