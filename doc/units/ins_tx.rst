@@ -17,11 +17,11 @@ Module             Contents
 ================== ==========================================================
 ``ins_tx``         Link state, settings, the cell store and the statistics
 ``ins_tx_write``   Cell ready, write skid, posted tags, room and depth
-``ins_tx_queues``  The six class queues, header facts and posted counts
-``ins_tx_queue``   One class queue: address ring, descriptors, ordering walk
+``ins_tx_queues``  The six class queues, header facts, posted counts, cell lists
+``ins_tx_queue``   One class queue: descriptors and ordering walk
 ``ins_tx_sched``   Local TLPs, credit gate and the pick
 ``ins_tx_msg``     INTx wires and collapse, PME_TO_Ack rounds
-``ins_tx_out``     Read window, packing, output register and UR entries
+``ins_tx_out``     Pick stage, read window, packing, output register, UR entries
 ``ins_tx_pkg``     Shared types, listed before the modules
 ================== ==========================================================
 
@@ -35,13 +35,13 @@ waited two cycles for. Every one of the 512 cells can therefore be used.
 
 The cells are split into six queues, one per VC and class, each with a cap:
 
-========== =========== ====================== ===========
-Class      Cap (cells) Address ring (entries) Descriptors
-========== =========== ====================== ===========
-Posted     128         128                    20
-Non-posted 64          64                     20
-Completion 64          64                     20
-========== =========== ====================== ===========
+========== =========== ===========
+Class      Cap (cells) Descriptors
+========== =========== ===========
+Posted     128         20
+Non-posted 64          20
+Completion 64          20
+========== =========== ===========
 
 The caps of both VCs add up to the 512 cells of the store, so a queue never
 takes cells that another needs, and a class or VC without link credits cannot
@@ -87,8 +87,16 @@ i mod 4 of the store, and the four oldest entries are offered in every cycle.
 A write that waits stays on its port with the same data until the store takes
 it. Entries leave the skid in arrival order, only once they and every older
 entry have been written. Each leaving cell is registered with its store
-address, and in the next cycle it is appended to its queue's address ring.
-The last cell of a TLP pushes the TLP's descriptor.
+address, and in the next cycle its address is added to its queue's open cell
+list. The last cell of a TLP pushes the TLP's descriptor and writes its cell
+list (see below).
+
+A last cell also leaves the skid only when the cell list bank of its TLP has
+room. Each of the two banks takes one list a cycle and can park one more for
+the next cycle, in which the parked list is written first. The skid follows,
+per queue, the parity of the next descriptor place and, per bank, whether a
+list is parked, and holds back a last cell that would be the third list for
+its bank. The cells behind it wait with it, so the order is kept.
 
 A TLP therefore reaches its queue, and can be picked, only when all its cells
 are written, and TLPs reach the queues in release order whatever write waits.
@@ -96,21 +104,33 @@ A completion released after a posted TLP can never be queued ahead of it,
 even if the posted TLP's last cell waits for a bank longer than the whole
 completion.
 
-Each queue keeps the addresses of its cells in a ring and one descriptor per
-TLP. Both sit in RAM wrappers, four banks by position so that four cells or
-four TLPs can be appended and four read in a cycle. The descriptor holds the
-RO bit, the cell and dword counts, the data credits taken from the header and
-the posted tag described under ordering. The posted and non-posted queues also
-hold the source port, and only the posted queues hold the INTx and PME_TO_Ack
+Each queue keeps one descriptor per TLP, in RAM wrappers with four banks by
+list place so that four TLPs can be appended and four read in a cycle. The
+descriptor holds what the pick reads: the RO bit, the cell count, the data
+credits taken from the header and the posted tag described under ordering.
+Only the posted queues hold the source port and the INTx and PME_TO_Ack
 fields. Each queue keeps its head and the TLP behind it in registers, loaded
 from the descriptor RAM, from the last cycle's write or from a write in the
 same cycle, so a TLP that arrives in an empty queue can leave in the next
-cycle.
+cycle. The descriptor tables are below 4,096 bits, so the wrapper builds them
+from flops.
+
+The addresses of a TLP's cells are kept in a cell list, one per descriptor
+place, with the TLP's source port and dword count, the fields read only after
+the pick. A list is 92 bits: nine 9-bit addresses, 7 bits of dwords and 4 of
+source. The lists of all six queues share one table of 120 entries in two
+banks by the parity of the place, 60 x 92 bits each, which the wrapper lays on
+four ``fakeregfile_32x46`` macros a bank. A queue gathers the addresses of its
+open TLP in eight registers and writes the whole list with the last cell, so
+the table never needs a write mask. Two TLPs of one queue pushed in the same
+cycle have places of different parity, and TLPs of different queues that meet
+on a bank are parked or held in the skid as described above.
 
 The 20 descriptors take five entries in each of the four banks, so list
-positions wrap at 20 and not at a power of two. The read addresses of a bank
+places wrap at 20 and not at a power of two. The read addresses of a bank
 never reach its three unused codes, which synthesis reports as a possible read
-past the end of the array.
+past the end of the array. The output window's twelve places give the same
+report.
 
 Picking TLPs
 ------------
@@ -251,7 +271,19 @@ PME_TO_Ack. On every other port PME_TO_Ack messages leave unchanged.
 Output stage
 ------------
 
-The output stage holds a window of 16 cell places in leaving order. Each
+A pick enters a holding register, where its cell lists are read in its first
+cycle: the head's place in the bank of its parity and, for a pair, the next
+place in the other bank. The pick frees its descriptor places at once. A later
+TLP of the queue can take a freed place only after its first cell is taken in
+the cycle after the pick at the earliest (``a_tlps_kept`` counts TLPs from the
+first cell), so its list is written two cycles after the read. The answer
+holds until the next pick's read, which is made only after this pick has
+moved on.
+The pick moves on to fetch when the previous one has fetched its last cells,
+and takes its lists from the RAM in its first fetch cycle and from registers
+after it. Local TLPs carry their cell and need no list.
+
+The output stage holds a window of 12 cell places in leaving order. Each
 cycle it takes up to four cells of the current pick. Reader l of the cell
 store serves banks 2l and 2l+1. In each cycle it chooses the oldest cell in
 the window that still needs a read from those banks, or, when there is none,
@@ -334,11 +366,11 @@ Timing
 ------
 
 A cell taken in cycle t is offered to the store in t+1, leaves the skid in the
-cycle it is written and reaches its queue two cycles later. The pick, the
-fetch with the read choice, the read request and the read take a cycle each,
-and cells returning from the store are packed in the cycle they arrive, so
-the output register adds one. The settings are registered, so a change of ``i_cfg``
-takes effect one cycle later.
+cycle it is written and reaches its queue two cycles later. The pick, the cell
+list read, the fetch with the read choice, the read request and the read take a
+cycle each, and cells returning from the store are packed in the cycle they
+arrive, so the output register adds one. The settings are registered, so a
+change of ``i_cfg`` takes effect one cycle later.
 
 Assertions
 ----------
@@ -358,12 +390,14 @@ a_pair_from_queue    A pair is only picked from a queue
 a_pop_head           Only a marked or discarded head leaves a queue
 a_ur_stable          ``o_ur`` holds its entry until taken
 a_local_cfg_stable   A local TLP is held until taken
-a_window_no_overflow The read window never takes more than 16 cells
+a_window_no_overflow The read window never takes more than 12 cells
 a_pop_fetched        Only read cells are packed
 a_ur_no_overflow     The UR queue is never pushed when full
 a_tx_hold            A beat not taken stays on ``o_tx_data``
 a_data_after_grant   Read data only follows a granted read
-a_ring_no_overflow   A queue's address ring never overflows (per queue)
+a_list_bank_room     No more cell lists reach a bank than it writes and parks
+a_list_of_job        A pick fetches with the cell lists last read for it
+a_list_read_kept     A picked place is not written again in the cycle of its read
 a_desc_no_overflow   A queue's descriptor list never overflows
 a_met_in_queue       Marked descriptors are queued descriptors
 a_walk_position      The walk position is the head plus the marked count
@@ -454,6 +488,19 @@ Test                                  What it covers
                                       Deassert or a forwarded PME_TO_Ack, which are dropped
                                       silently. Every local TLP leaves once and no drop is
                                       counted
+``flight_refill_after_room_seen``     The reorder buffer model refills flight places freed in
+                                      the cycle it uses a room, while the host stops and starts.
+                                      A posted queue holds more than 16 TLPs and no list
+                                      overflows
+``cell_lists_meet_on_a_bank``         Small TLPs of four queues, up to four a cycle, with 30% of
+                                      store writes held back. Lists meet on a bank, are parked
+                                      and read in the cycle after they land, and last cells wait
+                                      in the skid for a bank. Every TLP leaves unaltered and in
+                                      order
+``cell_lists_near_full``              Posted header credits at zero fill the VC0 posted queue
+                                      past 16 TLPs with store writes held back, then credits
+                                      return one every two cycles, so every list place is
+                                      popped and written again while the queue stays nearly full
 ===================================== ============================================================
 
 Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
@@ -462,7 +509,7 @@ open credits and no backpressure:
 ============================ ================== =========================
 Traffic                      Measured           Needed
 ============================ ================== =========================
-256-byte writes              0.372 TLPs a cycle 0.281 (line rate)
+256-byte writes              0.300 TLPs a cycle 0.281 (line rate)
 One-cell reads, both VCs     2.0 TLPs a cycle   2 TLPs a cycle
 ============================ ================== =========================
 
@@ -475,12 +522,22 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The unit holds 20,409 flop bits against its budget of 10,000, and meets
-  2.5 ns with 142.0 ps to spare (``make synth-unit UNIT=ins_tx``), measured
-  before the PME_Turn_Off report, which adds 17 flop bits. The address
-  rings and descriptors would have to move into tables large enough for the
-  macros, and the output window and write skid would have to shrink.
+* The unit holds 14,575 flop bits against its share of 10,000 and meets
+  2.5 ns with 93.5 ps to spare (``make synth-unit UNIT=ins_tx``). The rest is
+  held by pipelines and by tables below the macro size: the output window
+  (3,072 bits of cells and 372 of place fields), the write skid (2,048 bits of
+  cells and about 350 of fields), the output register (1,024), the descriptor lists
+  of the six queues with their read and bypass registers (about 3,500), the
+  local holding registers and the pick's local cell (1,038), the open cell list
+  stages and the parked lists (616) and the store's free map and bank state
+  (816).
+* The window has 12 cell places, which gives 0.300 TLPs a cycle of 256-byte
+  writes against the 0.281 of line rate, a margin of 7%.
+* Last cells of different queues can meet on a cell list bank. A bank takes
+  two lists in one cycle at most, one written and one parked, so small TLPs of
+  several queues can wait in the skid. In ``cell_lists_meet_on_a_bank``, with
+  30% of store writes held back as well, 1,200 TLPs take 914 cycles.
 * The caps are fixed at design time, so a VC that carries no traffic keeps
   its cells unused.
-* The address rings, descriptor lists and tag copies are below the size at
-  which the RAM wrapper uses a macro, so they are built from flops.
+* The descriptor lists and tag copies are below the size at which the RAM
+  wrapper uses a macro, so they are built from flops.

@@ -154,10 +154,9 @@ module ins_tx_out
   logic                                     ur_full;
   logic     [       UR_W-1:0]               ur_head;
 
-  // Hold the pick while its cell lists are read. The read is made in the pick's first
-  // cycle here, because its places were freed at the pick and a full queue can write them
-  // again from that cycle on. The answer holds until the next pick's read, which comes
-  // after this one has moved on and used it.
+  // Hold the pick while its cell lists are read. The pick frees its places, so the read is
+  // made in its first cycle, before a later TLP of the queue can take them. The answer
+  // holds until the next pick's read, which comes after this one has moved on and used it.
   assign pend_move    = pend_valid_r && (!job_valid_r || job_done);
   assign o_job_ready  = !pend_valid_r || pend_move;
   assign o_list_re    = pend_fresh_r && !pend_r.local_tlp;

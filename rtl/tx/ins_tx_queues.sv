@@ -357,6 +357,12 @@ module ins_tx_queues
   end
 
 `ifndef SYNTHESIS
+  // A picked place is not written again in the cycle of its read
+  a_list_read_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_list_re |-> !(list_we[i_list_place[0]] &&
+                    (list_waddr[i_list_place[0]] == list_raddr[i_list_place[0]])));
+
   // The write side retires no more lists for a bank than it can write and park
   a_list_bank_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -915,6 +915,7 @@ async def cell_lists_meet_on_a_bank(dut):
     assert watch.clash_waits > 0, "no retire ever waited for a list bank"
     assert watch.parked_then_read > 0, "no parked list was read in the cycle after it landed"
     assert min(watch.gaps) >= 1, "a list was read in the cycle it was written"
+    assert watch.read_beside_write == 0, "a list was written again in the cycle of its read"
     h.finish()
 
 
@@ -962,4 +963,5 @@ async def cell_lists_near_full(dut):
                   len(watch.gaps), watch.read_beside_write)
     assert len(h.sent) == uid - 1
     assert peak > 16, "the queue never held more TLPs than the room's 16 descriptors"
+    assert watch.read_beside_write == 0, "a list was written again in the cycle of its read"
     h.finish()
