@@ -497,6 +497,12 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_tx.flight_refill_after_room_seen``
      - ``ins_tx``
      - 1,200 posted TLPs of 1, 3 and 9 cells on VC 0, from a model of the reorder buffer that keeps up to 12 TLPs in flight, hands cells over 14 cycles after release and releases against the room it saw a cycle before, less the cells it released since. The host takes beats with a chance of 0, 0.25 or 1, chosen every 24 cycles. Every TLP leaves once and unaltered, no design assertion fires (``a_tlps_kept``, ``a_desc_no_overflow``), and a posted queue must have held more than 16 TLPs at least once.
+   * - ``test_tx.cell_lists_meet_on_a_bank``
+     - ``ins_tx``
+     - 1,200 one-cell TLPs on four queues of both VCs, up to four a cycle, with 30% of store writes held back. Cell lists of different queues meet on a list bank, are parked a cycle and read in the cycle after they land, and last cells wait in the write skid for a bank. Every TLP leaves unaltered and in order, and no list is read in the cycle it is written.
+   * - ``test_tx.cell_lists_near_full``
+     - ``ins_tx``
+     - Posted header credits at zero while the reorder buffer model fills the VC0 posted queue past the 16 descriptors of the room (17 at seed 1), with 30% of store writes held back. Credits then return one every two cycles, so every list place is popped and written again while the queue stays nearly full. Every TLP leaves in order, and no picked list place is written in the cycle of its read.
    * - ``test_rx.link_down_deasserts``
      - ``ins_rx``
      - On a downstream port, an Assert_INTx kept in the buffer (credits held) behind a write, then a TLP cut by the link going down. The four Deassert_INTx follow the cut TLP in pin order, forwarded to the upstream port with the bridge's ID. The same with every posted header credit in use at the fall (the messages still go, the free count reaches -4 and the hold lasts until their credits come back), with the upstream link down (dropped, no error, credits returned by the unit), and with a link that falls inside a core reset (nothing made after it). Every cell, descriptor and credit output is checked by the unit's model.

@@ -492,7 +492,7 @@ Test                                  What it covers
                                       the cycle it uses a room, while the host stops and starts.
                                       A posted queue holds more than 16 TLPs and no list
                                       overflows
-``cell_lists_meet_on_a_bank``         Small TLPs of four queues, up to four a cycle, with 30% of
+``cell_lists_meet_on_a_bank``         One-cell TLPs of four queues, up to four a cycle, with 30% of
                                       store writes held back. Lists meet on a bank, are parked
                                       and read in the cycle after they land, and last cells wait
                                       in the skid for a bank. Every TLP leaves unaltered and in

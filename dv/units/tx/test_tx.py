@@ -888,7 +888,7 @@ class ListWatch:
 
 @cocotb.test()
 async def cell_lists_meet_on_a_bank(dut):
-    """Small TLPs of four queues come up to four a cycle, so that last cells of different
+    """One-cell TLPs of four queues come up to four a cycle, so that last cells of different
     queues meet on a cell list bank: one list is parked for a cycle, and a third waits in
     the write skid, while store writes are held back as well. Every TLP leaves unaltered and
     in order, and lists that waited in the park are read in the cycle after they land."""
