@@ -65,12 +65,17 @@ module ins_tx_out
   tx_job_t                                  pend_r;
   logic     [     CELL_W-1:0]               pend_data_r;
   logic                                     pend_move;
+  logic                                     local_room;
+  logic                                     local_write;
+  logic     [  WIN_PTR_W-1:0]               local_place;
 
   // Job being fetched, with the cell lists of its TLPs
   logic                                     job_valid_r;
   logic                                     job_first_r;
+  // A fetched job is never local, so its local flag and dword count are not read
+  /* verilator lint_off UNUSEDSIGNAL */
   tx_job_t                                  job_r;
-  logic     [     CELL_W-1:0]               job_data_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   tx_list_t                                 list_a_r;
   tx_list_t                                 list_b_r;
   tx_list_t                                 list_a;
@@ -157,7 +162,14 @@ module ins_tx_out
   // Hold the pick while its cell lists are read. The pick frees its places, so the read is
   // made in its first cycle, before a later TLP of the queue can take them. The answer
   // holds until the next pick's read, which comes after this one has moved on and used it.
-  assign pend_move    = pend_valid_r && (!job_valid_r || job_done);
+  // A local TLP goes from the holding register straight into the window, behind the last
+  // cells of the job before it. Its room is judged from the count alone, so that the
+  // fetch count stays off the pick's ready.
+  assign local_room   = int'(win_count_r) <= WINDOW - 1 - LANES;
+  assign pend_move    = pend_valid_r && (!job_valid_r || job_done) &&
+                        (!pend_r.local_tlp || local_room);
+  assign local_write  = pend_move && pend_r.local_tlp;
+  assign local_place  = win_add(win_tail_r, int'(fetch_count));
   assign o_job_ready  = !pend_valid_r || pend_move;
   assign o_list_re    = pend_fresh_r && !pend_r.local_tlp;
   assign o_list_queue = pend_r.queue_id;
@@ -242,8 +254,8 @@ module ins_tx_out
       job_first_r <= 1'b0;
       job_next_r  <= '0;
     end else if (!job_valid_r || job_done) begin
-      job_valid_r <= pend_valid_r;
-      job_first_r <= pend_valid_r && !pend_r.local_tlp;
+      job_valid_r <= pend_move && !pend_r.local_tlp;
+      job_first_r <= pend_move && !pend_r.local_tlp;
       job_next_r  <= '0;
     end else begin
       job_first_r <= 1'b0;
@@ -252,9 +264,8 @@ module ins_tx_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (pend_move) begin
-      job_r      <= pend_r;
-      job_data_r <= pend_data_r;
+    if (pend_move && !pend_r.local_tlp) begin
+      job_r <= pend_r;
       if (i_link_fall) begin
         job_r.discard <= 1'b1;
       end
@@ -312,7 +323,7 @@ module ins_tx_out
       // Take a cell being fetched this cycle when the window has none for this reader
       if (!rd_found[l]) begin
         for (int c = LANES - 1; c >= 0; c--) begin
-          if ((c < int'(fetch_count)) && !job_r.local_tlp &&
+          if ((c < int'(fetch_count)) &&
               (fetch_addr[c][TXQ_ADDR_W-1-:GROUP_W] == GROUP_W'(unsigned'(l)))) begin
             rd_found[l] = 1'b1;
             rd_slot[l]  = win_add(win_tail_r, c);
@@ -460,12 +471,16 @@ module ins_tx_out
       end
       for (int c = 0; c < LANES; c++) begin
         if (c < int'(fetch_count)) begin
-          slot_fetched_r[win_add(win_tail_r, c)] <= job_r.local_tlp;
+          slot_fetched_r[win_add(win_tail_r, c)] <= 1'b0;
         end
       end
+      if (local_write) begin
+        slot_fetched_r[local_place] <= 1'b1;
+      end
       win_head_r  <= win_add(win_head_r, int'(pop_count));
-      win_tail_r  <= win_add(win_tail_r, int'(fetch_count));
-      win_count_r <= win_count_r + WIN_CNT_W'(fetch_count) - WIN_CNT_W'(pop_count);
+      win_tail_r  <= win_add(win_tail_r, int'(fetch_count) + int'(local_write));
+      win_count_r <= win_count_r + WIN_CNT_W'(fetch_count) + WIN_CNT_W'(local_write) -
+                     WIN_CNT_W'(pop_count);
     end
   end
 
@@ -479,21 +494,37 @@ module ins_tx_out
         slot_r[win_add(win_tail_r, c)] <= '{
             addr: fetch_addr[c],
             queue_id: job_r.queue_id,
-            local_tlp: job_r.local_tlp,
+            local_tlp: 1'b0,
             first: (index == '0) || (job_r.pair && (index == JOB_CELLS_W'(job_r.ncells))),
             last: (index + 1'b1 == JOB_CELLS_W'(job_r.ncells)) || (index + 1'b1 == job_total),
-            src: job_r.local_tlp ? '0 : second ? list_b.src : list_a.src,
+            src: second ? list_b.src : list_a.src,
             cls: job_r.cls,
-            dwords: job_r.local_tlp ? job_r.dwords : second ? list_b.dwords : list_a.dwords,
+            dwords: second ? list_b.dwords : list_a.dwords,
             discard: job_r.discard || i_link_fall,
             silent: job_r.silent,
             edit: job_r.edit,
             code: job_r.code
         };
-        if (job_r.local_tlp) begin
-          slot_data_r[win_add(win_tail_r, c)] <= job_data_r;
-        end
       end
+    end
+
+    // Place a local TLP with its cell
+    if (local_write) begin
+      slot_r[local_place] <= '{
+          addr: '0,
+          queue_id: pend_r.queue_id,
+          local_tlp: 1'b1,
+          first: 1'b1,
+          last: 1'b1,
+          src: '0,
+          cls: pend_r.cls,
+          dwords: pend_r.dwords,
+          discard: pend_r.discard || i_link_fall,
+          silent: 1'b0,
+          edit: 1'b0,
+          code: pend_r.code
+      };
+      slot_data_r[local_place] <= pend_data_r;
     end
 
     // Mark every cell in the window for discard at a link fall
@@ -646,7 +677,7 @@ module ins_tx_out
     job_first_r |-> (read_queue_r == job_r.queue_id) && (read_place_r == job_r.place));
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(win_count_r) + 32'(fetch_count)) <= WINDOW);
+    (32'(win_count_r) + 32'(fetch_count) + 32'(local_write)) <= WINDOW);
   a_pop_fetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pop_count) <= 32'(win_count_r));
   a_ur_no_overflow :
