@@ -281,7 +281,9 @@ holds until the next pick's read, which is made only after this pick has
 moved on.
 The pick moves on to fetch when the previous one has fetched its last cells,
 and takes its lists from the RAM in its first fetch cycle and from registers
-after it. Local TLPs carry their cell and need no list.
+after it. A local TLP carries its cell and needs no list. It goes from the
+holding register straight into the window, behind the last cells of the pick
+before it, in a cycle in which the window holds at most seven cells.
 
 The output stage holds a window of 12 cell places in leaving order. Each
 cycle it takes up to four cells of the current pick. Reader l of the cell
