@@ -524,15 +524,15 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The unit holds 14,575 flop bits against its share of 10,000 and meets
-  2.5 ns with 93.5 ps to spare (``make synth-unit UNIT=ins_tx``). The rest is
-  held by pipelines and by tables below the macro size: the output window
-  (3,072 bits of cells and 372 of place fields), the write skid (2,048 bits of
-  cells and about 350 of fields), the output register (1,024), the descriptor lists
-  of the six queues with their read and bypass registers (about 3,500), the
-  local holding registers and the pick's local cell (1,038), the open cell list
-  stages and the parked lists (616) and the store's free map and bank state
-  (816).
+* The unit holds 14,314 flop bits against its share of 10,000 and meets
+  2.5 ns with 96.6 ps to spare (``make synth-unit UNIT=ins_tx``). The rest is
+  held by pipelines and by tables below the macro size: the descriptor lists
+  of the six queues with their read and bypass registers and counters
+  (3,540), the output window (3,072 bits of cells and 372 of place fields),
+  the write skid (2,048 bits of cells and about 350 of fields), the output
+  register (1,024), the local holding registers and the pick stage's local
+  cell (782), the open cell list stages and the parked lists (616), the
+  store's free map and bank state (816) and the UR queue (268).
 * The window has 12 cell places, which gives 0.300 TLPs a cycle of 256-byte
   writes against the 0.281 of line rate, a margin of 7%.
 * Last cells of different queues can meet on a cell list bank. A bank takes
