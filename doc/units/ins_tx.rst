@@ -93,10 +93,12 @@ list (see below).
 
 A last cell also leaves the skid only when the cell list bank of its TLP has
 room. Each of the two banks takes one list a cycle and can park one more for
-the next cycle, in which the parked list is written first. The skid follows,
-per queue, the parity of the next descriptor place and, per bank, whether a
-list is parked, and holds back a last cell that would be the third list for
-its bank. The cells behind it wait with it, so the order is kept.
+the next cycle, in which the parked list is written first. A last cell is
+given its bank when it is taken, from the parity of its queue's next
+descriptor place, which alternates with every TLP of the queue. The skid
+follows, per bank, whether a list is parked, and holds back a last cell that
+would be the third list for its bank in a cycle. The cells behind it wait
+with it, so the order is kept.
 
 A TLP therefore reaches its queue, and can be picked, only when all its cells
 are written, and TLPs reach the queues in release order whatever write waits.
