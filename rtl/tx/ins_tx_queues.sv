@@ -223,8 +223,8 @@ module ins_tx_queues
 
   // Gather each TLP's cell addresses in its queue's stage, and write the whole list with
   // its last cell. The place of a TLP is its descriptor place, so two TLPs of one queue
-  // pushed together write different banks. The write side retires at most one last
-  // cell a bank in a cycle, so the lanes never meet on a bank.
+  // pushed together write different banks. The write side retires no more last cells
+  // for a bank than the bank can write and park.
   always_comb begin
     logic [1:0] lasts_before[NUM_QUEUES];
     logic [NCELLS_W-1:0] index;
