@@ -75,6 +75,7 @@ module ins_tx_write
   logic                                 ready_r;
   logic         [   2*LANES-1:0]      ready_after;
   logic         [       CNT_W-1:0]      head_after    [2*LANES];
+  logic         [       CNT_W-1:0]      count_after   [2*LANES];
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
@@ -85,6 +86,13 @@ module ins_tx_write
   logic         [     QUEUE_W-1:0]      lane_queue    [     LANES];
 
   // Offers and retirement
+  logic         [  NUM_QUEUES-1:0]      list_parity_r;
+  logic         [  NUM_QUEUES-1:0]      list_parity_nxt;
+  logic         [       LANES-1:0]      lane_bank;
+  logic         [  SKID_DEPTH-1:0]      skid_bank_r;
+  logic         [  LIST_BANKS-1:0]      list_park_r;
+  logic         [  LIST_BANKS-1:0]      park_after    [LANES+1];
+  logic         [       LANES-1:0]      list_clash;
   logic         [       PTR_W-1:0]      offer_index   [     LANES];
   logic         [       LANES-1:0]      offer;
   logic         [       LANES-1:0]      done;
@@ -103,11 +111,10 @@ module ins_tx_write
   logic         [  NUM_QUEUES-1:0]      open_nxt;
   logic         [       LANES-1:0]      lane_in_order;
 
-  // Keep the positions with a wrap bit and take the count as their difference, so the
-  // late retire count only selects the next head
+  // Keep the count in its own register, formed for every number of retired cells, so that
+  // the late retire count only selects it and the offers start from a register
   assign head_r  = head_pos_r[PTR_W-1:0];
   assign tail_r  = tail_pos_r[PTR_W-1:0];
-  assign count_r = tail_pos_r - head_pos_r;
 
   // Take every valid cell while ready, in lane order
   always_comb begin
@@ -142,6 +149,41 @@ module ins_tx_write
 
   assign o_wr_valid = offer;
 
+  // Give each last cell the cell list bank of its TLP as it arrives. The list lands in the
+  // bank of its descriptor place's parity, which alternates with every TLP of its queue,
+  // and TLPs reach their queues in arrival order.
+  always_comb begin
+    list_parity_nxt = list_parity_r;
+    for (int l = 0; l < LANES; l++) begin
+      lane_bank[l] = list_parity_nxt[lane_queue[l]];
+      if (accept[l] && i_cell[l].last) begin
+        list_parity_nxt[lane_queue[l]] = !list_parity_nxt[lane_queue[l]];
+      end
+    end
+  end
+
+  // Find the last cells that would find their cell list bank taken. A bank takes one list
+  // a cycle and parks one more for the next cycle, in which the parked one goes first.
+  always_comb begin
+    logic [LIST_BANKS-1:0] bank_used;
+    logic [LIST_BANKS-1:0] bank_full;
+    bank_used     = list_park_r;
+    bank_full     = '0;
+    park_after[0] = '0;
+    for (int k = 0; k < LANES; k++) begin
+      logic [PTR_W-1:0] entry;
+      logic bank;
+      entry         = head_r + PTR_W'(unsigned'(k));
+      bank          = skid_bank_r[entry];
+      list_clash[k] = skid_last_r[entry] && bank_full[bank];
+      if (skid_last_r[entry]) begin
+        bank_full[bank] = bank_used[bank];
+        bank_used[bank] = 1'b1;
+      end
+      park_after[k+1] = bank_full;
+    end
+  end
+
   // Retire the written prefix, taking addresses granted this cycle straight through
   always_comb begin
     logic run;
@@ -150,7 +192,7 @@ module ins_tx_write
     for (int k = 0; k < LANES; k++) begin
       logic [PTR_W-1:0] entry;
       entry = head_r + PTR_W'(unsigned'(k));
-      done[k] = (CNT_W'(unsigned'(k)) < count_r) &&
+      done[k] = (CNT_W'(unsigned'(k)) < count_r) && !list_clash[k] &&
                 (skid_written_r[entry] || (offer[entry[LANE_W-1:0]] && i_wr_taken[entry[LANE_W-1:0]]));
       done_addr[k] = skid_written_r[entry] ? skid_addr_r[entry] : i_wr_addr[entry[LANE_W-1:0]];
       run = run && done[k];
@@ -167,6 +209,7 @@ module ins_tx_write
   always_comb begin
     for (int k = 0; k < 2 * LANES; k++) begin
       head_after[k]  = head_pos_r + CNT_W'(k);
+      count_after[k] = count_r + CNT_W'(pushes) - CNT_W'(k);
       ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
     end
   end
@@ -175,8 +218,11 @@ module ins_tx_write
     if (!i_rst_n) begin
       head_pos_r     <= '0;
       tail_pos_r     <= '0;
+      count_r        <= '0;
       ready_r        <= 1'b0;
       skid_written_r <= '0;
+      list_parity_r  <= '0;
+      list_park_r    <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= '0;
       end
@@ -195,7 +241,10 @@ module ins_tx_write
         end
       end
       skid_written_r <= written;
+      list_parity_r  <= list_parity_nxt;
+      list_park_r    <= park_after[retires];
       head_pos_r     <= head_after[retires];
+      count_r        <= count_after[retires];
       tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
       ready_r        <= ready_after[retires];
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -217,6 +266,7 @@ module ins_tx_write
         slot               = tail_r + PTR_W'(ones_below(accept, l));
         skid_first_r[slot] <= i_cell[l].first;
         skid_last_r[slot]  <= i_cell[l].last;
+        skid_bank_r[slot]  <= lane_bank[l];
         skid_meta_r[slot]  <= i_cell[l].meta;
         skid_data_r[slot]  <= i_cell[l].data;
         skid_tag_r[slot]   <= lane_tag[l];
