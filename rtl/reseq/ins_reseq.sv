@@ -42,6 +42,7 @@ module ins_reseq
   localparam int KINDS = 4;
   localparam int KIND_EARLY = 3;
   localparam int LISTS = NUM_PORTS * NUM_VCS * KINDS;
+  localparam int LIST_IDX_W = IDX_W + VC_W + 2;
 
   // Everything outside the source floors is shared, because writers wait for banks
   localparam int SPARE_CELLS = RESEQ_CELLS - NUM_PORTS * RESEQ_FLOOR;
@@ -78,6 +79,7 @@ module ins_reseq
   skid_t                             offer         [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] offer_met;
   logic         [         LISTS-1:0] offer_list    [    NUM_PLANES];
+  logic         [    LIST_IDX_W-1:0] offer_index   [    NUM_PLANES];
   logic         [         LISTS-1:0] comp_list_r   [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] skid_push;
   logic         [    NUM_PLANES-1:0] skid_pop;
@@ -191,6 +193,7 @@ module ins_reseq
       early = (offer[k].meta.cls == CLS_P) &&
               (offer[k].meta.ro || (offer[k].meta.ido && offer_met[k]));
       kind = early ? KIND_EARLY : int'(offer[k].meta.cls);
+      offer_index[k] = {offer[k].meta.src[IDX_W-1:0], offer[k].meta.vc, 2'(kind)};
       offer_list[k] = '0;
       for (int s = 0; s < NUM_PORTS; s++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
@@ -356,6 +359,7 @@ module ins_reseq
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_offer_list(offer_index),
       .i_comp_valid(comp_valid_r),
       .i_comp_slot (comp_slot_r),
       .i_comp_meta (comp_meta_r),

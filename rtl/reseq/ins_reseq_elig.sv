@@ -8,15 +8,17 @@ module ins_reseq_elig
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int IDX_W       = $clog2(NUM_PORTS),
     localparam int KINDS       = 4,
-    localparam int KIND_W      = 2
+    localparam int KIND_W      = 2,
+    localparam int SEQ_LOW_W   = 6,
+    localparam int HEAD_W      = SEQ_LOW_W + 8 + 2 + NCELLS_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // List heads, as registered and as they will be
-    input logic        [NUM_PLANES-1:0] i_valid_nxt[NUM_PORTS][NUM_VCS][KINDS],
-    input reseq_head_t                  i_head     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
-    input reseq_head_t                  i_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    input logic [NUM_PLANES-1:0] i_valid_nxt[NUM_PORTS][NUM_VCS][KINDS],
+    input logic [    HEAD_W-1:0] i_head     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    input logic [    HEAD_W-1:0] i_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
 
     // Pops decided this cycle
     input logic [   RELEASES-1:0] i_pop_valid,
@@ -44,6 +46,15 @@ module ins_reseq_elig
 );
 
   localparam int KIND_EARLY = 3;
+
+  // Head fields that the release decision compares
+  typedef struct packed {
+    logic [SEQ_LOW_W-1:0] seq;
+    logic [7:0]           barrier;
+    logic                 ro;
+    logic                 met;
+    logic [NCELLS_W-1:0]  ncells;
+  } head_t;
 
   // Head numbers compared a cycle ahead, and how far each next number moved since
   logic [NUM_PLANES-1:0] match_now    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
@@ -83,12 +94,18 @@ module ins_reseq_elig
           end
         end
         for (int kd = 0; kd < NUM_CLASSES; kd++) begin
-          logic [SEQ_W-1:0] next;
-          next = (kd == int'(CLS_P)) ? i_frontier[s][v] : i_class_seq[s][v][kd];
+          logic [SEQ_LOW_W-1:0] next;
+          next = (kd == int'(CLS_P)) ? i_frontier[s][v][SEQ_LOW_W-1:0] :
+              i_class_seq[s][v][kd][SEQ_LOW_W-1:0];
           for (int k = 0; k < NUM_PLANES; k++) begin
-            match_now[s][v][kd][k]   = (i_head_nxt[s][v][kd][k].seq == next);
-            match_after[s][v][kd][k] = (i_head_nxt[s][v][kd][k].seq == next + 1'b1);
-            match_two[s][v][kd][k]   = (i_head_nxt[s][v][kd][k].seq == next + SEQ_W'(2));
+            // Only the number is compared here
+            /* verilator lint_off UNUSEDSIGNAL */
+            head_t head;
+            /* verilator lint_on UNUSEDSIGNAL */
+            head                     = i_head_nxt[s][v][kd][k];
+            match_now[s][v][kd][k]   = (head.seq == next);
+            match_after[s][v][kd][k] = (head.seq == next + 1'b1);
+            match_two[s][v][kd][k]   = (head.seq == next + SEQ_LOW_W'(2));
           end
         end
       end
@@ -164,9 +181,14 @@ module ins_reseq_elig
           for (int k = 0; k < NUM_PLANES; k++) begin
             logic ok;
             logic ok_next;
-            logic exempt;
-            logic held;
-            exempt = i_head[s][v][kd][k].met || ((kd == int'(CLS_CPL)) && i_head[s][v][kd][k].ro);
+            logic  exempt;
+            logic  held;
+            // Only the barrier result and RO are used here
+            /* verilator lint_off UNUSEDSIGNAL */
+            head_t head;
+            /* verilator lint_on UNUSEDSIGNAL */
+            head   = i_head[s][v][kd][k];
+            exempt = head.met || ((kd == int'(CLS_CPL)) && head.ro);
             case (kd)
               int'(CLS_P): begin
                 ok      = at_next[s][v][kd][k];

@@ -13,7 +13,10 @@ module ins_reseq_lanes
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
     localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1),
     localparam int IDX_W       = $clog2(NUM_PORTS),
-    localparam int KIND_W      = 2
+    localparam int KIND_W      = 2,
+    localparam int SEQ_LOW_W   = 6,
+    localparam int BAR_LOW_W   = 8,
+    localparam int HEAD_W      = SEQ_LOW_W + BAR_LOW_W + 2 + NCELLS_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,7 +29,6 @@ module ins_reseq_lanes
     input logic [     SLOT_W-1:0] i_commit_slot   [NUM_VCS][NUM_CLASSES],
     input logic [      SEQ_W-1:0] i_commit_seq    [NUM_VCS][NUM_CLASSES],
     input logic [   NCELLS_W-1:0] i_commit_ncells [NUM_VCS][NUM_CLASSES],
-    input logic [      SEQ_W-1:0] i_commit_barrier[NUM_VCS][NUM_CLASSES],
     input logic                   i_commit_ro     [NUM_VCS][NUM_CLASSES],
     input logic [     SLOT_W-1:0] i_next_slot     [NUM_VCS][NUM_CLASSES],
     input logic                   i_queue_any     [NUM_VCS][NUM_CLASSES],
@@ -37,9 +39,9 @@ module ins_reseq_lanes
     input logic [COPY_CNT_W-1:0] i_copy_free,
 
     // Successors of the last cycle's releases, from their links
-    input logic        [  SLOT_W-1:0] i_pop_next  [RELEASES],
-    input reseq_head_t                i_pop_head  [RELEASES],
-    input logic        [RELEASES-1:0] i_pop_single,
+    input logic [  SLOT_W-1:0] i_pop_next  [RELEASES],
+    input logic [  HEAD_W-1:0] i_pop_head  [RELEASES],
+    input logic [RELEASES-1:0] i_pop_single,
 
     // Posted frontier and barriers known met
     input logic [SEQ_W-1:0] i_frontier[NUM_PORTS][NUM_VCS],
@@ -65,7 +67,6 @@ module ins_reseq_lanes
     output logic [     SLOT_W-1:0] o_pop_slot   [RELEASES],
     output logic [      SEQ_W-1:0] o_pop_seq    [RELEASES],
     output logic [   NCELLS_W-1:0] o_pop_ncells [RELEASES],
-    output logic [      SEQ_W-1:0] o_pop_barrier[RELEASES],
     output logic                   o_pop_ro     [RELEASES],
     output logic                   o_pop_chained[RELEASES],
 
@@ -81,6 +82,15 @@ module ins_reseq_lanes
   localparam int QUEUES = NUM_VCS * NUM_CLASSES;
   localparam int Q_W = $clog2(QUEUES);
 
+  // Head fields of a successor, from its link
+  typedef struct packed {
+    logic [SEQ_LOW_W-1:0] seq;
+    logic [BAR_LOW_W-1:0] barrier;
+    logic                 ro;
+    logic                 met;
+    logic [NCELLS_W-1:0]  ncells;
+  } head_t;
+
   typedef struct packed {
     logic                   valid;
     logic [IDX_W-1:0]       src;
@@ -90,7 +100,6 @@ module ins_reseq_lanes
     logic [SLOT_W-1:0]      slot;
     logic [SEQ_W-1:0]       seq;
     logic [NCELLS_W-1:0]    ncells;
-    logic [SEQ_W-1:0]       barrier;
     logic                   ro;
     logic                   chained;
   } pop_t;
@@ -126,6 +135,15 @@ module ins_reseq_lanes
   logic                lane_from     [RELEASES];
   logic [  QUEUES-1:0] chain_q;
   logic [NCELLS_W-1:0] chain_cells   [  QUEUES];
+  head_t               pop_head      [RELEASES];
+  logic [   SEQ_W-1:0] chain_seq     [RELEASES];
+
+  // Take the successors' head fields as their type
+  always_comb begin
+    for (int i = 0; i < RELEASES; i++) begin
+      pop_head[i] = i_pop_head[i];
+    end
+  end
   logic [RELEASES-1:0] read_valid;
   logic [  SLOT_W-1:0] read_slot     [RELEASES];
   logic                read_first;
@@ -160,25 +178,33 @@ module ins_reseq_lanes
       logic [      1:0] cls;
       logic             next_seq;
       logic             barrier_met;
-      logic             room_ok;
-      logic [SEQ_W-1:0] diff;
+      logic                 room_ok;
+      logic [BAR_LOW_W-1:0] diff;
+      logic [    SEQ_W-1:0] seq_inc;
+      logic [SEQ_LOW_W-1:0] ahead;
       src = pop_r[i].src;
       vc = pop_r[i].vc;
       cls = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ? 2'(CLS_P) : 2'(pop_r[i].kind);
       chain_queue[i] = Q_W'(int'(vc) * NUM_CLASSES + int'(cls));
-      diff = i_frontier[src][vc] - i_pop_head[i].barrier;
+      diff = i_frontier[src][vc][BAR_LOW_W-1:0] - pop_head[i].barrier;
+      seq_inc = pop_r[i].seq + 1'b1;
       next_seq = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ||
-                 (i_pop_head[i].seq == pop_r[i].seq + 1'b1);
+                 (pop_head[i].seq == seq_inc[SEQ_LOW_W-1:0]);
+
+      // Place an early successor's number from the frontier, which it is at or past
+      ahead = pop_head[i].seq - i_frontier[src][vc][SEQ_LOW_W-1:0];
+      chain_seq[i] = (pop_r[i].kind == KIND_W'(KIND_EARLY)) ?
+          i_frontier[src][vc] + SEQ_W'(ahead) : seq_inc;
       case (pop_r[i].kind)
         KIND_W'(CLS_NP):
-        barrier_met = i_pop_head[i].met || i_covered[src][vc][CLS_NP] || !diff[SEQ_W-1];
+        barrier_met = pop_head[i].met || i_covered[src][vc][CLS_NP] || !diff[BAR_LOW_W-1];
         KIND_W'(CLS_CPL):
-        barrier_met = i_pop_head[i].met || i_pop_head[i].ro || i_covered[src][vc][CLS_CPL] ||
-                      !diff[SEQ_W-1];
+        barrier_met = pop_head[i].met || pop_head[i].ro || i_covered[src][vc][CLS_CPL] ||
+                      !diff[BAR_LOW_W-1];
         default: barrier_met = 1'b1;
       endcase
       room_ok = !room_left_r[vc][cls][ROOM_W-1] &&
-                (room_left_r[vc][cls] >= ROOM_W'(i_pop_head[i].ncells));
+                (room_left_r[vc][cls] >= ROOM_W'(pop_head[i].ncells));
       chain_ok[i] = pop_r[i].valid && chain_arm_r[i] && !i_pop_single[i] && next_seq &&
                     barrier_met && room_ok;
     end
@@ -260,7 +286,6 @@ module ins_reseq_lanes
       entry.slot    = i_commit_slot[v][c];
       entry.seq     = i_commit_seq[v][c];
       entry.ncells  = i_commit_ncells[v][c];
-      entry.barrier = i_commit_barrier[v][c];
       entry.ro      = i_commit_ro[v][c];
       entry.chained = 1'b0;
       for (int j = 0; j < RELEASES; j++) begin
@@ -280,10 +305,9 @@ module ins_reseq_lanes
       pop_t entry;
       entry         = pop_r[i];
       entry.slot    = i_pop_next[i];
-      entry.seq     = i_pop_head[i].seq;
-      entry.ncells  = i_pop_head[i].ncells;
-      entry.barrier = i_pop_head[i].barrier;
-      entry.ro      = i_pop_head[i].ro;
+      entry.seq     = chain_seq[i];
+      entry.ncells  = pop_head[i].ncells;
+      entry.ro      = pop_head[i].ro;
       entry.chained = 1'b1;
       if (chain_go[i]) begin
         pop_nxt[chain_lane[i]]  = entry;
@@ -313,9 +337,9 @@ module ins_reseq_lanes
   // that the chain's decision only selects among sums formed beforehand
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      chain_cells[q] = i_pop_head[0].ncells;
+      chain_cells[q] = pop_head[0].ncells;
       if (pop_r[1].valid && (chain_queue[1] == Q_W'(q))) begin
-        chain_cells[q] = i_pop_head[1].ncells;
+        chain_cells[q] = pop_head[1].ncells;
       end
     end
   end
@@ -421,7 +445,7 @@ module ins_reseq_lanes
         for (int i = 0; i < RELEASES; i++) begin
           if (chain_go[i] && (chain_queue[i] == Q_W'(v * NUM_CLASSES + c))) begin
             likely_chain = i_queue_any[v][c] &&
-                           (room >= inflight_r[v][c] + ROOM_W'(i_pop_head[i].ncells) + ROOM_W'(1));
+                           (room >= inflight_r[v][c] + ROOM_W'(pop_head[i].ncells) + ROOM_W'(1));
           end
         end
         if (release_q[v*NUM_CLASSES+c]) begin
@@ -537,7 +561,6 @@ module ins_reseq_lanes
       o_pop_slot[j]    = pop_r[j].slot;
       o_pop_seq[j]     = pop_r[j].seq;
       o_pop_ncells[j]  = pop_r[j].ncells;
-      o_pop_barrier[j] = pop_r[j].barrier;
       o_pop_ro[j]      = pop_r[j].ro;
       o_pop_chained[j] = pop_r[j].chained;
     end

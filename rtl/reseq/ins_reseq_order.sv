@@ -13,10 +13,14 @@ module ins_reseq_order
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
     localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1),
-    localparam int LISTS       = NUM_PORTS * NUM_VCS * 4
+    localparam int LISTS       = NUM_PORTS * NUM_VCS * 4,
+    localparam int LIST_IDX_W  = $clog2(NUM_PORTS) + VC_W + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // List of the TLP that each plane may complete next cycle
+    input logic [LIST_IDX_W-1:0] i_offer_list[NUM_PLANES],
 
     // Complete TLPs, at most one per plane
     input logic       [NUM_PLANES-1:0] i_comp_valid,
@@ -53,9 +57,20 @@ module ins_reseq_order
   localparam int KIND_W = 2;
   localparam int KIND_EARLY = 3;
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int LINK_W = SLOT_W + $bits(reseq_head_t);
+  localparam int SEQ_LOW_W = 6;
+  localparam int BAR_LOW_W = 8;
 
-  typedef reseq_head_t head_t;
+  // Head fields that the release decision compares
+  typedef struct packed {
+    logic [SEQ_LOW_W-1:0] seq;
+    logic [BAR_LOW_W-1:0] barrier;
+    logic                 ro;
+    logic                 met;
+    logic [NCELLS_W-1:0]  ncells;
+  } head_t;
+
+  localparam int HEAD_W = $bits(head_t);
+  localparam int LINK_W = 1 + SLOT_W + HEAD_W;
 
   typedef struct packed {
     logic                   valid;
@@ -70,17 +85,17 @@ module ins_reseq_order
     logic [KIND_W-1:0]      kind;
     logic [PLANE_IDX_W-1:0] plane;
     logic [SLOT_W-1:0]      slot;
-    logic [SEQ_W-1:0]       seq;
+    logic [SEQ_LOW_W-1:0]   seq;
     logic [NCELLS_W-1:0]    ncells;
-    logic [SEQ_W-1:0]       barrier;
     logic                   ro;
   } commit_t;
 
   // Lists of complete TLPs per source, VC, kind and plane
   logic    [ NUM_PLANES-1:0] list_valid_nxt [ NUM_PORTS] [    NUM_VCS] [      KINDS];
   logic    [     SLOT_W-1:0] list_head_r    [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic    [     HEAD_W-1:0] head_word      [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
+  logic    [     HEAD_W-1:0] head_nxt_word  [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   head_t                     head_r         [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
-  head_t                     head_nxt       [ NUM_PORTS] [    NUM_VCS] [      KINDS] [NUM_PLANES];
   // Only the next state of the valid bits is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [ NUM_PLANES-1:0] list_valid_r   [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -105,7 +120,6 @@ module ins_reseq_order
   logic    [     SLOT_W-1:0] commit_slot    [   NUM_VCS] [NUM_CLASSES];
   logic    [      SEQ_W-1:0] commit_seq     [   NUM_VCS] [NUM_CLASSES];
   logic    [   NCELLS_W-1:0] commit_ncells  [   NUM_VCS] [NUM_CLASSES];
-  logic    [      SEQ_W-1:0] commit_barrier [   NUM_VCS] [NUM_CLASSES];
   logic                      commit_ro      [   NUM_VCS] [NUM_CLASSES];
   logic    [     SLOT_W-1:0] next_slot      [   NUM_VCS] [NUM_CLASSES];
 
@@ -124,7 +138,6 @@ module ins_reseq_order
   logic    [     SLOT_W-1:0] pop_slot       [  RELEASES];
   logic    [      SEQ_W-1:0] pop_seq        [  RELEASES];
   logic    [   NCELLS_W-1:0] pop_ncells     [  RELEASES];
-  logic    [      SEQ_W-1:0] pop_barrier    [  RELEASES];
   logic                      pop_ro         [  RELEASES];
   logic                      pop_chained    [  RELEASES];
   logic    [   RELEASES-1:0] chain_go;
@@ -140,11 +153,12 @@ module ins_reseq_order
   logic    [     SLOT_W-1:0] link_slot      [NUM_PLANES];
   logic    [     LINK_W-1:0] link_data      [NUM_PLANES];
   logic    [     SLOT_W-1:0] pop_next       [  RELEASES];
-  head_t                     pop_head       [  RELEASES];
+  logic    [     HEAD_W-1:0] pop_head       [  RELEASES];
   logic    [   RELEASES-1:0] pop_single;
 
   // Arrivals
   head_t                     comp_head      [NUM_PLANES];
+  logic    [     HEAD_W-1:0] comp_word      [NUM_PLANES];
 
   // Eligibility and candidates
   logic    [ NUM_PLANES-1:0] eligible       [ NUM_PORTS] [    NUM_VCS] [      KINDS];
@@ -179,11 +193,12 @@ module ins_reseq_order
       cell_meta_t meta;
       /* verilator lint_on UNUSEDSIGNAL */
       meta                 = i_comp_meta[k];
-      comp_head[k].seq     = meta.seq;
-      comp_head[k].barrier = meta.barrier;
+      comp_head[k].seq     = meta.seq[SEQ_LOW_W-1:0];
+      comp_head[k].barrier = meta.barrier[BAR_LOW_W-1:0];
       comp_head[k].ro      = meta.ro;
       comp_head[k].ncells  = meta.ncells;
       comp_head[k].met     = i_comp_met[k];
+      comp_word[k]         = comp_head[k];
     end
   end
 
@@ -203,9 +218,10 @@ module ins_reseq_order
   ) u_lists (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_offer_list(i_offer_list),
       .i_comp_valid(i_comp_valid),
       .i_comp_slot (i_comp_slot),
-      .i_comp_head (comp_head),
+      .i_comp_head (comp_word),
       .i_comp_list (i_comp_list),
       .i_pop_link  (read_link),
       .i_pop_valid (pop_valid),
@@ -217,8 +233,8 @@ module ins_reseq_order
       .o_valid     (list_valid_r),
       .o_valid_nxt (list_valid_nxt),
       .o_head_slot (list_head_r),
-      .o_head      (head_r),
-      .o_head_nxt  (head_nxt),
+      .o_head      (head_word),
+      .o_head_nxt  (head_nxt_word),
       .o_pop_next  (pop_next),
       .o_pop_head  (pop_head),
       .o_pop_single(pop_single),
@@ -296,9 +312,21 @@ module ins_reseq_order
       .o_next_seq     (o_next_seq)
   );
 
-  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0. A
-  // posted TLP leaves without its barrier, which nothing after the lists reads, so that the
-  // heads of the posted and early lists keep none.
+  // Take the head fields as their type
+  always_comb begin
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int kd = 0; kd < KINDS; kd++) begin
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            head_r[s][v][kd][k] = head_word[s][v][kd][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Report the releases in lane order, moving a lone release of lane 1 to output lane 0.
+  // TLPs leave without their barrier, which nothing after the lists reads.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       logic lane;
@@ -313,8 +341,6 @@ module ins_reseq_order
           tlp_class_e'(pop_kind[lane]);
       o_rel_meta[j].seq = pop_seq[lane];
       o_rel_meta[j].ncells = pop_ncells[lane];
-      o_rel_meta[j].barrier = (pop_kind[lane] == KIND_W'(CLS_NP)) ||
-          (pop_kind[lane] == KIND_W'(CLS_CPL)) ? pop_barrier[lane] : '0;
       o_rel_meta[j].ro = pop_ro[lane];
     end
   end
@@ -327,8 +353,8 @@ module ins_reseq_order
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_valid_nxt    (list_valid_nxt),
-      .i_head         (head_r),
-      .i_head_nxt     (head_nxt),
+      .i_head         (head_word),
+      .i_head_nxt     (head_nxt_word),
       .i_pop_valid    (next_pop_valid),
       .i_pop_src      (next_pop_src),
       .i_pop_vc       (next_pop_vc),
@@ -425,7 +451,6 @@ module ins_reseq_order
           commit_nxt[v][c].slot    = cand_slot[src][v][c];
           commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
           commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
-          commit_nxt[v][c].barrier = (c == int'(CLS_P)) ? '0 : cand_head[src][v][c].barrier;
           commit_nxt[v][c].ro      = cand_head[src][v][c].ro;
         end
         commit_good[v][c]    = commit_r[v][c].valid;
@@ -433,9 +458,7 @@ module ins_reseq_order
         commit_kind[v][c]    = commit_r[v][c].kind;
         commit_plane[v][c]   = commit_r[v][c].plane;
         commit_slot[v][c]    = commit_r[v][c].slot;
-        commit_seq[v][c]     = commit_r[v][c].seq;
         commit_ncells[v][c]  = commit_r[v][c].ncells;
-        commit_barrier[v][c] = commit_r[v][c].barrier;
         commit_ro[v][c]      = commit_r[v][c].ro;
         next_slot[v][c]      = commit_nxt[v][c].slot;
       end
@@ -444,6 +467,21 @@ module ins_reseq_order
       for (int v = 0; v < NUM_VCS; v++) begin
         early_advance[s][v] = queue_take[v][CLS_P] && (queue_src[v][CLS_P] == IDX_W'(s)) &&
                               (cand[s][v][CLS_P].kind == KIND_W'(KIND_EARLY));
+      end
+    end
+  end
+
+  // Find the whole sequence number of each commit from the next number of its stream. An
+  // unreleased TLP lies within 64 numbers at or past that number, so its low six bits place it.
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [SEQ_W-1:0] base;
+        logic [SEQ_LOW_W-1:0] ahead;
+        base = (c == int'(CLS_P)) ? frontier_r[commit_r[v][c].src][v] :
+            class_seq_r[commit_r[v][c].src][v][c];
+        ahead = commit_r[v][c].seq - base[SEQ_LOW_W-1:0];
+        commit_seq[v][c] = base + SEQ_W'(ahead);
       end
     end
   end
@@ -465,7 +503,6 @@ module ins_reseq_order
       .i_commit_slot   (commit_slot),
       .i_commit_seq    (commit_seq),
       .i_commit_ncells (commit_ncells),
-      .i_commit_barrier(commit_barrier),
       .i_commit_ro     (commit_ro),
       .i_next_slot     (next_slot),
       .i_queue_any     (queue_any),
@@ -492,7 +529,6 @@ module ins_reseq_order
       .o_pop_slot      (pop_slot),
       .o_pop_seq       (pop_seq),
       .o_pop_ncells    (pop_ncells),
-      .o_pop_barrier   (pop_barrier),
       .o_pop_ro        (pop_ro),
       .o_pop_chained   (pop_chained),
       .o_read_valid    (read_valid),

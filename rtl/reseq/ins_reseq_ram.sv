@@ -2,6 +2,7 @@
 module ins_reseq_ram #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 128,
+    parameter  bit SMALL  = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -20,12 +21,16 @@ module ins_reseq_ram #(
   localparam bit MACROS_ON = 1'b0;
 `endif
 
-  // One row of fakeregfile_64x64 macros, whose bit mask takes the write mask
-  localparam int MACRO_DEPTH = 64;
-  localparam int MACRO_WIDTH = 64;
+  // One row of fakeregfile_64x64 macros, whose bit mask takes the write mask. A table of 32
+  // words asked for as SMALL goes on fakeregfile_32x46 macros below 4 kbit as well, because
+  // its flops would cost more than the macro's area.
+  localparam bit NARROW = SMALL && (DEPTH == 32);
+  localparam int MACRO_DEPTH = NARROW ? 32 : 64;
+  localparam int MACRO_WIDTH = NARROW ? 46 : 64;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
-  localparam bit USE_MACRO = MACROS_ON && (DEPTH == MACRO_DEPTH) && (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = MACROS_ON && (DEPTH == MACRO_DEPTH) &&
+                             (NARROW || (DEPTH * WIDTH > 4096));
 
   if (USE_MACRO) begin : g_macro
     logic [WIDE_W-1:0] wdata_wide;
@@ -37,17 +42,31 @@ module ins_reseq_ram #(
     assign wmask_wide = WIDE_W'(i_wmask);
 
     for (genvar c = 0; c < COLUMNS; c++) begin : g_tile
-      fakeregfile_64x64 u_macro (
-          .rclk     (i_clk),
-          .wclk     (i_clk),
-          .ren_in   (i_re),
-          .wen_in   (i_we),
-          .raddr_in (i_raddr),
-          .waddr_in (i_waddr),
-          .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rdata_out(rdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH])
-      );
+      if (NARROW) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_re),
+            .wen_in   (i_we),
+            .raddr_in (i_raddr),
+            .waddr_in (i_waddr),
+            .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rdata_out(rdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_re),
+            .wen_in   (i_we),
+            .raddr_in (i_raddr),
+            .waddr_in (i_waddr),
+            .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rdata_out(rdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
     end
 
     assign o_rdata = rdata_wide[WIDTH-1:0];

@@ -7,7 +7,7 @@ module ins_reseq_table
     parameter  int SLOTS      = RESEQ_CELLS,
     parameter  int BANKS      = 8,
     parameter  int DESC_W     = 81,
-    parameter  int LINK_W     = 39,
+    parameter  int LINK_W     = 30,
     localparam int SLOT_W     = $clog2(SLOTS)
 ) (
     input logic i_clk,
@@ -156,14 +156,15 @@ module ins_reseq_table
     end
   end
 
-  // Write each bank from its stage
+  // Write each bank from its stage. A descriptor also clears the valid bit of the slot's link,
+  // which the top bit of a link word holds, so that a new TLP in the slot has no successor.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_we[b]    = stage_r[b].valid;
       bank_waddr[b] = stage_r[b].index;
       if (stage_r[b].desc) begin
         bank_wdata[b] = WORD_W'(stage_r[b].data[DESC_W-1:0]);
-        bank_wmask[b] = WORD_W'({DESC_W{1'b1}});
+        bank_wmask[b] = {1'b1, {(LINK_W - 1) {1'b0}}, {DESC_W{1'b1}}};
       end else begin
         bank_wdata[b] = {stage_r[b].data[LINK_W-1:0], DESC_W'(0)};
         bank_wmask[b] = {{LINK_W{1'b1}}, DESC_W'(0)};
@@ -336,6 +337,7 @@ module ins_reseq_table
       word = bank_rdata[read_bank_r[j]];
       if (staged_r[j] && staged_desc_r[j]) begin
         word[DESC_W-1:0] = staged_data_r[j][DESC_W-1:0];
+        word[WORD_W-1]   = 1'b0;
       end
       if (staged_r[j] && !staged_desc_r[j]) begin
         word[WORD_W-1:DESC_W] = staged_data_r[j][LINK_W-1:0];
