@@ -34,7 +34,7 @@ module ins_reseq_elig
     input logic             i_covered      [NUM_PORTS][NUM_VCS][NUM_CLASSES],
     input logic             i_covered_after[NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
-    // Commits that may leave this cycle
+    // Commits of the next cycle, which may leave in it
     input logic                   i_commit_good [NUM_VCS][NUM_CLASSES],
     input logic [      IDX_W-1:0] i_commit_src  [NUM_VCS][NUM_CLASSES],
     input logic [     KIND_W-1:0] i_commit_kind [NUM_VCS][NUM_CLASSES],
@@ -70,6 +70,38 @@ module ins_reseq_elig
   // Lists with a head next cycle that is not being popped
   logic [NUM_PLANES-1:0] offer_nxt    [NUM_PORTS][NUM_VCS][KINDS];
   logic [NUM_PLANES-1:0] offer_r      [NUM_PORTS][NUM_VCS][KINDS];
+
+  // Streams and early lists that hold a commit, decoded a cycle ahead
+  logic                  follows_r    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [NUM_PLANES-1:0] held_r       [NUM_PORTS][NUM_VCS];
+
+  // Decode the next commits, so that the stream compare is off the commit path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          held_r[s][v] <= '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            follows_r[s][v][c] <= 1'b0;
+          end
+        end
+      end
+    end else begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            follows_r[s][v][c] <= i_commit_good[v][c] && (i_commit_src[v][c] == IDX_W'(s)) &&
+                                  (i_commit_kind[v][c] == KIND_W'(c));
+          end
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            held_r[s][v][k] <= i_commit_good[v][CLS_P] && (i_commit_src[v][CLS_P] == IDX_W'(s)) &&
+                               (i_commit_kind[v][CLS_P] == KIND_W'(KIND_EARLY)) &&
+                               (i_commit_plane[v][CLS_P] == PLANE_IDX_W'(k));
+          end
+        end
+      end
+    end
+  end
 
   // Compare each next head's number with the next number to release and the two after it,
   // a cycle ahead. The release decision then only says how far the number moved: a head
@@ -171,8 +203,7 @@ module ins_reseq_elig
           covered = 1'b0;
           covered_after = 1'b0;
           if (kd < NUM_CLASSES) begin
-            follows = i_commit_good[v][kd] && (i_commit_src[v][kd] == IDX_W'(s)) &&
-                      (i_commit_kind[v][kd] == KIND_W'(kd));
+            follows = follows_r[s][v][kd];
           end
           if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
             covered = i_covered[s][v][kd];
@@ -205,10 +236,7 @@ module ins_reseq_elig
             endcase
 
             // Leave out the committed early list, which may be popped this cycle
-            held = (kd == KIND_EARLY) && i_commit_good[v][CLS_P] &&
-                   (i_commit_src[v][CLS_P] == IDX_W'(s)) &&
-                   (i_commit_kind[v][CLS_P] == KIND_W'(KIND_EARLY)) &&
-                   (i_commit_plane[v][CLS_P] == PLANE_IDX_W'(k));
+            held = (kd == KIND_EARLY) && held_r[s][v][k];
             o_eligible[s][v][kd][k] = offer_r[s][v][kd][k] && ok;
             o_eligible_next[s][v][kd][k] = offer_r[s][v][kd][k] && ok_next && !held;
           end

@@ -34,6 +34,11 @@ module ins_reseq_front
   localparam int WIN_W = $clog2(RESV_WINDOW);
   localparam int SKIP = 4;
 
+  // The checkpoint registers keep eight bits. Every number they are compared with lies within
+  // 64 of the next number to release, because the reservation window holds grants to 64 past
+  // it, so the compares are exact modulo 256.
+  localparam int CP_W = 8;
+
   // Posted frontier and the early-release window, whose bit 0 stands for the frontier
   logic [      SEQ_W-1:0] frontier_r   [NUM_PORTS][NUM_VCS];
   logic [      SEQ_W-1:0] frontier_nxt [NUM_PORTS][NUM_VCS];
@@ -42,15 +47,15 @@ module ins_reseq_front
   logic [      SEQ_W-1:0] class_seq_r  [NUM_PORTS][NUM_VCS][NUM_CLASSES];
   logic [      SEQ_W-1:0] class_seq_nxt[NUM_PORTS][NUM_VCS][NUM_CLASSES];
 
-  // Barrier checkpoint per source and VC. A 12-bit barrier compare reads "not met" once F has
-  // run 2,048 past it, so every TLP granted before a checkpoint is marked met when F reaches
-  // the posted grant count taken with it.
-  logic [      SEQ_W-1:0] cp_posted_r  [NUM_PORTS][NUM_VCS];
-  logic [      SEQ_W-1:0] cp_posted_nxt[NUM_PORTS][NUM_VCS];
-  logic [      SEQ_W-1:0] cp_seq_r     [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [      SEQ_W-1:0] cp_seq_nxt   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [      SEQ_W-1:0] met_upto_r   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
-  logic [      SEQ_W-1:0] met_upto_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  // Barrier checkpoint per source and VC. A barrier compare at a list head reads "not met" once
+  // F has run far past it, so every TLP granted before a checkpoint is marked met when F
+  // reaches the posted grant count taken with it.
+  logic [       CP_W-1:0] cp_posted_r  [NUM_PORTS][NUM_VCS];
+  logic [       CP_W-1:0] cp_posted_nxt[NUM_PORTS][NUM_VCS];
+  logic [       CP_W-1:0] cp_seq_r     [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [       CP_W-1:0] cp_seq_nxt   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [       CP_W-1:0] met_upto_r   [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [       CP_W-1:0] met_upto_nxt [NUM_PORTS][NUM_VCS][NUM_CLASSES];
 
   // Barriers of the next two numbers known met, registered so that the commit stage reads
   // them without a compare
@@ -59,12 +64,11 @@ module ins_reseq_front
   logic                   after_r      [NUM_PORTS][NUM_VCS][NUM_CLASSES];
   logic                   after_nxt    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
 
-  // Barrier met when the frontier is not behind it
-  function automatic logic reached(input logic [SEQ_W-1:0] frontier,
-                                   input logic [SEQ_W-1:0] barrier);
-    logic [SEQ_W-1:0] diff;
-    diff = frontier - barrier;
-    return !diff[SEQ_W-1];
+  // Number reached when the count is not behind it, modulo 256
+  function automatic logic reached(input logic [CP_W-1:0] count, input logic [CP_W-1:0] number);
+    logic [CP_W-1:0] diff;
+    diff = count - number;
+    return !diff[CP_W-1];
   endfunction
 
   // Advance the frontier over released posted TLPs. The window is kept relative to the
@@ -137,8 +141,8 @@ module ins_reseq_front
                                ((steps_idle == 0) ? 2'd0 : ((steps_idle == 1) ? 2'd1 : 2'd2));
 
         // Step non-posted and completion order
-        closed = reached(frontier_r[s][v], cp_posted_r[s][v]);
-        cp_posted_nxt[s][v] = closed ? i_next_grant[s][v][CLS_P] : cp_posted_r[s][v];
+        closed = reached(frontier_r[s][v][CP_W-1:0], cp_posted_r[s][v]);
+        cp_posted_nxt[s][v] = closed ? i_next_grant[s][v][CLS_P][CP_W-1:0] : cp_posted_r[s][v];
         cp_seq_nxt[s][v] = cp_seq_r[s][v];
         class_seq_nxt[s][v] = class_seq_r[s][v];
         met_upto_nxt[s][v] = met_upto_r[s][v];
@@ -147,30 +151,33 @@ module ins_reseq_front
         for (int c = 1; c < NUM_CLASSES; c++) begin
           logic             stepped;
           logic [SEQ_W-1:0] seq_inc;
-          logic [SEQ_W-1:0] met_idle;
-          logic [SEQ_W-1:0] met_rel;
+          logic [ CP_W-1:0] seq_low;
+          logic [ CP_W-1:0] inc_low;
+          logic [ CP_W-1:0] met_idle;
+          logic [ CP_W-1:0] met_rel;
           stepped  = i_step_class[s][v][c];
           seq_inc  = class_seq_r[s][v][c] + 1'b1;
+          seq_low  = class_seq_r[s][v][c][CP_W-1:0];
+          inc_low  = seq_inc[CP_W-1:0];
           met_idle = met_upto_r[s][v][c];
           met_rel  = met_upto_r[s][v][c];
 
           // Close the checkpoint once F has reached it, and take a new one
           if (closed) begin
-            cp_seq_nxt[s][v][c] = i_next_grant[s][v][c];
-            met_idle = reached(cp_seq_r[s][v][c], class_seq_r[s][v][c]) ? cp_seq_r[s][v][c] :
-                class_seq_r[s][v][c];
-            met_rel = reached(cp_seq_r[s][v][c], seq_inc) ? cp_seq_r[s][v][c] : seq_inc;
-          end else if (met_upto_r[s][v][c] == class_seq_r[s][v][c]) begin
-            met_rel = seq_inc;
+            cp_seq_nxt[s][v][c] = i_next_grant[s][v][c][CP_W-1:0];
+            met_idle = reached(cp_seq_r[s][v][c], seq_low) ? cp_seq_r[s][v][c] : seq_low;
+            met_rel = reached(cp_seq_r[s][v][c], inc_low) ? cp_seq_r[s][v][c] : inc_low;
+          end else if (met_upto_r[s][v][c] == seq_low) begin
+            met_rel = inc_low;
           end
           class_seq_nxt[s][v][c] = stepped ? seq_inc : class_seq_r[s][v][c];
           o_moved[s][v][c] = stepped ? 2'd1 : 2'd0;
           met_upto_nxt[s][v][c] = stepped ? met_rel : met_idle;
 
           // Compare both outcomes with the next number and the one after it, then select
-          covered_nxt[s][v][c] = stepped ? (met_rel != seq_inc) : (met_idle != class_seq_r[s][v][c]);
-          after_nxt[s][v][c] = stepped ? ((met_rel != seq_inc) && (met_rel != seq_inc + 1'b1)) :
-              ((met_idle != class_seq_r[s][v][c]) && (met_idle != seq_inc));
+          covered_nxt[s][v][c] = stepped ? (met_rel != inc_low) : (met_idle != seq_low);
+          after_nxt[s][v][c] = stepped ? ((met_rel != inc_low) && (met_rel != inc_low + 1'b1)) :
+              ((met_idle != seq_low) && (met_idle != inc_low));
         end
       end
     end

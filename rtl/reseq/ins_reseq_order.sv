@@ -122,6 +122,10 @@ module ins_reseq_order
   logic    [   NCELLS_W-1:0] commit_ncells  [   NUM_VCS] [NUM_CLASSES];
   logic                      commit_ro      [   NUM_VCS] [NUM_CLASSES];
   logic    [     SLOT_W-1:0] next_slot      [   NUM_VCS] [NUM_CLASSES];
+  logic                      next_good      [   NUM_VCS] [NUM_CLASSES];
+  logic    [      IDX_W-1:0] next_src       [   NUM_VCS] [NUM_CLASSES];
+  logic    [     KIND_W-1:0] next_kind      [   NUM_VCS] [NUM_CLASSES];
+  logic    [PLANE_IDX_W-1:0] next_plane     [   NUM_VCS] [NUM_CLASSES];
 
   // Releases per queue and per lane
   logic                      commit_out     [   NUM_VCS] [NUM_CLASSES];
@@ -365,10 +369,10 @@ module ins_reseq_order
       .i_moved        (moved),
       .i_covered      (covered_r),
       .i_covered_after(after_r),
-      .i_commit_good  (commit_good),
-      .i_commit_src   (commit_src),
-      .i_commit_kind  (commit_kind),
-      .i_commit_plane (commit_plane),
+      .i_commit_good  (next_good),
+      .i_commit_src   (next_src),
+      .i_commit_kind  (next_kind),
+      .i_commit_plane (next_plane),
       .o_eligible     (eligible),
       .o_eligible_next(eligible_next)
   );
@@ -461,6 +465,10 @@ module ins_reseq_order
         commit_ncells[v][c]  = commit_r[v][c].ncells;
         commit_ro[v][c]      = commit_r[v][c].ro;
         next_slot[v][c]      = commit_nxt[v][c].slot;
+        next_good[v][c]      = commit_nxt[v][c].valid;
+        next_src[v][c]       = commit_nxt[v][c].src;
+        next_kind[v][c]      = commit_nxt[v][c].kind;
+        next_plane[v][c]     = commit_nxt[v][c].plane;
       end
     end
     for (int s = 0; s < NUM_PORTS; s++) begin

@@ -65,6 +65,14 @@ module fv_reseq_order
   logic       [          80:0] rel_desc   [         2];
   logic       [NUM_PLANES-1:0] comp_met;
   logic       [          31:0] comp_list  [NUM_PLANES];
+  logic       [           4:0] offer_index[NUM_PLANES];
+
+  // TLPs offered in the cycle before they complete, as the cell buffer takes a last cell
+  logic       [NUM_PLANES-1:0] offer_valid;
+  logic       [    SLOT_W-1:0] offer_slot [NUM_PLANES];
+  cell_meta_t                  offer_meta [NUM_PLANES];
+  logic       [NUM_PLANES-1:0] offer_met;
+  logic       [          31:0] offer_list [NUM_PLANES];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
@@ -77,6 +85,7 @@ module fv_reseq_order
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
+      .i_offer_list(offer_index),
       .i_comp_valid(comp_valid),
       .i_comp_slot (comp_slot),
       .i_comp_meta (comp_meta),
@@ -207,41 +216,55 @@ module fv_reseq_order
     end
   end
 
-  // Deliver the head of each plane's queue as a complete TLP
+  // Offer the head of each plane's queue, which completes in the next cycle
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       record_t             rec;
       logic    [SEQ_W-1:0] diff;
+      logic    [      1:0] kind;
       rec = slot_r[fifo_slot_r[k][0]];
-      comp_valid[k] = rst_n && i_deliver[k] && (fifo_count_r[k] != '0) && !plane_hold[k];
-      comp_desc[k] = '0;
-      comp_slot[k] = SLOT_W'(fifo_slot_r[k][0]);
-      comp_meta[k] = '0;
-      comp_meta[k].src = PORT_W'(rec.src);
-      comp_meta[k].dst = '0;
-      comp_meta[k].vc = '0;
-      comp_meta[k].cls = tlp_class_e'(rec.cls);
-      comp_meta[k].seq = SEQ_W'(rec.index);
-      comp_meta[k].barrier = SEQ_W'(rec.barrier);
-      comp_meta[k].ro = rec.ro;
-      comp_meta[k].ido = rec.ido;
-      comp_meta[k].ncells = rec.ncells;
+      offer_valid[k] = rst_n && i_deliver[k] && (fifo_count_r[k] != '0) && !plane_hold[k];
+      offer_slot[k] = SLOT_W'(fifo_slot_r[k][0]);
+      offer_meta[k] = '0;
+      offer_meta[k].src = PORT_W'(rec.src);
+      offer_meta[k].dst = '0;
+      offer_meta[k].vc = '0;
+      offer_meta[k].cls = tlp_class_e'(rec.cls);
+      offer_meta[k].seq = SEQ_W'(rec.index);
+      offer_meta[k].barrier = SEQ_W'(rec.barrier);
+      offer_meta[k].ro = rec.ro;
+      offer_meta[k].ido = rec.ido;
+      offer_meta[k].ncells = rec.ncells;
 
       // Barrier check and list of the arrival, as the reorder buffer forms them
       diff = next_seq[{1'b0, rec.src}][0][CLS_P] - SEQ_W'(rec.barrier);
-      comp_met[k] = !diff[SEQ_W-1];
-      comp_list[k] = '0;
-      if (rec.cls == 2'(CLS_P) && (rec.ro || (rec.ido && comp_met[k]))) begin
-        comp_list[k][(int'(rec.src)*NUM_VCS)*4+3] = 1'b1;
-      end else begin
-        comp_list[k][(int'(rec.src)*NUM_VCS)*4+int'(rec.cls)] = 1'b1;
-      end
+      offer_met[k] = !diff[SEQ_W-1];
+      kind = (rec.cls == 2'(CLS_P) && (rec.ro || (rec.ido && offer_met[k]))) ? 2'd3 : rec.cls;
+      offer_list[k] = '0;
+      offer_list[k][(int'(rec.src)*NUM_VCS)*4+int'(kind)] = 1'b1;
+      offer_index[k] = {1'b0, rec.src, 1'b0, kind};
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         tx_room[v][c] = i_room_open ? DEPTH_W'(64) : '0;
         tx_sent[v][c] = (v == 0) ? sent[c] : '0;
       end
+    end
+  end
+
+  // Complete the offered TLPs
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      comp_valid <= '0;
+    end else begin
+      comp_valid <= offer_valid;
+    end
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      comp_desc[k] <= '0;
+      comp_slot[k] <= offer_slot[k];
+      comp_meta[k] <= offer_meta[k];
+      comp_met[k]  <= offer_met[k];
+      comp_list[k] <= offer_list[k];
     end
   end
 
@@ -291,7 +314,9 @@ module fv_reseq_order
       // Deliver
       for (int k = 0; k < NUM_PLANES; k++) begin
         if (comp_valid[k]) begin
-          slot_r[fifo_slot_r[k][0]].arrived <= 1'b1;
+          slot_r[comp_slot[k]].arrived <= 1'b1;
+        end
+        if (offer_valid[k]) begin
           fifo_slot_r[k][0] <= fifo_slot_r[k][1];
         end
       end
@@ -320,13 +345,13 @@ module fv_reseq_order
         slot_r[free_slot] <= rec;
         created_r[i_create_src][i_create_cls] <= new_index + 1'b1;
         count = fifo_count_r[i_create_plane];
-        if (comp_valid[i_create_plane]) begin
+        if (offer_valid[i_create_plane]) begin
           count = count - 1'b1;
         end
         fifo_slot_r[i_create_plane][count] <= free_slot;
       end
       for (int k = 0; k < NUM_PLANES; k++) begin
-        fifo_count_r[k] <= fifo_count_r[k] - 2'(comp_valid[k]) +
+        fifo_count_r[k] <= fifo_count_r[k] - 2'(offer_valid[k]) +
                            2'(create_ok && (i_create_plane == 1'(k)));
       end
 

@@ -17,10 +17,12 @@ BEAT_CELLS = 4.0
 # Cells in the copy's window
 COPY_WINDOW = 32
 
-# Output queue caps per class and descriptors per queue. With at least FLIGHT_TLPS
-# descriptors free the room is the cells left, otherwise no more than the free descriptors.
+# Output queue caps per class and descriptors per queue, of which the room counts all but
+# DESC_MARGIN. With at least FLIGHT_TLPS counted descriptors free the room is the cells left,
+# otherwise no more than the free counted descriptors.
 QUEUE_CAPS = (128, 64, 64)
-QUEUE_DESCRIPTORS = 16
+QUEUE_DESCRIPTORS = 20
+DESC_MARGIN = 4
 FLIGHT_TLPS = 12
 
 
@@ -46,7 +48,7 @@ class OutputQueueEnv(Env):
         for vc in range(NUM_VCS):
             for cls in range(NUM_CLASSES):
                 cells = self.tx_cap[vc][cls] - self.tx_held[vc][cls]
-                descriptors = QUEUE_DESCRIPTORS - self.tx_queue_tlps[vc][cls]
+                descriptors = QUEUE_DESCRIPTORS - DESC_MARGIN - self.tx_queue_tlps[vc][cls]
                 if descriptors < FLIGHT_TLPS:
                     cells = min(cells, descriptors)
                 room.append(max(0, min(cells, (1 << DEPTH_W) - 1)))
@@ -201,7 +203,7 @@ async def test_copy_rate_spread_sources(dut):
 @cocotb.test()
 async def test_copy_keeps_descriptors(dut):
     """Mixed 1-cell and 9-cell writes into an output queue that drains slowly, so that its
-    descriptors run short. The room rule must keep every queue within its 16 descriptors."""
+    descriptors run short. The room rule must keep every queue within its 20 descriptors."""
     env = make_env(dut, 42)
     await env.start()
     env.gap_rate = 0.0
