@@ -310,10 +310,39 @@ CPL         Completions
 
 There is one list of each kind per source, VC and plane, in arrival order. A
 plane delivers the TLPs of one stream in sequence order, so the next TLP of a
-stream is always at the head of one of its lists. The list heads (slot,
-number, barrier, RO, met, size) and tails are registers. The rest of each list
-is a chain of links in the slot table: the link of a TLP holds the slot and
-head fields of the TLP after it.
+stream is always at the head of one of its lists. Registers hold, per list,
+only the valid bit, the head's slot and the head fields that the release
+decision compares:
+
+============ ====== =====================================================
+Head field   Bits   Why the width suffices
+============ ====== =====================================================
+Number       6      An unreleased TLP is at most 63 past the next number
+                    of its stream, because a request 64 or more past it is
+                    denied. The number is compared modulo 64.
+Barrier      8      NP and CPL only. The restamp keeps a barrier at most
+                    64 ahead of ``F``, so the compare modulo 256 never
+                    reads a barrier as met too early. It can read "not
+                    met" once ``F`` is 128 or more past, which the
+                    checkpoint covers (see Release rules).
+Met, RO      1 each Met for NP and CPL only
+Size         4      Cells, for the room check of the commit
+============ ====== =====================================================
+
+The whole number of a released TLP is formed from its stream's next number
+(``F`` for posted) and the six bits, and its barrier is not passed on,
+because nothing after the lists reads it. The rest of each list is a chain of
+links in the slot table: the link of a TLP holds a valid bit, the slot and the
+head fields of the TLP after it. A popped TLP whose link is not valid is the
+last of its list.
+
+The tails are kept in a table per plane, because a plane appends only to its
+own lists, with one word per source and VC that holds the tails of the four
+kinds. The word of the list that an offered last cell joins is read in the
+cycle of the offer, and the tail is written in the next cycle, when the TLP
+completes. A read in the cycle of the write returns the old word, so a tail
+written in the cycle of the read is taken from a register instead. Each table
+has one read and one write a cycle and never waits.
 
 When a TLP joins a list that is not empty, a link is made at the list's tail.
 No link is made when that tail is released alone in the same cycle, because
@@ -369,17 +398,22 @@ Table             Entries                  Where             Accesses a cycle
 Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
                                            banks of 64
                                            (macros)
-Slot table        512 x 120 bits: 81 of    8 banks of 64     1 write and
-                  descriptor, 39 of link   words, one per    1 read per bank
+Slot table        512 x 111 bits: 81 of    8 banks of 64     1 write and
+                  descriptor, 30 of link   words, one per    1 read per bank
                                            cell bank, each
                                            ``ins_reseq_ram``
                                            on two 64 x 64
                                            register-file
                                            macros
+Tails             32 x 36 bits per plane,  one                1 read, 1 write
+                  one slot per kind        ``ins_reseq_ram``  per plane
+                                           per plane on a
+                                           32 x 46 register-
+                                           file macro
 Link queues       5 links per plane        registers         1 push, 1 write
 Staged writes     1 per bank               registers         1 write
-List heads, tails 512 lists                registers         all heads each
-                                                             cycle
+List heads        512 lists, 14 to 29 bits registers         all heads each
+                  each                                       cycle
 Skid FIFOs        5 x 307 bits per plane   registers         1 push, 1 pop
 ================= ======================== ================= =================
 
@@ -390,8 +424,15 @@ complete in one cycle therefore go to different banks and never wait. Each
 bank's write is registered, so the RAM is written one cycle after the write is
 chosen, and a read of the same word in that cycle takes the staged write's
 bits over the RAM's. A descriptor and a link go into different bits of one
-word at different times, so the wrapper writes under a bit mask. The table
-needs 16 macros and 65,536 bits, one copy.
+word at different times, so the wrapper writes under a bit mask. A
+descriptor also clears the link's valid bit, so that a TLP in a reused slot
+has no successor until its own link is written. The table needs 16 macros and
+65,536 bits, one copy.
+
+The tail tables hold 1,152 bits each, below the 4 kbit at which the RAM
+wrappers move to macros. ``ins_reseq_ram`` puts them on one
+``fakeregfile_32x46`` each all the same (``SMALL``), because the 4,608 bits
+of the four tables would otherwise be flops. At 4 ports they are flops.
 
 A link goes to the bank of the TLP it follows, which any other write may also
 want. A descriptor takes its bank first, and each plane queues its links, the
@@ -442,19 +483,21 @@ cycle later than it could. This only delays it.
 
 A barrier is met once ``F`` has reached it. The compare is made when the TLP
 arrives and in every cycle at each list head, and a met result is latched in
-the head and in the list link that points to the TLP. That alone is not enough, because ``F`` can run
-2,048 or more past a barrier while the TLP waits behind another TLP of its
-list or on a plane, and the 12-bit compare then reads "not met". The unit
+the head and in the list link that points to the TLP. The compare at arrival
+takes all 12 bits, the one at the head the 8 bits that the head keeps. That
+alone is not enough, because ``F`` can run 128 or more past a barrier while
+the TLP waits behind another TLP of its list or on a plane, and the 8-bit
+compare then reads "not met". The unit
 therefore also keeps a barrier checkpoint per source and VC, as the ordering
 model specification decides (section Findings):
 
 ================= ===== =====================================================
 Register          Width Meaning
 ================= ===== =====================================================
-``cp_posted``     12    Next posted number to grant when the checkpoint was
+``cp_posted``     8     Next posted number to grant when the checkpoint was
                         taken
-``cp_seq[cls]``   12    Next NP or CPL number to grant when it was taken
-``met_upto[cls]`` 12    Every NP or CPL TLP of the stream below this number
+``cp_seq[cls]``   8     Next NP or CPL number to grant when it was taken
+``met_upto[cls]`` 8     Every NP or CPL TLP of the stream below this number
                         has met its barrier
 ================= ===== =====================================================
 
@@ -468,13 +511,14 @@ release. All registers reset to zero.
 This is sound because barriers only name posted TLPs that were granted before
 the TLP itself. A TLP numbered below ``cp_seq`` was granted before the
 checkpoint, when at most ``cp_posted`` posted TLPs had been granted, so its
-barrier is at most ``cp_posted``. The compares cannot wrap: ``cp_posted`` is
-never more than 64 ahead of ``F``, because the window holds grants to 64 past
-``F``, and ``met_upto`` lies within 64 of the next number to release. A
-checkpoint closes as soon as the posted TLPs granted before it have all been
-released, so a TLP held anywhere, for any time, is covered by the second
-checkpoint after its grant. Note that the 12-bit compare of a barrier can only
-err towards "not met", because a barrier is never more than 64 ahead of ``F``.
+barrier is at most ``cp_posted``. The compares cannot wrap, and 8 bits are
+enough for them: ``cp_posted`` is never more than 64 ahead of ``F``, because
+the window holds grants to 64 past ``F``, and ``met_upto`` and ``cp_seq`` lie
+within 64 of the next number to release. A checkpoint closes as soon as the
+posted TLPs granted before it have all been released, so a TLP held anywhere,
+for any time, is covered by the second checkpoint after its grant. Note that
+the 8-bit compare of a barrier at a head can only err towards "not met",
+because a barrier is never more than 64 ahead of ``F``.
 
 Release arbitration
 -------------------

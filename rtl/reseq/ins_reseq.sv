@@ -39,9 +39,7 @@ module ins_reseq
   localparam int INDEX_W = $clog2(MAX_TLP_CELLS);
   localparam int SKID_CNT_W = $clog2(PLANE_CREDITS + 1);
   localparam int IDX_W = $clog2(NUM_PORTS);
-  localparam int KINDS = 4;
   localparam int KIND_EARLY = 3;
-  localparam int LISTS = NUM_PORTS * NUM_VCS * KINDS;
   localparam int LIST_IDX_W = IDX_W + VC_W + 2;
 
   // Everything outside the source floors is shared, because writers wait for banks
@@ -78,9 +76,7 @@ module ins_reseq
   skid_t                             skid_head     [    NUM_PLANES];
   skid_t                             offer         [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] offer_met;
-  logic         [         LISTS-1:0] offer_list    [    NUM_PLANES];
   logic         [    LIST_IDX_W-1:0] offer_index   [    NUM_PLANES];
-  logic         [         LISTS-1:0] comp_list_r   [    NUM_PLANES];
   logic         [    NUM_PLANES-1:0] skid_push;
   logic         [    NUM_PLANES-1:0] skid_pop;
   logic         [    NUM_PLANES-1:0] skid_empty;
@@ -184,32 +180,17 @@ module ins_reseq
     end
   end
 
-  // Find the list each offered cell's TLP joins, one-hot, so that the append fans out from
-  // registers. Posted TLPs with RO, or with IDO and a met barrier, go to the early lists.
+  // Find the list each offered cell's TLP joins. Posted TLPs with RO, or with IDO and a met
+  // barrier, go to the early lists.
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
-      logic early;
-      int   kind;
+      logic       early;
+      logic [1:0] kind;
       early = (offer[k].meta.cls == CLS_P) &&
               (offer[k].meta.ro || (offer[k].meta.ido && offer_met[k]));
-      kind = early ? KIND_EARLY : int'(offer[k].meta.cls);
-      offer_index[k] = {offer[k].meta.src[IDX_W-1:0], offer[k].meta.vc, 2'(kind)};
-      offer_list[k] = '0;
-      for (int s = 0; s < NUM_PORTS; s++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          for (int kd = 0; kd < KINDS; kd++) begin
-            offer_list[k][(s*NUM_VCS+v)*KINDS+kd] =
-                (offer[k].meta.src[IDX_W-1:0] == IDX_W'(s)) && (offer[k].meta.vc == VC_W'(v)) &&
-                (kind == kd);
-          end
-        end
-      end
+      kind = early ? 2'(KIND_EARLY) : 2'(offer[k].meta.cls);
+      offer_index[k] = {offer[k].meta.src[IDX_W-1:0], offer[k].meta.vc, kind};
     end
-  end
-
-  // Register every cycle, qualified by the completion valid
-  always_ff @(posedge i_clk) begin
-    comp_list_r <= offer_list;
   end
 
   // Return a plane credit for every cell that leaves its skid. Note the offers left waiting,
@@ -364,7 +345,6 @@ module ins_reseq
       .i_comp_slot (comp_slot_r),
       .i_comp_meta (comp_meta_r),
       .i_comp_met  (comp_met_r),
-      .i_comp_list (comp_list_r),
       .i_comp_desc (comp_word),
       .o_plane_hold(plane_hold),
       .i_tx_room   (i_tx_room),

@@ -24,11 +24,10 @@ module ins_reseq_lists
     // List of the TLP that each plane may complete next cycle, for the tail read
     input logic [LIST_IDX_W-1:0] i_offer_list[NUM_PLANES],
 
-    // Complete TLPs, at most one per plane, with their lists found a cycle ahead
+    // Complete TLPs, at most one per plane, whose lists were offered a cycle ahead
     input logic [NUM_PLANES-1:0] i_comp_valid,
     input logic [    SLOT_W-1:0] i_comp_slot [NUM_PLANES],
     input logic [    HEAD_W-1:0] i_comp_head [NUM_PLANES],
-    input logic [     LISTS-1:0] i_comp_list [NUM_PLANES],
 
     // Links of the entries being popped, read a cycle ahead
     input logic [LINK_W-1:0] i_pop_link[RELEASES],
@@ -99,6 +98,7 @@ module ins_reseq_lists
   logic  [  NUM_PLANES-1:0] tail_fwd_r;
   logic  [      SLOT_W-1:0] tail_fwd_slot_r [NUM_PLANES];
   logic  [      SLOT_W-1:0] tail          [NUM_PLANES];
+  logic  [       LISTS-1:0] comp_list     [NUM_PLANES];
 
   // Links to write
   logic  [NUM_PLANES-1:0] link_valid;
@@ -133,6 +133,13 @@ module ins_reseq_lists
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_PLANES; k++) begin
       read_list_r[k] <= i_offer_list[k];
+    end
+  end
+
+  // Decode the list that each completing TLP joins
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      comp_list[k] = LISTS'(1) << read_list_r[k];
     end
   end
 
@@ -216,7 +223,7 @@ module ins_reseq_lists
                 single = o_pop_single[j];
               end
             end
-            append = i_comp_valid[k] && i_comp_list[k][(s*NUM_VCS+v)*KINDS+kd];
+            append = i_comp_valid[k] && comp_list[k][(s*NUM_VCS+v)*KINDS+kd];
 
             // Latch barriers met at the head
             if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
@@ -310,7 +317,7 @@ module ins_reseq_lists
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int kd = 0; kd < KINDS; kd++) begin
           for (int k = 0; k < NUM_PLANES; k++) begin
-            if (i_comp_valid[k] && i_comp_list[k][(s*NUM_VCS+v)*KINDS+kd]) begin
+            if (i_comp_valid[k] && comp_list[k][(s*NUM_VCS+v)*KINDS+kd]) begin
               shadow_tail_r[s][v][kd][k] <= i_comp_slot[k];
             end
           end
@@ -326,14 +333,28 @@ module ins_reseq_lists
     assign read_kind = read_list_r[k][KIND_W-1:0];
     assign read_vc = read_list_r[k][KIND_W+:VC_W];
     assign read_src = read_list_r[k][KIND_W+VC_W+:IDX_W];
-    a_comp_list_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comp_valid[k] |-> i_comp_list[k][(int'(read_src)*NUM_VCS+int'(read_vc))*KINDS+
-                                         int'(read_kind)]);
     a_tail_read_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_link_valid[k] |-> (tail[k] == shadow_tail_r[read_src][read_vc][read_kind][k]));
   end
+  // Appends to a list whose lone entry leaves in the same cycle, for the tests only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PLANES-1:0] append_on_lone_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int k = 0; k < NUM_PLANES; k++) begin
+      append_on_lone_pop[k] = 1'b0;
+      for (int j = 0; j < RELEASES; j++) begin
+        if (i_comp_valid[k] && i_pop_valid[j] && o_pop_single[j] &&
+            (i_pop_plane[j] == PLANE_IDX_W'(k)) &&
+            ({i_pop_src[j], i_pop_vc[j], i_pop_kind[j]} == read_list_r[k])) begin
+          append_on_lone_pop[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar j = 0; j < RELEASES; j++) begin : g_chk_pop
     a_single_is_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,6 @@ module ins_reseq_order
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int SENT_W      = $clog2(CELLS_PER_BEAT + 1),
     localparam int COPY_CNT_W  = $clog2(COPY_DEPTH + 1),
-    localparam int LISTS       = NUM_PORTS * NUM_VCS * 4,
     localparam int LIST_IDX_W  = $clog2(NUM_PORTS) + VC_W + 2
 ) (
     input logic i_clk,
@@ -27,7 +26,6 @@ module ins_reseq_order
     input logic       [    SLOT_W-1:0] i_comp_slot [NUM_PLANES],
     input cell_meta_t                  i_comp_meta [NUM_PLANES],
     input logic       [NUM_PLANES-1:0] i_comp_met,
-    input logic       [     LISTS-1:0] i_comp_list [NUM_PLANES],
     input logic       [    DESC_W-1:0] i_comp_desc [NUM_PLANES],
 
     // Planes whose next TLP must not complete yet
@@ -226,7 +224,6 @@ module ins_reseq_order
       .i_comp_valid(i_comp_valid),
       .i_comp_slot (i_comp_slot),
       .i_comp_head (comp_word),
-      .i_comp_list (i_comp_list),
       .i_pop_link  (read_link),
       .i_pop_valid (pop_valid),
       .i_pop_src   (pop_src),

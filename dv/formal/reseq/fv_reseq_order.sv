@@ -64,7 +64,6 @@ module fv_reseq_order
   logic       [          80:0] comp_desc  [NUM_PLANES];
   logic       [          80:0] rel_desc   [         2];
   logic       [NUM_PLANES-1:0] comp_met;
-  logic       [          31:0] comp_list  [NUM_PLANES];
   logic       [           4:0] offer_index[NUM_PLANES];
 
   // TLPs offered in the cycle before they complete, as the cell buffer takes a last cell
@@ -72,7 +71,6 @@ module fv_reseq_order
   logic       [    SLOT_W-1:0] offer_slot [NUM_PLANES];
   cell_meta_t                  offer_meta [NUM_PLANES];
   logic       [NUM_PLANES-1:0] offer_met;
-  logic       [          31:0] offer_list [NUM_PLANES];
   logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
   logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
@@ -90,7 +88,6 @@ module fv_reseq_order
       .i_comp_slot (comp_slot),
       .i_comp_meta (comp_meta),
       .i_comp_met  (comp_met),
-      .i_comp_list (comp_list),
       .i_comp_desc (comp_desc),
       .o_plane_hold(plane_hold),
       .i_tx_room   (tx_room),
@@ -240,8 +237,6 @@ module fv_reseq_order
       diff = next_seq[{1'b0, rec.src}][0][CLS_P] - SEQ_W'(rec.barrier);
       offer_met[k] = !diff[SEQ_W-1];
       kind = (rec.cls == 2'(CLS_P) && (rec.ro || (rec.ido && offer_met[k]))) ? 2'd3 : rec.cls;
-      offer_list[k] = '0;
-      offer_list[k][(int'(rec.src)*NUM_VCS)*4+int'(kind)] = 1'b1;
       offer_index[k] = {1'b0, rec.src, 1'b0, kind};
     end
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -264,7 +259,6 @@ module fv_reseq_order
       comp_slot[k] <= offer_slot[k];
       comp_meta[k] <= offer_meta[k];
       comp_met[k]  <= offer_met[k];
-      comp_list[k] <= offer_list[k];
     end
   end
 

@@ -1,10 +1,10 @@
-"""Release rate of lists and streams through the reorder buffer."""
+"""Release rate of lists and streams through the reorder buffer, and its list tail tables."""
 
 import os
 
 import cocotb
 
-from reseq_env import NP, P, Env
+from reseq_env import NP, P, Env, read_int
 
 # Held TLPs of one stream, more than its floor and posted cap let in at once
 STREAM_TLPS = 160
@@ -209,3 +209,98 @@ async def test_slot_table_waits(dut):
     assert waits > 0, "no link waited for its bank"
     assert forwarded > 0, "no release read a link that was still waiting"
     assert staged > 0, "no release read a word whose write landed in the cycle of the read"
+
+
+class TailProbe:
+    """Counts, cycle by cycle, the cases of the list tail tables: a tail read in the cycle of
+    its write and taken from the write, and a TLP that joins a list whose lone entry leaves in
+    the same cycle."""
+
+    def __init__(self, dut):
+        self.lists = dut.u_dut.u_order.u_lists
+        self.forwarded = 0
+        self.lone_pops = 0
+
+    def sample(self):
+        forward = str(self.lists.tail_fwd_r.value)
+        linked = str(self.lists.o_link_valid.value)
+        self.forwarded += sum(1 for a, b in zip(forward, linked) if a == "1" and b == "1")
+        self.lone_pops += read_bits(self.lists.append_on_lone_pop)
+
+
+async def run_probed(env, probe, cycles):
+    for _ in range(cycles):
+        await env.step()
+        probe.sample()
+
+
+@cocotb.test()
+async def test_tail_table_back_to_back(dut):
+    """One one-cell stream pinned to each plane, so that every plane appends to the same list in
+    consecutive cycles and reads the tail that the cycle before wrote, while the list releases
+    its lone head in the cycle of an append."""
+    env = make_env(dut, 45)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    probe = TailProbe(dut)
+    planes = env.num_planes
+
+    # Hold the lists behind closed queues, then stream through them
+    set_rooms(env, 0, 0)
+    for index in range(100 * planes):
+        env.add_tlp(1 + index % planes, 0, P, 1, plane=index % planes)
+    await run_probed(env, probe, 300)
+    held = env.granted_count - env.released
+    env.log.info("tail table: %d TLPs held, %d tails taken from the write of the cycle before",
+                 held, probe.forwarded)
+    set_rooms(env, 512, 64)
+    await env.drain(2000, "tail table, held")
+
+    # Send with gaps, so that lists hold one TLP and appends meet the release of that TLP
+    env.gap_rate = 0.5
+    for index in range(100 * planes):
+        env.add_tlp(1 + index % planes, 1, P, 1, plane=index % planes)
+    start = env.cycle
+    while not env.done() and env.cycle - start < 6000:
+        await env.step()
+        probe.sample()
+    await env.drain(500, "tail table")
+    env.log.info("tail table: %d tails taken from the write of the cycle before, %d appends to "
+                 "a list whose lone entry left in that cycle", probe.forwarded, probe.lone_pops)
+    env.finish("tail table")
+    assert held >= 64, f"only {held} TLPs held behind the closed queues"
+    assert probe.forwarded > 0, "no tail was read in the cycle of its write"
+    assert probe.lone_pops > 0, "no TLP joined a list whose lone entry left in that cycle"
+
+
+@cocotb.test()
+async def test_tail_table_near_full(dut):
+    """Park most of the buffer in lists behind closed queues, then stream one-cell writes of
+    posted VC 0 through the lists of every plane with only that queue open, so that tails are
+    read and written while the buffer and the slot table are nearly full."""
+    env = make_env(dut, 46)
+    await env.start()
+    env.gap_rate = 0.0
+    env.plane_delay = (0, 0)
+    probe = TailProbe(dut)
+    set_rooms(env, 0, 0)
+    await env.park_in_half_the_banks()
+    held = env.granted_count - env.released
+    free_parked = read_int(dut.u_dut.free_cells)
+    env.log.info("tail table near full: %d TLPs parked, %d cells free", held, free_parked)
+    env.tx_cap[0][P] = 512
+    env.tx_drain[0][P] = 64
+    planes = env.num_planes
+    for index in range(200 * planes):
+        env.add_tlp(index % env.num_ports, 0, P, 1, plane=index % planes)
+    await run_probed(env, probe, 1500)
+    env.log.info("tail table near full: fewest free cells %d, %d tails taken from the write of "
+                 "the cycle before, %d appends to a list whose lone entry left", env.min_free,
+                 probe.forwarded, probe.lone_pops)
+    set_rooms(env, 512, 64)
+    await env.drain(20000, "tail table near full")
+    env.finish("tail table near full")
+    assert held >= 430, f"only {held} TLPs parked"
+    assert env.min_free <= 16, f"buffer never came near full ({env.min_free} cells free)"
+    assert probe.forwarded > 0, "no tail was read in the cycle of its write"
