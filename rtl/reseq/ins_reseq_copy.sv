@@ -47,6 +47,7 @@ module ins_reseq_copy
   localparam int WIN_W = $clog2(WINDOW);
   localparam int WIN_CNT_W = $clog2(WINDOW + 1);
   localparam int FLIGHT_W = $clog2(FLIGHT + 1);
+  localparam int BANK_W = $clog2(BANKS);
 
   typedef struct packed {
     logic [SLOT_W-1:0]                    slot;
@@ -58,6 +59,7 @@ module ins_reseq_copy
     logic              first;
     logic              last;
     cell_meta_t        meta;
+    logic [BANKS-1:0]  bank;
     logic [SLOT_W-1:0] addr;
   } cell_info_t;
 
@@ -107,6 +109,7 @@ module ins_reseq_copy
   logic       [     WINDOW-1:0] from_head_nxt;
   logic       [     WINDOW-1:0] chosen;
   logic       [     SLOT_W-1:0] win_addr       [  WINDOW];
+  logic       [      BANKS-1:0] win_bank       [  WINDOW];
 
   // Entries at the head, one-hot per lane, and what they hold
   logic       [     WINDOW-1:0] head_lane_r    [   LANES];
@@ -191,12 +194,14 @@ module ins_reseq_copy
         lane_info[j].last  = (int'(index_r) + j == int'(head0.meta.ncells) - 1);
         lane_info[j].meta  = head0.meta;
         lane_info[j].addr  = cell_addr(head0.slot, head0.cells, int'(index_r) + j);
+        lane_info[j].bank  = BANKS'(1) << lane_info[j].addr[SLOT_W-1-:BANK_W];
       end else if (j - remain < size1) begin
         lane_valid[j]      = 1'b1;
         lane_info[j].first = (j - remain == 0);
         lane_info[j].last  = (j - remain == size1 - 1);
         lane_info[j].meta  = head1.meta;
         lane_info[j].addr  = cell_addr(head1.slot, head1.cells, j - remain);
+        lane_info[j].bank  = BANKS'(1) << lane_info[j].addr[SLOT_W-1-:BANK_W];
       end
     end
 
@@ -233,6 +238,7 @@ module ins_reseq_copy
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
       win_addr[i] = win_info_r[i].addr;
+      win_bank[i] = win_info_r[i].bank;
     end
   end
 
@@ -245,6 +251,7 @@ module ins_reseq_copy
       .i_unread     (unread_r),
       .i_from_head  (from_head_r),
       .i_addr       (win_addr),
+      .i_bank       (win_bank),
       .o_chosen     (chosen),
       .o_choose     (choose),
       .o_choose_slot(choose_slot),

@@ -17,6 +17,7 @@ module ins_reseq_copy_pick
     input logic [WINDOW-1:0] i_unread,
     input logic [WINDOW-1:0] i_from_head,
     input logic [SLOT_W-1:0] i_addr     [WINDOW],
+    input logic [ BANKS-1:0] i_bank     [WINDOW],
 
     // The oldest unread cell of the four oldest banks, one per read lane
     output logic [        WINDOW-1:0] o_chosen,
@@ -48,7 +49,8 @@ module ins_reseq_copy_pick
     return vec & ~below;
   endfunction
 
-  // Find the oldest unread entry of every bank. Entries from the head to the end of the ring
+  // Find the oldest unread entry of every bank, from the bank of each entry decoded as it
+  // entered the window. Entries from the head to the end of the ring
   // come before the ones that wrapped, so the entries past the head are put below all
   // entries in a vector of two window lengths and its lowest bit wins. Its place in that
   // vector is the age key.
@@ -57,7 +59,7 @@ module ins_reseq_copy_pick
       logic [  WINDOW-1:0] in_bank;
       logic [2*WINDOW-1:0] first;
       for (int i = 0; i < WINDOW; i++) begin
-        in_bank[i] = i_unread[i] && (i_addr[i][SLOT_W-1-:BANK_W] == BANK_W'(unsigned'(b)));
+        in_bank[i] = i_unread[i] && i_bank[i][b];
       end
       first        = lowest_one({in_bank, in_bank & i_from_head});
       bank_pick[b] = first[WINDOW-1:0] | first[2*WINDOW-1:WINDOW];
@@ -153,6 +155,11 @@ module ins_reseq_copy_pick
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_choose[p] |-> ($countones(
         bank_first
     ) <= p));
+  end
+  for (genvar i = 0; i < WINDOW; i++) begin : g_chk_bank
+    a_bank_matches_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_unread[i] |-> (i_bank[i] == (BANKS'(1) << i_addr[i][SLOT_W-1-:BANK_W])));
   end
   for (genvar i = 0; i < WINDOW; i++) begin : g_chk_chosen
     a_chosen_oldest_four :
