@@ -26,7 +26,7 @@ Module              Contents
                     connections between the parts
 ``ins_reseq_resv``  Reservation accounting and the grant or deny decision
 ``ins_reseq_order`` Release rules, the commit stage and the release lanes
-``ins_reseq_lists`` Per-plane lists, their heads and their links
+``ins_reseq_lists`` Per-plane lists, their heads, and the tail tables
 ``ins_reseq_front`` Posted frontier, early-release window and class order
 ``ins_reseq_copy``  Copy queue, cell window, buffer reads, frees and the
                     cells to ``ins_tx``
@@ -296,7 +296,7 @@ unmet for one cycle longer. An IDO write whose barrier is met only by the
 newer frontier joins its in-order list instead of the early list, which the
 ordering rules allow. When the last cell is taken the TLP is complete. In the
 next cycle it joins its list, and its descriptor (the addresses of its first
-cell and of its other cells but the last, IDO, pool and dword count) goes to
+cell and of its other cells but the last, RO, IDO, pool and dword count) goes to
 the slot table (see Storage):
 
 =========== ================================================================
@@ -325,7 +325,8 @@ Barrier      8      NP and CPL only. The restamp keeps a barrier at most
                     reads a barrier as met too early. It can read "not
                     met" once ``F`` is 128 or more past, which the
                     checkpoint covers (see Release rules).
-Met, RO      1 each Met for NP and CPL only
+Met, RO      1 each NP and CPL keep met, CPL keeps RO. The RO bit of other
+                    TLPs goes in the descriptor.
 Size         4      Cells, for the room check of the commit
 ============ ====== =====================================================
 
@@ -398,7 +399,7 @@ Table             Entries                  Where             Accesses a cycle
 Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
                                            banks of 64
                                            (macros)
-Slot table        512 x 111 bits: 81 of    8 banks of 64     1 write and
+Slot table        512 x 112 bits: 82 of    8 banks of 64     1 write and
                   descriptor, 30 of link   words, one per    1 read per bank
                                            cell bank, each
                                            ``ins_reseq_ram``
@@ -677,6 +678,12 @@ Label                            Property
 ``a_caps_fit_pool``              The caps add up to no more than the shared pool
 ``a_one_claimant``               A (VC, class) has at most one claimant
 ``a_claimant_not_waiting``       A claimant is not in its waiting set
+``a_tail_read_current``         The tail read for a link is the list's last entry,
+                                 also when it was written in the cycle of the read
+``a_single_is_tail``             A popped entry has no link exactly when it is its
+                                 list's last entry
+``a_bank_matches_addr``          The bank of a copy window entry, decoded as it
+                                 entered, is the bank of its cell address
 ``a_two_releases``               At most two releases a cycle
 ``a_one_release_per_queue``      A queue releases at most one TLP a cycle
 ``a_chain_on_empty_queue``       A chain releases only on a queue with no commit
@@ -774,7 +781,10 @@ These checks run in every test of the bench, beside the design assertions
 ``a_cell_written_once`` and ``a_free_only_held``.
 
 ``test_copy_rate`` models the output queue as the interface between the two
-units states it, rather than running ``ins_tx``. Before the 12-TLP rule it
+units states it, rather than running ``ins_tx``: caps of 128, 64 and 64 cells,
+20 descriptors a queue of which the room counts 16, and the room bounded by the
+free counted descriptors while fewer than 12 are free. The model fails a test
+if a queue is given more than 20 TLPs. Before the 12-TLP rule it
 measured 1.23 cells a cycle with pinned planes and 1.25 with random planes,
 which matched the top-level figure, and with the rule it measures 3.33 and
 3.32. With its threshold set to 2 instead of 12 in a copy of the test,

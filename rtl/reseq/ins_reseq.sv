@@ -58,6 +58,7 @@ module ins_reseq
   typedef struct packed {
     logic [SLOT_W-1:0]                    first;
     logic [MAX_TLP_CELLS-3:0][SLOT_W-1:0] cells;
+    logic                                 ro;
     logic                                 ido;
     logic                                 pool;
     logic [TLP_DW_W-1:0]                  dwords;
@@ -280,6 +281,7 @@ module ins_reseq
         comp_meta_r[k]        <= offer[k].meta;
         comp_met_r[k]         <= offer_met[k];
         comp_desc_r[k].first  <= offer[k].first ? wr_addr[k] : first_addr_r[k];
+        comp_desc_r[k].ro     <= offer[k].meta.ro;
         comp_desc_r[k].ido    <= offer[k].meta.ido;
         comp_desc_r[k].pool   <= offer[k].meta.pool;
         comp_desc_r[k].dwords <= offer[k].meta.dwords;
@@ -302,6 +304,7 @@ module ins_reseq
       rel_first[j]            = desc.first;
       rel_desc_meta[j]        = rel_meta[j];
       rel_desc_meta[j].dst    = i_port_id;
+      rel_desc_meta[j].ro     = desc.ro;
       rel_desc_meta[j].ido    = desc.ido;
       rel_desc_meta[j].pool   = desc.pool;
       rel_desc_meta[j].dwords = desc.dwords;

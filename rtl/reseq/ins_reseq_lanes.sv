@@ -127,6 +127,9 @@ module ins_reseq_lanes
   logic [RELEASES-1:0] chain_arm_nxt;
   logic [RELEASES-1:0] chain_ok;
   logic [RELEASES-1:0] chain_go;
+  logic [RELEASES-1:0] chain_ok_early;
+  logic [RELEASES-1:0] chain_go_early;
+  logic [  QUEUES-1:0] chain_q_early;
   logic [RELEASES-1:0] chain_lane;
   logic [RELEASES-1:0] free_lane;
   logic [RELEASES-1:0] chain_placed;
@@ -205,6 +208,7 @@ module ins_reseq_lanes
       endcase
       room_ok = !room_left_r[vc][cls][ROOM_W-1] &&
                 (room_left_r[vc][cls] >= ROOM_W'(pop_head[i].ncells));
+      chain_ok_early[i] = pop_r[i].valid && chain_arm_r[i] && next_seq && barrier_met && room_ok;
       chain_ok[i] = pop_r[i].valid && chain_arm_r[i] && !i_pop_single[i] && next_seq &&
                     barrier_met && room_ok;
     end
@@ -256,6 +260,20 @@ module ins_reseq_lanes
     chain_go[0] = chain_placed[0] && chain_ok[0] && chain_bank_ok[0] && (budget >= 1);
     chain_go[1] = chain_placed[1] && chain_ok[1] && chain_bank_ok[1] &&
                   (budget >= (chain_go[0] ? 2 : 1));
+
+    // Find the chains as if every popped TLP had a successor, for the lanes of the next
+    // cycle only. Whether a successor exists comes with the link from the slot table, and it
+    // fans out to every list, so the lane choice leaves it out and may give or keep back a
+    // lane that the exact chains would not. The releases themselves check the room exactly.
+    chain_go_early[0] = chain_placed[0] && chain_ok_early[0] && chain_bank_ok[0] && (budget >= 1);
+    chain_go_early[1] = chain_placed[1] && chain_ok_early[1] && chain_bank_ok[1] &&
+                        (budget >= (chain_go_early[0] ? 2 : 1));
+    chain_q_early = '0;
+    for (int i = 0; i < RELEASES; i++) begin
+      if (chain_go_early[i]) begin
+        chain_q_early[chain_queue[i]] = 1'b1;
+      end
+    end
     for (int j = 0; j < RELEASES; j++) begin
       lane_chain[j] = 1'b0;
       lane_from[j]  = 1'b0;
@@ -307,7 +325,7 @@ module ins_reseq_lanes
       entry.slot    = i_pop_next[i];
       entry.seq     = chain_seq[i];
       entry.ncells  = pop_head[i].ncells;
-      entry.ro      = pop_head[i].ro;
+      entry.ro      = (pop_r[i].kind == KIND_W'(CLS_CPL)) && pop_head[i].ro;
       entry.chained = 1'b1;
       if (chain_go[i]) begin
         pop_nxt[chain_lane[i]]  = entry;
@@ -443,14 +461,14 @@ module ins_reseq_lanes
         likely_commit = i_queue_any[v][c] && (room >= commit_need);
         likely_chain = 1'b0;
         for (int i = 0; i < RELEASES; i++) begin
-          if (chain_go[i] && (chain_queue[i] == Q_W'(v * NUM_CLASSES + c))) begin
+          if (chain_go_early[i] && (chain_queue[i] == Q_W'(v * NUM_CLASSES + c))) begin
             likely_chain = i_queue_any[v][c] &&
                            (room >= inflight_r[v][c] + ROOM_W'(pop_head[i].ncells) + ROOM_W'(1));
           end
         end
         if (release_q[v*NUM_CLASSES+c]) begin
           likely[v*NUM_CLASSES+c] = likely_commit;
-        end else if (chain_q[v*NUM_CLASSES+c]) begin
+        end else if (chain_q_early[v*NUM_CLASSES+c]) begin
           likely[v*NUM_CLASSES+c] = likely_chain;
         end else begin
           likely[v*NUM_CLASSES+c] = likely_idle;

@@ -327,7 +327,8 @@ module ins_reseq_order
   end
 
   // Report the releases in lane order, moving a lone release of lane 1 to output lane 0.
-  // TLPs leave without their barrier, which nothing after the lists reads.
+  // TLPs leave without their barrier, which nothing after the lists reads, and with RO only for
+  // completions, whose order needs it. The descriptor carries RO for the output queue.
   always_comb begin
     for (int j = 0; j < RELEASES; j++) begin
       logic lane;
@@ -408,7 +409,14 @@ module ins_reseq_order
             cand[s][v][c].kind  = KIND_W'(KIND_EARLY);
             cand[s][v][c].plane = early_plane[s][v];
           end
-          cand_head[s][v][c] = head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane];
+          cand_head[s][v][c] = '0;
+          for (int kd = 0; kd < KINDS; kd++) begin
+            for (int k = 0; k < NUM_PLANES; k++) begin
+              if ((cand[s][v][c].kind == KIND_W'(kd)) && (cand[s][v][c].plane == PLANE_IDX_W'(k))) begin
+                cand_head[s][v][c] = head_r[s][v][kd][k];
+              end
+            end
+          end
           cand_slot[s][v][c] = list_head_r[s][v][cand[s][v][c].kind][cand[s][v][c].plane];
           queue_req[v][c][s] = cand[s][v][c].valid;
         end
@@ -452,7 +460,7 @@ module ins_reseq_order
           commit_nxt[v][c].slot    = cand_slot[src][v][c];
           commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
           commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
-          commit_nxt[v][c].ro      = cand_head[src][v][c].ro;
+          commit_nxt[v][c].ro      = (c == int'(CLS_CPL)) && cand_head[src][v][c].ro;
         end
         commit_good[v][c]    = commit_r[v][c].valid;
         commit_src[v][c]     = commit_r[v][c].src;
