@@ -743,7 +743,6 @@ than cells were sent. Each test also fails if the simulation log shows a
 failed design assertion, among them those of Bank placement and progress and
 the ones that no cell is written twice or freed while not in use.
 
-======================================================== ===========================================
 Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
 ``test_reseq_resv`` passes, or fails as expected where it is so marked, on the
 simulator and on Verilator at seed 1 with the slot table and chained releases
@@ -779,6 +778,28 @@ A cell written while held, or freed while not held, is an error, and after
 every drain no cell may be held and the buffer must report 512 free cells.
 These checks run in every test of the bench, beside the design assertions
 ``a_cell_written_once`` and ``a_free_only_held``.
+
+Two tests of ``test_reseq_order`` cover the tail tables, whose reads are
+checked against a copy of the tails in flops by ``a_tail_read_current`` and
+``a_single_is_tail``:
+
+================================ ==============================================
+Test                             What it covers
+================================ ==============================================
+``test_tail_table_back_to_back`` One 1-cell stream pinned to each plane, held
+                                 behind closed queues and then sent with gaps,
+                                 so that a plane appends to one list in
+                                 consecutive cycles and reads the tail written
+                                 in the cycle before, and a TLP joins a list
+                                 whose lone entry leaves in that cycle
+``test_tail_table_near_full``    The buffer parked as in the near-full tests,
+                                 then 1-cell writes of posted VC 0 on every
+                                 plane streamed through the lists with only
+                                 that queue open
+================================ ==============================================
+
+The slot table's link writes that wait for their bank, and reads of them in
+the next cycle, are covered by ``test_slot_table_waits``.
 
 ``test_copy_rate`` models the output queue as the interface between the two
 units states it, rather than running ``ins_tx``: caps of 128, 64 and 64 cells,
@@ -820,9 +841,10 @@ Property                     Meaning
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
 assertions for simulation. The harness drives the arrival inputs of
-``ins_reseq_order``, the barrier result and the one-hot list of each arriving
-TLP, from its own model, with the frontier of the current cycle, and delivers
-no TLP on a plane that the slot table holds back. The proof instance includes
+``ins_reseq_order`` from its own model as the cell buffer does: each plane
+offers the TLP at the head of its queue with the list it joins, for the tail
+read, and the TLP completes in the next cycle with the barrier result found
+at the offer. It offers no TLP on a plane that the slot table holds back. The proof instance includes
 the slot table with 8 slots, one per bank, so that the descriptors of one
 cycle never share a bank, as at full size, with its link queues, staged
 writes and forwarding, the chains and the early head compares.

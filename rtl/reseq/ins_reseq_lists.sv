@@ -167,13 +167,14 @@ module ins_reseq_lists
       kind = read_list_r[k][KIND_W-1:0];
       tail_wdata[k] = '0;
       tail_wmask[k] = '0;
+      tail[k] = '0;
       for (int kd = 0; kd < KINDS; kd++) begin
         if (kind == KIND_W'(kd)) begin
           tail_wdata[k][kd*SLOT_W+:SLOT_W] = i_comp_slot[k];
           tail_wmask[k][kd*SLOT_W+:SLOT_W] = '1;
+          tail[k] = tail_rdata[k][kd*SLOT_W+:SLOT_W];
         end
       end
-      tail[k] = tail_rdata[k][kind*SLOT_W+:SLOT_W];
       if (tail_fwd_r[k]) begin
         tail[k] = tail_fwd_slot_r[k];
       end
