@@ -421,10 +421,10 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - The buffer parked the same way, then posted VC 0 flooded with 1- and 9-cell writes on all four planes, the output always ready. It must see a write wait for a bank and a read lose its bank to a waiting write (637 waits and 134 lost reads at seed 1). A lost, doubled or misordered TLP or a design assertion fails it.
    * - ``test_copy_rate.test_copy_rate_pinned_sources``, ``test_copy_rate_spread_sources``
      - ``ins_reseq``
-     - 15 sources send 9-cell posted writes over four planes, on pinned planes and on random planes, into a model of the output queue's room (caps, 16 descriptors per queue, the 12-TLP rule) and a transmitter of one beat a cycle. The copy must carry at least 2.53 cells a cycle over 1,500 cycles after 300 of warm-up, and the model's descriptor count never exceeds 16.
+     - 15 sources send 9-cell posted writes over four planes, on pinned planes and on random planes, into a model of the output queue's room (caps, 20 descriptors per queue of which the room counts 16, the 12-TLP rule) and a transmitter of one beat a cycle. The copy must carry at least 2.53 cells a cycle over 1,500 cycles after 300 of warm-up, and the model's descriptor count never exceeds 20.
    * - ``test_copy_rate.test_copy_keeps_descriptors``
      - ``ins_reseq``
-     - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches its 16 descriptors. No queue is ever given more than 16 TLPs.
+     - Mixed 1-cell and 9-cell posted writes from 15 sources into an output queue model that drains 0.3 cells a cycle, so that a queue reaches the 16 descriptors that its room counts. No queue is ever given more than its 20 TLPs.
    * - ``test_reseq_order.test_one_list_rate``
      - ``ins_reseq``
      - 160 one-cell posted writes of one stream on plane 0, held with the output queue closed, then released. The rate over the middle half of the release times must reach 1.00 TLP a cycle, because a list releases in consecutive cycles. The same stream on VC 1 with room open is then reported.
@@ -437,6 +437,12 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_reseq_order.test_slot_table_waits``
      - ``ins_reseq``
      - One one-cell posted stream pinned to each plane, 120 TLPs a plane, with room open, so that four descriptors and four links a cycle meet on the banks of the slot table. Links must wait for their banks, some releases must read a link that still waits, and some must read a word whose write lands in the cycle of the read. Every TLP must leave intact and in order.
+   * - ``test_reseq_order.test_tail_table_back_to_back``
+     - ``ins_reseq``
+     - One one-cell posted stream pinned to each plane, 100 TLPs a plane held behind closed queues and then 100 more sent with gaps. Some tail reads must take the tail written in the cycle of the read, and some TLP must join a list whose lone entry leaves in that cycle. Every TLP must leave intact and in order, and every tail read must match a copy of the tails in flops.
+   * - ``test_reseq_order.test_tail_table_near_full``
+     - ``ins_reseq``
+     - The buffer parked at 16 free cells as in ``test_writers_wait_near_full``, then 200 one-cell posted writes a plane on VC 0 with only that queue open. The buffer must come within 16 free cells, some tail reads must take the tail written in the cycle of the read, and every TLP must leave intact and in order.
    * - ``test_reseq_order.test_chained_read_barrier_met_late``
      - ``ins_reseq``
      - A posted write held on plane 1 while 16 reads of the same domain arrive on plane 0, so no read's barrier is met at arrival. No read may leave before the write. Once the write is out, the reads must leave in order one a cycle.
@@ -711,7 +717,7 @@ Proof                            Depth        Engine                   Outcome  
                                                                                 after 15 min
 ================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof was run again with the slot table and chained releases and passes. Its ninth step takes about 30 seconds and a tenth did not finish in two and a half minutes. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all five, each as its own make job, so ``make -j4 formal`` runs them side by side.
+Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof offers each TLP a cycle before it completes, as the cell buffer does, so it is bounded at depth 10, and it passes. Its tenth step takes about 70 seconds. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all five, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 

@@ -849,9 +849,9 @@ the slot table with 8 slots, one per bank, so that the descriptors of one
 cycle never share a bank, as at full size, with its link queues, staged
 writes and forwarding, the chains and the early head compares.
 
-The proof is bounded at depth 9: two cycles of reset and seven cycles of
-operation. A TLP created in the first cycle after reset is released four
-cycles after its grant, so the bound covers one TLP's passage from grant to
+The proof is bounded at depth 10: two cycles of reset and eight cycles of
+operation. A TLP created in the first cycle after reset is released five
+cycles after its grant, one of them between its offer and its completion, so the bound covers one TLP's passage from grant to
 release and the releases behind it to the end of the bound, chained ones
 among them. It passes (``make build/formal/reseq.ok``). The induction does
 not close on this harness, whose model counters are not bounded by the
