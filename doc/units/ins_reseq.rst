@@ -563,7 +563,12 @@ lanes report their releases to the copy in lane order, and when only lane 1
 releases, its TLP goes out on lane 0 with the word that lane 1 read. The room
 that decides which queues get a lane is compared for each outcome of the
 cycle's releases, one compare each from ``i_tx_room``, and the releases only
-select.
+select. For a chain that outcome is taken as if the released TLP had a
+successor in its list, because whether it has one comes with its link from
+the slot table, late in the cycle, and reaches every list. Where it has none,
+its queue is judged by the room that the stale link's size would leave, so it
+can be kept from a lane for a cycle. The chain itself, and every release,
+still checks the room exactly.
 
 A release whose queue takes no new commit in the same cycle arms a chain on
 its lane. In the next cycle the link that the release read names the TLP after
@@ -862,10 +867,10 @@ covers ``ins_reseq_order`` alone, not the skid FIFOs, the cell buffer or the
 copy.
 
 The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``
-on the simulator, uses 12-bit sequence numbers. With the slot table and chained releases it released
-11,642 TLPs in 20,000 cycles with no failed assertion at seed 1, 11,629 at
-seed 2 and 11,562 at seed 3, and with ``-D PROGRESS``, which keeps the room
-open and checks ``a_release_in_time``, 11,598 at seed 1.
+on the simulator, uses 12-bit sequence numbers. With the tail tables and the
+offer cycle it released 11,530 TLPs in 20,000 cycles with no failed assertion
+at seed 1, 11,537 at seed 2 and 11,454 at seed 3, and with ``-D PROGRESS``,
+which keeps the room open and checks ``a_release_in_time``, 11,564 at seed 1.
 
 Measured figures
 ----------------
@@ -879,7 +884,7 @@ Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.78 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.73 a     2 TLPs a cycle
                                            cycle
 One list, held and streamed                1.00 a     1 TLP a cycle
                                            cycle
@@ -889,49 +894,57 @@ Four one-list streams on two queues        1.88 a     2 TLPs a cycle
                                            cycle
 ========================================== ========== ======================
 
-From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at full size, the
-second row with the reservation part and the copy as black boxes:
+From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at full size, at
+commit d3d1777, and the second row with the reservation part and the copy as
+black boxes at commit 86fde5a:
 
 ========================================== ========== ======================
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
-Worst slack, slow corner                   -147.0 ps  0
-Worst slack without reservations and copy  -22.8 ps   0
-Flop bits, whole unit                      56,649
-Flop bits outside reservations, copy,      33,154     10,000
+Worst slack, slow corner                   -42.5 ps   0
+Worst slack without reservations and copy  +35.2 ps   0
+Flop bits, whole unit                      45,775     22,000
+Flop bits outside reservations, copy,      22,772
 skids and cell buffer
-Slot table macros (``fakeregfile_64x64``)  16         16
-Slot table RAM bits                        65,536     90 kbit
+Slot table macros (``fakeregfile_64x64``)  16
+Tail table macros (``fakeregfile_32x46``)  4
+RAM bits outside the cell banks            71,424
 ========================================== ========== ======================
 
-The release rate includes filling and emptying the pipeline. With the slot
-table and chained releases, ``make build/test/reseq/sim/test_reseq.ok``
-measured 1.78 TLPs a cycle for the drain of 377 held 1-cell writes, a drain of
-held 9-cell writes at 3.25 cells a cycle and the 9-cell stream from every
-source at 3.65 cells a cycle out. ``test_copy_rate`` measures the copy at 3.33
-cells a cycle against the 2.53 of line rate.
+The release rate includes filling and emptying the pipeline. With the tail
+tables, ``make build/test/reseq/sim/test_reseq.ok`` measured 1.73 TLPs a cycle
+for the drain of 400 held 1-cell writes (1.78 before), a drain of held 9-cell
+writes at 3.09 cells a cycle (3.25 before) and the 9-cell stream from every
+source at 3.49 cells a cycle out (3.65 before). The lane choice now leaves
+out whether a chained TLP exists (see Release arbitration), which can give a
+lane to a queue that then releases nothing, and that is the likely cause of
+the difference, which was not measured apart. ``test_copy_rate`` measures the
+copy at 3.32 cells a cycle with pinned planes and 3.37 with random planes,
+against the 2.53 of line rate.
 
 Known limitations
 -----------------
 
 * Timing is not met. ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at 16
-  ports and 4 planes, slow corner, misses 2.5 ns by 147.0 ps with 56,649 flop
-  bits and 361,007 cells. The 50 worst endpoints are all in the copy
-  (``win_info_r`` and ``head_lane_r`` into ``unread_r``, ``issue_r``,
-  ``issue_slot_r`` and ``issue_addr_r``, up to 147.0 ps) and the reservation
-  part (``taken_r`` into ``deny_r`` and ``next_grant_r``, up to 110.8 ps).
-  With the reservation part and the copy as black boxes
-  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest misses by
-  22.8 ps, from the release registers through a chain's check and the room
-  select to the lanes' read slots (``lane_slot``). The design before the last
-  change to the room counts met 2.5 ns there with 5.8 ps to spare.
-* Flops: 56,649 flop bits in the unit. The lists, frontiers, eligibility,
-  slot table queues, release lanes, arrival and sampling hold 33,154 of them,
-  against a budget of 10,000, and the list heads, tails and
-  cached head fields of the 512 lists (source, VC, kind and plane) alone hold
-  21,760. They stay in flops because the commit stage looks at every list head
-  in parallel. A list per stream rather than per stream and plane would be
-  needed to reach the budget.
+  ports and 4 planes, slow corner, misses 2.5 ns by 42.5 ps with 45,775 flop
+  bits and 285,766 cells (commit d3d1777). The 50 worst endpoints are all in
+  the reservation part (``taken_r`` into ``deny_r``). With the reservation
+  part and the copy as black boxes
+  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest met with
+  35.2 ps to spare at commit 86fde5a, before the lane choice left out the
+  successor check. In the whole unit at commit 6559d88 the path from the slot
+  table's read data through a chain's successor check to the lanes' read slots
+  (``lane_slot``) missed by 73.8 ps, because that check also reaches every
+  list, and the lane choice now leaves it out. The worst slack moves by tens
+  of picoseconds between runs on paths that a change did not touch.
+* Flops: 45,775 flop bits in the unit, against a share of 22,000. The copy's
+  cell window holds 8,192 of them (32 cells of data) and its cell fields 2,176,
+  the skid FIFOs 5,976, the list head fields 7,552 and the head slots 4,608,
+  the posted windows 2,048 and the reservation part about 4,600. The window
+  and the skids are written by four lanes and read by four in a cycle, and
+  each lane's share is below the 4 kbit at which the RAM wrappers use macros,
+  so moving them needs a copy that reads cells in order from the cell buffer
+  straight to the output, which is not built.
 * A stream that alternates between two lists, as over two planes, reaches
   0.67 TLPs a cycle: its list that was popped in the cycle before is left out
   of the commit stage for one cycle, and its chain finds the stream's number
