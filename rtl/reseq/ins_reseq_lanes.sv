@@ -22,16 +22,16 @@ module ins_reseq_lanes
     input logic i_rst_n,
 
     // Committed choice of every output queue, and the choice it will hold next cycle
-    input logic                   i_commit_valid  [NUM_VCS][NUM_CLASSES],
-    input logic [      IDX_W-1:0] i_commit_src    [NUM_VCS][NUM_CLASSES],
-    input logic [     KIND_W-1:0] i_commit_kind   [NUM_VCS][NUM_CLASSES],
-    input logic [PLANE_IDX_W-1:0] i_commit_plane  [NUM_VCS][NUM_CLASSES],
-    input logic [     SLOT_W-1:0] i_commit_slot   [NUM_VCS][NUM_CLASSES],
-    input logic [      SEQ_W-1:0] i_commit_seq    [NUM_VCS][NUM_CLASSES],
-    input logic [   NCELLS_W-1:0] i_commit_ncells [NUM_VCS][NUM_CLASSES],
-    input logic                   i_commit_ro     [NUM_VCS][NUM_CLASSES],
-    input logic [     SLOT_W-1:0] i_next_slot     [NUM_VCS][NUM_CLASSES],
-    input logic                   i_queue_any     [NUM_VCS][NUM_CLASSES],
+    input logic                   i_commit_valid [NUM_VCS][NUM_CLASSES],
+    input logic [      IDX_W-1:0] i_commit_src   [NUM_VCS][NUM_CLASSES],
+    input logic [     KIND_W-1:0] i_commit_kind  [NUM_VCS][NUM_CLASSES],
+    input logic [PLANE_IDX_W-1:0] i_commit_plane [NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_commit_slot  [NUM_VCS][NUM_CLASSES],
+    input logic [      SEQ_W-1:0] i_commit_seq   [NUM_VCS][NUM_CLASSES],
+    input logic [   NCELLS_W-1:0] i_commit_ncells[NUM_VCS][NUM_CLASSES],
+    input logic                   i_commit_ro    [NUM_VCS][NUM_CLASSES],
+    input logic [     SLOT_W-1:0] i_next_slot    [NUM_VCS][NUM_CLASSES],
+    input logic                   i_queue_any    [NUM_VCS][NUM_CLASSES],
 
     // Output queue room, cells handed over and free entries of the copy queue
     input logic [   DEPTH_W-1:0] i_tx_room  [NUM_VCS][NUM_CLASSES],
@@ -105,41 +105,41 @@ module ins_reseq_lanes
   } pop_t;
 
   // Room and lanes
-  logic [  ROOM_W-1:0] inflight_r    [ NUM_VCS] [NUM_CLASSES];
-  logic [  ROOM_W-1:0] inflight_nxt  [ NUM_VCS] [NUM_CLASSES];
-  logic [  ROOM_W-1:0] room_left_r   [ NUM_VCS] [NUM_CLASSES];
-  logic [  ROOM_W-1:0] room_next     [ NUM_VCS] [NUM_CLASSES];
-  logic [  QUEUES-1:0] lane_q_r      [RELEASES];
-  logic [  QUEUES-1:0] lane_q_nxt    [RELEASES];
-  logic [  QUEUES-1:0] lane_sel      [RELEASES];
-  logic [  SLOT_W-1:0] lane_slot     [RELEASES];
-  logic [  SLOT_W-1:0] lane_slot_nxt [RELEASES];
-  logic [     Q_W-1:0] rel_ptr_r;
-  logic [     Q_W-1:0] rel_ptr_nxt;
-  logic [  QUEUES-1:0] want;
-  logic [  QUEUES-1:0] release_q;
-  pop_t                pop_r         [RELEASES];
-  pop_t                pop_nxt       [RELEASES];
+  logic  [  ROOM_W-1:0] inflight_r     [ NUM_VCS] [NUM_CLASSES];
+  logic  [  ROOM_W-1:0] inflight_nxt   [ NUM_VCS] [NUM_CLASSES];
+  logic  [  ROOM_W-1:0] room_left_r    [ NUM_VCS] [NUM_CLASSES];
+  logic  [  ROOM_W-1:0] room_next      [ NUM_VCS] [NUM_CLASSES];
+  logic  [  QUEUES-1:0] lane_q_r       [RELEASES];
+  logic  [  QUEUES-1:0] lane_q_nxt     [RELEASES];
+  logic  [  QUEUES-1:0] lane_sel       [RELEASES];
+  logic  [  SLOT_W-1:0] lane_slot      [RELEASES];
+  logic  [  SLOT_W-1:0] lane_slot_nxt  [RELEASES];
+  logic  [     Q_W-1:0] rel_ptr_r;
+  logic  [     Q_W-1:0] rel_ptr_nxt;
+  logic  [  QUEUES-1:0] want;
+  logic  [  QUEUES-1:0] release_q;
+  pop_t                 pop_r          [RELEASES];
+  pop_t                 pop_nxt        [RELEASES];
 
   // Successor of a lone release, released straight from its link
-  logic [     Q_W-1:0] chain_queue   [RELEASES];
-  logic [RELEASES-1:0] chain_arm_r;
-  logic [RELEASES-1:0] chain_arm_nxt;
-  logic [RELEASES-1:0] chain_ok;
-  logic [RELEASES-1:0] chain_go;
-  logic [RELEASES-1:0] chain_ok_early;
-  logic [RELEASES-1:0] chain_go_early;
-  logic [  QUEUES-1:0] chain_q_early;
-  logic [RELEASES-1:0] chain_lane;
-  logic [RELEASES-1:0] free_lane;
-  logic [RELEASES-1:0] chain_placed;
-  logic [RELEASES-1:0] chain_bank_ok;
-  logic [RELEASES-1:0] lane_chain;
-  logic                lane_from     [RELEASES];
-  logic [  QUEUES-1:0] chain_q;
-  logic [NCELLS_W-1:0] chain_cells   [  QUEUES];
-  head_t               pop_head      [RELEASES];
-  logic [   SEQ_W-1:0] chain_seq     [RELEASES];
+  logic  [     Q_W-1:0] chain_queue    [RELEASES];
+  logic  [RELEASES-1:0] chain_arm_r;
+  logic  [RELEASES-1:0] chain_arm_nxt;
+  logic  [RELEASES-1:0] chain_ok;
+  logic  [RELEASES-1:0] chain_go;
+  logic  [RELEASES-1:0] chain_ok_early;
+  logic  [RELEASES-1:0] chain_go_early;
+  logic  [  QUEUES-1:0] chain_q_early;
+  logic  [RELEASES-1:0] chain_lane;
+  logic  [RELEASES-1:0] free_lane;
+  logic  [RELEASES-1:0] chain_placed;
+  logic  [RELEASES-1:0] chain_bank_ok;
+  logic  [RELEASES-1:0] lane_chain;
+  logic                 lane_from      [RELEASES];
+  logic  [  QUEUES-1:0] chain_q;
+  logic  [NCELLS_W-1:0] chain_cells    [  QUEUES];
+  head_t                pop_head       [RELEASES];
+  logic  [   SEQ_W-1:0] chain_seq      [RELEASES];
 
   // Take the successors' head fields as their type
   always_comb begin
@@ -148,7 +148,7 @@ module ins_reseq_lanes
     end
   end
   logic [RELEASES-1:0] read_valid;
-  logic [  SLOT_W-1:0] read_slot     [RELEASES];
+  logic [  SLOT_W-1:0] read_slot  [RELEASES];
   logic                read_first;
 
   // Bank of a slot
@@ -176,11 +176,11 @@ module ins_reseq_lanes
   // other choice.
   always_comb begin
     for (int i = 0; i < RELEASES; i++) begin
-      logic [IDX_W-1:0] src;
-      logic [ VC_W-1:0] vc;
-      logic [      1:0] cls;
-      logic             next_seq;
-      logic             barrier_met;
+      logic [    IDX_W-1:0] src;
+      logic [     VC_W-1:0] vc;
+      logic [          1:0] cls;
+      logic                 next_seq;
+      logic                 barrier_met;
       logic                 room_ok;
       logic [BAR_LOW_W-1:0] diff;
       logic [    SEQ_W-1:0] seq_inc;

@@ -82,26 +82,26 @@ module ins_reseq_lists
   } link_t;
 
   // List heads and valid bits per source, VC, kind and plane
-  logic  [NUM_PLANES-1:0] list_valid_r  [NUM_PORTS][NUM_VCS][KINDS];
-  logic  [NUM_PLANES-1:0] list_valid_nxt[NUM_PORTS][NUM_VCS][KINDS];
-  logic  [    SLOT_W-1:0] list_head_r   [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  logic  [    SLOT_W-1:0] list_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  head_t                  head_r        [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
-  head_t                  head_nxt      [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES];
+  logic  [ NUM_PLANES-1:0] list_valid_r   [ NUM_PORTS] [NUM_VCS][KINDS];
+  logic  [ NUM_PLANES-1:0] list_valid_nxt [ NUM_PORTS] [NUM_VCS][KINDS];
+  logic  [     SLOT_W-1:0] list_head_r    [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  logic  [     SLOT_W-1:0] list_head_nxt  [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  head_t                   head_r         [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
+  head_t                   head_nxt       [ NUM_PORTS] [NUM_VCS][KINDS] [NUM_PLANES];
 
   // Tail table, one per plane, since a plane appends only to its own lists
-  logic  [ TAIL_ADDR_W-1:0] tail_raddr   [NUM_PLANES];
-  logic  [      TAIL_W-1:0] tail_rdata   [NUM_PLANES];
-  logic  [      TAIL_W-1:0] tail_wdata   [NUM_PLANES];
-  logic  [      TAIL_W-1:0] tail_wmask   [NUM_PLANES];
-  logic  [  LIST_IDX_W-1:0] read_list_r  [NUM_PLANES];
-  logic  [  NUM_PLANES-1:0] tail_fwd_r;
-  logic  [      SLOT_W-1:0] tail_fwd_slot_r [NUM_PLANES];
-  logic  [      SLOT_W-1:0] tail          [NUM_PLANES];
-  logic  [       LISTS-1:0] comp_list     [NUM_PLANES];
+  logic  [TAIL_ADDR_W-1:0] tail_raddr     [NUM_PLANES];
+  logic  [     TAIL_W-1:0] tail_rdata     [NUM_PLANES];
+  logic  [     TAIL_W-1:0] tail_wdata     [NUM_PLANES];
+  logic  [     TAIL_W-1:0] tail_wmask     [NUM_PLANES];
+  logic  [ LIST_IDX_W-1:0] read_list_r    [NUM_PLANES];
+  logic  [ NUM_PLANES-1:0] tail_fwd_r;
+  logic  [     SLOT_W-1:0] tail_fwd_slot_r[NUM_PLANES];
+  logic  [     SLOT_W-1:0] tail           [NUM_PLANES];
+  logic  [      LISTS-1:0] comp_list      [NUM_PLANES];
 
   // Links to write
-  logic  [NUM_PLANES-1:0] link_valid;
+  logic  [ NUM_PLANES-1:0] link_valid;
 
   // Barrier met when the frontier is not behind it, modulo 256
   function automatic logic reached(input logic [BAR_LOW_W-1:0] frontier,
@@ -287,8 +287,8 @@ module ins_reseq_lists
       link.next = i_comp_slot[k];
       link.head = i_comp_head[k];
       o_link_valid[k] = link_valid[k];
-      o_link_slot[k]  = tail[k];
-      o_link_data[k]  = link;
+      o_link_slot[k] = tail[k];
+      o_link_data[k] = link;
     end
   end
 
@@ -328,12 +328,12 @@ module ins_reseq_lists
   end
 
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_chk_plane
-    logic [IDX_W-1:0] read_src;
-    logic [VC_W-1:0] read_vc;
+    logic [ IDX_W-1:0] read_src;
+    logic [  VC_W-1:0] read_vc;
     logic [KIND_W-1:0] read_kind;
     assign read_kind = read_list_r[k][KIND_W-1:0];
-    assign read_vc = read_list_r[k][KIND_W+:VC_W];
-    assign read_src = read_list_r[k][KIND_W+VC_W+:IDX_W];
+    assign read_vc   = read_list_r[k][KIND_W+:VC_W];
+    assign read_src  = read_list_r[k][KIND_W+VC_W+:IDX_W];
     a_tail_read_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_link_valid[k] |-> (tail[k] == shadow_tail_r[read_src][read_vc][read_kind][k]));

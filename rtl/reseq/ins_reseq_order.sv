@@ -412,7 +412,8 @@ module ins_reseq_order
           cand_head[s][v][c] = '0;
           for (int kd = 0; kd < KINDS; kd++) begin
             for (int k = 0; k < NUM_PLANES; k++) begin
-              if ((cand[s][v][c].kind == KIND_W'(kd)) && (cand[s][v][c].plane == PLANE_IDX_W'(k))) begin
+              if ((cand[s][v][c].kind == KIND_W'(kd)) &&
+                  (cand[s][v][c].plane == PLANE_IDX_W'(k))) begin
                 cand_head[s][v][c] = head_r[s][v][kd][k];
               end
             end
@@ -453,27 +454,27 @@ module ins_reseq_order
         queue_take[v][c] = (!commit_r[v][c].valid || commit_out[v][c]) && queue_any[v][c];
         commit_nxt[v][c] = commit_r[v][c];
         if (!commit_r[v][c].valid || commit_out[v][c]) begin
-          commit_nxt[v][c].valid   = queue_any[v][c];
-          commit_nxt[v][c].src     = src;
-          commit_nxt[v][c].kind    = cand[src][v][c].kind;
-          commit_nxt[v][c].plane   = cand[src][v][c].plane;
-          commit_nxt[v][c].slot    = cand_slot[src][v][c];
-          commit_nxt[v][c].seq     = cand_head[src][v][c].seq;
-          commit_nxt[v][c].ncells  = cand_head[src][v][c].ncells;
-          commit_nxt[v][c].ro      = (c == int'(CLS_CPL)) && cand_head[src][v][c].ro;
+          commit_nxt[v][c].valid  = queue_any[v][c];
+          commit_nxt[v][c].src    = src;
+          commit_nxt[v][c].kind   = cand[src][v][c].kind;
+          commit_nxt[v][c].plane  = cand[src][v][c].plane;
+          commit_nxt[v][c].slot   = cand_slot[src][v][c];
+          commit_nxt[v][c].seq    = cand_head[src][v][c].seq;
+          commit_nxt[v][c].ncells = cand_head[src][v][c].ncells;
+          commit_nxt[v][c].ro     = (c == int'(CLS_CPL)) && cand_head[src][v][c].ro;
         end
-        commit_good[v][c]    = commit_r[v][c].valid;
-        commit_src[v][c]     = commit_r[v][c].src;
-        commit_kind[v][c]    = commit_r[v][c].kind;
-        commit_plane[v][c]   = commit_r[v][c].plane;
-        commit_slot[v][c]    = commit_r[v][c].slot;
-        commit_ncells[v][c]  = commit_r[v][c].ncells;
-        commit_ro[v][c]      = commit_r[v][c].ro;
-        next_slot[v][c]      = commit_nxt[v][c].slot;
-        next_good[v][c]      = commit_nxt[v][c].valid;
-        next_src[v][c]       = commit_nxt[v][c].src;
-        next_kind[v][c]      = commit_nxt[v][c].kind;
-        next_plane[v][c]     = commit_nxt[v][c].plane;
+        commit_good[v][c]   = commit_r[v][c].valid;
+        commit_src[v][c]    = commit_r[v][c].src;
+        commit_kind[v][c]   = commit_r[v][c].kind;
+        commit_plane[v][c]  = commit_r[v][c].plane;
+        commit_slot[v][c]   = commit_r[v][c].slot;
+        commit_ncells[v][c] = commit_r[v][c].ncells;
+        commit_ro[v][c]     = commit_r[v][c].ro;
+        next_slot[v][c]     = commit_nxt[v][c].slot;
+        next_good[v][c]     = commit_nxt[v][c].valid;
+        next_src[v][c]      = commit_nxt[v][c].src;
+        next_kind[v][c]     = commit_nxt[v][c].kind;
+        next_plane[v][c]    = commit_nxt[v][c].plane;
       end
     end
     for (int s = 0; s < NUM_PORTS; s++) begin
@@ -507,46 +508,46 @@ module ins_reseq_order
       .SLOTS     (SLOTS),
       .BANKS     (BANKS)
   ) u_lanes (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_commit_valid  (commit_good),
-      .i_commit_src    (commit_src),
-      .i_commit_kind   (commit_kind),
-      .i_commit_plane  (commit_plane),
-      .i_commit_slot   (commit_slot),
-      .i_commit_seq    (commit_seq),
-      .i_commit_ncells (commit_ncells),
-      .i_commit_ro     (commit_ro),
-      .i_next_slot     (next_slot),
-      .i_queue_any     (queue_any),
-      .i_tx_room       (i_tx_room),
-      .i_tx_sent       (i_tx_sent),
-      .i_copy_free     (i_copy_free),
-      .i_pop_next      (pop_next),
-      .i_pop_head      (pop_head),
-      .i_pop_single    (pop_single),
-      .i_frontier      (frontier_r),
-      .i_covered       (covered_r),
-      .o_commit_out    (commit_out),
-      .o_chain_go      (chain_go),
-      .o_next_valid    (next_pop_valid),
-      .o_next_src      (next_pop_src),
-      .o_next_vc       (next_pop_vc),
-      .o_next_kind     (next_pop_kind),
-      .o_next_plane    (next_pop_plane),
-      .o_pop_valid     (pop_valid),
-      .o_pop_src       (pop_src),
-      .o_pop_vc        (pop_vc),
-      .o_pop_kind      (pop_kind),
-      .o_pop_plane     (pop_plane),
-      .o_pop_slot      (pop_slot),
-      .o_pop_seq       (pop_seq),
-      .o_pop_ncells    (pop_ncells),
-      .o_pop_ro        (pop_ro),
-      .o_pop_chained   (pop_chained),
-      .o_read_valid    (read_valid),
-      .o_read_slot     (read_slot),
-      .o_read_first    (read_first)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_commit_valid (commit_good),
+      .i_commit_src   (commit_src),
+      .i_commit_kind  (commit_kind),
+      .i_commit_plane (commit_plane),
+      .i_commit_slot  (commit_slot),
+      .i_commit_seq   (commit_seq),
+      .i_commit_ncells(commit_ncells),
+      .i_commit_ro    (commit_ro),
+      .i_next_slot    (next_slot),
+      .i_queue_any    (queue_any),
+      .i_tx_room      (i_tx_room),
+      .i_tx_sent      (i_tx_sent),
+      .i_copy_free    (i_copy_free),
+      .i_pop_next     (pop_next),
+      .i_pop_head     (pop_head),
+      .i_pop_single   (pop_single),
+      .i_frontier     (frontier_r),
+      .i_covered      (covered_r),
+      .o_commit_out   (commit_out),
+      .o_chain_go     (chain_go),
+      .o_next_valid   (next_pop_valid),
+      .o_next_src     (next_pop_src),
+      .o_next_vc      (next_pop_vc),
+      .o_next_kind    (next_pop_kind),
+      .o_next_plane   (next_pop_plane),
+      .o_pop_valid    (pop_valid),
+      .o_pop_src      (pop_src),
+      .o_pop_vc       (pop_vc),
+      .o_pop_kind     (pop_kind),
+      .o_pop_plane    (pop_plane),
+      .o_pop_slot     (pop_slot),
+      .o_pop_seq      (pop_seq),
+      .o_pop_ncells   (pop_ncells),
+      .o_pop_ro       (pop_ro),
+      .o_pop_chained  (pop_chained),
+      .o_read_valid   (read_valid),
+      .o_read_slot    (read_slot),
+      .o_read_first   (read_first)
   );
 
   always_ff @(posedge i_clk) begin

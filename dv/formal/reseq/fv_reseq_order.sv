@@ -53,26 +53,26 @@ module fv_reseq_order
 
   // Unit under proof
   logic       [NUM_PLANES-1:0] comp_valid;
-  logic       [    SLOT_W-1:0] comp_slot  [NUM_PLANES];
-  cell_meta_t                  comp_meta  [NUM_PLANES];
-  logic       [   DEPTH_W-1:0] tx_room    [   NUM_VCS] [NUM_CLASSES];
-  logic       [           2:0] tx_sent    [   NUM_VCS] [NUM_CLASSES];
+  logic       [    SLOT_W-1:0] comp_slot   [NUM_PLANES];
+  cell_meta_t                  comp_meta   [NUM_PLANES];
+  logic       [   DEPTH_W-1:0] tx_room     [   NUM_VCS] [NUM_CLASSES];
+  logic       [           2:0] tx_sent     [   NUM_VCS] [NUM_CLASSES];
   logic       [           1:0] rel_valid;
-  logic       [    SLOT_W-1:0] rel_slot   [         2];
-  cell_meta_t                  rel_meta   [         2];
+  logic       [    SLOT_W-1:0] rel_slot    [         2];
+  cell_meta_t                  rel_meta    [         2];
   logic       [NUM_PLANES-1:0] plane_hold;
-  logic       [          80:0] comp_desc  [NUM_PLANES];
-  logic       [          80:0] rel_desc   [         2];
+  logic       [          80:0] comp_desc   [NUM_PLANES];
+  logic       [          80:0] rel_desc    [         2];
   logic       [NUM_PLANES-1:0] comp_met;
-  logic       [           4:0] offer_index[NUM_PLANES];
+  logic       [           4:0] offer_index [NUM_PLANES];
 
   // TLPs offered in the cycle before they complete, as the cell buffer takes a last cell
   logic       [NUM_PLANES-1:0] offer_valid;
-  logic       [    SLOT_W-1:0] offer_slot [NUM_PLANES];
-  cell_meta_t                  offer_meta [NUM_PLANES];
+  logic       [    SLOT_W-1:0] offer_slot  [NUM_PLANES];
+  cell_meta_t                  offer_meta  [NUM_PLANES];
   logic       [NUM_PLANES-1:0] offer_met;
-  logic       [     SEQ_W-1:0] next_seq   [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
-  logic       [     SEQ_W-1:0] next_grant [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [     SEQ_W-1:0] next_seq    [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
+  logic       [     SEQ_W-1:0] next_grant  [ NUM_PORTS] [    NUM_VCS] [NUM_CLASSES];
 
   ins_reseq_order #(
       .NUM_PORTS (NUM_PORTS),
