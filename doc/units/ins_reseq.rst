@@ -803,8 +803,14 @@ Test                             What it covers
                                  that queue open
 ================================ ==============================================
 
-The slot table's link writes that wait for their bank, and reads of them in
-the next cycle, are covered by ``test_slot_table_waits``.
+At seed 1, on the simulator and on Verilator alike,
+``test_tail_table_back_to_back`` took 366 tails from the write of the cycle
+before and saw one TLP join a list whose lone entry left in that cycle, and
+``test_tail_table_near_full`` parked 496 TLPs with 16 cells free, took 146
+tails from the write and saw 8 such joins. The slot table's link writes that
+wait for their bank, and reads of them in the next cycle, are covered by
+``test_slot_table_waits`` (758 plane-cycles with links waiting, 25 reads of
+waiting links and 21 reads of words written in the cycle of the read).
 
 ``test_copy_rate`` models the output queue as the interface between the two
 units states it, rather than running ``ins_tx``: caps of 128, 64 and 64 cells,
