@@ -330,7 +330,9 @@ Met, RO      1 each NP and CPL keep met, CPL keeps RO. The RO bit of other
 Size         4      Cells, for the room check of the commit
 ============ ====== =====================================================
 
-The whole number of a released TLP is formed from its stream's next number
+The assertions ``a_arrival_in_window`` and ``a_barrier_near_frontier`` check
+both distances for every arriving TLP. The whole number of a released TLP is
+formed from its stream's next number
 (``F`` for posted) and the six bits, and its barrier is not passed on,
 because nothing after the lists reads it. The rest of each list is a chain of
 links in the slot table: the link of a TLP holds a valid bit, the slot and the
@@ -683,6 +685,10 @@ Label                            Property
 ``a_caps_fit_pool``              The caps add up to no more than the shared pool
 ``a_one_claimant``               A (VC, class) has at most one claimant
 ``a_claimant_not_waiting``       A claimant is not in its waiting set
+``a_arrival_in_window``         An arriving TLP is less than 64 past the next
+                                 number of its stream
+``a_barrier_near_frontier``      An arriving NP or CPL TLP's barrier is at most 64
+                                 ahead of ``F``, or ``F`` has reached it
 ``a_tail_read_current``         The tail read for a link is the list's last entry,
                                  also when it was written in the cycle of the read
 ``a_single_is_tail``             A popped entry has no link exactly when it is its
