@@ -947,8 +947,14 @@ Known limitations
   successor check. In the whole unit at commit 6559d88 the path from the slot
   table's read data through a chain's successor check to the lanes' read slots
   (``lane_slot``) missed by 73.8 ps, because that check also reaches every
-  list, and the lane choice now leaves it out. The worst slack moves by tens
-  of picoseconds between runs on paths that a change did not touch.
+  list, and the lane choice now leaves it out. With only the reservation part
+  as a black box (``SYNTH_BLACKBOX=ins_reseq_resv``, commit 6089409, 41,372
+  flop bits) the rest misses by 86.7 ps, from the registered pops
+  (``pop_r``) through a chain's check and the lane choice into ``lane_slot``,
+  and by 83.8 ps in the copy's read choice (``unread_r`` into
+  ``issue_slot_r``). The worst slack moves by tens of picoseconds between runs
+  on paths that a change did not touch, so these paths are at the edge in
+  every run and are not met.
 * Flops: 45,775 flop bits in the unit, against a share of 22,000. The copy's
   cell window holds 8,192 of them (32 cells of data) and its cell fields 2,176,
   the skid FIFOs 5,976, the list head fields 7,552 and the head slots 4,608,
