@@ -330,8 +330,10 @@ Met, RO      1 each NP and CPL keep met, CPL keeps RO. The RO bit of other
 Size         4      Cells, for the room check of the commit
 ============ ====== =====================================================
 
-The assertions ``a_arrival_in_window`` and ``a_barrier_near_frontier`` check
-both distances for every arriving TLP. The whole number of a released TLP is
+The assertion ``a_arrival_in_window`` checks the first distance for every
+arriving TLP. The second has no assertion, because ``F`` can run 2,048 or
+more past a barrier while the TLP waits on a plane, and a 12-bit difference
+then cannot tell a barrier far behind from one ahead. The whole number of a released TLP is
 formed from its stream's next number
 (``F`` for posted) and the six bits, and its barrier is not passed on,
 because nothing after the lists reads it. The rest of each list is a chain of
@@ -687,8 +689,6 @@ Label                            Property
 ``a_claimant_not_waiting``       A claimant is not in its waiting set
 ``a_arrival_in_window``         An arriving TLP is less than 64 past the next
                                  number of its stream
-``a_barrier_near_frontier``      An arriving NP or CPL TLP's barrier is at most 64
-                                 ahead of ``F``, or ``F`` has reached it
 ``a_tail_read_current``         The tail read for a link is the list's last entry,
                                  also when it was written in the cycle of the read
 ``a_single_is_tail``             A popped entry has no link exactly when it is its

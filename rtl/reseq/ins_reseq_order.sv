@@ -591,10 +591,10 @@ module ins_reseq_order
     end
   end
 
-  // Distances that the narrow head fields rely on: an arriving TLP is less than 64 past the
-  // next number of its stream, and its posted barrier at most 64 ahead of F or reached
+  // Distance that the narrow head numbers rely on: an arriving TLP is less than 64 past the
+  // next number of its stream. Its barrier has no such check, because F can run 2,048 or
+  // more past a barrier while the TLP waits on a plane, and 12 bits then cannot tell.
   logic [SEQ_W-1:0] arrival_ahead[NUM_PLANES];
-  logic [SEQ_W-1:0] barrier_ahead[NUM_PLANES];
 
   always_comb begin
     for (int k = 0; k < NUM_PLANES; k++) begin
@@ -604,7 +604,6 @@ module ins_reseq_order
       next = (i_comp_meta[k].cls == CLS_P) ? frontier_r[src][i_comp_meta[k].vc] :
           class_seq_r[src][i_comp_meta[k].vc][i_comp_meta[k].cls];
       arrival_ahead[k] = i_comp_meta[k].seq - next;
-      barrier_ahead[k] = i_comp_meta[k].barrier - frontier_r[src][i_comp_meta[k].vc];
     end
   end
 
@@ -615,10 +614,6 @@ module ins_reseq_order
     a_arrival_in_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_comp_valid[k] |-> (arrival_ahead[k] < SEQ_W'(RESV_WINDOW)));
-    a_barrier_near_frontier :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_comp_valid[k] && (i_comp_meta[k].cls != CLS_P)) |->
-      ((barrier_ahead[k] <= SEQ_W'(RESV_WINDOW)) || barrier_ahead[k][SEQ_W-1]));
   end
   for (genvar j = 0; j < RELEASES; j++) begin : g_chk_lane
     a_release_of_held_slot :
