@@ -756,7 +756,7 @@ the ones that no cell is written twice or freed while not in use.
 
 Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
 ``test_reseq_resv`` passes, or fails as expected where it is so marked, on the
-simulator and on Verilator at seed 1 with the slot table and chained releases
+simulator and on Verilator at seed 1 with the tail tables
 (``make build/test/reseq/sim/test_reseq.ok`` and the other three modules, and
 the same with ``verilator``). At 4 ports and 2 planes only ``test_reseq_order``
 was run, on the simulator, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
@@ -977,8 +977,8 @@ Known limitations
   placement in the cycle the cell arrives. That path is timed only with the
   unit constraints, not at the top level.
 * In ``test_large_tlp_not_starved`` the worst grant-to-release time of a
-  9-cell write is 196 cycles with the release pipeline, against 188 before and
-  199 allowed. The difference was not analysed.
+  9-cell write is 367 cycles at commit 3e66d25, against the 396 that the test
+  allows. The margin was not analysed.
 * A posted head whose number ``F`` reaches by a move of two or more becomes
   eligible a cycle late.
 * An IDO write passes only if ``F`` has reached its ID barrier when it
