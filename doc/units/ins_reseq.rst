@@ -759,7 +759,7 @@ Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
 simulator and on Verilator at seed 1 with the tail tables
 (``make build/test/reseq/sim/test_reseq.ok`` and the other three modules, and
 the same with ``verilator``). At 4 ports and 2 planes only ``test_reseq_order``
-was run, on the simulator, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
+was run, on the simulator and before the tail tables, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
 same parameters for the harness. All its tests pass there but
 ``test_four_plane_rate``, which reaches 0.67 TLPs a cycle (0.50 before the
 chained releases, see Known limitations).
