@@ -26,7 +26,7 @@ Module              Contents
                     connections between the parts
 ``ins_reseq_resv``  Reservation accounting and the grant or deny decision
 ``ins_reseq_order`` Release rules, the commit stage and the release lanes
-``ins_reseq_lists`` Per-plane lists, their heads and their links
+``ins_reseq_lists`` Per-plane lists, their heads, and the tail tables
 ``ins_reseq_front`` Posted frontier, early-release window and class order
 ``ins_reseq_copy``  Copy queue, cell window, buffer reads, frees and the
                     cells to ``ins_tx``
@@ -296,7 +296,7 @@ unmet for one cycle longer. An IDO write whose barrier is met only by the
 newer frontier joins its in-order list instead of the early list, which the
 ordering rules allow. When the last cell is taken the TLP is complete. In the
 next cycle it joins its list, and its descriptor (the addresses of its first
-cell and of its other cells but the last, IDO, pool and dword count) goes to
+cell and of its other cells but the last, RO, IDO, pool and dword count) goes to
 the slot table (see Storage):
 
 =========== ================================================================
@@ -310,10 +310,44 @@ CPL         Completions
 
 There is one list of each kind per source, VC and plane, in arrival order. A
 plane delivers the TLPs of one stream in sequence order, so the next TLP of a
-stream is always at the head of one of its lists. The list heads (slot,
-number, barrier, RO, met, size) and tails are registers. The rest of each list
-is a chain of links in the slot table: the link of a TLP holds the slot and
-head fields of the TLP after it.
+stream is always at the head of one of its lists. Registers hold, per list,
+only the valid bit, the head's slot and the head fields that the release
+decision compares:
+
+============ ====== =====================================================
+Head field   Bits   Why the width suffices
+============ ====== =====================================================
+Number       6      An unreleased TLP is at most 63 past the next number
+                    of its stream, because a request 64 or more past it is
+                    denied. The number is compared modulo 64.
+Barrier      8      NP and CPL only. The restamp keeps a barrier at most
+                    64 ahead of ``F``, so the compare modulo 256 never
+                    reads a barrier as met too early. It can read "not
+                    met" once ``F`` is 128 or more past, which the
+                    checkpoint covers (see Release rules).
+Met, RO      1 each NP and CPL keep met, CPL keeps RO. The RO bit of other
+                    TLPs goes in the descriptor.
+Size         4      Cells, for the room check of the commit
+============ ====== =====================================================
+
+The assertion ``a_arrival_in_window`` checks the first distance for every
+arriving TLP. The second has no assertion, because ``F`` can run 2,048 or
+more past a barrier while the TLP waits on a plane, and a 12-bit difference
+then cannot tell a barrier far behind from one ahead. The whole number of a released TLP is
+formed from its stream's next number
+(``F`` for posted) and the six bits, and its barrier is not passed on,
+because nothing after the lists reads it. The rest of each list is a chain of
+links in the slot table: the link of a TLP holds a valid bit, the slot and the
+head fields of the TLP after it. A popped TLP whose link is not valid is the
+last of its list.
+
+The tails are kept in a table per plane, because a plane appends only to its
+own lists, with one word per source and VC that holds the tails of the four
+kinds. The word of the list that an offered last cell joins is read in the
+cycle of the offer, and the tail is written in the next cycle, when the TLP
+completes. A read in the cycle of the write returns the old word, so a tail
+written in the cycle of the read is taken from a register instead. Each table
+has one read and one write a cycle and never waits.
 
 When a TLP joins a list that is not empty, a link is made at the list's tail.
 No link is made when that tail is released alone in the same cycle, because
@@ -369,17 +403,22 @@ Table             Entries                  Where             Accesses a cycle
 Cells             512 x 256 bits           8 single-port     4 writes, 4 reads
                                            banks of 64
                                            (macros)
-Slot table        512 x 120 bits: 81 of    8 banks of 64     1 write and
-                  descriptor, 39 of link   words, one per    1 read per bank
+Slot table        512 x 112 bits: 82 of    8 banks of 64     1 write and
+                  descriptor, 30 of link   words, one per    1 read per bank
                                            cell bank, each
                                            ``ins_reseq_ram``
                                            on two 64 x 64
                                            register-file
                                            macros
+Tails             32 x 36 bits per plane,  one                1 read, 1 write
+                  one slot per kind        ``ins_reseq_ram``  per plane
+                                           per plane on a
+                                           32 x 46 register-
+                                           file macro
 Link queues       5 links per plane        registers         1 push, 1 write
 Staged writes     1 per bank               registers         1 write
-List heads, tails 512 lists                registers         all heads each
-                                                             cycle
+List heads        512 lists, 14 to 29 bits registers         all heads each
+                  each                                       cycle
 Skid FIFOs        5 x 307 bits per plane   registers         1 push, 1 pop
 ================= ======================== ================= =================
 
@@ -390,8 +429,15 @@ complete in one cycle therefore go to different banks and never wait. Each
 bank's write is registered, so the RAM is written one cycle after the write is
 chosen, and a read of the same word in that cycle takes the staged write's
 bits over the RAM's. A descriptor and a link go into different bits of one
-word at different times, so the wrapper writes under a bit mask. The table
-needs 16 macros and 65,536 bits, one copy.
+word at different times, so the wrapper writes under a bit mask. A
+descriptor also clears the link's valid bit, so that a TLP in a reused slot
+has no successor until its own link is written. The table needs 16 macros and
+65,536 bits, one copy.
+
+The tail tables hold 1,152 bits each, below the 4 kbit at which the RAM
+wrappers move to macros. ``ins_reseq_ram`` puts them on one
+``fakeregfile_32x46`` each all the same (``SMALL``), because the 4,608 bits
+of the four tables would otherwise be flops. At 4 ports they are flops.
 
 A link goes to the bank of the TLP it follows, which any other write may also
 want. A descriptor takes its bank first, and each plane queues its links, the
@@ -442,19 +488,21 @@ cycle later than it could. This only delays it.
 
 A barrier is met once ``F`` has reached it. The compare is made when the TLP
 arrives and in every cycle at each list head, and a met result is latched in
-the head and in the list link that points to the TLP. That alone is not enough, because ``F`` can run
-2,048 or more past a barrier while the TLP waits behind another TLP of its
-list or on a plane, and the 12-bit compare then reads "not met". The unit
+the head and in the list link that points to the TLP. The compare at arrival
+takes all 12 bits, the one at the head the 8 bits that the head keeps. That
+alone is not enough, because ``F`` can run 128 or more past a barrier while
+the TLP waits behind another TLP of its list or on a plane, and the 8-bit
+compare then reads "not met". The unit
 therefore also keeps a barrier checkpoint per source and VC, as the ordering
 model specification decides (section Findings):
 
 ================= ===== =====================================================
 Register          Width Meaning
 ================= ===== =====================================================
-``cp_posted``     12    Next posted number to grant when the checkpoint was
+``cp_posted``     8     Next posted number to grant when the checkpoint was
                         taken
-``cp_seq[cls]``   12    Next NP or CPL number to grant when it was taken
-``met_upto[cls]`` 12    Every NP or CPL TLP of the stream below this number
+``cp_seq[cls]``   8     Next NP or CPL number to grant when it was taken
+``met_upto[cls]`` 8     Every NP or CPL TLP of the stream below this number
                         has met its barrier
 ================= ===== =====================================================
 
@@ -468,13 +516,14 @@ release. All registers reset to zero.
 This is sound because barriers only name posted TLPs that were granted before
 the TLP itself. A TLP numbered below ``cp_seq`` was granted before the
 checkpoint, when at most ``cp_posted`` posted TLPs had been granted, so its
-barrier is at most ``cp_posted``. The compares cannot wrap: ``cp_posted`` is
-never more than 64 ahead of ``F``, because the window holds grants to 64 past
-``F``, and ``met_upto`` lies within 64 of the next number to release. A
-checkpoint closes as soon as the posted TLPs granted before it have all been
-released, so a TLP held anywhere, for any time, is covered by the second
-checkpoint after its grant. Note that the 12-bit compare of a barrier can only
-err towards "not met", because a barrier is never more than 64 ahead of ``F``.
+barrier is at most ``cp_posted``. The compares cannot wrap, and 8 bits are
+enough for them: ``cp_posted`` is never more than 64 ahead of ``F``, because
+the window holds grants to 64 past ``F``, and ``met_upto`` and ``cp_seq`` lie
+within 64 of the next number to release. A checkpoint closes as soon as the
+posted TLPs granted before it have all been released, so a TLP held anywhere,
+for any time, is covered by the second checkpoint after its grant. Note that
+the 8-bit compare of a barrier at a head can only err towards "not met",
+because a barrier is never more than 64 ahead of ``F``.
 
 Release arbitration
 -------------------
@@ -518,7 +567,12 @@ lanes report their releases to the copy in lane order, and when only lane 1
 releases, its TLP goes out on lane 0 with the word that lane 1 read. The room
 that decides which queues get a lane is compared for each outcome of the
 cycle's releases, one compare each from ``i_tx_room``, and the releases only
-select.
+select. For a chain that outcome is taken as if the released TLP had a
+successor in its list, because whether it has one comes with its link from
+the slot table, late in the cycle, and reaches every list. Where it has none,
+its queue is judged by the room that the stale link's size would leave, so it
+can be kept from a lane for a cycle. The chain itself, and every release,
+still checks the room exactly.
 
 A release whose queue takes no new commit in the same cycle arms a chain on
 its lane. In the next cycle the link that the release read names the TLP after
@@ -633,6 +687,14 @@ Label                            Property
 ``a_caps_fit_pool``              The caps add up to no more than the shared pool
 ``a_one_claimant``               A (VC, class) has at most one claimant
 ``a_claimant_not_waiting``       A claimant is not in its waiting set
+``a_arrival_in_window``         An arriving TLP is less than 64 past the next
+                                 number of its stream
+``a_tail_read_current``         The tail read for a link is the list's last entry,
+                                 also when it was written in the cycle of the read
+``a_single_is_tail``             A popped entry has no link exactly when it is its
+                                 list's last entry
+``a_bank_matches_addr``          The bank of a copy window entry, decoded as it
+                                 entered, is the bank of its cell address
 ``a_two_releases``               At most two releases a cycle
 ``a_one_release_per_queue``      A queue releases at most one TLP a cycle
 ``a_chain_on_empty_queue``       A chain releases only on a queue with no commit
@@ -692,13 +754,12 @@ than cells were sent. Each test also fails if the simulation log shows a
 failed design assertion, among them those of Bank placement and progress and
 the ones that no cell is written twice or freed while not in use.
 
-======================================================== ===========================================
 Every test of ``test_reseq``, ``test_reseq_order``, ``test_copy_rate`` and
 ``test_reseq_resv`` passes, or fails as expected where it is so marked, on the
-simulator and on Verilator at seed 1 with the slot table and chained releases
+simulator and on Verilator at seed 1 with the tail tables
 (``make build/test/reseq/sim/test_reseq.ok`` and the other three modules, and
 the same with ``verilator``). At 4 ports and 2 planes only ``test_reseq_order``
-was run, on the simulator, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
+was run, on the simulator and before the tail tables, with ``RESEQ_PORTS=4``, ``RESEQ_PLANES=2`` and the
 same parameters for the harness. All its tests pass there but
 ``test_four_plane_rate``, which reaches 0.67 TLPs a cycle (0.50 before the
 chained releases, see Known limitations).
@@ -729,8 +790,39 @@ every drain no cell may be held and the buffer must report 512 free cells.
 These checks run in every test of the bench, beside the design assertions
 ``a_cell_written_once`` and ``a_free_only_held``.
 
+Two tests of ``test_reseq_order`` cover the tail tables, whose reads are
+checked against a copy of the tails in flops by ``a_tail_read_current`` and
+``a_single_is_tail``:
+
+================================ ==============================================
+Test                             What it covers
+================================ ==============================================
+``test_tail_table_back_to_back`` One 1-cell stream pinned to each plane, held
+                                 behind closed queues and then sent with gaps,
+                                 so that a plane appends to one list in
+                                 consecutive cycles and reads the tail written
+                                 in the cycle before, and a TLP joins a list
+                                 whose lone entry leaves in that cycle
+``test_tail_table_near_full``    The buffer parked as in the near-full tests,
+                                 then 1-cell writes of posted VC 0 on every
+                                 plane streamed through the lists with only
+                                 that queue open
+================================ ==============================================
+
+At seed 1, on the simulator and on Verilator alike,
+``test_tail_table_back_to_back`` took 366 tails from the write of the cycle
+before and saw one TLP join a list whose lone entry left in that cycle, and
+``test_tail_table_near_full`` parked 496 TLPs with 16 cells free, took 146
+tails from the write and saw 8 such joins. The slot table's link writes that
+wait for their bank, and reads of them in the next cycle, are covered by
+``test_slot_table_waits`` (758 plane-cycles with links waiting, 25 reads of
+waiting links and 21 reads of words written in the cycle of the read).
+
 ``test_copy_rate`` models the output queue as the interface between the two
-units states it, rather than running ``ins_tx``. Before the 12-TLP rule it
+units states it, rather than running ``ins_tx``: caps of 128, 64 and 64 cells,
+20 descriptors a queue of which the room counts 16, and the room bounded by the
+free counted descriptors while fewer than 12 are free. The model fails a test
+if a queue is given more than 20 TLPs. Before the 12-TLP rule it
 measured 1.23 cells a cycle with pinned planes and 1.25 with random planes,
 which matched the top-level figure, and with the rule it measures 3.33 and
 3.32. With its threshold set to 2 instead of 12 in a copy of the test,
@@ -766,16 +858,17 @@ Property                     Meaning
 The first three are immediate assertions for SymbiYosys
 (``dv/formal/reseq/reseq.sby``, engine ``abc bmc3``) and concurrent
 assertions for simulation. The harness drives the arrival inputs of
-``ins_reseq_order``, the barrier result and the one-hot list of each arriving
-TLP, from its own model, with the frontier of the current cycle, and delivers
-no TLP on a plane that the slot table holds back. The proof instance includes
+``ins_reseq_order`` from its own model as the cell buffer does: each plane
+offers the TLP at the head of its queue with the list it joins, for the tail
+read, and the TLP completes in the next cycle with the barrier result found
+at the offer. It offers no TLP on a plane that the slot table holds back. The proof instance includes
 the slot table with 8 slots, one per bank, so that the descriptors of one
 cycle never share a bank, as at full size, with its link queues, staged
 writes and forwarding, the chains and the early head compares.
 
-The proof is bounded at depth 9: two cycles of reset and seven cycles of
-operation. A TLP created in the first cycle after reset is released four
-cycles after its grant, so the bound covers one TLP's passage from grant to
+The proof is bounded at depth 10: two cycles of reset and eight cycles of
+operation. A TLP created in the first cycle after reset is released five
+cycles after its grant, one of them between its offer and its completion, so the bound covers one TLP's passage from grant to
 release and the releases behind it to the end of the bound, chained ones
 among them. It passes (``make build/formal/reseq.ok``). The induction does
 not close on this harness, whose model counters are not bounded by the
@@ -786,10 +879,10 @@ covers ``ins_reseq_order`` alone, not the skid FIFOs, the cell buffer or the
 copy.
 
 The random simulation run, ``sim_reseq_order`` with ``dv/formal/reseq/sim.f``
-on the simulator, uses 12-bit sequence numbers. With the slot table and chained releases it released
-11,642 TLPs in 20,000 cycles with no failed assertion at seed 1, 11,629 at
-seed 2 and 11,562 at seed 3, and with ``-D PROGRESS``, which keeps the room
-open and checks ``a_release_in_time``, 11,598 at seed 1.
+on the simulator, uses 12-bit sequence numbers. With the tail tables and the
+offer cycle it released 11,530 TLPs in 20,000 cycles with no failed assertion
+at seed 1, 11,537 at seed 2 and 11,454 at seed 3, and with ``-D PROGRESS``,
+which keeps the room open and checks ``a_release_in_time``, 11,564 at seed 1.
 
 Measured figures
 ----------------
@@ -803,7 +896,7 @@ Figure                                     Measured   Budget or target
 ========================================== ========== ======================
 Last cell in to first cell out, idle       8 cycles   8 (write 3, release 2,
                                                       copy 3)
-Release rate, 1-cell TLPs, full buffer     1.78 a     2 TLPs a cycle
+Release rate, 1-cell TLPs, full buffer     1.73 a     2 TLPs a cycle
                                            cycle
 One list, held and streamed                1.00 a     1 TLP a cycle
                                            cycle
@@ -813,49 +906,63 @@ Four one-list streams on two queues        1.88 a     2 TLPs a cycle
                                            cycle
 ========================================== ========== ======================
 
-From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at full size, the
-second row with the reservation part and the copy as black boxes:
+From ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at full size, at
+commit d3d1777, and the second row with the reservation part and the copy as
+black boxes at commit 86fde5a:
 
 ========================================== ========== ======================
 Figure                                     Measured   Budget or target
 ========================================== ========== ======================
-Worst slack, slow corner                   -147.0 ps  0
-Worst slack without reservations and copy  -22.8 ps   0
-Flop bits, whole unit                      56,649
-Flop bits outside reservations, copy,      33,154     10,000
+Worst slack, slow corner                   -42.5 ps   0
+Worst slack without reservations and copy  +35.2 ps   0
+Flop bits, whole unit                      45,775     22,000
+Flop bits outside reservations, copy,      22,772
 skids and cell buffer
-Slot table macros (``fakeregfile_64x64``)  16         16
-Slot table RAM bits                        65,536     90 kbit
+Slot table macros (``fakeregfile_64x64``)  16
+Tail table macros (``fakeregfile_32x46``)  4
+RAM bits outside the cell banks            71,424
 ========================================== ========== ======================
 
-The release rate includes filling and emptying the pipeline. With the slot
-table and chained releases, ``make build/test/reseq/sim/test_reseq.ok``
-measured 1.78 TLPs a cycle for the drain of 377 held 1-cell writes, a drain of
-held 9-cell writes at 3.25 cells a cycle and the 9-cell stream from every
-source at 3.65 cells a cycle out. ``test_copy_rate`` measures the copy at 3.33
-cells a cycle against the 2.53 of line rate.
+The release rate includes filling and emptying the pipeline. With the tail
+tables, ``make build/test/reseq/sim/test_reseq.ok`` measured 1.73 TLPs a cycle
+for the drain of 400 held 1-cell writes (1.78 before), a drain of held 9-cell
+writes at 3.09 cells a cycle (3.25 before) and the 9-cell stream from every
+source at 3.49 cells a cycle out (3.65 before). The lane choice now leaves
+out whether a chained TLP exists (see Release arbitration), which can give a
+lane to a queue that then releases nothing, and that is the likely cause of
+the difference, which was not measured apart. ``test_copy_rate`` measures the
+copy at 3.32 cells a cycle with pinned planes and 3.37 with random planes,
+against the 2.53 of line rate.
 
 Known limitations
 -----------------
 
 * Timing is not met. ``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2`` at 16
-  ports and 4 planes, slow corner, misses 2.5 ns by 147.0 ps with 56,649 flop
-  bits and 361,007 cells. The 50 worst endpoints are all in the copy
-  (``win_info_r`` and ``head_lane_r`` into ``unread_r``, ``issue_r``,
-  ``issue_slot_r`` and ``issue_addr_r``, up to 147.0 ps) and the reservation
-  part (``taken_r`` into ``deny_r`` and ``next_grant_r``, up to 110.8 ps).
-  With the reservation part and the copy as black boxes
-  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest misses by
-  22.8 ps, from the release registers through a chain's check and the room
-  select to the lanes' read slots (``lane_slot``). The design before the last
-  change to the room counts met 2.5 ns there with 5.8 ps to spare.
-* Flops: 56,649 flop bits in the unit. The lists, frontiers, eligibility,
-  slot table queues, release lanes, arrival and sampling hold 33,154 of them,
-  against a budget of 10,000, and the list heads, tails and
-  cached head fields of the 512 lists (source, VC, kind and plane) alone hold
-  21,760. They stay in flops because the commit stage looks at every list head
-  in parallel. A list per stream rather than per stream and plane would be
-  needed to reach the budget.
+  ports and 4 planes, slow corner, misses 2.5 ns by 42.5 ps with 45,775 flop
+  bits and 285,766 cells (commit d3d1777). The 50 worst endpoints are all in
+  the reservation part (``taken_r`` into ``deny_r``). With the reservation
+  part and the copy as black boxes
+  (``SYNTH_BLACKBOX="ins_reseq_resv ins_reseq_copy"``) the rest met with
+  35.2 ps to spare at commit 86fde5a, before the lane choice left out the
+  successor check. In the whole unit at commit 6559d88 the path from the slot
+  table's read data through a chain's successor check to the lanes' read slots
+  (``lane_slot``) missed by 73.8 ps, because that check also reaches every
+  list, and the lane choice now leaves it out. With only the reservation part
+  as a black box (``SYNTH_BLACKBOX=ins_reseq_resv``, commit 6089409, 41,372
+  flop bits) the rest misses by 86.7 ps, from the registered pops
+  (``pop_r``) through a chain's check and the lane choice into ``lane_slot``,
+  and by 83.8 ps in the copy's read choice (``unread_r`` into
+  ``issue_slot_r``). The worst slack moves by tens of picoseconds between runs
+  on paths that a change did not touch, so these paths are at the edge in
+  every run and are not met.
+* Flops: 45,775 flop bits in the unit, against a share of 22,000. The copy's
+  cell window holds 8,192 of them (32 cells of data) and its cell fields 2,176,
+  the skid FIFOs 5,976, the list head fields 7,552 and the head slots 4,608,
+  the posted windows 2,048 and the reservation part about 4,600. The window
+  and the skids are written by four lanes and read by four in a cycle, and
+  each lane's share is below the 4 kbit at which the RAM wrappers use macros,
+  so moving them needs a copy that reads cells in order from the cell buffer
+  straight to the output, which is not built.
 * A stream that alternates between two lists, as over two planes, reaches
   0.67 TLPs a cycle: its list that was popped in the cycle before is left out
   of the commit stage for one cycle, and its chain finds the stream's number
@@ -870,8 +977,8 @@ Known limitations
   placement in the cycle the cell arrives. That path is timed only with the
   unit constraints, not at the top level.
 * In ``test_large_tlp_not_starved`` the worst grant-to-release time of a
-  9-cell write is 196 cycles with the release pipeline, against 188 before and
-  199 allowed. The difference was not analysed.
+  9-cell write is 367 cycles at commit 3e66d25, against the 396 that the test
+  allows. The margin was not analysed.
 * A posted head whose number ``F`` reaches by a move of two or more becomes
   eligible a cycle late.
 * An IDO write passes only if ``F`` has reached its ID barrier when it

@@ -8,15 +8,17 @@ module ins_reseq_elig
     localparam int PLANE_IDX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1,
     localparam int IDX_W       = $clog2(NUM_PORTS),
     localparam int KINDS       = 4,
-    localparam int KIND_W      = 2
+    localparam int KIND_W      = 2,
+    localparam int SEQ_LOW_W   = 6,
+    localparam int HEAD_W      = SEQ_LOW_W + 8 + 2 + NCELLS_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // List heads, as registered and as they will be
-    input logic        [NUM_PLANES-1:0] i_valid_nxt[NUM_PORTS][NUM_VCS][KINDS],
-    input reseq_head_t                  i_head     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
-    input reseq_head_t                  i_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    input logic [NUM_PLANES-1:0] i_valid_nxt[NUM_PORTS][NUM_VCS][KINDS],
+    input logic [    HEAD_W-1:0] i_head     [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
+    input logic [    HEAD_W-1:0] i_head_nxt [NUM_PORTS][NUM_VCS][KINDS][NUM_PLANES],
 
     // Pops decided this cycle
     input logic [   RELEASES-1:0] i_pop_valid,
@@ -32,7 +34,7 @@ module ins_reseq_elig
     input logic             i_covered      [NUM_PORTS][NUM_VCS][NUM_CLASSES],
     input logic             i_covered_after[NUM_PORTS][NUM_VCS][NUM_CLASSES],
 
-    // Commits that may leave this cycle
+    // Commits of the next cycle, which may leave in it
     input logic                   i_commit_good [NUM_VCS][NUM_CLASSES],
     input logic [      IDX_W-1:0] i_commit_src  [NUM_VCS][NUM_CLASSES],
     input logic [     KIND_W-1:0] i_commit_kind [NUM_VCS][NUM_CLASSES],
@@ -44,6 +46,15 @@ module ins_reseq_elig
 );
 
   localparam int KIND_EARLY = 3;
+
+  // Head fields that the release decision compares
+  typedef struct packed {
+    logic [SEQ_LOW_W-1:0] seq;
+    logic [7:0]           barrier;
+    logic                 ro;
+    logic                 met;
+    logic [NCELLS_W-1:0]  ncells;
+  } head_t;
 
   // Head numbers compared a cycle ahead, and how far each next number moved since
   logic [NUM_PLANES-1:0] match_now    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
@@ -59,6 +70,38 @@ module ins_reseq_elig
   // Lists with a head next cycle that is not being popped
   logic [NUM_PLANES-1:0] offer_nxt    [NUM_PORTS][NUM_VCS][KINDS];
   logic [NUM_PLANES-1:0] offer_r      [NUM_PORTS][NUM_VCS][KINDS];
+
+  // Streams and early lists that hold a commit, decoded a cycle ahead
+  logic                  follows_r    [NUM_PORTS][NUM_VCS][NUM_CLASSES];
+  logic [NUM_PLANES-1:0] held_r       [NUM_PORTS][NUM_VCS];
+
+  // Decode the next commits, so that the stream compare is off the commit path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          held_r[s][v] <= '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            follows_r[s][v][c] <= 1'b0;
+          end
+        end
+      end
+    end else begin
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            follows_r[s][v][c] <= i_commit_good[v][c] && (i_commit_src[v][c] == IDX_W'(s)) &&
+                                  (i_commit_kind[v][c] == KIND_W'(c));
+          end
+          for (int k = 0; k < NUM_PLANES; k++) begin
+            held_r[s][v][k] <= i_commit_good[v][CLS_P] && (i_commit_src[v][CLS_P] == IDX_W'(s)) &&
+                               (i_commit_kind[v][CLS_P] == KIND_W'(KIND_EARLY)) &&
+                               (i_commit_plane[v][CLS_P] == PLANE_IDX_W'(k));
+          end
+        end
+      end
+    end
+  end
 
   // Compare each next head's number with the next number to release and the two after it,
   // a cycle ahead. The release decision then only says how far the number moved: a head
@@ -83,12 +126,18 @@ module ins_reseq_elig
           end
         end
         for (int kd = 0; kd < NUM_CLASSES; kd++) begin
-          logic [SEQ_W-1:0] next;
-          next = (kd == int'(CLS_P)) ? i_frontier[s][v] : i_class_seq[s][v][kd];
+          logic [SEQ_LOW_W-1:0] next;
+          next = (kd == int'(CLS_P)) ? i_frontier[s][v][SEQ_LOW_W-1:0] :
+              i_class_seq[s][v][kd][SEQ_LOW_W-1:0];
           for (int k = 0; k < NUM_PLANES; k++) begin
-            match_now[s][v][kd][k]   = (i_head_nxt[s][v][kd][k].seq == next);
-            match_after[s][v][kd][k] = (i_head_nxt[s][v][kd][k].seq == next + 1'b1);
-            match_two[s][v][kd][k]   = (i_head_nxt[s][v][kd][k].seq == next + SEQ_W'(2));
+            // Only the number is compared here
+            /* verilator lint_off UNUSEDSIGNAL */
+            head_t head;
+            /* verilator lint_on UNUSEDSIGNAL */
+            head                     = i_head_nxt[s][v][kd][k];
+            match_now[s][v][kd][k]   = (head.seq == next);
+            match_after[s][v][kd][k] = (head.seq == next + 1'b1);
+            match_two[s][v][kd][k]   = (head.seq == next + SEQ_LOW_W'(2));
           end
         end
       end
@@ -154,8 +203,7 @@ module ins_reseq_elig
           covered = 1'b0;
           covered_after = 1'b0;
           if (kd < NUM_CLASSES) begin
-            follows = i_commit_good[v][kd] && (i_commit_src[v][kd] == IDX_W'(s)) &&
-                      (i_commit_kind[v][kd] == KIND_W'(kd));
+            follows = follows_r[s][v][kd];
           end
           if (kd == int'(CLS_NP) || kd == int'(CLS_CPL)) begin
             covered = i_covered[s][v][kd];
@@ -164,9 +212,14 @@ module ins_reseq_elig
           for (int k = 0; k < NUM_PLANES; k++) begin
             logic ok;
             logic ok_next;
-            logic exempt;
-            logic held;
-            exempt = i_head[s][v][kd][k].met || ((kd == int'(CLS_CPL)) && i_head[s][v][kd][k].ro);
+            logic  exempt;
+            logic  held;
+            // Only the barrier result and RO are used here
+            /* verilator lint_off UNUSEDSIGNAL */
+            head_t head;
+            /* verilator lint_on UNUSEDSIGNAL */
+            head   = i_head[s][v][kd][k];
+            exempt = head.met || ((kd == int'(CLS_CPL)) && head.ro);
             case (kd)
               int'(CLS_P): begin
                 ok      = at_next[s][v][kd][k];
@@ -183,10 +236,7 @@ module ins_reseq_elig
             endcase
 
             // Leave out the committed early list, which may be popped this cycle
-            held = (kd == KIND_EARLY) && i_commit_good[v][CLS_P] &&
-                   (i_commit_src[v][CLS_P] == IDX_W'(s)) &&
-                   (i_commit_kind[v][CLS_P] == KIND_W'(KIND_EARLY)) &&
-                   (i_commit_plane[v][CLS_P] == PLANE_IDX_W'(k));
+            held = (kd == KIND_EARLY) && held_r[s][v][k];
             o_eligible[s][v][kd][k] = offer_r[s][v][kd][k] && ok;
             o_eligible_next[s][v][kd][k] = offer_r[s][v][kd][k] && ok_next && !held;
           end
