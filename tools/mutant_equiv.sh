@@ -1,10 +1,14 @@
 #!/usr/bin/env bash
 # Prove a deliberate test bug equivalent to the design: the netlist of the mutated unit
 # against the reference of the unmutated RTL
-# Usage: mutant_equiv.sh ID   (a row of dv/mutants/table.csv)
+# Usage: mutant_equiv.sh ID [MODULE]   (a row of dv/mutants/table.csv)
+# MODULE proves the module that holds the mutated line instead of the whole unit. It must be
+# the module defined in the row's file and take no parameters, so that the proof covers every
+# instance of it.
 set -euo pipefail
 
 id=$1
+module=${2:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/mutant_equiv/$id
 cd "$root"
@@ -23,6 +27,20 @@ PY
 )
 read -r unit file line <<< "$row"
 top=ins_$unit
+if [ -n "$module" ]; then
+  grep -q -E "^module $module\b" "$file" || { echo "mutant_equiv: $file does not define $module"; exit 1; }
+  python3 - "$file" "$module" <<'PY' || exit 1
+import re, sys
+text = open(sys.argv[1]).read()
+match = re.search(r"^module\s+" + sys.argv[2] + r"\b(.*?)\);", text, re.S | re.M)
+header = re.sub(r"//.*", "", match.group(1)) if match else ""
+block = re.search(r"#\((.*?)\)\s*\(", header, re.S)
+items = [item.strip() for item in block.group(1).split(",")] if block else []
+if any(item and not item.startswith("localparam") for item in items):
+    sys.exit(f"mutant_equiv: {sys.argv[2]} takes parameters, so a proof of it alone would not cover its instances")
+PY
+  top=$module
+fi
 echo "mutant_equiv: $id, $file line $line, unit $top"
 
 # Apply the fault to a copy of the design

@@ -110,8 +110,9 @@ netlist-sim:
 	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "netlist-sim: name the module and its test, as in UNIT=ins_bal TEST=bal"; exit 1; }
 	tools/netlist_sim.sh $(TEST) $(UNIT) $(SYNTH_UNIT_DIR)/$(UNIT).v $(NETLIST_SIM_DIR) $(NETLIST_ARGS)
 
-# Proof that a deliberate test bug of dv/mutants/table.csv is equivalent to the design
+# Proof that a deliberate test bug of dv/mutants/table.csv is equivalent to the design, of its
+# whole unit or, with MODULE, of the parameterless module that holds the mutated line
 .PHONY: mutant-equiv
 mutant-equiv:
 	@test -n "$(ID)" || { echo "mutant-equiv: name the row, as in ID=M24"; exit 1; }
-	bash tools/mutant_equiv.sh $(ID)
+	bash tools/mutant_equiv.sh $(ID) $(MODULE)
