@@ -106,11 +106,16 @@ def main():
         print(f"survivor: {key}, {state}")
     waived = sum(1 for row in listed.values() if row["status"] == "waived")
     unlisted = [key for key in survived if key not in listed]
+    unproved = [key for key in survived if key in listed and listed[key]["status"] not in ("waived", "proved")]
+    for key in unlisted:
+        print(f"FAIL: {key} survives and is not listed in {SURVIVORS.name}")
+    for key in unproved:
+        print(f"FAIL: {key} survives and is {listed[key]['status']}, neither proved equivalent nor waived")
     if waived > 2:
         print(f"FAIL: {waived} waivers, at most two are allowed")
     for key in other:
         print(f"FAIL: {key} {outcome[key]}, so its row must leave the table")
-    sys.exit(1 if unlisted or other or waived > 2 else 0)
+    sys.exit(1 if unlisted or unproved or other or waived > 2 else 0)
 
 
 if __name__ == "__main__":
