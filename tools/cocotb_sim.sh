@@ -8,8 +8,9 @@
 # Environment: TEST_DIR (folder of the test module), SEED (default 1),
 #   RANDOM_INIT_MODULE (module started from a random state), BUILD_JOBS (C++ compile
 #   jobs for Verilator, default all cores), VERILATOR_EXTRA (more Verilator build options,
-#   such as coverage). Verilator builds are shared under build/verilator by top and
-#   arguments, so each VERILATOR_EXTRA gets a build of its own.
+#   such as coverage), BUILD_ONLY (1 to build the Verilator model and run nothing). Verilator
+#   builds are shared under build/verilator by top and arguments, so each VERILATOR_EXTRA gets
+#   a build of its own.
 set -euo pipefail
 
 sim=$1; top=$2; flist=$3; testmod=$4; build=$5; shift 5
@@ -75,6 +76,10 @@ case $sim in
       fi
     ) 9> "$obj.lock"
     cp "$obj/build.log" "$build/build.log"
+    if [ "${BUILD_ONLY:-0}" = 1 ]; then
+      echo "verilator: $top built in $obj"
+      exit 0
+    fi
     # A coverage build writes its counts beside the run's log
     rm -f "$build/coverage.dat"
     "$obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
