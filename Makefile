@@ -43,14 +43,46 @@ lint-slang-small:
 	@echo "lint: slang, 4 ports and 2 planes"
 	slang -f $(RTL_F) --top ins_switch $(SLANG_FLAGS) $(SMALL_PARAMS)
 
-# One rule per unit and simulator; UNIT_SPLIT runs each test module apart
+# One rule per unit and simulator; UNIT_SPLIT runs each test module apart. Every run prints
+# its wall time and adds it to build/test/times.txt. The Verilator runs of a unit wait for
+# its model, which is built once as a job of its own, so that no run holds a make job while
+# it waits for another run's build.
 define sim_rule
 $(1)_$(2)_OKS := $$(foreach run,$$($(1)_RUNS_$(2)),$(BUILD)/test/$(1)/$(2)/$$(run).ok)
-$$($(1)_$(2)_OKS): $(BUILD)/test/$(1)/$(2)/%.ok:
+$$($(1)_$(2)_OKS): $(BUILD)/test/$(1)/$(2)/%.ok: | $$(if $$(filter verilator,$(2)),$(BUILD)/test/$(1)/verilator/model.ok)
 	@mkdir -p $$(dir $$@)
-	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $(2) $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/test/$(1)/$(2)/$$* $$($(1)_ARGS) $$($(1)_ARGS_$(2)) > $(BUILD)/test/$(1)/$(2)/$$*.log 2>&1; \
-	then echo "PASS $(1) on $(2): $$*"; touch $$@; else echo "FAIL $(1) on $(2): $$*"; tail -n 20 $(BUILD)/test/$(1)/$(2)/$$*.log; fi
+	@start=$$$$(date +%s); \
+	if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $(2) $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/test/$(1)/$(2)/$$* $$($(1)_ARGS) $$($(1)_ARGS_$(2)) > $(BUILD)/test/$(1)/$(2)/$$*.log 2>&1; \
+	then result=PASS; touch $$@; else result=FAIL; fi; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	echo "$$$$seconds $$@" >> $(BUILD)/test/times.txt; \
+	echo "$$$$result $(1) on $(2): $$* ($$$$seconds s)"; \
+	if [ $$$$result = FAIL ]; then tail -n 20 $(BUILD)/test/$(1)/$(2)/$$*.log; fi
 UNIT_OKS += $$($(1)_$(2)_OKS)
+endef
+
+# The Verilator model of one unit's test bench
+define model_rule
+$(1)_MODEL := $(BUILD)/test/$(1)/verilator/model.ok
+$(BUILD)/test/$(1)/verilator/model.ok:
+	@mkdir -p $$(dir $$@)
+	@start=$$$$(date +%s); \
+	if BUILD_ONLY=1 TEST_DIR=dv/units/$(1) $(COCOTB_RUN) verilator $$($(1)_TOP) dv/units/$(1)/files.f none $(BUILD)/test/$(1)/verilator/model $$($(1)_ARGS) $$($(1)_ARGS_verilator) > $(BUILD)/test/$(1)/verilator/model.log 2>&1; \
+	then result=PASS; touch $$@; else result=FAIL; fi; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	echo "$$$$seconds $$@" >> $(BUILD)/test/times.txt; \
+	echo "$$$$result $(1) Verilator model built ($$$$seconds s)"; \
+	if [ $$$$result = FAIL ]; then tail -n 20 $(BUILD)/test/$(1)/verilator/model.log; fi
+MODEL_OKS += $(BUILD)/test/$(1)/verilator/model.ok
+endef
+
+# One test of a long module alone, as in make build/perf/top/tb.test_perf/test_read_latency_p99.ok
+define perf_test_rule
+$(BUILD)/perf/$(1)/$(2)/%.ok:
+	@mkdir -p $$(dir $$@)
+	@if COCOTB_TEST_FILTER='^$$*$$$$' TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) sim $$($(1)_TOP) dv/units/$(1)/files.f $(2) $(BUILD)/perf/$(1)/$(2)/$$* $$($(1)_ARGS) > $(BUILD)/perf/$(1)/$(2)/$$*.log 2>&1; \
+	then echo "PASS $(1) measurement: $(2).$$*"; touch $$@; else echo "FAIL $(1) measurement: $(2).$$*"; fi
+	@grep -h -E "delivered|latency|line rate|TLPs a cycle|window" $(BUILD)/perf/$(1)/$(2)/$$*/sim.log | grep -v regression | tail -n 12 || true
 endef
 
 define unit_rule
@@ -75,18 +107,31 @@ endif
 $$(foreach sim,$(SIMS),$$(eval $(1)_RUNS_$$(sim) := $$(if $$(UNIT_TESTS_$$(sim)),$$(UNIT_TESTS_$$(sim)),$$($(1)_RUNS))))
 $(1)_LONG := $$(UNIT_LONG_TESTS)
 $$(foreach sim,$$(UNIT_SIMS),$$(eval $$(call sim_rule,$(1),$$(sim))))
+$$(if $$(filter verilator,$$(UNIT_SIMS)),$$(eval $$(call model_rule,$(1))))
 LONG_OKS += $$(foreach run,$$($(1)_LONG),$(BUILD)/perf/$(1)/$$(run).ok)
 $$(foreach run,$$($(1)_LONG),$(BUILD)/perf/$(1)/$$(run).ok): $(BUILD)/perf/$(1)/%.ok:
 	@mkdir -p $$(dir $$@)
 	@if TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) sim $$($(1)_TOP) dv/units/$(1)/files.f $$* $(BUILD)/perf/$(1)/$$* $$($(1)_ARGS) > $(BUILD)/perf/$(1)/$$*.log 2>&1; \
 	then echo "PASS $(1) measurement: $$*"; touch $$@; else echo "FAIL $(1) measurement: $$*"; fi
 	@grep -h -E "delivered|latency|line rate|TLPs a cycle|window" $(BUILD)/perf/$(1)/$$*/sim.log | grep -v regression | tail -n 12 || true
+$$(foreach run,$$($(1)_LONG),$$(eval $$(call perf_test_rule,$(1),$$(run))))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
+# make test starts the longest runs first (the top level on both simulators, then every
+# Verilator model), so that the short unit tests fill the cores behind them instead of
+# leaving a long run to finish alone
+TEST_JOBS  ?= $(shell nproc)
+TEST_FIRST_UNITS ?= top
+TEST_FIRST := $(foreach u,$(TEST_FIRST_UNITS),$($(u)_sim_OKS) $($(u)_MODEL) $($(u)_verilator_OKS)) $(MODEL_OKS)
+TEST_ORDER := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(UNIT_OKS))
+
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$$(nproc) $(UNIT_OKS) || true
+	@mkdir -p $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(TEST_ORDER) || true
+	@echo "test: longest runs, in seconds"
+	@sort -rn $(BUILD)/test/times.txt | head -n 12
 	@python3 dv/summary.py $(UNIT_OKS)
 
 # Every Verilator run of the tests counts lines, branches and the cover points of
