@@ -34,6 +34,19 @@ def unit_runs(unit):
     return tests if settings.get("UNIT_SPLIT") else [",".join(tests)]
 
 
+def unit_seconds():
+    """Wall time of each unit's simulator runs in the last make test, from build/test/times.txt."""
+    seconds = {}
+    times = ROOT / "build" / "test" / "times.txt"
+    if times.exists():
+        for line in times.read_text().splitlines():
+            words = line.split()
+            parts = Path(words[1]).parts if len(words) == 2 else ()
+            if len(parts) >= 4 and parts[-2] == "sim" and words[0].isdigit():
+                seconds[parts[-3]] = seconds.get(parts[-3], 0) + int(words[0])
+    return seconds
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -86,6 +99,11 @@ def main():
     if args.ids:
         wanted_ids = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted_ids]
+    # Start the mutants whose unit tests ran longest in the last make test first, so that a
+    # long one does not start last and run alone. Without those times the table order stays.
+    seconds = unit_seconds()
+    if seconds:
+        rows.sort(key=lambda row: -seconds.get(row["unit"], 0))
     print(f"running {len(rows)} mutants")
     outcome = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
