@@ -202,5 +202,6 @@ $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(job))))
 
 # Mutants of the units whose tests pass
 MUTANT_UNITS ?=
+MUTANT_JOBS  ?= $(shell nproc)
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $$(nproc)
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
