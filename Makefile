@@ -80,7 +80,7 @@ endef
 define perf_test_rule
 $(BUILD)/perf/$(1)/$(2)/%.ok:
 	@mkdir -p $$(dir $$@)
-	@if COCOTB_TEST_FILTER='^$$*$$$$' TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) sim $$($(1)_TOP) dv/units/$(1)/files.f $(2) $(BUILD)/perf/$(1)/$(2)/$$* $$($(1)_ARGS) > $(BUILD)/perf/$(1)/$(2)/$$*.log 2>&1; \
+	@if COCOTB_TEST_FILTER='(^|\.)$$*$$$$' TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) sim $$($(1)_TOP) dv/units/$(1)/files.f $(2) $(BUILD)/perf/$(1)/$(2)/$$* $$($(1)_ARGS) > $(BUILD)/perf/$(1)/$(2)/$$*.log 2>&1; \
 	then echo "PASS $(1) measurement: $(2).$$*"; touch $$@; else echo "FAIL $(1) measurement: $(2).$$*"; fi
 	@grep -h -E "delivered|latency|line rate|TLPs a cycle|window" $(BUILD)/perf/$(1)/$(2)/$$*/sim.log | grep -v regression | tail -n 12 || true
 endef
