@@ -118,6 +118,31 @@ $$(foreach run,$$($(1)_LONG),$$(eval $$(call perf_test_rule,$(1),$$(run))))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
+# Test modules that make test runs one test at a time, each named UNIT/SIM/MODULE, so that
+# one long module does not set the length of the whole run. Each test then runs in a
+# simulator of its own from the start. The tests are read from the module's file, and make
+# stops if they do not match its count of cocotb.test decorators.
+TEST_SPLIT ?=
+module_file  = $(firstword $(wildcard dv/units/$(1)/$(2).py dv/$(subst .,/,$(2)).py))
+module_tests = $(shell sed -n '/^@cocotb.test/{n;s/^async def \([A-Za-z0-9_]*\).*/\1/p}' $(1))
+module_count = $(shell grep -c '^@cocotb.test' $(1))
+
+define split_rule
+$(1)_$(2)_TESTS_$(3) := $$(if $$(call module_file,$(1),$(3)),$$(call module_tests,$$(call module_file,$(1),$(3))))
+$$(if $$(and $$($(1)_$(2)_TESTS_$(3)),$$(filter $$(words $$($(1)_$(2)_TESTS_$(3))),$$(call module_count,$$(call module_file,$(1),$(3))))),,$$(error TEST_SPLIT: the tests of $(1)/$(2)/$(3) could not be listed))
+$(1)_$(2)_OKS := $$(filter-out $(BUILD)/test/$(1)/$(2)/$(3).ok,$$($(1)_$(2)_OKS)) $$(foreach test,$$($(1)_$(2)_TESTS_$(3)),$(BUILD)/test/$(1)/$(2)/$(3)/$$(test).ok)
+$(BUILD)/test/$(1)/$(2)/$(3)/%.ok: | $$(if $$(filter verilator,$(2)),$(BUILD)/test/$(1)/verilator/model.ok)
+	@mkdir -p $$(dir $$@)
+	@start=$$$$(date +%s); \
+	if COCOTB_TEST_FILTER='(^|\.)$$*$$$$' TEST_DIR=dv/units/$(1) SEED=$(SEED) $(COCOTB_RUN) $(2) $$($(1)_TOP) dv/units/$(1)/files.f $(3) $(BUILD)/test/$(1)/$(2)/$(3)/$$* $$($(1)_ARGS) $$($(1)_ARGS_$(2)) > $(BUILD)/test/$(1)/$(2)/$(3)/$$*.log 2>&1; \
+	then result=PASS; touch $$@; else result=FAIL; fi; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	echo "$$$$seconds $$@" >> $(BUILD)/test/times.txt; \
+	echo "$$$$result $(1) on $(2): $(3).$$* ($$$$seconds s)"; \
+	if [ $$$$result = FAIL ]; then tail -n 20 $(BUILD)/test/$(1)/$(2)/$(3)/$$*.log; fi
+endef
+$(foreach entry,$(TEST_SPLIT),$(eval $(call split_rule,$(word 1,$(subst /, ,$(entry))),$(word 2,$(subst /, ,$(entry))),$(word 3,$(subst /, ,$(entry))))))
+
 # make test starts the longest runs first (the top level on both simulators, then every
 # Verilator model), so that the short unit tests fill the cores behind them instead of
 # leaving a long run to finish alone

@@ -21,6 +21,14 @@ def list_files(path, seen):
     return seen
 
 
+def unit_of(marker):
+    parts = marker.split(os.sep)
+    for index in range(len(parts) - 2, 0, -1):
+        if parts[index - 1] == "test" and parts[index + 1] in ("sim", "verilator"):
+            return parts[index]
+    sys.exit(f"coverage: cannot tell the unit of {marker}")
+
+
 def main():
     newest = {}
     kept = 0
@@ -28,8 +36,10 @@ def main():
         if not os.path.exists(marker):
             continue
 
-        # Find the newest source of the marker's unit
-        unit = marker.split(os.sep)[-3]
+        # Find the newest source of the marker's unit, named after test in
+        # build/test/UNIT/verilator/RUN.ok or, for a module run one test at a time,
+        # build/test/UNIT/verilator/MODULE/TEST.ok
+        unit = unit_of(marker)
         if unit not in newest:
             sources = list_files(f"dv/units/{unit}/files.f", [])
             newest[unit] = max(os.path.getmtime(f) for f in sources)

@@ -42,8 +42,10 @@ def unit_seconds():
         for line in times.read_text().splitlines():
             words = line.split()
             parts = Path(words[1]).parts if len(words) == 2 else ()
-            if len(parts) >= 4 and parts[-2] == "sim" and words[0].isdigit():
-                seconds[parts[-3]] = seconds.get(parts[-3], 0) + int(words[0])
+            for index in range(1, len(parts) - 2):
+                if parts[index - 1] == "test" and parts[index + 1] == "sim" and words[0].isdigit():
+                    seconds[parts[index]] = seconds.get(parts[index], 0) + int(words[0])
+                    break
     return seconds
 
 
