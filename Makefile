@@ -122,7 +122,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 # one long module does not set the length of the whole run. Each test then runs in a
 # simulator of its own from the start. The tests are read from the module's file, and make
 # stops if they do not match its count of cocotb.test decorators.
-TEST_SPLIT ?=
+TEST_SPLIT ?= top/sim/tb.test_traffic top/sim/tb.test_errors
 module_file  = $(firstword $(wildcard dv/units/$(1)/$(2).py dv/$(subst .,/,$(2)).py))
 module_tests = $(shell sed -n '/^@cocotb.test/{n;s/^async def \([A-Za-z0-9_]*\).*/\1/p}' $(1))
 module_count = $(shell grep -c '^@cocotb.test' $(1))
@@ -143,12 +143,12 @@ $(BUILD)/test/$(1)/$(2)/$(3)/%.ok: | $$(if $$(filter verilator,$(2)),$(BUILD)/te
 endef
 $(foreach entry,$(TEST_SPLIT),$(eval $(call split_rule,$(word 1,$(subst /, ,$(entry))),$(word 2,$(subst /, ,$(entry))),$(word 3,$(subst /, ,$(entry))))))
 
-# make test starts the longest runs first (the top level on both simulators, then every
-# Verilator model), so that the short unit tests fill the cores behind them instead of
-# leaving a long run to finish alone
+# make test starts the longest work first (the top level's Verilator model, its runs on
+# both simulators, then every other Verilator model), so that the short unit tests fill the
+# cores behind it instead of leaving a long run to finish alone
 TEST_JOBS  ?= $(shell nproc)
 TEST_FIRST_UNITS ?= top
-TEST_FIRST := $(foreach u,$(TEST_FIRST_UNITS),$($(u)_sim_OKS) $($(u)_MODEL) $($(u)_verilator_OKS)) $(MODEL_OKS)
+TEST_FIRST := $(foreach u,$(TEST_FIRST_UNITS),$($(u)_MODEL) $($(u)_sim_OKS) $($(u)_verilator_OKS)) $(MODEL_OKS)
 TEST_ORDER := $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(UNIT_OKS))
 
 test:
