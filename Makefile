@@ -122,7 +122,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 # one long module does not set the length of the whole run. Each test then runs in a
 # simulator of its own from the start. The tests are read from the module's file, and make
 # stops if they do not match its count of cocotb.test decorators.
-TEST_SPLIT ?= top/sim/tb.test_traffic top/sim/tb.test_errors
+TEST_SPLIT ?= top/sim/tb.test_traffic top/sim/tb.test_cong top/sim/tb.test_errors
 module_file  = $(firstword $(wildcard dv/units/$(1)/$(2).py dv/$(subst .,/,$(2)).py))
 module_tests = $(shell sed -n '/^@cocotb.test/{n;s/^async def \([A-Za-z0-9_]*\).*/\1/p}' $(1))
 module_count = $(shell grep -c '^@cocotb.test' $(1))
