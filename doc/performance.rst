@@ -3,10 +3,166 @@ Performance
 
 The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
 
-The next section gives the figures of the current design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
+The next section gives the figures measured at commit 6048851, and the one after it those of earlier commits of the same design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
 
-Runs on the current design
---------------------------
+Runs at 6048851
+---------------
+
+The runs below were made at commit 6048851 with seed 1, on a shared machine with one to three runs at a time. Each is one test of ``tb.test_perf`` on the simulator, run alone with the command that ``make build/perf/top/tb.test_perf/<test>.ok`` runs (see Running a measurement).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 10 20
+
+   * - Run
+     - Measured
+     - Target
+     - Make target
+   * - All-to-all 256-byte writes at line rate, plane 0 disabled
+     - 96.34% of offered load
+     - 95%
+     - ``test_all_to_all_plane0_disabled.ok``
+   * - The same, plane 2 disabled
+     - 96.45% of offered load
+     - 95%
+     - ``test_all_to_all_plane2_disabled.ok``
+   * - Hot domain over a 50% background, adaptive, per profiler window
+     - 50.0%, 86.8%, 100.0%, 99.8%, 100.3% and 100.0% of line rate, first above 90% over 256 cycles at cycle 3,509
+     - 90% from the second window
+     - ``test_hot_domain_adaptive.ok``
+   * - 64-byte reads at 70% load, adaptive, p99 latency
+     - 521 cycles (p50 93), with 161,411 TLPs delivered in the window and 2,121 still inside at its end
+     - 160
+     - ``test_read_latency_p99.ok``
+
+Both runs with a plane disabled now meet their target, so they fail as expected failures that passed. With plane 2 disabled, planes 0, 1 and 3 carried 13.02 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The runs with plane 1 and plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
+
+64-byte reads
+~~~~~~~~~~~~~
+
+The p99 is more than twice the 222 cycles measured at 4cf1ce2. The switch accepted 16.1 TLPs a cycle of the 21 offered (161,411 in the 10,000-cycle window), and the rest waited at the senders for credits, which the latency does not count.
+
+A second run with the same traffic and seed added a per-TLP probe to the testbench, which is not kept in the repository. It identifies every TLP at the unit ports by its source, destination, VC, class and sequence number, and times it at its first reservation request (``u_seq.o_resv_req``), its grant (``u_reseq.o_resv_rsp``), the plane grant of its (plane, ingress, egress) pair (``o_grant``, ``o_grant_dst``, matched to the pair's next first cell, because a pair starts its TLPs in grant order), its first cell into and out of the plane, its last cell out of the plane, and its first cell copied to the output queue (``u_reseq.o_tx_cell``). The scoreboard gives its first beat in and first beat out. The run printed the same p50 and p99 as the test. The table gives the mean cycles per stage of the 159,301 TLPs that entered after the warm-up and left within the window, grouped by their latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Stage
+     - All
+     - p50 and below
+     - p90 to p99
+     - p99 and above
+   * - Ingress: first beat in to first reservation request
+     - 9.8
+     - 9.4
+     - 11.2
+     - 31.1
+   * - Reservation: first request to grant
+     - 3.8
+     - 3.0
+     - 7.7
+     - 27.4
+   * - Binding and the queue behind earlier TLPs of the same plane pair
+     - 78.6
+     - 11.1
+     - 288.6
+     - 518.2
+   * - Head of the pair's queue to its plane grant (matcher wait)
+     - 11.8
+     - 8.8
+     - 14.9
+     - 15.3
+   * - Ingress reader: plane grant to first cell into the plane
+     - 4.3
+     - 4.2
+     - 4.3
+     - 4.3
+   * - Plane, first cell in to first cell out, and the remaining cells
+     - 3.4
+     - 3.4
+     - 3.4
+     - 3.7
+   * - Release and copy: last cell into the reorder buffer to first cell copied
+     - 8.8
+     - 8.8
+     - 8.8
+     - 8.8
+   * - Output queue and transmit: first cell copied to first beat out
+     - 10.3
+     - 10.3
+     - 10.4
+     - 10.4
+   * - Total
+     - 130.8
+     - 59.0
+     - 349.3
+     - 619.2
+   * - Reservation denies per TLP
+     - 0.06
+     - 0.00
+     - 0.33
+     - 1.37
+
+The tail is the queue of one (plane, ingress, egress) pair at the ingress. In this run every ordering domain is bound to its primary plane alone, because uniform traffic never takes a bucket over the planner's tolerance, and the primaries give planes 0 to 2 four of each port's fifteen destinations and plane 3 three. Plane 3 carried 20.2% of the TLPs and none of the 1,603 in the tail. A pair carries a read stream and a completion stream, together 0.0875 TLPs a cycle or one every 11.4 cycles, and its head waits 11.8 cycles on average for its grant, so the pair queue runs at or past saturation and grows through the window.
+
+The head waits because the plane inputs are saturated. Every input of planes 0 to 2 requests in every sampled cycle, yet a plane issues 4.25 to 4.32 grants a cycle, 0.27 per input, where this traffic needs 0.35 per input on planes 0 to 2 (5.6 grants a cycle a plane). An input keeps at most two granted TLPs, so by Little's law each grant holds an input slot for 2 / 0.27 = 7.4 cycles. Of these, 4.3 pass between the grant and the first cell at the plane, against the 2 of the architecture's ingress read budget, and about 2 carry the cells of the average TLP (1 for a read, 3 for a completion). The stage report agrees: inputs of planes 0 to 2 carry a cell in 63% of cycles, are idle with a request in 37%, and 48% of outputs are idle while requested.
+
+These changes would each move the limit. The first two raise what one input can carry, the third spreads the demand.
+
+* Read the first cell of the head TLP of every non-empty (plane, egress) ready FIFO ahead of its grant, into the reader's prefetch FIFO, so that a grant only switches that cell onto the connection. With 2 cycles from grant to first cell an input sustains about 2 / 5.1 = 0.39 TLPs a cycle.
+* Let a plane input hold three granted TLPs, which the ingress reader must then stream. At 7.4 cycles a slot that is 0.41 TLPs a cycle.
+* Spread small TLPs of an adaptive VC over every accepting plane, or bind each TLP to the plane whose ready FIFO for its egress is shortest at its ingress. The reorder buffer restores order either way. The busiest plane input then needs 0.33 TLPs a cycle instead of 0.35, and one pair's queue on a plane carries a quarter of its traffic.
+
+Reservations add to the tail but do not set it. 5.8% of the sampled answers were denies, 2,485 of them for completions and 35 for reads, and they fall on a few egresses (1,058 at egress 8, 754 at egress 3, 271 at egress 15). A completion in the tail was denied 2.38 times on average, which cost it 45 cycles in reservations and 47 before its first request, because the later TLPs of a denied stream wait for the retry. A completion's reservation is held from its grant while it waits in the pair queue, so at the egresses whose pairs are most backed up a source's floor (16 cells, five 3-cell completions) and the completion class's share of the pool fill. These denies should fall with the pair queue.
+
+The egress path takes the same 19 cycles for every TLP, 8.8 from the last cell into the reorder buffer to the first cell copied and 10.3 from there to the first beat out. The architecture's idle-completion budget gives these steps about 15 cycles (reorder write 3, release 2, copy 3, transmit 4, and 3 for the last cells and a segment-1 start). This is not part of the p99 miss, but it is a fifth of the p50.
+
+All-to-all with plane 0 disabled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Planes 1 to 3 carried 13.01 to 13.02 cells a cycle each over the whole measurement, against the 12.8 that 95% needs. Every input of those planes requested in every sampled cycle, and an ingress showed 9.0 non-empty ready FIFOs, three a plane, where a run at de9b4a9 showed 1.2 a plane and 13.3 to 15.2 requesting inputs. The ingress now keeps every plane input supplied. Reservations were denied in 0.5% of answers, the reorder buffers held 34 cells per egress on average (at most 52), the release copy ran at 2.42 to 2.47 cells a cycle, the output queue never lacked room, and the transmitters sent a beat in 70% of cycles. The senders found the ingress out of posted credits in 42.2% of port cycles.
+
+What is left of the loss is in the planes. Inputs carry a cell in 85% of cycles and are idle with a request in 15%, and outputs are idle while requested in 19%. A request had waited 63 cycles or more in 81% to 99% of cycles, up to 116 cycles, so each plane's single aging claim is held almost all the time. The plane bench showed the claim costing little at 4 TLPs queued per input (see All-to-all below), so the end phase of 9-cell TLPs, described there, remains the main loss.
+
+Hot domain
+~~~~~~~~~~
+
+The hot domain misses only in the second window. It first ran above 90% over 256 cycles 1,461 cycles into that window, where the architecture expects the planner to spread it within about 40 cycles of the window's start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure (stage report)
+     - Window 1
+     - Window 2
+     - Window 3
+   * - Hot stream (1 to 2) denies in sampled answers
+     - 219 of 349
+     - 175 of 350
+     - 1 of 184
+   * - Reorder buffer of egress 2, mean cells
+     - 24
+     - 35
+     - 33
+   * - Release copy of egress 2, cells a cycle
+     - 1.28
+     - 2.08
+     - 2.55
+   * - Hot ingress posted data credits held, of 320
+     - 311
+     - 265
+     - 140
+   * - Longest plane request wait, cycles
+     - 32
+     - 36
+     - 31
+
+In windows 1 and 2 the hot stream's requests are denied while the egress's reorder buffer holds only 24 to 35 cells, so the reserved space is held by TLPs that have not reached the egress. The planes are lightly loaded (4 to 6 cells a cycle, no request older than 36 cycles). The figures fit the following cause, which a probe of the reservations held per plane would have to confirm. In window 1 the stream is bound to its primary plane, which carries at most 0.11 TLPs a cycle (40% of line rate), and its reservations, granted ahead of the plane, fill with TLPs waiting in that plane's ready FIFO. When the plan spreads the bucket, those TLPs stay bound to the primary plane, so new requests are denied until they drain, and each deny stops the stream until its retry. A limit on the reserved TLPs of one stream that wait in one plane's ready FIFO, or binding a TLP to its plane only when it reaches the head of its stream's queue, would keep the reservations free for the spread planes.
+
+Earlier runs of the current design
+----------------------------------
 
 The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-domain run was repeated at 65be07e with the round-robin claimant, and the read run at 4cf1ce2 with the plane's output swap. The later changes (the chained commit of the release, the sequencing unit's parity lists and immediate retry, five plane credits, the ingress buffer's local queues in RAM) have not been measured by ``make perf``, alone or joined, except the hot-domain run at 415568f, so the other figures below are not those of the current design.
 
@@ -117,13 +273,13 @@ The p99 is set by the wait for a plane grant. In every window 15.6 to 15.9 of th
 Running a measurement
 ---------------------
 
-You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10, so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one:
+You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10 (the plane-0 and hot-domain runs took 27 and 11 minutes at 6048851 on a machine shared with other runs), so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one, you name the test after the module:
 
 .. code-block:: sh
 
-   TEST_DIR=dv/units/top SEED=1 COCOTB_TEST_FILTER=test_all_to_all_staggered \
-       tools/cocotb_sim.sh sim tb_switch dv/units/top/files.f tb.test_perf \
-       build/perf/test_all_to_all_staggered
+   make build/perf/top/tb.test_perf/test_read_latency_p99.ok
+
+The log goes to ``build/perf/top/tb.test_perf/test_read_latency_p99/sim.log``, and make prints the delivered fraction, latency and window lines at the end. The target passes when cocotb reports the test as passed, which for a test marked as an expected failure means that it missed its target.
 
 Stage report
 ------------
