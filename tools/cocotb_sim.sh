@@ -72,7 +72,14 @@ case $sim in
           --x-assign unique --x-initial unique ${VERILATOR_EXTRA:-} \
           --prefix Vtop -o Vtop -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
           "$vcpp" > "$obj/build.log" 2>&1
-        make -s -C "$obj" -j "${BUILD_JOBS:-$(nproc)}" -f Vtop.mk >> "$obj/build.log" 2>&1
+        # Compile through ccache where it is installed, so that the Verilator runtime, which
+        # every model compiles again with the same options, is compiled once
+        objcache=()
+        if command -v ccache > /dev/null; then
+          export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+          objcache=(OBJCACHE=ccache)
+        fi
+        make -s -C "$obj" -j "${BUILD_JOBS:-$(nproc)}" -f Vtop.mk "${objcache[@]}" >> "$obj/build.log" 2>&1
       fi
     ) 9> "$obj.lock"
     cp "$obj/build.log" "$build/build.log"
