@@ -273,7 +273,7 @@ The p99 is set by the wait for a plane grant. In every window 15.6 to 15.9 of th
 Running a measurement
 ---------------------
 
-You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10 (the plane-0 and hot-domain runs took 27 and 11 minutes at 6048851 on a machine shared with other runs), so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one, you name the test after the module:
+You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10 (the plane-0, hot-domain and read-latency runs took 27, 11 and 20 minutes at 6048851 on a machine shared with other runs), so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one, you name the test after the module:
 
 .. code-block:: sh
 
