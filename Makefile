@@ -156,7 +156,7 @@ test:
 	@mkdir -p $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(TEST_ORDER) || true
 	@echo "test: longest runs, in seconds"
-	@sort -rn $(BUILD)/test/times.txt | head -n 12
+	@if [ -f $(BUILD)/test/times.txt ]; then sort -rn $(BUILD)/test/times.txt | head -n 12; fi
 	@python3 dv/summary.py $(UNIT_OKS)
 
 # Every Verilator run of the tests counts lines, branches and the cover points of
