@@ -118,11 +118,14 @@ $$(foreach run,$$($(1)_LONG),$$(eval $$(call perf_test_rule,$(1),$$(run))))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
-# Test modules that make test runs one test at a time, each named UNIT/SIM/MODULE, so that
-# one long module does not set the length of the whole run. Each test then runs in a
-# simulator of its own from the start. The tests are read from the module's file, and make
-# stops if they do not match its count of cocotb.test decorators.
-TEST_SPLIT ?= top/sim/tb.test_traffic top/sim/tb.test_cong top/sim/tb.test_errors
+# Test modules that make test runs one test at a time, each named UNIT/SIM/MODULE (as in
+# TEST_SPLIT=top/sim/tb.test_cong), so that one long module does not set the length of the
+# whole run. Each test then runs in a simulator of its own from the start, which costs a
+# compile and a first-test start each (about 20 s at full size), so none is split by default:
+# with the long runs started first, the top level's Verilator model and its runs take longer
+# than any full-size module. The tests are read from the module's file, and make stops if
+# they do not match its count of cocotb.test decorators.
+TEST_SPLIT ?=
 module_file  = $(firstword $(wildcard dv/units/$(1)/$(2).py dv/$(subst .,/,$(2)).py))
 module_tests = $(shell sed -n '/^@cocotb.test/{n;s/^async def \([A-Za-z0-9_]*\).*/\1/p}' $(1))
 module_count = $(shell grep -c '^@cocotb.test' $(1))
