@@ -22,6 +22,10 @@ The runs below were made at commit 6048851 with seed 1, on a shared machine with
      - 96.34% of offered load
      - 95%
      - ``test_all_to_all_plane0_disabled.ok``
+   * - The same, plane 1 disabled
+     - 96.44% of offered load
+     - 95%
+     - ``test_all_to_all_plane1_disabled.ok``
    * - The same, plane 2 disabled
      - 96.45% of offered load
      - 95%
@@ -35,7 +39,7 @@ The runs below were made at commit 6048851 with seed 1, on a shared machine with
      - 160
      - ``test_read_latency_p99.ok``
 
-Both runs with a plane disabled now meet their target, so they fail as expected failures that passed. With plane 2 disabled, planes 0, 1 and 3 carried 13.02 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The runs with plane 1 and plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
+The three runs with a plane disabled now meet their target, so they fail as expected failures that passed. With plane 1 or plane 2 disabled, the other planes carried 13.00 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The run with plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
 
 64-byte reads
 ~~~~~~~~~~~~~
