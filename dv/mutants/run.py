@@ -34,6 +34,21 @@ def unit_runs(unit):
     return tests if settings.get("UNIT_SPLIT") else [",".join(tests)]
 
 
+def unit_seconds():
+    """Wall time of each unit's simulator runs in the last make test, from build/test/times.txt."""
+    seconds = {}
+    times = ROOT / "build" / "test" / "times.txt"
+    if times.exists():
+        for line in times.read_text().splitlines():
+            words = line.split()
+            parts = Path(words[1]).parts if len(words) == 2 else ()
+            for index in range(1, len(parts) - 2):
+                if parts[index - 1] == "test" and parts[index + 1] == "sim" and words[0].isdigit():
+                    seconds[parts[index]] = seconds.get(parts[index], 0) + int(words[0])
+                    break
+    return seconds
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -86,6 +101,11 @@ def main():
     if args.ids:
         wanted_ids = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted_ids]
+    # Start the mutants whose unit tests ran longest in the last make test first, so that a
+    # long one does not start last and run alone. Without those times the table order stays.
+    seconds = unit_seconds()
+    if seconds:
+        rows.sort(key=lambda row: -seconds.get(row["unit"], 0))
     print(f"running {len(rows)} mutants")
     outcome = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -106,11 +126,16 @@ def main():
         print(f"survivor: {key}, {state}")
     waived = sum(1 for row in listed.values() if row["status"] == "waived")
     unlisted = [key for key in survived if key not in listed]
+    unproved = [key for key in survived if key in listed and listed[key]["status"] not in ("waived", "proved")]
+    for key in unlisted:
+        print(f"FAIL: {key} survives and is not listed in {SURVIVORS.name}")
+    for key in unproved:
+        print(f"FAIL: {key} survives and is {listed[key]['status']}, neither proved equivalent nor waived")
     if waived > 2:
         print(f"FAIL: {waived} waivers, at most two are allowed")
     for key in other:
         print(f"FAIL: {key} {outcome[key]}, so its row must leave the table")
-    sys.exit(1 if unlisted or other or waived > 2 else 0)
+    sys.exit(1 if unlisted or unproved or other or waived > 2 else 0)
 
 
 if __name__ == "__main__":
