@@ -33,39 +33,38 @@ module ins_reseq_resv
 
   localparam int IDX_W = $clog2(NUM_PORTS);
   localparam int KINDS = NUM_VCS * NUM_CLASSES;
-  localparam int SIZES = 1 << NCELLS_W;
   localparam int POOL_W = $clog2(SHARED_CELLS + 1);
-  localparam int RET_W = $clog2(RETURNS * SIZES + 1);
-
-  // A candidate behind the first take needs up to twice that take's cells more room
-  localparam int AFTER_W = 2 * SIZES - 1;
+  localparam int RET_W = $clog2(RETURNS * (1 << NCELLS_W) + 1);
 
   // Room runs from minus the pool less twice a claim up to the pool, and one cycle's takes
   // cost a room up to twice two TLPs
   localparam int ROOM_W = POOL_W + 2;
   localparam int TAKEN_W = NCELLS_W + 3;
 
-  // A returned TLP, its pool decoded on arrival
-  typedef struct packed {
-    logic [NUM_PORTS-1:0] floor;
-    logic [KINDS-1:0]     kind;
-    logic [NCELLS_W-1:0]  ncells;
-  } ret_t;
+  // A candidate's spare room after its own cells, and after the first take, one bit wider
+  localparam int SPARE_W = ROOM_W + 1;
 
   typedef struct packed {
     logic             valid;
     logic [SEQ_W-1:0] seq;
   } deny_t;
 
-  // Registered requests
+  // Requests as they arrive, then registered for the decision
+  resv_req_t                   arrive_r       [NUM_PORTS];
+  logic        [    KINDS-1:0] arrive_kind_r  [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] beyond_arrive_r;
   resv_req_t                   req_r          [NUM_PORTS];
   logic        [    KINDS-1:0] kind_r         [NUM_PORTS];
-  logic        [    SIZES-1:0] size_r         [NUM_PORTS];
-  logic        [  AFTER_W-1:0] size2_r        [NUM_PORTS];
   logic        [NUM_PORTS-1:0] floor_fit_r;
   logic        [NUM_PORTS-1:0] claimed_r;
   logic        [ NCELLS_W-1:0] ncells         [NUM_PORTS];
   logic        [NUM_PORTS-1:0] beyond_r;
+  logic        [    KINDS-1:0] kind_in        [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] beyond_in;
+  logic        [NUM_PORTS-1:0] floor_fit_in;
+  logic        [NUM_PORTS-1:0] floor_fit_alone;
+  logic        [NUM_PORTS-1:0] floor_fit_after;
+  logic        [NUM_PORTS-1:0] claimed_in;
 
   // Shared pool. free_r and used_r count cells, and room_r is what the checks read: the free
   // cells less those held by the (VC, class) and less twice the cells of its open claim.
@@ -105,9 +104,13 @@ module ins_reseq_resv
   logic                        fill;
   logic        [    KINDS-1:0] claim_used;
   logic        [    KINDS-1:0] claim_kinds    [NUM_PORTS];
+  logic        [    KINDS-1:0] claim_kinds_next[NUM_PORTS];
+  logic        [    KINDS-1:0] claim_kinds_pick[NUM_PORTS];
+  logic        [NUM_PORTS-1:0] claimed_pick;
   logic        [ NCELLS_W-1:0] mine_cells     [NUM_PORTS];
   logic        [ NCELLS_W-1:0] fill_cells;
   logic        [    KINDS-1:0] drop_filled;
+  logic        [    KINDS-1:0] floor_retire;
   logic        [    KINDS-1:0] drop_unfilled;
 
   // Decision signals
@@ -125,13 +128,33 @@ module ins_reseq_resv
   logic        [NUM_PORTS-1:0] pick_grant;
   logic        [NUM_PORTS-1:0] granted_shared;
   logic        [NUM_PORTS-1:0] denied_shared;
-  logic        [NUM_PORTS-1:0] cand1_hot;
-  logic        [NUM_PORTS-1:0] cand2_hot;
-  logic        [NUM_PORTS-1:0] second_hot;
-  logic                        cand1_found;
-  logic        [NUM_PORTS-1:0] fits_alone;
-  logic        [NUM_PORTS-1:0] fits_after;
-  logic        [  AFTER_W-1:0] spare_ge       [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] cand1_r;
+  logic        [NUM_PORTS-1:0] cand2_r;
+  logic        [NUM_PORTS-1:0] cand1_nxt;
+  logic        [NUM_PORTS-1:0] cand2_nxt;
+  logic        [NUM_PORTS-1:0] pick_held;
+  logic        [NUM_PORTS-1:0] pick_wants;
+  logic        [NUM_PORTS-1:0] first_ahead;
+  logic        [NUM_PORTS-1:0] second_ahead;
+  logic        [NUM_PORTS-1:0] first_all;
+  logic        [NUM_PORTS-1:0] second_all;
+  logic                        first_is_ahead;
+  logic                        second_is_ahead;
+  logic                        wraps;
+  logic                        cand1_ok;
+  logic                        cand2_ok;
+  logic        [    KINDS-1:0] kind_cand1;
+  logic        [    KINDS-1:0] kind_cand1_r;
+  logic        [    KINDS-1:0] kind_cand2_r;
+  logic        [ NCELLS_W-1:0] cells_cand1_r;
+  logic        [ NCELLS_W-1:0] cells_cand2_r;
+  logic        [    KINDS-1:0] kind_cand2;
+  logic        [ NCELLS_W-1:0] cells_cand1;
+  logic        [ NCELLS_W-1:0] cells_cand2;
+  logic                        fits1;
+  logic                        fits2;
+  logic                        fits2_after;
+  logic                        fits1_after_fill;
 
   // The two takes from the pool: the first is a claim fill or the first candidate
   logic        [    KINDS-1:0] kind1;
@@ -141,8 +164,7 @@ module ins_reseq_resv
   logic                        take1;
   logic                        take2;
 
-  // Space returned, registered as it arrives and summed in the cycle that applies it
-  ret_t                        ret_r          [  RETURNS];
+  // Space returned, summed per pool as it arrives
   logic        [  FLOOR_W+1:0] ret_floor      [NUM_PORTS];
   logic        [    RET_W-1:0] ret_kind       [    KINDS];
   logic        [    RET_W+2:0] back_all;
@@ -151,7 +173,6 @@ module ins_reseq_resv
 
   // Answers on their way out
   resv_rsp_t                   rsp_now        [NUM_PORTS];
-  resv_rsp_t                   rsp_d_r        [NUM_PORTS];
 
   // Lowest set bit, by a prefix OR rather than a carry chain
   function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] mask);
@@ -163,45 +184,184 @@ module ins_reseq_resv
     return mask & ~below;
   endfunction
 
+  // Whether one, and whether two or more, bits are set below each bit, by a parallel prefix
+  function automatic logic [1:0][NUM_PORTS-1:0] count_below(input logic [NUM_PORTS-1:0] mask);
+    logic [NUM_PORTS-1:0] one;
+    logic [NUM_PORTS-1:0] two;
+    one = mask << 1;
+    two = '0;
+    for (int step = 1; step < NUM_PORTS; step = step * 2) begin
+      two = two | (two << step) | (one & (one << step));
+      one = one | (one << step);
+    end
+    return {two, one};
+  endfunction
+
+  // Whether a sequence number is RESV_WINDOW or more past the next to release. The high parts
+  // are compared for equality, with and without the borrow of the low parts, so that no
+  // subtract of the whole number is needed.
+  localparam int WINDOW_W = $clog2(RESV_WINDOW);
+
+  function automatic logic beyond(input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] next);
+    logic                       borrow;
+    logic [SEQ_W-WINDOW_W-1:0] next_up;
+    borrow  = seq[WINDOW_W-1:0] < next[WINDOW_W-1:0];
+    next_up = next[SEQ_W-1:WINDOW_W] + 1'b1;
+    return borrow ? (seq[SEQ_W-1:WINDOW_W] != next_up) :
+                    (seq[SEQ_W-1:WINDOW_W] != next[SEQ_W-1:WINDOW_W]);
+  endfunction
+
   function automatic int kind_of(input logic [VC_W-1:0] vc, input tlp_class_e cls);
     return int'(vc) * NUM_CLASSES + int'(cls);
   endfunction
 
-  // Register the requests, with the window check made on arrival. The next number to
-  // release is then a cycle old, which can only deny more, never grant past the window. The
-  // floor fit and the claimant are found here too, against the floor and the claims that this
-  // cycle's decision leaves, so that the candidates are known early in the deciding cycle.
+  // Fit each registered request into its source's floor, both with and without a floor
+  // grant to the request being decided, so that the sums start from registers
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [FLOOR_W+2:0] base;
+      base = (FLOOR_W + 3)'(floor_used_r[i]) + (FLOOR_W + 3)'(arrive_r[i].ncells) -
+             (FLOOR_W + 3)'(ret_floor[i]);
+      floor_fit_alone[i] = base <= (FLOOR_W + 3)'(RESEQ_FLOOR);
+      floor_fit_after[i] = base + (FLOOR_W + 3)'(req_r[i].ncells) <= (FLOOR_W + 3)'(RESEQ_FLOOR);
+    end
+  end
+
+  // Register each request as it arrives, with the window check against the next number to
+  // release of that cycle. That number is two cycles old at the decision, which can only deny
+  // more, never grant past the window.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        req_r[i]   <= '0;
-        kind_r[i]  <= '0;
-        size_r[i]  <= '0;
-        size2_r[i] <= '0;
+        arrive_r[i]      <= '0;
+        arrive_kind_r[i] <= '0;
+      end
+      beyond_arrive_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        logic [KINDS-1:0] beyond_kind;
+        logic [KINDS-1:0] kind;
+        for (int v = 0; v < NUM_VCS; v++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            beyond_kind[v*NUM_CLASSES+c] = beyond(i_resv_req[i].seq, i_next_seq[i][v][c]);
+          end
+        end
+        kind = KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
+        arrive_r[i] <= i_resv_req[i];
+        arrive_kind_r[i] <= kind;
+        beyond_arrive_r[i] <= (beyond_kind & kind) != '0;
+      end
+    end
+  end
+
+  // Check each registered request against the floor and the claims that this cycle's
+  // decision leaves
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      kind_in[i] = arrive_kind_r[i];
+      beyond_in[i] = beyond_arrive_r[i];
+      floor_fit_in[i] = floor_grant[i] ? floor_fit_after[i] : floor_fit_alone[i];
+      claimed_in[i] = (kind_in[i] & claim_kinds_next[i]) != '0;
+      claimed_pick[i] = (kind_in[i] & claim_kinds_pick[i]) != '0;
+    end
+  end
+
+  // Pick the two shared candidates of the next decision now, round-robin from the source
+  // after the last first candidate, and register them, so that the decision starts from the
+  // candidates. The pick reads the deny and claim state from registers. A request counts as
+  // live unless a deny already pending holds it, and as no claimant unless its source held
+  // the claim of that (VC, class) before this cycle and its claimant request is not being
+  // decided. A request that the decision of this cycle makes held or a claimant after all
+  // stays picked and is not tried, which only wastes its slot.
+  always_comb begin
+    logic [NUM_PORTS-1:0] ahead;
+    logic [1:0][NUM_PORTS-1:0] below_ahead;
+    logic [1:0][NUM_PORTS-1:0] below_all;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      pick_wants[i] = arrive_r[i].valid && !pick_held[i] && !beyond_in[i] &&
+                      !floor_fit_in[i] && !claimed_pick[i];
+    end
+    ahead = pick_wants & rr_mask_r;
+    below_ahead = count_below(ahead);
+    below_all = count_below(pick_wants);
+    first_ahead = ahead & ~below_ahead[0];
+    second_ahead = ahead & below_ahead[0] & ~below_ahead[1];
+    first_all = pick_wants & ~below_all[0];
+    second_all = pick_wants & below_all[0] & ~below_all[1];
+
+    // The second candidate is the second one ahead of the pointer, or else the first one
+    // from the start that is not the first candidate
+    first_is_ahead = ahead != '0;
+    second_is_ahead = second_ahead != '0;
+    wraps = (pick_wants & ~rr_mask_r) != '0;
+    cand1_nxt = first_is_ahead ? first_ahead : first_all;
+    if (second_is_ahead) begin
+      cand2_nxt = second_ahead;
+    end else if (first_is_ahead && wraps) begin
+      cand2_nxt = first_all;
+    end else begin
+      cand2_nxt = second_all;
+    end
+
+    // Rotate the pointer past the first candidate
+    if (ahead != '0) begin
+      rr_mask_nxt = below_ahead[0];
+    end else if (pick_wants != '0) begin
+      rr_mask_nxt = below_all[0];
+    end else begin
+      rr_mask_nxt = rr_mask_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        req_r[i]  <= '0;
+        kind_r[i] <= '0;
       end
       beyond_r    <= '0;
       floor_fit_r <= '0;
       claimed_r   <= '0;
+      cand1_r     <= '0;
+      cand2_r     <= '0;
     end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        logic [SEQ_W-1:0] ahead;
-        logic [KINDS-1:0] kind;
-        ahead = i_resv_req[i].seq - i_next_seq[i][i_resv_req[i].vc][i_resv_req[i].cls];
-        kind  = KINDS'(1) << kind_of(i_resv_req[i].vc, i_resv_req[i].cls);
-        req_r[i] <= i_resv_req[i];
-        kind_r[i] <= kind;
-        size_r[i] <= SIZES'(1) << i_resv_req[i].ncells;
-        size2_r[i] <= AFTER_W'(1) << {i_resv_req[i].ncells, 1'b0};
-        beyond_r[i] <= (ahead >= SEQ_W'(RESV_WINDOW));
-        floor_fit_r[i] <= (FLOOR_W + 1)'(floor_used_nxt[i]) + (FLOOR_W + 1)'(i_resv_req[i].ncells) <=
-                          (FLOOR_W + 1)'(RESEQ_FLOOR);
-        claimed_r[i] <= 1'b0;
-        for (int k = 0; k < KINDS; k++) begin
-          if (kind[k] && claim_next[k][i]) begin
-            claimed_r[i] <= 1'b1;
-          end
-        end
-      end
+      req_r       <= arrive_r;
+      kind_r      <= kind_in;
+      beyond_r    <= beyond_in;
+      floor_fit_r <= floor_fit_in;
+      claimed_r   <= claimed_in;
+      cand1_r     <= cand1_nxt;
+      cand2_r     <= cand2_nxt;
+    end
+  end
+
+  // Register the fields of the two candidates beside the pick. The fields of every choice
+  // are read out before the choice is made, so that the read does not follow the pick.
+  function automatic logic [KINDS+NCELLS_W-1:0] fields_of(input logic [NUM_PORTS-1:0] hot);
+    logic [KINDS+NCELLS_W-1:0] fields;
+    fields = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      fields = fields | ({kind_in[i], arrive_r[i].ncells} & {(KINDS + NCELLS_W){hot[i]}});
+    end
+    return fields;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    logic [KINDS+NCELLS_W-1:0] first_ahead_fields;
+    logic [KINDS+NCELLS_W-1:0] second_ahead_fields;
+    logic [KINDS+NCELLS_W-1:0] first_all_fields;
+    logic [KINDS+NCELLS_W-1:0] second_all_fields;
+    first_ahead_fields = fields_of(first_ahead);
+    second_ahead_fields = fields_of(second_ahead);
+    first_all_fields = fields_of(first_all);
+    second_all_fields = fields_of(second_all);
+    {kind_cand1_r, cells_cand1_r} <= first_is_ahead ? first_ahead_fields : first_all_fields;
+    if (second_is_ahead) begin
+      {kind_cand2_r, cells_cand2_r} <= second_ahead_fields;
+    end else if (first_is_ahead && wraps) begin
+      {kind_cand2_r, cells_cand2_r} <= first_all_fields;
+    end else begin
+      {kind_cand2_r, cells_cand2_r} <= second_all_fields;
     end
   end
 
@@ -224,34 +384,22 @@ module ins_reseq_resv
     for (int k = 0; k < KINDS; k++) begin
       fill_cells = fill_cells | (claim_cells[k] & {NCELLS_W{fill_hot[k]}});
     end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        claim_kinds_next[i][k] = claim_next[k][i];
+        claim_kinds_pick[i][k] = claim[k][i] && !(is_claimant[i] && kind_r[i][k]);
+      end
+    end
   end
 
-  // Check every request on its own against the room of its (VC, class). The room already
-  // leaves out an open claim, so a candidate asks for twice its own cells, on top of the
-  // last cycle's takes that the room register does not show yet.
+  // Sort every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic signed [ ROOM_W-1:0] room;
-      logic signed [ ROOM_W-1:0] spare;
-      logic        [TAKEN_W-1:0] taken;
-      logic        [TAKEN_W-1:0] ask;
       ncells[i] = req_r[i].ncells;
       held[i] = req_r[i].valid && held_r[i];
       live[i] = req_r[i].valid && !held_r[i] && !beyond_r[i];
       floor_fit[i] = floor_fit_r[i];
       is_claimant[i] = live[i] && claimed_r[i];
-      room = '0;
-      taken = '0;
-      for (int k = 0; k < KINDS; k++) begin
-        room  = room | (room_r[k] & {ROOM_W{kind_r[i][k]}});
-        taken = taken | (taken_r[k] & {TAKEN_W{kind_r[i][k]}});
-      end
-      ask   = taken + TAKEN_W'({req_r[i].ncells, 1'b0});
-      spare = room - signed'(ROOM_W'(ask));
-      for (int x = 0; x < AFTER_W; x++) begin
-        spare_ge[i][x] = spare >= signed'(ROOM_W'(x));
-      end
-      fits_alone[i] = spare_ge[i][0];
 
       // A claimant takes the cells filled for it, in this cycle or earlier, and no others
       claim_grant[i] = is_claimant[i] && !floor_fit[i] &&
@@ -262,16 +410,15 @@ module ins_reseq_resv
     end
   end
 
-  // Pick up to two candidates round-robin
+  // Read the two candidates from their registered picks. A candidate that is held or a
+  // claimant after all is not tried.
   always_comb begin
-    logic [NUM_PORTS-1:0] rest;
-    logic [NUM_PORTS-1:0] ahead;
-    ahead       = wants_shared & rr_mask_r;
-    cand1_hot   = (ahead != '0) ? lowest(ahead) : lowest(wants_shared);
-    rest        = wants_shared & ~cand1_hot;
-    ahead       = rest & rr_mask_r;
-    cand2_hot   = (ahead != '0) ? lowest(ahead) : lowest(rest);
-    cand1_found = cand1_hot != '0;
+    kind_cand1  = kind_cand1_r;
+    kind_cand2  = kind_cand2_r;
+    cells_cand1 = cells_cand1_r;
+    cells_cand2 = cells_cand2_r;
+    cand1_ok = (cand1_r & wants_shared) != '0;
+    cand2_ok = (cand2_r & wants_shared) != '0;
   end
 
   // Whether the room covers the claim, room_r at least taken_r, compared on the low bits
@@ -288,11 +435,24 @@ module ins_reseq_resv
     end
   end
 
+  // Find the claims whose claimant the floor takes in this cycle. Such a claim retires
+  // unused, so it is not filled, and what it kept out goes back to the pool. A claim retires
+  // in no other way without its cells being used.
+  always_comb begin
+    for (int k = 0; k < KINDS; k++) begin
+      floor_retire[k] = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        floor_retire[k] = floor_retire[k] ||
+            (claim[k][i] && kind_r[i][k] && is_claimant[i] && floor_fit[i]);
+      end
+    end
+  end
+
   // Fill a claim once its (VC, class) has room for it, whether or not its claimant asks in
   // that cycle, so that other requests cannot take that room before the claimant's next try
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      fill_due[k] = claim_open[k] && !claim_filled[k] &&
+      fill_due[k] = claim_open[k] && !claim_filled[k] && !floor_retire[k] &&
           room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
     end
   end
@@ -322,51 +482,59 @@ module ins_reseq_resv
       .o_claim_used   (claim_used)
   );
 
-  // Fit the first take, and the second with and without the first. A fill takes the first of
-  // the two, and the first candidate moves to the second. The picks and the first take's size
-  // are one-hot, so that each answer is an AND-OR of its own terms. A candidate behind a fill
-  // of its own (VC, class) keeps its room, because the fill only moves the claim's cells into
-  // the held cells.
+  // Fit the two candidates. A candidate's spare room is its room less the last cycle's takes
+  // and less twice its own cells, and the second candidate is also checked against its spare
+  // less the first candidate's share. A fill takes the first of the two takes, and the first
+  // candidate then moves to the second. A candidate behind a fill of its own (VC, class)
+  // keeps its room, because the fill only moves the claim's cells into the held cells.
   always_comb begin
-    logic [NCELLS_W-1:0] cells_cand1;
-    logic [   KINDS-1:0] kind_cand1;
-    logic [ AFTER_W-1:0] step_cand1;
-    logic [ AFTER_W-1:0] step2_cand1;
-    logic [ AFTER_W-1:0] step_same;
-    logic [ AFTER_W-1:0] step_other;
-    fill        = fill_due != '0;
-    second_hot  = fill ? cand1_hot : cand2_hot;
-    cells_cand1 = '0;
-    kind_cand1  = '0;
-    step_cand1  = '0;
-    step2_cand1 = '0;
-    cells2      = '0;
-    kind2       = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      cells_cand1 = cells_cand1 | (req_r[i].ncells & {NCELLS_W{cand1_hot[i]}});
-      kind_cand1  = kind_cand1 | (kind_r[i] & {KINDS{cand1_hot[i]}});
-      step_cand1  = step_cand1 | (AFTER_W'(size_r[i]) & {AFTER_W{cand1_hot[i]}});
-      step2_cand1 = step2_cand1 | (size2_r[i] & {AFTER_W{cand1_hot[i]}});
-      cells2      = cells2 | (req_r[i].ncells & {NCELLS_W{second_hot[i]}});
-      kind2       = kind2 | (kind_r[i] & {KINDS{second_hot[i]}});
+    logic signed [ ROOM_W-1:0] room1;
+    logic signed [ ROOM_W-1:0] room2;
+    logic        [TAKEN_W-1:0] taken1;
+    logic        [TAKEN_W-1:0] taken2;
+    logic signed [SPARE_W-1:0] spare1;
+    logic signed [SPARE_W-1:0] spare2;
+    logic        [TAKEN_W-1:0] share1;
+    logic        [  KINDS-1:0] behind_fill;
+    room1  = '0;
+    room2  = '0;
+    taken1 = '0;
+    taken2 = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      room1  = room1 | (room_r[k] & {ROOM_W{kind_cand1[k]}});
+      room2  = room2 | (room_r[k] & {ROOM_W{kind_cand2[k]}});
+      taken1 = taken1 | (taken_r[k] & {TAKEN_W{kind_cand1[k]}});
+      taken2 = taken2 | (taken_r[k] & {TAKEN_W{kind_cand2[k]}});
     end
-    cells1     = fill ? fill_cells : cells_cand1;
-    kind1      = fill ? fill_hot : kind_cand1;
-    step_other = fill ? AFTER_W'(1) << fill_cells : step_cand1;
-    step_same  = fill ? AFTER_W'(1) : step2_cand1;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      fits_after[i] = ((kind_r[i] & kind1) != '0) ? ((spare_ge[i] & step_same) != '0) :
-                                                     ((spare_ge[i] & step_other) != '0);
+    spare1 = SPARE_W'(room1) - signed'(SPARE_W'(taken1)) -
+             signed'(SPARE_W'({cells_cand1, 1'b0}));
+    spare2 = SPARE_W'(room2) - signed'(SPARE_W'(taken2)) -
+             signed'(SPARE_W'({cells_cand2, 1'b0}));
+    share1 = (kind_cand1 == kind_cand2) ? TAKEN_W'({cells_cand1, 1'b0}) :
+                                          TAKEN_W'(cells_cand1);
+    fits1 = spare1 >= 0;
+    fits2 = spare2 >= 0;
+    fits2_after = spare2 >= signed'(SPARE_W'(share1));
+    for (int k = 0; k < KINDS; k++) begin
+      behind_fill[k] = kind_cand1[k] ? fits1 : (spare1 >= signed'(SPARE_W'(claim_cells[k])));
     end
-    take1 = fill || ((cand1_hot & fits_alone) != '0);
-    take2 = take1 ? ((second_hot & fits_after) != '0) : ((second_hot & fits_alone) != '0);
+    fits1_after_fill = (behind_fill & fill_hot) != '0;
+
+    fill   = fill_due != '0;
+    take1  = fill || (cand1_ok && fits1);
+    take2  = fill ? (cand1_ok && fits1_after_fill) : (cand2_ok && (take1 ? fits2_after : fits2));
+    cells1 = fill ? fill_cells : cells_cand1;
+    kind1  = fill ? fill_hot : kind_cand1;
+    cells2 = fill ? cells_cand1 : cells_cand2;
+    kind2  = fill ? kind_cand1 : kind_cand2;
   end
 
   // Decide every request
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       floor_grant[i] = live[i] && floor_fit[i];
-      pick_grant[i] = (take1 && !fill && cand1_hot[i]) || (take2 && second_hot[i]);
+      pick_grant[i] = (take1 && !fill && cand1_r[i]) ||
+                      (take2 && (fill ? cand1_r[i] : cand2_r[i]));
       granted_shared[i] = claim_grant[i] || pick_grant[i];
       granted[i] = floor_grant[i] || granted_shared[i];
       denied_shared[i] = wants_shared[i] && !pick_grant[i];
@@ -385,7 +553,7 @@ module ins_reseq_resv
       logic      old_held;
       logic      denied_held;
       logic      same_stream;
-      req = i_resv_req[i];
+      req = arrive_r[i];
       old_held = deny_r[i][req.vc][req.cls].valid &&
                  !(req.retry && (req.seq == deny_r[i][req.vc][req.cls].seq));
       denied_held = !(req.retry && (req.seq == req_r[i].seq));
@@ -396,6 +564,7 @@ module ins_reseq_resv
       end else begin
         held_nxt_req[i] = req.valid && old_held;
       end
+      pick_held[i] = !same_stream && old_held;
     end
   end
 
@@ -407,41 +576,36 @@ module ins_reseq_resv
     end
   end
 
-  // Register the space of TLPs that left, then sum it per pool
+  // Sum the space of TLPs that left per pool as it arrives, and register the sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int r = 0; r < RETURNS; r++) begin
-        ret_r[r] <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        ret_floor[i] <= '0;
+      end
+      for (int k = 0; k < KINDS; k++) begin
+        ret_kind[k] <= '0;
       end
     end else begin
-      for (int r = 0; r < RETURNS; r++) begin
-        ret_r[r].floor  <= '0;
-        ret_r[r].kind   <= '0;
-        ret_r[r].ncells <= i_ret_meta[r].ncells;
-        if (i_ret_valid[r] && i_ret_meta[r].pool) begin
-          ret_r[r].kind <= KINDS'(1) << kind_of(i_ret_meta[r].vc, i_ret_meta[r].cls);
-        end
-        if (i_ret_valid[r] && !i_ret_meta[r].pool) begin
-          ret_r[r].floor <= NUM_PORTS'(1) << i_ret_meta[r].src[IDX_W-1:0];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      ret_floor[i] = '0;
-    end
-    for (int k = 0; k < KINDS; k++) begin
-      ret_kind[k] = '0;
-    end
-    for (int r = 0; r < RETURNS; r++) begin
-      for (int k = 0; k < KINDS; k++) begin
-        ret_kind[k] = ret_kind[k] + (RET_W'(ret_r[r].ncells) & {RET_W{ret_r[r].kind[k]}});
-      end
       for (int i = 0; i < NUM_PORTS; i++) begin
-        ret_floor[i] = ret_floor[i] +
-                       ((FLOOR_W + 2)'(ret_r[r].ncells) & {(FLOOR_W + 2){ret_r[r].floor[i]}});
+        logic [FLOOR_W+1:0] sum;
+        sum = '0;
+        for (int r = 0; r < RETURNS; r++) begin
+          if (i_ret_valid[r] && !i_ret_meta[r].pool && (i_ret_meta[r].src[IDX_W-1:0] == IDX_W'(i))) begin
+            sum = sum + (FLOOR_W + 2)'(i_ret_meta[r].ncells);
+          end
+        end
+        ret_floor[i] <= sum;
+      end
+      for (int k = 0; k < KINDS; k++) begin
+        logic [RET_W-1:0] sum;
+        sum = '0;
+        for (int r = 0; r < RETURNS; r++) begin
+          if (i_ret_valid[r] && i_ret_meta[r].pool &&
+              (kind_of(i_ret_meta[r].vc, i_ret_meta[r].cls) == k)) begin
+            sum = sum + RET_W'(i_ret_meta[r].ncells);
+          end
+        end
+        ret_kind[k] <= sum;
       end
     end
   end
@@ -452,8 +616,8 @@ module ins_reseq_resv
   // A claim closed before its fill gives back the room it kept out.
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
-      drop_filled[k]   = retire[k] && !claim_used[k] && (claim_filled[k] || fill_hot[k]);
-      drop_unfilled[k] = retire[k] && !claim_used[k] && !(claim_filled[k] || fill_hot[k]);
+      drop_filled[k]   = floor_retire[k] && claim_filled[k];
+      drop_unfilled[k] = floor_retire[k] && !claim_filled[k];
     end
   end
 
@@ -547,7 +711,6 @@ module ins_reseq_resv
     outstanding_nxt = outstanding_r;
     deny_nxt        = deny_r;
     next_grant_nxt  = next_grant_r;
-    rr_mask_nxt     = rr_mask_r;
 
     // Take granted space
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -556,13 +719,13 @@ module ins_reseq_resv
       resv_req_t req;
       /* verilator lint_on UNUSEDSIGNAL */
       req = req_r[i];
+      if (req.valid && !held[i]) begin
+        deny_nxt[i][req.vc][req.cls].valid = !granted[i];
+        deny_nxt[i][req.vc][req.cls].seq   = req.seq;
+      end
       if (granted[i]) begin
         outstanding_nxt[i][req.vc][req.cls] = outstanding_nxt[i][req.vc][req.cls] + 1'b1;
-        deny_nxt[i][req.vc][req.cls].valid  = 1'b0;
         next_grant_nxt[i][req.vc][req.cls]  = req.seq + 1'b1;
-      end else if (req.valid && !held[i]) begin
-        deny_nxt[i][req.vc][req.cls].valid = 1'b1;
-        deny_nxt[i][req.vc][req.cls].seq   = req.seq;
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -583,10 +746,6 @@ module ins_reseq_resv
       end
     end
 
-    // Rotate the candidate priority past the first candidate
-    if (cand1_found) begin
-      rr_mask_nxt = ~((cand1_hot << 1) - 1'b1);
-    end
   end
 
   assign o_next_grant = next_grant_r;
@@ -609,7 +768,6 @@ module ins_reseq_resv
       free_r    <= POOL_W'(SHARED_CELLS);
       for (int i = 0; i < NUM_PORTS; i++) begin
         floor_used_r[i] <= '0;
-        rsp_d_r[i]      <= '0;
         o_resv_rsp[i]   <= '0;
         for (int v = 0; v < NUM_VCS; v++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -634,8 +792,7 @@ module ins_reseq_resv
       outstanding_r <= outstanding_nxt;
       deny_r        <= deny_nxt;
       next_grant_r  <= next_grant_nxt;
-      rsp_d_r       <= rsp_now;
-      o_resv_rsp    <= rsp_d_r;
+      o_resv_rsp    <= rsp_now;
     end
   end
 
@@ -683,8 +840,6 @@ module ins_reseq_resv
         if (req_r[i].valid) begin
           assert (req_r[i].cls != tlp_class_e'(2'd3));
           assert (kind_r[i] == KINDS'(1) << kind_of(req_r[i].vc, req_r[i].cls));
-          assert (size_r[i] == SIZES'(1) << req_r[i].ncells);
-          assert (size2_r[i] == AFTER_W'(1) << {req_r[i].ncells, 1'b0});
           assert (floor_fit_r[i] == ((FLOOR_W + 1)'(floor_used_r[i]) +
                                      (FLOOR_W + 1)'(req_r[i].ncells) <=
                                      (FLOOR_W + 1)'(RESEQ_FLOOR)));
@@ -694,13 +849,19 @@ module ins_reseq_resv
           end
           assert (claimed_r[i] == claimed);
         end
+        if (arrive_r[i].valid) begin
+          assert (arrive_r[i].cls != tlp_class_e'(2'd3));
+          assert (arrive_kind_r[i] == KINDS'(1) << kind_of(arrive_r[i].vc, arrive_r[i].cls));
+        end
+        if (cand1_r[i]) begin
+          assert (kind_cand1_r == kind_r[i] && cells_cand1_r == req_r[i].ncells);
+        end
+        if (cand2_r[i]) begin
+          assert (kind_cand2_r == kind_r[i] && cells_cand2_r == req_r[i].ncells);
+        end
       end
-      for (int r = 0; r < RETURNS; r++) begin
-        assert ((ret_r[r].kind & (ret_r[r].kind - 1'b1)) == '0);
-        assert ((ret_r[r].floor & (ret_r[r].floor - 1'b1)) == '0);
-        assert (ret_r[r].kind == '0 || ret_r[r].floor == '0);
-        assert (ret_r[r].ncells <= NCELLS_W'(MAX_TLP_CELLS));
-      end
+      assert ((cand1_r & (cand1_r - 1'b1)) == '0);
+      assert ((cand2_r & (cand2_r - 1'b1)) == '0);
     end
   end
 `endif
@@ -719,6 +880,22 @@ module ins_reseq_resv
   end
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_chk
+    a_pick_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!cand1_r[i] || (kind_cand1_r == kind_r[i] && cells_cand1_r == req_r[i].ncells)) &&
+      (!cand2_r[i] || (kind_cand2_r == kind_r[i] && cells_cand2_r == req_r[i].ncells)));
+    a_request_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!req_r[i].valid || (req_r[i].cls != tlp_class_e'(2'd3) &&
+                           kind_r[i] == KINDS'(1) << kind_of(req_r[i].vc, req_r[i].cls))) &&
+      (!arrive_r[i].valid || (arrive_r[i].cls != tlp_class_e'(2'd3) &&
+                              arrive_kind_r[i] == KINDS'(1) << kind_of(arrive_r[i].vc, arrive_r[i].cls))));
+    a_request_checks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !req_r[i].valid || (floor_fit_r[i] == ((FLOOR_W + 1)'(floor_used_r[i]) +
+                                             (FLOOR_W + 1)'(req_r[i].ncells) <=
+                                             (FLOOR_W + 1)'(RESEQ_FLOOR)) &&
+                          claimed_r[i] == ((kind_r[i] & claim_kinds[i]) != '0)));
     a_floor_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
@@ -739,7 +916,9 @@ module ins_reseq_resv
       int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
     a_filled_claim_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !claim_filled[k] || (used_r[k] >= POOL_W'(claim_cells[k])));
+      int'(used_r[k]) >= int'(back_kind_r[k]) + (claim_filled[k] ? int'(claim_cells[k]) : 0));
+    a_takes_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !taken_r[k][TAKEN_W-1]);
   end
   a_pool_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -750,6 +929,15 @@ module ins_reseq_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       pick_grant
   ) + int'(fill) <= 2);
+  a_picks_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(cand1_r) && $onehot0(cand2_r) && (cand1_r & cand2_r) == '0 &&
+    (cand2_r == '0 || cand1_r != '0));
+  for (genvar k = 0; k < KINDS; k++) begin : g_retire
+    a_unused_retire_by_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      floor_retire[k] == (retire[k] && !claim_used[k]));
+  end
 `endif
 
 endmodule

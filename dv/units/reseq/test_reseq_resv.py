@@ -4,7 +4,7 @@ import collections
 
 import cocotb
 
-from reseq_env import CPL, FLOOR, NP, P, threshold_fill
+from reseq_env import CPL, FLOOR, NP, P, WINDOW, threshold_fill
 from test_reseq import all_rooms, make_env
 
 # Cycles from a TLP's release to its space in the shared pool's accounting
@@ -17,6 +17,21 @@ def worst_bound(env, t_rel, t_try):
     n = env.num_ports
     tenure = 12 * t_rel + t_try + 6
     return t_rel + t_try + n * tenure + 2 * n - 1
+
+
+def pools_floor(shared, pools):
+    """Fewest free shared cells that the dynamic threshold allows while `pools` (VC, class)
+    pairs hold shared cells: S / 2 ** pools, rounded up (the reservation section of the unit
+    document derives it). Pairs that fill one after another reach it."""
+    return -(-shared // (1 << pools))
+
+
+def chain_holds(held, free):
+    """The rule's condition on a set of holdings: in the order of their last grants, each pair
+    holds at most the free cells plus what the pairs granted after it hold. The order that
+    puts the largest holding first is the most lenient one, so it is checked."""
+    ordered = sorted(held, reverse=True)
+    return all(h <= free + sum(ordered[j + 1:]) for j, h in enumerate(ordered))
 
 
 def fits(held, free, ncells):
@@ -172,8 +187,10 @@ async def test_lone_class_holds_half_the_pool(dut):
 async def test_six_pools_keep_a_seventh_free(dut):
     """All six (VC, class) pairs ask at the same rate for 1-cell TLPs into closed output
     queues, each from four sources that send that class alone on both VCs, so that no
-    barrier holds a stream back. Each pair stops once it holds about as many cells as are
-    free, so about a seventh of the pool stays free, and never less than an eighth here."""
+    barrier holds a stream back. Every pair must hold shared cells, the holdings must meet the
+    rule's condition in some order of last grants, and at least S / 64 rounded up must stay
+    free, the exact bound of the rule with six pairs holding. Pairs that grow alike leave
+    about S / 7 free, which is logged but is not a guarantee of the rule."""
     env = make_env(dut, 24)
     await env.start()
     all_rooms(env, 0, 0)
@@ -185,14 +202,54 @@ async def test_six_pools_keep_a_seventh_free(dut):
     await env.run(2000)
     free = env.shared - env.shared_used
     held = [env.class_used[vc][cls] for vc in range(2) for cls in (P, NP, CPL)]
-    dut._log.info("shared cells held per (VC, class) %s, %d free of %d", held, free, env.shared)
+    bound = pools_floor(env.shared, 6)
+    dut._log.info("shared cells held per (VC, class) %s, %d free of %d, rule bound %d, "
+                  "S / 7 is %d", held, free, env.shared, bound, env.shared // 7)
     assert min(held) > 0, "not every (VC, class) holds shared cells"
-    # About S / 7 stay free when the pairs grow alike. A pair that gets ahead early holds more
-    # and leaves fewer free, so the check allows S / 8.
-    assert free >= env.shared // 8, f"only {free} shared cells free with all six holding"
+    assert chain_holds(held, free), f"holdings {held} with {free} free break the threshold"
+    assert free >= bound, f"only {free} shared cells free with all six holding, bound {bound}"
     all_rooms(env, 64, 8)
     await env.drain(10000, "six pools")
     env.finish("six pools")
+
+
+@cocotb.test()
+async def test_six_pools_filled_in_turn(dut):
+    """The six (VC, class) pairs fill the pool one after another with 1-cell TLPs into
+    closed output queues. Each pair sends from enough sources of its own that the window of
+    64 TLPs per stream leaves it more than its share, after their floors fill. Each pair must
+    stop at exactly the holding that the rule gives against the cells left free by the pairs
+    before it, so the free cells end at exactly S / 64 rounded up, the rule's bound."""
+    env = make_env(dut, 27)
+    await env.start()
+    all_rooms(env, 0, 0)
+    free = env.shared
+    pairs = [(vc, cls) for vc in range(2) for cls in (P, NP, CPL)]
+    expect = []
+    next_src = 0
+    for number, (vc, cls) in enumerate(pairs):
+        share = threshold_fill(free, 1)
+        count = -(-(share + 8) // (WINDOW - FLOOR))
+        sources = range(next_src, next_src + count)
+        next_src += count
+        for _ in range(WINDOW):
+            for src in sources:
+                env.add_tlp(src, vc, cls, 1)
+        await env.run(600)
+        free -= share
+        expect.append(share)
+        dut._log.info("pair %d (VC %d, class %d) holds %d shared cells (model %d), %d free",
+                      number, vc, cls, env.class_used[vc][cls], share,
+                      env.shared - env.shared_used)
+        assert env.class_used[vc][cls] == share, f"pair {number} did not stop at the threshold"
+    bound = pools_floor(env.shared, 6)
+    left = env.shared - env.shared_used
+    dut._log.info("holdings %s leave %d free, rule bound %d, S / 7 is %d", expect, left, bound,
+                  env.shared // 7)
+    assert left == free == bound, f"{left} cells free, model {free}, bound {bound}"
+    all_rooms(env, 64, 8)
+    await env.drain(10000, "six pools in turn")
+    env.finish("six pools in turn")
 
 
 @cocotb.test()
