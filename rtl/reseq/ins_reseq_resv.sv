@@ -36,10 +36,10 @@ module ins_reseq_resv
   localparam int POOL_W = $clog2(SHARED_CELLS + 1);
   localparam int RET_W = $clog2(RETURNS * (1 << NCELLS_W) + 1);
 
-  // Room runs from minus the pool less twice a claim up to the pool, and one cycle's takes
-  // cost a room up to twice two TLPs
+  // Room runs from minus the pool less twice a claim up to the pool, and one cycle's cost to
+  // a room, twice two TLPs and twice an appointed claim, stays below 128
   localparam int ROOM_W = POOL_W + 2;
-  localparam int TAKEN_W = NCELLS_W + 3;
+  localparam int TAKEN_W = NCELLS_W + 4;
 
   // A candidate's spare room after its own cells, and after the first take, one bit wider
   localparam int SPARE_W = ROOM_W + 1;
@@ -421,11 +421,12 @@ module ins_reseq_resv
     cand2_ok = (cand2_r & wants_shared) != '0;
   end
 
-  // Whether the room covers the claim, room_r at least taken_r, compared on the low bits
-  // alone, because the takes of a cycle cost less than 64
-  function automatic logic room_covers(input logic [ROOM_W-1:0] room,
-                                       input logic [TAKEN_W-2:0] taken);
-    return !room[ROOM_W-1] && ((room[ROOM_W-2:TAKEN_W-1] != '0) || (room[TAKEN_W-2:0] >= taken));
+  // Whether the room covers the claim, room_r at least taken_r
+  localparam int COVER_W = (ROOM_W > TAKEN_W ? ROOM_W : TAKEN_W) + 1;
+
+  function automatic logic room_covers(input logic signed [ROOM_W-1:0] room,
+                                       input logic [TAKEN_W-1:0] taken);
+    return COVER_W'(room) >= signed'(COVER_W'(taken));
   endfunction
 
   // Take off the last cycle's takes, which wait in a register of their own
@@ -453,7 +454,7 @@ module ins_reseq_resv
   always_comb begin
     for (int k = 0; k < KINDS; k++) begin
       fill_due[k] = claim_open[k] && !claim_filled[k] && !floor_retire[k] &&
-          room_covers(room_r[k], taken_r[k][TAKEN_W-2:0]);
+          room_covers(room_r[k], taken_r[k]);
     end
   end
 
@@ -667,18 +668,15 @@ module ins_reseq_resv
       logic        [ POOL_W-1:0] used1;
       logic        [ POOL_W-1:0] used2;
 
-      // The last cycle's takes, returns and claims, all from registers. An appointment keeps
-      // its claim out of the room twice until the fill.
+      // The last cycle's takes, returns and claims, all from registers
       base = room_r[k] - signed'(ROOM_W'(taken_r[k])) + signed'(ROOM_W'(back_all)) +
              signed'(ROOM_W'(back_kind_r[k])) + signed'(ROOM_W'({unkept_r[k], 1'b0}));
-      if (appoint[k]) begin
-        base = base - signed'(ROOM_W'({appoint_cells[k], 1'b0}));
-      end
       room_nxt[k] = base;
 
       // A take costs its own (VC, class) twice its cells and the others once. A fill costs
-      // its own nothing, because its cells were already kept out. The cost is registered and
-      // taken off in the next cycle, so that no wide adder follows the fit.
+      // its own nothing, because its cells were already kept out. An appointment keeps its
+      // claim out of the room twice until the fill. The cost is registered and taken off in
+      // the next cycle, so that no wide adder follows the fit or the appointment.
       step1 = kind1[k] ? (fill ? '0 : TAKEN_W'({cells1, 1'b0})) : TAKEN_W'(cells1);
       step2 = kind2[k] ? TAKEN_W'({cells2, 1'b0}) : TAKEN_W'(cells2);
       step12 = step1 + step2;
@@ -690,6 +688,9 @@ module ins_reseq_resv
         2'b11:   taken_nxt[k] = step12;
         default: taken_nxt[k] = '0;
       endcase
+      if (appoint[k]) begin
+        taken_nxt[k] = taken_nxt[k] + TAKEN_W'({appoint_cells[k], 1'b0});
+      end
 
       used_base = used_r[k] - POOL_W'(back_kind_r[k]);
       used1 = kind1[k] ? POOL_W'(cells1) : '0;
@@ -802,8 +803,9 @@ module ins_reseq_resv
   always_comb begin
     if (i_rst_n) begin
       for (int k = 0; k < KINDS; k++) begin
-        assume (int'(ret_kind[k]) + int'(back_kind_r[k]) +
-                (claim_filled[k] ? int'(claim_cells[k]) : 0) <= int'(used_r[k]));
+        assume ((POOL_W + 2)'(ret_kind[k]) + (POOL_W + 2)'(back_kind_r[k]) +
+                (claim_filled[k] ? (POOL_W + 2)'(claim_cells[k]) : '0) <=
+                (POOL_W + 2)'(used_r[k]));
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         assume (ret_floor[i] <= (FLOOR_W + 2)'(floor_used_r[i]));
@@ -811,25 +813,31 @@ module ins_reseq_resv
     end
   end
 
-  // The checks below as immediate assertions, for the proof
-  always_ff @(posedge i_clk) begin
-    int   used_total;
-    int   claim_kept [KINDS];
-    logic claimed;
-    used_total = 0;
+  // The checks below as immediate assertions on the current state, for the proof. They are
+  // written in widths that hold every sum, which keeps the proof's arithmetic small.
+  localparam int CHECK_W = POOL_W + 4;
+
+  always_comb begin
+    logic        [CHECK_W-1:0] used_total;
+    logic signed [CHECK_W-1:0] claim_kept [KINDS];
+    logic                      claimed;
+    used_total = '0;
+    claimed = 1'b0;
     for (int k = 0; k < KINDS; k++) begin
-      used_total = used_total + int'(used_r[k]);
-      claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ? 2 * int'(claim_cells[k]) : 0) +
-                      2 * int'(unkept_r[k]);
+      used_total = used_total + CHECK_W'(used_r[k]);
+      claim_kept[k] = ((claim_open[k] && !claim_filled[k]) ?
+                       signed'(CHECK_W'({claim_cells[k], 1'b0})) : '0) +
+                      signed'(CHECK_W'({unkept_r[k], 1'b0}));
     end
     if (i_rst_n) begin
-      assert (used_total + int'(free_r) == SHARED_CELLS);
-      assert (int'(free_r) <= SHARED_CELLS);
+      assert (used_total + CHECK_W'(free_r) == CHECK_W'(SHARED_CELLS));
+      assert (free_r <= POOL_W'(SHARED_CELLS));
       for (int k = 0; k < KINDS; k++) begin
-        assert (int'(room_now[k]) == int'(free_r) - int'(used_r[k]) - claim_kept[k]);
+        assert (CHECK_W'(room_now[k]) == signed'(CHECK_W'(free_r)) -
+                signed'(CHECK_W'(used_r[k])) - claim_kept[k]);
         assert (!taken_r[k][TAKEN_W-1]);
-        assert (int'(used_r[k]) >= int'(back_kind_r[k]) +
-                (claim_filled[k] ? int'(claim_cells[k]) : 0));
+        assert (CHECK_W'(used_r[k]) >= CHECK_W'(back_kind_r[k]) +
+                (claim_filled[k] ? CHECK_W'(claim_cells[k]) : '0));
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         assert (floor_used_r[i] <= FLOOR_W'(RESEQ_FLOOR));
@@ -854,11 +862,23 @@ module ins_reseq_resv
           assert (arrive_kind_r[i] == KINDS'(1) << kind_of(arrive_r[i].vc, arrive_r[i].cls));
         end
         if (cand1_r[i]) begin
-          assert (kind_cand1_r == kind_r[i] && cells_cand1_r == req_r[i].ncells);
+          assert (req_r[i].valid && kind_cand1_r == kind_r[i] && cells_cand1_r == req_r[i].ncells);
         end
         if (cand2_r[i]) begin
-          assert (kind_cand2_r == kind_r[i] && cells_cand2_r == req_r[i].ncells);
+          assert (req_r[i].valid && kind_cand2_r == kind_r[i] && cells_cand2_r == req_r[i].ncells);
         end
+        if (req_r[i].valid) begin
+          assert (req_r[i].ncells != '0 && req_r[i].ncells <= NCELLS_W'(MAX_TLP_CELLS));
+        end
+        if (arrive_r[i].valid) begin
+          assert (arrive_r[i].ncells != '0 && arrive_r[i].ncells <= NCELLS_W'(MAX_TLP_CELLS));
+        end
+        assert (ret_floor[i] <= (FLOOR_W + 2)'(RETURNS * MAX_TLP_CELLS));
+      end
+      for (int k = 0; k < KINDS; k++) begin
+        assert (taken_r[k] <= TAKEN_W'(6 * MAX_TLP_CELLS));
+        assert (unkept_r[k] <= NCELLS_W'(MAX_TLP_CELLS));
+        assert (ret_kind[k] <= RET_W'(RETURNS * MAX_TLP_CELLS));
       end
       assert ((cand1_r & (cand1_r - 1'b1)) == '0);
       assert ((cand2_r & (cand2_r - 1'b1)) == '0);
@@ -882,8 +902,17 @@ module ins_reseq_resv
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_chk
     a_pick_fields :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!cand1_r[i] || (kind_cand1_r == kind_r[i] && cells_cand1_r == req_r[i].ncells)) &&
-      (!cand2_r[i] || (kind_cand2_r == kind_r[i] && cells_cand2_r == req_r[i].ncells)));
+      (!cand1_r[i] || (req_r[i].valid && kind_cand1_r == kind_r[i] &&
+                       cells_cand1_r == req_r[i].ncells)) &&
+      (!cand2_r[i] || (req_r[i].valid && kind_cand2_r == kind_r[i] &&
+                       cells_cand2_r == req_r[i].ncells)));
+    a_request_sizes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!req_r[i].valid || (req_r[i].ncells != '0 &&
+                           req_r[i].ncells <= NCELLS_W'(MAX_TLP_CELLS))) &&
+      (!arrive_r[i].valid || (arrive_r[i].ncells != '0 &&
+                              arrive_r[i].ncells <= NCELLS_W'(MAX_TLP_CELLS))) &&
+      ret_floor[i] <= (FLOOR_W + 2)'(RETURNS * MAX_TLP_CELLS));
     a_request_fields :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!req_r[i].valid || (req_r[i].cls != tlp_class_e'(2'd3) &&
@@ -918,7 +947,9 @@ module ins_reseq_resv
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(used_r[k]) >= int'(back_kind_r[k]) + (claim_filled[k] ? int'(claim_cells[k]) : 0));
     a_takes_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !taken_r[k][TAKEN_W-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken_r[k] <= TAKEN_W'(6 * MAX_TLP_CELLS) && unkept_r[k] <= NCELLS_W'(MAX_TLP_CELLS) &&
+      ret_kind[k] <= RET_W'(RETURNS * MAX_TLP_CELLS));
   end
   a_pool_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -153,12 +153,20 @@ module ins_reseq_resv_claim
   end
 
 `ifdef FORMAL
-  // Claim state that the pool proof relies on, as immediate assertions
-  always_ff @(posedge i_clk) begin
+  // Claim state that the pool proof relies on, as immediate assertions on the current state
+  always_comb begin
     if (i_rst_n) begin
       for (int k = 0; k < KINDS; k++) begin
         assert ((claim_r[k] & (claim_r[k] - 1'b1)) == '0);
         assert (!filled_r[k] || (claim_r[k] != '0));
+        assert (claim_r[k] == '0 ||
+                (claim_cells_r[k] != '0 && claim_cells_r[k] <= NCELLS_W'(MAX_TLP_CELLS)));
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (waiting_r[k][i]) begin
+            assert (waiting_cells_r[k][i] != '0 &&
+                    waiting_cells_r[k][i] <= NCELLS_W'(MAX_TLP_CELLS));
+          end
+        end
       end
     end
   end
@@ -172,6 +180,15 @@ module ins_reseq_resv_claim
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r[k] & waiting_r[k]) == '0);
     a_filled_only_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[k] |-> claim_r[k] != '0);
+    a_claim_sizes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_r[k] != '0 |-> claim_cells_r[k] != '0 && claim_cells_r[k] <= NCELLS_W'(MAX_TLP_CELLS));
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_wait
+      a_waiting_sizes :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        waiting_r[k][i] |-> waiting_cells_r[k][i] != '0 &&
+                            waiting_cells_r[k][i] <= NCELLS_W'(MAX_TLP_CELLS));
+    end
     a_appointed_not_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (appoint_hot[k] & granted_kind[k]) == '0);
