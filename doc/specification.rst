@@ -263,7 +263,7 @@ The argument needs six conditions on the reorder buffer:
      - Present design
    * - C1
      - Every TLP granted at an egress returns its cells within T_rel of its grant.
-     - Holds by the release rules. T_rel has no derived figure.
+     - Holds by the release rules, while the egress link returns credits. T_rel is bounded below (T_rel at full size), with two terms not derived.
    * - C2
      - Each source has 16 cells at each egress that only its own grants take.
      - Holds.
@@ -293,7 +293,35 @@ Adding the steps gives
 
     T_resv <= (T_rel + T_try) + (N - 1)(U + 2) + 1 + U = T_rel + T_try + N x U + 2N - 1
 
-which is 193 T_rel + 2,388 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is, and T_rel (C1) has no derived figure. The factor of T_rel comes from the case in which other (VC, class) pairs keep the pool nearly full for long. When the pool has room, a claim is filled as soon as its own (VC, class) has returned the cells it held, and a tenure is closer to T_rel + T_try. ``test_reseq_resv.test_large_write_wait_bounded`` and ``test_reseq_resv.test_claimants_among_small_requests`` check measured worst waits against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
+which is 193 T_rel + 2,388 cycles at 16 ports with T_try = 133 cycles. The wait for a reservation is therefore bounded once T_rel is. The factor of T_rel comes from the case in which other (VC, class) pairs keep the pool nearly full for long. When the pool has room, a claim is filled as soon as its own (VC, class) has returned the cells it held, and a tenure is closer to T_rel + T_try. ``test_reseq_resv.test_large_write_wait_bounded`` and ``test_reseq_resv.test_claimants_among_small_requests`` check measured worst waits against this formula, with T_rel and T_try taken from the same run. Retries that wait for the space to free, rather than for a timed gap, would need the answer to say why a request was denied and the egress to report when floor, pool or window space frees. That is not built.
+
+T_rel at full size
+~~~~~~~~~~~~~~~~~~
+
+A TLP granted at its egress in cycle g returns its cells within
+
+    T_rel <= T_ans' + T_bind + (K_max + 1) x W(R) + L x R + T_plane + T_write + T_release + T_copy + T_ret
+
+cycles, counting no time during which its egress link withholds credits:
+
+=========== ============================ ===========================================================================================================
+Term        Value at 16 ports            Why
+=========== ============================ ===========================================================================================================
+T_ans'      1 cycle                      The answer is registered once after the decision.
+T_bind      3 cycles                     Fixed, grant to the push into the ready FIFO.
+K_max       267 TLPs                     The TLPs ahead of it on its (ingress, plane, egress) path are reserved at the same egress by the same ingress. That ingress holds at most its 16 floor cells and, with all six (VC, class) pairs holding, S - S/64 = 252 shared cells, each TLP taking at least one cell, so at most 268 TLPs including this one.
+W(R)        19,643 cycles at R = 1       Plane wait bound, argued and partly proven at small size.
+L x R       9 cycles at R = 1            Its own cells through the plane.
+T_plane     3 cycles                     Fixed plane latency of a cell.
+T_write     3 cycles                     Skid and cell buffer write, with the urgent-write rule.
+T_release   at most 64 x T_room          Every earlier TLP of its stream, and every posted TLP ahead of its barrier, was granted before it and is written by g + T_ans' + T_bind + (K_max + 1) W(R) + L R + T_plane + T_write, by the same terms. The release arbiter of its ``ins_tx`` (VC, class) queue then commits round robin over at most N x NUM_PLANES = 64 list heads and holds each commit until the queue has room for it. T_room, the time in which ``ins_tx`` frees room for a 9-cell TLP in that queue while the link returns credits, depends on the VC weights and the local queues and is not derived.
+T_copy      not derived                  At most 12 released TLPs wait for the copy, which moves up to four cells a cycle. Bank waits are bounded by the urgent-write rule.
+T_ret       3 cycles                     From the last cell taken by ``ins_tx`` to the shared count.
+=========== ============================ ===========================================================================================================
+
+With R = 1 the sum is T_rel <= 268 x 19,643 + 22 + T_release + T_copy = 5,264,346 + T_release + T_copy cycles, so T_rel is at least about 5.26 million cycles before its two underived terms. T_resv is then at most 193 T_rel + 2,388, about 1.016 x 10^9 cycles plus 193 (T_release + T_copy). The plane wait W times K_max dominates both, and both are far above the interface's 20,000 cycles.
+
+Of these steps, T_ans', T_bind, T_plane and T_ret are fixed by the pipelines. K_max follows from the reservation accounting, whose pool and floor counts are checked by the bounded pool proof (``dv/formal/resv``) and by assertions in every test, and from the free-cell bound of the dynamic threshold, which is derived in the reorder buffer document and reached exactly by ``test_reseq_resv.test_six_pools_filled_in_turn``. W(R) and the frame argument are written, with the hold bound proven at small size only (Plane wait bound). T_release is argued from the release rules and the commit rule, and T_room and T_copy have no figure. R = 1 holds only when no skid cell waits for a bank and no ingress reader leaves a gap. None of the steps is proven at full size.
 
 Reset
 -----

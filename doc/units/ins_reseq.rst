@@ -93,14 +93,15 @@ cells stay on offer, and more may join them behind.
 Reservations
 ------------
 
-A request that arrives in cycle ``t`` is registered and decided in cycle
-``t+1``, and its answer is driven in cycle ``t+3``, echoing the VC, class and
-sequence number. The window check of step 2 is made in cycle ``t`` against the
-next number to release of that cycle, which can only deny more than a check
-in cycle ``t+1``. The floor fit and whether the source is the claimant of the
-stream's (VC, class) are also found in cycle ``t``, against the floor and the
-claims that the decisions of cycle ``t`` leave. Requests from all sixteen
-sources are decided in the same cycle. Each request is checked in this order:
+A request that arrives in cycle ``t`` is registered, its shared candidates are
+picked in cycle ``t+1``, it is decided in cycle ``t+2``, and its answer is
+driven in cycle ``t+3``, echoing the VC, class and sequence number. The window
+check of step 2 is made in cycle ``t`` against the next number to release of
+that cycle, which can only deny more than a check at the decision. The floor
+fit and whether the source is the claimant of the stream's (VC, class) are
+found in cycle ``t+1``, against the floor and the claims that the decisions of
+cycle ``t+1`` leave. Requests from all sixteen sources are decided in the same
+cycle. Each request is checked in this order:
 
 1. If the stream has a pending deny, the request is denied unless it has the
    retry flag set and repeats the denied sequence number. Such a deny leaves
@@ -119,6 +120,16 @@ sources are decided in the same cycle. Each request is checked in this order:
    are denied. A candidate of ``n`` cells is granted from the shared pool if
    the room of its (VC, class) is at least ``2n`` after the takes before it
    in that cycle.
+
+The two candidates are picked in cycle ``t+1`` and registered, so that the
+decision starts from them. The pick reads the deny and claim state from
+registers: a request counts as held only by a deny already pending in cycle
+``t+1``, and as a claimant only if its source held the claim of that
+(VC, class) before cycle ``t+1`` and its claimant request is not decided in
+that cycle. A picked request that the decision of cycle ``t+1`` makes held or
+a claimant after all is not tried and is answered by steps 1 and 4, and its
+slot goes unused in that cycle. The round-robin pointer moves past the first
+candidate picked.
 
 Every deny of step 2 to 5 sets the stream's deny state to the denied
 sequence number. A grant clears it. The ingress must drop its later
@@ -148,9 +159,37 @@ first take's share, so the two checks are made in parallel.
    * - All six ask at the same rate
      - Each stops when it holds about as many cells as are free
      - About ``S / 7``, 36, stay free
+   * - The six fill one after another
+     - Each takes half of what the ones before it left
+     - ``S / 64``, 4, stay free: 128, 64, 32, 16, 8 and 4 are held
    * - One (VC, class) never returns its cells
      - It keeps at most half the pool, and the others share the rest under the same rule
      - At least ``S / 2`` for the others
+
+The rule keeps at least ``S / 64`` rounded up, 4 cells, free while all six
+pairs hold shared cells, and no more than that is guaranteed. About ``S / 7``
+stay free only when the six grow alike. The bound follows from the rule alone.
+Let ``F`` be the free cells and ``h_1`` to ``h_6`` the cells that the six
+pairs hold at some moment, numbered in the order of their last grants before
+that moment, the takes of one cycle in the order in which they are checked,
+and a fill counting as a grant. Pair ``j``'s last grant left it holding at most
+the free cells ``f_j`` after that grant, and its holding has only fallen since.
+Every cell taken after that grant was taken by a pair ``i > j`` and is still
+held by it or has come back, and a return only raises ``F``, so
+``f_j <= F + h_(j+1) + ... + h_6``. Hence ``h_6 <= F``, ``h_5 <= 2F``, and
+``h_j <= 2^(6-j) F``, so the six hold at most ``63 F`` and
+``S = F + h_1 + ... + h_6 <= 64 F``. Pairs that fill one after another with
+1-cell TLPs and nothing returned reach the bound exactly. With ``m`` pairs
+holding the bound is ``S / 2^m``. An open claim only makes its pair's check
+stricter, so it does not lower the bound.
+
+At 4 free cells a pair that holds nothing can take only TLPs of up to 2 cells,
+because ``n`` cells need ``n <= F - n``. A 9-cell TLP of such a pair waits,
+as its claim, until the others return cells. This is below the architecture's
+statement that ``S / 7`` stays free with all six pairs holding, so that any
+class can still take its largest TLP. That statement holds only when the six
+grow alike. Progress is not affected, because the pairs that hold cells
+return them by the argument of the specification's exit bound (condition C6).
 
 The claimants are kept in their own module, ``ins_reseq_resv_claim``. A source whose shared candidate is denied, tried or not, joins the waiting
 set of that (VC, class), with the size of the denied TLP. While a
@@ -184,37 +223,60 @@ leaves. Floors and shared pool add up to exactly the 512 cells of the buffer
 The unit also counts outstanding TLPs per stream (granted and not released).
 The window keeps this at 64 or fewer, and an assertion checks it.
 
-The decision is timed from registers. The floor fit and the claimant of
-every request are registered with the request, the lowest-bit picks use a
-prefix OR, and the fit of the second take selects a registered one-hot of the
-first take's cells. The cost of a cycle's takes to each room is registered
-on its own (``taken_r``) and taken off the room in the next cycle, so no wide
-adder follows the fit, and the checks of that next cycle compare the room
-with the registered cost plus the request's own cells. Space given back is
-summed over the pools from registers. ``make synth-unit
-UNIT=ins_reseq_resv`` at 16 ports, slow corner, meets 2.5 ns with 24.2 ps to
-spare and 4,788 flop bits. The worst path runs from the room registers
-through the check of a candidate and the grant into the deny state. Within
-``make synth-unit UNIT=ins_reseq`` the same kind of path misses by 51.4 ps
-(into ``next_grant_r``), and the reservation part is not the worst part of
-that unit. ``free_r`` and ``used_r`` are read only by the
-checks, so synthesis removes them.
+The decision is timed from registers. The candidates, their (VC, class) and
+cell counts, the floor fit and the claimant of every request are registered in
+the pick stage, so a candidate's fit selects its room and last cost from
+registers and compares them with its own cells. The cost of a cycle's takes to
+each room is registered on its own (``taken_r``) and taken off the room in the
+next cycle, so no wide adder follows the fit. The claim that an appointment
+keeps out is added to the same registered cost, so no wide adder follows the
+appointment either. The pick stage reads no signal
+that the fit drives: the deny and claim state it reads are registers, the
+returned space is summed per pool as it arrives, the floor fit is computed for
+both outcomes of the floor grant being decided, and the window check compares
+the high bits of the numbers with and without the low bits' borrow instead of
+subtracting them. A deny writes its sequence number whether or not the request
+is granted, because the number is read only while the deny is valid, so the
+grant drives only the valid bits and the grant counters. ``free_r`` and
+``used_r`` are read only by the checks, so synthesis removes them.
 
-=========================== ==================================================
-Assertion                   Meaning
-=========================== ==================================================
-``a_pool_conserved``        Shared cells held by the six pairs plus free cells
-                            equal ``S``
-``a_free_not_negative``     The free count never wraps below zero
-``a_room_matches_pool``     Each room equals free less held less the claim
-                            kept out
-``a_filled_claim_held``     A filled claim's cells are among the held cells
-``a_floor_limit``           No source holds more than 16 floor cells
-``a_two_takes``             At most two takes from the pool a cycle
-``a_window_limit``          At most 64 outstanding TLPs per stream
-``a_one_claimant``          At most one claimant per (VC, class), never in the
-                            waiting set
-=========================== ==================================================
+======================================== ========== ======= ===========
+``make synth-unit``, slow corner         Flop bits  Slack   Target
+======================================== ========== ======= ===========
+``UNIT=ins_reseq_resv``, 16 ports        4,778      +357.7  met, 2.5 ns
+======================================== ========== ======= ===========
+
+The worst path of ``ins_reseq_resv`` alone runs from the registered floor
+returns (``ret_floor``) through the floor fit and the pick into ``cand2_r``.
+The decision path, from the registered request through the fit and the grant
+into ``next_grant_r``, has 438.7 ps of slack.
+
+============================== ==================================================
+Assertion                      Meaning
+============================== ==================================================
+``a_pool_conserved``           Shared cells held by the six pairs plus free cells
+                               equal ``S``
+``a_free_not_negative``        The free count never wraps below zero
+``a_room_matches_pool``        Each room equals free less held less the claim
+                               kept out
+``a_filled_claim_held``        A filled claim's cells are among the held cells
+``a_floor_limit``              No source holds more than 16 floor cells
+``a_two_takes``                At most two takes from the pool a cycle
+``a_window_limit``             At most 64 outstanding TLPs per stream
+``a_one_claimant``             At most one claimant per (VC, class), never in the
+                               waiting set
+``a_takes_bounded``            A cycle's cost to a room is below 64
+``a_picks_apart``              The two picks are one-hot, apart, and the second
+                               only with a first
+``a_pick_fields``              The registered candidate fields are those of the
+                               picked requests
+``a_request_fields``           A registered request's (VC, class) one-hot matches
+                               its fields
+``a_request_checks``           A registered floor fit and claimant flag match the
+                               floor and claims seen at the decision
+``a_unused_retire_by_floor``   A claim closes unused only when the floor takes
+                               its claimant
+============================== ==================================================
 
 Reservation tests
 ~~~~~~~~~~~~~~~~~
@@ -232,9 +294,13 @@ Test                                      What it covers
 ``test_lone_class_holds_half_the_pool``   One class from every source fills
                                           every floor and exactly half the
                                           pool
-``test_six_pools_keep_a_seventh_free``    All six pairs at the same rate leave
-                                          at least ``S / 8`` free, about
-                                          ``S / 7`` when they grow alike
+``test_six_pools_keep_a_seventh_free``    All six pairs at the same rate hold
+                                          within the rule, and at least
+                                          ``S / 64`` rounded up stays free
+                                          (34 at seed 1, about ``S / 7``)
+``test_six_pools_filled_in_turn``         Six pairs filled one after another
+                                          hold 128, 64, 32, 16, 8 and 4 and
+                                          leave exactly ``S / 64``, 4, free
 ``test_held_reads_leave_room_for_others`` Reads held by zero NP credits fill
                                           their floors and half the pool, and
                                           writes on VC 0 and completions on
@@ -250,21 +316,50 @@ Test                                      What it covers
 Reservation proof
 ~~~~~~~~~~~~~~~~~
 
-``dv/formal/resv/resv.sby`` proves ``ins_reseq_resv`` at 4 ports with
-``S`` = 256. The harness drives every request, frontier, return and release
-input freely, except that classes and sizes are legal, and the unit assumes
-that the buffer returns only cells that it holds. The pool, room, filled
-claim and floor assertions above are written a second time as immediate
-assertions for the proof, beside invariants that an induction needs (the
-registered request fields agree with each other, a claim is one-hot, and the
-cost of the takes is below 64).
+``dv/formal/resv/resv.sby`` checks ``ins_reseq_resv`` at 4 ports with
+``S`` = 256 (``make formal``, task ``pool``). The harness drives every request,
+frontier, return and release input freely, except that classes and sizes are
+legal, and the unit assumes that the buffer returns only cells that it holds.
+The pool, room, filled claim and floor assertions above are written a second
+time as immediate assertions on the current state, in widths that hold every
+sum, beside the invariants that an induction needs: the registered request
+and candidate fields agree with each other, picks and claims are one-hot, and
+request, claim, cost and return sizes are within their bounds. Each of them is
+also a concurrent assertion (``a_pool_conserved``, ``a_free_not_negative``,
+``a_room_matches_pool``, ``a_filled_claim_held``, ``a_takes_bounded``,
+``a_floor_limit``, ``a_request_fields``, ``a_request_checks``,
+``a_request_sizes``, ``a_pick_fields``, ``a_picks_apart``,
+``a_one_claimant``, ``a_filled_only_open``, ``a_claim_sizes`` and
+``a_waiting_sizes``), which every unit test runs.
 
-The proof is not decided. With property-directed reachability (the job as
-committed) it proved 68 of its assertion outputs in about 15 minutes and was
-stopped with the others open. k-induction by yices at depths 2 and 4 ran for
-15 minutes without an answer, and bounded checks by yices reached five cycles
-after reset with no counterexample. No run has reached the depth of one
-TLP's passage from grant to return at this size, about 21 cycles.
+The check is bounded at depth 8: two cycles of reset and six cycles after it,
+which covers a request from arrival to its grant and the first return of
+granted cells to the counts, but not one TLP's passage from grant to release
+(about 21 cycles). Its last step takes about four minutes. Deeper runs were
+not decided.
+
+Runs on the final checks or on the revisions just before them, none
+committed:
+
+============================================= ================================
+Run                                           Result
+============================================= ================================
+Bounded, depth 24, bitwuzla                   Steps 0 to 6 passed in 18 s,
+                                              step 7 in 4 minutes, step 8
+                                              open after 4 more minutes
+k-induction, depth 1, bitwuzla                Open after 10 minutes
+k-induction, depth 1, deny and window state   Open after 4 minutes (bitwuzla),
+cut free                                      3 (yices), 13 (boolector)
+k-induction, depth 1, ``S`` = 32, with the    Open after 10 minutes
+size bounds
+Property-directed reachability (abc pdr)      Stopped after 5 minutes with
+                                              outputs open
+============================================= ================================
+
+The solver time goes into the sums that tie the per-pool counts to the free
+count once returns flow, so the pool is not proven never to be overcommitted
+beyond six cycles after reset. The simulation assertions check the same
+properties in every test.
 
 Arrival
 -------

@@ -3,7 +3,7 @@ pool
 
 [options]
 mode bmc
-depth 6
+depth 8
 multiclock off
 
 [engines]
