@@ -183,9 +183,9 @@ held by it or has come back, and a return only raises ``F``, so
 holding the bound is ``S / 2^m``. An open claim only makes its pair's check
 stricter, so it does not lower the bound.
 
-At 4 free cells a pair that holds nothing can take only TLPs of up to 2 cells,
-because ``n`` cells need ``n <= F - n``. A 9-cell TLP of such a pair waits,
-as its claim, until the others return cells. This is below the architecture's
+At 4 free cells a pair holding ``h`` can take ``n`` more only if
+``h + 2n <= 4``, so no pair can take a 9-cell TLP, and a 9-cell TLP waits, as
+its pair's claim, until the others return cells. This is below the architecture's
 statement that ``S / 7`` stays free with all six pairs holding, so that any
 class can still take its largest TLP. That statement holds only when the six
 grow alike. Progress is not affected, because the pairs that hold cells
@@ -240,11 +240,17 @@ is granted, because the number is read only while the deny is valid, so the
 grant drives only the valid bits and the grant counters. ``free_r`` and
 ``used_r`` are read only by the checks, so synthesis removes them.
 
-======================================== ========== ======= ===========
-``make synth-unit``, slow corner         Flop bits  Slack   Target
-======================================== ========== ======= ===========
-``UNIT=ins_reseq_resv``, 16 ports        4,778      +357.7  met, 2.5 ns
-======================================== ========== ======= ===========
+=========================================== ========== ======= ===========
+``make synth-unit``, slow corner            Flop bits  Slack   Target
+=========================================== ========== ======= ===========
+``UNIT=ins_reseq_resv``, 16 ports           4,778      +357.7  met, 2.5 ns
+``UNIT=ins_reseq``, paths into ``u_resv``   56,373     +201.7  met, 2.5 ns
+=========================================== ========== ======= ===========
+
+The second row is the worst endpoint inside ``u_resv`` of the joined unit,
+read with ``report_checks -to u_resv.*`` after the same synthesis. The flop
+bits are those of the whole joined unit, whose own worst path (-72.3 ps) lies
+in the copy.
 
 The worst path of ``ins_reseq_resv`` alone runs from the registered floor
 returns (``ret_floor``) through the floor fit and the pick into ``cand2_r``.
