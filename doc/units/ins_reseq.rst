@@ -247,10 +247,11 @@ grant drives only the valid bits and the grant counters. ``free_r`` and
 ``UNIT=ins_reseq``, paths into ``u_resv``   56,373     +201.7  met, 2.5 ns
 =========================================== ========== ======= ===========
 
-The second row is the worst endpoint inside ``u_resv`` of the joined unit,
-read with ``report_checks -to u_resv.*`` after the same synthesis. The flop
-bits are those of the whole joined unit, whose own worst path (-72.3 ps) lies
-in the copy.
+The second row is the worst endpoint inside ``u_resv`` of the joined unit.
+``make synth-unit UNIT=ins_reseq`` reports only the unit's worst paths, which
+lie in the copy (-72.3 ps), so this figure was read from a timing report of the
+paths that end in ``u_resv``, written by a script kept outside the project
+after the same synthesis. The flop bits are those of the whole joined unit.
 
 The worst path of ``ins_reseq_resv`` alone runs from the registered floor
 returns (``ret_floor``) through the floor fit and the pick into ``cand2_r``.
