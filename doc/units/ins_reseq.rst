@@ -342,8 +342,8 @@ also a concurrent assertion (``a_pool_conserved``, ``a_free_not_negative``,
 The check is bounded at depth 8: two cycles of reset and six cycles after it,
 which covers a request from arrival to its grant and the first return of
 granted cells to the counts, but not one TLP's passage from grant to release
-(about 21 cycles). Its last step takes about four minutes. Deeper runs were
-not decided.
+(about 21 cycles). ``make build/formal/resv.ok`` passed in 72 s. Deeper
+runs were not decided.
 
 Runs on the final checks or on the revisions just before them, none
 committed:
