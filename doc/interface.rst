@@ -135,7 +135,18 @@ The receive side has no ready signal. The link partner is held back by credits a
 Flow control
 ------------
 
-Each port advertises cumulative credits per VC and type on ``o_rx_fc_*``, in the form the controller places in InitFC and UpdateFC DLLPs. Header counters wrap at 256 and data counters at 4096. The credits cover the port's share of the ingress buffer. The credits advertised after reset, per VC and type, and the rules for restarting the counts are given in the receive unit's specification (Flow-control credits) and apply exactly. They add up to the 764 cells of the ingress buffer that its bank placement leaves for credits.
+Each port advertises cumulative credits per VC and type on ``o_rx_fc_*``, in the form the controller places in InitFC and UpdateFC DLLPs. Header counters wrap at 256 and data counters at 4096. The credits cover the port's share of the ingress buffer. The credits advertised after reset are the following, per VC and type. They add up to the 764 cells of the ingress buffer that its bank placement leaves for credits, and the receive unit's specification (Flow-control credits) derives them and gives the rules for restarting the counts, which apply exactly.
+
+=== ==== ============== ============
+VC  Type Header credits Data credits
+=== ==== ============== ============
+0   P    80             320
+0   NP   64             16
+0   CPL  64             184
+1   P    16             256
+1   NP   10             4
+1   CPL  8              32
+=== ==== ============== ============
 
 The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. On a downstream or inter-switch port, four posted header credits of the VC that TC 0 maps to are taken at the fall for the Deassert_INTx messages (see Link down on a downstream port), and ``o_fc_hold`` stays high for at least the three cycles after the fall. While ``o_fc_hold`` is high the credit outputs may change and must not be used. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
 

@@ -18,6 +18,7 @@ rtl/ibuf/ins_ibuf_list.sv
 rtl/ibuf/ins_ibuf_write.sv
 rtl/ibuf/ins_ibuf_enq.sv
 rtl/ibuf/ins_ibuf_ready.sv
+rtl/ibuf/ins_ibuf_prefetch.sv
 rtl/ibuf/ins_ibuf_reader.sv
 rtl/ibuf/ins_ibuf_local.sv
 rtl/ibuf/ins_ibuf.sv

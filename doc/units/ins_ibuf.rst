@@ -30,11 +30,13 @@ VCs, plus the header cells of TLPs that overflow their credits, must not
 exceed 764. The ``ins_rx`` budgets use all 764 (Receive unit specification,
 Flow-control credits).
 
-``ins_rx`` must also admit at most **256 TLPs** at once, counting its header
-credits of all six types and both VCs, the Deassert_INTx messages of a link
-fall and any TLP it writes beyond its credits. The pending queue (see Enqueue
-and tags) holds 256 TLPs and has no backpressure, so this bound is what keeps
-it from overflowing. The present credits admit at most 218 + 4 + 22 = 244.
+``ins_rx`` must also admit at most **256 TLPs** at once into the pending
+queue and the local queues, counting its header credits of all six types and
+both VCs and the Deassert_INTx messages of a link fall. A TLP that overflows
+its credits is dropped at pairing and reaches neither. The pending queue (see
+Enqueue and tags) holds 256 TLPs and has no backpressure, so this bound is
+what keeps it from overflowing. The present credits admit at most
+242 + 4 = 246.
 
 Design
 ------
@@ -148,13 +150,13 @@ waits for one:
 ========================================= =====
 Holder                                    Tags
 ========================================= =====
-Header credits of all types and VCs       218
+Header credits of all types and VCs       242
 Deassert_INTx messages of a link fall     4
 Broadcast copies beyond the header credit 112
 each broadcast TLP holds, 8 slots x 14
 Tags freed but not yet offered (four      10
 readers over two cycles, two candidates)
-Total                                     344
+Total                                     368
 ========================================= =====
 
 A broadcast TLP therefore waits at the head of the pending queue only for a
@@ -227,7 +229,8 @@ ahead, so comparing the list is exact, and ``a_ahead_same_tag`` checks it
 against the tag. A list granted in two consecutive cycles misses the fetch
 ahead for the second TLP.
 
-Cells are read through a prefetch buffer of five slots. Once the descriptor of
+Cells are read through a prefetch buffer of five slots, which is a module of
+its own (``ins_ibuf_prefetch``) inside each reader. Once the descriptor of
 a context is known, or arrives in this cycle, its cells are given slots in
 cell order, up to two a cycle, as slots are free. After a fetch ahead, the
 first two cells get their slots in the grant cycle. A slot waits for its read,
@@ -375,6 +378,8 @@ a_link_read_after_write     No link is read in the cycle it is written
 a_fetch_wanted              A list reads a link only when it needs one
 a_ahead_same_tag            A grant that uses a fetch ahead names its tag
 a_request_waits0/1          A registered read names a waiting slot
+a_pop_held                  A cell leaves the prefetch buffer only from a
+                            filled or arriving head slot
 a_desc_banks_differ         The two descriptor writes of a cycle go to
                             different banks
 a_desc_lane1_odd            Lane 1 writes odd tags
@@ -446,7 +451,7 @@ Test                     What it drives
                          bound of 256 TLPs. All 368 copies hold tags at once,
                          16 short of 384, and lane 0 falls back to odd tags
                          (52 times at seed 1), then a drain
-``broadcast_burst``      72 one-cell broadcasts to every other port, one per
+``broadcast_burst``      96 one-cell broadcasts to every other port, one per
                          posted header credit of both VCs, with the planes
                          stopped until the eight slots hold 120 copies, then a
                          drain. Every copy must be enqueued in order and

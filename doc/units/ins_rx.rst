@@ -180,8 +180,8 @@ Each budget is translated into header credits H and data credits D such that any
      - Data credits
    * - 0
      - P
-     - 232
-     - 48
+     - 280
+     - 80
      - 320
    * - 0
      - NP
@@ -190,13 +190,13 @@ Each budget is translated into header credits H and data credits D such that any
      - 16
    * - 0
      - CPL
-     - 224
+     - 188
      - 64
-     - 256
+     - 184
    * - 1
      - P
-     - 164
-     - 24
+     - 152
+     - 16
      - 256
    * - 1
      - NP
@@ -209,7 +209,9 @@ Each budget is translated into header credits H and data credits D such that any
      - 8
      - 32
 
-Each posted class holds at least 4 KB of payload, which is what line rate (78.75 bytes a cycle) brings in over the 50 cycles that a TLP spends in the buffer, 16 TLPs of 256 bytes. VC 0 also has the headers for 64-byte writes at line rate over those cycles (0.89 TLPs a cycle). The non-posted and completion budgets of VC 0 each hold 64 TLPs, which covers 64-byte reads and their completions at 1.3 TLPs a cycle for 49 cycles. The header credits of all six types add up to 218. With the four Deassert_INTx messages of a link fall and the 22 overflowing TLPs, at most 244 TLPs are admitted at once, within the ingress buffer's bound of 256, and the ingress tag space is sized from the same total (Ingress buffer specification, Enqueue and tags).
+Each posted class holds at least 4 KB of payload, which is what line rate (78.75 bytes a cycle) brings in over the 50 cycles that a TLP spends in the buffer, 16 TLPs of 256 bytes. VC 1 has the 16 headers that those TLPs need. VC 0 posted headers are sized for short writes at two TLPs a cycle, the rate at which the ingress enqueues and binds them. With the switch otherwise idle, a posted header credit returns about 28 cycles after its TLP is charged (48 credits carried 1.72 one-cell writes a cycle in ``test_two_tlps_per_cycle_ingress``), so two TLPs a cycle need 56 credits. The 80 credits cover a credit round trip of 40 cycles at that rate. The non-posted budget of VC 0 holds 64 reads, which covers 64-byte reads at 1.3 TLPs a cycle for 49 cycles. The completion budget of VC 0 holds 64 completions, and its data credits hold 46 completions of 64 bytes at once (2,944 bytes). The header credits of all six types add up to 242.
+
+The ingress buffer's pending queue and local queues hold only TLPs that were charged a header credit and the four Deassert_INTx messages of a link fall, at most 246 at once, within their bound of 256. TLPs that overflow their credits are dropped at their end and never reach those queues. The ingress tag space is sized from the same total (Ingress buffer specification, Enqueue and tags).
 
 A posted TLP never waits for NP or CPL space and one VC never waits for the other, because the budgets do not overlap.
 

@@ -3,7 +3,6 @@ module ins_ibuf_reader
   import ins_pkg::*;
 #(
     parameter  int PREFETCH = 5,
-    localparam int SLOT_IDX_W = $clog2(PREFETCH),
     localparam int ADDR_W   = IBUF_ADDR_W,
     localparam int SLOT_W   = $clog2(IBUF_BCAST_SLOTS)
 ) (
@@ -77,13 +76,6 @@ module ins_ibuf_reader
   localparam int GRANT_SOURCE = CTX;
   localparam int SOURCE_W = $clog2(SOURCES);
 
-  typedef enum logic [1:0] {
-    SLOT_FREE = 2'd0,
-    SLOT_WAIT = 2'd1,
-    SLOT_FLY  = 2'd2,
-    SLOT_FULL = 2'd3
-  } slot_state_e;
-
   typedef struct packed {
     logic                  valid;
     logic [DESC_TAG_W-1:0] tag;
@@ -97,14 +89,6 @@ module ins_ibuf_reader
     ibuf_desc_t            desc;
     cell_meta_t            meta;
   } context_t;
-
-  // A read request: which slot and cell, or none
-  typedef struct packed {
-    logic                  valid;
-    logic [SLOT_IDX_W-1:0] slot;
-    logic                  bcast;
-    logic [ADDR_W-1:0]     addr;
-  } request_t;
 
   // Granted TLPs, oldest at ctx_head_r; a context lives until its last cell leaves
   context_t                  ctx_r          [CTX];
@@ -158,40 +142,16 @@ module ins_ibuf_reader
   logic                      source_bcast  [SOURCES];
   logic     [    ADDR_W-1:0] source_addr   [SOURCES] [2];
   logic     [SOURCE_W-1:0]   alloc_source;
-  logic     [   COUNT_W-1:0] alloc_room;
 
-  // Prefetch slots, filled in any order and sent in order
-  slot_state_e               slot_state_r   [PREFETCH];
-  logic                      slot_ctx_r     [PREFETCH];
-  logic     [CELL_IDX_W-1:0] slot_index_r   [PREFETCH];
-  logic     [    ADDR_W-1:0] slot_addr_r    [PREFETCH];
-  logic                      slot_bcast_r   [PREFETCH];
+  // Prefetch slots
+  logic     [   COUNT_W-1:0] slot_count;
+  logic                      head_ctx;
+  logic                      head_ready;
+  logic     [    CELL_W-1:0] head_data;
   logic     [    ADDR_W-1:0] alloc_addr     [       2];
-  logic     [SLOT_IDX_W-1:0] issue;
-  logic     [   COUNT_W-1:0] unissued;
-  logic     [    CELL_W-1:0] slot_data_r    [PREFETCH];
-  logic     [SLOT_IDX_W-1:0] slot_head_r;
-  logic     [SLOT_IDX_W-1:0] slot_tail_r;
-  logic     [   COUNT_W-1:0] slot_count_r;
-  request_t                  request_r      [       2];
-  request_t                  request_nxt    [       2];
-  request_t                  outcome_request[SOURCES] [4][2];
-  logic     [   COUNT_W-1:0] outcome_unissued[SOURCES] [4];
-  logic     [SLOT_IDX_W-1:0] outcome_issue  [SOURCES] [4];
-  logic     [SLOT_IDX_W-1:0] issue_option_r [       4];
-  logic     [   COUNT_W-1:0] unissued_option_r[     4];
-  logic     [SLOT_IDX_W-1:0] issue_option   [       4];
-  logic     [   COUNT_W-1:0] unissued_option[       4];
-  logic     [           1:0] read_won;
-  logic     [           1:0] read_won_r;
-  logic     [           1:0] flight_r;
-  logic     [SLOT_IDX_W-1:0] flight_slot_r  [       2];
 
   // Output
   logic                      out_valid;
-  logic                      out_full;
-  logic                      out_arrive;
-  logic                      out_arrive_port;
   logic                      out_last;
   logic                      out_pop;
   // The fetch flags and lane of the output context are not needed at the output
@@ -208,16 +168,6 @@ module ins_ibuf_reader
   tlp_class_e                drain_cls_r;
   logic     [TLP_DCRED_W-1:0] drain_dcred_r;
   logic                      drain_busy;
-
-  function automatic logic [SLOT_IDX_W-1:0] slot_at(input logic [SLOT_IDX_W-1:0] base,
-                                                    input logic [SLOT_IDX_W:0] step);
-    logic [SLOT_IDX_W:0] sum;
-    sum = {1'b0, base} + step;
-    if (sum >= (SLOT_IDX_W + 1)'(PREFETCH)) begin
-      sum = sum - (SLOT_IDX_W + 1)'(PREFETCH);
-    end
-    return sum[SLOT_IDX_W-1:0];
-  endfunction
 
   // Keep cell indices inside the descriptor; an index past the TLP is never read
   function automatic logic [CELL_IDX_W-1:0] cell_slot(input logic [CELL_IDX_W-1:0] index);
@@ -298,9 +248,8 @@ module ins_ibuf_reader
   always_comb begin
     logic room_one;
     logic room_two;
-    room_one   = (slot_count_r < COUNT_W'(PREFETCH));
-    room_two   = (slot_count_r < COUNT_W'(PREFETCH - 1));
-    alloc_room = COUNT_W'(PREFETCH) - slot_count_r;
+    room_one = (slot_count < COUNT_W'(PREFETCH));
+    room_two = (slot_count < COUNT_W'(PREFETCH - 1));
 
     // Granted contexts whose descriptor is held or arriving
     for (int c = 0; c < CTX; c++) begin
@@ -356,121 +305,53 @@ module ins_ibuf_reader
     alloc_addr     = source_addr[alloc_source];
   end
 
-  // The issue pointer and count are kept for every outcome of last cycle's bank arbitration,
-  // and last cycle's read grants select one here, which keeps the late grants off their adders
-  always_comb begin
-    for (int outcome = 0; outcome < 4; outcome++) begin
-      issue_option[outcome]    = issue_option_r[outcome];
-      unissued_option[outcome] = unissued_option_r[outcome];
-    end
-    issue    = issue_option[read_won_r];
-    unissued = unissued_option[read_won_r];
-  end
-
-  // Choose next cycle's reads: the ungranted ones, then slots not yet presented, oldest
-  // first. The requests are registered so that the bank arbitration starts from flops. Every
-  // allocation source and every outcome of the bank arbitration is worked out, and the late
-  // grants only select one.
-  always_comb begin
-    request_t held[2];
-    int       offered;
-    for (int p = 0; p < 2; p++) begin
-      read_won[p] = request_r[p].valid && i_rd_grant[p];
-    end
-    for (int n = 0; n < 2; n++) begin
-      held[n] = '0;
-      if (int'(unissued) > n) begin
-        held[n].valid = 1'b1;
-        held[n].slot  = slot_at(issue, (SLOT_IDX_W + 1)'(n));
-        held[n].bcast = slot_bcast_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
-        held[n].addr  = slot_addr_r[slot_at(issue, (SLOT_IDX_W + 1)'(n))];
-      end
-    end
-    offered = (int'(unissued) > 2) ? 2 : int'(unissued);
-    for (int src = 0; src < SOURCES; src++) begin
-      request_t candidate[4];
-      for (int n = 0; n < 4; n++) begin
-        candidate[n] = '0;
-      end
-      candidate[0] = held[0];
-      candidate[1] = held[1];
-      for (int n = 0; n < 2; n++) begin
-        if (n < int'(source_count[src])) begin
-          candidate[offered+n].valid = 1'b1;
-          candidate[offered+n].slot  = slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n));
-          candidate[offered+n].bcast = source_bcast[src];
-          candidate[offered+n].addr  = source_addr[src][n];
-        end
-      end
-      for (int outcome = 0; outcome < 4; outcome++) begin
-        request_t next[2];
-        int       kept;
-        int       taken;
-        next[0] = '0;
-        next[1] = '0;
-        kept    = 0;
-        for (int p = 0; p < 2; p++) begin
-          if (request_r[p].valid && !outcome[p]) begin
-            next[kept] = request_r[p];
-            kept = kept + 1;
-          end
-        end
-        taken = 0;
-        for (int n = 0; n < 4; n++) begin
-          if (candidate[n].valid && (kept + taken < 2)) begin
-            next[kept+taken] = candidate[n];
-            taken = taken + 1;
-          end
-        end
-        outcome_request[src][outcome][0] = next[0];
-        outcome_request[src][outcome][1] = next[1];
-        outcome_unissued[src][outcome]   = unissued + COUNT_W'(source_count[src]) - COUNT_W'(taken);
-        outcome_issue[src][outcome]      = slot_at(issue, (SLOT_IDX_W + 1)'(taken));
-      end
-    end
-    request_nxt[0] = outcome_request[alloc_source][read_won][0];
-    request_nxt[1] = outcome_request[alloc_source][read_won][1];
-    for (int p = 0; p < 2; p++) begin
-      o_rd_valid[p] = request_r[p].valid;
-      o_rd_addr[p]  = request_r[p].addr;
-    end
-  end
-
-  // Free forwarded cells as their reads are granted
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      o_free_valid[p] = read_won[p] && !request_r[p].bcast;
-      o_free_addr[p]  = request_r[p].addr;
-    end
-  end
-
   // Offer the head slot until the plane takes it, straight from the read data in the cycle
   // it returns. The last cell of a broadcast copy waits for the previous drain, so that at
   // most one finished broadcast is being freed.
   always_comb begin
-    out_ctx    = ctx_r[slot_ctx_r[slot_head_r]];
-    out_index  = slot_index_r[slot_head_r];
-    out_last   = ((out_index + 1'b1) == out_ctx.ncells);
-    out_full   = (slot_state_r[slot_head_r] == SLOT_FULL);
-    out_arrive = 1'b0;
-    out_arrive_port = 1'b0;
-    for (int p = 0; p < 2; p++) begin
-      if (flight_r[p] && (flight_slot_r[p] == slot_head_r)) begin
-        out_arrive      = 1'b1;
-        out_arrive_port = 1'(p);
-      end
-    end
-    out_valid = (slot_count_r != '0) && (out_full || out_arrive) && out_ctx.meta_ok &&
-                !(out_ctx.desc.bcast && out_last && drain_busy);
+    out_ctx      = ctx_r[head_ctx];
+    out_last     = ((out_index + 1'b1) == out_ctx.ncells);
+    out_valid    = head_ready && out_ctx.meta_ok && !(out_ctx.desc.bcast && out_last && drain_busy);
     o_cell       = '0;
     o_cell.valid = out_valid;
     o_cell.first = (out_index == '0);
     o_cell.last  = out_last;
     o_cell.meta  = out_ctx.meta;
-    o_cell.data  = out_full ? slot_data_r[slot_head_r] : i_rd_data[out_arrive_port];
+    o_cell.data  = head_data;
     out_pop      = out_valid && i_cell_ready;
     ctx_retire   = out_pop && out_last;
   end
+
+  // Prefetch slots and their reads
+  ins_ibuf_prefetch #(
+      .PREFETCH(PREFETCH),
+      .SOURCES (SOURCES)
+  ) u_prefetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_source_count (source_count),
+      .i_source_bcast (source_bcast),
+      .i_source_addr  (source_addr),
+      .i_alloc_source (alloc_source),
+      .i_alloc_count  (alloc_count),
+      .i_alloc_ctx    (alloc_ctx_r),
+      .i_alloc_index  (alloc_index_r),
+      .i_alloc_addr   (alloc_addr),
+      .i_alloc_bcast  (alloc_bcast),
+      .o_rd_valid     (o_rd_valid),
+      .o_rd_addr      (o_rd_addr),
+      .i_rd_grant     (i_rd_grant),
+      .i_rd_data_valid(i_rd_data_valid),
+      .i_rd_data      (i_rd_data),
+      .o_free_valid   (o_free_valid),
+      .o_free_addr    (o_free_addr),
+      .o_count        (slot_count),
+      .o_head_ctx     (head_ctx),
+      .o_head_index   (out_index),
+      .o_head_ready   (head_ready),
+      .o_head_data    (head_data),
+      .i_pop          (out_pop)
+  );
 
   // Keep contexts
   always_ff @(posedge i_clk) begin
@@ -591,71 +472,6 @@ module ins_ibuf_reader
     end
   end
 
-  // Track the slots
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int q = 0; q < PREFETCH; q++) begin
-        slot_state_r[q] <= SLOT_FREE;
-      end
-      slot_head_r  <= '0;
-      slot_tail_r  <= '0;
-      slot_count_r <= '0;
-      flight_r     <= '0;
-      read_won_r   <= '0;
-      for (int outcome = 0; outcome < 4; outcome++) begin
-        issue_option_r[outcome]    <= '0;
-        unissued_option_r[outcome] <= '0;
-      end
-      request_r[0] <= '0;
-      request_r[1] <= '0;
-    end else begin
-      for (int n = 0; n < 2; n++) begin
-        if (n < int'(alloc_count)) begin
-          slot_state_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= SLOT_WAIT;
-        end
-      end
-      for (int p = 0; p < 2; p++) begin
-        if (read_won[p]) begin
-          slot_state_r[request_r[p].slot] <= SLOT_FLY;
-        end
-        if (flight_r[p]) begin
-          slot_state_r[flight_slot_r[p]] <= SLOT_FULL;
-        end
-      end
-      if (out_pop) begin
-        slot_state_r[slot_head_r] <= SLOT_FREE;
-        slot_head_r <= slot_at(slot_head_r, (SLOT_IDX_W + 1)'(1));
-      end
-      slot_count_r <= slot_count_r + COUNT_W'(alloc_count) - COUNT_W'(out_pop);
-      slot_tail_r  <= slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(alloc_count));
-      flight_r     <= read_won;
-      read_won_r   <= read_won;
-      for (int outcome = 0; outcome < 4; outcome++) begin
-        issue_option_r[outcome]    <= outcome_issue[alloc_source][outcome];
-        unissued_option_r[outcome] <= outcome_unissued[alloc_source][outcome];
-      end
-      request_r[0] <= request_nxt[0];
-      request_r[1] <= request_nxt[1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < 2; n++) begin
-      if (n < int'(alloc_count)) begin
-        slot_ctx_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]   <= alloc_ctx_r;
-        slot_index_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_index_r + CELL_IDX_W'(n);
-        slot_addr_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))]  <= alloc_addr[n];
-        slot_bcast_r[slot_at(slot_tail_r, (SLOT_IDX_W + 1)'(n))] <= alloc_bcast;
-      end
-    end
-    for (int p = 0; p < 2; p++) begin
-      flight_slot_r[p] <= request_r[p].slot;
-      if (flight_r[p]) begin
-        slot_data_r[flight_slot_r[p]] <= i_rd_data[p];
-      end
-    end
-  end
-
   assign o_tag_free     = ctx_retire;
   assign o_tag_free_tag = out_ctx.tag;
   assign o_copy_done    = ctx_retire && out_ctx.desc.bcast;
@@ -701,7 +517,7 @@ module ins_ibuf_reader
     o_credit_data[1]  = drain_dcred_r;
   end
 
-  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count_r == '0);
+  assign o_empty = !ctx_r[0].valid && !ctx_r[1].valid && (slot_count == '0);
 
 `ifndef SYNTHESIS
   a_no_copy_while_drain :
@@ -727,25 +543,9 @@ module ins_ibuf_reader
   a_ahead_same_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_spec_valid && ahead_valid_r && (ahead_dst_r == i_spec_dst)) |-> (ahead_tag_r == i_spec_tag));
-  a_unissued_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unissued) <= int'(slot_count_r));
   a_grant_index_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ctx_r[alloc_ctx_r].valid |-> (alloc_index_r == '0));
-  a_request_waits0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    request_r[0].valid |-> (slot_state_r[request_r[0].slot] == SLOT_WAIT));
-  a_request_waits1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    request_r[1].valid |-> (slot_state_r[request_r[1].slot] == SLOT_WAIT));
-  a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_count_r) <= PREFETCH);
-  a_alloc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(alloc_count) <= int'(alloc_room));
-  a_data_in_flight0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[0] |-> i_rd_data_valid[0]);
-  a_data_in_flight1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[1] |-> i_rd_data_valid[1]);
   a_offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cell.valid && !i_cell_ready) |=> (o_cell.valid && ($past(o_cell) == o_cell)));

@@ -44,10 +44,10 @@ module ins_rx_credit
 
   // Credit budgets, index VC * 3 + class, classes in the order P, NP, CPL
   localparam logic [NUM_VCS*NUM_CLASSES-1:0][HDR_CRED_W-1:0] HDR_LIMIT = {
-    8'd8, 8'd10, 8'd24, 8'd64, 8'd64, 8'd48
+    8'd8, 8'd10, 8'd16, 8'd64, 8'd64, 8'd80
   };
   localparam logic [NUM_VCS*NUM_CLASSES-1:0][DATA_CRED_W-1:0] DATA_LIMIT = {
-    12'd32, 12'd4, 12'd256, 12'd256, 12'd16, 12'd320
+    12'd32, 12'd4, 12'd256, 12'd184, 12'd16, 12'd320
   };
 
   logic [ HDR_CRED_W-1:0] alloc_hdr_r   [NUM_VCS][NUM_CLASSES];

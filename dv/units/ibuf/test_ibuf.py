@@ -26,7 +26,7 @@ BCAST_SLOTS = 8
 TAG_LAG = 2 * NUM_PLANES + NUM_SEGS
 
 # Header credits per VC, class order P, NP, CPL (Flow-control credits of the receive unit)
-HDR_CREDITS = ((48, 64, 64), (24, 10, 8))
+HDR_CREDITS = ((80, 64, 64), (16, 10, 8))
 DEASSERTS = 4
 DROP_HOLD = 4
 BCAST_HOLD = 12

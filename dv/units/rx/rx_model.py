@@ -11,9 +11,9 @@ CLS_P, CLS_NP, CLS_CPL = range(3)
 ROLE_DOWN, ROLE_UP, ROLE_ISW = range(3)
 
 # Credit budgets per VC, class order P, NP, CPL
-HDR_LIMIT = ((48, 64, 64), (24, 10, 8))
-DATA_LIMIT = ((320, 16, 256), (256, 4, 32))
-CELL_BUDGET = ((232, 80, 224), (164, 14, 28))
+HDR_LIMIT = ((80, 64, 64), (16, 10, 8))
+DATA_LIMIT = ((320, 16, 184), (256, 4, 32))
+CELL_BUDGET = ((280, 80, 188), (152, 14, 28))
 RX_CELLS = 764
 OVERFLOW_RESERVE = 22
 HDR_MOD = 256
