@@ -325,8 +325,10 @@ entries of one cycle                                                128x64      
 
 The tables outside the cell banks hold 182,400 bits in 78 macros, 374,784
 bits laid. Synthesized alone at full size (``make synth-unit UNIT=ins_ibuf``),
-the unit meets the 2.5 ns clock with 122.0 ps of setup slack, with 17,418 flop
-bits, of which the four plane readers hold 8,240. The write lanes reach the
+the unit meets the 2.5 ns clock with 159.6 ps of setup slack, with 17,422 flop
+bits, of which the four plane readers hold 8,244 (5,120 of them the prefetch
+slots' cell data). The latest path runs inside a reader's prefetch buffer,
+from its head pointer to its slot count. The write lanes reach the
 cell banks through one gate from ``i_cell``, and the path that limited the
 unit before, from ``i_cell`` through the write placement to a bank address,
 is gone. The links are stored 47 bits wide so that each bank takes three
@@ -498,15 +500,20 @@ Grant to first cell on ``o_plane_cell``       2       2, after a fetch ahead
 Known limitations
 -----------------
 
-* The storage is over the architecture's budgets for the unit outside its
-  reader (7,000 flop bits, 30 macros of which 16 are the cell banks, 80 kbit
-  outside the cell banks). ``make synth-unit UNIT=ins_ibuf`` counts 9,178
-  flop bits outside the readers (17,418 with them), 94 macros and 374,784
-  laid bits outside the cell banks. The metadata and the links are kept in one bank per
-  push lane, each sized for every tag, because ``ins_seq`` pushes two TLPs a
-  cycle with tags of any parity and a bank by tag parity could then take two
-  writes a cycle without bound. The pending queue keeps whole cell lists,
-  because a tag is taken only at enqueue and the descriptor is written then.
+* The storage is over the unit's share of the ingress budget (14,000 flop
+  bits, 30 macros of which 16 are the cell banks, 80 kbit outside the cell
+  banks). ``make synth-unit UNIT=ins_ibuf`` counts 17,422 flop bits, 94
+  macros and 374,784 laid bits outside the cell banks. The metadata and the
+  links are kept in one bank per push lane, each sized for every tag, and the
+  links once more per plane, because ``ins_seq`` pushes two TLPs a cycle with
+  tags of any parity. A table banked by tag parity could then take two writes
+  a cycle in one bank for as long as two streams whose tags share a parity
+  are pushed together, so a waiting write has no bound. The pending queue
+  keeps whole cell lists, because a tag is taken only at enqueue and the
+  descriptor is written then. Taking the tag at pairing instead would need
+  two descriptor writes a cycle that never wait, so a free tag of each parity
+  in every cycle, and the tag table above leaves only 16 of the 384 tags
+  spare, too few to keep both parities free whatever order tags are freed in.
 * Each broadcast holds the TLPs behind it for one cycle per destination.
   Under a stream of broadcasts the pending queue fills to its bound of 256
   TLPs, and ``ins_rx`` then runs out of credits.
