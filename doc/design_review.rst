@@ -140,7 +140,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-21
      - Thirty-two broadcast messages from the root take 480 copies, each with its own queue link, sequence number and reservation, beyond a tag space sized by header credits alone.
      - high
-     - The ingress tag space is 384. A TLP takes a tag only when it is enqueued, and the tags cover every header credit of the port (218), the four Deassert_INTx messages of a link fall, the copies of the eight broadcasts that the broadcast slots hold (112) and the tags freed but not yet reusable (10), which is 344. A broadcast waits at the head of the pending queue only for a broadcast slot, never for a tag.
+     - The ingress tag space is 384. A TLP takes a tag only when it is enqueued, and the tags cover every header credit of the port (242), the four Deassert_INTx messages of a link fall, the copies of the eight broadcasts that the broadcast slots hold (112) and the tags freed but not yet reusable (10), which is 368. A broadcast waits at the head of the pending queue only for a broadcast slot, never for a tag.
      - Unit: ``test_ibuf.broadcast_burst`` (72 broadcasts, one per posted header credit of both VCs) and ``test_ibuf.tags_near_full``, with the assertion ``a_tag_for_head``. Top: ``test_traffic.test_broadcast_every_posted_credit``.
    * - DR-22
      - Releasing a head and its successor in one cycle needs a second level of head fields in flops for every list.

@@ -394,11 +394,9 @@ async def test_np_held_reads_from_many_ports_posted_flood(dut):
     h.finish()
 
 
-# Known issue: the stream reaches 1.33 TLPs a cycle with the reorder buffer's two-stage
-# release, against 1.90 with the earlier single-stage release.
 # It needs four planes and four destinations beside the sender, so it runs at full size only.
 @full_size_only
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_two_tlps_per_cycle(dut):
     """A stream of one-cell writes at two TLPs a cycle on one port (DR-12)."""
     h = Harness(dut)
@@ -497,10 +495,8 @@ async def test_one_egress_one_tlp_per_cycle(dut):
 
 # The reorder buffers hold the first few hundred TLPs, so the ingress side runs at its own
 # rate before the egress release can hold it back.
-# Known issue: the ingress side binds 1.90 TLPs a cycle while the sender waits for posted
-# header credits in 11 cycles of the run, about the cycles it falls short by.
 @full_size_only
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_two_tlps_per_cycle_ingress(dut):
     """One-cell writes enqueued, looked up and bound at two TLPs a cycle on one port (DR-12)."""
     h = Harness(dut)
