@@ -42,9 +42,10 @@ module ins_seq
   localparam int PICKS = 2;
   localparam int LINK_W = $bits(seq_link_t);
 
-  // Store links 47 bits wide, which the RAM wrapper tiles onto 128-word macros. At 28 bits it
-  // picks 32-word macros, and a read address then fans out to 64 macro pins in one cycle.
+  // Store links 47 bits wide, which the RAM wrapper tiles onto three 64-word macros a bank
+  // instead of six 32-word ones
   localparam int LINK_RAM_W = (LINK_W < 47) ? 47 : LINK_W;
+  localparam int LINK_WAITS = 4;
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [STREAM_W-1:0] stream_t;
@@ -98,7 +99,7 @@ module ins_seq
   logic        [ DESC_TAG_W-1:0] order_waddr    [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] skip_we;
   logic        [ DESC_TAG_W-1:0] skip_waddr     [   NUM_SEGS];
-  logic        [ LINK_RAM_W-1:0] link_wdata     [   NUM_SEGS];
+  logic        [     LINK_W-1:0] link_wdata     [   NUM_SEGS];
   seq_info_t                     enq_info       [   NUM_SEGS];
   logic        [ DESC_TAG_W-1:0] enq_tag        [   NUM_SEGS];
   logic        [NUM_DOMAINS-1:0] posted_clear;
@@ -109,11 +110,11 @@ module ins_seq
   logic        [      PICKS-1:0] met_re;
   seq_ptr_t                      met_rptr       [      PICKS];
   logic        [ DESC_TAG_W-1:0] met_raddr      [      PICKS];
-  logic        [ LINK_RAM_W-1:0] met_rdata      [      PICKS];
+  logic        [     LINK_W-1:0] met_rdata      [      PICKS];
   seq_link_t                     met_link       [      PICKS];
   logic        [      PICKS-1:0] skip_re;
   logic        [ DESC_TAG_W-1:0] skip_raddr     [      PICKS];
-  logic        [ LINK_RAM_W-1:0] skip_rdata     [      PICKS];
+  logic        [     LINK_W-1:0] skip_rdata     [      PICKS];
   seq_link_t                     link_rd        [      PICKS];
   logic        [      PICKS-1:0] req_rd_valid_r;
   stream_t                       req_rd_stream_r[      PICKS];
@@ -179,7 +180,7 @@ module ins_seq
       enq_valid[l]  = enq_r[l].valid && (2'(enq_r[l].cls) != 2'd3);
       enq_stream[l] = stream_of(enq_r[l].egress, enq_r[l].vc, enq_r[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
-      enq_ptr[l]    = '{lane: 1'(l), tag: enq_r[l].tag};
+      enq_ptr[l]    = '{lane: 1'b0, tag: enq_r[l].tag};
       enq_tag[l]    = enq_r[l].tag;
     end
     same_stream = enq_valid[0] && enq_valid[1] && (enq_stream[0] == enq_stream[1]);
@@ -220,9 +221,12 @@ module ins_seq
                                                     (count_r[enq_stream[1]] > COUNT_W'(1)));
     skip_waddr[1]  = tail_r[enq_stream[1]][enq_par[1]];
     for (int l = 0; l < NUM_SEGS; l++) begin
-      link_wdata[l] = LINK_RAM_W'(seq_link_t
-'{ptr: enq_ptr[l], ncells: enq_r[l].ncells, barrier: enq_bar[l], free: enq_free[l]}
-      );
+      link_wdata[l] = seq_link_t'{
+          ptr: enq_ptr[l],
+          ncells: enq_r[l].ncells,
+          barrier: enq_bar[l],
+          free: enq_free[l]
+      };
       enq_info[l] = '{
           bucket: enq_r[l].bucket,
           ro: enq_r[l].ro,
@@ -246,16 +250,17 @@ module ins_seq
     end
   end
 
-  // Links, a copy per enqueue lane, replicated per read port. Each table finds the copy that
-  // holds a tag's link, because the TLP linked behind it can have come in on either lane.
-  // Requests walk the lists two ahead, one list per parity, so that a stream chosen in two
-  // cycles running never reads a link whose address is the data of the read before.
+  // Links in two banks by tag parity. The met pointers read the links in order, one bank
+  // each, and the requests read the links two ahead on a copy per request lane, so that a
+  // stream chosen in two cycles running never reads a link whose address is the data of the
+  // read before. Two links of one cycle that meet on a bank are written a cycle apart.
   ins_seq_table #(
-      .WIDTH    (LINK_RAM_W),
-      .NUM_READS(PICKS),
-      .TAG_W    (DESC_TAG_W),
-      .FIND_COPY(1'b1),
-      .BYPASS   (1'b1)
+      .WIDTH     (LINK_W),
+      .RAM_W     (LINK_RAM_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (1),
+      .WAIT_DEPTH(LINK_WAITS)
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -263,17 +268,17 @@ module ins_seq
       .i_waddr(order_waddr),
       .i_wdata(link_wdata),
       .i_re   (met_re),
-      .i_rcopy('0),
       .i_raddr(met_raddr),
       .o_rdata(met_rdata)
   );
 
   ins_seq_table #(
-      .WIDTH    (LINK_RAM_W),
-      .NUM_READS(PICKS),
-      .TAG_W    (DESC_TAG_W),
-      .FIND_COPY(1'b1),
-      .BYPASS   (1'b1)
+      .WIDTH     (LINK_W),
+      .RAM_W     (LINK_RAM_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (PICKS),
+      .WAIT_DEPTH(LINK_WAITS)
   ) u_skip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -281,18 +286,20 @@ module ins_seq
       .i_waddr(skip_waddr),
       .i_wdata(link_wdata),
       .i_re   (skip_re),
-      .i_rcopy('0),
       .i_raddr(skip_raddr),
       .o_rdata(skip_rdata)
   );
 
+  // Clear the lane of every pointer read back, because the banked tables do not use it
   always_comb begin
     for (int j = 0; j < PICKS; j++) begin
-      skip_re[j]    = send[j] && send_skip[j];
-      skip_raddr[j] = send_ptr[j].tag;
-      link_rd[j]    = seq_link_t'(skip_rdata[j][LINK_W-1:0]);
-      met_raddr[j]  = met_rptr[j].tag;
-      met_link[j]   = seq_link_t'(met_rdata[j][LINK_W-1:0]);
+      skip_re[j]          = send[j] && send_skip[j];
+      skip_raddr[j]       = send_ptr[j].tag;
+      link_rd[j]           = seq_link_t'(skip_rdata[j]);
+      link_rd[j].ptr.lane  = 1'b0;
+      met_raddr[j]         = met_rptr[j].tag;
+      met_link[j]          = seq_link_t'(met_rdata[j]);
+      met_link[j].ptr.lane = 1'b0;
     end
   end
 

@@ -27,13 +27,13 @@ module ins_seq_bind
 );
 
   localparam int INFO_W = $bits(seq_info_t);
+  localparam int INFO_RAM_W = (INFO_W < 47) ? 47 : INFO_W;
   localparam int STAGES = BAL_LATENCY + 1;
 
   logic        [    INFO_W-1:0] info_wdata [NUM_SEGS];
   logic        [    INFO_W-1:0] info_rdata [NUM_SEGS];
   seq_info_t                    info_rd    [NUM_SEGS];
   logic        [DESC_TAG_W-1:0] info_raddr [NUM_SEGS];
-  logic        [  NUM_SEGS-1:0] info_rcopy;
   ready_push_t                  grant      [NUM_SEGS];
   seq_info_t                    grant_info [NUM_SEGS];
   ready_push_t                  bound      [NUM_SEGS];
@@ -45,16 +45,18 @@ module ins_seq_bind
       info_wdata[l] = i_info[l];
       info_rd[l]    = seq_info_t'(info_rdata[l]);
       info_raddr[l] = i_info_ptr[l].tag;
-      info_rcopy[l] = i_info_ptr[l].lane;
     end
   end
 
+  // The two enqueues of a cycle carry tags of different parity, so their writes never meet on
+  // a bank. A copy per bind lane serves two binds a cycle.
   ins_seq_table #(
-      .WIDTH    (INFO_W),
-      .NUM_READS(NUM_SEGS),
-      .TAG_W    (DESC_TAG_W),
-      .FIND_COPY(1'b0),
-      .BYPASS   (1'b0)
+      .WIDTH     (INFO_W),
+      .RAM_W     (INFO_RAM_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (NUM_SEGS),
+      .WAIT_DEPTH(1)
   ) u_info (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -62,7 +64,6 @@ module ins_seq_bind
       .i_waddr(i_info_tag),
       .i_wdata(info_wdata),
       .i_re   (i_info_re),
-      .i_rcopy(info_rcopy),
       .i_raddr(info_raddr),
       .o_rdata(info_rdata)
   );
@@ -137,6 +138,9 @@ module ins_seq_bind
   end
 
 `ifndef SYNTHESIS
+  a_fields_never_meet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_info_we[0] && i_info_we[1]) |-> (i_info_tag[0][0] != i_info_tag[1][0]));
   a_in_order_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_bal_req[1].valid && !o_bal_req[0].valid));

@@ -47,11 +47,10 @@ module ins_seq_met
   logic     [NUM_STREAMS-1:0] met_want;
   logic     [NUM_STREAMS-1:0] met_read;
   logic     [NUM_STREAMS-1:0] met_step;
-  logic                       read_any;
-  logic                       read_two;
-  logic     [   STREAM_W-1:0] met_first;
-  logic     [   STREAM_W-1:0] met_second;
-  logic     [   STREAM_W-1:0] pick_ptr_r;
+  logic     [NUM_STREAMS-1:0] met_read_bank  [      PICKS];
+  logic     [      PICKS-1:0] read_any;
+  logic     [   STREAM_W-1:0] met_pick       [      PICKS];
+  logic     [   STREAM_W-1:0] pick_ptr_r     [      PICKS];
   logic     [      PICKS-1:0] choice_valid_r;
   logic     [   STREAM_W-1:0] choice_r       [      PICKS];
   logic     [      PICKS-1:0] rd_valid_r;
@@ -106,17 +105,29 @@ module ins_seq_met
     end
   end
 
-  // Choose two reads from opposite ends of a pointer
-  ins_seq_rr #(
-      .N(NUM_STREAMS)
-  ) u_pick (
-      .i_req (met_read),
-      .i_ptr (pick_ptr_r),
-      .o_any (read_any),
-      .o_two (read_two),
-      .o_up  (met_first),
-      .o_down(met_second)
-  );
+  // Choose one read a bank, each round robin among the pointers whose tag is in that bank
+  always_comb begin
+    for (int j = 0; j < PICKS; j++) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        met_read_bank[j][s] = met_read[s] && (met_ptr_r[s].tag[0] == 1'(j));
+      end
+    end
+  end
+
+  for (genvar j = 0; j < PICKS; j++) begin : g_pick
+    /* verilator lint_off PINCONNECTEMPTY */
+    ins_seq_rr #(
+        .N(NUM_STREAMS)
+    ) u_pick (
+        .i_req (met_read_bank[j]),
+        .i_ptr (pick_ptr_r[j]),
+        .o_any (read_any[j]),
+        .o_two (),
+        .o_up  (met_pick[j]),
+        .o_down()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
 
   // Read the links of the chosen pointers
   always_comb begin
@@ -129,17 +140,19 @@ module ins_seq_met
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       choice_valid_r <= '0;
-      pick_ptr_r     <= '0;
       rd_valid_r     <= '0;
+      for (int j = 0; j < PICKS; j++) begin
+        pick_ptr_r[j] <= '0;
+      end
     end else begin
-      choice_valid_r[0] <= read_any;
-      choice_valid_r[1] <= read_two;
-      choice_r[0]       <= met_first;
-      choice_r[1]       <= met_second;
+      choice_valid_r <= read_any;
+      choice_r       <= met_pick;
 
-      // Move the pointer a cycle late, from the registered choice
-      if (choice_valid_r[0]) begin
-        pick_ptr_r <= choice_r[0] + 1'b1;
+      // Move the pointers a cycle late, from the registered choice
+      for (int j = 0; j < PICKS; j++) begin
+        if (choice_valid_r[j]) begin
+          pick_ptr_r[j] <= choice_r[j] + 1'b1;
+        end
       end
       rd_valid_r  <= choice_valid_r;
       rd_stream_r <= choice_r;

@@ -93,11 +93,17 @@ class SeqBench:
         self.plane_choice = None
         # Denies forced on given requests: (egress, vc, class, seq) -> denies still to give
         self.forced_denies = {}
+        # Pair the enqueues of a cycle so that the links they write meet on a table bank
+        self.force_link_conflicts = False
         self.clear()
 
     def clear(self):
         """Forget everything, as after a reset."""
-        self.free_tags = deque(range(NUM_TAGS))
+        # The ingress buffer's tag rule: lane 0 takes an even tag, or an odd one when no even
+        # tag is free and lane 1 then waits, and lane 1 takes an odd tag
+        self.free_tags = [deque(range(0, NUM_TAGS, 2)), deque(range(1, NUM_TAGS, 2))]
+        self.tails = {}
+        self.link_conflicts = 0
         self.pending = []
         self.tlps = {}
         self.next_seq = defaultdict(int)
@@ -141,10 +147,10 @@ class SeqBench:
     def queue(self, tlp):
         self.pending.append(tlp)
 
-    def _enqueue(self, tlp):
+    def _enqueue(self, tlp, tag):
         """Number the TLP and work out its barrier the way the specification states."""
-        tag = self.free_tags.popleft()
         stream = (tlp["egress"], tlp["vc"], tlp["cls"])
+        self.tails[stream] = tag
         domain = (tlp["egress"], tlp["vc"])
         t = dict(tlp)
         t.update(tag=tag, seq=self.next_seq[stream] % SEQ_MOD, order=self.next_seq[stream],
@@ -167,6 +173,10 @@ class SeqBench:
         self.dut.i_enq_flat.value = 0
         self.dut.i_rsp_flat.value = 0
         self.dut.i_bal_rsp_flat.value = 0
+        # Hold the harness's lone tag tables idle
+        for name in ("i_tbl_we", "i_tbl_waddr_flat", "i_tbl_wdata_flat", "i_tbl_re_one",
+                     "i_tbl_raddr_one_flat", "i_tbl_re_two", "i_tbl_raddr_two_flat"):
+            getattr(self.dut, name).value = 0
         cocotb.start_soon(Clock(self.dut.i_clk, 2500, unit="ps").start())
         for _ in range(reset_cycles):
             await FallingEdge(self.dut.i_clk)
@@ -232,11 +242,42 @@ class SeqBench:
 
     # Enqueue side
 
+    def _tail_parity(self, tlp):
+        """Parity of the tag that a TLP's links go behind, or None when its stream is empty."""
+        tag = self.tails.get((tlp["egress"], tlp["vc"], tlp["cls"]))
+        if tag is None or tag not in self.tlps or self.tlps[tag]["granted"]:
+            return None
+        return tag & 1
+
+    def _pick_pair(self):
+        """Move a pending TLP to the front pair whose stream tail shares the parity of the first's."""
+        if len(self.pending) < 2:
+            return
+        first = self._tail_parity(self.pending[0])
+        if first is None:
+            return
+        stream0 = (self.pending[0]["egress"], self.pending[0]["vc"], self.pending[0]["cls"])
+        for i in range(1, min(len(self.pending), 16)):
+            t = self.pending[i]
+            if (t["egress"], t["vc"], t["cls"]) != stream0 and self._tail_parity(t) == first:
+                self.pending.insert(1, self.pending.pop(i))
+                self.link_conflicts += 1
+                return
+
     def _drive_enqueues(self):
         lanes = []
-        while self.pending and len(lanes) < 2 and self.free_tags:
-            tlp = self.pending.pop(0)
-            t = self._enqueue(tlp)
+        if self.force_link_conflicts:
+            self._pick_pair()
+        for lane in range(2):
+            if not self.pending:
+                break
+            if lane == 0:
+                pool = self.free_tags[0] or self.free_tags[1]
+            else:
+                pool = self.free_tags[1] if lanes[0]["tag"] % 2 == 0 else None
+            if not pool:
+                break
+            t = self._enqueue(self.pending.pop(0), pool.popleft())
             lanes.append(dict(valid=1, **{k: t[k] for k in ("tag", "egress", "vc", "cls", "ro", "ido",
                                                              "rid_hash", "bucket", "ncells", "dwords")}))
         while len(lanes) < 2:
@@ -403,7 +444,7 @@ class SeqBench:
         self.bound += 1
         self.timings.append((t["request_cycle"] - t["enq_cycle"], self.cycle - t["enq_cycle"]))
         del self.tlps[tag]
-        self.free_tags.append(tag)
+        self.free_tags[tag % 2].append(tag)
 
     def summary(self):
         self.log.info("cycle %d: %d enqueued, %d requests, %d denies, %d retries, %d bound, "

@@ -3,7 +3,8 @@ module tb_seq
   import ins_pkg::*;
 #(
     parameter int NUM_PORTS  = 4,
-    parameter int NUM_PLANES = 2
+    parameter int NUM_PLANES = 2,
+    parameter int TBL_W      = 28
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -14,8 +15,28 @@ module tb_seq
     output logic [   NUM_SEGS*$bits(bal_req_t)-1:0] o_bal_req_flat,
     input  logic [   NUM_SEGS*$bits(bal_rsp_t)-1:0] i_bal_rsp_flat,
     output logic [NUM_SEGS*$bits(ready_push_t)-1:0] o_ready_flat,
-    output logic [                  NUM_PLANES-1:0] o_bind_pending
+    output logic [                  NUM_PLANES-1:0] o_bind_pending,
+
+    // Link writes that waited for their bank, and link reads taken from a queued write
+    output logic [31:0] o_order_waits,
+    output logic [31:0] o_order_forwards,
+    output logic [31:0] o_skip_waits,
+    output logic [31:0] o_skip_forwards,
+    output logic [31:0] o_info_forwards,
+
+    // A tag table alone, with one copy and with a copy per read
+    input  logic [                  1:0] i_tbl_we,
+    input  logic [   2*DESC_TAG_W-1:0] i_tbl_waddr_flat,
+    input  logic [     2*TBL_W-1:0] i_tbl_wdata_flat,
+    input  logic [                  1:0] i_tbl_re_one,
+    input  logic [   2*DESC_TAG_W-1:0] i_tbl_raddr_one_flat,
+    output logic [     2*TBL_W-1:0] o_tbl_rdata_one_flat,
+    input  logic [                  1:0] i_tbl_re_two,
+    input  logic [   2*DESC_TAG_W-1:0] i_tbl_raddr_two_flat,
+    output logic [     2*TBL_W-1:0] o_tbl_rdata_two_flat
 );
+
+  localparam int TBL_WAITS = 4;
 
   voq_desc_t   enq    [ NUM_SEGS];
   resv_req_t   req    [NUM_PORTS];
@@ -52,5 +73,93 @@ module tb_seq
       .o_ready       (ready),
       .o_bind_pending(o_bind_pending)
   );
+
+  logic [DESC_TAG_W-1:0] tbl_waddr    [2];
+  logic [     TBL_W-1:0] tbl_wdata    [2];
+  logic [DESC_TAG_W-1:0] tbl_raddr_one[2];
+  logic [     TBL_W-1:0] tbl_rdata_one[2];
+  logic [DESC_TAG_W-1:0] tbl_raddr_two[2];
+  logic [     TBL_W-1:0] tbl_rdata_two[2];
+
+  for (genvar l = 0; l < 2; l++) begin : g_table_lane
+    assign tbl_waddr[l] = i_tbl_waddr_flat[l*DESC_TAG_W+:DESC_TAG_W];
+    assign tbl_wdata[l] = i_tbl_wdata_flat[l*TBL_W+:TBL_W];
+    assign tbl_raddr_one[l] = i_tbl_raddr_one_flat[l*DESC_TAG_W+:DESC_TAG_W];
+    assign tbl_raddr_two[l] = i_tbl_raddr_two_flat[l*DESC_TAG_W+:DESC_TAG_W];
+    assign o_tbl_rdata_one_flat[l*TBL_W+:TBL_W] = tbl_rdata_one[l];
+    assign o_tbl_rdata_two_flat[l*TBL_W+:TBL_W] = tbl_rdata_two[l];
+  end
+
+  ins_seq_table #(
+      .WIDTH     (TBL_W),
+      .RAM_W     (47),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (1),
+      .WAIT_DEPTH(TBL_WAITS)
+  ) u_table_one (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tbl_we),
+      .i_waddr(tbl_waddr),
+      .i_wdata(tbl_wdata),
+      .i_re   (i_tbl_re_one),
+      .i_raddr(tbl_raddr_one),
+      .o_rdata(tbl_rdata_one)
+  );
+
+  ins_seq_table #(
+      .WIDTH     (TBL_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (2),
+      .WAIT_DEPTH(TBL_WAITS)
+  ) u_table_two (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tbl_we),
+      .i_waddr(tbl_waddr),
+      .i_wdata(tbl_wdata),
+      .i_re   (i_tbl_re_two),
+      .i_raddr(tbl_raddr_two),
+      .o_rdata(tbl_rdata_two)
+  );
+
+  // Count bank waits and forwarded reads of the tag tables
+  function automatic logic [31:0] count_of(input logic [1:0] bits);
+    return 32'(bits[0]) + 32'(bits[1]);
+  endfunction
+
+  logic [1:0] order_wait;
+  logic [1:0] skip_wait;
+  logic [1:0] order_forward;
+  logic [1:0] skip_forward;
+  logic [1:0] info_forward;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      order_wait[b]    = u_dut.u_order.count_r[b] > 1;
+      skip_wait[b]     = u_dut.u_skip.count_r[b] > 1;
+      order_forward[b] = u_dut.u_order.fwd_hit[b] && u_dut.u_order.i_re[b];
+      skip_forward[b]  = u_dut.u_skip.fwd_hit[b] && u_dut.u_skip.i_re[b];
+      info_forward[b]  = u_dut.u_bind.u_info.fwd_hit[b] && u_dut.u_bind.u_info.i_re[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_order_waits    <= '0;
+      o_order_forwards <= '0;
+      o_skip_waits     <= '0;
+      o_skip_forwards  <= '0;
+      o_info_forwards  <= '0;
+    end else begin
+      o_order_waits    <= o_order_waits + count_of(order_wait);
+      o_order_forwards <= o_order_forwards + count_of(order_forward);
+      o_skip_waits     <= o_skip_waits + count_of(skip_wait);
+      o_skip_forwards  <= o_skip_forwards + count_of(skip_forward);
+      o_info_forwards  <= o_info_forwards + count_of(info_forward);
+    end
+  end
 
 endmodule
