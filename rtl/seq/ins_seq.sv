@@ -3,7 +3,8 @@ module ins_seq
   import ins_pkg::*;
 #(
     parameter int NUM_PORTS  = MAX_PORTS,
-    parameter int NUM_PLANES = MAX_PLANES
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int LINK_WAITS = 16
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -40,12 +41,12 @@ module ins_seq
   localparam int BACKOFF_W = 2;
   localparam int GAP_W = MAX_BACKOFF + 1;
   localparam int PICKS = 2;
-  localparam int LINK_W = $bits(seq_link_t);
+  localparam int ORDER_W = DESC_TAG_W + SEQ_W + 1;
+  localparam int SKIP_W = DESC_TAG_W + NCELLS_W;
 
   // Store links 47 bits wide, which the RAM wrapper tiles onto three 64-word macros a bank
   // instead of six 32-word ones
-  localparam int LINK_RAM_W = (LINK_W < 47) ? 47 : LINK_W;
-  localparam int LINK_WAITS = 4;
+  localparam int LINK_RAM_W = 47;
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [STREAM_W-1:0] stream_t;
@@ -99,7 +100,8 @@ module ins_seq
   logic        [ DESC_TAG_W-1:0] order_waddr    [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] skip_we;
   logic        [ DESC_TAG_W-1:0] skip_waddr     [   NUM_SEGS];
-  logic        [     LINK_W-1:0] link_wdata     [   NUM_SEGS];
+  logic        [    ORDER_W-1:0] order_wdata    [   NUM_SEGS];
+  logic        [     SKIP_W-1:0] skip_wdata     [   NUM_SEGS];
   seq_info_t                     enq_info       [   NUM_SEGS];
   logic        [ DESC_TAG_W-1:0] enq_tag        [   NUM_SEGS];
   logic        [NUM_DOMAINS-1:0] posted_clear;
@@ -110,11 +112,11 @@ module ins_seq
   logic        [      PICKS-1:0] met_re;
   seq_ptr_t                      met_rptr       [      PICKS];
   logic        [ DESC_TAG_W-1:0] met_raddr      [      PICKS];
-  logic        [     LINK_W-1:0] met_rdata      [      PICKS];
+  logic        [    ORDER_W-1:0] met_rdata      [      PICKS];
   seq_link_t                     met_link       [      PICKS];
   logic        [      PICKS-1:0] skip_re;
   logic        [ DESC_TAG_W-1:0] skip_raddr     [      PICKS];
-  logic        [     LINK_W-1:0] skip_rdata     [      PICKS];
+  logic        [     SKIP_W-1:0] skip_rdata     [      PICKS];
   seq_link_t                     link_rd        [      PICKS];
   logic        [      PICKS-1:0] req_rd_valid_r;
   stream_t                       req_rd_stream_r[      PICKS];
@@ -211,9 +213,10 @@ module ins_seq
     // its own parity list, while that TLP is still queued
     enq_par[0]     = next_seq_r[enq_stream[0]][0];
     enq_par[1]     = next_seq_r[enq_stream[1]][0] ^ same_stream;
-    order_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
+    order_we[0]    = enq_valid[0] && (enq_r[0].cls != CLS_P) && (count_r[enq_stream[0]] != '0);
     order_waddr[0] = tail_r[enq_stream[0]][!enq_par[0]];
-    order_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
+    order_we[1]    = enq_valid[1] && (enq_r[1].cls != CLS_P) &&
+                     (same_stream || (count_r[enq_stream[1]] != '0));
     order_waddr[1] = same_stream ? enq_r[0].tag : tail_r[enq_stream[1]][!enq_par[1]];
     skip_we[0]     = enq_valid[0] && (count_r[enq_stream[0]] > COUNT_W'(1));
     skip_waddr[0]  = tail_r[enq_stream[0]][enq_par[0]];
@@ -221,12 +224,8 @@ module ins_seq
                                                     (count_r[enq_stream[1]] > COUNT_W'(1)));
     skip_waddr[1]  = tail_r[enq_stream[1]][enq_par[1]];
     for (int l = 0; l < NUM_SEGS; l++) begin
-      link_wdata[l] = seq_link_t'{
-          ptr: enq_ptr[l],
-          ncells: enq_r[l].ncells,
-          barrier: enq_bar[l],
-          free: enq_free[l]
-      };
+      order_wdata[l] = {enq_r[l].tag, enq_bar[l], enq_free[l]};
+      skip_wdata[l]  = {enq_r[l].tag, enq_r[l].ncells};
       enq_info[l] = '{
           bucket: enq_r[l].bucket,
           ro: enq_r[l].ro,
@@ -253,9 +252,10 @@ module ins_seq
   // Links in two banks by tag parity. The met pointers read the links in order, one bank
   // each, and the requests read the links two ahead on a copy per request lane, so that a
   // stream chosen in two cycles running never reads a link whose address is the data of the
-  // read before. Two links of one cycle that meet on a bank are written a cycle apart.
+  // read before. Two links of one cycle that meet on a bank are written a cycle apart. Posted
+  // streams have no met pointer, so they write no link in order.
   ins_seq_table #(
-      .WIDTH     (LINK_W),
+      .WIDTH     (ORDER_W),
       .RAM_W     (LINK_RAM_W),
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
@@ -266,14 +266,14 @@ module ins_seq
       .i_rst_n(i_rst_n),
       .i_we   (order_we),
       .i_waddr(order_waddr),
-      .i_wdata(link_wdata),
+      .i_wdata(order_wdata),
       .i_re   (met_re),
       .i_raddr(met_raddr),
       .o_rdata(met_rdata)
   );
 
   ins_seq_table #(
-      .WIDTH     (LINK_W),
+      .WIDTH     (SKIP_W),
       .RAM_W     (LINK_RAM_W),
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
@@ -284,22 +284,29 @@ module ins_seq
       .i_rst_n(i_rst_n),
       .i_we   (skip_we),
       .i_waddr(skip_waddr),
-      .i_wdata(link_wdata),
+      .i_wdata(skip_wdata),
       .i_re   (skip_re),
       .i_raddr(skip_raddr),
       .o_rdata(skip_rdata)
   );
 
-  // Clear the lane of every pointer read back, because the banked tables do not use it
+  // Unpack the links read. The banked tables keep no lane, and each keeps only what its
+  // reader uses.
   always_comb begin
     for (int j = 0; j < PICKS; j++) begin
-      skip_re[j]          = send[j] && send_skip[j];
-      skip_raddr[j]       = send_ptr[j].tag;
-      link_rd[j]           = seq_link_t'(skip_rdata[j]);
+      skip_re[j]           = send[j] && send_skip[j];
+      skip_raddr[j]        = send_ptr[j].tag;
       link_rd[j].ptr.lane  = 1'b0;
+      link_rd[j].ptr.tag   = skip_rdata[j][SKIP_W-1-:DESC_TAG_W];
+      link_rd[j].ncells    = skip_rdata[j][NCELLS_W-1:0];
+      link_rd[j].barrier   = '0;
+      link_rd[j].free      = 1'b0;
       met_raddr[j]         = met_rptr[j].tag;
-      met_link[j]          = seq_link_t'(met_rdata[j]);
       met_link[j].ptr.lane = 1'b0;
+      met_link[j].ptr.tag  = met_rdata[j][ORDER_W-1-:DESC_TAG_W];
+      met_link[j].ncells   = '0;
+      met_link[j].barrier  = met_rdata[j][SEQ_W:1];
+      met_link[j].free     = met_rdata[j][0];
     end
   end
 

@@ -146,6 +146,20 @@ module tb_seq
     end
   end
 
+  int order_deepest;
+  int skip_deepest;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_deepest <= 0;
+      skip_deepest  <= 0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (int'(u_dut.u_order.count_r[b]) > order_deepest) order_deepest <= int'(u_dut.u_order.count_r[b]);
+        if (int'(u_dut.u_skip.count_r[b]) > skip_deepest) skip_deepest <= int'(u_dut.u_skip.count_r[b]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_order_waits    <= '0;

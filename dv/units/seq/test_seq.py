@@ -217,3 +217,72 @@ async def test_deny_backoff(dut):
     assert gaps[0] <= 3, f"first retry {gaps[0]} cycles after the deny answer, expected 3 at most"
     assert 3 + 5 <= gaps[1] <= 3 + 8, f"second retry {gaps[1]} cycles after the deny, expected 8 to 11"
     assert 3 + 13 <= gaps[2] <= 3 + 16, f"third retry {gaps[2]} cycles after the deny, expected 16 to 19"
+
+
+def waits_and_forwards(dut):
+    return {name: int(getattr(dut, f"o_{name}").value)
+            for name in ("order_waits", "order_forwards", "skip_waits", "skip_forwards", "info_forwards")}
+
+
+@cocotb.test()
+async def test_link_bank_waits(dut):
+    """Two enqueues a cycle whose links meet on a bank: one waits, and reads right behind take it."""
+    bench = await start(dut, 12)
+    bench.force_link_conflicts = True
+    bench.deny_prob = 0.05
+    before = waits_and_forwards(dut)
+
+    def stimulus(b):
+        # Keep a backlog over eight streams of four egresses, posted and non-posted mixed, so
+        # that requests and met pointers read links written a cycle or two before
+        while len(b.pending) < 12:
+            b.queue(b.new_tlp(egress=b.rng.randrange(4), vc=b.rng.randrange(2),
+                              cls=b.rng.choice([CLS_P, CLS_P, CLS_NP, CLS_CPL]), ncells=1))
+
+    await bench.run(3000, stimulus)
+    bench.deny_prob = 0.0
+    await bench.drain(2000)
+    bench.summary()
+    after = waits_and_forwards(dut)
+    delta = {k: after[k] - before[k] for k in after}
+    dut._log.info("%d enqueue pairs sent to streams whose link tails share a bank; %s", bench.link_conflicts,
+                  ", ".join(f"{k} {v}" for k, v in delta.items()))
+    try:
+        dut._log.info("deepest link queues: order %d, two ahead %d", int(dut.order_deepest.value),
+                      int(dut.skip_deepest.value))
+    except AttributeError:
+        pass
+    assert bench.bound == bench.enqueued
+    assert delta["order_waits"] > 100 and delta["skip_waits"] > 100, "too few link writes waited"
+    assert delta["order_forwards"] > 0 and delta["skip_forwards"] > 0, "no link read taken forward"
+
+
+@cocotb.test()
+async def test_tags_near_full(dut):
+    """Every tag in use while reads and completions are held: lane 0 takes odd tags, links still meet."""
+    bench = await start(dut, 13)
+    bench.force_link_conflicts = True
+    bench.deny_classes = {CLS_NP, CLS_CPL}
+    odd_on_lane0 = 0
+
+    def stimulus(b):
+        while len(b.pending) < 8:
+            b.queue(b.new_tlp(egress=b.rng.randrange(4), vc=b.rng.randrange(2),
+                              cls=b.rng.choice([CLS_P, CLS_NP, CLS_CPL]), ncells=1))
+
+    for _ in range(40):
+        await bench.run(50, stimulus)
+        if not bench.free_tags[0]:
+            odd_on_lane0 += 1
+    held = len(bench.tlps)
+    dut._log.info("%d of %d tags held, %d of 40 samples with no even tag free", held, NUM_TAGS, odd_on_lane0)
+    assert held >= NUM_TAGS - 4, f"only {held} tags in use"
+    bench.deny_classes = set()
+    bench.pending.clear()
+    await bench.drain(4000)
+    bench.summary()
+    after = waits_and_forwards(dut)
+    dut._log.info("link waits %d and %d, forwards %d and %d", after["order_waits"], after["skip_waits"],
+                  after["order_forwards"], after["skip_forwards"])
+    assert bench.bound == bench.enqueued
+    assert odd_on_lane0 > 0, "the even tags never ran out"
