@@ -21,8 +21,8 @@ Module              Contents
 ``ins_seq_flight``  Requests in flight on two lanes, ``o_resv_req``, answer
                     matching and hand-off to binding
 ``ins_seq_bind``    Field table, plane lookups and ready pushes
-``ins_seq_table``   Tag table with a copy per write lane, registered writes,
-                    copy lookup and same-cycle bypass
+``ins_seq_table``   Tag table in two banks by tag parity, with a queue per bank
+                    for writes that wait and reads taken forward from it
 ``ins_seq_rr``      Two round-robin picks (lowest at or above a pointer,
                     highest below it) by priority trees
 =================== ==========================================================
@@ -88,8 +88,7 @@ cycle after it is presented. Every enqueued TLP is appended to the linked
 lists of its stream. The stream keeps the TLPs that have not been granted yet
 in two ways: one list in arrival order, which the met pointers walk, and two
 lists by the parity of the sequence number, which the requests walk. A list
-entry is named by its tag and by the enqueue lane it arrived on, because each
-lane writes its own copy of the tables (see Storage).
+entry is named by its tag.
 
 At enqueue a TLP takes the next 12-bit sequence number of its stream. Two
 TLPs of one stream in one cycle take consecutive numbers, lane 0 first. The
@@ -117,11 +116,12 @@ Every posted TLP, with or without IDO, updates the ID barrier of its
 Storage
 -------
 
-Tables with an entry per tag are RAMs behind the two-port wrapper
-(``ins_ram_2p``, one read and one write a cycle, data one cycle after the
-read). Each table has one copy per enqueue lane, written only by that lane, so
-two enqueues a cycle never meet on a write port. Each copy is replicated once
-per read port.
+Tables with an entry per tag are held in ``ins_seq_table``, which splits the
+384 tags into two banks by tag parity. Each bank is an ``ins_ram_2p`` of 192
+words (one read and one write a cycle, data one cycle after the read). A
+table with two copies keeps the same words in both, and read lane *j* reads
+copy *j*. A table with one copy serves two reads a cycle only if they name
+different banks, and its reader is built so that they always do.
 
 .. list-table::
    :header-rows: 1
@@ -130,42 +130,49 @@ per read port.
      - Entry
      - Written at
      - Read by
-     - RAMs
+     - Copies and RAMs
    * - Links in order (``u_order``)
-     - The next TLP of the stream: its tag and lane, cell count, barrier and
-       whether it is exempt from the barrier (28 bits)
-     - The tag of the TLP before it, when a TLP is appended
-     - Two met pointers a cycle
-     - 2 copies x 2 reads, 1,024 x 28, stored 47 bits wide
+     - The next TLP of the stream: its tag, barrier and whether it is exempt
+       from the barrier (22 bits)
+     - The tag of the TLP before it, when an NP or CPL TLP is appended
+     - Two met pointers a cycle, one a bank
+     - One copy, 2 banks of 192 x 22 stored 47 bits wide
    * - Links two ahead (``u_skip``)
-     - The TLP two numbers later in the stream, same fields
+     - The TLP two numbers later in the stream: its tag and cell count
+       (13 bits)
      - The tag of the TLP two before it, the tail of its parity list
-     - Two request pointers a cycle
-     - 2 copies x 2 reads, 1,024 x 28, stored 47 bits wide
-   * - Fields
+     - Two request pointers a cycle, one a request lane
+     - Two copies, 2 banks each, of 192 x 13 stored 47 bits wide
+   * - Fields (``u_bind.u_info``)
      - Bucket, RO, IDO, dword count and stored barrier (``seq_info_t``, 29 bits)
      - The TLP's own tag, at enqueue
-     - Two binds a cycle
-     - 2 copies x 2 reads, 1,024 x 29
+     - Two binds a cycle, one a bind lane
+     - Two copies, 2 banks each, of 192 x 29 stored 47 bits wide
 
-Writes into every table are registered and land one cycle after the
-decode, and each read replica has its own write register. A link is written
-into the copy of the lane of the TLP appended, and the TLP it is linked behind
-can have come in on either lane, so the copy that holds a tag's link is known
-only from a 1,024-bit flop table per link table, written with every link. Every link read reads both
-copies, looks this table up in the cycle of the read data from the registered
-read address, and takes the copy that it names. A read in the cycle of a write
-to its address takes the write data. Links are stored 47 bits wide so that the
-wrapper maps them onto 128-word macros, 8 per copy and replica instead of 32.
-A link is written only while the TLP it goes behind is still queued, so a
-granted tag, which ``ins_ibuf`` can free and reuse, is never linked.
+Storing 47 bits lets the wrapper lay each bank on three ``fakeregfile_64x64``
+instead of six ``fakeregfile_32x46``. The second copies of the links two
+ahead and of the fields are there because two requests and two binds a cycle
+read two tags of any parity. Posted streams have no met pointer, so they write
+no link in order.
+
+Every write is presented in the cycle of the enqueue decode and queued at its
+bank. The head of each bank's queue is written in the next cycle, so a write
+lands one cycle after it is presented unless another write of the same cycle
+took its bank first. The two enqueues of a cycle carry tags of different
+parity (``ins_ibuf``'s tag rule), so the field writes never meet and the field
+queues hold one write. The links are written at the tag of an earlier TLP of
+the stream, which can have either parity, so two link writes of a cycle can
+meet on a bank. Lane 1's write then waits in the queue, which holds
+``LINK_WAITS`` (16) writes a bank. A read takes the newest queued write to its
+address forward, so a link that waits is never read stale, and a TLP and its
+links count as present from the cycle after the enqueue decode as before.
 
 Flops hold the state per stream (the tail of each parity list, count of queued
 TLPs, requests sent and stale, retry and retry gap, next sequence number, the
 request pointer of each parity list with its cell count and the parity whose
 turn it is, and for NP and CPL streams the met pointer with its barrier), the
-posted count and ID barriers per domain, and the pipelines. Class 3 streams
-are never used and have no flops.
+posted count and ID barriers per domain, the bank queues, and the pipelines.
+Class 3 streams are never used and have no flops.
 
 Met pointers
 ------------
@@ -182,9 +189,10 @@ The pointer keeps the barrier of the TLP under it in flops. A TLP that arrives
 while the pointer waits at the end of its list is met on arrival if every
 posted TLP of its domain is already granted (or it is a CPL with RO), and is
 otherwise loaded under the pointer. Moving onto a TLP already in the list reads
-its link. Two such reads are chosen a cycle, a cycle ahead of the read, from
-opposite ends of a round-robin pointer, so one stream's pointer walks a TLP
-every three cycles while it reads.
+its link. One such read is chosen a cycle for each bank of the link table,
+round robin among the pointers whose TLP has its tag in that bank, a cycle
+ahead of the read, so one stream's pointer walks a TLP every three cycles while
+it reads.
 
 Requests
 --------

@@ -32,7 +32,7 @@ module ins_seq
   localparam int NUM_STREAMS = NUM_PORTS * SUBS;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
   localparam int DOMAIN_W = $clog2(NUM_DOMAINS);
-  localparam int COUNT_W = DESC_TAG_W + 1;
+  localparam int COUNT_W = $clog2(IBUF_TAGS + 1);
   localparam int MAX_OUTSTANDING = 4;
   localparam int OUT_W = 3;
   localparam int GAP_TICK = 4;

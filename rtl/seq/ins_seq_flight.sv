@@ -68,6 +68,9 @@ module ins_seq_flight
   flight_t               flight_r    [STAGES] [PICKS];
   logic      [SEQ_W-1:0] req_seq_r   [ PICKS];
   logic      [PICKS-1:0] req_retry_r;
+  logic      [PICKS-1:0] after_valid_r;
+  seq_ptr_t              after_ptr_r   [PICKS];
+  logic   [NCELLS_W-1:0] after_ncells_r[PICKS];
   logic      [PICKS-1:0] lane_live;
   logic      [PICKS-1:0] lane_grant;
   resv_rsp_t             lane_rsp    [ PICKS];
@@ -169,17 +172,49 @@ module ins_seq_flight
 
   // Find the request sent next after each answered one in its stream. Requests of a stream are
   // sent in order, one a cycle at most, so it is the oldest one of the stream still in flight.
+  // The search over the older stages is made a cycle ahead, which leaves only the newest
+  // stage to compare in the cycle of the answer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < PICKS; k++) begin
+        after_valid_r[k] <= 1'b0;
+        for (int t = 0; t < LAST - 1; t++) begin
+          for (int j = 0; j < PICKS; j++) begin
+            if (flight_r[t][j].valid && flight_r[t][j].stream == flight_r[LAST-1][k].stream) begin
+              after_valid_r[k] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < PICKS; k++) begin
+      for (int t = 0; t < LAST - 1; t++) begin
+        for (int j = 0; j < PICKS; j++) begin
+          if (flight_r[t][j].valid && flight_r[t][j].stream == flight_r[LAST-1][k].stream) begin
+            after_ptr_r[k]    <= flight_r[t][j].ptr;
+            after_ncells_r[k] <= flight_r[t][j].ncells;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < PICKS; k++) begin
-      o_after_valid[k]  = 1'b0;
-      o_after_ptr[k]    = flight_r[0][0].ptr;
-      o_after_ncells[k] = flight_r[0][0].ncells;
-      for (int t = 0; t < LAST; t++) begin
+      o_after_valid[k]  = after_valid_r[k];
+      o_after_ptr[k]    = after_ptr_r[k];
+      o_after_ncells[k] = after_ncells_r[k];
+      if (!after_valid_r[k]) begin
         for (int j = 0; j < PICKS; j++) begin
-          if (flight_r[t][j].valid && flight_r[t][j].stream == flight_r[LAST][k].stream) begin
+          if (flight_r[0][j].valid && flight_r[0][j].stream == flight_r[LAST][k].stream) begin
             o_after_valid[k]  = 1'b1;
-            o_after_ptr[k]    = flight_r[t][j].ptr;
-            o_after_ncells[k] = flight_r[t][j].ncells;
+            o_after_ptr[k]    = flight_r[0][j].ptr;
+            o_after_ncells[k] = flight_r[0][j].ncells;
           end
         end
       end

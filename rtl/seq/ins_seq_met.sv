@@ -7,7 +7,7 @@ module ins_seq_met
     localparam int NUM_STREAMS = NUM_PORTS * SUBS,
     localparam int STREAM_W    = $clog2(NUM_STREAMS),
     localparam int NUM_DOMAINS = NUM_PORTS * NUM_VCS,
-    localparam int COUNT_W     = DESC_TAG_W + 1,
+    localparam int COUNT_W     = $clog2(IBUF_TAGS + 1),
     localparam int PICKS       = 2
 ) (
     input logic i_clk,

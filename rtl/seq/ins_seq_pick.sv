@@ -8,7 +8,7 @@ module ins_seq_pick
     localparam int NUM_STREAMS     = NUM_PORTS * SUBS,
     localparam int STREAM_W        = $clog2(NUM_STREAMS),
     localparam int EGRESS_W        = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
-    localparam int COUNT_W         = DESC_TAG_W + 1,
+    localparam int COUNT_W         = $clog2(IBUF_TAGS + 1),
     localparam int OUT_W           = 3,
     localparam int MAX_OUTSTANDING = 4,
     localparam int PICKS           = 2
