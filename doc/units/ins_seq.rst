@@ -309,9 +309,10 @@ Reset
 -----
 
 ``i_rst_n`` clears every count, pointer state, barrier register, the enqueue
-register's valid bits and every pipeline valid bit. Tables and the link copy flops are not reset. No request, lookup or
-push is made while reset is asserted, and an enqueue in the first cycle after
-reset is accepted.
+register's valid bits, every pipeline valid bit and the fill of every bank
+queue. Tables and the queued words are not reset. No request, lookup or push
+is made while reset is asserted, and an enqueue in the first cycle after reset
+is accepted.
 
 Assertions
 ----------
@@ -320,14 +321,17 @@ The unit asserts that no descriptor has class code 3, that answers arrive
 exactly when requests are due and name the requested VC and class, that a
 grant carries the sequence number of the stream's oldest queued TLP, that no
 grant arrives while stale answers are due, that the two chosen requests go to
-different egresses, that the two met-pointer reads are for different streams,
+different egresses, that the two met-pointer reads are for different streams
+and banks,
 that at most two grants arrive in a cycle, that the request and met counts stay
 within the list, that no more than four requests of a stream are outstanding,
 that lookups fill lane 0 first, that lookup answers arrive exactly when due and
 name a plane that exists, that the two flight lanes hold requests to
 different egresses, that each one-hot pick matches the registered choice,
-that the two write lanes of a table never write one address in one cycle, and
-that every RAM address is in range.
+that the two write lanes of a table never write one address in one cycle,
+that the two field writes of a cycle go to different banks, that no bank
+queue takes more writes than it holds, that the reads of a table with one copy
+name different banks, and that every tag and RAM address is in range.
 
 Verification
 ------------
@@ -338,7 +342,12 @@ egress that enforces sequence order, the window deny at 64, the deny state and
 retries, and denies at random for lack of space, and answers lookups from a
 fake balancer with random planes. The scoreboard checks numbering, barriers,
 restamps, lookups, pushes, per-stream push order, ``o_bind_pending`` and that
-every TLP is pushed exactly once.
+every TLP is pushed exactly once. Tags are handed out as ``ins_ibuf`` does:
+lane 0 takes an even tag, or an odd one when no even tag is free and lane 1
+then waits, and lane 1 takes an odd tag. The harness also holds two lone
+``ins_seq_table`` instances (one copy, and a copy per read), which the module
+``test_seq_table`` drives against a model of its own, and counts link writes
+that wait and link reads taken forward.
 
 .. list-table::
    :header-rows: 1
@@ -378,14 +387,31 @@ every TLP is pushed exactly once.
    * - ``test_deny_backoff``
      - The same request denied three times in a row. The retries follow the
        deny answers after at most 3 cycles, then 8 to 11 and 16 to 19 cycles
+   * - ``test_link_bank_waits``
+     - Two enqueues a cycle paired so that the links they write meet on a
+       bank, over 24 streams of 4 egresses with random denies. Link writes
+       wait, links waiting in a queue are read in the next cycle, and every
+       TLP is numbered, requested and pushed in order. Prints the deepest
+       queue of each link table
+   * - ``test_tags_near_full``
+     - Reads and completions held until all 384 tags are in use, so that
+       lane 0 carries odd tags, with the same pairing, then released
+   * - ``test_table_bank_waits`` (``test_seq_table``)
+     - Both writes of a cycle on one bank of a lone table, the second waiting,
+       and a read of both in the next cycle on each table form
+   * - ``test_table_queue_full``
+     - Writes piled on one bank to the depth of its queue (4 in the harness),
+       with reads of the queued words while they wait
+   * - ``test_table_near_full``
+     - Every tag written, then 3,000 cycles of random writes to both banks
+       with reads of both banks each cycle, one of them the tag written the
+       cycle before
 
 The tests print the retry delays and the cycles of grants lost. At the commit
 that added them one deny cost 5 cycles of grants, with the retry 2 cycles
 after the deny answer, and three denies in a row cost 41 cycles.
 
-All eleven pass on both simulators at 4 ports, and on Verilator at 16 ports
-and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the test
-command by hand. A run on the simulator, whose unwritten RAM words read as
+A run on the simulator, whose unwritten RAM words read as
 unknown, found a met pointer that reached the end of its list in the cycle in
 which two TLPs of its stream arrived. It loaded lane 1's TLP when lane 0's was
 met on arrival by the posted count but not counted as met, and then read a

@@ -75,7 +75,7 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] waiting;
   logic        [     TICK_W-1:0] tick_r;
   seq_t                          next_seq_r     [NUM_STREAMS];
-  seq_ptr_t                      req_ptr_r      [NUM_STREAMS] [2];
+  logic        [ DESC_TAG_W-1:0] req_ptr_r      [NUM_STREAMS] [2];
   logic        [   NCELLS_W-1:0] req_ncells_r   [NUM_STREAMS] [2];
   logic        [NUM_STREAMS-1:0] req_par_r;
   logic        [    COUNT_W-1:0] met_cnt        [NUM_STREAMS];
@@ -405,7 +405,7 @@ module ins_seq
   // choice, because it drives the read address of every link macro.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      turn_ptr[s]    = req_ptr_r[s][req_par_r[s]];
+      turn_ptr[s]    = '{lane: 1'b0, tag: req_ptr_r[s][req_par_r[s]]};
       turn_ncells[s] = req_ncells_r[s][req_par_r[s]];
       turn_skip[s]   = (COUNT_W'(sent_r[s]) + COUNT_W'(2)) < count_r[s];
     end
@@ -660,16 +660,16 @@ module ins_seq
             sent_r[s] <= '0;
             retry_r[s] <= 1'b1;
             req_par_r[s] <= back_par;
-            req_ptr_r[s][back_par] <= last_ptr[back_lane];
+            req_ptr_r[s][back_par] <= last_ptr[back_lane].tag;
             req_ncells_r[s][back_par] <= last_ncells[back_lane];
             if (after_valid[back_lane]) begin
-              req_ptr_r[s][!back_par]    <= after_ptr[back_lane];
+              req_ptr_r[s][!back_par]    <= after_ptr[back_lane].tag;
               req_ncells_r[s][!back_par] <= after_ncells[back_lane];
             end else if (load[0]) begin
-              req_ptr_r[s][!back_par]    <= enq_ptr[0];
+              req_ptr_r[s][!back_par]    <= enq_ptr[0].tag;
               req_ncells_r[s][!back_par] <= enq_r[0].ncells;
             end else if (load[1]) begin
-              req_ptr_r[s][!back_par]    <= enq_ptr[1];
+              req_ptr_r[s][!back_par]    <= enq_ptr[1].tag;
               req_ncells_r[s][!back_par] <= enq_r[1].ncells;
             end
           end else begin
@@ -684,13 +684,13 @@ module ins_seq
             end
             for (int q = 0; q < 2; q++) begin
               if (req_hit[q]) begin
-                req_ptr_r[s][q]    <= req_hit_ptr[q];
+                req_ptr_r[s][q]    <= req_hit_ptr[q].tag;
                 req_ncells_r[s][q] <= req_hit_ncells[q];
               end else if (load[0] && arrival_par[0] == 1'(q)) begin
-                req_ptr_r[s][q]    <= enq_ptr[0];
+                req_ptr_r[s][q]    <= enq_ptr[0].tag;
                 req_ncells_r[s][q] <= enq_r[0].ncells;
               end else if (load[1] && arrival_par[1] == 1'(q)) begin
-                req_ptr_r[s][q]    <= enq_ptr[1];
+                req_ptr_r[s][q]    <= enq_ptr[1].tag;
                 req_ncells_r[s][q] <= enq_r[1].ncells;
               end
             end

@@ -447,6 +447,11 @@ class SeqBench:
         self.free_tags[tag % 2].append(tag)
 
     def summary(self):
+        try:
+            self.log.info("deepest link queues since reset: order %d, two ahead %d",
+                          int(self.dut.order_deepest.value), int(self.dut.skip_deepest.value))
+        except (AttributeError, ValueError):
+            pass
         self.log.info("cycle %d: %d enqueued, %d requests, %d denies, %d retries, %d bound, "
                       "%d cycles with two requests, %d with two binds", self.cycle, self.enqueued,
                       self.requests, self.denies, self.retries, self.bound, self.double_requests,
