@@ -27,9 +27,10 @@ Module              Contents
                     highest below it) by priority trees
 =================== ==========================================================
 
-The types ``seq_ptr_t`` (lane and tag of a list entry) and ``seq_link_t``
-(link table entry) are in ``ins_pkg``, because several of these modules share
-them.
+The types ``seq_ptr_t`` (a list entry) and ``seq_link_t`` (a link as the
+pointers take it) are in ``ins_pkg``, because several of these modules share
+them. The lane field of ``seq_ptr_t`` is always zero, because the tables are
+banked by tag and no longer kept per enqueue lane.
 
 Ports
 -----
@@ -422,32 +423,72 @@ Synthesis
 ---------
 
 The unit alone at 16 ports and 4 planes (``make synth-unit UNIT=ins_seq``)
-meets 2.5 ns at the slow corner with 210 ps of slack, with the RAM macros
-mapped, 17,893 flop bits and 132,341 cells. The worst paths run from the
-answered flight registers through the go-back into the request pointers.
-Registering the enqueues took the unit constraints' input delay off the
-stream state, and the two parity lists took the link walk of a stream chosen
-in two cycles running off the link read address. A one-line change of the
-RTL moved the worst slack by up to about 0.25 ns during this work (174 ps
-before the met pointer fix, 210 ps after it), so the figure holds only for the
-RTL it was measured on.
+gives the figures below at the slow corner with the RAM macros mapped. The
+tables lay 30 ``fakeregfile_64x64`` (122,880 bits) where the copies per lane
+and read port laid 96 macros (356,352 bits) at the same 384 tags.
+
+=================================== ===========================================
+Figure                              Value
+=================================== ===========================================
+Worst slack                         +181.3 ps (commit 2b261b4)
+Flop bits                           16,372
+RAM macros                          30 ``fakeregfile_64x64``
+RAM bits                            122,880
+=================================== ===========================================
+
+The flop bits by group, counted from the netlist:
+
+=================================================== =========
+Group                                               Flop bits
+=================================================== =========
+Tails, two a stream (96 streams)                    1,728
+Request pointers (tag) and their cell counts        2,496
+Next sequence number                                1,152
+Queued count                                        864
+Requests sent and stale, retry, retry gap, back-off 1,344
+Parity whose turn it is                             96
+Met pointers of 64 NP and CPL streams               2,048
+ID barriers, 8 a domain (32 domains)                3,072
+Granted posted count per domain                     384
+Bank queues of the link tables (16 writes a bank)   1,652
+Field queues and read registers of the tables       236
+Enqueue register, choice, flights, binding stages   1,300
+=================================================== =========
+
+The worst paths run from the registered request choice through the request
+pointers into the first flight stage, from the enqueue register into the bank
+queues of the links in order, and from the answered flight registers through
+the go-back into the request pointers. The older stages of the flights are searched for
+the go-back a cycle ahead of the answer. A one-line change of the RTL has moved
+the worst slack by up to about 0.25 ns in this unit, so a figure holds only for
+the RTL it was measured on.
 
 Limitations
 -----------
 
-The link copy flops are a table with an entry per tag outside the RAM wrapper,
-one per link table. Each takes two writes and two reads a cycle at any tags,
-which no one-write wrapper can serve. The two link tables, their copies and
-replicas are 8 RAMs a port, the field table 4 more, and every read port is used
-every cycle. The fake egress does not model the floor, the shared pool or the
-claimant, only their effect as random and forced denies.
+The links are written at the tag of an earlier TLP of the stream, and the two
+link writes of a cycle meet on a bank whenever the two streams' tails have the
+same parity. The queue of a bank drains one write a cycle and fills by up to
+two, and a run of cycles in which both writes meet on one bank consumes tails
+of that parity faster than the enqueues make them. The depth that such a run
+can reach is bounded only by the number of stream tails of one parity, which
+is up to 96 for the links in order and 192 for the links two ahead at full
+size. With random traffic the unit tests never queued more than 6 writes a
+bank, and the pairing of ``test_link_bank_waits`` reached 11. A write past the
+depth of 16 would be lost, which the assertion on the queue catches in
+simulation. No bound of a few entries holds while ``ins_ibuf`` may give the
+two lanes of a cycle tags of any parity relation to the stream tails.
 
-The unit holds 17,893 flop bits against the goal of 9,000. The parity lists
-added a second tail and a second request pointer per stream and a second
-1,024-bit copy table, about 3,900 bits in all. Of the rest, the ID barriers
-(3,072 bits), tails, request pointers, sequence numbers, counts and met
-pointers are state per stream and per domain, and the two copy tables
-(2,048 bits) are the only state per tag.
+The second copies of the links two ahead and of the fields lay 12 of the 30
+macros. They can go only if the two requests of a cycle always read tags of
+different parity, which the request choice does not yet guarantee.
+
+The fake egress does not model the floor, the shared pool or the claimant,
+only their effect as random and forced denies.
+
+The unit holds 16,372 flop bits against the goal of 9,500. The state per
+stream and per domain (13,184 bits) is most of it, led by the ID barriers
+(3,072 bits), the request pointers and tails.
 
 The wait from a stream's first request to its grant is bounded by the
 reorder buffer's claimant rules only given a figure for the time from a grant

@@ -125,6 +125,22 @@ module tb_seq
       .o_rdata(tbl_rdata_two)
   );
 
+  // Hold the checks off until an edge that samples i_rst_n low has cleared the control state,
+  // which Verilator starts from random values. The queue fill of a table is one of them, and it
+  // would otherwise write a RAM at a random word in the first cycle.
+  logic [1:0] start_edges = '0;
+
+  initial $assertoff;
+
+  always @(posedge i_clk) begin
+    if (start_edges != 2'd3) begin
+      start_edges <= start_edges + 2'd1;
+    end
+    if (start_edges == 2'd1) begin
+      $asserton;
+    end
+  end
+
   // Count bank waits and forwarded reads of the tag tables
   function automatic logic [31:0] count_of(input logic [1:0] bits);
     return 32'(bits[0]) + 32'(bits[1]);
