@@ -412,6 +412,15 @@ The tests print the retry delays and the cycles of grants lost. At the commit
 that added them one deny cost 5 cycles of grants, with the retry 2 cycles
 after the deny answer, and three denies in a row cost 41 cycles.
 
+With the banked tables the thirteen ``test_seq`` tests and the three
+``test_seq_table`` tests pass on both simulators at 4 ports
+(``make build/test/seq/sim/test_seq.ok`` and the same for ``verilator`` and
+``test_seq_table``), and the thirteen ``test_seq`` tests pass on Verilator at
+16 ports and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the
+test command by hand. ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
+``test_link_bank_waits`` queued up to 4 link writes a bank in order and 11 two
+ahead, and the other tests up to 6.
+
 A run on the simulator, whose unwritten RAM words read as
 unknown, found a met pointer that reached the end of its list in the cycle in
 which two TLPs of its stream arrived. It loaded lane 1's TLP when lane 0's was
