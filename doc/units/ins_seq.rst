@@ -419,7 +419,8 @@ With the banked tables the thirteen ``test_seq`` tests and the three
 16 ports and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the
 test command by hand. ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
 ``test_link_bank_waits`` queued up to 4 link writes a bank in order and 11 two
-ahead, and the other tests up to 6.
+ahead, ``test_tags_near_full`` up to 6 in order, and the tests that do not pair
+their enqueues up to 4.
 
 A run on the simulator, whose unwritten RAM words read as
 unknown, found a met pointer that reached the end of its list in the cycle in
@@ -482,8 +483,8 @@ two, and a run of cycles in which both writes meet on one bank consumes tails
 of that parity faster than the enqueues make them. The depth that such a run
 can reach is bounded only by the number of stream tails of one parity, which
 is up to 96 for the links in order and 192 for the links two ahead at full
-size. With random traffic the unit tests never queued more than 6 writes a
-bank, and the pairing of ``test_link_bank_waits`` reached 11. A write past the
+size. The unit tests without pairing never queued more than 4 writes a bank,
+and the pairing of ``test_link_bank_waits`` reached 11. A write past the
 depth of 16 would be lost, which the assertion on the queue catches in
 simulation. No bound of a few entries holds while ``ins_ibuf`` may give the
 two lanes of a cycle tags of any parity relation to the stream tails.
