@@ -3,8 +3,7 @@ module ins_seq
   import ins_pkg::*;
 #(
     parameter int NUM_PORTS  = MAX_PORTS,
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int LINK_WAITS = 16
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -43,6 +42,10 @@ module ins_seq
   localparam int PICKS = 2;
   localparam int ORDER_W = DESC_TAG_W + SEQ_W + 1;
   localparam int SKIP_W = DESC_TAG_W + NCELLS_W;
+  localparam int ORDER_SLOTS = NUM_DOMAINS * 2;
+  localparam int SKIP_SLOTS = NUM_DOMAINS * 3 * 2;
+  localparam int ORDER_SLOT_W = $clog2(ORDER_SLOTS);
+  localparam int SKIP_SLOT_W = $clog2(SKIP_SLOTS);
 
   // Store links 47 bits wide, which the RAM wrapper tiles onto three 64-word macros a bank
   // instead of six 32-word ones
@@ -59,6 +62,16 @@ module ins_seq
 
   function automatic domain_t domain_of(input stream_t stream);
     return domain_t'(stream >> 2);
+  endfunction
+
+  // Slots of held link writes: one for each NP and CPL stream in order, one for each list of
+  // every stream two ahead
+  function automatic logic [ORDER_SLOT_W-1:0] order_slot(input stream_t stream);
+    return ORDER_SLOT_W'({domain_of(stream), stream[1]});
+  endfunction
+
+  function automatic logic [SKIP_SLOT_W-1:0] skip_slot(input stream_t stream, input logic list);
+    return SKIP_SLOT_W'((32'(domain_of(stream)) * 3 + 32'(stream[1:0])) * 2 + 32'(list));
   endfunction
 
   // Per-stream state. Tails and request pointers are kept per list, a list per parity of the
@@ -102,6 +115,11 @@ module ins_seq
   logic        [ DESC_TAG_W-1:0] skip_waddr     [   NUM_SEGS];
   logic        [    ORDER_W-1:0] order_wdata    [   NUM_SEGS];
   logic        [     SKIP_W-1:0] skip_wdata     [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] order_turn;
+  logic        [ORDER_SLOT_W-1:0] order_wslot   [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] skip_turn;
+  logic        [ SKIP_SLOT_W-1:0] skip_wslot    [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] link_bank;
   seq_info_t                     enq_info       [   NUM_SEGS];
   logic        [ DESC_TAG_W-1:0] enq_tag        [   NUM_SEGS];
   logic        [NUM_DOMAINS-1:0] posted_clear;
@@ -112,6 +130,9 @@ module ins_seq
   logic        [      PICKS-1:0] met_re;
   seq_ptr_t                      met_rptr       [      PICKS];
   logic        [ DESC_TAG_W-1:0] met_raddr      [      PICKS];
+  stream_t                       met_rstream    [      PICKS];
+  logic        [ORDER_SLOT_W-1:0] met_rslot     [      PICKS];
+  logic        [ SKIP_SLOT_W-1:0] skip_rslot    [      PICKS];
   logic        [    ORDER_W-1:0] met_rdata      [      PICKS];
   seq_link_t                     met_link       [      PICKS];
   logic        [      PICKS-1:0] skip_re;
@@ -155,6 +176,15 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] rsp_deny;
   logic        [NUM_STREAMS-1:0] next_hit;
   logic        [  NUM_PORTS-1:0] last_lane;
+  logic        [      PICKS-1:0] last_grant;
+  stream_t                       last_stream    [      PICKS];
+  logic        [      PICKS-1:0] drop_r;
+  stream_t                       drop_stream_r  [      PICKS];
+  logic        [ DESC_TAG_W-1:0] drop_tag_r     [      PICKS];
+  logic        [      PICKS-1:0] drop_par_r;
+  logic        [      PICKS-1:0] order_drop;
+  logic        [ORDER_SLOT_W-1:0] order_drop_slot[     PICKS];
+  logic        [ SKIP_SLOT_W-1:0] skip_drop_slot [     PICKS];
   seq_ptr_t                      last_ptr       [      PICKS];
   logic        [   NCELLS_W-1:0] last_ncells    [      PICKS];
   logic        [      PICKS-1:0] last_par;
@@ -226,6 +256,11 @@ module ins_seq
     for (int l = 0; l < NUM_SEGS; l++) begin
       order_wdata[l] = {enq_r[l].tag, enq_bar[l], enq_free[l]};
       skip_wdata[l]  = {enq_r[l].tag, enq_r[l].ncells};
+      order_turn[l]  = enq_valid[l] && (enq_r[l].cls != CLS_P);
+      order_wslot[l] = order_slot(enq_stream[l]);
+      skip_turn[l]   = enq_valid[l];
+      skip_wslot[l]  = skip_slot(enq_stream[l], enq_par[l]);
+      link_bank[l]   = enq_r[l].tag[0];
       enq_info[l] = '{
           bucket: enq_r[l].bucket,
           ro: enq_r[l].ro,
@@ -252,24 +287,37 @@ module ins_seq
   // Links in two banks by tag parity. The met pointers read the links in order, one bank
   // each, and the requests read the links two ahead on a copy per request lane, so that a
   // stream chosen in two cycles running never reads a link whose address is the data of the
-  // read before. Two links of one cycle that meet on a bank are written a cycle apart. Posted
-  // streams have no met pointer, so they write no link in order.
+  // read before. Posted streams have no met pointer, so they write no link in order.
+  //
+  // A link is written at the tag of an earlier TLP, which can lie in either bank. Each enqueue
+  // therefore writes only on the bank of its own tag, which the other enqueue of the cycle
+  // never uses, and a link that lies in the other bank waits in the slot of its stream (and
+  // list) until the stream's next enqueue. A waiting link and the stream's next link always
+  // lie in different banks, so one slot a stream suffices.
   ins_seq_table #(
       .WIDTH     (ORDER_W),
       .RAM_W     (LINK_RAM_W),
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (1),
-      .WAIT_DEPTH(LINK_WAITS)
+      .WAIT_DEPTH(1),
+      .SLOTS     (ORDER_SLOTS)
   ) u_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (order_we),
-      .i_waddr(order_waddr),
-      .i_wdata(order_wdata),
-      .i_re   (met_re),
-      .i_raddr(met_raddr),
-      .o_rdata(met_rdata)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_we       (order_we),
+      .i_waddr    (order_waddr),
+      .i_wdata    (order_wdata),
+      .i_wturn    (order_turn),
+      .i_wslot    (order_wslot),
+      .i_wbank    (link_bank),
+      .i_drop     (order_drop),
+      .i_drop_slot(order_drop_slot),
+      .i_drop_addr(drop_tag_r),
+      .i_re       (met_re),
+      .i_raddr    (met_raddr),
+      .i_rslot    (met_rslot),
+      .o_rdata    (met_rdata)
   );
 
   ins_seq_table #(
@@ -278,17 +326,52 @@ module ins_seq
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (PICKS),
-      .WAIT_DEPTH(LINK_WAITS)
+      .WAIT_DEPTH(1),
+      .SLOTS     (SKIP_SLOTS)
   ) u_skip (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (skip_we),
-      .i_waddr(skip_waddr),
-      .i_wdata(skip_wdata),
-      .i_re   (skip_re),
-      .i_raddr(skip_raddr),
-      .o_rdata(skip_rdata)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_we       (skip_we),
+      .i_waddr    (skip_waddr),
+      .i_wdata    (skip_wdata),
+      .i_wturn    (skip_turn),
+      .i_wslot    (skip_wslot),
+      .i_wbank    (link_bank),
+      .i_drop     (drop_r),
+      .i_drop_slot(skip_drop_slot),
+      .i_drop_addr(drop_tag_r),
+      .i_re       (skip_re),
+      .i_raddr    (skip_raddr),
+      .i_rslot    (skip_rslot),
+      .o_rdata    (skip_rdata)
   );
+
+  // Drop a waiting link once the TLP at its address is granted, because neither reader needs
+  // it after that, and its tag can then be reused by another stream. The drop is a cycle after
+  // the grant, when no new link can be written at that tag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      drop_r <= last_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < PICKS; k++) begin
+      drop_stream_r[k] <= last_stream[k];
+      drop_tag_r[k]    <= last_ptr[k].tag;
+      drop_par_r[k]    <= last_par[k];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < PICKS; k++) begin
+      order_drop[k]      = drop_r[k] && (drop_stream_r[k][1:0] != 2'(CLS_P));
+      order_drop_slot[k] = order_slot(drop_stream_r[k]);
+      skip_drop_slot[k]  = skip_slot(drop_stream_r[k], drop_par_r[k]);
+    end
+  end
 
   // Unpack the links read. The banked tables keep no lane, and each keeps only what its
   // reader uses.
@@ -296,6 +379,8 @@ module ins_seq
     for (int j = 0; j < PICKS; j++) begin
       skip_re[j]           = send[j] && send_skip[j];
       skip_raddr[j]        = send_ptr[j].tag;
+      skip_rslot[j]        = skip_slot(choice_stream_r[j], send_par[j]);
+      met_rslot[j]         = order_slot(met_rstream[j]);
       link_rd[j].ptr.lane  = 1'b0;
       link_rd[j].ptr.tag   = skip_rdata[j][SKIP_W-1-:DESC_TAG_W];
       link_rd[j].ncells    = skip_rdata[j][NCELLS_W-1:0];
@@ -359,6 +444,7 @@ module ins_seq
       .i_granted_p (granted_p_r),
       .o_link_re   (met_re),
       .o_link_ptr  (met_rptr),
+      .o_link_stream(met_rstream),
       .i_link      (met_link),
       .o_met_cnt   (met_cnt)
   );
@@ -499,6 +585,8 @@ module ins_seq
       .o_rsp_deny    (rsp_deny),
       .o_next_hit    (next_hit),
       .o_last_lane   (last_lane),
+      .o_last_grant  (last_grant),
+      .o_last_stream (last_stream),
       .o_last_ptr    (last_ptr),
       .o_last_ncells (last_ncells),
       .o_last_par    (last_par),

@@ -49,7 +49,13 @@ module ins_seq_bind
   end
 
   // The two enqueues of a cycle carry tags of different parity, so their writes never meet on
-  // a bank. A copy per bind lane serves two binds a cycle.
+  // a bank and none is held. A copy per bind lane serves two binds a cycle.
+  logic       info_none_slot [2];
+  logic [DESC_TAG_W-1:0] info_none_addr [2];
+
+  assign info_none_slot = '{default: 1'b0};
+  assign info_none_addr = '{default: '0};
+
   ins_seq_table #(
       .WIDTH     (INFO_W),
       .RAM_W     (INFO_RAM_W),
@@ -60,12 +66,19 @@ module ins_seq_bind
   ) u_info (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_info_we),
-      .i_waddr(i_info_tag),
-      .i_wdata(info_wdata),
-      .i_re   (i_info_re),
-      .i_raddr(info_raddr),
-      .o_rdata(info_rdata)
+      .i_we       (i_info_we),
+      .i_waddr    (i_info_tag),
+      .i_wdata    (info_wdata),
+      .i_wturn    (2'b00),
+      .i_wslot    (info_none_slot),
+      .i_wbank    (2'b00),
+      .i_drop     (2'b00),
+      .i_drop_slot(info_none_slot),
+      .i_drop_addr(info_none_addr),
+      .i_re       (i_info_re),
+      .i_raddr    (info_raddr),
+      .i_rslot    (info_none_slot),
+      .o_rdata    (info_rdata)
   );
 
   // Move a lone grant of lane 1 to lane 0, so that lookups and pushes fill lane 0 first

@@ -39,6 +39,8 @@ module ins_seq_flight
     // The request answered on each lane and the next request of its stream still in flight,
     // for the go-back after a deny
     output logic     [NUM_PORTS-1:0] o_last_lane,
+    output logic     [    PICKS-1:0] o_last_grant,
+    output logic     [ STREAM_W-1:0] o_last_stream [PICKS],
     output seq_ptr_t                 o_last_ptr    [PICKS],
     output logic     [ NCELLS_W-1:0] o_last_ncells [PICKS],
     output logic     [    PICKS-1:0] o_last_par,
@@ -165,6 +167,8 @@ module ins_seq_flight
       lane_live[k] = flight_r[LAST][k].valid && (i_stale[s] == '0);
       lane_grant[k] = lane_live[k] && lane_rsp[k].grant;
       o_last_ptr[k] = flight_r[LAST][k].ptr;
+      o_last_grant[k] = lane_grant[k];
+      o_last_stream[k] = s;
       o_last_ncells[k] = flight_r[LAST][k].ncells;
       o_last_par[k] = flight_r[LAST][k].par;
     end

@@ -29,6 +29,7 @@ module ins_seq_met
     // Link reads, data a cycle after the read
     output logic      [PICKS-1:0] o_link_re,
     output seq_ptr_t              o_link_ptr[PICKS],
+    output logic      [STREAM_W-1:0] o_link_stream[PICKS],
     input  seq_link_t             i_link    [PICKS],
 
     // TLPs of each stream met so far
@@ -134,6 +135,7 @@ module ins_seq_met
     for (int j = 0; j < PICKS; j++) begin
       o_link_re[j]  = choice_valid_r[j];
       o_link_ptr[j] = met_ptr_r[choice_r[j]];
+      o_link_stream[j] = choice_r[j];
     end
   end
 

@@ -6,24 +6,38 @@ module ins_seq_table #(
     parameter  int TAG_W      = 9,
     parameter  int COPIES     = 1,
     parameter  int WAIT_DEPTH = 4,
+    parameter  int SLOTS      = 0,
+    localparam int SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int BANK_DEPTH = (TAGS + 1) / 2,
     localparam int INDEX_W    = TAG_W - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Writes, lane 0 first, landing a cycle after they are presented or later if they wait
+    // Writes, lane 0 first, landing a cycle after they are presented or later if they wait.
+    // With slots, lane l writes only on bank i_wbank[l] and holds the other write in its slot.
     input logic [      1:0] i_we,
     input logic [TAG_W-1:0] i_waddr[2],
     input logic [WIDTH-1:0] i_wdata[2],
+    input logic [      1:0] i_wturn,
+    input logic [SLOT_W-1:0] i_wslot[2],
+    input logic [      1:0] i_wbank,
+
+    // Held writes that are no longer needed
+    input logic [       1:0] i_drop,
+    input logic [SLOT_W-1:0] i_drop_slot[2],
+    input logic [ TAG_W-1:0] i_drop_addr[2],
 
     // Reads, data one cycle later. With one copy the two reads must name different banks.
-    input  logic [      1:0] i_re,
-    input  logic [TAG_W-1:0] i_raddr[2],
-    output logic [WIDTH-1:0] o_rdata[2]
+    input  logic [       1:0] i_re,
+    input  logic [ TAG_W-1:0] i_raddr[2],
+    input  logic [SLOT_W-1:0] i_rslot[2],
+    output logic [ WIDTH-1:0] o_rdata[2]
 );
 
   localparam int COUNT_W = $clog2(WAIT_DEPTH + 1);
+  localparam bit HOLD = SLOTS > 0;
+  localparam int HOLD_SLOTS = HOLD ? SLOTS : 1;
 
   // Read j uses copy j when there are two
   function automatic int copy_of(input int j);
@@ -34,6 +48,12 @@ module ins_seq_table #(
     logic [INDEX_W-1:0] index;
     logic [WIDTH-1:0]   data;
   } pending_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] addr;
+    logic [WIDTH-1:0] data;
+  } held_t;
 
   pending_t                   queue_r     [2] [WAIT_DEPTH];
   logic     [    COUNT_W-1:0] count_r     [2];
@@ -46,16 +66,109 @@ module ins_seq_table #(
   logic     [            1:0] fwd_hit;
   logic     [      WIDTH-1:0] fwd_data    [2];
 
+  held_t                      held_r      [HOLD_SLOTS];
+  logic     [            1:0] drop_hit;
+  // Only the assertions look at the held write of a table without slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  held_t                      lane_held   [2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  held_t                      lane_keep   [2];
+  logic     [            1:0] lane_we;
+  logic     [      TAG_W-1:0] lane_waddr  [2];
+  logic     [      WIDTH-1:0] lane_wdata  [2];
+  logic     [            1:0] held_hit;
+  logic     [            1:0] held_hit_r;
+  logic     [      WIDTH-1:0] held_data_r [2];
+
   logic [1:0] wbank;
   logic [1:0] rbank;
   logic [INDEX_W-1:0] windex[2];
   logic [INDEX_W-1:0] rindex[2];
 
+  // Find held writes that their stream no longer needs
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [SLOT_W-1:0] slot;
+      slot        = HOLD ? i_drop_slot[k] : '0;
+      drop_hit[k] = HOLD && i_drop[k] && held_r[slot].valid && (held_r[slot].addr == i_drop_addr[k]);
+    end
+  end
+
+  // Take the held write of a lane's slot, less a drop of this cycle
+  function automatic held_t held_of(input logic l);
+    held_t held;
+    held = held_r[HOLD ? int'(i_wslot[l]) : 0];
+    for (int k = 0; k < 2; k++) begin
+      if (drop_hit[k] && i_drop_slot[k] == i_wslot[l]) begin
+        held.valid = 1'b0;
+      end
+    end
+    return held;
+  endfunction
+
+  // Write, on the lane's own bank, whichever of the held write and the new one lies there, and
+  // hold the other
+  function automatic void resolve(input logic l, input held_t held, output logic we,
+                                  output logic [TAG_W-1:0] addr, output logic [WIDTH-1:0] data,
+                                  output held_t keep);
+    held_t incoming;
+    incoming = '{valid: i_we[l], addr: i_waddr[l], data: i_wdata[l]};
+    if (!HOLD) begin
+      we   = i_we[l];
+      addr = i_waddr[l];
+      data = i_wdata[l];
+      keep = '0;
+    end else if (held.valid && held.addr[0] == i_wbank[l]) begin
+      we   = i_wturn[l];
+      addr = held.addr;
+      data = held.data;
+      keep = incoming;
+    end else begin
+      we   = i_wturn[l] && incoming.valid && incoming.addr[0] == i_wbank[l];
+      addr = incoming.addr;
+      data = incoming.data;
+      keep = (incoming.valid && incoming.addr[0] != i_wbank[l]) ? incoming : held;
+    end
+  endfunction
+
+  // Resolve lane 0 first, because lane 1 of the same slot takes what lane 0 left held
+  always_comb begin
+    lane_held[0] = held_of(1'b0);
+    resolve(1'b0, lane_held[0], lane_we[0], lane_waddr[0], lane_wdata[0], lane_keep[0]);
+    lane_held[1] = (i_wturn[0] && i_wslot[0] == i_wslot[1]) ? lane_keep[0] : held_of(1'b1);
+    resolve(1'b1, lane_held[1], lane_we[1], lane_waddr[1], lane_wdata[1], lane_keep[1]);
+  end
+
+  if (HOLD) begin : g_hold
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          held_r[s].valid <= 1'b0;
+        end
+      end else begin
+        for (int s = 0; s < SLOTS; s++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (drop_hit[k] && i_drop_slot[k] == SLOT_W'(s)) begin
+              held_r[s].valid <= 1'b0;
+            end
+          end
+          for (int l = 0; l < 2; l++) begin
+            if (i_wturn[l] && i_wslot[l] == SLOT_W'(s)) begin
+              held_r[s] <= lane_keep[l];
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_no_hold
+    assign held_r[0] = '0;
+  end
+
   // Split each tag into its bank and its word in the bank
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      wbank[l]  = i_waddr[l][0];
-      windex[l] = i_waddr[l][TAG_W-1:1];
+      wbank[l]  = lane_waddr[l][0];
+      windex[l] = lane_waddr[l][TAG_W-1:1];
       rbank[l]  = i_raddr[l][0];
       rindex[l] = i_raddr[l][TAG_W-1:1];
     end
@@ -81,10 +194,10 @@ module ins_seq_table #(
           fill = fill - 1'b1;
         end
         for (int l = 0; l < 2; l++) begin
-          if (i_we[l] && wbank[l] == 1'(b)) begin
+          if (lane_we[l] && wbank[l] == 1'(b)) begin
             for (int q = 0; q < WAIT_DEPTH; q++) begin
               if (COUNT_W'(q) == fill) begin
-                next[q] = '{index: windex[l], data: i_wdata[l]};
+                next[q] = '{index: windex[l], data: lane_wdata[l]};
               end
             end
             fill = fill + 1'b1;
@@ -132,10 +245,12 @@ module ins_seq_table #(
   end
 
   // Take a read forward from the newest write still queued at its bank, because the RAM
-  // holds the word only once the write has landed
+  // holds the word only once the write has landed, and from the write held in the reader's
+  // own slot, a single compare
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      logic b;
+      logic              b;
+      logic [SLOT_W-1:0] slot;
       b = rbank[j];
       fwd_hit[j]  = 1'b0;
       fwd_data[j] = queue_r[b][0].data;
@@ -145,22 +260,32 @@ module ins_seq_table #(
           fwd_data[j] = queue_r[b][q].data;
         end
       end
+      slot        = HOLD ? i_rslot[j] : '0;
+      held_hit[j] = HOLD && held_r[slot].valid && (held_r[slot].addr == i_raddr[j]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 2; j++) begin
       if (i_re[j]) begin
-        rd_bank_r[j]  <= rbank[j];
-        fwd_hit_r[j]  <= fwd_hit[j];
-        fwd_data_r[j] <= fwd_data[j];
+        rd_bank_r[j]   <= rbank[j];
+        fwd_hit_r[j]   <= fwd_hit[j];
+        fwd_data_r[j]  <= fwd_data[j];
+        held_hit_r[j]  <= held_hit[j];
+        held_data_r[j] <= held_r[HOLD ? int'(i_rslot[j]) : 0].data;
       end
     end
   end
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      o_rdata[j] = fwd_hit_r[j] ? fwd_data_r[j] : WIDTH'(ram_rdata[copy_of(j)][rd_bank_r[j]]);
+      if (held_hit_r[j]) begin
+        o_rdata[j] = held_data_r[j];
+      end else if (fwd_hit_r[j]) begin
+        o_rdata[j] = fwd_data_r[j];
+      end else begin
+        o_rdata[j] = WIDTH'(ram_rdata[copy_of(j)][rd_bank_r[j]]);
+      end
     end
   end
 
@@ -169,11 +294,11 @@ module ins_seq_table #(
     a_queue_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(count_r[b]) - int'(count_r[b] != '0) +
-      int'(i_we[0] && wbank[0] == 1'(b)) + int'(i_we[1] && wbank[1] == 1'(b)) <= WAIT_DEPTH);
+      int'(lane_we[0] && wbank[0] == 1'(b)) + int'(lane_we[1] && wbank[1] == 1'(b)) <= WAIT_DEPTH);
   end
   a_lanes_distinct_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_we[0] && i_we[1]) |-> (i_waddr[0] != i_waddr[1]));
+    (lane_we[0] && lane_we[1]) |-> (lane_waddr[0] != lane_waddr[1]));
   if (COPIES == 1) begin : g_one_copy
     a_reads_distinct_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -181,8 +306,27 @@ module ins_seq_table #(
   end
   a_tag_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((!i_we[0] || int'(i_waddr[0]) < TAGS) && (!i_we[1] || int'(i_waddr[1]) < TAGS) &&
+    ((!lane_we[0] || int'(lane_waddr[0]) < TAGS) && (!lane_we[1] || int'(lane_waddr[1]) < TAGS) &&
      (!i_re[0] || int'(i_raddr[0]) < TAGS) && (!i_re[1] || int'(i_raddr[1]) < TAGS)));
+  if (HOLD) begin : g_hold_check
+    // A held write and a new one of the same slot always lie on different banks, so one of
+    // them is written and the other held, and no held write is ever replaced unwritten
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      a_held_not_overwritten :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_wturn[l] && i_we[l] && lane_held[l].valid) |->
+        (lane_held[l].addr[0] != i_waddr[l][0]));
+      a_new_write_has_turn :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we[l] |-> i_wturn[l]);
+      a_slot_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_wturn[l] || int'(i_wslot[l]) < SLOTS) && (!i_re[l] || int'(i_rslot[l]) < SLOTS) &&
+        (!i_drop[l] || int'(i_drop_slot[l]) < SLOTS));
+    end
+    a_turn_banks_differ :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wturn[0] && i_wturn[1]) |-> (i_wbank[0] != i_wbank[1]));
+  end
 `endif
 
 endmodule

@@ -257,7 +257,7 @@ class SeqBench:
         if first is None:
             return
         stream0 = (self.pending[0]["egress"], self.pending[0]["vc"], self.pending[0]["cls"])
-        for i in range(1, min(len(self.pending), 16)):
+        for i in range(1, len(self.pending)):
             t = self.pending[i]
             if (t["egress"], t["vc"], t["cls"]) != stream0 and self._tail_parity(t) == first:
                 self.pending.insert(1, self.pending.pop(i))
@@ -448,7 +448,7 @@ class SeqBench:
 
     def summary(self):
         try:
-            self.log.info("deepest link queues since reset: order %d, two ahead %d",
+            self.log.info("most link writes held at once since reset: order %d, two ahead %d",
                           int(self.dut.order_deepest.value), int(self.dut.skip_deepest.value))
         except (AttributeError, ValueError):
             pass

@@ -90,6 +90,12 @@ module tb_seq
     assign o_tbl_rdata_two_flat[l*TBL_W+:TBL_W] = tbl_rdata_two[l];
   end
 
+  logic                  tbl_none_slot[2];
+  logic [DESC_TAG_W-1:0] tbl_none_addr[2];
+
+  assign tbl_none_slot = '{default: 1'b0};
+  assign tbl_none_addr = '{default: '0};
+
   ins_seq_table #(
       .WIDTH     (TBL_W),
       .RAM_W     (47),
@@ -100,12 +106,19 @@ module tb_seq
   ) u_table_one (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_tbl_we),
-      .i_waddr(tbl_waddr),
-      .i_wdata(tbl_wdata),
-      .i_re   (i_tbl_re_one),
-      .i_raddr(tbl_raddr_one),
-      .o_rdata(tbl_rdata_one)
+      .i_we       (i_tbl_we),
+      .i_waddr    (tbl_waddr),
+      .i_wdata    (tbl_wdata),
+      .i_wturn    (2'b00),
+      .i_wslot    (tbl_none_slot),
+      .i_wbank    (2'b00),
+      .i_drop     (2'b00),
+      .i_drop_slot(tbl_none_slot),
+      .i_drop_addr(tbl_none_addr),
+      .i_re       (i_tbl_re_one),
+      .i_raddr    (tbl_raddr_one),
+      .i_rslot    (tbl_none_slot),
+      .o_rdata    (tbl_rdata_one)
   );
 
   ins_seq_table #(
@@ -117,12 +130,19 @@ module tb_seq
   ) u_table_two (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_tbl_we),
-      .i_waddr(tbl_waddr),
-      .i_wdata(tbl_wdata),
-      .i_re   (i_tbl_re_two),
-      .i_raddr(tbl_raddr_two),
-      .o_rdata(tbl_rdata_two)
+      .i_we       (i_tbl_we),
+      .i_waddr    (tbl_waddr),
+      .i_wdata    (tbl_wdata),
+      .i_wturn    (2'b00),
+      .i_wslot    (tbl_none_slot),
+      .i_wbank    (2'b00),
+      .i_drop     (2'b00),
+      .i_drop_slot(tbl_none_slot),
+      .i_drop_addr(tbl_none_addr),
+      .i_re       (i_tbl_re_two),
+      .i_raddr    (tbl_raddr_two),
+      .i_rslot    (tbl_none_slot),
+      .o_rdata    (tbl_rdata_two)
   );
 
   // Hold the checks off until an edge that samples i_rst_n low has cleared the control state,
@@ -141,7 +161,8 @@ module tb_seq
     end
   end
 
-  // Count bank waits and forwarded reads of the tag tables
+  // Count link writes held in their stream's slot, and reads taken from a slot or a write
+  // not yet landed
   function automatic logic [31:0] count_of(input logic [1:0] bits);
     return 32'(bits[0]) + 32'(bits[1]);
   endfunction
@@ -154,25 +175,38 @@ module tb_seq
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      order_wait[b]    = u_dut.u_order.count_r[b] > 1;
-      skip_wait[b]     = u_dut.u_skip.count_r[b] > 1;
-      order_forward[b] = u_dut.u_order.fwd_hit[b] && u_dut.u_order.i_re[b];
-      skip_forward[b]  = u_dut.u_skip.fwd_hit[b] && u_dut.u_skip.i_re[b];
+      order_wait[b]    = u_dut.u_order.i_we[b] && u_dut.u_order.i_waddr[b][0] != u_dut.u_order.i_wbank[b];
+      skip_wait[b]     = u_dut.u_skip.i_we[b] && u_dut.u_skip.i_waddr[b][0] != u_dut.u_skip.i_wbank[b];
+      order_forward[b] = (u_dut.u_order.fwd_hit[b] || u_dut.u_order.held_hit[b]) && u_dut.u_order.i_re[b];
+      skip_forward[b]  = (u_dut.u_skip.fwd_hit[b] || u_dut.u_skip.held_hit[b]) && u_dut.u_skip.i_re[b];
       info_forward[b]  = u_dut.u_bind.u_info.fwd_hit[b] && u_dut.u_bind.u_info.i_re[b];
     end
   end
 
+  // Track the most link writes held at once in each table
+  int order_held;
+  int skip_held;
   int order_deepest;
   int skip_deepest;
+
+  always_comb begin
+    order_held = 0;
+    skip_held  = 0;
+    for (int s = 0; s < $size(u_dut.u_order.held_r); s++) begin
+      order_held += int'(u_dut.u_order.held_r[s].valid);
+    end
+    for (int s = 0; s < $size(u_dut.u_skip.held_r); s++) begin
+      skip_held += int'(u_dut.u_skip.held_r[s].valid);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       order_deepest <= 0;
       skip_deepest  <= 0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (int'(u_dut.u_order.count_r[b]) > order_deepest) order_deepest <= int'(u_dut.u_order.count_r[b]);
-        if (int'(u_dut.u_skip.count_r[b]) > skip_deepest) skip_deepest <= int'(u_dut.u_skip.count_r[b]);
-      end
+      if (order_held > order_deepest) order_deepest <= order_held;
+      if (skip_held > skip_deepest) skip_deepest <= skip_held;
     end
   end
 

@@ -226,34 +226,39 @@ def waits_and_forwards(dut):
 
 @cocotb.test()
 async def test_link_bank_waits(dut):
-    """Two enqueues a cycle whose links meet on a bank: one waits, and reads right behind take it."""
+    """Two enqueues a cycle whose links meet on a bank, for 12,000 cycles: links are held, never lost."""
     bench = await start(dut, 12)
     bench.force_link_conflicts = True
     bench.deny_prob = 0.05
     before = waits_and_forwards(dut)
 
     def stimulus(b):
-        # Keep a backlog over eight streams of four egresses, posted and non-posted mixed, so
+        # Keep a backlog over the 24 streams of four egresses, posted and non-posted mixed, so
         # that requests and met pointers read links written a cycle or two before
-        while len(b.pending) < 12:
+        while len(b.pending) < 24:
             b.queue(b.new_tlp(egress=b.rng.randrange(4), vc=b.rng.randrange(2),
                               cls=b.rng.choice([CLS_P, CLS_P, CLS_NP, CLS_CPL]), ncells=1))
 
-    await bench.run(3000, stimulus)
+    # Pair the enqueues for 12,000 cycles, in three phases: few denies, many denies (long lists
+    # whose tails pile up on one parity), and few denies again
+    for phase, deny in enumerate((0.05, 0.4, 0.05)):
+        bench.deny_prob = deny
+        await bench.run(4000, stimulus)
+        dut._log.info("phase %d done: %d pairs whose link tails share a bank so far, most links held "
+                      "at once: order %d, two ahead %d", phase, bench.link_conflicts,
+                      int(dut.order_deepest.value), int(dut.skip_deepest.value))
     bench.deny_prob = 0.0
-    await bench.drain(2000)
+    await bench.drain(3000)
     bench.summary()
     after = waits_and_forwards(dut)
     delta = {k: after[k] - before[k] for k in after}
     dut._log.info("%d enqueue pairs sent to streams whose link tails share a bank; %s", bench.link_conflicts,
                   ", ".join(f"{k} {v}" for k, v in delta.items()))
-    try:
-        dut._log.info("deepest link queues: order %d, two ahead %d", int(dut.order_deepest.value),
-                      int(dut.skip_deepest.value))
-    except AttributeError:
-        pass
+    dut._log.info("most links held at once: order %d, two ahead %d", int(dut.order_deepest.value),
+                  int(dut.skip_deepest.value))
     assert bench.bound == bench.enqueued
-    assert delta["order_waits"] > 100 and delta["skip_waits"] > 100, "too few link writes waited"
+    assert bench.link_conflicts > 3000, "too few paired enqueues"
+    assert delta["order_waits"] > 100 and delta["skip_waits"] > 100, "too few link writes held"
     assert delta["order_forwards"] > 0 and delta["skip_forwards"] > 0, "no link read taken forward"
 
 
