@@ -21,8 +21,8 @@ Module              Contents
 ``ins_seq_flight``  Requests in flight on two lanes, ``o_resv_req``, answer
                     matching and hand-off to binding
 ``ins_seq_bind``    Field table, plane lookups and ready pushes
-``ins_seq_table``   Tag table in two banks by tag parity, with a queue per bank
-                    for writes that wait and reads taken forward from it
+``ins_seq_table``   Tag table in two banks by tag parity, with a write stage per
+                    bank and a slot per stream for a link write that waits
 ``ins_seq_rr``      Two round-robin picks (lowest at or above a pointer,
                     highest below it) by priority trees
 =================== ==========================================================
@@ -156,23 +156,53 @@ ahead and of the fields are there because two requests and two binds a cycle
 read two tags of any parity. Posted streams have no met pointer, so they write
 no link in order.
 
-Every write is presented in the cycle of the enqueue decode and queued at its
-bank. The head of each bank's queue is written in the next cycle, so a write
-lands one cycle after it is presented unless another write of the same cycle
-took its bank first. The two enqueues of a cycle carry tags of different
-parity (``ins_ibuf``'s tag rule), so the field writes never meet and the field
-queues hold one write. The links are written at the tag of an earlier TLP of
-the stream, which can have either parity, so two link writes of a cycle can
-meet on a bank. Lane 1's write then waits in the queue, which holds
-``LINK_WAITS`` (16) writes a bank. A read takes the newest queued write to its
-address forward, so a link that waits is never read stale, and a TLP and its
-links count as present from the cycle after the enqueue decode as before.
+Every write is presented in the cycle of the enqueue decode, registered in the
+write stage of its bank and written in the next cycle. The two enqueues of a
+cycle carry tags of different parity (``ins_ibuf``'s tag rule), so the field
+writes never meet on a bank.
+
+The links are written at the tag of an earlier TLP of the stream, which can lie
+in either bank, so two link writes of a cycle could meet. To avoid that, an
+enqueue writes a link table only on the bank of its own tag, which the other
+enqueue of the cycle never uses. A link that lies in the other bank waits in a
+slot of its stream until the stream's next enqueue. The link tables keep one
+slot for each NP and CPL stream (links in order) and one for each list of every
+stream (links two ahead), each holding the link's address and value.
+
+An enqueue of a stream (or, for the links two ahead, of a list) has at most two
+links to place: the link held in the slot and its own new link, which goes at
+the stream's newest TLP. It writes whichever of them lies on the bank of its
+own tag and holds the other. Two enqueues of one stream in one cycle are taken
+lane 0 first, and lane 1 finds in the slot what lane 0 left there.
+
+The wait is bounded by construction. A slot holds a link only if its address
+differs in parity from the tag of the stream's newest TLP (of the list, for the
+links two ahead). This holds after reset, when every slot is empty. At an
+enqueue, the new link's address is that newest tag, so the held link and the
+new link lie on different banks. Exactly one of them lies on the bank of the
+enqueue's own tag and is written, and the other differs in parity from that
+tag, which is now the newest. Every enqueue therefore writes at most one link a
+table on its own bank, the two write stages of a table take at most one write
+each a cycle, no write is ever lost, and the links waiting at once are at most
+one a slot (64 in order and 192 two ahead at full size). A held link is taken
+forward by its reader with one compare: the met pointer of the stream, or the
+request of the list, compares its read address with the address held in its
+own slot. A read also takes forward the write stage of its bank.
+
+A held link is dropped in the cycle after the TLP at its address is granted,
+because both readers are done with a link by then (a met pointer reads the link
+of a TLP before that TLP is met, and a request reads the link two ahead when it
+is sent). Its tag can then be freed and given to another stream, whose links at
+that tag a late write would otherwise overwrite. No new link can be written at
+a tag in the cycle after its TLP's grant, because a granted TLP is the oldest of
+its stream and no longer counted.
 
 Flops hold the state per stream (the tail of each parity list, count of queued
 TLPs, requests sent and stale, retry and retry gap, next sequence number, the
 request pointer of each parity list with its cell count and the parity whose
 turn it is, and for NP and CPL streams the met pointer with its barrier), the
-posted count and ID barriers per domain, the bank queues, and the pipelines.
+posted count and ID barriers per domain, the slots of the link tables, and the
+pipelines.
 Class 3 streams are never used and have no flops.
 
 Met pointers
@@ -310,8 +340,8 @@ Reset
 -----
 
 ``i_rst_n`` clears every count, pointer state, barrier register, the enqueue
-register's valid bits, every pipeline valid bit and the fill of every bank
-queue. Tables and the queued words are not reset. No request, lookup or push
+register's valid bits, every pipeline valid bit, the valid bit of every write
+stage and every link slot. Tables and the held words are not reset. No request, lookup or push
 is made while reset is asserted, and an enqueue in the first cycle after reset
 is accepted.
 
@@ -330,9 +360,11 @@ that lookups fill lane 0 first, that lookup answers arrive exactly when due and
 name a plane that exists, that the two flight lanes hold requests to
 different egresses, that each one-hot pick matches the registered choice,
 that the two write lanes of a table never write one address in one cycle,
-that the two field writes of a cycle go to different banks, that no bank
-queue takes more writes than it holds, that the reads of a table with one copy
-name different banks, and that every tag and RAM address is in range.
+that no write stage takes more than one write a cycle, that the two enqueues
+of a cycle write the link tables on different banks, that a held link and a new
+link of one slot never lie on one bank, so that no held link is overwritten
+before it is written, that the reads of a table with one copy name different
+banks, and that every tag, slot and RAM address is in range.
 
 Verification
 ------------
@@ -346,9 +378,10 @@ restamps, lookups, pushes, per-stream push order, ``o_bind_pending`` and that
 every TLP is pushed exactly once. Tags are handed out as ``ins_ibuf`` does:
 lane 0 takes an even tag, or an odd one when no even tag is free and lane 1
 then waits, and lane 1 takes an odd tag. The harness also holds two lone
-``ins_seq_table`` instances (one copy, and a copy per read), which the module
-``test_seq_table`` drives against a model of its own, and counts link writes
-that wait and link reads taken forward.
+``ins_seq_table`` instances with six slots (one copy, and a copy per read),
+which the module ``test_seq_table`` drives as streams of links against a model
+of its own, and counts link writes held in a slot, link reads taken forward,
+and the most links held at once in each table.
 
 .. list-table::
    :header-rows: 1
@@ -390,23 +423,24 @@ that wait and link reads taken forward.
        deny answers after at most 3 cycles, then 8 to 11 and 16 to 19 cycles
    * - ``test_link_bank_waits``
      - Two enqueues a cycle paired so that the links they write meet on a
-       bank, over 24 streams of 4 egresses with random denies. Link writes
-       wait, links waiting in a queue are read in the next cycle, and every
-       TLP is numbered, requested and pushed in order. Prints the deepest
-       queue of each link table
+       bank, for 12,000 cycles over the 24 streams of 4 egresses, with 5% and
+       then 40% random denies so that the lists grow long. Links are held,
+       held links are read in the next cycle, and every TLP is numbered,
+       requested and pushed in order. Prints the most links held at once in
+       each table
    * - ``test_tags_near_full``
      - Reads and completions held until all 384 tags are in use, so that
        lane 0 carries odd tags, with the same pairing, then released
-   * - ``test_table_bank_waits`` (``test_seq_table``)
-     - Both writes of a cycle on one bank of a lone table, the second waiting,
-       and a read of both in the next cycle on each table form
-   * - ``test_table_queue_full``
-     - Writes piled on one bank to the depth of its queue (4 in the harness),
-       with reads of the queued words while they wait
+   * - ``test_table_held_writes`` (``test_seq_table``)
+     - Two slots taking turns on both lanes of a lone table, so that the new
+       links meet on a bank and one is held, with a read of both links in the
+       next cycle on each table form
+   * - ``test_table_same_slot``
+     - Both lanes of a cycle in one slot, as two enqueues of one stream, and
+       in two slots, with reads of the links of the cycle before
    * - ``test_table_near_full``
-     - Every tag written, then 3,000 cycles of random writes to both banks
-       with reads of both banks each cycle, one of them the tag written the
-       cycle before
+     - 4,000 cycles of random turns over every tag, tags freed with their
+       held links dropped, and reads of held, staged and written links
 
 The tests print the retry delays and the cycles of grants lost. At the commit
 that added them one deny cost 5 cycles of grants, with the retry 2 cycles

@@ -300,7 +300,6 @@ module ins_seq
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (1),
-      .WAIT_DEPTH(1),
       .SLOTS     (ORDER_SLOTS)
   ) u_order (
       .i_clk      (i_clk),
@@ -326,7 +325,6 @@ module ins_seq
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (PICKS),
-      .WAIT_DEPTH(1),
       .SLOTS     (SKIP_SLOTS)
   ) u_skip (
       .i_clk      (i_clk),

@@ -61,8 +61,7 @@ module ins_seq_bind
       .RAM_W     (INFO_RAM_W),
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
-      .COPIES    (NUM_SEGS),
-      .WAIT_DEPTH(1)
+      .COPIES    (NUM_SEGS)
   ) u_info (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

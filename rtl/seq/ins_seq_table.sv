@@ -5,7 +5,6 @@ module ins_seq_table #(
     parameter  int TAGS       = 384,
     parameter  int TAG_W      = 9,
     parameter  int COPIES     = 1,
-    parameter  int WAIT_DEPTH = 4,
     parameter  int SLOTS      = 0,
     localparam int SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int BANK_DEPTH = (TAGS + 1) / 2,
@@ -14,8 +13,9 @@ module ins_seq_table #(
     input logic i_clk,
     input logic i_rst_n,
 
-    // Writes, lane 0 first, landing a cycle after they are presented or later if they wait.
-    // With slots, lane l writes only on bank i_wbank[l] and holds the other write in its slot.
+    // Writes, landing a cycle after they are written. The two writes of a cycle must name
+    // different banks. With slots, lane l writes only on bank i_wbank[l] and holds a write
+    // that lies on the other bank in its slot until the slot's next turn.
     input logic [      1:0] i_we,
     input logic [TAG_W-1:0] i_waddr[2],
     input logic [WIDTH-1:0] i_wdata[2],
@@ -35,9 +35,9 @@ module ins_seq_table #(
     output logic [ WIDTH-1:0] o_rdata[2]
 );
 
-  localparam int COUNT_W = $clog2(WAIT_DEPTH + 1);
   localparam bit HOLD = SLOTS > 0;
   localparam int HOLD_SLOTS = HOLD ? SLOTS : 1;
+  localparam int SLOT_SPAN = 1 << SLOT_W;
 
   // Read j uses copy j when there are two
   function automatic int copy_of(input int j);
@@ -45,9 +45,10 @@ module ins_seq_table #(
   endfunction
 
   typedef struct packed {
+    logic               valid;
     logic [INDEX_W-1:0] index;
     logic [WIDTH-1:0]   data;
-  } pending_t;
+  } stage_t;
 
   typedef struct packed {
     logic             valid;
@@ -55,8 +56,7 @@ module ins_seq_table #(
     logic [WIDTH-1:0] data;
   } held_t;
 
-  pending_t                   queue_r     [2] [WAIT_DEPTH];
-  logic     [    COUNT_W-1:0] count_r     [2];
+  stage_t                     stage_r     [2];
   logic     [      RAM_W-1:0] ram_rdata   [COPIES] [2];
   logic     [            1:0] bank_re     [COPIES];
   logic     [    INDEX_W-1:0] bank_raddr  [COPIES] [2];
@@ -67,10 +67,12 @@ module ins_seq_table #(
   logic     [      WIDTH-1:0] fwd_data    [2];
 
   held_t                      held_r      [HOLD_SLOTS];
-  logic     [            1:0] drop_hit;
-  // Only the assertions look at the held write of a table without slots
+  held_t                      held_at     [SLOT_SPAN];
+  // A table without slots uses none of these but in its assertions
   /* verilator lint_off UNUSEDSIGNAL */
   held_t                      lane_held   [2];
+  logic     [            1:0] drop_hit;
+  logic     [            1:0] keep_old;
   /* verilator lint_on UNUSEDSIGNAL */
   held_t                      lane_keep   [2];
   logic     [            1:0] lane_we;
@@ -85,32 +87,28 @@ module ins_seq_table #(
   logic [INDEX_W-1:0] windex[2];
   logic [INDEX_W-1:0] rindex[2];
 
+  // Read the slots through a power-of-two span, whose spare entries are empty
+  always_comb begin
+    for (int s = 0; s < SLOT_SPAN; s++) begin
+      held_at[s] = (HOLD && s < SLOTS) ? held_r[HOLD ? s % HOLD_SLOTS : 0] : '0;
+    end
+  end
+
   // Find held writes that their stream no longer needs
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       logic [SLOT_W-1:0] slot;
       slot        = HOLD ? i_drop_slot[k] : '0;
-      drop_hit[k] = HOLD && i_drop[k] && held_r[slot].valid && (held_r[slot].addr == i_drop_addr[k]);
+      drop_hit[k] = HOLD && i_drop[k] && held_at[slot].valid && (held_at[slot].addr == i_drop_addr[k]);
     end
   end
 
-  // Take the held write of a lane's slot, less a drop of this cycle
-  function automatic held_t held_of(input logic l);
-    held_t held;
-    held = held_r[HOLD ? int'(i_wslot[l]) : 0];
-    for (int k = 0; k < 2; k++) begin
-      if (drop_hit[k] && i_drop_slot[k] == i_wslot[l]) begin
-        held.valid = 1'b0;
-      end
-    end
-    return held;
-  endfunction
-
   // Write, on the lane's own bank, whichever of the held write and the new one lies there, and
-  // hold the other
+  // hold the other. A drop of this cycle is left out, which keeps it off this path: a dropped
+  // write may still be written, because its tag is not yet free, and is cleared if held.
   function automatic void resolve(input logic l, input held_t held, output logic we,
                                   output logic [TAG_W-1:0] addr, output logic [WIDTH-1:0] data,
-                                  output held_t keep);
+                                  output held_t keep, output logic keep_held);
     held_t incoming;
     incoming = '{valid: i_we[l], addr: i_waddr[l], data: i_wdata[l]};
     if (!HOLD) begin
@@ -118,25 +116,35 @@ module ins_seq_table #(
       addr = i_waddr[l];
       data = i_wdata[l];
       keep = '0;
+      keep_held = 1'b0;
     end else if (held.valid && held.addr[0] == i_wbank[l]) begin
       we   = i_wturn[l];
       addr = held.addr;
       data = held.data;
       keep = incoming;
+      keep_held = 1'b0;
     end else begin
       we   = i_wturn[l] && incoming.valid && incoming.addr[0] == i_wbank[l];
       addr = incoming.addr;
       data = incoming.data;
-      keep = (incoming.valid && incoming.addr[0] != i_wbank[l]) ? incoming : held;
+      keep_held = !(incoming.valid && incoming.addr[0] != i_wbank[l]);
+      keep = keep_held ? held : incoming;
     end
   endfunction
 
   // Resolve lane 0 first, because lane 1 of the same slot takes what lane 0 left held
   always_comb begin
-    lane_held[0] = held_of(1'b0);
-    resolve(1'b0, lane_held[0], lane_we[0], lane_waddr[0], lane_wdata[0], lane_keep[0]);
-    lane_held[1] = (i_wturn[0] && i_wslot[0] == i_wslot[1]) ? lane_keep[0] : held_of(1'b1);
-    resolve(1'b1, lane_held[1], lane_we[1], lane_waddr[1], lane_wdata[1], lane_keep[1]);
+    logic chain;
+    logic keep_held[2];
+    chain        = i_wturn[0] && i_wslot[0] == i_wslot[1];
+    lane_held[0] = held_at[HOLD ? i_wslot[0] : '0];
+    resolve(1'b0, lane_held[0], lane_we[0], lane_waddr[0], lane_wdata[0], lane_keep[0],
+            keep_held[0]);
+    keep_old[0]  = keep_held[0];
+    lane_held[1] = chain ? lane_keep[0] : held_at[HOLD ? i_wslot[1] : '0];
+    resolve(1'b1, lane_held[1], lane_we[1], lane_waddr[1], lane_wdata[1], lane_keep[1],
+            keep_held[1]);
+    keep_old[1]  = keep_held[1] && (!chain || keep_old[0]);
   end
 
   if (HOLD) begin : g_hold
@@ -147,14 +155,20 @@ module ins_seq_table #(
         end
       end else begin
         for (int s = 0; s < SLOTS; s++) begin
+          logic dropped;
+          dropped = 1'b0;
           for (int k = 0; k < 2; k++) begin
             if (drop_hit[k] && i_drop_slot[k] == SLOT_W'(s)) begin
-              held_r[s].valid <= 1'b0;
+              dropped = 1'b1;
             end
+          end
+          if (dropped) begin
+            held_r[s].valid <= 1'b0;
           end
           for (int l = 0; l < 2; l++) begin
             if (i_wturn[l] && i_wslot[l] == SLOT_W'(s)) begin
-              held_r[s] <= lane_keep[l];
+              held_r[s]       <= lane_keep[l];
+              held_r[s].valid <= lane_keep[l].valid && !(dropped && keep_old[l]);
             end
           end
         end
@@ -174,37 +188,20 @@ module ins_seq_table #(
     end
   end
 
-  // Queue every write at its bank, lane 0 first. The head of each queue is written in the
-  // cycle after it is queued, so a write waits only when the other lane took its bank.
+  // Register each write in the stage of its bank, from which it lands in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < 2; b++) begin
-        count_r[b] <= '0;
+        stage_r[b].valid <= 1'b0;
       end
     end else begin
       for (int b = 0; b < 2; b++) begin
-        pending_t                next    [WAIT_DEPTH];
-        logic     [COUNT_W-1:0] fill;
-        next = queue_r[b];
-        fill = count_r[b];
-        if (fill != '0) begin
-          for (int q = 0; q < WAIT_DEPTH - 1; q++) begin
-            next[q] = next[q+1];
-          end
-          fill = fill - 1'b1;
-        end
+        stage_r[b].valid <= 1'b0;
         for (int l = 0; l < 2; l++) begin
           if (lane_we[l] && wbank[l] == 1'(b)) begin
-            for (int q = 0; q < WAIT_DEPTH; q++) begin
-              if (COUNT_W'(q) == fill) begin
-                next[q] = '{index: windex[l], data: lane_wdata[l]};
-              end
-            end
-            fill = fill + 1'b1;
+            stage_r[b] <= '{valid: 1'b1, index: windex[l], data: lane_wdata[l]};
           end
         end
-        queue_r[b] <= next;
-        count_r[b] <= fill;
       end
     end
   end
@@ -228,7 +225,7 @@ module ins_seq_table #(
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     for (genvar b = 0; b < 2; b++) begin : g_bank
       logic [RAM_W-1:0] ram_wdata;
-      assign ram_wdata = RAM_W'(queue_r[b][0].data);
+      assign ram_wdata = RAM_W'(stage_r[b].data);
       ins_ram_2p #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(RAM_W)
@@ -237,31 +234,25 @@ module ins_seq_table #(
           .i_re   (bank_re[c][b]),
           .i_raddr(bank_raddr[c][b]),
           .o_rdata(ram_rdata[c][b]),
-          .i_we   (count_r[b] != '0),
-          .i_waddr(queue_r[b][0].index),
+          .i_we   (stage_r[b].valid),
+          .i_waddr(stage_r[b].index),
           .i_wdata(ram_wdata)
       );
     end
   end
 
-  // Take a read forward from the newest write still queued at its bank, because the RAM
-  // holds the word only once the write has landed, and from the write held in the reader's
-  // own slot, a single compare
+  // Take a read forward from the write stage of its bank, because the RAM holds the word
+  // only once the write has landed, and from the write held in the reader's own slot. Each
+  // is a single compare.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       logic              b;
       logic [SLOT_W-1:0] slot;
-      b = rbank[j];
-      fwd_hit[j]  = 1'b0;
-      fwd_data[j] = queue_r[b][0].data;
-      for (int q = 0; q < WAIT_DEPTH; q++) begin
-        if (COUNT_W'(q) < count_r[b] && queue_r[b][q].index == rindex[j]) begin
-          fwd_hit[j]  = 1'b1;
-          fwd_data[j] = queue_r[b][q].data;
-        end
-      end
+      b           = rbank[j];
+      fwd_hit[j]  = stage_r[b].valid && stage_r[b].index == rindex[j];
+      fwd_data[j] = stage_r[b].data;
       slot        = HOLD ? i_rslot[j] : '0;
-      held_hit[j] = HOLD && held_r[slot].valid && (held_r[slot].addr == i_raddr[j]);
+      held_hit[j] = HOLD && held_at[slot].valid && (held_at[slot].addr == i_raddr[j]);
     end
   end
 
@@ -272,7 +263,7 @@ module ins_seq_table #(
         fwd_hit_r[j]   <= fwd_hit[j];
         fwd_data_r[j]  <= fwd_data[j];
         held_hit_r[j]  <= held_hit[j];
-        held_data_r[j] <= held_r[HOLD ? int'(i_rslot[j]) : 0].data;
+        held_data_r[j] <= held_at[HOLD ? i_rslot[j] : '0].data;
       end
     end
   end
@@ -290,12 +281,9 @@ module ins_seq_table #(
   end
 
 `ifndef SYNTHESIS
-  for (genvar b = 0; b < 2; b++) begin : g_check
-    a_queue_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(count_r[b]) - int'(count_r[b] != '0) +
-      int'(lane_we[0] && wbank[0] == 1'(b)) + int'(lane_we[1] && wbank[1] == 1'(b)) <= WAIT_DEPTH);
-  end
+  a_one_write_a_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lane_we[0] && lane_we[1]) |-> (wbank[0] != wbank[1]));
   a_lanes_distinct_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (lane_we[0] && lane_we[1]) |-> (lane_waddr[0] != lane_waddr[1]));

@@ -4,7 +4,9 @@ module tb_seq
 #(
     parameter int NUM_PORTS  = 4,
     parameter int NUM_PLANES = 2,
-    parameter int TBL_W      = 28
+    parameter int TBL_W      = 28,
+    parameter int TBL_SLOTS  = 6,
+    localparam int TBL_SLOT_W = $clog2(TBL_SLOTS)
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -24,19 +26,25 @@ module tb_seq
     output logic [31:0] o_skip_forwards,
     output logic [31:0] o_info_forwards,
 
-    // A tag table alone, with one copy and with a copy per read
-    input  logic [                  1:0] i_tbl_we,
-    input  logic [   2*DESC_TAG_W-1:0] i_tbl_waddr_flat,
+    // A tag table with slots alone, with one copy and with a copy per read
+    input  logic [             1:0] i_tbl_we,
+    input  logic [2*DESC_TAG_W-1:0] i_tbl_waddr_flat,
     input  logic [     2*TBL_W-1:0] i_tbl_wdata_flat,
-    input  logic [                  1:0] i_tbl_re_one,
-    input  logic [   2*DESC_TAG_W-1:0] i_tbl_raddr_one_flat,
+    input  logic [             1:0] i_tbl_wturn,
+    input  logic [2*TBL_SLOT_W-1:0] i_tbl_wslot_flat,
+    input  logic [             1:0] i_tbl_wbank,
+    input  logic [             1:0] i_tbl_drop,
+    input  logic [2*TBL_SLOT_W-1:0] i_tbl_drop_slot_flat,
+    input  logic [2*DESC_TAG_W-1:0] i_tbl_drop_addr_flat,
+    input  logic [             1:0] i_tbl_re_one,
+    input  logic [2*DESC_TAG_W-1:0] i_tbl_raddr_one_flat,
+    input  logic [2*TBL_SLOT_W-1:0] i_tbl_rslot_one_flat,
     output logic [     2*TBL_W-1:0] o_tbl_rdata_one_flat,
-    input  logic [                  1:0] i_tbl_re_two,
-    input  logic [   2*DESC_TAG_W-1:0] i_tbl_raddr_two_flat,
+    input  logic [             1:0] i_tbl_re_two,
+    input  logic [2*DESC_TAG_W-1:0] i_tbl_raddr_two_flat,
+    input  logic [2*TBL_SLOT_W-1:0] i_tbl_rslot_two_flat,
     output logic [     2*TBL_W-1:0] o_tbl_rdata_two_flat
 );
-
-  localparam int TBL_WAITS = 4;
 
   voq_desc_t   enq    [ NUM_SEGS];
   resv_req_t   req    [NUM_PORTS];
@@ -80,6 +88,11 @@ module tb_seq
   logic [     TBL_W-1:0] tbl_rdata_one[2];
   logic [DESC_TAG_W-1:0] tbl_raddr_two[2];
   logic [     TBL_W-1:0] tbl_rdata_two[2];
+  logic [TBL_SLOT_W-1:0] tbl_wslot    [2];
+  logic [TBL_SLOT_W-1:0] tbl_drop_slot[2];
+  logic [DESC_TAG_W-1:0] tbl_drop_addr[2];
+  logic [TBL_SLOT_W-1:0] tbl_rslot_one[2];
+  logic [TBL_SLOT_W-1:0] tbl_rslot_two[2];
 
   for (genvar l = 0; l < 2; l++) begin : g_table_lane
     assign tbl_waddr[l] = i_tbl_waddr_flat[l*DESC_TAG_W+:DESC_TAG_W];
@@ -88,13 +101,12 @@ module tb_seq
     assign tbl_raddr_two[l] = i_tbl_raddr_two_flat[l*DESC_TAG_W+:DESC_TAG_W];
     assign o_tbl_rdata_one_flat[l*TBL_W+:TBL_W] = tbl_rdata_one[l];
     assign o_tbl_rdata_two_flat[l*TBL_W+:TBL_W] = tbl_rdata_two[l];
+    assign tbl_wslot[l] = i_tbl_wslot_flat[l*TBL_SLOT_W+:TBL_SLOT_W];
+    assign tbl_drop_slot[l] = i_tbl_drop_slot_flat[l*TBL_SLOT_W+:TBL_SLOT_W];
+    assign tbl_drop_addr[l] = i_tbl_drop_addr_flat[l*DESC_TAG_W+:DESC_TAG_W];
+    assign tbl_rslot_one[l] = i_tbl_rslot_one_flat[l*TBL_SLOT_W+:TBL_SLOT_W];
+    assign tbl_rslot_two[l] = i_tbl_rslot_two_flat[l*TBL_SLOT_W+:TBL_SLOT_W];
   end
-
-  logic                  tbl_none_slot[2];
-  logic [DESC_TAG_W-1:0] tbl_none_addr[2];
-
-  assign tbl_none_slot = '{default: 1'b0};
-  assign tbl_none_addr = '{default: '0};
 
   ins_seq_table #(
       .WIDTH     (TBL_W),
@@ -102,22 +114,22 @@ module tb_seq
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (1),
-      .WAIT_DEPTH(TBL_WAITS)
+      .SLOTS     (TBL_SLOTS)
   ) u_table_one (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_we       (i_tbl_we),
       .i_waddr    (tbl_waddr),
       .i_wdata    (tbl_wdata),
-      .i_wturn    (2'b00),
-      .i_wslot    (tbl_none_slot),
-      .i_wbank    (2'b00),
-      .i_drop     (2'b00),
-      .i_drop_slot(tbl_none_slot),
-      .i_drop_addr(tbl_none_addr),
+      .i_wturn    (i_tbl_wturn),
+      .i_wslot    (tbl_wslot),
+      .i_wbank    (i_tbl_wbank),
+      .i_drop     (i_tbl_drop),
+      .i_drop_slot(tbl_drop_slot),
+      .i_drop_addr(tbl_drop_addr),
       .i_re       (i_tbl_re_one),
       .i_raddr    (tbl_raddr_one),
-      .i_rslot    (tbl_none_slot),
+      .i_rslot    (tbl_rslot_one),
       .o_rdata    (tbl_rdata_one)
   );
 
@@ -126,27 +138,27 @@ module tb_seq
       .TAGS      (IBUF_TAGS),
       .TAG_W     (DESC_TAG_W),
       .COPIES    (2),
-      .WAIT_DEPTH(TBL_WAITS)
+      .SLOTS     (TBL_SLOTS)
   ) u_table_two (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_we       (i_tbl_we),
       .i_waddr    (tbl_waddr),
       .i_wdata    (tbl_wdata),
-      .i_wturn    (2'b00),
-      .i_wslot    (tbl_none_slot),
-      .i_wbank    (2'b00),
-      .i_drop     (2'b00),
-      .i_drop_slot(tbl_none_slot),
-      .i_drop_addr(tbl_none_addr),
+      .i_wturn    (i_tbl_wturn),
+      .i_wslot    (tbl_wslot),
+      .i_wbank    (i_tbl_wbank),
+      .i_drop     (i_tbl_drop),
+      .i_drop_slot(tbl_drop_slot),
+      .i_drop_addr(tbl_drop_addr),
       .i_re       (i_tbl_re_two),
       .i_raddr    (tbl_raddr_two),
-      .i_rslot    (tbl_none_slot),
+      .i_rslot    (tbl_rslot_two),
       .o_rdata    (tbl_rdata_two)
   );
 
   // Hold the checks off until an edge that samples i_rst_n low has cleared the control state,
-  // which Verilator starts from random values. The queue fill of a table is one of them, and it
+  // which Verilator starts from random values. The write stage of a table is one of them, and it
   // would otherwise write a RAM at a random word in the first cycle.
   logic [1:0] start_edges = '0;
 

@@ -1,30 +1,48 @@
-"""Tag table tests: two banks by tag parity, writes that wait for their bank, reads taken forward."""
+"""Tag table tests: two banks by tag parity, link writes held per slot, reads taken forward."""
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
 from seq_model import NUM_TAGS, TAG_W
 
 WIDTH = 28
-WAITS = 4
+SLOTS = 6
+SLOT_W = 3
+
+
+def flat(values, width):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << width) - 1)) << (i * width)
+    return word
 
 
 class TableBench:
-    """Drives both table instances of the harness and checks every read against a model."""
+    """Drives both slotted tables of the harness like streams of links, and checks every read.
+
+    Each slot behaves as a stream: a turn of the slot on lane l brings a new tag of parity l,
+    and, if the slot has a newest tag, a link written at that tag. The model holds the link
+    that cannot take the lane's bank, exactly as the table must.
+    """
 
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.mem = {}
-        self.queued = [0, 0]
-        self.max_queued = [0, 0]
-        self.waits = 0
-        self.reads = 0
-        self.next_cycle_reads = 0
+        self.links = {}          # tag -> (slot, data) of every link presented and not dropped
+        self.newest = [None] * SLOTS
+        self.held = [None] * SLOTS
+        self.free = [deque(range(0, NUM_TAGS, 2)), deque(range(1, NUM_TAGS, 2))]
+        self.live = deque()      # tags in use, oldest first
         self.expect = {"one": [None, None], "two": [None, None]}
+        self.reads = 0
+        self.held_count = 0
+        self.held_reads = 0
+        self.most_held = 0
+        self.drops = 0
         self.cycle = 0
 
     async def start(self):
@@ -33,87 +51,133 @@ class TableBench:
         dut.i_enq_flat.value = 0
         dut.i_rsp_flat.value = 0
         dut.i_bal_rsp_flat.value = 0
-        self._idle()
+        self._drive([], [], [], [])
         dut.i_rst_n.value = 0
         cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
         for _ in range(4):
             await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
-        self.log.info("tag table harness out of reset, %d tags, %d waits a bank", NUM_TAGS, WAITS)
+        self.log.info("tag table harness out of reset, %d tags, %d slots", NUM_TAGS, SLOTS)
 
-    def _idle(self):
+    def _drive(self, turns, drops, reads_one, reads_two):
         dut = self.dut
-        dut.i_tbl_we.value = 0
-        dut.i_tbl_re_one.value = 0
-        dut.i_tbl_re_two.value = 0
-        dut.i_tbl_waddr_flat.value = 0
-        dut.i_tbl_wdata_flat.value = 0
-        dut.i_tbl_raddr_one_flat.value = 0
-        dut.i_tbl_raddr_two_flat.value = 0
+        we = turn = bank = 0
+        addrs, datas, slots = [0, 0], [0, 0], [0, 0]
+        for lane, t in enumerate(turns):
+            if t is None:
+                continue
+            turn |= 1 << lane
+            bank |= (t["tag"] & 1) << lane
+            slots[lane] = t["slot"]
+            if t["link"] is not None:
+                we |= 1 << lane
+                addrs[lane], datas[lane] = t["link"]
+        dut.i_tbl_we.value = we
+        dut.i_tbl_wturn.value = turn
+        dut.i_tbl_wbank.value = bank
+        dut.i_tbl_waddr_flat.value = flat(addrs, TAG_W)
+        dut.i_tbl_wdata_flat.value = flat(datas, WIDTH)
+        dut.i_tbl_wslot_flat.value = flat(slots, SLOT_W)
+        dut.i_tbl_drop.value = sum(1 << k for k in range(len(drops)))
+        dut.i_tbl_drop_slot_flat.value = flat(([d[0] for d in drops] + [0, 0])[:2], SLOT_W)
+        dut.i_tbl_drop_addr_flat.value = flat(([d[1] for d in drops] + [0, 0])[:2], TAG_W)
+        for name, reads in (("one", reads_one), ("two", reads_two)):
+            getattr(dut, f"i_tbl_re_{name}").value = (1 << len(reads)) - 1
+            getattr(dut, f"i_tbl_raddr_{name}_flat").value = flat((list(reads) + [0, 0])[:2], TAG_W)
+            getattr(dut, f"i_tbl_rslot_{name}_flat").value = flat(
+                ([self.links[t][0] for t in reads] + [0, 0])[:2], SLOT_W)
 
-    def room(self, bank, pushes):
-        """Whether the bank's queue takes `pushes` more writes this cycle."""
-        return max(self.queued[bank] - 1, 0) + pushes <= WAITS
+    def _retire(self, tag):
+        """Free a tag, dropping a link held at it, as a grant does."""
+        drop = None
+        for s in range(SLOTS):
+            if self.held is not None and self.held[s] is not None and self.held[s][0] == tag:
+                drop = (s, tag)
+                self.held[s] = None
+            if self.newest[s] == tag:
+                self.newest[s] = None
+        self.links.pop(tag, None)
+        self.free[tag & 1].append(tag)
+        return drop
 
-    @staticmethod
-    def _flat(values, width):
-        word = 0
-        for i, v in enumerate(values):
-            word |= (v & ((1 << width) - 1)) << (i * width)
-        return word
+    def _turn(self, lane, slot, with_link=True):
+        """Take a new tag of the lane's parity for a slot, and the link at the slot's newest tag."""
+        tag = self.free[lane].popleft()
+        self.live.append(tag)
+        link = None
+        if with_link and self.newest[slot] is not None:
+            link = (self.newest[slot], self.rng.getrandbits(WIDTH))
+        return dict(slot=slot, tag=tag, link=link)
 
-    async def cycle_with(self, writes=(), reads_one=(), reads_two=()):
-        """Present writes and reads for one cycle, then check the data of the reads before."""
+    def _resolve(self, t):
+        """Write the held link or the new one, whichever lies on the lane's bank, hold the other."""
+        bank = t["tag"] & 1
+        held = self.held[t["slot"]]
+        new = t["link"]
+        if held is not None and new is not None:
+            assert held[0] & 1 != new[0] & 1, "model: held and new link on one bank"
+        keep = None
+        for link in (held, new):
+            if link is not None and link[0] & 1 != bank:
+                keep = link
+        self.held[t["slot"]] = keep
+        if new is not None:
+            self.links[new[0]] = (t["slot"], new[1])
+            if keep is new:
+                self.held_count += 1
+        self.newest[t["slot"]] = t["tag"]
+
+    async def cycle_with(self, turns=(), retire=0, reads=0, recent=()):
+        """Present one cycle: slot turns (lane 0 even tag, lane 1 odd), tags retired, reads."""
         dut = self.dut
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         self._check()
-        assert len(writes) <= 2 and len(reads_one) <= 2 and len(reads_two) <= 2
-        if len(writes) == 2:
-            assert writes[0][0] != writes[1][0]
-        if len(reads_one) == 2:
-            assert reads_one[0] % 2 != reads_one[1] % 2, "one copy reads two banks at most"
-        we = 0
-        addrs = [0, 0]
-        datas = [0, 0]
-        for lane, (tag, data) in enumerate(writes):
-            we |= 1 << lane
-            addrs[lane] = tag
-            datas[lane] = data
-        # Reads see the writes presented in earlier cycles
-        for name, reads, prefix in (("one", reads_one, "one"), ("two", reads_two, "two")):
-            re = 0
-            raddrs = [0, 0]
-            for lane, tag in enumerate(reads):
-                re |= 1 << lane
-                raddrs[lane] = tag
-                self.expect[name][lane] = (tag, self.mem.get(tag))
-                self.reads += 1
-            getattr(dut, f"i_tbl_re_{prefix}").value = re
-            getattr(dut, f"i_tbl_raddr_{prefix}_flat").value = self._flat(raddrs, TAG_W)
-            for lane in range(len(reads), 2):
-                self.expect[name][lane] = None
-        dut.i_tbl_we.value = we
-        dut.i_tbl_waddr_flat.value = self._flat(addrs, TAG_W)
-        dut.i_tbl_wdata_flat.value = self._flat(datas, WIDTH)
-        # Track the queues the way the table fills them
-        pushes = [0, 0]
-        for tag, data in writes:
-            pushes[tag % 2] += 1
-            self.mem[tag] = data
-        for b in range(2):
-            assert self.room(b, pushes[b]), f"bank {b} queue over {WAITS}"
-            self.queued[b] = max(self.queued[b] - 1, 0) + pushes[b]
-            self.max_queued[b] = max(self.max_queued[b], self.queued[b])
-            if self.queued[b] > 1:
-                self.waits += 1
+        drops = []
+        for _ in range(retire):
+            # Retire the oldest tag but the slots' newest, which stay in use as a stream's tail does
+            if len(self.live) > 8:
+                tag = next(t for t in self.live if t not in self.newest)
+                self.live.remove(tag)
+                d = self._retire(tag)
+                if d is not None:
+                    drops.append(d)
+                    self.drops += 1
+        # Reads see the links presented in earlier cycles only
+        known = [t for t in recent if t in self.links] + list(self.rng.sample(
+            sorted(self.links), min(reads, len(self.links))))
+        reads_two = known[:2]
+        reads_one = []
+        for t in known:
+            if all(t & 1 != r & 1 for r in reads_one):
+                reads_one.append(t)
+        reads_one = reads_one[:2]
+        for name, rd in (("one", reads_one), ("two", reads_two)):
+            for lane in range(2):
+                if lane < len(rd):
+                    self.expect[name][lane] = (rd[lane], self.links[rd[lane]][1])
+                    self.reads += 1
+                    slot = self.links[rd[lane]][0]
+                    if self.held[slot] is not None and self.held[slot][0] == rd[lane]:
+                        self.held_reads += 1
+                else:
+                    self.expect[name][lane] = None
+        lane_turns = [None, None]
+        for lane, t in enumerate(turns):
+            if t is not None:
+                lane_turns[lane] = t
+        self._drive(lane_turns, drops, reads_one, reads_two)
+        for t in lane_turns:
+            if t is not None:
+                self._resolve(t)
+        self.most_held = max(self.most_held, sum(h is not None for h in self.held))
 
     def _check(self):
         for name in ("one", "two"):
             bits = str(getattr(self.dut, f"o_tbl_rdata_{name}_flat").value)
             for lane in range(2):
                 exp = self.expect[name][lane]
-                if exp is None or exp[1] is None:
+                if exp is None:
                     continue
                 field = bits[len(bits) - (lane + 1) * WIDTH:len(bits) - lane * WIDTH]
                 assert set(field) <= {"0", "1"}, f"cycle {self.cycle}: table {name} read {lane} unknown"
@@ -126,6 +190,11 @@ class TableBench:
         await self.cycle_with()
         await self.cycle_with()
 
+    def report(self, what):
+        self.log.info("%s: %d reads checked, %d of a held link; %d links held, at most %d of %d slots "
+                      "at once; %d held links dropped", what, self.reads, self.held_reads, self.held_count,
+                      self.most_held, SLOTS, self.drops)
+
 
 async def start(dut, seed):
     bench = TableBench(dut, seed)
@@ -134,94 +203,67 @@ async def start(dut, seed):
 
 
 @cocotb.test()
-async def test_table_bank_waits(dut):
-    """Both writes of a cycle on one bank: the second waits, and a read in the next cycle takes it."""
+async def test_table_held_writes(dut):
+    """Both links of a cycle on one bank: one is written, the other held, and read the next cycle."""
     bench = await start(dut, 21)
-    rng = bench.rng
-    evens = list(range(0, NUM_TAGS, 2))
-    odds = list(range(1, NUM_TAGS, 2))
-    for i in range(2000):
-        bank = rng.randrange(2)
-        pool = evens if bank == 0 else odds
-        writes = []
-        if bench.room(bank, 2):
-            a, b = rng.sample(pool, 2)
-            writes = [(a, rng.getrandbits(WIDTH)), (b, rng.getrandbits(WIDTH))]
-        elif bench.room(1 - bank, 1):
-            other = odds if bank == 0 else evens
-            writes = [(rng.choice(other), rng.getrandbits(WIDTH))]
-        await bench.cycle_with(writes)
-        # Read the written entries in the next cycle, the waiting one included
-        if writes:
-            tags = [t for t, _ in writes]
-            one = tags[:1] if len(tags) == 1 or tags[0] % 2 == tags[1] % 2 else tags
-            await bench.cycle_with(reads_one=one, reads_two=tags)
-            bench.next_cycle_reads += len(tags)
+    # Give slots 0 and 1 an even newest tag
+    await bench.cycle_with([bench._turn(0, 0)])
+    await bench.cycle_with([bench._turn(0, 1)])
+    for i in range(600):
+        # Lane 0 links at slot 0's newest tag, lane 1 at slot 1's; after a few rounds the tails
+        # of both fall on any parity, so every combination of held and new links occurs
+        a, b = (0, 1) if i % 2 == 0 else (1, 0)
+        t0 = bench._turn(0, a)
+        t1 = bench._turn(1, b)
+        links = [t["link"][0] for t in (t0, t1) if t["link"] is not None]
+        await bench.cycle_with([t0, t1], retire=2 if len(bench.live) > 40 else 0)
+        await bench.cycle_with(recent=links)
     await bench.flush()
-    bench.log.info("%d reads checked, %d of them in the cycle after their write; %d cycles with a write "
-                   "waiting; deepest queues %s of %d", bench.reads, bench.next_cycle_reads, bench.waits,
-                   bench.max_queued, WAITS)
-    assert bench.waits > 500, f"only {bench.waits} waits"
-    assert max(bench.max_queued) >= 2
+    bench.report("paired turns of two slots")
+    assert bench.held_count > 200 and bench.held_reads > 50
 
 
 @cocotb.test()
-async def test_table_queue_full(dut):
-    """Writes pile up on one bank to the queue's depth, and reads of every queued entry come forward."""
+async def test_table_same_slot(dut):
+    """Both lanes of a cycle in one slot, as two enqueues of one stream, with reads right behind."""
     bench = await start(dut, 22)
-    rng = bench.rng
-    for round_ in range(200):
-        bank = round_ % 2
-        pool = list(range(bank, NUM_TAGS, 2))
-        tags = rng.sample(pool, 2 * (WAITS - 1))
-        written = []
-        for i in range(0, len(tags), 2):
-            pair = [(tags[i], rng.getrandbits(WIDTH)), (tags[i + 1], rng.getrandbits(WIDTH))]
-            if not bench.room(bank, 2):
-                break
-            # Read the entries written so far while the queue still holds them
-            one = [written[-1]] if written else []
-            two = written[-2:]
-            await bench.cycle_with(pair, reads_one=one, reads_two=two)
-            written += [t for t, _ in pair]
-        for i in range(0, len(written), 2):
-            await bench.cycle_with(reads_one=written[i:i + 1], reads_two=written[i:i + 2])
+    recent = []
+    for i in range(800):
+        slot = bench.rng.randrange(SLOTS)
+        if bench.rng.random() < 0.5:
+            turns = [bench._turn(0, slot), bench._turn(1, slot, with_link=False)]
+            turns[1]["link"] = (turns[0]["tag"], bench.rng.getrandbits(WIDTH))
+        else:
+            turns = [bench._turn(0, slot), bench._turn(1, (slot + 1) % SLOTS)]
+        await bench.cycle_with(turns, retire=2 if len(bench.live) > 60 else 0, recent=recent)
+        recent = [t["link"][0] for t in turns if t["link"] is not None]
     await bench.flush()
-    bench.log.info("%d reads checked, deepest queues %s of %d", bench.reads, bench.max_queued, WAITS)
-    assert max(bench.max_queued) == WAITS
+    bench.report("one slot on both lanes")
+    assert bench.held_count > 100
 
 
 @cocotb.test()
 async def test_table_near_full(dut):
-    """Every tag written, then rewritten in random order with reads of both banks each cycle."""
+    """Every tag in use, random turns, drops and reads of held, staged and written links."""
     bench = await start(dut, 23)
     rng = bench.rng
-    evens = list(range(0, NUM_TAGS, 2))
-    odds = list(range(1, NUM_TAGS, 2))
-    for e, o in zip(evens, odds):
-        await bench.cycle_with([(e, rng.getrandbits(WIDTH)), (o, rng.getrandbits(WIDTH))])
+    recent = []
+    for _ in range(4000):
+        turns = [None, None]
+        for lane in range(2):
+            if rng.random() < 0.8 and bench.free[lane] and (lane == 0 or turns[0] is None or
+                                                            turns[0]["tag"] & 1 == 0):
+                slot = rng.randrange(SLOTS)
+                if turns[0] is not None and turns[0]["slot"] == slot:
+                    t = bench._turn(lane, slot, with_link=False)
+                    t["link"] = (turns[0]["tag"], rng.getrandbits(WIDTH))
+                else:
+                    t = bench._turn(lane, slot)
+                turns[lane] = t
+        full = len(bench.live) > NUM_TAGS - 8
+        await bench.cycle_with(turns, retire=2 if full or rng.random() < 0.45 else 0, reads=2,
+                               recent=recent)
+        recent = [t["link"][0] for t in turns if t is not None and t["link"] is not None]
     await bench.flush()
-    bench.log.info("all %d tags written", NUM_TAGS)
-    last = []
-    for _ in range(3000):
-        writes = []
-        lanes = rng.sample([0, 1, 0, 1], 2)
-        for bank in lanes:
-            if rng.random() < 0.8 and bench.room(bank, 1 + sum(1 for t, _ in writes if t % 2 == bank)):
-                pool = evens if bank == 0 else odds
-                tag = rng.choice(pool)
-                if all(tag != t for t, _ in writes):
-                    writes.append((tag, rng.getrandbits(WIDTH)))
-        reads_two = [rng.randrange(NUM_TAGS) for _ in range(2)]
-        if last:
-            reads_two[0] = last[0]
-        first = rng.choice(evens)
-        reads_one = [first, rng.choice(odds)]
-        if last:
-            reads_one[last[0] % 2] = last[0]
-        await bench.cycle_with(writes, reads_one=reads_one, reads_two=reads_two)
-        last = [t for t, _ in writes]
-    await bench.flush()
-    bench.log.info("%d reads checked over every tag, %d cycles with a write waiting, deepest queues %s",
-                   bench.reads, bench.waits, bench.max_queued)
-    assert bench.waits > 100
+    bench.report("random turns over every tag")
+    assert bench.held_count > 500 and bench.drops > 0 and bench.held_reads > 100
