@@ -165,7 +165,8 @@ The links are written at the tag of an earlier TLP of the stream, which can lie
 in either bank, so two link writes of a cycle could meet. To avoid that, an
 enqueue writes a link table only on the bank of its own tag, which the other
 enqueue of the cycle never uses. A link that lies in the other bank waits in a
-slot of its stream until the stream's next enqueue. The link tables keep one
+slot of its stream until an enqueue of that stream whose own tag lies in the
+link's bank, or until it is dropped. The link tables keep one
 slot for each NP and CPL stream (links in order) and one for each list of every
 stream (links two ahead), each holding the link's address and value.
 
@@ -446,15 +447,14 @@ The tests print the retry delays and the cycles of grants lost. At the commit
 that added them one deny cost 5 cycles of grants, with the retry 2 cycles
 after the deny answer, and three denies in a row cost 41 cycles.
 
-With the banked tables the thirteen ``test_seq`` tests and the three
+With the link slots the thirteen ``test_seq`` tests and the three
 ``test_seq_table`` tests pass on both simulators at 4 ports
 (``make build/test/seq/sim/test_seq.ok`` and the same for ``verilator`` and
-``test_seq_table``), and the thirteen ``test_seq`` tests pass on Verilator at
-16 ports and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the
-test command by hand. ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
-``test_link_bank_waits`` queued up to 4 link writes a bank in order and 11 two
-ahead, ``test_tags_near_full`` up to 6 in order, and the tests that do not pair
-their enqueues up to 4.
+``test_seq_table``). ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
+``test_link_bank_waits`` paired 11,411 enqueues whose link tails share a bank,
+held 4,594 links in order and 8,515 two ahead, took 743 and 2,345 reads
+forward, and held at most 16 links in order and 48 two ahead at once, which is
+every slot at 4 ports.
 
 A run on the simulator, whose unwritten RAM words read as
 unknown, found a met pointer that reached the end of its list in the cycle in
@@ -469,18 +469,22 @@ Synthesis
 The unit alone at 16 ports and 4 planes (``make synth-unit UNIT=ins_seq``)
 gives the figures below at the slow corner with the RAM macros mapped. The
 tables lay 30 ``fakeregfile_64x64`` (122,880 bits) where the copies per lane
-and read port laid 96 macros (356,352 bits) at the same 384 tags.
+and read port laid 96 macros (356,352 bits) at the same 384 tags. The link
+slots cost 5,030 flop bits more than the bank queues they replace (16,372 flop
+bits and +181.3 ps with the queues, at commit 2b261b4).
 
 =================================== ===========================================
 Figure                              Value
 =================================== ===========================================
-Worst slack                         +181.3 ps (commit 2b261b4)
-Flop bits                           16,372
+Worst slack                         +38.6 ps (commit f3ef959)
+Flop bits                           21,402
 RAM macros                          30 ``fakeregfile_64x64``
 RAM bits                            122,880
 =================================== ===========================================
 
-The flop bits by group, counted from the netlist:
+The flop bits by group, counted from the netlist at commit 2b261b4, with the
+link slots taken from their widths and the table registers by difference at
+commit f3ef959:
 
 =================================================== =========
 Group                                               Flop bits
@@ -494,34 +498,30 @@ Parity whose turn it is                             96
 Met pointers of 64 NP and CPL streams               2,048
 ID barriers, 8 a domain (32 domains)                3,072
 Granted posted count per domain                     384
-Bank queues of the link tables (16 writes a bank)   1,652
-Field queues and read registers of the tables       236
+Link slots (64 of 32 bits, 192 of 23 bits)          6,464
+Table write stages, drops and read registers        454
 Enqueue register, choice, flights, binding stages   1,300
 =================================================== =========
 
 The worst paths run from the registered request choice through the request
-pointers into the first flight stage, from the enqueue register into the bank
-queues of the links in order, and from the answered flight registers through
-the go-back into the request pointers. The older stages of the flights are searched for
-the go-back a cycle ahead of the answer. A one-line change of the RTL has moved
+pointers into the first flight stage (+38.6 ps), and from the enqueue register
+through the choice of the write on each bank into the slots of the links two
+ahead (+69.7 ps). A drop is kept off the second path. It clears a slot's
+valid bit at the end, and a dropped link that lies on the lane's bank may still
+be written, which is harmless because its tag is not yet free. The older stages
+of the flights are searched for the go-back a cycle ahead of the answer. A one-line change of the RTL has moved
 the worst slack by up to about 0.25 ns in this unit, so a figure holds only for
 the RTL it was measured on.
 
 Limitations
 -----------
 
-The links are written at the tag of an earlier TLP of the stream, and the two
-link writes of a cycle meet on a bank whenever the two streams' tails have the
-same parity. The queue of a bank drains one write a cycle and fills by up to
-two, and a run of cycles in which both writes meet on one bank consumes tails
-of that parity faster than the enqueues make them. The depth that such a run
-can reach is bounded only by the number of stream tails of one parity, which
-is up to 96 for the links in order and 192 for the links two ahead at full
-size. The unit tests without pairing never queued more than 4 writes a bank,
-and the pairing of ``test_link_bank_waits`` reached 11. A write past the
-depth of 16 would be lost, which the assertion on the queue catches in
-simulation. No bound of a few entries holds while ``ins_ibuf`` may give the
-two lanes of a cycle tags of any parity relation to the stream tails.
+The link slots hold 6,464 flop bits, which is most of the growth of the unit
+over the bank queues. A slot keeps a link until its stream's next enqueue of
+the right parity, so under the pairing of ``test_link_bank_waits`` nearly every
+slot is full at once (16 of 16 in order and 48 of 48 two ahead at 4 ports).
+Storing the address without its parity bit, which the stream's newest tag
+implies, would save 256 bits.
 
 The second copies of the links two ahead and of the fields lay 12 of the 30
 macros. They can go only if the two requests of a cycle always read tags of
@@ -530,9 +530,9 @@ different parity, which the request choice does not yet guarantee.
 The fake egress does not model the floor, the shared pool or the claimant,
 only their effect as random and forced denies.
 
-The unit holds 16,372 flop bits against the goal of 9,500. The state per
-stream and per domain (13,184 bits) is most of it, led by the ID barriers
-(3,072 bits), the request pointers and tails.
+The unit holds 21,402 flop bits against the goal of 9,500. The state per
+stream and per domain is most of it, led by the link slots (6,464 bits), the
+ID barriers (3,072 bits), the request pointers and tails.
 
 The wait from a stream's first request to its grant is bounded by the
 reorder buffer's claimant rules only given a figure for the time from a grant

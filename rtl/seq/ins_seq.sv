@@ -292,8 +292,8 @@ module ins_seq
   // A link is written at the tag of an earlier TLP, which can lie in either bank. Each enqueue
   // therefore writes only on the bank of its own tag, which the other enqueue of the cycle
   // never uses, and a link that lies in the other bank waits in the slot of its stream (and
-  // list) until the stream's next enqueue. A waiting link and the stream's next link always
-  // lie in different banks, so one slot a stream suffices.
+  // list) until an enqueue of the stream whose tag lies in the link's bank. A waiting link
+  // and the stream's next link always lie in different banks, so one slot a stream suffices.
   ins_seq_table #(
       .WIDTH     (ORDER_W),
       .RAM_W     (LINK_RAM_W),

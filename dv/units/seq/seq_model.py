@@ -174,8 +174,10 @@ class SeqBench:
         self.dut.i_rsp_flat.value = 0
         self.dut.i_bal_rsp_flat.value = 0
         # Hold the harness's lone tag tables idle
-        for name in ("i_tbl_we", "i_tbl_waddr_flat", "i_tbl_wdata_flat", "i_tbl_re_one",
-                     "i_tbl_raddr_one_flat", "i_tbl_re_two", "i_tbl_raddr_two_flat"):
+        for name in ("i_tbl_we", "i_tbl_waddr_flat", "i_tbl_wdata_flat", "i_tbl_wturn", "i_tbl_wslot_flat",
+                     "i_tbl_wbank", "i_tbl_drop", "i_tbl_drop_slot_flat", "i_tbl_drop_addr_flat",
+                     "i_tbl_re_one", "i_tbl_raddr_one_flat", "i_tbl_rslot_one_flat", "i_tbl_re_two",
+                     "i_tbl_raddr_two_flat", "i_tbl_rslot_two_flat"):
             getattr(self.dut, name).value = 0
         cocotb.start_soon(Clock(self.dut.i_clk, 2500, unit="ps").start())
         for _ in range(reset_cycles):
