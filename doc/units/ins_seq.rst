@@ -166,9 +166,9 @@ in either bank, so two link writes of a cycle could meet. To avoid that, an
 enqueue writes a link table only on the bank of its own tag, which the other
 enqueue of the cycle never uses. A link that lies in the other bank waits in a
 slot of its stream until an enqueue of that stream whose own tag lies in the
-link's bank, or until it is dropped. The link tables keep one
-slot for each NP and CPL stream (links in order) and one for each list of every
-stream (links two ahead), each holding the link's address and value.
+link's bank, or until it is dropped. The link tables keep one slot for each NP
+and CPL stream (links in order) and one for each list of every stream (links
+two ahead), each holding the link's address and value.
 
 An enqueue of a stream (or, for the links two ahead, of a list) has at most two
 links to place: the link held in the slot and its own new link, which goes at
@@ -180,9 +180,10 @@ The wait is bounded by construction. A slot holds a link only if its address
 differs in parity from the tag of the stream's newest TLP (of the list, for the
 links two ahead). This holds after reset, when every slot is empty. At an
 enqueue, the new link's address is that newest tag, so the held link and the
-new link lie on different banks. Exactly one of them lies on the bank of the
-enqueue's own tag and is written, and the other differs in parity from that
-tag, which is now the newest. Every enqueue therefore writes at most one link a
+new link lie on different banks. The one on the bank of the enqueue's own tag
+is written, and the other, if there is one, differs in parity from that tag,
+which is now the newest. An enqueue that writes no link (its list was empty)
+keeps this as well. Every enqueue therefore writes at most one link a
 table on its own bank, the two write stages of a table take at most one write
 each a cycle, no write is ever lost, and the links waiting at once are at most
 one a slot (64 in order and 192 two ahead at full size). A held link is taken
@@ -450,7 +451,9 @@ after the deny answer, and three denies in a row cost 41 cycles.
 With the link slots the thirteen ``test_seq`` tests and the three
 ``test_seq_table`` tests pass on both simulators at 4 ports
 (``make build/test/seq/sim/test_seq.ok`` and the same for ``verilator`` and
-``test_seq_table``). ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
+``test_seq_table``), and the thirteen ``test_seq`` tests pass on Verilator at
+16 ports and 4 planes when ``-GNUM_PORTS=16 -GNUM_PLANES=4`` is added to the
+test command by hand. ``test_two_a_cycle`` binds 2.00 TLPs a cycle.
 ``test_link_bank_waits`` paired 11,411 enqueues whose link tails share a bank,
 held 4,594 links in order and 8,515 two ahead, took 743 and 2,345 reads
 forward, and held at most 16 links in order and 48 two ahead at once, which is
