@@ -31,7 +31,7 @@ module ins_seq
   localparam int NUM_STREAMS = NUM_PORTS * SUBS;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
   localparam int DOMAIN_W = $clog2(NUM_DOMAINS);
-  localparam int COUNT_W = DESC_TAG_W + 1;
+  localparam int COUNT_W = $clog2(IBUF_TAGS + 1);
   localparam int MAX_OUTSTANDING = 4;
   localparam int OUT_W = 3;
   localparam int GAP_TICK = 4;
@@ -40,11 +40,16 @@ module ins_seq
   localparam int BACKOFF_W = 2;
   localparam int GAP_W = MAX_BACKOFF + 1;
   localparam int PICKS = 2;
-  localparam int LINK_W = $bits(seq_link_t);
+  localparam int ORDER_W = DESC_TAG_W + SEQ_W + 1;
+  localparam int SKIP_W = DESC_TAG_W + NCELLS_W;
+  localparam int ORDER_SLOTS = NUM_DOMAINS * 2;
+  localparam int SKIP_SLOTS = NUM_DOMAINS * 3 * 2;
+  localparam int ORDER_SLOT_W = $clog2(ORDER_SLOTS);
+  localparam int SKIP_SLOT_W = $clog2(SKIP_SLOTS);
 
-  // Store links 47 bits wide, which the RAM wrapper tiles onto 128-word macros. At 28 bits it
-  // picks 32-word macros, and a read address then fans out to 64 macro pins in one cycle.
-  localparam int LINK_RAM_W = (LINK_W < 47) ? 47 : LINK_W;
+  // Store links 47 bits wide, which the RAM wrapper tiles onto three 64-word macros a bank
+  // instead of six 32-word ones
+  localparam int LINK_RAM_W = 47;
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [STREAM_W-1:0] stream_t;
@@ -57,6 +62,16 @@ module ins_seq
 
   function automatic domain_t domain_of(input stream_t stream);
     return domain_t'(stream >> 2);
+  endfunction
+
+  // Slots of held link writes: one for each NP and CPL stream in order, one for each list of
+  // every stream two ahead
+  function automatic logic [ORDER_SLOT_W-1:0] order_slot(input stream_t stream);
+    return ORDER_SLOT_W'({domain_of(stream), stream[1]});
+  endfunction
+
+  function automatic logic [SKIP_SLOT_W-1:0] skip_slot(input stream_t stream, input logic list);
+    return SKIP_SLOT_W'((32'(domain_of(stream)) * 3 + 32'(stream[1:0])) * 2 + 32'(list));
   endfunction
 
   // Per-stream state. Tails and request pointers are kept per list, a list per parity of the
@@ -73,7 +88,7 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] waiting;
   logic        [     TICK_W-1:0] tick_r;
   seq_t                          next_seq_r     [NUM_STREAMS];
-  seq_ptr_t                      req_ptr_r      [NUM_STREAMS] [2];
+  logic        [ DESC_TAG_W-1:0] req_ptr_r      [NUM_STREAMS] [2];
   logic        [   NCELLS_W-1:0] req_ncells_r   [NUM_STREAMS] [2];
   logic        [NUM_STREAMS-1:0] req_par_r;
   logic        [    COUNT_W-1:0] met_cnt        [NUM_STREAMS];
@@ -98,7 +113,13 @@ module ins_seq
   logic        [ DESC_TAG_W-1:0] order_waddr    [   NUM_SEGS];
   logic        [   NUM_SEGS-1:0] skip_we;
   logic        [ DESC_TAG_W-1:0] skip_waddr     [   NUM_SEGS];
-  logic        [ LINK_RAM_W-1:0] link_wdata     [   NUM_SEGS];
+  logic        [    ORDER_W-1:0] order_wdata    [   NUM_SEGS];
+  logic        [     SKIP_W-1:0] skip_wdata     [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] order_turn;
+  logic        [ORDER_SLOT_W-1:0] order_wslot   [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] skip_turn;
+  logic        [ SKIP_SLOT_W-1:0] skip_wslot    [   NUM_SEGS];
+  logic        [   NUM_SEGS-1:0] link_bank;
   seq_info_t                     enq_info       [   NUM_SEGS];
   logic        [ DESC_TAG_W-1:0] enq_tag        [   NUM_SEGS];
   logic        [NUM_DOMAINS-1:0] posted_clear;
@@ -109,11 +130,14 @@ module ins_seq
   logic        [      PICKS-1:0] met_re;
   seq_ptr_t                      met_rptr       [      PICKS];
   logic        [ DESC_TAG_W-1:0] met_raddr      [      PICKS];
-  logic        [ LINK_RAM_W-1:0] met_rdata      [      PICKS];
+  stream_t                       met_rstream    [      PICKS];
+  logic        [ORDER_SLOT_W-1:0] met_rslot     [      PICKS];
+  logic        [ SKIP_SLOT_W-1:0] skip_rslot    [      PICKS];
+  logic        [    ORDER_W-1:0] met_rdata      [      PICKS];
   seq_link_t                     met_link       [      PICKS];
   logic        [      PICKS-1:0] skip_re;
   logic        [ DESC_TAG_W-1:0] skip_raddr     [      PICKS];
-  logic        [ LINK_RAM_W-1:0] skip_rdata     [      PICKS];
+  logic        [     SKIP_W-1:0] skip_rdata     [      PICKS];
   seq_link_t                     link_rd        [      PICKS];
   logic        [      PICKS-1:0] req_rd_valid_r;
   stream_t                       req_rd_stream_r[      PICKS];
@@ -152,6 +176,15 @@ module ins_seq
   logic        [NUM_STREAMS-1:0] rsp_deny;
   logic        [NUM_STREAMS-1:0] next_hit;
   logic        [  NUM_PORTS-1:0] last_lane;
+  logic        [      PICKS-1:0] last_grant;
+  stream_t                       last_stream    [      PICKS];
+  logic        [      PICKS-1:0] drop_r;
+  stream_t                       drop_stream_r  [      PICKS];
+  logic        [ DESC_TAG_W-1:0] drop_tag_r     [      PICKS];
+  logic        [      PICKS-1:0] drop_par_r;
+  logic        [      PICKS-1:0] order_drop;
+  logic        [ORDER_SLOT_W-1:0] order_drop_slot[     PICKS];
+  logic        [ SKIP_SLOT_W-1:0] skip_drop_slot [     PICKS];
   seq_ptr_t                      last_ptr       [      PICKS];
   logic        [   NCELLS_W-1:0] last_ncells    [      PICKS];
   logic        [      PICKS-1:0] last_par;
@@ -179,7 +212,7 @@ module ins_seq
       enq_valid[l]  = enq_r[l].valid && (2'(enq_r[l].cls) != 2'd3);
       enq_stream[l] = stream_of(enq_r[l].egress, enq_r[l].vc, enq_r[l].cls);
       enq_domain[l] = domain_of(enq_stream[l]);
-      enq_ptr[l]    = '{lane: 1'(l), tag: enq_r[l].tag};
+      enq_ptr[l]    = '{lane: 1'b0, tag: enq_r[l].tag};
       enq_tag[l]    = enq_r[l].tag;
     end
     same_stream = enq_valid[0] && enq_valid[1] && (enq_stream[0] == enq_stream[1]);
@@ -210,9 +243,10 @@ module ins_seq
     // its own parity list, while that TLP is still queued
     enq_par[0]     = next_seq_r[enq_stream[0]][0];
     enq_par[1]     = next_seq_r[enq_stream[1]][0] ^ same_stream;
-    order_we[0]    = enq_valid[0] && (count_r[enq_stream[0]] != '0);
+    order_we[0]    = enq_valid[0] && (enq_r[0].cls != CLS_P) && (count_r[enq_stream[0]] != '0);
     order_waddr[0] = tail_r[enq_stream[0]][!enq_par[0]];
-    order_we[1]    = enq_valid[1] && (same_stream || (count_r[enq_stream[1]] != '0));
+    order_we[1]    = enq_valid[1] && (enq_r[1].cls != CLS_P) &&
+                     (same_stream || (count_r[enq_stream[1]] != '0));
     order_waddr[1] = same_stream ? enq_r[0].tag : tail_r[enq_stream[1]][!enq_par[1]];
     skip_we[0]     = enq_valid[0] && (count_r[enq_stream[0]] > COUNT_W'(1));
     skip_waddr[0]  = tail_r[enq_stream[0]][enq_par[0]];
@@ -220,9 +254,13 @@ module ins_seq
                                                     (count_r[enq_stream[1]] > COUNT_W'(1)));
     skip_waddr[1]  = tail_r[enq_stream[1]][enq_par[1]];
     for (int l = 0; l < NUM_SEGS; l++) begin
-      link_wdata[l] = LINK_RAM_W'(seq_link_t
-'{ptr: enq_ptr[l], ncells: enq_r[l].ncells, barrier: enq_bar[l], free: enq_free[l]}
-      );
+      order_wdata[l] = {enq_r[l].tag, enq_bar[l], enq_free[l]};
+      skip_wdata[l]  = {enq_r[l].tag, enq_r[l].ncells};
+      order_turn[l]  = enq_valid[l] && (enq_r[l].cls != CLS_P);
+      order_wslot[l] = order_slot(enq_stream[l]);
+      skip_turn[l]   = enq_valid[l];
+      skip_wslot[l]  = skip_slot(enq_stream[l], enq_par[l]);
+      link_bank[l]   = enq_r[l].tag[0];
       enq_info[l] = '{
           bucket: enq_r[l].bucket,
           ro: enq_r[l].ro,
@@ -246,53 +284,112 @@ module ins_seq
     end
   end
 
-  // Links, a copy per enqueue lane, replicated per read port. Each table finds the copy that
-  // holds a tag's link, because the TLP linked behind it can have come in on either lane.
-  // Requests walk the lists two ahead, one list per parity, so that a stream chosen in two
-  // cycles running never reads a link whose address is the data of the read before.
+  // Links in two banks by tag parity. The met pointers read the links in order, one bank
+  // each, and the requests read the links two ahead on a copy per request lane, so that a
+  // stream chosen in two cycles running never reads a link whose address is the data of the
+  // read before. Posted streams have no met pointer, so they write no link in order.
+  //
+  // A link is written at the tag of an earlier TLP, which can lie in either bank. Each enqueue
+  // therefore writes only on the bank of its own tag, which the other enqueue of the cycle
+  // never uses, and a link that lies in the other bank waits in the slot of its stream (and
+  // list) until an enqueue of the stream whose tag lies in the link's bank. A waiting link
+  // and the stream's next link always lie in different banks, so one slot a stream suffices.
   ins_seq_table #(
-      .WIDTH    (LINK_RAM_W),
-      .NUM_READS(PICKS),
-      .TAG_W    (DESC_TAG_W),
-      .FIND_COPY(1'b1),
-      .BYPASS   (1'b1)
+      .WIDTH     (ORDER_W),
+      .RAM_W     (LINK_RAM_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (1),
+      .SLOTS     (ORDER_SLOTS)
   ) u_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (order_we),
-      .i_waddr(order_waddr),
-      .i_wdata(link_wdata),
-      .i_re   (met_re),
-      .i_rcopy('0),
-      .i_raddr(met_raddr),
-      .o_rdata(met_rdata)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_we       (order_we),
+      .i_waddr    (order_waddr),
+      .i_wdata    (order_wdata),
+      .i_wturn    (order_turn),
+      .i_wslot    (order_wslot),
+      .i_wbank    (link_bank),
+      .i_drop     (order_drop),
+      .i_drop_slot(order_drop_slot),
+      .i_drop_addr(drop_tag_r),
+      .i_re       (met_re),
+      .i_raddr    (met_raddr),
+      .i_rslot    (met_rslot),
+      .o_rdata    (met_rdata)
   );
 
   ins_seq_table #(
-      .WIDTH    (LINK_RAM_W),
-      .NUM_READS(PICKS),
-      .TAG_W    (DESC_TAG_W),
-      .FIND_COPY(1'b1),
-      .BYPASS   (1'b1)
+      .WIDTH     (SKIP_W),
+      .RAM_W     (LINK_RAM_W),
+      .TAGS      (IBUF_TAGS),
+      .TAG_W     (DESC_TAG_W),
+      .COPIES    (PICKS),
+      .SLOTS     (SKIP_SLOTS)
   ) u_skip (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (skip_we),
-      .i_waddr(skip_waddr),
-      .i_wdata(link_wdata),
-      .i_re   (skip_re),
-      .i_rcopy('0),
-      .i_raddr(skip_raddr),
-      .o_rdata(skip_rdata)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_we       (skip_we),
+      .i_waddr    (skip_waddr),
+      .i_wdata    (skip_wdata),
+      .i_wturn    (skip_turn),
+      .i_wslot    (skip_wslot),
+      .i_wbank    (link_bank),
+      .i_drop     (drop_r),
+      .i_drop_slot(skip_drop_slot),
+      .i_drop_addr(drop_tag_r),
+      .i_re       (skip_re),
+      .i_raddr    (skip_raddr),
+      .i_rslot    (skip_rslot),
+      .o_rdata    (skip_rdata)
   );
+
+  // Drop a waiting link once the TLP at its address is granted, because neither reader needs
+  // it after that, and its tag can then be reused by another stream. The drop is a cycle after
+  // the grant, when no new link can be written at that tag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      drop_r <= last_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < PICKS; k++) begin
+      drop_stream_r[k] <= last_stream[k];
+      drop_tag_r[k]    <= last_ptr[k].tag;
+      drop_par_r[k]    <= last_par[k];
+    end
+  end
 
   always_comb begin
+    for (int k = 0; k < PICKS; k++) begin
+      order_drop[k]      = drop_r[k] && (drop_stream_r[k][1:0] != 2'(CLS_P));
+      order_drop_slot[k] = order_slot(drop_stream_r[k]);
+      skip_drop_slot[k]  = skip_slot(drop_stream_r[k], drop_par_r[k]);
+    end
+  end
+
+  // Unpack the links read. The banked tables keep no lane, and each keeps only what its
+  // reader uses.
+  always_comb begin
     for (int j = 0; j < PICKS; j++) begin
-      skip_re[j]    = send[j] && send_skip[j];
-      skip_raddr[j] = send_ptr[j].tag;
-      link_rd[j]    = seq_link_t'(skip_rdata[j][LINK_W-1:0]);
-      met_raddr[j]  = met_rptr[j].tag;
-      met_link[j]   = seq_link_t'(met_rdata[j][LINK_W-1:0]);
+      skip_re[j]           = send[j] && send_skip[j];
+      skip_raddr[j]        = send_ptr[j].tag;
+      skip_rslot[j]        = skip_slot(choice_stream_r[j], send_par[j]);
+      met_rslot[j]         = order_slot(met_rstream[j]);
+      link_rd[j].ptr.lane  = 1'b0;
+      link_rd[j].ptr.tag   = skip_rdata[j][SKIP_W-1-:DESC_TAG_W];
+      link_rd[j].ncells    = skip_rdata[j][NCELLS_W-1:0];
+      link_rd[j].barrier   = '0;
+      link_rd[j].free      = 1'b0;
+      met_raddr[j]         = met_rptr[j].tag;
+      met_link[j].ptr.lane = 1'b0;
+      met_link[j].ptr.tag  = met_rdata[j][ORDER_W-1-:DESC_TAG_W];
+      met_link[j].ncells   = '0;
+      met_link[j].barrier  = met_rdata[j][SEQ_W:1];
+      met_link[j].free     = met_rdata[j][0];
     end
   end
 
@@ -345,6 +442,7 @@ module ins_seq
       .i_granted_p (granted_p_r),
       .o_link_re   (met_re),
       .o_link_ptr  (met_rptr),
+      .o_link_stream(met_rstream),
       .i_link      (met_link),
       .o_met_cnt   (met_cnt)
   );
@@ -391,7 +489,7 @@ module ins_seq
   // choice, because it drives the read address of every link macro.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      turn_ptr[s]    = req_ptr_r[s][req_par_r[s]];
+      turn_ptr[s]    = '{lane: 1'b0, tag: req_ptr_r[s][req_par_r[s]]};
       turn_ncells[s] = req_ncells_r[s][req_par_r[s]];
       turn_skip[s]   = (COUNT_W'(sent_r[s]) + COUNT_W'(2)) < count_r[s];
     end
@@ -485,6 +583,8 @@ module ins_seq
       .o_rsp_deny    (rsp_deny),
       .o_next_hit    (next_hit),
       .o_last_lane   (last_lane),
+      .o_last_grant  (last_grant),
+      .o_last_stream (last_stream),
       .o_last_ptr    (last_ptr),
       .o_last_ncells (last_ncells),
       .o_last_par    (last_par),
@@ -646,16 +746,16 @@ module ins_seq
             sent_r[s] <= '0;
             retry_r[s] <= 1'b1;
             req_par_r[s] <= back_par;
-            req_ptr_r[s][back_par] <= last_ptr[back_lane];
+            req_ptr_r[s][back_par] <= last_ptr[back_lane].tag;
             req_ncells_r[s][back_par] <= last_ncells[back_lane];
             if (after_valid[back_lane]) begin
-              req_ptr_r[s][!back_par]    <= after_ptr[back_lane];
+              req_ptr_r[s][!back_par]    <= after_ptr[back_lane].tag;
               req_ncells_r[s][!back_par] <= after_ncells[back_lane];
             end else if (load[0]) begin
-              req_ptr_r[s][!back_par]    <= enq_ptr[0];
+              req_ptr_r[s][!back_par]    <= enq_ptr[0].tag;
               req_ncells_r[s][!back_par] <= enq_r[0].ncells;
             end else if (load[1]) begin
-              req_ptr_r[s][!back_par]    <= enq_ptr[1];
+              req_ptr_r[s][!back_par]    <= enq_ptr[1].tag;
               req_ncells_r[s][!back_par] <= enq_r[1].ncells;
             end
           end else begin
@@ -670,13 +770,13 @@ module ins_seq
             end
             for (int q = 0; q < 2; q++) begin
               if (req_hit[q]) begin
-                req_ptr_r[s][q]    <= req_hit_ptr[q];
+                req_ptr_r[s][q]    <= req_hit_ptr[q].tag;
                 req_ncells_r[s][q] <= req_hit_ncells[q];
               end else if (load[0] && arrival_par[0] == 1'(q)) begin
-                req_ptr_r[s][q]    <= enq_ptr[0];
+                req_ptr_r[s][q]    <= enq_ptr[0].tag;
                 req_ncells_r[s][q] <= enq_r[0].ncells;
               end else if (load[1] && arrival_par[1] == 1'(q)) begin
-                req_ptr_r[s][q]    <= enq_ptr[1];
+                req_ptr_r[s][q]    <= enq_ptr[1].tag;
                 req_ncells_r[s][q] <= enq_r[1].ncells;
               end
             end
