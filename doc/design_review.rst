@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19), and a review of the storage budget revision added five (DR-20 to DR-24). Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19), and a review of the storage budget revision added five (DR-20 to DR-24). Rows R3-1 and R3-2 are faults that tests and derivations found later in the design. Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +136,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Egress 5 holds its non-posted credits at zero and six ports send it one-cell reads. Under a rule that keeps room only for each other class's largest TLP, the reads fill the floors and the pool, and a 9-cell write from a port whose floor is full of reads is denied for good.
      - high
      - The shared pool is granted under a dynamic threshold per (VC, class): n shared cells go to a (VC, class) that holds h only if h + n is at most the free shared cells left after the grant. Each (VC, class) has its own claimant, whose claim is filled as soon as the room covers it. The static class caps are gone.
-     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks S / 8 (32) free cells, not the S / 7 (36) of the architecture, and saw 35 at seed 1. Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 6 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``) reached 86.8% of line rate in its second window and 99.8% to 100.2% after it, against 90% from the second window, an expected failure.
+     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks the rule's own bound of the ceiling of S / 64 (4) free cells and saw 34 at seed 1, and ``test_six_pools_filled_in_turn`` reaches exactly 4, below the architecture's S / 7 (R3-1). Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 8 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``) reached 86.8% of line rate in its second window and 99.8% to 100.2% after it, against 90% from the second window, an expected failure.
    * - DR-21
      - Thirty-two broadcast messages from the root take 480 copies, each with its own queue link, sequence number and reservation, beyond a tag space sized by header credits alone.
      - high
@@ -146,7 +146,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Releasing a head and its successor in one cycle needs a second level of head fields in flops for every list.
      - high
      - Two releases a cycle come from different lists, and a list releases its next TLP in the cycle after its head, straight from the slot-table word that the head's release read (a chain). A chain checks sequence order and the barrier at release, so a read whose barrier was met after its arrival also chains, and no lane is held back for a chain.
-     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size) measured 1.80 against 2, an expected failure.
+     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size) measured 1.91 against 2 with 80 VC0 posted header credits, and passes its check of 1.9. ``test_traffic.test_one_egress_one_tlp_per_cycle`` (pinned, one stream to one egress) measured 0.50 against 1 at 4 ports and at full size, an expected failure, with the limit ahead of the reorder buffer.
    * - DR-23
      - ``o_hot_reset`` went to downstream-role ports only, so a peer switch on an inter-switch port keeps its credit counts across a core reset and over-sends.
      - high
@@ -155,5 +155,15 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-24
      - A one-cell RO write completes while its descriptor write waits a cycle for its bank, and the release on arrival reads the old word.
      - medium
-     - The reorder buffer keeps one slot table of TLPs in eight banks, one per cell bank, indexed by a TLP's last cell, so descriptors written in one cycle never meet. Links wait in a short queue per plane, every bank write is staged for one cycle, and a read takes a waiting link or a staged write forward. The ingress buffer's ready-list link writes are held a cycle and a read in that cycle takes the held word.
-     - Unit: ``test_reseq_order.test_slot_table_waits`` and ``test_ibuf.held_link_reads``, on the simulator and on Verilator.
+     - The reorder buffer keeps one slot table of TLPs in eight banks, one per cell bank, indexed by a TLP's last cell, so descriptors written in one cycle never meet. Links wait in a short queue per plane, every bank write is staged for one cycle, and a read takes a waiting link or a staged write forward. The ingress buffer's ready-list link writes are held a cycle and a read in that cycle takes the held word. The reorder buffer's list tails are one table banked by plane, and a tail written in the cycle of its read is taken from a register. The output queue writes a TLP's cell list whole with its last cell, parks a second list for a bank one cycle, which always lands before the list is read, and holds a third in its write skid. The sequencing unit's tag tables are banked by tag parity, each enqueue writes only on its own tag's bank, and a link that can't be written waits in a slot of its stream, which its readers compare with (R3-2).
+     - Unit: ``test_reseq_order.test_slot_table_waits``, ``test_tail_table_back_to_back`` and ``test_tail_table_near_full``, ``test_ibuf.held_link_reads``, ``test_tx.cell_lists_meet_on_a_bank`` and ``cell_lists_near_full``, ``test_seq.test_link_bank_waits`` and ``test_tags_near_full``, and ``test_seq_table``, on the simulator and on Verilator.
+   * - R3-1
+     - Six (VC, class) pairs fill the shared pool one after another with one-cell TLPs. Each grant leaves at least the holder's own count free, so the holdings halve (128, 64, 32, 16, 8, 4) and only 4 cells stay free, not the S / 7 (36) that the architecture states for all six pools holding.
+     - medium
+     - None in this revision. The rule still never overcommits the pool, and a claimant's claim is filled as others return cells, but a 9-cell TLP of any pair waits for returns. The unit document derives the bound.
+     - Unit: ``test_reseq_resv.test_six_pools_filled_in_turn`` (exactly 4 free) and ``test_six_pools_keep_a_seventh_free`` (at least 4), on the simulator and on Verilator.
+   * - R3-2
+     - Two enqueues a cycle to streams whose tails share a tag parity, repeated, make link writes at the tails meet on one bank of a table banked by tag parity, and a wait queue grows up to the number of such tails (192 at full size) and loses a link when full.
+     - high
+     - Each enqueue writes a link table only on its own tag's bank. Of the stream's held link and its new link it writes the one on that bank and holds the other in a slot of the stream, which always lies on the other bank, so at most one link waits a slot. Readers compare their address with their own stream's slot, and a held link is dropped a cycle after its TLP is granted.
+     - Unit: ``test_seq.test_link_bank_waits`` (12,000 cycles of same-bank pairs, every slot held at 4 ports) and ``test_seq_table``, on the simulator and on Verilator, with the assertion ``a_held_not_overwritten``.

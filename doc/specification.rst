@@ -83,13 +83,13 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - One ``ins_ram_2p`` of 256 x 53 bits per queue, two ``fakeregfile_128x64`` each. A word holds the one or two entries pushed into the queue in one cycle, so a queue takes one write a cycle and still holds at least 256 TLPs. The four oldest entries are kept in flops
    * - ``ins_ibuf``
      - Free bitmaps of the cells (1,024) and of the tags (384), link lane bits (384), list heads, chain FIFO (12 x 94)
-     - Flops. Outside the cell banks the unit lays 374,784 bits in 78 macros, over the architecture's budget of 80 kbit and 14 macros (Ingress buffer specification, Known limitations)
+     - Flops. Outside the cell banks the unit lays 374,784 bits in 78 macros, over this design's share of 80 kbit and 14 macros (Ingress buffer specification, Known limitations)
    * - ``ins_seq``
-     - Links (successor tag, cell count, barrier) and fields (bucket, RO, IDO, dword count, barrier) per tag
-     - ``ins_ram_2p``, one copy per enqueue lane, each replicated per read port: 4 tables of links in order and 4 tables of links two ahead, each 1,024 x 28 bits stored 47 bits wide so that they map onto 128-word macros, and 4 field tables of 1,024 x 29 bits, 348,160 bits of content a port
+     - Links in order (successor tag, barrier, exempt bit, 22 bits), links two ahead (tag and cell count, 13 bits) and fields (29 bits), 384 tags each
+     - ``ins_ram_2p`` in two banks by tag parity of 192 words, stored 47 bits wide on three ``fakeregfile_64x64`` each. Links in order have one copy, links two ahead and fields one copy per read lane: 10 banks, 30 macros and 122,880 bits a port. Each enqueue writes only the bank of its own tag, which the other lane of its cycle never uses
    * - ``ins_seq``
-     - Copy that holds each tag's link, 1,024 bits per link table, two tables
-     - Flops, because each takes two writes and two reads a cycle at any tags
+     - Link slots: a link that can't take its bank, one per NP and CPL stream for links in order (64) and one per parity list of every stream for links two ahead (192)
+     - Flops, 6,464 bits. At most one link waits a slot, and its readers compare their address with their own stream's slot only
    * - ``ins_reseq``
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
@@ -97,22 +97,28 @@ Every table with an entry per cell, TLP, tag or slot is held in a RAM wrapper, `
      - Slot table, 512 x 120 bits: per TLP, the addresses of its first cell and of its other cells but the last (72 bits), IDO, pool and dword count (9 bits), and the link to the next TLP of its list (39 bits). A TLP is called by the address of its last cell
      - ``ins_reseq_ram``, a two-port wrapper with a write mask, one per cell bank, 64 x 120 bits on two ``fakeregfile_64x64`` each, 16 macros and 65,536 bits per egress, one copy. A bank takes one write and one read a cycle
    * - ``ins_reseq``
-     - List heads and tails, skid FIFOs (5 entries of 310 bits per plane), links waiting for their bank (5 per plane), one staged write per bank
+     - List tails, 128 x 36 bits (a source and VC a word, four kinds under a write mask), banked by plane, since each plane appends only to its own lists
+     - ``ins_reseq_ram``, 4 banks of 32 x 36 bits, one ``fakeregfile_32x46`` each. The table is 4,608 bits as a whole, so it is tiled onto macros although each bank is smaller. A bank takes one write and one read a cycle and never waits
+   * - ``ins_reseq``
+     - List heads (valid bit, slot, and the compared fields: number 6 bits, barrier 8, met 1, RO 1, size 4), skid FIFOs (5 entries of 310 bits per plane), links waiting for their bank (5 per plane), one staged write per bank, copy window
      - Flops
    * - ``ins_tx``
      - Cells, 512 x 256 bits
      - ``ins_cellbuf_wait``, 8 single-port banks of 64, one ``fakeram7_64x256`` each
    * - ``ins_tx``
-     - Address rings (512 x 9 bits), descriptor lists (6 x 16 x 35 bits), tag copies
+     - Cell lists, 120 x 92 bits (nine cell addresses, dword count and source port per descriptor place)
+     - ``ins_ram_2p`` in two banks by place parity, 60 x 92 bits each on four ``fakeregfile_32x46``, 8 macros and 11,776 bits per egress, one copy. A bank takes one write, one parked write and one read a cycle
+   * - ``ins_tx``
+     - Descriptor lists (6 x 20), tag copies
      - ``ins_ram_2p``, every bank below 4,096 bits, so built from flops
    * - ``ins_tx``
-     - Output window (16 cells) and write skid (8 cells)
+     - Output window (12 cells), write skid (8 cells), open list stages (6 x 8 x 9 bits), parked lists (2 x 92 bits)
      - Flops
    * - ``ins_mgmt``
      - Error log, 16 x 135 bits
      - Flops, because it takes two writes a cycle
 
-No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. A link write is held a cycle before it reaches its bank, and a link read in that cycle takes the held word. The reorder buffer's lists keep their heads and tails in flops, and each release lane reads one slot-table word a cycle, which holds the released TLP's cells and the link to its successor. The sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
+No cycle follows more than one link of a list. The ready lists of the ingress buffer keep their heads in flops and their links in one RAM bank per plane and push lane, with a bit per tag naming the bank of its link. A link write is held a cycle before it reaches its bank, and a link read in that cycle takes the held word. The reorder buffer's lists keep their heads in flops and their tails in a table per plane, and each release lane reads one slot-table word a cycle, which holds the released TLP's cells and the link to its successor. The sequencing unit reads a link only for the streams it has chosen in that cycle. Its requests walk two lists per stream, one per parity of the sequence number, so a stream chosen in two cycles running never reads a link whose address is the data of another read in the same cycle.
 
 Bank placement in the ingress buffer
 ------------------------------------
@@ -139,7 +145,7 @@ Reservations
 
 Every request asks its egress for the cells of one TLP, and the answer comes three cycles after the request. A grant comes from the source's floor if it fits. Otherwise the cells come from the shared pool of S cells (256) under a dynamic threshold per (VC, class): n cells are granted to a (VC, class) that holds h shared cells only if h + n is at most the free shared cells left after the grant. With F free cells that is h + 2n <= F. Each (VC, class) keeps its room, F - h, in one running count, so the check is one add and one compare per candidate. At most two takes from the pool are made a cycle. The candidates are tried round robin over the sources, and the second is checked with the first already taken.
 
-A (VC, class) alone can hold half the pool (128 cells), plus the floors of its sources, which is above the 73 cells that 90% of line rate needs over the 32-cycle reservation round trip. When all six (VC, class) pairs ask at the same rate, each stops once it holds about as many cells as are free, so about S/7 (36) cells stay free. A pair that started earlier holds more, and the free count is then lower. A (VC, class) whose TLPs never leave (non-posted credits held at zero) holds at most half the pool, so the other classes and the other VC keep the other half between them.
+A (VC, class) alone can hold half the pool (128 cells), plus the floors of its sources, which is above the 73 cells that 90% of line rate needs over the 32-cycle reservation round trip. When all six (VC, class) pairs ask at the same rate, each stops once it holds about as many cells as are free, so about S/7 (36) cells stay free. Pairs that fill one after another leave as few as the ceiling of S/64 (4), the least that the rule allows (Reorder buffer specification, Reservations). A (VC, class) whose TLPs never leave (non-posted credits held at zero) holds at most half the pool, so the other classes and the other VC keep the other half between them.
 
 Every source whose shared request is denied, tried or not, joins the waiting set of that (VC, class). While a (VC, class) has no claimant, the next waiting source round robin from the last one appointed becomes its claimant. From its appointment, the cells of the TLP it was denied are kept out of the room of that (VC, class) twice, so any other request of the (VC, class) is granted shared cells only if the claimant's own check still passes after that grant. In the first cycle in which the room covers the claim, the claim is filled: its cells are taken from the pool as the first of that cycle's two takes, whether the claimant asks in that cycle or not, and fills of several (VC, class) pairs are served round robin. The claimant's request is granted from its filled claim, and only for exactly the TLP it was denied, without a take. It is retired by its first request that its floor or its filled claim can take, and a filled claim that its TLP did not use goes back to the pool. The appointment is made from registers. A waiting source whose request of that (VC, class) is decided in the same cycle could be granted in it, so its appointment waits a cycle, and a claim therefore always belongs to a source whose denied TLP is still ungranted. A claim keeps cells out of its own (VC, class) only, so a claimant never holds back another class or VC.
 

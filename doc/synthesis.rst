@@ -90,14 +90,11 @@ Unit results
 
 Each unit was synthesized alone at full size (16 ports, 4 planes), slow
 corner, 2.5 ns, with ``make synth-unit UNIT=<module>`` and the RAM macros in
-place, at the commit given in the table. The last changes to the ingress
-buffer, the sequencing unit, the reorder buffer and the plane were each
-synthesized on a commit that holds that unit's own change only, before the
-changes were joined. The reorder buffer has three such figures, one for each
-of its changes. The rows marked current design were run at d383551, the RTL
-of the current design. The other units have not been synthesized since the
-changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
-``ins_bal`` and ``ins_cong`` did not change, and keep their earlier runs.
+place, at the commit given in the table. The first rows are this revision's.
+Each was run on a commit that holds that unit's own change, except the
+reorder buffer's, which was run with its two changes joined. Older rows
+follow for comparison. ``ins_cfg``, ``ins_bal`` and ``ins_cellbuf_wait`` did
+not change in this revision, and keep their earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -109,13 +106,67 @@ changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - Flop bits
      - Worst slack
      - Worst endpoint
+   * - ``ins_rx``, function 0 match
+     - 4266720
+     - not recorded
+     - 5,101
+     - +200.4 ps
+     - not recorded
+   * - ``ins_ibuf``, credits and reader split
+     - fd2d198
+     - 144,571
+     - 17,422
+     - +159.6 ps
+     - ``u_cells.order_r`` from ``bank_free_r`` (cell buffer write ranking). RAM: 16 cell banks, 34 ``fakeregfile_128x64``, 32 ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
+   * - ``ins_seq``, tables banked by tag parity with link slots
+     - f3ef959
+     - 158,793
+     - 21,402
+     - +38.6 ps
+     - The registered request choice through the request pointers into the first flight stage. RAM: 30 ``fakeregfile_64x64``, 122,880 bits (356,352 before)
+   * - ``ins_reseq``, list tails in tables and reservation pick stage
+     - 0c51bb3
+     - 289,717
+     - 45,758
+     - -128.2 ps
+     - ``u_copy.issue_addr_r`` from ``u_copy.unread_r`` (release copy read choice). RAM: 8 cell banks, 16 ``fakeregfile_64x64``, 4 ``fakeregfile_32x46`` (71,424 bits outside the cell banks)
+   * - ``ins_reseq_resv``, pick stage
+     - 2b233b8
+     - 24,700
+     - 4,778
+     - +357.7 ps
+     - ``cand2_r`` from ``ret_floor``
+   * - ``ins_tx``, cell lists in RAM
+     - 2c3af46
+     - 94,240
+     - 14,314
+     - +96.6 ps
+     - ``u_write.count_r`` from ``u_write.head_pos_r`` (write skid retire). RAM: 8 cell banks, 8 ``fakeregfile_32x46`` (11,776 bits)
+   * - ``ins_mgmt``, registered APB decode
+     - 1d66bca
+     - not recorded
+     - 7,240
+     - +208.0 ps
+     - ``stat_carry_r`` from ``paddr_r``
+   * - ``ins_plane``, outputs from flops
+     - c728ca5
+     - not recorded
+     - 15,091
+     - +162.2 ps
+     - not recorded
+   * - ``ins_cong``, registered depths
+     - 17a5250
+     - not recorded
+     - 2,779
+     - +655.5 ps
+     - not recorded
    * - ``ins_rx``
      - 8a2ecad
      - 22,030
      - 5,066
      - +168.6 ps
      - ``s1_ctl_r``, from the beat register into the framing state
-   * - ``ins_ibuf``, current design
+   * - ``ins_ibuf``
      - d383551
      - 165,631
      - 20,058
@@ -163,7 +214,7 @@ changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - 51,901
      - -387.1 ps
      - ``u_order.window_r`` from ``u_order.frontier_r``. Copy choice paths up to -105 ps
-   * - ``ins_tx``, current design
+   * - ``ins_tx``
      - d383551
      - not recorded
      - 19,792
@@ -206,54 +257,47 @@ changes were joined. ``ins_rx``, ``ins_tx``, ``ins_cfg``,
      - +582.3 ps
      -
 
-Two units miss 2.5 ns alone. The joined reorder buffer misses by 49.5 ps
-(``make synth-unit UNIT=ins_reseq SYNTH_THREADS=2``), and its worst path was
-not recorded. In the runs of its separate changes, the reservation part
-missed by about 100 ps on a path from the register of the picks' cells
-(``taken_r``, fan-out 35) through the shift of the free-space vector, the fit
-of the second pick and the grant into the deny state, the release part by
-12 ps at its registered RAM read addresses, and the copy's read choice by up
-to 105 ps. The worst slack of the whole unit moves by up to 0.2 ns between
-runs on paths that a change did not touch, so these figures differ by more
-than the changes explain. The ingress buffer misses by 1.7 ps on the current
-design, from its cell input through the cell buffer's write placement, as it
-missed by 19.2 ps inside the cell buffer before, and its best run of the same
-changes met by +46.1 ps. ``ins_tx`` meets by 45.7 ps on the current design,
-against 101.7 ps in its earlier run, before the fix of its output stage's
-UR queue. ``ins_seq`` now meets with 209.8 ps, but a
-one-line change moved it by 35 ps and earlier versions by up to 250 ps, so
-the margin is not robust. ``ins_plane`` meets by 107.3 ps, less than the
-180.1 ps of its earlier run, on a matcher path that its last change did not
-touch.
+Of this revision's units, only the reorder buffer misses 2.5 ns alone, by
+128.2 ps on its release copy's read choice, which finds the oldest unread
+cell of every bank in the copy window, ranks the eight banks by age and
+drives the four read lanes' addresses in one cycle. Runs of nearly the same
+RTL gave -42.5 ps and -72.3 ps on the same path, so the figure moves by
+about 0.1 ns between runs. Its reservation part meets with +201.7 ps inside
+it, and its release lanes missed by up to 86.7 ps with the reservation part
+as a black box. The sequencing unit meets with only +38.6 ps.
 
 The receive, ingress, sequencing, reorder and transmit units may hold 60,000
-flop bits a port together. With the figures above, and the joined reorder
-buffer's 54,591, they hold 117,400, about twice the budget. The ingress buffer fell from 34,331 to 20,058, because each local
-queue now sits in one two-port RAM of 256 x 53 bits on register-file macros
-instead of four 128 x 26 tables built from flops. Five plane credits took
-3,689 bits off the reorder buffer's skid FIFOs (55,590 with eight). The
-sequencing unit rose from 14,007 to 17,893 with its second request list per
-stream. The largest parts left are the reorder buffer's list heads, tails and
-cached head fields (about 20,000 bits), which the commit stage looks at in
-the same cycle, its copy window and queue (about 11,500 bits), the ingress
-buffer's prefetch slot data (5,120 bits) and ready-list registers
-(2,560 bits), and the sequencing unit's state per stream.
+flop bits a port together. With this revision's figures they hold 103,997
+(``ins_rx`` 5,101, ``ins_ibuf`` 17,422, ``ins_seq`` 21,402, ``ins_reseq``
+45,758, ``ins_tx`` 14,314), against 115,779 in the last whole-switch run.
+The reorder buffer fell by 10,600 bits with its list tails in tables and only
+the compared head fields in flops, and the output unit by 6,100 with its cell
+lists in RAM. The sequencing unit rose by 5,000 with the slots that hold a
+link write that can't take its bank. The largest parts left are the reorder
+buffer's list heads (12,160 bits), copy window (10,368) and skid FIFOs
+(5,976), the ingress buffer's plane readers (8,244, of which 5,120 are
+prefetched cells) and ready lists (3,472), the sequencing unit's state per
+stream and domain (about 13,000) and link slots (6,464), and the output
+unit's descriptor lists (3,540) and output window (3,444).
 
 The whole switch
 ----------------
 
 The whole switch was synthesized at full size with
-``make synth SYNTH_THREADS=2`` at commit 9f12eb0, on the RTL before the last
-unit changes (the figures of the unit table above are not in it). The run
-took 23 minutes (1,300 s of CPU time) and at most 7.9 GB of memory, of which
-synthesis took 11 minutes and 5.3 GB, and the timing reports the rest. A
-``ulimit -v`` below about 10 GB stops it.
+``make synth SYNTH_THREADS=2`` at commit 6048851, the RTL before the storage
+changes of the unit table's newest rows, which are not in it. The run took
+about 30 minutes on a loaded machine (590 s of CPU time in synthesis) and at
+most 7.6 GB of memory.
 
-The netlist has 13,473,159 cells, 2,164,334 flop bits and 11,776 RAM macros,
-and an area of 4,053,451 um² without the macros. Its worst setup slack is
--301.3 ps, and the total negative slack is -9,472,765 ps. The estimate with
-layout effects misses the clock by 33 ps, but that estimate does not know the
-slack of paths across the borders of the units.
+The netlist has 13,007,668 cells, 1,956,997 flop bits, 3,552 RAM macros
+(512 ``fakeram7_64x256``, 1,056 ``fakeregfile_128x64``, 1,536
+``fakeregfile_32x46`` and 448 ``fakeregfile_64x64``) holding 21,135,360 RAM
+bits, and an area of 3,077,566 um² without the macros. Against the
+architecture's budgets for the whole switch (1,124,000 flop bits, 1,552
+macros and 4,160 kbit) it has 1.7 times the flop bits, 2.3 times the macros
+and 5 times the RAM bits. Its worst setup slack is -146.9 ps, and the total
+negative slack is -91,680 ps. The reset paths meet, +611.9 ps from
+``i_rst_n`` and +69.3 ps from the tree's 290 registers.
 
 .. list-table::
    :header-rows: 1
@@ -262,103 +306,118 @@ slack of paths across the borders of the units.
      - Copies
      - Cells a copy
      - Flop bits a copy
+     - RAM macros a copy
      - Worst slack
      - Failing endpoints (from a port, from another unit)
    * - ``ins_rx``
      - 16
-     - 22,536
-     - 5,066
-     - -81.9 ps
-     - 144 (0, 0)
+     - 22,515
+     - 5,100
+     - 0
+     - -70.4 ps
+     - 160 (0, 0)
    * - ``ins_ibuf``
      - 16
-     - 216,940
-     - 34,331
-     - -208.4 ps
-     - 39,870 (2,809, 821)
+     - 146,885
+     - 17,422
+     - 94
+     - -109.9 ps
+     - 521 (0, 521)
    * - ``ins_seq``
      - 16
-     - 104,848
-     - 14,007
-     - -169.5 ps
-     - 736 (0, 0)
+     - 124,533
+     - 16,339
+     - 96
+     - +42.8 ps
+     - 0
    * - ``ins_reseq``
      - 16
-     - 343,456
-     - 55,589
-     - -301.3 ps
-     - 49,680 (0, 0)
+     - 361,059
+     - 56,420
+     - 24
+     - -146.9 ps
+     - 704 (0, 0)
    * - ``ins_tx``
      - 16
-     - 116,185
-     - 19,792
-     - +10.7 ps
-     - 0
+     - 119,201
+     - 20,498
+     - 8
+     - -71.9 ps
+     - 176 (0, 0)
    * - ``ins_plane``
      - 4
-     - 98,446
-     - 14,962
-     - -176.0 ps
-     - 24 (0, 24)
+     - 100,818
+     - 15,074
+     - 0
+     - -20.9 ps
+     - 6 (0, 0)
    * - ``ins_bal``
      - 1
-     - 111,072
+     - 111,163
      - 22,970
-     - +61.9 ps
+     - 0
+     - +40.8 ps
      - 0
    * - ``ins_cfg``
      - 1
-     - 60,737
-     - 11,630
-     - +253.4 ps
+     - 61,429
+     - 11,650
+     - 0
+     - +196.8 ps
      - 0
    * - ``ins_cong``
      - 1
-     - 13,057
-     - 2,139
-     - +649.7 ps
+     - 13,138
+     - 2,140
+     - 0
+     - +520.7 ps
      - 0
    * - ``ins_mgmt``
      - 1
-     - 31,067
+     - 30,367
      - 7,187
-     - +102.0 ps
      - 0
+     - -116.8 ps
+     - 271 (271, 0)
 
-The five port units held 128,785 flop bits a port in this run, against a
-budget of 60,000.
+The five port units held 115,779 flop bits a port in this run, against a
+budget of 60,000. One path between units fails. A plane's grant map
+(``u_match.grant_map_r``) reaches the read address of an ingress buffer's
+descriptor macro with -109.9 ps. The plane's grant destination now leaves a
+register, which removes that path, but the whole switch has not been
+synthesized again since. Inside the units, the worst paths are the reorder
+buffer's release lanes (``u_order.u_lanes.lane_slot``, -146.9 ps), the
+management block's APB decode from ``i_paddr`` (-116.8 ps, now registered),
+the output unit's window count (``u_out.win_count_r``, -71.9 ps) and the
+receive unit's window hit (``u_lane.win_hit_r``, -70.4 ps). Each module is
+built once for the tightest of its places, and the synthesis tool relaxes its
+aim for the whole clock when one path misses far, so the figures of a unit in
+the whole switch are lower than those of the unit alone (``ins_rx`` met by
++168.8 ps alone).
 
-Two paths between units fail. A plane's grant map (``u_match.grant_map_r``)
-reaches the issue registers of an ingress buffer's reader
-(``u_reader.issue_r``) with -188.5 ps, and a reader's slot head
-(``u_reader.slot_head_r``) reaches the plane's ``out_connected`` with
--176.0 ps. Each unit meets its own 500 ps port budget alone, so the request
-and grant between the ingress buffer and the plane need a register on one
-side. The plane's last change shortens its part of the second path by about
-200 ps, measured on the plane alone with its cell inputs arriving at
-1,300 ps (+190.7 ps against -8.0 ps before), which has not been confirmed in
-the whole switch. The synchronous core reset also fails from its port:
-``i_rst_n``, with the 500 ps input delay of the SDC, reaches about 2.1
-million flop bits in one cycle and misses by up to 208.4 ps at the ingress
-buffer's issue registers. A registered reset tree in ``ins_switch`` would
-remove these paths.
+At 4 ports and 2 planes, at commit 84ba4b0 (registered APB decode, plane grant
+destination, cell ready and idle from flops, registered queue depths at the
+congestion unit, and otherwise the units of 6048851), the whole switch has
+1,839,300 cells, 296,850 flop bits, 840 RAM macros and 4,890,624 RAM bits,
+with a worst slack of -119.1 ps inside ``ins_tx`` (``u_write.head_pos_r`` to
+``ready_r``) and -40.8 ps inside ``ins_reseq`` (``u_copy.unread_r``)
+(``make synth SYNTH_THREADS=2 SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"
+SYNTH_DIR=build/synth_4p``). No failing path starts at a port or in another
+unit. The management block meets with +304.7 ps and the planes with
++550.6 ps, and the reset paths with +244.7 ps from ``i_rst_n`` and +328.6 ps
+from the tree.
 
-Inside the units, the worst paths are the reorder buffer's shared-pool
-decision (``u_resv.req_r`` to ``u_resv.deny_r``, -301.3 ps), the sequencing
-unit's link read address (``u_link.g_find.raddr_r``, -169.5 ps) and the
-receive unit's window hit (``s0_data_r`` to ``u_lane.win_hit_r``, -81.9 ps).
-Each module is built once for the tightest of its places, and the synthesis
-tool relaxes its aim for the whole clock when one path misses far, so the
-figures of a unit in the whole switch are lower than those of the unit alone
-(``ins_rx`` met by +168.6 ps alone, ``ins_plane`` by +180.1 ps). Mend the far
-misses first and compare again.
-
-At 4 ports and 2 planes the whole switch has 2,074,976 cells and 357,190 flop
-bits, with a worst slack of -300.9 ps in ``ins_reseq``
-(``make synth SYNTH_THREADS=1 SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"
-SYNTH_DIR=build/synth_4p``, 7 minutes, 1.77 GB). There ``ins_mgmt`` misses by
-115.0 ps from ``i_paddr``, and ``ins_ibuf``, ``ins_seq`` and ``ins_tx`` by
-81.3, 44.9 and 2.3 ps.
+These signals between units are still combinational on both sides: a cell's
+valid bit from an ingress reader into the plane's connection state, a plane's
+grant (an AND-OR of flops of both units) into the ingress buffer, the ingress
+buffer's ``o_plane_empty`` and the sequencing unit's ``o_bind_pending`` into
+the balancer's drain state. Registering the cell at the plane with two reader
+contexts cuts one-cell TLPs of one input from one grant a cycle to two in
+three, so it was not kept. The reservations between the sequencing unit and
+the reorder buffer, enqueue and ready between the ingress buffer and the
+sequencing unit, the cells between the reorder buffer and the output unit,
+and the output unit's room, local-queue ready and UR outputs were not checked
+against the rule.
 
 Equivalence
 -----------
@@ -515,17 +574,16 @@ and no top-level test has run on a synthesized netlist.
 Known issues
 ------------
 
-The whole switch misses 2.5 ns by 301 ps at full size, on the reorder
-buffer's shared-pool decision, two paths between the ingress buffer and the
-planes, and the core reset's fan-out from its port. It has not been
-synthesized since the last unit changes.
+The whole switch missed 2.5 ns by 146.9 ps at full size at 6048851, and has
+not been synthesized at full size since this revision's storage changes. The
+reorder buffer misses alone by 128.2 ps on its release copy's read choice.
 
 The unit runs above tile the two-port tables onto register-file macros, so
 the macros' timing is in the figures, but their area has not been added up.
-The tables are large: about 370 Kbit a port in the ingress buffer, 385 Kbit
-of link tables in the sequencing unit and about 655 Kbit per egress in the
-reorder buffer, which keeps its descriptors and links per plane and per
-release lane.
+The tables are still large in the ingress buffer, about 375 Kbit laid a
+port, with its metadata and ready-list links one bank per push lane. The
+sequencing unit lays 122,880 bits, the reorder buffer 71,424 bits and the
+output unit 11,776 bits outside their cell banks.
 
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
