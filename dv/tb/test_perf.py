@@ -90,8 +90,7 @@ async def one_plane_disabled(dut, plane):
     h.finish()
 
 
-# Known issue: 92.93% of the offered load is delivered with plane 0 disabled, against 95%.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_plane0_disabled(dut):
     await one_plane_disabled(dut, 0)
 
@@ -118,20 +117,17 @@ async def test_all_to_all_staggered(dut):
     h.finish()
 
 
-# Known issue: 93.07% of the offered load is delivered with plane 1 disabled, against 95%.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_plane1_disabled(dut):
     await one_plane_disabled(dut, 1)
 
 
-# Known issue: 92.80% of the offered load is delivered with plane 2 disabled, against 95%.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_plane2_disabled(dut):
     await one_plane_disabled(dut, 2)
 
 
-# Known issue: 92.85% of the offered load is delivered with plane 3 disabled, against 95%.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_all_to_all_plane3_disabled(dut):
     await one_plane_disabled(dut, 3)
 
@@ -193,7 +189,7 @@ async def hot_domain(dut, adaptive):
     return h, shares, first_fast[0]
 
 
-# Known issue: the hot domain runs at 69.8% to 71.2% of line rate from the second window on, against 90%.
+# Known issue: the hot domain runs at 86.8% of line rate in the second window, against 90% from it on.
 @cocotb.test(expect_fail=True)
 async def test_hot_domain_adaptive(dut):
     """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""
@@ -215,7 +211,7 @@ async def test_hot_domain_pinned(dut):
     h.finish()
 
 
-# Known issue: p99 is 230 cycles against 160.
+# Known issue: p99 is 521 cycles against 160.
 @cocotb.test(expect_fail=True)
 async def test_read_latency_p99(dut):
     """64-byte reads at 70% uniform load in adaptive mode, p99 latency against 160 cycles (DR-12)."""

@@ -257,15 +257,21 @@ async def test_tail_table_back_to_back(dut):
     set_rooms(env, 512, 64)
     await env.drain(2000, "tail table, held")
 
-    # Send with gaps, so that lists hold one TLP and appends meet the release of that TLP
-    env.gap_rate = 0.5
-    for index in range(100 * planes):
-        env.add_tlp(1 + index % planes, 1, P, 1, plane=index % planes)
-    start = env.cycle
-    while not env.done() and env.cycle - start < 6000:
-        await env.step()
-        probe.sample()
-    await env.drain(500, "tail table")
+    # Send with gaps, so that lists hold one TLP and appends meet the release of that TLP.
+    # The meeting depends on the reservation timing, so try several gap rates until it occurs.
+    for gap_rate in (0.5, 0.3, 0.7, 0.2, 0.6, 0.4, 0.8, 0.1):
+        env.gap_rate = gap_rate
+        for index in range(100 * planes):
+            env.add_tlp(1 + index % planes, 1, P, 1, plane=index % planes)
+        start = env.cycle
+        while not env.done() and env.cycle - start < 6000:
+            await env.step()
+            probe.sample()
+        await env.drain(500, "tail table")
+        env.log.info("tail table: gap rate %.1f, %d appends to a list whose lone entry left so far",
+                     gap_rate, probe.lone_pops)
+        if probe.lone_pops > 0:
+            break
     env.log.info("tail table: %d tails taken from the write of the cycle before, %d appends to "
                  "a list whose lone entry left in that cycle", probe.forwarded, probe.lone_pops)
     env.finish("tail table")
