@@ -64,9 +64,11 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Posted progress
      - Tests that hold non-posted or completion credits at an egress require the posted traffic to that egress to keep leaving.
    * - Exit bound
-     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld the credits it needs or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld from it. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. The withheld cycles are counted per egress, VC and class. A cycle counts when the egress deasserts ready, or when the link partner lacks the header or data credits of the TLP at the head of that output queue, which the model takes to be the oldest TLP it still expects at that egress in that VC and class. Non-posted requests and completions also count the cycles in which the posted head of their VC is withheld, because they leave only after the posted TLPs queued before them. A credit type that is held but still covers the head TLP withholds nothing. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
+     - Every TLP leaves within 20,000 cycles of its last beat in (``EXIT_BOUND`` in ``dv/model/scoreboard.py``), plus the cycles in which its egress withheld the credits it needs or ready. A completion that the switch generates, a UR completion or a configuration completion, is timed from its request's last beat in, and one for a request discarded at a link fall also gets the cycles that its first egress withheld from it. The gathered PME_TO_Ack is timed from the downstream acknowledgement that closed its round. The withheld cycles are counted per egress, VC and class. A cycle counts when the egress deasserts ready, or when the link partner lacks the header or data credits of a TLP that may be at the head of that output queue. The ports do not show the switch's head, and the order between ingress ports is free, so every TLP that the model still expects at that egress, VC and class and that may leave first is taken as a possible head: the oldest TLP of each ingress port, and in the posted class each later TLP of that ingress that may pass every earlier one still expected (RO, or IDO with a requester ID that no earlier one has). A cycle counts when any of them lacks its credits, so the checker can allow a TLP more cycles than the switch withheld from it, never fewer. Non-posted requests and completions also count the cycles in which the posted head of their VC is withheld, because they leave only after the posted TLPs queued before them. A credit type that is held but still covers the head TLP withholds nothing. Every test logs the TLP or completion that came closest to the bound, with its wait and allowance.
    * - PME_TO_Ack
-     - Each PME_TO_Ack that a downstream port sends records the posted TLPs that the same port sent to the upstream port before it and that have not left. A round closes when every downstream port whose link is up has sent its acknowledgement, or when the link of the last port still awaited falls. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link clears the records and every closed round whose PME_TO_Ack has not arrived.
+     - A PME_Turn_Off that enters the upstream port and is broadcast opens a round, or joins the open one. Its members are the downstream ports that the broadcast is sent to, by the routing rule below. A PME_TO_Ack from a member records the posted TLPs that the same port sent to the upstream port before it and that have not left. One from a port that is not a member, or with no round open, is dropped and not counted, and a second one from a member changes nothing. A member whose link falls leaves the round. The round closes when every member still in it has answered, with one PME_TO_Ack due at the host, or without one when no member is left. The host must receive exactly one PME_TO_Ack for each closed round and none before it closes, after every recorded TLP. A fall of the upstream link ends the open round and clears every closed round whose PME_TO_Ack has not arrived.
+   * - Broadcast routing
+     - A broadcast reaches the downstream ports whose link is up in the cycle three cycles after its last beat, as the interface specification's Routing section states. The model routes a broadcast as it starts and, when a link rises, gives that port every broadcast of the last few cycles that ends late enough. One whose last beat is driven in the cycle of the rise or later must reach the port, one that ends four or more cycles before the rise must not, and the three cycles between may go either way, which covers the testbench's choice of edge by one cycle. A PME_Turn_Off in those three cycles makes the port a member only if the port answers it.
    * - Link credits
      - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096.
    * - Watchdog
@@ -127,6 +129,9 @@ Features and tests
    * - Two TLPs a cycle on one port, at the egress and at the sequencing unit's ready pushes
      - ``test_traffic``
      - ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress``
+   * - One-cell writes from one port to one egress in pinned mode, 800 TLPs, at least 0.95 TLPs a cycle over the middle half of the deliveries
+     - ``test_traffic``
+     - ``test_one_egress_one_tlp_per_cycle``
    * - Core reset under traffic, TLP in the first cycle after
      - ``test_traffic``
      - ``test_core_reset_mid_traffic``
@@ -142,9 +147,12 @@ Features and tests
    * - PME_TO_Ack after the posted TLPs of every downstream port, one per round, and a port whose link is down not waited for
      - ``test_power``
      - ``test_pme_to_ack_order``, ``test_pme_to_ack_link_down``
-   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round
+   * - PME_TO_Ack round ended by the fall of the last awaited link after the others answered, and a link that comes up after the PME_Turn_Off and before any answer, which is not a member of the round and whose answer is not counted
      - ``test_power``
      - ``test_pme_to_ack_link_down_after_answers``, ``test_pme_to_ack_link_up_during_round``
+   * - A PME_TO_Ack with no round open, a second PME_Turn_Off that joins the open round after one member answered, one PME_TO_Ack for both, and second answers after the round has ended, which send nothing
+     - ``test_power``
+     - ``test_pme_turn_off_joins_open_round``
    * - Upstream link down and up with an INTx wire asserted, the collapsed wire kept across the flap
      - ``test_power``
      - ``test_intx_upstream_link_flap``
@@ -160,7 +168,7 @@ Features and tests
    * - Adaptive spreading with RO and IDO overtaking
      - ``test_planes``
      - ``test_adaptive_ro_window``
-   * - A downstream link that falls or comes up while broadcasts follow each other without a gap, requests to it refused at the ingress and logged
+   * - A downstream link that falls or comes up while broadcasts follow each other without a gap: requests to a port whose link is down refused at the ingress and logged, and every broadcast that starts after the rise reaching the port
      - ``test_errors``
      - ``test_link_down_during_broadcasts``, ``test_link_up_during_broadcasts``
    * - Each VC1 header type and the VC1 non-posted data run out at an ingress behind a held egress, with the VC0 credits of the same type still free, and completion credits held at an egress
@@ -606,6 +614,9 @@ Review findings
    * - DR-21
      - Broadcast copies need more tags than the header credits
      - ``test_broadcast_every_posted_credit``
+   * - DR-22
+     - Two releases from one list are neither needed nor affordable
+     - ``test_one_egress_one_tlp_per_cycle`` (one stream, one egress, one TLP a cycle), ``test_two_tlps_per_cycle`` (one port over four egresses, two TLPs a cycle), and the unit tests ``test_reseq_order.test_one_list_rate`` and ``test_four_lists_two_a_cycle``
    * - DR-23
      - Inter-switch ports keep their credit state across a core reset
      - ``test_core_reset_inter_switch_peer``, and ``o_hot_reset`` on the inter-switch port edge by edge in ``test_release_every_role``
@@ -628,6 +639,18 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
    * - Run
      - Result
      - Note
+   * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
+     - 9 of 9, 12 of 12, 13 of 13 and 4 of 4 pass
+     - Design of this revision (``make build/test/top/verilator/<module>.ok``). ``test_completion_to_missing_bridge_function`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_link_up_during_broadcasts`` passes without its marker. ``test_release_every_role`` passes
+   * - ``tb.test_errors``, ``tb.test_traffic``, full size, simulator
+     - 12 of 12 and 15 of 15 pass
+     - Design of this revision (``make build/test/top/sim/<module>.ok``). In ``test_link_up_during_broadcasts`` 51 broadcasts started after the rise, and all reached the port. ``test_completion_to_missing_bridge_function``, ``test_two_tlps_per_cycle`` (1.72 TLPs a cycle), ``test_two_tlps_per_cycle_ingress`` (1.72) and ``test_one_egress_one_tlp_per_cycle`` are expected failures. The closest any TLP came to the exit bound was 3,625 cycles of 22,999 allowed, a read held by zero non-posted credits in ``test_np_held_reads_from_many_ports_posted_flood``
+   * - ``tb.test_power``, full size, simulator
+     - 9 of 9 pass
+     - Design of this revision (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
+   * - ``tb.test_basic``, ``tb.test_planes``, ``tb.test_corners``, ``tb.test_cong``, ``tb.test_stats``, ``tb.test_events``, 4 ports, 2 planes, Verilator
+     - 8 of 8, 4 of 4, 5 of 5, 9 of 9, 1 of 1 and 2 of 2 pass
+     - Design of this revision, with the scoreboard changes above
    * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
      - 65 of 65 pass
      - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` are expected failures (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
@@ -722,22 +745,21 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 
 * ``test_two_tlps_per_cycle`` is an expected failure at 1.80 TLPs a cycle against 2 at full size on the simulator (``make build/test/top/sim/tb.test_traffic.ok``). A list of the reorder buffer now releases a TLP every cycle (``test_reseq_order.test_one_list_rate``), and the figure did not move from the 1.81 measured when a list released every second cycle, so the limit is likely ahead of the reorder buffer. Where the cycles go was not measured. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
 * ``test_two_tlps_per_cycle_ingress`` is an expected failure at 1.90 TLPs a cycle against 1.9 on the current design, 1.93 before the sequencing unit's input register and parity lists. The test logs the cycles in which the sender waited for ingress credits, 11 in that run, while the shortfall from 2 over the 200 TLPs measured is about 5 cycles. Whether the credit waits cause it is not yet known.
-* ``test_errors.test_link_up_during_broadcasts`` follows the interface specification's rule that routing keeps its link states while broadcasts follow each other without a gap. The burst goes on for 300 cycles after the link rises, then stops for 100 cycles, and only broadcasts that start 32 cycles or more after the gap must reach the port. The specification gives no bound for a link change to reach routing, so the 32 cycles are the test's own allowance. On the current design at 4 ports, no broadcast of the 400 cycles between the rise and the end of the gap reached the port, and every one after the allowance did.
+* ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. The full-size run on the simulator gave the same figures, and 1.00 for two streams pinned to two planes.
+* ``test_errors.test_link_up_during_broadcasts`` was an expected failure at 4 ports because a broadcast that ended one cycle before the link rose reached the port and matched nothing in the model. The interface specification routes a broadcast by the link states three cycles after its end, so that copy was correct, and the model's window, which the test had estimated from the cycle at which the link was seen up, was too narrow. The scoreboard now applies the specification's rule itself (Checkers, Broadcast routing), and the test passes at 4 ports with every broadcast that started after the rise delivered to the port.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * Some measurement runs of ``test_perf`` miss their targets (see the performance report) and are expected failures: the all-to-all runs with one plane disabled (92.80% to 93.07% against 95%), the hot domain (69.8% to 71.2% of line rate against 90%) and the p99 read latency (222 cycles against 160).
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
-* The scoreboard's PME_TO_Ack check still follows the earlier rule, in which a round closes when every downstream port whose link is up has answered, and it does not see the PME_Turn_Off. ``test_power.test_pme_to_ack_link_up_during_round`` therefore counts the switch's PME_TO_Ack at the host itself, by the rule of the interface specification, and takes it away from the scoreboard, so the scoreboard's order and exit-bound checks do not cover that one message. Any other top-level test in which the two rules differ, for example one in which a port whose link comes up after the PME_Turn_Off stays silent, fails the scoreboard's check.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
 * At the top level the output queue's ``o_cell_ready`` is never low after the first cycle of a reset, and no reorder buffer write waits for a bank, so those paths are covered by the unit tests only (two waived cover points).
 * The near-full reorder buffer tests depend on the placement rule (most free cells first, ties to the lower bank, counts two cycles old) to make writes wait. If the placement changes, ``test_writers_wait_near_full`` fails on its assertion that a write waited, which shows it.
 * The round-robin claimant is covered by the reorder buffer's testbench only. No proof covers the reservation accounting, and ``test_large_write_wait_bounded`` was not run on the design before it.
-* ``test_resets.test_release_every_role`` is an expected failure on the current design, which does not have the core reset tree yet. The core takes, counts and answers all 15 requests presented at edges e to e + 4 on the three ports at 4 ports, and ``o_hot_reset`` is low on the downstream and inter-switch ports at those edges. ``o_tx_valid`` is also high on ports that are in the middle of a TLP at the first edge at which ``i_rst_n`` is sampled low, against the Resets section of the interface specification. ``test_core_reset_inter_switch_peer`` leaves that one edge unchecked, because its traffic puts TLPs there by chance, and ``test_core_reset_alone`` checks it and met no leaving TLP there at seed 1.
 * ``test_errors.test_completion_to_missing_bridge_function`` is an expected failure on the current design. A completion from a downstream port to function 1 of another downstream bridge's device is consumed without an error, while the interface specification makes only function 0 a bridge, so it has no route and must be reported as an unexpected completion.
 * At full size on the simulator with seed 1, the output unit's assertion ``a_tlps_kept`` failed on port 0 during ``test_fan_in_mixed_sizes``, because a queue could hold more TLPs than its 16 descriptors when the reorder buffer refilled its flight places against a room one cycle old. The output queue now has 20 descriptors a queue and counts 16 in its room. ``test_tx.flight_refill_after_room_seen`` reproduces the case in the unit bench, and ``test_fan_in_mixed_sizes`` passes at seeds 1 to 3 with the fix.
-* The exit-bound checker cannot see the head of an output queue. It takes the oldest TLP that the model still expects at that egress in the same VC and class, which can differ from the switch's head when TLPs of several ingress ports meet. A cycle in which the real head lacks credits and the model's does not is then not counted as withheld.
+* The exit-bound checker cannot see the head of an output queue, so it counts a cycle as withheld when any TLP that may be at the head lacks its credits (Checkers, Exit bound). A large TLP that lacks data credits behind a head that has them therefore lengthens the allowance of every TLP of that egress, VC and class, and the check is looser than the bound there.
 * The peer of ``test_core_reset_inter_switch_peer`` holds its backlog after the restart until the bridges are configured again, so its first TLPs after the reset do not enter at edge e + 5. ``test_release_every_role`` sends one there on an inter-switch port whose link stays up.
 * ``test_traffic.test_core_reset_mid_traffic`` resets after a fixed 100 cycles and does not check that TLPs are inside the switch, unlike ``test_resets``.
 * The statistics counters' wrap and saturation are checked only in the management unit's test.
