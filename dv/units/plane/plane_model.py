@@ -63,6 +63,10 @@ class PlaneBench:
         self.enable = 1
         self.gap_prob = 0.0
         self.read_delay = READ_DELAY
+        # Where set, the read delay of a grant that follows a grant of the same input in the
+        # cycle before, as in an ingress reader whose descriptor fetch ahead needs a free cycle
+        self.back_to_back_delay = None
+        self.last_grant = [None] * ports
         # Chance per cycle that an output's skid FIFO passes a cell on and returns its credit
         self.credit_prob = [1.0] * ports
         # Where set, the output returns credits only in cycles that are a multiple of its period
@@ -198,7 +202,11 @@ class PlaneBench:
             assert len(self.granted[i]) < PLANE_GRANTS, f"cycle {t}: input {i} over {PLANE_GRANTS} grants"
             tlp = self.fifos[i][e].popleft()
             tlp.granted = t
-            tlp.ready_at = t + self.read_delay
+            delay = self.read_delay
+            if self.back_to_back_delay is not None and self.last_grant[i] == t - 1:
+                delay = self.back_to_back_delay
+            self.last_grant[i] = t
+            tlp.ready_at = t + delay
             wait = t - tlp.head_since
             self.max_wait = max(self.max_wait, wait)
             self.wait_by_input[i] = max(self.wait_by_input[i], wait)

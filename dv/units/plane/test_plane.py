@@ -3,7 +3,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
-from plane_model import MAX_TLP_CELLS, PlaneBench
+from plane_model import MAX_TLP_CELLS, PLANE_GRANTS, PlaneBench
 
 # Age after which a waiting request claims its input and output
 AGE_LIMIT = 63
@@ -458,3 +458,63 @@ async def small_tlp_throughput(dut):
     assert grants > 0.2 * bench.ports, f"plane issued only {grants:.2f} grants a cycle"
     assert swaps > 0, "no output was served out of grant order, the case was not reached"
     await bench.drain()
+
+
+def one_pair(src, dst, depth):
+    """Keep one input's queue for one output topped up with one-cell TLPs."""
+
+    def traffic(bench):
+        while len(bench.fifos[src][dst]) < depth:
+            bench.push(src, dst, 1)
+
+    return traffic
+
+
+async def pair_rate(bench, src, dst, cycles=600):
+    """Grants a cycle of one pair with back-to-back one-cell TLPs, and cells a cycle at its output."""
+    traffic = one_pair(src, dst, 6)
+    await bench.run(100, traffic)
+    before = bench.grants_by_input[src]
+    bench.start_window()
+    await bench.run(cycles, traffic)
+    grants = bench.grants_by_input[src] - before
+    await bench.drain()
+    return grants, grants / cycles
+
+
+@cocotb.test()
+async def one_pair_rate(dut):
+    """One input sends back-to-back one-cell TLPs to one output: a grant every cycle."""
+    bench = await start(dut, 15)
+    src, dst = 1, 2
+    bench.read_delay = 1
+    grants, rate = await pair_rate(bench, src, dst)
+    dut._log.info("one pair, first cell a cycle after the grant: %d grants in 600 cycles, %.2f a cycle",
+                  grants, rate)
+    assert grants >= 594, f"one pair reached only {grants} grants in 600 cycles"
+
+    # Report how the rate falls with the reader's delay; two granted TLPs per input cover a
+    # delay of one cycle only
+    for delay, back_to_back in ((2, None), (2, 3), (3, None)):
+        bench.read_delay = delay
+        bench.back_to_back_delay = back_to_back
+        grants, rate = await pair_rate(bench, src, dst)
+        dut._log.info("one pair, first cell %d cycles after the grant (%s after a grant in the cycle "
+                      "before): %d grants in 600 cycles, %.2f a cycle", delay,
+                      back_to_back if back_to_back is not None else delay, grants, rate)
+        assert grants >= int(600 * PLANE_GRANTS / (max(delay, back_to_back or 0) + 1)) - 6, \
+            f"one pair fell below {PLANE_GRANTS} TLPs per {delay + 1} cycles: {grants}"
+
+
+# Known issue: an input holds at most two granted TLPs until their last cells are taken, and
+# the ingress reader presents the first cell three cycles after a grant that follows a grant
+# in the cycle before, so one pair is capped at two TLPs in four cycles
+@cocotb.test(expect_fail=True)
+async def one_pair_rate_reader_delay(dut):
+    """One pair at one TLP a cycle with the ingress reader's delays (2, or 3 back to back)."""
+    bench = await start(dut, 16)
+    bench.read_delay = 2
+    bench.back_to_back_delay = 3
+    grants, rate = await pair_rate(bench, 1, 2)
+    dut._log.info("one pair with the reader's delays: %d grants in 600 cycles, %.2f a cycle", grants, rate)
+    assert grants >= 594, f"one pair reached only {grants} grants in 600 cycles"
