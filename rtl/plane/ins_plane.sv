@@ -3,7 +3,8 @@ module ins_plane
   import ins_pkg::*;
 #(
     parameter int NUM_PORTS = MAX_PORTS,
-    parameter int AGE_LIMIT = 63
+    parameter int AGE_LIMIT = 63,
+    parameter int GRANTS    = PLANE_GRANTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,9 +29,10 @@ module ins_plane
 
   // An input or output takes its next TLP once its current one has this many cells left
   localparam int LOOKAHEAD = 5;
-  localparam int SLOTS = PLANE_GRANTS;
+  localparam int SLOTS = GRANTS;
   localparam int COUNT_W = $clog2(SLOTS + 1);
   localparam int IDX_W = $clog2(NUM_PORTS);
+  localparam int AHEAD_W = $clog2(SLOTS * MAX_TLP_CELLS + 2);
 
   typedef struct packed {
     logic [IDX_W-1:0]    port;
@@ -88,16 +90,14 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_big;
   logic  [NUM_PORTS-1:0] early_in_big;
   logic  [NUM_PORTS-1:0] early_out_big;
-  logic  [NUM_PORTS-1:0] in_empty;
   logic  [NUM_PORTS-1:0] in_room;
-  logic  [NUM_PORTS-1:0] in_last;
   logic  [NUM_PORTS-1:0] in_next_room;
   logic  [NUM_PORTS-1:0] finish_due;
-  logic  [NUM_PORTS-1:0] out_empty;
   logic  [NUM_PORTS-1:0] out_room;
-  logic  [NUM_PORTS-1:0] out_last;
   logic  [NUM_PORTS-1:0] out_next_room;
   logic  [NUM_PORTS-1:0] out_finish_due;
+  logic  [  AHEAD_W-1:0] in_tail          [NUM_PORTS];
+  logic  [  AHEAD_W-1:0] out_tail         [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_early;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
@@ -121,6 +121,29 @@ module ins_plane
 
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
+
+  // Room for one more TLP, with the head's cells left and the cells of the TLPs behind it
+  function automatic logic room(input logic [COUNT_W-1:0] count, input logic decided,
+                                input logic [NCELLS_W-1:0] left, input logic [AHEAD_W-1:0] tail);
+    logic [COUNT_W:0] held;
+    logic [AHEAD_W:0] cells;
+    held  = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(decided);
+    cells = (AHEAD_W + 1)'(tail) + (AHEAD_W + 1)'(decided) +
+            ((count == '0) ? '0 : (AHEAD_W + 1)'(left));
+    return (held < (COUNT_W + 1)'(SLOTS)) &&
+           ((held == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
+  endfunction
+
+  // The same once the head finishes in this cycle
+  function automatic logic next_room(input logic [COUNT_W-1:0] count, input logic decided,
+                                     input logic [AHEAD_W-1:0] tail);
+    logic [COUNT_W:0] held;
+    logic [AHEAD_W:0] cells;
+    held  = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(decided) - 1'b1;
+    cells = (AHEAD_W + 1)'(tail) + (AHEAD_W + 1)'(decided);
+    return (held < (COUNT_W + 1)'(SLOTS)) &&
+           ((held == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
+  endfunction
 
   // Find connected inputs and outputs, registered from the next queue state. The last cell of a
   // TLP is known from the plane's own count, which keeps the reader's last flag off the
@@ -155,7 +178,7 @@ module ins_plane
       logic [IDX_W-1:0] second_src;
       first_src  = out_slot_r[e][0].port;
       second_src = out_slot_r[e][1].port;
-      swap[e] = !claims_held && (out_count_r[e] == COUNT_W'(SLOTS)) && !out_connected[e] &&
+      swap[e] = !claims_held && (out_count_r[e] >= COUNT_W'(2)) && !out_connected[e] &&
                 (in_count_r[second_src] != '0) && (in_slot_r[second_src][0].port == IDX_W'(e)) &&
                 !((in_count_r[first_src] != '0) && (in_slot_r[first_src][0].port == IDX_W'(e)));
     end
@@ -168,10 +191,10 @@ module ins_plane
       out_first = swap[p] ? out_slot_r[p][1].port : out_slot_r[p][0].port;
       for (int q = 0; q < NUM_PORTS; q++) begin
         in_head_now[p][q]   = (in_count_r[p] != '0) && (in_slot_r[p][0].port == IDX_W'(q));
-        in_head_next[p][q]  = (in_count_r[p] == COUNT_W'(SLOTS)) &&
+        in_head_next[p][q]  = (in_count_r[p] >= COUNT_W'(2)) &&
                               (in_slot_r[p][1].port == IDX_W'(q));
         out_head_now[p][q]  = (out_count_r[p] != '0) && (out_first == IDX_W'(q));
-        out_head_next[p][q] = (out_count_r[p] == COUNT_W'(SLOTS)) &&
+        out_head_next[p][q] = (out_count_r[p] >= COUNT_W'(2)) &&
                               (out_slot_r[p][1].port == IDX_W'(q));
       end
     end
@@ -286,34 +309,39 @@ module ins_plane
       end
     end
 
-    // Prepare both outcomes of a TLP finishing now from registers
+    // Prepare both outcomes of a TLP finishing now from registers. A port has room when its
+    // queue, with the decision being issued, stays below the grant limit, and is either empty
+    // or holds at most the look-ahead in cells. A decision counts as one cell here, and one
+    // larger than the look-ahead is refused later by the size test of the cycle.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_tail[p]  = '0;
+      out_tail[p] = '0;
+      for (int s = 1; s < SLOTS; s++) begin
+        if (in_count_r[p] > COUNT_W'(s)) begin
+          in_tail[p] = in_tail[p] + AHEAD_W'(in_slot_r[p][s].ncells);
+        end
+        if (out_count_r[p] > COUNT_W'(s)) begin
+          out_tail[p] = out_tail[p] + AHEAD_W'(out_slot_r[p][s].ncells);
+        end
+      end
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_empty[i]    = (in_count_r[i] == '0);
-      in_room[i]     = (in_count_r[i] == COUNT_W'(1)) && !decision[i] &&
-                       (in_left_r[i] <= NCELLS_W'(LOOKAHEAD));
-      in_last[i]     = (in_count_r[i] == COUNT_W'(1));
-      in_next_room[i] = (in_count_r[i] == COUNT_W'(2)) && !decision[i] &&
-                        (in_slot_r[i][1].ncells <= NCELLS_W'(LOOKAHEAD));
-      finish_due[i]  = connected[i] && (in_left_r[i] == NCELLS_W'(1));
+      in_room[i]      = room(in_count_r[i], decision[i], in_left_r[i], in_tail[i]);
+      in_next_room[i] = next_room(in_count_r[i], decision[i], in_tail[i]);
+      finish_due[i]   = connected[i] && (in_left_r[i] == NCELLS_W'(1));
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_empty[e]     = (out_count_r[e] == '0);
-      out_room[e]      = (out_count_r[e] == COUNT_W'(1)) && !out_granted[e] &&
-                         (out_left_r[e] <= NCELLS_W'(LOOKAHEAD));
-      out_last[e]      = (out_count_r[e] == COUNT_W'(1));
-      out_next_room[e] = (out_count_r[e] == COUNT_W'(2)) && !out_granted[e] &&
-                         (out_slot_r[e][1].ncells <= NCELLS_W'(LOOKAHEAD));
+      out_room[e]       = room(out_count_r[e], out_granted[e], out_left_r[e], out_tail[e]);
+      out_next_room[e]  = next_room(out_count_r[e], out_granted[e], out_tail[e]);
       out_finish_due[e] = out_connected[e] && has_credit[e] && (out_left_r[e] == NCELLS_W'(1));
     end
 
     // Exact eligibility of the cycle, for the final check of a decision
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_eligible[i] = finish[i] ? ((in_last[i] && !in_big[i]) || in_next_room[i]) :
-                                   ((in_empty[i] && !in_big[i]) || in_room[i]);
+      in_eligible[i] = (finish[i] ? in_next_room[i] : in_room[i]) && !in_big[i];
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_eligible[e] = out_finish[e] ? ((out_last[e] && !out_big[e]) || out_next_room[e]) :
-                                        ((out_empty[e] && !out_big[e]) || out_room[e]);
+      out_eligible[e] = (out_finish[e] ? out_next_room[e] : out_room[e]) && !out_big[e];
     end
 
     // Early eligibility for the matcher, from registers only. It expects a last cell that is
@@ -321,12 +349,10 @@ module ins_plane
     // from the request of the cycle before, which differs only when the same pair was granted
     // then. The final check drops a match that this guess allowed wrongly.
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_early[i] = finish_due[i] ? ((in_last[i] && !early_in_big[i]) || in_next_room[i]) :
-                                    ((in_empty[i] && !early_in_big[i]) || in_room[i]);
+      in_early[i] = (finish_due[i] ? in_next_room[i] : in_room[i]) && !early_in_big[i];
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_early[e] = out_finish_due[e] ? ((out_last[e] && !early_out_big[e]) || out_next_room[e]) :
-                                         ((out_empty[e] && !early_out_big[e]) || out_room[e]);
+      out_early[e] = (out_finish_due[e] ? out_next_room[e] : out_room[e]) && !early_out_big[e];
     end
 
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
@@ -417,15 +443,18 @@ module ins_plane
       in_count_nxt[i] = in_count_r[i];
       in_left_nxt[i]  = take[i] ? in_left_r[i] - 1'b1 : in_left_r[i];
       if (finish[i]) begin
-        in_slot_nxt[i][0] = in_slot_r[i][1];
-        in_count_nxt[i]   = in_count_r[i] - 1'b1;
-        in_left_nxt[i]    = in_slot_r[i][1].ncells;
+        for (int s = 0; s < SLOTS - 1; s++) begin
+          in_slot_nxt[i][s] = in_slot_r[i][s+1];
+        end
+        in_count_nxt[i] = in_count_r[i] - 1'b1;
+        in_left_nxt[i]  = in_slot_r[i][1].ncells;
       end
       if (o_grant[i]) begin
-        in_slot_nxt[i][in_count_nxt[i][0]] = '{
-            port: grant_idx[i],
-            ncells: i_req_cells[i][grant_idx[i]]
-        };
+        for (int s = 0; s < SLOTS; s++) begin
+          if (in_count_nxt[i] == COUNT_W'(s)) begin
+            in_slot_nxt[i][s] = '{port: grant_idx[i], ncells: i_req_cells[i][grant_idx[i]]};
+          end
+        end
         if (in_count_nxt[i] == '0) begin
           in_left_nxt[i] = i_req_cells[i][grant_idx[i]];
         end
@@ -442,12 +471,18 @@ module ins_plane
         out_left_nxt[e]    = out_slot_r[e][1].ncells;
       end
       if (out_finish[e]) begin
-        out_slot_nxt[e][0] = out_slot_r[e][1];
-        out_count_nxt[e]   = out_count_r[e] - 1'b1;
-        out_left_nxt[e]    = out_slot_r[e][1].ncells;
+        for (int s = 0; s < SLOTS - 1; s++) begin
+          out_slot_nxt[e][s] = out_slot_r[e][s+1];
+        end
+        out_count_nxt[e] = out_count_r[e] - 1'b1;
+        out_left_nxt[e]  = out_slot_r[e][1].ncells;
       end
       if (out_grant[e]) begin
-        out_slot_nxt[e][out_count_nxt[e][0]] = '{port: out_grant_src[e], ncells: out_grant_cells[e]};
+        for (int s = 0; s < SLOTS; s++) begin
+          if (out_count_nxt[e] == COUNT_W'(s)) begin
+            out_slot_nxt[e][s] = '{port: out_grant_src[e], ncells: out_grant_cells[e]};
+          end
+        end
         if (out_count_nxt[e] == '0) begin
           out_left_nxt[e] = out_grant_cells[e];
         end
@@ -502,10 +537,12 @@ module ins_plane
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
-          wait_vec_r[e][i] <= (i_req[i][e] ||
-                               (in_count_r[i] != '0 && in_slot_r[i][0].port == IDX_W'(e)) ||
-                               (in_count_r[i] == COUNT_W'(2) && in_slot_r[i][1].port == IDX_W'(e)))
-                              && !(connected[i] && in_dst[i] == IDX_W'(e));
+          logic held;
+          held = 1'b0;
+          for (int s = 0; s < SLOTS; s++) begin
+            held = held || (in_count_r[i] > COUNT_W'(s) && in_slot_r[i][s].port == IDX_W'(e));
+          end
+          wait_vec_r[e][i] <= (i_req[i][e] || held) && !(connected[i] && in_dst[i] == IDX_W'(e));
         end
         waiting_r[e] <= WAIT_W'($countones(wait_vec_r[e]));
       end

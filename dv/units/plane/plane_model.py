@@ -1,5 +1,6 @@
 """Ingress-buffer model and scoreboard for the crossbar plane."""
 import collections
+import os
 import random
 
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -10,7 +11,8 @@ WAIT_W = 5
 CELL_DATA_W = 256
 META_W = 49
 CELL_BITS = 3 + META_W + CELL_DATA_W
-PLANE_GRANTS = 2
+# Granted TLPs per input, 2 unless the bench is built with another GRANTS
+PLANE_GRANTS = int(os.environ.get("PLANE_GRANTS", "2"))
 # Credits per output, one per entry of the reorder buffer's skid FIFO
 PLANE_CREDITS = 5
 MAX_TLP_CELLS = 9

@@ -3,6 +3,7 @@ module tb_plane
   import ins_pkg::*;
 #(
     parameter  int NUM_PORTS = MAX_PORTS,
+    parameter  int GRANTS    = PLANE_GRANTS,
     localparam int CELL_BITS = $bits(cell_t)
 ) (
     input  logic                                    i_clk,
@@ -40,7 +41,8 @@ module tb_plane
   end
 
   ins_plane #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .GRANTS   (GRANTS)
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -502,14 +502,15 @@ async def one_pair_rate(dut):
         dut._log.info("one pair, first cell %d cycles after the grant (%s after a grant in the cycle "
                       "before): %d grants in 600 cycles, %.2f a cycle", delay,
                       back_to_back if back_to_back is not None else delay, grants, rate)
-        assert grants >= int(600 * PLANE_GRANTS / (max(delay, back_to_back or 0) + 1)) - 6, \
-            f"one pair fell below {PLANE_GRANTS} TLPs per {delay + 1} cycles: {grants}"
+        floor = min(600, 600 * PLANE_GRANTS // (max(delay, back_to_back or 0) + 1)) - 6
+        assert grants >= floor, f"one pair fell below {floor} grants in 600 cycles: {grants}"
 
 
 # Known issue: an input holds at most two granted TLPs until their last cells are taken, and
 # the ingress reader presents the first cell three cycles after a grant that follows a grant
-# in the cycle before, so one pair is capped at two TLPs in four cycles
-@cocotb.test(expect_fail=True)
+# in the cycle before, so one pair is capped below one TLP a cycle. Four granted TLPs per
+# input cover a delay of three cycles.
+@cocotb.test(expect_fail=PLANE_GRANTS < 4)
 async def one_pair_rate_reader_delay(dut):
     """One pair at one TLP a cycle with the ingress reader's delays (2, or 3 back to back)."""
     bench = await start(dut, 16)
