@@ -35,9 +35,11 @@ including t-1. In reset the plane grants nothing and ``o_cell_ready`` is low.
 Granted TLPs
 ------------
 
-Every input keeps a queue of at most ``PLANE_GRANTS`` (2) granted TLPs that
-have not yet delivered their last cell, and every output a queue of at most two
-TLPs assigned to it. An input queue is in grant order, because the ingress
+Every input keeps a queue of at most ``GRANTS`` granted TLPs that have not yet
+delivered their last cell, and every output a queue of at most ``GRANTS`` TLPs
+assigned to it. ``GRANTS`` is a parameter of the plane that defaults to the
+package's ``PLANE_GRANTS`` (2), the number of granted TLPs that an ingress
+reader can hold. An input queue is in grant order, because the ingress
 reader streams its TLPs in that order. Input ``i`` is connected to output ``e``
 when the oldest TLP of ``i`` goes to ``e`` and is also the head TLP of ``e``.
 Only then is ``o_cell_ready[i]`` high. The TLP leaves both queues with the cell
@@ -45,7 +47,7 @@ that has ``last`` set, and the next TLP of either port can be connected in the
 following cycle.
 
 An output queue is in grant order too, except for one swap. When an output
-holds two TLPs, its head is not connected, the input of the second TLP is
+holds two TLPs or more, its head is not connected, the input of the second TLP is
 waiting for this output and the input of the head is not, the two change
 places and the second TLP is connected in the next cycle. A head that is not
 connected has sent no cell, so a swap never splits a TLP, and two TLPs of one
@@ -59,11 +61,15 @@ output it is either the head, and so connected, or it waits behind a TLP that a
 swap moved ahead. That TLP heads its own input, because it was swapped only
 while its input waited for this output, so it is connected.
 
-A port is eligible for a new TLP when its queue is empty, or holds one TLP with
-at most ``LOOKAHEAD`` (5) cells left. The count includes the decision being
-issued in the same cycle and any TLP that finishes in it. A decision counts
-even when it is dropped at issue (below), which costs the port at most one
-cycle of eligibility.
+A port is eligible for a new TLP when its queue holds fewer than ``GRANTS``
+TLPs and is either empty or holds at most ``LOOKAHEAD`` (5) cells: the cells
+left of its head and every cell of the TLPs behind it. The queue includes the
+decision being issued in the same cycle, as one cell, and leaves out any TLP
+that finishes in it. A decision larger than ``LOOKAHEAD`` is refused unless
+the port is otherwise empty. With two grants this is the rule that a port takes
+its next TLP when it is empty or holds one TLP with at most five cells left. A
+decision counts even when it is dropped at issue (below), which costs the port
+at most one cycle of eligibility.
 
 Eligibility is computed twice. The early value uses registers only. It
 expects the last cell of a connection to be taken when it is due, on the input
@@ -108,7 +114,9 @@ the first iteration a pair that is being granted stays a candidate only if its
 input has no other candidate. A decision whose request has gone in
 the issue cycle is dropped, which happens when the grant of the cycle before
 emptied the FIFO. One pair can thus be granted in consecutive cycles while its
-FIFO holds more TLPs, and an input can start a new TLP every cycle.
+FIFO holds more TLPs, and an input can start a new TLP every cycle while the
+reader presents each first cell within ``GRANTS - 1`` cycles of its grant
+(see the verification figures).
 
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
@@ -187,17 +195,18 @@ Term         Meaning
 ``A``        ``AGE_LIMIT`` (63)
 ``R``        Longest interval between two cells of a connection that is not
              waiting for its last cell, set by output credits and reader gaps
-``D``        Longest time a claim is held, ``2 × N × L × R + 3``
+``G``        ``GRANTS``, granted TLPs per input (2)
+``D``        Longest time a claim is held, ``G × N × L × R + 3``
 ``F``        Longest frame, ``(2 × N − 1) × D + 3 × N × N``
 ``W``        Longest wait at the head of a ready FIFO, ``A + 2 × F + 2``
 ============ ==================================================================
 
-A claim first held in cycle c is granted by c + D. At most two TLPs per input
-are granted and unfinished at c, so at most 2N in the plane. No output swaps
+A claim first held in cycle c is granted by c + D. At most G TLPs per input
+are granted and unfinished at c, so at most GN in the plane. No output swaps
 from c on, and a TLP that a swap moved ahead earlier was granted before c. So
 the oldest of these TLPs that has not finished is either connected, or waits
 behind one of them that is connected, and one of them delivers a cell at least
-every R cycles. Every TLP granted before c has therefore finished by c + 2NLR. The claimed ports take no other
+every R cycles. Every TLP granted before c has therefore finished by c + GNLR. The claimed ports take no other
 TLP meanwhile, so they are then empty and eligible, the claimed pair is the only
 candidate of both, and its grant is issued within three more cycles.
 
@@ -213,6 +222,8 @@ A request that reaches the head of its ready FIFO in cycle h is aged by h + A,
 waits at most F for the open frame to end, joins the next frame in the cycle
 after, and is granted within F of its start. Every TLP at the head of its ready
 FIFO is therefore granted within W cycles:
+
+The figures below are for two grants per input.
 
 ============ =========== =========== =========== ============
 Ports        D (R = 1)   F (R = 1)   W (R = 1)   W (R = 3)
@@ -252,7 +263,7 @@ Constants
 ==================== ====== =================================================
 Name                 Value  Meaning
 ==================== ====== =================================================
-``PLANE_GRANTS``     2      Granted TLPs per input not yet finished
+``GRANTS``           2      Granted TLPs per port not yet finished, from ``PLANE_GRANTS``
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
 ``PLANE_CREDITS``    5      Credits per output after reset
@@ -306,6 +317,12 @@ Test                       What it checks
 ``small_tlp_throughput``   Sixteen inputs with 1- and 3-cell TLPs to random outputs, 4 queued per
                            input, random credits; prints grants and cells a cycle and the number of
                            swaps, and compares with the 5.3 grants a cycle of the 64-byte read run
+``one_pair_rate``          One input sends back-to-back one-cell TLPs to one output: a grant every
+                           cycle with the first cell a cycle after the grant, then the rate at read
+                           delays of 2 and 3 against ``GRANTS`` TLPs per delay plus one cycles
+``one_pair_rate_reader_``  The same pair with the ingress reader's delay of a one-cell stream (3
+``delay``                  cycles) against one TLP a cycle. Expected to fail with two grants per
+                           input
 ========================== =========================================================================
 
 Figures measured by ``make test`` on the simulator and on Verilator (seed 1):
@@ -326,11 +343,23 @@ Sixteen inputs on one output, longest wait      117 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
 One-cell TLPs, one output per input             598 grants in 600 cycles per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
+One pair, one-cell TLPs, read delay 1           1.00 grants per cycle
+One pair, read delay 2                          0.67 grants per cycle
+One pair, read delay 2, 3 after a grant         0.60 grants per cycle
+One pair, read delay 3                          0.50 grants per cycle
 =============================================== ===================================
 
-With a read delay of two cycles, two granted TLPs per input do not cover the
-time from grant to first cell, so one-cell TLPs reach two in three cycles per
-input on one plane.
+A TLP holds its place in the input queue from its grant until its last cell
+is taken, and the plane sees that cell a cycle after it is taken. With a read
+delay of d cycles, one input therefore reaches ``GRANTS / (d + 1)`` one-cell
+TLPs a cycle on one plane, two in three cycles for d = 2. The ingress reader
+presents the first cell three cycles after a grant whose metadata was not
+fetched ahead, which at the top level is every grant of a one-cell stream, so
+one stream of one-cell TLPs leaves at half a TLP a cycle there. Built with
+``GRANTS`` = 4 (``-GGRANTS=4`` and ``PLANE_GRANTS=4`` in the environment), the
+testbench passed at 4 ports, and one pair reached 1.00 grants a cycle at every
+read delay up to three, but the ingress reader holds only two granted TLPs, so
+the switch builds the plane with two.
 
 In the saturated runs, 17% to 32% of the inputs and 23% to 26% of the outputs
 are idle in a cycle while a request waits for them. A connection lasts a whole

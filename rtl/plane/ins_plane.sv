@@ -122,27 +122,31 @@ module ins_plane
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
 
-  // Room for one more TLP, with the head's cells left and the cells of the TLPs behind it
+  // Room for one more TLP, with the head's cells left and the cells of the TLPs behind it.
+  // Both outcomes of a decision in issue are worked out from the queue alone, and the
+  // decision, which comes from a wide OR over the matcher's pairs, only selects one.
   function automatic logic room(input logic [COUNT_W-1:0] count, input logic decided,
                                 input logic [NCELLS_W-1:0] left, input logic [AHEAD_W-1:0] tail);
-    logic [COUNT_W:0] held;
     logic [AHEAD_W:0] cells;
-    held  = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(decided);
-    cells = (AHEAD_W + 1)'(tail) + (AHEAD_W + 1)'(decided) +
-            ((count == '0) ? '0 : (AHEAD_W + 1)'(left));
-    return (held < (COUNT_W + 1)'(SLOTS)) &&
-           ((held == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
+    logic             alone;
+    logic             with_decision;
+    cells         = (AHEAD_W + 1)'(tail) + ((count == '0) ? '0 : (AHEAD_W + 1)'(left));
+    alone         = (count < COUNT_W'(SLOTS)) &&
+                    ((count == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
+    with_decision = (count < COUNT_W'(SLOTS - 1)) &&
+                    (cells <= (AHEAD_W + 1)'(LOOKAHEAD - 1));
+    return decided ? with_decision : alone;
   endfunction
 
   // The same once the head finishes in this cycle
   function automatic logic next_room(input logic [COUNT_W-1:0] count, input logic decided,
                                      input logic [AHEAD_W-1:0] tail);
-    logic [COUNT_W:0] held;
-    logic [AHEAD_W:0] cells;
-    held  = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(decided) - 1'b1;
-    cells = (AHEAD_W + 1)'(tail) + (AHEAD_W + 1)'(decided);
-    return (held < (COUNT_W + 1)'(SLOTS)) &&
-           ((held == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
+    logic alone;
+    logic with_decision;
+    alone         = (count <= COUNT_W'(SLOTS)) &&
+                    ((count == COUNT_W'(1)) || (tail <= AHEAD_W'(LOOKAHEAD)));
+    with_decision = (count <= COUNT_W'(SLOTS - 1)) && (tail <= AHEAD_W'(LOOKAHEAD - 1));
+    return decided ? with_decision : alone;
   endfunction
 
   // Find connected inputs and outputs, registered from the next queue state. The last cell of a

@@ -507,15 +507,13 @@ async def one_pair_rate(dut):
 
 
 # Known issue: an input holds at most two granted TLPs until their last cells are taken, and
-# the ingress reader presents the first cell three cycles after a grant that follows a grant
-# in the cycle before, so one pair is capped below one TLP a cycle. Four granted TLPs per
-# input cover a delay of three cycles.
+# the ingress reader presents the first cell of a one-cell stream three cycles after its grant,
+# so one pair is capped at half a TLP a cycle. Four granted TLPs per input cover that delay.
 @cocotb.test(expect_fail=PLANE_GRANTS < 4)
 async def one_pair_rate_reader_delay(dut):
-    """One pair at one TLP a cycle with the ingress reader's delays (2, or 3 back to back)."""
+    """One pair at one TLP a cycle with the ingress reader's delay of three cycles."""
     bench = await start(dut, 16)
-    bench.read_delay = 2
-    bench.back_to_back_delay = 3
+    bench.read_delay = 3
     grants, rate = await pair_rate(bench, 1, 2)
     dut._log.info("one pair with the reader's delays: %d grants in 600 cycles, %.2f a cycle", grants, rate)
     assert grants >= 594, f"one pair reached only {grants} grants in 600 cycles"
