@@ -96,8 +96,14 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_room;
   logic  [NUM_PORTS-1:0] out_next_room;
   logic  [NUM_PORTS-1:0] out_finish_due;
-  logic  [  AHEAD_W-1:0] in_tail          [NUM_PORTS];
-  logic  [  AHEAD_W-1:0] out_tail         [NUM_PORTS];
+  logic  [    SLOTS:0] in_fit           [NUM_PORTS];
+  logic  [    SLOTS:0] in_fit_less      [NUM_PORTS];
+  logic  [    SLOTS:0] in_next_fit      [NUM_PORTS];
+  logic  [    SLOTS:0] in_next_fit_less [NUM_PORTS];
+  logic  [    SLOTS:0] out_fit          [NUM_PORTS];
+  logic  [    SLOTS:0] out_fit_less     [NUM_PORTS];
+  logic  [    SLOTS:0] out_next_fit     [NUM_PORTS];
+  logic  [    SLOTS:0] out_next_fit_less[NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_early;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
@@ -121,33 +127,6 @@ module ins_plane
 
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
-
-  // Room for one more TLP, with the head's cells left and the cells of the TLPs behind it.
-  // Both outcomes of a decision in issue are worked out from the queue alone, and the
-  // decision, which comes from a wide OR over the matcher's pairs, only selects one.
-  function automatic logic room(input logic [COUNT_W-1:0] count, input logic decided,
-                                input logic [NCELLS_W-1:0] left, input logic [AHEAD_W-1:0] tail);
-    logic [AHEAD_W:0] cells;
-    logic             alone;
-    logic             with_decision;
-    cells         = (AHEAD_W + 1)'(tail) + ((count == '0) ? '0 : (AHEAD_W + 1)'(left));
-    alone         = (count < COUNT_W'(SLOTS)) &&
-                    ((count == '0) || (cells <= (AHEAD_W + 1)'(LOOKAHEAD)));
-    with_decision = (count < COUNT_W'(SLOTS - 1)) &&
-                    (cells <= (AHEAD_W + 1)'(LOOKAHEAD - 1));
-    return decided ? with_decision : alone;
-  endfunction
-
-  // The same once the head finishes in this cycle
-  function automatic logic next_room(input logic [COUNT_W-1:0] count, input logic decided,
-                                     input logic [AHEAD_W-1:0] tail);
-    logic alone;
-    logic with_decision;
-    alone         = (count <= COUNT_W'(SLOTS)) &&
-                    ((count == COUNT_W'(1)) || (tail <= AHEAD_W'(LOOKAHEAD)));
-    with_decision = (count <= COUNT_W'(SLOTS - 1)) && (tail <= AHEAD_W'(LOOKAHEAD - 1));
-    return decided ? with_decision : alone;
-  endfunction
 
   // Find connected inputs and outputs, registered from the next queue state. The last cell of a
   // TLP is known from the plane's own count, which keeps the reader's last flag off the
@@ -315,28 +294,55 @@ module ins_plane
 
     // Prepare both outcomes of a TLP finishing now from registers. A port has room when its
     // queue, with the decision being issued, stays below the grant limit, and is either empty
-    // or holds at most the look-ahead in cells. A decision counts as one cell here, and one
-    // larger than the look-ahead is refused later by the size test of the cycle.
+    // or holds at most the look-ahead in cells. The decision counts as one cell here, and one
+    // larger than the look-ahead is refused by the size test of the cycle. The cell sums are
+    // compared for every queue length, so that the count and the decision only select.
     for (int p = 0; p < NUM_PORTS; p++) begin
-      in_tail[p]  = '0;
-      out_tail[p] = '0;
-      for (int s = 1; s < SLOTS; s++) begin
-        if (in_count_r[p] > COUNT_W'(s)) begin
-          in_tail[p] = in_tail[p] + AHEAD_W'(in_slot_r[p][s].ncells);
+      logic [AHEAD_W-1:0] in_sum;
+      logic [AHEAD_W-1:0] out_sum;
+      in_sum  = '0;
+      out_sum = '0;
+      in_fit[p][0]            = 1'b1;
+      in_fit_less[p][0]       = 1'b1;
+      in_next_fit[p][0]       = 1'b1;
+      in_next_fit_less[p][0]  = 1'b1;
+      out_fit[p][0]           = 1'b1;
+      out_fit_less[p][0]      = 1'b1;
+      out_next_fit[p][0]      = 1'b1;
+      out_next_fit_less[p][0] = 1'b1;
+      for (int k = 1; k <= SLOTS; k++) begin
+        if (k > 1) begin
+          in_sum  = in_sum + AHEAD_W'(in_slot_r[p][k-1].ncells);
+          out_sum = out_sum + AHEAD_W'(out_slot_r[p][k-1].ncells);
         end
-        if (out_count_r[p] > COUNT_W'(s)) begin
-          out_tail[p] = out_tail[p] + AHEAD_W'(out_slot_r[p][s].ncells);
-        end
+        in_next_fit[p][k]       = (k == 1) || (in_sum <= AHEAD_W'(LOOKAHEAD));
+        in_next_fit_less[p][k]  = (in_sum <= AHEAD_W'(LOOKAHEAD - 1));
+        out_next_fit[p][k]      = (k == 1) || (out_sum <= AHEAD_W'(LOOKAHEAD));
+        out_next_fit_less[p][k] = (out_sum <= AHEAD_W'(LOOKAHEAD - 1));
+        in_fit[p][k]            = (k < SLOTS) &&
+                                  ((in_sum + AHEAD_W'(in_left_r[p])) <= AHEAD_W'(LOOKAHEAD));
+        in_fit_less[p][k]       = ((in_sum + AHEAD_W'(in_left_r[p])) <= AHEAD_W'(LOOKAHEAD - 1));
+        out_fit[p][k]           = (k < SLOTS) &&
+                                  ((out_sum + AHEAD_W'(out_left_r[p])) <= AHEAD_W'(LOOKAHEAD));
+        out_fit_less[p][k]      = ((out_sum + AHEAD_W'(out_left_r[p])) <= AHEAD_W'(LOOKAHEAD - 1));
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_room[i]      = room(in_count_r[i], decision[i], in_left_r[i], in_tail[i]);
-      in_next_room[i] = next_room(in_count_r[i], decision[i], in_tail[i]);
+      in_room[i]      = decision[i] ?
+                        (in_count_r[i] < COUNT_W'(SLOTS - 1)) && in_fit_less[i][in_count_r[i]] :
+                        in_fit[i][in_count_r[i]];
+      in_next_room[i] = decision[i] ?
+                        (in_count_r[i] < COUNT_W'(SLOTS)) && in_next_fit_less[i][in_count_r[i]] :
+                        in_next_fit[i][in_count_r[i]];
       finish_due[i]   = connected[i] && (in_left_r[i] == NCELLS_W'(1));
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_room[e]       = room(out_count_r[e], out_granted[e], out_left_r[e], out_tail[e]);
-      out_next_room[e]  = next_room(out_count_r[e], out_granted[e], out_tail[e]);
+      out_room[e]       = out_granted[e] ?
+                          (out_count_r[e] < COUNT_W'(SLOTS - 1)) && out_fit_less[e][out_count_r[e]] :
+                          out_fit[e][out_count_r[e]];
+      out_next_room[e]  = out_granted[e] ?
+                          (out_count_r[e] < COUNT_W'(SLOTS)) && out_next_fit_less[e][out_count_r[e]] :
+                          out_next_fit[e][out_count_r[e]];
       out_finish_due[e] = out_connected[e] && has_credit[e] && (out_left_r[e] == NCELLS_W'(1));
     end
 
