@@ -286,10 +286,11 @@ cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
 flight. Every test drains the plane and checks that every TLP was delivered.
-The tests run with 16 ports under ``make test``. They also passed at 4 ports
-on the simulator and on Verilator, run by hand with ``NUM_PORTS=4`` in the
-environment and ``-GNUM_PORTS=4`` as an extra argument of
-``tools/cocotb_sim.sh``. ``make test`` does not run that size.
+The tests run with 16 ports and two grants per input under ``make test``. You
+can run them at 4 ports on Verilator with ``NUM_PORTS=4`` in the environment
+and ``-GNUM_PORTS=4`` as an extra argument of ``tools/cocotb_sim.sh``, and
+with four grants per input by adding ``PLANE_GRANTS=4`` and ``-GGRANTS=4``.
+Both passed at 4 ports on Verilator. ``make test`` runs neither.
 
 ========================== =========================================================================
 Test                       What it checks
@@ -320,8 +321,8 @@ Test                       What it checks
 ``one_pair_rate``          One input sends back-to-back one-cell TLPs to one output: a grant every
                            cycle with the first cell a cycle after the grant, then the rate at read
                            delays of 2 and 3 against ``GRANTS`` TLPs per delay plus one cycles
-``one_pair_rate_reader_``  The same pair with the ingress reader's delay of a one-cell stream (3
-``delay``                  cycles) against one TLP a cycle. Expected to fail with two grants per
+``one_pair_reader_delay``  The same pair with the ingress reader's delay of a one-cell stream (3
+                           cycles) against one TLP a cycle. Expected to fail with two grants per
                            input
 ========================== =========================================================================
 

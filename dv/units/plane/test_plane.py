@@ -510,7 +510,7 @@ async def one_pair_rate(dut):
 # the ingress reader presents the first cell of a one-cell stream three cycles after its grant,
 # so one pair is capped at half a TLP a cycle. Four granted TLPs per input cover that delay.
 @cocotb.test(expect_fail=PLANE_GRANTS < 4)
-async def one_pair_rate_reader_delay(dut):
+async def one_pair_reader_delay(dut):
     """One pair at one TLP a cycle with the ingress reader's delay of three cycles."""
     bench = await start(dut, 16)
     bench.read_delay = 3
