@@ -334,12 +334,12 @@ Case                                            Result
 Permutation of 9-cell streams                   1.00 cells per cycle on every output
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
 Uniform outputs, every input saturated, 9 cells 0.90 cells per cycle per output
-Saturated, 2 TLPs queued per input, 9 cells     10.90 cells per cycle on the plane
-Saturated, 4 TLPs queued per input, 9 cells     12.59 cells per cycle on the plane
-Saturated, 8 TLPs queued per input, 9 cells     13.28 cells per cycle on the plane
-1- and 3-cell TLPs, 4 queued per input          4.90 grants and 9.75 cells per cycle
+Saturated, 2 TLPs queued per input, 9 cells     10.62 cells per cycle on the plane
+Saturated, 4 TLPs queued per input, 9 cells     12.08 cells per cycle on the plane
+Saturated, 8 TLPs queued per input, 9 cells     12.96 cells per cycle on the plane
+1- and 3-cell TLPs, 4 queued per input          4.79 grants and 9.56 cells per cycle
 Review case, worst wait                         74 cycles
-Review case, credits every third cycle, worst   91 cycles
+Review case, credits every third cycle, worst   80 cycles
 Sixteen inputs on one output, longest wait      117 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
 One-cell TLPs, one output per input             598 grants in 600 cycles per input
@@ -362,8 +362,9 @@ testbench passed at 4 ports, and one pair reached 1.00 grants a cycle at every
 read delay up to three, but the ingress reader holds only two granted TLPs, so
 the switch builds the plane with two.
 
-In the saturated runs, 17% to 32% of the inputs and 23% to 26% of the outputs
-are idle in a cycle while a request waits for them. A connection lasts a whole
+The plane of the revision before the grant limit became a parameter gave the
+same figures on Verilator. In the saturated runs, 19% to 34% of the inputs and
+23% to 26% of the outputs are idle in a cycle while a request waits for them. A connection lasts a whole
 TLP, so an input or output that finishes first waits for the other port of its
 next pair. Neither a longer look-ahead (7 cells) nor a first iteration that
 prefers pairs whose TLPs end together changed the figures by more than the
