@@ -360,7 +360,12 @@ one stream of one-cell TLPs leaves at half a TLP a cycle there. Built with
 ``GRANTS`` = 4 (``-GGRANTS=4`` and ``PLANE_GRANTS=4`` in the environment), the
 testbench passed at 4 ports, and one pair reached 1.00 grants a cycle at every
 read delay up to three, but the ingress reader holds only two granted TLPs, so
-the switch builds the plane with two.
+the switch builds the plane with two. Synthesized alone at full size with
+``GRANTS`` = 4 (the synthesis script of ``make synth-unit`` with ``GRANTS=4``
+as a parameter), the plane holds 15,635 flop bits and misses 2.5 ns by 32.3 ps,
+on the path from the sizes of the queued TLPs through the early eligibility to
+the first iteration. A running count of each port's queued cells would take
+the sums off that path.
 
 The plane of the revision before the grant limit became a parameter gave the
 same figures on Verilator. In the saturated runs, 19% to 34% of the inputs and
