@@ -35,9 +35,11 @@ including t-1. In reset the plane grants nothing and ``o_cell_ready`` is low.
 Granted TLPs
 ------------
 
-Every input keeps a queue of at most ``PLANE_GRANTS`` (2) granted TLPs that
-have not yet delivered their last cell, and every output a queue of at most two
-TLPs assigned to it. An input queue is in grant order, because the ingress
+Every input keeps a queue of at most ``GRANTS`` granted TLPs that have not yet
+delivered their last cell, and every output a queue of at most ``GRANTS`` TLPs
+assigned to it. ``GRANTS`` is a parameter of the plane that defaults to the
+package's ``PLANE_GRANTS`` (2), the number of granted TLPs that an ingress
+reader can hold. An input queue is in grant order, because the ingress
 reader streams its TLPs in that order. Input ``i`` is connected to output ``e``
 when the oldest TLP of ``i`` goes to ``e`` and is also the head TLP of ``e``.
 Only then is ``o_cell_ready[i]`` high. The TLP leaves both queues with the cell
@@ -45,7 +47,7 @@ that has ``last`` set, and the next TLP of either port can be connected in the
 following cycle.
 
 An output queue is in grant order too, except for one swap. When an output
-holds two TLPs, its head is not connected, the input of the second TLP is
+holds two TLPs or more, its head is not connected, the input of the second TLP is
 waiting for this output and the input of the head is not, the two change
 places and the second TLP is connected in the next cycle. A head that is not
 connected has sent no cell, so a swap never splits a TLP, and two TLPs of one
@@ -59,11 +61,15 @@ output it is either the head, and so connected, or it waits behind a TLP that a
 swap moved ahead. That TLP heads its own input, because it was swapped only
 while its input waited for this output, so it is connected.
 
-A port is eligible for a new TLP when its queue is empty, or holds one TLP with
-at most ``LOOKAHEAD`` (5) cells left. The count includes the decision being
-issued in the same cycle and any TLP that finishes in it. A decision counts
-even when it is dropped at issue (below), which costs the port at most one
-cycle of eligibility.
+A port is eligible for a new TLP when its queue holds fewer than ``GRANTS``
+TLPs and is either empty or holds at most ``LOOKAHEAD`` (5) cells: the cells
+left of its head and every cell of the TLPs behind it. The queue includes the
+decision being issued in the same cycle, as one cell, and leaves out any TLP
+that finishes in it. A decision larger than ``LOOKAHEAD`` is refused unless
+the port is otherwise empty. With two grants this is the rule that a port takes
+its next TLP when it is empty or holds one TLP with at most five cells left. A
+decision counts even when it is dropped at issue (below), which costs the port
+at most one cycle of eligibility.
 
 Eligibility is computed twice. The early value uses registers only. It
 expects the last cell of a connection to be taken when it is due, on the input
@@ -108,7 +114,9 @@ the first iteration a pair that is being granted stays a candidate only if its
 input has no other candidate. A decision whose request has gone in
 the issue cycle is dropped, which happens when the grant of the cycle before
 emptied the FIFO. One pair can thus be granted in consecutive cycles while its
-FIFO holds more TLPs, and an input can start a new TLP every cycle.
+FIFO holds more TLPs, and an input can start a new TLP every cycle while the
+reader presents each first cell within ``GRANTS - 1`` cycles of its grant
+(see the verification figures).
 
 Cells pass through an input register and an output register, so a cell taken
 in cycle t appears on ``o_cell`` in cycle t+2. The latency is fixed.
@@ -187,17 +195,18 @@ Term         Meaning
 ``A``        ``AGE_LIMIT`` (63)
 ``R``        Longest interval between two cells of a connection that is not
              waiting for its last cell, set by output credits and reader gaps
-``D``        Longest time a claim is held, ``2 × N × L × R + 3``
+``G``        ``GRANTS``, granted TLPs per input (2)
+``D``        Longest time a claim is held, ``G × N × L × R + 3``
 ``F``        Longest frame, ``(2 × N − 1) × D + 3 × N × N``
 ``W``        Longest wait at the head of a ready FIFO, ``A + 2 × F + 2``
 ============ ==================================================================
 
-A claim first held in cycle c is granted by c + D. At most two TLPs per input
-are granted and unfinished at c, so at most 2N in the plane. No output swaps
+A claim first held in cycle c is granted by c + D. At most G TLPs per input
+are granted and unfinished at c, so at most GN in the plane. No output swaps
 from c on, and a TLP that a swap moved ahead earlier was granted before c. So
 the oldest of these TLPs that has not finished is either connected, or waits
 behind one of them that is connected, and one of them delivers a cell at least
-every R cycles. Every TLP granted before c has therefore finished by c + 2NLR. The claimed ports take no other
+every R cycles. Every TLP granted before c has therefore finished by c + GNLR. The claimed ports take no other
 TLP meanwhile, so they are then empty and eligible, the claimed pair is the only
 candidate of both, and its grant is issued within three more cycles.
 
@@ -213,6 +222,8 @@ A request that reaches the head of its ready FIFO in cycle h is aged by h + A,
 waits at most F for the open frame to end, joins the next frame in the cycle
 after, and is granted within F of its start. Every TLP at the head of its ready
 FIFO is therefore granted within W cycles:
+
+The figures below are for two grants per input.
 
 ============ =========== =========== =========== ============
 Ports        D (R = 1)   F (R = 1)   W (R = 1)   W (R = 3)
@@ -252,7 +263,7 @@ Constants
 ==================== ====== =================================================
 Name                 Value  Meaning
 ==================== ====== =================================================
-``PLANE_GRANTS``     2      Granted TLPs per input not yet finished
+``GRANTS``           2      Granted TLPs per port not yet finished, from ``PLANE_GRANTS``
 ``LOOKAHEAD``        5      Cells left when a port takes its next TLP
 ``AGE_LIMIT``        63     Cycles a request waits before it is aged
 ``PLANE_CREDITS``    5      Credits per output after reset
@@ -275,10 +286,11 @@ cycles later, checks that each output carries one TLP at a time in order per
 input, that grants follow the request and queue limits, that nothing is granted
 while the enable is low, and that ``o_idle`` is low while anything is in
 flight. Every test drains the plane and checks that every TLP was delivered.
-The tests run with 16 ports under ``make test``. They also passed at 4 ports
-on the simulator and on Verilator, run by hand with ``NUM_PORTS=4`` in the
-environment and ``-GNUM_PORTS=4`` as an extra argument of
-``tools/cocotb_sim.sh``. ``make test`` does not run that size.
+The tests run with 16 ports and two grants per input under ``make test``. You
+can run them at 4 ports on Verilator with ``NUM_PORTS=4`` in the environment
+and ``-GNUM_PORTS=4`` as an extra argument of ``tools/cocotb_sim.sh``, and
+with four grants per input by adding ``PLANE_GRANTS=4`` and ``-GGRANTS=4``.
+Both passed at 4 ports on Verilator. ``make test`` runs neither.
 
 ========================== =========================================================================
 Test                       What it checks
@@ -306,6 +318,12 @@ Test                       What it checks
 ``small_tlp_throughput``   Sixteen inputs with 1- and 3-cell TLPs to random outputs, 4 queued per
                            input, random credits; prints grants and cells a cycle and the number of
                            swaps, and compares with the 5.3 grants a cycle of the 64-byte read run
+``one_pair_rate``          One input sends back-to-back one-cell TLPs to one output: a grant every
+                           cycle with the first cell a cycle after the grant, then the rate at read
+                           delays of 2 and 3 against ``GRANTS`` TLPs per delay plus one cycles
+``one_pair_reader_delay``  The same pair with the ingress reader's delay of a one-cell stream (3
+                           cycles) against one TLP a cycle. Expected to fail with two grants per
+                           input
 ========================== =========================================================================
 
 Figures measured by ``make test`` on the simulator and on Verilator (seed 1):
@@ -316,24 +334,42 @@ Case                                            Result
 Permutation of 9-cell streams                   1.00 cells per cycle on every output
 Two inputs crossing over two outputs            1.00 cells per cycle on both outputs
 Uniform outputs, every input saturated, 9 cells 0.90 cells per cycle per output
-Saturated, 2 TLPs queued per input, 9 cells     10.90 cells per cycle on the plane
-Saturated, 4 TLPs queued per input, 9 cells     12.59 cells per cycle on the plane
-Saturated, 8 TLPs queued per input, 9 cells     13.28 cells per cycle on the plane
-1- and 3-cell TLPs, 4 queued per input          4.90 grants and 9.75 cells per cycle
+Saturated, 2 TLPs queued per input, 9 cells     10.62 cells per cycle on the plane
+Saturated, 4 TLPs queued per input, 9 cells     12.08 cells per cycle on the plane
+Saturated, 8 TLPs queued per input, 9 cells     12.96 cells per cycle on the plane
+1- and 3-cell TLPs, 4 queued per input          4.79 grants and 9.56 cells per cycle
 Review case, worst wait                         74 cycles
-Review case, credits every third cycle, worst   91 cycles
+Review case, credits every third cycle, worst   80 cycles
 Sixteen inputs on one output, longest wait      117 cycles
 One-cell TLPs, alternating outputs              1 grant per cycle per input
 One-cell TLPs, one output per input             598 grants in 600 cycles per input
 One-cell TLPs, read delay of two cycles         0.67 grants per cycle per input
+One pair, one-cell TLPs, read delay 1           1.00 grants per cycle
+One pair, read delay 2                          0.67 grants per cycle
+One pair, read delay 2, 3 after a grant         0.60 grants per cycle
+One pair, read delay 3                          0.50 grants per cycle
 =============================================== ===================================
 
-With a read delay of two cycles, two granted TLPs per input do not cover the
-time from grant to first cell, so one-cell TLPs reach two in three cycles per
-input on one plane.
+A TLP holds its place in the input queue from its grant until its last cell
+is taken, and the plane sees that cell a cycle after it is taken. With a read
+delay of d cycles, one input therefore reaches ``GRANTS / (d + 1)`` one-cell
+TLPs a cycle on one plane, two in three cycles for d = 2. The ingress reader
+presents the first cell three cycles after a grant whose metadata was not
+fetched ahead, which at the top level is every grant of a one-cell stream, so
+one stream of one-cell TLPs leaves at half a TLP a cycle there. Built with
+``GRANTS`` = 4 (``-GGRANTS=4`` and ``PLANE_GRANTS=4`` in the environment), the
+testbench passed at 4 ports, and one pair reached 1.00 grants a cycle at every
+read delay up to three, but the ingress reader holds only two granted TLPs, so
+the switch builds the plane with two. Synthesized alone at full size with
+``GRANTS`` = 4 (the synthesis script of ``make synth-unit`` with ``GRANTS=4``
+as a parameter), the plane holds 15,635 flop bits and misses 2.5 ns by 32.3 ps,
+on the path from the sizes of the queued TLPs through the early eligibility to
+the first iteration. A running count of each port's queued cells would take
+the sums off that path.
 
-In the saturated runs, 17% to 32% of the inputs and 23% to 26% of the outputs
-are idle in a cycle while a request waits for them. A connection lasts a whole
+The plane of the revision before the grant limit became a parameter gave the
+same figures on Verilator. In the saturated runs, 19% to 34% of the inputs and
+23% to 26% of the outputs are idle in a cycle while a request waits for them. A connection lasts a whole
 TLP, so an input or output that finishes first waits for the other port of its
 next pair. Neither a longer look-ahead (7 cells) nor a first iteration that
 prefers pairs whose TLPs end together changed the figures by more than the
