@@ -3,7 +3,12 @@ Performance
 
 The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
 
-The next section gives the figures measured at commit 6048851, and the one after it those of earlier commits of the same design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
+The next two sections give the figures measured at commits 0c51bb3 and 6048851, and the one after them those of earlier commits of the same design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
+
+Runs at 0c51bb3
+---------------
+
+The runs with plane 0 and plane 3 disabled were repeated at commit 0c51bb3, which holds the output unit's cell lists and 12-place window, the reorder buffer's list tails and reservation pick stage, and the top-level and shared-unit changes, but not yet the sequencing unit's banked tables or the raised posted header credits. Both delivered 96.29% of the offered load against 95% (``make build/perf/top/tb.test_perf/test_all_to_all_plane0_disabled.ok`` and ``..._plane3_disabled.ok``), and senders waited for ingress credits in about 42% of port cycles of the last window. No other run was repeated on this revision.
 
 Runs at 6048851
 ---------------
@@ -39,7 +44,7 @@ The runs below were made at commit 6048851 with seed 1, on a shared machine with
      - 160
      - ``test_read_latency_p99.ok``
 
-The three runs with a plane disabled now meet their target, so they fail as expected failures that passed. With plane 1 or plane 2 disabled, the other planes carried 13.00 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The run with plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
+The three runs with a plane disabled now meet their target, and their expected-failure marks were removed. With plane 1 or plane 2 disabled, the other planes carried 13.00 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The run with plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
 
 64-byte reads
 ~~~~~~~~~~~~~
