@@ -118,5 +118,5 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The release copy's rate tests model the output queue (20 descriptors a queue, 16 counted in its room) rather than running `ins_tx`. The top-level runs cover the real pair.
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
-- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), and M24 and M32 were proved equivalent (`make mutant-equiv`, M32 with `MODULE=ins_ibuf_local`). M23 was proved equivalent with the output window of 16 places. With 12 places its proof ended without an answer, because the reference holds unknown values (reads past the end of the 12-place window), and a proof that takes those values as free was MT23STATE. No row left the table in this revision, and rows whose statements moved were re-pointed at their new lines.
+- Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), and M24 and M32 were proved equivalent (`make mutant-equiv`, M32 with `MODULE=ins_ibuf_local`). M23 was proved equivalent with the output window of 16 places. With 12 places its proof ended without an answer, because the reference holds unknown values (reads past the end of the 12-place window), and a proof that lets the netlist take any value there (`EQUIV_GOLDEN_X=dont_care make mutant-equiv ID=M23`) proved it equal, which says less. No row left the table in this revision, and rows whose statements moved were re-pointed at their new lines.
 - CI takes about 21 minutes on this 8-core machine, not the ten minutes aimed at for lint, test and elab. In a rehearsal of `.ci/run` on a clean clone with an empty home folder at 88b9b99, lint (596 s) and elab (48 s) ran beside `make test` (836 s, 54 of 54 runs), the deliberate test bugs took 230 s, the proofs 1,226 s at low priority beside everything else, and the whole run 1,228 s.
