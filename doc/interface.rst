@@ -177,7 +177,7 @@ e+5                 taken            low            low                         
 
 A column gives the value that the edge samples. The credit outputs carry the initial advertisement in the cycle that ends at edge e+5, so a TLP that starts at e+5 finds its credits counted from that advertisement. Every unit is reset from the edge after the first one that samples ``i_rst_n`` low through edge e+4, so a reset of one cycle is enough.
 
-The active port roles and TC-to-VC map take the values that ``ROLE`` and ``TC_VC`` hold at edge e+4, and keep them until the next core reset. They follow ``ROLE`` and ``TC_VC`` from the second edge that samples ``i_rst_n`` low, so at the first one ``o_hot_reset`` follows the roles of the previous reset.
+The active port roles and TC-to-VC map take the values that ``ROLE`` and ``TC_VC`` hold at edge e+4, and keep them until the next core reset. They are loaded from ``ROLE`` and ``TC_VC`` at every edge from the second one that samples ``i_rst_n`` low through e+4, so the first two edges that sample ``i_rst_n`` low see ``o_hot_reset`` with the roles of the previous reset, and later edges with the new ones.
 
 ``i_mgmt_rst_n`` resets the management registers, statistics and error log alone, with no delay. While it is low, ``o_pready`` is low and no APB transfer completes. The core keeps running and takes the register defaults as they appear. Every run-time setting can change under traffic, so this is safe. The latched port roles and TC-to-VC map are not affected. An APB access may start in the first cycle after ``i_mgmt_rst_n`` rises.
 
@@ -383,7 +383,7 @@ WO          Write only, reads 0. Writing 1 starts the action, writing 0 does not
 Reset domains
 ~~~~~~~~~~~~~
 
-Registers in the management domain are reset by ``i_mgmt_rst_n`` alone and keep their values through a core reset. The active port roles and TC-to-VC map are in the core domain. While ``i_rst_n`` is low they follow ``ROLE`` and ``TC_VC`` in every cycle, and when the core leaves reset they keep the values of its last reset cycle until the next core reset. A management reset therefore never changes them, and a write to ``ROLE`` or ``TC_VC`` takes effect at the next core reset.
+Registers in the management domain are reset by ``i_mgmt_rst_n`` alone and keep their values through a core reset. The active port roles and TC-to-VC map are in the core domain and are loaded during a core reset (see Resets). A management reset therefore never changes them, and a write to ``ROLE`` or ``TC_VC`` takes effect at the next core reset.
 
 Reset values make the switch run in pinned mode on all planes, with port 0 upstream, every other port downstream and every traffic class on VC0. The reset values of the core-domain registers in the table are those seen after a core reset with ``ROLE`` and ``TC_VC`` at their own reset values. Reset values that depend on the parameters are given for 16 ports and 4 planes, and the field lengths shrink with ``NUM_PORTS`` and ``NUM_PLANES``.
 
