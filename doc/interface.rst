@@ -148,14 +148,14 @@ VC  Type Header credits Data credits
 1   CPL  8              32
 === ==== ============== ============
 
-The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. On a downstream or inter-switch port, four posted header credits of the VC that TC 0 maps to are taken at the fall for the Deassert_INTx messages (see Link down on a downstream port), and ``o_fc_hold`` stays high for at least the three cycles after the fall. While ``o_fc_hold`` is high the credit outputs may change and must not be used. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
+After a core reset ``o_fc_hold`` is low, and the initial advertisement holds from edge e+5 (see Resets) whether or not the link is up. The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. On a downstream or inter-switch port, four posted header credits of the VC that TC 0 maps to are taken at the fall for the Deassert_INTx messages (see Link down on a downstream port), and ``o_fc_hold`` stays high for at least the three cycles after the fall. While ``o_fc_hold`` is high the credit outputs may change and must not be used. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
 
 On the transmit side the switch applies the base specification's credit-limit test to the limits on ``i_tx_fc_*_limit``, per VC and type, and never sends a TLP that the test refuses. A type marked infinite is not checked. The consumed counts clear when ``i_link_up`` rises.
 
 Resets
 ------
 
-``i_rst_n`` resets the switch core, which is everything except the management registers, statistics and error log. It is the PCIe conventional reset, and you should drive it from the fundamental reset and from the upstream controller's hot reset. The core leaves reset 4 cycles after the pin rises (``RST_TREE_CYCLES`` in the package), because the reset reaches the units through a registered tree.
+``i_rst_n`` resets the switch core, which is everything except the management registers, statistics and error log. It is the PCIe conventional reset, and you should drive it from the fundamental reset and from the upstream controller's hot reset. ``i_rst_n`` and ``i_mgmt_rst_n`` are sampled as synchronous inputs, so drive them through a reset synchronizer on ``i_clk``. The core leaves reset 4 cycles after the pin rises (``RST_TREE_CYCLES`` in the package), because the reset reaches the units through a registered tree.
 
 Let edge e be the first rising edge of ``i_clk`` that samples ``i_rst_n`` high after it was low. The core is held from the first edge that samples ``i_rst_n`` low through edge e+4. While it is held:
 
