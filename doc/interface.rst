@@ -558,7 +558,7 @@ Offset Name           Counts
 
 The words at +0x0C and +0x1C are not defined and answer with ``o_pslverr``.
 
-``RX_TLPS`` counts every TLP received, dropped ones included. The Deassert_INTx messages that the switch makes when a downstream link goes down are not counted. ``RX_DROPS`` counts every TLP that the ingress drops: malformed TLPs, receiver overflows, posted requests and completions without a route, and the messages that are dropped silently (a broadcast with no port to go to, and a Type 1 vendor-defined message with local routing on a port that is not inter-switch). A non-posted request that is answered with UR is not counted in ``RX_DROPS``. A TLP that is cut at the ingress, because it overflows its credits, fails a header check, runs past its cell allowance or loses its end, adds eight dwords to ``RX_DWORDS`` for each cell it wrote. A TLP that overflows its credits writes only its header cell, so it adds eight.
+``RX_TLPS`` counts every TLP received, dropped ones included. The Deassert_INTx messages that the switch makes when a downstream link goes down are not counted. ``RX_DROPS`` counts every TLP that the ingress drops: malformed TLPs, receiver overflows, posted requests and completions without a route, and the messages that are dropped silently (a broadcast with no port to go to, and a Type 1 vendor-defined message with local routing on a port that is not inter-switch). A non-posted request that is answered with UR is not counted in ``RX_DROPS``. A TLP that is cut at the ingress, because it overflows its credits, fails a header check, runs past its cell allowance or loses its end, adds eight dwords to ``RX_DWORDS`` for each cell it wrote. A TLP that overflows its credits or fails a header check writes only its header cell, so it adds its own dwords if it has eight or fewer, and eight otherwise.
 
 Peer notice registers
 ~~~~~~~~~~~~~~~~~~~~~
