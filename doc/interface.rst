@@ -521,9 +521,9 @@ Error log
 
 The error log is a FIFO of 16 entries. Each entry holds the port on which the error was seen, its kind and the first four dwords of the TLP header. ``ERRLOG_INFO``, ``ERRLOG_HDR0`` to ``ERRLOG_HDR3`` show the oldest entry. To read an entry, read the info and header words and finish with ``ERRLOG_HDR3``. That read pops the entry. You can also pop the oldest entry by writing 1 to ``ERRLOG_CTRL.POP``. A pop of an empty log does nothing, and every word of an empty log reads 0.
 
-Every error that the switch reports is either written to the log or counted in ``ERRLOG_OVERFLOW``, never both and never neither. Errors are collected per port and per segment lane of the receive interface. Each port and lane holds one error, and each lane writes one held error a cycle to the log, round robin over the ports, so up to two errors a cycle reach the log. An error that arrives at a port and lane whose held error has not been written yet is not logged, and neither is an error that reaches a log holding 16 entries (a pop in the same cycle makes room first). Each such error adds one to ``ERRLOG_OVERFLOW`` and sets ``LOG_OVERFLOW``. The count saturates at 65,535 and is cleared by ``ERRLOG_CTRL.CLEAR_OVERFLOW``. A burst of errors on one port, up to two a beat, is therefore logged in arrival order until the log is full, and only errors on several ports in the same cycles can be lost before the log is full. Entries written in the same cycle are in lane order (segment 0 first). Entries of different ports have no defined order.
+Every error that the switch reports is either written to the log or counted in ``ERRLOG_OVERFLOW``, never both and never neither. Errors are collected per port in two lanes. The receive side of a port passes on at most two TLPs a cycle, in the order in which they started, and an error is held in the lane of its TLP's place among them (lane 0 for the first). Each port and lane holds one error, and each lane writes one held error a cycle to the log, round robin over the ports, so up to two errors a cycle reach the log. An error that arrives at a port and lane whose held error has not been written yet is not logged, and neither is an error that reaches a log holding 16 entries (a pop in the same cycle makes room first). Each such error adds one to ``ERRLOG_OVERFLOW`` and sets ``LOG_OVERFLOW``. The count saturates at 65,535 and is cleared by ``ERRLOG_CTRL.CLEAR_OVERFLOW``. A port's errors are logged in arrival order when no other port errs in the same cycles. Otherwise its errors in different lanes may be logged out of order, and only then can errors be lost before the log is full. A TLP cut by a missing end and the TLP whose start reveals the cut may be logged in either order. Entries written in the same cycle are in lane order (lane 0 first). Entries of different ports have no defined order.
 
-The header words hold the first four dwords of the TLP as received, so for a TLP with a 3-dword header and data ``ERRLOG_HDR3`` holds its first payload dword.
+The header words hold the first four dwords of the TLP as received, so for a TLP with a 3-dword header and data ``ERRLOG_HDR3`` holds its first payload dword. ``ERRLOG_HDR3`` of a TLP of three dwords is not defined.
 
 ====== ===================== ====== ===================================================================
 Bits   Field                 Access Description
