@@ -199,9 +199,9 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Completion, ID-routed message
      - A target bus outside the upstream bridge's secondary-to-subordinate range is forwarded to the upstream port (unsupported on the upstream port itself). Inside that range it is forwarded to the downstream port whose bus range contains it, else unsupported. A target that is one of the switch's own bridges is consumed.
    * - Type 0 configuration request on the upstream port
-     - Consumed by the upstream bridge, which captures its bus number.
+     - Consumed by the upstream bridge, which captures its bus number. A request to a function other than 0 receives a UR completion and is not reported as an error.
    * - Type 1 configuration request on the upstream port
-     - Consumed when the bus is the upstream bridge's secondary bus (device d addresses downstream bridge d; other devices are unsupported). Rewritten to Type 0 and forwarded when the bus is a downstream bridge's secondary bus and the device is 0 (other devices are unsupported, because only device 0 sits on a link). Forwarded unchanged when it lies within a downstream bridge's range.
+     - Consumed when the bus is the upstream bridge's secondary bus (device d addresses downstream bridge d; other devices are unsupported). Rewritten to Type 0 and forwarded when the bus is a downstream bridge's secondary bus and the device is 0 (other devices are unsupported, because only device 0 sits on a link). Forwarded unchanged when it lies within a downstream bridge's range. A request to a function other than 0 of a bridge receives a UR completion and is not reported as an error.
    * - Configuration request on a downstream port
      - Unsupported.
    * - Message routed to the root complex
