@@ -193,9 +193,9 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Request
      - Outcome
    * - Memory request from the upstream port
-     - Forwarded to the downstream port whose memory or prefetchable window contains the address, if its Memory Space Enable is set, else unsupported.
+     - Forwarded to the downstream port whose memory or prefetchable window contains the address, if the address lies in the upstream bridge's windows and the Memory Space Enables of the upstream bridge and of that port's bridge are set, else unsupported.
    * - Memory request from a downstream port
-     - Forwarded to another downstream port whose window contains it, or upstream when the address lies outside the upstream bridge's windows. An address inside the upstream bridge's windows but in no downstream window, or in the requesting port's own window, is unsupported. The requesting bridge's Bus Master Enable must be set.
+     - Forwarded to another downstream port whose window contains it, or upstream when the address lies outside the upstream bridge's windows. An address inside the upstream bridge's windows but in no downstream window, or in the requesting port's own window, is unsupported. The requesting bridge's Bus Master Enable must be set. A request forwarded upstream also needs the upstream bridge's Bus Master Enable, and one forwarded to another downstream port that bridge's Memory Space Enable.
    * - Completion, ID-routed message
      - A target bus outside the upstream bridge's secondary-to-subordinate range is forwarded to the upstream port (unsupported on the upstream port itself). Inside that range it is forwarded to the downstream port whose bus range contains it, else unsupported. A target that is one of the switch's own bridges is consumed.
    * - Type 0 configuration request on the upstream port
