@@ -483,7 +483,7 @@ Each of these registers holds one field in its low bits. The units are those of 
 ============================ ====== ======= =====================================================
 Register                     Bits   Reset   Description
 ============================ ====== ======= =====================================================
-``PROF_WINDOW``              15:0   2048    Profiler window in cycles
+``PROF_WINDOW``              15:0   2048    Profiler window in cycles, 0 stops the profiler
 ``TOLERANCE``                7:0    32      Share threshold above which the planner attaches a plane
 ``PAIR_LIMIT``               7:0    64      Most pairs the planner writes in one window
 ``CONG_THRESHOLD``           9:0    256     Queue depth per egress and VC that starts notices, in cells
@@ -496,6 +496,8 @@ Register                     Bits   Reset   Description
 ``VC_WEIGHT``                3:0    1       Weight of VC0 in the output arbiter
 ``VC_WEIGHT``                7:4    1       Weight of VC1 in the output arbiter
 ============================ ====== ======= =====================================================
+
+The first profiler window after a core reset starts when the core leaves reset, and the first window after a non-zero ``PROF_WINDOW`` is written over 0 starts when that value takes effect. A non-zero value written over another one applies to the window in progress, which ends in the next cycle if it has already run that long.
 
 The vendor ID resets to 0, so you must program the product's own vendor ID before you enable adaptive policy or rely on notices.
 
