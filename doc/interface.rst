@@ -199,7 +199,7 @@ Each port contains a virtual PCI-to-PCI bridge with a Type 1 configuration heade
    * - Completion, ID-routed message
      - A target bus outside the upstream bridge's secondary-to-subordinate range is forwarded to the upstream port (unsupported on the upstream port itself). Inside that range it is forwarded to the downstream port whose bus range contains it, else unsupported. A target that is one of the switch's own bridges is consumed.
    * - Type 0 configuration request on the upstream port
-     - Consumed by the upstream bridge, which captures its bus number. A request to a function other than 0 receives a UR completion and is not reported as an error.
+     - Consumed by the upstream bridge, which captures its bus and device numbers. A request to a function other than 0 receives a UR completion and is not reported as an error.
    * - Type 1 configuration request on the upstream port
      - Consumed when the bus is the upstream bridge's secondary bus (device d addresses downstream bridge d; other devices are unsupported). Rewritten to Type 0 and forwarded when the bus is a downstream bridge's secondary bus and the device is 0 (other devices are unsupported, because only device 0 sits on a link). Forwarded unchanged when it lies within a downstream bridge's range. A request to a function other than 0 of a bridge receives a UR completion and is not reported as an error.
    * - Configuration request on a downstream port
@@ -348,7 +348,7 @@ Dword Bits    Field
 3     15:0    Hold time in cycles: ``NOTICE_INTERVAL``
 ===== ======= ===================================================================
 
-The bridge IDs are those of the Routing section. The upstream bridge uses its captured bus number, device 0 and function 0, and downstream bridge d uses the upstream bridge's secondary bus, device d and function 0. A notice that leaves downstream port 3 while the upstream bridge's secondary bus is 2, for example, carries requester ID 0218h. A requester that receives a notice should slow its traffic toward the reported egress for the hold time.
+The bridge IDs are those of the Routing section. The upstream bridge uses its captured bus and device numbers and function 0, and downstream bridge d uses the upstream bridge's secondary bus, device d and function 0. A notice that leaves downstream port 3 while the upstream bridge's secondary bus is 2, for example, carries requester ID 0218h. A requester that receives a notice should slow its traffic toward the reported egress for the hold time.
 
 The switch terminates a notice that a peer switch sends to it when the notice is a Vendor_Defined Type 1 message with a 4-dword header and no data, its vendor ID equals ``NOTICE_VENDOR_ID``, its dword 3 carries format 1h, and it is either routed by ID to one of the switch's bridges (on any port) or has local routing and arrives on a port whose active role is inter-switch. Such a notice sets ``EVENT_STATUS.PEER_NOTICE`` bit 16+p for its port p, adds one to that port's ``PEER_NOTICES`` and is latched in its ``PEER_LAST``. For the hold time in its dword 3, port p is treated as a congested egress: requests that arrive for port p on either VC are sampled and their requesters are sent notices under the limits above, with egress p and the level of the queue at which they were sampled. A later notice on the same port restarts the hold time. Every other Vendor_Defined Type 1 message that the switch consumes is dropped silently and not counted, in particular one with local routing on a port that is not inter-switch, one with another vendor ID or format, and one with data.
 
