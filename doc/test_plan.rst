@@ -474,7 +474,7 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
      - One source's 9-cell writes against fifteen sources of 1-cell writes that take every freed cell, with its floor full of held reads. Every large write must be granted, and the worst wait for a reservation must be within T_rel + T_try + N x U + 2N - 1 with U = 12 T_rel + T_try + 6, with T_rel and T_try measured in the same run (design specification, Exit bound).
    * - ``dv/formal/resv/resv.sby``
      - ``ins_reseq``
-     - The reservation accounting alone at 4 ports with free requests, frontiers, returns and releases: shared cells held plus free equal the pool, the free count never goes negative, each room matches the pool counts, and no floor exceeds 16 cells. Not decided yet (see the proof table).
+     - The reservation accounting alone at 4 ports with free requests, frontiers, returns and releases: shared cells held plus free equal the pool, the free count never goes negative, each room matches the pool counts, and no floor exceeds 16 cells. Bounded, depth 8.
    * - ``test_reseq.test_paused_plane_connection``
      - ``ins_reseq``
      - One plane gets no credit back for 300 cycles in the middle of its TLPs, then credits come back late on two planes. Every cell gets through and every credit comes back.
@@ -733,20 +733,19 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - 9 of 9 pass at 4 ports, 10 of 10 at full size
      - At full size the first notice left 16 cycles after the crossing, against 128, with the sending bridge's requester ID. ``test_plane_flags`` runs at full size only
 
-The bounded proofs were timed one after another with SymbiYosys, each writing its work folder under ``build/formal/``, on a loaded machine.
+The proofs were timed with SymbiYosys on a loaded machine, each run by ``make build/formal/NAME.ok`` with its work folder under ``build/formal/``. The balancer and release-order proofs ran side by side at 726b036 and the pool proof after them. The cell buffer and plane proofs were timed earlier, one after another, and were not run again.
 
 ================================ ============ ======================== ======== =========
 Proof                            Depth        Engine                   Outcome  Wall time
 ================================ ============ ======================== ======== =========
-``dv/formal/bal/bal.sby``        12           abc bmc3                 pass     297 s
-``dv/formal/reseq/reseq.sby``    9            abc bmc3                 pass     137 s
+``dv/formal/bal/bal.sby``        all          abc pdr                  pass     153 s
+``dv/formal/reseq/reseq.sby``    10           abc bmc3                 pass     88 s
 ``dv/units/cellbuf/cellbuf.sby`` 16           smtbmc bitwuzla          pass     724 s
 ``dv/formal/plane/plane.sby``    all, 24      PDR, bmc                 pass     about 25 s
-``dv/formal/resv/resv.sby``      all          PDR                      open     stopped
-                                                                                after 15 min
+``dv/formal/resv/resv.sby``      8            smtbmc bitwuzla          pass     45 s
 ================================ ============ ======================== ======== =========
 
-Most of the balancer proof's time goes to converting its model to AIGER. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof offers each TLP a cycle before it completes, as the cell buffer does, so it is bounded at depth 10, and it passes. Its tenth step takes about 70 seconds. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all five, each as its own make job, so ``make -j4 formal`` runs them side by side.
+The balancer proof runs in prove mode, and most of its time goes to PDR, which proves every assertion with no depth bound. The cell buffer proof spends most of its time in its last three steps. The reorder buffer proof offers each TLP a cycle before it completes, as the cell buffer does, so it is bounded at depth 10, and most of its time goes to converting its model to AIGER. The pool proof is bounded at depth 8, two cycles of reset and six after it, which does not reach one TLP's passage from grant to release, and most of its time goes to its last step. The plane proof holds three tasks: ``claim`` is proved for all depths by PDR, and ``hold`` and ``hold4`` are bounded at depth 24. It runs them at once, so its job uses three cores for about 25 seconds. ``make formal`` runs all five, each as its own make job, so ``make -j4 formal`` runs them side by side.
 
 The top level's share of ``make test`` was measured at about five minutes of wall clock and 13 CPU minutes when the 4-port modules ran in two groups with a build each, of which half was the two builds. The Verilator build compiles with ``-Og``, which halves its compile time against ``-O1`` and runs as fast.
 
