@@ -665,7 +665,7 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Design of this revision, with the scoreboard changes above
    * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
      - 65 of 65 pass
-     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` are expected failures (see Known issues). ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
+     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` were expected failures in that run. ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
    * - ``tb.test_resets``, full size, simulator
      - 4 of 4 pass
      - Current design (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
