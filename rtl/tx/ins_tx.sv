@@ -8,7 +8,7 @@ module ins_tx
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic      [PORT_W-1:0] i_port_id,
-    // Only the upstream port, the TC0 mapping and the VC weights are read
+    // Only the upstream port, the TC-to-VC map and the VC weights are read
     /* verilator lint_off UNUSEDSIGNAL */
     input mgmt_cfg_t              i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -75,7 +75,7 @@ module ins_tx
   logic                                   link_fall;
   logic                                   link_rise;
   logic                                   upstream;
-  logic                                   local_vc;
+  logic         [   NUM_TCS-1:0]          tc_vc_r;
   logic         [   NUM_VCS-1:0][    3:0] vc_weight_r;
   logic         [ NUM_PORTS-1:0]          ports_up_r;
   logic         [ NUM_PORTS-1:0]          downstream_r;
@@ -148,14 +148,14 @@ module ins_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upstream     <= 1'b0;
-      local_vc     <= '0;
+      tc_vc_r      <= '0;
       vc_weight_r  <= '0;
       ports_up_r   <= '0;
       downstream_r <= '0;
       bridge_id_r  <= '0;
     end else begin
       upstream    <= (i_cfg.upstream_port == i_port_id);
-      local_vc    <= i_cfg.tc_vc[0];
+      tc_vc_r     <= i_cfg.tc_vc;
       vc_weight_r <= i_cfg.vc_weight;
       ports_up_r  <= i_ports_up;
       bridge_id_r <= i_bridge_id;
@@ -271,7 +271,7 @@ module ins_tx
   ) u_sched (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_local_vc         (local_vc),
+      .i_tc_vc            (tc_vc_r),
       .i_vc_weight        (vc_weight_r),
       .i_link_up          (link_up_r),
       .i_link_rise        (link_rise),

@@ -108,11 +108,12 @@ module ins_tx_msg
     end
   end
 
-  // Record the wire an INTx message leaves with
+  // Record the wire an INTx message leaves with. A message taken in the cycle of a link
+  // fall is discarded, so it leaves the wire as it was.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wire_r <= '0;
-    end else if (i_take && (i_take_cls == CLS_P) && i_take_head.intx &&
+    end else if (i_take && !i_link_fall && (i_take_cls == CLS_P) && i_take_head.intx &&
                  (int'(i_take_head.src) < NUM_PORTS)) begin
       wire_r[{i_take_head.src[SOURCE_W-1:0], i_take_head.intx_pin}] <= i_take_head.intx_assert;
     end
@@ -169,7 +170,7 @@ module ins_tx_msg
   end
 
   // Send the round's PME_TO_Ack from the upstream bridge through the local slot
-  assign o_pme_load = pme_owed_r && !i_slot_busy && i_link_up;
+  assign o_pme_load = pme_owed_r && !i_slot_busy && i_link_up && !i_link_fall;
   assign o_pme_tlp = CELL_W'({
     64'h0,
     i_bridge_id,

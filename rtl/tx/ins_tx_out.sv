@@ -542,8 +542,9 @@ module ins_tx_out
     end
   end
 
-  // Load the output register
-  assign out_ready = !out_valid_r || (i_tx_ready && i_link_up && !out_stale_r);
+  // Load the output register. A beat held in the cycle of a link fall is not taken, so
+  // it turns stale and is flushed in the next cycle with every other discarded TLP.
+  assign out_ready = !out_valid_r || (i_tx_ready && i_link_up && !i_link_fall && !out_stale_r);
   assign flush     = out_valid_r && (out_stale_r || !i_link_up);
 
   always_ff @(posedge i_clk) begin
@@ -598,7 +599,8 @@ module ins_tx_out
     end
   end
 
-  assign o_tx_valid  = out_valid_r && i_link_up && !out_stale_r;
+  // Gate the beat with the fall of this cycle, a short path from the link pin
+  assign o_tx_valid  = out_valid_r && i_link_up && !i_link_fall && !out_stale_r;
   assign o_tx_data   = out_data_r;
   assign o_tx_sop    = out_sop_r;
   assign o_tx_eop    = out_eop_r;

@@ -9,7 +9,7 @@ module ins_tx_sched
     input logic i_rst_n,
 
     // Settings and link state, registered
-    input logic                    i_local_vc,
+    input logic [NUM_TCS-1:0]      i_tc_vc,
     input logic [NUM_VCS-1:0][3:0] i_vc_weight,
     input logic                    i_link_up,
     input logic                    i_link_rise,
@@ -127,6 +127,8 @@ module ins_tx_sched
   logic                                        local_turn_r;
   logic                                        cfg_fits;
   logic                                        cong_fits;
+  logic                                        cfg_vc;
+  logic                                        cong_vc;
   // The INTx fields of a local TLP are not used
   /* verilator lint_off UNUSEDSIGNAL */
   tx_hdr_info_t                                cfg_info;
@@ -293,8 +295,12 @@ module ins_tx_sched
   assign o_local_cfg_ready  = !local_cfg_r.valid && !pme_load;
   assign o_local_cong_ready = !local_cong_r.valid;
 
+  // Map each local TLP to the VC of the TC in its own header
+  assign cfg_vc  = i_tc_vc[local_cfg_r.data[22:20]];
+  assign cong_vc = i_tc_vc[local_cong_r.data[22:20]];
+
   // Check credits of the local TLPs on both VCs and both classes, then select, so the
-  // local VC setting only drives the last multiplexer
+  // VC only drives the last multiplexer
   always_comb begin
     logic [NUM_VCS-1:0] cfg_fits_p;
     logic [NUM_VCS-1:0] cfg_fits_cpl;
@@ -323,10 +329,10 @@ module ins_tx_sched
                                    DATA_CRED_W'(cong_info.data_credits) +
                                    DATA_CRED_W'(charge_data_r[v][COMPLETION])));
     end
-    cfg_fits  = local_cfg_r.valid && ((local_cfg_r.cls == CLS_P) ? cfg_fits_p[i_local_vc] :
-                                                                  cfg_fits_cpl[i_local_vc]);
-    cong_fits = local_cong_r.valid && ((local_cong_r.cls == CLS_P) ? cong_fits_p[i_local_vc] :
-                                                                    cong_fits_cpl[i_local_vc]);
+    cfg_fits  = local_cfg_r.valid && ((local_cfg_r.cls == CLS_P) ? cfg_fits_p[cfg_vc] :
+                                                                  cfg_fits_cpl[cfg_vc]);
+    cong_fits = local_cong_r.valid && ((local_cong_r.cls == CLS_P) ? cong_fits_p[cong_vc] :
+                                                                    cong_fits_cpl[cong_vc]);
   end
 
   // Choose the VC by weighted round robin. A turn lasts twice the weight in TLPs, so
@@ -429,7 +435,7 @@ module ins_tx_sched
   assign pick_drop = !pick_local && (pick_intx_drop || pick_pme_drop);
   assign pick_pair = pick_valid && !pick_local && !pick_discard && pick_pair_ok &&
                      vc_pair_room[pick_vc];
-  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !pick_drop;
+  assign pick_charge = i_job_ready && pick_valid && !pick_discard && !pick_drop && !i_link_fall;
   assign queue_take  = i_job_ready && pick_valid && !pick_local && !pick_discard;
 
   // Hand the pick to the output stage
@@ -517,8 +523,10 @@ module ins_tx_sched
   // Charge link credits. The pick only selects the amount, which is added a cycle later.
   always_comb begin
     tlp_class_e                   local_cls;
+    logic                         local_vc;
     logic       [   CHARGE_W-1:0] local_need;
     local_cls  = pick_local_cong ? local_cong_r.cls : local_cfg_r.cls;
+    local_vc   = pick_local_cong ? cong_vc : cfg_vc;
     local_need = CHARGE_W'(pick_local_cong ? cong_info.data_credits : cfg_info.data_credits);
     for (int v = 0; v < NUM_VCS; v++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -527,7 +535,7 @@ module ins_tx_sched
         logic               from_local;
         q          = QUEUE_W'(v * NUM_CLASSES + c);
         from_queue = pick_charge && !pick_local && (pick_queue == q);
-        from_local = pick_charge && pick_local && (i_local_vc == VC_W'(v)) &&
+        from_local = pick_charge && pick_local && (local_vc == VC_W'(v)) &&
                      (local_cls == tlp_class_e'(c));
         charge_hdr_nxt[v][c]  = '0;
         charge_data_nxt[v][c] = '0;
