@@ -170,7 +170,7 @@ module ins_tx_msg
   end
 
   // Send the round's PME_TO_Ack from the upstream bridge through the local slot
-  assign o_pme_load = pme_owed_r && !i_slot_busy && i_link_up && !i_link_fall;
+  assign o_pme_load = pme_owed_r && !i_slot_busy && i_link_up;
   assign o_pme_tlp = CELL_W'({
     64'h0,
     i_bridge_id,

@@ -253,14 +253,16 @@ module ins_tx_sched
     end
   end
 
-  // Hold each local TLP in a register, so that its credit check starts from flops
+  // Hold each local TLP in a register, so that its credit check starts from flops. A
+  // PME_TO_Ack due in the cycle of a link fall is not held, because the fall clears it. The
+  // ready to ins_cfg is kept off the link pin.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       local_cfg_r.valid  <= 1'b0;
       local_cong_r.valid <= 1'b0;
     end else begin
       if (!local_cfg_r.valid) begin
-        local_cfg_r.valid <= i_local_cfg.valid || pme_load;
+        local_cfg_r.valid <= pme_load ? !i_link_fall : i_local_cfg.valid;
       end else if (!i_link_up || (i_job_ready && pick_local && !pick_local_cong)) begin
         local_cfg_r.valid <= 1'b0;
       end
