@@ -9,7 +9,7 @@ module tb_tx
     input logic [   PORT_W-1:0] i_port_id,
     input logic [   PORT_W-1:0] i_upstream_port,
     input logic [NUM_VCS*4-1:0] i_vc_weight,
-    input logic                 i_tc0_vc,
+    input logic [  NUM_TCS-1:0] i_tc_vc,
 
     // Cells, one field vector per lane
     input  logic [             CELLS_PER_BEAT-1:0] i_cell_valid,
@@ -93,7 +93,7 @@ module tb_tx
   always_comb begin
     cfg               = '0;
     cfg.upstream_port = i_upstream_port;
-    cfg.tc_vc         = {{(NUM_TCS - 1) {1'b0}}, i_tc0_vc};
+    cfg.tc_vc         = i_tc_vc;
     for (int v = 0; v < NUM_VCS; v++) begin
       cfg.vc_weight[v] = i_vc_weight[v*4+:4];
     end

@@ -965,3 +965,105 @@ async def cell_lists_near_full(dut):
     assert peak > 16, "the queue never held more TLPs than the room's 16 descriptors"
     assert watch.read_beside_write == 0, "a list was written again in the cycle of its read"
     h.finish()
+
+
+@cocotb.test()
+async def beat_held_at_link_fall(dut):
+    """A beat held by the controller is not offered in the cycle the link falls; its reads are discarded, counted and returned for UR."""
+    h = await start(dut)
+    h.open_credits()
+    h.tx_ready_prob = 0.0
+    h.push(build(1, 0, P, 5, 1, rng=h.rng))
+    h.push(build(2, 0, NP, 5, rng=h.rng))
+    h.push(build(3, 0, NP, 9, rng=h.rng))
+    await h.run(60)
+
+    # Take the write alone, so that both reads load the next beat, which is then held
+    h.tx_ready_prob = 1.0
+    await h.step()
+    h.tx_ready_prob = 0.0
+    await h.run(20)
+    assert [t.uid for t in h.sent] == [1], "the write did not leave alone"
+    assert int(dut.o_tx_valid.value), "the reads never reached the output register"
+    assert int(dut.o_tx_sop.value) == 3, "the held beat does not carry both reads"
+    dut._log.info("beat with two reads held at cycle %d", h.cycle)
+
+    # Drop the link in a cycle in which the controller is ready
+    h.link_up = False
+    h.tx_ready_prob = 1.0
+    h.discardable.update((2, 3))
+    await h.step()
+    assert not {2, 3} & h.sent_uids, "a read left in the cycle of the link fall"
+    await h.run(20)
+    h.link_up = True
+    h.consumed = [[0] * 6 for _ in range(2)]
+    h.limit = [[0] * 6 for _ in range(2)]
+    await h.run(40)
+    lost = h.check_discards()
+    dut._log.info("%d reads discarded, %d UR entries, %d drops, %d TLPs counted as sent", lost,
+                  len(h.ur), h.drops, h.stat_tlps)
+    assert lost == 2 and len(h.ur) == 2 and h.drops == 2
+    assert h.stat_tlps == 1, "a discarded read was counted as sent"
+    h.finish()
+
+
+def with_tc(tlp, tc):
+    """Set the traffic class of a TLP's header."""
+    tlp.dwords[0] = (tlp.dwords[0] & ~(7 << 20)) | (tc << 20)
+    return tlp
+
+
+@cocotb.test()
+async def local_tlps_on_own_vc(dut):
+    """Local TLPs wait for and are charged to the VC that the TC in their own header maps to."""
+    h = await start(dut)
+    h.tc_vc = 0xF0
+    tight = {(1, PH), (1, CPLH)}
+
+    def top_up(hh):
+        for vc in range(2):
+            for kind in range(6):
+                if (vc, kind) not in tight:
+                    hh.grant(vc, kind, 4000)
+
+    h.hooks.append(top_up)
+    await h.run(4)
+
+    # TC 0 and TC 3 map to VC0, which has credits
+    h.push_local("cfg", with_tc(build_local(1000, CPL, 3), 0))
+    h.push_local("cong", with_tc(build_local(1001, P, 4), 3))
+    await h.run(40)
+    assert {1000, 1001} <= h.sent_uids, "local TLPs on VC0 did not leave"
+
+    # TC 5 and TC 6 map to VC1, which has no posted or completion header credits
+    h.push_local("cfg", with_tc(build_local(1002, CPL, 3), 5))
+    h.push_local("cong", with_tc(build_local(1003, P, 4), 6))
+    for uid in range(1, 11):
+        h.push(build(uid, 0, P, 2, 4, rng=h.rng))
+    await h.run(300)
+    assert not {1002, 1003} & h.sent_uids, "a local TLP left without a VC1 header credit"
+    assert all(uid in h.sent_uids for uid in range(1, 11)), "VC0 writes were held"
+    dut._log.info("local TLPs of TC 5 and 6 wait for VC1 credits while VC0 traffic leaves")
+
+    # One VC1 credit of each type, wanted by a local and a queued TLP each
+    h.push(build(20, 1, CPL, 6, 1, rng=h.rng))
+    h.push(build(21, 1, P, 6, 1, rng=h.rng))
+    await h.run(40)
+    h.set_limit(1, CPLH, 1)
+    h.set_limit(1, PH, 1)
+    await h.run(200)
+    cpl_out = len({1002, 20} & h.sent_uids)
+    posted_out = len({1003, 21} & h.sent_uids)
+    dut._log.info("with one VC1 credit each: %d completion and %d posted TLP out", cpl_out,
+                  posted_out)
+    assert cpl_out == 1 and posted_out == 1
+    tight.clear()
+    await h.drain()
+
+    # The VC0 completion count holds only VC0 completions, so exactly one more credit passes one
+    tight.add((0, CPLH))
+    h.set_limit(0, CPLH, h.consumed[0][CPLH] + 1)
+    h.push(build(30, 0, CPL, 7, 1, rng=h.rng))
+    await h.run(100)
+    assert 30 in h.sent_uids, "a VC0 completion credit was taken by a TLP of another VC"
+    h.finish()

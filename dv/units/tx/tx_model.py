@@ -146,6 +146,7 @@ class Harness:
         self.link_up = True
         self.hooks = []
         self.weights = [1, 1]
+        self.tc_vc = 0
         self.stall_prob = 0.0
         self.stall_burst = 0.0
         self.stall_left = 0
@@ -229,7 +230,7 @@ class Harness:
         dut.i_port_id.value = self.port_id
         dut.i_upstream_port.value = self.upstream
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
-        dut.i_tc0_vc.value = 0
+        dut.i_tc_vc.value = self.tc_vc
         for name in ("i_cell_valid", "i_cell_first", "i_cell_last", "i_cell_src", "i_cell_vc",
                      "i_cell_cls", "i_cell_ro", "i_cell_ncells", "i_cell_dwords", "i_cell_data"):
             getattr(dut, name).value = 0
@@ -462,7 +463,7 @@ class Harness:
         tlp = self.expected[uid]
         want = list(tlp.dwords)
         if tlp.local:
-            vc = 0
+            vc = self.vc_of_tc(dwords[0])
         else:
             vc = tlp.vc
             seq = self.queue_seq[tlp.queue]
@@ -524,9 +525,14 @@ class Harness:
         want = pme_to_ack_words(self.bridge_id)
         assert dwords == want, f"PME_TO_Ack {[hex(d) for d in dwords]} is not {[hex(d) for d in want]}"
         self.pme_sent.append((len(self.sent), self.pme_dropped))
-        self.consumed[0][0] += 1
-        if not self.inf[0][0]:
-            assert self.consumed[0][0] <= self.limit[0][0], "PME_TO_Ack overran posted header credits"
+        vc = self.vc_of_tc(dwords[0])
+        self.consumed[vc][0] += 1
+        if not self.inf[vc][0]:
+            assert self.consumed[vc][0] <= self.limit[vc][0], "PME_TO_Ack overran posted header credits"
+
+    def vc_of_tc(self, dw0):
+        """The VC that the TC field of a header's first dword maps to."""
+        return (self.tc_vc >> ((dw0 >> 20) & 7)) & 1
 
     def apply_intx(self, tlp):
         """Update the wire of an INTx message; return its code if the collapsed wire changes."""
@@ -579,6 +585,7 @@ class Harness:
         dut.i_pme_turn_off_mask.value = self.turn_off_mask or 0
         self.turn_off_mask = None
         dut.i_vc_weight.value = self.weights[0] | (self.weights[1] << 4)
+        dut.i_tc_vc.value = self.tc_vc
         self.drive_limits()
         if self.copy_flight and drive:
             self.release_copies()
@@ -594,6 +601,8 @@ class Harness:
         dut.i_tx_ready.value = int(tx_ready)
         dut.i_ur_ready.value = int(ur_ready)
         await ReadOnly()
+        if not self.link_up:
+            assert not int(dut.o_tx_valid.value), f"cycle {self.cycle}: beat offered with the link down"
         if int(dut.o_tx_valid.value) and tx_ready:
             self.take_beat(int(dut.o_tx_data.value), int(dut.o_tx_sop.value),
                            int(dut.o_tx_eop.value), int(dut.o_tx_eop_dw.value))
