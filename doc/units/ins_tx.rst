@@ -198,7 +198,9 @@ with N = 8 for headers and 12 for data, as in the base specification. The
 consumed counts are charged when the TLP is picked. Every rising edge of
 ``i_link_up`` clears them, and the limits in force then are the new ones. A
 pair is charged as one TLP with two headers and the sum of the data credits.
-Local TLPs are charged to the VC of traffic class 0 (``i_cfg.tc_vc[0]``).
+A local TLP is tested against and charged to the VC that the TC field of its
+own header maps to in ``i_cfg.tc_vc``, so a UR completion goes on the VC of
+its request's TC.
 
 The scheduler keeps, per VC and class, the limit less the consumed count in a
 register, formed a cycle ahead from the arriving limits, so the credit test of
@@ -304,7 +306,10 @@ continuation. Otherwise the second segment carries the start of the next TLP
 when its cells are ready, or nothing. A TLP that starts in segment 1 continues
 in segment 0 of the next beat. ``o_tx_eop_dw`` is (dwords - 1) mod 16 of the
 ending TLP. The beat sits in an output register and is held until
-``i_tx_ready`` is high. ``o_tx_valid`` is low while the link is down.
+``i_tx_ready`` is high. ``o_tx_valid`` is low while ``i_link_up`` is low,
+from the first cycle of a fall, because it is gated by the pin itself. A beat
+held in that cycle is not taken, and is discarded in the next cycle with the
+rest of the port's TLPs.
 
 Link down
 ---------
@@ -339,7 +344,7 @@ Ports
 Port                    Dir   Description
 ======================= ===== ===================================================
 ``i_port_id``           in    This port's number
-``i_cfg``               in    Upstream port, TC0 mapping and VC weights are read
+``i_cfg``               in    Upstream port, TC-to-VC map and VC weights are read
 ``i_cell[4]``           in    Cells from the reorder buffer
 ``o_cell_ready``        out   All valid cells on ``i_cell`` are taken this cycle
 ``o_room[vc][cls]``     out   Cells each queue can still take
@@ -374,7 +379,8 @@ cycle it is written and reaches its queue two cycles later. The pick, the cell
 list read, the fetch with the read choice, the read request and the read take a
 cycle each, and cells returning from the store are packed in the cycle they
 arrive, so the output register adds one. The settings are registered, so a
-change of ``i_cfg`` takes effect one cycle later.
+change of ``i_cfg`` takes effect one cycle later. ``o_tx_valid`` also follows
+``i_link_up`` through a gate in the same cycle.
 
 Assertions
 ----------
@@ -425,7 +431,8 @@ The checker rebuilds every TLP from the beats and checks that it is
 unaltered, leaves once, keeps its queue order, leaves after the posted TLPs
 that were released before it (unless it is a completion with RO), and never
 overruns a credit limit. INTx messages are checked against a model of the
-wires and the collapse in queue order. After a link fall it checks that every
+wires and the collapse in queue order. It checks that no beat is offered in a
+cycle in which ``i_link_up`` is low. After a link fall it checks that every
 TLP not sent was discarded, that the UR entries are exactly the discarded
 requests, and that the drop count matches.
 
@@ -505,6 +512,16 @@ Test                                  What it covers
                                       past 16 TLPs with store writes held back, then credits
                                       return one every two cycles, so every list place is
                                       popped and written again while the queue stays nearly full
+``beat_held_at_link_fall``            A beat with two reads is held by ``i_tx_ready`` low, then
+                                      the link falls in a cycle with ``i_tx_ready`` high. The beat
+                                      is not offered, both reads are counted as drops and not as
+                                      sent, and both are returned on ``o_ur``
+``local_tlps_on_own_vc``              With TC 4 to 7 on VC1, local TLPs of TC 0 and 3 leave on VC0.
+                                      A completion of TC 5 and a message of TC 6 wait while VC1
+                                      has no header credits of their types and VC0 writes leave.
+                                      One VC1 credit of each type then passes exactly one of the
+                                      local and queued TLPs that want it, and one more VC0
+                                      completion credit passes a VC0 completion
 ===================================== ============================================================
 
 Rates measured by ``throughput`` with ``make build/test/tx/sim/test_tx.ok``,
