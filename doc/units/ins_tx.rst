@@ -543,10 +543,11 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The unit holds 14,314 flop bits against its share of 10,000 and meets
-  2.5 ns with 96.6 ps to spare (``make synth-unit UNIT=ins_tx``). The rest is
-  held by pipelines and by tables below the macro size: the descriptor lists
-  of the six queues with their read and bypass registers and counters
+* The unit holds 14,321 flop bits against its share of 10,000 and meets
+  2.5 ns with 13.5 ps to spare on the path from the write skid's head to its
+  count (``make synth-unit UNIT=ins_tx``). The rest is held by pipelines and
+  by tables below the macro size: the descriptor lists of the six queues
+  with their read and bypass registers and counters
   (3,540), the output window (3,072 bits of cells and 372 of place fields),
   the write skid (2,048 bits of cells and about 350 of fields), the output
   register (1,024), the local holding registers and the pick stage's local
