@@ -5,8 +5,8 @@ module ins_cong
     parameter int NUM_PORTS  = MAX_PORTS,
     parameter int NUM_PLANES = MAX_PLANES
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
+    input logic        i_clk,
+    input logic        i_rst_n,
     // Only the congestion, flag, notice and role settings and the bridge IDs are read
     /* verilator lint_off UNUSEDSIGNAL */
     input mgmt_cfg_t   i_cfg,
@@ -55,8 +55,8 @@ module ins_cong
   } notice_payload_t;
 
   typedef struct packed {
-    logic [RID_W-1:0]  target;
-    notice_payload_t   payload;
+    logic [RID_W-1:0] target;
+    notice_payload_t  payload;
   } notice_fields_t;
 
   logic           [     SUM_W-1:0] depth_r         [ NUM_PORTS] [NUM_VCS];
@@ -66,6 +66,7 @@ module ins_cong
   logic           [ NUM_PORTS-1:0] flag_r          [NUM_PLANES];
 
   // Sampling and rate limits
+  logic           [ NUM_PORTS-1:0] sample_own;
   cong_sample_t                    sample_r        [ NUM_PORTS];
   logic           [ NUM_PORTS-1:0] candidate;
   logic           [ SRC_IDX_W-1:0] candidate_idx;
@@ -178,7 +179,20 @@ module ins_cong
 
   assign o_congested = flag_r;
 
-  // Register the requests arriving at each egress
+  // Match each sample against the bridge IDs
+  always_comb begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      sample_own[e] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_sample[e].rid == i_bridge[p].id) begin
+          sample_own[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register the requests arriving at each egress, dropping the switch's own TLPs, because
+  // a notice to one of its bridges would come back as a peer notice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < NUM_PORTS; e++) begin
@@ -186,7 +200,8 @@ module ins_cong
       end
     end else begin
       for (int e = 0; e < NUM_PORTS; e++) begin
-        sample_r[e] <= i_sample[e];
+        sample_r[e]       <= i_sample[e];
+        sample_r[e].valid <= i_sample[e].valid && !sample_own[e];
       end
     end
   end
@@ -327,9 +342,9 @@ module ins_cong
   end
 
   // Terminate notices routed by ID to a bridge, or locally on an inter-switch port
-  assign peer_port = i_notice.port;
+  assign peer_port   = i_notice.port;
   assign peer_format = i_notice.data[127:124];
-  assign peer_hold = i_notice.data[111:96];
+  assign peer_hold   = i_notice.data[111:96];
 
   always_comb begin
     peer_routed = 1'b0;

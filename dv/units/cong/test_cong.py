@@ -131,7 +131,8 @@ class CongModel:
         # Both depths pass an input register before they are added
         self.depth = self.depth_in
         self.depth_in = [[reseq[e][v] + tx[e][v] for v in range(VCS)] for e in range(PORTS)]
-        self.sample = list(samples)
+        # Requests that carry one of the switch's own bridge IDs are never sampled
+        self.sample = [s if s and s[2] not in cfg["ids"] else None for s in samples]
         ours = notice is not None and peer_accepted(notice, cfg)
         for p in range(PORTS):
             hit = ours and notice[0] == p
@@ -218,6 +219,11 @@ class Bench:
             got = (valid >> p) & 1
             want = model.out[p]
             assert got == (want is not None), f"cycle {self.cycle}: notice valid at port {p}"
+            if got:
+                top = len(data_bits) - 256 * p
+                target = int(data_bits[top - 128:top], 2) >> 80 & 0xFFFF
+                assert target not in self.cfg["ids"], \
+                    f"cycle {self.cycle}: notice at port {p} addressed to bridge {target:04x}"
             if want is not None:
                 top = len(data_bits) - 256 * p
                 assert int(data_bits[top - 128:top], 2) == want, \
@@ -423,4 +429,87 @@ async def notice_contents(dut):
         assert got >> 80 & 0xFFFF == 0x1000 + depth
         assert got >> 112 & 0x7F == min(depth >> 3, 127)
         await b.step([None] * PORTS, [1] * PORTS)
+    check_assertions()
+
+
+def bridge_ids(captured_bus, secondary_bus, upstream=0):
+    """Upstream bridge at its captured bus, downstream bridge d at (secondary bus, d, 0)."""
+    return [(captured_bus << 8) if p == upstream else (secondary_bus << 8) | (p << 3)
+            for p in range(PORTS)]
+
+
+def ready_port(dut):
+    valid = int(dut.o_local_valid.value)
+    return [p for p in range(PORTS) if valid >> p & 1]
+
+
+@cocotb.test()
+async def own_requests_not_sampled(dut):
+    """Requests carrying a bridge ID of the switch start no notice, take no turn and fill no table slot."""
+    b = await start(dut)
+    b.cfg.update(threshold=4, hysteresis=0, interval=0, roles=[ROLE_UP] + [ROLE_DOWN] * (PORTS - 1),
+                 ids=bridge_ids(1, 2), **{"global": 0})
+    for e in range(PORTS):
+        b.reseq[e] = [50, 50]
+    for _ in range(4):
+        await b.step([None] * PORTS, [1] * PORTS)
+
+    # Send the Deassert_INTx of bridge 1 toward the hot upstream queue
+    for _ in range(40):
+        samples = [None] * PORTS
+        samples[0] = (1, 0, 0x0208)
+        await b.step(samples, [1] * PORTS)
+    dut._log.info("%d notices for 40 requests from bridge 1", b.notices)
+    assert b.notices == 0
+
+    # Offer every bridge ID on eight egresses beside one outside requester
+    b.cfg.update(interval=200, **{"global": 20})
+    for _ in range(4):
+        await b.step([None] * PORTS, [1] * PORTS)
+    waited = None
+    for cycle in range(12):
+        samples = [(b.rng.randrange(PORTS), 0, b.rng.choice(b.cfg["ids"])) for _ in range(8)]
+        samples += [None] * (PORTS - 8)
+        samples[9] = (4, 0, 0x0A00)
+        await b.step(samples, [0] * PORTS)
+        if 4 in ready_port(dut):
+            waited = cycle
+            break
+    dut._log.info("outside requester's notice ready %s cycles after its first request", waited)
+    assert waited is not None and waited <= 3
+    await b.step([None] * PORTS, [1] * PORTS)
+
+    # Offer eight bridge IDs, then the same outside requester within its interval
+    b.cfg["global"] = 0
+    sent = b.notices
+    for p in range(8):
+        samples = [None] * PORTS
+        samples[p] = (p, 1, b.cfg["ids"][p + 1])
+        await b.step(samples, [1] * PORTS)
+    for _ in range(10):
+        samples = [None] * PORTS
+        samples[9] = (4, 0, 0x0A00)
+        await b.step(samples, [1] * PORTS)
+    dut._log.info("%d notices after eight bridge requests and a repeat within the interval",
+                  b.notices - sent)
+    assert b.notices == sent
+
+    # Mark port 3 congested by a peer and send a bridge request to it
+    b.cfg.update(threshold=400, interval=0)
+    await b.step([None] * PORTS, [1] * PORTS, notice=(3, notice_data(0x0100, 2, 0, 40, VENDOR)))
+    for _ in range(30):
+        samples = [None] * PORTS
+        samples[3] = (5, 0, 0x0228)
+        await b.step(samples, [1] * PORTS)
+    assert b.notices == sent
+
+    # Move the secondary bus, so the old bridge 1 ID belongs to an outside requester
+    b.cfg.update(threshold=4, ids=bridge_ids(1, 5))
+    for _ in range(10):
+        samples = [None] * PORTS
+        samples[0] = (1, 0, 0x0508)
+        samples[2] = (6, 1, 0x0208)
+        await b.step(samples, [1] * PORTS)
+    dut._log.info("%d notices after the bus change, all to the old ID", b.notices - sent)
+    assert b.notices > sent
     check_assertions()
