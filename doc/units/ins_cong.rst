@@ -36,7 +36,13 @@ Notices
 -------
 
 The reorder buffer of each egress samples requests as they arrive
-(``i_sample[e]``: source port, VC and requester ID). A sample becomes a notice
+(``i_sample[e]``: source port, VC and requester ID). A sample whose requester
+ID equals the ID of any of the switch's bridges (``i_bridge[p].id`` of any
+port p) is dropped as it is registered. Such a request was made by the switch
+itself, for example a Deassert_INTx sent at a link fall, and a notice to a
+bridge would be routed back to the switch as a peer notice. A dropped sample
+never becomes a candidate, takes no turn of the arbiter and never enters the
+table of recent requesters. Every other sample becomes a notice
 candidate when it arrives at a hot queue of its egress and VC, or at an
 egress that a peer notice has marked congested (below). One candidate a cycle
 is taken, round robin over the egress ports, and the others are dropped. The
@@ -89,8 +95,9 @@ Dword Bits    Field
 
 The bridge IDs come from ``ins_cfg``. The upstream bridge's ID is its
 captured bus and device number with function 0, and downstream bridge d is
-(secondary bus of the upstream bridge, d, 0). The ID is read when
-``ins_tx`` takes the notice.
+(secondary bus of the upstream bridge, d, 0). The IDs are compared with each
+sample in the cycle it is registered, and the requester ID of a notice is
+read when ``ins_tx`` takes it.
 
 A requester that receives a notice should slow its traffic toward the
 reported egress for the hold time. A Type 1 message is silently discarded by
@@ -126,7 +133,7 @@ Ports
 Port                     Dir   Description
 ======================== ===== ==================================================
 ``i_cfg``                in    Thresholds, hysteresis, intervals, vendor ID, active roles
-``i_bridge[p].id``       in    Requester ID of the bridge of port p
+``i_bridge[p].id``       in    ID of the bridge of port p, sent and matched
 ``i_reseq_depth[e][v]``  in    Cells held in the reorder buffer
 ``i_tx_depth[e][v]``     in    Cells held in the output queue
 ``i_sample[e]``          in    Request sampled at egress e
@@ -155,7 +162,8 @@ The unit test is in ``dv/units/cong``. A cycle model of the registers
 described here predicts every flag, every notice and every event, and the test
 compares them in every cycle. ``make test`` runs it on the simulator and on
 Verilator at seed 1. The test draws the port roles and bridge IDs at random,
-so every notice checks its requester ID against the bridge of its port.
+so every notice checks its requester ID against the bridge of its port, and
+every notice seen at a port is checked to be addressed to no bridge.
 
 ============================= =====================================================
 Test                          What it covers
@@ -175,6 +183,14 @@ Test                          What it covers
                               notices in turn
 ``notice_contents``           Requester ID, destination, level at four depths
                               (saturating at 127) and hold of sent notices
+``own_requests_not_sampled``  Bridge IDs from the identity rule. Requests from
+                              bridge 1 to a hot queue, every bridge ID on eight
+                              hot egresses beside an outside requester under a
+                              20-cycle global interval (its notice is ready in 3
+                              cycles), eight bridge IDs between two requests of
+                              one requester within its interval, a bridge ID at
+                              a port marked by a peer notice, and a change of the
+                              secondary bus
 ============================= =====================================================
 
 Limitations
@@ -182,3 +198,6 @@ Limitations
 
 * Samples beyond one a cycle are dropped, and so is a notice for a port whose
   previous notice is still waiting.
+* The reorder buffer samples one request a cycle per egress, and a request
+  made by the switch can take that sample. Another request that arrives for
+  the same egress in that cycle is then not sampled.
