@@ -501,6 +501,8 @@ async def own_requests_not_sampled(dut):
         samples = [None] * PORTS
         samples[3] = (5, 0, 0x0228)
         await b.step(samples, [1] * PORTS)
+    dut._log.info("%d notices for bridge 5 sending to port 3 while a peer marks it congested",
+                  b.notices - sent)
     assert b.notices == sent
 
     # Move the secondary bus, so the old bridge 1 ID belongs to an outside requester
