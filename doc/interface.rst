@@ -75,7 +75,7 @@ Per-port signals are unpacked arrays indexed by port number. Credit signals have
    * - ``o_tx_valid[p]``
      - out
      - 1
-     - Transmit beat valid.
+     - Transmit beat valid. Low in every cycle in which ``i_link_up[p]`` is low, the cycle of its fall included.
    * - ``o_tx_data[p]``, ``o_tx_sop``, ``o_tx_eop``, ``o_tx_eop_dw``
      - out
      - as RX
@@ -150,7 +150,7 @@ VC  Type Header credits Data credits
 
 After a core reset ``o_fc_hold`` is low, and the initial advertisement holds from edge e+5 (see Resets) whether or not the link is up. The credit state restarts when ``i_link_up`` falls. From then until every credit type has its minimum free, ``o_fc_hold`` is high and the controller must not start flow-control initialization. When ``o_fc_hold`` falls the advertised values stay constant until ``i_link_up`` rises, so the controller may sample them for InitFC at any point in between. On a downstream or inter-switch port, four posted header credits of the VC that TC 0 maps to are taken at the fall for the Deassert_INTx messages (see Link down on a downstream port), and ``o_fc_hold`` stays high for at least the three cycles after the fall. While ``o_fc_hold`` is high the credit outputs may change and must not be used. TLPs received before the link went down are still forwarded, and their credits are added as they are freed.
 
-On the transmit side the switch applies the base specification's credit-limit test to the limits on ``i_tx_fc_*_limit``, per VC and type, and never sends a TLP that the test refuses. A type marked infinite is not checked. The consumed counts clear when ``i_link_up`` rises.
+On the transmit side the switch applies the base specification's credit-limit test to the limits on ``i_tx_fc_*_limit``, per VC and type, and never sends a TLP that the test refuses. A TLP that the switch makes itself (a UR or configuration completion, a message, an MSI or a congestion notice) is tested against and charged to the VC that its own TC maps to through ``TC_VC``. A type marked infinite is not checked. The consumed counts clear when ``i_link_up`` rises.
 
 Resets
 ------
@@ -313,7 +313,7 @@ Errors
    * - Poisoned TLP
      - Forwarded unchanged, status set.
    * - Egress link down
-     - TLPs queued for the port and arriving for it are discarded and counted, each non-posted request is completed with UR to its source.
+     - TLPs queued for the port and arriving for it are discarded and counted, each non-posted request is completed with UR to its source. A beat held at the output in the cycle in which ``i_link_up`` falls is not presented, and its TLPs are discarded the same way.
 
 Congestion notices
 ------------------
@@ -324,6 +324,8 @@ The depth of an egress queue is the number of cells held for one egress port and
 * Any notice was sent within the last ``NOTICE_GLOBAL_INTERVAL`` cycles.
 * A notice sent earlier on the same ingress port has not left yet.
 * Another egress port's sample was taken in the same cycle. One sample a cycle is taken, round robin over the egress ports.
+
+A request whose requester ID is that of one of the switch's bridges, such as a Deassert_INTx that the switch sends when a downstream link goes down, is never sampled, so it neither becomes a notice nor counts toward the limits below.
 
 An interval of 0 turns that limit off. A sample that is not sent is dropped and not counted. The notice leaves on the port on which the sampled request arrived, at that port's next TLP boundary, ahead of forwarded traffic. The first notice after a crossing leaves within 128 cycles when requests for the queue arrive in every cycle from the crossing on, no earlier notice waits on their ingress port, their requester was not notified within ``NOTICE_INTERVAL``, and ``NOTICE_GLOBAL_INTERVAL`` is at most 100.
 
