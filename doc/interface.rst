@@ -325,7 +325,7 @@ The depth of an egress queue is the number of cells held for one egress port and
 * A notice sent earlier on the same ingress port has not left yet.
 * Another egress port's sample was taken in the same cycle. One sample a cycle is taken, round robin over the egress ports.
 
-A request whose requester ID is that of one of the switch's bridges, such as a Deassert_INTx that the switch sends when a downstream link goes down, is never sampled, so it neither becomes a notice nor counts toward the limits below.
+A request whose requester ID is that of one of the switch's bridges, such as a Deassert_INTx that the switch sends when a downstream link goes down, is never sampled, so it neither becomes a notice nor counts toward the limits above.
 
 An interval of 0 turns that limit off. A sample that is not sent is dropped and not counted. The notice leaves on the port on which the sampled request arrived, at that port's next TLP boundary, ahead of forwarded traffic. The first notice after a crossing leaves within 128 cycles when requests for the queue arrive in every cycle from the crossing on, no earlier notice waits on their ingress port, their requester was not notified within ``NOTICE_INTERVAL``, and ``NOTICE_GLOBAL_INTERVAL`` is at most 100.
 
