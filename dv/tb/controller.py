@@ -411,13 +411,16 @@ class PortController:
             hdr, dat, vc = self.blocked
             self.limits[hdr][vc] = value_of(self.fc_out[hdr][vc])
             self.limits[dat][vc] = value_of(self.fc_out[dat][vc])
-        if not self.ready:
-            return
         if not value_of(self.tx_valid):
             return
-        if not self.link_up:
-            # A beat already registered when the link fell is lost on the link, as on real hardware
+
+        # Check that no beat is presented while DL_Up is low
+        if not value_of(self.link_up_in):
             self.beats_while_down += 1
+            self.harness.fail(f"port {self.port} cycle {cycle}: o_tx_valid high while i_link_up is low"
+                              f"{' and i_tx_ready high' if self.ready else ''}")
+            return
+        if not self.ready or not self.link_up:
             return
         done = self.reassembler.beat(value_of(self.tx_data), value_of(self.tx_sop),
                                      value_of(self.tx_eop), value_of(self.tx_eop_dw), cycle)
