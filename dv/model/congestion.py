@@ -282,10 +282,15 @@ class CongestionModel:
         return self.peer_until[egress] + peer_slack >= first
 
     # Checks of one received notice
-    def check(self, notice, port, cycle, bridge_id, requester_port, window=160):
-        """Return the fields of a received notice that break the rules, as text."""
+    def check(self, notice, port, cycle, bridge_id, requester_port, window=160, own_bridge=False):
+        """Return the fields of a received notice that break the rules, as text.
+
+        own_bridge says that the destination is the ID of one of the switch's bridges.
+        """
         s = self.settings
         faults = []
+        if own_bridge:
+            faults.append(f"destination {notice.destination:04x} is a bridge of the switch")
         if notice.size != NOTICE_BYTES:
             faults.append(f"{notice.size} bytes, expected a 4-dword header without data")
         if notice.fmt != FMT_4DW_NO_DATA or notice.type != TYPE_MSG_ID:

@@ -127,6 +127,15 @@ class SwitchModel:
             return device
         return None
 
+    def is_bridge_id(self, target):
+        """True when target is the ID of one of the switch's bridges as configured so far.
+
+        The upstream bridge counts only once it has captured a bus number, because until then its
+        ID reads as 0000h, the root complex's own.
+        """
+        port = self.port_of_bridge_id(target)
+        return port is not None and (port != self.upstream or self.upstream_bus != 0)
+
     def mps(self, port):
         return self.bridges[port].mps_bytes
 

@@ -225,7 +225,7 @@ class Scoreboard:
         The bound grows by extra and by the cycles in which port withholds credits from now on.
         """
         vc = self.model.vc_of(h.tc)
-        self.switch_cpl[(port, h.rid, h.tag)] = (kind, cycle, extra, (vc, self.withheld(port, vc, T.CLS_CPL)))
+        self.switch_cpl[(port, h.rid, h.tag)] = (kind, cycle, extra, (vc, self.withheld(port, vc, T.CLS_CPL), h.tc))
 
     def withdraw(self, entries):
         """Expect these TLPs to be dropped after all, for example on receiver overflow."""
@@ -402,13 +402,20 @@ class Scoreboard:
             return
         key = (egress, h.target_id, h.tag) if h.kind == "cpl" else None
         if key and key in self.switch_cpl:
-            expected, accept, extra, (vc, snapshot) = self.switch_cpl.pop(key)
+            expected, accept, extra, (vc, snapshot, tc) = self.switch_cpl.pop(key)
             if expected == "ur" and h.cpl_status != CPL_UR:
                 self.fail(f"port {egress}: completion for tag {h.tag} has status {h.cpl_status}, expected UR")
+            if h.tc != tc:
+                self.fail(f"port {egress}: completion for tag {h.tag} has TC {h.tc}, its request had TC {tc}")
             allowed = self.exit_bound + extra + self.withheld(egress, vc, T.CLS_CPL) - snapshot
             self._exit_check(cycle - accept, allowed, lambda: f"port {egress}: {expected} completion for tag {h.tag}")
             self.latencies.append((egress, egress, 0, cycle - accept))
             self.generated.append((egress, cycle, T.describe(raw)))
+            return
+        if h.kind == "msg" and h.msg_code == T.MSG_VENDOR_1 and h.msg_route == T.ROUTE_ID \
+                and self.model.is_bridge_id(h.target_id):
+            self.fail(f"cycle {cycle} port {egress}: notice to {h.target_id:04x}, a bridge of the switch "
+                      f"({T.describe(raw)})")
             return
         if h.kind == "msg" and h.msg_code in (T.MSG_ERR_COR, T.MSG_ERR_NONFATAL, T.MSG_ERR_FATAL,
                                               T.MSG_VENDOR_1):
@@ -489,7 +496,8 @@ class Scoreboard:
                     if key not in self.switch_cpl:
                         extra = self.withheld(port, entry.vc, T.CLS_NP) - entry.withheld
                         self.switch_cpl[key] = ("ur", entry.accept, extra,
-                                                (entry.vc, self.withheld(entry.ingress, entry.vc, T.CLS_CPL)))
+                                                (entry.vc, self.withheld(entry.ingress, entry.vc, T.CLS_CPL),
+                                                 entry.header.tc))
             if not queue:
                 del self.pending[port][raw]
         for key in self.intx_sources:

@@ -196,7 +196,8 @@ class CongBench:
             if (notice.egress, notice.vc) not in self.targets[notice.destination]:
                 requester_port = None
             bridge = h.model.bridge_id(port)
-            problems = self.model.check(notice, port, cycle, bridge, requester_port, window=NOTICE_WINDOW)
+            problems = self.model.check(notice, port, cycle, bridge, requester_port, window=NOTICE_WINDOW,
+                                        own_bridge=h.model.is_bridge_id(notice.destination))
             for text in problems:
                 faults += 1
                 h.fail(f"cycle {cycle} port {port}: notice {raw.hex()}: {text}")
