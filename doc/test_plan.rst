@@ -58,7 +58,7 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Checker
      - Rule
    * - Conservation
-     - Every forwarded TLP leaves its predicted egress exactly once with identical bytes. The only permitted edits are the Type 1 to Type 0 rewrite and the INTx swizzle. Anything else that leaves is reported as lost, duplicated, misrouted or altered. Completions that the switch itself generates must match an outstanding configuration request or a request predicted to receive UR, and carry the predicted status. Error messages and congestion notices are accepted as switch traffic and listed.
+     - Every forwarded TLP leaves its predicted egress exactly once with identical bytes. The only permitted edits are the Type 1 to Type 0 rewrite and the INTx swizzle. Anything else that leaves is reported as lost, duplicated, misrouted or altered. Completions that the switch itself generates must match an outstanding configuration request or a request predicted to receive UR, and carry the predicted status and the TC of their request. Error messages and congestion notices are accepted as switch traffic and listed, except a notice whose destination ID is one of the switch's bridges, which fails the test.
    * - Ordering
      - Within one ingress, egress and VC, a TLP may leave before an earlier one only where the interface specification's ordering table allows it (RO, IDO with a different requester ID, and posted passing non-posted and completions).
    * - Posted progress
@@ -70,7 +70,9 @@ The scoreboard routes every TLP as it starts to enter, with the bridge registers
    * - Broadcast routing
      - A broadcast reaches the downstream ports whose link is up in the cycle three cycles after its last beat, as the interface specification's Routing section states. The model routes a broadcast as it starts and, when a link rises, gives that port every broadcast of the last few cycles that ends late enough. One whose last beat is driven in the cycle of the rise or later must reach the port, one that ends four or more cycles before the rise must not, and the three cycles between may go either way, which covers the testbench's choice of edge by one cycle. A PME_Turn_Off in those three cycles makes the port a member only if the port answers it.
    * - Link credits
-     - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096.
+     - The switch never sends a TLP beyond the limits the controller advertised, per VC and type, modulo 256 and 4096. Every TLP is counted against the VC that its own TC maps to, the switch's own completions and messages included.
+   * - Link state
+     - No port presents a beat (``o_tx_valid`` high) in a cycle in which its ``i_link_up`` is low, whatever ``i_tx_ready`` is.
    * - Watchdog
      - A test fails when TLPs are outstanding and none leaves for 6,000 cycles, except while a test holds credits on purpose. A test can drop a link in strict mode, in which every TLP queued for that port is discarded, and one that still leaves is reported as unexpected.
    * - INTx wires
@@ -171,6 +173,12 @@ Features and tests
    * - A downstream link that falls or comes up while broadcasts follow each other without a gap: requests to a port whose link is down refused at the ingress and logged, and every broadcast that starts after the rise reaching the port
      - ``test_errors``
      - ``test_link_down_during_broadcasts``, ``test_link_up_during_broadcasts``
+   * - A read held in a downstream port's output register by ``i_tx_ready`` low, whose link falls in the cycle in which ready rises, once alone and once as two reads in one beat: ``o_tx_valid`` low in that cycle, every read completed with UR by the port's bridge, ``TX_DROPS`` up by the reads and ``TX_TLPS`` unchanged
+     - ``test_errors``
+     - ``test_link_fall_under_presented_beat``
+   * - TC 4 to 7 on VC1, and the host's VC1 completion header credits held at the limit: the UR completions of two TC 5 reads with no route and of a TC 5 read discarded at a downstream link fall each leave only after one more VC1 credit is given, with TC 5
+     - ``test_errors``
+     - ``test_switch_completions_on_their_vc``
    * - Each VC1 header type and the VC1 non-posted data run out at an ingress behind a held egress, with the VC0 credits of the same type still free, and completion credits held at an egress
      - ``test_traffic``
      - ``test_vc1_credits_exhausted``
@@ -231,6 +239,9 @@ Features and tests
    * - Peer notices terminated by routing and port role, their hold, count and last notice
      - ``test_cong``
      - ``test_peer_notices``, ``test_peer_notice_count_and_latch``
+   * - A downstream link that falls while the upstream queue is above the threshold: the Deassert_INTx messages of its bridge are not sampled, and no notice goes to a bridge of the switch
+     - ``test_cong``
+     - ``test_no_notice_to_own_bridge``
    * - Plane flags steering adaptive lookups
      - ``test_cong`` (full size only, so in ``make test`` on the simulator)
      - ``test_plane_flags``
@@ -252,7 +263,7 @@ Features and tests
 
 ``test_two_tlps_per_cycle_ingress`` runs at full size only. One port sends one-cell writes to four destinations, and the test counts the sequencing unit's ready pushes (TLPs bound to a plane) over TLPs 20 to 220 of 300. It must reach 1.9 TLPs a cycle.
 
-The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
+The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, that the destination is not one of the switch's bridges, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
 
 Every row of the architecture's error table is covered: malformed and overflow by ``test_malformed`` and ``test_receiver_overflow``, the unsupported cases and the unexpected completion by ``test_unsupported_requests``, the local vendor message by the same test, poisoned TLPs by ``test_poisoned``, the egress link down by ``test_egress_link_down`` and ``test_egress_link_down_in_reorder_buffer``, and a route to a port whose link is down by ``test_egress_link_down`` as well.
 

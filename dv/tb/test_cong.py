@@ -702,3 +702,47 @@ async def test_core_reset_in_notices(dut):
     bench.finish()
     await drain(h, [egress])
     h.finish()
+
+
+# Expected to fail: the switch samples its own Deassert_INTx and notifies its own bridge
+@cocotb.test(expect_fail=True)
+async def test_no_notice_to_own_bridge(dut):
+    """The Deassert_INTx that a downstream link fall makes toward a hot upstream queue is not sampled.
+
+    The host holds ready low while six 256-byte writes from a downstream port fill the upstream
+    port's VC0 queue past a threshold of 4 cells. Another downstream link then falls and comes
+    back. No notice may go to one of the switch's bridges.
+    """
+    h = Harness(dut)
+    up = h.model.upstream
+    falling, source = h.downstream(0), h.downstream(1)
+    bench = await setup(h)
+    await bench.program(vendor=VENDOR_ID, threshold=4, hysteresis=0, interval=0, global_interval=0)
+    bench.watch()
+
+    # Fill the upstream queue behind a held ready
+    host = h.controllers[up]
+    host.ready_chance = 0.0
+    for i in range(6):
+        bench.write(source, up, length=256, tag=i, offset=i * 256)
+    for _ in range(40):
+        await h.cycles(10)
+        if bench.depth_of(up, 0) > 4 * 9:
+            break
+    depth = bench.depth_of(up, 0)
+    h.log.info("upstream port VC0 holds %d cells at cycle %d", depth, h.cycle)
+    h.check(depth > 4, f"the upstream VC0 queue holds {depth} cells, not above the threshold of 4")
+
+    # Drop a downstream link, which makes the four Deassert_INTx of its bridge, and bring it back
+    h.controllers[falling].drop_link()
+    await h.start_links([falling])
+    await h.cycles(300)
+    own = [(cycle, port, n) for cycle, port, n, _ in bench.notices if h.model.is_bridge_id(n.destination)]
+    h.log.info("%d notices, %d of them to a bridge of the switch", len(bench.notices), len(own))
+    h.check(not own, "notices to the switch's own bridges: " +
+            ", ".join(f"{n.destination:04x} out of port {port} at cycle {cycle}" for cycle, port, n in own[:4]))
+
+    host.ready_chance = 1.0
+    bench.finish()
+    await h.wait_idle(limit=1000)
+    h.finish()

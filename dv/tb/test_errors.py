@@ -3,17 +3,21 @@
 import struct
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import tlp as T
 from tb import regs as R
 from tb import harness as H
 from tb.harness import Harness
+from tb.controller import value_of
 
 KIND_MALFORMED = R.reg("ERR_MALFORMED")
 KIND_OVERFLOW = R.reg("ERR_OVERFLOW")
 KIND_UR = R.reg("ERR_UR")
 KIND_UNEXPECTED_CPL = R.reg("ERR_UNEXP_CPL")
 KIND_POISONED = R.reg("ERR_POISONED")
+TC_VC_HIGH_ON_VC1 = 0xF0
+UNCLAIMED_ADDRESS = 0x1000_0000
 
 
 async def error_log(h):
@@ -420,4 +424,185 @@ async def test_link_up_during_broadcasts(dut):
                len(after), len(reached), controller.received_tlps - before)
     h.check(len(reached) == len(after), f"{len(after) - len(reached)} broadcasts that started after the rise "
             f"did not reach port {port}")
+    h.finish()
+
+
+async def presented(h, port, limit=2000):
+    """Wait for a beat that the port presents while its partner holds ready low.
+
+    Returns the beat's sop, or None, in the read-only phase of the cycle that shows it.
+    """
+    controller = h.controllers[port]
+    for _ in range(limit):
+        await RisingEdge(h.dut.i_clk)
+        await ReadOnly()
+        if value_of(controller.tx_valid) and not value_of(controller.tx_ready):
+            return value_of(controller.tx_sop)
+    return None
+
+
+def ready_at(h, port, cycle, ready, fall=False):
+    """Drive the port's i_tx_ready to ready from the given cycle on, and drop its link in it when fall is set."""
+    controller = h.controllers[port]
+
+    def hook(now):
+        if now != cycle:
+            return
+        h.cycle_hooks.remove(hook)
+        controller.ready_chance = float(ready)
+        controller.ready = ready
+        controller.tx_ready.value = ready
+        if fall:
+            controller.drop_link(strict=True)
+    h.cycle_hooks.append(hook)
+
+
+async def tx_counts(h, port):
+    return (await h.reg_read(R.stats(port, "TX_TLPS")), await h.reg_read(R.stats(port, "TX_DROPS")))
+
+
+async def fall_under_presented_beat(h, port, reads, lead=None):
+    """Hold a port's ready low until its output register holds the reads, then drop its link with ready high.
+
+    The reads come from the host. With a lead read, the lead fills the output register first and
+    is let out by one cycle of ready, so that the reads behind it are packed into the next beat.
+    """
+    up = h.model.upstream
+    controller = h.controllers[port]
+    before = await tx_counts(h, port)
+    controller.ready_chance = 0.0
+    await h.cycles(2)
+    if lead is not None:
+        h.controllers[up].send(lead)
+    waits = [cocotb.start_soon(h.nonposted(up, raw, timeout=800)) for raw in reads]
+    sop = await presented(h, port)
+    if sop is not None and lead is not None:
+        await h.cycles(100)
+        ready_at(h, port, h.cycle + 1, 1)
+        ready_at(h, port, h.cycle + 2, 0)
+        await h.cycles(2)
+        sop = await presented(h, port)
+    if sop is None:
+        h.fail(f"port {port}: no beat presented while ready was held low")
+        return
+    fall = h.cycle + 1
+    ready_at(h, port, fall, 1, fall=True)
+    h.log.info("port %d presents a beat with sop %d at cycle %d, its link falls with ready high at cycle %d",
+               port, sop, h.cycle, fall)
+    h.check(sop == (1 << len(reads)) - 1,
+            f"port {port}: the held beat has sop {sop}, expected {len(reads)} reads in it")
+
+    # Check that the beat is not presented in the cycle of the fall
+    while True:
+        await RisingEdge(h.dut.i_clk)
+        await ReadOnly()
+        if h.cycle >= fall:
+            break
+    valid = value_of(controller.tx_valid)
+    h.check(not valid, f"port {port}: o_tx_valid high at cycle {fall}, in which i_link_up fell with ready high")
+
+    # Bring the link back 20 cycles later and expect UR from the port's bridge for every read
+    await h.cycles(18)
+    await h.start_links([port])
+    for raw, wait in zip(reads, waits):
+        cpl = await wait
+        request = T.parse(raw)
+        if cpl is None:
+            continue
+        c = T.parse(cpl)
+        h.check(c.cpl_status == 1 and T.completer_of(c) == h.model.bridge_id(port) and c.tc == request.tc,
+                f"read tag {request.tag:#x} completed with status {c.cpl_status}, completer "
+                f"{T.completer_of(c):04x} and TC {c.tc}, expected UR from bridge {h.model.bridge_id(port):04x} "
+                f"and TC {request.tc}")
+    await h.cycles(20)
+    after = await tx_counts(h, port)
+    sent, dropped = ((a - b) % (1 << 32) for a, b in zip(after, before))
+    expected_sent = 0 if lead is None else 1
+    h.log.info("port %d: TX_TLPS +%d, TX_DROPS +%d", port, sent, dropped)
+    h.check(sent == expected_sent and dropped == len(reads),
+            f"port {port}: TX_TLPS +{sent} and TX_DROPS +{dropped}, expected +{expected_sent} and +{len(reads)}")
+
+
+# Expected to fail: the switch takes a beat presented at a link fall as sent, and completes no read
+@cocotb.test(expect_fail=True)
+async def test_link_fall_under_presented_beat(dut):
+    """A beat presented in the cycle in which i_link_up falls is not taken, with one read and with two in the beat."""
+    h = await configured(dut)
+    single, pair = h.downstream(0), h.downstream(1)
+    reads = [T.mem_read(h.pref_window(single) + 0x40, 4, H.HOST_RID, tag=0x70)]
+    await fall_under_presented_beat(h, single, reads)
+    lead = T.mem_read(h.pref_window(pair), 4, H.HOST_RID, tag=0x71)
+    reads = [T.mem_read(h.pref_window(pair) + 0x40 * (i + 1), 4, H.HOST_RID, tag=0x72 + i) for i in range(2)]
+    await fall_under_presented_beat(h, pair, reads, lead=lead)
+    await h.wait_idle(limit=1000)
+    h.finish()
+
+
+async def credit_held(h, wait, cycles, what):
+    """Check that a completion does not leave for a number of cycles while its VC has no header credit."""
+    await h.cycles(cycles)
+    h.check(not wait.done(), f"{what} left while the host held VC1 completion header credits at the limit")
+
+
+async def completed_on_grant(h, wait, request, bridge, what):
+    """Give the host's VC1 one more completion header credit and expect the UR completion with its TC."""
+    h.controllers[h.model.upstream].grant("cplh", 1, 1)
+    cpl = await wait
+    if cpl is None:
+        return
+    c = T.parse(cpl)
+    h.check(c.cpl_status == 1 and c.tc == request.tc and T.completer_of(c) == bridge,
+            f"{what}: completion with status {c.cpl_status}, TC {c.tc} and completer {T.completer_of(c):04x}, "
+            f"expected UR, TC {request.tc} and bridge {bridge:04x}")
+    h.log.info("%s: UR completion with TC %d left after one VC1 completion header credit was given", what, c.tc)
+
+
+# Expected to fail: the switch tests and charges its UR completions on the VC of TC 0
+@cocotb.test(expect_fail=True)
+async def test_switch_completions_on_their_vc(dut):
+    """UR completions of TC 5 requests wait for VC1 completion header credits and are charged to VC1.
+
+    TC 4 to 7 map to VC1. The host advertises infinite credits except VC1 completion headers,
+    which stay at the limit until the test gives one. The first request has no route, and the
+    second is discarded at a downstream link fall.
+    """
+    h = Harness(dut)
+    up = h.model.upstream
+    host = h.controllers[up]
+    host.partner_infinite = {t: 3 for t in host.partner_infinite}
+    host.partner_infinite["cplh"] = 1
+    host.partner_init["cplh"] = 0
+    await h.start(links=False)
+    await h.reg_write(H.REG_TC_VC, TC_VC_HIGH_ON_VC1)
+    await h.core_reset()
+    h.model.tc_vc = TC_VC_HIGH_ON_VC1
+    await h.start_links()
+    h.attach_agents()
+    await h.configure()
+    upstream_bridge = h.model.bridge_id(up)
+
+    # Send two unsupported reads in turn, each needing one more VC1 credit
+    for tag in (0x50, 0x51):
+        raw = T.mem_read(UNCLAIMED_ADDRESS + 0x40 * tag, 4, H.HOST_RID, tag=tag, tc=5)
+        wait = cocotb.start_soon(h.nonposted(up, raw, timeout=1000))
+        what = f"read tag {tag:#x} with no route"
+        await credit_held(h, wait, 300 if tag == 0x50 else 100, what)
+        await completed_on_grant(h, wait, T.parse(raw), upstream_bridge, what)
+
+    # Hold a read in a downstream output register and drop that link
+    port = h.downstream(0)
+    controller = h.controllers[port]
+    controller.ready_chance = 0.0
+    raw = T.mem_read(h.pref_window(port) + 0x80, 4, H.HOST_RID, tag=0x52, tc=5)
+    wait = cocotb.start_soon(h.nonposted(up, raw, timeout=1000))
+    sop = await presented(h, port)
+    h.check(sop is not None, f"port {port}: the read was never presented")
+    await h.cycles(1)
+    controller.drop_link(strict=True)
+    h.log.info("port %d: link down at cycle %d with the TC 5 read held", port, h.cycle)
+    what = "read tag 0x52 discarded at the link fall"
+    await credit_held(h, wait, 100, what)
+    await completed_on_grant(h, wait, T.parse(raw), h.model.bridge_id(port), what)
+    controller.ready_chance = 1.0
+    await h.wait_idle(limit=1000)
     h.finish()
