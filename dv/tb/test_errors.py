@@ -563,7 +563,7 @@ async def test_switch_completions_on_their_vc(dut):
     """UR completions of TC 5 requests wait for VC1 completion header credits and are charged to VC1.
 
     TC 4 to 7 map to VC1. The host advertises infinite credits except VC1 completion headers,
-    which stay at the limit until the test gives one. The first request has no route, and the
+    which it never returns, so their limit moves only when the test gives one. The first request has no route, and the
     second is discarded at a downstream link fall.
     """
     h = Harness(dut)
@@ -572,6 +572,7 @@ async def test_switch_completions_on_their_vc(dut):
     host.partner_infinite = {t: 3 for t in host.partner_infinite}
     host.partner_infinite["cplh"] = 1
     host.partner_init["cplh"] = 0
+    host.set_hold(("cplh",), True)
     await h.start(links=False)
     await h.reg_write(H.REG_TC_VC, TC_VC_HIGH_ON_VC1)
     await h.core_reset()
