@@ -704,8 +704,7 @@ async def test_core_reset_in_notices(dut):
     h.finish()
 
 
-# Expected to fail: the switch samples its own Deassert_INTx and notifies its own bridge
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_no_notice_to_own_bridge(dut):
     """The Deassert_INTx that a downstream link fall makes toward a hot upstream queue is not sampled.
 

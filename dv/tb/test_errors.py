@@ -523,8 +523,7 @@ async def fall_under_presented_beat(h, port, reads, lead=None):
             f"port {port}: TX_TLPS +{sent} and TX_DROPS +{dropped}, expected +{expected_sent} and +{len(reads)}")
 
 
-# Expected to fail: the switch takes a beat presented at a link fall as sent, and completes no read
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_link_fall_under_presented_beat(dut):
     """A beat presented in the cycle in which i_link_up falls is not taken, with one read and with two in the beat."""
     h = await configured(dut)
@@ -557,8 +556,7 @@ async def completed_on_grant(h, wait, request, bridge, what):
     h.log.info("%s: UR completion with TC %d left after one VC1 completion header credit was given", what, c.tc)
 
 
-# Expected to fail: the switch tests and charges its UR completions on the VC of TC 0
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_switch_completions_on_their_vc(dut):
     """UR completions of TC 5 requests wait for VC1 completion header credits and are charged to VC1.
 
