@@ -50,3 +50,45 @@ class TrafficGenerator:
     def burst(self, count):
         for _ in range(count):
             self.one()
+
+
+# Line-rate posted writes
+PAYLOAD = 256
+WRITE_BYTES = 16 + PAYLOAD + 8
+LINE_RATE_BYTES = 78.75
+HOST_FAR_MEMORY = 1 << 44
+
+
+def far_address(h, port, offset=0):
+    """A 64-bit address that routes to the port, so that every write carries a 4-dword header."""
+    if port == h.model.upstream:
+        return HOST_FAR_MEMORY + offset
+    return h.pref_window(port) + offset
+
+
+def line_rate_write(h, src, dst, index):
+    """The index-th 256-byte write of a line-rate stream, 280 bytes on the link with framing."""
+    offset = (index * PAYLOAD) % 0x100000
+    return T.mem_write(far_address(h, dst, offset), bytes([index & 0xFF]) * PAYLOAD, h.port_id(src),
+                       tag=index % 256)
+
+
+def uniform_destinations(rng, ports, src, count, excluded=()):
+    """Egress ports drawn with equal chance from every port but the source and the excluded ones."""
+    choices = [d for d in range(ports) if d != src and d not in excluded]
+    return [rng.choice(choices) for _ in range(count)]
+
+
+def derangements(rng, ports, count):
+    """Random permutations with no fixed point, one per step, drawn by rejection.
+
+    Each port's destination is then uniform over the other ports, and no two ports
+    target the same egress in one step.
+    """
+    steps = []
+    order = list(range(ports))
+    while len(steps) < count:
+        rng.shuffle(order)
+        if all(order[p] != p for p in range(ports)):
+            steps.append(list(order))
+    return steps
