@@ -125,8 +125,11 @@ async def one_plane_disabled(dut, plane):
     h.finish()
 
 
-# Known issue: with random destinations and one plane disabled the switch delivers about 87% to 88%
-# of the offered load, against 95%. The three planes left saturate before line rate.
+# Known issue: with one plane disabled the switch delivers 87.3% to 87.5% of the offered load
+# against 95%, and 85.6% to 89.7% in each 1,000-cycle slice. The three planes left carry about
+# 11.8 cells a cycle each where 95% needs 12.8. Their inputs are idle with a request in 19% of
+# cycles, because random destinations meet on outputs that a 9-cell TLP holds to its end, and
+# the aging claim is held in about three cycles of four.
 @cocotb.test(expect_fail=True)
 async def test_all_to_all_plane0_disabled(dut):
     await one_plane_disabled(dut, 0)
@@ -242,8 +245,10 @@ async def hot_domain(dut, adaptive):
     return h, shares, first_fast[0]
 
 
-# Known issue: on the profiler's own windows the hot domain reaches about 74% of line rate in the
-# second window, against 90% from it on.
+# Known issue: the hot domain reaches 37.8% and 73.8% of line rate in the first two profiler
+# windows and 99.5% to 102.3% after them, against 90% from the second. In the first two windows
+# most of its reservation requests are denied (204 of 249 and 273 of 376 sampled answers) while
+# its ingress holds 312 to 316 of its 320 posted data credits.
 @cocotb.test(expect_fail=True)
 async def test_hot_domain_adaptive(dut):
     """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""

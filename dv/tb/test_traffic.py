@@ -434,10 +434,9 @@ async def one_cell_stream(h, events, label):
     return start
 
 
-# Known issue: sustained one-cell writes leave at about 1.6 TLPs a cycle against 2, and the
-# sender waits for ingress credits. Each plane carries one of the four streams, and one plane
-# input holds two granted TLPs whose first cells come three cycles after their grants, so four
-# inputs reach 2 a cycle only with no gap (see test_one_egress_one_tlp_per_cycle).
+# Known issue: sustained one-cell writes leave at 1.90 TLPs a cycle against 2. The sender waits
+# for ingress credits in 100 of the 2,100 cycles in which it has writes, which accounts for the
+# whole shortfall. Why the credits run short was not traced.
 @full_size_only
 @cocotb.test(expect_fail=True)
 async def test_two_tlps_per_cycle(dut):
@@ -524,9 +523,8 @@ async def test_one_egress_one_tlp_per_cycle(dut):
     h.finish()
 
 
-# Known issue: as in test_two_tlps_per_cycle, the ingress binds the sustained stream at about
-# 1.6 TLPs a cycle against 2, because its buffer fills behind the planes and the sender waits
-# for credits.
+# Known issue: the ingress binds the sustained stream at 1.90 TLPs a cycle against 2, because
+# the sender waits for ingress credits as in test_two_tlps_per_cycle.
 @full_size_only
 @cocotb.test(expect_fail=True)
 async def test_two_tlps_per_cycle_ingress(dut):
