@@ -1,55 +1,139 @@
 Performance
 ===========
 
-The switch is measured at full size (16 ports, 4 planes) by the measurement runs of the top-level testbench, each a test of ``tb.test_perf`` on the simulator. ``make perf`` runs all of them, together with the other full-size modules, and prints the delivered fraction and latency lines of each run. Every run offers a fixed traffic pattern, lets it warm up for 2,000 cycles and then measures delivered bytes, rates or latencies over a window.
+The switch is measured at full size (16 ports, 4 planes, port 0 upstream) by the measurement runs of the top-level testbench on the simulator. They are the tests of ``tb.test_perf``, which ``make perf`` runs, and the two one-cell write tests of ``tb.test_traffic``, which ``make test`` runs. Every run configures the bridges first, gives every link partner infinite credits and keeps ``i_tx_ready`` high, and draws its random choices from a generator seeded with the run's seed (1 unless you set ``SEED``).
 
-The next two sections give the figures measured at commits 0c51bb3 and 6048851, and the one after them those of earlier commits of the same design. The Results section further down describes the design before the storage revision, at commit 83212bf (the run with plane 0 disabled was made on an earlier commit of that design). That design held back 198 of the 512 cells of each reorder buffer and output queue and 390 of the 1,024 cells of each ingress buffer as bank-placement margin, which left the reorder buffer's shared pool 58 cells, and its planes had no output credits, so its figures show where that design lost throughput, not what the current one delivers.
+Line rate is 78.75 bytes a cycle. A 256-byte posted write has a 4-dword header in every run, also towards the upstream port, so it counts as 280 bytes with its framing, and a port at line rate starts 0.28125 writes a cycle. A write counts as delivered in the cycle in which its first beat leaves the egress.
 
-Runs at 0c51bb3
----------------
-
-The runs with plane 0 and plane 3 disabled were repeated at commit 0c51bb3, which holds the output unit's cell lists and 12-place window, the reorder buffer's list tails and reservation pick stage, and the top-level and shared-unit changes, but not yet the sequencing unit's banked tables or the raised posted header credits. Both delivered 96.29% of the offered load against 95% (``make build/perf/top/tb.test_perf/test_all_to_all_plane0_disabled.ok`` and ``..._plane3_disabled.ok``), and senders waited for ingress credits in about 42% of port cycles of the last window. No other run was repeated on this revision.
-
-Runs at 6048851
----------------
-
-The runs below were made at commit 6048851 with seed 1, on a shared machine with one to three runs at a time. Each is one test of ``tb.test_perf`` on the simulator, run alone with the command that ``make build/perf/top/tb.test_perf/<test>.ok`` runs (see Running a measurement).
+Measurement runs
+----------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 36 10 20
+   :widths: 22 50 28
+
+   * - Run
+     - Traffic
+     - Figure
+   * - All-to-all (``test_all_to_all_line_rate``, ``_adaptive``)
+     - Every port sends 256-byte writes at line rate. Each write's egress is drawn with equal chance from the other 15 ports. The adaptive run programs the notice vendor ID and sets VC0 adaptive first.
+     - Writes delivered in the 20,000 cycles after a warm-up of 2,000, over the 90,000 offered in them. The run also prints the fraction of every 1,000-cycle slice.
+   * - All-to-all, staggered (``test_all_to_all_staggered``)
+     - As above, but the i-th writes of all ports form a random permutation with no fixed point, drawn anew for every i. Each port's egress stays uniform over the other 15, and no two ports send their i-th write to the same egress.
+     - As above
+   * - All-to-all, one plane disabled (``test_all_to_all_plane<k>_disabled``)
+     - As the first, after plane k's bit of ``PLANE_ENABLE`` is cleared and ``PLANE_STATE`` reports it disabled, before any write is sent
+     - As above
+   * - Hot domain (``test_hot_domain_adaptive``, ``_pinned``)
+     - Port 1 sends 256-byte writes to port 2 at line rate. Every other port sends at half line rate, each write to a port drawn with equal chance from every port but itself and port 2, so that port 2 carries the hot domain alone. VC0 is adaptive or pinned. ``PROF_WINDOW`` is written 0 and then 2048 just before the first write, which restarts the profiler's window count.
+     - Bytes of the hot domain delivered in each of six 2,048-cycle windows counted from the cycle after the second ``PROF_WINDOW`` write, over 78.75 bytes a cycle. The adaptive run must reach 90% in every window from the second on.
+   * - One-cell writes (``test_traffic.test_two_tlps_per_cycle``, ``_ingress``)
+     - Port 3 sends 4,000 one-dword writes to ports 5, 6, 7 and 8 in turn, whose primary planes all differ. All are queued at once, so the sender is never idle while it has credits.
+     - TLPs a cycle after the first 1,000, as the TLP count over the cycles from the 1,001st to the last, both counted. The first test counts deliveries, the second the TLPs that the sequencing unit binds to a plane (``u_seq.o_ready`` of port 3). Both must reach 2.
+   * - 64-byte reads (``test_read_latency_p99``)
+     - Every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, with VC0 adaptive. Every port answers with 64-byte completions.
+     - p50 and p99 of first beat in to first beat out over 10,000 cycles after 2,000, with TLPs still inside at the end counted at their wait so far
+
+The hot-domain windows therefore match the profiler's own to within the cycles that the ``PROF_WINDOW`` setting takes to reach the balancer.
+
+Results
+-------
+
+The runs below were made at commit 726b036 with seed 1, on a shared machine with up to three runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 10 12 16
 
    * - Run
      - Measured
      - Target
+     - Result
      - Make target
-   * - All-to-all 256-byte writes at line rate, plane 0 disabled
-     - 96.34% of offered load
+   * - All-to-all, every plane enabled, pinned
+     - 99.47% (97.58% to 100.56% per slice)
+     - 97%
+     - pass
+     - ``test_all_to_all_line_rate.ok``
+   * - The same, adaptive
+     - 99.61% (98.62% to 100.36% per slice)
+     - 97%
+     - pass
+     - ``test_all_to_all_adaptive.ok``
+   * - The same, staggered, pinned
+     - 100.00% (99.51% to 100.38% per slice)
+     - 97%
+     - pass
+     - ``test_all_to_all_staggered.ok``
+   * - All-to-all, plane 0 disabled
+     - 87.42% (85.87% to 88.29% per slice)
      - 95%
+     - expected failure
      - ``test_all_to_all_plane0_disabled.ok``
-   * - The same, plane 1 disabled
-     - 96.44% of offered load
+   * - All-to-all, plane 1 disabled
+     - 87.54% (85.58% to 88.29% per slice)
      - 95%
+     - expected failure
      - ``test_all_to_all_plane1_disabled.ok``
-   * - The same, plane 2 disabled
-     - 96.45% of offered load
+   * - All-to-all, plane 2 disabled
+     - 87.48% (85.98% to 89.67% per slice)
      - 95%
+     - expected failure
      - ``test_all_to_all_plane2_disabled.ok``
-   * - Hot domain over a 50% background, adaptive, per profiler window
-     - 50.0%, 86.8%, 100.0%, 99.8%, 100.3% and 100.0% of line rate, first above 90% over 256 cycles at cycle 3,509
+   * - All-to-all, plane 3 disabled
+     - 87.33% (86.33% to 88.84% per slice)
+     - 95%
+     - expected failure
+     - ``test_all_to_all_plane3_disabled.ok``
+   * - Hot domain, adaptive, per profiler window
+     - 37.8%, 73.8%, 102.3%, 99.5%, 99.7% and 99.8% of line rate
      - 90% from the second window
+     - expected failure
      - ``test_hot_domain_adaptive.ok``
-   * - 64-byte reads at 70% load, adaptive, p99 latency
-     - 521 cycles (p50 93), with 161,411 TLPs delivered in the window and 2,121 still inside at its end
-     - 160
-     - ``test_read_latency_p99.ok``
+   * - Hot domain, pinned, per profiler window
+     - 37.8%, 39.1%, 38.7%, 38.7%, 38.4% and 38.7% of line rate
+     - printed
+     - printed
+     - ``test_hot_domain_pinned.ok``
+   * - One-cell writes, at the egress
+     - 1.90 TLPs a cycle
+     - 2
+     - expected failure
+     - ``test_two_tlps_per_cycle.ok``
+   * - One-cell writes, bound at the sequencing unit
+     - 1.90 TLPs a cycle
+     - 2
+     - expected failure
+     - ``test_two_tlps_per_cycle_ingress.ok``
 
-The three runs with a plane disabled now meet their target, and their expected-failure marks were removed. With plane 1 or plane 2 disabled, the other planes carried 13.00 to 13.06 cells a cycle with the same stage figures as the plane 0 run below. The run with plane 3 disabled, the line-rate, adaptive and staggered all-to-all runs, the pinned hot-domain run and ``test_single_stream_reservations`` were not repeated at 6048851.
+The 64-byte read run was last made at commit 6048851. It measured a p99 of 521 cycles (p50 93) against 160, an expected failure (``test_read_latency_p99.ok``). ``test_single_stream_reservations`` has not been run on the current design.
+
+All-to-all
+~~~~~~~~~~
+
+With every plane enabled the egresses copy 2.46 to 2.57 cells a cycle into their output queues, and the transmitters send a beat in 70% to 74% of cycles and never lack link credits. Planes 0 to 2 carry about 10.8 cells a cycle each and plane 3 about 8.0, because pinned primaries give plane 3 three of every port's fifteen destinations and the others four. In the pinned run 22.5% of the sampled reservation answers are denies, at every egress, and the senders wait for ingress credits in 13.2% of port cycles. The adaptive run behaves the same (17.6% denies, 12.3% of port cycles waiting), because a domain of uniform traffic carries a fifteenth of line rate, far below the planner's threshold, so every row keeps its primary plane alone. In the staggered run no two ports send to one egress at once, and only 0.4% of the answers are denies and the senders wait in 5.5% of port cycles.
+
+All-to-all with one plane disabled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plane is disabled 22 cycles after its enable is cleared, before any write is sent. The four runs give the same figures whichever plane is disabled. The three planes left carry 11.77 to 11.86 cells a cycle each, where 95% of line rate needs 12.8. Their inputs carry a cell in 77% of cycles and are idle with a request in 19%, and their outputs are idle while requested in 20% to 22%. A request has waited 63 cycles or more, long enough for the plane's aging claim, in 67% to 79% of cycles, with waits of up to 107 cycles. With random destinations the TLPs of several inputs meet on one output, and a connection holds its input and output for the 9 cells of a TLP, so the planes lose cycles that the ingress cannot make up. Every ingress keeps about 6.3 non-empty ready FIFOs over the three planes and holds 313 of its 320 posted VC0 data credits, so the senders wait for ingress credits in 48% of port cycles. A third of the sampled reservation answers are denies. The egress side is not the limit, because the output queues never lack room and the link partners never lack credits.
+
+Hot domain
+~~~~~~~~~~
+
+The planner spreads the hot bucket at the end of the profiler's first window, so the second window is the first that can run spread. The hot domain reaches 73.8% of line rate there. It runs above 90% over 256 cycles from cycle 4,311 of the run, 215 cycles into the third window. In the first two windows 204 of 249 and 273 of 376 of the hot stream's sampled reservation answers are denies, while the hot ingress holds 312 and 316 of its 320 posted VC0 data credits and the reorder buffer of port 2 holds only 12 and 36 cells on average. In the third window 47 of 181 answers are denies, the ingress holds 165 credits, and port 2 copies 2.50 cells a cycle into its output queue. The planes carry about 4 to 6 cells a cycle, and no plane request waits 63 cycles. The reservations of the hot stream are therefore held by TLPs that have not yet reached the egress. A probe of the reservations held per plane would have to show whether TLPs reserved and bound to the primary plane before the plan spreads the bucket hold them.
+
+In pinned mode the hot domain stays on its primary plane and reaches 37.8% to 39.1% of line rate in every window, about the 0.4 of line rate that one plane carries for one input. 1,277 of its 1,539 sampled answers are denies.
+
+One-cell writes
+~~~~~~~~~~~~~~~
+
+Both tests measure 1.90 TLPs a cycle, the egress over 3,000 deliveries and the sequencing unit over 3,000 bindings. The sender waits for ingress credits in 100 of the about 2,100 cycles in which it has writes, which accounts for the whole shortfall. In the first 500 cycles the egress delivers 1.77 TLPs a cycle and the sequencing unit binds 1.84.
 
 64-byte reads
 ~~~~~~~~~~~~~
 
-The p99 is more than twice the 222 cycles measured at 4cf1ce2. The switch accepted 16.1 TLPs a cycle of the 21 offered (161,411 in the 10,000-cycle window), and the rest waited at the senders for credits, which the latency does not count.
+In the run at 6048851 the switch accepted 16.1 TLPs a cycle of the 21 offered (161,411 in the 10,000-cycle window), and the rest waited at the senders for credits, which the latency does not count.
 
 A second run with the same traffic and seed added a per-TLP probe to the testbench, which is not kept in the repository. It identifies every TLP at the unit ports by its source, destination, VC, class and sequence number, and times it at its first reservation request (``u_seq.o_resv_req``), its grant (``u_reseq.o_resv_rsp``), the plane grant of its (plane, ingress, egress) pair (``o_grant``, ``o_grant_dst``, matched to the pair's next first cell, because a pair starts its TLPs in grant order), its first cell into and out of the plane, its last cell out of the plane, and its first cell copied to the output queue (``u_reseq.o_tx_cell``). The scoreboard gives its first beat in and first beat out. The run printed the same p50 and p99 as the test. The table gives the mean cycles per stage of the 159,301 TLPs that entered after the warm-up and left within the window, grouped by their latency.
 
@@ -127,169 +211,6 @@ Reservations add to the tail but do not set it. 5.8% of the sampled answers were
 
 The egress path takes the same 19 cycles for every TLP, 8.8 from the last cell into the reorder buffer to the first cell copied and 10.3 from there to the first beat out. The architecture's idle-completion budget gives these steps about 15 cycles (reorder write 3, release 2, copy 3, transmit 4, and 3 for the last cells and a segment-1 start). This is not part of the p99 miss, but it is a fifth of the p50.
 
-All-to-all with plane 0 disabled
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Planes 1 to 3 carried 13.01 to 13.02 cells a cycle each over the whole measurement, against the 12.8 that 95% needs. Every input of those planes requested in every sampled cycle, and an ingress showed 9.0 non-empty ready FIFOs, three a plane, where a run at de9b4a9 showed 1.2 a plane and 13.3 to 15.2 requesting inputs. The ingress now keeps every plane input supplied. Reservations were denied in 0.5% of answers, the reorder buffers held 34 cells per egress on average (at most 52), the release copy ran at 2.42 to 2.47 cells a cycle, the output queue never lacked room, and the transmitters sent a beat in 70% of cycles. The senders found the ingress out of posted credits in 42.2% of port cycles.
-
-What is left of the loss is in the planes. Inputs carry a cell in 85% of cycles and are idle with a request in 15%, and outputs are idle while requested in 19%. A request had waited 63 cycles or more in 81% to 99% of cycles, up to 116 cycles, so each plane's single aging claim is held almost all the time. The plane bench showed the claim costing little at 4 TLPs queued per input (see All-to-all below), so the end phase of 9-cell TLPs, described there, remains the main loss.
-
-Hot domain
-~~~~~~~~~~
-
-The hot domain misses only in the second window. It first ran above 90% over 256 cycles 1,461 cycles into that window, where the architecture expects the planner to spread it within about 40 cycles of the window's start.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Figure (stage report)
-     - Window 1
-     - Window 2
-     - Window 3
-   * - Hot stream (1 to 2) denies in sampled answers
-     - 219 of 349
-     - 175 of 350
-     - 1 of 184
-   * - Reorder buffer of egress 2, mean cells
-     - 24
-     - 35
-     - 33
-   * - Release copy of egress 2, cells a cycle
-     - 1.28
-     - 2.08
-     - 2.55
-   * - Hot ingress posted data credits held, of 320
-     - 311
-     - 265
-     - 140
-   * - Longest plane request wait, cycles
-     - 32
-     - 36
-     - 31
-
-In windows 1 and 2 the hot stream's requests are denied while the egress's reorder buffer holds only 24 to 35 cells, so the reserved space is held by TLPs that have not reached the egress. The planes are lightly loaded (4 to 6 cells a cycle, no request older than 36 cycles). The figures fit the following cause, which a probe of the reservations held per plane would have to confirm. In window 1 the stream is bound to its primary plane, which carries at most 0.11 TLPs a cycle (40% of line rate), and its reservations, granted ahead of the plane, fill with TLPs waiting in that plane's ready FIFO. When the plan spreads the bucket, those TLPs stay bound to the primary plane, so new requests are denied until they drain, and each deny stops the stream until its retry. A limit on the reserved TLPs of one stream that wait in one plane's ready FIFO, or binding a TLP to its plane only when it reaches the head of its stream's queue, would keep the reservations free for the spread planes.
-
-Earlier runs of the current design
-----------------------------------
-
-The runs below were made with seed 1, most of them at commit 96ab8d3. The hot-domain run was repeated at 65be07e with the round-robin claimant, and the read run at 4cf1ce2 with the plane's output swap. The later changes (the chained commit of the release, the sequencing unit's parity lists and immediate retry, five plane credits, the ingress buffer's local queues in RAM) have not been measured by ``make perf``, alone or joined, except the hot-domain run at 415568f, so the other figures below are not those of the current design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 26 10 20
-
-   * - Run
-     - Measured
-     - Target
-     - Make target
-   * - All-to-all 256-byte writes at line rate, pinned
-     - 100.09% of offered load
-     - 97%
-     - ``make perf`` (``test_all_to_all_line_rate``)
-   * - The same, adaptive
-     - 100.10%
-     - 97%
-     - ``make perf`` (``test_all_to_all_adaptive``)
-   * - The same, destinations staggered, 8,000 cycles
-     - 100.06%
-     - 97%
-     - ``make perf`` (``test_all_to_all_staggered``)
-   * - The same as the first, plane 0, 1, 2 or 3 disabled
-     - 92.93%, 93.07%, 92.80%, 92.85%
-     - 95%
-     - ``make perf`` (``test_all_to_all_plane0_disabled`` to ``plane3``)
-   * - Hot domain over a 50% background, adaptive, from the second window on
-     - 75.7% to 77.6% of line rate at 415568f (current design), 69.8% to 71.2% at 96ab8d3 and at 65be07e
-     - 90%
-     - ``make perf`` (``test_hot_domain_adaptive``)
-   * - The same, pinned
-     - 37.8% to 39.1% of line rate
-     - printed
-     - ``make perf`` (``test_hot_domain_pinned``)
-   * - 64-byte reads at 70% load, p99 latency
-     - 222 cycles (p50 58) at 4cf1ce2, 230 (p50 58) at 96ab8d3
-     - 160
-     - ``make perf`` (``test_read_latency_p99``)
-   * - 64-byte completion through an idle switch
-     - 43 cycles (segment 0), 45 (segment 1), full size, at 415568f
-     - 48
-     - ``make test`` (``test_completion_latency``)
-
-The all-to-all figure was 48.82% on the design before the fix described next, and the hot domain reached 49.3% to 49.5% of line rate.
-
-Release copy and output queue room
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On that design every egress copied only 1.1 to 1.3 cells a cycle into its output queue, against the 2.53 that line rate needs. The copy itself was not slow. The output queue reported its room as its free cells, but never more than its free descriptors (16 per queue), so with one or two TLPs queued the room was 14 or 15 cells although over 100 cells were free. The reorder buffer releases a TLP only when the room less the cells it has released and not yet handed over covers it, so only one 9-cell TLP was ever in the copy, and each took about seven cycles from release to its last cell. The room at the port never fell below 9 cells, so the stage report did not show it, and the copy's old unit test drove the room at 512 cells, so it never met the cap.
-
-Now the reorder buffer never holds more than 12 released TLPs whose first cell has not reached the output queue (``COPY_FLIGHT_TLPS``), and the output queue reports its whole cell room while 12 or more of its descriptors are free. ``test_copy_rate`` (``make test``) reproduces the old limit at the unit level with a model of the output queue. It measured 1.23 cells a cycle before the fix and measures 3.33 after it.
-
-All-to-all
-~~~~~~~~~~
-
-In ``test_all_to_all_line_rate`` every egress now copies 2.51 to 2.55 cells a cycle, no reservation is denied, the reorder buffer holds 38 to 41 cells per egress on average (at most 67 to 74) and the output queue 30 to 33. Planes 0 to 2 carry 10.8 cells a cycle each and plane 3, which pinned primaries give three of every port's fifteen destinations, 8.1. No request waits 63 cycles for the plane, and the transmitters send a beat in 71% to 73% of cycles. The senders found the ingress out of posted credits in 24.4% of port cycles.
-
-With plane 0 disabled (``test_all_to_all_plane0_disabled``) the three other planes carry 12.44 to 12.60 cells a cycle each, against the 12.8 that 95% needs. A run at de9b4a9, stopped after window 5 of 10, shows where the cycles go. 81% to 83% of plane inputs carry a cell, 16% to 18% are idle with a request, and outputs are idle while requested in 17% to 20% of cycles. Only 13.3 to 15.2 of the 16 inputs of a plane request at all, and an ingress shows 3.3 to 3.8 non-empty ready FIFOs over the three planes, about 1.2 a plane. In the plane's own bench the same destination order with one TLP always queued at every input gives 13.60 cells a cycle, and with each new TLP appearing 6 to 18 cycles after a slot frees it gives 12.78 with 12.8 inputs requesting. The ingress therefore shows a plane too few requests, and the matcher is not the main loss. What is left in the plane is the phase of TLP ends. With 9-cell TLPs to random outputs and 4 queued per input, 46% of grants pair a port that is already empty with a port 4 cells from its end, which then idles for those cycles. Matching ahead by end phase, priority for ports near their end, and a second TLP for an output whose head waits each changed the bench throughput by less than the spread of about 0.15 cells a cycle between runs. The aging claim costs little. With the age limit raised so that no claim was taken, the bench gave the same throughput at 4 TLPs queued (12.43 against 12.44). The plane's output swap never acts on 9-cell traffic, and the all-to-all runs were not repeated with it.
-
-Hot domain
-~~~~~~~~~~
-
-In ``test_hot_domain_adaptive`` the hot domain reached 48.6%, 69.8%, 70.8%, 70.7%, 70.7% and 71.2% of line rate in the six profiler windows, the same at 96ab8d3 and at 65be07e. The round-robin claimant does not change it, because the hot stream is the only source at its egress and so is its own claimant. The release copy is not the limit: the hot egress copies 1.71 cells a cycle and its output queue always has room. 709 of the hot stream's 1,375 sampled reservation answers are denies. The planes carry 3.6 to 5.0 cells a cycle and no request waits more than 32 cycles.
-
-Temporary probes in the reorder buffer, not kept in the repository, counted every answer at the hot egress from cycle 4,096 to 15,184 of a run at de9b4a9 (the run command of Running a measurement, ``COCOTB_TEST_FILTER=test_hot_domain_adaptive``). Egress 2 carries only the hot stream, 256-byte writes of 9 cells.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Figure
-     - Value
-   * - Requests at egress 2
-     - 4,445
-   * - Grants
-     - 2,214 (277 from the floor, 1,937 shared)
-   * - Denies for the posted VC0 cap (free space short of 9 cells)
-     - 553
-   * - Denies of requests behind an earlier deny (deny state)
-     - 1,678
-   * - Denies for the floor, pool, window, claimant or not picked
-     - none
-   * - Space the stream can hold
-     - 72 cells: one TLP in its 16-cell floor, seven under the cap of 63
-   * - Grant to first cell, last cell, release and return of the space
-     - 11.2, 19.4, 23.7 and 31.7 cycles (mean, return at least 29)
-   * - Space held, time average
-     - 56.8 of 72 cells, all 72 held in 16% of cycles
-   * - Deny decision to the retry at the egress
-     - 11 cycles in 542 of 553 denies, at most 14
-   * - Granted retry to the next new request at the egress
-     - 6 cycles in all 553
-
-Every deny that is not a deny-state deny is a cap deny. The accounting holds a TLP's 9 cells from its grant to the return of its space, 31.7 cycles, while the buffer itself holds them for only the last 12 or so. If the stream reserved every returned cell at once, it could turn its 8 TLPs over at 8 / 31.7 = 0.252 TLPs a cycle, 89.8% of line rate. It holds 56.8 cells on average instead, 0.199 TLPs a cycle or the 71% measured, because each cap deny stops the stream for about 17 cycles at the egress: 11 to the retry, then 6 more because only the retry is outstanding until its grant returns to the ingress.
-
-The sequencing unit now retries a first deny at once and sends the TLPs behind it right after. In its unit test a single deny costs the stream 5 cycles of grants instead of about 15, and at the egress the deny-to-retry time should drop from 11 cycles to about 5 and the 6 cycles after a granted retry to 1. On the current design (415568f) the hot domain reached 50.7%, 75.7%, 77.6%, 77.4%, 76.9% and 76.4% of line rate in the six windows, with 1,360 denies in 2,017 sampled answers of the hot stream, all at egress 2, and the retry is the change on that path.
-
-Even with no loss to retries the stream would only just reach 90%, because one stream can hold 72 cells at one egress. The data class cap of 63 is a static quarter of the 256 shared cells, and the four data caps and two NP caps add up to exactly the pool. Sharing the pool dynamically would let a busy class take what the others do not use and still keep, for every class, room for its largest TLP G (9 cells, or 2 for NP) whatever the others hold. One rule that does this charges each (VC, class) at least G and grants n cells to class c only while S - Σ max(held, G) ≥ max(0, n - max(0, G\ :sub:`c` - held\ :sub:`c`)), where held counts a class's shared grants and its claim and S is the shared pool. It is not built, because it changes the specification's cap rule and the reference model's cap check and adds a six-term sum to the decision, which would need a register stage.
-
-64-byte reads
-~~~~~~~~~~~~~
-
-In ``test_read_latency_p99`` at 4cf1ce2, with the plane's output swap, the switch delivered 159,537 TLPs in the 10,000-cycle window with 1,157 still inside at its end, at p50 58 cycles and p99 222 against 160. At 96ab8d3 it delivered 155,614 at p99 230. Planes 0 to 2 carried 8.0 to 8.2 cells and 4.1 to 4.4 grants a cycle, against 7.7 to 8.0 cells and 4.0 to 4.3 grants before the swap.
-
-The p99 is set by the wait for a plane grant. In every window 15.6 to 15.9 of the 16 inputs of planes 0 to 2 hold a request, and an ingress shows about 9.5 non-empty ready FIFOs over the four planes. The planes issue 4.1 to 4.4 grants a cycle against the 5.3 that the traffic needs, 48% of outputs sit idle while requested, and requests wait 63 cycles or more in 6% to 13% of cycles. Reservations are denied in 1% of answers, the reorder buffers hold 15 to 17 cells, and the output queues never lack room. The swap lets an output take its younger granted TLP first when only that TLP's input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput`` (``make test``). 27% of input cycles still wait for an output busy with another TLP, because the ingress reader streams granted TLPs in grant order. A third granted TLP per input, or reading out of order at the input, would need a change to the ingress reader that is not built.
-
-Running a measurement
----------------------
-
-You run every measurement with ``make perf``. An all-to-all run takes about 23 minutes on the simulator, a hot-domain run about 12 and the read-latency run about 10 (the plane-0, hot-domain and read-latency runs took 27, 11 and 20 minutes at 6048851 on a machine shared with other runs), so the eleven runs of ``tb.test_perf`` take about three and a half hours on one core. To run a single one, you name the test after the module:
-
-.. code-block:: sh
-
-   make build/perf/top/tb.test_perf/test_read_latency_p99.ok
-
-The log goes to ``build/perf/top/tb.test_perf/test_read_latency_p99/sim.log``, and make prints the delivered fraction, latency and window lines at the end. The target passes when cocotb reports the test as passed, which for a test marked as an expected failure means that it missed its target.
-
 Stage report
 ------------
 
@@ -327,96 +248,18 @@ Every run prints a stage report per window (2,000 cycles for the all-to-all runs
      - ``o_tx_valid`` and the partner's credits
      - Beats sent, idle cycles with cells queued, partner short of posted credits
 
-The report grew while the runs were made. ``test_all_to_all_line_rate`` ran without the request-age, ingress-credit and ready-TLP lines, ``test_hot_domain_adaptive`` without the ingress-credit and ready-TLP lines, and ``test_hot_domain_pinned`` without the ready-TLP line. The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
+The plane lines are read at the plane boundary, so they do not tell a matcher loss from a gap left by the ingress reader. The report decodes the packed request, response and cell types with bit positions taken from ``rtl/ins_pkg.sv``, so a change to those types must be followed in ``dv/tb/stages.py``.
 
-Results before the storage revision
------------------------------------
+Running a measurement
+---------------------
 
-==================================================== ====================== ======== ======================================
-Run                                                  Measured               Target   Make target
-==================================================== ====================== ======== ======================================
-All-to-all 256-byte writes at line rate, pinned      80.61%                 97%      ``make perf`` (``test_all_to_all_line_rate``)
-The same, adaptive                                   80.64%                 97%      ``make perf`` (``test_all_to_all_adaptive``)
-The same, destinations staggered, 8,000 cycles       86.98%                 97%      ``make perf`` (``test_all_to_all_staggered``)
-The same as the first, plane 0 disabled              68.58%                 95%      ``make perf`` (``test_all_to_all_plane0_disabled``)
-The same, plane 1 disabled                           68.93%                 95%      ``make perf`` (``test_all_to_all_plane1_disabled``)
-The same, plane 2 or 3 disabled                      not run                95%      ``make perf`` (``test_all_to_all_plane2_disabled``, ``plane3``)
-Hot domain over a 50% background, adaptive           17.0% to 17.4%         90%      ``make perf`` (``test_hot_domain_adaptive``)
-The same, pinned                                     17.0% to 17.4%         printed  ``make perf`` (``test_hot_domain_pinned``)
-One stream alone at line rate                        17.6% of line rate     printed  ``make perf`` (``test_single_stream_reservations``)
-64-byte reads at 70% load, p99 latency               270 cycles (p50 65)    160      ``make perf`` (``test_read_latency_p99``)
-==================================================== ====================== ======== ======================================
+You run one measurement with its make target, as in:
 
-The egress side (output queue, link credits and transmitter) is never the limit in these runs. The all-to-all runs are capped by what a plane can carry, the hot-domain runs by the reorder buffer's admission of one stream, and the read run by the rate at which a plane starts TLPs.
+.. code-block:: sh
 
-All-to-all, pinned
-~~~~~~~~~~~~~~~~~~
+   make build/perf/top/tb.test_perf/test_hot_domain_adaptive.ok
 
-``test_all_to_all_line_rate`` sends 256-byte posted writes from every port to every other port at line rate (78.75 bytes a cycle) and measures 20,000 cycles. It delivered 80.61% of the offered load, and the senders found the ingress out of posted credits in 51.1% of port cycles.
+The log goes to ``build/perf/top/tb.test_perf/test_hot_domain_adaptive/sim.log``, and make prints the delivered fraction, latency and window lines at the end. The target passes when cocotb reports the test as passed, which for a test marked as an expected failure means that it missed its target. ``make perf`` runs every measurement in turn.
 
-================================== ==========================================================
-Stage                              Figure
-================================== ==========================================================
-Reservations                       4.39 requests a cycle, 0.75 of them retries, 17.9% of
-                                   answers denied, all posted VC0
-Plane cells a cycle (planes 0-3)   8.75, 8.74, 8.66, 6.51 (32.7 in all, against 40.5 at line
-                                   rate)
-Plane inputs, request and no cell  15%, 19%, 29%, 12%
-Plane outputs idle while requested 15%, 22%, 35%, 11%
-Requesting inputs a cycle          5.6, 8.0, 12.6, 2.8
-Reorder buffer per egress          35 cells on average, at most 65 to 73, of 512
-Release copy                       2.02 to 2.07 cells a cycle per egress
-Output queue                       19 cells on average, never short of room, never holding
-                                   the release copy back
-Transmit                           beats in 59% of cycles, idle with cells queued in 41%,
-                                   partner never short of credits
-================================== ==========================================================
+At 726b036, with up to three runs at a time on a shared machine, an all-to-all run took 12 to 18 minutes, a hot-domain run 4 to 8 and each one-cell write test about 1, its compile included. The read-latency run took 20 minutes at 6048851. Every run prints the delivered count or share of each slice or window as it goes.
 
-The egress side is not the limit. The output queue always has room and the link partner always has credits. The queue holds about two TLPs of cells on average, and the transmitter is idle with cells queued in 41% of cycles, which fits a TLP becoming eligible only once all its cells are written. The planes carry 32.7 cells a cycle against the 40.5 that line rate needs, while each plane input carries a cell in only 46% to 63% of cycles. Plane 3 carries less because pinned primaries give it 3 of every port's 15 destinations and the others 4. The rest of the loss is at the planes. 12% to 29% of input cycles and 11% to 35% of output cycles have a waiting request and no cell. A connection lasts a whole TLP, and an input or output takes its next TLP only in grant order, so a pair that could move often waits for another.
-
-The ingress buffer is full half of the time. A port advertises 192 posted VC0 data credits, twelve 256-byte writes, and holds 184 of them on average, about 11.5 writes. At 80.6% a port delivers 0.227 TLPs a cycle, so by Little's law a write spends about 51 cycles in the ingress buffer, where 41 would be needed for line rate. That time is reservation, binding, the wait for a plane connection and nine cycles of cells. Reservations are denied in 17.9% of answers, because a source's floor of 16 cells at an egress takes one 9-cell TLP and the posted VC0 cap of the shared pool (13 cells) one more for the whole egress, so a second TLP of a pair usually waits. Denies are uneven over the egresses (116 to 484 sampled per egress) and move from window to window.
-
-The pattern adds to this, because every port walks the destinations in the same order from the same start, so most ports send to the same one or two egresses at any moment. ``test_all_to_all_staggered`` offers the same load with each port starting from its own offset, so that the targets form a permutation at every step. It delivered 86.98% over 8,000 cycles. Denies fell to 8.5% of answers, spread evenly, the reorder buffer held 40 cells per egress on average (at most 62), and the senders still found the ingress out of credits in 47.0% of port cycles. The ingress held 183 of its 192 posted credits on average, so a write stayed about 47 cycles where 41 would be needed.
-
-Plane 2 is the weakest plane in both patterns. In the staggered run an input of plane 2 that is connected and has a request carries no cell in 30% of its cycles, against 7%, 7% and 2% on planes 0, 1 and 3. Plane 2 then has 11.8 requesting inputs a cycle (3.3 to 3.6 on planes 0 and 1) and leaves 30% of its outputs idle while requested. In the pinned run it is the most backlogged plane in all ten windows. Its ports do not show whether the ingress reader for plane 2 or the credits of its outputs leave these gaps.
-
-A saturated plane carries about 9.3 cells a cycle of 9-cell TLPs, about one grant a cycle with 11 to 15 requesting inputs. That is 58% of its 16 ports, where the architecture's budget counted on a plane port carrying up to 0.84 of a cell a cycle with one plane disabled. In the staggered run planes 0 to 2 carry 9.3 to 9.4 cells a cycle. Pinned primaries give planes 0 to 2 four of every port's fifteen destinations, so at 9.3 cells a cycle each the four planes deliver at most about 35 cells a cycle, 86% of line rate, which is what the staggered run reaches. A plane would have to carry about 10.5 cells a cycle for four planes to reach 97% in pinned mode.
-
-``test_all_to_all_adaptive`` delivered 80.64% with the same stage report. Each domain carries a fifteenth of line rate, about 5 bytes a cycle, far below the planner's threshold of 16, so every row keeps its primary plane alone. This run also tracked request ages: on plane 2 a request had waited 63 cycles or more in 41% of cycles, up to 104 cycles, and such a request takes the plane's single aging claim, which keeps one input and one output for each other until both are free. The claim was therefore held on plane 2 most of the time, although the plane's ports cannot show it directly. On the other planes such waits were rare (0% to 3% of cycles).
-
-With plane 1 disabled (``test_all_to_all_plane1_disabled``) the switch delivered 68.93% against 95%. Planes 0, 2 and 3 carried 9.25 to 9.31 cells a cycle each, 27.9 of the 40.5 that line rate needs, which is 69%, and the aging claim was active on plane 3 in 61% of cycles and on plane 0 in 33%. Three planes would each have to carry about 12.8 cells a cycle to reach 95%. With plane 0 disabled (``test_all_to_all_plane0_disabled``) the switch delivered 68.58%, and the senders waited for ingress credits in 59.4% of port cycles. That run was made before the stage report existed.
-
-Hot domain
-~~~~~~~~~~
-
-In ``test_hot_domain_adaptive`` and ``test_hot_domain_pinned``, port 1 sends 256-byte writes to port 2 at line rate, and every other port sends 50% of line rate to every port except port 2. The hot domain reached 17.0%, 17.4%, 17.4%, 17.2%, 17.4% and 17.4% of line rate in the six profiler windows, in both modes. The two runs were identical cycle for cycle. The hot domain's profile, about 13.5 bytes a cycle, never exceeds the planner's threshold of ``TOLERANCE`` × ``PROF_WINDOW`` / 2 bytes a window (16 bytes a cycle at the reset tolerance of 32), so its bucket is never given a second plane, and an adaptive lookup returns the primary plane as a pinned one does. Adaptive mode can only start to help once a domain already runs above 20% of line rate.
-
-The stage report shows the same in every window. 88% of the hot stream's reservation requests are denied (1,309 of 1,485 sampled answers). The reorder buffer of egress 2 holds 5 cells on average and never more than 12, and its release copy runs at 0.45 cells a cycle, 18% of the 2.53 that line rate needs, while the hot ingress holds 191 of its 192 posted credits all the time. The planes are lightly loaded (3.3 to 4.9 cells a cycle each, no request older than 45 cycles), and the background egresses deliver their offered load.
-
-``test_single_stream_reservations`` isolates the cause. Port 1 sends to port 2 at line rate with no other traffic. The stream holds 9 to 17 reserved cells in 61% of cycles and 18 in the rest, never more, because its floor of 16 cells and the posted VC0 cap of 13 shared cells admit exactly two 9-cell TLPs. 1,453 of its 1,651 requests are denied. It releases 0.44 cells a cycle, 17.6% of line rate, and holds 13.1 cells reserved on average, so a reservation lasts about 30 cycles from grant to release, where line rate would need about 75 cells reserved. The hot-domain figure is therefore set by the reorder buffer's admission of one source (floor plus class cap, about 29 cells) and the hold time of a reservation, not by the planes or the balancer. Meeting 90% needs about 68 cells of reorder buffer for one stream, or a hold several times shorter. The shared pool of 58 cells of that design could not give it. Adaptive mode spreads only a domain that already runs above the tolerance (16 bytes a cycle at reset), which a stream limited by its reservations never reaches, so with the reset settings adaptive and pinned runs behave the same.
-
-64-byte reads at 70% load
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-In ``test_read_latency_p99`` every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, and every port answers with 64-byte completions, 1.31 TLPs and about 2.6 cells a cycle per port into the planes. 10,000 cycles are measured. The test prints p50 and p99 at the end of the window, counting the TLPs still inside with the time they have waited so far, and empties the senders' queues before the drain. It measured p50 65 cycles and p99 270 cycles against 160, over 140,707 TLPs delivered in the window and 1,174 still inside at its end. Latency is counted from a TLP's first beat in, so it covers only what the switch accepted, 0.88 TLPs a cycle per port of the 1.31 offered. The rest waited at the senders for credits.
-
-The stage report below is that of an earlier run of the same window, which was stopped during its drain.
-
-================================== ==========================================================
-Stage                              Figure
-================================== ==========================================================
-Reservations                       16.2 requests a cycle, 12.8% denied, nearly all
-                                   completions
-Plane cells a cycle (planes 0-3)   6.98, 6.99, 6.96, 5.27 (26.2 in all, against about 42
-                                   offered)
-Grants a cycle (planes 0-3)        3.69, 3.77, 3.77, 2.81
-Requesting inputs a cycle          15.5, 15.7, 15.8, 10.4 of 16
-Plane outputs idle while requested 53%, 54%, 55%, 41%
-Requests waiting 63 cycles or more in 7%, 13%, 15%, 0% of cycles, longest wait 82 to 91
-                                   cycles
-Reorder buffer per egress          14 to 15 cells on average, at most 35
-Release copy                       1.61 to 1.70 cells a cycle per egress
-Output queue and transmit          never short of room or credits, beats in 72% of cycles
-================================== ==========================================================
-
-The switch accepts about two thirds of the offered TLPs, and the senders' queues grow for the whole window. Inside the switch the queues stay short, so the p99 of 270 cycles is set by the waits for a plane connection. The limit is the plane's grant rate. Almost every input of planes 0 to 2 has a request in every cycle, yet each plane issues only 3.7 grants a cycle and carries 7 cells a cycle, with more than half of its outputs idle while requested. With 1- and 3-cell TLPs a plane would need about 5.3 grants a cycle. An input holds at most two granted TLPs, and a connection starts only when its TLP is the oldest of both its input and its output, so a plane starts fewer TLPs a cycle than this traffic needs, and the 1.0 to 1.3 TLPs a cycle per port of the architecture's budget are not reached. The reorder buffer denies one completion reservation in eight, which adds retries, but it is far from full.
