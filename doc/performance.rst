@@ -39,7 +39,7 @@ The hot-domain windows therefore match the profiler's own to within the cycles t
 Results
 -------
 
-The runs below were made at commit 726b036 with seed 1, on a shared machine with up to three runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
+The runs below were made on the design of commit 726b036 with the testbench described above and seed 1, on a shared machine with up to three runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
 
 .. list-table::
    :header-rows: 1
@@ -95,6 +95,11 @@ The runs below were made at commit 726b036 with seed 1, on a shared machine with
      - printed
      - printed
      - ``test_hot_domain_pinned.ok``
+   * - One stream alone at line rate (port 1 to port 2, no other traffic, 4,000 cycles)
+     - 39.6% of line rate released, 1,648 of 2,095 reservation requests denied, at most 135 cells reserved
+     - printed
+     - pass (it must hold two 9-cell TLPs at once)
+     - ``test_single_stream_reservations.ok``
    * - One-cell writes, at the egress
      - 1.90 TLPs a cycle
      - 2
@@ -106,7 +111,7 @@ The runs below were made at commit 726b036 with seed 1, on a shared machine with
      - expected failure
      - ``test_two_tlps_per_cycle_ingress.ok``
 
-The 64-byte read run was last made at commit 6048851. It measured a p99 of 521 cycles (p50 93) against 160, an expected failure (``test_read_latency_p99.ok``). ``test_single_stream_reservations`` has not been run on the current design.
+The 64-byte read run was last made at commit 6048851. It measured a p99 of 521 cycles (p50 93) against 160, an expected failure (``test_read_latency_p99.ok``).
 
 All-to-all
 ~~~~~~~~~~
@@ -122,6 +127,8 @@ Hot domain
 ~~~~~~~~~~
 
 The planner spreads the hot bucket at the end of the profiler's first window, so the second window is the first that can run spread. The hot domain reaches 73.8% of line rate there. It runs above 90% over 256 cycles from cycle 4,311 of the run, 215 cycles into the third window. In the first two windows 204 of 249 and 273 of 376 of the hot stream's sampled reservation answers are denies, while the hot ingress holds 312 and 316 of its 320 posted VC0 data credits and the reorder buffer of port 2 holds only 12 and 36 cells on average. In the third window 47 of 181 answers are denies, the ingress holds 165 credits, and port 2 copies 2.50 cells a cycle into its output queue. The planes carry about 4 to 6 cells a cycle, and no plane request waits 63 cycles. The reservations of the hot stream are therefore held by TLPs that have not yet reached the egress. A probe of the reservations held per plane would have to show whether TLPs reserved and bound to the primary plane before the plan spreads the bucket hold them.
+
+The adaptive run gives the same figures with seed 2, because the background shares no plane input or output with the hot domain.
 
 In pinned mode the hot domain stays on its primary plane and reaches 37.8% to 39.1% of line rate in every window, about the 0.4 of line rate that one plane carries for one input. 1,277 of its 1,539 sampled answers are denies.
 
