@@ -405,7 +405,7 @@ Offset Name                       Access Reset        Domain
 0x0034 ``PLANE_STATE``            RO     0x00000000   core
 0x0038 ``VC_POLICY``              RW     0x00000000   mgmt
 0x0040 ``PROF_WINDOW``            RW     0x00000800   mgmt
-0x0044 ``TOLERANCE``              RW     0x00000020   mgmt
+0x0044 ``TOLERANCE``              RW     0x00000010   mgmt
 0x0048 ``PAIR_LIMIT``             RW     0x00000040   mgmt
 0x0050 ``CONG_THRESHOLD``         RW     0x00000100   mgmt
 0x0054 ``CONG_HYSTERESIS``        RW     0x00000040   mgmt
@@ -484,7 +484,7 @@ Each of these registers holds one field in its low bits. The units are those of 
 Register                     Bits   Reset   Description
 ============================ ====== ======= =====================================================
 ``PROF_WINDOW``              15:0   2048    Profiler window in cycles
-``TOLERANCE``                7:0    32      Share threshold above which the planner attaches a plane
+``TOLERANCE``                7:0    16      Share threshold above which the planner attaches a plane
 ``PAIR_LIMIT``               7:0    64      Most pairs the planner writes in one window
 ``CONG_THRESHOLD``           9:0    256     Queue depth per egress and VC that starts notices, in cells
 ``CONG_HYSTERESIS``          9:0    64      Depth below the threshold at which notices stop, in cells

@@ -113,7 +113,12 @@ The planner then works greedily on the shares, one step at a time:
 #. Planning stops when that share is no more than the threshold
    ``tolerance * prof_window / 2`` bytes, or when ``pair_limit`` pairs have been
    written in this window. ``tolerance`` is thus in half-bytes a cycle, and its
-   reset value of 32 is 16 bytes a cycle, half of a plane port.
+   reset value of 16 is 8 bytes a cycle. A bucket that its row holds to one
+   plane port measures about 30 bytes a cycle with 9-cell TLPs. Half of its
+   count must stay above the threshold, so that it is given the three planes
+   that line rate needs and not two, also when its traffic started halfway
+   through the window. A domain of uniform traffic at line rate carries about
+   5 bytes a cycle and is not spread.
 #. If the bucket's row already holds as many planes as accept, its share is set
    to zero and no pair is written.
 #. Otherwise the next accepting plane after the row's last entry, in plane

@@ -90,7 +90,7 @@ async def test_registers(dut):
     config = 2 << 16 | h.num_planes << 8 | h.num_ports
     reset_values = {"ID": 0x494E5357, "VERSION": 0x00010000, "CONFIG": config, "ROLE": 1,
                     "ROLE_ACTIVE": 1, "UPSTREAM": 0, "TC_VC": 0, "PLANE_ENABLE": h.all_planes,
-                    "PLANE_STATE": 0, "VC_POLICY": 0, "PROF_WINDOW": 0x800, "TOLERANCE": 0x20,
+                    "PLANE_STATE": 0, "VC_POLICY": 0, "PROF_WINDOW": 0x800, "TOLERANCE": 0x10,
                     "PAIR_LIMIT": 0x40, "CONG_THRESHOLD": 0x100, "CONG_HYSTERESIS": 0x40,
                     "FLAG_THRESHOLD": 4, "FLAG_HYSTERESIS": 2, "NOTICE_INTERVAL": 0x400,
                     "NOTICE_GLOBAL_INTERVAL": 0x40, "NOTICE_VENDOR_ID": 0, "VC_WEIGHT": 0x11,

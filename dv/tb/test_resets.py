@@ -19,7 +19,7 @@ TC_VC_ODD_ON_VC1 = 0xAA
 
 # Management settings that a core reset must leave alone
 KEPT = {"NOTICE_VENDOR_ID": 0x1AB4, "CONG_THRESHOLD": 0x0C0, "NOTICE_INTERVAL": 0x0321,
-        "VC_WEIGHT": 0x23, "TOLERANCE": 0x18, "EVENT_ENABLE": 0x20}
+        "VC_WEIGHT": 0x23, "TOLERANCE": 0x2C, "EVENT_ENABLE": 0x20}
 
 # Edges after the release at which o_hot_reset is still checked low
 QUIET_EDGES = 16

@@ -99,7 +99,9 @@ module ins_mgmt
 
   // Reset values
   localparam logic [15:0] PROF_WINDOW_RESET = 16'd2048;
-  localparam logic [7:0] TOLERANCE_RESET = 8'd32;
+  // Eight bytes a cycle, so that a bucket held to one plane port (about 30 bytes a cycle of
+  // 9-cell TLPs) for half a window or more is given three planes at the window end, not two
+  localparam logic [7:0] TOLERANCE_RESET = 8'd16;
   localparam logic [7:0] PAIR_LIMIT_RESET = 8'd64;
   localparam logic [DEPTH_W-1:0] CONG_THRESHOLD_RESET = DEPTH_W'(256);
   localparam logic [DEPTH_W-1:0] CONG_HYSTERESIS_RESET = DEPTH_W'(64);

@@ -141,7 +141,7 @@ async def hot_row_timing(dut):
     """With the register reset values, a bucket at line rate gets every plane within about 40 cycles."""
     bench = await start(dut, 3)
     bench.window = 2048
-    bench.tolerance = 32
+    bench.tolerance = 16
     bench.pair_limit = 64
     bench.adaptive = 3
     bench.loose = True

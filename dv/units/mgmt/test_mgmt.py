@@ -30,7 +30,7 @@ REGISTERS = [
     ("PLANE_STATE", 0x0034, "RO", 0x00000000, (1 << (2 * NUM_PLANES)) - 1),
     ("VC_POLICY", 0x0038, "RW", 0x00000000, 0x3),
     ("PROF_WINDOW", 0x0040, "RW", 2048, 0xFFFF),
-    ("TOLERANCE", 0x0044, "RW", 32, 0xFF),
+    ("TOLERANCE", 0x0044, "RW", 16, 0xFF),
     ("PAIR_LIMIT", 0x0048, "RW", 64, 0xFF),
     ("CONG_THRESHOLD", 0x0050, "RW", 256, 0x3FF),
     ("CONG_HYSTERESIS", 0x0054, "RW", 64, 0x3FF),
@@ -209,7 +209,7 @@ async def reset_values(dut):
             await bench.expect(0x0100 + 8 * port + word, 0, f"peer word {port}+{word:#x}")
     await ReadOnly()
     cfg = decode_cfg(int(dut.o_cfg_bits.value))
-    expected = {"plane_enable": (1 << NUM_PLANES) - 1, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 32,
+    expected = {"plane_enable": (1 << NUM_PLANES) - 1, "vc_adaptive": 0, "prof_window": 2048, "tolerance": 16,
                 "pair_limit": 64, "cong_threshold": 256, "cong_hysteresis": 64,
                 "flag_threshold": 4, "flag_hysteresis": 2, "notice_interval": 1024,
                 "notice_global_interval": 64, "notice_vendor_id": 0, "vc_weight": 0x11,
