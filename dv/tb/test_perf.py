@@ -189,8 +189,7 @@ async def hot_domain(dut, adaptive):
     return h, shares, first_fast[0]
 
 
-# Known issue: the hot domain runs at 86.8% of line rate in the second window, against 90% from it on.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_hot_domain_adaptive(dut):
     """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""
     h, shares, first_fast = await hot_domain(dut, adaptive=True)
