@@ -245,11 +245,7 @@ async def hot_domain(dut, adaptive):
     return h, shares, first_fast[0]
 
 
-# Known issue: the hot domain reaches 37.8% and 73.8% of line rate in the first two profiler
-# windows and 99.5% to 102.3% after them, against 90% from the second. In the first two windows
-# most of its reservation requests are denied (204 of 249 and 273 of 376 sampled answers) while
-# its ingress holds 312 to 316 of its 320 posted data credits.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_hot_domain_adaptive(dut):
     """The hot domain reaches 90% of line rate from the second profiler window on (DR-13, DR-15)."""
     h, shares, first_fast = await hot_domain(dut, adaptive=True)
