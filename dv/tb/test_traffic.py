@@ -415,6 +415,11 @@ async def one_cell_stream(h, events, label):
     sender = h.controllers[ONE_CELL_SOURCE]
     stalls = [0]
     h.cycle_hooks.append(lambda cycle: stalls.__setitem__(0, stalls[0] + (sender.blocked is not None)))
+
+    # Read every credit limit in every cycle, as a controller that sends as soon as the switch
+    # returns a credit does. Reading only the blocked type lets single returned credits pile up
+    # unseen, so the sender would pace the stream in whole beats of two.
+    sender.resample = 1 << 30
     start = h.cycle
     for i in range(ONE_CELL_WRITES):
         target = ONE_CELL_TARGETS[i % len(ONE_CELL_TARGETS)]
@@ -430,6 +435,7 @@ async def one_cell_stream(h, events, label):
         seen = len(events)
     await h.wait_idle()
     h.cycle_hooks.clear()
+    sender.resample = 0
     h.log.info("the sender waited for ingress credits in %d of %d cycles", stalls[0], h.cycle - start)
     return start
 
