@@ -539,13 +539,14 @@ flow's own hold repair stops at its buffer limit, with up to 183 ps of hold
 violation left after the clock tree in ``ins_rx``, so ``syn/post_cts.tcl``
 repairs hold again with a higher limit.
 
-The five smallest units were laid out through ``finish``. ``ins_plane``,
-``ins_mgmt`` and ``ins_cfg`` were laid out with
+The five smallest units were laid out through ``finish``. ``ins_plane`` and
+``ins_cfg`` were laid out with
 ``make pnr PNR_UNITS="ins_cong ins_plane ins_mgmt ins_cfg" PNR_CORES=2`` and
 ``ins_rx`` with ``make pnr-ins_rx PNR_CORES=2`` at commit 421e1de (16 minutes
 and 5 minutes on 2 cores), on the RTL before the last unit changes.
 ``ins_cong`` was laid out again with ``make pnr-ins_cong PNR_CORES=2`` at
-commit 2dedfb5, in under two minutes on 2 cores.
+commit 2dedfb5 and ``ins_mgmt`` with ``make pnr-ins_mgmt PNR_CORES=2`` at
+commit 366df16, each in under two minutes on 2 cores.
 
 ============= ========== ============ ========== ========= ========= =======
 Unit          Synthesis  Cells after  Setup      Hold      Router    GDS
@@ -553,7 +554,7 @@ at 4 ports    cells      layout       slack      slack     DRC
 ============= ========== ============ ========== ========= ========= =======
 ``ins_cong``  4,940      8,151        +1,194.7   +6.8      0         written
 ``ins_plane`` 11,383     27,239       +856.4     +7.8      0         written
-``ins_mgmt``  14,907     26,096       +452.2     +5.5      0         written
+``ins_mgmt``  14,825     26,773       +562.3     +5.9      0         written
 ``ins_cfg``   16,293     36,889       +823.2     +0.1      0         written
 ``ins_rx``    17,684     36,950       +389.8     +4.2      0         written
 ============= ========== ============ ========== ========= ========= =======
@@ -562,10 +563,11 @@ Slacks are in picoseconds, the worst over the WC and BC corners in the flow's
 final report after detailed routing. The cells after layout are standard
 cells without fill, most of the growth being hold buffers (13,730 in
 ``ins_rx``). Every unit routed with no DRC violation and no antenna
-violation. ``ins_cfg`` holds hold by only 0.1 ps. The routed netlist of
-``ins_cong`` from the run at 2dedfb5 was proved equal to its RTL at 4 ports
-and 2 planes by ``make equiv-routed UNIT=ins_cong``, with registers free and
-the RTL taken from whatever power-up state serves.
+violation. ``ins_cfg`` holds hold by only 0.1 ps. The routed netlists of
+``ins_cong`` from the run at 2dedfb5 and of ``ins_mgmt`` from the run at
+366df16 were proved equal to their RTL at 4 ports and 2 planes by
+``make equiv-routed UNIT=<module>``, with registers free and the RTL taken
+from whatever power-up state serves.
 
 ``ins_seq`` (34,463 cells, synthesized alone at this size with -213.9 ps)
 was taken to global routing with
@@ -577,9 +579,9 @@ been routed in detail. The flow's hold repair also stopped at its buffer
 limit after the clock tree (13,441 buffers, -468.8 ps left) before the second
 repair. The other units have not been laid out: ``ins_bal`` (96,721 cells at
 this size), ``ins_tx`` (115,520), ``ins_reseq`` (151,611) and ``ins_ibuf``
-(160,458). The routed netlists of the units other than ``ins_cong`` have not
-been through the equivalence check, and no top-level test has run on a
-synthesized netlist.
+(160,458). The routed netlists of the units other than ``ins_cong`` and
+``ins_mgmt`` have not been through the equivalence check, and no top-level
+test has run on a synthesized netlist.
 
 Known issues
 ------------
@@ -602,6 +604,7 @@ equivalence proofs, and the lines that cause them were not located.
 
 The following sign-off steps have not been run: the layout of ``ins_seq``
 past global routing and of ``ins_bal``, ``ins_tx``, ``ins_reseq`` and
-``ins_ibuf`` at all, the equivalence check of every routed netlist but that
-of ``ins_cong`` and of every unit netlist at full size but those of
-``ins_bal`` and ``ins_rx``, and a top-level test on a synthesized netlist.
+``ins_ibuf`` at all, the equivalence check of every routed netlist but those
+of ``ins_cong`` and ``ins_mgmt`` and of every unit netlist at full size but
+those of ``ins_bal`` and ``ins_rx``, and a top-level test on a synthesized
+netlist.
