@@ -440,9 +440,11 @@ async def one_cell_stream(h, events, label):
     return start
 
 
-# Known issue: sustained one-cell writes leave at 1.90 TLPs a cycle against 2. The sender waits
-# for ingress credits in 100 of the 2,100 cycles in which it has writes, which accounts for the
-# whole shortfall. Why the credits run short was not traced.
+# Known issue: sustained one-cell writes leave at 1.55 TLPs a cycle against 2. A plane reader
+# fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the
+# bank of its push lane, one fetch a bank and cycle. With the ingress full, credits return one at
+# a time, most beats carry one TLP, and those take even tags and push lane 0, so the lane-0 banks
+# cap the port at about 1.5 to 1.6 TLPs a cycle.
 @full_size_only
 @cocotb.test(expect_fail=True)
 async def test_two_tlps_per_cycle(dut):
@@ -529,8 +531,8 @@ async def test_one_egress_one_tlp_per_cycle(dut):
     h.finish()
 
 
-# Known issue: the ingress binds the sustained stream at 1.90 TLPs a cycle against 2, because
-# the sender waits for ingress credits as in test_two_tlps_per_cycle.
+# Known issue: the ingress binds the sustained stream at 1.57 TLPs a cycle against 2, held by
+# the descriptor and metadata fetches of the plane readers as in test_two_tlps_per_cycle.
 @full_size_only
 @cocotb.test(expect_fail=True)
 async def test_two_tlps_per_cycle_ingress(dut):
