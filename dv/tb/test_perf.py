@@ -126,10 +126,11 @@ async def one_plane_disabled(dut, plane):
 
 
 # Known issue: with one plane disabled the switch delivers 87.3% to 87.5% of the offered load
-# against 95%, and 85.6% to 89.7% in each 1,000-cycle slice. The three planes left carry about
-# 11.8 cells a cycle each where 95% needs 12.8. Their inputs are idle with a request in 19% of
-# cycles, because random destinations meet on outputs that a 9-cell TLP holds to its end, and
-# the aging claim is held in about three cycles of four.
+# against 95%, and 85.6% to 89.7% in each 1,000-cycle slice. A plane port must carry 0.84 cells a
+# cycle, but carries about 0.74 of random 9-cell TLPs. A plane holds a connection for a whole TLP
+# and matches the next pair five cells ahead, so an input spends about 8.5% of its cycles waiting
+# for the output it was matched to, 8% requesting only busy or matched outputs and 5% connected
+# with no cell from its reader.
 @cocotb.test(expect_fail=True)
 async def test_all_to_all_plane0_disabled(dut):
     await one_plane_disabled(dut, 0)
