@@ -1,11 +1,15 @@
 #!/usr/bin/env bash
 # Equivalence of one unit's netlist with its RTL
-# Usage: equiv.sh MODULE OUT_DIR
+# Usage: equiv.sh MODULE OUT_DIR [NAME=VALUE ..]
 # Environment: SYNTH_THREADS, EQUIV_WALL_S (time budget of the proof, default 3600),
-#   EQUIV_GOLDEN_X (free by default, or dont_care)
+#   EQUIV_GOLDEN_X (free by default, or dont_care), EQUIV_NETLIST (a routed netlist of the
+#   unit at the given parameters, proved in place of the one synthesized here)
 set -euo pipefail
 
 top=$1; out=$2
+shift 2
+params=("$@")
+routed=${EQUIV_NETLIST:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macros=(fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64
@@ -38,10 +42,12 @@ for macro in "${macros[@]}"; do
   macro_libs+=("in/$macro.lib")
 done
 
-# Synthesize the unit alone with its inner stages
-echo "equiv: synthesizing $top with stages, log in $out/in/synth.log"
+# Synthesize the unit alone with its inner stages, which also guide the proof of a routed
+# netlist synthesized from the same sources and parameters
+echo "equiv: synthesizing $top with stages at {${params[*]}}, log in $out/in/synth.log"
 start=$(date +%s)
-SYNTH_TOP=$top SYNTH_STAGES=$out/in/stages gatesyn tools/synth.tcl "$out/in" > "$out/in/synth.log" 2>&1 || {
+SYNTH_TOP=$top SYNTH_STAGES=$out/in/stages gatesyn tools/synth.tcl "$out/in" "${params[@]}" \
+  > "$out/in/synth.log" 2>&1 || {
   tail -n 20 "$out/in/synth.log"
   echo "equiv: synthesis of $top failed"
   exit 1
@@ -49,6 +55,18 @@ SYNTH_TOP=$top SYNTH_STAGES=$out/in/stages gatesyn tools/synth.tcl "$out/in" > "
 grep -q "^synth: done" "$out/in/synth.log" || { echo "equiv: synthesis of $top did not finish"; exit 1; }
 grep "^synth: total" "$out/in/synth.log"
 echo "equiv: synthesis took $(( $(date +%s) - start )) s"
+
+# Take the routed netlist in place of the synthesized one, without its fill, decap and tap
+# cells, which have no logic
+ignored=()
+if [ -n "$routed" ]; then
+  [ -f "$routed" ] || { echo "equiv: no routed netlist at $routed"; exit 1; }
+  mv "$out/in/$top.v" "$out/in/$top.synth.v"
+  cp "$routed" "$out/in/$top.v"
+  mapfile -t ignored < <(grep -oE '^[[:space:]]*(FILLER|FILLERxp5|DECAPx[0-9]+|TAPCELL)_ASAP7_75t_[A-Z]+' \
+    "$out/in/$top.v" | tr -d '[:blank:]' | sort -u)
+  echo "equiv: proving the routed netlist $routed, ignoring ${ignored[*]:-no cell}"
+fi
 
 # Write the reference from the same sources
 echo "equiv: writing the reference"
@@ -58,7 +76,11 @@ for macro in "${macros[@]}"; do
 done
 files=$(sed -e 's/#.*//' -e 's://.*::' -e '/^[[:space:]]*$/d' rtl/ins_switch.f)
 # shellcheck disable=SC2086
-gatesyn ref --top "$top" -D SYNTHESIS=1 -D INS_RAM_MACROS=1 "${box_args[@]}" \
+param_args=()
+for param in "${params[@]}"; do
+  param_args+=(-G "$param")
+done
+gatesyn ref --top "$top" -D SYNTHESIS=1 -D INS_RAM_MACROS=1 "${param_args[@]}" "${box_args[@]}" \
   --findings "$out/in/ref.findings" -o "$out/in/ref.v" $files > "$out/in/ref.log" 2>&1 || {
   tail -n 20 "$out/in/ref.log"
   echo "equiv: the reference of $top was not written"
@@ -82,6 +104,10 @@ fi
 
 # Write the job
 lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
+ignored_line=
+if [ ${#ignored[@]} -gt 0 ]; then
+  ignored_line="ignored_cells: [$(printf "'%s', " "${ignored[@]}" | sed 's/, $//')]"
+fi
 cat > "$out/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -98,6 +124,7 @@ budget_wall_s: ${EQUIV_WALL_S:-3600}
 threads: ${SYNTH_THREADS:-2}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+$ignored_line
 EOF
 
 # Prove; only exit 0 is a pass

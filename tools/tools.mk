@@ -102,6 +102,15 @@ equiv:
 	@test -n "$(UNIT)" || { echo "equiv: name the module, as in UNIT=ins_rx"; exit 1; }
 	tools/equiv.sh $(UNIT) $(EQUIV_DIR)
 
+# Equivalence of one unit's routed netlist from make pnr-<module> with its RTL at the layout size
+EQUIV_ROUTED_DIR = $(BUILD)/equiv_routed/$(UNIT)
+EQUIV_ROUTED_V   = $(PNR_DIR)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+
+.PHONY: equiv-routed
+equiv-routed:
+	@test -n "$(UNIT)" || { echo "equiv-routed: name the module, as in UNIT=ins_cong"; exit 1; }
+	EQUIV_NETLIST=$(CURDIR)/$(EQUIV_ROUTED_V) tools/equiv.sh $(UNIT) $(EQUIV_ROUTED_DIR) $(call pnr_params,$(UNIT))
+
 # A unit test on the netlist of one unit from make synth-unit, started from X
 NETLIST_SIM_DIR = $(BUILD)/netlist_sim/$(UNIT)
 
