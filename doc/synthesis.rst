@@ -544,8 +544,8 @@ global routing, aim at ``HOLD_SLACK_MARGIN`` above zero. ``ins_tx`` needs
 the slack that the repair gained, and nothing repairs hold after detailed
 routing.
 
-The five smallest units were laid out through ``finish``. ``ins_plane`` and
-``ins_cfg`` were laid out with
+Six units were laid out through ``finish``. ``ins_plane`` and ``ins_cfg``
+were laid out with
 ``make pnr PNR_UNITS="ins_cong ins_plane ins_mgmt ins_cfg" PNR_CORES=2`` and
 ``ins_rx`` with ``make pnr-ins_rx PNR_CORES=2`` at commit 421e1de (16 minutes
 and 5 minutes on 2 cores), on the RTL before the last unit changes.
