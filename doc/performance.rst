@@ -28,7 +28,7 @@ Measurement runs
      - Port 1 sends 256-byte writes to port 2 at line rate. Every other port sends at half line rate, each write to a port drawn with equal chance from every port but itself and port 2, so that port 2 carries the hot domain alone. VC0 is adaptive or pinned. ``PROF_WINDOW`` is written 0 and then 2048 just before the first write, which restarts the profiler's window count.
      - Bytes of the hot domain delivered in each of six 2,048-cycle windows counted from the cycle after the second ``PROF_WINDOW`` write, over 78.75 bytes a cycle. The adaptive run must reach 90% in every window from the second on.
    * - One-cell writes (``test_traffic.test_two_tlps_per_cycle``, ``_ingress``)
-     - Port 3 sends 4,000 one-dword writes to ports 5, 6, 7 and 8 in turn, whose primary planes all differ. All are queued at once, so the sender is never idle while it has credits.
+     - Port 3 sends 4,000 one-dword writes to ports 5, 6, 7 and 8 in turn, whose primary planes all differ. All are queued at once, and the sender reads every credit limit in every cycle, so it sends as soon as a credit returns.
      - TLPs a cycle after the first 1,000, as the TLP count over the cycles from the 1,001st to the last, both counted. The first test counts deliveries, the second the TLPs that the sequencing unit binds to a plane (``u_seq.o_ready`` of port 3). Both must reach 2.
    * - 64-byte reads (``test_read_latency_p99``)
      - Every port issues 64-byte reads to random other ports with a chance of 0.656 a cycle, 70% of line rate in completion bytes, with VC0 adaptive. Every port answers with 64-byte completions.
@@ -39,7 +39,7 @@ The hot-domain windows therefore match the profiler's own to within the cycles t
 Results
 -------
 
-The runs below were made on the design of commit 726b036 with the testbench described above and seed 1, on a shared machine with up to three runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
+The all-to-all runs with pinned planes and the one-stream run below were made at commit 2db08a9, and the others at commit 366df16, which differs from it in the planner's ``TOLERANCE`` reset value (16, was 32), the output and congestion units and the one-cell writes' sender. Every run used seed 1 on a shared machine with up to four runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +56,7 @@ The runs below were made on the design of commit 726b036 with the testbench desc
      - pass
      - ``test_all_to_all_line_rate.ok``
    * - The same, adaptive
-     - 99.61% (98.62% to 100.36% per slice)
+     - 99.52% (98.31% to 100.42% per slice)
      - 97%
      - pass
      - ``test_all_to_all_adaptive.ok``
@@ -86,9 +86,9 @@ The runs below were made on the design of commit 726b036 with the testbench desc
      - expected failure
      - ``test_all_to_all_plane3_disabled.ok``
    * - Hot domain, adaptive, per profiler window
-     - 37.8%, 73.8%, 102.3%, 99.5%, 99.7% and 99.8% of line rate
+     - 37.8%, 98.4%, 100.2%, 100.0%, 100.0% and 99.8% of line rate
      - 90% from the second window
-     - expected failure
+     - pass
      - ``test_hot_domain_adaptive.ok``
    * - Hot domain, pinned, per profiler window
      - 37.8%, 39.1%, 38.7%, 38.7%, 38.4% and 38.7% of line rate
@@ -101,17 +101,20 @@ The runs below were made on the design of commit 726b036 with the testbench desc
      - pass (it must hold two 9-cell TLPs at once)
      - ``test_single_stream_reservations.ok``
    * - One-cell writes, at the egress
-     - 1.90 TLPs a cycle
+     - 1.55 TLPs a cycle
      - 2
      - expected failure
      - ``test_two_tlps_per_cycle.ok``
    * - One-cell writes, bound at the sequencing unit
-     - 1.90 TLPs a cycle
+     - 1.57 TLPs a cycle
      - 2
      - expected failure
      - ``test_two_tlps_per_cycle_ingress.ok``
-
-The 64-byte read run was last made at commit 6048851. It measured a p99 of 521 cycles (p50 93) against 160, an expected failure (``test_read_latency_p99.ok``).
+   * - 64-byte reads at 70% load, adaptive
+     - p99 425 cycles, p50 81
+     - 160
+     - expected failure
+     - ``test_read_latency_p99.ok``
 
 All-to-all
 ~~~~~~~~~~
@@ -123,10 +126,42 @@ All-to-all with one plane disabled
 
 The plane is disabled 22 cycles after its enable is cleared, before any write is sent. The four runs give the same figures whichever plane is disabled. The three planes left carry 11.77 to 11.86 cells a cycle each, where 95% of line rate needs 12.8. Their inputs carry a cell in 77% of cycles and are idle with a request in 19%, and their outputs are idle while requested in 20% to 22%. A request has waited 63 cycles or more, long enough for the plane's aging claim, in 67% to 79% of cycles, with waits of up to 107 cycles. With random destinations the TLPs of several inputs meet on one output, and a connection holds its input and output for the 9 cells of a TLP, so the planes lose cycles that the ingress cannot make up. Every ingress keeps about 6.3 non-empty ready FIFOs over the three planes and holds 313 of its 320 posted VC0 data credits, so the senders wait for ingress credits in 48% of port cycles. A third of the sampled reservation answers are denies. The egress side is not the limit, because the output queues never lack room and the link partners never lack credits.
 
+A shortened run with a probe of every plane input (plane 3 disabled, 1,500 cycles of warm-up and 4,000 measured, sampled one cycle in four, 87.09% delivered) split the cycles of the inputs of planes 0 to 2 as below, beside the same traffic sent as a fixed rotation in which every port sends to the other ports in the same order. The probe is not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - State of a plane input
+     - Random
+     - Rotation
+   * - Carrying a cell
+     - 73.6%
+     - 81.1%
+   * - Holding a granted TLP while its output finishes another
+     - 8.5%
+     - 8.7%
+   * - Requesting only outputs that are busy with more than five cells left or already matched
+     - 8.1%
+     - 4.4% (every unmatched case)
+   * - Requesting, an eligible pair not yet matched
+     - 2.1%
+     - (in the row above)
+   * - Connected, no cell from the ingress reader
+     - 4.9%
+     - 5.8%
+   * - Nothing ready for this plane
+     - 2.9%
+     - 0%
+
+A plane port then carries 0.72 to 0.74 cells a cycle of random traffic against the 0.84 that 95% needs, and 0.81 of the rotation. The three planes carry 11.59 to 11.87 cells a cycle, so the primaries are balanced. In the same shortened runs, adaptive mode gave 86.9% and 87.5% (no domain reaches the planner's threshold), every bucket on two planes 88.0%, a shared reorder pool of 1,024 cells 87.3% with almost no denies, 576 and 960 VC0 posted data credits 90.5% and 92.2%, and a plane look-ahead of 3 or 7 cells in place of 5 gave 79.2% and 88.0%. None reaches 95%.
+
 Hot domain
 ~~~~~~~~~~
 
-The planner spreads the hot bucket at the end of the profiler's first window, so the second window is the first that can run spread. The hot domain reaches 73.8% of line rate there. It runs above 90% over 256 cycles from cycle 4,311 of the run, 215 cycles into the third window. In the first two windows 204 of 249 and 273 of 376 of the hot stream's sampled reservation answers are denies, while the hot ingress holds 312 and 316 of its 320 posted VC0 data credits and the reorder buffer of port 2 holds only 12 and 36 cells on average. In the third window 47 of 181 answers are denies, the ingress holds 165 credits, and port 2 copies 2.50 cells a cycle into its output queue. The planes carry about 4 to 6 cells a cycle, and no plane request waits 63 cycles. The reservations of the hot stream are therefore held by TLPs that have not yet reached the egress. A probe of the reservations held per plane would have to show whether TLPs reserved and bound to the primary plane before the plan spreads the bucket hold them.
+At the end of the profiler's first window the planner attaches planes 1, 2 and 3 to the hot bucket, 10, 20 and 30 cycles after the window's end, so the second window runs spread from its start. The first window counts about 65,000 bytes of the hot domain, what one plane carries for it, and the planner attaches a plane while a bucket's count divided by its planes is above ``TOLERANCE`` times the window over 2 (16,384 bytes at the reset value of 16), so one plane's worth gets three more. In the second window the backlog that the first window left at the hot ingress clears within about 500 to 770 cycles, and no reservation of the hot stream is denied after that.
+
+A stream that starts late in a window counts fewer bytes in it. One that starts in about its last 1,000 cycles stays under the threshold for three planes and runs on fewer through the next window.
 
 The adaptive run gives the same figures with seed 2, because the background shares no plane input or output with the hot domain.
 
@@ -135,14 +170,14 @@ In pinned mode the hot domain stays on its primary plane and reaches 37.8% to 39
 One-cell writes
 ~~~~~~~~~~~~~~~
 
-Both tests measure 1.90 TLPs a cycle, the egress over 3,000 deliveries and the sequencing unit over 3,000 bindings. The sender waits for ingress credits in 100 of the about 2,100 cycles in which it has writes, which accounts for the whole shortfall. In the first 500 cycles the egress delivers 1.77 TLPs a cycle and the sequencing unit binds 1.84.
+The egress delivers 1.55 TLPs a cycle and the sequencing unit binds 1.57 over the TLPs after the first 1,000. Once the ingress buffer is full, the switch returns credits one at a time, so most beats carry one TLP. A plane reader fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the bank of its push lane, one fetch a bank and cycle, and a lone TLP takes an even tag and push lane 0. In a probe of cycles 1,000 to 1,250 of the stream, 245 of 379 pushes were on lane 0, 223 of 496 descriptor fetches and 380 of 731 metadata fetches lost their bank, and no reservation was denied. The rate follows the lane-0 share (1 / 0.646 = 1.55). A sender that reads the credit limits only when it is blocked sends two TLPs a beat and reaches 1.90.
 
 64-byte reads
 ~~~~~~~~~~~~~
 
-In the run at 6048851 the switch accepted 16.1 TLPs a cycle of the 21 offered (161,411 in the 10,000-cycle window), and the rest waited at the senders for credits, which the latency does not count.
+In the run at 366df16 the switch delivered 162,065 TLPs in the 10,000-cycle window, with 1,862 still inside at its end, and the rest of the offered load waited at the senders for credits, which the latency does not count.
 
-A second run with the same traffic and seed added a per-TLP probe to the testbench, which is not kept in the repository. It identifies every TLP at the unit ports by its source, destination, VC, class and sequence number, and times it at its first reservation request (``u_seq.o_resv_req``), its grant (``u_reseq.o_resv_rsp``), the plane grant of its (plane, ingress, egress) pair (``o_grant``, ``o_grant_dst``, matched to the pair's next first cell, because a pair starts its TLPs in grant order), its first cell into and out of the plane, its last cell out of the plane, and its first cell copied to the output queue (``u_reseq.o_tx_cell``). The scoreboard gives its first beat in and first beat out. The run printed the same p50 and p99 as the test. The table gives the mean cycles per stage of the 159,301 TLPs that entered after the warm-up and left within the window, grouped by their latency.
+A run at 6048851 (p99 521, p50 93) with the same traffic and seed added a per-TLP probe to the testbench, which is not kept in the repository. It identifies every TLP at the unit ports by its source, destination, VC, class and sequence number, and times it at its first reservation request (``u_seq.o_resv_req``), its grant (``u_reseq.o_resv_rsp``), the plane grant of its (plane, ingress, egress) pair (``o_grant``, ``o_grant_dst``, matched to the pair's next first cell, because a pair starts its TLPs in grant order), its first cell into and out of the plane, its last cell out of the plane, and its first cell copied to the output queue (``u_reseq.o_tx_cell``). The scoreboard gives its first beat in and first beat out. That run printed the same p50 and p99 as its test. The table gives the mean cycles per stage of the 159,301 TLPs that entered after the warm-up and left within the window, grouped by their latency.
 
 .. list-table::
    :header-rows: 1
