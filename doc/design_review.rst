@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19), and a review of the storage budget revision added five (DR-20 to DR-24). Rows R3-1 and R3-2 are faults that tests and derivations found later in the design. Each row says on which design, at which size and on which simulator its tests were last run. Results of ``make perf`` runs are those of the design before the storage revision unless a row says otherwise. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases (R2-1 to R2-5), a review of the storage revision, which made the reorder buffer and output queue writers wait and gave the ingress buffer sixteen banks, added four more (DR-16 to DR-19), and a review of the storage budget revision added five (DR-20 to DR-24). Rows R3-1 and R3-2 are faults that tests and derivations found later in the design. Each row says on which design, at which size and on which simulator its tests were last run. Every measurement figure was taken with seed 1 at the commit that its row names. A ``make perf`` run has the make target ``build/perf/top/tb.test_perf/<test>.ok``, and the one-cell write runs have ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``. This table keeps each failing case, its severity, the fix, and the test or run that covers it. "Not yet" means the covering test does not exist in the suite, and the reason is given.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Two plane readers of one port meet on one single-port bank, a cell is late on a connection with no gap handling, and the TLP is corrupted.
      - high
      - Every plane cell carries a valid bit. Each plane reader has a five-slot prefetch buffer and two read ports, which it drives from registers. A read that loses its bank waits in its slot and is presented again, and a younger read that wins fills its own slot.
-     - Unit: ``test_ibuf.bank_conflicts`` passes on the simulator and on Verilator, with the unit model's checks of every cell. ``test_ibuf.reader_supply`` measures the supply per reader (see DR-17). Top: ``test_all_to_all_line_rate`` (``make perf``) showed no conservation error on the design before the ingress buffer rework, and delivered 100.08% with no conservation error after the release copy fix, on a design without the last ingress buffer changes. It has not been run on the current ingress buffer.
+     - Unit: ``test_ibuf.bank_conflicts`` passes on the simulator and on Verilator, with the unit model's checks of every cell. ``test_ibuf.reader_supply`` measures the supply per reader (see DR-17). Top: ``test_all_to_all_line_rate`` (``make perf``, commit 2db08a9) delivered 99.47% of the offered load and passes with the scoreboard's checks of every TLP.
    * - DR-3
      - NP credits held at zero while the host keeps writing: the posted frontier runs 2,048 past a read's barrier and a 12-bit compare says "not met" for ever.
      - high
@@ -66,17 +66,17 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - With primaries ``(ingress + h) mod 3`` one plane port carries 6 of 15 flows when a plane is disabled, more than its capacity.
      - high
      - ``h = (egress - ingress - 1) mod NUM_PORTS`` and primary ``enabled[h mod n]``, which splits every port's flows 5/5/5.
-     - Top: ``test_all_to_all_plane0_disabled`` to ``plane3_disabled`` (make perf, current design at commit 96ab8d3) measured 92.93%, 93.07%, 92.80% and 92.85% against 95%, listed known issues. The three remaining planes carry about 12.5 cells a cycle each, against 12.8.
+     - Top: ``test_all_to_all_plane0_disabled`` to ``plane3_disabled`` (``make perf``, commit 2db08a9) delivered 87.42%, 87.54%, 87.48% and 87.33% against 95%, expected failures listed as known issues. The three remaining planes carry 11.77 to 11.86 cells a cycle each, against 12.8, because a plane port carries about 0.74 cells a cycle of random 9-cell TLPs where 0.84 is needed (performance report, All-to-all with one plane disabled). The primaries are balanced.
    * - DR-12
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle. A list of the reorder buffer takes the successor of a released TLP straight from its link (chained commit), so one list releases a TLP every second cycle. An output that holds two granted TLPs takes the younger first when only its input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput``.
-     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle_ingress`` (full size) counts the sequencing unit's ready pushes for one-cell writes from one port over four destinations and must reach 1.9 TLPs a cycle. It measured 1.93 on the design before the chained commit and the parity lists, and 1.90 on the current design, where it is an expected failure. ``test_two_tlps_per_cycle`` (full size on the simulator, seed 1) measured 1.90 TLPs a cycle at the egress with the chained commit alone and 1.81 on the current design, an expected failure against 2. ``test_read_latency_p99`` (``make perf``) measured p99 222 cycles (p50 58) against 160 with the output swap, before the other changes of the current design, an expected failure.
+     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` (full size, one port's one-cell writes to four destinations from a sender that reads its credits every cycle, counted over the writes after the first 1,000 of 4,000) measured 1.55 TLPs a cycle at the egress and 1.57 bound at the sequencing unit at commit 366df16, against 2. Both are expected failures, held by the descriptor and metadata fetch banks of the plane readers (performance report, One-cell writes). ``test_read_latency_p99`` (``make perf``, commit 366df16) measured p99 425 cycles (p50 81) against 160, an expected failure.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
      - The measurement profile sends background to every egress except the hot one.
-     - Top: ``test_hot_domain_adaptive`` (make perf) uses the stated profile. It measured about 17% of line rate against 90%, a listed known issue.
+     - Top: ``test_hot_domain_adaptive`` (``make perf``, commit 366df16) uses the stated profile and counts the windows from a restart of the profiler's window count. It reached 37.8%, 98.4%, 100.2%, 100.0%, 100.0% and 99.8% of line rate in its six windows and passes against 90% from the second. It needs the planner's ``TOLERANCE`` reset value of 16, at which the one plane's worth of hot bytes that the first window counts gets three more planes. ``test_hot_domain_pinned`` gave 37.8% to 39.1% in every window.
    * - DR-14
      - Four free cells in two banks, four cells to write in one cycle: two are lost.
      - high
@@ -116,12 +116,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A reorder-buffer skid FIFO that deasserts ready while the plane and the ingress reader keep delivering overflows, and a pair matched ahead takes the output before the paused TLP's last cell has crossed, so two TLPs interleave on one output.
      - high
      - Every plane output has ``PLANE_CREDITS`` (5) credits, one per skid FIFO entry. A cell that arrives at an empty skid FIFO is offered to the cell buffer in its arrival cycle, and its credit is returned in the next cycle, so the round trip is 4 cycles with free banks. ``o_cell_ready`` of an input is high only while its output holds a credit, so a paused connection keeps its cells in the ingress buffer. A connection leaves both grant queues only with its last cell taken, so a pair matched ahead takes over only then. The cell latency through the plane stays two cycles.
-     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past its size), ``test_plane.saturated_throughput`` (credits returned at random on every output), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators with five credits. ``test_reseq.test_reads_meet_writes_on_bank`` shows plane connections pausing for 165 plane-cycles while writes wait for a bank. Formal: the claim hold check of ``dv/formal/plane/plane.sby`` runs with the credit gate in place. Top: the throughput runs of ``make perf`` have not been repeated with five credits.
+     - Unit: ``test_plane.credit_pause`` (credits returned at random on every output, back-to-back 1- and 9-cell TLPs, half the outputs without credits for 400 cycles, with a scoreboard that fails any cut, interleaved, lost or duplicated TLP, a ready without a credit and a skid FIFO past its size), ``test_plane.saturated_throughput`` (credits returned at random on every output), ``test_reseq.test_paused_plane_connection`` (credits held back 300 cycles on one plane, then returned late on two planes) with ``a_skid_never_overflows``, and ``test_ibuf.credit_pause`` (cell ready low for 20 to 200 cycles at random). All pass on both simulators with five credits. ``test_reseq.test_reads_meet_writes_on_bank`` shows plane connections pausing for 165 plane-cycles while writes wait for a bank. Formal: the claim hold check of ``dv/formal/plane/plane.sby`` runs with the credit gate in place. Top: the all-to-all runs of ``make perf`` at commit 2db08a9 ran with five credits (DR-2, DR-11).
    * - DR-17
      - With one plane disabled each plane reader must supply 0.84 cells a cycle. Writes and other readers take its bank in about 15% of cycles, and a reader that reads one cell a cycle never catches up, so the 95% target is out of reach.
      - high
      - Each reader issues up to two reads a cycle from registers into a five-slot prefetch buffer, so four writes, eight plane reads and the local read use at most 13 of the 16 banks a cycle.
-     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.877, 0.878 and 0.847 cells a cycle on the simulator and on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, commit 96ab8d3, expected failures): the all-to-all runs with plane 0, 1, 2 or 3 disabled measured 92.93%, 93.07%, 92.80% and 92.85% against 95%. With plane 0 disabled the three remaining planes carry 12.44 to 12.60 cells a cycle each against 12.8. Only 13.3 to 15.2 of the 16 inputs of a plane request at all, and an ingress shows about 1.2 non-empty ready FIFOs a plane. The plane's own bench, with one TLP always queued at every input in the same destination order, carries 13.60 cells a cycle, so the loss follows the number of requests that the ingress shows a plane more than the matcher. These runs were made on the ingress buffer before its last timing changes, and the all-to-all runs have not been repeated since.
+     - Unit: ``test_ibuf.reader_supply`` (three planes at full rate, four writes every cycle, TLPs of one to nine cells) measured 0.877, 0.878 and 0.847 cells a cycle on the simulator and on Verilator at seed 1, against 0.84, and passes. Four prefetch slots gave 0.816 to 0.835. The test writes four cells every cycle, above the line rate of 2.53. Top (``make perf``, commit 2db08a9, expected failures): the all-to-all runs with plane 0, 1, 2 or 3 disabled delivered 87.42%, 87.54%, 87.48% and 87.33% against 95%. The reader supply is not their limit. A plane input is connected with no cell from its reader in about 5% of cycles, and most of the loss is at the plane, where a random 9-cell TLP holds its output while other inputs wait for it, so a plane port carries about 0.74 cells a cycle where 0.84 is needed (performance report, All-to-all with one plane disabled).
    * - DR-18
      - Two saturating streams whose TLP ends are out of phase keep an input and an output from being free together, so a third request waits forever.
      - high
@@ -136,7 +136,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Egress 5 holds its non-posted credits at zero and six ports send it one-cell reads. Under a rule that keeps room only for each other class's largest TLP, the reads fill the floors and the pool, and a 9-cell write from a port whose floor is full of reads is denied for good.
      - high
      - The shared pool is granted under a dynamic threshold per (VC, class): n shared cells go to a (VC, class) that holds h only if h + n is at most the free shared cells left after the grant. Each (VC, class) has its own claimant, whose claim is filled as soon as the room covers it. The static class caps are gone.
-     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks the rule's own bound of the ceiling of S / 64 (4) free cells and saw 34 at seed 1, and ``test_six_pools_filled_in_turn`` reaches exactly 4, below the architecture's S / 7 (R3-1). Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 8 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``) reached 86.8% of line rate in its second window and 99.8% to 100.2% after it, against 90% from the second window, an expected failure.
+     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks the rule's own bound of the ceiling of S / 64 (4) free cells and saw 34 at seed 1, and ``test_six_pools_filled_in_turn`` reaches exactly 4, below the architecture's S / 7 (R3-1). Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 8 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``, commit 366df16) reached 98.4% of line rate in its second window and 99.8% to 100.2% after it, and passes against 90% from the second window.
    * - DR-21
      - Thirty-two broadcast messages from the root take 480 copies, each with its own queue link, sequence number and reservation, beyond a tag space sized by header credits alone.
      - high
@@ -146,7 +146,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Releasing a head and its successor in one cycle needs a second level of head fields in flops for every list.
      - high
      - Two releases a cycle come from different lists, and a list releases its next TLP in the cycle after its head, straight from the slot-table word that the head's release read (a chain). A chain checks sequence order and the barrier at release, so a read whose barrier was met after its arrival also chains, and no lane is held back for a chain.
-     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size) measured 1.91 against 2 with 80 VC0 posted header credits, and passes its check of 1.9. ``test_traffic.test_one_egress_one_tlp_per_cycle`` (pinned, one stream to one egress) measured 0.50 against 1 at 4 ports and at full size, an expected failure, with the limit ahead of the reorder buffer.
+     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size, commit 366df16) measured 1.55 TLPs a cycle against 2, an expected failure whose limit is the plane readers' fetch banks (DR-12). ``test_traffic.test_one_egress_one_tlp_per_cycle`` (pinned, one stream to one egress) measured 0.50 against 1 at 4 ports and at full size, an expected failure, with the limit ahead of the reorder buffer.
    * - DR-23
      - ``o_hot_reset`` went to downstream-role ports only, so a peer switch on an inter-switch port keeps its credit counts across a core reset and over-sends.
      - high
