@@ -261,7 +261,7 @@ Features and tests
      - ``test_perf`` (long)
      - ``test_read_latency_p99``
 
-``test_two_tlps_per_cycle_ingress`` runs at full size only. One port sends one-cell writes to four destinations, and the test counts the sequencing unit's ready pushes (TLPs bound to a plane) over TLPs 20 to 220 of 300. It must reach 1.9 TLPs a cycle.
+``test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` run at full size only. Port 3 sends 4,000 one-dword writes to ports 5, 6, 7 and 8 in turn, from a sender that reads every credit limit in every cycle. The first test counts deliveries at the egresses and the second the sequencing unit's ready pushes (TLPs bound to a plane), each over the TLPs after the first 1,000, and both must reach 2 TLPs a cycle.
 
 The congestion tests check every notice that leaves any port: the header fields, the sending bridge's requester ID, the programmed vendor ID, that the notice left by the port behind which its destination sits, that the destination sent a request to the named egress and VC, that the queue was congested in the 160 cycles before or that a peer notice held the port, that the destination is not one of the switch's bridges, and the hold field. Every notice is also handed to the root complex or endpoint model, and the count received must equal the count sent. The measurement runs print a stage report per window, described in the performance report.
 
@@ -339,7 +339,7 @@ Coverage costs run time. The Verilator model of ``tb.test_basic`` ran its tests 
 Unit tests
 ----------
 
-Each unit test runs under ``make test`` on the simulator and on Verilator. You run the tests of one module with ``make build/test/UNIT/sim/MODULE.ok``, or ``verilator`` in place of ``sim``, where MODULE is the part of the test name before the dot and UNIT the folder under ``dv/units`` that holds it (``make build/test/reseq/sim/test_copy_rate.ok``, for example). The proofs run under ``make formal``, and one proof alone with ``make build/formal/NAME.ok`` (``make build/formal/plane.ok``, for example). The tests below were added or rebuilt with the storage revision, the plane credit gate, the congestion notices, the two-lane error log, the release copy fix, the plane's frame claims and the fixes of the PME_TO_Ack order and of INTx at a downstream link fall. The other unit tests are described in the unit documents.
+Each unit test runs under ``make test`` on the simulator and on Verilator. You run the tests of one module with ``make build/test/UNIT/sim/MODULE.ok``, or ``verilator`` in place of ``sim``, where MODULE is the part of the test name before the dot and UNIT the folder under ``dv/units`` that holds it (``make build/test/reseq/sim/test_copy_rate.ok``, for example). The proofs run under ``make formal``, and one proof alone with ``make build/formal/NAME.ok`` (``make build/formal/plane.ok``, for example). The tests below were added or rebuilt with the storage revision, the plane credit gate, the congestion notices, the two-lane error log, the release copy fix, the plane's frame claims, the fixes of the PME_TO_Ack order and of INTx at a downstream link fall, and the fixes of the output unit at a link fall and for local TLPs of VC1 and of the congestion unit for requests of its own bridges. The other unit tests are described in the unit documents.
 
 .. list-table::
    :header-rows: 1
@@ -546,6 +546,15 @@ Each unit test runs under ``make test`` on the simulator and on Verilator. You r
    * - ``test_cfg_err.terminated_messages``
      - ``ins_cfg``
      - PME_TO_Ack from every port, some links down, is consumed and makes no output.
+   * - ``test_tx.beat_held_at_link_fall``
+     - ``ins_tx``
+     - A beat that carries two reads is held by ``i_tx_ready`` low, and the link falls in the cycle in which ready rises. Neither read leaves in that cycle or later, both are discarded, counted as drops and returned for UR, and only the write before them is counted as sent.
+   * - ``test_tx.local_tlps_on_own_vc``
+     - ``ins_tx``
+     - With TC 4 to 7 mapped to VC1, local TLPs of TC 0 and 3 leave on VC0 credits, and local TLPs of TC 5 and 6 wait for VC1 header credits while VC0 writes leave. One VC1 credit of a type lets exactly one TLP of that type out, and a VC0 completion credit is never taken by a TLP of another VC.
+   * - ``test_cong.own_requests_not_sampled``
+     - ``ins_cong``
+     - Requests that carry a bridge ID of the switch, among them a Deassert_INTx toward a hot upstream queue, start no notice, take no turn of the sampler and fill no table slot, so an outside requester's notice is ready within 3 cycles.
    * - ``test_cong.notice_contents``
      - ``ins_cong``
      - Requester ID of the sending bridge, destination, vendor ID, level and hold of every notice, with the cycle model of every test.
@@ -653,7 +662,7 @@ Review findings
 Status
 ------
 
-The results below were taken with seed 1. ``make test`` passed every one of its 44 runs on a clean clone of the design before the release copy fix, the ingress reader rework, the sequencing and reorder buffer timing changes, the plane's frame claims and the fixes of R2-4 and R2-5. It has not been run as a whole on the current design, whose changes were each tested on their own with the unit tests of the changed unit and some top-level modules, as the rows say. The full-size runs of ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events`` and ``tb.test_enum`` were made on the design before the storage revision. The last changes (reservations, chained commit, sequencing parity lists and retry, plane output swap, ingress local queues, five plane credits, and the new cover module and tests) were each run with the tests of their own unit and some top-level modules before they were joined. ``make test`` on the joined design (commit d383551) passed 50 of its 52 runs at the first attempt. In that run ``test_two_tlps_per_cycle_ingress`` bound 1.90 TLPs a cycle, and ``test_link_up_during_broadcasts`` passed at 4 ports. The rows below say which design each figure comes from.
+The results below were taken with seed 1. ``make test`` at commit [MAKE TEST COMMIT] passed [N] of its [M] runs. The rows below say which design each figure comes from.
 
 .. list-table::
    :header-rows: 1
@@ -664,43 +673,43 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Note
    * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
      - 9 of 9, 12 of 12, 13 of 13 and 4 of 4 pass
-     - Design of this revision (``make build/test/top/verilator/<module>.ok``). ``test_completion_to_missing_bridge_function`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_link_up_during_broadcasts`` passes without its marker. ``test_release_every_role`` passes
+     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/<module>.ok``). ``test_one_egress_one_tlp_per_cycle`` is an expected failure, ``test_completion_to_missing_bridge_function`` was still marked as one in that run, and ``test_link_up_during_broadcasts`` and ``test_release_every_role`` pass
    * - ``tb.test_errors``, ``tb.test_traffic``, full size, simulator
      - 12 of 12 and 15 of 15 pass
-     - Design of this revision (``make build/test/top/sim/<module>.ok``). In ``test_link_up_during_broadcasts`` 51 broadcasts started after the rise, and all reached the port. ``test_completion_to_missing_bridge_function``, ``test_two_tlps_per_cycle`` (1.72 TLPs a cycle), ``test_two_tlps_per_cycle_ingress`` (1.72) and ``test_one_egress_one_tlp_per_cycle`` are expected failures. The closest any TLP came to the exit bound was 3,625 cycles of 22,999 allowed, a read held by zero non-posted credits in ``test_np_held_reads_from_many_ports_posted_flood``
+     - Design before the last output and congestion unit fixes (``make build/test/top/sim/<module>.ok``). In ``test_link_up_during_broadcasts`` 51 broadcasts started after the rise, and all reached the port. ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_completion_to_missing_bridge_function`` was still marked as one in that run. The closest any TLP came to the exit bound was 3,625 cycles of 22,999 allowed, a read held by zero non-posted credits in ``test_np_held_reads_from_many_ports_posted_flood``
    * - ``tb.test_power``, full size, simulator
      - 9 of 9 pass
-     - Design of this revision (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
+     - Design before the last output and congestion unit fixes (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
    * - ``tb.test_basic``, ``tb.test_planes``, ``tb.test_corners``, ``tb.test_cong``, ``tb.test_stats``, ``tb.test_events``, 4 ports, 2 planes, Verilator
      - 8 of 8, 4 of 4, 5 of 5, 9 of 9, 1 of 1 and 2 of 2 pass
-     - Design of this revision, with the scoreboard changes above
+     - Design before the last output and congestion unit fixes, with the scoreboard changes above
    * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
      - 65 of 65 pass
-     - Current design (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` were expected failures in that run. ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
+     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` were still marked as expected failures in that run. ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
    * - ``tb.test_resets``, full size, simulator
      - 4 of 4 pass
-     - Current design (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
+     - Design before the last output and congestion unit fixes (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` still marked as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
    * - ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, ``tb.test_cong``, full size, simulator
      - 8 of 8, 12 of 12, 4 of 4, 8 of 8 and 10 of 10 pass
-     - Current design, with the reset tree timing in the harness (``make build/test/top/sim/<module>.ok``). ``test_completion_to_missing_bridge_function`` is an expected failure
+     - Design before the last output and congestion unit fixes, with the reset tree timing in the harness (``make build/test/top/sim/<module>.ok``). ``test_completion_to_missing_bridge_function`` was still marked as an expected failure
    * - ``tb.test_resets`` and the two new tests of ``tb.test_traffic``, 4 ports, seed 2
      - 4 of 4 and 2 of 2 pass
-     - Current design, ``test_release_every_role`` as an expected failure
+     - ``test_release_every_role`` still marked as an expected failure
    * - ``tb.test_traffic``, full size, simulator
      - 14 of 14 pass, run failed on ``a_tlps_kept``
      - Design before the output queue's descriptor margin (``make build/test/top/sim/tb.test_traffic.ok``). With the margin, ``test_fan_in_mixed_sizes`` passes alone at seeds 1 to 3 (see Known issues)
    * - ``test_broadcast_every_posted_credit`` and ``test_np_held_reads_from_many_ports_posted_flood``, full size, simulator
      - 2 of 2 pass
-     - Current design. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
+     - Design before the last output and congestion unit fixes. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
    * - 4 ports, 2 planes, Verilator: every top-level module
      - pass
      - Design before the last changes, in ``make test``, and again with the PME_TO_Ack and INTx checkers before their fixes. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
    * - ``tb.test_power``, 4 ports, 2 planes, Verilator
      - 5 of 5 pass
-     - Current design, with the fixes of R2-4 and R2-5 (``make build/test/top/verilator/tb.test_power.ok``). Not run at full size with the fixes
+     - Design before the last output and congestion unit fixes, with the fixes of R2-4 and R2-5 (``make build/test/top/verilator/tb.test_power.ok``). Not run at full size with the fixes
    * - ``tb.test_basic``, 4 ports, 2 planes, Verilator
      - 8 of 8 pass
-     - Current design (``make build/test/top/verilator/tb.test_basic.ok``). Idle 64-byte completion 42 cycles (segment 0) and 44 (segment 1) against 48
+     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/tb.test_basic.ok``). Idle 64-byte completion 42 cycles (segment 0) and 44 (segment 1) against 48
    * - ``tb.test_basic``, full size
      - 8 of 8 pass
      - Design before the last changes. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1)
@@ -708,17 +717,17 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - 10 of 10 pass
      - Design before the last changes, and with the strict link fall
    * - ``tb.test_traffic.test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress``, full size
-     - 2 of 2 pass
-     - 1.91 TLPs a cycle each at 88b9b99 (``make test``), against 2, which the tests accept at 1.9
+     - 2 of 2 expected failures
+     - 1.55 TLPs a cycle at the egress and 1.57 bound at the sequencing unit at 366df16, against 2 (``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``)
    * - ``tb.test_planes``, ``tb.test_errors``, full size
      - 4 of 4 and 8 of 8 pass
-     - Current design, with both error log tests expected to pass
+     - Design before the last output and congestion unit fixes, without ``test_link_fall_under_presented_beat`` and ``test_switch_completions_on_their_vc``, with both error log tests expected to pass
    * - ``tb.test_power``, 4 ports and full size
      - 8 of 8 pass
      - With the new PME_TO_Ack and upstream INTx tests, before the last unit changes were joined
    * - ``tb.test_errors``, 4 ports
      - pass
-     - Current design. Before the last changes ``test_link_up_during_broadcasts`` failed at 4 ports (23 broadcasts that started 32 to 76 cycles after the link rose never reached the port) and passed at full size
+     - Design before the last output and congestion unit fixes. Before the last changes ``test_link_up_during_broadcasts`` failed at 4 ports (23 broadcasts that started 32 to 76 cycles after the link rose never reached the port) and passed at full size
    * - ``tb.test_corners``, 4 ports, 2 planes, Verilator
      - 5 of 5 pass
      - With the sequencing unit's parity lists and retry. With the round-robin claimant alone, ``test_egress_link_down_in_reorder_buffer`` stopped on an assertion of the output unit's UR FIFO, whose fault has since been fixed in the output stage
@@ -736,10 +745,10 @@ The results below were taken with seed 1. ``make test`` passed every one of its 
      - Not run since the revision
    * - ``tb.test_perf``
      - see note
-     - ``test_hot_domain_adaptive`` and ``test_read_latency_p99`` are expected failures (see Known issues). The performance report gives each run and its figures
+     - The four all-to-all runs with one plane disabled and ``test_read_latency_p99`` are expected failures (see Known issues). The other runs pass. The performance report gives each run, its commit and its figures
    * - ``tb.test_cong``
      - 9 of 9 pass at 4 ports, 10 of 10 at full size
-     - At full size the first notice left 16 cycles after the crossing, against 128, with the sending bridge's requester ID. ``test_plane_flags`` runs at full size only
+     - Design before the last output and congestion unit fixes, without ``test_no_notice_to_own_bridge``. At full size the first notice left 16 cycles after the crossing, against 128, with the sending bridge's requester ID. ``test_plane_flags`` runs at full size only
 
 The proofs were timed with SymbiYosys on a loaded machine, each run by ``make build/formal/NAME.ok`` with its work folder under ``build/formal/``. The balancer and release-order proofs ran side by side at 726b036 and the pool proof after them. The cell buffer and plane proofs were timed earlier, one after another, and were not run again.
 
@@ -762,13 +771,14 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` pass because they accept 1.9 TLPs a cycle, against 2. At full size both gave 1.91 at 88b9b99 (``make test``), and the sender waited for ingress credits in 25 and 7 cycles of those runs. A reader takes at least two cycles from grant to first cell and a plane keeps two granted TLPs per input, so a plane carries at most 0.5 one-cell TLPs a cycle per input, exactly 2.0 over four planes.
+* ``test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` are expected failures at 1.55 and 1.57 TLPs a cycle against 2, measured at full size at 366df16 (``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``). A plane reader fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the bank of its push lane, one fetch a bank and cycle. With the ingress buffer full, credits return one at a time, most beats carry one TLP, and those take even tags and push lane 0, so the lane-0 banks hold the port back (performance report, One-cell writes).
 * ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. The full-size run on the simulator gave the same figures, and 1.00 for two streams pinned to two planes.
 * ``test_reseq_order.test_four_lists_two_a_cycle`` is an expected failure at 1.88 TLPs a cycle against 2, because two releases of a cycle must read different banks of the slot table and the release copy's queue fills now and then.
 * ``test_plane.one_pair_reader_delay`` is an expected failure while an input holds two granted TLPs (``PLANE_GRANTS``). The ingress reader presents the first cell of a one-cell stream three cycles after its grant, so one pair carries at most half a TLP a cycle.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
-* Two measurement runs of ``test_perf`` miss their targets and are expected failures, the hot domain (``test_hot_domain_adaptive``) and the p99 read latency (``test_read_latency_p99``). Their figures are in the performance report. The all-to-all runs with one plane disabled meet their target and are not marked.
+* The all-to-all runs with one plane disabled (``test_all_to_all_plane0_disabled`` to ``plane3_disabled``) are expected failures at 87.42%, 87.54%, 87.48% and 87.33% against 95%, measured at 2db08a9 (``make build/perf/top/tb.test_perf/<test>.ok``). A plane port carries about 0.74 cells a cycle of random 9-cell TLPs where 0.84 is needed, because a plane holds a connection for a whole TLP and the TLPs of several inputs meet on one output (performance report, All-to-all with one plane disabled).
+* ``test_read_latency_p99`` is an expected failure at p99 425 cycles (p50 81) against 160, measured at 366df16 (``make build/perf/top/tb.test_perf/test_read_latency_p99.ok``). The tail is the queue of one (plane, ingress, egress) pair at the ingress, whose plane inputs are saturated (performance report, 64-byte reads).
 * The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
