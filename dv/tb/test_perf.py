@@ -268,7 +268,8 @@ async def test_hot_domain_pinned(dut):
     h.finish()
 
 
-# Known issue: p99 is 521 cycles against 160.
+# Known issue: p99 is 425 cycles (p50 81) against 160, because the queues of (plane, ingress,
+# egress) pairs saturate on the primary planes.
 @cocotb.test(expect_fail=True)
 async def test_read_latency_p99(dut):
     """64-byte reads at 70% uniform load in adaptive mode, p99 latency against 160 cycles (DR-12)."""
