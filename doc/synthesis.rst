@@ -525,6 +525,7 @@ Setting                  Value
                          thousands of ports (2,415 for ``ins_cong``)
 ``POST_CTS_TCL``         ``syn/post_cts.tcl``, a second hold repair that
                          may add buffers up to 60 % of the cells
+``HOLD_SLACK_MARGIN``    20 ps for ``ins_tx``, 0 for the other units
 ======================== =================================================
 
 The input and output delays of the SDC have separate minimum (50 ps) and
@@ -534,12 +535,18 @@ The 50 ps clock uncertainty applies to hold as well as setup, and the
 flop-to-flop stages of the wide data pipelines then need hold buffers. The
 flow's own hold repair stops at its buffer limit, with up to 183 ps of hold
 violation left after the clock tree in ``ins_rx``, so ``syn/post_cts.tcl``
-repairs hold again with a higher limit.
+repairs hold again with a higher limit. Both repairs, and the one after
+global routing, aim at ``HOLD_SLACK_MARGIN`` above zero. ``ins_tx`` needs
+20 ps there because routing the buffers of its last repair takes back part of
+the slack that the repair gained, and nothing repairs hold after detailed
+routing.
 
 The five smallest units were laid out through ``finish`` with
 ``make pnr PNR_UNITS="ins_cong ins_plane ins_mgmt ins_cfg" PNR_CORES=2`` and
 ``make pnr-ins_rx PNR_CORES=2`` at commit 421e1de (16 minutes and 5 minutes
-on 2 cores), on the RTL before the last unit changes.
+on 2 cores), on the RTL before the last unit changes. ``ins_tx`` was laid
+out through ``finish`` with ``make pnr-ins_tx PNR_CORES=4`` at commit
+9e68a61 (11 minutes on 4 cores, synthesis included), on its current RTL.
 
 ============= ========== ============ ========== ========= ========= =======
 Unit          Synthesis  Cells after  Setup      Hold      Router    GDS
@@ -550,13 +557,30 @@ at 4 ports    cells      layout       slack      slack     DRC
 ``ins_mgmt``  14,907     26,096       +452.2     +5.5      0         written
 ``ins_cfg``   16,293     36,889       +823.2     +0.1      0         written
 ``ins_rx``    17,684     36,950       +389.8     +4.2      0         written
+``ins_tx``    93,479     164,718      +246.7     +6.1      0         written
 ============= ========== ============ ========== ========= ========= =======
 
 Slacks are in picoseconds, the worst over the WC and BC corners in the flow's
 final report after detailed routing. The cells after layout are standard
 cells without fill, most of the growth being hold buffers (13,730 in
-``ins_rx``). Every unit routed with no DRC violation and no antenna
-violation. ``ins_cfg`` holds hold by only 0.1 ps.
+``ins_rx`` and about 48,000 of the 58,564 repair buffers in ``ins_tx``). The
+cells of ``ins_tx`` include 8,185 tap cells and its 16 RAM macros (8
+``fakeram7_64x256`` and 8 ``fakeregfile_32x46``). Every unit routed with no
+DRC violation and no antenna violation. ``ins_cfg`` holds hold by only
+0.1 ps. ``ins_tx`` was synthesized at this size with -1.7 ps and meets setup
+after layout with +246.7 ps, on a die of 299 um by 299 um.
+
+The routed netlist of ``ins_tx`` (``6_final.v``, which holds no fill or tap
+cells) was proved equal to its RTL at 4 ports with
+``make equiv-routed UNIT=ins_tx EQUIV_GOLDEN_X=dont_care`` at commit
+4e9805a, on the same RTL, in 139 seconds of proof. Registers are free and
+the 16 macros are compared at their pins. The proof says less than those of
+the equivalence section, because an unknown value of the reference may match
+any value of the netlist. Such values come from reads past the end of arrays
+whose size is not a power of two, such as the 12-place output window. The same proof without ``dont_care``
+(``make equiv-routed UNIT=ins_tx``) ended after 18 minutes with no answer,
+which fails. The routed netlists of the other units have not been through
+the equivalence check.
 
 ``ins_seq`` (34,463 cells, synthesized alone at this size with -213.9 ps)
 was taken to global routing with
@@ -567,9 +591,8 @@ tracks (2,565 before its last passes), so its layout is congested and has not
 been routed in detail. The flow's hold repair also stopped at its buffer
 limit after the clock tree (13,441 buffers, -468.8 ps left) before the second
 repair. The other units have not been laid out: ``ins_bal`` (96,721 cells at
-this size), ``ins_tx`` (115,520), ``ins_reseq`` (151,611) and ``ins_ibuf``
-(160,458). The routed netlists have not been through the equivalence check,
-and no top-level test has run on a synthesized netlist.
+this size), ``ins_reseq`` (151,611) and ``ins_ibuf`` (160,458). No
+top-level test has run on a synthesized netlist.
 
 Known issues
 ------------
@@ -588,10 +611,13 @@ output unit 11,776 bits outside their cell banks.
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
 value. The references of ``ins_bal`` and ``ins_rx`` hold such values in the
-equivalence proofs, and the lines that cause them were not located.
+equivalence proofs, and the lines that cause them were not located. The
+routed netlist of ``ins_tx`` has been proved equal only with such values
+allowed to match anything, and its proof without ``dont_care`` ends with no
+answer.
 
 The following sign-off steps have not been run: the layout of ``ins_seq``
-past global routing and of ``ins_bal``, ``ins_tx``, ``ins_reseq`` and
-``ins_ibuf`` at all, the equivalence check of any routed netlist and of
-every unit but ``ins_bal`` and ``ins_rx``, and a top-level test on a
-synthesized netlist.
+past global routing and of ``ins_bal``, ``ins_reseq`` and ``ins_ibuf`` at
+all, the equivalence check of every routed netlist but that of ``ins_tx``
+and of every unit netlist at full size but those of ``ins_bal`` and
+``ins_rx``, and a top-level test on a synthesized netlist.
