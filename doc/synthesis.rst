@@ -583,8 +583,8 @@ and 2 planes by ``make equiv-routed UNIT=<module>``, with registers free and
 the RTL taken from whatever power-up state serves. The routed netlist of
 ``ins_tx`` (``6_final.v``, which holds no fill or tap cells) was proved equal
 to its RTL at 4 ports with
-``make equiv-routed UNIT=ins_tx EQUIV_GOLDEN_X=dont_care``, in 127 seconds of
-proof, with registers free and the 16 macros compared at their pins. That
+``make equiv-routed UNIT=ins_tx EQUIV_GOLDEN_X=dont_care``, at commit 4e9805a, on the same RTL,
+in 139 seconds of proof, with registers free and the 16 macros compared at their pins. That
 proof says less, because an unknown value of the reference may match any value
 of the netlist. Such values come from reads past the end of arrays whose size
 is not a power of two, such as the 12-place output window. The same proof
@@ -625,6 +625,10 @@ equivalence proofs, and the lines that cause them were not located. The
 routed netlist of ``ins_tx`` has been proved equal only with such values
 allowed to match anything, and its proof without ``dont_care`` ends with no
 answer.
+
+The fast-corner library has no A-to-Y timing arcs for ``XOR2x1``,
+``XOR2x2`` and ``XNOR2x2``, and the timing tool passes such cells by, so hold
+through them is not timed at BC in the layouts above.
 
 The following sign-off steps have not been run: the layout of ``ins_seq``
 past global routing and of ``ins_bal``, ``ins_reseq`` and ``ins_ibuf`` at
