@@ -662,93 +662,32 @@ Review findings
 Status
 ------
 
-The results below were taken with seed 1. ``make test`` at commit [MAKE TEST COMMIT] passed [N] of its [M] runs. The rows below say which design each figure comes from.
+The table gives the runs of ``make test`` in a rehearsal of ``.ci/run`` on a clean clone at commit 7b4ec44, seed 1, in which every run passed. A test marked as an expected failure counts as passed when it fails, and the Known issues below list each one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 45
+   :widths: 50 15 35
 
    * - Run
-     - Result
-     - Note
-   * - ``tb.test_power``, ``tb.test_errors``, ``tb.test_traffic``, ``tb.test_resets``, 4 ports, 2 planes, Verilator, with PME_TO_Ack rounds opened by PME_Turn_Off, broadcasts routed by the link states three cycles after their end, and every possible output queue head counted by the exit bound
-     - 9 of 9, 12 of 12, 13 of 13 and 4 of 4 pass
-     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/<module>.ok``). ``test_one_egress_one_tlp_per_cycle`` is an expected failure, ``test_completion_to_missing_bridge_function`` was still marked as one in that run, and ``test_link_up_during_broadcasts`` and ``test_release_every_role`` pass
-   * - ``tb.test_errors``, ``tb.test_traffic``, full size, simulator
-     - 12 of 12 and 15 of 15 pass
-     - Design before the last output and congestion unit fixes (``make build/test/top/sim/<module>.ok``). In ``test_link_up_during_broadcasts`` 51 broadcasts started after the rise, and all reached the port. ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress`` and ``test_one_egress_one_tlp_per_cycle`` are expected failures, and ``test_completion_to_missing_bridge_function`` was still marked as one in that run. The closest any TLP came to the exit bound was 3,625 cycles of 22,999 allowed, a read held by zero non-posted credits in ``test_np_held_reads_from_many_ports_posted_flood``
-   * - ``tb.test_power``, full size, simulator
-     - 9 of 9 pass
-     - Design before the last output and congestion unit fixes (``make build/test/top/sim/tb.test_power.ok``), with the new ``test_pme_turn_off_joins_open_round``
-   * - ``tb.test_basic``, ``tb.test_planes``, ``tb.test_corners``, ``tb.test_cong``, ``tb.test_stats``, ``tb.test_events``, 4 ports, 2 planes, Verilator
-     - 8 of 8, 4 of 4, 5 of 5, 9 of 9, 1 of 1 and 2 of 2 pass
-     - Design before the last output and congestion unit fixes, with the scoreboard changes above
-   * - Every top-level module, 4 ports, 2 planes, Verilator, with the reset tree timing in the harness and the exit bound counted per output queue head
-     - 65 of 65 pass
-     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/<module>.ok``). ``test_release_every_role`` and ``test_completion_to_missing_bridge_function`` were still marked as expected failures in that run. ``tb.test_traffic`` took 469 s with its two new tests, which took 27 s and 59 s of it
-   * - ``tb.test_resets``, full size, simulator
-     - 4 of 4 pass
-     - Design before the last output and congestion unit fixes (``make build/perf/top/tb.test_resets.ok``), ``test_release_every_role`` still marked as an expected failure. The inter-switch reset lost 534 TLPs inside the core and delivered 1,779
-   * - ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, ``tb.test_cong``, full size, simulator
-     - 8 of 8, 12 of 12, 4 of 4, 8 of 8 and 10 of 10 pass
-     - Design before the last output and congestion unit fixes, with the reset tree timing in the harness (``make build/test/top/sim/<module>.ok``). ``test_completion_to_missing_bridge_function`` was still marked as an expected failure
-   * - ``tb.test_resets`` and the two new tests of ``tb.test_traffic``, 4 ports, seed 2
-     - 4 of 4 and 2 of 2 pass
-     - ``test_release_every_role`` still marked as an expected failure
-   * - ``tb.test_traffic``, full size, simulator
-     - 14 of 14 pass, run failed on ``a_tlps_kept``
-     - Design before the output queue's descriptor margin (``make build/test/top/sim/tb.test_traffic.ok``). With the margin, ``test_fan_in_mixed_sizes`` passes alone at seeds 1 to 3 (see Known issues)
-   * - ``test_broadcast_every_posted_credit`` and ``test_np_held_reads_from_many_ports_posted_flood``, full size, simulator
-     - 2 of 2 pass
-     - Design before the last output and congestion unit fixes. 99 broadcasts with 1,330 copies held while the host was out of posted header credits, and 300 writes of 256 bytes delivered in 2,800 cycles past 306 held reads from six ports
-   * - 4 ports, 2 planes, Verilator: every top-level module
-     - pass
-     - Design before the last changes, in ``make test``, and again with the PME_TO_Ack and INTx checkers before their fixes. ``test_two_tlps_per_cycle`` and ``test_plane_flags`` need sixteen ports and are left out at this size
-   * - ``tb.test_power``, 4 ports, 2 planes, Verilator
-     - 5 of 5 pass
-     - Design before the last output and congestion unit fixes, with the fixes of R2-4 and R2-5 (``make build/test/top/verilator/tb.test_power.ok``). Not run at full size with the fixes
-   * - ``tb.test_basic``, 4 ports, 2 planes, Verilator
-     - 8 of 8 pass
-     - Design before the last output and congestion unit fixes (``make build/test/top/verilator/tb.test_basic.ok``). Idle 64-byte completion 42 cycles (segment 0) and 44 (segment 1) against 48
-   * - ``tb.test_basic``, full size
-     - 8 of 8 pass
-     - Design before the last changes. Idle 64-byte completion 47 cycles (segment 0) and 48 (segment 1)
-   * - ``tb.test_traffic``, full size
-     - 10 of 10 pass
-     - Design before the last changes, and with the strict link fall
-   * - ``tb.test_traffic.test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress``, full size
-     - 2 of 2 expected failures
-     - 1.55 TLPs a cycle at the egress and 1.57 bound at the sequencing unit at 366df16, against 2 (``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``)
-   * - ``tb.test_planes``, ``tb.test_errors``, full size
-     - 4 of 4 and 8 of 8 pass
-     - Design before the last output and congestion unit fixes, without ``test_link_fall_under_presented_beat`` and ``test_switch_completions_on_their_vc``, with both error log tests expected to pass
-   * - ``tb.test_power``, 4 ports and full size
-     - 8 of 8 pass
-     - With the new PME_TO_Ack and upstream INTx tests, before the last unit changes were joined
-   * - ``tb.test_errors``, 4 ports
-     - pass
-     - Design before the last output and congestion unit fixes. Before the last changes ``test_link_up_during_broadcasts`` failed at 4 ports (23 broadcasts that started 32 to 76 cycles after the link rose never reached the port) and passed at full size
-   * - ``tb.test_corners``, 4 ports, 2 planes, Verilator
-     - 5 of 5 pass
-     - With the sequencing unit's parity lists and retry. With the round-robin claimant alone, ``test_egress_link_down_in_reorder_buffer`` stopped on an assertion of the output unit's UR FIFO, whose fault has since been fixed in the output stage
-   * - ``tb.test_resets``, full size
-     - 2 of 2 pass
-     - Design before the revision. Resets with over 500 TLPs in flight
-   * - ``tb.test_stats``, ``tb.test_events``, full size
-     - 1 of 1 and 2 of 2 pass
-     - Design before the revision
-   * - ``tb.test_corners``, full size
-     - 3 of 3 pass
-     - Design before the revision. 55,132 cycles, 13 min 24 s on the simulator
-   * - ``tb.test_enum.test_enumeration``
-     - pass
-     - Not run since the revision
-   * - ``tb.test_perf``
-     - see note
-     - The four all-to-all runs with one plane disabled and ``test_read_latency_p99`` are expected failures (see Known issues). The other runs pass. The performance report gives each run, its commit and its figures
-   * - ``tb.test_cong``
-     - 9 of 9 pass at 4 ports, 10 of 10 at full size
-     - Design before the last output and congestion unit fixes, without ``test_no_notice_to_own_bridge``. At full size the first notice left 16 cycles after the crossing, against 128, with the sending bridge's requester ID. ``test_plane_flags`` runs at full size only
+     - Tests passed
+     - Expected failures among them
+   * - Unit tests, on the simulator and on Verilator: ``bal``, ``cellbuf``, ``cellbuf_wait``, ``cfg``, ``cong``, ``fifo``, ``ibuf``, ``mgmt``, ``ram``, ``rr_arb``, ``rx``, ``seq``, ``tx``
+     - 8, 4, 4, 10, 8, 1, 12, 11, 2, 1, 13, 16 and 27 on each
+     - none
+   * - ``plane`` unit tests, on each simulator
+     - 16 of 16
+     - ``one_pair_reader_delay``
+   * - ``reseq`` unit tests (``test_reseq``, ``test_reseq_order``, ``test_reseq_resv``, ``test_copy_rate``), on each simulator
+     - 16, 7, 7 and 3
+     - ``test_four_lists_two_a_cycle``
+   * - Top level, full size, simulator: ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, ``tb.test_cong``, ``tb.test_traffic``
+     - 8, 14, 4, 9, 11 and 15
+     - ``test_two_tlps_per_cycle``, ``test_two_tlps_per_cycle_ingress``, ``test_one_egress_one_tlp_per_cycle``
+   * - Top level, 4 ports and 2 planes, Verilator: ``tb.test_basic``, ``tb.test_errors``, ``tb.test_planes``, ``tb.test_power``, ``tb.test_cong``, ``tb.test_traffic``, ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events``, ``tb.test_corners``
+     - 8, 14, 4, 9, 10, 13, 4, 1, 2 and 5
+     - ``test_one_egress_one_tlp_per_cycle``
+
+The measurement runs of ``tb.test_perf`` and the full-size runs of the other top-level modules are outside ``make test``. The performance report gives the runs of ``tb.test_perf`` made for this revision. ``tb.test_enum``, and ``tb.test_resets``, ``tb.test_stats``, ``tb.test_events`` and ``tb.test_corners`` at full size, were not run on this revision.
 
 The proofs were timed with SymbiYosys on a loaded machine, each run by ``make build/formal/NAME.ok`` with its work folder under ``build/formal/``. The balancer and release-order proofs ran side by side at 726b036 and the pool proof after them. The cell buffer and plane proofs were timed earlier, one after another, and were not run again.
 
@@ -779,7 +718,7 @@ Each failing test stays in the suite with ``expect_fail`` and a comment that giv
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * The all-to-all runs with one plane disabled (``test_all_to_all_plane0_disabled`` to ``plane3_disabled``) are expected failures at 87.42%, 87.54%, 87.48% and 87.33% against 95%, measured at 2db08a9 (``make build/perf/top/tb.test_perf/<test>.ok``). A plane port carries about 0.74 cells a cycle of random 9-cell TLPs where 0.84 is needed, because a plane holds a connection for a whole TLP and the TLPs of several inputs meet on one output (performance report, All-to-all with one plane disabled).
 * ``test_read_latency_p99`` is an expected failure at p99 425 cycles (p50 81) against 160, measured at 366df16 (``make build/perf/top/tb.test_perf/test_read_latency_p99.ok``). The tail is the queue of one (plane, ingress, egress) pair at the ingress, whose plane inputs are saturated (performance report, 64-byte reads).
-* The idle 64-byte completion takes 43 and 45 cycles against 48 at full size, so three cycles of margin remain.
+* The idle 64-byte completion takes 44 and 46 cycles against 48 at full size, so two cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.
 * ``test_power.test_intx_upstream_link_flap`` checks the specification as written, in which the upstream port's collapsed wires are kept across an upstream link fall. A root port that forgets its virtual wires at its own link fall would see no Assert after the rise while the wire is asserted. The test shows that behaviour and does not judge it.
