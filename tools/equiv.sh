@@ -3,9 +3,7 @@
 # Usage: equiv.sh MODULE OUT_DIR [NAME=VALUE ..]
 # Environment: SYNTH_THREADS, EQUIV_WALL_S (time budget of the proof, default 3600),
 #   EQUIV_GOLDEN_X (free by default, or dont_care), EQUIV_NETLIST (a routed netlist of the
-#   unit at the given parameters, proved in place of the one synthesized here), EQUIV_RESET
-#   (NAME=VALUE, a reset held for EQUIV_RESET_CYCLES ticks, 2 by default, before the runs are
-#   compared)
+#   unit at the given parameters, proved in place of the one synthesized here)
 set -euo pipefail
 
 top=$1; out=$2
@@ -107,12 +105,6 @@ fi
 # Write the job
 lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
 ignored_line=
-reset_lines=
-if [ -n "${EQUIV_RESET:-}" ]; then
-  reset_lines="reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}
-reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
-  echo "equiv: comparing from reset ${EQUIV_RESET} held for ${EQUIV_RESET_CYCLES:-2} ticks"
-fi
 if [ ${#ignored[@]} -gt 0 ]; then
   ignored_line="ignored_cells: [$(printf "'%s', " "${ignored[@]}" | sed 's/, $//')]"
 fi
@@ -133,7 +125,6 @@ threads: ${SYNTH_THREADS:-2}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $ignored_line
-$reset_lines
 EOF
 
 # Prove; only exit 0 is a pass
