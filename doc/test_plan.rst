@@ -662,7 +662,7 @@ Review findings
 Status
 ------
 
-The table gives the runs of ``make test`` in a rehearsal of ``.ci/run`` on a clean clone at commit 7b4ec44, seed 1, in which every run passed. A test marked as an expected failure counts as passed when it fails, and the Known issues below list each one.
+The table gives the runs of ``make test`` in a rehearsal of ``.ci/run`` on a clean clone at commit 61c9493, seed 1, in which every run passed. A test marked as an expected failure counts as passed when it fails, and the Known issues below list each one.
 
 .. list-table::
    :header-rows: 1
