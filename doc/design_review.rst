@@ -71,12 +71,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - One lookup and one release per cycle cannot carry 64-byte reads at 1.0 to 1.3 TLPs a cycle per port.
      - high
      - Two TLPs a cycle at every stage: ``ins_seq`` makes two requests and two binds a cycle and one stream reaches one request a cycle, the reorder buffer releases two TLPs a cycle, and the plane matcher can start a TLP on an input every cycle. A list of the reorder buffer takes the successor of a released TLP straight from its link (chained commit), so one list releases a TLP every second cycle. An output that holds two granted TLPs takes the younger first when only its input waits for it, which raises a plane's small-TLP rate from 4.58 to 4.90 grants a cycle in ``test_plane.small_tlp_throughput``.
-     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` (full size, one port's one-cell writes to four destinations from a sender that reads its credits every cycle, counted over the writes after the first 1,000 of 4,000) measured 1.55 TLPs a cycle at the egress and 1.57 bound at the sequencing unit at commit 366df16, against 2. Both are expected failures, held by the descriptor and metadata fetch banks of the plane readers (performance report, One-cell writes). ``test_read_latency_p99`` (``make perf``, commit 366df16) measured p99 425 cycles (p50 81) against 160, an expected failure.
+     - Unit: ``test_plane.one_cell_tlps`` and ``test_plane.small_tlp_throughput`` (4.90 grants a cycle against the 5.3 that the 64-byte read run needs) pass. ``test_seq.test_two_a_cycle`` binds 2.00 one-cell writes a cycle to four egresses over 600 cycles, and ``test_seq.test_sequence_wrap`` sends one request a cycle for one stream on its two parity lists (4,396 TLPs in 4,400 cycles). ``test_reseq_order.test_one_list_rate`` and ``test_four_plane_rate`` release one stream at 0.50 TLPs a cycle from one list and 1.00 over four planes. ``test_reseq.test_latency_and_rate`` drains 1-cell TLPs from a full reorder buffer at 1.83 a cycle. Top: ``test_traffic.test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` (full size, one port's one-cell writes to four destinations from a sender that reads its credits every cycle, counted over the writes after the first 1,000 of 4,000) measured 1.55 TLPs a cycle at the egress and 1.57 bound at the sequencing unit at commit e2f124a, against 2. Both are expected failures, held by the descriptor and metadata fetch banks of the plane readers (performance report, One-cell writes). ``test_read_latency_p99`` (``make perf``, commit e2f124a) measured p99 425 cycles (p50 81) against 160, an expected failure.
    * - DR-13
      - A background that also targets the hot egress oversubscribes it, so the hot domain cannot reach 90%.
      - high
      - The measurement profile sends background to every egress except the hot one.
-     - Top: ``test_hot_domain_adaptive`` (``make perf``, commit 366df16) uses the stated profile and counts the windows from a restart of the profiler's window count. It reached 37.8%, 98.4%, 100.2%, 100.0%, 100.0% and 99.8% of line rate in its six windows and passes against 90% from the second. It needs the planner's ``TOLERANCE`` reset value of 16, at which the one plane's worth of hot bytes that the first window counts gets three more planes. ``test_hot_domain_pinned`` gave 37.8% to 39.1% in every window.
+     - Top: ``test_hot_domain_adaptive`` (``make perf``, commit e2f124a) uses the stated profile and counts the windows from a restart of the profiler's window count. It reached 37.8%, 98.4%, 100.2%, 100.0%, 100.0% and 99.8% of line rate in its six windows and passes against 90% from the second. It needs the planner's ``TOLERANCE`` reset value of 16, at which the one plane's worth of hot bytes that the first window counts gets three more planes. ``test_hot_domain_pinned`` gave 37.8% to 39.1% in every window.
    * - DR-14
      - Four free cells in two banks, four cells to write in one cycle: two are lost.
      - high
@@ -136,7 +136,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Egress 5 holds its non-posted credits at zero and six ports send it one-cell reads. Under a rule that keeps room only for each other class's largest TLP, the reads fill the floors and the pool, and a 9-cell write from a port whose floor is full of reads is denied for good.
      - high
      - The shared pool is granted under a dynamic threshold per (VC, class): n shared cells go to a (VC, class) that holds h only if h + n is at most the free shared cells left after the grant. Each (VC, class) has its own claimant, whose claim is filled as soon as the room covers it. The static class caps are gone.
-     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks the rule's own bound of the ceiling of S / 64 (4) free cells and saw 34 at seed 1, and ``test_six_pools_filled_in_turn`` reaches exactly 4, below the architecture's S / 7 (R3-1). Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 8 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``, commit 366df16) reached 98.4% of line rate in its second window and 99.8% to 100.2% after it, and passes against 90% from the second window.
+     - Unit: ``test_reseq_resv.test_held_reads_leave_room_for_others``, ``test_lone_class_holds_half_the_pool``, ``test_threshold_rules``, ``test_claimants_among_small_requests`` and ``test_large_write_wait_bounded``, on the simulator and on Verilator. ``test_six_pools_keep_a_seventh_free`` checks the rule's own bound of the ceiling of S / 64 (4) free cells and saw 34 at seed 1, and ``test_six_pools_filled_in_turn`` reaches exactly 4, below the architecture's S / 7 (R3-1). Formal: ``dv/formal/resv/resv.sby`` checks that the pool is never overcommitted by a bounded check of depth 8 at 4 ports, short of one TLP's passage from grant to release. Top: ``test_np_held_reads_from_many_ports_posted_flood``. ``test_hot_domain_adaptive`` (``make perf``, commit e2f124a) reached 98.4% of line rate in its second window and 99.8% to 100.2% after it, and passes against 90% from the second window.
    * - DR-21
      - Thirty-two broadcast messages from the root take 480 copies, each with its own queue link, sequence number and reservation, beyond a tag space sized by header credits alone.
      - high
@@ -146,7 +146,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Releasing a head and its successor in one cycle needs a second level of head fields in flops for every list.
      - high
      - Two releases a cycle come from different lists, and a list releases its next TLP in the cycle after its head, straight from the slot-table word that the head's release read (a chain). A chain checks sequence order and the barrier at release, so a read whose barrier was met after its arrival also chains, and no lane is held back for a chain.
-     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size, commit 366df16) measured 1.55 TLPs a cycle against 2, an expected failure whose limit is the plane readers' fetch banks (DR-12). ``test_traffic.test_one_egress_one_tlp_per_cycle`` (pinned, one stream to one egress) measured 0.50 against 1 at 4 ports and at full size, an expected failure, with the limit ahead of the reorder buffer.
+     - Unit: ``test_reseq_order.test_one_list_rate`` (1.00 TLP a cycle from one list) and ``test_four_plane_rate`` (1.00), and ``test_chained_read_barrier_met_late``. ``test_four_lists_two_a_cycle`` measured 1.88 TLPs a cycle against 2, an expected failure. Top: ``test_two_tlps_per_cycle`` (full size, commit e2f124a) measured 1.55 TLPs a cycle against 2, an expected failure whose limit is the plane readers' fetch banks (DR-12). ``test_traffic.test_one_egress_one_tlp_per_cycle`` (pinned, one stream to one egress) measured 0.50 against 1 at 4 ports and at full size, an expected failure, with the limit ahead of the reorder buffer.
    * - DR-23
      - ``o_hot_reset`` went to downstream-role ports only, so a peer switch on an inter-switch port keeps its credit counts across a core reset and over-sends.
      - high

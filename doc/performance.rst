@@ -39,7 +39,7 @@ The hot-domain windows therefore match the profiler's own to within the cycles t
 Results
 -------
 
-The all-to-all runs with pinned planes and the one-stream run below were made at commit 2db08a9, and the others at commit 366df16, which differs from it in the planner's ``TOLERANCE`` reset value (16, was 32), the output and congestion units and the one-cell writes' sender. Every run used seed 1 on a shared machine with up to four runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
+The all-to-all runs with pinned planes and the one-stream run below were made at commit 2db08a9, and the others at commit e2f124a, which differs from it in the planner's ``TOLERANCE`` reset value (16, was 32), the output and congestion units and the one-cell writes' sender. Every run used seed 1 on a shared machine with up to four runs at a time. A run whose result is an expected failure missed its target, and its test is marked as an expected failure. Every make target in the table is under ``build/perf/top/tb.test_perf/``, except the one-cell writes, which run with ``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +175,7 @@ The egress delivers 1.55 TLPs a cycle and the sequencing unit binds 1.57 over th
 64-byte reads
 ~~~~~~~~~~~~~
 
-In the run at 366df16 the switch delivered 162,065 TLPs in the 10,000-cycle window, with 1,862 still inside at its end, and the rest of the offered load waited at the senders for credits, which the latency does not count.
+In the run at e2f124a the switch delivered 162,065 TLPs in the 10,000-cycle window, with 1,862 still inside at its end, and the rest of the offered load waited at the senders for credits, which the latency does not count.
 
 A run at 6048851 (p99 521, p50 93) with the same traffic and seed added a per-TLP probe to the testbench, which is not kept in the repository. It identifies every TLP at the unit ports by its source, destination, VC, class and sequence number, and times it at its first reservation request (``u_seq.o_resv_req``), its grant (``u_reseq.o_resv_rsp``), the plane grant of its (plane, ingress, egress) pair (``o_grant``, ``o_grant_dst``, matched to the pair's next first cell, because a pair starts its TLPs in grant order), its first cell into and out of the plane, its last cell out of the plane, and its first cell copied to the output queue (``u_reseq.o_tx_cell``). The scoreboard gives its first beat in and first beat out. That run printed the same p50 and p99 as its test. The table gives the mean cycles per stage of the 159,301 TLPs that entered after the warm-up and left within the window, grouped by their latency.
 

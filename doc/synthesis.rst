@@ -551,7 +551,7 @@ were laid out with
 and 5 minutes on 2 cores), on the RTL before the last unit changes.
 ``ins_cong`` was laid out again with ``make pnr-ins_cong PNR_CORES=2`` at
 commit 2dedfb5 and ``ins_mgmt`` with ``make pnr-ins_mgmt PNR_CORES=2`` at
-commit 366df16, each in under two minutes on 2 cores. ``ins_tx`` was laid out
+commit e2f124a, each in under two minutes on 2 cores. ``ins_tx`` was laid out
 through ``finish`` with ``make pnr-ins_tx PNR_CORES=4`` at commit 9e68a61
 (11 minutes on 4 cores, synthesis included), on its current RTL.
 
@@ -578,7 +578,7 @@ DRC violation and no antenna violation. ``ins_cfg`` holds hold by only
 after layout with +246.7 ps, on a die of 299 um by 299 um.
 
 The routed netlists of ``ins_cong`` from the run at 2dedfb5 and of
-``ins_mgmt`` from the run at 366df16 were proved equal to their RTL at 4 ports
+``ins_mgmt`` from the run at e2f124a were proved equal to their RTL at 4 ports
 and 2 planes by ``make equiv-routed UNIT=<module>``, with registers free and
 the RTL taken from whatever power-up state serves. The routed netlist of
 ``ins_tx`` (``6_final.v``, which holds no fill or tap cells) was proved equal

@@ -662,7 +662,7 @@ Review findings
 Status
 ------
 
-The table gives the runs of ``make test`` in a rehearsal of ``.ci/run`` on a clean clone at commit 61c9493, seed 1, in which every run passed. A test marked as an expected failure counts as passed when it fails, and the Known issues below list each one.
+The table gives the runs of ``make test`` in a rehearsal of ``.ci/run`` on a clean clone at commit 647829b, seed 1, in which every run passed. A test marked as an expected failure counts as passed when it fails, and the Known issues below list each one.
 
 .. list-table::
    :header-rows: 1
@@ -710,14 +710,14 @@ Known issues
 
 Each failing test stays in the suite with ``expect_fail`` and a comment that gives its reason, so that it does not fail CI while the issue is open.
 
-* ``test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` are expected failures at 1.55 and 1.57 TLPs a cycle against 2, measured at full size at 366df16 (``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``). A plane reader fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the bank of its push lane, one fetch a bank and cycle. With the ingress buffer full, credits return one at a time, most beats carry one TLP, and those take even tags and push lane 0, so the lane-0 banks hold the port back (performance report, One-cell writes).
+* ``test_two_tlps_per_cycle`` and ``test_two_tlps_per_cycle_ingress`` are expected failures at 1.55 and 1.57 TLPs a cycle against 2, measured at full size at e2f124a (``make TEST_SPLIT=top/sim/tb.test_traffic build/test/top/sim/tb.test_traffic/<test>.ok``). A plane reader fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the bank of its push lane, one fetch a bank and cycle. With the ingress buffer full, credits return one at a time, most beats carry one TLP, and those take even tags and push lane 0, so the lane-0 banks hold the port back (performance report, One-cell writes).
 * ``test_one_egress_one_tlp_per_cycle`` is an expected failure at 0.50 TLPs a cycle against 1 at 4 ports in pinned mode, where the stream crosses one plane. The sender waited for ingress credits in 1,503 of the 1,652 cycles of the run, and the sequencing unit bound the first 100 TLPs at 0.78 a cycle. Two such streams from two ports pinned to the two planes left the same egress at 1.00 TLPs a cycle together, so the reorder buffer and output queue carry the rate over two lists, and the limit of one stream lies ahead of the reorder buffer, in the plane or its ingress reader. The full-size run on the simulator gave the same figures, and 1.00 for two streams pinned to two planes.
 * ``test_reseq_order.test_four_lists_two_a_cycle`` is an expected failure at 1.88 TLPs a cycle against 2, because two releases of a cycle must read different banks of the slot table and the release copy's queue fills now and then.
 * ``test_plane.one_pair_reader_delay`` is an expected failure while an input holds two granted TLPs (``PLANE_GRANTS``). The ingress reader presents the first cell of a one-cell stream three cycles after its grant, so one pair carries at most half a TLP a cycle.
 * The disable sweep of ``test_disable_every_offset`` is sized from the lookup latency at 4 ports (16 and 17 cycles after queueing). If that latency grows by more than about 6 cycles, plane-disable offsets 1 to 3 are no longer reached, which ``make coverage`` shows.
 * The FetchAdd requests of ``test_vc1_credits_exhausted`` are never completed by the testbench's endpoints, which do not answer AtomicOps. The switch does not track completions, so the test needs none.
 * The all-to-all runs with one plane disabled (``test_all_to_all_plane0_disabled`` to ``plane3_disabled``) are expected failures at 87.42%, 87.54%, 87.48% and 87.33% against 95%, measured at 2db08a9 (``make build/perf/top/tb.test_perf/<test>.ok``). A plane port carries about 0.74 cells a cycle of random 9-cell TLPs where 0.84 is needed, because a plane holds a connection for a whole TLP and the TLPs of several inputs meet on one output (performance report, All-to-all with one plane disabled).
-* ``test_read_latency_p99`` is an expected failure at p99 425 cycles (p50 81) against 160, measured at 366df16 (``make build/perf/top/tb.test_perf/test_read_latency_p99.ok``). The tail is the queue of one (plane, ingress, egress) pair at the ingress, whose plane inputs are saturated (performance report, 64-byte reads).
+* ``test_read_latency_p99`` is an expected failure at p99 425 cycles (p50 81) against 160, measured at e2f124a (``make build/perf/top/tb.test_perf/test_read_latency_p99.ok``). The tail is the queue of one (plane, ingress, egress) pair at the ingress, whose plane inputs are saturated (performance report, 64-byte reads).
 * The idle 64-byte completion takes 44 and 46 cycles against 48 at full size, so two cycles of margin remain.
 * The exit bound of 20,000 cycles is checked in every test but not proven (see the design specification, Exit bound). On the design before the last changes, the closest any top-level test came was 1,475 cycles of 21,168 allowed, a UR completion of a read discarded at a link fall in ``test_egress_link_down_in_reorder_buffer`` at 4 ports.
 * ``test_copy_rate`` models the output queue instead of running ``ins_tx``. The 12-TLP rule is checked from the reorder buffer side only by the assertion ``a_tlps_kept`` of ``ins_tx`` at the top level.

@@ -60,22 +60,22 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 
 | Figure | Measured | Target | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| 64-byte completion through an idle switch, first beat in to first beat out | 44 cycles (segment 0) and 46 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 7b4ec44 |
-| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | 7b4ec44 |
-| 1-cell writes from one port over four planes, at the egress, over the writes after the first 1,000 of 4,000 | 1.55 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | 366df16 |
-| The same, bound to planes at the sequencing unit | 1.57 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | 366df16 |
+| 64-byte completion through an idle switch, first beat in to first beat out | 44 cycles (segment 0) and 46 (segment 1) | 48 | `make test` (`test_completion_latency`, full size) | 9e119f4 |
+| First congestion notice after the depth crossing | 16 cycles to its first beat out | 128 | `make test` (`test_cong.test_threshold_crossing`, full size) | 9e119f4 |
+| 1-cell writes from one port over four planes, at the egress, over the writes after the first 1,000 of 4,000 | 1.55 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle`, full size) | e2f124a |
+| The same, bound to planes at the sequencing unit | 1.57 TLPs a cycle | 2 | `make test` (`test_two_tlps_per_cycle_ingress`, full size) | e2f124a |
 | 1-cell writes of one stream to one egress, pinned | 0.50 TLPs a cycle | 1 | `make test` (`test_one_egress_one_tlp_per_cycle`, full size) | 88b9b99 |
 | One list of the reorder buffer, 1-cell TLPs of one stream | 1.00 TLP a cycle | 1 | `make test` (`test_reseq_order.test_one_list_rate`) | dabafa6 |
-| All-to-all 256-byte posted writes at line rate, each write's egress drawn at random from the other ports, delivered over 20,000 cycles after 2,000 of warm-up | 99.47% pinned, 99.52% adaptive, 100.00% with the destinations drawn as a permutation each step | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 2db08a9, 366df16 (adaptive) |
+| All-to-all 256-byte posted writes at line rate, each write's egress drawn at random from the other ports, delivered over 20,000 cycles after 2,000 of warm-up | 99.47% pinned, 99.52% adaptive, 100.00% with the destinations drawn as a permutation each step | 97% | `make perf` (`test_all_to_all_line_rate`, `_adaptive`, `_staggered`) | 2db08a9, e2f124a (adaptive) |
 | The same, pinned, with plane 0, 1, 2 or 3 disabled | 87.42%, 87.54%, 87.48%, 87.33% | 95% | `make build/perf/top/tb.test_perf/test_all_to_all_plane<k>_disabled.ok` | 2db08a9 |
-| One domain at line rate over a 50% background, adaptive mode, per profiler window counted from a restart of the window count | 37.8%, 98.4%, 100.2%, 100.0%, 100.0%, 99.8% of line rate | 90% from the second window | `make build/perf/top/tb.test_perf/test_hot_domain_adaptive.ok` | 366df16 |
-| The same, pinned mode | 37.8%, 39.1%, 38.7%, 38.7%, 38.4%, 38.7% of line rate | printed | `make build/perf/top/tb.test_perf/test_hot_domain_pinned.ok` | 366df16 |
-| 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 425 cycles (p50 81) | 160 | `make build/perf/top/tb.test_perf/test_read_latency_p99.ok` | 366df16 |
-| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.7% of lines, 92.8% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 61c9493 |
+| One domain at line rate over a 50% background, adaptive mode, per profiler window counted from a restart of the window count | 37.8%, 98.4%, 100.2%, 100.0%, 100.0%, 99.8% of line rate | 90% from the second window | `make build/perf/top/tb.test_perf/test_hot_domain_adaptive.ok` | e2f124a |
+| The same, pinned mode | 37.8%, 39.1%, 38.7%, 38.7%, 38.4%, 38.7% of line rate | printed | `make build/perf/top/tb.test_perf/test_hot_domain_pinned.ok` | e2f124a |
+| 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 425 cycles (p50 81) | 160 | `make build/perf/top/tb.test_perf/test_read_latency_p99.ok` | e2f124a |
+| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.7% of lines, 92.8% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 647829b |
 | Whole switch at full size, each unit built once | 13,007,668 cells, 1,956,997 flop bits, 3,552 RAM macros, 21,135,360 RAM bits, -146.9 ps; reset paths +611.9 ps from `i_rst_n` and +69.3 ps from the tree | 2.5 ns, 1,124,000 flop bits, 1,552 macros, 4,160 kbit | `make synth` | 6048851 |
 | Whole switch at 4 ports and 2 planes, with the registered APB decode and plane outputs | 1,839,300 cells, 296,850 flop bits, 840 RAM macros, 4,890,624 RAM bits, -119.1 ps; reset paths +244.7 ps and +328.6 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 84ba4b0 |
 | Layout at 4 ports of `ins_tx` | 164,718 cells, routed with no DRC violation, setup +246.7 ps and hold +6.1 ps at worst (WC and BC); routed netlist proved equal to the RTL only with the reference's unknown values as don't care | no negative slack | `make pnr-ins_tx PNR_CORES=4`, `make equiv-routed UNIT=ins_tx` | 9e68a61 |
-| Layout at 4 ports of `ins_cong` and `ins_mgmt` | routed with no DRC violation, setup +1,194.7 ps and +562.3 ps, hold +6.8 ps and +5.9 ps at worst (WC and BC); routed netlists proved equal to the RTL | no negative slack | `make pnr-ins_cong`, `make pnr-ins_mgmt`, `make equiv-routed` | 2dedfb5, 366df16 |
+| Layout at 4 ports of `ins_cong` and `ins_mgmt` | routed with no DRC violation, setup +1,194.7 ps and +562.3 ps, hold +6.8 ps and +5.9 ps at worst (WC and BC); routed netlists proved equal to the RTL | no negative slack | `make pnr-ins_cong`, `make pnr-ins_mgmt`, `make equiv-routed` | 2dedfb5, e2f124a |
 | Layout at 4 ports of `ins_plane`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
 | `ins_rx` alone, full size | +200.4 ps, 5,101 flop bits, no RAM macro | 2.5 ns, 4,500 flop bits | `make synth-unit UNIT=ins_rx` | 4266720 |
 | `ins_ibuf` alone | +159.6 ps, 17,422 flop bits, 94 RAM macros (16 cell banks), 182,400 RAM bits used outside the cell banks (374,784 laid) | 2.5 ns, 14,000 flop bits, 30 macros, 80 kbit | `make synth-unit UNIT=ins_ibuf` | fd2d198 |
@@ -126,4 +126,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), and M24 and M32 were proved equivalent (`make mutant-equiv`, M32 with `MODULE=ins_ibuf_local`). M23 was proved equal only with the reference's unknown values as don't care (`EQUIV_GOLDEN_X=dont_care make mutant-equiv ID=M23`), because the reference reads past the end of the 12-place output window.
-- CI takes about 14 minutes on this 8-core machine, not the ten minutes aimed at for lint, test and elab. In a rehearsal of `.ci/run` on a clean clone with an empty home folder at 61c9493, lint (500 s) and elab (31 s) ran beside `make test` (565 s, 54 of 54 runs), the deliberate test bugs took 140 s (25 caught, 5 survivors as listed above) and the proofs 805 s at low priority beside everything else, and the whole run 806 s.
+- CI takes about 14 minutes on this 8-core machine, not the ten minutes aimed at for lint, test and elab. In a rehearsal of `.ci/run` on a clean clone with an empty home folder at 647829b, lint (500 s) and elab (31 s) ran beside `make test` (565 s, 54 of 54 runs), the deliberate test bugs took 140 s (25 caught, 5 survivors as listed above) and the proofs 805 s at low priority beside everything else, and the whole run 806 s.
