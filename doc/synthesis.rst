@@ -528,8 +528,11 @@ Setting                  Value
                          thousands of ports (2,415 for ``ins_cong``)
 ``POST_CTS_TCL``         ``syn/post_cts.tcl``, a second hold repair that
                          may add buffers up to 60 % of the cells
-``HOLD_SLACK_MARGIN``    20 ps for ``ins_tx``, 0 for the other units
+``HOLD_SLACK_MARGIN``    0, and 20 ps for ``ins_tx``
 ======================== =================================================
+
+A unit's own settings, where it has any, are in ``syn/<module>.mk``, which
+``syn/config.mk`` reads last when that unit is the top.
 
 The input and output delays of the SDC have separate minimum (50 ps) and
 maximum (500 ps) values on every port but the clock, so the flow checks hold

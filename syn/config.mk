@@ -38,9 +38,11 @@ export PLACE_DENSITY      = 0.55
 # Hold repair with more buffers after the clock tree
 export POST_CTS_TCL       = $(SYN_DIR)/post_cts.tcl
 
-# Repair hold on ins_tx with 20 ps in hand. Its hold repair after global routing adds about
-# 11,000 buffers, and routing them moved paths that had just met hold up to 21 ps short.
-export HOLD_SLACK_MARGIN  = $(if $(filter ins_tx,$(PNR_TOP)),20,0)
+# Hold repair with no margin, unless a unit's own settings give one
+export HOLD_SLACK_MARGIN  = 0
 
 # Pins on every track, because a unit as top has thousands of ports on a small die
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+
+# Settings of one unit laid out as the top
+-include $(SYN_DIR)/$(PNR_TOP).mk
