@@ -126,7 +126,11 @@ The planner then works greedily on the shares, one step at a time:
    count is incremented. The bucket's share is multiplied by ``f / (f + 1)``,
    where ``f`` is the old fill count: by 1/2, by 171/256 and by 3/4.
 #. The next step waits until the tree has seen the new share, so a step takes
-   six cycles and at most one pair is written a cycle.
+   ten cycles and at most one pair is written a cycle. The root of the tree,
+   the fill count of its row and the reduced share are registered in the
+   cycle before each decision, because the row read and the share write do
+   not fit one cycle together. The tree root has settled by then and holds
+   through the decision, so the extra stage does not lengthen a step.
 
 A plan change needs no drain, because TLPs already bound to a plane that left
 their row still cross it and the reorder buffer restores their order.

@@ -17,7 +17,7 @@ module ins_bal_plan
     input logic  [NUM_PLANES-1:0] i_accept_nxt,
     input prof_t                  i_prof      [NUM_PORTS][NUM_SEGS],
 
-    // Table writes and row read
+    // Table writes, and the row of o_rd_bucket a cycle later
     output logic                o_clear,
     output logic                o_wr_valid,
     output logic [BUCKET_W-1:0] o_wr_bucket,
@@ -28,6 +28,10 @@ module ins_bal_plan
 );
 
   localparam int COUNT_W = 24;
+  localparam int LOW_W = TLP_BYTES_W + 1;
+  localparam int HIGH_W = COUNT_W - LOW_W;
+  localparam int HALF_W = COUNT_W / 2;
+  localparam int PART_W = HALF_W + 8;
   localparam int SEL_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
   localparam int TREE_LAT = 8;
   localparam int NODES = NUM_BUCKETS - 1;
@@ -43,7 +47,11 @@ module ins_bal_plan
   logic                 window_end_r;
   logic                 restart_r;
   logic  [        15:0] window_nxt;
-  logic  [ COUNT_W-1:0] count_r     [NUM_BUCKETS];
+  logic  [   LOW_W-1:0] low_r       [NUM_BUCKETS];
+  logic                 carry_r     [NUM_BUCKETS];
+  logic  [  HIGH_W-1:0] high_r      [NUM_BUCKETS];
+  logic                 over_r      [NUM_BUCKETS];
+  logic  [ COUNT_W-1:0] count       [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] share_r     [NUM_BUCKETS];
   logic  [ COUNT_W-1:0] threshold_r;
   logic  [        15:0] product_low_r;
@@ -61,17 +69,15 @@ module ins_bal_plan
   logic  [         2:0] accepting;
   logic  [ PLANE_W-1:0] next_plane;
   logic  [ COUNT_W-1:0] reduced;
+  logic  [BUCKET_W-1:0] step_bucket_r;
+  logic  [ COUNT_W-1:0] step_share_r;
+  logic  [  PART_W-1:0] step_low_171_r;
+  logic  [  PART_W-1:0] step_high_171_r;
+  logic  [ COUNT_W-1:0] step_three_fourths_r;
 
   // Larger of two, the earlier one on a tie
   function automatic node_t larger(input node_t a, input node_t b);
     return (b.share > a.share) ? b : a;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] sat_add(input logic [COUNT_W-1:0] a,
-                                                 input logic [TLP_BYTES_W:0] b);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, a} + (COUNT_W + 1)'(b);
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
   // Count profiler windows; a window of zero stops planning
@@ -101,25 +107,44 @@ module ins_bal_plan
         ((i_window_ahead != '0) && (window_nxt >= i_window_ahead - 1'b1));
   end
 
-  // Count bytes per bucket, restarting at each window end
+  // Count bytes per bucket, restarting at each window end. The low bits take the bytes, and
+  // their carry reaches the high bits a cycle later, because the input path has no time for
+  // the whole count. The count is whole again, saturated, where the shares load.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < NUM_BUCKETS; b++) begin
-        count_r[b] <= '0;
+        low_r[b]   <= '0;
+        carry_r[b] <= 1'b0;
+        high_r[b]  <= '0;
+        over_r[b]  <= 1'b0;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int h = 0; h < GROUP; h++) begin
-          logic [TLP_BYTES_W:0] add;
-          add = '0;
+          logic [ LOW_W:0] low;
+          logic [HIGH_W:0] high;
+          low = restart_r ? '0 : {1'b0, low_r[p*GROUP+h]};
           for (int l = 0; l < NUM_SEGS; l++) begin
             if (i_prof[p][l].valid && i_prof[p][l].bucket[H_W-1:0] == H_W'(h)) begin
-              add = add + (TLP_BYTES_W + 1)'(i_prof[p][l].bytes);
+              low = low + (LOW_W + 1)'(i_prof[p][l].bytes);
             end
           end
-          count_r[p*GROUP+h] <= sat_add(restart_r ? '0 : count_r[p*GROUP+h], add);
+          high = {1'b0, high_r[p*GROUP+h]} + (HIGH_W + 1)'(carry_r[p*GROUP+h]);
+          low_r[p*GROUP+h]   <= low[LOW_W-1:0];
+          carry_r[p*GROUP+h] <= low[LOW_W];
+          high_r[p*GROUP+h]  <= restart_r ? '0 : high[HIGH_W-1:0];
+          over_r[p*GROUP+h]  <= !restart_r && (over_r[p*GROUP+h] || high[HIGH_W]);
         end
       end
+    end
+  end
+
+  // Join the count parts, saturating
+  always_comb begin
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      logic [HIGH_W:0] high;
+      high = {1'b0, high_r[b]} + (HIGH_W + 1)'(carry_r[b]);
+      count[b] = (over_r[b] || high[HIGH_W]) ? '1 : {high[HIGH_W-1:0], low_r[b]};
     end
   end
 
@@ -162,20 +187,34 @@ module ins_bal_plan
     end
   end
 
-  // Decide one step once the tree has seen the last update
+  // Register the root and the parts of the shares it can shrink to a cycle ahead of each
+  // decision, while the table reads its row, because the row read, the product and the share
+  // write do not fit one cycle. The root has settled a cycle before a decision and holds, so the copy is the
+  // root that the decision sees.
   assign o_rd_bucket = best_r.bucket;
-  assign decide = running_r && (settle_r == '0) && !window_end;
-  assign row_full = 3'(i_rd_fill) >= accepting;
-  assign attach = decide && (best_r.share > threshold_r) && (pairs_r != i_pair_limit) && !row_full;
 
-  // Share after one more plane joins the row: f/(f+1) of the old share
+  always_ff @(posedge i_clk) begin
+    step_bucket_r        <= best_r.bucket;
+    step_share_r         <= best_r.share;
+    step_low_171_r       <= PART_W'(best_r.share[HALF_W-1:0]) * PART_W'(171);
+    step_high_171_r      <= PART_W'(best_r.share[COUNT_W-1:HALF_W]) * PART_W'(171);
+    step_three_fourths_r <= best_r.share - (best_r.share >> 2);
+  end
+
+  // Share after one more plane joins the row: f/(f+1) of the old share. The product by
+  // 171/256 is taken in two halves of the share, because one whole product fills a cycle.
   always_comb begin
     unique case (i_rd_fill)
-      FILL_W'(1): reduced = best_r.share >> 1;
-      FILL_W'(2): reduced = COUNT_W'((32'(best_r.share) * 171) >> 8);
-      default:    reduced = best_r.share - (best_r.share >> 2);
+      FILL_W'(1): reduced = step_share_r >> 1;
+      FILL_W'(2): reduced = COUNT_W'(({step_high_171_r, HALF_W'(0)} + 32'(step_low_171_r)) >> 8);
+      default:    reduced = step_three_fourths_r;
     endcase
   end
+
+  // Decide one step once the tree has seen the last update
+  assign decide = running_r && (settle_r == '0) && !window_end;
+  assign row_full = 3'(i_rd_fill) >= accepting;
+  assign attach = decide && (step_share_r > threshold_r) && (pairs_r != i_pair_limit) && !row_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,7 +228,7 @@ module ins_bal_plan
     end else if (settle_r != '0) begin
       settle_r <= settle_r - 1'b1;
     end else if (decide) begin
-      if (best_r.share <= threshold_r || pairs_r == i_pair_limit) begin
+      if (step_share_r <= threshold_r || pairs_r == i_pair_limit) begin
         running_r <= 1'b0;
       end else begin
         settle_r <= SETTLE_W'(TREE_LAT + 1);
@@ -207,15 +246,15 @@ module ins_bal_plan
         share_r[b] <= '0;
       end
     end else if (window_end) begin
-      share_r <= count_r;
-    end else if (decide && best_r.share > threshold_r && pairs_r != i_pair_limit) begin
-      share_r[best_r.bucket] <= row_full ? '0 : reduced;
+      share_r <= count;
+    end else if (decide && step_share_r > threshold_r && pairs_r != i_pair_limit) begin
+      share_r[step_bucket_r] <= row_full ? '0 : reduced;
     end
   end
 
   assign o_clear     = window_end;
   assign o_wr_valid  = attach;
-  assign o_wr_bucket = best_r.bucket;
+  assign o_wr_bucket = step_bucket_r;
   assign o_wr_plane  = next_plane;
 
 `ifndef SYNTHESIS
@@ -224,6 +263,9 @@ module ins_bal_plan
   a_write_accepting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_valid |-> i_accept_nxt[o_wr_plane[SEL_W-1:0]] && o_wr_plane != i_rd_last);
+  a_step_is_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide |-> step_bucket_r == best_r.bucket && step_share_r == best_r.share);
 `endif
 
 endmodule

@@ -26,7 +26,7 @@ module ins_bal_table
     input logic [BUCKET_W-1:0] i_wr_bucket,
     input logic [ PLANE_W-1:0] i_wr_plane,
 
-    // Row read for the planner
+    // Row read for the planner, answered in the next cycle
     input  logic [BUCKET_W-1:0] i_rd_bucket,
     output logic [  FILL_W-1:0] o_rd_fill,
     output logic [ PLANE_W-1:0] o_rd_last
@@ -53,6 +53,9 @@ module ins_bal_table
   logic     [PLANE_W-1:0] ptr_r    [NUM_BUCKETS];
 
   plane_t                 primary_r[      GROUP];
+  logic     [    H_W-1:0] rd_h_r;
+  logic     [ FILL_W-1:0] rd_fill_r;
+  plane_t                 rd_entry_r;
   bal_req_t               req_r    [  NUM_PORTS] [  NUM_SEGS];
   bal_rsp_t               rsp_r    [  NUM_PORTS] [  NUM_SEGS];
   bal_rsp_t               rsp_nxt  [  NUM_PORTS] [  NUM_SEGS];
@@ -226,12 +229,16 @@ module ins_bal_table
     end
   end
 
-  // Read a row for the planner
-  always_comb begin
-    o_rd_fill = fill_r[i_rd_bucket];
-    o_rd_last = (fill_r[i_rd_bucket] == FILL_W'(1)) ? primary_r[i_rd_bucket[H_W-1:0]] :
-        entry_r[i_rd_bucket][SEL_W'(fill_r[i_rd_bucket]-1'b1)];
+  // Read a row for the planner a cycle after its bucket. The primary is taken in the cycle
+  // of the answer, so that it follows the planes that accept then.
+  always_ff @(posedge i_clk) begin
+    rd_h_r     <= i_rd_bucket[H_W-1:0];
+    rd_fill_r  <= fill_r[i_rd_bucket];
+    rd_entry_r <= entry_r[i_rd_bucket][SEL_W'(fill_r[i_rd_bucket]-1'b1)];
   end
+
+  assign o_rd_fill = rd_fill_r;
+  assign o_rd_last = (rd_fill_r == FILL_W'(1)) ? primary_r[rd_h_r] : rd_entry_r;
 
   // Report lookup answers still inside the balancer
   always_comb begin
