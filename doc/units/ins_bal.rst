@@ -103,6 +103,10 @@ The profiler adds the byte count of every ``i_prof`` entry to its bucket's
 cycle the counts are loaded as the shares of the planner, the counters start
 the next window, and every row's fill count returns to one in that cycle. A
 window of zero stops the profiler, and every row keeps its primary alone.
+The bytes are added into the low ten bits of the counter, and their carry
+reaches the high bits a cycle later, because the byte counts arrive too late
+in the cycle for a 24-bit sum. The parts are joined and saturated where the
+shares load, so a share is the exact saturated sum of its window.
 
 The planner then works greedily on the shares, one step at a time:
 
@@ -127,10 +131,11 @@ The planner then works greedily on the shares, one step at a time:
    where ``f`` is the old fill count: by 1/2, by 171/256 and by 3/4.
 #. The next step waits until the tree has seen the new share, so a step takes
    ten cycles and at most one pair is written a cycle. The root of the tree,
-   the fill count of its row and the reduced share are registered in the
-   cycle before each decision, because the row read and the share write do
-   not fit one cycle together. The tree root has settled by then and holds
-   through the decision, so the extra stage does not lengthen a step.
+   the fill count of its row and the two halves of the share's product by 171
+   are registered in the cycle before each decision, because the row read,
+   the product and the share write do not fit one cycle together. The tree
+   root has settled by then and holds through the decision, so the extra
+   stage does not lengthen a step.
 
 A plan change needs no drain, because TLPs already bound to a plane that left
 their row still cross it and the reorder buffer restores their order.
@@ -180,6 +185,8 @@ Test                               What it checks
                                    rotation and congestion skipping, then rows back to primaries
 ``hot_row_timing``                 Register reset values: a bucket at line rate gets every plane,
                                    background rows keep their primary
+``graded_rows_plan``               Three hot buckets of graded load get the planes of the greedy
+                                   plan under a pair limit of 4
 ``drain_every_offset``             A disable at every cycle offset from -2 to 6 across a lookup
                                    that binds to the plane, with binds held 1 and 6 cycles
 ``drain_random``                   Random enables under spread adaptive traffic and busy planes
