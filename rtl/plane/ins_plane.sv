@@ -39,6 +39,24 @@ module ins_plane
     logic [NCELLS_W-1:0] ncells;
   } slot_t;
 
+  // Room of a queue for one more TLP, without and with a decision being issued to the port,
+  // now and once its head has finished, and whether its head has one cell left
+  typedef struct packed {
+    logic fit;
+    logic fit_held;
+    logic next_fit;
+    logic next_held;
+    logic one_left;
+  } room_t;
+
+  localparam room_t ROOM_EMPTY = '{
+      fit: 1'b1,
+      fit_held: (SLOTS > 1),
+      next_fit: 1'b1,
+      next_held: 1'b1,
+      one_left: 1'b0
+  };
+
   // Granted TLPs per input (by output) and per output (by input), oldest in slot 0
   slot_t                 in_slot_r        [NUM_PORTS] [SLOTS];
   slot_t                 in_slot_nxt      [NUM_PORTS] [SLOTS];
@@ -79,31 +97,25 @@ module ins_plane
   logic  [NUM_PORTS-1:0] out_take;
   logic  [NUM_PORTS-1:0] out_finish;
   logic  [NUM_PORTS-1:0] in_eligible;
-  logic  [NUM_PORTS-1:0] out_granted;
+  logic  [NUM_PORTS-1:0] out_granted_r;
   logic  [ NCELLS_W-1:0] granted_cells    [NUM_PORTS];
   logic  [NUM_PORTS-1:0] out_eligible;
   logic  [NUM_PORTS-1:0] claim_mask       [NUM_PORTS];
   logic  [NUM_PORTS-1:0] short_tlp        [NUM_PORTS];
   logic  [NUM_PORTS-1:0] chosen           [NUM_PORTS];
-  logic  [NUM_PORTS-1:0] short_r          [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_big;
   logic  [NUM_PORTS-1:0] out_big;
-  logic  [NUM_PORTS-1:0] early_in_big;
-  logic  [NUM_PORTS-1:0] early_out_big;
+  logic  [NUM_PORTS-1:0] early_in_big_r;
+  logic  [NUM_PORTS-1:0] early_out_big_r;
+  logic  [NUM_PORTS-1:0] next_map         [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_room;
   logic  [NUM_PORTS-1:0] in_next_room;
   logic  [NUM_PORTS-1:0] finish_due;
   logic  [NUM_PORTS-1:0] out_room;
   logic  [NUM_PORTS-1:0] out_next_room;
   logic  [NUM_PORTS-1:0] out_finish_due;
-  logic  [    SLOTS:0] in_fit           [NUM_PORTS];
-  logic  [    SLOTS:0] in_fit_less      [NUM_PORTS];
-  logic  [    SLOTS:0] in_next_fit      [NUM_PORTS];
-  logic  [    SLOTS:0] in_next_fit_less [NUM_PORTS];
-  logic  [    SLOTS:0] out_fit          [NUM_PORTS];
-  logic  [    SLOTS:0] out_fit_less     [NUM_PORTS];
-  logic  [    SLOTS:0] out_next_fit     [NUM_PORTS];
-  logic  [    SLOTS:0] out_next_fit_less[NUM_PORTS];
+  room_t                 in_room_r        [NUM_PORTS];
+  room_t                 out_room_r       [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_early;
   logic  [NUM_PORTS-1:0] out_early;
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
@@ -113,6 +125,7 @@ module ins_plane
   logic  [    IDX_W-1:0] in_dst           [NUM_PORTS];
   logic  [    IDX_W-1:0] grant_idx        [NUM_PORTS];
   logic  [NUM_PORTS-1:0] issue;
+  logic  [NUM_PORTS-1:0] grant;
   logic  [NUM_PORTS-1:0] decision;
   logic  [NUM_PORTS-1:0] decision_map     [NUM_PORTS];
   logic                  match_pending;
@@ -128,13 +141,52 @@ module ins_plane
   logic  [NUM_PORTS-1:0] wait_vec_r       [NUM_PORTS];
   logic  [   WAIT_W-1:0] waiting_r        [NUM_PORTS];
 
+  // Work out the room of a queue from its count, the cells left of its head and its slots. A
+  // port has room when its queue, with the decision being issued, stays below the grant limit,
+  // and is either empty or holds at most the look-ahead in cells. The decision counts as one
+  // cell here, and one larger than the look-ahead is refused by the size test of the cycle.
+  function automatic room_t room_of(input logic [COUNT_W-1:0] count,
+                                    input logic [NCELLS_W-1:0] left, input slot_t slots[SLOTS]);
+    logic [AHEAD_W-1:0] sum;
+    logic [SLOTS:0] fit;
+    logic [SLOTS:0] fit_less;
+    logic [SLOTS:0] next_fit;
+    logic [SLOTS:0] next_fit_less;
+    room_t room;
+    sum              = '0;
+    fit[0]           = 1'b1;
+    fit_less[0]      = 1'b1;
+    next_fit[0]      = 1'b1;
+    next_fit_less[0] = 1'b1;
+    for (int k = 1; k <= SLOTS; k++) begin
+      if (k > 1) begin
+        sum = sum + AHEAD_W'(slots[k-1].ncells);
+      end
+      next_fit[k]      = (k == 1) || (sum <= AHEAD_W'(LOOKAHEAD));
+      next_fit_less[k] = (sum <= AHEAD_W'(LOOKAHEAD - 1));
+      fit[k]           = (k < SLOTS) && ((sum + AHEAD_W'(left)) <= AHEAD_W'(LOOKAHEAD));
+      fit_less[k]      = ((sum + AHEAD_W'(left)) <= AHEAD_W'(LOOKAHEAD - 1));
+    end
+    room = '0;
+    for (int k = 0; k <= SLOTS; k++) begin
+      if (count == COUNT_W'(k)) begin
+        room.fit       = fit[k];
+        room.fit_held  = (k < SLOTS - 1) && fit_less[k];
+        room.next_fit  = next_fit[k];
+        room.next_held = (k < SLOTS) && next_fit_less[k];
+      end
+    end
+    room.one_left = (left == NCELLS_W'(1));
+    return room;
+  endfunction
+
   // Find connected inputs and outputs, registered from the next queue state. The last cell of a
   // TLP is known from the plane's own count, which keeps the reader's last flag off the
   // connection state. The cell valid bit is the only late input here.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      last_due[p]     = (in_left_r[p] == NCELLS_W'(1));
-      out_last_due[p] = (out_left_r[p] == NCELLS_W'(1));
+      last_due[p]     = in_room_r[p].one_left;
+      out_last_due[p] = out_room_r[p].one_left;
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_dst[i]  = in_slot_r[i][0].port;
@@ -199,7 +251,7 @@ module ins_plane
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       connected_nxt[i] = (pair_after[i] != '0) ||
-                         (o_grant[i] && !in_some_after[i] && !out_some_after[grant_idx[i]]);
+                         (grant[i] && !in_some_after[i] && !out_some_after[grant_idx[i]]);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic joined;
@@ -207,7 +259,7 @@ module ins_plane
       joined = 1'b0;
       paired = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        joined = joined || (o_grant[i] && chosen[i][e] && !in_some_after[i]);
+        joined = joined || (grant[i] && chosen[i][e] && !in_some_after[i]);
         paired = paired || pair_after[i][e];
       end
       out_connected_nxt[e] = paired || (joined && !out_some_after[e]);
@@ -278,72 +330,25 @@ module ins_plane
         short_tlp[i][e] = (i_req_cells[i][e] <= NCELLS_W'(LOOKAHEAD));
         chosen[i][e]    = decision_map[i][e];
       end
-      in_big[i]       = ((chosen[i] & ~short_tlp[i]) != '0);
-      early_in_big[i] = ((chosen[i] & ~short_r[i]) != '0);
+      in_big[i] = ((chosen[i] & ~short_tlp[i]) != '0);
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_granted[e]   = 1'b0;
-      out_big[e]       = 1'b0;
-      early_out_big[e] = 1'b0;
+      out_big[e] = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        out_granted[e]   = out_granted[e] || chosen[i][e];
-        out_big[e]       = out_big[e] || (chosen[i][e] && !short_tlp[i][e]);
-        early_out_big[e] = early_out_big[e] || (chosen[i][e] && !short_r[i][e]);
+        out_big[e] = out_big[e] || (chosen[i][e] && !short_tlp[i][e]);
       end
     end
 
-    // Prepare both outcomes of a TLP finishing now from registers. A port has room when its
-    // queue, with the decision being issued, stays below the grant limit, and is either empty
-    // or holds at most the look-ahead in cells. The decision counts as one cell here, and one
-    // larger than the look-ahead is refused by the size test of the cycle. The cell sums are
-    // compared for every queue length, so that the count and the decision only select.
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [AHEAD_W-1:0] in_sum;
-      logic [AHEAD_W-1:0] out_sum;
-      in_sum  = '0;
-      out_sum = '0;
-      in_fit[p][0]            = 1'b1;
-      in_fit_less[p][0]       = 1'b1;
-      in_next_fit[p][0]       = 1'b1;
-      in_next_fit_less[p][0]  = 1'b1;
-      out_fit[p][0]           = 1'b1;
-      out_fit_less[p][0]      = 1'b1;
-      out_next_fit[p][0]      = 1'b1;
-      out_next_fit_less[p][0] = 1'b1;
-      for (int k = 1; k <= SLOTS; k++) begin
-        if (k > 1) begin
-          in_sum  = in_sum + AHEAD_W'(in_slot_r[p][k-1].ncells);
-          out_sum = out_sum + AHEAD_W'(out_slot_r[p][k-1].ncells);
-        end
-        in_next_fit[p][k]       = (k == 1) || (in_sum <= AHEAD_W'(LOOKAHEAD));
-        in_next_fit_less[p][k]  = (in_sum <= AHEAD_W'(LOOKAHEAD - 1));
-        out_next_fit[p][k]      = (k == 1) || (out_sum <= AHEAD_W'(LOOKAHEAD));
-        out_next_fit_less[p][k] = (out_sum <= AHEAD_W'(LOOKAHEAD - 1));
-        in_fit[p][k]            = (k < SLOTS) &&
-                                  ((in_sum + AHEAD_W'(in_left_r[p])) <= AHEAD_W'(LOOKAHEAD));
-        in_fit_less[p][k]       = ((in_sum + AHEAD_W'(in_left_r[p])) <= AHEAD_W'(LOOKAHEAD - 1));
-        out_fit[p][k]           = (k < SLOTS) &&
-                                  ((out_sum + AHEAD_W'(out_left_r[p])) <= AHEAD_W'(LOOKAHEAD));
-        out_fit_less[p][k]      = ((out_sum + AHEAD_W'(out_left_r[p])) <= AHEAD_W'(LOOKAHEAD - 1));
-      end
-    end
+    // Select the room of every port from its registered flags, by the decision being issued
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_room[i]      = decision[i] ?
-                        (in_count_r[i] < COUNT_W'(SLOTS - 1)) && in_fit_less[i][in_count_r[i]] :
-                        in_fit[i][in_count_r[i]];
-      in_next_room[i] = decision[i] ?
-                        (in_count_r[i] < COUNT_W'(SLOTS)) && in_next_fit_less[i][in_count_r[i]] :
-                        in_next_fit[i][in_count_r[i]];
-      finish_due[i]   = connected[i] && (in_left_r[i] == NCELLS_W'(1));
+      in_room[i]      = decision[i] ? in_room_r[i].fit_held : in_room_r[i].fit;
+      in_next_room[i] = decision[i] ? in_room_r[i].next_held : in_room_r[i].next_fit;
+      finish_due[i]   = connected[i] && in_room_r[i].one_left;
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_room[e]       = out_granted[e] ?
-                          (out_count_r[e] < COUNT_W'(SLOTS - 1)) && out_fit_less[e][out_count_r[e]] :
-                          out_fit[e][out_count_r[e]];
-      out_next_room[e]  = out_granted[e] ?
-                          (out_count_r[e] < COUNT_W'(SLOTS)) && out_next_fit_less[e][out_count_r[e]] :
-                          out_next_fit[e][out_count_r[e]];
-      out_finish_due[e] = out_connected[e] && has_credit[e] && (out_left_r[e] == NCELLS_W'(1));
+      out_room[e]       = out_granted_r[e] ? out_room_r[e].fit_held : out_room_r[e].fit;
+      out_next_room[e]  = out_granted_r[e] ? out_room_r[e].next_held : out_room_r[e].next_fit;
+      out_finish_due[e] = out_connected[e] && has_credit[e] && out_room_r[e].one_left;
     end
 
     // Exact eligibility of the cycle, for the final check of a decision
@@ -359,10 +364,10 @@ module ins_plane
     // from the request of the cycle before, which differs only when the same pair was granted
     // then. The final check drops a match that this guess allowed wrongly.
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_early[i] = (finish_due[i] ? in_next_room[i] : in_room[i]) && !early_in_big[i];
+      in_early[i] = (finish_due[i] ? in_next_room[i] : in_room[i]) && !early_in_big_r[i];
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
-      out_early[e] = (out_finish_due[e] ? out_next_room[e] : out_room[e]) && !early_out_big[e];
+      out_early[e] = (out_finish_due[e] ? out_next_room[e] : out_room[e]) && !early_out_big_r[e];
     end
 
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
@@ -375,18 +380,42 @@ module ins_plane
     end
   end
 
-  // Register every request and its size test. The second iteration sets a pair granted now
-  // aside by the requests of the cycle before, which keeps the request inputs off it.
+  // Register every request. The second iteration sets a pair granted now aside by the
+  // requests of the cycle before, which keeps the request inputs off it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        short_r[i] <= '0;
-        req_r[i]   <= '0;
+        req_r[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        short_r[i] <= short_tlp[i];
-        req_r[i]   <= i_req[i];
+        req_r[i] <= i_req[i];
+      end
+    end
+  end
+
+  // Register the outputs of the next decision, and the pairs of it that are larger than the
+  // look-ahead by this cycle's request sizes, so that early eligibility starts from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_granted_r   <= '0;
+      early_in_big_r  <= '0;
+      early_out_big_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        early_in_big_r[i] <= ((next_map[i] & ~short_tlp[i]) != '0);
+      end
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        logic granted;
+        logic big;
+        granted = 1'b0;
+        big     = 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          granted = granted || next_map[i][e];
+          big     = big || (next_map[i][e] && !short_tlp[i][e]);
+        end
+        out_granted_r[e]   <= granted;
+        early_out_big_r[e] <= big;
       end
     end
   end
@@ -398,7 +427,7 @@ module ins_plane
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (i_req),
-      .i_grant    (o_grant),
+      .i_grant    (grant),
       .i_grant_dst(grant_idx),
       .o_mask     (claim_mask)
   );
@@ -418,6 +447,7 @@ module ins_plane
       .o_grant    (issue),
       .o_decision (decision),
       .o_decision_map(decision_map),
+      .o_next_map (next_map),
       .o_grant_dst(o_grant_dst),
       .o_pending  (match_pending)
   );
@@ -426,9 +456,14 @@ module ins_plane
   // taken since the decision now forbids
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_grant[i] = issue[i] && ((decision_map[i] & i_req[i] & claim_mask[i]) != '0);
+      grant[i] = issue[i] && ((decision_map[i] & i_req[i] & claim_mask[i]) != '0);
     end
   end
+
+  // Grant nothing at the port while in reset. Inside the plane the grant is left ungated,
+  // because every register that it reaches takes its reset value in such a cycle, and the
+  // reset input would otherwise lie on the path through the grant into the claims.
+  assign o_grant = i_rst_n ? grant : '0;
 
   // Gather the grant of each output, at most one, with an AND-OR over the inputs
   always_comb begin
@@ -437,7 +472,7 @@ module ins_plane
       out_grant_src[e]   = '0;
       out_grant_cells[e] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (o_grant[i] && grant_idx[i] == IDX_W'(e)) begin
+        if (grant[i] && grant_idx[i] == IDX_W'(e)) begin
           out_grant[e]       = 1'b1;
           out_grant_src[e]   = out_grant_src[e] | IDX_W'(i);
           out_grant_cells[e] = out_grant_cells[e] | granted_cells[i];
@@ -459,7 +494,7 @@ module ins_plane
         in_count_nxt[i] = in_count_r[i] - 1'b1;
         in_left_nxt[i]  = in_slot_r[i][1].ncells;
       end
-      if (o_grant[i]) begin
+      if (grant[i]) begin
         for (int s = 0; s < SLOTS; s++) begin
           if (in_count_nxt[i] == COUNT_W'(s)) begin
             in_slot_nxt[i][s] = '{port: grant_idx[i], ncells: i_req_cells[i][grant_idx[i]]};
@@ -508,6 +543,8 @@ module ins_plane
         out_count_r[p] <= '0;
         in_left_r[p]   <= '0;
         out_left_r[p]  <= '0;
+        in_room_r[p]   <= ROOM_EMPTY;
+        out_room_r[p]  <= ROOM_EMPTY;
         for (int s = 0; s < SLOTS; s++) begin
           in_slot_r[p][s]  <= '0;
           out_slot_r[p][s] <= '0;
@@ -521,6 +558,8 @@ module ins_plane
         out_left_r[p]  <= out_left_nxt[p];
         in_slot_r[p]   <= in_slot_nxt[p];
         out_slot_r[p]  <= out_slot_nxt[p];
+        in_room_r[p]   <= room_of(in_count_nxt[p], in_left_nxt[p], in_slot_nxt[p]);
+        out_room_r[p]  <= room_of(out_count_nxt[p], out_left_nxt[p], out_slot_nxt[p]);
       end
     end
   end
@@ -564,7 +603,7 @@ module ins_plane
   // Report idle a cycle late from a flop. Work can only start from a request, which the
   // balancer sees in the ready lists in the same cycle, so the late report never hides it.
   always_comb begin
-    idle = !match_pending && !xbar_busy && (o_grant == '0);
+    idle = !match_pending && !xbar_busy && (grant == '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       idle = idle && (in_count_r[p] == '0);
     end
@@ -583,6 +622,29 @@ module ins_plane
 `ifndef SYNTHESIS
   logic [NUM_PORTS-1:0] in_head_match;
   logic [NUM_PORTS-1:0] out_head_match;
+  logic [NUM_PORTS-1:0] short_r[NUM_PORTS];
+  logic [NUM_PORTS-1:0] out_granted;
+  logic [NUM_PORTS-1:0] early_in_big;
+  logic [NUM_PORTS-1:0] early_out_big;
+
+  // Recompute the decision flags from the registered decision and request sizes
+  always_ff @(posedge i_clk) begin
+    short_r <= short_tlp;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      early_in_big[i] = ((chosen[i] & ~short_r[i]) != '0);
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_granted[e]   = 1'b0;
+      early_out_big[e] = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        out_granted[e]   = out_granted[e] || chosen[i][e];
+        early_out_big[e] = early_out_big[e] || (chosen[i][e] && !short_r[i][e]);
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -637,6 +699,14 @@ module ins_plane
     a_swap_unstarted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       swap[p] |-> !out_take[p] && out_left_r[p] == out_slot_r[p][0].ncells);
+    a_decision_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_granted_r[p] == out_granted[p] && early_in_big_r[p] == early_in_big[p] &&
+      early_out_big_r[p] == early_out_big[p]);
+    a_room_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_room_r[p] == room_of(in_count_r[p], in_left_r[p], in_slot_r[p]) &&
+      out_room_r[p] == room_of(out_count_r[p], out_left_r[p], out_slot_r[p]));
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_count_r[p] <= COUNT_W'(SLOTS) && out_count_r[p] <= COUNT_W'(SLOTS));

@@ -22,6 +22,8 @@ module ins_plane_match
     output logic [NUM_PORTS-1:0] o_grant,
     output logic [NUM_PORTS-1:0] o_decision,
     output logic [NUM_PORTS-1:0] o_decision_map[NUM_PORTS],
+    // The decision that the grant register takes at the end of this cycle
+    output logic [NUM_PORTS-1:0] o_next_map[NUM_PORTS],
     output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
     output logic                 o_pending
 );
@@ -215,9 +217,10 @@ module ins_plane_match
   always_comb begin
     o_pending = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_grant[i]     = i_rst_n && i_enable && grant_r[i];
+      o_grant[i]     = i_enable && grant_r[i];
       o_decision[i]  = grant_r[i];
       o_decision_map[i] = grant_map_r[i];
+      o_next_map[i]  = final_match[i];
       o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
       o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
