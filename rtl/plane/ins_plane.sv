@@ -105,19 +105,17 @@ module ins_plane
   logic  [NUM_PORTS-1:0] chosen           [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_big;
   logic  [NUM_PORTS-1:0] out_big;
-  logic  [NUM_PORTS-1:0] early_in_big_r;
-  logic  [NUM_PORTS-1:0] early_out_big_r;
   logic  [NUM_PORTS-1:0] next_map         [NUM_PORTS];
   logic  [NUM_PORTS-1:0] in_room;
   logic  [NUM_PORTS-1:0] in_next_room;
-  logic  [NUM_PORTS-1:0] finish_due;
   logic  [NUM_PORTS-1:0] out_room;
   logic  [NUM_PORTS-1:0] out_next_room;
-  logic  [NUM_PORTS-1:0] out_finish_due;
   room_t                 in_room_r        [NUM_PORTS];
   room_t                 out_room_r       [NUM_PORTS];
-  logic  [NUM_PORTS-1:0] in_early;
-  logic  [NUM_PORTS-1:0] out_early;
+  logic  [NUM_PORTS-1:0] in_early_r;
+  logic  [NUM_PORTS-1:0] out_early_r;
+  room_t                 in_room_nxt      [NUM_PORTS];
+  room_t                 out_room_nxt     [NUM_PORTS];
   logic  [NUM_PORTS-1:0] cand             [NUM_PORTS];
   logic  [NUM_PORTS-1:0] cand_all         [NUM_PORTS];
   logic  [NUM_PORTS-1:0] aside            [NUM_PORTS];
@@ -343,12 +341,10 @@ module ins_plane
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_room[i]      = decision[i] ? in_room_r[i].fit_held : in_room_r[i].fit;
       in_next_room[i] = decision[i] ? in_room_r[i].next_held : in_room_r[i].next_fit;
-      finish_due[i]   = connected[i] && in_room_r[i].one_left;
     end
     for (int e = 0; e < NUM_PORTS; e++) begin
       out_room[e]       = out_granted_r[e] ? out_room_r[e].fit_held : out_room_r[e].fit;
       out_next_room[e]  = out_granted_r[e] ? out_room_r[e].next_held : out_room_r[e].next_fit;
-      out_finish_due[e] = out_connected[e] && has_credit[e] && out_room_r[e].one_left;
     end
 
     // Exact eligibility of the cycle, for the final check of a decision
@@ -359,21 +355,10 @@ module ins_plane
       out_eligible[e] = (out_finish[e] ? out_next_room[e] : out_room[e]) && !out_big[e];
     end
 
-    // Early eligibility for the matcher, from registers only. It expects a last cell that is
-    // due to be sent, on the input side whatever the credits, and takes the size of a decision
-    // from the request of the cycle before, which differs only when the same pair was granted
-    // then. The final check drops a match that this guess allowed wrongly.
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_early[i] = (finish_due[i] ? in_next_room[i] : in_room[i]) && !early_in_big_r[i];
-    end
-    for (int e = 0; e < NUM_PORTS; e++) begin
-      out_early[e] = (out_finish_due[e] ? out_next_room[e] : out_room[e]) && !early_out_big_r[e];
-    end
-
     // Keep a pair granted now only if its input wants nothing else, because its FIFO may be empty
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [NUM_PORTS-1:0] others;
-      cand_all[i] = in_early[i] ? (i_req[i] & out_early & claim_mask[i]) : '0;
+      cand_all[i] = in_early_r[i] ? (i_req[i] & out_early_r & claim_mask[i]) : '0;
       others      = cand_all[i] & ~chosen[i];
       cand[i]     = (others != '0) ? others : cand_all[i];
       aside[i]    = ((req_r[i] & ~chosen[i]) != '0) ? chosen[i] : '0;
@@ -394,28 +379,55 @@ module ins_plane
     end
   end
 
-  // Register the outputs of the next decision, and the pairs of it that are larger than the
-  // look-ahead by this cycle's request sizes, so that early eligibility starts from flops
+  // Find the early eligibility of the next cycle for the matcher, from the next queue state
+  // and the next decision, and register it, so that the first iteration starts from flops. It
+  // expects a last cell that is due to be sent, on the input side whatever the credits, and
+  // takes the size of a decision from the request of the cycle in which it was made, which
+  // differs only when the same pair was granted then. The final check drops a match that this
+  // guess allowed wrongly. The outputs of the next decision are registered for the exact value.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_room_nxt[p]  = room_of(in_count_nxt[p], in_left_nxt[p], in_slot_nxt[p]);
+      out_room_nxt[p] = room_of(out_count_nxt[p], out_left_nxt[p], out_slot_nxt[p]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_granted_r   <= '0;
-      early_in_big_r  <= '0;
-      early_out_big_r <= '0;
+      out_granted_r <= '0;
+      in_early_r    <= {NUM_PORTS{ROOM_EMPTY.fit}};
+      out_early_r   <= {NUM_PORTS{ROOM_EMPTY.fit}};
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        early_in_big_r[i] <= ((next_map[i] & ~short_tlp[i]) != '0);
+        logic due;
+        logic free;
+        logic held;
+        logic decided;
+        logic big;
+        due     = connected_nxt[i] && in_room_nxt[i].one_left;
+        free    = due ? in_room_nxt[i].next_fit : in_room_nxt[i].fit;
+        held    = due ? in_room_nxt[i].next_held : in_room_nxt[i].fit_held;
+        decided = i_enable && (next_map[i] != '0);
+        big     = ((next_map[i] & ~short_tlp[i]) != '0);
+        in_early_r[i] <= (decided ? held : free) && !big;
       end
       for (int e = 0; e < NUM_PORTS; e++) begin
+        logic due;
+        logic free;
+        logic held;
         logic granted;
         logic big;
+        due     = out_connected_nxt[e] && has_credit_nxt[e] && out_room_nxt[e].one_left;
+        free    = due ? out_room_nxt[e].next_fit : out_room_nxt[e].fit;
+        held    = due ? out_room_nxt[e].next_held : out_room_nxt[e].fit_held;
         granted = 1'b0;
         big     = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
           granted = granted || next_map[i][e];
           big     = big || (next_map[i][e] && !short_tlp[i][e]);
         end
-        out_granted_r[e]   <= granted;
-        early_out_big_r[e] <= big;
+        out_granted_r[e] <= granted;
+        out_early_r[e]   <= (granted ? held : free) && !big;
       end
     end
   end
@@ -558,8 +570,8 @@ module ins_plane
         out_left_r[p]  <= out_left_nxt[p];
         in_slot_r[p]   <= in_slot_nxt[p];
         out_slot_r[p]  <= out_slot_nxt[p];
-        in_room_r[p]   <= room_of(in_count_nxt[p], in_left_nxt[p], in_slot_nxt[p]);
-        out_room_r[p]  <= room_of(out_count_nxt[p], out_left_nxt[p], out_slot_nxt[p]);
+        in_room_r[p]   <= in_room_nxt[p];
+        out_room_r[p]  <= out_room_nxt[p];
       end
     end
   end
@@ -626,6 +638,8 @@ module ins_plane
   logic [NUM_PORTS-1:0] out_granted;
   logic [NUM_PORTS-1:0] early_in_big;
   logic [NUM_PORTS-1:0] early_out_big;
+  logic [NUM_PORTS-1:0] in_early;
+  logic [NUM_PORTS-1:0] out_early;
 
   // Recompute the decision flags from the registered decision and request sizes
   always_ff @(posedge i_clk) begin
@@ -643,6 +657,14 @@ module ins_plane
         out_granted[e]   = out_granted[e] || chosen[i][e];
         early_out_big[e] = early_out_big[e] || (chosen[i][e] && !short_r[i][e]);
       end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_early[i] = ((connected[i] && in_room_r[i].one_left) ? in_next_room[i] : in_room[i]) &&
+                    !early_in_big[i];
+    end
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      out_early[e] = ((out_connected[e] && has_credit[e] && out_room_r[e].one_left) ?
+                      out_next_room[e] : out_room[e]) && !early_out_big[e];
     end
   end
 
@@ -701,8 +723,8 @@ module ins_plane
       swap[p] |-> !out_take[p] && out_left_r[p] == out_slot_r[p][0].ncells);
     a_decision_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_granted_r[p] == out_granted[p] && early_in_big_r[p] == early_in_big[p] &&
-      early_out_big_r[p] == early_out_big[p]);
+      out_granted_r[p] == out_granted[p] && in_early_r[p] == in_early[p] &&
+      out_early_r[p] == out_early[p]);
     a_room_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_room_r[p] == room_of(in_count_r[p], in_left_r[p], in_slot_r[p]) &&

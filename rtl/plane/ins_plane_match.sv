@@ -34,6 +34,7 @@ module ins_plane_match
   // positions after the last pick so that no index is decoded on the way to the next pick
   logic [NUM_PORTS-1:0] grant_ptr_r   [NUM_PORTS];
   logic [NUM_PORTS-1:0] grant_ptr_nxt [NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant_after_r [NUM_PORTS];
   logic [NUM_PORTS-1:0] accept_ptr_r  [NUM_PORTS];
   logic [NUM_PORTS-1:0] accept_ptr_nxt[NUM_PORTS];
 
@@ -117,14 +118,16 @@ module ins_plane_match
   end
 
   // Move pointers one past first-iteration accepts. The move is made from the registered
-  // match at the start of the next cycle, which keeps it off the path from the requests.
+  // match at the start of the next cycle, which keeps it off the path from the requests. A
+  // grant that is accepted is the only one in its column, so the mask above each grant is
+  // registered beside the match, and the match only chooses it.
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic [NUM_PORTS-1:0] column;
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[i] = first_match_r[i][e];
       end
-      grant_ptr_nxt[e] = (column != '0) ? above(column) : grant_ptr_r[e];
+      grant_ptr_nxt[e] = (column != '0) ? grant_after_r[e] : grant_ptr_r[e];
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       accept_ptr_nxt[i] = (first_match_r[i] != '0) ? above(first_match_r[i]) : accept_ptr_r[i];
@@ -147,6 +150,12 @@ module ins_plane_match
         first_match_r[p] <= i_enable ? first_accept[p] : '0;
         cand_r[p]        <= i_cand[p];
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      grant_after_r[e] <= above(first_grant[e]);
     end
   end
 
@@ -227,6 +236,19 @@ module ins_plane_match
   end
 
 `ifndef SYNTHESIS
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_pointer
+    logic [NUM_PORTS-1:0] column;
+    always_comb begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[i] = first_match_r[i][e];
+      end
+    end
+
+    a_grant_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      column != '0 |-> grant_ptr_nxt[e] == above(column));
+  end
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     a_one_output_per_input :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match[i]));
