@@ -71,14 +71,19 @@ its next TLP when it is empty or holds one TLP with at most five cells left. A
 decision counts even when it is dropped at issue (below), which costs the port
 at most one cycle of eligibility.
 
-Eligibility is computed twice. The early value uses registers only. It
-expects the last cell of a connection to be taken when it is due, on the input
-side whatever the output's credits, and it takes the size of the decision being
+Eligibility is computed twice. The early value is held in a flop per input
+and per output, set in the cycle before from the next queue state and the
+decision being registered, so that the matcher starts from flops. It expects
+the last cell of a connection to be taken when it is due, on the input side
+whatever the output's credits, and it takes the size of the decision being
 issued from the request sizes of the cycle before. That size differs only when
 the same pair was also granted in the cycle before. The exact value uses the
 cells and request sizes of the cycle, and it is applied only to the final pairs
 of a decision, so that the request cells and sizes never pass through a
 matching round. A wrong early guess drops a match, never grants a wrong one.
+The room of each queue, with and without a decision and with and without a
+finish, is also kept in flops, set from the next queue state, so that neither
+value adds up cell counts in its cycle.
 
 Matcher
 -------
@@ -106,7 +111,9 @@ The grant pointer of an output moves to one past the input that accepted it in
 the first iteration, and the accept pointer of that input to one past the
 output. The move is made at the start of the next cycle from the registered
 pairs, and both iterations of that cycle already use the moved pointers. The
-pointers are held as masks of the positions after the last pick.
+pointers are held as masks of the positions after the last pick. The mask
+above every first-iteration grant is registered with the pairs, and an output
+whose grant was accepted takes that mask as its pointer.
 
 A request is granted in the second cycle after it is seen at the earliest,
 through the second iteration. ``i_req`` shows a grant only a cycle later, so in
@@ -362,10 +369,10 @@ testbench passed at 4 ports, and one pair reached 1.00 grants a cycle at every
 read delay up to three, but the ingress reader holds only two granted TLPs, so
 the switch builds the plane with two. Synthesized alone at full size with
 ``GRANTS`` = 4 (the synthesis script of ``make synth-unit`` with ``GRANTS=4``
-as a parameter), the plane holds 15,635 flop bits and misses 2.5 ns by 32.3 ps,
-on the path from the sizes of the queued TLPs through the early eligibility to
-the first iteration. A running count of each port's queued cells would take
-the sums off that path.
+as a parameter), the plane holds 15,827 flop bits and misses 2.5 ns by 43.1 ps,
+on the path from the sizes of the queued TLPs through the sums of the next
+queue state into the early eligibility flops. A running count of each port's
+queued cells would take the sums off that path.
 
 The plane of the revision before the grant limit became a parameter gave the
 same figures on Verilator. In the saturated runs, 19% to 34% of the inputs and
