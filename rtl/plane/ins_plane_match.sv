@@ -22,6 +22,8 @@ module ins_plane_match
     output logic [NUM_PORTS-1:0] o_grant,
     output logic [NUM_PORTS-1:0] o_decision,
     output logic [NUM_PORTS-1:0] o_decision_map[NUM_PORTS],
+    // The decision that the grant register takes at the end of this cycle
+    output logic [NUM_PORTS-1:0] o_next_map[NUM_PORTS],
     output logic [   PORT_W-1:0] o_grant_dst[NUM_PORTS],
     output logic                 o_pending
 );
@@ -32,6 +34,7 @@ module ins_plane_match
   // positions after the last pick so that no index is decoded on the way to the next pick
   logic [NUM_PORTS-1:0] grant_ptr_r   [NUM_PORTS];
   logic [NUM_PORTS-1:0] grant_ptr_nxt [NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant_after_r [NUM_PORTS];
   logic [NUM_PORTS-1:0] accept_ptr_r  [NUM_PORTS];
   logic [NUM_PORTS-1:0] accept_ptr_nxt[NUM_PORTS];
 
@@ -115,14 +118,16 @@ module ins_plane_match
   end
 
   // Move pointers one past first-iteration accepts. The move is made from the registered
-  // match at the start of the next cycle, which keeps it off the path from the requests.
+  // match at the start of the next cycle, which keeps it off the path from the requests. A
+  // grant that is accepted is the only one in its column, so the mask above each grant is
+  // registered beside the match, and the match only chooses it.
   always_comb begin
     for (int e = 0; e < NUM_PORTS; e++) begin
       logic [NUM_PORTS-1:0] column;
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[i] = first_match_r[i][e];
       end
-      grant_ptr_nxt[e] = (column != '0) ? above(column) : grant_ptr_r[e];
+      grant_ptr_nxt[e] = (column != '0) ? grant_after_r[e] : grant_ptr_r[e];
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       accept_ptr_nxt[i] = (first_match_r[i] != '0) ? above(first_match_r[i]) : accept_ptr_r[i];
@@ -145,6 +150,12 @@ module ins_plane_match
         first_match_r[p] <= i_enable ? first_accept[p] : '0;
         cand_r[p]        <= i_cand[p];
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      grant_after_r[e] <= above(first_grant[e]);
     end
   end
 
@@ -215,15 +226,29 @@ module ins_plane_match
   always_comb begin
     o_pending = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      o_grant[i]     = i_rst_n && i_enable && grant_r[i];
+      o_grant[i]     = i_enable && grant_r[i];
       o_decision[i]  = grant_r[i];
       o_decision_map[i] = grant_map_r[i];
+      o_next_map[i]  = final_match[i];
       o_grant_dst[i] = PORT_W'(grant_dst_r[i]);
       o_pending      = o_pending || (first_match_r[i] != '0) || grant_r[i];
     end
   end
 
 `ifndef SYNTHESIS
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_pointer
+    logic [NUM_PORTS-1:0] column;
+    always_comb begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[i] = first_match_r[i][e];
+      end
+    end
+
+    a_grant_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      column != '0 |-> grant_ptr_nxt[e] == above(column));
+  end
+
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_check
     a_one_output_per_input :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match[i]));
