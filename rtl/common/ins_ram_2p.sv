@@ -159,8 +159,20 @@ module ins_ram_2p #(
 
     assign o_rdata = rdata_wide[read_row_r][WIDTH-1:0];
   end else begin : g_flops
+    localparam int SLOTS = 1 << ADDR_W;
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_view[SLOTS];
     logic [WIDTH-1:0] rdata_r;
+
+    // Read through a view padded with zeros to a power of two, so that no address reads
+    // past the end of a depth that is not one
+    for (genvar i = 0; i < SLOTS; i++) begin : g_view
+      if (i < DEPTH) begin : g_word
+        assign mem_view[i] = mem_r[i];
+      end else begin : g_pad
+        assign mem_view[i] = '0;
+      end
+    end
 
     // Write
     always_ff @(posedge i_clk) begin
@@ -172,7 +184,7 @@ module ins_ram_2p #(
     // Read, old data on a same-address write
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        rdata_r <= mem_r[i_raddr];
+        rdata_r <= mem_view[i_raddr];
       end
     end
 

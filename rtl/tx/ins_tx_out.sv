@@ -58,6 +58,8 @@ module ins_tx_out
   localparam int LANES = CELLS_PER_BEAT;
   localparam int GROUP_W = $clog2(LANES);
   localparam int UR_W = PORT_W + HDR_W;
+  localparam int WIN_SLOTS = 1 << WIN_PTR_W;
+  localparam int LIST_SLOTS = 1 << NCELLS_W;
 
   // Pick waiting for its cell lists
   logic                                     pend_valid_r;
@@ -80,6 +82,8 @@ module ins_tx_out
   tx_list_t                                 list_b_r;
   tx_list_t                                 list_a;
   tx_list_t                                 list_b;
+  logic     [ LIST_SLOTS-1:0][TXQ_ADDR_W-1:0] cells_a;
+  logic     [ LIST_SLOTS-1:0][TXQ_ADDR_W-1:0] cells_b;
   logic     [ TXQ_ADDR_W-1:0]               fetch_addr     [   LANES];
   logic     [JOB_CELLS_W-1:0]               job_next_r;
   logic     [JOB_CELLS_W-1:0]               job_total;
@@ -92,6 +96,9 @@ module ins_tx_out
   logic     [     WINDOW-1:0][  CELL_W-1:0] slot_data_r;
   logic     [     WINDOW-1:0]               slot_fetched_r;
   logic     [     WINDOW-1:0]               slot_arriving;
+  tx_slot_t                                 slot_view      [WIN_SLOTS];
+  logic     [  WIN_SLOTS-1:0][  CELL_W-1:0] slot_data_view;
+  logic     [  WIN_SLOTS-1:0]               slot_fetched_view;
   logic     [  WIN_PTR_W-1:0]               win_head_r;
   logic     [  WIN_PTR_W-1:0]               win_tail_r;
   logic     [  WIN_CNT_W-1:0]               win_count_r;
@@ -123,7 +130,15 @@ module ins_tx_out
   logic                                     a_ends;
   logic                                     a_discard;
   logic                                     a_ur;
-  logic     [            1:0]               b_base;
+  // Only the framing fields of the second segment's cells are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_slot_t                                 b_slot;
+  tx_slot_t                                 b_next_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     b_avail;
+  logic                                     b_next_avail;
+  logic     [     CELL_W-1:0]               b_data;
+  logic     [     CELL_W-1:0]               b_next_data;
   logic     [            1:0]               b_cells;
   logic                                     b_ok;
   logic                                     b_ends;
@@ -210,15 +225,30 @@ module ins_tx_out
     end
   end
 
+  // Read lists and window places through views padded to a power of two with zeros, so
+  // that no index can read past the end of an array
+  assign cells_a = (LIST_SLOTS * TXQ_ADDR_W)'(list_a.cells);
+  assign cells_b = (LIST_SLOTS * TXQ_ADDR_W)'(list_b.cells);
+  assign slot_data_view = (WIN_SLOTS * CELL_W)'(slot_data_r);
+  assign slot_fetched_view = WIN_SLOTS'(slot_fetched_r);
+
+  for (genvar j = 0; j < WIN_SLOTS; j++) begin : g_view
+    if (j < WINDOW) begin : g_place
+      assign slot_view[j] = slot_r[j];
+    end else begin : g_pad
+      assign slot_view[j] = '0;
+    end
+  end
+
   // Look up the addresses of the next four cells of the job
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       logic [JOB_CELLS_W-1:0] index;
       index = job_next_r + JOB_CELLS_W'(unsigned'(c));
       if (index < JOB_CELLS_W'(job_r.ncells)) begin
-        fetch_addr[c] = list_a.cells[index[NCELLS_W-1:0]];
+        fetch_addr[c] = cells_a[index[NCELLS_W-1:0]];
       end else begin
-        fetch_addr[c] = list_b.cells[NCELLS_W'(index - JOB_CELLS_W'(job_r.ncells))];
+        fetch_addr[c] = cells_b[NCELLS_W'(index - JOB_CELLS_W'(job_r.ncells))];
       end
     end
   end
@@ -364,8 +394,8 @@ module ins_tx_out
   // Return read cells to their bank
   for (genvar l = 0; l < LANES; l++) begin : g_free
     assign o_free_valid[l] = i_rd_data_valid[l];
-    assign o_free_addr[l]  = slot_r[rd_slot_r[l]].addr;
-    assign o_free_queue[l] = slot_r[rd_slot_r[l]].queue_id;
+    assign o_free_addr[l]  = slot_view[rd_slot_r[l]].addr;
+    assign o_free_queue[l] = slot_view[rd_slot_r[l]].queue_id;
   end
 
   always_ff @(posedge i_clk) begin
@@ -380,8 +410,8 @@ module ins_tx_out
   for (genvar l = 0; l < LANES; l++) begin : g_edit
     always_comb begin
       rd_cell[l] = i_rd_data[l];
-      if (slot_r[rd_slot_r[l]].edit && slot_r[rd_slot_r[l]].first) begin
-        rd_cell[l][39:32] = slot_r[rd_slot_r[l]].code;
+      if (slot_view[rd_slot_r[l]].edit && slot_view[rd_slot_r[l]].first) begin
+        rd_cell[l][39:32] = slot_view[rd_slot_r[l]].code;
       end
     end
   end
@@ -390,18 +420,18 @@ module ins_tx_out
   for (genvar j = 0; j < LANES; j++) begin : g_head
     logic [WIN_PTR_W-1:0] idx;
     assign idx          = win_add(win_head_r, j);
-    assign head_slot[j] = slot_r[idx];
+    assign head_slot[j] = slot_view[idx];
     always_comb begin
       logic arriving;
       arriving     = 1'b0;
-      head_data[j] = slot_data_r[idx];
+      head_data[j] = slot_data_view[idx];
       for (int l = 0; l < LANES; l++) begin
         if (i_rd_data_valid[l] && (rd_slot_r[l] == idx)) begin
           arriving     = 1'b1;
           head_data[j] = rd_cell[l];
         end
       end
-      head_avail[j] = (j < int'(win_count_r)) && (slot_fetched_r[idx] || arriving);
+      head_avail[j] = (j < int'(win_count_r)) && (slot_fetched_view[idx] || arriving);
     end
   end
 
@@ -412,13 +442,18 @@ module ins_tx_out
     a_ends = head_slot[0].last || head_slot[1].last;
     a_discard = head_slot[0].discard || !i_link_up;
     a_ur = head_slot[0].first && (head_slot[0].cls == CLS_NP) && !head_slot[0].local_tlp;
-    b_base = a_cells;
-    b_cells = head_slot[b_base].last ? 2'd1 : 2'd2;
-    b_ok = head_avail[b_base] && (head_slot[b_base].last || head_avail[b_base+1'b1]);
-    b_ends = head_slot[b_base].last || head_slot[b_base+1'b1].last;
-    b_discard = head_slot[b_base].discard || !i_link_up;
-    b_ur      = head_slot[b_base].first && (head_slot[b_base].cls == CLS_NP) &&
-                !head_slot[b_base].local_tlp;
+    b_slot       = a_cells[1] ? head_slot[2] : head_slot[1];
+    b_next_slot  = a_cells[1] ? head_slot[3] : head_slot[2];
+    b_avail      = a_cells[1] ? head_avail[2] : head_avail[1];
+    b_next_avail = a_cells[1] ? head_avail[3] : head_avail[2];
+    b_data       = a_cells[1] ? head_data[2] : head_data[1];
+    b_next_data  = a_cells[1] ? head_data[3] : head_data[2];
+    b_cells = b_slot.last ? 2'd1 : 2'd2;
+    b_ok = b_avail && (b_slot.last || b_next_avail);
+    b_ends = b_slot.last || b_next_slot.last;
+    b_discard = b_slot.discard || !i_link_up;
+    b_ur      = b_slot.first && (b_slot.cls == CLS_NP) &&
+                !b_slot.local_tlp;
 
     take_a = 1'b0;
     take_b = 1'b0;
@@ -447,7 +482,7 @@ module ins_tx_out
     sink_drops = '0;
     if (take_a && !send) begin
       sink_drops = 3'(a_ends && !head_slot[0].silent) +
-                   3'(take_b && b_ends && !head_slot[b_base].silent);
+                   3'(take_b && b_ends && !b_slot.silent);
     end
   end
 
@@ -586,14 +621,14 @@ module ins_tx_out
       out_eop_dw_r[0] <= DW_IDX_W'(head_slot[0].dwords - 1'b1);
       out_src_r[0]    <= head_slot[0].src;
       out_second_r    <= take_b;
-      out_sop_r[1]    <= take_b && head_slot[b_base].first;
+      out_sop_r[1]    <= take_b && b_slot.first;
       out_eop_r[1]    <= take_b && b_ends;
-      out_eop_dw_r[1] <= take_b ? DW_IDX_W'(head_slot[b_base].dwords - 1'b1) : '0;
-      out_src_r[1]    <= head_slot[b_base].src;
+      out_eop_dw_r[1] <= take_b ? DW_IDX_W'(b_slot.dwords - 1'b1) : '0;
+      out_src_r[1]    <= b_slot.src;
       if (take_b) begin
-        out_data_r[SEG_W+:CELL_W] <= head_data[b_base];
+        out_data_r[SEG_W+:CELL_W] <= b_data;
         if (b_cells == 2'd2) begin
-          out_data_r[SEG_W+CELL_W+:CELL_W] <= head_data[b_base+1'b1];
+          out_data_r[SEG_W+CELL_W+:CELL_W] <= b_next_data;
         end
       end
     end
@@ -622,7 +657,7 @@ module ins_tx_out
       if (a_ur) begin
         ur_push_data = {head_slot[0].src, head_data[0][HDR_W-1:0]};
       end else begin
-        ur_push_data = {head_slot[b_base].src, head_data[b_base][HDR_W-1:0]};
+        ur_push_data = {b_slot.src, b_data[HDR_W-1:0]};
       end
     end
   end

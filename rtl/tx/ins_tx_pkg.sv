@@ -117,12 +117,15 @@ package ins_tx_pkg;
     return diff <= {1'b1, {(DATA_CRED_W - 1) {1'b0}}};
   endfunction
 
-  // One cell leaving the write skid in arrival order, with its address
+  // One cell leaving the write skid in arrival order, with its address, its place in its
+  // TLP, its cell list bank, and the posted tag and header facts of its TLP
   typedef struct packed {
     logic                  valid;
     logic                  first;
     logic                  last;
     logic                  stale;
+    logic                  bank;
+    logic [NCELLS_W-1:0]   index;
     cell_meta_t            meta;
     logic [TXQ_ADDR_W-1:0] addr;
     logic [POST_TAG_W-1:0] posted_tag;

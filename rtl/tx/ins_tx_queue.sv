@@ -112,20 +112,25 @@ module ins_tx_queue
   assign desc_pushes = ones_below(i_desc_push, CELLS_PER_BEAT);
   assign stale_pushes = ones_below(i_desc_push & i_desc_stale, CELLS_PER_BEAT);
 
-  // Append descriptors in lane order, four banks by list position
+  // Append descriptors in lane order, four banks by list position. The next four positions
+  // fall one in each bank, so each bank's row comes from the write pointer alone and the
+  // lanes only choose the data.
   always_comb begin
     for (int b = 0; b < DESC_BANKS; b++) begin
+      logic [DESC_BANK_W-1:0] ahead;
+      ahead         = DESC_BANK_W'(unsigned'(b)) - desc_wr_r[DESC_BANK_W-1:0];
+      desc_waddr[b] = DESC_INDEX_W'(desc_add(desc_wr_r, DESC_PTR_W'(ahead)) >> DESC_BANK_W);
       desc_we[b]    = 1'b0;
-      desc_waddr[b] = '0;
       desc_wdata[b] = '0;
-      for (int l = 0; l < CELLS_PER_BEAT; l++) begin
-        logic [DESC_PTR_W-1:0] position;
-        position = desc_add(desc_wr_r, DESC_PTR_W'(ones_below(i_desc_push, l)));
-        if (i_desc_push[l] && (position[DESC_BANK_W-1:0] == DESC_BANK_W'(unsigned'(b)))) begin
-          desc_we[b]    = 1'b1;
-          desc_waddr[b] = position[DESC_PTR_W-1:DESC_BANK_W];
-          desc_wdata[b] = i_desc[l];
-        end
+    end
+    for (int l = 0; l < CELLS_PER_BEAT; l++) begin
+      logic [DESC_BANK_W-1:0] bank;
+      bank = desc_wr_r[DESC_BANK_W-1:0] + DESC_BANK_W'(ones_below(i_desc_push, l));
+      for (int b = 0; b < DESC_BANKS; b++) begin
+        logic hit;
+        hit           = i_desc_push[l] && (bank == DESC_BANK_W'(unsigned'(b)));
+        desc_we[b]    = desc_we[b] || hit;
+        desc_wdata[b] = tx_desc_t'(desc_wdata[b] | (i_desc[l] & {DESC_W{hit}}));
       end
     end
   end

@@ -37,30 +37,23 @@ module ins_tx_queues
   localparam int STAGE_CELLS = MAX_TLP_CELLS - 1;
   localparam int QUEUE_PLACES = TXQ_DESC_DEPTH / LIST_BANKS;
   localparam int LIST_W = $bits(tx_list_t);
-
-  // Header facts and posted tag carried from a TLP's first cell
-  typedef struct packed {
-    logic [POST_TAG_W-1:0] posted_tag;
-    tx_hdr_info_t          info;
-  } tx_carry_t;
+  localparam int LANE_W = $clog2(LANES);
 
   logic      [   QUEUE_W-1:0] lane_queue [     LANES];
-  tx_carry_t                  lane_carry [     LANES];
-  tx_carry_t                  carry_r    [NUM_QUEUES];
-  tx_carry_t                  carry_nxt  [NUM_QUEUES];
   tx_desc_t                   lane_desc  [     LANES];
   logic      [     LANES-1:0] lane_stale;
   logic      [     LANES-1:0] addr_push  [NUM_QUEUES];
   logic      [     LANES-1:0] desc_push  [NUM_QUEUES];
   logic      [TXQ_DESC_PTR_W-1:0] push_place[NUM_QUEUES];
+  logic      [LIST_INDEX_W-1:0] place_index[NUM_QUEUES][LANES];
+  logic      [     LANES-1:0] place_parity[NUM_QUEUES];
 
   // Cells of each queue's open TLP, and the list writes
   logic      [STAGE_CELLS-1:0][TXQ_ADDR_W-1:0] stage_r    [NUM_QUEUES];
   logic      [STAGE_CELLS-1:0][TXQ_ADDR_W-1:0] stage_nxt  [NUM_QUEUES];
-  logic      [   NCELLS_W-1:0] stage_count_r[NUM_QUEUES];
-  logic      [   NCELLS_W-1:0] stage_count_nxt[NUM_QUEUES];
   logic      [     LANES-1:0] lane_list_we;
   logic      [     LANES-1:0] lane_list_bank;
+  logic      [     LANES-1:0] lane_list_parity;
   logic      [LIST_INDEX_W-1:0] lane_list_index[LANES];
   tx_list_t                   lane_list  [LANES];
   logic      [LIST_BANKS-1:0] park_valid_r;
@@ -95,33 +88,15 @@ module ins_tx_queues
     return LIST_INDEX_W'(queue * QUEUE_PLACES + int'(half));
   endfunction
 
-  // Carry each first cell's facts to the later cells of its queue
+  // Sort lanes into queues
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      carry_nxt[q] = carry_r[q];
-    end
     for (int l = 0; l < LANES; l++) begin
       lane_queue[l] = QUEUE_W'(i_ret[l].meta.vc * NUM_CLASSES + i_ret[l].meta.cls);
-      lane_carry[l] = '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (lane_queue[l] == QUEUE_W'(unsigned'(q))) begin
-          if (i_ret[l].valid && i_ret[l].first) begin
-            carry_nxt[q] = '{posted_tag: i_ret[l].posted_tag, info: i_ret[l].info};
-          end
-          lane_carry[l] = carry_nxt[q];
-        end
-      end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        carry_r[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        carry_r[q] <= carry_nxt[q];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int l = 0; l < LANES; l++) begin
+        addr_push[q][l] = i_ret[l].valid && (lane_queue[l] == QUEUE_W'(unsigned'(q)));
+        desc_push[q][l] = addr_push[q][l] && i_ret[l].last;
       end
     end
   end
@@ -138,24 +113,14 @@ module ins_tx_queues
           src: meta.src,
           ro: meta.ro,
           ncells: meta.ncells,
-          data_credits: lane_carry[l].info.data_credits,
-          posted_tag: lane_carry[l].posted_tag,
-          intx: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.intx,
-          intx_pin: lane_carry[l].info.intx_pin,
-          intx_assert: lane_carry[l].info.intx_assert,
-          pme_ack: i_upstream && (meta.cls == CLS_P) && lane_carry[l].info.pme_ack
+          data_credits: i_ret[l].info.data_credits,
+          posted_tag: i_ret[l].posted_tag,
+          intx: i_upstream && (meta.cls == CLS_P) && i_ret[l].info.intx,
+          intx_pin: i_ret[l].info.intx_pin,
+          intx_assert: i_ret[l].info.intx_assert,
+          pme_ack: i_upstream && (meta.cls == CLS_P) && i_ret[l].info.pme_ack
       };
       lane_stale[l] = i_ret[l].stale;
-    end
-  end
-
-  // Sort lanes into queues
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      for (int l = 0; l < LANES; l++) begin
-        addr_push[q][l] = i_ret[l].valid && (lane_queue[l] == QUEUE_W'(unsigned'(q)));
-        desc_push[q][l] = addr_push[q][l] && i_ret[l].last;
-      end
     end
   end
 
@@ -222,59 +187,79 @@ module ins_tx_queues
   end
 
   // Gather each TLP's cell addresses in its queue's stage, and write the whole list with
-  // its last cell. The place of a TLP is its descriptor place, so two TLPs of one queue
-  // pushed together write different banks. The write side retires no more last cells
-  // for a bank than the bank can write and park.
+  // its last cell. A cell's place in its TLP comes with it, so a list takes each address
+  // from the latest lane of this cycle that holds that place for the queue, or else from
+  // the stage. Lanes of an earlier TLP of the queue come before the TLP's own.
   always_comb begin
-    logic [1:0] lasts_before[NUM_QUEUES];
-    logic [NCELLS_W-1:0] index;
-    logic [TXQ_DESC_PTR_W-1:0] place;
-    index = '0;
-    place = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      stage_nxt[q]       = stage_r[q];
-      stage_count_nxt[q] = stage_count_r[q];
-      lasts_before[q]    = '0;
-    end
-    for (int l = 0; l < LANES; l++) begin
-      lane_list_we[l]    = 1'b0;
-      lane_list_bank[l]  = 1'b0;
-      lane_list_index[l] = '0;
-      lane_list[l]       = '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (addr_push[q][l]) begin
-          index = i_ret[l].first ? '0 : stage_count_nxt[q];
-          place = place_add(push_place[q], int'(lasts_before[q]));
-          lane_list[l].src    = i_ret[l].meta.src;
-          lane_list[l].dwords = i_ret[l].meta.dwords;
-          for (int c = 0; c < MAX_TLP_CELLS; c++) begin
-            lane_list[l].cells[c] = (c < STAGE_CELLS) && (NCELLS_W'(c) < index) ?
-                                    stage_nxt[q][c] : i_ret[l].addr;
-          end
-          lane_list_we[l]    = i_ret[l].last;
-          lane_list_bank[l]  = place[0];
-          lane_list_index[l] = list_index(q, place[TXQ_DESC_PTR_W-1:1]);
-          if (int'(index) < STAGE_CELLS) begin
-            stage_nxt[q][index] = i_ret[l].addr;
-          end
-          stage_count_nxt[q] = index + 1'b1;
-          if (i_ret[l].last) begin
-            lasts_before[q] = lasts_before[q] + 1'b1;
+      stage_nxt[q] = stage_r[q];
+      for (int l = 0; l < LANES; l++) begin
+        for (int c = 0; c < STAGE_CELLS; c++) begin
+          if (addr_push[q][l] && (i_ret[l].index == NCELLS_W'(unsigned'(c)))) begin
+            stage_nxt[q][c] = i_ret[l].addr;
           end
         end
       end
     end
+    for (int l = 0; l < LANES; l++) begin
+      logic [MAX_TLP_CELLS-1:0][TXQ_ADDR_W-1:0] staged;
+      staged = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (addr_push[q][l]) begin
+          staged = (MAX_TLP_CELLS * TXQ_ADDR_W)'(stage_r[q]);
+        end
+      end
+      lane_list[l].src    = i_ret[l].meta.src;
+      lane_list[l].dwords = i_ret[l].meta.dwords;
+      for (int c = 0; c < MAX_TLP_CELLS; c++) begin
+        logic [TXQ_ADDR_W-1:0] address;
+        address = (c < STAGE_CELLS) ? staged[c] : i_ret[l].addr;
+        for (int k = 0; k < l; k++) begin
+          if (i_ret[k].valid && (lane_queue[k] == lane_queue[l]) &&
+              (i_ret[k].index == NCELLS_W'(unsigned'(c)))) begin
+            address = i_ret[k].addr;
+          end
+        end
+        if (i_ret[l].index == NCELLS_W'(unsigned'(c))) begin
+          address = i_ret[l].addr;
+        end
+        lane_list[l].cells[c] = address;
+      end
+    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        stage_count_r[q] <= '0;
+  // Find each list's row from the places after the queue's next push, which do not wait
+  // for the lanes. The place of a TLP is its descriptor place, so two TLPs of one queue
+  // pushed together write different banks. The write side gives each last cell the bank
+  // of its place, and retires no more last cells for a bank than the bank can write and
+  // park.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int k = 0; k < LANES; k++) begin
+        logic [TXQ_DESC_PTR_W-1:0] place;
+        place              = place_add(push_place[q], k);
+        place_index[q][k]  = list_index(q, place[TXQ_DESC_PTR_W-1:1]);
+        place_parity[q][k] = place[0];
       end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        stage_count_r[q] <= stage_count_nxt[q];
+    end
+    for (int l = 0; l < LANES; l++) begin
+      logic [LANE_W-1:0] lasts_before;
+      lasts_before        = '0;
+      lane_list_index[l]  = '0;
+      lane_list_parity[l] = 1'b0;
+      lane_list_we[l]     = 1'b0;
+      for (int k = 0; k < l; k++) begin
+        lasts_before = lasts_before +
+                       LANE_W'(i_ret[k].valid && i_ret[k].last && (lane_queue[k] == lane_queue[l]));
       end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (addr_push[q][l]) begin
+          lane_list_index[l]  = place_index[q][lasts_before];
+          lane_list_parity[l] = place_parity[q][lasts_before];
+          lane_list_we[l]     = desc_push[q][l];
+        end
+      end
+      lane_list_bank[l] = i_ret[l].bank;
     end
   end
 
@@ -362,6 +347,13 @@ module ins_tx_queues
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_list_re |-> !(list_we[i_list_place[0]] &&
                     (list_waddr[i_list_place[0]] == list_raddr[i_list_place[0]])));
+
+  // The bank given at arrival is the parity of the list's place
+  for (genvar l = 0; l < LANES; l++) begin : g_bank_checks
+    a_list_bank_parity :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_list_we[l] |-> (lane_list_bank[l] == lane_list_parity[l]));
+  end
 
   // The write side retires no more lists for a bank than it can write and park
   a_list_bank_room :

@@ -523,6 +523,7 @@ module ins_tx_sched
   end
 
   // Charge link credits. The pick only selects the amount, which is added a cycle later.
+  // A queue's charge follows its one-hot grant, so the pick is not encoded on the way.
   always_comb begin
     tlp_class_e                   local_cls;
     logic                         local_vc;
@@ -535,13 +536,16 @@ module ins_tx_sched
         logic [QUEUE_W-1:0] q;
         logic               from_queue;
         logic               from_local;
+        logic               as_pair;
         q          = QUEUE_W'(v * NUM_CLASSES + c);
-        from_queue = pick_charge && !pick_local && (pick_queue == q);
+        from_queue = i_job_ready && q_picked[q] && (q_stale_ready == '0) && !q_intx_drop[q] &&
+                     !q_pme_drop[q] && !i_link_fall;
+        as_pair    = q_pair_ok[q] && vc_pair_room[v];
         from_local = pick_charge && pick_local && (local_vc == VC_W'(v)) &&
                      (local_cls == tlp_class_e'(c));
         charge_hdr_nxt[v][c]  = '0;
         charge_data_nxt[v][c] = '0;
-        if (from_queue && pick_pair) begin
+        if (from_queue && as_pair) begin
           charge_hdr_nxt[v][c]  = 2'd2;
           charge_data_nxt[v][c] = CHARGE_W'(q_need_pair[q]);
         end else if (from_queue) begin
@@ -592,6 +596,10 @@ module ins_tx_sched
   a_local_cfg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_local_cfg.valid && !o_local_cfg_ready |=> i_local_cfg.valid);
+  a_charge_of_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_charge && !pick_local |-> (charge_hdr_nxt[pick_queue_vc][pick_queue_cls] ==
+                                    (pick_pair ? 2'd2 : 2'd1)));
   a_picked_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_valid && !pick_local |-> q_picked == (NUM_QUEUES'(1) << pick_queue));

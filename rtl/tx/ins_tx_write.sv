@@ -57,6 +57,12 @@ module ins_tx_write
     return total;
   endfunction
 
+  // Header facts and posted tag of a TLP, carried from its first cell to every later one
+  typedef struct packed {
+    logic [POST_TAG_W-1:0] posted_tag;
+    tx_hdr_info_t          info;
+  } tx_carry_t;
+
   // Skid entries
   logic         [  SKID_DEPTH-1:0]      skid_first_r;
   logic         [  SKID_DEPTH-1:0]      skid_last_r;
@@ -64,40 +70,58 @@ module ins_tx_write
   logic         [  SKID_DEPTH-1:0]      skid_written_r;
   cell_meta_t                           skid_meta_r   [SKID_DEPTH];
   logic         [      CELL_W-1:0]      skid_data_r   [SKID_DEPTH];
-  logic         [  POST_TAG_W-1:0]      skid_tag_r    [SKID_DEPTH];
+  tx_carry_t                            skid_carry_r  [SKID_DEPTH];
+  logic         [    NCELLS_W-1:0]      skid_index_r  [SKID_DEPTH];
   logic         [  TXQ_ADDR_W-1:0]      skid_addr_r   [SKID_DEPTH];
   logic         [       CNT_W-1:0]      head_pos_r;
   logic         [       CNT_W-1:0]      tail_pos_r;
   logic         [       PTR_W-1:0]      head_r;
   logic         [       PTR_W-1:0]      tail_r;
+  logic         [  SKID_DEPTH-1:0]      head_hot_r;
+  logic         [  SKID_DEPTH-1:0]      head_hot_nxt;
   logic         [       CNT_W-1:0]      count_r;
-  logic         [       CNT_W-1:0]      count_nxt;
+  logic         [       CNT_W-1:0]      count_sel;
+  logic         [       CNT_W-1:0]      head_pos_nxt;
+  logic         [     CNT_W+1-1:0]      filled;
   logic                                 ready_r;
-  logic         [   2*LANES-1:0]      ready_after;
-  logic         [       CNT_W-1:0]      head_after    [2*LANES];
-  logic         [       CNT_W-1:0]      count_after   [2*LANES];
+  logic                                 ready_nxt;
 
   // Arrivals
   logic         [       LANES-1:0]      accept;
   logic         [  LANE_CNT_W-1:0]      pushes;
   logic         [  POST_TAG_W-1:0]      lane_tag      [     LANES];
+  tx_carry_t                            lane_carry    [     LANES];
+  logic         [    NCELLS_W-1:0]      lane_index    [     LANES];
   logic         [  POST_TAG_W-1:0]      posted_r      [   NUM_VCS];
   logic         [  POST_TAG_W-1:0]      posted_nxt    [   NUM_VCS];
   logic         [     QUEUE_W-1:0]      lane_queue    [     LANES];
+  tx_carry_t                            carry_r       [NUM_QUEUES];
+  tx_carry_t                            carry_nxt     [NUM_QUEUES];
+  logic         [    NCELLS_W-1:0]      open_cells_r  [NUM_QUEUES];
+  logic         [    NCELLS_W-1:0]      open_cells_nxt[NUM_QUEUES];
 
   // Offers and retirement
+  logic         [       LANES-1:0]      offer_r;
+  logic         [       LANES-1:0]      offer_nxt;
   logic         [  NUM_QUEUES-1:0]      list_parity_r;
   logic         [  NUM_QUEUES-1:0]      list_parity_nxt;
   logic         [       LANES-1:0]      lane_bank;
   logic         [  SKID_DEPTH-1:0]      skid_bank_r;
   logic         [  LIST_BANKS-1:0]      list_park_r;
+  logic         [  LIST_BANKS-1:0]      list_park_nxt;
   logic         [  LIST_BANKS-1:0]      park_after    [LANES+1];
+  logic         [       LANES-1:0]      window_last;
+  logic         [       LANES-1:0]      window_bank;
   logic         [       LANES-1:0]      list_clash;
   logic         [       PTR_W-1:0]      offer_index   [     LANES];
-  logic         [       LANES-1:0]      offer;
-  logic         [       LANES-1:0]      done;
+  logic         [      LANE_W-1:0]      port_offset   [     LANES];
+  logic         [       LANES-1:0]      port_done;
+  logic         [       LANES-1:0]      port_retired;
+  logic         [       LANES-1:0]      retire_upto;
+  logic         [         LANES:0]      retire_hot;
   logic         [  TXQ_ADDR_W-1:0]      done_addr     [     LANES];
   logic         [  LANE_CNT_W-1:0]      retires;
+  logic         [  SKID_DEPTH-1:0]      retired;
   tx_ret_t                              ret_r         [     LANES];
   logic         [       LANES-1:0]      ret_valid_r;
 
@@ -107,14 +131,9 @@ module ins_tx_write
   logic         [   TLP_CNT_W-1:0]      tlps_r        [NUM_QUEUES];
   logic         [   TLP_CNT_W-1:0]      tlps_nxt      [NUM_QUEUES];
   logic         [           1:0]      desc_pops_r   [NUM_QUEUES];
-  logic         [  NUM_QUEUES-1:0]      open_r;
-  logic         [  NUM_QUEUES-1:0]      open_nxt;
-  logic         [       LANES-1:0]      lane_in_order;
 
-  // Keep the count in its own register, formed for every number of retired cells, so that
-  // the late retire count only selects it and the offers start from a register
-  assign head_r  = head_pos_r[PTR_W-1:0];
-  assign tail_r  = tail_pos_r[PTR_W-1:0];
+  assign head_r = head_pos_r[PTR_W-1:0];
+  assign tail_r = tail_pos_r[PTR_W-1:0];
 
   // Take every valid cell while ready, in lane order
   always_comb begin
@@ -123,9 +142,9 @@ module ins_tx_write
       posted[v] = posted_r[v];
     end
     for (int l = 0; l < LANES; l++) begin
-      accept[l] = ready_r && i_cell[l].valid;
+      accept[l]     = ready_r && i_cell[l].valid;
       lane_queue[l] = QUEUE_W'(i_cell[l].meta.vc * NUM_CLASSES + i_cell[l].meta.cls);
-      lane_tag[l] = posted[i_cell[l].meta.vc];
+      lane_tag[l]   = posted[i_cell[l].meta.vc];
       if (accept[l] && i_cell[l].first && (i_cell[l].meta.cls == CLS_P)) begin
         posted[i_cell[l].meta.vc] = posted[i_cell[l].meta.vc] + 1'b1;
       end
@@ -134,6 +153,65 @@ module ins_tx_write
       posted_nxt[v] = posted[v];
     end
     pushes = ones_below(accept, LANES);
+    filled = (CNT_W + 1)'(count_r) + (CNT_W + 1)'(pushes);
+  end
+
+  // Give each cell the posted tag and header facts of its TLP's first cell, and its place
+  // in the TLP, so that the queues need no carry of their own across lanes. A lane counts
+  // the earlier lanes of its queue back to the latest first cell among them, and starts
+  // from the queue's open TLP when there is none, so that no lane waits for the one before.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [NCELLS_W-1:0] base;
+      logic [NCELLS_W-1:0] since;
+      logic                found;
+      base  = '0;
+      since = '0;
+      found = 1'b0;
+      lane_carry[l] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (lane_queue[l] == QUEUE_W'(unsigned'(q))) begin
+          base          = open_cells_r[q];
+          lane_carry[l] = carry_r[q];
+        end
+      end
+      for (int k = 0; k < l; k++) begin
+        logic later_first;
+        later_first = 1'b0;
+        for (int j = k + 1; j < l; j++) begin
+          later_first = later_first || (accept[j] && i_cell[j].first &&
+                                        (lane_queue[j] == lane_queue[l]));
+        end
+        if (accept[k] && (lane_queue[k] == lane_queue[l])) begin
+          if (!later_first) begin
+            since = since + 1'b1;
+          end
+          if (i_cell[k].first) begin
+            found         = 1'b1;
+            lane_carry[l] = '{posted_tag: lane_tag[k], info: decode_header(i_cell[k].data)};
+          end
+        end
+      end
+      lane_index[l] = (found ? '0 : base) + since;
+      if (i_cell[l].first) begin
+        lane_index[l] = '0;
+        lane_carry[l] = '{posted_tag: lane_tag[l], info: decode_header(i_cell[l].data)};
+      end
+    end
+  end
+
+  // Keep the open TLP of each queue from its latest cell
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      carry_nxt[q]      = carry_r[q];
+      open_cells_nxt[q] = open_cells_r[q];
+      for (int l = 0; l < LANES; l++) begin
+        if (accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) begin
+          carry_nxt[q]      = lane_carry[l];
+          open_cells_nxt[q] = i_cell[l].last ? '0 : lane_index[l] + 1'b1;
+        end
+      end
+    end
   end
 
   // Offer the four oldest entries, entry i always on write port i mod 4
@@ -142,12 +220,27 @@ module ins_tx_write
       logic [LANE_W-1:0] offset;
       offset         = LANE_W'(unsigned'(p)) - head_r[LANE_W-1:0];
       offer_index[p] = head_r + PTR_W'(offset);
-      offer[p]       = (CNT_W'(offset) < count_r) && !skid_written_r[offer_index[p]];
       o_wr_data[p]   = skid_data_r[offer_index[p]];
     end
   end
 
-  assign o_wr_valid = offer;
+  // Offer from a register, so that the store's bank arbitration starts from flops. A port
+  // next offers its entry again if the entry stays, else the entry four places on, and
+  // only the late retire count chooses between the two.
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      logic [LANE_W-1:0] offset;
+      logic              stays;
+      logic              moves;
+      offset = LANE_W'(unsigned'(p)) - head_r[LANE_W-1:0];
+      stays  = ((CNT_W + 1)'(offset) < filled) && !skid_written_r[offer_index[p]] &&
+               !(offer_r[p] && i_wr_taken[p]);
+      moves  = ((CNT_W + 1)'(offset) + (CNT_W + 1)'(LANES)) < filled;
+      offer_nxt[p] = port_retired[p] ? moves : stays;
+    end
+  end
+
+  assign o_wr_valid = offer_r;
 
   // Give each last cell the cell list bank of its TLP as it arrives. The list lands in the
   // bank of its descriptor place's parity, which alternates with every TLP of its queue,
@@ -155,9 +248,27 @@ module ins_tx_write
   always_comb begin
     list_parity_nxt = list_parity_r;
     for (int l = 0; l < LANES; l++) begin
-      lane_bank[l] = list_parity_nxt[lane_queue[l]];
-      if (accept[l] && i_cell[l].last) begin
-        list_parity_nxt[lane_queue[l]] = !list_parity_nxt[lane_queue[l]];
+      lane_bank[l] = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (lane_queue[l] == QUEUE_W'(unsigned'(q))) begin
+          lane_bank[l] = list_parity_nxt[q];
+          if (accept[l] && i_cell[l].last) begin
+            list_parity_nxt[q] = !list_parity_nxt[q];
+          end
+        end
+      end
+    end
+  end
+
+  // Select the four oldest entries' control bits with the one-hot head, which keeps the
+  // retire decision off the binary head's fan-out to the data multiplexers
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      window_last[k] = 1'b0;
+      window_bank[k] = 1'b0;
+      for (int e = 0; e < SKID_DEPTH; e++) begin
+        window_last[k] = window_last[k] || (head_hot_r[e] && skid_last_r[(e+k)%SKID_DEPTH]);
+        window_bank[k] = window_bank[k] || (head_hot_r[e] && skid_bank_r[(e+k)%SKID_DEPTH]);
       end
     end
   end
@@ -171,88 +282,133 @@ module ins_tx_write
     bank_full     = '0;
     park_after[0] = '0;
     for (int k = 0; k < LANES; k++) begin
-      logic [PTR_W-1:0] entry;
-      logic bank;
-      entry         = head_r + PTR_W'(unsigned'(k));
-      bank          = skid_bank_r[entry];
-      list_clash[k] = skid_last_r[entry] && bank_full[bank];
-      if (skid_last_r[entry]) begin
-        bank_full[bank] = bank_used[bank];
-        bank_used[bank] = 1'b1;
+      list_clash[k] = window_last[k] && bank_full[window_bank[k]];
+      if (window_last[k]) begin
+        bank_full[window_bank[k]] = bank_used[window_bank[k]];
+        bank_used[window_bank[k]] = 1'b1;
       end
       park_after[k+1] = bank_full;
     end
   end
 
-  // Retire the written prefix, taking addresses granted this cycle straight through
+  // Retire the written prefix, taking writes granted this cycle straight through. Each
+  // write port's entry is judged where it stands, so that a grant from the store, which
+  // comes late, only meets an AND of the ports at or ahead of a place.
   always_comb begin
-    logic run;
-    run     = 1'b1;
+    for (int p = 0; p < LANES; p++) begin
+      port_offset[p] = LANE_W'(unsigned'(p)) - head_r[LANE_W-1:0];
+      port_done[p]   = (CNT_W'(port_offset[p]) < count_r) && !list_clash[port_offset[p]] &&
+                       (skid_written_r[offer_index[p]] || (offer_r[p] && i_wr_taken[p]));
+    end
+    for (int k = 0; k < LANES; k++) begin
+      retire_upto[k] = 1'b1;
+      for (int p = 0; p < LANES; p++) begin
+        if (port_offset[p] <= LANE_W'(unsigned'(k))) begin
+          retire_upto[k] = retire_upto[k] && port_done[p];
+        end
+      end
+    end
+    for (int p = 0; p < LANES; p++) begin
+      port_retired[p] = 1'b1;
+      for (int q = 0; q < LANES; q++) begin
+        if (port_offset[q] <= port_offset[p]) begin
+          port_retired[p] = port_retired[p] && port_done[q];
+        end
+      end
+    end
     retires = '0;
     for (int k = 0; k < LANES; k++) begin
-      logic [PTR_W-1:0] entry;
-      entry = head_r + PTR_W'(unsigned'(k));
-      done[k] = (CNT_W'(unsigned'(k)) < count_r) && !list_clash[k] &&
-                (skid_written_r[entry] || (offer[entry[LANE_W-1:0]] && i_wr_taken[entry[LANE_W-1:0]]));
-      done_addr[k] = skid_written_r[entry] ? skid_addr_r[entry] : i_wr_addr[entry[LANE_W-1:0]];
-      run = run && done[k];
-      if (run) begin
-        retires = retires + 1'b1;
+      retires = retires + LANE_CNT_W'(retire_upto[k]);
+    end
+    retire_hot[0] = !retire_upto[0];
+    for (int k = 1; k < LANES; k++) begin
+      retire_hot[k] = retire_upto[k-1] && !retire_upto[k];
+    end
+    retire_hot[LANES] = retire_upto[LANES-1];
+    for (int e = 0; e < SKID_DEPTH; e++) begin
+      retired[e] = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        retired[e] = retired[e] || (head_hot_r[(e-k+SKID_DEPTH)%SKID_DEPTH] && retire_upto[k]);
       end
     end
   end
 
-  assign count_nxt = count_r - CNT_W'(retires) + CNT_W'(pushes);
-
-  // Form the head and the ready for every number of retired cells, then choose, since
-  // the retires come late from the store's bank arbitration
+  // Take the addresses of entries written earlier, or granted this cycle
   always_comb begin
-    for (int k = 0; k < 2 * LANES; k++) begin
-      head_after[k]  = head_pos_r + CNT_W'(k);
-      count_after[k] = count_r + CNT_W'(pushes) - CNT_W'(k);
-      ready_after[k] = (int'(count_r) + int'(pushes) - k) <= SKID_DEPTH - LANES;
+    for (int k = 0; k < LANES; k++) begin
+      logic [PTR_W-1:0] entry;
+      entry        = head_r + PTR_W'(unsigned'(k));
+      done_addr[k] = skid_written_r[entry] ? skid_addr_r[entry] : i_wr_addr[entry[LANE_W-1:0]];
+    end
+  end
+
+  // Form the next head, count, ready and parked banks for every number of retired cells,
+  // then choose by the one-hot retire count, which comes late from the store
+  always_comb begin
+    head_pos_nxt  = '0;
+    head_hot_nxt  = '0;
+    count_sel     = '0;
+    ready_nxt     = 1'b0;
+    list_park_nxt = '0;
+    for (int r = 0; r <= LANES; r++) begin
+      logic [CNT_W-1:0] count_after;
+      logic [SKID_DEPTH-1:0] hot_after;
+      count_after = CNT_W'(filled - (CNT_W + 1)'(r));
+      for (int e = 0; e < SKID_DEPTH; e++) begin
+        hot_after[e] = head_hot_r[(e-r+SKID_DEPTH)%SKID_DEPTH];
+      end
+      head_pos_nxt  = head_pos_nxt | ((head_pos_r + CNT_W'(r)) & {CNT_W{retire_hot[r]}});
+      head_hot_nxt  = head_hot_nxt | (hot_after & {SKID_DEPTH{retire_hot[r]}});
+      count_sel     = count_sel | (count_after & {CNT_W{retire_hot[r]}});
+      ready_nxt     = ready_nxt || (retire_hot[r] && (int'(filled) - r <= SKID_DEPTH - LANES));
+      list_park_nxt = list_park_nxt | (park_after[r] & {LIST_BANKS{retire_hot[r]}});
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_pos_r     <= '0;
+      head_hot_r     <= SKID_DEPTH'(1);
       tail_pos_r     <= '0;
       count_r        <= '0;
       ready_r        <= 1'b0;
+      offer_r        <= '0;
       skid_written_r <= '0;
       list_parity_r  <= '0;
       list_park_r    <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= '0;
       end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        carry_r[q]      <= '0;
+        open_cells_r[q] <= '0;
+      end
       ret_valid_r    <= '0;
     end else begin
       logic [SKID_DEPTH-1:0] written;
       written = skid_written_r;
       for (int p = 0; p < LANES; p++) begin
-        if (offer[p] && i_wr_taken[p]) begin
+        if (offer_r[p] && i_wr_taken[p]) begin
           written[offer_index[p]] = 1'b1;
         end
       end
-      for (int k = 0; k < LANES; k++) begin
-        if (k < int'(retires)) begin
-          written[head_r+PTR_W'(unsigned'(k))] = 1'b0;
-        end
-      end
-      skid_written_r <= written;
+      skid_written_r <= written & ~retired;
       list_parity_r  <= list_parity_nxt;
-      list_park_r    <= park_after[retires];
-      head_pos_r     <= head_after[retires];
-      count_r        <= count_after[retires];
+      list_park_r    <= list_park_nxt;
+      head_pos_r     <= head_pos_nxt;
+      head_hot_r     <= head_hot_nxt;
+      count_r        <= count_sel;
       tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
-      ready_r        <= ready_after[retires];
+      ready_r        <= ready_nxt;
+      offer_r        <= offer_nxt;
       for (int v = 0; v < NUM_VCS; v++) begin
         posted_r[v] <= posted_nxt[v];
       end
-      for (int k = 0; k < LANES; k++) begin
-        ret_valid_r[k] <= (k < int'(retires));
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        carry_r[q]      <= carry_nxt[q];
+        open_cells_r[q] <= open_cells_nxt[q];
       end
+      ret_valid_r    <= retire_upto;
     end
   end
 
@@ -269,11 +425,12 @@ module ins_tx_write
         skid_bank_r[slot]  <= lane_bank[l];
         skid_meta_r[slot]  <= i_cell[l].meta;
         skid_data_r[slot]  <= i_cell[l].data;
-        skid_tag_r[slot]   <= lane_tag[l];
+        skid_carry_r[slot] <= lane_carry[l];
+        skid_index_r[slot] <= lane_index[l];
       end
     end
     for (int p = 0; p < LANES; p++) begin
-      if (offer[p] && i_wr_taken[p]) begin
+      if (offer_r[p] && i_wr_taken[p]) begin
         skid_addr_r[offer_index[p]] <= i_wr_addr[p];
       end
     end
@@ -295,7 +452,7 @@ module ins_tx_write
     end
   end
 
-  // Register the retired cells with the header facts of first cells
+  // Register the retired cells with their TLP's tag and header facts
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       logic [PTR_W-1:0] entry;
@@ -304,10 +461,12 @@ module ins_tx_write
       ret_r[k].first      <= skid_first_r[entry];
       ret_r[k].last       <= skid_last_r[entry];
       ret_r[k].stale      <= skid_stale_r[entry] || i_link_fall;
+      ret_r[k].bank       <= skid_bank_r[entry];
+      ret_r[k].index      <= skid_index_r[entry];
       ret_r[k].meta       <= skid_meta_r[entry];
       ret_r[k].addr       <= done_addr[k];
-      ret_r[k].posted_tag <= skid_tag_r[entry];
-      ret_r[k].info       <= decode_header(skid_data_r[entry]);
+      ret_r[k].posted_tag <= skid_carry_r[entry].posted_tag;
+      ret_r[k].info       <= skid_carry_r[entry].info;
     end
   end
 
@@ -385,31 +544,10 @@ module ins_tx_write
     end
   end
 
-  // Track the open TLP of each queue for the arrival checks
-  always_comb begin
-    open_nxt = open_r;
-    for (int l = 0; l < LANES; l++) begin
-      lane_in_order[l] = 1'b1;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) begin
-          lane_in_order[l] = (i_cell[l].first == !open_nxt[q]);
-          open_nxt[q]      = !i_cell[l].last;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= '0;
-    end else begin
-      open_r <= open_nxt;
-    end
-  end
-
 `ifndef SYNTHESIS
   a_skid_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_nxt) <= SKID_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(filled) - int'(retires) <= SKID_DEPTH);
   a_retire_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) CNT_W'(retires) <= count_r);
   a_total_in_queue :
@@ -424,13 +562,51 @@ module ins_tx_write
     a_tlps_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(tlps_r[q]) <= TXQ_DESC_DEPTH);
   end
+  // The cells of TLPs of one queue arrive one TLP after another
+  logic [LANES-1:0] lane_in_order;
+  always_comb begin
+    logic [NUM_QUEUES-1:0] open;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      open[q] = (open_cells_r[q] != '0);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      lane_in_order[l] = 1'b1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (accept[l] && (lane_queue[l] == QUEUE_W'(unsigned'(q)))) begin
+          lane_in_order[l] = (i_cell[l].first == !open[q]);
+          open[q]          = !i_cell[l].last;
+        end
+      end
+    end
+  end
   for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
     a_taken_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_taken[l] |-> o_wr_valid[l]);
-    // The cells of TLPs of one queue arrive one TLP after another
     a_queue_contiguous :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_in_order[l]);
   end
+  // The registered offer and the one-hot head follow the head, count and written bits
+  logic [LANES-1:0] offer_now;
+  logic [SKID_DEPTH-1:0] written_allowed;
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      logic [LANE_W-1:0] offset;
+      offset       = LANE_W'(unsigned'(p)) - head_r[LANE_W-1:0];
+      offer_now[p] = (CNT_W'(offset) < count_r) && !skid_written_r[offer_index[p]];
+    end
+    written_allowed = '0;
+    for (int k = 0; k < LANES; k++) begin
+      if (CNT_W'(unsigned'(k)) < count_r) begin
+        written_allowed[head_r+PTR_W'(unsigned'(k))] = 1'b1;
+      end
+    end
+  end
+  a_offer_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_r == offer_now);
+  a_head_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_hot_r == (SKID_DEPTH'(1) << head_r));
+  a_written_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (skid_written_r & ~written_allowed) == '0);
   a_cell_ready_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && (int'(count_r) <= SKID_DEPTH - LANES) |-> o_cell_ready);
