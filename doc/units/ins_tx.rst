@@ -85,10 +85,13 @@ rules:
 Taken cells enter an eight-entry skid. Entry i is always offered on write port
 i mod 4 of the store, and the four oldest entries are offered in every cycle.
 A write that waits stays on its port with the same data until the store takes
-it. Entries leave the skid in arrival order, only once they and every older
-entry have been written. Each leaving cell is registered with its store
+it. The offers come from a register, so the store's bank arbitration starts
+from flops. Entries leave the skid in arrival order, only once they and every
+older entry have been written. Each leaving cell is registered with its store
 address, and in the next cycle its address is added to its queue's open cell
-list. The last cell of a TLP pushes the TLP's descriptor and writes its cell
+list. As a cell is taken it is given its place in its TLP and the posted tag
+and header facts of the TLP's first cell, so the queues need to carry nothing
+from one lane to the next. The last cell of a TLP pushes the TLP's descriptor and writes its cell
 list (see below).
 
 A last cell also leaves the skid only when the cell list bank of its TLP has
@@ -108,6 +111,8 @@ completion.
 
 Each queue keeps one descriptor per TLP, in RAM wrappers with four banks by
 list place so that four TLPs can be appended and four read in a cycle. The
+next four places fall one in each bank, so each bank's row comes from the
+write pointer alone. The
 descriptor holds what the pick reads: the RO bit, the cell count, the data
 credits taken from the header and the posted tag described under ordering.
 Only the posted queues hold the source port and the INTx and PME_TO_Ack
@@ -129,10 +134,10 @@ cycle have places of different parity, and TLPs of different queues that meet
 on a bank are parked or held in the skid as described above.
 
 The 20 descriptors take five entries in each of the four banks, so list
-places wrap at 20 and not at a power of two. The read addresses of a bank
-never reach its three unused codes, which synthesis reports as a possible read
-past the end of the array. The output window's twelve places give the same
-report.
+places wrap at 20 and not at a power of two. The RAM wrapper reads such a
+table through a view padded with zeros to eight words. The output window's
+twelve places and the nine addresses of a cell list are read the same way, so
+no read can pass the end of an array.
 
 Picking TLPs
 ------------
@@ -385,10 +390,13 @@ change of ``i_cfg`` takes effect one cycle later. ``o_tx_valid`` also follows
 Assertions
 ----------
 
-==================== =================================================
+==================== ============================================================
 Label                Property
-==================== =================================================
+==================== ============================================================
 a_skid_no_overflow   The write skid never holds more than eight cells
+a_offer_register     The registered offers are the held entries not yet written
+a_head_one_hot       The one-hot head matches the skid's head
+a_written_in_window  Only held entries among the four oldest are marked written
 a_retire_written     Only skid entries that are held leave it
 a_taken_offered      The store takes only offered writes
 a_queue_contiguous   A queue's cells come one TLP after another
@@ -397,6 +405,7 @@ a_cap_kept           No queue holds more cells than its cap
 a_tlps_kept          No queue has more TLPs than descriptors
 a_total_in_queue     All queues together hold at most 512 cells
 a_pair_from_queue    A pair is only picked from a queue
+a_charge_of_pick     A queue pick charges its own VC and class
 a_pop_head           Only a marked or discarded head leaves a queue
 a_ur_stable          ``o_ur`` holds its entry until taken
 a_local_cfg_stable   A local TLP is held until taken
@@ -406,6 +415,7 @@ a_ur_no_overflow     The UR queue is never pushed when full
 a_tx_hold            A beat not taken stays on ``o_tx_data``
 a_data_after_grant   Read data only follows a granted read
 a_list_bank_room     No more cell lists reach a bank than it writes and parks
+a_list_bank_parity   The bank given at arrival is the parity of the list's place
 a_list_of_job        A pick fetches with the cell lists last read for it
 a_list_read_kept     A picked place is not written again in the cycle of its read
 a_desc_no_overflow   A queue's descriptor list never overflows
@@ -413,7 +423,7 @@ a_met_in_queue       Marked descriptors are queued descriptors
 a_walk_position      The walk position is the head plus the marked count
 a_stale_in_queue     Descriptors marked for discard are queued
 a_round_on_turn_off  A PME_TO_Ack round opens only on ``i_pme_turn_off``
-==================== =================================================
+==================== ============================================================
 
 Verification
 ------------
@@ -543,15 +553,15 @@ Limitations
   different queues take two cycles.
 * The VC weights count TLPs, not bytes.
 * The virtual INTx wires are kept across link falls of the upstream port.
-* The unit holds 14,321 flop bits against its share of 10,000 and meets
-  2.5 ns with 13.5 ps to spare on the path from the write skid's head to its
-  count (``make synth-unit UNIT=ins_tx``). The rest is held by pipelines and
+* The unit holds 14,453 flop bits against its share of 10,000 and meets
+  2.5 ns with 179.3 ps to spare, on the path from the credit balances through
+  the pick to a queue's descriptor count (``make synth-unit UNIT=ins_tx``). The rest is held by pipelines and
   by tables below the macro size: the descriptor lists of the six queues
   with their read and bypass registers and counters
   (3,540), the output window (3,072 bits of cells and 372 of place fields),
-  the write skid (2,048 bits of cells and about 350 of fields), the output
+  the write skid (2,048 bits of cells and about 450 of fields), the output
   register (1,024), the local holding registers and the pick stage's local
-  cell (782), the open cell list stages and the parked lists (616), the
+  cell (782), the open cell list stages and the parked lists (630), the
   store's free map and bank state (816) and the UR queue (268).
 * The window has 12 cell places, which gives 0.300 TLPs a cycle of 256-byte
   writes against the 0.281 of line rate, a margin of 7%.
