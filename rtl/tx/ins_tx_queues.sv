@@ -254,9 +254,13 @@ module ins_tx_queues
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (addr_push[q][l]) begin
-          lane_list_index[l]  = place_index[q][lasts_before];
-          lane_list_parity[l] = place_parity[q][lasts_before];
-          lane_list_we[l]     = desc_push[q][l];
+          for (int k = 0; k < LANES; k++) begin
+            if (lasts_before == LANE_W'(unsigned'(k))) begin
+              lane_list_index[l]  = place_index[q][k];
+              lane_list_parity[l] = place_parity[q][k];
+            end
+          end
+          lane_list_we[l] = desc_push[q][l];
         end
       end
       lane_list_bank[l] = i_ret[l].bank;
