@@ -121,7 +121,6 @@ package ins_tx_pkg;
   // TLP, its cell list bank, and the posted tag and header facts of its TLP
   typedef struct packed {
     logic                  valid;
-    logic                  first;
     logic                  last;
     logic                  stale;
     logic                  bank;

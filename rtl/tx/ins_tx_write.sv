@@ -64,7 +64,6 @@ module ins_tx_write
   } tx_carry_t;
 
   // Skid entries
-  logic         [  SKID_DEPTH-1:0]      skid_first_r;
   logic         [  SKID_DEPTH-1:0]      skid_last_r;
   logic         [  SKID_DEPTH-1:0]      skid_stale_r;
   logic         [  SKID_DEPTH-1:0]      skid_written_r;
@@ -80,7 +79,7 @@ module ins_tx_write
   logic         [  SKID_DEPTH-1:0]      head_hot_r;
   logic         [  SKID_DEPTH-1:0]      head_hot_nxt;
   logic         [       CNT_W-1:0]      count_r;
-  logic         [       CNT_W-1:0]      count_sel;
+  logic         [       CNT_W-1:0]      count_nxt;
   logic         [       CNT_W-1:0]      head_pos_nxt;
   logic         [     CNT_W+1-1:0]      filled;
   logic                                 ready_r;
@@ -347,7 +346,7 @@ module ins_tx_write
   always_comb begin
     head_pos_nxt  = '0;
     head_hot_nxt  = '0;
-    count_sel     = '0;
+    count_nxt     = '0;
     ready_nxt     = 1'b0;
     list_park_nxt = '0;
     for (int r = 0; r <= LANES; r++) begin
@@ -359,7 +358,7 @@ module ins_tx_write
       end
       head_pos_nxt  = head_pos_nxt | ((head_pos_r + CNT_W'(r)) & {CNT_W{retire_hot[r]}});
       head_hot_nxt  = head_hot_nxt | (hot_after & {SKID_DEPTH{retire_hot[r]}});
-      count_sel     = count_sel | (count_after & {CNT_W{retire_hot[r]}});
+      count_nxt     = count_nxt | (count_after & {CNT_W{retire_hot[r]}});
       ready_nxt     = ready_nxt || (retire_hot[r] && (int'(filled) - r <= SKID_DEPTH - LANES));
       list_park_nxt = list_park_nxt | (park_after[r] & {LIST_BANKS{retire_hot[r]}});
     end
@@ -397,7 +396,7 @@ module ins_tx_write
       list_park_r    <= list_park_nxt;
       head_pos_r     <= head_pos_nxt;
       head_hot_r     <= head_hot_nxt;
-      count_r        <= count_sel;
+      count_r        <= count_nxt;
       tail_pos_r     <= tail_pos_r + CNT_W'(pushes);
       ready_r        <= ready_nxt;
       offer_r        <= offer_nxt;
@@ -420,7 +419,6 @@ module ins_tx_write
       if (accept[l]) begin
         logic [PTR_W-1:0] slot;
         slot               = tail_r + PTR_W'(ones_below(accept, l));
-        skid_first_r[slot] <= i_cell[l].first;
         skid_last_r[slot]  <= i_cell[l].last;
         skid_bank_r[slot]  <= lane_bank[l];
         skid_meta_r[slot]  <= i_cell[l].meta;
@@ -458,7 +456,6 @@ module ins_tx_write
       logic [PTR_W-1:0] entry;
       entry                = head_r + PTR_W'(unsigned'(k));
       ret_r[k].valid      <= 1'b0;
-      ret_r[k].first      <= skid_first_r[entry];
       ret_r[k].last       <= skid_last_r[entry];
       ret_r[k].stale      <= skid_stale_r[entry] || i_link_fall;
       ret_r[k].bank       <= skid_bank_r[entry];
