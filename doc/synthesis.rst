@@ -60,7 +60,9 @@ added over its macros. The total line gives the same figures for the whole
 design. Both targets fail when the log lacks a result line, or ``units.rpt``
 lacks a unit's line or the totals with these figures. ``make synth`` also
 fails without the line that gives the worst slack of the paths from
-``i_rst_n`` and of those from the reset tree's registers.
+``i_rst_n`` and of those from the reset tree's registers. After printing
+these lines, both targets fail when the worst setup slack of the log is
+negative or missing.
 
 In ``make synth`` a timing report limited to the cells of one unit took
 about three minutes at full size, so the worst slack of each unit is
@@ -500,16 +502,75 @@ Layout
 
 The layout runs at 4 ports and 2 planes under the stock OpenROAD flow on the
 asap7 platform, with the settings in ``syn/config.mk`` and the constraints in
-``syn/ins_switch.sdc``. At that size the whole switch has about 2.1 million
-cells, far more than one layout run can take, so ``make pnr`` lays out each
-unit as its own top from the same config and SDC. ``make pnr-<module>`` lays
-out one unit, and ``PNR_UNITS`` narrows the list that ``make pnr`` takes (all
-ten units by default). Each unit is first synthesized alone with the
-parameters that ``VERILOG_TOP_PARAMS`` gives for it, and the netlist is
-handed to the flow as ``SYNTH_NETLIST_FILES``, so the flow's own synthesis
-step is skipped. Everything goes to ``build/pnr/<module>/``. ``PNR_STAGE``
-selects the last stage (``finish`` by default, ``grt`` stops after global
-routing), and ``PNR_CORES`` the cores (2 by default).
+``syn/ins_switch.sdc``. A block of more than 40,000 cells may be laid out unit
+by unit, and at that size the whole switch has about 2.1 million cells, so
+``make pnr`` lays out each unit as its own top from the same config and SDC.
+``PNR_UNITS`` narrows the list that ``make pnr`` takes (all ten units by
+default), and ``make pnr-<module>`` lays out and checks one unit. Each unit is
+first synthesized alone with the parameters that ``VERILOG_TOP_PARAMS`` gives
+for it, and the netlist is handed to the flow as ``SYNTH_NETLIST_FILES``, so
+the flow's own synthesis step is skipped. Everything goes to
+``build/pnr/<module>/``. ``PNR_STAGE`` selects the last stage of the flow
+(``finish`` by default). With ``grt``, which stops after global routing, the
+check that follows fails, because there is no routed layout to judge.
+
+``make pnr-<module>`` runs four steps, and each step runs on whatever the
+one before it left, so that every figure of a failing unit is still
+reported:
+
+#. Synthesis at the layout size, logged in ``netlist/synth.log``.
+#. The flow through ``PNR_STAGE``, logged in ``flow.log``. The unit's results,
+   logs and reports of an earlier run are removed first, so that a flow that
+   stops early leaves no older layout to be judged.
+#. The sign-off check. ``syn/signoff.tcl`` times the routed design in the
+   router, from ``6_final.odb`` with the parasitics that the flow extracted
+   into ``6_final.spef``, once at WC and once at BC (logs in ``signoff/``).
+   Each run links the libraries of its own corner alone, for the reason given
+   under known issues. The figures go to ``signoff.rpt``.
+#. The equivalence proof of ``6_final.v`` with ``make equiv-routed
+   UNIT=<module>``, logged in ``equiv.log``. It runs whenever the flow wrote
+   that netlist, and only exit 0 passes.
+
+The target fails unless every line of ``signoff.rpt`` is present and passes:
+
+================ ============================================================
+Line             Passes when
+================ ============================================================
+``layout``       ``6_final.odb``, ``.sdc``, ``.spef`` and ``.v`` exist
+``flow``         the flow exited with 0
+``cells``        always, when present (cells other than fillers, with tap
+                 cells and macros)
+``unrouted``     no signal net of two or more pins is without wires, and the
+                 router's own check finds the design routed
+``drc``          the route metrics count no violation after detailed routing,
+                 and ``5_route_drc.rpt`` lists as many as they count
+``setup WC``,    the worst slack over every timed endpoint at that corner is
+``hold WC``,     zero or more. The line also names the worst endpoint and the
+``setup BC``,    number of endpoints timed, and both corners must time as
+``hold BC``      many endpoints.
+``equivalence``  the proof of the routed netlist exits with 0
+``result``       every line above is present and passes
+================ ============================================================
+
+A figure that is missing or can't be read fails its line, and so does a
+timing run that stops before its last line. ``make signoff UNIT=<module>``
+runs the check alone on the finished layout in ``build/pnr/<module>/``,
+without the flow and the proof.
+
+``make pnr`` takes every unit of ``PNR_UNITS`` as ``make -k`` would, so that
+a failing unit does not stop the others, and starts the longest layouts
+first. It then runs the top-level netlist test that ``PNR_NETLIST_CHECK``
+names (``netlist-top``), and prints one table with each unit's cells, slacks,
+DRC violations, unrouted nets, proof and result. It fails when a unit fails
+or lacks a figure, when the netlist test fails, and when no netlist test is
+named. ``PNR_JOBS`` units (3) are laid out at once, and they share
+``PNR_CORES`` (all cores by default), so each unit gets ``PNR_CORES /
+PNR_JOBS`` cores (2 on 8 cores) for its flow, synthesis and proof. Detailed
+routing peaked at about 4 GB for a unit of 160,000 cells and 5 GB for one of
+600,000 instances, so three units and their proofs fit in 24 GB. Under
+``make pnr`` the output of each step goes to its log alone. ``make
+pnr-<module>`` takes all ``PNR_CORES`` itself and also shows the flow's and
+the synthesis tool's output.
 
 ======================== =================================================
 Setting                  Value
@@ -629,9 +690,18 @@ routed netlist of ``ins_tx`` has been proved equal only with such values
 allowed to match anything, and its proof without ``dont_care`` ends with no
 answer.
 
-The fast-corner library has no A-to-Y timing arcs for ``XOR2x1``,
-``XOR2x2`` and ``XNOR2x2``, and the timing tool passes such cells by, so hold
-through them is not timed at BC in the layouts above.
+The flow times both corners in one session, in which every cell is linked to
+its WC library and the BC library's timing groups are matched to the groups
+of that cell. The BC library of the flow
+(``asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120``, a link to the file dated 250407)
+gives the ``XOR2`` and ``XNOR2`` cells an unconditional timing group from each
+input to ``Y`` beside the two conditional ones, and the WC library has only
+the conditional ones. The unconditional groups are dropped at BC, so the
+flow's repairs and its own BC figures time these cells through their
+conditional groups alone, while the cells themselves are timed at both
+corners. On the layout of ``ins_seq``, timing with the BC library alone gave
+the same worst slacks, and less slack on some paths through these cells. The
+sign-off check times each corner in a session of its own for this reason.
 
 The following sign-off steps have not been run: the layout of ``ins_seq``
 past global routing and of ``ins_bal``, ``ins_reseq`` and ``ins_ibuf`` at

@@ -43,13 +43,14 @@ The ports, registers and behaviour at the boundary are specified in `doc/interfa
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/table.csv`, each run against its test |
 | `make coverage` | Line, branch and cover point counts that the Verilator runs of `make test` leave, against 90% and every cover point reached or waived |
 | `make perf` | The long top-level measurement runs and the full-size runs of the other modules, outside CI (`make build/perf/top/tb.test_perf/<test>.ok` for one) |
-| `make synth-unit UNIT=<module>` | Synthesis of one unit alone at full size, slow corner, with flop bits and worst slack |
-| `make synth` | Synthesis and timing of the whole full-size design, each unit built once and instanced |
+| `make synth-unit UNIT=<module>` | Synthesis of one unit alone at full size, slow corner, with flop bits and worst slack. It fails on negative slack |
+| `make synth` | Synthesis and timing of the whole full-size design, each unit built once and instanced. It fails on negative slack |
 | `make equiv UNIT=<module>` | Equivalence of one unit's netlist with its RTL |
 | `make equiv-routed UNIT=<module>` | Equivalence of one unit's routed netlist from `make pnr` with its RTL at the layout size |
 | `make mutant-equiv ID=<row> [MODULE=<module>]` | Equivalence proof of one surviving test bug, of its whole unit or of the parameterless module that holds its line |
 | `make netlist-sim UNIT=<module> TEST=<unit>` | A unit test on that unit's netlist, started from X |
-| `make pnr` | Synthesis and layout at 4 ports and 2 planes under the OpenROAD flow scripts, each unit as its own top (`make pnr-<module>` for one) |
+| `make pnr` | Synthesis, layout, sign-off check and routed-netlist proof of every unit at 4 ports and 2 planes under the OpenROAD flow scripts, each unit as its own top and three at a time, then the top-level netlist test and a table of every unit's figures. It fails when any unit misses a figure or fails one (`make pnr-<module>` for one unit) |
+| `make signoff UNIT=<module>` | The sign-off check alone on one unit's finished layout: every net routed, no router DRC violation, and no negative setup or hold slack at WC and at BC |
 | `make model` | Murphi models of the reservation and release protocol |
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python packages in `dv/requirements.txt` and runs `make lint`, `make test`, `make elab`, `make mutants`, `make formal` and `make coverage`. The tools that run each step, and their versions, are listed in `tools/README.rst`.
@@ -117,7 +118,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - A forwarded PME_TO_Ack taken at the upstream port in the cycle in which the upstream link falls still marks its source port as answered. The fall clears the round's members, so this matters only when a PME_Turn_Off follows at once, and no test covers it. The output unit's gates at a link fall on link-credit charges and on the collapsed INTx wires have no test of their own.
 - The reorder buffer samples one request per egress a cycle for congestion notices, and may pick a TLP that the switch made itself, which the congestion unit then drops, so another request arriving for that egress in that cycle is not sampled. A switch-made TLP is compared with the bridge IDs at the time it is sampled, so one in flight while bus numbers are reprogrammed can still be sampled.
 - The receive unit consumes an ID-routed TLP as addressed to the upstream bridge only at device 0, while the bridge's own ID uses its captured device number. Standard enumeration captures device 0, so only a Type 0 write with another device number exposes this.
-- Layout and sign-off are incomplete. Six units are laid out at 4 ports (`ins_tx`, `ins_cong` and `ins_mgmt` on their current RTL, `ins_plane`, `ins_cfg` and `ins_rx` at 421e1de). `ins_seq` was taken only to global routing, and `ins_bal`, `ins_reseq` and `ins_ibuf` have not been laid out. The routed netlist of `ins_tx` was proved equal only with the reference's unknown values (reads past the end of arrays whose size is not a power of two) as don't care, and the proof without that ended with no answer. The routed netlists of `ins_plane`, `ins_cfg` and `ins_rx` were not checked, and no top-level test ran on a netlist. The fast-corner library gives no A-to-Y arcs for XOR2x1, XOR2x2 and XNOR2x2, so paths through those cells were not timed for hold at BC.
+- Layout and sign-off are incomplete. Six units are laid out at 4 ports (`ins_tx`, `ins_cong` and `ins_mgmt` on their current RTL, `ins_plane`, `ins_cfg` and `ins_rx` at 421e1de). `ins_seq` was taken only to global routing, and `ins_bal`, `ins_reseq` and `ins_ibuf` have not been laid out. The routed netlist of `ins_tx` was proved equal only with the reference's unknown values (reads past the end of arrays whose size is not a power of two) as don't care, and the proof without that ended with no answer. The routed netlists of `ins_plane`, `ins_cfg` and `ins_rx` were not checked, and no top-level test ran on a netlist. The flow times both corners in one session and drops, at BC, the fast library's unconditional input-to-output groups of the XOR2 and XNOR2 cells, which the slow library lacks, so its own BC figures and repairs see only their conditional groups. The sign-off check of `make pnr` times each corner alone.
 - `make perf` was not run whole on this revision. Of its runs, the full-size modules `test_enum`, `test_resets`, `test_stats`, `test_events` and `test_corners` were not run at full size, and run at 4 ports in `make test`.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
