@@ -589,7 +589,8 @@ Setting                  Value
                          thousands of ports (2,415 for ``ins_cong``)
 ``POST_CTS_TCL``         ``syn/post_cts.tcl``, a second hold repair that
                          may add buffers up to 60 % of the cells
-``HOLD_SLACK_MARGIN``    0, and 20 ps for ``ins_tx``
+``HOLD_SLACK_MARGIN``    0, and 20 ps for ``ins_tx``, 10 ps for ``ins_cfg``
+                         and ``ins_seq``
 ======================== =================================================
 
 A unit's own settings, where it has any, are in ``syn/<module>.mk``, which
@@ -608,72 +609,62 @@ global routing, aim at ``HOLD_SLACK_MARGIN`` above zero. ``ins_tx`` needs
 the slack that the repair gained, and nothing repairs hold after detailed
 routing.
 
-Six units were laid out through ``finish``. ``ins_plane`` and ``ins_cfg``
-were laid out with
-``make pnr PNR_UNITS="ins_cong ins_plane ins_mgmt ins_cfg" PNR_CORES=2`` and
-``ins_rx`` with ``make pnr-ins_rx PNR_CORES=2`` at commit 421e1de (16 minutes
-and 5 minutes on 2 cores), on the RTL before the last unit changes.
-``ins_cong`` was laid out again with ``make pnr-ins_cong PNR_CORES=2`` at
-commit 2dedfb5 and ``ins_mgmt`` with ``make pnr-ins_mgmt PNR_CORES=2`` at
-commit e2f124a, each in under two minutes on 2 cores. ``ins_tx`` was laid out
-through ``finish`` with ``make pnr-ins_tx PNR_CORES=4`` at commit 9e68a61
-(11 minutes on 4 cores, synthesis included), on its current RTL.
+The units were laid out one at a time with ``make pnr-<module> PNR_CORES=2``
+on the commits given below, each in 3 to 20 minutes on 2 cores, synthesis
+included. ``make pnr`` over all units has not been run on this revision, so
+no unit below comes from one run of it. The figures of ``ins_rx``, ``ins_cfg``,
+``ins_cong``, ``ins_mgmt``, ``ins_seq``, ``ins_bal`` and ``ins_plane`` were
+timed at each corner alone, as the sign-off check does, and the first five
+come from the check's own ``signoff.rpt``.
 
-============= ========== ============ ========== ========= ========= =======
-Unit          Synthesis  Cells after  Setup      Hold      Router    GDS
-at 4 ports    cells      layout       slack      slack     DRC
-============= ========== ============ ========== ========= ========= =======
-``ins_cong``  4,940      8,151        +1,194.7   +6.8      0         written
-``ins_plane`` 11,383     27,239       +856.4     +7.8      0         written
-``ins_mgmt``  14,825     26,773       +562.3     +5.9      0         written
-``ins_cfg``   16,293     36,889       +823.2     +0.1      0         written
-``ins_rx``    17,684     36,950       +389.8     +4.2      0         written
-``ins_tx``    93,479     164,718      +246.7     +6.1      0         written
-============= ========== ============ ========== ========= ========= =======
+============= ======= ============ ========== ========= ========== ========= ===== ========
+Unit          Commit  Cells after  Setup WC   Hold WC   Setup BC   Hold BC   DRC   Proof
+at 4 ports            layout
+============= ======= ============ ========== ========= ========== ========= ===== ========
+``ins_cong``  ba1d8dd 8,151        +1,194.7   +52.0     +1,407.6   +6.8      0     equal
+``ins_mgmt``  ba1d8dd 26,773       +562.3     +69.2     +1,249.2   +5.9      0     equal
+``ins_rx``    ba1d8dd 37,068       +404.3     +70.6     +1,227.3   +5.2      0     equal
+``ins_cfg``   ba1d8dd 38,457       +843.9     +71.0     +1,164.1   +6.0      0     equal
+``ins_seq``   8c3b217 63,983       +785.3     +58.1     +1,383.2   +2.2      0     equal
+``ins_plane`` a49f1c6 27,054       +797.3     +62.0     +1,150.1   +4.7      0     equal
+``ins_bal``   4cc4bab 144,047      +742.3     +61.3     +1,412.2   +3.5      0     equal
+============= ======= ============ ========== ========= ========== ========= ===== ========
 
-Slacks are in picoseconds, the worst over the WC and BC corners in the flow's
-final report after detailed routing. The cells after layout are standard
-cells without fill, most of the growth being hold buffers (13,730 in
-``ins_rx`` and about 48,000 of the 58,564 repair buffers in ``ins_tx``). The
-cells of ``ins_tx`` include 8,185 tap cells and its 16 RAM macros (8
-``fakeram7_64x256`` and 8 ``fakeregfile_32x46``). Every unit routed with no
-DRC violation and no antenna violation. ``ins_cfg`` holds hold by only
-0.1 ps. ``ins_tx`` was synthesized at this size with -1.7 ps and meets setup
-after layout with +246.7 ps, on a die of 299 um by 299 um.
+Slacks are in picoseconds. The cells after layout are standard cells without
+fill, most of the growth being hold buffers. Every unit above routed with no
+unrouted net and no antenna violation, and its routed netlist was proved
+equal to its RTL at the layout size by ``make equiv-routed`` (exit 0, registers
+free, without ``dont_care``).
 
-The routed netlists of ``ins_cong`` from the run at 2dedfb5 and of
-``ins_mgmt`` from the run at e2f124a were proved equal to their RTL at 4 ports
-and 2 planes by ``make equiv-routed UNIT=<module>``, with registers free and
-the RTL taken from whatever power-up state serves. The routed netlist of
-``ins_tx`` (``6_final.v``, which holds no fill or tap cells) was proved equal
-to its RTL at 4 ports with
-``make equiv-routed UNIT=ins_tx EQUIV_GOLDEN_X=dont_care``, at commit 4e9805a, on the same RTL,
-in 139 seconds of proof, with registers free and the 16 macros compared at their pins. That
-proof says less, because an unknown value of the reference may match any value
-of the netlist. Such values come from reads past the end of arrays whose size
-is not a power of two, such as the 12-place output window. The same proof
-without ``dont_care`` (``make equiv-routed UNIT=ins_tx``) ended after 18
-minutes with no answer, which fails.
-
-``ins_seq`` (34,463 cells, synthesized alone at this size with -213.9 ps)
-was taken to global routing with
-``make pnr-ins_seq PNR_STAGE=grt PNR_CORES=2`` at 421e1de (11 minutes
-23 seconds). After global routing it shows +618.2 ps of setup and +0.8 ps of
-hold slack on estimated wires, but the global router left an overflow of 468
-tracks (2,565 before its last passes), so its layout is congested and has not
-been routed in detail. The flow's hold repair also stopped at its buffer
-limit after the clock tree (13,441 buffers, -468.8 ps left) before the second
-repair. The other units have not been laid out: ``ins_bal`` (96,721 cells at
-this size), ``ins_reseq`` (151,611) and ``ins_ibuf`` (160,458). The routed
-netlists of ``ins_plane``, ``ins_cfg`` and ``ins_rx`` have not been through the
-equivalence check, and no top-level test has run on a synthesized netlist.
+Three units do not pass yet. ``ins_ibuf``, with its macros placed by
+``syn/ins_ibuf_macros.tcl`` and the settings of ``syn/ins_ibuf.mk``, routed
+with 53 DRC violations (13 shorts, 14 metal spacing, 13 end-of-line spacing,
+11 cut spacing and 2 end-of-line keep-out, all on M4 to M5 and their vias near
+macro pins), against 2,562 and unrouted nets with the macro placer's
+placement. ``ins_tx`` was laid out on its registered retire and descriptor
+writes at an earlier commit of the same change (setup +371.3 ps and hold
++14.9 ps in the flow's figures, the routed netlist proved equal without
+``dont_care``), but not on its last commits, which changed its cell lists
+again. ``ins_reseq`` routed with no DRC violation on the RTL of b2e8c95, with
+setup +208.5 ps and hold +0.8 ps in the flow's figures, but neither the
+sign-off check nor the proof of its routed netlist has run on it. The
+top-level netlist test that ``make pnr`` runs last (``netlist-top``) does not
+exist yet, so ``make pnr`` fails at that step as well.
 
 Known issues
 ------------
 
-The whole switch missed 2.5 ns by 146.9 ps at full size at 6048851, and has
-not been synthesized at full size since this revision's storage changes. The
-reorder buffer misses alone by 128.2 ps on its release copy's read choice.
+``make synth`` of the whole switch at full size misses 2.5 ns by 198.5 ps at
+8c3b217 (12,058,387 cells, 1,775,834 flop bits, 2,688 RAM macros), and fails.
+The failing ends are in the output unit (-198.5 ps, 3,664 ends, from its
+scheduler's link-credit charge ``u_sched.charge_data_r`` into the class
+queues' heads and the INTx wire state) and in the reorder buffer (-68.5 ps,
+576 ends, from the release copy's read pointer and the eligibility state into
+the copy window and the release lanes). The output unit meets alone at full
+size with +179.3 ps, and the reorder buffer met in the whole switch with
++0.4 ps on the same RTL one run earlier, so the figures of a unit in the
+whole switch move by about 0.1 ns to 0.4 ns from its figures alone. The
+planes (+138.1 ps) and the balancer (+142.7 ps) now meet there.
 
 The unit runs above tile the two-port tables onto register-file macros, so
 the macros' timing is in the figures, but their area has not been added up.
@@ -684,11 +675,10 @@ output unit 11,776 bits outside their cell banks.
 
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
-value. The references of ``ins_bal`` and ``ins_rx`` hold such values in the
-equivalence proofs, and the lines that cause them were not located. The
-routed netlist of ``ins_tx`` has been proved equal only with such values
-allowed to match anything, and its proof without ``dont_care`` ends with no
-answer.
+value. The whole-switch log at 8c3b217 shows such reads in the ingress buffer
+and the reorder buffer, and no longer in the planes. The references of
+``ins_rx`` and ``ins_cfg`` still hold unknown values, and their routed
+netlists were proved equal without ``dont_care``.
 
 The flow times both corners in one session, in which every cell is linked to
 its WC library and the BC library's timing groups are matched to the groups
@@ -698,13 +688,12 @@ gives the ``XOR2`` and ``XNOR2`` cells an unconditional timing group from each
 input to ``Y`` beside the two conditional ones, and the WC library has only
 the conditional ones. The unconditional groups are dropped at BC, so the
 flow's repairs and its own BC figures time these cells through their
-conditional groups alone, while the cells themselves are timed at both
-corners. On the layout of ``ins_seq``, timing with the BC library alone gave
-the same worst slacks, and less slack on some paths through these cells. The
-sign-off check times each corner in a session of its own for this reason.
+conditional groups alone. The sign-off check times each corner in a session
+of its own for this reason, and on the baseline layout of ``ins_seq`` it
+found hold at BC missed by 0.0004 ps where the flow's figure was +4.7 ps,
+which the 10 ps hold margin of ``syn/ins_seq.mk`` mends.
 
-The following sign-off steps have not been run: the layout of ``ins_seq``
-past global routing and of ``ins_bal``, ``ins_reseq`` and ``ins_ibuf`` at
-all, the equivalence check of the routed netlists of ``ins_plane``,
-``ins_cfg`` and ``ins_rx`` and of every unit netlist at full size but those of
+The following sign-off steps have not been run: one ``make pnr`` over every
+unit, the layouts above of ``ins_tx`` and ``ins_reseq`` on their current RTL,
+the equivalence check of every unit netlist at full size but those of
 ``ins_bal`` and ``ins_rx``, and a top-level test on a synthesized netlist.

@@ -73,20 +73,18 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | The same, pinned mode | 37.8%, 39.1%, 38.7%, 38.7%, 38.4%, 38.7% of line rate | printed | `make build/perf/top/tb.test_perf/test_hot_domain_pinned.ok` | e2f124a |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 425 cycles (p50 81) | 160 | `make build/perf/top/tb.test_perf/test_read_latency_p99.ok` | e2f124a |
 | Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.7% of lines, 92.8% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 647829b |
-| Whole switch at full size, each unit built once | 13,007,668 cells, 1,956,997 flop bits, 3,552 RAM macros, 21,135,360 RAM bits, -146.9 ps; reset paths +611.9 ps from `i_rst_n` and +69.3 ps from the tree | 2.5 ns, 1,124,000 flop bits, 1,552 macros, 4,160 kbit | `make synth` | 6048851 |
+| Whole switch at full size, each unit built once | 12,058,387 cells, 1,775,834 flop bits, 2,688 RAM macros, 17,682,432 RAM bits, -198.5 ps (`ins_tx` -198.5, `ins_reseq` -68.5, every other unit met); reset paths +522.1 ps from `i_rst_n` and +291.6 ps from the tree | 2.5 ns, 1,124,000 flop bits, 1,552 macros, 4,160 kbit | `make synth` | 8c3b217 |
 | Whole switch at 4 ports and 2 planes, with the registered APB decode and plane outputs | 1,839,300 cells, 296,850 flop bits, 840 RAM macros, 4,890,624 RAM bits, -119.1 ps; reset paths +244.7 ps and +328.6 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 84ba4b0 |
-| Layout at 4 ports of `ins_tx` | 164,718 cells, routed with no DRC violation, setup +246.7 ps and hold +6.1 ps at worst (WC and BC); routed netlist proved equal to the RTL only with the reference's unknown values as don't care | no negative slack | `make pnr-ins_tx PNR_CORES=4`, `make equiv-routed UNIT=ins_tx` | 9e68a61 |
-| Layout at 4 ports of `ins_cong` and `ins_mgmt` | routed with no DRC violation, setup +1,194.7 ps and +562.3 ps, hold +6.8 ps and +5.9 ps at worst (WC and BC); routed netlists proved equal to the RTL | no negative slack | `make pnr-ins_cong`, `make pnr-ins_mgmt`, `make equiv-routed` | 2dedfb5, e2f124a |
-| Layout at 4 ports of `ins_plane`, `ins_cfg`, `ins_rx` | routed with no DRC violation, setup +389.8 ps and hold +0.1 ps at worst (WC and BC) | no negative slack | `make pnr` (`PNR_UNITS` as listed) | 421e1de |
-| `ins_rx` alone, full size | +200.4 ps, 5,101 flop bits, no RAM macro | 2.5 ns, 4,500 flop bits | `make synth-unit UNIT=ins_rx` | 4266720 |
+| Layout at 4 ports of `ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, each alone | every net routed, no DRC violation, setup at least +404.3 ps at WC, hold at least +52.0 ps at WC and +2.2 ps at BC, each corner timed alone; every routed netlist proved equal to the RTL | no negative slack at WC or BC | `make pnr-<module>` | ba1d8dd, 8c3b217, a49f1c6, 4cc4bab |
+| `ins_rx` alone, full size | +99.4 ps, 5,102 flop bits, no RAM macro | 2.5 ns, 4,500 flop bits | `make synth-unit UNIT=ins_rx` | ba1d8dd |
 | `ins_ibuf` alone | +159.6 ps, 17,422 flop bits, 94 RAM macros (16 cell banks), 182,400 RAM bits used outside the cell banks (374,784 laid) | 2.5 ns, 14,000 flop bits, 30 macros, 80 kbit | `make synth-unit UNIT=ins_ibuf` | fd2d198 |
 | `ins_seq` alone, 384 tags | +38.6 ps, 21,402 flop bits, 30 RAM macros (`fakeregfile_64x64`), 122,880 RAM bits | 2.5 ns, 9,500 flop bits, 18 macros, 48 kbit | `make synth-unit UNIT=ins_seq` | f3ef959 |
 | `ins_reseq` alone | -128.2 ps, 45,758 flop bits, 28 RAM macros (8 cell banks), 71,424 RAM bits outside the cell banks | 2.5 ns, 22,000 flop bits | `make synth-unit UNIT=ins_reseq` | 0c51bb3 |
 | `ins_reseq_resv` alone | +357.7 ps, 4,778 flop bits, no RAM macro | 2.5 ns | `make synth-unit UNIT=ins_reseq_resv` | 2b233b8 |
-| `ins_tx` alone | +13.5 ps, 14,321 flop bits, 16 RAM macros (8 cell banks, 8 `fakeregfile_32x46`), 11,776 RAM bits outside the cell banks | 2.5 ns, 10,000 flop bits | `make synth-unit UNIT=ins_tx` | 76d6194 |
-| `ins_plane` alone | +145.6 ps, 15,091 flop bits, no RAM macro | 2.5 ns, 16,000 flop bits | `make synth-unit UNIT=ins_plane` | bff3672 |
-| `ins_mgmt`, `ins_cong` alone | +95.0 ps with 7,240 flop bits, +434.1 ps with 2,779 flop bits | 2.5 ns | `make synth-unit` | cfa9579, 2c22e08 |
-| `ins_cfg`, `ins_bal`, `ins_cellbuf_wait` alone | +225.1 ps, +25.7 ps, +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, 6048851, 4b7f10e |
+| `ins_tx` alone | +179.3 ps, 14,453 flop bits, 16 RAM macros (8 cell banks, 8 `fakeregfile_32x46`), 11,776 RAM bits outside the cell banks | 2.5 ns, 10,000 flop bits | `make synth-unit UNIT=ins_tx` | c4b6259 |
+| `ins_plane` alone | +213.7 ps, 15,251 flop bits, no RAM macro | 2.5 ns, 16,000 flop bits | `make synth-unit UNIT=ins_plane` | a38cf4f |
+| `ins_mgmt`, `ins_cong` alone | +95.0 ps with 7,240 flop bits, +434.1 ps with 2,779 flop bits | 2.5 ns | `make synth-unit` | ba1d8dd, 2c22e08 |
+| `ins_cfg`, `ins_bal`, `ins_cellbuf_wait` alone | +225.1 ps, +363.6 ps (23,570 flop bits), +155.5 ps | 2.5 ns | `make synth-unit` | 8a2ecad, 4cc4bab, 4b7f10e |
 
 The slack figures are the synthesis tool's estimate before layout, with ideal clocks, 500 ps of input and output delay on a unit's ports and the RAM macros in place. The flop and macro budgets above are the per-unit shares of the architecture's per-port budget that this revision works to. `make synth` times the whole switch, paths between units included. `doc/synthesis.rst` gives the worst path of each and the layouts, and `doc/performance.rst` the runs.
 
@@ -97,16 +95,16 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The storage budgets of the architecture are not met. A port holds about 104,000 flop bits against 60,000 (`ins_rx` 5,101, `ins_ibuf` 17,422, `ins_seq` 21,402, `ins_reseq` 45,758, `ins_tx` 14,321, each alone). The whole switch at full size was last synthesized before the sequencing unit's banked tables, the ingress buffer's credits, the reorder buffer's list tails and the output unit's cell lists, with 1,956,997 flop bits, 3,552 RAM macros and 21.1 Mbit of RAM against 1,124,000, 1,552 and 4,160 kbit.
 - `ins_ibuf` lays 94 RAM macros and uses 182,400 RAM bits outside its cell banks against 30 and 80 kbit, because its metadata and ready-list links are one bank per push lane, the links again per plane, and its pending queue holds whole cell lists. One copy of those tables needs the sequencing unit to push at most one tag of each parity a cycle. A ready-list link store shared by all planes (76 macros) was built but not kept, because it missed 2.5 ns by 156.2 ps alone on a path it did not touch.
 - The sequencing unit lays 30 macros and 122,880 RAM bits against 18 and 48 kbit, because its links two ahead and its fields keep a copy per request and bind lane. A link write that can't take its bank waits in a slot of its stream (64 in order, 192 two ahead, 6,464 flop bits), one link a slot by construction. A held link is dropped a cycle after its TLP is granted, so that a reused tag is never overwritten, and only the tests check that no reader needs a dropped link.
-- `ins_reseq` misses 2.5 ns alone by 128.2 ps on the release copy's read choice (`u_copy.unread_r` to `issue_addr_r`), which picks the oldest unread cell of every bank and ranks them in one cycle. Its slack moved between -42.5 ps and -128.2 ps over runs of nearly the same RTL. The reservation part inside it meets with +201.7 ps. The list heads (12,160 bits), copy window (10,368) and skid FIFOs (5,976) hold most of its flops. Its list tails are one table of 128 x 36 bits, banked by plane, on four `fakeregfile_32x46`.
-- `ins_tx` meets 2.5 ns alone by only 13.5 ps, on the write skid's head-to-count path, which was +99.2 ps on the RTL before the link-fall and local-VC changes that did not touch it. It keeps its descriptor lists (below the macro size), its 12-place output window and 8-cell write skid in flops. 256-byte writes leave it alone at 0.300 TLPs a cycle against the 0.281 of line rate (`test_tx.throughput`).
-- `make synth` of the whole switch at full size was last run at 6048851 and missed by 146.9 ps, inside the reorder buffer, the management block's APB decode (since registered), the output unit and the receive unit, and on one path from a plane's grant map to an ingress buffer's descriptor macro (-109.9 ps), whose plane side now leaves a register.
+- `ins_reseq` missed 2.5 ns alone by 128.2 ps at 0c51bb3 (not run alone since) on the release copy's read choice (`u_copy.unread_r` to `issue_addr_r`), which picks the oldest unread cell of every bank and ranks them in one cycle. Its slack moved between -42.5 ps and -128.2 ps over runs of nearly the same RTL. The reservation part inside it meets with +201.7 ps. The list heads (12,160 bits), copy window (10,368) and skid FIFOs (5,976) hold most of its flops. Its list tails are one table of 128 x 36 bits, banked by plane, on four `fakeregfile_32x46`.
+- `ins_tx` meets 2.5 ns alone with +179.3 ps (at c4b6259), but misses by 198.5 ps in the whole switch at full size, from its scheduler's link-credit charge (`u_sched.charge_data_r`) into the class queues' heads and the INTx wire state (3,664 ends). Its later commits were not synthesized alone again. It keeps its descriptor lists (below the macro size), its 12-place output window and 8-cell write skid in flops.
+- `make synth` fails: the whole switch at full size misses 2.5 ns by 198.5 ps at 8c3b217, in `ins_tx` (above) and in `ins_reseq` (-68.5 ps, 576 ends, release copy read pointer into the copy window, and release lanes), which met there by +0.4 ps one run earlier on the same RTL. A unit's slack in the whole switch moves by 0.1 ns to 0.4 ns from its slack alone. The planes and the balancer, which missed by 105.7 ps and 20.0 ps before their matcher and planner were pipelined, now meet there.
 - A cell's valid bit from an ingress reader into a plane, a plane's grant (an AND-OR of flops of both units), the ingress buffer's `o_plane_empty` and the sequencing unit's `o_bind_pending` into the balancer are still combinational on both sides. Registering the cell at the plane with two reader contexts cuts one-cell TLPs of one input to two grants in three cycles, so it was not kept.
 - Only control state should be reset, but the units still reset many data and metadata registers. Taking the reset off the plane's slot registers failed the plane bench from random state, so no reset was removed.
 - The top-level testbench turns assertions off for the first three clock edges of a run, because the reset tree's registers start from any value until the first edge that samples `i_rst_n` low.
 - With one plane disabled and each write's egress drawn at random, the switch delivers 87.33% to 87.54% of offered load against 95% (`test_all_to_all_plane<k>_disabled`, expected failures, `make perf`). Each of the three planes left must carry 0.84 cells a cycle on every port but carries about 0.74 of this traffic. A plane holds a connection for a whole 9-cell TLP and matches the next pair five cells ahead, so a plane input spends about 8.5% of its cycles waiting for the output it was matched to, 8% requesting only outputs that are busy or already matched, and 5% connected with no cell from its reader. Adaptive mode does not spread this traffic, because no domain reaches the planner's tolerance (86.9% and 87.5% in shortened runs). More ingress credits, a larger reorder pool and other look-ahead depths did not reach 95% in shortened runs. The architecture's figure of 0.84 of a plane port's capacity assumes that a port runs near full rate.
 - A plane input that holds two granted TLPs starts them in grant order, where the architecture lets it start whichever can start first.
 - One-cell writes from one port over four egresses leave at 1.55 TLPs a cycle against 2, and are bound to planes at 1.57 (`test_two_tlps_per_cycle` and `test_two_tlps_per_cycle_ingress`, expected failures, full size), with a sender that sends as soon as a credit returns. A plane reader fetches a granted TLP's descriptor from the bank of its tag's parity and its metadata from the bank of its push lane, one fetch a bank and cycle. Once the ingress buffer is full, credits return one at a time, most beats carry one TLP, and those take even tags and push lane 0, so the lane-0 banks cap the port at about 1.5 to 1.6 TLPs a cycle. A fix needs more fetch bandwidth (a second read port or copy of the banks, or list heads in flops) and balanced lone enqueues and binds.
-- One pinned stream of one-cell TLPs leaves at 0.50 TLPs a cycle against 1 (`test_traffic.test_one_egress_one_tlp_per_cycle`, expected failure, at 4 ports and at full size). A plane input holds two granted TLPs until their last cells are taken, and the ingress reader presents the first cell three cycles after a grant, because the metadata of its fetch ahead is never ready in time, so one input and output pair carries at most 2 / (3 + 1) TLPs a cycle. The plane carries one a cycle with four granted TLPs an input (`test_plane.one_pair_rate`; `one_pair_reader_delay` is an expected failure with two), which needs four reader contexts (about 1,340 more flop bits a port) and, at four, missed 2.5 ns by 32.3 ps alone.
+- One pinned stream of one-cell TLPs leaves at 0.50 TLPs a cycle against 1 (`test_traffic.test_one_egress_one_tlp_per_cycle`, expected failure, at 4 ports and at full size). A plane input holds two granted TLPs until their last cells are taken, and the ingress reader presents the first cell three cycles after a grant, because the metadata of its fetch ahead is never ready in time, so one input and output pair carries at most 2 / (3 + 1) TLPs a cycle. The plane carries one a cycle with four granted TLPs an input (`test_plane.one_pair_rate`; `one_pair_reader_delay` is an expected failure with two), which needs four reader contexts (about 1,340 more flop bits a port) and, at four, missed 2.5 ns by 43.1 ps alone (at a38cf4f).
 - Four one-list streams on two output queues release 1.88 TLPs a cycle against 2 (`test_reseq_order.test_four_lists_two_a_cycle`, expected failure), because two releases in one cycle must read different banks of the slot table.
 - The p99 of 64-byte reads at 70% load is 425 cycles (p50 81) against 160 (`test_read_latency_p99`, expected failure). The queues of (plane, ingress, egress) pairs saturate, because a plane input sustains about 0.27 TLPs a cycle (two granted TLPs, 4.3 cycles from grant to first cell) and uniform traffic stays on the primary planes.
 - A hot stream that starts in about the last 1,000 cycles of a profiler window counts fewer bytes than the tolerance needs for three planes, so it runs on fewer planes through the next window. The hot-domain figure above starts the stream with the window count.
@@ -118,7 +116,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - A forwarded PME_TO_Ack taken at the upstream port in the cycle in which the upstream link falls still marks its source port as answered. The fall clears the round's members, so this matters only when a PME_Turn_Off follows at once, and no test covers it. The output unit's gates at a link fall on link-credit charges and on the collapsed INTx wires have no test of their own.
 - The reorder buffer samples one request per egress a cycle for congestion notices, and may pick a TLP that the switch made itself, which the congestion unit then drops, so another request arriving for that egress in that cycle is not sampled. A switch-made TLP is compared with the bridge IDs at the time it is sampled, so one in flight while bus numbers are reprogrammed can still be sampled.
 - The receive unit consumes an ID-routed TLP as addressed to the upstream bridge only at device 0, while the bridge's own ID uses its captured device number. Standard enumeration captures device 0, so only a Type 0 write with another device number exposes this.
-- Layout and sign-off are incomplete. Six units are laid out at 4 ports (`ins_tx`, `ins_cong` and `ins_mgmt` on their current RTL, `ins_plane`, `ins_cfg` and `ins_rx` at 421e1de). `ins_seq` was taken only to global routing, and `ins_bal`, `ins_reseq` and `ins_ibuf` have not been laid out. The routed netlist of `ins_tx` was proved equal only with the reference's unknown values (reads past the end of arrays whose size is not a power of two) as don't care, and the proof without that ended with no answer. The routed netlists of `ins_plane`, `ins_cfg` and `ins_rx` were not checked, and no top-level test ran on a netlist. The flow times both corners in one session and drops, at BC, the fast library's unconditional input-to-output groups of the XOR2 and XNOR2 cells, which the slow library lacks, so its own BC figures and repairs see only their conditional groups. The sign-off check of `make pnr` times each corner alone.
+- `make pnr` fails. Each unit is laid out alone at 4 ports and 2 planes (the whole switch is far past 40,000 cells), then judged by the sign-off check and the routed netlist's proof. Seven units pass on their current RTL (`ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, each with `make pnr-<module>`). `ins_ibuf` routes with 53 DRC violations near its register-file macros' pins (2,562 and unrouted nets before its macros were placed by script). `ins_tx` and `ins_reseq` were laid out only on earlier RTL (routed, no DRC violation, positive slack in the flow's figures), and not checked on their current RTL. The top-level netlist test that `make pnr` runs last (`netlist-top`) is not built yet, so that step fails too. One `make pnr` over every unit has not been run on this revision.
 - `make perf` was not run whole on this revision. Of its runs, the full-size modules `test_enum`, `test_resets`, `test_stats`, `test_events` and `test_corners` were not run at full size, and run at 4 ports in `make test`.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
