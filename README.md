@@ -72,7 +72,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | One domain at line rate over a 50% background, adaptive mode, per profiler window counted from a restart of the window count | 37.8%, 98.4%, 100.2%, 100.0%, 100.0%, 99.8% of line rate | 90% from the second window | `make build/perf/top/tb.test_perf/test_hot_domain_adaptive.ok` | e2f124a |
 | The same, pinned mode | 37.8%, 39.1%, 38.7%, 38.7%, 38.4%, 38.7% of line rate | printed | `make build/perf/top/tb.test_perf/test_hot_domain_pinned.ok` | e2f124a |
 | 64-byte reads at 70% uniform load, adaptive mode, p99 latency | 425 cycles (p50 81) | 160 | `make build/perf/top/tb.test_perf/test_read_latency_p99.ok` | e2f124a |
-| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.7% of lines, 92.8% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 647829b |
+| Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.8% of lines, 93.0% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 8c3b217 |
 | Whole switch at full size, each unit built once | 12,058,387 cells, 1,775,834 flop bits, 2,688 RAM macros, 17,682,432 RAM bits, -198.5 ps (`ins_tx` -198.5, `ins_reseq` -68.5, every other unit met); reset paths +522.1 ps from `i_rst_n` and +291.6 ps from the tree | 2.5 ns, 1,124,000 flop bits, 1,552 macros, 4,160 kbit | `make synth` | 8c3b217 |
 | Whole switch at 4 ports and 2 planes, with the registered APB decode and plane outputs | 1,839,300 cells, 296,850 flop bits, 840 RAM macros, 4,890,624 RAM bits, -119.1 ps; reset paths +244.7 ps and +328.6 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 84ba4b0 |
 | Layout at 4 ports of `ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, each alone | every net routed, no DRC violation, setup at least +404.3 ps at WC, hold at least +52.0 ps at WC and +2.2 ps at BC, each corner timed alone; every routed netlist proved equal to the RTL | no negative slack at WC or BC | `make pnr-<module>` | ba1d8dd, 8c3b217, a49f1c6, 4cc4bab |
@@ -125,4 +125,4 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - The top-level tests at full size on the simulator run in `make test` for six modules only (basic, traffic, errors, planes, congestion, power). The other modules run at full size in `make perf` and at 4 ports in `make test`.
 - Not built: multicast, access control, downstream port containment, non-transparent bridging, flit mode and hot-plug (later work in the requirements), AER, ARI and ASPM.
 - Of the 30 deliberate test bugs in `dv/mutants/table.csv`, 25 are caught by their tests. Five survive: two are waived (M06, M21), and M24 and M32 were proved equivalent (`make mutant-equiv`, M32 with `MODULE=ins_ibuf_local`). M23 was proved equal only with the reference's unknown values as don't care (`EQUIV_GOLDEN_X=dont_care make mutant-equiv ID=M23`), because the reference reads past the end of the 12-place output window.
-- CI takes about 14 minutes on this 8-core machine, not the ten minutes aimed at for lint, test and elab. In a rehearsal of `.ci/run` on a clean clone with an empty home folder at 647829b, lint (500 s) and elab (31 s) ran beside `make test` (565 s, 54 of 54 runs), the deliberate test bugs took 140 s (25 caught, 5 survivors as listed above) and the proofs 805 s at low priority beside everything else, and the whole run 806 s.
+- CI takes longer than the ten minutes aimed at for lint, test and elab. A rehearsal of `.ci/run` on a clean clone with an empty home folder at 8c3b217 passed every step in 2,172 s, on a machine that was also running a full-size synthesis and a layout: `make test` 54 of 54 runs (1,983 s), lint (736 s) and elab (43 s) beside it, the deliberate test bugs 188 s (25 caught, 5 survivors as listed above) and the proofs 1,201 s at low priority. The rehearsal before, at 647829b on an idle machine, took 806 s.
