@@ -612,10 +612,11 @@ routing.
 The units were laid out one at a time with ``make pnr-<module> PNR_CORES=2``
 on the commits given below, each in 3 to 20 minutes on 2 cores, synthesis
 included. ``make pnr`` over all units has not been run on this revision, so
-no unit below comes from one run of it. The figures of ``ins_rx``, ``ins_cfg``,
-``ins_cong``, ``ins_mgmt``, ``ins_seq``, ``ins_bal`` and ``ins_plane`` were
-timed at each corner alone, as the sign-off check does, and the first five
-come from the check's own ``signoff.rpt``.
+no unit below comes from one run of it. The figures of every unit in the table were
+timed at each corner alone, as the sign-off check does, and those of
+``ins_cong``, ``ins_mgmt``, ``ins_rx``, ``ins_cfg``, ``ins_seq`` and ``ins_tx``
+come from the check's own ``signoff.rpt``. ``ins_tx`` took 385 s in the flow
+with ``PNR_CORES=4``.
 
 ============= ======= ============ ========== ========= ========== ========= ===== ========
 Unit          Commit  Cells after  Setup WC   Hold WC   Setup BC   Hold BC   DRC   Proof
@@ -628,6 +629,7 @@ at 4 ports            layout
 ``ins_seq``   8c3b217 63,983       +785.3     +58.1     +1,383.2   +2.2      0     equal
 ``ins_plane`` a49f1c6 27,054       +797.3     +62.0     +1,150.1   +4.7      0     equal
 ``ins_bal``   4cc4bab 144,047      +742.3     +61.3     +1,412.2   +3.5      0     equal
+``ins_tx``    16879c9 162,444      +371.3     +83.1     +1,096.5   +14.9     0     equal
 ============= ======= ============ ========== ========= ========== ========= ===== ========
 
 Slacks are in picoseconds. The cells after layout are standard cells without
@@ -636,18 +638,17 @@ unrouted net and no antenna violation, and its routed netlist was proved
 equal to its RTL at the layout size by ``make equiv-routed`` (exit 0, registers
 free, without ``dont_care``).
 
-Three units do not pass yet. ``ins_ibuf``, with its macros placed by
+Two units do not pass yet. ``ins_ibuf``, with its macros placed by
 ``syn/ins_ibuf_macros.tcl`` and the settings of ``syn/ins_ibuf.mk``, routed
 with 53 DRC violations (13 shorts, 14 metal spacing, 13 end-of-line spacing,
 11 cut spacing and 2 end-of-line keep-out, all on M4 to M5 and their vias near
 macro pins), against 2,562 and unrouted nets with the macro placer's
-placement. ``ins_tx`` was laid out on its registered retire and descriptor
-writes at an earlier commit of the same change (setup +371.3 ps and hold
-+14.9 ps in the flow's figures, the routed netlist proved equal without
-``dont_care``), but not on its last commits, which changed its cell lists
-again. ``ins_reseq`` routed with no DRC violation on the RTL of b2e8c95, with
-setup +208.5 ps and hold +0.8 ps in the flow's figures, but neither the
-sign-off check nor the proof of its routed netlist has run on it. The
+placement. ``ins_reseq`` routed on its current RTL (laid out at b2e8c95, whose
+reorder buffer RTL is unchanged since), and ``make signoff UNIT=ins_reseq``
+passes it with 233,727 cells, setup +208.5 ps at WC and +1,118.1 ps at BC, hold
++28.5 ps at WC and +0.8 ps at BC, no unrouted net and no DRC violation, but the
+proof of its routed netlist had not ended when these figures were written.
+The
 top-level netlist test that ``make pnr`` runs last (``netlist-top``) does not
 exist yet, so ``make pnr`` fails at that step as well.
 
@@ -694,6 +695,6 @@ found hold at BC missed by 0.0004 ps where the flow's figure was +4.7 ps,
 which the 10 ps hold margin of ``syn/ins_seq.mk`` mends.
 
 The following sign-off steps have not been run: one ``make pnr`` over every
-unit, the layouts above of ``ins_tx`` and ``ins_reseq`` on their current RTL,
+unit, the proof of the routed ``ins_reseq`` netlist,
 the equivalence check of every unit netlist at full size but those of
 ``ins_bal`` and ``ins_rx``, and a top-level test on a synthesized netlist.

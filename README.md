@@ -75,7 +75,7 @@ Figures against the requirements' targets, seed 1, each with the make target tha
 | Line and branch coverage over every unit and top-level run, and the test plan's cover points | 98.8% of lines, 93.0% of branches, 36 of 37 cover points reached and 2 waived | 90%, every point | `make coverage` | 8c3b217 |
 | Whole switch at full size, each unit built once | 12,058,387 cells, 1,775,834 flop bits, 2,688 RAM macros, 17,682,432 RAM bits, -198.5 ps (`ins_tx` -198.5, `ins_reseq` -68.5, every other unit met); reset paths +522.1 ps from `i_rst_n` and +291.6 ps from the tree | 2.5 ns, 1,124,000 flop bits, 1,552 macros, 4,160 kbit | `make synth` | 8c3b217 |
 | Whole switch at 4 ports and 2 planes, with the registered APB decode and plane outputs | 1,839,300 cells, 296,850 flop bits, 840 RAM macros, 4,890,624 RAM bits, -119.1 ps; reset paths +244.7 ps and +328.6 ps | 2.5 ns | `make synth SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"` | 84ba4b0 |
-| Layout at 4 ports of `ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, each alone | every net routed, no DRC violation, setup at least +404.3 ps at WC, hold at least +52.0 ps at WC and +2.2 ps at BC, each corner timed alone; every routed netlist proved equal to the RTL | no negative slack at WC or BC | `make pnr-<module>` | ba1d8dd, 8c3b217, a49f1c6, 4cc4bab |
+| Layout at 4 ports of `ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, `ins_tx`, each alone | every net routed, no DRC violation, setup at least +371.3 ps at WC, hold at least +52.0 ps at WC and +2.2 ps at BC, each corner timed alone; every routed netlist proved equal to the RTL | no negative slack at WC or BC | `make pnr-<module>` | ba1d8dd, 8c3b217, a49f1c6, 4cc4bab, 16879c9 |
 | `ins_rx` alone, full size | +99.4 ps, 5,102 flop bits, no RAM macro | 2.5 ns, 4,500 flop bits | `make synth-unit UNIT=ins_rx` | ba1d8dd |
 | `ins_ibuf` alone | +159.6 ps, 17,422 flop bits, 94 RAM macros (16 cell banks), 182,400 RAM bits used outside the cell banks (374,784 laid) | 2.5 ns, 14,000 flop bits, 30 macros, 80 kbit | `make synth-unit UNIT=ins_ibuf` | fd2d198 |
 | `ins_seq` alone, 384 tags | +38.6 ps, 21,402 flop bits, 30 RAM macros (`fakeregfile_64x64`), 122,880 RAM bits | 2.5 ns, 9,500 flop bits, 18 macros, 48 kbit | `make synth-unit UNIT=ins_seq` | f3ef959 |
@@ -116,7 +116,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - A forwarded PME_TO_Ack taken at the upstream port in the cycle in which the upstream link falls still marks its source port as answered. The fall clears the round's members, so this matters only when a PME_Turn_Off follows at once, and no test covers it. The output unit's gates at a link fall on link-credit charges and on the collapsed INTx wires have no test of their own.
 - The reorder buffer samples one request per egress a cycle for congestion notices, and may pick a TLP that the switch made itself, which the congestion unit then drops, so another request arriving for that egress in that cycle is not sampled. A switch-made TLP is compared with the bridge IDs at the time it is sampled, so one in flight while bus numbers are reprogrammed can still be sampled.
 - The receive unit consumes an ID-routed TLP as addressed to the upstream bridge only at device 0, while the bridge's own ID uses its captured device number. Standard enumeration captures device 0, so only a Type 0 write with another device number exposes this.
-- `make pnr` fails. Each unit is laid out alone at 4 ports and 2 planes (the whole switch is far past 40,000 cells), then judged by the sign-off check and the routed netlist's proof. Seven units pass on their current RTL (`ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, each with `make pnr-<module>`). `ins_ibuf` routes with 53 DRC violations near its register-file macros' pins (2,562 and unrouted nets before its macros were placed by script). `ins_tx` and `ins_reseq` were laid out only on earlier RTL (routed, no DRC violation, positive slack in the flow's figures), and not checked on their current RTL. The top-level netlist test that `make pnr` runs last (`netlist-top`) is not built yet, so that step fails too. One `make pnr` over every unit has not been run on this revision.
+- `make pnr` fails. Each unit is laid out alone at 4 ports and 2 planes (the whole switch is far past 40,000 cells), then judged by the sign-off check and the routed netlist's proof. Eight units pass on their current RTL (`ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, `ins_tx`, each with `make pnr-<module>`). `ins_ibuf` routes with 53 DRC violations near its register-file macros' pins (2,562 and unrouted nets before its macros were placed by script). `ins_reseq` passes the sign-off check on its current RTL (hold +0.8 ps at BC), but the proof of its routed netlist has not finished. The top-level netlist test that `make pnr` runs last (`netlist-top`) is not built yet, so that step fails too. One `make pnr` over every unit has not been run on this revision.
 - `make perf` was not run whole on this revision. Of its runs, the full-size modules `test_enum`, `test_resets`, `test_stats`, `test_events` and `test_corners` were not run at full size, and run at 4 ports in `make test`.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
