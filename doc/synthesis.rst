@@ -647,7 +647,11 @@ placement. ``ins_reseq`` routed on its current RTL (laid out at b2e8c95, whose
 reorder buffer RTL is unchanged since), and ``make signoff UNIT=ins_reseq``
 passes it with 233,727 cells, setup +208.5 ps at WC and +1,118.1 ps at BC, hold
 +28.5 ps at WC and +0.8 ps at BC, no unrouted net and no DRC violation, but the
-proof of its routed netlist had not ended when these figures were written.
+proof of its routed netlist (``make equiv-routed UNIT=ins_reseq``) ended with no
+answer (exit 2), which fails. The reference holds unknown values from reads
+past the end of three-entry arrays in the release lanes and the reservation
+part, and the checker found no relation between the registers without the
+reset named.
 The
 top-level netlist test that ``make pnr`` runs last (``netlist-top``) does not
 exist yet, so ``make pnr`` fails at that step as well.
@@ -695,6 +699,6 @@ found hold at BC missed by 0.0004 ps where the flow's figure was +4.7 ps,
 which the 10 ps hold margin of ``syn/ins_seq.mk`` mends.
 
 The following sign-off steps have not been run: one ``make pnr`` over every
-unit, the proof of the routed ``ins_reseq`` netlist,
+unit,
 the equivalence check of every unit netlist at full size but those of
 ``ins_bal`` and ``ins_rx``, and a top-level test on a synthesized netlist.

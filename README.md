@@ -116,7 +116,7 @@ Each line gives the issue and its reason. Failing tests stay in the suite, marke
 - A forwarded PME_TO_Ack taken at the upstream port in the cycle in which the upstream link falls still marks its source port as answered. The fall clears the round's members, so this matters only when a PME_Turn_Off follows at once, and no test covers it. The output unit's gates at a link fall on link-credit charges and on the collapsed INTx wires have no test of their own.
 - The reorder buffer samples one request per egress a cycle for congestion notices, and may pick a TLP that the switch made itself, which the congestion unit then drops, so another request arriving for that egress in that cycle is not sampled. A switch-made TLP is compared with the bridge IDs at the time it is sampled, so one in flight while bus numbers are reprogrammed can still be sampled.
 - The receive unit consumes an ID-routed TLP as addressed to the upstream bridge only at device 0, while the bridge's own ID uses its captured device number. Standard enumeration captures device 0, so only a Type 0 write with another device number exposes this.
-- `make pnr` fails. Each unit is laid out alone at 4 ports and 2 planes (the whole switch is far past 40,000 cells), then judged by the sign-off check and the routed netlist's proof. Eight units pass on their current RTL (`ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, `ins_tx`, each with `make pnr-<module>`). `ins_ibuf` routes with 53 DRC violations near its register-file macros' pins (2,562 and unrouted nets before its macros were placed by script). `ins_reseq` passes the sign-off check on its current RTL (hold +0.8 ps at BC), but the proof of its routed netlist has not finished. The top-level netlist test that `make pnr` runs last (`netlist-top`) is not built yet, so that step fails too. One `make pnr` over every unit has not been run on this revision.
+- `make pnr` fails. Each unit is laid out alone at 4 ports and 2 planes (the whole switch is far past 40,000 cells), then judged by the sign-off check and the routed netlist's proof. Eight units pass on their current RTL (`ins_cong`, `ins_mgmt`, `ins_rx`, `ins_cfg`, `ins_seq`, `ins_plane`, `ins_bal`, `ins_tx`, each with `make pnr-<module>`). `ins_ibuf` routes with 53 DRC violations near its register-file macros' pins (2,562 and unrouted nets before its macros were placed by script). `ins_reseq` passes the sign-off check on its current RTL (hold +0.8 ps at BC), but the proof of its routed netlist ends with no answer (exit 2), with unknown values in the reference from reads past the end of three-entry arrays in its release lanes and reservation part. The top-level netlist test that `make pnr` runs last (`netlist-top`) is not built yet, so that step fails too. One `make pnr` over every unit has not been run on this revision.
 - `make perf` was not run whole on this revision. Of its runs, the full-size modules `test_enum`, `test_resets`, `test_stats`, `test_events` and `test_corners` were not run at full size, and run at 4 ports in `make test`.
 - Two cover points are waived at the top level (reorder buffer writes waiting for a bank, output queue cell ready low), because only the unit tests reach them.
 - The upstream port keeps its collapsed INTx wires across an upstream link flap, as specified, so a root port that forgets its wires at the fall sees no Assert after the rise (`test_intx_upstream_link_flap`).
