@@ -92,320 +92,147 @@ Unit results
 
 Each unit was synthesized alone at full size (16 ports, 4 planes), slow
 corner, 2.5 ns, with ``make synth-unit UNIT=<module>`` and the RAM macros in
-place, at the commit given in the table. The first rows are this revision's.
-Each was run on a commit that holds that unit's own change, except the
-reorder buffer's, which was run with its two changes joined. Older rows
-follow for comparison. ``ins_cfg``, ``ins_bal`` and ``ins_cellbuf_wait`` did
-not change in this revision, and keep their earlier runs.
+place. The table gives each unit's last run and the commit it ran on. The
+RTL of each unit is unchanged since that commit, with two exceptions.
+``ins_tx`` changed its cell lists in two later commits (49ca424 and 02e3b50),
+which were not synthesized alone. The flop form of the two-port RAM wrapper
+reads through a view padded to a power of two since c4b6259, which is later
+than every run but that of ``ins_tx``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 11 10 12 33
+   :widths: 18 10 11 10 12 39
 
    * - Unit
      - Commit
      - Cells
      - Flop bits
      - Worst slack
-     - Worst endpoint
-   * - ``ins_rx``, function 0 match
-     - 4266720
-     - not recorded
-     - 5,101
-     - +200.4 ps
-     - not recorded
-   * - ``ins_ibuf``, credits and reader split
-     - fd2d198
-     - 144,571
-     - 17,422
-     - +159.6 ps
-     - ``u_cells.order_r`` from ``bank_free_r`` (cell buffer write ranking). RAM: 16 cell banks, 34 ``fakeregfile_128x64``, 32 ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
-   * - ``ins_seq``, tables banked by tag parity with link slots
-     - f3ef959
-     - 158,793
-     - 21,402
-     - +38.6 ps
-     - The registered request choice through the request pointers into the first flight stage. RAM: 30 ``fakeregfile_64x64``, 122,880 bits (356,352 before)
-   * - ``ins_reseq``, list tails in tables and reservation pick stage
-     - 0c51bb3
-     - 289,717
-     - 45,758
-     - -128.2 ps
-     - ``u_copy.issue_addr_r`` from ``u_copy.unread_r`` (release copy read choice). RAM: 8 cell banks, 16 ``fakeregfile_64x64``, 4 ``fakeregfile_32x46`` (71,424 bits outside the cell banks)
-   * - ``ins_reseq_resv``, pick stage
-     - 2b233b8
-     - 24,700
-     - 4,778
-     - +357.7 ps
-     - ``cand2_r`` from ``ret_floor``
-   * - ``ins_tx``, cell lists in RAM
-     - 2c3af46
-     - 94,240
-     - 14,314
-     - +96.6 ps
-     - ``u_write.count_r`` from ``u_write.head_pos_r`` (write skid retire). RAM: 8 cell banks, 8 ``fakeregfile_32x46`` (11,776 bits)
-   * - ``ins_mgmt``, registered APB decode
-     - 1d66bca
-     - not recorded
-     - 7,240
-     - +208.0 ps
-     - ``stat_carry_r`` from ``paddr_r``
-   * - ``ins_plane``, outputs from flops
-     - c728ca5
-     - not recorded
-     - 15,091
-     - +162.2 ps
-     - not recorded
-   * - ``ins_cong``, registered depths
-     - 17a5250
-     - not recorded
-     - 2,779
-     - +655.5 ps
-     - not recorded
+     - Worst endpoint and RAM
    * - ``ins_rx``
-     - 8a2ecad
-     - 22,030
-     - 5,066
-     - +168.6 ps
-     - ``s1_ctl_r``, from the beat register into the framing state
-   * - ``ins_ibuf``
-     - d383551
-     - 165,631
-     - 20,058
-     - -1.7 ps
-     - ``i_cell``, with the 500 ps input delay, through the cell buffer's write placement to a bank macro's address
-   * - ``ins_ibuf``
-     - 95d8cca
-     - 165,557
-     - 20,058
-     - -19.2 ps
-     - ``i_cell`` to the bank address inside ``ins_cellbuf``. The best run of the same changes met by +46.1 ps
-   * - ``ins_seq``
-     - e117059
-     - 132,341
-     - 17,893
-     - +209.8 ps
-     - The answered flight register through the go-back into ``req_ptr_r``
-   * - ``ins_reseq``, slot table and dynamic pool joined
-     - c7df216
-     - 358,848
-     - 56,379
-     - -65.5 ps
-     - ``u_resv.next_grant_r`` from ``u_resv.taken_r``. RAM: the 8 cell banks and 16 ``fakeregfile_64x64`` (65,536 bits outside the cell banks, against 655,360 before)
-   * - ``ins_reseq``
-     - d383551
-     - 354,091
-     - 54,591
-     - -49.5 ps
+     - ba1d8dd
      - not recorded
-   * - ``ins_reseq``, reservation change
-     - 65be07e
-     - 343,847
-     - 56,883
-     - -131.3 ps
-     - ``u_order.match_after_r`` from ``u_order.link_wr_r``. Worst in ``u_resv``: ``deny_r`` from ``taken_r``, -100.4 ps
-   * - ``ins_reseq``, release change
-     - 91d780f
-     - 362,523
-     - 56,988
-     - -172.2 ps
-     - ``u_resv.class_used_r`` and ``shared_used_r`` from ``req_r``. Worst in ``u_order``: ``read_addr_r``, -12.0 ps
-   * - ``ins_reseq``, five plane credits and copy choice
-     - c8b9223
-     - 326,856
-     - 51,901
-     - -387.1 ps
-     - ``u_order.window_r`` from ``u_order.frontier_r``. Copy choice paths up to -105 ps
-   * - ``ins_tx``
-     - d383551
-     - not recorded
-     - 19,792
-     - +45.7 ps
-     - not recorded
-   * - ``ins_tx``
-     - 8a2ecad
-     - 116,670
-     - 19,792
-     - +101.7 ps
-     - ``u_sched.vc_served_r``, from the credit balances
-   * - ``ins_plane``
-     - 16d6889
-     - 99,958
-     - 15,026
-     - +107.3 ps
-     - ``u_match.grant_map_r`` to ``u_match.grant_r`` (matcher loop)
+     - 5,102
+     - +99.4 ps
+     - Endpoint not recorded. No RAM macro
    * - ``ins_cfg``
      - 8a2ecad
      - 59,080
      - 11,632
      - +225.1 ps
      - ``u_out.post_data_r``, from the MSI pending flags
+   * - ``ins_ibuf``
+     - fd2d198
+     - 144,571
+     - 17,422
+     - +159.6 ps
+     - ``u_cells.order_r`` from ``bank_free_r`` (cell buffer write ranking). RAM: 16 cell banks, 34 ``fakeregfile_128x64``, 32 ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
+   * - ``ins_seq``
+     - f3ef959
+     - 158,793
+     - 21,402
+     - +38.6 ps
+     - The registered request choice through the request pointers into the first flight stage. RAM: 30 ``fakeregfile_64x64``, 122,880 bits
+   * - ``ins_bal``
+     - 4cc4bab
+     - not recorded
+     - 23,570
+     - +363.6 ps
+     - not recorded
+   * - ``ins_plane``
+     - a38cf4f
+     - not recorded
+     - 15,251
+     - +213.7 ps
+     - not recorded
+   * - ``ins_reseq``
+     - 0c51bb3
+     - 289,717
+     - 45,758
+     - -128.2 ps
+     - ``u_copy.issue_addr_r`` from ``u_copy.unread_r`` (release copy read choice). RAM: 8 cell banks, 16 ``fakeregfile_64x64``, 4 ``fakeregfile_32x46`` (71,424 bits outside the cell banks)
+   * - ``ins_reseq_resv``
+     - 2b233b8
+     - 24,700
+     - 4,778
+     - +357.7 ps
+     - ``cand2_r`` from ``ret_floor``
+   * - ``ins_tx``
+     - c4b6259
+     - not recorded
+     - 14,453
+     - +179.3 ps
+     - Endpoint not recorded. RAM: 8 cell banks, 8 ``fakeregfile_32x46`` (11,776 bits outside the cell banks)
+   * - ``ins_cong``
+     - 2c22e08
+     - not recorded
+     - 2,779
+     - +434.1 ps
+     - not recorded
+   * - ``ins_mgmt``
+     - ba1d8dd
+     - not recorded
+     - 7,240
+     - +95.0 ps
+     - not recorded
    * - ``ins_cellbuf_wait``
-     - c8b9223
+     - 4b7f10e
      - 17,800
      - 855
      - +155.5 ps
      - The output ``o_wr_addr``, from ``i_rd_addr``
-   * - ``ins_bal``
-     - not recorded
-     - 110,458
-     - 22,970
-     - +25.7 ps
-     -
-   * - ``ins_cong``
-     - 441bd95
-     - 13,099
-     - 2,139
-     - +582.3 ps
-     -
 
-Of this revision's units, only the reorder buffer misses 2.5 ns alone, by
-128.2 ps on its release copy's read choice, which finds the oldest unread
-cell of every bank in the copy window, ranks the eight banks by age and
-drives the four read lanes' addresses in one cycle. Runs of nearly the same
-RTL gave -42.5 ps and -72.3 ps on the same path, so the figure moves by
-about 0.1 ns between runs. Its reservation part meets with +201.7 ps inside
-it, and its release lanes missed by up to 86.7 ps with the reservation part
-as a black box. The sequencing unit meets with only +38.6 ps.
+Only the reorder buffer misses 2.5 ns alone, by 128.2 ps on its release
+copy's read choice, which finds the oldest unread cell of every bank in the
+copy window, ranks the eight banks by age and drives the four read lanes'
+addresses in one cycle. Its slack on that path has ranged from -42.5 ps to
+-128.2 ps over runs of nearly the same RTL. Its reservation part
+(``ins_reseq_resv``) meets with +201.7 ps inside it. The sequencing unit
+meets with only +38.6 ps.
 
 The receive, ingress, sequencing, reorder and transmit units may hold 60,000
-flop bits a port together. With this revision's figures they hold 103,997
-(``ins_rx`` 5,101, ``ins_ibuf`` 17,422, ``ins_seq`` 21,402, ``ins_reseq``
-45,758, ``ins_tx`` 14,314), against 115,779 in the last whole-switch run.
-The reorder buffer fell by 10,600 bits with its list tails in tables and only
-the compared head fields in flops, and the output unit by 6,100 with its cell
-lists in RAM. The sequencing unit rose by 5,000 with the slots that hold a
-link write that can't take its bank. The largest parts left are the reorder
-buffer's list heads (12,160 bits), copy window (10,368) and skid FIFOs
-(5,976), the ingress buffer's plane readers (8,244, of which 5,120 are
-prefetched cells) and ready lists (3,472), the sequencing unit's state per
-stream and domain (about 13,000) and link slots (6,464), and the output
-unit's descriptor lists (3,540) and output window (3,444).
+flop bits a port together. By the table they hold 104,137. The largest parts
+are the reorder buffer's list heads (12,160 bits), copy window (10,368) and
+skid FIFOs (5,976), the ingress buffer's plane readers (8,244, of which 5,120
+are prefetched cells) and ready lists (3,472), and the sequencing unit's state
+per stream and domain (about 13,000) and link slots (6,464).
 
 The whole switch
 ----------------
 
-The whole switch was synthesized at full size with
-``make synth SYNTH_THREADS=2`` at commit 6048851, the RTL before the storage
-changes of the unit table's newest rows, which are not in it. The run took
-about 30 minutes on a loaded machine (590 s of CPU time in synthesis) and at
-most 7.6 GB of memory.
+The whole switch was last synthesized at full size with ``make synth`` at
+commit 8c3b217. The netlist has 12,058,387 cells, 1,775,834 flop bits, 2,688
+RAM macros (168 a port, those of the unit table) and 17,682,432 RAM bits,
+against the architecture's budgets of 1,124,000 flop bits, 1,552 macros and
+4,160 kbit for the whole switch. Its worst setup slack is -198.5 ps, so
+``make synth`` fails. The reset paths meet, with +522.1 ps from ``i_rst_n``
+and +291.6 ps from the registers of the reset tree.
 
-The netlist has 13,007,668 cells, 1,956,997 flop bits, 3,552 RAM macros
-(512 ``fakeram7_64x256``, 1,056 ``fakeregfile_128x64``, 1,536
-``fakeregfile_32x46`` and 448 ``fakeregfile_64x64``) holding 21,135,360 RAM
-bits, and an area of 3,077,566 um² without the macros. Against the
-architecture's budgets for the whole switch (1,124,000 flop bits, 1,552
-macros and 4,160 kbit) it has 1.7 times the flop bits, 2.3 times the macros
-and 5 times the RAM bits. Its worst setup slack is -146.9 ps, and the total
-negative slack is -91,680 ps. The reset paths meet, +611.9 ps from
-``i_rst_n`` and +69.3 ps from the tree's 290 registers.
+The failing ends lie in two units:
 
-.. list-table::
-   :header-rows: 1
+- The output unit (-198.5 ps, 3,664 ends), from its scheduler's link-credit
+  charge (``u_sched.charge_data_r``) into the class queues' heads and the INTx
+  wire state.
+- The reorder buffer (-68.5 ps, 576 ends), from the release copy's read
+  pointer (``u_copy.rd_ptr_r``) into the copy window and from the eligibility
+  state (``u_order.u_elig.moved_r``) into the release lanes.
 
-   * - Unit
-     - Copies
-     - Cells a copy
-     - Flop bits a copy
-     - RAM macros a copy
-     - Worst slack
-     - Failing endpoints (from a port, from another unit)
-   * - ``ins_rx``
-     - 16
-     - 22,515
-     - 5,100
-     - 0
-     - -70.4 ps
-     - 160 (0, 0)
-   * - ``ins_ibuf``
-     - 16
-     - 146,885
-     - 17,422
-     - 94
-     - -109.9 ps
-     - 521 (0, 521)
-   * - ``ins_seq``
-     - 16
-     - 124,533
-     - 16,339
-     - 96
-     - +42.8 ps
-     - 0
-   * - ``ins_reseq``
-     - 16
-     - 361,059
-     - 56,420
-     - 24
-     - -146.9 ps
-     - 704 (0, 0)
-   * - ``ins_tx``
-     - 16
-     - 119,201
-     - 20,498
-     - 8
-     - -71.9 ps
-     - 176 (0, 0)
-   * - ``ins_plane``
-     - 4
-     - 100,818
-     - 15,074
-     - 0
-     - -20.9 ps
-     - 6 (0, 0)
-   * - ``ins_bal``
-     - 1
-     - 111,163
-     - 22,970
-     - 0
-     - +40.8 ps
-     - 0
-   * - ``ins_cfg``
-     - 1
-     - 61,429
-     - 11,650
-     - 0
-     - +196.8 ps
-     - 0
-   * - ``ins_cong``
-     - 1
-     - 13,138
-     - 2,140
-     - 0
-     - +520.7 ps
-     - 0
-   * - ``ins_mgmt``
-     - 1
-     - 30,367
-     - 7,187
-     - 0
-     - -116.8 ps
-     - 271 (271, 0)
+Every other unit meets, the planes with +138.1 ps and the balancer with
++142.7 ps. Each module is built once for the tightest of its places, and the
+synthesis tool relaxes its aim for the whole clock when one path misses far,
+so a unit's slack in the whole switch lies up to 0.4 ns below its slack
+alone. The output unit meets alone with +179.3 ps. A run of the same
+reorder buffer RTL before 8c3b217 met by +0.4 ps, so its figure also moves
+by about 0.07 ns between runs.
 
-The five port units held 115,779 flop bits a port in this run, against a
-budget of 60,000. One path between units fails. A plane's grant map
-(``u_match.grant_map_r``) reaches the read address of an ingress buffer's
-descriptor macro with -109.9 ps. The plane's grant destination now leaves a
-register, which removes that path, but the whole switch has not been
-synthesized again since. Inside the units, the worst paths are the reorder
-buffer's release lanes (``u_order.u_lanes.lane_slot``, -146.9 ps), the
-management block's APB decode from ``i_paddr`` (-116.8 ps, now registered),
-the output unit's window count (``u_out.win_count_r``, -71.9 ps) and the
-receive unit's window hit (``u_lane.win_hit_r``, -70.4 ps). Each module is
-built once for the tightest of its places, and the synthesis tool relaxes its
-aim for the whole clock when one path misses far, so the figures of a unit in
-the whole switch are lower than those of the unit alone (``ins_rx`` met by
-+168.8 ps alone).
-
-At 4 ports and 2 planes, at commit 84ba4b0 (registered APB decode, plane grant
-destination, cell ready and idle from flops, registered queue depths at the
-congestion unit, and otherwise the units of 6048851), the whole switch has
-1,839,300 cells, 296,850 flop bits, 840 RAM macros and 4,890,624 RAM bits,
-with a worst slack of -119.1 ps inside ``ins_tx`` (``u_write.head_pos_r`` to
-``ready_r``) and -40.8 ps inside ``ins_reseq`` (``u_copy.unread_r``)
-(``make synth SYNTH_THREADS=2 SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"
-SYNTH_DIR=build/synth_4p``). No failing path starts at a port or in another
-unit. The management block meets with +304.7 ps and the planes with
+At 4 ports and 2 planes, the whole switch was last synthesized at commit
+84ba4b0, on RTL older than that of the full-size run, with ``make synth
+SYNTH_THREADS=2 SYNTH_PARAMS="NUM_PORTS=4 NUM_PLANES=2"
+SYNTH_DIR=build/synth_4p``. It has 1,839,300 cells, 296,850 flop bits, 840 RAM
+macros and 4,890,624 RAM bits, with a worst slack of -119.1 ps inside
+``ins_tx`` (``u_write.head_pos_r`` to ``ready_r``) and -40.8 ps inside
+``ins_reseq`` (``u_copy.unread_r``). No failing path starts at a port or in
+another unit. The management block meets with +304.7 ps and the planes with
 +550.6 ps, and the reset paths with +244.7 ps from ``i_rst_n`` and +328.6 ps
 from the tree.
 
@@ -457,6 +284,9 @@ so they do not pair registers one to one, and they check no clock crossing
 (the design has one clock). ``SYNTH_SAME_POLARITY=1`` costs ``ins_bal`` about
 0.12 ns (-103.9 ps instead of +12.2 ps), so it is off by default, and both
 proofs passed without it. The other units have not been through the recipe.
+Both proofs ran on RTL older than the unit table's: the balancer's before its
+planner change at d8f975b and the receive unit's before its later changes,
+and neither has been run again.
 The recipe proves the netlist of its own synthesis run. ``make equiv-routed
 UNIT=<module>`` proves the final netlist of ``make pnr-<module>`` instead,
 against a reference at the layout parameters, with the stages of a
@@ -480,12 +310,13 @@ unit's tests, a reset check drives every testbench input low, holds reset for
 to a list of name patterns, so that data outputs that may stay unknown can
 be left out.
 
-For ``ins_bal`` every output, ``o_rsp`` included, is known in the four
-cycles after reset, and all eight tests of the balancer's unit test pass on
-the netlist (seed 1, 11,520 cycles in 903 seconds of simulation, 15 minutes
-with the build). Run with the reset released before the first clock
-(``NETLIST_RESET_CYCLES=0``), the same check fails on every output, which
-shows that it sees unknown values.
+In the one run of this recipe, on the balancer's RTL before its planner
+change at d8f975b, every output of ``ins_bal``, ``o_rsp`` included, was known
+in the four cycles after reset, and all eight tests of the balancer's unit
+test passed on the netlist (seed 1, 11,520 cycles in 903 seconds of
+simulation, 15 minutes with the build). Run with the reset released before
+the first clock (``NETLIST_RESET_CYCLES=0``), the same check failed on every
+output, which shows that it sees unknown values.
 
 A top-level test on the whole switch's netlist needs a netlist of
 ``ins_switch`` at 4 ports and 2 planes (the one that ``make pnr`` writes
@@ -659,21 +490,12 @@ exist yet, so ``make pnr`` fails at that step as well.
 Known issues
 ------------
 
-``make synth`` of the whole switch at full size misses 2.5 ns by 198.5 ps at
-8c3b217 (12,058,387 cells, 1,775,834 flop bits, 2,688 RAM macros), and fails.
-The failing ends are in the output unit (-198.5 ps, 3,664 ends, from its
-scheduler's link-credit charge ``u_sched.charge_data_r`` into the class
-queues' heads and the INTx wire state) and in the reorder buffer (-68.5 ps,
-576 ends, from the release copy's read pointer and the eligibility state into
-the copy window and the release lanes). The output unit meets alone at full
-size with +179.3 ps, and the reorder buffer met in the whole switch with
-+0.4 ps on the same RTL one run earlier, so the figures of a unit in the
-whole switch move by about 0.1 ns to 0.4 ns from its figures alone. The
-planes (+138.1 ps) and the balancer (+142.7 ps) now meet there.
+``make synth`` fails, because the whole switch misses 2.5 ns at full size in
+the output unit and the reorder buffer (see The whole switch).
 
 The unit runs above tile the two-port tables onto register-file macros, so
 the macros' timing is in the figures, but their area has not been added up.
-The tables are still large in the ingress buffer, about 375 Kbit laid a
+The tables are large in the ingress buffer, about 375 Kbit laid a
 port, with its metadata and ready-list links one bank per push lane. The
 sequencing unit lays 122,880 bits, the reorder buffer 71,424 bits and the
 output unit 11,776 bits outside their cell banks.
@@ -681,8 +503,8 @@ output unit 11,776 bits outside their cell banks.
 Synthesis also finds reads that can run past the end of an array whose size
 is not a power of two. Simulation gives X there, while the netlist gives any
 value. The whole-switch log at 8c3b217 shows such reads in the ingress buffer
-and the reorder buffer, and no longer in the planes. The references of
-``ins_rx`` and ``ins_cfg`` still hold unknown values, and their routed
+and the reorder buffer, and none in the planes. The references of
+``ins_rx`` and ``ins_cfg`` hold unknown values, and their routed
 netlists were proved equal without ``dont_care``.
 
 The flow times both corners in one session, in which every cell is linked to
